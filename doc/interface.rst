@@ -1,0 +1,471 @@
+Interface specification
+=======================
+
+This chapter defines everything that can be seen at the ports and registers of
+``jsh_top``. A testbench and a reference model can be written from it together
+with the unit chapters, which pin the arithmetic. Types, widths and register
+offsets are also given in the package ``jsh_pkg``, and the C header
+``include/jsh_regs.h`` gives the same offsets to software.
+
+Builds
+------
+
+One source gives two builds. The build is selected when the package is
+compiled: the define ``JSH_SMALL`` gives the small build, and its absence the
+large build. Each build has its own file list in ``rtl/``.
+
+======================  ===========  ===========
+Parameter               Large        Small
+======================  ===========  ===========
+``NUM_BANDS``           2 (L1, L2)   1 (L1)
+``NUM_CHANNELS``        48           14
+``NUM_LANES``           4            1
+======================  ===========  ===========
+
+Band 0 is L1 and band 1 is L2. Ports that exist per band are arrays of
+``NUM_BANDS`` entries.
+
+Ports
+-----
+
+Every port is synchronous to the clock named in the table. Resets are
+synchronous and active low.
+
+Clocks, resets, ADC and DAC
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+==========================  ====  ==============  ==========  ==========================================
+Port                        Dir   Width           Clock       Meaning
+==========================  ====  ==============  ==========  ==========================================
+``i_clk``                   in    1                           Core clock, 333 MHz
+``i_rst_n``                 in    1               ``i_clk``   Core reset
+``i_adc_clk[b]``            in    NUM_BANDS                   ADC sample clock of band b, up to 40 MHz
+``i_adc_rst_n[b]``          in    NUM_BANDS       ADC b       ADC-side reset of band b
+``i_adc_valid[b]``          in    NUM_BANDS       ADC b       A sample is present in this cycle
+``i_adc_i[b]``              in    NUM_BANDS x 4   ADC b       I code, right-aligned to the band's width
+``i_adc_q[b]``              in    NUM_BANDS x 4   ADC b       Q code, right-aligned to the band's width
+``o_dac_i[b]``              out   NUM_BANDS x 10  ADC b       Calibration signal, two's complement
+``o_dac_q[b]``              out   NUM_BANDS x 10  ADC b       Calibration signal, two's complement
+``o_irq``                   out   1               ``i_clk``   Level interrupt
+==========================  ====  ==============  ==========  ==========================================
+
+AXI4-Lite slave (registers)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The slave runs on ``i_clk`` with a 16-bit byte address and 32-bit data. The
+ports are ``i_axil_awaddr``, ``i_axil_awvalid``, ``o_axil_awready``,
+``i_axil_wdata``, ``i_axil_wstrb``, ``i_axil_wvalid``, ``o_axil_wready``,
+``o_axil_bresp``, ``o_axil_bvalid``, ``i_axil_bready``, ``i_axil_araddr``,
+``i_axil_arvalid``, ``o_axil_arready``, ``o_axil_rdata``, ``o_axil_rresp``,
+``o_axil_rvalid`` and ``i_axil_rready``. Protection bits are not used.
+
+AXI4 master (system memory)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The master runs on ``i_clk`` with a 40-bit byte address, 64-bit data and
+4-bit IDs. Write ports are ``o_axi_awid``, ``o_axi_awaddr``, ``o_axi_awlen``,
+``o_axi_awsize``, ``o_axi_awburst``, ``o_axi_awvalid``, ``i_axi_awready``,
+``o_axi_wdata``, ``o_axi_wstrb``, ``o_axi_wlast``, ``o_axi_wvalid``,
+``i_axi_wready``, ``i_axi_bid``, ``i_axi_bresp``, ``i_axi_bvalid`` and
+``o_axi_bready``. Read ports are ``o_axi_arid``, ``o_axi_araddr``,
+``o_axi_arlen``, ``o_axi_arsize``, ``o_axi_arburst``, ``o_axi_arvalid``,
+``i_axi_arready``, ``i_axi_rid``, ``i_axi_rdata``, ``i_axi_rresp``,
+``i_axi_rlast``, ``i_axi_rvalid`` and ``o_axi_rready``. Bursts are INCR with
+``awsize`` and ``arsize`` of 3 (8 bytes), all byte strobes set, and never cross
+a 4 KB boundary.
+
+=====  =====================  =====================================
+ID     Source                 Direction
+=====  =====================  =====================================
+0      Snapshot capture       write
+1      Record ring            write
+2      Acquisition results    write
+3      Snapshot readback      read
+=====  =====================  =====================================
+
+Writes are arbitrated with capture first, then records, then results, at
+burst granularity. Write data follows the order of the accepted addresses.
+Responses of different IDs may return in any order.
+
+Sample input and time base
+--------------------------
+
+Each ADC cycle with ``i_adc_valid`` high delivers one complex sample. The band
+control register sets the width n (1 to 4 bits) and the encoding, and the
+codes occupy bits n-1 to 0 of ``i_adc_i`` and ``i_adc_q``. Each component is
+converted to the canonical value v, an odd integer:
+
+==================  ===============================  ===========================
+Encoding            Raw code r (n bits)              Value v
+==================  ===============================  ===========================
+sign-magnitude      sign s = r[n-1], magnitude m     (1 - 2s)(2m + 1)
+two's complement    x = signed(r)                    2x + 1
+offset binary       x = r - 2^(n-1)                  2x + 1
+==================  ===============================  ===========================
+
+For n = 1 the three encodings give v = +1 for r = 0 (sign-magnitude and
+two's complement) and v = -1 for r = 0 (offset binary). The canonical code
+stored in the ring is c = (v - 1) / 2 as a 4-bit two's complement number, so
+v = 2c + 1 and v ranges over -15 to +15 for 4-bit input.
+
+The band sample index counts the samples that leave the input FIFO on the core
+side. It is 48 bits wide, starts at 0 after a core reset and never jumps back.
+Block b of a band covers samples 256b to 256b + 255. The writer block W of a
+band is the block that contains the next sample to be written into the ring,
+so blocks below W are complete and may be read by lanes. Every stamped command
+below is judged against W at the moment the command is executed.
+
+When the input FIFO is full, the ADC side drops the sample and counts it. The
+count (16 bits, saturating) travels with the next sample that enters the
+FIFO, and the core advances the sample index by exactly that count before the
+sample is written. The band then sets its sticky overrun flag, increments its
+time-base generation, raises ``IRQ_TIMEBASE_Bb`` and stops every running
+channel of the band with status ``INPUT_LOST``. Ring positions of the dropped
+samples keep their old contents, and a channel must not be started on a block
+that contains them. A saturated count leaves the index short, which the
+overrun flag reports.
+
+Registers
+---------
+
+Every register is 32 bits at a 4-byte aligned address. An access to an
+address outside the map, or to a register of a band or channel that the build
+does not have, returns SLVERR, and reads return 0. Fields not named read 0 and
+ignore writes. Reset values are 0 unless given. A write that a unit refuses
+(the write-locked and admission rules below) returns SLVERR, leaves the
+register unchanged, records the refusal in ``REFUSAL`` and raises
+``IRQ_CMD_REFUSED``. Byte strobes other than all ones are treated as a full
+write.
+
+Host window (0x0000)
+~~~~~~~~~~~~~~~~~~~~
+
+==========  ==============  ====  ===========================================================
+Offset      Name            Acc   Fields
+==========  ==============  ====  ===========================================================
+0x0000      ``ID``          RO    0x4A534801
+0x0004      ``BUILD``       RO    [3:0] NUM_BANDS, [7:4] NUM_LANES, [15:8] NUM_CHANNELS
+0x0008      ``IRQ_STATUS``  W1C   One bit per interrupt source (table below)
+0x000C      ``IRQ_ENABLE``  RW    Same bits; ``o_irq`` is the OR of status AND enable
+0x0010      ``REFUSAL``     RO    [3:0] code of the last refused write, [31:16] its address
+0x0014      ``SCRATCH``     RW    Free for software
+==========  ==============  ====  ===========================================================
+
+===  ======================  ===================================================
+Bit  Name                    Set when
+===  ======================  ===================================================
+0    ``CMD_REFUSED``         A command or register write is refused
+1    ``CH_ERROR_STOP``       A channel stops with LOST, OVERRUN or INPUT_LOST
+2    ``TIMEBASE_B0``         Band 0 time-base generation increments
+3    ``TIMEBASE_B1``         Band 1 time-base generation increments
+4    ``REC_DROP``            A record is dropped
+5    ``REC_AXI_ERROR``       The record writer stops on an error response
+6    ``REC_THRESHOLD``       The write pointer advances with fill at or above threshold
+7    ``SYMBOL_OVERFLOW``     The symbol FIFO overflows
+8    ``ACQ_DONE``            A search or capture completes
+9    ``ACQ_ERROR``           A capture or search is aborted
+10   ``CAL_DONE``            A calibration run commits its tables
+11   ``CAL_ABORT``           A calibration run is aborted
+12   ``BIAS_COMMITTED``      A bias table commit takes effect at its TIC
+===  ======================  ===================================================
+
+A status bit that is set in the same cycle as a write of one to it stays set.
+
+Input window (0x0400 + 0x100 x band)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+==========  ================  ====  ===================================================================
+Offset      Name              Acc   Fields
+==========  ================  ====  ===================================================================
+0x00        ``IN_CTRL``       RW    [1:0] width minus one, [3:2] encoding (0 sign-magnitude, 1 two's complement, 2 offset binary); reset width 2 bits, sign-magnitude
+0x08        ``IN_INDEX_LO``   RO    Sample index [31:0]; a read captures [47:32] for ``IN_INDEX_HI``
+0x0C        ``IN_INDEX_HI``   RO    Sample index [47:32] captured by the last ``IN_INDEX_LO`` read
+0x10        ``IN_STATUS``     RW    [0] overrun, sticky, write one to clear; [1] ADC side in reset; [15:8] time-base generation
+0x14        ``IN_DROPPED``    RO    Total dropped samples, saturating at 2^32 - 1
+0x18        ``IN_AGC_WINDOW`` RW    AGC window length in samples, reset 65536, minimum 256
+0x20-0x2C   ``IN_AGC_I0..3``  RO    I counts of the last complete window in magnitude bins 0 to 3
+0x30-0x3C   ``IN_AGC_Q0..3``  RO    Q counts, same bins
+==========  ================  ====  ===================================================================
+
+The AGC bins count the canonical magnitude m = (|v| - 1) / 2 in bins m = 0,
+m = 1, m = 2 to 3 and m = 4 to 7.
+
+NCO window (0x0800 + 0x200 x band)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+==============  ====================  ====  ============================================================
+Offset          Name                  Acc   Fields
+==============  ====================  ====  ============================================================
+0x000           ``NCO_BASE``          RW    Carrier word of slot number 0, cycles per sample x 2^32
+0x004           ``NCO_SPACING``       RW    Carrier word spacing between slot numbers
+0x008           ``NCO_FIRST_SLOT``    RW    [4:0] signed slot number of slot index 0, reset -7
+0x00C           ``NCO_CHIP_RATE``     RW    Code word at zero Doppler, chips per sample x 2^32
+0x010           ``NCO_BIAS_STATUS``   RO    [0] commit pending, [31:8] low bits of the pending commit's TIC number
+0x014           ``NCO_COMMIT``        WO    Commit the staged tables from this TIC number on
+0x040 + 4i      ``NCO_RATIO[i]``      RW    Code-to-carrier ratio of slot index i, unsigned, units 2^-40
+0x080 + 4i      ``NCO_CODE_BIAS[i]``  RW    Staged code bias, [15:0] signed, units 2^-16 chip
+0x0C0 + 4i      ``NCO_CARR_BIAS[i]``  RW    Staged carrier bias, [15:0] signed, units 2^-16 cycle
+0x100 + 4i      ``NCO_CODE_ACT[i]``   RO    Code bias of the newest committed table
+0x140 + 4i      ``NCO_CARR_ACT[i]``   RO    Carrier bias of the newest committed table
+==============  ====================  ====  ============================================================
+
+The slot number of slot index i (0 to 13) is ``NCO_FIRST_SLOT`` + i. Its
+carrier word is ``NCO_BASE`` + slot number x ``NCO_SPACING`` modulo 2^32.
+``NCO_BASE``, ``NCO_SPACING``, ``NCO_FIRST_SLOT`` and ``NCO_CHIP_RATE`` are
+write-locked while any channel of the band is active, and ``NCO_RATIO[i]``
+while any active channel of the band uses slot index i. Staged biases can be
+written at any time except while a commit of the band is pending, when the
+write is refused with WRITE_LOCKED.
+
+Bias commit. A write of T to ``NCO_COMMIT`` makes the staged tables of the
+band the table used by every record of TIC T and later. It is refused with
+COMMIT_LATE when T is below the band's ``TIC_COUNT`` (the writer has already
+written the TIC sample) or the band's TIC is not enabled, and with BUSY while
+the previous commit's TIC T' has not been followed by TIC T' + 1, that is
+until ``TIC_COUNT`` exceeds T' + 1. Every record of one TIC therefore uses one
+table. When ``TIC_COUNT`` passes T, ``IRQ_BIAS_COMMITTED`` is raised and the
+commit is no longer pending.
+
+Scheduler window (0x1000)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Channels are started, stopped and updated by commands. Software writes the
+staging registers, then ``CMD``. The write response of ``CMD`` returns once
+the command has been judged, and ``CMD_RESULT`` then holds the outcome.
+
+==========  ===================  ====  ==========================================================================
+Offset      Name                 Acc   Fields
+==========  ===================  ====  ==========================================================================
+0x00        ``CMD``              WO    [3:0] op (1 start, 2 stop, 3 update), [13:8] channel
+0x04        ``CMD_RESULT``       RO    [3:0] result code, [7:4] op, [13:8] channel, [23:16] generation of the channel after the command
+0x08        ``CMD_CFG``          RW    [0] band, [7:4] slot index, [9:8] profile, [13:12] mode (0 closed loop, 1 open loop, 2 calibration), [31:16] half spacing, units 2^-16 chip
+0x0C        ``CMD_BLOCK_LO``     RW    Start, stop or apply block [31:0]
+0x10        ``CMD_BLOCK_HI``     RW    Block [39:32]
+0x14        ``CMD_DOPPLER``      RW    Carrier Doppler word, signed, cycles per sample x 2^32
+0x18        ``CMD_CODE_CORR``    RW    Code word correction, signed, chips per sample x 2^32
+0x1C        ``CMD_CODE_CHIP``    RW    [8:0] chip index at the start sample, 0 to 510
+0x20        ``CMD_CODE_FRAC``    RW    Chip fraction at the start sample, units 2^-32 chip
+0x24        ``CMD_CARR_FRAC``    RW    Carrier phase at the start sample, units 2^-32 cycle
+0x30        ``ACTIVE_LO``        RO    Active channels [31:0]
+0x34        ``ACTIVE_HI``        RO    Active channels [47:32]
+0x38        ``LOAD_KHZ``         RO    Sum of the sample rates of all admitted channels, kHz
+0x3C        ``MAX_LAG``          RW    Largest lag in blocks seen by the lag guard since last written
+0x40        ``BAND_KHZ0``        RW    Band 0 sample rate, kHz, reset 20000
+0x44        ``BAND_KHZ1``        RW    Band 1 sample rate, kHz, reset 20000
+0x48        ``CORE_KHZ``         RW    Core clock, kHz, reset 333000
+0x4C        ``UPDATE_DELAY``     RW    [3:0] loop update delay in blocks, reset 2
+==========  ===================  ====  ==========================================================================
+
+Result codes (``cmd_result_e``):
+
+====  ====================  =========================================================================
+Code  Name                  Meaning
+====  ====================  =========================================================================
+0     OK                    Accepted
+1     CONFIG_REJECTED       Admission would exceed the lane budget
+2     START_LATE            Start block + 14 < W
+3     STOP_LATE             Stop block < W
+4     BUSY                  Channel active or draining, or a commit or update not yet settled
+5     WRITE_LOCKED          A table in use was written (register writes only)
+6     UPDATE_LATE           Apply block < W
+7     COMMIT_LATE           The named TIC sample is already written (bias commit)
+8     BAD_ARG               Channel, band, slot, mode or chip index out of range, or an update of a closed-loop channel
+9     NOT_ACTIVE            Stop or update of a channel that is not active
+====  ====================  =========================================================================
+
+Checks are made in the order of the table, so a command that fails several
+rules reports the first of them (BAD_ARG before all others). W is the writer
+block of the channel's band.
+
+Admission. Let L be the sum of the band sample rates of all admitted
+channels (a channel is admitted from its accepted start until its stop event
+has left the event chain). A start is refused with CONFIG_REJECTED when
+10 x (L + rate of its band) > 9 x NUM_LANES x ``CORE_KHZ``. A write of
+``BAND_KHZx`` or ``CORE_KHZ`` is refused in the same way when the new value
+would make 10 x L > 9 x NUM_LANES x ``CORE_KHZ``. For example the large build
+at 333000 kHz admits 48 channels at 20 MS/s (10 x 960000 <= 9 x 4 x 333000),
+and the small build admits 14 channels at 21.4 MS/s but not at 21.5 MS/s.
+
+Start. The channel must be idle (BUSY otherwise). It starts at sample 256 x
+start block with the staged code phase, carrier fraction (carrier cycle count
+0), and the words of the NCO chapter computed from ``CMD_DOPPLER`` and
+``CMD_CODE_CORR``. Its generation increments. The start event enters the event
+chain when the command is accepted. A start block in the future is allowed.
+
+Stop. The channel runs every block below the stop block, and its stop event
+carries sample 256 x stop block. A second stop while one is pending replaces
+it if both are accepted.
+
+Update. Only for open-loop and calibration channels. The new words take
+effect at the first sample of the apply block. A pending update whose apply
+block is at or above W is replaced. A pending update whose apply block is below
+W but that has not yet been taken by a lane refuses the new update with BUSY,
+which software avoids by spacing updates more than 16 blocks apart.
+
+Loop window (0x1800)
+~~~~~~~~~~~~~~~~~~~~
+
+The loop profile registers (four profiles at 0x000 + 0x40 x p) and the
+thresholds at 0x100 are defined in the loop processor chapter. Per channel,
+two read-only words sit at 0x200 + 8 x ch: ``LOOP_CH_STATE`` (state, locks,
+C/N0) and ``LOOP_CH_DOPPLER`` (the Doppler word of the last update). A profile
+is write-locked while an active channel uses it.
+
+Measurement window (0x1C00)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+==================  =====================  ====  ===========================================================
+Offset              Name                   Acc   Fields
+==================  =====================  ====  ===========================================================
+0x00                ``MEAS_CTRL``          RW    [0] record writer enable, [1] dump records, [2] status records
+0x04                ``RING_BASE_LO``       RW    Ring base [31:0], 64-byte aligned
+0x08                ``RING_BASE_HI``       RW    Ring base [39:32]
+0x0C                ``RING_SIZE``          RW    Ring size in bytes, multiple of 64, at most 2^24
+0x10                ``RING_WR``            RO    Hardware write offset in bytes
+0x14                ``RING_RD``            RW    Host read offset in bytes
+0x18                ``RING_THRESHOLD``     RW    Fill in bytes that raises ``REC_THRESHOLD``, 0 disables
+0x1C                ``REC_DROPPED``        RO    Records dropped, saturating
+0x20                ``REC_STATUS``         RW    [0] writer stopped on error, write one to clear and resume; [3:2] last BRESP
+0x40 + 0x20 x b     ``TIC_PERIOD``         RW    TIC period of band b in samples, 4352 to 2^32 - 1
+0x44 + 0x20 x b     ``TIC_BASE_LO``        RW    Sample of TIC 0 of band b [31:0]
+0x48 + 0x20 x b     ``TIC_BASE_HI``        RW    Sample of TIC 0 [47:32]
+0x4C + 0x20 x b     ``TIC_COUNT``          RO    Number of TICs the writer has passed
+0x50 + 0x20 x b     ``TIC_CTRL``           RW    [0] enable
+==================  =====================  ====  ===========================================================
+
+``RING_BASE``, ``RING_SIZE`` and the TIC registers of a band are write-locked
+while the writer or that band's TIC is enabled. Enabling a TIC whose base sample
+lies in a block below W is refused with START_LATE.
+
+Meander, acquisition and calibration windows
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The windows at 0x2000 (meander and time mark), 0x2400 (acquisition) and 0x2800
+(calibration) are reserved for those units. Until they are built, accesses to
+them return SLVERR.
+
+Channel window (0x4000 + 0x20 x channel)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+==========  ================  ====  ===========================================================
+Offset      Name              Acc   Fields
+==========  ================  ====  ===========================================================
+0x00        ``CH_STATE``      RO    [1:0] 0 idle, 1 active, 2 draining; [7:4] last stop reason; [15:8] generation
+0x04        ``CH_CFG``        RO    Configuration of the current or last run, layout of ``CMD_CFG``
+0x08        ``CH_BLOCK_LO``   RO    Next block of the channel [31:0]
+0x0C        ``CH_BLOCK_HI``   RO    Next block [39:32]
+==========  ================  ====  ===========================================================
+
+Stop reasons (``stop_reason_e``): 1 host, 2 LOST, 3 OVERRUN, 4 INPUT_LOST,
+5 calibration done, 6 calibration abort.
+
+Records
+-------
+
+Records are sequences of 64-bit words written to the record ring in system
+memory. Word 0 is the header.
+
+==========  =======  ====================================================
+Bits        Field    Meaning
+==========  =======  ====================================================
+[63:56]     type     1 TIC, 2 measurement, 3 dump, 4 string epoch, 5 status
+[55:48]     channel  Channel, 0xFF for a TIC record
+[47:44]     length   Words including the header
+[43:40]     flags    [0] band, [1] coasted in calibration, [2] start (status record)
+[39:32]     tbgen    Time-base generation of the band
+[31:0]      seq      Record sequence number
+==========  =======  ====================================================
+
+The sequence number counts every record formed, whether written or dropped,
+so a gap shows a drop. It starts at 0 after a core reset.
+
+TIC record (type 1, 5 words). Word 1 holds [31:0] the TIC number, [39:32]
+band 0 generation and [47:40] band 1 generation. Words 2 and 3 hold the sample
+indices of band 0 and band 1 in [47:0], captured in the same core cycle. Word
+4 holds the TIC sample in [47:0]. It is formed when the band's writer passes
+the TIC sample.
+
+Measurement record (type 2, 8 words), one per active channel and TIC:
+
+=====  ==========================================================================================
+Word   Contents
+=====  ==========================================================================================
+1      [63:32] TIC number, [31:16] C/N0 (2^-8 dB-Hz), [15:8] channel generation, [7:4] slot index, [3:2] tracking state, [1] phase lock, [0] code lock
+2      Raw carrier phase: [63:32] cycles, [31:0] fraction (2^-32 cycle)
+3      Raw code phase: [63:41] epoch count [22:0], [40:32] chip index, [31:0] fraction (2^-32 chip)
+4      [63:32] carrier word, [31:0] code word in force at the TIC sample
+5      [63:32] TIC number of the bias table used, [31:16] code bias, [15:0] carrier bias
+6      Corrected carrier phase: word 2 minus the carrier bias times 2^16, 64-bit two's complement
+7      Corrected code phase: word 3 minus the code bias times 2^16, in the layout of word 3
+=====  ==========================================================================================
+
+The corrected code phase treats word 3 as the position epoch x 511 + chip +
+fraction. A borrow below chip 0 gives chip 510 of the previous epoch, and a
+carry past chip 510 gives chip 0 of the next.
+
+Dump record (type 3, 8 words), one per epoch when dump records are enabled:
+word 1 holds [63:32] epoch count and [15:8] generation, word 2 the epoch
+sample in [47:0], and words 3 to 7 the E, P, L, N and first-half P pairs with
+I in [63:32] and Q in [31:0], each sign-extended.
+
+Status record (type 5, 2 words), at each start and stop when status records
+are enabled: flag 2 is set for a start, and word 1 holds [63:60] the stop
+reason and [47:0] the sample of the event.
+
+A record is written into the record FIFO whole or not at all. It is dropped
+and counted when the FIFO lacks room for it or the writer is stopped. The
+writer copies records into the ring as 64-bit words at ``RING_BASE`` +
+``RING_WR``, wrapping at ``RING_SIZE``, and advances ``RING_WR`` past a record
+only after every write of that record has a response. A record is written only
+when the ring has room for it with one 8-byte word left free, so ``RING_WR``
+equals ``RING_RD`` only when the ring is empty. A record that does not fit
+waits in the FIFO. Records of one channel appear in sample order, and the
+order across channels is free.
+
+Events inside the chain
+-----------------------
+
+The events between lanes, scheduler and the chain stages are internal but the
+reference model reproduces their contents, so they are defined here. Their
+layout is ``event_t`` in the package.
+
+* Start: written when a start is accepted, with the start sample.
+* Dump: written by the lane when the chip index wraps to 0. The sample is the
+  first sample of the new epoch, the epoch field its count, and the apply block
+  is the block of that sample plus 1 plus ``UPDATE_DELAY``.
+* Latch: written by the lane for the TIC sample of the channel's band, with
+  the NCO state at the start of that sample.
+* Stop: written when the channel reaches its stop block, or at once for an
+  error stop, with the sample 256 x the channel's next block.
+
+Events of one channel enter the chain in sample order. On a tie a dump comes
+before a latch at the same sample.
+
+Resets
+------
+
+A core reset alone resets all core logic, register contents, sample indices,
+time-base generations, channel generations and record sequence numbers. While
+it lasts, the ADC side of each input FIFO drops samples uncounted and the
+calibration generators are held off. The AXI ports present no valid and accept
+no transfer while ``i_rst_n`` is low and in the cycle after.
+
+An ADC reset of band b alone flushes that band's FIFO and turns its generator
+off. The core then stops the band's running channels with INPUT_LOST, aborts
+a calibration of the band, increments the band's time-base generation and
+raises ``IRQ_TIMEBASE_Bb``. The sample index continues without a jump,
+because samples lost during the reset cannot be counted. The ADC side
+accepts no sample while its reset is low and in the cycle after.
+
+Requests that meet
+------------------
+
+* A register write and read pending together on the AXI4-Lite slave are served
+  write first.
+* A command and a lane write-back on the same channel in one cycle: the
+  command is judged on the state before the write-back.
+* A host stop and a LOST stop of one channel: the earlier stop block wins, and
+  on a tie the reason is LOST.
+* A write of one to an interrupt status bit in the cycle it is set leaves it set.
+* Records of different channels reach the ring in a free order.
+* Responses of different AXI IDs may return in any order.
