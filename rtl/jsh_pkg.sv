@@ -1,6 +1,10 @@
 // Jinsha-GNSS shared types, widths, layouts and register map
 package jsh_pkg;
 
+  // The package holds the whole register map for both builds, so no design
+  // reads every parameter.
+  /* verilator lint_off UNUSEDPARAM */
+
   // Build selection
 `ifdef JSH_SMALL
   localparam int NUM_BANDS = 1;
@@ -36,6 +40,7 @@ package jsh_pkg;
   localparam int SAMPLES_PER_WORD = 8;
   localparam int RING_WORDS = RING_SAMPLES / SAMPLES_PER_WORD;
   localparam int LAG_GUARD_BLOCKS = 14;
+  localparam int RING_RD_LATENCY = 2;
 
   localparam int ADC_W = 4;
   localparam int CODE_W = 4;
@@ -89,6 +94,12 @@ package jsh_pkg;
   typedef logic [SLOT_IDX_W-1:0] slot_idx_t;
 
   // Channel state
+  typedef enum logic [1:0] {
+    CH_IDLE = 2'd0,
+    CH_ACTIVE = 2'd1,
+    CH_DRAINING = 2'd2
+  } ch_state_e;
+
   typedef enum logic [1:0] {
     MODE_CLOSED = 2'd0,
     MODE_OPEN = 2'd1,
@@ -196,6 +207,16 @@ package jsh_pkg;
   localparam int PAYLOAD_W = $bits(corr_acc_t);
   localparam int LATCH_PAD_W = PAYLOAD_W - $bits(latch_payload_t);
 
+  // Start event payload, in the low bits of the payload field
+  typedef struct packed {
+    logic [FREQ_W-1:0] doppler;
+    logic [FREQ_W-1:0] code_corr;
+    nco_words_t words;
+    logic [HALF_SPACING_W-1:0] half_spacing;
+  } start_payload_t;
+
+  localparam int START_PAD_W = PAYLOAD_W - $bits(start_payload_t);
+
   typedef struct packed {
     ev_kind_e kind;
     ch_t ch;
@@ -254,6 +275,15 @@ package jsh_pkg;
     logic [FREQ_W-1:0] doppler;
     logic [3:0] coh_ms;
   } loop_ann_t;
+
+  // Symbol-sync switch from the meander unit to the loop processor
+  typedef struct packed {
+    ch_t ch;
+    gen_t gen;
+    logic [EPOCH_W-1:0] epoch;
+    logic [3:0] coh_ms;
+    logic sync;
+  } sym_switch_t;
 
   // Meander and time-mark additions
   typedef struct packed {
@@ -482,6 +512,7 @@ package jsh_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_LOOP_LOST_MS = 16'h0104;
   localparam logic [REG_ADDR_W-1:0] REG_LOOP_PLOCK = 16'h0108;
   localparam logic [REG_ADDR_W-1:0] REG_LOOP_CAL_BAND = 16'h010C;
+  localparam logic [REG_ADDR_W-1:0] REG_LOOP_FLOCK = 16'h0110;
   localparam logic [REG_ADDR_W-1:0] LOOP_CH_STRIDE = 16'h0008;
   localparam logic [REG_ADDR_W-1:0] REG_LOOP_CH0 = 16'h0200;
 
@@ -510,12 +541,17 @@ package jsh_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_CH_BLOCK_HI = 16'h000C;
 
   // Helpers
+  // Only the block bits of the sample index are read
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic block_t block_of(input sidx_t sample);
     return sample[SAMPLE_IDX_W-1:BLOCK_SHIFT];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic signed [4:0] code_value(input code_t code);
     return {code, 1'b1};
   endfunction
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage
