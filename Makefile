@@ -1,0 +1,39 @@
+# Jinsha-GNSS build and check targets
+
+BUILD_DIR ?= build
+TOP := jsh_top
+BUILDS := large small
+
+FLIST_large := rtl/jsh_large.f
+FLIST_small := rtl/jsh_small.f
+DEFINES_large :=
+DEFINES_small := -DJSH_SMALL
+MACRO_MODELS := $(shell cat rtl/sim_macros.f)
+
+include tools/tools.mk
+
+export BUILD_DIR := $(abspath $(BUILD_DIR))
+
+.PHONY: all lint test elab versions $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+all: lint test elab
+
+# Lint: Verilator and slang on each shipped build
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	verilator --lint-only -Wall --top-module $(TOP) $(DEFINES_$*) -f rtl/sim_macros.f -f $(FLIST_$*)
+	slang --quiet -Werror --top $(TOP) $(DEFINES_$*) -f rtl/sim_macros.f -f $(FLIST_$*)
+
+# Tests: every line of dv/tests.list
+test:
+	dv/run_tests
+
+# Elaboration: synthesis reads each build and refuses latches, loops and bad nets
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	$(call synth_lint,$(TOP),$(DEFINES_$*) -f $(FLIST_$*),$(MACRO_MODELS))
+
+versions:
+	@$(TOOL_VERSIONS)
