@@ -1,0 +1,202 @@
+Measurement unit
+================
+
+The measurement unit (``jsh_meas``) sits at the end of the event chain. It
+keeps the TIC sequence of each band, turns latch, dump, start and stop events
+into records, and copies the records into the record ring in system memory
+through the AXI master. It has three parts:
+
+* ``jsh_tic_gen``, one per band, which follows the band's sample index and
+  tells when the writer passes a TIC sample;
+* the record former in ``jsh_meas``, which builds one record at a time;
+* ``jsh_rec_writer``, which holds the record FIFO and writes the ring.
+
+The chain is only held while a record is being built, which takes 12 cycles
+for a measurement record and 7 for a TIC header. Nothing the memory does can hold the chain.
+A stalled or failing memory costs records, never tracking.
+
+TIC sequence
+------------
+
+TIC k of band b lies on sample ``TIC_BASE`` + k x ``TIC_PERIOD``. We keep the
+sample of the next TIC that the writer has not passed and add the period each
+time the band's sample index goes past it, so there is no multiplier. The
+writer has passed TIC k when the sample index (the next sample to be written)
+is above its sample. ``TIC_COUNT`` then counts it, within four core cycles.
+
+Enabling a TIC (writing 1 to ``TIC_CTRL`` while it is off) restarts the count
+at TIC 0. Writing 0 stops it and ``TIC_COUNT`` keeps its value.
+
+The lanes need the TIC of the blocks they still have to run, which lie between
+block W - 16 and W. Because the period is at least 4352 samples (17 blocks),
+at most one TIC falls in that range. ``o_tic_next`` therefore shows the last
+passed TIC while its block is at or above W - 16, and otherwise the next TIC.
+It is registered, so it follows W one cycle late. For example, with a period
+of 4663 and TIC 3 on sample 13989 (block 54), the lanes see TIC 3 until W
+reaches block 71 and TIC 4 (sample 18652, block 72) from then on.
+
+When the writer passes a TIC, both bands' sample indices and time-base
+generations are taken in that same cycle and parked in the band's TIC slot
+until the former builds the TIC header record. The index of the TIC's own band
+in the header is therefore above the TIC sample by at most a few samples (at
+most 8 in the unit test at one sample every three core cycles). A jump of the
+index after an overrun can pass several TICs at once. They are then taken one
+by one, every third cycle, and their headers hold the indices of the cycle in
+which each was taken.
+
+Record former
+-------------
+
+The former takes a parked TIC header first (band 0 before band 1), and
+otherwise the event offered by the chain. An event that makes no record (a
+dump with dump records off, a start or stop with status records off, anything
+while the writer is disabled) is taken in one cycle and the chain goes on.
+
+========  ==========================================  ================================
+Event     Record                                      Condition
+========  ==========================================  ================================
+latch     measurement record (type 2, 8 words)        writer enabled
+dump      dump record (type 3, 8 words)               ``MEAS_CTRL`` bit 1
+start     status record (type 5, 2 words), flag 2     ``MEAS_CTRL`` bit 2
+stop      status record (type 5, 2 words)             ``MEAS_CTRL`` bit 2
+TIC pass  TIC header (type 1, 5 words)                writer enabled
+========  ==========================================  ================================
+
+Every stop event also raises ``o_released_valid`` with its channel one cycle
+after it is taken, whether or not it makes a record. The scheduler frees the
+channel for a new start on that pulse.
+
+For a latch the former sends the band, slot and TIC number on ``o_bias_req``
+and takes ``i_bias_rsp`` one cycle later. The corrected phases follow the
+rules of the interface chapter. The carrier bias is subtracted as a 64-bit
+number, and the code bias is subtracted from the chip fraction with at most
+one borrow or carry into the chip index, which wraps through chip 510 into the
+epoch count. For example, chip 0 with fraction 0x00001000 and a code bias of
++1 (0x00010000 in fraction units) gives chip 510, fraction 0xFFFF1000 and the
+epoch one lower, modulo 2^23.
+
+A few details that the interface chapter leaves open:
+
+* The latch payload (``latch_payload_t``) sits in the low bits of the event
+  payload, and the dump payload is ``corr_acc_t`` as a whole.
+* Flag 1 (coasted) is copied from the loop processor's annotation for
+  measurement and dump records only. Status and TIC records carry 0.
+* The header's tbgen is the band's time-base generation when the record is
+  built. For a TIC header it is the generation of the TIC's band.
+* Word 1 of a status record for a start holds reason 0.
+* Records of type 4 (string epoch) are not built yet.
+
+Before the first word is pushed the former decides, in one cycle, whether the
+record is kept. It is kept when the writer is running and the FIFO has room for
+all its words. Otherwise it is dropped, ``REC_DROPPED`` counts it and
+``IRQ_REC_DROP`` is raised. The sequence number advances for every record
+that reaches this decision, kept or dropped.
+
+Record FIFO and ring writer
+---------------------------
+
+The record FIFO holds 512 words, enough for a TIC burst of every channel of
+the large build (48 measurement records and a header, 389 words) with the
+memory stalled. A second queue holds the length of every record in the FIFO.
+
+The writer admits one record at a time when the ring has room for it with one
+word left free. Admitted words are sent in INCR bursts of up to 16 beats. A
+burst ends at the next 4 KB boundary and at the ring end, so a record can be
+split over two bursts, and one burst can carry several records when they have
+queued up. ``RING_WR`` moves past a record only when every burst holding any
+of its words has an OKAY response.
+
+An error response (SLVERR or DECERR) stops the writer. ``REC_STATUS`` bit 0
+is set with the response in bits 3:2, and ``IRQ_REC_AXI_ERROR`` is raised. The
+writer finishes the bursts already issued, as AXI requires, and then discards
+every record it still holds. These are the records admitted but not yet past
+``RING_WR``, the records still in the FIFO and any record that arrives while
+the writer is stopped. Each one counts as dropped. ``RING_WR`` stays at the
+end of the last record that was fully acknowledged before the error.
+
+A write of 1 to ``REC_STATUS`` bit 0 asks the writer to resume. It resumes once
+it has emptied itself, a few cycles later, and bit 0 reads 1 until then. It
+writes the next record at ``RING_WR``, over whatever the failed bursts left.
+
+The threshold interrupt is checked two cycles after each move of ``RING_WR``:
+``IRQ_REC_THRESHOLD`` is raised when the fill (``RING_WR`` - ``RING_RD``
+modulo the ring size) is at or above ``RING_THRESHOLD`` and the threshold is
+not 0.
+
+Registers
+---------
+
+The window is at 0x1C00. Offsets, fields and lock rules are those of the
+interface chapter. Write checks are made in this order, and a refused write
+answers with the result code in ``rdata[3:0]``.
+
+==================  ===============  ============================================================
+Register            Result           Rule
+==================  ===============  ============================================================
+``RING_SIZE``       BAD_ARG          Value above 2^24
+``RING_BASE_LO``    WRITE_LOCKED     Writer enabled, or still holding records or bursts
+``RING_BASE_HI``    WRITE_LOCKED     Same as ``RING_BASE_LO``
+``RING_SIZE``       WRITE_LOCKED     Same as ``RING_BASE_LO``
+``RING_RD``         BAD_ARG          Offset at or above the ring size
+``TIC_PERIOD``      BAD_ARG          Below 4352
+``TIC_PERIOD``      WRITE_LOCKED     That band's TIC is enabled
+``TIC_BASE_LO``     WRITE_LOCKED     That band's TIC is enabled
+``TIC_BASE_HI``     WRITE_LOCKED     That band's TIC is enabled
+``TIC_CTRL``        BAD_ARG          Enable with ``TIC_PERIOD`` below 4352 (never written)
+``TIC_CTRL``        START_LATE       Enable with the base sample in a block below W
+==================  ===============  ============================================================
+
+A write of ``RING_SIZE`` also sets ``RING_WR`` and ``RING_RD`` to 0. The low
+bits of ``RING_BASE_LO`` (5:0), ``RING_SIZE`` (5:0) and ``RING_RD`` (2:0)
+read 0. Registers of band 1 on the small build and unmapped offsets answer
+with an error.
+
+Ports
+-----
+
+=======================  ====  ======================================================
+Port                     Dir   Meaning
+=======================  ====  ======================================================
+``i_reg_req``            in    Measurement window of the register bus
+``o_reg_rsp``            out   Response, one cycle after the request is first seen
+``i_cev_valid``          in    Event from the end of the chain
+``i_cev``                in    The event (``chain_event_t``)
+``o_cev_ready``          out   Low only while a record is being built
+``o_released_valid``     out   A stop event has left the chain
+``o_released_ch``        out   Its channel
+``i_sample_index[b]``    in    Next sample to be written by band b
+``i_timebase_gen[b]``    in    Time-base generation of band b
+``o_tic_next[b]``        out   TIC of band b at or after block W - 16
+``o_tic_count[b]``       out   ``TIC_COUNT`` of band b
+``o_tic_enabled[b]``     out   ``TIC_CTRL`` bit 0 of band b
+``o_bias_req``           out   Bias lookup
+``i_bias_rsp``           in    Its answer, one cycle later
+``o_aw_valid``           out   Record burst address to the AXI master (ID 1)
+``o_aw``                 out   Its address and length
+``o_w_*``                out   Record write data
+``i_aw_ready``           in    Address taken
+``i_w_ready``            in    Data beat taken
+``i_b_valid``            in    Write response of ID 1, always accepted
+``i_b_resp``             in    Its BRESP
+``o_irq_rec_drop``       out   Pulse: a record was dropped
+``o_irq_rec_axi_error``  out   Pulse: the writer stopped on an error response
+``o_irq_rec_threshold``  out   Pulse: ``RING_WR`` moved with the fill at the threshold
+=======================  ====  ======================================================
+
+Verification
+------------
+
+The unit testbench (``dv/unit/meas``, run by ``make test`` as ``meas`` and
+``meas_small``) drives random chain events, two sample indices, a bias table
+stand-in and a memory slave with random ready and response delay, and reads
+the ring as software would. Every record read is compared word for word with
+a model written from the interface chapter. It runs through normal traffic on
+a 3264-byte ring that is not 4 KB aligned (so bursts wrap and split), a TIC
+burst of every channel with the memory stalled (no drop), an 8000-cycle
+address stall under heavy traffic, a full ring, an error response with
+recovery, a jump of the sample index over three TICs and a threshold hit
+exactly. At the end the records missing from the ring, the gaps in the
+sequence numbers and ``REC_DROPPED`` must all agree. It also checks
+``TIC_COUNT`` and ``o_tic_next`` every cycle and the release pulses. On seed 1
+the chain was held for at most 18 cycles (limit 40 in the testbench and in an
+assertion).

@@ -1,0 +1,1027 @@
+// Measurement unit: records against a model of the record layouts, TICs,
+// drops, the ring writer under stalls and errors, wrap and 4 KB splits
+module tb_meas;
+  import jsh_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 1500000;
+  localparam int SAMPLE_CYCLES = 3;
+  localparam int CHAIN_WAIT_LIMIT = 40;
+  localparam int TIC_INDEX_SLACK = 8;
+  localparam logic [AXI_ADDR_W-1:0] RING_BASE = 40'h12_3456_7FC0;
+  localparam int RING_BYTES = 3072 + 192;
+  localparam logic [31:0] TIC_PERIOD = 32'd4352 + 32'd311;
+  localparam int PTR_W_TB = 22;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  reg_req_t reg_req = '0;
+  reg_rsp_t reg_rsp;
+  logic cev_valid = 1'b0;
+  chain_event_t cev = '0;
+  logic cev_ready;
+  logic released_valid;
+  ch_t released_ch;
+  sidx_t [NUM_BANDS-1:0] sample_index = '0;
+  logic [NUM_BANDS-1:0][GEN_W-1:0] timebase_gen = '0;
+  tic_next_t [NUM_BANDS-1:0] tic_next;
+  logic [NUM_BANDS-1:0][TIC_NUM_W-1:0] tic_count;
+  logic [NUM_BANDS-1:0] tic_enabled;
+  bias_req_t bias_req;
+  bias_rsp_t bias_rsp = '0;
+  logic aw_valid;
+  axi_req_t aw;
+  logic aw_ready = 1'b0;
+  logic w_valid;
+  logic [AXI_DATA_W-1:0] w_data;
+  logic w_last;
+  logic w_ready = 1'b0;
+  logic b_valid = 1'b0;
+  logic [1:0] b_resp = '0;
+  logic irq_drop;
+  logic irq_axi_error;
+  logic irq_threshold;
+
+  jsh_meas dut (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_reg_req          (reg_req),
+      .o_reg_rsp          (reg_rsp),
+      .i_cev_valid        (cev_valid),
+      .i_cev              (cev),
+      .o_cev_ready        (cev_ready),
+      .o_released_valid   (released_valid),
+      .o_released_ch      (released_ch),
+      .i_sample_index     (sample_index),
+      .i_timebase_gen     (timebase_gen),
+      .o_tic_next         (tic_next),
+      .o_tic_count        (tic_count),
+      .o_tic_enabled      (tic_enabled),
+      .o_bias_req         (bias_req),
+      .i_bias_rsp         (bias_rsp),
+      .o_aw_valid         (aw_valid),
+      .o_aw               (aw),
+      .i_aw_ready         (aw_ready),
+      .o_w_valid          (w_valid),
+      .o_w_data           (w_data),
+      .o_w_last           (w_last),
+      .i_w_ready          (w_ready),
+      .i_b_valid          (b_valid),
+      .i_b_resp           (b_resp),
+      .o_irq_rec_drop     (irq_drop),
+      .o_irq_rec_axi_error(irq_axi_error),
+      .o_irq_rec_threshold(irq_threshold)
+  );
+
+  int errors = 0;
+  int cycle = 0;
+
+  function automatic void fail(input string message);
+    errors++;
+    $display("ERROR @%0d: %s", cycle, message);
+    if (errors >= 20) begin
+      $display("FAIL: stopped after %0d errors", errors);
+      $fatal(1, "meas");
+    end
+  endfunction
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Cycle watchdog
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("FAIL: watchdog after %0d cycles", WATCHDOG_CYCLES);
+    $fatal(1, "watchdog");
+  end
+
+  // Register bus
+  task automatic reg_access(input logic write, input logic [REG_ADDR_W-1:0] offset,
+                            input logic [31:0] wdata, output logic [31:0] rdata, output logic error,
+                            output logic refused);
+    @(negedge clk);
+    reg_req.valid = 1'b1;
+    reg_req.write = write;
+    reg_req.addr  = WIN_MEAS + offset;
+    reg_req.wdata = wdata;
+    do @(posedge clk); while (!reg_rsp.valid);
+    rdata   = reg_rsp.rdata;
+    error   = reg_rsp.error;
+    refused = reg_rsp.refused;
+    @(negedge clk);
+    reg_req = '0;
+  endtask
+
+  task automatic reg_write(input logic [REG_ADDR_W-1:0] offset, input logic [31:0] wdata);
+    logic [31:0] rdata;
+    logic error;
+    logic refused;
+    reg_access(1'b1, offset, wdata, rdata, error, refused);
+    if (error || refused)
+      fail(
+          $sformatf(
+          "write %h = %h: error %0b refused %0b code %0d", offset, wdata, error, refused, rdata[3:0]
+          ));
+  endtask
+
+  task automatic reg_write_refused(input logic [REG_ADDR_W-1:0] offset, input logic [31:0] wdata,
+                                   input cmd_result_e code);
+    logic [31:0] rdata;
+    logic error;
+    logic refused;
+    reg_access(1'b1, offset, wdata, rdata, error, refused);
+    if (!refused || error || rdata[3:0] != code) begin
+      fail($sformatf(
+           "write %h = %h: refused %0b code %0d, expected code %0d",
+           offset,
+           wdata,
+           refused,
+           rdata[3:0],
+           code
+           ));
+    end
+  endtask
+
+  task automatic reg_read(input logic [REG_ADDR_W-1:0] offset, output logic [31:0] rdata);
+    logic error;
+    logic refused;
+    reg_access(1'b0, offset, '0, rdata, error, refused);
+    if (error) fail($sformatf("read %h: error", offset));
+  endtask
+
+  // Time base: one sample every few cycles per band, jumps on request
+  int jump_request[NUM_BANDS];
+  longint index_history_low[longint];
+  longint index_history_high[longint];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int band = 0; band < NUM_BANDS; band++) begin
+        if (jump_request[band] != 0) begin
+          sample_index[band] <= sample_index[band] + SAMPLE_IDX_W'(jump_request[band]);
+          jump_request[band] = 0;
+        end else if (cycle % (SAMPLE_CYCLES + band) == 0) begin
+          sample_index[band] <= sample_index[band] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Pairs of band indices seen in one cycle, for the TIC header check
+  always @(negedge clk) begin
+    longint index0;
+    longint index1;
+    index0 = longint'(sample_index[0]);
+    index1 = (NUM_BANDS > 1) ? longint'(sample_index[NUM_BANDS-1]) : 0;
+    if (!index_history_low.exists(index0)) begin
+      index_history_low[index0] = index1;
+    end
+    index_history_high[index0] = index1;
+  end
+
+  // Bias table stand-in: answers the request of the previous cycle
+  function automatic bias_rsp_t bias_of(input bias_req_t request);
+    bias_rsp_t answer;
+    logic [31:0] hash;
+    hash = (32'(request.tic) * 32'h9E37_79B1) ^ (32'(request.slot) << 20) ^ (32'(request.band) << 28);
+    answer.code_bias = BIAS_W'(hash[15:0]);
+    answer.carr_bias = BIAS_W'(hash[31:16]);
+    if (request.tic % 5 == 0) answer.code_bias = 16'sh8000;
+    if (request.tic % 5 == 1) answer.code_bias = 16'sh7FFF;
+    if (request.tic % 7 == 0) answer.carr_bias = 16'sh8000;
+    answer.table_tic = request.tic - (request.tic % 3);
+    return answer;
+  endfunction
+
+  always @(posedge clk) bias_rsp <= bias_of(bias_req);
+
+  // Record model
+  typedef logic [REC_W-1:0] record_t[$];
+
+  logic [2:0] model_ctrl = '0;
+
+  function automatic logic [REC_W-1:0] header_of(input logic [7:0] rtype, input logic [7:0] ch,
+                                                 input int len, input logic [3:0] flags,
+                                                 input logic [7:0] tbgen);
+    return {rtype, ch, 4'(len), flags, tbgen, 32'd0};
+  endfunction
+
+  function automatic logic [REC_W-1:0] pair(input logic [ACC_W-1:0] i_part,
+                                            input logic [ACC_W-1:0] q_part);
+    return {32'($signed(i_part)), 32'($signed(q_part))};
+  endfunction
+
+  // Position epoch x 511 + chip + fraction, in units of 2^-32 chip, with the
+  // epoch taken modulo 2^23 as the record holds it
+  function automatic logic [63:0] corrected_code(input logic [31:0] epoch, input logic [8:0] chip,
+                                                 input logic [31:0] frac,
+                                                 input logic signed [15:0] bias);
+    localparam logic signed [127:0] EPOCH_UNITS = 128'sd511 << 32;
+    localparam logic signed [127:0] WRAP = EPOCH_UNITS << 23;
+    logic signed [127:0] position;
+    logic signed [127:0] remainder;
+    logic [22:0] epoch_out;
+    position = $signed({105'd0, epoch[22:0]}) * EPOCH_UNITS + ($signed({119'd0, chip}) <<< 32) +
+        $signed({96'd0, frac});
+    position = position - ($signed(128'(bias)) <<< 16);
+    if (position < 0) position = position + WRAP;
+    if (position >= WRAP) position = position - WRAP;
+    epoch_out = 23'(position / EPOCH_UNITS);
+    remainder = position % EPOCH_UNITS;
+    return {epoch_out, 9'(remainder >>> 32), 32'(remainder)};
+  endfunction
+
+  function automatic void record_of_event(input chain_event_t event_in, output record_t record);
+    latch_payload_t latch;
+    corr_acc_t acc;
+    bias_req_t request;
+    bias_rsp_t bias;
+    logic [3:0] flags;
+    logic [7:0] tbgen;
+    record = {};
+    if (!model_ctrl[0]) return;
+    latch = latch_payload_t'(event_in.ev.payload[$bits(latch_payload_t)-1:0]);
+    acc = corr_acc_t'(event_in.ev.payload);
+    tbgen = timebase_gen[(NUM_BANDS>1)?int'(event_in.ev.band) : 0];
+    flags = '0;
+    flags[REC_FLAG_BAND] = event_in.ev.band;
+    case (event_in.ev.kind)
+      EV_LATCH: begin
+        request.band = event_in.ev.band;
+        request.slot = event_in.ev.slot;
+        request.tic = latch.tic;
+        bias = bias_of(request);
+        flags[REC_FLAG_COASTED] = event_in.loop.coasted;
+        record.push_back(header_of(REC_MEAS, 8'(event_in.ev.ch), 8, flags, tbgen));
+        record.push_back({
+                         latch.tic,
+                         event_in.loop.cn0,
+                         event_in.ev.gen,
+                         event_in.ev.slot,
+                         event_in.loop.state,
+                         event_in.loop.phase_lock,
+                         event_in.loop.code_lock
+                         });
+        record.push_back({latch.carr_cycles, latch.carr_frac});
+        record.push_back({latch.epoch[22:0], latch.chip, latch.code_frac});
+        record.push_back({latch.words.carr_word, latch.words.code_word});
+        record.push_back({bias.table_tic, bias.code_bias, bias.carr_bias});
+        record.push_back({latch.carr_cycles, latch.carr_frac} - (64'($signed(bias.carr_bias
+                         )) << 16));
+        record.push_back(corrected_code(latch.epoch, latch.chip, latch.code_frac, bias.code_bias));
+      end
+      EV_DUMP: begin
+        if (!model_ctrl[1]) return;
+        flags[REC_FLAG_COASTED] = event_in.loop.coasted;
+        record.push_back(header_of(REC_DUMP, 8'(event_in.ev.ch), 8, flags, tbgen));
+        record.push_back({event_in.ev.epoch, 16'd0, event_in.ev.gen, 8'd0});
+        record.push_back({16'd0, event_in.ev.sample});
+        record.push_back(pair(acc.e_i, acc.e_q));
+        record.push_back(pair(acc.p_i, acc.p_q));
+        record.push_back(pair(acc.l_i, acc.l_q));
+        record.push_back(pair(acc.n_i, acc.n_q));
+        record.push_back(pair(acc.h_i, acc.h_q));
+      end
+      default: begin
+        if (!model_ctrl[2]) return;
+        flags[REC_FLAG_START] = (event_in.ev.kind == EV_START);
+        record.push_back(header_of(REC_STATUS, 8'(event_in.ev.ch), 2, flags, tbgen));
+        record.push_back({event_in.ev.reason, 12'd0, event_in.ev.sample});
+      end
+    endcase
+  endfunction
+
+  // Expected streams: event records in chain order, TIC records per band
+  record_t expected_events[$];
+  typedef struct {
+    logic [TIC_NUM_W-1:0] num;
+    sidx_t sample;
+    logic [MAX_BANDS-1:0][GEN_W-1:0] gens;
+    bit jumped;
+  } tic_t;
+  tic_t expected_tics[NUM_BANDS][$];
+
+  // TIC model
+  bit model_tic_enable[NUM_BANDS];
+  longint model_tic_base[NUM_BANDS];
+  longint model_tic_num[NUM_BANDS];
+  bit tic_jump_window[NUM_BANDS];
+  bit tic_check[NUM_BANDS];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int band = 0; band < NUM_BANDS; band++) begin
+        while (model_tic_enable[band]
+               && longint'(sample_index[band]) > model_tic_base[band] + model_tic_num[band] * longint'(TIC_PERIOD)) begin
+          tic_t tic;
+          tic.num = TIC_NUM_W'(model_tic_num[band]);
+          tic.sample = SAMPLE_IDX_W'(model_tic_base[band] + model_tic_num[band] * longint'(TIC_PERIOD));
+          tic.gens = '0;
+          for (int other = 0; other < NUM_BANDS; other++) tic.gens[other] = timebase_gen[other];
+          tic.jumped = tic_jump_window[band];
+          if (model_ctrl[0]) expected_tics[band].push_back(tic);
+          model_tic_num[band]++;
+        end
+      end
+    end
+  end
+
+  // TIC outputs: the count follows the writer within a few cycles, and the
+  // lane view is a TIC of the sequence at or after block W - 16
+  int tic_lag[NUM_BANDS];
+  sidx_t index_before[NUM_BANDS];
+
+  always @(posedge clk) begin
+    for (int band = 0; band < NUM_BANDS; band++) index_before[band] <= sample_index[band];
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int band = 0; band < NUM_BANDS; band++) begin
+        if (tic_check[band]) begin
+          if (!tic_enabled[band]) fail("TIC not enabled");
+          if (longint'(tic_count[band]) == model_tic_num[band] || tic_jump_window[band]) begin
+            tic_lag[band] = 0;
+          end else begin
+            tic_lag[band]++;
+            if (tic_lag[band] > 4)
+              fail($sformatf(
+                   "band %0d TIC_COUNT %0d behind %0d", band, tic_count[band], model_tic_num[band]
+                   ));
+          end
+          if (tic_next[band].valid) begin
+            longint expected_sample;
+            longint first_block;
+            longint expected_num;
+            expected_sample = model_tic_base[band] + longint'(tic_next[band].num) * longint'(TIC_PERIOD);
+            if (longint'(tic_next[band].sample) != expected_sample)
+              fail("tic_next sample off the sequence");
+
+            // First TIC at or after block W - 16, W as the output register saw it
+            first_block = (longint'(index_before[band]) >>> BLOCK_SHIFT) - 16;
+            if (first_block * 256 <= model_tic_base[band]) begin
+              expected_num = 0;
+            end else begin
+              expected_num = (first_block * 256 - model_tic_base[band] + longint'(TIC_PERIOD) - 1) / longint'(TIC_PERIOD);
+              if (((model_tic_base[band] + (expected_num - 1) * longint'(TIC_PERIOD)) >>> BLOCK_SHIFT) >= first_block) begin
+                expected_num--;
+              end
+            end
+            if (!tic_jump_window[band] && longint'(tic_next[band].num) != expected_num) begin
+              fail($sformatf(
+                   "band %0d tic_next %0d, expected TIC %0d", band, tic_next[band].num, expected_num
+                   ));
+            end
+          end else begin
+            fail("tic_next not valid while the TIC is enabled");
+          end
+        end
+      end
+    end
+  end
+
+  // Chain driver
+  int event_gap = 20;
+  bit events_on = 1'b0;
+  int events_sent = 0;
+  int chain_wait = 0;
+  int chain_wait_max = 0;
+  bit channel_active[NUM_CHANNELS];
+  logic [GEN_W-1:0] channel_gen[NUM_CHANNELS];
+  logic [BAND_W-1:0] channel_band[NUM_CHANNELS];
+  slot_idx_t channel_slot[NUM_CHANNELS];
+  ch_t release_expected[$];
+  int forced_kind = -1;
+  int send_count = 0;
+  int forced_channel = -1;
+  logic [TIC_NUM_W-1:0] latch_tic = 32'd100;
+
+  function automatic chain_event_t random_event();
+    chain_event_t event_out;
+    latch_payload_t latch;
+    corr_acc_t acc;
+    int ch;
+    int pick;
+    event_out = '0;
+    ch = (forced_channel >= 0) ? forced_channel : $urandom_range(0, NUM_CHANNELS - 1);
+    pick = $urandom_range(0, 99);
+    if (!channel_active[ch]) begin
+      event_out.ev.kind  = EV_START;
+      channel_active[ch] = 1'b1;
+      channel_gen[ch]++;
+      channel_band[ch] = BAND_W'($urandom_range(0, NUM_BANDS - 1));
+      channel_slot[ch] = SLOT_IDX_W'($urandom_range(0, NUM_SLOTS - 1));
+    end else if (forced_kind >= 0) begin
+      event_out.ev.kind = ev_kind_e'(forced_kind);
+    end else if (pick < 4) begin
+      event_out.ev.kind = EV_STOP;
+    end else if (pick < 50) begin
+      event_out.ev.kind = EV_DUMP;
+    end else begin
+      event_out.ev.kind = EV_LATCH;
+    end
+    if (event_out.ev.kind == EV_STOP) begin
+      channel_active[ch]  = 1'b0;
+      event_out.ev.reason = stop_reason_e'($urandom_range(1, 6));
+    end
+    event_out.ev.ch = ch_t'(ch);
+    event_out.ev.gen = channel_gen[ch];
+    event_out.ev.band = channel_band[ch];
+    event_out.ev.slot = channel_slot[ch];
+    event_out.ev.mode = ch_mode_e'($urandom_range(0, 2));
+    event_out.ev.profile = PROFILE_W'($urandom);
+    event_out.ev.sample = {16'($urandom), 32'($urandom)};
+    event_out.ev.epoch = $urandom;
+    event_out.ev.apply_block = {8'($urandom), 32'($urandom)};
+    if (event_out.ev.kind == EV_LATCH) begin
+      latch = '0;
+      latch.carr_cycles = $urandom;
+      latch.carr_frac = $urandom;
+      latch.epoch = ($urandom_range(0, 3) == 0) ? 32'($urandom_range(0, 1)) : $urandom;
+      case ($urandom_range(
+          0, 3
+      ))
+        0: latch.chip = 9'd0;
+        1: latch.chip = 9'd510;
+        default: latch.chip = 9'($urandom_range(0, 510));
+      endcase
+      case ($urandom_range(
+          0, 3
+      ))
+        0: latch.code_frac = 32'($urandom_range(0, 'h1_0000));
+        1: latch.code_frac = 32'hFFFF_FFFF - 32'($urandom_range(0, 'h1_0000));
+        default: latch.code_frac = $urandom;
+      endcase
+      latch.words.carr_word = $urandom;
+      latch.words.code_word = $urandom;
+      latch_tic = latch_tic + 32'($urandom_range(0, 1));
+      latch.tic = latch_tic;
+      event_out.ev.payload = PAYLOAD_W'(latch);
+    end else if (event_out.ev.kind == EV_DUMP) begin
+      acc.e_i = ACC_W'($urandom);
+      acc.e_q = ACC_W'($urandom);
+      acc.p_i = ACC_W'($urandom);
+      acc.p_q = ACC_W'($urandom);
+      acc.l_i = ACC_W'($urandom);
+      acc.l_q = ACC_W'($urandom);
+      acc.n_i = ACC_W'($urandom);
+      acc.n_q = ACC_W'($urandom);
+      acc.h_i = ACC_W'($urandom);
+      acc.h_q = ACC_W'($urandom);
+      event_out.ev.payload = acc;
+    end
+    event_out.loop.state = trk_state_e'($urandom);
+    event_out.loop.phase_lock = 1'($urandom);
+    event_out.loop.freq_lock = 1'($urandom);
+    event_out.loop.code_lock = 1'($urandom);
+    event_out.loop.coasted = 1'($urandom);
+    event_out.loop.cn0 = 16'($urandom);
+    event_out.loop.doppler = $urandom;
+    event_out.loop.coh_ms = 4'($urandom);
+    event_out.mtm = '0;
+    event_out.mtm.string_epoch_count = $urandom;
+    return event_out;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cev_valid <= 1'b0;
+      chain_wait = 0;
+    end else begin
+      if (cev_valid && cev_ready) begin
+        record_t record;
+        record_of_event(cev, record);
+        if (record.size() > 0) expected_events.push_back(record);
+        if (cev.ev.kind == EV_STOP) release_expected.push_back(cev.ev.ch);
+        events_sent++;
+      end
+      if (cev_valid && !cev_ready) begin
+        chain_wait++;
+        if (chain_wait > chain_wait_max) chain_wait_max = chain_wait;
+      end else begin
+        chain_wait = 0;
+      end
+      if (!cev_valid || cev_ready) begin
+        if ((events_on && $urandom_range(0, event_gap) == 0) || send_count > 0) begin
+          if (send_count > 0) send_count--;
+          cev_valid <= 1'b1;
+          cev <= random_event();
+        end else begin
+          cev_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Release pulses, one per stop, in order
+  always @(posedge clk) begin
+    if (rst_n && released_valid) begin
+      if (release_expected.size() == 0) begin
+        fail("release without a stop");
+      end else begin
+        ch_t ch;
+        ch = release_expected.pop_front();
+        if (released_ch != ch)
+          fail($sformatf("release of channel %0d, expected %0d", released_ch, ch));
+      end
+    end
+  end
+
+  // Memory slave: random ready, in-order responses, stalls and errors on request
+  typedef struct {
+    logic [AXI_ADDR_W-1:0] addr;
+    int beats;
+  } burst_t;
+
+  logic [AXI_DATA_W-1:0] memory[logic [AXI_ADDR_W-1:0]];
+  burst_t slave_bursts[$];
+  int slave_beat = 0;
+  int response_delay[$];
+  int ready_bias = 70;
+  bit stall_aw = 1'b0;
+  int error_countdown = -1;
+  int bursts_total = 0;
+  int bursts_split = 0;
+  int burst_beats_max = 0;
+  int multi_record_bursts = 0;
+  longint ring_size_now = RING_BYTES;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_ready <= 1'b0;
+      w_ready  <= 1'b0;
+      b_valid  <= 1'b0;
+      slave_bursts.delete();
+      response_delay.delete();
+      slave_beat = 0;
+    end else begin
+      if (aw_valid && aw_ready) begin
+        burst_t burst;
+        longint offset;
+        burst.addr  = aw.addr;
+        burst.beats = int'(aw.len) + 1;
+        slave_bursts.push_back(burst);
+        bursts_total++;
+        if (burst.beats > burst_beats_max) burst_beats_max = burst.beats;
+        offset = longint'(aw.addr) - longint'(RING_BASE);
+        if (int'(aw.addr[11:0]) + burst.beats * 8 > 4096) fail("record burst crosses 4 KB");
+        if (int'(aw.addr[11:0]) + burst.beats * 8 == 4096) bursts_split++;
+        if (burst.beats > 16) fail("record burst longer than 16 beats");
+        if (offset < 0 || offset + burst.beats * 8 > ring_size_now)
+          fail($sformatf("burst at %h outside the ring", aw.addr));
+      end
+      if (w_valid && w_ready) begin
+        if (slave_bursts.size() == 0) begin
+          fail("write data before its address");
+        end else begin
+          memory[slave_bursts[0].addr+AXI_ADDR_W'(slave_beat*8)] = w_data;
+          if (w_last != (slave_beat == slave_bursts[0].beats - 1)) fail("wlast");
+          if (w_last) begin
+            void'(slave_bursts.pop_front());
+            response_delay.push_back($urandom_range(0, 12));
+            slave_beat = 0;
+          end else begin
+            slave_beat++;
+          end
+        end
+      end
+      aw_ready <= !stall_aw && ($urandom_range(0, 99) < ready_bias);
+      w_ready  <= ($urandom_range(0, 99) < ready_bias);
+
+      if (b_valid) begin
+        b_valid <= 1'b0;
+      end else if (response_delay.size() > 0) begin
+        if (response_delay[0] > 0) begin
+          response_delay[0]--;
+        end else begin
+          void'(response_delay.pop_front());
+          b_valid <= 1'b1;
+          b_resp  <= 2'b00;
+          if (error_countdown == 0) b_resp <= 2'b10;
+          if (error_countdown >= 0) error_countdown--;
+        end
+      end
+    end
+  end
+
+  // Threshold pulses, checked against the write pointer as it moves
+  int threshold_now = 0;
+  logic [PTR_W_TB-1:0] ring_rd_now = '0;
+  bit threshold_expected[$];
+  int threshold_pulses = 0;
+  logic [PTR_W_TB-1:0] last_wr = '0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      threshold_expected.delete();
+      last_wr = '0;
+    end else begin
+      if (dut.ring_wr != last_wr) begin
+        longint fill;
+        fill = longint'(dut.ring_wr) - longint'(ring_rd_now);
+        if (fill < 0) fill += ring_size_now / 8;
+        threshold_expected.push_back(threshold_now != 0 && fill * 8 >= threshold_now);
+        last_wr = dut.ring_wr;
+      end
+      if (irq_threshold) threshold_pulses++;
+    end
+  end
+
+  // Host reader
+  int records_read = 0;
+  int records_skipped = 0;
+  longint last_seq = -1;
+  int seq_gaps = 0;
+  int count_by_type[8];
+  logic [31:0] host_rd = '0;
+
+  function automatic void check_tic_record(input record_t record);
+    int band;
+    tic_t tic;
+    longint own;
+    longint index0;
+    longint index1;
+    band = int'(record[0][40]);
+    if (band >= NUM_BANDS) begin
+      fail("TIC record of a missing band");
+      return;
+    end
+    forever begin
+      if (expected_tics[band].size() == 0) begin
+        fail($sformatf("TIC record %0d of band %0d not expected", record[1][31:0], band));
+        return;
+      end
+      tic = expected_tics[band].pop_front();
+      if (tic.num == record[1][31:0]) break;
+      records_skipped++;
+    end
+    if (record[0][63:40] != {REC_TIC, 8'hFF, 4'd5, 4'(band)} || record[0][39:32] != tic.gens[band]) begin
+      fail($sformatf("TIC header %h", record[0]));
+    end
+    if (record[1] != {16'd0, tic.gens[1], tic.gens[0], tic.num})
+      fail($sformatf("TIC word 1 %h", record[1]));
+    if (record[4] != {16'd0, tic.sample})
+      fail($sformatf("TIC word 4 %h, sample %h", record[4], tic.sample));
+    if (record[2][63:48] != 0 || record[3][63:48] != 0) fail("TIC index words have high bits set");
+    index0 = longint'(record[2][47:0]);
+    index1 = longint'(record[3][47:0]);
+    own = (band == 0) ? index0 : index1;
+    if (own <= longint'(tic.sample)) fail("TIC header index not past the TIC sample");
+    if (!tic.jumped && own > longint'(tic.sample) + TIC_INDEX_SLACK)
+      fail("TIC header index too late");
+    if (!index_history_low.exists(
+            index0
+        ) || index1 < index_history_low[index0] || index1 > index_history_high[index0]) begin
+      fail($sformatf("TIC indices %0d and %0d never seen in one cycle", index0, index1));
+    end
+  endfunction
+
+  function automatic bit same_record(input record_t left, input record_t right);
+    if (left.size() != right.size()) return 1'b0;
+    foreach (left[word]) begin
+      if (left[word] !== right[word]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic void check_event_record(input record_t record);
+    record_t expected;
+    forever begin
+      if (expected_events.size() == 0) begin
+        fail($sformatf("record %h not expected", record[0]));
+        return;
+      end
+      expected = expected_events.pop_front();
+      expected[0][31:0] = record[0][31:0];
+      if (same_record(expected, record)) break;
+      records_skipped++;
+      if (records_skipped > 100000) return;
+    end
+  endfunction
+
+  task automatic host_read_ring();
+    logic [31:0] wr;
+    reg_read(REG_RING_WR, wr);
+    while (host_rd != wr) begin
+      record_t record;
+      logic [REC_W-1:0] header;
+      int len;
+      longint seq;
+      header = memory[RING_BASE+AXI_ADDR_W'(host_rd)];
+      len = int'(header[47:44]);
+      if (len < 2 || len > 8) begin
+        fail($sformatf("record at offset %0d has length %0d", host_rd, len));
+        host_rd = wr;
+        break;
+      end
+      for (int word = 0; word < len; word++) begin
+        record.push_back(memory[RING_BASE+AXI_ADDR_W'(host_rd)]);
+        host_rd = (host_rd + 8) % RING_BYTES;
+      end
+      seq = longint'(header[31:0]);
+      if (seq <= last_seq) fail($sformatf("sequence %0d after %0d", seq, last_seq));
+      seq_gaps += int'(seq - last_seq - 1);
+      last_seq = seq;
+      records_read++;
+      count_by_type[header[58:56]]++;
+      if (header[63:56] == REC_TIC) check_tic_record(record);
+      else check_event_record(record);
+    end
+    reg_write(REG_RING_RD, host_rd);
+    ring_rd_now = PTR_W_TB'(host_rd >> 3);
+  endtask
+
+  bit host_reading = 1'b0;
+
+  task automatic wait_cycles(input int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic run_with_host(input int cycles);
+    int stop_cycle;
+    stop_cycle = cycle + cycles;
+    while (cycle < stop_cycle) begin
+      if (host_reading) host_read_ring();
+      wait_cycles($urandom_range(20, 200));
+    end
+  endtask
+
+  task automatic drain();
+    logic [31:0] status;
+    events_on = 1'b0;
+    wait_cycles(200);
+    for (int round = 0; round < 50; round++) begin
+      host_read_ring();
+      wait_cycles(100);
+    end
+    reg_read(REG_REC_STATUS, status);
+  endtask
+
+  task automatic send_one(input int ch, input int kind);
+    forced_channel = ch;
+    forced_kind = kind;
+    send_count = 1;
+    do @(negedge clk); while (send_count != 0 || cev_valid);
+    forced_channel = -1;
+    forced_kind = -1;
+  endtask
+
+  // Wait stop_cycle no TIC of any band is about to pass or has just passed
+  task automatic wait_away_from_tics(input longint margin);
+    bit near;
+    do begin
+      @(negedge clk);
+      near = 1'b0;
+      for (int band = 0; band < NUM_BANDS; band++) begin
+        longint next_sample;
+        next_sample = model_tic_base[band] + model_tic_num[band] * longint'(TIC_PERIOD);
+        if (next_sample - longint'(sample_index[band]) < margin) near = 1'b1;
+        if (model_tic_num[band] > 0 && longint'(sample_index[band]) - (next_sample - longint'(TIC_PERIOD)) < margin)
+          near = 1'b1;
+      end
+    end while (near);
+  endtask
+
+  task automatic enable_tic(input int band, input longint base);
+    reg_write(REG_TIC_PERIOD + MEAS_BAND_STRIDE * 16'(band), TIC_PERIOD);
+    reg_write(REG_TIC_BASE_LO + MEAS_BAND_STRIDE * 16'(band), base[31:0]);
+    reg_write(REG_TIC_BASE_HI + MEAS_BAND_STRIDE * 16'(band), 32'(base[47:32]));
+    model_tic_base[band] = base;
+    model_tic_num[band]  = 0;
+    @(negedge clk);
+    reg_write(REG_TIC_CTRL + MEAS_BAND_STRIDE * 16'(band), 32'd1);
+    model_tic_enable[band] = 1'b1;
+    wait_cycles(3);
+    tic_check[band] = 1'b1;
+  endtask
+
+  // Main sequence
+  int drops_irq = 0;
+  int axi_error_irq = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && irq_drop) drops_irq++;
+    if (rst_n && irq_axi_error) axi_error_irq++;
+  end
+
+  initial begin
+    logic [31:0] value;
+    logic [31:0] dropped;
+    logic error;
+    logic refused;
+
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      jump_request[band] = 0;
+      model_tic_enable[band] = 1'b0;
+      tic_jump_window[band] = 1'b0;
+      tic_check[band] = 1'b0;
+      tic_lag[band] = 0;
+      timebase_gen[band] = GEN_W'(band * 16 + 3);
+    end
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      channel_active[ch] = 1'b0;
+      channel_gen[ch] = '0;
+    end
+    wait_cycles(5);
+    rst_n = 1'b1;
+    wait_cycles(5);
+
+    // Register checks: limits, locks and late TICs
+    reg_write_refused(REG_TIC_PERIOD, 32'd4351, CMD_BAD_ARG);
+    reg_write_refused(REG_TIC_CTRL, 32'd1, CMD_BAD_ARG);
+    reg_write(REG_TIC_PERIOD, TIC_PERIOD);
+    wait_cycles(2000);
+    reg_write(REG_TIC_BASE_LO, 32'd10);
+    reg_write_refused(REG_TIC_CTRL, 32'd1, CMD_START_LATE);
+    reg_write_refused(REG_RING_SIZE, 32'h0100_0040, CMD_BAD_ARG);
+    reg_access(1'b0, 16'h0024, '0, value, error, refused);
+    if (!error) fail("unmapped measurement register did not answer error");
+    reg_access(1'b0, REG_TIC_PERIOD + MEAS_BAND_STRIDE * 16'(NUM_BANDS), '0, value, error, refused);
+    if (!error) fail("TIC register of a missing band did not answer error");
+
+    // Ring and writer
+    reg_write(REG_RING_BASE_LO, RING_BASE[31:0]);
+    reg_write(REG_RING_BASE_HI, 32'(RING_BASE[39:32]));
+    reg_write(REG_RING_SIZE, RING_BYTES);
+    reg_write_refused(REG_RING_RD, RING_BYTES, CMD_BAD_ARG);
+    model_ctrl = 3'b111;
+    reg_write(REG_MEAS_CTRL, 32'(model_ctrl));
+    reg_write_refused(REG_RING_SIZE, 32'd4096, CMD_WRITE_LOCKED);
+    reg_read(REG_RING_BASE_LO, value);
+    if (value != RING_BASE[31:0]) fail("RING_BASE_LO readback");
+
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      enable_tic(band, longint'(sample_index[band]) + 300 + band * 1000);
+    end
+    reg_write_refused(REG_TIC_PERIOD, TIC_PERIOD, CMD_WRITE_LOCKED);
+
+    // Phase 1: normal traffic with the host reading, wrapping the small ring
+    host_reading = 1'b1;
+    event_gap = 30;
+    events_on = 1'b1;
+    run_with_host(60000);
+
+    // Phase 2: one TIC burst of every channel with the memory stalled fits in
+    // the record FIFO
+    events_on = 1'b0;
+    wait_cycles(50);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      if (!channel_active[ch]) send_one(ch, int'(EV_START));
+    end
+    drain();
+    reg_read(REG_REC_DROPPED, dropped);
+    stall_aw = 1'b1;
+    wait_cycles(20);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) send_one(ch, int'(EV_LATCH));
+    wait_cycles(200);
+    reg_read(REG_REC_DROPPED, value);
+    if (value != dropped)
+      fail($sformatf("TIC burst of %0d channels dropped %0d records", NUM_CHANNELS, value - dropped
+           ));
+    stall_aw = 1'b0;
+    drain();
+
+    // Phase 3: long address stall under heavy traffic drops whole records,
+    // and the chain keeps moving
+    event_gap = 3;
+    stall_aw  = 1'b1;
+    events_on = 1'b1;
+    wait_cycles(8000);
+    stall_aw = 1'b0;
+    run_with_host(10000);
+    drain();
+    reg_read(REG_REC_DROPPED, value);
+    if (value == dropped) fail("no record dropped during the stall");
+
+    // Phase 4: ring full while the host does not read, with the threshold
+    // interrupt armed
+    threshold_now = RING_BYTES / 2;
+    reg_write(REG_RING_THRESHOLD, threshold_now);
+    host_reading = 1'b0;
+    event_gap = 10;
+    events_on = 1'b1;
+    wait_cycles(20000);
+    events_on = 1'b0;
+    wait_cycles(500);
+    reg_write(REG_RING_THRESHOLD, 32'd0);
+    wait_cycles(10);
+    threshold_now = 0;
+    host_reading = 1'b1;
+    events_on = 1'b1;
+    run_with_host(10000);
+    drain();
+
+    // Phase 5: an error response stops the writer stop_cycle software clears it
+    error_countdown = 5;
+    event_gap = 15;
+    events_on = 1'b1;
+    wait (axi_error_irq > 0);
+    wait_cycles(3000);
+    reg_read(REG_REC_STATUS, value);
+    if (value[0] != 1'b1 || value[3:2] != 2'b10)
+      fail($sformatf("REC_STATUS %h after an error response", value));
+    host_read_ring();
+    reg_write(REG_REC_STATUS, 32'd1);
+    wait_cycles(200);
+    reg_read(REG_REC_STATUS, value);
+    if (value[0] != 1'b0) fail("writer did not resume after the status was cleared");
+    run_with_host(20000);
+
+    // Phase 6: a jump of the sample index over several TICs
+    events_on = 1'b0;
+    wait_cycles(100);
+    wait_away_from_tics(100);
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      tic_jump_window[band] = 1'b1;
+      timebase_gen[band] = timebase_gen[band] + 1'b1;
+    end
+    @(negedge clk);
+    for (int band = 0; band < NUM_BANDS; band++) jump_request[band] = int'(TIC_PERIOD) * 3 + 17;
+    wait_cycles(400);
+    for (int band = 0; band < NUM_BANDS; band++) tic_jump_window[band] = 1'b0;
+    events_on = 1'b1;
+    run_with_host(30000);
+    drain();
+
+    // Phase 7: threshold reached exactly, on an empty ring with dump records
+    // of eight words
+    for (int ch = 0; ch < 4; ch++) begin
+      if (!channel_active[ch]) send_one(ch, int'(EV_START));
+    end
+    drain();
+    wait_away_from_tics(400);
+    host_read_ring();
+    threshold_now = 3 * 64;
+    reg_write(REG_RING_THRESHOLD, threshold_now);
+    host_reading = 1'b0;
+    for (int record = 0; record < 4; record++) begin
+      send_one(record, int'(EV_DUMP));
+      wait_cycles(100);
+    end
+    reg_write(REG_RING_THRESHOLD, 32'd0);
+    threshold_now = 0;
+    host_reading  = 1'b1;
+
+    // A last record that is surely written, so that no drop trails the
+    // last sequence number read
+    drain();
+    send_one(0, int'(EV_DUMP));
+    drain();
+
+    // Summary
+    reg_read(REG_REC_DROPPED, dropped);
+    if (seq_gaps != int'(dropped))
+      fail($sformatf("sequence gaps %0d, REC_DROPPED %0d", seq_gaps, dropped));
+    if (last_seq + 1 != longint'(records_read) + longint'(dropped)) begin
+      fail(
+          $sformatf(
+          "last sequence %0d with %0d records read and %0d dropped", last_seq, records_read, dropped
+          ));
+    end
+    if (chain_wait_max > CHAIN_WAIT_LIMIT)
+      fail($sformatf("chain held for %0d cycles", chain_wait_max));
+    records_skipped += expected_events.size();
+    expected_events.delete();
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      records_skipped += expected_tics[band].size();
+      expected_tics[band].delete();
+    end
+    if (records_skipped != int'(dropped)) begin
+      fail($sformatf(
+           "%0d expected records missing from the ring, REC_DROPPED %0d", records_skipped, dropped
+           ));
+    end
+    if (release_expected.size() != 0) fail("stops without a release");
+    if (drops_irq == 0) fail("no drop interrupt");
+    if (axi_error_irq != 1) fail($sformatf("%0d AXI error interrupts", axi_error_irq));
+    if (threshold_expected.size() < 3) fail("pointer hardly moved");
+    begin
+      int expected_pulses;
+      expected_pulses = 0;
+      foreach (threshold_expected[index]) expected_pulses += int'(threshold_expected[index]);
+      if (expected_pulses == 0) fail("threshold never reached");
+      if (expected_pulses != threshold_pulses) begin
+        fail($sformatf("%0d threshold interrupts, expected %0d", threshold_pulses, expected_pulses
+             ));
+      end
+    end
+    if (bursts_split == 0) fail("no burst ended at a 4 KB boundary");
+    if (burst_beats_max < 9) fail("no burst carried more than one record");
+    for (int kind = 1; kind <= 5; kind++) begin
+      if (kind != 4 && count_by_type[kind] == 0)
+        fail($sformatf("no record of type %0d read", kind));
+    end
+
+    $display(
+        "records read %0d, dropped %0d, events %0d, bursts %0d (longest %0d beats), chain held at most %0d cycles",
+        records_read, dropped, events_sent, bursts_total, burst_beats_max, chain_wait_max);
+    if (errors == 0) begin
+      $display("PASS");
+      $finish;
+    end else begin
+      $display("FAIL: %0d errors", errors);
+      $fatal(1, "meas");
+    end
+  end
+
+endmodule

@@ -1,0 +1,112 @@
+// TIC sequence of one band
+//
+// TIC k falls on sample base + k x period. We keep the sample of the next TIC
+// that the writer has not yet passed and add the period each time the band's
+// sample index goes past it, so no multiplier is needed. Because the period is
+// at least 17 blocks, at most one TIC lies between block W - 16 and the writer,
+// and the lanes are shown either the last passed TIC or the next one.
+module jsh_tic_gen
+  import jsh_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic         i_enable,
+    input logic         i_start,
+    input sidx_t        i_base,
+    input logic  [31:0] i_period,
+    input sidx_t        i_sample_index,
+
+    // TIC header request, taken when the band's record slot is free
+    input  logic                  i_slot_free,
+    output logic                  o_pass,
+    output logic  [TIC_NUM_W-1:0] o_pass_num,
+    output sidx_t                 o_pass_sample,
+
+    output tic_next_t                 o_tic_next,
+    output logic      [TIC_NUM_W-1:0] o_count
+);
+
+  localparam int GUARD_BLOCKS = RING_BLOCKS;
+
+  logic      [TIC_NUM_W-1:0] count_r;
+  sidx_t                     next_r;
+  sidx_t                     prev_r;
+  logic                      has_prev_r;
+  logic                      passed_r;
+  logic                      settle_r;
+  logic                      advance;
+  tic_next_t                 tic_next_r;
+
+  // The pass flag is one cycle old, so after an advance we skip one cycle in
+  // which it still compares against the old TIC sample
+  assign advance = i_enable && passed_r && !settle_r && i_slot_free;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+      next_r <= '0;
+      prev_r <= '0;
+      has_prev_r <= 1'b0;
+      passed_r <= 1'b0;
+      settle_r <= 1'b0;
+    end else if (i_start) begin
+      count_r <= '0;
+      next_r <= i_base;
+      has_prev_r <= 1'b0;
+      passed_r <= 1'b0;
+      settle_r <= 1'b1;
+    end else begin
+      passed_r <= i_enable && (i_sample_index > next_r);
+      settle_r <= advance;
+      if (advance) begin
+        count_r <= count_r + 1'b1;
+        prev_r <= next_r;
+        next_r <= next_r + SAMPLE_IDX_W'(i_period);
+        has_prev_r <= 1'b1;
+      end
+    end
+  end
+
+  assign o_pass = advance;
+  assign o_pass_num = count_r;
+  assign o_pass_sample = next_r;
+  assign o_count = count_r;
+
+  // Lane view: the passed TIC while its block is within the ring, else the next
+  logic   near_prev;
+  block_t prev_block;
+  block_t writer_block;
+
+  assign prev_block = block_of(prev_r);
+  assign writer_block = block_of(i_sample_index);
+  assign near_prev = has_prev_r && (prev_block + BLOCK_W'(GUARD_BLOCKS) >= writer_block);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tic_next_r <= '0;
+    end else begin
+      tic_next_r.valid <= i_enable && !i_start;
+      tic_next_r.num <= near_prev ? count_r - 1'b1 : count_r;
+      tic_next_r.sample <= near_prev ? prev_r : next_r;
+    end
+  end
+
+  assign o_tic_next = tic_next_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  property p_period_floor;
+    @(posedge i_clk) disable iff (!i_rst_n) i_enable |-> i_period >= 32'((GUARD_BLOCKS + 1) * BLOCK_SAMPLES);
+  endproperty
+  a_period_floor :
+  assert property (p_period_floor);
+
+  property p_pass_after_sample;
+    @(posedge i_clk) disable iff (!i_rst_n) o_pass |-> i_sample_index > o_pass_sample;
+  endproperty
+  a_pass_after_sample :
+  assert property (p_pass_after_sample);
+`endif
+
+endmodule
