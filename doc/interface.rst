@@ -174,18 +174,18 @@ A status bit that is set in the same cycle as a write of one to it stays set.
 Input window (0x0400 + 0x100 x band)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-==========  ================  ====  ===================================================================
-Offset      Name              Acc   Fields
-==========  ================  ====  ===================================================================
-0x00        ``IN_CTRL``       RW    [1:0] width minus one, [3:2] encoding (0 sign-magnitude, 1 two's complement, 2 offset binary); reset width 2 bits, sign-magnitude
-0x08        ``IN_INDEX_LO``   RO    Sample index [31:0]; a read captures [47:32] for ``IN_INDEX_HI``
-0x0C        ``IN_INDEX_HI``   RO    Sample index [47:32] captured by the last ``IN_INDEX_LO`` read
-0x10        ``IN_STATUS``     RW    [0] overrun, sticky, write one to clear; [1] ADC side in reset; [15:8] time-base generation
-0x14        ``IN_DROPPED``    RO    Total dropped samples, saturating at 2^32 - 1
-0x18        ``IN_AGC_WINDOW`` RW    AGC window length in samples, reset 65536, minimum 256
-0x20-0x2C   ``IN_AGC_I0..3``  RO    I counts of the last complete window in magnitude bins 0 to 3
-0x30-0x3C   ``IN_AGC_Q0..3``  RO    Q counts, same bins
-==========  ================  ====  ===================================================================
+==========  ==================  ====  ===================================================================
+Offset      Name                Acc   Fields
+==========  ==================  ====  ===================================================================
+0x00        ``IN_CTRL``         RW    [1:0] width minus one, [3:2] encoding (0 sign-magnitude, 1 two's complement, 2 offset binary); reset width 2 bits, sign-magnitude
+0x08        ``IN_INDEX_LO``     RO    Sample index [31:0]; a read captures [47:32] for ``IN_INDEX_HI``
+0x0C        ``IN_INDEX_HI``     RO    Sample index [47:32] captured by the last ``IN_INDEX_LO`` read
+0x10        ``IN_STATUS``       RW    [0] overrun, sticky, write one to clear; [1] ADC side in reset; [15:8] time-base generation
+0x14        ``IN_DROPPED``      RO    Total dropped samples, saturating at 2^32 - 1
+0x18        ``IN_AGC_WINDOW``   RW    AGC window length in samples, reset 65536, minimum 256
+0x20-0x2C   ``IN_AGC_I0..3``    RO    I counts of the last complete window in magnitude bins 0 to 3
+0x30-0x3C   ``IN_AGC_Q0..3``    RO    Q counts, same bins
+==========  ==================  ====  ===================================================================
 
 The AGC bins count the canonical magnitude m = (|v| - 1) / 2 in bins m = 0,
 m = 1, m = 2 to 3 and m = 4 to 7.
@@ -253,7 +253,7 @@ Offset      Name                 Acc   Fields
 0x40        ``BAND_KHZ0``        RW    Band 0 sample rate, kHz, reset 20000
 0x44        ``BAND_KHZ1``        RW    Band 1 sample rate, kHz, reset 20000
 0x48        ``CORE_KHZ``         RW    Core clock, kHz, reset 333000
-0x4C        ``UPDATE_DELAY``     RW    [3:0] loop update delay in blocks, reset 2
+0x4C        ``UPDATE_DELAY``     RW    [3:0] loop update delay in blocks, reset 2, write-locked while any channel is active or draining
 ==========  ===================  ====  ==========================================================================
 
 Result codes (``cmd_result_e``):
@@ -293,7 +293,9 @@ start block with the staged code phase, carrier fraction (carrier cycle count
 chain when the command is accepted. A start block in the future is allowed.
 
 Stop. The channel runs every block below the stop block, and its stop event
-carries sample 256 x stop block. A second stop while one is pending replaces
+carries sample 256 x stop block. A stop block below the start block of a
+channel that has not yet run a block stops it at its start block, with sample
+256 x start block. A second stop while one is pending replaces
 it if both are accepted.
 
 Update. Only for open-loop and calibration channels. The new words take
@@ -325,7 +327,7 @@ Offset              Name                   Acc   Fields
 0x14                ``RING_RD``            RW    Host read offset in bytes
 0x18                ``RING_THRESHOLD``     RW    Fill in bytes that raises ``REC_THRESHOLD``, 0 disables
 0x1C                ``REC_DROPPED``        RO    Records dropped, saturating
-0x20                ``REC_STATUS``         RW    [0] writer stopped on error, write one to clear and resume; [3:2] last BRESP
+0x20                ``REC_STATUS``         RW    [0] writer stopped on error, write one to clear and resume; [3:2] BRESP that stopped it
 0x40 + 0x20 x b     ``TIC_PERIOD``         RW    TIC period of band b in samples, 4352 to 2^32 - 1
 0x44 + 0x20 x b     ``TIC_BASE_LO``        RW    Sample of TIC 0 of band b [31:0]
 0x48 + 0x20 x b     ``TIC_BASE_HI``        RW    Sample of TIC 0 [47:32]
@@ -413,7 +415,8 @@ are enabled: flag 2 is set for a start, and word 1 holds [63:60] the stop
 reason and [47:0] the sample of the event.
 
 A record is written into the record FIFO whole or not at all. It is dropped
-and counted when the FIFO lacks room for it or the writer is stopped. The
+and counted when the FIFO lacks room for it or the writer is stopped. While
+the writer is disabled (``MEAS_CTRL`` bit 0 clear) no record is formed. The
 writer copies records into the ring as 64-bit words at ``RING_BASE`` +
 ``RING_WR``, wrapping at ``RING_SIZE``, and advances ``RING_WR`` past a record
 only after every write of that record has a response. A record is written only
@@ -429,14 +432,18 @@ The events between lanes, scheduler and the chain stages are internal but the
 reference model reproduces their contents, so they are defined here. Their
 layout is ``event_t`` in the package.
 
-* Start: written when a start is accepted, with the start sample.
+* Start: written when a start is accepted, with the start sample, the apply
+  block set to the start block, and ``start_payload_t`` (staged Doppler and
+  code correction, the words of the start and the half spacing) in the low
+  bits of the payload.
 * Dump: written by the lane when the chip index wraps to 0. The sample is the
   first sample of the new epoch, the epoch field its count, and the apply block
   is the block of that sample plus 1 plus ``UPDATE_DELAY``.
 * Latch: written by the lane for the TIC sample of the channel's band, with
   the NCO state at the start of that sample.
 * Stop: written when the channel reaches its stop block, or at once for an
-  error stop, with the sample 256 x the channel's next block.
+  error stop, with the sample 256 x the channel's next block. Its epoch,
+  apply block and payload are zero.
 
 Events of one channel enter the chain in sample order. On a tie a dump comes
 before a latch at the same sample.

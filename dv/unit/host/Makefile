@@ -1,0 +1,18 @@
+# Host interface unit testbenches: register slave and AXI master
+ROOT := $(abspath ../../..)
+include $(ROOT)/tools/tools.mk
+
+SEED ?= 1
+LIBRARY := $(ROOT)/rtl/jsh_pkg.sv $(ROOT)/rtl/common/jsh_sync_fifo.sv $(ROOT)/rtl/common/jsh_ram_1r1w.sv \
+	$(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/sim_macros.f))
+
+.PHONY: host_regs host_regs_small axi_master
+
+host_regs:
+	$(call sim_run,$(LIBRARY) $(ROOT)/rtl/jsh_host_regs.sv tb_host_regs.sv,tb_host_regs,$(SEED))
+
+host_regs_small:
+	$(call sim_run,-DJSH_SMALL $(LIBRARY) $(ROOT)/rtl/jsh_host_regs.sv tb_host_regs.sv,tb_host_regs,$(SEED))
+
+axi_master:
+	$(call sim_run,$(LIBRARY) $(ROOT)/rtl/jsh_axi_master.sv tb_axi_master.sv,tb_axi_master,$(SEED))

@@ -1,0 +1,601 @@
+// Register slave: decode, SLVERR, W1C, refusals, write first, reset mid-transfer
+module tb_host_regs;
+  import jsh_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int RANDOM_ACCESSES = 3000;
+  localparam logic [1:0] OKAY = 2'b00;
+  localparam logic [1:0] SLVERR = 2'b10;
+
+  // Offsets inside a unit window that the unit stubs answer specially
+  localparam logic [7:0] OFFSET_ERROR = 8'hFC;
+  localparam logic [7:0] OFFSET_LOCKED = 8'hF8;
+  localparam logic [7:0] OFFSET_BAD_ARG = 8'hF4;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  logic [REG_ADDR_W-1:0] awaddr = '0;
+  logic awvalid = 1'b0;
+  logic awready;
+  logic [REG_DATA_W-1:0] wdata = '0;
+  logic [3:0] wstrb = 4'hF;
+  logic wvalid = 1'b0;
+  logic wready;
+  logic [1:0] bresp;
+  logic bvalid;
+  logic bready = 1'b0;
+  logic [REG_ADDR_W-1:0] araddr = '0;
+  logic arvalid = 1'b0;
+  logic arready;
+  logic [REG_DATA_W-1:0] rdata;
+  logic [1:0] rresp;
+  logic rvalid;
+  logic rready = 1'b0;
+  reg_req_t [NUM_REG_UNITS-1:0] req;
+  reg_rsp_t [NUM_REG_UNITS-1:0] rsp;
+  logic [NUM_IRQ-1:0] irq_set = '0;
+  logic irq;
+
+  jsh_host_regs dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_axil_awaddr (awaddr),
+      .i_axil_awvalid(awvalid),
+      .o_axil_awready(awready),
+      .i_axil_wdata  (wdata),
+      .i_axil_wstrb  (wstrb),
+      .i_axil_wvalid (wvalid),
+      .o_axil_wready (wready),
+      .o_axil_bresp  (bresp),
+      .o_axil_bvalid (bvalid),
+      .i_axil_bready (bready),
+      .i_axil_araddr (araddr),
+      .i_axil_arvalid(arvalid),
+      .o_axil_arready(arready),
+      .o_axil_rdata  (rdata),
+      .o_axil_rresp  (rresp),
+      .o_axil_rvalid (rvalid),
+      .i_axil_rready (rready),
+      .o_req         (req),
+      .i_rsp         (rsp),
+      .i_irq_set     (irq_set),
+      .o_irq         (irq)
+  );
+
+  int errors = 0;
+  int cycle = 0;
+  int max_delay = 3;
+
+  task automatic fail(input string message);
+    errors++;
+    $display("ERROR @%0d: %s", cycle, message);
+  endtask
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Cycle watchdog
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("FAIL: watchdog after %0d cycles", WATCHDOG_CYCLES);
+    $fatal(1, "watchdog");
+  end
+
+  // Unit stubs: own memory, random latency, one response per held request
+  typedef struct {
+    int unit;
+    logic write;
+    logic [REG_ADDR_W-1:0] addr;
+    logic [REG_DATA_W-1:0] data;
+  } access_t;
+
+  access_t unit_log[$];
+  logic [REG_DATA_W-1:0] unit_mem[NUM_REG_UNITS][logic [REG_ADDR_W-1:0]];
+  logic [NUM_REG_UNITS-1:0] responded_last;
+
+  function automatic logic [REG_DATA_W-1:0] default_value(input logic [REG_ADDR_W-1:0] addr);
+    return 32'h9E37_79B1 * {16'd0, addr} + 32'h1234;
+  endfunction
+
+  function automatic logic [REG_DATA_W-1:0] unit_read(input int unit,
+                                                      input logic [REG_ADDR_W-1:0] addr);
+    if (unit_mem[unit].exists(addr)) return unit_mem[unit][addr];
+    return default_value(addr);
+  endfunction
+
+  for (genvar unit = 0; unit < NUM_REG_UNITS; unit++) begin : g_unit
+    bit served = 1'b0;
+    int wait_cycles = 0;
+
+    always @(posedge clk) begin
+      rsp[unit] <= '0;
+      responded_last[unit] <= 1'b0;
+      if (!rst_n) begin
+        served <= 1'b0;
+        wait_cycles <= 0;
+      end else if (req[unit].valid && !served) begin
+        if (responded_last[unit]) begin
+          fail($sformatf("unit %0d: new request in the cycle after a response", unit));
+        end
+        if (wait_cycles > 0) begin
+          wait_cycles <= wait_cycles - 1;
+        end else begin
+          access_t  entry;
+          reg_rsp_t answer;
+          entry.unit  = unit;
+          entry.write = req[unit].write;
+          entry.addr  = req[unit].addr;
+          entry.data  = req[unit].wdata;
+          unit_log.push_back(entry);
+          answer = '0;
+          answer.valid = 1'b1;
+          if (req[unit].addr[7:0] == OFFSET_ERROR) begin
+            answer.error = 1'b1;
+          end else if (req[unit].write && req[unit].addr[7:0] == OFFSET_LOCKED) begin
+            answer.refused = 1'b1;
+            answer.rdata   = 32'(CMD_WRITE_LOCKED);
+          end else if (req[unit].write && req[unit].addr[7:0] == OFFSET_BAD_ARG) begin
+            answer.refused = 1'b1;
+            answer.rdata   = 32'(CMD_BAD_ARG);
+          end else if (req[unit].write) begin
+            unit_mem[unit][req[unit].addr] = req[unit].wdata;
+          end else begin
+            answer.rdata = unit_read(unit, req[unit].addr);
+          end
+          rsp[unit] <= answer;
+          responded_last[unit] <= 1'b1;
+          served <= 1'b1;
+        end
+      end else if (!req[unit].valid) begin
+        served <= 1'b0;
+        wait_cycles <= $urandom_range(0, 4);
+      end
+    end
+  end
+
+  // Expected routing, from the register map of the interface chapter
+  typedef enum {
+    ROUTE_HOST,
+    ROUTE_UNIT,
+    ROUTE_SLVERR
+  } route_e;
+
+  function automatic route_e route_of(input logic [REG_ADDR_W-1:0] addr, output int unit);
+    int a = int'(addr);
+    unit = -1;
+    if (a < 'h400) return ROUTE_HOST;
+    if (a < 'h600) begin
+      unit = (a < 'h500) ? int'(RU_INPUT0) : int'(RU_INPUT1);
+      return (a < 'h400 + NUM_BANDS * 'h100) ? ROUTE_UNIT : ROUTE_SLVERR;
+    end
+    if (a >= 'h800 && a < 'hC00) begin
+      unit = int'(RU_NCO);
+      return (a < 'h800 + NUM_BANDS * 'h200) ? ROUTE_UNIT : ROUTE_SLVERR;
+    end
+    if (a >= 'h1000 && a < 'h1800) begin
+      unit = int'(RU_SCHED);
+      return ROUTE_UNIT;
+    end
+    if (a >= 'h1800 && a < 'h1C00) begin
+      unit = int'(RU_LOOP);
+      return ROUTE_UNIT;
+    end
+    if (a >= 'h1C00 && a < 'h2000) begin
+      unit = int'(RU_MEAS);
+      return ROUTE_UNIT;
+    end
+    if (a >= 'h4000 && a < 'h4000 + NUM_CHANNELS * 'h20) begin
+      unit = int'(RU_SCHED);
+      return ROUTE_UNIT;
+    end
+    return ROUTE_SLVERR;
+  endfunction
+
+  // Host-side model of the host window
+  logic [REG_DATA_W-1:0] model_scratch = '0;
+  logic [NUM_IRQ-1:0] model_irq_status = '0;
+  logic [NUM_IRQ-1:0] model_irq_enable = '0;
+  logic [REG_DATA_W-1:0] model_refusal = '0;
+
+  // AXI4-Lite master: drive on the falling edge, a transfer happens on the
+  // rising edge where valid and ready are both high
+  task automatic write_channels(input logic [REG_ADDR_W-1:0] addr,
+                                input logic [REG_DATA_W-1:0] data);
+    fork
+      begin
+        repeat ($urandom_range(0, max_delay)) @(negedge clk);
+        awaddr  = addr;
+        awvalid = 1'b1;
+        do @(posedge clk); while (!awready);
+        @(negedge clk);
+        awvalid = 1'b0;
+        awaddr  = $urandom;
+      end
+      begin
+        repeat ($urandom_range(0, max_delay)) @(negedge clk);
+        wdata  = data;
+        wstrb  = 4'($urandom);
+        wvalid = 1'b1;
+        do @(posedge clk); while (!wready);
+        @(negedge clk);
+        wvalid = 1'b0;
+        wdata  = $urandom;
+      end
+    join
+  endtask
+
+  task automatic write_response(output logic [1:0] resp);
+    repeat ($urandom_range(0, max_delay)) @(negedge clk);
+    bready = 1'b1;
+    do @(posedge clk); while (!bvalid);
+    resp = bresp;
+    @(negedge clk);
+    bready = 1'b0;
+  endtask
+
+  task automatic axil_write(input logic [REG_ADDR_W-1:0] addr, input logic [REG_DATA_W-1:0] data,
+                            output logic [1:0] resp);
+    write_channels(addr, data);
+    write_response(resp);
+  endtask
+
+  task automatic read_address(input logic [REG_ADDR_W-1:0] addr);
+    repeat ($urandom_range(0, max_delay)) @(negedge clk);
+    araddr  = addr;
+    arvalid = 1'b1;
+    do @(posedge clk); while (!arready);
+    @(negedge clk);
+    arvalid = 1'b0;
+    araddr  = $urandom;
+  endtask
+
+  task automatic read_response(output logic [REG_DATA_W-1:0] data, output logic [1:0] resp);
+    repeat ($urandom_range(0, max_delay)) @(negedge clk);
+    rready = 1'b1;
+    do @(posedge clk); while (!rvalid);
+    data = rdata;
+    resp = rresp;
+    @(negedge clk);
+    rready = 1'b0;
+  endtask
+
+  task automatic axil_read(input logic [REG_ADDR_W-1:0] addr, output logic [REG_DATA_W-1:0] data,
+                           output logic [1:0] resp);
+    read_address(addr);
+    read_response(data, resp);
+  endtask
+
+  // Expected results of one access, checked against the unit log
+  task automatic check_write(input logic [REG_ADDR_W-1:0] addr, input logic [REG_DATA_W-1:0] data,
+                             input logic [1:0] resp);
+    int unit;
+    route_e route;
+    logic [1:0] expect_resp;
+    logic [REG_ADDR_W-1:0] aligned;
+    aligned = {addr[REG_ADDR_W-1:2], 2'b00};
+    route = route_of(aligned, unit);
+    expect_resp = OKAY;
+    if (route == ROUTE_SLVERR) begin
+      expect_resp = SLVERR;
+    end else if (route == ROUTE_HOST) begin
+      case (aligned)
+        REG_ID, REG_BUILD, REG_REFUSAL: ;
+        REG_IRQ_STATUS: model_irq_status &= ~data[NUM_IRQ-1:0];
+        REG_IRQ_ENABLE: model_irq_enable = data[NUM_IRQ-1:0];
+        REG_SCRATCH: model_scratch = data;
+        default: expect_resp = SLVERR;
+      endcase
+    end else begin
+      if (unit_log.size() != 1) begin
+        fail($sformatf("write %h: %0d unit accesses", aligned, unit_log.size()));
+      end else begin
+        access_t entry = unit_log.pop_front();
+        if (entry.unit != unit || !entry.write || entry.addr != aligned || entry.data != data) begin
+          fail($sformatf(
+               "write %h: unit %0d saw unit %0d write %0b addr %h data %h",
+               aligned,
+               unit,
+               entry.unit,
+               entry.write,
+               entry.addr,
+               entry.data
+               ));
+        end
+      end
+      if (aligned[7:0] == OFFSET_ERROR) begin
+        expect_resp = SLVERR;
+      end else if (aligned[7:0] == OFFSET_LOCKED || aligned[7:0] == OFFSET_BAD_ARG) begin
+        expect_resp = SLVERR;
+        model_refusal = {
+          aligned, 12'd0, (aligned[7:0] == OFFSET_LOCKED) ? 4'(CMD_WRITE_LOCKED) : 4'(CMD_BAD_ARG)
+        };
+        model_irq_status[IRQ_CMD_REFUSED] = 1'b1;
+      end
+    end
+    if (route != ROUTE_UNIT && unit_log.size() != 0) begin
+      fail($sformatf("write %h reached a unit", aligned));
+      unit_log.delete();
+    end
+    if (resp !== expect_resp) begin
+      fail($sformatf("write %h: response %b, expected %b", aligned, resp, expect_resp));
+    end
+  endtask
+
+  task automatic check_read(input logic [REG_ADDR_W-1:0] addr, input logic [REG_DATA_W-1:0] data,
+                            input logic [1:0] resp);
+    int unit;
+    route_e route;
+    logic [1:0] expect_resp;
+    logic [REG_DATA_W-1:0] expect_data;
+    logic [REG_ADDR_W-1:0] aligned;
+    aligned = {addr[REG_ADDR_W-1:2], 2'b00};
+    route = route_of(aligned, unit);
+    expect_resp = OKAY;
+    expect_data = '0;
+    if (route == ROUTE_SLVERR) begin
+      expect_resp = SLVERR;
+    end else if (route == ROUTE_HOST) begin
+      case (aligned)
+        REG_ID: expect_data = 32'h4A53_4801;
+        REG_BUILD: expect_data = NUM_BANDS | (NUM_LANES << 4) | (NUM_CHANNELS << 8);
+        REG_IRQ_STATUS: expect_data = 32'(model_irq_status);
+        REG_IRQ_ENABLE: expect_data = 32'(model_irq_enable);
+        REG_REFUSAL: expect_data = model_refusal;
+        REG_SCRATCH: expect_data = model_scratch;
+        default: expect_resp = SLVERR;
+      endcase
+    end else begin
+      if (unit_log.size() != 1) begin
+        fail($sformatf("read %h: %0d unit accesses", aligned, unit_log.size()));
+      end else begin
+        access_t entry = unit_log.pop_front();
+        if (entry.unit != unit || entry.write || entry.addr != aligned) begin
+          fail($sformatf(
+               "read %h: unit %0d saw unit %0d write %0b addr %h",
+               aligned,
+               unit,
+               entry.unit,
+               entry.write,
+               entry.addr
+               ));
+        end
+      end
+      if (aligned[7:0] == OFFSET_ERROR) begin
+        expect_resp = SLVERR;
+      end else begin
+        expect_data = unit_read(unit, aligned);
+      end
+    end
+    if (route != ROUTE_UNIT && unit_log.size() != 0) begin
+      fail($sformatf("read %h reached a unit", aligned));
+      unit_log.delete();
+    end
+    if (resp !== expect_resp || data !== expect_data) begin
+      fail($sformatf("read %h: %h/%b, expected %h/%b", aligned, data, resp, expect_data, expect_resp
+           ));
+    end
+  endtask
+
+  // Random addresses over every window, the holes and the special offsets
+  function automatic logic [REG_ADDR_W-1:0] random_address();
+    int pick = $urandom_range(0, 13);
+    logic [REG_ADDR_W-1:0] addr;
+    case (pick)
+      0: addr = 16'($urandom_range(0, 7) * 4);
+      1: addr = 16'h0400 + 16'($urandom_range(0, 'h1FF));
+      2: addr = 16'h0800 + 16'($urandom_range(0, 'h3FF));
+      3: addr = 16'h1000 + 16'($urandom_range(0, 'h7FF));
+      4: addr = 16'h1800 + 16'($urandom_range(0, 'h3FF));
+      5: addr = 16'h1C00 + 16'($urandom_range(0, 'h3FF));
+      6: addr = 16'h2000 + 16'($urandom_range(0, 'hBFF));
+      7: addr = 16'h4000 + 16'($urandom_range(0, 'hBFF));
+      8: addr = 16'($urandom);
+      9: addr = {8'($urandom_range(4, 'h1F) << 2), OFFSET_ERROR};
+      10: addr = {8'($urandom_range(4, 'h1F) << 2), OFFSET_LOCKED};
+      11: addr = {8'($urandom_range(4, 'h1F) << 2), OFFSET_BAD_ARG};
+      12: addr = 16'h0600 + 16'($urandom_range(0, 'h1FF));
+      default: addr = REG_SCRATCH;
+    endcase
+    // Keep random writes away from the interrupt registers, which the
+    // directed phase checks
+    if (addr[15:2] == REG_IRQ_STATUS[15:2] || addr[15:2] == REG_IRQ_ENABLE[15:2]) begin
+      addr = REG_SCRATCH;
+    end
+    return addr;
+  endfunction
+
+  task automatic reset_dut(input int cycles);
+    @(negedge clk);
+    rst_n   = 1'b0;
+    awvalid = 1'b0;
+    wvalid  = 1'b0;
+    arvalid = 1'b0;
+    bready  = 1'b0;
+    rready  = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+    unit_log.delete();
+    model_scratch = '0;
+    model_irq_status = '0;
+    model_irq_enable = '0;
+    model_refusal = '0;
+  endtask
+
+  // No ready in reset nor in the first cycle after it, and no valid once the
+  // first reset edge has passed
+  always @(posedge clk) begin
+    if ($past(!rst_n) && (awready || wready || arready)) begin
+      fail("ready in reset or in the cycle after it");
+    end
+    if (!rst_n && $past(!rst_n) && (bvalid || rvalid)) begin
+      fail("response valid in reset");
+    end
+  end
+
+  // Interrupt output follows status and enable
+  always @(posedge clk) begin
+    if (rst_n && $past(
+            rst_n, 2
+        ) && irq !== |($past(
+            dut.irq_status_r
+        ) & $past(
+            dut.irq_enable_r
+        ))) begin
+      fail("o_irq does not follow status and enable");
+    end
+  end
+
+  initial begin
+    logic [1:0] resp;
+    logic [REG_DATA_W-1:0] data;
+    logic [REG_ADDR_W-1:0] addr;
+
+    reset_dut(5);
+    repeat (3) @(negedge clk);
+
+    // Fixed registers
+    axil_read(REG_ID, data, resp);
+    check_read(REG_ID, data, resp);
+    axil_read(REG_BUILD, data, resp);
+    check_read(REG_BUILD, data, resp);
+
+    // Random accesses with random backpressure
+    for (int access = 0; access < RANDOM_ACCESSES; access ++) begin
+      max_delay = (access % 500 < 250) ? 0 : 4;
+      addr = random_address();
+      if ($urandom_range(0, 1)) begin
+        data = $urandom;
+        axil_write(addr, data, resp);
+        check_write(addr, data, resp);
+      end else begin
+        axil_read(addr, data, resp);
+        check_read(addr, data, resp);
+      end
+    end
+    max_delay = 3;
+
+    // A refused write sets CMD_REFUSED and REFUSAL
+    axil_write(16'h1000 | 16'(OFFSET_LOCKED), 32'hDEAD_BEEF, resp);
+    check_write(16'h1000 | 16'(OFFSET_LOCKED), 32'hDEAD_BEEF, resp);
+    axil_read(REG_REFUSAL, data, resp);
+    check_read(REG_REFUSAL, data, resp);
+    axil_read(REG_IRQ_STATUS, data, resp);
+    check_read(REG_IRQ_STATUS, data, resp);
+    if (!data[IRQ_CMD_REFUSED]) fail("CMD_REFUSED not set by a refused write");
+
+    // Interrupt sets, enable and write one to clear
+    @(negedge clk);
+    irq_set = 13'h1A5A;
+    @(negedge clk);
+    irq_set = '0;
+    model_irq_status |= 13'h1A5A;
+    axil_write(REG_IRQ_ENABLE, 32'h0000_0010, resp);
+    check_write(REG_IRQ_ENABLE, 32'h0000_0010, resp);
+    repeat (3) @(negedge clk);
+    if (irq !== 1'b1) fail("o_irq low with an enabled status bit set");
+    axil_write(REG_IRQ_STATUS, 32'h0000_0010, resp);
+    check_write(REG_IRQ_STATUS, 32'h0000_0010, resp);
+    repeat (3) @(negedge clk);
+    if (irq !== 1'b0) fail("o_irq high after its status bit was cleared");
+    axil_read(REG_IRQ_STATUS, data, resp);
+    check_read(REG_IRQ_STATUS, data, resp);
+
+    // A bit set in the cycle of its clear stays set: hold the set of bit 7
+    // over the whole clear of bits 7 and 3
+    @(negedge clk);
+    irq_set[7] = 1'b1;
+    irq_set[3] = 1'b0;
+    axil_write(REG_IRQ_STATUS, 32'h0000_0088, resp);
+    irq_set[7] = 1'b0;
+    model_irq_status[3] = 1'b0;
+    model_irq_status[7] = 1'b1;
+    if (resp !== OKAY) fail("IRQ_STATUS write refused");
+    axil_read(REG_IRQ_STATUS, data, resp);
+    check_read(REG_IRQ_STATUS, data, resp);
+
+    // Write first: address, data and read address accepted together
+    repeat (3) @(negedge clk);
+    unit_log.delete();
+    awaddr  = 16'h1004;
+    wdata   = 32'h0BAD_F00D;
+    araddr  = 16'h1004;
+    awvalid = 1'b1;
+    wvalid  = 1'b1;
+    arvalid = 1'b1;
+    @(posedge clk);
+    if (!(awready && wready && arready)) fail("slave not ready for the write-first check");
+    @(negedge clk);
+    awvalid = 1'b0;
+    wvalid  = 1'b0;
+    arvalid = 1'b0;
+    fork
+      write_response(resp);
+      read_response(data, resp);
+    join
+    if (unit_log.size() != 2) begin
+      fail($sformatf("write-first: %0d unit accesses", unit_log.size()));
+    end else if (!unit_log[0].write || unit_log[1].write) begin
+      fail("read served before the write that was pending with it");
+    end else if (data !== 32'h0BAD_F00D) begin
+      fail("read after the write returned the old value");
+    end
+    unit_log.delete();
+
+    // Reset in mid-transfer, then an access in the first cycle after it
+    axil_write(REG_SCRATCH, 32'h5555_AAAA, resp);
+    fork
+      begin
+        write_channels(16'h1800, 32'h1);
+      end
+      begin
+        repeat (2) @(negedge clk);
+      end
+    join
+    reset_dut(3);
+    araddr  = REG_SCRATCH;
+    arvalid = 1'b1;
+    do @(posedge clk); while (!arready);
+    @(negedge clk);
+    arvalid = 1'b0;
+    read_response(data, resp);
+    check_read(REG_SCRATCH, data, resp);
+    axil_read(16'h1000, data, resp);
+    check_read(16'h1000, data, resp);
+
+    // Reset with a read response held by the host
+    read_address(16'h1C00);
+    repeat (4) @(negedge clk);
+    reset_dut(2);
+    awaddr  = REG_SCRATCH;
+    awvalid = 1'b1;
+    wdata   = 32'h7;
+    wvalid  = 1'b1;
+    fork
+      begin
+        do @(posedge clk); while (!awready);
+        @(negedge clk);
+        awvalid = 1'b0;
+      end
+      begin
+        do @(posedge clk); while (!wready);
+        @(negedge clk);
+        wvalid = 1'b0;
+      end
+    join
+    write_response(resp);
+    check_write(REG_SCRATCH, 32'h7, resp);
+    axil_read(REG_SCRATCH, data, resp);
+    check_read(REG_SCRATCH, data, resp);
+
+    repeat (5) @(negedge clk);
+    if (errors == 0) begin
+      $display("PASS: %0d random accesses and directed checks", RANDOM_ACCESSES);
+      $finish;
+    end else begin
+      $display("FAIL: %0d errors", errors);
+      $fatal(1, "host_regs");
+    end
+  end
+
+endmodule
