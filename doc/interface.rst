@@ -187,7 +187,7 @@ Offset      Name                Acc   Fields
 0x30-0x3C   ``IN_AGC_Q0..3``    RO    Q counts, same bins
 ==========  ==================  ====  ===================================================================
 
-The AGC bins count the canonical magnitude m = (|v| - 1) / 2 in bins m = 0,
+The AGC bins count the canonical magnitude m = (abs(v) - 1) / 2 in bins m = 0,
 m = 1, m = 2 to 3 and m = 4 to 7.
 
 NCO window (0x0800 + 0x200 x band)

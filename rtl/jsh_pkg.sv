@@ -285,6 +285,15 @@ package jsh_pkg;
     logic sync;
   } sym_switch_t;
 
+  // Calibration solve of one slot, from the loop processor to the sequencer
+  typedef struct packed {
+    ch_t ch;
+    slot_idx_t slot;
+    logic [BAND_W-1:0] band;
+    logic signed [BIAS_W-1:0] code_bias;
+    logic signed [BIAS_W-1:0] carr_bias;
+  } cal_result_t;
+
   // Meander and time-mark additions
   typedef struct packed {
     logic symbol_sync;
