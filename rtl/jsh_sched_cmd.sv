@@ -1,0 +1,816 @@
+// Scheduler registers and command judge
+//
+// This block owns the scheduler window and the channel window. A write of CMD
+// is judged over a few pipelined steps (argument checks, admission arithmetic,
+// lateness against the writer block), then applied: a start fetches its words
+// from the NCO bank, writes the channel context and sends the start event, and
+// an update fetches its words, which the scheduler keeps as the pending update.
+// The register response is held until the command is complete, so one command
+// is in flight at a time and the staging registers cannot change under it.
+module jsh_sched_cmd
+  import jsh_pkg::*;
+#(
+    parameter int NUM_CH = NUM_CHANNELS,
+    parameter int NUM_LN = NUM_LANES,
+    parameter int NUM_BD = NUM_BANDS
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  reg_req_t i_reg_req,
+    output reg_rsp_t o_reg_rsp,
+
+    // Channel state
+    input ch_state_e                 i_ch_state      [NUM_CH],
+    input gen_t                      i_ch_gen        [NUM_CH],
+    input ch_cfg_t                   i_ch_cfg        [NUM_CH],
+    input block_t                    i_ch_next_block [NUM_CH],
+    input stop_reason_e              i_ch_last_reason[NUM_CH],
+    input logic         [NUM_CH-1:0] i_ch_pend_valid,
+    input block_t                    i_ch_pend_apply [NUM_CH],
+    input block_t                    i_writer_block  [NUM_BD],
+    input logic         [       5:0] i_band_count    [NUM_BD],
+    input logic                      i_any_admitted,
+
+    // Lag samples for MAX_LAG
+    input logic   i_lag_valid,
+    input block_t i_lag,
+
+    // Command actions
+    output logic    o_accept_valid,
+    output ch_t     o_accept_ch,
+    output ch_cfg_t o_accept_cfg,
+    output gen_t    o_accept_gen,
+    output block_t  o_accept_block,
+    output logic    o_stop_valid,
+    output ch_t     o_stop_ch,
+    output block_t  o_stop_block,
+    output logic    o_pend_clear_valid,
+    output logic    o_hold_valid,
+    output ch_t     o_hold_ch,
+    output logic    o_start_ctx_valid,
+    output ch_t     o_start_ctx_ch,
+    output ch_ctx_t o_start_ctx,
+    input  logic    i_start_ctx_ready,
+    output logic    o_start_ev_valid,
+    output event_t  o_start_ev,
+    input  logic    i_start_ev_taken,
+    input  logic    i_start_ev_done,
+
+    // NCO bank
+    output logic      o_wreq_valid,
+    output word_req_t o_wreq,
+    input  logic      i_wreq_ready,
+    input  logic      i_wrsp_valid,
+    // Only the source, channel and words of a response are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  word_rsp_t i_wrsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic [UPDATE_DELAY_W-1:0] o_update_delay,
+    output logic                      o_irq_cmd_refused
+);
+
+  localparam int ADM_W = 48;
+  localparam int CH_IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
+  localparam int SCHED_SPAN = int'(WIN_LOOP) - int'(WIN_SCHED);
+  localparam int CHAN_SPAN = NUM_CH * int'(CHAN_STRIDE);
+  localparam logic [REG_DATA_W-1:0] BAND_KHZ_RESET = 32'd20000;
+  localparam logic [REG_DATA_W-1:0] CORE_KHZ_RESET = 32'd333000;
+  localparam logic [UPDATE_DELAY_W-1:0] UPDATE_DELAY_RESET = 4'd2;
+  localparam int MAX_SLOT = NUM_SLOTS - 1;
+  localparam int MAX_CHIP = CODE_LEN - 1;
+
+  typedef enum logic [3:0] {
+    S_IDLE,
+    S_CAPTURE,
+    S_ADM_A,
+    S_ADM_B,
+    S_ADM_C,
+    S_DECIDE,
+    S_WREQ,
+    S_WORDS,
+    S_CTX,
+    S_EVENT,
+    S_EVENT_WAIT,
+    S_RESPOND
+  } state_e;
+
+  typedef enum logic [2:0] {
+    K_START,
+    K_STOP,
+    K_UPDATE,
+    K_BAD_OP,
+    K_BAND,
+    K_CORE
+  } kind_e;
+
+  // Request tracking
+  state_e state_r;
+  logic busy_r;
+  logic accept_req;
+  reg_rsp_t rsp_r;
+
+  // Staging and control registers
+  ch_cfg_t staged_cfg_r;
+  block_t staged_block_r;
+  logic [FREQ_W-1:0] staged_doppler_r;
+  logic [FREQ_W-1:0] staged_code_corr_r;
+  logic [CHIP_IDX_W-1:0] staged_chip_r;
+  logic [PHASE_W-1:0] staged_code_frac_r;
+  logic [PHASE_W-1:0] staged_carr_frac_r;
+  logic [REG_DATA_W-1:0] result_r;
+  logic [REG_DATA_W-1:0] max_lag_r;
+  logic [REG_DATA_W-1:0] band_khz_r[NUM_BD];
+  logic [REG_DATA_W-1:0] core_khz_r;
+  logic [UPDATE_DELAY_W-1:0] update_delay_r;
+
+  // Decode of the held request
+  logic in_sched;
+  logic in_chan;
+  logic [REG_ADDR_W-1:0] offset;
+  logic [REG_ADDR_W-1:0] chan_rel;
+  logic [CH_IDX_W-1:0] chan_index;
+  logic [4:0] chan_offset;
+  logic aligned;
+
+  // Command under judgement
+  kind_e kind_r;
+  cmd_op_e op_r;
+  ch_t cmd_ch_r;
+  logic [CH_IDX_W-1:0] cmd_index;
+  ch_t ch_r;
+  logic ch_bad_r;
+  logic [BAND_W-1:0] band_r;
+  ch_state_e ch_state_r;
+  gen_t ch_gen_r;
+  ch_mode_e ch_mode_r;
+  logic pend_valid_r;
+  block_t pend_apply_r;
+  block_t writer_r;
+  logic [REG_DATA_W-1:0] new_value_r;
+  logic [BAND_W-1:0] reg_band_r;
+  logic bad_arg_r;
+
+  // Admission and lateness arithmetic
+  logic [ADM_W-1:0] load_product_r[NUM_BD];
+  logic [ADM_W-1:0] load_r;
+  logic [ADM_W-1:0] limit_r;
+  logic [ADM_W-1:0] new_product_r;
+  logic [ADM_W-1:0] new_limit_r;
+  logic [ADM_W-1:0] other_product_r;
+  logic [ADM_W-1:0] candidate_r;
+  logic [ADM_W-1:0] candidate_limit_r;
+  logic [ADM_W-1:0] ten_candidate_r;
+  logic [BLOCK_W:0] late_sum_r;
+  logic start_late_r;
+  logic block_late_r;
+  logic pend_settled_r;
+
+  cmd_result_e result_code_r;
+  logic refused_write_r;
+
+  // Start assembly
+  nco_words_t words_r;
+  logic [LFSR_W-1:0] rom_lfsr_p;
+  logic [LFSR_W-1:0] rom_lfsr_n;
+  gen_t new_gen_r;
+
+  // Held request accepted once; the unit answers one pulse later at the
+  // earliest and samples a new request only after that pulse.
+  assign accept_req = i_reg_req.valid && !busy_r && state_r == S_IDLE;
+
+  assign cmd_index  = cmd_ch_r[CH_IDX_W-1:0];
+
+  // Address decode
+  always_comb begin
+    offset = i_reg_req.addr - WIN_SCHED;
+    chan_rel = i_reg_req.addr - WIN_CHAN;
+    in_sched = i_reg_req.addr >= WIN_SCHED && int'(offset) < SCHED_SPAN;
+    in_chan = i_reg_req.addr >= WIN_CHAN && int'(chan_rel) < CHAN_SPAN;
+    chan_index = chan_rel[CH_IDX_W+4:5];
+    chan_offset = chan_rel[4:0];
+    aligned = i_reg_req.addr[1:0] == 2'b00;
+  end
+
+  // Register read data
+  function automatic logic [REG_DATA_W-1:0] cfg_word(input ch_cfg_t cfg);
+    return {cfg.half_spacing, 2'b00, cfg.mode, 2'b00, cfg.profile, cfg.slot, 3'b000, cfg.band};
+  endfunction
+
+  // Unnamed fields of CMD_CFG are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic ch_cfg_t cfg_from_word(input logic [REG_DATA_W-1:0] word);
+    ch_cfg_t cfg;
+    cfg.band = word[0];
+    cfg.slot = word[7:4];
+    cfg.profile = word[9:8];
+    cfg.mode = ch_mode_e'(word[13:12]);
+    cfg.half_spacing = word[31:16];
+    return cfg;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [REG_DATA_W-1:0] saturate32(input logic [ADM_W-1:0] value);
+    return (|value[ADM_W-1:32]) ? '1 : value[31:0];
+  endfunction
+
+  logic [NUM_CH-1:0] active_vector;
+  logic [63:0] active_wide;
+  logic read_hit;
+  logic write_hit;
+  logic [REG_DATA_W-1:0] read_data;
+
+  always_comb begin
+    for (int channel = 0; channel < NUM_CH; channel++) begin
+      active_vector[channel] = i_ch_state[channel] == CH_ACTIVE;
+    end
+    active_wide = 64'(active_vector);
+  end
+
+  // Simple registers answer in one cycle; CMD and the admission-checked
+  // writes go through the judge.
+  always_comb begin
+    read_hit  = 1'b0;
+    write_hit = 1'b0;
+    read_data = '0;
+    if (aligned && in_sched) begin
+      case (offset)
+        REG_CMD: begin
+          read_hit  = 1'b1;
+          write_hit = 1'b1;
+        end
+        REG_CMD_RESULT: begin
+          read_hit  = 1'b1;
+          write_hit = 1'b1;
+          read_data = result_r;
+        end
+        REG_CMD_CFG: begin
+          read_hit  = 1'b1;
+          write_hit = 1'b1;
+          read_data = cfg_word(staged_cfg_r);
+        end
+        REG_CMD_BLOCK_LO: begin
+          read_hit  = 1'b1;
+          write_hit = 1'b1;
+          read_data = staged_block_r[31:0];
+        end
+        REG_CMD_BLOCK_HI: begin
+          read_hit  = 1'b1;
+          write_hit = 1'b1;
+          read_data = 32'(staged_block_r[BLOCK_W-1:32]);
+        end
+        REG_CMD_DOPPLER: begin
+          read_hit  = 1'b1;
+          write_hit = 1'b1;
+          read_data = staged_doppler_r;
+        end
+        REG_CMD_CODE_CORR: begin
+          read_hit  = 1'b1;
+          write_hit = 1'b1;
+          read_data = staged_code_corr_r;
+        end
+        REG_CMD_CODE_CHIP: begin
+          read_hit  = 1'b1;
+          write_hit = 1'b1;
+          read_data = 32'(staged_chip_r);
+        end
+        REG_CMD_CODE_FRAC: begin
+          read_hit  = 1'b1;
+          write_hit = 1'b1;
+          read_data = staged_code_frac_r;
+        end
+        REG_CMD_CARR_FRAC: begin
+          read_hit  = 1'b1;
+          write_hit = 1'b1;
+          read_data = staged_carr_frac_r;
+        end
+        REG_ACTIVE_LO: begin
+          read_hit  = 1'b1;
+          write_hit = 1'b1;
+          read_data = active_wide[31:0];
+        end
+        REG_ACTIVE_HI: begin
+          read_hit  = 1'b1;
+          write_hit = 1'b1;
+          read_data = active_wide[63:32];
+        end
+        REG_LOAD_KHZ: begin
+          read_hit  = 1'b1;
+          write_hit = 1'b1;
+          read_data = saturate32(load_r);
+        end
+        REG_MAX_LAG: begin
+          read_hit  = 1'b1;
+          write_hit = 1'b1;
+          read_data = max_lag_r;
+        end
+        REG_BAND_KHZ0: begin
+          read_hit  = 1'b1;
+          write_hit = 1'b1;
+          read_data = band_khz_r[0];
+        end
+        REG_BAND_KHZ1: begin
+          if (NUM_BD > 1) begin
+            read_hit  = 1'b1;
+            write_hit = 1'b1;
+            read_data = band_khz_r[NUM_BD-1];
+          end
+        end
+        REG_CORE_KHZ: begin
+          read_hit  = 1'b1;
+          write_hit = 1'b1;
+          read_data = core_khz_r;
+        end
+        REG_UPDATE_DELAY: begin
+          read_hit  = 1'b1;
+          write_hit = 1'b1;
+          read_data = 32'(update_delay_r);
+        end
+        default: ;
+      endcase
+    end else if (aligned && in_chan) begin
+      case (REG_ADDR_W'(chan_offset))
+        REG_CH_STATE: begin
+          read_hit = 1'b1;
+          write_hit = 1'b1;
+          read_data[1:0] = i_ch_state[chan_index];
+          read_data[7:4] = i_ch_last_reason[chan_index];
+          read_data[15:8] = i_ch_gen[chan_index];
+        end
+        REG_CH_CFG: begin
+          read_hit  = 1'b1;
+          write_hit = 1'b1;
+          read_data = cfg_word(i_ch_cfg[chan_index]);
+        end
+        REG_CH_BLOCK_LO: begin
+          read_hit  = 1'b1;
+          write_hit = 1'b1;
+          read_data = i_ch_next_block[chan_index][31:0];
+        end
+        REG_CH_BLOCK_HI: begin
+          read_hit  = 1'b1;
+          write_hit = 1'b1;
+          read_data = 32'(i_ch_next_block[chan_index][BLOCK_W-1:32]);
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Code register state for the staged chip index
+  jsh_code_state_rom u_code_state_rom (
+      .i_clk   (i_clk),
+      .i_chip  (staged_chip_r),
+      .o_lfsr_p(rom_lfsr_p),
+      .o_lfsr_n(rom_lfsr_n)
+  );
+
+  // Admitted load and lane budget, recomputed every cycle
+  always_ff @(posedge i_clk) begin
+    logic [ADM_W-1:0] sum;
+    sum = '0;
+    for (int band = 0; band < NUM_BD; band++) begin
+      load_product_r[band] <= ADM_W'(i_band_count[band]) * ADM_W'(band_khz_r[band]);
+      sum = sum + load_product_r[band];
+    end
+    load_r  <= sum;
+    limit_r <= (ADM_W'(core_khz_r) * ADM_W'(unsigned'(9 * NUM_LN)));
+  end
+
+  // Judgement steps
+  logic [BLOCK_W-1:0] guard_blocks;
+  assign guard_blocks = BLOCK_W'(LAG_GUARD_BLOCKS);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= S_IDLE;
+      busy_r <= 1'b0;
+      rsp_r <= '0;
+      staged_cfg_r <= '0;
+      staged_block_r <= '0;
+      staged_doppler_r <= '0;
+      staged_code_corr_r <= '0;
+      staged_chip_r <= '0;
+      staged_code_frac_r <= '0;
+      staged_carr_frac_r <= '0;
+      result_r <= '0;
+      max_lag_r <= '0;
+      for (int band = 0; band < NUM_BD; band++) begin
+        band_khz_r[band] <= BAND_KHZ_RESET;
+      end
+      core_khz_r <= CORE_KHZ_RESET;
+      update_delay_r <= UPDATE_DELAY_RESET;
+      kind_r <= K_BAD_OP;
+      op_r <= OP_NONE;
+      cmd_ch_r <= '0;
+      ch_r <= '0;
+      ch_bad_r <= 1'b0;
+      band_r <= '0;
+      ch_state_r <= CH_IDLE;
+      ch_gen_r <= '0;
+      ch_mode_r <= MODE_CLOSED;
+      pend_valid_r <= 1'b0;
+      pend_apply_r <= '0;
+      writer_r <= '0;
+      new_value_r <= '0;
+      reg_band_r <= '0;
+      bad_arg_r <= 1'b0;
+      new_product_r <= '0;
+      new_limit_r <= '0;
+      other_product_r <= '0;
+      candidate_r <= '0;
+      candidate_limit_r <= '0;
+      ten_candidate_r <= '0;
+      late_sum_r <= '0;
+      start_late_r <= 1'b0;
+      block_late_r <= 1'b0;
+      pend_settled_r <= 1'b0;
+      result_code_r <= CMD_OK;
+      refused_write_r <= 1'b0;
+      words_r <= '0;
+      new_gen_r <= '0;
+      o_hold_valid <= 1'b0;
+      o_hold_ch <= '0;
+      o_irq_cmd_refused <= 1'b0;
+    end else begin
+      rsp_r <= '0;
+      o_irq_cmd_refused <= 1'b0;
+      if (rsp_r.valid) begin
+        busy_r <= 1'b0;
+      end
+
+      // Lag samples; a write of MAX_LAG in the same cycle wins
+      if (i_lag_valid) begin
+        if (|i_lag[BLOCK_W-1:32]) begin
+          max_lag_r <= '1;
+        end else if (i_lag[31:0] > max_lag_r) begin
+          max_lag_r <= i_lag[31:0];
+        end
+      end
+
+      case (state_r)
+        S_IDLE: begin
+          if (accept_req) begin
+            busy_r <= 1'b1;
+            if (!i_reg_req.write) begin
+              rsp_r.valid <= 1'b1;
+              rsp_r.error <= !read_hit;
+              rsp_r.rdata <= read_hit ? read_data : '0;
+            end else if (!write_hit) begin
+              rsp_r.valid <= 1'b1;
+              rsp_r.error <= 1'b1;
+            end else if (in_chan) begin
+              // Channel window is read-only; writes are ignored
+              rsp_r.valid <= 1'b1;
+            end else begin
+              case (offset)
+                REG_CMD: begin
+                  state_r <= S_CAPTURE;
+                  op_r <= cmd_op_e'(i_reg_req.wdata[3:0]);
+                  cmd_ch_r <= i_reg_req.wdata[13:8];
+                  case (cmd_op_e'(i_reg_req.wdata[3:0]))
+                    OP_START:  kind_r <= K_START;
+                    OP_STOP:   kind_r <= K_STOP;
+                    OP_UPDATE: kind_r <= K_UPDATE;
+                    default:   kind_r <= K_BAD_OP;
+                  endcase
+                end
+                REG_BAND_KHZ0, REG_BAND_KHZ1: begin
+                  state_r <= S_CAPTURE;
+                  kind_r <= K_BAND;
+                  new_value_r <= i_reg_req.wdata;
+                  reg_band_r <= offset == REG_BAND_KHZ1;
+                end
+                REG_CORE_KHZ: begin
+                  state_r <= S_CAPTURE;
+                  kind_r <= K_CORE;
+                  new_value_r <= i_reg_req.wdata;
+                end
+                REG_UPDATE_DELAY: begin
+                  rsp_r.valid <= 1'b1;
+                  if (i_any_admitted) begin
+                    rsp_r.refused <= 1'b1;
+                    rsp_r.rdata   <= 32'(CMD_WRITE_LOCKED);
+                  end else begin
+                    update_delay_r <= i_reg_req.wdata[UPDATE_DELAY_W-1:0];
+                  end
+                end
+                default: begin
+                  rsp_r.valid <= 1'b1;
+                  case (offset)
+                    REG_CMD_CFG: staged_cfg_r <= cfg_from_word(i_reg_req.wdata);
+                    REG_CMD_BLOCK_LO: staged_block_r[31:0] <= i_reg_req.wdata;
+                    REG_CMD_BLOCK_HI: staged_block_r[BLOCK_W-1:32] <= i_reg_req.wdata[BLOCK_W-33:0];
+                    REG_CMD_DOPPLER: staged_doppler_r <= i_reg_req.wdata;
+                    REG_CMD_CODE_CORR: staged_code_corr_r <= i_reg_req.wdata;
+                    REG_CMD_CODE_CHIP: staged_chip_r <= i_reg_req.wdata[CHIP_IDX_W-1:0];
+                    REG_CMD_CODE_FRAC: staged_code_frac_r <= i_reg_req.wdata;
+                    REG_CMD_CARR_FRAC: staged_carr_frac_r <= i_reg_req.wdata;
+                    REG_MAX_LAG: max_lag_r <= i_reg_req.wdata;
+                    default: ;
+                  endcase
+                end
+              endcase
+            end
+          end
+        end
+
+        // Channel and band snapshot
+        S_CAPTURE: begin
+          state_r <= S_ADM_A;
+          ch_r <= cmd_ch_r;
+          ch_bad_r <= int'(cmd_ch_r) >= NUM_CH;
+          if (int'(cmd_ch_r) < NUM_CH) begin
+            ch_state_r <= i_ch_state[cmd_index];
+            ch_gen_r <= i_ch_gen[cmd_index];
+            ch_mode_r <= i_ch_cfg[cmd_index].mode;
+            pend_valid_r <= i_ch_pend_valid[cmd_index];
+            pend_apply_r <= i_ch_pend_apply[cmd_index];
+            if (kind_r == K_START) begin
+              band_r <= staged_cfg_r.band;
+            end else begin
+              band_r <= i_ch_cfg[cmd_index].band;
+            end
+          end else begin
+            ch_state_r <= CH_IDLE;
+            ch_gen_r <= '0;
+            ch_mode_r <= MODE_CLOSED;
+            pend_valid_r <= 1'b0;
+            pend_apply_r <= '0;
+            band_r <= '0;
+          end
+          if ((kind_r == K_STOP || kind_r == K_UPDATE) && int'(cmd_ch_r) < NUM_CH) begin
+            o_hold_valid <= 1'b1;
+            o_hold_ch <= cmd_ch_r;
+          end
+          if (kind_r == K_BAND) begin
+            other_product_r <= (NUM_BD > 1) ? load_product_r[NUM_BD-1-int'(reg_band_r)] : '0;
+          end
+        end
+
+        // Products, lateness sums, argument checks
+        S_ADM_A: begin
+          state_r <= S_ADM_B;
+          writer_r <= (int'(band_r) < NUM_BD) ? i_writer_block[band_r] : '0;
+          late_sum_r <= {1'b0, staged_block_r} + {1'b0, guard_blocks};
+          new_product_r <= ADM_W'(i_band_count[reg_band_r]) * ADM_W'(new_value_r);
+          new_limit_r <= ADM_W'(new_value_r) * ADM_W'(unsigned'(9 * NUM_LN));
+          case (kind_r)
+            K_START:
+            bad_arg_r <= ch_bad_r || int'(staged_cfg_r.band) >= NUM_BD ||
+                int'(staged_cfg_r.slot) > MAX_SLOT || staged_cfg_r.mode > MODE_CAL ||
+                int'(staged_chip_r) > MAX_CHIP;
+            K_STOP: bad_arg_r <= ch_bad_r;
+            K_UPDATE:
+            bad_arg_r <= ch_bad_r || (ch_state_r == CH_ACTIVE && ch_mode_r == MODE_CLOSED);
+            default: bad_arg_r <= 1'b1;
+          endcase
+        end
+
+        // Candidate load, lateness compares
+        S_ADM_B: begin
+          state_r <= S_ADM_C;
+          start_late_r <= late_sum_r < {1'b0, writer_r};
+          block_late_r <= staged_block_r < writer_r;
+          pend_settled_r <= pend_valid_r && pend_apply_r < writer_r;
+          case (kind_r)
+            K_START: begin
+              candidate_r <= load_r + ADM_W'(band_khz_r[band_r]);
+              candidate_limit_r <= limit_r;
+            end
+            K_BAND: begin
+              candidate_r <= new_product_r + other_product_r;
+              candidate_limit_r <= limit_r;
+            end
+            K_CORE: begin
+              candidate_r <= load_r;
+              candidate_limit_r <= new_limit_r;
+            end
+            default: begin
+              candidate_r <= '0;
+              candidate_limit_r <= '1;
+            end
+          endcase
+        end
+
+        S_ADM_C: begin
+          state_r <= S_DECIDE;
+          ten_candidate_r <= (candidate_r << 3) + (candidate_r << 1);
+        end
+
+        // Result in the order of the result table
+        S_DECIDE: begin
+          logic over;
+          cmd_result_e code;
+          over = ten_candidate_r > candidate_limit_r;
+          code = CMD_OK;
+          case (kind_r)
+            K_START: begin
+              if (bad_arg_r) code = CMD_BAD_ARG;
+              else if (over) code = CMD_CONFIG_REJECTED;
+              else if (start_late_r) code = CMD_START_LATE;
+              else if (ch_state_r != CH_IDLE) code = CMD_BUSY;
+            end
+            K_STOP: begin
+              if (bad_arg_r) code = CMD_BAD_ARG;
+              else if (block_late_r) code = CMD_STOP_LATE;
+              else if (ch_state_r != CH_ACTIVE) code = CMD_NOT_ACTIVE;
+            end
+            K_UPDATE: begin
+              if (bad_arg_r) code = CMD_BAD_ARG;
+              else if (pend_settled_r) code = CMD_BUSY;
+              else if (block_late_r) code = CMD_UPDATE_LATE;
+              else if (ch_state_r != CH_ACTIVE) code = CMD_NOT_ACTIVE;
+            end
+            K_BAND, K_CORE: begin
+              if (over) code = CMD_CONFIG_REJECTED;
+            end
+            default: code = CMD_BAD_ARG;
+          endcase
+          result_code_r <= code;
+          new_gen_r <= ch_gen_r + 1'b1;
+
+          if (kind_r == K_BAND || kind_r == K_CORE) begin
+            state_r <= S_RESPOND;
+            refused_write_r <= code != CMD_OK;
+            if (code == CMD_OK) begin
+              if (kind_r == K_BAND) begin
+                band_khz_r[reg_band_r] <= new_value_r;
+              end else begin
+                core_khz_r <= new_value_r;
+              end
+            end
+          end else begin
+            refused_write_r <= 1'b0;
+            result_r <= '0;
+            result_r[3:0] <= code;
+            result_r[7:4] <= op_r;
+            result_r[13:8] <= cmd_ch_r;
+            result_r[23:16] <= (code == CMD_OK && kind_r == K_START) ? ch_gen_r + 1'b1 : ch_gen_r;
+            if (code == CMD_OK && (kind_r == K_START || kind_r == K_UPDATE)) begin
+              state_r <= S_WREQ;
+            end else begin
+              state_r <= S_RESPOND;
+            end
+          end
+        end
+
+        S_WREQ: begin
+          if (i_wreq_ready) begin
+            state_r <= S_WORDS;
+          end
+        end
+
+        // Words from the NCO bank; an update is stored by the scheduler as
+        // the pending update in the cycle after this one
+        S_WORDS: begin
+          if (i_wrsp_valid && i_wrsp.ch == ch_r &&
+              i_wrsp.src == ((kind_r == K_START) ? WSRC_START : WSRC_HOST)) begin
+            words_r <= i_wrsp.words;
+            state_r <= (kind_r == K_START) ? S_CTX : S_RESPOND;
+          end
+        end
+
+        S_CTX: begin
+          if (i_start_ctx_ready) begin
+            state_r <= S_EVENT;
+          end
+        end
+
+        S_EVENT: begin
+          if (i_start_ev_taken) begin
+            state_r <= S_EVENT_WAIT;
+          end
+        end
+
+        S_EVENT_WAIT: begin
+          if (i_start_ev_done) begin
+            state_r <= S_RESPOND;
+          end
+        end
+
+        S_RESPOND: begin
+          state_r <= S_IDLE;
+          rsp_r.valid <= 1'b1;
+          o_hold_valid <= 1'b0;
+          if (kind_r == K_BAND || kind_r == K_CORE) begin
+            rsp_r.refused <= refused_write_r;
+            rsp_r.rdata   <= refused_write_r ? 32'(result_code_r) : '0;
+          end else begin
+            o_irq_cmd_refused <= result_code_r != CMD_OK;
+          end
+        end
+
+        default: state_r <= S_IDLE;
+      endcase
+    end
+  end
+
+  assign o_reg_rsp = rsp_r;
+  assign o_update_delay = update_delay_r;
+
+  // Actions towards the channel state
+  assign o_accept_valid = state_r == S_DECIDE && kind_r == K_START && !bad_arg_r &&
+      !(ten_candidate_r > candidate_limit_r) && !start_late_r && ch_state_r == CH_IDLE;
+  assign o_accept_ch = ch_r;
+  assign o_accept_cfg = staged_cfg_r;
+  assign o_accept_gen = ch_gen_r + 1'b1;
+  assign o_accept_block = staged_block_r;
+
+  assign o_stop_valid = state_r == S_DECIDE && kind_r == K_STOP && !bad_arg_r &&
+      !block_late_r && ch_state_r == CH_ACTIVE;
+  assign o_stop_ch = ch_r;
+  assign o_stop_block = staged_block_r;
+
+  // A host update clears the pending one when it is judged; the new words
+  // land later, and the hold keeps the channel off the lanes meanwhile.
+  assign o_pend_clear_valid = state_r == S_DECIDE && kind_r == K_UPDATE && !bad_arg_r &&
+      !pend_settled_r && !block_late_r && ch_state_r == CH_ACTIVE;
+
+  // Word request
+  always_comb begin
+    o_wreq_valid = state_r == S_WREQ;
+    o_wreq = '0;
+    o_wreq.src = (kind_r == K_START) ? WSRC_START : WSRC_HOST;
+    o_wreq.upd.ch = ch_r;
+    o_wreq.upd.gen = (kind_r == K_START) ? new_gen_r : ch_gen_r;
+    o_wreq.upd.band = band_r;
+    o_wreq.upd.slot = (kind_r == K_START) ? staged_cfg_r.slot : i_ch_cfg[CH_IDX_W'(ch_r)].slot;
+    o_wreq.upd.doppler = staged_doppler_r;
+    o_wreq.upd.code_corr = staged_code_corr_r;
+    o_wreq.upd.apply_block = staged_block_r;
+    o_wreq.upd.stop = 1'b0;
+  end
+
+  // Start context and start event
+  start_payload_t start_payload;
+
+  always_comb begin
+    o_start_ctx_valid = state_r == S_CTX;
+    o_start_ctx_ch = ch_r;
+    o_start_ctx = '0;
+    o_start_ctx.cfg = staged_cfg_r;
+    o_start_ctx.gen = new_gen_r;
+    o_start_ctx.nco.carr_cycles = '0;
+    o_start_ctx.nco.carr_frac = staged_carr_frac_r;
+    o_start_ctx.nco.epoch = '0;
+    o_start_ctx.nco.chip = staged_chip_r;
+    o_start_ctx.nco.code_frac = staged_code_frac_r;
+    o_start_ctx.nco.lfsr_p = rom_lfsr_p;
+    o_start_ctx.nco.lfsr_n = rom_lfsr_n;
+    o_start_ctx.words = words_r;
+    o_start_ctx.acc = '0;
+
+    start_payload.doppler = staged_doppler_r;
+    start_payload.code_corr = staged_code_corr_r;
+    start_payload.words = words_r;
+    start_payload.half_spacing = staged_cfg_r.half_spacing;
+
+    o_start_ev_valid = state_r == S_EVENT;
+    o_start_ev = '0;
+    o_start_ev.kind = EV_START;
+    o_start_ev.ch = ch_r;
+    o_start_ev.gen = new_gen_r;
+    o_start_ev.band = staged_cfg_r.band;
+    o_start_ev.slot = staged_cfg_r.slot;
+    o_start_ev.mode = staged_cfg_r.mode;
+    o_start_ev.profile = staged_cfg_r.profile;
+    o_start_ev.reason = STOP_NONE;
+    o_start_ev.sample = {staged_block_r, BLOCK_SHIFT'(0)};
+    o_start_ev.apply_block = staged_block_r;
+    o_start_ev.payload = PAYLOAD_W'(start_payload);
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  property p_rsp_has_request;
+    @(posedge i_clk) disable iff (!i_rst_n) rsp_r.valid |-> i_reg_req.valid;
+  endproperty
+  a_rsp_has_request :
+  assert property (p_rsp_has_request);
+
+  property p_wreq_held;
+    @(posedge i_clk) disable iff (!i_rst_n) o_wreq_valid && !i_wreq_ready |=> o_wreq_valid && $stable(
+        o_wreq
+    );
+  endproperty
+  a_wreq_held :
+  assert property (p_wreq_held);
+
+  property p_one_command_action;
+    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        {o_accept_valid, o_stop_valid, o_pend_clear_valid}
+    );
+  endproperty
+  a_one_command_action :
+  assert property (p_one_command_action);
+
+  property p_start_chip_in_range;
+    @(posedge i_clk) disable iff (!i_rst_n) o_accept_valid |-> int'(staged_chip_r) <= MAX_CHIP;
+  endproperty
+  a_start_chip_in_range :
+  assert property (p_start_chip_in_range);
+`endif
+
+endmodule
