@@ -1,0 +1,461 @@
+Loop processor
+==============
+
+The loop processor closes the carrier and code loops of every tracking
+channel. It takes each event from the event FIFO, keeps the channel's loop
+state in a RAM, sums dumps into coherent windows and, when a window ends, runs
+the discriminators, the loop filters, the lock detectors and the C/N0
+estimator. Every dump of a closed-loop channel yields exactly one NCO update,
+changed or not, and every event is forwarded down the chain with the loop
+annotation filled in. The arithmetic below is bit-exact, so the reference model
+can reproduce every update and annotation from the events alone.
+
+The unit is one sequencer (``jsh_loop_proc``) with the channel state RAM, a
+shared CORDIC and a shared multiplier. The window steps live in three modules
+that run on the sequencer's step counter: ``jsh_loop_filter`` (discriminators,
+loop filters, phase and frequency lock), ``jsh_loop_cn0`` (C/N0, code lock and
+LOST) and ``jsh_loop_cal`` (calibration sums and solve). A closing tracking
+window takes 52 steps and a calibration solve 64, so an event stays well inside
+its 128-cycle budget.
+
+Notation
+--------
+
+All numbers are two's complement integers unless called unsigned. ``a >>> s``
+is an arithmetic right shift (rounds towards minus infinity), ``wrap_n(a)``
+keeps the low n bits as a signed n-bit number, and ``bitlen(x)`` of an
+unsigned x is the position of its leading one plus one (``bitlen(0) = 0``).
+Angles are in units of 2^-16 cycle and wrap at 16 bits. Frequencies are in
+NCO word units (cycles per sample x 2^32 for the carrier, chips per sample x
+2^32 for the code), and the filter accumulators hold them in *fine units* of
+2^-16 word.
+
+Per-channel flow
+----------------
+
+Events of a channel are handled in order, one at a time. An event whose
+generation differs from the channel's current one, or any event other than a
+start for a channel that is not running, is dropped. It is neither forwarded
+nor answered by an update.
+
+============  ===============================================================================
+Event         Action
+============  ===============================================================================
+Start         Initialise the loop state (below), forward
+Dump          Sum, close the window if due, update the loop, forward, emit one update (closed loop)
+Latch         Forward with the current annotation
+Stop          Forward with the current annotation, then free the channel
+============  ===============================================================================
+
+A start initialises: the mode, profile, band and slot of the event; state
+pull-in (calibration for a ``MODE_CAL`` channel); all locks 0; coherent length
+1 and no symbol sync; the sums and window count 0; previous-window angle
+invalid; ``F = D0 x 2^16``, ``R = 0``, ``Ci = C0 x 2^16``, ``D = D0`` and
+``C = C0``, where D0 and C0 are the ``doppler`` and ``code_corr`` fields of the
+start payload (``start_payload_t``); phase metric ``pm = 2^17``, frequency
+metric ``fm = 2^19 - 1``; C/N0 0 and not yet valid; the C/N0 period and the
+LOST count cleared. The previous sample is set to the start sample, and the
+calibration epoch G0 to ``i_cal_epoch0`` of the event's band.
+
+Channels in ``MODE_CAL`` are forwarded with state 3 (calibration), get no
+update and follow the section on calibration mode instead of the tracking
+steps. Open-loop channels run everything below except that they emit no update
+and never go LOST.
+
+Coherent windows
+----------------
+
+Each dump adds its E, P, L and N into the window sums (32 bits each, which
+never overflow for 10 dumps of 28 bits) and counts one dump. The window closes
+at the dump where the count reaches the coherent length, or at the dump named
+by a pending symbol-sync switch, whichever comes first. ``Nw`` below is the
+number of dumps in the closing window (1 to 10). The dump's own H and
+S = P - H are used only before symbol sync, when every window is one dump.
+
+Symbol sync reaches the unit as ``sym_switch_t`` on ``i_sym_valid``/``i_sym``
+(always accepted). It names a channel, its generation, a switch epoch Es, the
+new coherent length (1 to 10 ms; 0 or more than 10 is taken as 1) and a sync
+flag. A new switch replaces a pending one. At the dump whose ``epoch`` field
+equals Es and whose generation matches, the window closes after that dump is
+added, and from the next dump on the coherent length and the sync flag are the
+switch's. A pending switch whose Es is below the epoch of a dump is dropped
+unused, so the meander unit must name an epoch at least two above the last dump
+it has seen. With Es on a symbol edge and a length of 1, 2, 5 or 10 ms every
+later window stays inside one symbol.
+
+Coasting in calibration
+~~~~~~~~~~~~~~~~~~~~~~~
+
+For each band the unit keeps the calibration interval [S0, S1) from
+``i_cal_start`` and ``i_cal_end`` while ``i_cal_active`` is high, and holds the
+last interval after it falls, until the next run starts. A dump of a tracking
+channel is *coasted* when ``prev < S1`` and ``sample > S0``, where prev is the
+sample of the channel's previous dump (or its start) and sample that of the
+dump. A coasted dump is still summed and counted, but its window is marked
+coasted. A coasted window changes nothing when it closes: no discriminator,
+filter, detector, C/N0 or state step, the previous-window angle becomes
+invalid, and the update repeats D and C. The annotation ``coasted`` is set on
+the coasted dump itself.
+
+CORDIC
+------
+
+One pipelined CORDIC with 16 iterations serves every angle, magnitude and
+ratio. Its x and y paths are 38 bits wide.
+
+Circular vectoring of a vector (x, y), each 32 bits:
+
+1. ``x = 4x``, ``y = 4y``, ``z = 0`` (z is 20 bits, units 2^-20 cycle).
+2. If x < 0: ``x = -x``, ``y = -y``, ``z = 2^19``.
+3. For i = 0 to 15: if y >= 0, then ``x' = x + (y >>> i)``,
+   ``y' = y - (x >>> i)``, ``z' = z + A[i]``, otherwise
+   ``x' = x - (y >>> i)``, ``y' = y + (x >>> i)``, ``z' = z - A[i]``. z wraps
+   at 20 bits.
+4. Angle ``theta = wrap_16((z + 8) >>> 4)``, magnitude ``M = x >>> 2``.
+
+``A[i] = round(2^20 x atan(2^-i) / (2 pi))``, rounded half away from zero:
+131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304, 652, 326, 163, 81, 41,
+20, 10, 5. The magnitude carries the CORDIC gain (about 1.6468) and is only
+ever compared or divided with another magnitude, so we never remove it. Note
+that (0, 0) gives a nonzero angle, which is why the rules below test for it.
+
+Linear vectoring of (x, y) with x >= 0 gives ``y / x`` in units of 2^-16:
+``z = 0``, then for i = 0 to 15: if y >= 0, ``y' = y - (x >>> i)`` and
+``z' = z + 2^(16-i)``, otherwise ``y' = y + (x >>> i)`` and
+``z' = z - 2^(16-i)``. The result is z, and it is 0 when x = 0.
+
+Discriminators
+--------------
+
+At a window close (not coasted) the unit vectors the window sums P, E, L and N
+and, before symbol sync, the dump's H and S.
+
+PLL (two-quadrant Costas). ``phi = theta_P`` when
+``-2^14 <= theta_P < 2^14``, otherwise ``phi = wrap_16(theta_P + 2^15)``.
+phi lies in [-2^14, 2^14) and is insensitive to the data sign.
+
+FLL before symbol sync (four-quadrant, between the two half-epoch prompts).
+``ef = wrap_16(theta_S - theta_H)``, in 2^-16 cycle per half epoch (about
+0.0305 Hz per unit, pull-in range plus or minus 1 kHz). ``ef = 0`` when the
+dump's H is (0, 0), which happens for the first, partial epoch.
+
+FLL after symbol sync (cross times sign of dot, between consecutive windows).
+``dtheta = fold(wrap_16(theta_P - theta_prev))`` with the fold of the PLL rule,
+which is the angle of the cross product taken in the half plane of the dot
+product, and ``ef = (dtheta x NORM[Nw]) >>> 16`` with
+``NORM[n] = round(2^15 / n)``. This puts ef in the same units as before sync.
+``ef = 0`` when the previous-window angle is invalid. In both cases
+``theta_prev`` is then set to ``theta_P`` and made valid.
+
+DLL (normalized early minus late envelope).
+``r = linear(M_E + M_L, M_E - M_L)`` in 2^-16. For a triangle correlation and
+spacing d the code error in chips is r x (2 - d) / 2, and that factor is
+folded into the DLL coefficients by software, since the unit does not see the
+spacing.
+
+Loop filters
+------------
+
+Each coefficient register holds a mantissa m ([15:0], unsigned) and a shift s
+([20:16]), and a term is
+
+  ``term(e, c) = (e x m x 2^8) >>> s``
+
+computed exactly and kept in 48 bits. The carrier filter is an FLL-assisted
+PLL. With the gains of the state before this window (the pull-in gains in
+pull-in, the assist gains in PLL):
+
+  ``R' = wrap_48(R + term(Nw phi, PLL_RATE) + term(Nw ef, FLL_RATE))``
+
+  ``F' = wrap_48(F + Nw R' + term(Nw phi, PLL_FREQ) + term(Nw ef, FLL_FREQ))``
+
+  ``D = wrap_32((F' + term(phi, PLL_PROP)) >>> 16)``
+
+The code filter is carrier aided through the NCO bank's ratio and adds only
+the correction:
+
+  ``Ci' = wrap_48(Ci + term(Nw r, DLL_FREQ))``
+
+  ``C = wrap_32((Ci' + term(r, DLL_PROP)) >>> 16)``
+
+Zero rate gains give a second-order PLL with first-order FLL assist, nonzero
+ones a third-order PLL with second-order assist, and ``DLL_FREQ = 0`` gives a
+first-order DLL. Positive gains make the loops converge: phi, ef and r are
+positive when the signal's phase, frequency or code runs ahead of the replica.
+
+The host converts Kaplan's continuous gains with the band's sample rate fs.
+For the carrier one cycle of error per second is 2^48 / fs fine units, so a
+gain of g Hz per cycle becomes ``m x 2^(8-s) = g x 2^32 / fs`` per unit of
+phi, and the ``Nw`` factor supplies T in ms. For example at 20 MS/s a 10 Hz
+second-order PLL (a2 w0 = 26.68, w0^2 T = 0.356 per ms) uses
+``PLL_PROP = 5729, s = 8`` and ``PLL_FREQ = 19584, s = 16``.
+
+Lock detectors
+--------------
+
+At a window close (not coasted):
+
+* Phase metric ``pm' = pm + (((|phi| << 4) - pm) >>> 4)`` (20 bits). This is
+  the narrow-band angle of the prompt sum, and thresholding it is the same as
+  thresholding cos 2 phi, the ratio of the narrow-band difference and power.
+  Phase lock is set when ``pm' >> 4`` is below ``PLOCK[15:0]``, cleared when it
+  is above ``PLOCK[31:16]``, and held otherwise.
+* Frequency metric ``fm' = fm + (((ef << 4) - fm) >>> 4)`` (20 bits, signed).
+  Frequency lock is set when ``|fm' >>> 4|`` is below ``FLOCK[15:0]``, cleared
+  when it is above ``FLOCK[31:16]``, and held otherwise.
+* Code lock is set when the filtered C/N0 (below) is at or above
+  ``CN0_LOST[31:16]`` and cleared when it is below, at each C/N0 period end.
+
+Then the state moves from pull-in to PLL when phase lock is set, and from PLL
+back to pull-in when it is cleared.
+
+C/N0
+----
+
+The estimator compares prompt power with noise-arm power over a period of at
+least 20 ms of non-coasted windows of one length. At the first window of a
+period it picks ``sh = max(0, bitlen(M_N) - 10)`` and keeps it for the period.
+Each window then adds ``mp^2`` and ``mn^2`` to the 40-bit sums PS and NS, with
+``mp = min(M_P >> sh, 65535)`` and ``mn = min(M_N >> sh, 65535)``, and adds
+``Nw`` to the period's ms count. A window whose ``Nw`` differs from the
+period's restarts the period with itself.
+
+When the ms count reaches 20 or more the period ends. With X = PS - NS:
+
+  ``c = ((log2q(X) - log2q(NS)) x 24660) >>> 13 + OFFSET[Nw]``
+
+clamped to 0 to 65535, and ``c = 0`` when PS <= NS. Here
+``log2q(x) = 256 k + LOG2[f]`` with ``k = bitlen(x) - 1`` and f the six bits
+below the leading one (``f = ((x << 6) >> k) & 63``),
+``LOG2[f] = round(256 log2(1 + (f + 0.5) / 64))`` and
+``OFFSET[n] = round(2560 log10(1000 / n))`` (7680, 6909, 6459, 6139, 5891,
+5688, 5517, 5368, 5237, 5120 for n = 1 to 10). c is in 2^-8 dB-Hz, since
+10 log10 x = 3.0103 log2 x and 24660 / 8192 = 3.0103.
+
+The reported C/N0 is ``cn0 = c`` after the first period and
+``cn0 = cn0 + ((c - cn0) >>> 2)`` after later ones. The noise arm still sees
+the signal through the cross-correlation of the two codes (3/511 at zero
+lag, up to 7/511 within a chip), so estimates above about 55 dB-Hz at 1 ms
+read low.
+
+LOST
+----
+
+At every C/N0 period end of a closed-loop channel, the LOST count grows by the
+period's ms when ``cn0`` is below ``CN0_LOST[15:0]`` and is cleared otherwise.
+When it has grown and is then at or above ``LOST_MS``, the state becomes LOST
+and the update of that dump and
+of any later dump repeats D and C with ``stop = 1``, and the scheduler stops
+the channel at that update's apply block. Nothing else changes in LOST.
+
+Calibration mode
+----------------
+
+A calibration channel tracks one slot of the looped-back test signal in open
+loop. We sum one window of 16 dumps aligned to the generator's epochs, after
+removing the slot's Hadamard sign from each dump, and then solve the slot's
+code offset and carrier phase. Each start solves once. The dumps before and
+after the window are forwarded and change nothing, and no calibration dump is
+coasted.
+
+The sequencer drives these ports, one entry per band:
+
+========================  ================  ==========================================================
+Port                      Width             Meaning
+========================  ================  ==========================================================
+``i_cal_epoch0[b]``       4                 G0, the generator epoch modulo 16 in which the start sample
+                                            of the band's calibration channels falls (after the
+                                            ``CAL_LATENCY`` shift). Read at the start event.
+``i_cal_first_odd[b]``    1                 The slot number of slot index 0 is odd (bit 0 of
+                                            ``NCO_FIRST_SLOT``). Read at every dump.
+``i_cal_c1[b]``           32, signed        c1 of the band, 2^-16 chip. Read during the solve.
+``i_cal_c3[b]``           32, signed        c3 of the band, 2^-16 chip. Read during the solve.
+``o_cal_valid``           1                 One-cycle strobe of a result, no handshake
+``o_cal_result``          ``cal_result_t``  Channel, slot index, band, code offset, carrier phase
+========================  ================  ==========================================================
+
+The sequencer must hold ``i_cal_epoch0`` from before it starts a batch of
+channels until their start events have left the unit, and the curve until the
+last result of the batch.
+
+Window
+~~~~~~
+
+The dump with epoch field k closes channel epoch k - 1, whose generator epoch
+is g = G0 + k - 1. Its column is ``c = (G0 + k - 2) mod 16``, which equals
+``(g - 1) mod 16``, and g is odd exactly when c is even. The window opens at
+the first dump with k >= 2 and c = 0, takes 16 dumps and closes at the dump
+with c = 15. The first dump (k = 1) covers a partial epoch and never opens the
+window.
+
+For example, channels that start 300 samples into generator epoch 0 have
+G0 = 0. The dump with k = 2 closes generator epoch 1 in column 0 and opens the
+window, and the dump with k = 17 closes generator epoch 16 and the window.
+With G0 = 14 the window runs from k = 4 (generator epoch 17) to k = 19.
+
+Sign removal
+~~~~~~~~~~~~
+
+With slot index i, the sign of a dump is
+
+  ``s = (-1)^(popcount((i + 1) AND c) + (n_odd AND g_odd))``
+
+where ``n_odd = i_cal_first_odd XOR i[0]`` is the parity of the slot number
+and ``g_odd = NOT c[0]``. This is the sign s(i, g) of the test signal in the
+bias calibration chapter (section Test signal). Each window dump adds s times its E, P and L (I and Q) into the
+channel's 32-bit E, P and L sums, which start at 0. Sixteen dumps of 28 bits
+never overflow them. N and H are not used.
+
+Solve
+~~~~~
+
+At the closing dump the unit runs these steps, with the CORDIC of the
+tracking steps:
+
+1. Circular vectoring of (P_I, P_Q) gives theta_P, and of the E and L sums the
+   magnitudes M_E and M_L.
+2. ``S = M_E + M_L`` (37 bits) and ``D = 16 x (M_E - M_L)`` (41 bits), and
+   ``y`` is D clamped to [-2S, 2S].
+3. ``q = linear(S, y)``, 18 bits signed, and q = 0 when S = 0. q is r in
+   units of 2^-20, where ``r = (M_E - M_L) / (M_E + M_L)``. The clamp keeps
+   r within plus or minus 1/8 (about 0.12 chip at 0.1-chip spacing), and a
+   larger offset saturates there.
+4. ``a = abs(q) >> 4`` (13 bits, the magnitude of r in 2^-16), ``r2 = (a x a) >> 10``
+   (16 bits, r^2 in 2^-22) and ``r3 = (a x r2) >> 8`` with the sign of q
+   (22 bits, r^3 in 2^-30).
+5. ``T = 2^29 + c1 x q x 2^10 + c3 x r3``, exact in 64 bits (units 2^-46
+   chip), and ``tau = T >>> 30`` saturated to 16 bits signed.
+
+The products go through the shared multiplier as 22 x 16-bit passes, with c1
+and c3 split into the two halves of their magnitude and the sign applied in
+the 64-bit sum. tau is ``c1 x r + c3 x r^3`` in 2^-16 chip, rounded to
+nearest, and positive when the looped-back code arrives later than the
+replica.
+
+The bias calibration chapter (section Code offset solve) defines E and L as the
+in-phase sums. We take the
+magnitudes of the complex sums instead. To first order they equal the in-phase
+sums rotated into the prompt's phase, and they do not depend on the carrier
+phase that is being measured. At calibration signal levels the difference is
+far below the noise.
+
+Results
+~~~~~~~
+
+One cycle after the last step, ``o_cal_valid`` is asserted for one cycle with:
+
+==============  =========  ================================================
+Field           Width      Value
+==============  =========  ================================================
+``ch``          6          Channel of the closing dump
+``slot``        4          Slot index of the channel
+``band``        1          Band of the channel
+``code_bias``   16         tau, signed, 2^-16 chip
+``carr_bias``   16         theta_P, signed, 2^-16 cycle
+==============  =========  ================================================
+
+Both values are in the units of the bias tables (``NCO_CODE_BIAS`` and
+``NCO_CARR_BIAS``). Whether the sequencer writes them as they are or negated
+is the calibration unit's rule, which fixes the sign of the table.
+
+Worked example
+~~~~~~~~~~~~~~
+
+A slot delayed by 10 ns (0.00511 chip, or 334.9 in 2^-16 chip) at 0.1-chip
+spacing gives M_E = 24896717 and M_L = 25166002. Then S = 50062719,
+D = y = -4308560 and q = -5642 (the exact 2^20 r is -5640.3), so a = 352,
+r2 = 121 and r3 = -166. With the ideal curve c1 = -62259 (that is
+-(2 - 0.1) / 2) and c3 = 0, T = 360232515584 and tau = 335. With the fitted
+curve c1 = -68682 and c3 = 16777216 (-1.048 and 256), T = 394555789312 and
+tau = 367, where the curve in real numbers gives 366.8.
+
+The loop testbench checks the solve on every slot of each band with
+``make -C dv/unit/loop loop_cal`` (and ``loop_cal_small``): 14 channels a band,
+random delays of -25 to 25 ns and random phases, cross terms of the other
+slots that cancel only with the right signs and window, noise free and at
+80 dB-Hz. Every code offset must be within 2^-15 chip of the curve evaluated
+on the testbench's own sums, within 1 ns of the delay for the ideal curve, and
+every carrier phase within 4 x 2^-16 cycle (noise free) or 0.002 cycle
+(80 dB-Hz) of the truth. Over both seeds and builds the largest delay error
+was 0.017 ns noise free and 0.55 ns at 80 dB-Hz.
+
+Updates and annotations
+-----------------------
+
+For every dump of a closed-loop channel the unit emits one ``nco_update_t``
+with the dump's channel, generation, band and slot, ``doppler = D``,
+``code_corr = C`` (the values after this dump, unchanged unless a window
+closed), ``apply_block`` copied from the dump event and ``stop = 1`` in LOST.
+Updates of one channel leave in dump order.
+
+Every forwarded event carries ``loop_ann_t``:
+
+==============  ============================================================
+Field           Value
+==============  ============================================================
+``state``       0 pull-in, 1 PLL, 2 LOST, 3 calibration
+``phase_lock``  Phase lock after this event
+``freq_lock``   Frequency lock after this event
+``code_lock``   Code lock after this event
+``coasted``     This dump is coasted (0 for other events)
+``cn0``         Reported C/N0, 2^-8 dB-Hz, 0 until the first period ends
+``doppler``     D after this event
+``coh_ms``      Coherent length in force after this event
+==============  ============================================================
+
+The ``mtm_ann_t`` part leaves this unit as zero.
+
+Registers
+---------
+
+The loop window is at 0x1800. A profile register is write-locked (refused with
+``WRITE_LOCKED``) while ``i_profile_in_use`` is set for its profile. Other
+offsets in the window answer SLVERR.
+
+===================  ===============  ====  ==================================================================
+Offset               Name             Acc   Fields
+===================  ===============  ====  ==================================================================
+0x000 + 0x40 p       ``PLL_PROP``     RW    [15:0] m, [20:16] s: proportional phase gain
+0x004 + 0x40 p       ``PLL_FREQ``     RW    Phase to frequency integrator
+0x008 + 0x40 p       ``PLL_RATE``     RW    Phase to rate integrator (third order)
+0x00C + 0x40 p       ``PULL_FREQ``    RW    FLL to frequency integrator in pull-in
+0x010 + 0x40 p       ``PULL_RATE``    RW    FLL to rate integrator in pull-in
+0x014 + 0x40 p       ``ASSIST_FREQ``  RW    FLL to frequency integrator in PLL
+0x018 + 0x40 p       ``ASSIST_RATE``  RW    FLL to rate integrator in PLL
+0x01C + 0x40 p       ``DLL_PROP``     RW    Proportional code gain
+0x020 + 0x40 p       ``DLL_FREQ``     RW    Code integrator (second-order DLL)
+0x100                ``CN0_LOST``     RW    [15:0] LOST threshold, [31:16] code-lock threshold, 2^-8 dB-Hz, reset 0x1E00_1A00
+0x104                ``LOST_MS``      RW    [15:0] ms below the LOST threshold before LOST, reset 500
+0x108                ``PLOCK``        RW    [15:0] lock and [31:16] unlock threshold of pm >> 4, reset 0x1A00_1400
+0x10C                ``CAL_BAND``     RW    [0] reserved, no effect
+0x110                ``FLOCK``        RW    [15:0] lock and [31:16] unlock threshold of ``|fm| >> 4``, reset 0x1000_0800
+0x200 + 8 ch         ``CH_STATE``     RO    [1:0] state, [2] phase, [3] frequency, [4] code lock, [5] symbol sync, [11:8] coherent length, [31:16] C/N0
+0x204 + 8 ch         ``CH_DOPPLER``   RO    D of the last update
+===================  ===============  ====  ==================================================================
+
+The channel registers show the state after the last event the unit finished
+for that channel, and read 0 for a channel that has never started.
+
+Worked example
+--------------
+
+A closed-loop channel in pull-in with one-dump windows, profile gains
+``PLL_PROP = 0x0008_1661``, ``PLL_FREQ = 0x0010_4C80``, ``PULL_FREQ =
+0x000C_9C40``, ``DLL_PROP = 0x0008_0508`` (others 0), ``F = -123456 x 2^16``,
+``R = Ci = 0``, gets a dump with P = (12000, 5000), E = (9000, 3500),
+L = (8000, 3300), H = (6100, 2400) and N = (900, -1300).
+
+* theta_P = 4118, so phi = 4118. M_P = 21408, M_E = 15903, M_L = 14252,
+  M_N = 2605.
+* S = (5900, 2600), theta_S = 4329, theta_H = 3910, ef = 419.
+* r = linear(30155, 1651) = 3586 (the exact ratio is 3588.8).
+* term(phi, PLL_PROP) = 23592022, term(phi, PLL_FREQ) = 315027,
+  term(ef, PULL_FREQ) = 1047500, F' = -8089449889, so D = -123076.
+* term(r, DLL_PROP) = 4618768 and Ci' = 0, so C = 70.
+* The update carries ``doppler = -123076``, ``code_corr = 70`` and the dump's
+  apply block.
+
+For the C/N0 step with one-dump windows, sh = bitlen(2605) - 10 = 2. A period
+with PS = 572878080 and NS = 8476020 gives log2q(X) = 7444,
+log2q(NS) = 5891 and c = ((1553 x 24660) >>> 13) + 7680 = 12354, which is
+48.26 dB-Hz.

@@ -1,0 +1,92 @@
+# Loop processor testbench
+
+ROOT := $(abspath ../../..)
+BUILD_DIR ?= $(ROOT)/build
+WORK := $(BUILD_DIR)/unit/loop
+SEEDS ?= 1 2
+JITTER_SEEDS ?= 3 4 5 6 7 8 9 10 11 12 13 14 15 16
+JITTER_SECONDS ?= 30
+HERE := dv/unit/loop
+
+include $(ROOT)/tools/tools.mk
+
+RTL := rtl/jsh_pkg.sv rtl/jsh_loop_tables_pkg.sv rtl/jsh_loop_pkg.sv rtl/common/jsh_ram_1r1w.sv \
+  rtl/jsh_cordic.sv rtl/jsh_loop_mul.sv rtl/jsh_loop_regs.sv rtl/jsh_loop_filter.sv \
+  rtl/jsh_loop_cn0.sv rtl/jsh_loop_cal.sv rtl/jsh_loop_proc.sv
+SRC := -f rtl/sim_macros.f $(RTL) $(HERE)/tb_loop.sv
+
+TESTS := +test=smoke +test=pullin
+
+.PHONY: all lint loop loop_small loop_cal loop_cal_small loop_cn0 loop_jitter loop_jitter_short \
+  loop_jitter_seeds \
+  verilator_large verilator_small
+
+all: lint loop loop_small loop_cal loop_cal_small loop_jitter loop_jitter_short loop_cn0
+
+MACRO_MODELS := $(shell cat $(ROOT)/rtl/sim_macros.f)
+
+# Both builds of the loop processor alone: Verilator, slang and the synthesis rules
+lint:
+	cd $(ROOT) && for defines in "" "-DJSH_SMALL"; do \
+	  verilator --lint-only -Wall --top-module jsh_loop_proc $$defines -f rtl/sim_macros.f $(RTL) && \
+	  slang --quiet -Werror --top jsh_loop_proc $$defines -f rtl/sim_macros.f $(RTL) && \
+	  $(call synth_lint,jsh_loop_proc,$$defines $(RTL),$(MACRO_MODELS)) || exit 1; \
+	done
+	@echo PASS
+
+loop:
+	cd $(ROOT) && for seed in $(SEEDS); do for test in $(TESTS); do \
+	  echo "seed $$seed $$test"; \
+	  $(call sim_run,$(SRC) $$test,tb,$$seed) || exit 1; \
+	done; done
+
+loop_small:
+	cd $(ROOT) && for seed in $(SEEDS); do \
+	  echo "seed $$seed small build"; \
+	  $(call sim_run,-DJSH_SMALL $(SRC) +test=smoke,tb,$$seed) || exit 1; \
+	done
+
+loop_cal:
+	cd $(ROOT) && for seed in $(SEEDS); do \
+	  $(call sim_run,$(SRC) +test=cal,tb,$$seed) || exit 1; \
+	done
+
+loop_cal_small:
+	cd $(ROOT) && for seed in $(SEEDS); do \
+	  $(call sim_run,-DJSH_SMALL $(SRC) +test=cal,tb,$$seed) || exit 1; \
+	done
+
+loop_cn0:
+	cd $(ROOT) && for seed in $(SEEDS); do \
+	  $(call sim_run,$(SRC) +test=cn0,tb,$$seed) || exit 1; \
+	done
+
+loop_jitter_short:
+	cd $(ROOT) && for seed in $(SEEDS); do \
+	  $(call sim_run,$(SRC) +test=jitter +seconds=8,tb,$$seed) || exit 1; \
+	done
+
+# The jitter run over more noise realizations
+loop_jitter_seeds:
+	$(MAKE) loop_jitter SEEDS="$(JITTER_SEEDS)"
+
+# PLL jitter over JITTER_SECONDS of lock per case
+loop_jitter:
+	cd $(ROOT) && for seed in $(SEEDS); do \
+	  $(call sim_run,$(SRC) +test=jitter +seconds=$(JITTER_SECONDS),tb,$$seed) || exit 1; \
+	done
+
+# The same testbench in Verilator, which later measures coverage
+VERILATOR_TESTS := smoke pullin cal
+
+verilator_large verilator_small: verilator_%:
+	mkdir -p $(WORK)
+	cd $(ROOT) && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	  --top-module tb $(if $(filter small,$*),-DJSH_SMALL) -Mdir $(WORK)/verilator_$* -j 2 $(SRC) \
+	  > $(WORK)/verilator_$*.build.log 2>&1 || { tail -20 $(WORK)/verilator_$*.build.log; exit 1; }
+	for seed in $(SEEDS); do for test in $(VERILATOR_TESTS); do \
+	  $(WORK)/verilator_$*/Vtb +test=$$test +seed=$$seed > $(WORK)/verilator_$*.$$test.$$seed.log 2>&1; \
+	  status=$$?; tail -2 $(WORK)/verilator_$*.$$test.$$seed.log; \
+	  [ $$status -eq 0 ] && grep -q '^PASS' $(WORK)/verilator_$*.$$test.$$seed.log || exit 1; \
+	done; done
+	@echo PASS

@@ -1,0 +1,1011 @@
+// Closed-loop testbench of the loop processor
+module tb;
+  import jsh_pkg::*;
+
+  localparam real PI = 3.14159265358979;
+  localparam real FS = 20.0e6;
+  localparam int EPOCH_SAMPLES = 20000;
+  localparam int SUBSTEPS = 40;
+  localparam real CHIP_RATE = 511.0e3;
+  localparam real CARRIER_HZ = 1602.0e6;
+  localparam real HALF_SPACING = 0.25;
+  localparam real SIGMA_SAMPLE = 16.0;
+  localparam int UPDATE_DELAY = 2;
+  localparam int CYCLES_PER_EPOCH = 400;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1.5 clk = ~clk;
+
+  // DUT
+  reg_req_t reg_req;
+  reg_rsp_t reg_rsp;
+  logic ev_valid;
+  event_t ev;
+  logic ev_ready;
+  logic cev_valid;
+  chain_event_t cev;
+  logic cev_ready;
+  logic upd_valid;
+  nco_update_t upd;
+  logic upd_ready;
+  logic [NUM_PROFILES-1:0] profile_in_use;
+  logic sym_valid;
+  sym_switch_t sym;
+  logic [NUM_BANDS-1:0] cal_active;
+  sidx_t cal_start[NUM_BANDS];
+  sidx_t cal_end[NUM_BANDS];
+  logic [3:0] cal_epoch0[NUM_BANDS];
+  logic [NUM_BANDS-1:0] cal_first_odd;
+  logic signed [31:0] cal_c1[NUM_BANDS];
+  logic signed [31:0] cal_c3[NUM_BANDS];
+  logic cal_valid;
+  cal_result_t cal_result;
+
+  jsh_loop_proc u_dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_reg_req       (reg_req),
+      .o_reg_rsp       (reg_rsp),
+      .i_ev_valid      (ev_valid),
+      .i_ev            (ev),
+      .o_ev_ready      (ev_ready),
+      .o_cev_valid     (cev_valid),
+      .o_cev           (cev),
+      .i_cev_ready     (cev_ready),
+      .o_upd_valid     (upd_valid),
+      .o_upd           (upd),
+      .i_upd_ready     (upd_ready),
+      .i_profile_in_use(profile_in_use),
+      .i_sym_valid     (sym_valid),
+      .i_sym           (sym),
+      .i_cal_active    (cal_active),
+      .i_cal_start     (cal_start),
+      .i_cal_end       (cal_end),
+      .i_cal_epoch0    (cal_epoch0),
+      .i_cal_first_odd (cal_first_odd),
+      .i_cal_c1        (cal_c1),
+      .i_cal_c3        (cal_c3),
+      .o_cal_valid     (cal_valid),
+      .o_cal_result    (cal_result)
+  );
+
+  // Watchdog
+  longint cycle = 0;
+  longint cycle_limit = 1000000;
+  int errors = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > cycle_limit) begin
+      $display("FAIL watchdog at cycle %0d", cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Random backpressure on the two outputs
+  int stall_percent = 0;
+
+  always @(posedge clk) begin
+    cev_ready <= ($urandom_range(99) >= stall_percent);
+    upd_ready <= ($urandom_range(99) >= stall_percent);
+  end
+
+  task automatic fail(input string text);
+    errors++;
+    $display("ERROR %s", text);
+  endtask
+
+  // Register access
+  task automatic reg_access(input logic write, input logic [15:0] addr, input logic [31:0] wdata,
+                            output logic [31:0] rdata, output logic error, output logic refused);
+    @(posedge clk);
+    reg_req.valid <= 1'b1;
+    reg_req.write <= write;
+    reg_req.addr  <= addr;
+    reg_req.wdata <= wdata;
+    do @(posedge clk); while (!reg_rsp.valid);
+    rdata   = reg_rsp.rdata;
+    error   = reg_rsp.error;
+    refused = reg_rsp.refused;
+    reg_req.valid <= 1'b0;
+  endtask
+
+  task automatic reg_write(input logic [15:0] addr, input logic [31:0] wdata);
+    logic [31:0] rdata;
+    logic error;
+    logic refused;
+    reg_access(1'b1, addr, wdata, rdata, error, refused);
+    if (error || refused) fail($sformatf("write to %h refused", addr));
+  endtask
+
+  task automatic reg_read(input logic [15:0] addr, output logic [31:0] rdata);
+    logic error;
+    logic refused;
+    reg_access(1'b0, addr, '0, rdata, error, refused);
+    if (error) fail($sformatf("read of %h answered an error", addr));
+  endtask
+
+  // Coefficient as m x 2^(8 - s)
+  function automatic logic [31:0] coef(input real value);
+    int  shift;
+    real scaled;
+    shift  = 0;
+    scaled = value * 2.0 ** (-8);
+    while (scaled < 32768.0 && shift < 31) begin
+      scaled = scaled * 2.0;
+      shift++;
+    end
+    if (scaled >= 65535.5) begin
+      scaled = scaled / 2.0;
+      shift--;
+    end
+    return {11'b0, 5'(shift), 16'($rtoi(scaled + 0.5))};
+  endfunction
+
+  // Profile 0: PLL of bandwidth bn_pll (second order), FLL pull-in bn_fll, DLL bn_dll
+  task automatic set_profile(input int profile, input real bn_pll, input real bn_fll,
+                             input real bn_dll);
+    real words_per_hz;
+    real w0;
+    logic [15:0] base;
+    words_per_hz = 2.0 ** 32 / FS;
+    w0 = bn_pll / 0.53;
+    base = 16'(profile * 16'h40) + WIN_LOOP;
+    reg_write(base + 16'h00, coef(1.414 * w0 * words_per_hz));
+    reg_write(base + 16'h04, coef(w0 * w0 * 0.001 * words_per_hz));
+    reg_write(base + 16'h08, 32'd0);
+    reg_write(base + 16'h0C, coef(4.0 * bn_fll * 0.001 * 2000.0 * words_per_hz));
+    reg_write(base + 16'h10, 32'd0);
+    reg_write(base + 16'h14, 32'd0);
+    reg_write(base + 16'h18, 32'd0);
+    reg_write(base + 16'h1C, coef(4.0 * bn_dll * (1.0 - HALF_SPACING) * words_per_hz));
+    reg_write(base + 16'h20, 32'd0);
+  endtask
+
+  // Signal model
+  real cn0_dbhz;
+  real true_freq;
+  real true_rate;
+  real true_phase0;
+  real true_code0;
+  real rep_phase;
+  real rep_freq;
+  real rep_code;
+  real rep_code_corr_hz;
+  int data_bits[$];
+  logic signal_on;
+  longint pending_sample[$];
+  real pending_freq[$];
+  real pending_corr[$];
+  logic [GEN_W-1:0] gen;
+  longint epoch_count;
+  real phase_error_mid;
+  real code_error_mid;
+
+  function automatic real gauss();
+    real u1;
+    real u2;
+    u1 = ($urandom_range(32'hFFFF_FFFE) + 1.0) / 4294967296.0;
+    u2 = $urandom_range(32'hFFFF_FFFF) / 4294967296.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
+  endfunction
+
+  function automatic real true_phase(input real t);
+    return true_phase0 + true_freq * t + 0.5 * true_rate * t * t;
+  endfunction
+
+  function automatic real triangle(input real x);
+    return (x > 1.0 || x < -1.0) ? 0.0 : 1.0 - ((x < 0.0) ? -x : x);
+  endfunction
+
+  function automatic real word_to_hz(input logic [31:0] word);
+    return $itor($signed(word)) * FS / 2.0 ** 32;
+  endfunction
+
+  function automatic int data_sign(input longint epoch);
+    int bit_index;
+    int meander;
+    bit_index = int'(epoch / 20);
+    while (data_bits.size() <= bit_index) data_bits.push_back($urandom_range(1));
+    meander = int'((epoch / 10) % 2);
+    return ((data_bits[bit_index] ^ meander) != 0) ? -1 : 1;
+  endfunction
+
+  function automatic logic signed [ACC_W-1:0] to_acc(input real value);
+    return ACC_W'($rtoi(value + ((value < 0.0) ? -0.5 : 0.5)));
+  endfunction
+
+  // One epoch of correlator sums: E, P, L, N, H as the lane would dump them
+  task automatic make_dump(output corr_acc_t acc);
+    real amp;
+    real sum_i[2];
+    real sum_q[2];
+    real dt;
+    real t0;
+    real t_mid;
+    real err;
+    real tau;
+    real sub_samples;
+    real sigma_half;
+    real mid_error;
+    int sign;
+    longint sub_start;
+    real e_i;
+    real e_q;
+    real l_i;
+    real l_q;
+    real sigma_epoch;
+
+    amp = signal_on ? $sqrt(2.0 * SIGMA_SAMPLE * SIGMA_SAMPLE * (10.0 ** (cn0_dbhz / 10.0)) / FS) :
+        0.0;
+    sub_samples = EPOCH_SAMPLES / (2.0 * SUBSTEPS);
+    dt = sub_samples / FS;
+    t0 = epoch_count * (EPOCH_SAMPLES / FS);
+    sign = data_sign(epoch_count);
+    for (int half = 0; half < 2; half++) begin
+      sum_i[half] = 0.0;
+      sum_q[half] = 0.0;
+      for (int k = 0; k < SUBSTEPS; k++) begin
+        sub_start = epoch_count * EPOCH_SAMPLES + longint'((half * SUBSTEPS + k) * sub_samples);
+        while (pending_sample.size() > 0 && pending_sample[0] <= sub_start) begin
+          rep_freq = pending_freq.pop_front();
+          rep_code_corr_hz = pending_corr.pop_front();
+          void'(pending_sample.pop_front());
+        end
+        t_mid = t0 + (half * SUBSTEPS + k + 0.5) * dt;
+        err   = true_phase(t_mid) - (rep_phase + rep_freq * dt * 0.5);
+        if (half == 1 && k == 0) mid_error = err;
+        sum_i[half] += amp * sub_samples * $cos(2.0 * PI * err);
+        sum_q[half] += amp * sub_samples * $sin(2.0 * PI * err);
+        rep_phase += rep_freq * dt;
+        rep_code += (CHIP_RATE * (1.0 + rep_freq / CARRIER_HZ) + rep_code_corr_hz) * dt;
+      end
+    end
+    phase_error_mid = mid_error;
+
+    // Code error at the epoch end, signal minus replica in chips
+    tau = true_code0 + CHIP_RATE * (1.0 + (true_freq + true_rate * (t0 + 0.001)) / CARRIER_HZ) *
+        (t0 + 0.001) - rep_code;
+    code_error_mid = tau;
+    sigma_half = SIGMA_SAMPLE * $sqrt(EPOCH_SAMPLES / 2.0);
+    sigma_epoch = SIGMA_SAMPLE * $sqrt(1.0 * EPOCH_SAMPLES);
+    for (int half = 0; half < 2; half++) begin
+      sum_i[half] = sign * triangle(tau) * sum_i[half] + sigma_half * gauss();
+      sum_q[half] = sign * triangle(tau) * sum_q[half] + sigma_half * gauss();
+    end
+    e_i = (sum_i[0] + sum_i[1]) * (triangle(tau - HALF_SPACING) / (triangle(tau) + 1.0e-9));
+    e_q = (sum_q[0] + sum_q[1]) * (triangle(tau - HALF_SPACING) / (triangle(tau) + 1.0e-9));
+    l_i = (sum_i[0] + sum_i[1]) * (triangle(tau + HALF_SPACING) / (triangle(tau) + 1.0e-9));
+    l_q = (sum_q[0] + sum_q[1]) * (triangle(tau + HALF_SPACING) / (triangle(tau) + 1.0e-9));
+    acc.h_i = to_acc(sum_i[0]);
+    acc.h_q = to_acc(sum_q[0]);
+    acc.p_i = to_acc(sum_i[0] + sum_i[1]);
+    acc.p_q = to_acc(sum_q[0] + sum_q[1]);
+    acc.e_i = to_acc(e_i + 0.5 * sigma_epoch * gauss());
+    acc.e_q = to_acc(e_q + 0.5 * sigma_epoch * gauss());
+    acc.l_i = to_acc(l_i + 0.5 * sigma_epoch * gauss());
+    acc.l_q = to_acc(l_q + 0.5 * sigma_epoch * gauss());
+    acc.n_i = to_acc(sigma_epoch * gauss());
+    acc.n_q = to_acc(sigma_epoch * gauss());
+  endtask
+
+  // Event driving
+  loop_ann_t last_ann;
+  nco_update_t last_upd;
+  logic got_upd;
+  int coasted_seen;
+
+  task automatic send_event(input event_t event_in, input logic expect_upd);
+    logic got_cev;
+    @(posedge clk);
+    ev_valid <= 1'b1;
+    ev <= event_in;
+    do @(posedge clk); while (!ev_ready);
+    ev_valid <= 1'b0;
+    got_cev = 1'b0;
+    got_upd = 1'b0;
+    while (!got_cev || (expect_upd && !got_upd)) begin
+      @(posedge clk);
+      if (cev_valid && cev_ready) begin
+        if (got_cev) fail("second chain event for one input event");
+        got_cev  = 1'b1;
+        last_ann = cev.loop;
+        if (cev.ev != event_in) fail("forwarded event differs from the input");
+        if (cev.mtm != '0) fail("meander annotation not zero");
+      end
+      if (upd_valid && upd_ready) begin
+        if (!expect_upd || got_upd) fail("unexpected update");
+        got_upd  = 1'b1;
+        last_upd = upd;
+      end
+    end
+    repeat (3) begin
+      @(posedge clk);
+      if (upd_valid) fail("extra update after the event");
+    end
+  endtask
+
+  task automatic start_channel(input real doppler_hz, input logic [1:0] mode);
+    event_t event_in;
+    start_payload_t payload;
+    gen = gen + 1;
+    event_in = '0;
+    event_in.kind = EV_START;
+    event_in.ch = 6'd3;
+    event_in.gen = gen;
+    event_in.mode = ch_mode_e'(mode);
+    event_in.sample = sidx_t'(epoch_count * EPOCH_SAMPLES);
+    payload = '0;
+    payload.doppler = 32'($rtoi(doppler_hz * 2.0 ** 32 / FS));
+    event_in.payload = PAYLOAD_W'(payload);
+    rep_freq = word_to_hz(payload.doppler);
+    rep_code_corr_hz = 0.0;
+    send_event(event_in, 1'b0);
+  endtask
+
+  task automatic run_epoch();
+    event_t event_in;
+    corr_acc_t acc;
+    longint next_sample;
+    make_dump(acc);
+    epoch_count++;
+    next_sample = epoch_count * EPOCH_SAMPLES;
+    event_in = '0;
+    event_in.kind = EV_DUMP;
+    event_in.ch = 6'd3;
+    event_in.gen = gen;
+    event_in.sample = sidx_t'(next_sample);
+    event_in.epoch = 32'(epoch_count);
+    event_in.apply_block = block_t'((next_sample >> 8) + 1 + UPDATE_DELAY);
+    event_in.payload = acc;
+    send_event(event_in, 1'b1);
+    if (last_ann.coasted) coasted_seen++;
+    if (last_upd.apply_block != event_in.apply_block) fail("apply block not copied");
+    pending_sample.push_back(longint'(last_upd.apply_block) * 256);
+    pending_freq.push_back(word_to_hz(last_upd.doppler));
+    pending_corr.push_back($itor($signed(last_upd.code_corr)) * FS / 2.0 ** 32);
+  endtask
+
+  task automatic new_scenario(input real cn0, input real freq_error_hz, input real code_error);
+    cn0_dbhz = cn0;
+    true_freq = 1500.0 + freq_error_hz;
+    true_rate = 0.0;
+    true_phase0 = $urandom_range(999) / 1000.0;
+    true_code0 = code_error;
+    rep_phase = 0.0;
+    rep_code = 0.0;
+    signal_on = 1'b1;
+    pending_sample.delete();
+    pending_freq.delete();
+    pending_corr.delete();
+    epoch_count = 0;
+  endtask
+
+  // Tests
+  real formula;
+
+  task automatic jitter_case(input real cn0, input real bn, input int seconds, output real ratio);
+    real sum;
+    real sum_sq;
+    real e;
+    real mean;
+    real sigma;
+    int  count;
+    real cn0_lin;
+    int  lock_epoch;
+    int  unlocks;
+    // A narrow pull-in FLL: the half-epoch discriminator is too noisy at 35 dB-Hz for more
+    set_profile(0, bn, 0.5, 1.0);
+    new_scenario(cn0, 2.0, 0.05);
+    start_channel(1500.0, 2'd0);
+    sum = 0.0;
+    sum_sq = 0.0;
+    count = 0;
+    lock_epoch = -1;
+    unlocks = 0;
+    for (
+        int k = 0; (lock_epoch < 0) ? (k < 6000) : (k < lock_epoch + 1000 + seconds * 1000); k++
+    ) begin
+      run_epoch();
+      if (debug && k % 100 == 0) begin
+        $display("  k=%0d state=%0d pm=%0d err=%0.4f", k, last_ann.state, last_ann.phase_lock,
+                 phase_error_mid - $floor(phase_error_mid + 0.5));
+      end
+      if (lock_epoch < 0 && last_ann.state == TRK_PLL) lock_epoch = k;
+      if (lock_epoch >= 0 && k >= lock_epoch + 1000) begin
+        if (last_ann.state != TRK_PLL) unlocks++;
+        e = phase_error_mid - $floor(phase_error_mid + 0.5);
+        if (e >= 0.25) e -= 0.5;
+        if (e < -0.25) e += 0.5;
+        sum += e;
+        sum_sq += e * e;
+        count++;
+      end
+    end
+    if (count == 0) begin
+      fail("no phase lock within 6 s");
+      count = 1;
+    end
+    if (unlocks != 0) fail($sformatf("%0d dumps out of PLL during the measurement", unlocks));
+    mean = sum / count;
+    sigma = $sqrt(sum_sq / count - mean * mean);
+    cn0_lin = 10.0 ** (cn0 / 10.0);
+    formula = $sqrt(bn / cn0_lin * (1.0 + 1.0 / (2.0 * 0.001 * cn0_lin))) / (2.0 * PI);
+    ratio = sigma / formula;
+    $display(
+        "JITTER cn0=%0.1f dB-Hz bn=%0.1f Hz T=1 ms: locked after %0d ms, %0d ms measured, sigma %0.5f cycle, formula %0.5f cycle, ratio %0.3f",
+        cn0, bn, lock_epoch, count, sigma, formula, ratio);
+    stop_channel();
+  endtask
+
+  task automatic stop_channel();
+    event_t event_in;
+    event_in = '0;
+    event_in.kind = EV_STOP;
+    event_in.ch = 6'd3;
+    event_in.gen = gen;
+    event_in.reason = STOP_HOST;
+    event_in.sample = sidx_t'(epoch_count * EPOCH_SAMPLES);
+    send_event(event_in, 1'b0);
+  endtask
+
+  task automatic test_jitter(input int seconds);
+    real ratio;
+    real cn0_list[2] = '{35.0, 45.0};
+    real bn_list [2] = '{10.0, 20.0};
+    foreach (cn0_list[i]) begin
+      foreach (bn_list[j]) begin
+        jitter_case(cn0_list[i], bn_list[j], seconds, ratio);
+        if (ratio > 1.15 || ratio < 0.85) begin
+          fail($sformatf(
+               "jitter at %0.0f dB-Hz, %0.0f Hz is %0.3f of the formula",
+               cn0_list[i],
+               bn_list[j],
+               ratio
+               ));
+        end
+      end
+    end
+  endtask
+
+  task automatic test_pull_in(input real error_hz);
+    int  lock_ms;
+    real final_error;
+    set_profile(0, 15.0, 10.0, 1.0);
+    new_scenario(45.0, error_hz, 0.1);
+    start_channel(1500.0, 2'd0);
+    lock_ms = -1;
+    for (int k = 0; k < 1500; k++) begin
+      run_epoch();
+      if (lock_ms < 0 && last_ann.state == TRK_PLL) lock_ms = k;
+    end
+    final_error = true_freq - word_to_hz(last_upd.doppler);
+    $display(
+        "PULLIN %0.0f Hz: PLL after %0d ms, final frequency error %0.2f Hz, code error %0.3f chip",
+        error_hz, lock_ms, final_error, code_error_mid);
+    if (lock_ms < 0 || last_ann.state != TRK_PLL) fail("no phase lock after pull-in");
+    if (final_error > 5.0 || final_error < -5.0) fail("frequency not pulled in");
+    if (code_error_mid > 0.1 || code_error_mid < -0.1) fail("code not pulled in");
+    stop_channel();
+  endtask
+
+  task automatic test_cn0();
+    real truth [5] = '{30.0, 35.0, 40.0, 45.0, 50.0};
+    real sum;
+    int  count;
+    real mean;
+    set_profile(0, 15.0, 10.0, 1.0);
+    foreach (truth[i]) begin
+      new_scenario(truth[i], 2.0, 0.0);
+      start_channel(1500.0, 2'd0);
+      sum   = 0.0;
+      count = 0;
+      for (int k = 0; k < 2000; k++) begin
+        run_epoch();
+        if (k >= 500 && k % 20 == 0) begin
+          sum += last_ann.cn0 / 256.0;
+          count++;
+        end
+      end
+      mean = sum / count;
+      $display("CN0 truth %0.1f dB-Hz: mean estimate %0.2f dB-Hz, code lock %0d", truth[i], mean,
+               last_ann.code_lock);
+      if (mean - truth[i] > 1.0 || mean - truth[i] < -1.0) fail("C/N0 estimate off by over 1 dB");
+      stop_channel();
+    end
+  endtask
+
+  task automatic test_lost();
+    int lost_ms;
+    reg_write(WIN_LOOP + REG_LOOP_LOST_MS, 32'd200);
+    set_profile(0, 15.0, 10.0, 1.0);
+    new_scenario(45.0, 2.0, 0.0);
+    start_channel(1500.0, 2'd0);
+    for (int k = 0; k < 300; k++) run_epoch();
+    if (last_upd.stop) fail("LOST with signal present");
+    signal_on = 1'b0;
+    lost_ms   = -1;
+    for (int k = 0; k < 600 && lost_ms < 0; k++) begin
+      run_epoch();
+      if (last_upd.stop) lost_ms = k;
+    end
+    $display("LOST after %0d ms without signal (LOST_MS 200, C/N0 period 20 ms)", lost_ms);
+    if (lost_ms < 0) fail("no LOST");
+    if (last_ann.state != TRK_LOST) fail("state not LOST");
+    // Later dumps keep the stop and the words
+    run_epoch();
+    if (!last_upd.stop) fail("stop not repeated");
+    stop_channel();
+    reg_write(WIN_LOOP + REG_LOOP_LOST_MS, 32'd500);
+  endtask
+
+  task automatic test_coast_and_switch();
+    logic [31:0] doppler_before;
+    int windows;
+    set_profile(0, 15.0, 10.0, 1.0);
+    new_scenario(45.0, 2.0, 0.0);
+    start_channel(1500.0, 2'd0);
+    for (int k = 0; k < 400; k++) run_epoch();
+
+    // Calibration interval over epochs 410 to 430
+    coasted_seen = 0;
+    @(posedge clk);
+    cal_active[0] <= 1'b1;
+    cal_start[0] <= sidx_t'(410 * EPOCH_SAMPLES + 100);
+    cal_end[0] <= sidx_t'(430 * EPOCH_SAMPLES - 100);
+    for (int k = 0; k < 10; k++) run_epoch();
+    doppler_before = last_upd.doppler;
+    for (int k = 0; k < 20; k++) begin
+      run_epoch();
+      if (!last_ann.coasted) fail($sformatf("epoch %0d not coasted", epoch_count));
+      if (last_upd.doppler != doppler_before) fail("coasted update changed the Doppler");
+    end
+    @(posedge clk);
+    cal_active[0] <= 1'b0;
+    run_epoch();
+    if (last_ann.coasted) fail("coasting after the interval");
+    $display("COAST %0d dumps coasted", coasted_seen);
+    if (coasted_seen != 20) fail("coasted count");
+
+    // Symbol sync with 10 ms windows from epoch 460
+    for (int k = 0; k < 20; k++) run_epoch();
+    @(posedge clk);
+    sym_valid <= 1'b1;
+    sym.ch <= 6'd3;
+    sym.gen <= gen;
+    sym.epoch <= 32'd460;
+    sym.coh_ms <= 4'd10;
+    sym.sync <= 1'b1;
+    @(posedge clk);
+    sym_valid <= 1'b0;
+    while (epoch_count < 460) run_epoch();
+    windows = 0;
+    for (int k = 0; k < 500; k++) begin
+      doppler_before = last_upd.doppler;
+      run_epoch();
+      if (last_ann.coh_ms != 4'd10) fail("coherent length not 10 after the switch");
+      if ((epoch_count - 460) % 10 != 0 && last_upd.doppler != doppler_before) begin
+        fail("update changed inside a window");
+      end
+      if ((epoch_count - 460) % 10 == 0) windows++;
+    end
+    $display("SWITCH 10 ms windows: %0d windows, state %0d, phase lock %0d, C/N0 %0.2f", windows,
+             last_ann.state, last_ann.phase_lock, last_ann.cn0 / 256.0);
+    if (last_ann.state != TRK_PLL) fail("lost the PLL after the switch to 10 ms");
+    stop_channel();
+  endtask
+
+  task automatic test_registers();
+    logic [31:0] rdata;
+    logic error;
+    logic refused;
+    reg_read(WIN_LOOP + REG_LOOP_PLOCK, rdata);
+    if (rdata != 32'h1A00_1400) fail("PLOCK reset value");
+    profile_in_use <= 4'b0010;
+    reg_access(1'b1, WIN_LOOP + 16'h0040, 32'h1234, rdata, error, refused);
+    if (!refused || rdata[3:0] != CMD_WRITE_LOCKED) fail("locked profile write not refused");
+    profile_in_use <= 4'b0000;
+    reg_access(1'b1, WIN_LOOP + 16'h0040, 32'h0005_1234, rdata, error, refused);
+    reg_read(WIN_LOOP + 16'h0040, rdata);
+    if (rdata != 32'h0005_1234) fail("profile read-back");
+    reg_access(1'b0, WIN_LOOP + 16'h0180, 32'h0, rdata, error, refused);
+    if (!error) fail("unmapped offset did not answer an error");
+    reg_read(WIN_LOOP + REG_LOOP_CH0 + 16'd8 * 16'd3, rdata);
+    $display("REGS channel 3 state word %h", rdata);
+  endtask
+
+  // Calibration: every slot of a band at once, with the generator's signs
+  localparam real CAL_SPACING = 0.1;
+  localparam real CHIP_NS = 1.0e9 / CHIP_RATE;
+  localparam int CAL_SLOTS = 14;
+  localparam int CAL_CHANNELS = CAL_SLOTS * NUM_BANDS;
+
+  real cal_delay[CAL_CHANNELS];
+  real cal_phase[CAL_CHANNELS];
+  real cal_cross[CAL_CHANNELS][CAL_CHANNELS][6];
+  real cal_sum[CAL_CHANNELS][6];
+  int cal_first_slot[NUM_BANDS];
+  int cal_dump_k;
+  int cal_result_k[CAL_CHANNELS];
+  cal_result_t cal_results[CAL_CHANNELS];
+  int cal_result_count[CAL_CHANNELS];
+
+  // Sign of slot index i in generator epoch g: Hadamard row i + 1, column (g - 1) mod 16
+  function automatic int cal_sign(input int band, input int slot, input int g);
+    int column;
+    int parity;
+    int slot_number;
+    column = ((g - 1) % 16 + 16) % 16;
+    parity = $countones((slot + 1) & column) % 2;
+    slot_number = cal_first_slot[band] + slot;
+    if ((slot_number % 2 != 0) && (g % 2 != 0)) parity ^= 1;
+    return (parity != 0) ? -1 : 1;
+  endfunction
+
+  // Triangle correlation at offset x, as arms E, P, L in I and Q
+  task automatic cal_arms(input real amp, input real delay_chip, input real phase,
+                          output real arm[6]);
+    real offset[3];
+    offset[0] = delay_chip + CAL_SPACING / 2.0;
+    offset[1] = delay_chip;
+    offset[2] = delay_chip - CAL_SPACING / 2.0;
+    for (int a = 0; a < 3; a++) begin
+      arm[2*a]   = amp * triangle(offset[a]) * $cos(2.0 * PI * phase);
+      arm[2*a+1] = amp * triangle(offset[a]) * $sin(2.0 * PI * phase);
+    end
+  endtask
+
+  task automatic cal_dump(input int ch, input int g, input real amp, input real sigma,
+                          output corr_acc_t acc);
+    real arm[6];
+    real total[6];
+    real z0;
+    real z1;
+    real z2;
+    int band;
+    int slot;
+    int sign;
+    int other_sign;
+    real a;
+    real b;
+    band = ch / CAL_SLOTS;
+    slot = ch % CAL_SLOTS;
+    sign = cal_sign(band, slot, g);
+    cal_arms(amp, cal_delay[ch] / CHIP_NS, cal_phase[ch], arm);
+    foreach (total[n]) total[n] = sign * arm[n];
+
+    // Cross terms of the other slots of the band: slots an odd number apart
+    // turn half a carrier cycle per epoch
+    for (int j = band * CAL_SLOTS; j < (band + 1) * CAL_SLOTS; j++) begin
+      if (j == ch) continue;
+      other_sign = cal_sign(band, j % CAL_SLOTS, g);
+      if (((j % CAL_SLOTS - slot) % 2 != 0) && (g % 2 != 0)) other_sign = -other_sign;
+      for (int n = 0; n < 6; n++) total[n] += other_sign * cal_cross[ch][j][n];
+    end
+
+    // Correlated E, P and L noise of the spacing
+    a = $sqrt(1.0 - CAL_SPACING / 2.0);
+    b = $sqrt(CAL_SPACING / 2.0);
+    for (int c = 0; c < 2; c++) begin
+      z0 = gauss();
+      z1 = gauss();
+      z2 = gauss();
+      total[c] += sigma * (a * z0 + b * z1);
+      total[2+c] += sigma * (a * z0 + b * z2);
+      total[4+c] += sigma * (a * z0 - b * z1);
+    end
+
+    acc = '0;
+    acc.e_i = to_acc(total[0]);
+    acc.e_q = to_acc(total[1]);
+    acc.p_i = to_acc(total[2]);
+    acc.p_q = to_acc(total[3]);
+    acc.l_i = to_acc(total[4]);
+    acc.l_q = to_acc(total[5]);
+    acc.h_i = to_acc(total[2] / 2.0);
+    acc.h_q = to_acc(total[3] / 2.0);
+    acc.n_i = to_acc(sigma * gauss());
+    acc.n_q = to_acc(sigma * gauss());
+  endtask
+
+  // Read through a signed argument, because Verilator took the packed struct member as unsigned
+  function automatic real acc_real(input logic signed [ACC_W-1:0] value);
+    return $itor(value);
+  endfunction
+
+  function automatic real wrap_cycle(input real value);
+    return value - $floor(value + 0.5);
+  endfunction
+
+  // One run: start every channel, send dumps until every window has closed, check the solves
+  task automatic cal_case(input string name, input real cn0, input logic noisy, input real c1[2],
+                          input real c3[2]);
+    int epoch0[NUM_BANDS];
+    int first_k[NUM_BANDS];
+    int last_k;
+    real amp;
+    real sigma;
+    event_t event_in;
+    corr_acc_t acc;
+    gen_t ch_gen[CAL_CHANNELS];
+    int ideal_count;
+    real magnitude_e;
+    real magnitude_l;
+    real ratio;
+    real expect_chip;
+    real got_chip;
+    real error_ns;
+    real truth_error_ns;
+    real max_formula_lsb;
+    real max_truth_ns;
+    real sum_sq_ns;
+    real phase_error;
+    real max_phase;
+    int g;
+    int sign;
+    int code;
+    int carrier;
+
+    amp   = $sqrt(2.0 * SIGMA_SAMPLE * SIGMA_SAMPLE * (10.0 ** (cn0 / 10.0)) / FS) * EPOCH_SAMPLES;
+    sigma = noisy ? SIGMA_SAMPLE * $sqrt(1.0 * EPOCH_SAMPLES) : 0.0;
+
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      epoch0[band] = $urandom_range(15);
+      cal_first_slot[band] = (band == 0) ? -7 : -6 + 2 * $urandom_range(1);
+      cal_epoch0[band] <= 4'(epoch0[band]);
+      cal_first_odd[band] <= (cal_first_slot[band] % 2 != 0);
+      cal_c1[band] <= 32'($rtoi(c1[band] * 65536.0 + ((c1[band] < 0.0) ? -0.5 : 0.5)));
+      cal_c3[band] <= 32'($rtoi(c3[band] * 65536.0 + ((c3[band] < 0.0) ? -0.5 : 0.5)));
+      // First dump whose closed epoch g = epoch0 + k - 1 sits in column 0
+      first_k[band] = 2;
+      while ((epoch0[band] + first_k[band] - 2) % 16 != 0) first_k[band]++;
+    end
+    last_k = 0;
+    foreach (first_k[band]) if (first_k[band] + 15 > last_k) last_k = first_k[band] + 15;
+
+    for (int ch = 0; ch < CAL_CHANNELS; ch++) begin
+      cal_delay[ch] = -25.0 + $urandom_range(50000) / 1000.0;
+      cal_phase[ch] = $urandom_range(99999) / 100000.0;
+      cal_result_count[ch] = 0;
+      for (int n = 0; n < 6; n++) cal_sum[ch][n] = 0.0;
+      for (int j = 0; j < CAL_CHANNELS; j++) begin
+        for (int n = 0; n < 6; n++) begin
+          cal_cross[ch][j][n] = 0.02 * amp * ($urandom_range(2000) / 1000.0 - 1.0);
+        end
+      end
+    end
+    @(posedge clk);
+
+    // Starts
+    cal_dump_k = 0;
+    for (int ch = 0; ch < CAL_CHANNELS; ch++) begin
+      gen = gen + 1;
+      ch_gen[ch] = gen;
+      event_in = '0;
+      event_in.kind = EV_START;
+      event_in.ch = ch_t'(ch);
+      event_in.gen = gen;
+      event_in.band = BAND_W'(ch / CAL_SLOTS);
+      event_in.slot = slot_idx_t'(ch % CAL_SLOTS);
+      event_in.mode = MODE_CAL;
+      event_in.sample = sidx_t'(1000);
+      send_event(event_in, 1'b0);
+    end
+
+    // Dumps, channel by channel within each epoch
+    for (int k = 1; k <= last_k + 2; k++) begin
+      cal_dump_k = k;
+      for (int ch = 0; ch < CAL_CHANNELS; ch++) begin
+        g = epoch0[ch/CAL_SLOTS] + k - 1;
+        cal_dump(ch, g, amp, sigma, acc);
+        if (k >= first_k[ch/CAL_SLOTS] && k < first_k[ch/CAL_SLOTS] + 16) begin
+          sign = cal_sign(ch / CAL_SLOTS, ch % CAL_SLOTS, g);
+          cal_sum[ch][0] += sign * acc_real(acc.e_i);
+          cal_sum[ch][1] += sign * acc_real(acc.e_q);
+          cal_sum[ch][2] += sign * acc_real(acc.p_i);
+          cal_sum[ch][3] += sign * acc_real(acc.p_q);
+          cal_sum[ch][4] += sign * acc_real(acc.l_i);
+          cal_sum[ch][5] += sign * acc_real(acc.l_q);
+        end
+        event_in = '0;
+        event_in.kind = EV_DUMP;
+        event_in.ch = ch_t'(ch);
+        event_in.gen = ch_gen[ch];
+        event_in.band = BAND_W'(ch / CAL_SLOTS);
+        event_in.slot = slot_idx_t'(ch % CAL_SLOTS);
+        event_in.sample = sidx_t'(1000 + k * EPOCH_SAMPLES);
+        event_in.epoch = 32'(k);
+        event_in.apply_block = block_t'((1000 + k * EPOCH_SAMPLES) / 256 + 1 + UPDATE_DELAY);
+        event_in.payload = acc;
+        send_event(event_in, 1'b0);
+        if (last_ann.state != TRK_CAL) fail("calibration dump not annotated as calibration");
+      end
+    end
+
+    // Solves
+    max_formula_lsb = 0.0;
+    max_truth_ns = 0.0;
+    sum_sq_ns = 0.0;
+    ideal_count = 0;
+    max_phase = 0.0;
+    for (int ch = 0; ch < CAL_CHANNELS; ch++) begin
+      if (cal_result_count[ch] != 1) begin
+        fail($sformatf("channel %0d gave %0d calibration results", ch, cal_result_count[ch]));
+        continue;
+      end
+      if (cal_result_k[ch] != first_k[ch/CAL_SLOTS] + 15) begin
+        fail($sformatf(
+             "channel %0d solved at dump %0d, window ends at %0d",
+             ch,
+             cal_result_k[ch],
+             first_k[ch/CAL_SLOTS] + 15
+             ));
+      end
+      if (int'(cal_results[ch].slot) != ch % CAL_SLOTS || int'(cal_results[ch].band) != ch / CAL_SLOTS)
+        fail($sformatf(
+             "channel %0d result carries slot %0d band %0d",
+             ch,
+             cal_results[ch].slot,
+             cal_results[ch].band
+             ));
+      magnitude_e = $sqrt(cal_sum[ch][0] ** 2 + cal_sum[ch][1] ** 2);
+      magnitude_l = $sqrt(cal_sum[ch][4] ** 2 + cal_sum[ch][5] ** 2);
+      ratio = (magnitude_e - magnitude_l) / (magnitude_e + magnitude_l);
+      expect_chip = c1[ch/CAL_SLOTS] * ratio + c3[ch/CAL_SLOTS] * ratio ** 3;
+      code = int'($signed(cal_results[ch].code_bias));
+      carrier = int'($signed(cal_results[ch].carr_bias));
+      got_chip = code / 65536.0;
+      error_ns = (got_chip - expect_chip) * 65536.0;
+      if (error_ns < 0.0) error_ns = -error_ns;
+      if (error_ns > max_formula_lsb) max_formula_lsb = error_ns;
+      if (error_ns > 2.0) begin
+        fail($sformatf(
+             "channel %0d code offset %0d, curve gives %0.2f (2^-16 chip)",
+             ch,
+             code,
+             expect_chip * 65536.0
+             ));
+      end
+      phase_error = wrap_cycle(carrier / 65536.0 - cal_phase[ch]);
+      if (phase_error < 0.0) phase_error = -phase_error;
+      if (phase_error > max_phase) max_phase = phase_error;
+      if (phase_error > (noisy ? 0.002 : 4.0 / 65536.0)) begin
+        fail($sformatf(
+             "channel %0d carrier phase %0d, truth %0.5f cycle", ch, carrier, cal_phase[ch]));
+      end
+      // Against the delay itself, only where the curve is the ideal triangle's
+      if (c3[ch/CAL_SLOTS] == 0.0 && c1[ch/CAL_SLOTS] == -(2.0 - CAL_SPACING) / 2.0) begin
+        truth_error_ns = got_chip * CHIP_NS - cal_delay[ch];
+        sum_sq_ns += truth_error_ns ** 2;
+        ideal_count++;
+        if (truth_error_ns < 0.0) truth_error_ns = -truth_error_ns;
+        if (truth_error_ns > max_truth_ns) max_truth_ns = truth_error_ns;
+        if (truth_error_ns > 1.0) begin
+          fail(
+              $sformatf(
+              "channel %0d delay %0.3f ns solved as %0.3f ns", ch, cal_delay[ch], got_chip * CHIP_NS
+              ));
+        end
+      end
+    end
+    if (ideal_count > 0) begin
+      $display(
+          "CAL %s: max curve deviation %0.2f (2^-16 chip), delay error max %0.3f ns, rms %0.3f ns over %0d ideal-curve slots, max phase error %0.6f cycle",
+          name, max_formula_lsb, max_truth_ns, $sqrt(sum_sq_ns / ideal_count), ideal_count,
+          max_phase);
+    end else begin
+      $display("CAL %s: max curve deviation %0.2f (2^-16 chip), max phase error %0.6f cycle", name,
+               max_formula_lsb, max_phase);
+    end
+
+    for (int ch = 0; ch < CAL_CHANNELS; ch++) begin
+      event_in = '0;
+      event_in.kind = EV_STOP;
+      event_in.ch = ch_t'(ch);
+      event_in.gen = ch_gen[ch];
+      event_in.reason = STOP_CAL_DONE;
+      event_in.sample = sidx_t'(1000 + (last_k + 3) * EPOCH_SAMPLES);
+      send_event(event_in, 1'b0);
+    end
+  endtask
+
+  task automatic test_cal();
+    real ideal[2] = '{-(2.0 - CAL_SPACING) / 2.0, -(2.0 - CAL_SPACING) / 2.0};
+    real none[2] = '{0.0, 0.0};
+    real given_c1[2] = '{-1.048, -1.048};
+    real given_c3[2] = '{256.0, 256.0};
+    real mixed_c1[2] = '{-(2.0 - CAL_SPACING) / 2.0, -1.048};
+    real mixed_c3[2] = '{0.0, 256.0};
+    cal_case("ideal curve, noise free", 80.0, 1'b0, ideal, none);
+    cal_case("ideal curve, 80 dB-Hz", 80.0, 1'b1, ideal, none);
+    cal_case("fitted curve, noise free", 80.0, 1'b0, given_c1, given_c3);
+    cal_case("fitted curve, 80 dB-Hz", 80.0, 1'b1, given_c1, given_c3);
+    cal_case("ideal and fitted per band, 80 dB-Hz", 80.0, 1'b1, mixed_c1, mixed_c3);
+  endtask
+
+  logic debug = 1'b0;
+  string test_name;
+  int seconds;
+  int seed;
+
+  initial begin
+    reg_req = '0;
+    ev_valid = 1'b0;
+    ev = '0;
+    profile_in_use = '0;
+    sym_valid = 1'b0;
+    sym = '0;
+    cal_active = '0;
+    cal_first_odd = '0;
+    for (int b = 0; b < NUM_BANDS; b++) begin
+      cal_start[b]  = '0;
+      cal_end[b]    = '0;
+      cal_epoch0[b] = '0;
+      cal_c1[b]     = '0;
+      cal_c3[b]     = '0;
+    end
+    gen = '0;
+    coasted_seen = 0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    if ($test$plusargs("debug")) debug = 1'b1;
+    if (!$value$plusargs("seconds=%d", seconds)) seconds = 8;
+    if (!$value$plusargs("stall=%d", stall_percent)) stall_percent = 20;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+
+    case (test_name)
+      "smoke": begin
+        cycle_limit = 4000000;
+        test_registers();
+        test_pull_in(250.0);
+        test_coast_and_switch();
+        test_lost();
+      end
+      "pullin": begin
+        cycle_limit = 4000000;
+        test_pull_in(250.0);
+        test_pull_in(400.0);
+      end
+      "cn0": begin
+        cycle_limit = 8000000;
+        test_cn0();
+      end
+      "jitter": begin
+        cycle_limit = 64'(4 * (seconds + 7)) * 1000 * CYCLES_PER_EPOCH;
+        test_jitter(seconds);
+      end
+      "cal": begin
+        cycle_limit = 4000000;
+        test_cal();
+      end
+      default: fail({"unknown test ", test_name});
+    endcase
+
+    if (errors == 0) begin
+      $display("PASS %s", test_name);
+      $finish;
+    end else begin
+      $display("FAIL %s with %0d errors", test_name, errors);
+      $fatal(1, "test failed");
+    end
+  end
+
+  // Calibration results. This process stays after the others so that their random streams keep
+  // their seeds.
+  always @(posedge clk) begin
+    if (rst_n && cal_valid) begin
+      if (int'(cal_result.ch) >= CAL_CHANNELS) begin
+        fail($sformatf("calibration result for channel %0d", cal_result.ch));
+      end else begin
+        cal_results[cal_result.ch]  = cal_result;
+        cal_result_k[cal_result.ch] = cal_dump_k;
+        cal_result_count[cal_result.ch]++;
+      end
+    end
+  end
+
+endmodule

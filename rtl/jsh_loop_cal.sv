@@ -1,0 +1,333 @@
+// Calibration sums and solve of the loop processor
+//
+// A calibration channel removes the generator's Hadamard sign from each dump and
+// sums E, P and L over one 16-epoch window aligned to generator epochs. At the
+// window end the loop processor steps through the solve: the CORDIC gives the
+// prompt angle and the E and L magnitudes, its linear mode the ratio
+// r = (E - L) / (E + L), and four passes of the shared multiplier evaluate
+// tau = c1 r + c3 r^3 for the band's curve.
+module jsh_loop_cal
+  import jsh_pkg::*;
+  import jsh_loop_pkg::*;
+(
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  loop_state_t                 i_state,
+    // The noise arm and the first-half prompt take no part in calibration
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  corr_acc_t                   i_dump,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        [  EPOCH_W-1:0] i_epoch,
+    input  ch_t                         i_ch,
+    input  logic        [NUM_BANDS-1:0] i_first_odd,
+    input  logic signed [         31:0] i_c1           [NUM_BANDS],
+    input  logic signed [         31:0] i_c3           [NUM_BANDS],
+    input  logic                        i_calc,
+    input  logic        [   STEP_W-1:0] i_step,
+    input  logic signed [         15:0] i_theta_p,
+    input  logic        [    MAG_W-1:0] i_mag_e,
+    input  logic        [    MAG_W-1:0] i_mag_l,
+    input  logic signed [         17:0] i_ratio,
+    input  logic                        i_mul_valid,
+    input  logic        [     MT_W-1:0] i_mul_tag,
+    input  logic signed [  ACC48_W-1:0] i_mul_p,
+    output loop_state_t                 o_summed,
+    output logic                        o_close,
+    output logic                        o_cordic_valid,
+    output logic                        o_cordic_linear,
+    output logic signed [    MAG_W-1:0] o_cordic_x,
+    output logic signed [    MAG_W-1:0] o_cordic_y,
+    output logic        [     CT_W-1:0] o_cordic_tag,
+    output logic                        o_mul_valid,
+    output logic signed [         21:0] o_mul_a,
+    output logic        [         15:0] o_mul_m,
+    output logic        [          4:0] o_mul_shift,
+    output logic        [     MT_W-1:0] o_mul_tag,
+    output logic                        o_cal_valid,
+    output cal_result_t                 o_cal_result
+);
+
+  localparam int SOLVE_W = 64;
+  localparam int TAU_SHIFT = 30;
+  localparam int TAU_W = SOLVE_W - TAU_SHIFT;
+  localparam logic signed [SOLVE_W-1:0] TAU_ROUND = SOLVE_W'(1) <<< (TAU_SHIFT - 1);
+  localparam logic signed [TAU_W-1:0] TAU_MAX = TAU_W'(32767);
+  localparam logic signed [TAU_W-1:0] TAU_MIN = -TAU_W'(32768);
+
+  // Inputs of the channel's band, selected by compare so that the one-band
+  // build never indexes past its arrays
+  logic first_odd;
+  logic signed [31:0] c1;
+  logic signed [31:0] c3;
+
+  always_comb begin
+    first_odd = i_first_odd[0];
+    c1 = i_c1[0];
+    c3 = i_c3[0];
+    for (int b = 1; b < NUM_BANDS; b++) begin
+      if (BAND_W'(b) == i_state.band) begin
+        first_odd = i_first_odd[b];
+        c1 = i_c1[b];
+        c3 = i_c3[b];
+      end
+    end
+  end
+
+  // Generator epoch of the dump
+  logic [3:0] column;
+  logic [3:0] row;
+  logic hadamard_negative;
+  logic slot_odd;
+  logic negative;
+  logic first;
+  logic take;
+
+  // The dump with epoch field k closes channel epoch k - 1, whose generator
+  // epoch g = epoch0 + k - 1 sits in column (g - 1) mod 16. The first dump
+  // (k = 1) covers a partial epoch and never opens the window.
+  assign column = i_state.cal_epoch0 + i_epoch[3:0] - 4'd2;
+  assign row = 4'(i_state.slot) + 4'd1;
+  assign hadamard_negative = ^(row & column);
+  assign slot_odd = first_odd ^ i_state.slot[0];
+  assign negative = hadamard_negative ^ (slot_odd & !column[0]);
+  assign first = !i_state.cal_open && !i_state.cal_done && i_epoch >= EPOCH_W'(2) && column == 4'd0;
+  assign take = first || i_state.cal_open;
+  assign o_close = take && column == 4'd15;
+
+  // Conditional negation folded into the add as an inverted operand and a carry
+  function automatic logic signed [SUM_W-1:0] add_signed(
+      input logic signed [SUM_W-1:0] sum, input logic signed [ACC_W-1:0] value, input logic flip);
+    return sum + (SUM_W'(value) ^ {SUM_W{flip}}) + SUM_W'(flip);
+  endfunction
+
+  always_comb begin
+    o_summed = i_state;
+    if (take) begin
+      o_summed.e_i = add_signed(i_state.e_i, i_dump.e_i, negative);
+      o_summed.e_q = add_signed(i_state.e_q, i_dump.e_q, negative);
+      o_summed.p_i = add_signed(i_state.p_i, i_dump.p_i, negative);
+      o_summed.p_q = add_signed(i_state.p_q, i_dump.p_q, negative);
+      o_summed.l_i = add_signed(i_state.l_i, i_dump.l_i, negative);
+      o_summed.l_q = add_signed(i_state.l_q, i_dump.l_q, negative);
+      o_summed.cal_open = (column != 4'd15);
+      o_summed.cal_done = (column == 4'd15);
+    end
+  end
+
+  // Curve of the band
+  logic c1_negative;
+  logic c3_negative;
+  logic [31:0] c1_mag;
+  logic [31:0] c3_mag;
+
+  assign c1_negative = c1[31];
+  assign c3_negative = c3[31];
+  assign c1_mag = c1_negative ? 32'(-c1) : 32'(c1);
+  assign c3_mag = c3_negative ? 32'(-c3) : 32'(c3);
+
+  // Solve registers
+  logic [MAG_W:0] sum_r;
+  logic signed [MAG_W+4:0] diff16_r;
+  logic signed [MAG_W-1:0] clamp_r;
+  logic signed [15:0] carrier_r;
+  logic signed [17:0] r_r;
+  logic [12:0] r_mag_r;
+  logic r_negative_r;
+  logic [15:0] r2_r;
+  logic [28:0] r3_prod_r;
+  logic signed [21:0] r3_r;
+  logic signed [SOLVE_W-1:0] acc_r;
+  logic valid_r;
+  cal_result_t result_r;
+
+  logic signed [MAG_W+4:0] bound;
+  logic [17:0] ratio_mag;
+  logic signed [TAU_W-1:0] tau;
+
+  assign bound = $signed({3'b0, sum_r, 1'b0});
+  assign ratio_mag = (i_ratio < 0) ? 18'(-i_ratio) : 18'(i_ratio);
+  assign tau = TAU_W'(acc_r >>> TAU_SHIFT);
+
+  // Signed product term of a curve coefficient
+  function automatic logic signed [SOLVE_W-1:0] term(input logic signed [ACC48_W-1:0] product,
+                                                     input int shift, input logic flip);
+    logic signed [SOLVE_W-1:0] value;
+    value = SOLVE_W'(product) <<< shift;
+    return (value ^ {SOLVE_W{flip}}) + SOLVE_W'(flip);
+  endfunction
+
+  // CORDIC issue
+  always_comb begin
+    o_cordic_valid  = 1'b0;
+    o_cordic_linear = 1'b0;
+    o_cordic_x      = '0;
+    o_cordic_y      = '0;
+    o_cordic_tag    = CT_P;
+    if (i_calc) begin
+      case (int'(i_step))
+        0: begin
+          o_cordic_valid = 1'b1;
+          o_cordic_x     = MAG_W'(i_state.p_i);
+          o_cordic_y     = MAG_W'(i_state.p_q);
+          o_cordic_tag   = CT_P;
+        end
+        1: begin
+          o_cordic_valid = 1'b1;
+          o_cordic_x     = MAG_W'(i_state.e_i);
+          o_cordic_y     = MAG_W'(i_state.e_q);
+          o_cordic_tag   = CT_E;
+        end
+        2: begin
+          o_cordic_valid = 1'b1;
+          o_cordic_x     = MAG_W'(i_state.l_i);
+          o_cordic_y     = MAG_W'(i_state.l_q);
+          o_cordic_tag   = CT_L;
+        end
+        T_CAL_LIN: begin
+          o_cordic_valid  = 1'b1;
+          o_cordic_linear = 1'b1;
+          o_cordic_x      = $signed(MAG_W'(sum_r));
+          o_cordic_y      = clamp_r;
+          o_cordic_tag    = CT_LIN;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Multiplier issue
+  always_comb begin
+    o_mul_valid = 1'b0;
+    o_mul_a     = '0;
+    o_mul_m     = '0;
+    o_mul_shift = 5'd8;
+    o_mul_tag   = MT_C1_LO;
+    if (i_calc) begin
+      case (int'(i_step))
+        T_CAL_M_C1_LO: begin
+          o_mul_valid = 1'b1;
+          o_mul_a     = 22'(r_r);
+          o_mul_m     = c1_mag[15:0];
+          o_mul_tag   = MT_C1_LO;
+        end
+        T_CAL_M_C1_HI: begin
+          o_mul_valid = 1'b1;
+          o_mul_a     = 22'(r_r);
+          o_mul_m     = c1_mag[31:16];
+          o_mul_tag   = MT_C1_HI;
+        end
+        T_CAL_M_R2: begin
+          o_mul_valid = 1'b1;
+          o_mul_a     = 22'(r_mag_r);
+          o_mul_m     = 16'(r_mag_r);
+          o_mul_tag   = MT_R2;
+        end
+        T_CAL_M_R3: begin
+          o_mul_valid = 1'b1;
+          o_mul_a     = 22'(r_mag_r);
+          o_mul_m     = r2_r;
+          o_mul_tag   = MT_R3;
+        end
+        T_CAL_M_C3_LO: begin
+          o_mul_valid = 1'b1;
+          o_mul_a     = r3_r;
+          o_mul_m     = c3_mag[15:0];
+          o_mul_tag   = MT_C3_LO;
+        end
+        T_CAL_M_C3_HI: begin
+          o_mul_valid = 1'b1;
+          o_mul_a     = r3_r;
+          o_mul_m     = c3_mag[31:16];
+          o_mul_tag   = MT_C3_HI;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Curve sum, in 2^-46 chip
+  always_ff @(posedge i_clk) begin
+    if (i_mul_valid) begin
+      case (i_mul_tag)
+        MT_C1_LO: acc_r <= TAU_ROUND + term(i_mul_p, 10, c1_negative);
+        MT_C1_HI: acc_r <= acc_r + term(i_mul_p, 26, c1_negative);
+        MT_R2:    r2_r <= i_mul_p[25:10];
+        MT_R3:    r3_prod_r <= i_mul_p[28:0];
+        MT_C3_LO: acc_r <= acc_r + term(i_mul_p, 0, c3_negative);
+        MT_C3_HI: acc_r <= acc_r + term(i_mul_p, 16, c3_negative);
+        default:  ;
+      endcase
+    end
+  end
+
+  // Ratio and powers
+  always_ff @(posedge i_clk) begin
+    if (i_calc) begin
+      if (int'(i_step) == T_CAL_SUM) begin
+        sum_r     <= (MAG_W + 1)'(i_mag_e) + (MAG_W + 1)'(i_mag_l);
+        diff16_r  <= $signed((MAG_W + 5)'(i_mag_e) - (MAG_W + 5)'(i_mag_l)) <<< 4;
+        carrier_r <= i_theta_p;
+      end
+
+      if (int'(i_step) == T_CAL_CLAMP) begin
+        if (diff16_r > bound) begin
+          clamp_r <= MAG_W'(bound);
+        end else if (diff16_r < -bound) begin
+          clamp_r <= MAG_W'(-bound);
+        end else begin
+          clamp_r <= MAG_W'(diff16_r);
+        end
+      end
+
+      if (int'(i_step) == T_CAL_R) begin
+        r_r          <= (sum_r == '0) ? 18'sd0 : i_ratio;
+        r_mag_r      <= (sum_r == '0) ? 13'd0 : 13'(ratio_mag >> 4);
+        r_negative_r <= (sum_r != '0) && (i_ratio < 0);
+      end
+
+      if (int'(i_step) == T_CAL_R3) begin
+        r3_r <= r_negative_r ? -22'(r3_prod_r >> 8) : 22'(r3_prod_r >> 8);
+      end
+    end
+  end
+
+  // Result
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= 1'b0;
+    end else begin
+      valid_r <= i_calc && int'(i_step) == T_CAL_END;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_calc && int'(i_step) == T_CAL_END) begin
+      result_r.ch        <= i_ch;
+      result_r.slot      <= i_state.slot;
+      result_r.band      <= i_state.band;
+      result_r.carr_bias <= carrier_r;
+      if (tau > TAU_MAX) begin
+        result_r.code_bias <= 16'sh7FFF;
+      end else if (tau < TAU_MIN) begin
+        result_r.code_bias <= 16'sh8000;
+      end else begin
+        result_r.code_bias <= 16'(tau);
+      end
+    end
+  end
+
+  assign o_cal_valid  = valid_r;
+  assign o_cal_result = result_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_one_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cal_valid |=> !o_cal_valid);
+
+  // The linear CORDIC saturates below 2 in magnitude, which keeps r^2 in 26 bits
+  a_ratio_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_calc && int'(i_step) == T_CAL_R |-> ratio_mag < 18'(1 << 17));
+`endif
+
+endmodule
