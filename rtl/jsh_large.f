@@ -1,8 +1,36 @@
 rtl/jsh_pkg.sv
+rtl/jsh_loop_tables_pkg.sv
+rtl/jsh_loop_pkg.sv
 rtl/common/jsh_sync.sv
 rtl/common/jsh_reset_handshake.sv
 rtl/common/jsh_async_fifo.sv
 rtl/common/jsh_sync_fifo.sv
 rtl/common/jsh_ram_sp.sv
 rtl/common/jsh_ram_1r1w.sv
+rtl/jsh_sample_fmt.sv
+rtl/jsh_agc.sv
+rtl/jsh_sample_ring.sv
+rtl/jsh_sample_in.sv
+rtl/jsh_code_state_rom.sv
+rtl/jsh_sched_cmd.sv
+rtl/jsh_lane_sched.sv
+rtl/jsh_sincos_rom.sv
+rtl/jsh_lane_dp.sv
+rtl/jsh_corr_lane.sv
+rtl/jsh_event_merge.sv
+rtl/jsh_nco_words.sv
+rtl/jsh_bias_table.sv
+rtl/jsh_nco_bank.sv
+rtl/jsh_cordic.sv
+rtl/jsh_loop_mul.sv
+rtl/jsh_loop_regs.sv
+rtl/jsh_loop_filter.sv
+rtl/jsh_loop_cn0.sv
+rtl/jsh_loop_cal.sv
+rtl/jsh_loop_proc.sv
+rtl/jsh_tic_gen.sv
+rtl/jsh_rec_writer.sv
+rtl/jsh_meas.sv
+rtl/jsh_axi_master.sv
+rtl/jsh_host_regs.sv
 rtl/jsh_top.sv

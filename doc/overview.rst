@@ -1,0 +1,69 @@
+Design overview
+===============
+
+Jinsha-GNSS tracks GLONASS L1OF and L2OF FDMA signals. Samples of each band
+enter a ring in SRAM, and time-shared correlator lanes walk every active
+channel through that ring in blocks of 256 samples. Each lane turns a block of
+one channel into correlator sums and, at the channel's code epochs, into dump
+events. The dumps flow through one ordered event chain (loop processor, then
+meander and time-mark unit, then measurement unit) that closes the tracking
+loops and writes records to system memory.
+
+.. code-block:: text
+
+   ADC b --> sample input b --> ring b ----+
+   (async FIFO, format, AGC, index)        |  blocks of 256 samples
+                                           v
+   host cmds --> lane scheduler ----> correlator lanes (NUM_LANES)
+                  ^  context RAM          |  dumps, TIC latches
+                  |                       v
+                  |  words          event FIFO --> loop processor --> meander and
+                  +---------- slot NCO bank <--- updates      |       time mark
+                                                              v           |
+                                          measurement unit <--------------+
+                                            | records
+                                            v
+   AXI4-Lite --> host registers        AXI4 master --> system memory
+
+Units
+-----
+
+==========================  =======================  ================================================
+Unit                        Module                   Job
+==========================  =======================  ================================================
+Sample input                ``jsh_sample_in``        Async FIFO, formatting, AGC counters, ring, index
+Lane scheduler              ``jsh_lane_sched``       Commands, admission, context RAM, dispatch
+Correlator lane             ``jsh_corr_lane``        NCOs, code generator, wipe-off, E/P/L/N sums
+Event FIFO                  ``jsh_event_merge``      Merge of scheduler and lane events
+Slot NCO bank               ``jsh_nco_bank``         Slot tables, words, code aiding, bias tables
+Loop processor              ``jsh_loop_proc``        Discriminators, loop filters, locks, C/N0
+Measurement                 ``jsh_meas``             TICs, records, record FIFO and ring writer
+Host interface              ``jsh_host_regs``        AXI4-Lite registers and interrupts
+AXI master                  ``jsh_axi_master``       Write arbitration and readback reads
+==========================  =======================  ================================================
+
+The meander and time-mark unit, the acquisition front, the FFT correlator and
+the bias calibration generator and sequencer are specified but not built yet.
+Until they are, their register windows answer SLVERR, the chain runs from the
+loop processor straight into the measurement unit, and the DAC outputs are 0.
+
+Time base
+---------
+
+Every time-related quantity is a sample index of one band. Block boundaries,
+code epochs, TICs, channel starts and stops, and the block at which an NCO
+update takes effect are all sample indices, and commands are judged against the
+band's writer position. So every dump and record follows from the sample stream
+and the stamped commands, and the reference model reproduces them without any
+knowledge of internal timing. The arithmetic is given in the tracking
+arithmetic chapter, and the ports, registers and records in the interface
+specification.
+
+Throughput
+----------
+
+A lane correlates one sample per core cycle and spends at most 8 cycles
+switching between blocks. The large build has four lanes, so 1,332 MS/s of
+capacity against 960 MS/s for 48 channels at 20 MS/s. The admission rule keeps
+the load under 90% of the capacity, and the lag guard stops a channel before
+the writer can overwrite a block it has not read.

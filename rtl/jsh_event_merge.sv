@@ -1,0 +1,122 @@
+// Event FIFO with round-robin merge of the scheduler and the lanes
+//
+// The scheduler (start and stop events) and every lane (dumps and latches)
+// offer events here, and one of them is taken into the event FIFO per cycle.
+// A source sees ready only in the cycle its event is written, so a lane knows
+// exactly when its last event of a block is in the FIFO and may write its
+// context back. The FIFO is deep enough that it never fills at any admitted
+// load; a full FIFO stalls the sources and is flagged by an assertion.
+module jsh_event_merge
+  import jsh_pkg::*;
+#(
+    parameter int NUM_SOURCES = NUM_LANES + 1,
+    parameter int DEPTH = (NUM_CHANNELS > 16) ? 128 : 32
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Sources: index 0 is the scheduler, 1.. are the lanes
+    input  logic   [NUM_SOURCES-1:0] i_src_valid,
+    input  event_t [NUM_SOURCES-1:0] i_src_event,
+    output logic   [NUM_SOURCES-1:0] o_src_ready,
+
+    // Chain head
+    output logic   o_ev_valid,
+    output event_t o_ev,
+    input  logic   i_ev_ready,
+
+    output logic [$clog2(DEPTH):0] o_level
+);
+
+  localparam int SRC_W = (NUM_SOURCES > 1) ? $clog2(NUM_SOURCES) : 1;
+
+  logic [SRC_W-1:0] priority_r;
+  logic [SRC_W-1:0] priority_nxt;
+  logic [SRC_W-1:0] grant;
+  logic             grant_valid;
+  logic             fifo_ready;
+  logic             push;
+
+  // Round-robin pick starting at the priority pointer
+  always_comb begin
+    grant = '0;
+    grant_valid = 1'b0;
+    for (int offset = NUM_SOURCES - 1; offset >= 0; offset--) begin
+      int candidate;
+      candidate = int'(priority_r) + offset;
+      if (candidate >= NUM_SOURCES) begin
+        candidate = candidate - NUM_SOURCES;
+      end
+      if (i_src_valid[candidate]) begin
+        grant = SRC_W'(candidate);
+        grant_valid = 1'b1;
+      end
+    end
+  end
+
+  assign push = grant_valid && fifo_ready;
+
+  always_comb begin
+    o_src_ready = '0;
+    if (push) begin
+      o_src_ready[grant] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    priority_nxt = priority_r;
+    if (push) begin
+      priority_nxt = (int'(grant) == NUM_SOURCES - 1) ? '0 : grant + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      priority_r <= '0;
+    end else begin
+      priority_r <= priority_nxt;
+    end
+  end
+
+  // Event FIFO
+  jsh_sync_fifo #(
+      .DEPTH  (DEPTH),
+      .WIDTH  (EVENT_W),
+      .USE_RAM(1)
+  ) u_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(grant_valid),
+      .i_data (i_src_event[grant]),
+      .o_ready(fifo_ready),
+      .o_valid(o_ev_valid),
+      .o_data (o_ev),
+      .i_ready(i_ev_ready),
+      .o_count(o_level)
+  );
+
+  // Assertions
+`ifndef SYNTHESIS
+  property p_never_full;
+    @(posedge i_clk) disable iff (!i_rst_n) grant_valid |-> fifo_ready;
+  endproperty
+  a_never_full :
+  assert property (p_never_full)
+  else $error("event FIFO full: a lane stalled");
+
+  property p_one_grant;
+    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        o_src_ready
+    );
+  endproperty
+  a_one_grant :
+  assert property (p_one_grant);
+
+  property p_grant_valid;
+    @(posedge i_clk) disable iff (!i_rst_n) (o_src_ready & ~i_src_valid) == '0;
+  endproperty
+  a_grant_valid :
+  assert property (p_grant_valid);
+`endif
+
+endmodule
