@@ -112,16 +112,19 @@ module jsh_host_regs
   logic                  w_fire;
   logic                  ar_fire;
 
-  assign o_axil_awready = ready_en_r && !aw_held_r;
-  assign o_axil_wready = ready_en_r && !w_held_r;
-  assign o_axil_arready = ready_en_r && !ar_held_r;
+  // Handshakes are gated with the reset itself, because the registers behind
+  // them only clear at the first edge in reset and the port must be quiet from
+  // the moment reset is asserted
+  assign o_axil_awready = i_rst_n && ready_en_r && !aw_held_r;
+  assign o_axil_wready = i_rst_n && ready_en_r && !w_held_r;
+  assign o_axil_arready = i_rst_n && ready_en_r && !ar_held_r;
   assign aw_fire = i_axil_awvalid && o_axil_awready;
   assign w_fire = i_axil_wvalid && o_axil_wready;
   assign ar_fire = i_axil_arvalid && o_axil_arready;
 
-  assign o_axil_bvalid = bvalid_r;
+  assign o_axil_bvalid = i_rst_n && bvalid_r;
   assign o_axil_bresp = bresp_r;
-  assign o_axil_rvalid = rvalid_r;
+  assign o_axil_rvalid = i_rst_n && rvalid_r;
   assign o_axil_rresp = rresp_r;
   assign o_axil_rdata = rdata_r;
 
