@@ -1,0 +1,439 @@
+// One channel: NCOs, code registers, correlators, latches and its records
+
+class jsh_word_segment;
+  longint unsigned from_sample;
+  bit [FREQ_W-1:0] carr_word;
+  bit [FREQ_W-1:0] code_word;
+endclass
+
+// Start values and commanded words of one run, for the closed-form phase check
+class jsh_run_history;
+  bit [GEN_W-1:0] gen;
+  int band;
+  longint unsigned start_sample;
+  bit [31:0] start_carr_frac;
+  int start_chip;
+  bit [31:0] start_code_frac;
+  longint unsigned stop_sample;
+  bit stopped = 0;
+  jsh_word_segment segments[$];
+
+  // Carrier phase and code position (2^-32 chip from chip 0 of epoch 0) before a sample
+  function void phase_at(longint unsigned sample, output bit [63:0] carr,
+                         output longint unsigned position);
+    longint unsigned upto;
+    longint unsigned length;
+    carr = {32'b0, start_carr_frac};
+    position = (longint'(start_chip) << 32) + longint'(start_code_frac);
+    foreach (segments[k]) begin
+      if (segments[k].from_sample >= sample) break;
+      upto = (k + 1 < segments.size()) ? segments[k+1].from_sample : sample;
+      if (upto > sample) upto = sample;
+      length = upto - segments[k].from_sample;
+      carr += length * {{32{segments[k].carr_word[31]}}, segments[k].carr_word};
+      position += length * longint'(segments[k].code_word);
+    end
+  endfunction
+endclass
+
+class jsh_channel_model;
+  int ch;
+  jsh_band_model band_model;
+
+  // Run configuration
+  bit [BAND_W-1:0] band;
+  int slot;
+  int mode;
+  bit [HALF_SPACING_W-1:0] half_spacing;
+  bit [GEN_W-1:0] gen = 0;
+  bit running = 0;
+  longint unsigned start_sample;
+  longint unsigned next_sample;
+  longint unsigned stop_sample;
+  bit stop_pending = 0;
+  int stop_reason = STOP_HOST;
+  bit host_pending = 0;
+  bit lost_pending = 0;
+  longint unsigned host_sample;
+  longint unsigned lost_sample;
+
+  // Loop state, and the registers and delay it works with
+  jsh_loop_regs loop_regs;
+  jsh_loop_channel loop;
+  int profile;
+  int update_delay = 2;
+
+  // NCO and code state before next_sample
+  bit [63:0] carr;
+  bit [31:0] code_frac;
+  int chip;
+  bit [EPOCH_W-1:0] epoch;
+  bit [LFSR_W-1:0] lfsr_p;
+  bit [LFSR_W-1:0] lfsr_n;
+  bit [FREQ_W-1:0] carr_word;
+  bit [FREQ_W-1:0] code_word;
+  int acc_e_i, acc_e_q, acc_p_i, acc_p_q, acc_l_i, acc_l_q, acc_n_i, acc_n_q, acc_h_i, acc_h_q;
+
+  // Words still to take effect, and the history of every run by generation
+  jsh_word_segment pending[$];
+  jsh_run_history history;
+  jsh_run_history runs[int];
+
+  // Record switches in force, and the expected records of the channel
+  bit writer_enabled = 0;
+  bit dump_records = 0;
+  bit status_records = 0;
+  jsh_record expected[$];
+  int dumps = 0;
+  int latches = 0;
+
+  // Wipe-off products for every phase index and canonical sample
+  static int wipe_i[64][256];
+  static int wipe_q[64][256];
+  static bit wipe_ready = 0;
+
+  function new(int ch, jsh_band_model band_model);
+    this.ch = ch;
+    this.band_model = band_model;
+    build_wipe();
+  endfunction
+
+  static function void build_wipe();
+    int value_i;
+    int value_q;
+    if (wipe_ready) return;
+    jsh_math::init();
+    for (int k = 0; k < 64; k++) begin
+      for (int s = 0; s < 256; s++) begin
+        value_i = 2 * int'($signed(4'(s))) + 1;
+        value_q = 2 * int'($signed(4'(s >> 4))) + 1;
+        wipe_i[k][s] = value_i * jsh_math::cos_table[k] + value_q * jsh_math::sin_table[k];
+        wipe_q[k][s] = value_q * jsh_math::cos_table[k] - value_i * jsh_math::sin_table[k];
+      end
+    end
+    wipe_ready = 1;
+  endfunction
+
+  static function longint acc_value(int value);
+    bit [ACC_W-1:0] wrapped;
+    wrapped = ACC_W'(value);
+    return longint'($signed(wrapped));
+  endfunction
+
+  static function bit [31:0] sext_acc(int value);
+    bit [ACC_W-1:0] wrapped;
+    wrapped = ACC_W'(value);
+    return 32'($signed(wrapped));
+  endfunction
+
+  function void clear_acc();
+    {acc_e_i, acc_e_q, acc_p_i, acc_p_q, acc_l_i, acc_l_q} = '0;
+    {acc_n_i, acc_n_q, acc_h_i, acc_h_q} = '0;
+  endfunction
+
+  function void start(bit [BAND_W-1:0] band, int slot, int mode, int profile,
+                      bit [15:0] half_spacing, longint unsigned block, bit [31:0] doppler,
+                      bit [31:0] code_corr, bit [31:0] carr_word, bit [31:0] code_word, int chip,
+                      bit [31:0] code_frac, bit [31:0] carr_frac);
+    jsh_word_segment segment = new();
+    history = new();
+    this.profile = profile;
+    loop = new(loop_regs, mode, profile, doppler, code_corr);
+    stop_reason = STOP_HOST;
+    host_pending = 0;
+    lost_pending = 0;
+    this.band = band;
+    this.slot = slot;
+    this.mode = mode;
+    this.half_spacing = half_spacing;
+    gen = gen + 1;
+    running = 1;
+    stop_pending = 0;
+    start_sample = block * BLOCK_SAMPLES;
+    next_sample = start_sample;
+    carr = {32'b0, carr_frac};
+    this.code_frac = code_frac;
+    this.chip = chip;
+    epoch = 0;
+    jsh_math::init();
+    lfsr_p = jsh_math::ranging_state[chip];
+    lfsr_n = jsh_math::noise_state[chip];
+    this.carr_word = carr_word;
+    this.code_word = code_word;
+    clear_acc();
+    pending.delete();
+    history.gen = gen;
+    history.band = int'(band);
+    history.start_sample = start_sample;
+    history.start_carr_frac = carr_frac;
+    history.start_chip = chip;
+    history.start_code_frac = code_frac;
+    segment.from_sample = start_sample;
+    segment.carr_word = carr_word;
+    segment.code_word = code_word;
+    history.segments.push_back(segment);
+    runs[int'(gen)] = history;
+    if (status_records) emit_status(1, 0, start_sample);
+  endfunction
+
+  // Host and LOST stops are kept apart; the earlier wins and LOST wins a tie. A host
+  // stop below the start block stops the channel at its start block.
+  function void stop_at(longint unsigned block, int reason = STOP_HOST);
+    longint unsigned sample;
+    sample = block * BLOCK_SAMPLES;
+    if (reason == STOP_LOST) begin
+      if (!lost_pending || sample < lost_sample) lost_sample = sample;
+      lost_pending = 1;
+    end else begin
+      host_sample  = (sample < start_sample) ? start_sample : sample;
+      host_pending = 1;
+    end
+    stop_pending = 1;
+    if (lost_pending && (!host_pending || lost_sample <= host_sample)) begin
+      stop_sample = lost_sample;
+      stop_reason = STOP_LOST;
+    end else begin
+      stop_sample = host_sample;
+      stop_reason = STOP_HOST;
+    end
+  endfunction
+
+  // Drop pending updates from a sample on, as a newer host update replaces them
+  function void replace_pending(longint unsigned from_sample);
+    for (int k = pending.size() - 1; k >= 0; k--) begin
+      if (pending[k].from_sample >= from_sample) pending.delete(k);
+    end
+    for (int k = history.segments.size() - 1; k > 0; k--) begin
+      if (history.segments[k].from_sample >= from_sample) history.segments.delete(k);
+    end
+  endfunction
+
+  function void update_at(longint unsigned block, bit [31:0] carr_word, bit [31:0] code_word);
+    jsh_word_segment segment = new();
+    segment.from_sample = block * BLOCK_SAMPLES;
+    segment.carr_word   = carr_word;
+    segment.code_word   = code_word;
+    pending.push_back(segment);
+    history.segments.push_back(segment);
+  endfunction
+
+  function void emit_status(bit is_start, int reason, longint unsigned sample);
+    jsh_record record = new();
+    record.add(jsh_header(
+               REC_STATUS, ch, REC_STATUS_WORDS, {1'b0, is_start, 1'b0, band}, band_model.tbgen),
+               JSH_HEADER_MASK);
+    record.add({4'(reason), 12'b0, 48'(sample)}, 64'hF000_FFFF_FFFF_FFFF);
+    record.sample = sample;
+    expected.push_back(record);
+  endfunction
+
+  function void emit_dump(longint unsigned sample);
+    jsh_record record = new();
+    dumps++;
+    if (!dump_records) return;
+    record.add(jsh_header(REC_DUMP, ch, REC_DUMP_WORDS, {3'b0, band}, band_model.tbgen),
+               JSH_HEADER_MASK);
+    record.add({epoch, 16'b0, gen, 8'b0}, 64'hFFFF_FFFF_0000_FF00);
+    record.add({16'b0, 48'(sample)}, 64'h0000_FFFF_FFFF_FFFF);
+    record.add({sext_acc(acc_e_i), sext_acc(acc_e_q)});
+    record.add({sext_acc(acc_p_i), sext_acc(acc_p_q)});
+    record.add({sext_acc(acc_l_i), sext_acc(acc_l_q)});
+    record.add({sext_acc(acc_n_i), sext_acc(acc_n_q)});
+    record.add({sext_acc(acc_h_i), sext_acc(acc_h_q)});
+    record.sample = sample;
+    expected.push_back(record);
+  endfunction
+
+  // Code phase minus a bias in 2^-32 chip, with borrow and carry across the epoch
+  static function bit [63:0] corrected_code(bit [22:0] epoch23, int chip, bit [31:0] frac,
+                                            bit [15:0] bias);
+    longint position;
+    longint epoch_length;
+    bit [22:0] epoch_out;
+    epoch_length = longint'(CODE_LEN) << 32;
+    position = (longint'(chip) << 32) + longint'(frac) - (longint'($signed(bias)) <<< 16);
+    epoch_out = epoch23;
+    if (position < 0) begin
+      position += epoch_length;
+      epoch_out = epoch_out - 1;
+    end else if (position >= epoch_length) begin
+      position -= epoch_length;
+      epoch_out = epoch_out + 1;
+    end
+    return {epoch_out, 9'(position >> 32), position[31:0]};
+  endfunction
+
+  function void emit_latch(longint unsigned tic);
+    jsh_record record = new();
+    jsh_bias_table table_used;
+    bit [63:0] raw_code;
+    bit [63:0] loop_mask;
+    bit [15:0] code_bias;
+    bit [15:0] carr_bias;
+    latches++;
+    if (!writer_enabled) return;
+    table_used = band_model.table_for(tic);
+    code_bias  = table_used.code_bias[slot];
+    carr_bias  = table_used.carr_bias[slot];
+    raw_code   = {epoch[22:0], 9'(chip), code_frac};
+    loop_mask  = 64'hFFFF_FFFF_FFFF_FFFF;
+    record.add(jsh_header(REC_MEAS, ch, REC_MEAS_WORDS, {3'b0, band}, band_model.tbgen),
+               JSH_HEADER_MASK);
+    record.add(
+        {32'(tic), 16'(loop.cn0), gen, 4'(slot), 2'(loop.state), loop.phase_lock, loop.code_lock},
+        loop_mask);
+    record.add(carr);
+    record.add(raw_code);
+    record.add({carr_word, code_word});
+    record.add({32'(table_used.first_tic), code_bias, carr_bias});
+    record.add(carr - (64'($signed(carr_bias)) << 16));
+    record.add(corrected_code(epoch[22:0], chip, code_frac, code_bias));
+    record.sample = next_sample;
+    expected.push_back(record);
+  endfunction
+
+  // The loop sees every dump; a closed-loop channel gets one update from each
+  function void close_epoch(longint unsigned sample);
+    bit stop;
+    longint unsigned apply_block;
+    bit [31:0] new_carr;
+    bit [31:0] new_code;
+    stop = loop.dump(
+        acc_value(
+            acc_e_i
+        ),
+        acc_value(
+            acc_e_q
+        ),
+        acc_value(
+            acc_p_i
+        ),
+        acc_value(
+            acc_p_q
+        ),
+        acc_value(
+            acc_l_i
+        ),
+        acc_value(
+            acc_l_q
+        ),
+        acc_value(
+            acc_n_i
+        ),
+        acc_value(
+            acc_n_q
+        ),
+        acc_value(
+            acc_h_i
+        ),
+        acc_value(
+            acc_h_q)
+    );
+    if (mode != MODE_CLOSED) return;
+    apply_block = (sample >> BLOCK_SHIFT) + 1 + update_delay;
+    new_carr = jsh_math::carrier_word(band_model.slot_carrier(slot), 32'(loop.doppler));
+    new_code = jsh_math::code_word(band_model.chip_rate, band_model.ratio[slot], 32'(loop.doppler),
+                                   32'(loop.code_corr));
+    update_at(apply_block, new_carr, new_code);
+    if (stop) stop_at(apply_block, STOP_LOST);
+  endfunction
+
+  // Run the channel over every sample below limit that it owns
+  function void run_to(longint unsigned limit);
+    longint unsigned end_sample;
+    longint next_tic;
+    longint unsigned tic_at;
+    bit [32:0] code_sum;
+    bit [32:0] early_sum;
+    bit [31:0] h;
+    int phase;
+    int s;
+    int wi;
+    int wq;
+    int early;
+    int prompt;
+    int late;
+    int noise;
+    bit wrapped;
+
+    if (!running) return;
+    end_sample = limit;
+    if (stop_pending && stop_sample < end_sample) end_sample = stop_sample;
+    if (end_sample > band_model.count()) end_sample = band_model.count();
+    h = {half_spacing, 16'b0};
+
+    next_tic = band_model.first_tic_from(next_sample);
+    tic_at = (next_tic >= 0) ? band_model.tic_sample(next_tic) : '1;
+
+    while (next_sample < end_sample) begin
+      // Words change at the apply sample, ahead of a latch there
+      while (pending.size() > 0 && pending[0].from_sample <= next_sample) begin
+        carr_word = pending[0].carr_word;
+        code_word = pending[0].code_word;
+        void'(pending.pop_front());
+      end
+
+      if (next_sample == tic_at) begin
+        emit_latch(longint'(next_tic));
+        next_tic++;
+        tic_at = band_model.tic_sample(next_tic);
+      end
+
+      // Correlate
+      phase = int'(carr[31:26]);
+      s = int'(band_model.samples[next_sample]);
+      wi = wipe_i[phase][s];
+      wq = wipe_q[phase][s];
+      prompt = lfsr_p[6] ? -1 : 1;
+      early_sum = {1'b0, code_frac} + {1'b0, h};
+      early = early_sum[32] ? (lfsr_p[5] ? -1 : 1) : prompt;
+      late = (code_frac < h) ? (lfsr_p[7] ? -1 : 1) : prompt;
+      noise = lfsr_n[8] ? -1 : 1;
+      acc_e_i += early * wi;
+      acc_e_q += early * wq;
+      acc_p_i += prompt * wi;
+      acc_p_q += prompt * wq;
+      acc_l_i += late * wi;
+      acc_l_q += late * wq;
+      acc_n_i += noise * wi;
+      acc_n_q += noise * wq;
+
+      // Advance
+      carr = carr + {{32{carr_word[31]}}, carr_word};
+      code_sum = {1'b0, code_frac} + {1'b0, code_word};
+      code_frac = code_sum[31:0];
+      wrapped = 0;
+      if (code_sum[32]) begin
+        lfsr_p = jsh_math::step_ranging(lfsr_p);
+        lfsr_n = jsh_math::step_noise(lfsr_n);
+        chip++;
+        if (chip == CODE_LEN) begin
+          chip = 0;
+          epoch++;
+          wrapped = 1;
+        end
+        if (chip == 256) begin
+          acc_h_i = acc_p_i;
+          acc_h_q = acc_p_q;
+        end
+      end
+      next_sample++;
+
+      if (wrapped) begin
+        emit_dump(next_sample);
+        close_epoch(next_sample);
+        clear_acc();
+      end
+    end
+
+    if (stop_pending && next_sample == stop_sample) begin
+      if (status_records) emit_status(0, stop_reason, stop_sample);
+      history.stop_sample = stop_sample;
+      history.stopped = 1;
+      running = 0;
+      stop_pending = 0;
+      host_pending = 0;
+      lost_pending = 0;
+    end
+  endfunction
+endclass

@@ -1,0 +1,356 @@
+// Loop processor arithmetic: CORDIC, discriminators, filters, lock detectors and C/N0
+
+class jsh_loop_profile;
+  bit [31:0] gains[9];
+endclass
+
+// Registers of the loop window that the arithmetic reads
+class jsh_loop_regs;
+  jsh_loop_profile profiles[NUM_PROFILES];
+  bit [31:0] cn0_lost = 32'h1E00_1A00;
+  bit [31:0] lost_ms = 500;
+  bit [31:0] plock = 32'h1A00_1400;
+  bit [31:0] flock = 32'h1000_0800;
+
+  function new();
+    foreach (profiles[p]) begin
+      profiles[p] = new();
+      foreach (profiles[p].gains[k]) profiles[p].gains[k] = 0;
+    end
+  endfunction
+endclass
+
+typedef enum int {
+  GAIN_PLL_PROP = 0,
+  GAIN_PLL_FREQ = 1,
+  GAIN_PLL_RATE = 2,
+  GAIN_PULL_FREQ = 3,
+  GAIN_PULL_RATE = 4,
+  GAIN_ASSIST_FREQ = 5,
+  GAIN_ASSIST_RATE = 6,
+  GAIN_DLL_PROP = 7,
+  GAIN_DLL_FREQ = 8
+} jsh_gain_e;
+
+class jsh_loop_math;
+  static
+  int
+  angle_table[16] = '{
+      131072,
+      77376,
+      40884,
+      20753,
+      10417,
+      5213,
+      2607,
+      1304,
+      652,
+      326,
+      163,
+      81,
+      41,
+      20,
+      10,
+      5
+  };
+  static int offset_table[10] = '{7680, 6909, 6459, 6139, 5891, 5688, 5517, 5368, 5237, 5120};
+
+  static function longint wrap(longint value, int bits);
+    longint shifted;
+    shifted = value <<< (64 - bits);
+    return shifted >>> (64 - bits);
+  endfunction
+
+  // Circular vectoring: angle in 2^-16 cycle and magnitude with the CORDIC gain
+  static function void vector(longint x_in, longint y_in, output int theta,
+                              output longint magnitude);
+    longint x;
+    longint y;
+    longint x_next;
+    longint z;
+    x = 4 * wrap(x_in, 32);
+    y = 4 * wrap(y_in, 32);
+    z = 0;
+    if (x < 0) begin
+      x = -x;
+      y = -y;
+      z = 1 << 19;
+    end
+    for (int i = 0; i < 16; i++) begin
+      if (y >= 0) begin
+        x_next = x + (y >>> i);
+        y = y - (x >>> i);
+        z = wrap(z + angle_table[i], 20);
+      end else begin
+        x_next = x - (y >>> i);
+        y = y + (x >>> i);
+        z = wrap(z - angle_table[i], 20);
+      end
+      x = x_next;
+    end
+    theta = int'(wrap((z + 8) >>> 4, 16));
+    magnitude = x >>> 2;
+  endfunction
+
+  // Linear vectoring: y / x in 2^-16
+  static function int ratio(longint x, longint y);
+    longint z;
+    if (x == 0) return 0;
+    z = 0;
+    for (int i = 0; i < 16; i++) begin
+      if (y >= 0) begin
+        y = y - (x >>> i);
+        z = z + (longint'(1) << (16 - i));
+      end else begin
+        y = y + (x >>> i);
+        z = z - (longint'(1) << (16 - i));
+      end
+    end
+    return int'(z);
+  endfunction
+
+  static function int fold(int theta);
+    if (theta >= -(1 << 14) && theta < (1 << 14)) return theta;
+    return int'(wrap(theta + (1 << 15), 16));
+  endfunction
+
+  static function longint term(longint error, bit [31:0] gain);
+    longint product;
+    product = error * longint'(gain[15:0]) * 256;
+    return wrap(product >>> gain[20:16], 48);
+  endfunction
+
+  static function int bitlen(longint unsigned x);
+    int length;
+    length = 0;
+    while (x != 0) begin
+      length++;
+      x = x >> 1;
+    end
+    return length;
+  endfunction
+
+  static function int log2q(longint unsigned x);
+    int k;
+    int f;
+    k = bitlen(x) - 1;
+    f = int'(((x << 6) >> k) & 63);
+    return 256 * k + int'($floor(
+        256.0 * $log10(1.0 + (real'(f) + 0.5) / 64.0) / $log10(2.0) + 0.5
+    ));
+  endfunction
+endclass
+
+// Loop state of one channel run
+class jsh_loop_channel;
+  jsh_loop_regs regs;
+  int mode;
+  int profile;
+
+  int state;
+  bit phase_lock;
+  bit freq_lock;
+  bit code_lock;
+  int coh_len;
+  longint sum_e_i, sum_e_q, sum_p_i, sum_p_q, sum_l_i, sum_l_q, sum_n_i, sum_n_q;
+  int count;
+  bit prev_valid;
+  int theta_prev;
+  longint f_acc;
+  longint r_acc;
+  longint ci_acc;
+  longint doppler;
+  longint code_corr;
+  longint pm;
+  longint fm;
+  int cn0;
+  bit cn0_valid;
+  int period_shift;
+  int period_nw;
+  longint unsigned period_ps;
+  longint unsigned period_ns;
+  int period_ms;
+  bit period_open;
+  int lost_count;
+
+  function new(jsh_loop_regs regs, int mode, int profile, bit [31:0] doppler0,
+               bit [31:0] code_corr0);
+    this.regs = regs;
+    this.mode = mode;
+    this.profile = profile;
+    state = (mode == MODE_CAL) ? TRK_CAL : TRK_PULL_IN;
+    {phase_lock, freq_lock, code_lock} = '0;
+    coh_len = 1;
+    clear_sums();
+    prev_valid = 0;
+    theta_prev = 0;
+    doppler = longint'($signed(doppler0));
+    code_corr = longint'($signed(code_corr0));
+    f_acc = doppler <<< 16;
+    r_acc = 0;
+    ci_acc = code_corr <<< 16;
+    pm = 1 << 17;
+    fm = (1 << 19) - 1;
+    cn0 = 0;
+    cn0_valid = 0;
+    period_open = 0;
+    lost_count = 0;
+  endfunction
+
+  function void clear_sums();
+    {sum_e_i, sum_e_q, sum_p_i, sum_p_q, sum_l_i, sum_l_q, sum_n_i, sum_n_q} = '0;
+    count = 0;
+  endfunction
+
+  function bit [31:0] gain(jsh_gain_e which);
+    return regs.profiles[profile].gains[which];
+  endfunction
+
+  // One dump with its accumulators; returns 1 when the update carries the stop flag
+  function bit dump(longint e_i, longint e_q, longint p_i, longint p_q, longint l_i, longint l_q,
+                    longint n_i, longint n_q, longint h_i, longint h_q);
+    int theta_p;
+    int theta_h;
+    int theta_s;
+    int theta_unused;
+    longint m_p;
+    longint m_e;
+    longint m_l;
+    longint m_n;
+    longint m_unused;
+    int phi;
+    int ef;
+    int r;
+    int nw;
+    longint r_next;
+    longint f_next;
+    bit [31:0] fll_freq;
+    bit [31:0] fll_rate;
+
+    if (mode == MODE_CAL) return 0;
+    sum_e_i += e_i;
+    sum_e_q += e_q;
+    sum_p_i += p_i;
+    sum_p_q += p_q;
+    sum_l_i += l_i;
+    sum_l_q += l_q;
+    sum_n_i += n_i;
+    sum_n_q += n_q;
+    count++;
+    if (count < coh_len) return state == TRK_LOST;
+    nw = count;
+
+    // Discriminators
+    jsh_loop_math::vector(sum_p_i, sum_p_q, theta_p, m_p);
+    jsh_loop_math::vector(sum_e_i, sum_e_q, theta_unused, m_e);
+    jsh_loop_math::vector(sum_l_i, sum_l_q, theta_unused, m_l);
+    jsh_loop_math::vector(sum_n_i, sum_n_q, theta_unused, m_n);
+    phi = jsh_loop_math::fold(theta_p);
+    if (h_i == 0 && h_q == 0) begin
+      ef = 0;
+    end else begin
+      jsh_loop_math::vector(h_i, h_q, theta_h, m_unused);
+      jsh_loop_math::vector(p_i - h_i, p_q - h_q, theta_s, m_unused);
+      ef = int'(jsh_loop_math::wrap(theta_s - theta_h, 16));
+    end
+    theta_prev = theta_p;
+    prev_valid = 1;
+    r = jsh_loop_math::ratio(m_e + m_l, m_e - m_l);
+    clear_sums();
+
+    // Filters, with the gains of the state before this window
+    if (state == TRK_PLL) begin
+      fll_freq = gain(GAIN_ASSIST_FREQ);
+      fll_rate = gain(GAIN_ASSIST_RATE);
+    end else begin
+      fll_freq = gain(GAIN_PULL_FREQ);
+      fll_rate = gain(GAIN_PULL_RATE);
+    end
+    if (state != TRK_LOST) begin
+      r_next = jsh_loop_math::wrap(
+          r_acc + jsh_loop_math::term(
+              nw * phi, gain(GAIN_PLL_RATE)
+          ) + jsh_loop_math::term(
+              nw * ef, fll_rate
+          ),
+          48
+      );
+      f_next = jsh_loop_math::wrap(
+          f_acc + nw * r_next + jsh_loop_math::term(
+              nw * phi, gain(GAIN_PLL_FREQ)
+          ) + jsh_loop_math::term(
+              nw * ef, fll_freq
+          ),
+          48
+      );
+      r_acc = r_next;
+      f_acc = f_next;
+      doppler =
+          jsh_loop_math::wrap((f_acc + jsh_loop_math::term(phi, gain(GAIN_PLL_PROP))) >>> 16, 32);
+      ci_acc = jsh_loop_math::wrap(ci_acc + jsh_loop_math::term(nw * r, gain(GAIN_DLL_FREQ)), 48);
+      code_corr =
+          jsh_loop_math::wrap((ci_acc + jsh_loop_math::term(r, gain(GAIN_DLL_PROP))) >>> 16, 32);
+
+      // Lock detectors
+      pm = jsh_loop_math::wrap(pm + ((((phi < 0 ? -phi : phi)) * 16 - pm) >>> 4), 20);
+      if ((pm >>> 4) < regs.plock[15:0]) phase_lock = 1;
+      else if ((pm >>> 4) > regs.plock[31:16]) phase_lock = 0;
+      fm = jsh_loop_math::wrap(fm + ((ef * 16 - fm) >>> 4), 20);
+      if (((fm >>> 4) < 0 ? -(fm >>> 4) : (fm >>> 4)) < regs.flock[15:0]) freq_lock = 1;
+      else if (((fm >>> 4) < 0 ? -(fm >>> 4) : (fm >>> 4)) > regs.flock[31:16]) freq_lock = 0;
+
+      estimate_cn0(nw, m_p, m_n);
+
+      if (state == TRK_PULL_IN && phase_lock) state = TRK_PLL;
+      else if (state == TRK_PLL && !phase_lock) state = TRK_PULL_IN;
+    end
+    return state == TRK_LOST;
+  endfunction
+
+  function void estimate_cn0(int nw, longint m_p, longint m_n);
+    longint unsigned mp;
+    longint unsigned mn;
+    longint unsigned excess;
+    int c;
+    if (!period_open || nw != period_nw) begin
+      period_open = 1;
+      period_nw = nw;
+      period_shift = jsh_loop_math::bitlen(longint'(m_n)) - 10;
+      if (period_shift < 0) period_shift = 0;
+      period_ps = 0;
+      period_ns = 0;
+      period_ms = 0;
+    end
+    mp = longint'(m_p) >> period_shift;
+    mn = longint'(m_n) >> period_shift;
+    if (mp > 65535) mp = 65535;
+    if (mn > 65535) mn = 65535;
+    period_ps += mp * mp;
+    period_ns += mn * mn;
+    period_ms += nw;
+    if (period_ms < 20) return;
+
+    if (period_ps <= period_ns) begin
+      c = 0;
+    end else if (period_ns == 0) begin
+      jsh_check::fail("C/N0 period with no noise-arm power, which the loop chapter leaves open");
+      c = 0;
+    end else begin
+      excess = period_ps - period_ns;
+      c = ((jsh_loop_math::log2q(excess) - jsh_loop_math::log2q(period_ns)) * 24660 >>> 13) +
+          jsh_loop_math::offset_table[nw-1];
+      if (c < 0) c = 0;
+      if (c > 65535) c = 65535;
+    end
+    if (!cn0_valid) cn0 = c;
+    else cn0 = cn0 + ((c - cn0) >>> 2);
+    cn0_valid = 1;
+    code_lock = (cn0 >= int'(regs.cn0_lost[31:16]));
+    if (mode == MODE_CLOSED) begin
+      if (cn0 < int'(regs.cn0_lost[15:0])) lost_count += period_ms;
+      else lost_count = 0;
+      if (lost_count >= int'(regs.lost_ms[15:0])) state = TRK_LOST;
+    end
+    period_open = 0;
+  endfunction
+endclass

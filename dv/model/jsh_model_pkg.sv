@@ -1,0 +1,13 @@
+// Transaction-level reference model of the tracking path and records
+package jsh_model_pkg;
+  import jsh_pkg::*;
+
+  `include "jsh_check.svh"
+  `include "jsh_model_math.svh"
+  `include "jsh_record.svh"
+  `include "jsh_loop_model.svh"
+  `include "jsh_band_model.svh"
+  `include "jsh_channel_model.svh"
+  `include "jsh_ref_model.svh"
+
+endpackage

@@ -1,0 +1,307 @@
+// Model-only checks against the polynomials, the table formula and closed forms
+module jsh_model_selftest;
+  import jsh_pkg::*;
+  import jsh_model_pkg::*;
+
+  // Code registers against their recurrences
+  task automatic check_codes();
+    bit ranging[CODE_LEN + 9];
+    bit noise[CODE_LEN + 9];
+    string head;
+    int ones;
+
+    jsh_math::init();
+
+    // Bit n enters stage 1 at step n, so stage j holds bit n - j
+    for (int n = 0; n < 9; n++) begin
+      ranging[n] = 1;
+      noise[n]   = 1;
+    end
+    for (int n = 9; n < CODE_LEN + 9; n++) begin
+      ranging[n] = ranging[n-5] ^ ranging[n-9];
+      noise[n]   = noise[n-4] ^ noise[n-9];
+    end
+    for (int k = 0; k < CODE_LEN; k++) begin
+      jsh_check::expect_equal(jsh_math::ranging_state[k][6], ranging[k+9-7], $sformatf(
+                              "ranging chip %0d", k));
+      jsh_check::expect_equal(jsh_math::noise_state[k][8], noise[k], $sformatf("noise chip %0d", k
+                              ));
+      jsh_check::expect_equal(jsh_math::ranging_state[k][7],
+                              jsh_math::ranging_state[(k+CODE_LEN-1)%CODE_LEN][6], $sformatf(
+                              "previous chip at %0d", k));
+      jsh_check::expect_equal(jsh_math::ranging_state[k][5],
+                              jsh_math::ranging_state[(k+1)%CODE_LEN][6], $sformatf(
+                              "next chip at %0d", k));
+    end
+
+    // The ranging code starts 111111100 and is balanced with period 511
+    head = "";
+    for (int k = 0; k < 9; k++) head = {head, jsh_math::ranging_state[k][6] ? "1" : "0"};
+    if (head != "111111100") jsh_check::fail($sformatf("ranging code starts %s", head));
+    ones = 0;
+    for (int k = 0; k < CODE_LEN; k++) begin
+      ones += jsh_math::ranging_state[k][6];
+      if (k > 0 && jsh_math::ranging_state[k] == '1) jsh_check::fail("ranging period below 511");
+      if (k > 0 && jsh_math::noise_state[k] == '1) jsh_check::fail("noise period below 511");
+    end
+    jsh_check::expect_equal(ones, 256, "ones in the ranging code");
+    jsh_check::expect_equal(jsh_math::step_ranging(jsh_math::ranging_state[CODE_LEN-1]), 9'h1FF,
+                            "ranging register after 511 steps");
+    jsh_check::expect_equal(jsh_math::step_noise(jsh_math::noise_state[CODE_LEN-1]), 9'h1FF,
+                            "noise register after 511 steps");
+  endtask
+
+  // Wipe-off table against values worked out separately, and its symmetries
+  task automatic check_table();
+    int cos_head[8] = '{31, 31, 30, 29, 28, 27, 25, 23};
+    int sin_head[8] = '{2, 5, 8, 10, 13, 16, 18, 21};
+    int largest;
+    int product;
+    foreach (cos_head[k]) begin
+      jsh_check::expect_equal(jsh_math::cos_table[k], cos_head[k], $sformatf("COS[%0d]", k));
+      jsh_check::expect_equal(jsh_math::sin_table[k], sin_head[k], $sformatf("SIN[%0d]", k));
+    end
+    for (int k = 0; k < 64; k++) begin
+      jsh_check::expect_equal(jsh_math::cos_table[k], jsh_math::sin_table[(80-1-k)%64], $sformatf(
+                              "COS[%0d] against SIN", k));
+      jsh_check::expect_equal(jsh_math::cos_table[63-k], jsh_math::cos_table[k], $sformatf(
+                              "COS mirror %0d", k));
+      jsh_check::expect_equal(jsh_math::sin_table[63-k], -jsh_math::sin_table[k], $sformatf(
+                              "SIN mirror %0d", k));
+      jsh_check::expect_equal(jsh_math::cos_table[(k+32)%64], -jsh_math::cos_table[k], $sformatf(
+                              "COS half turn %0d", k));
+    end
+    largest = 0;
+    for (int k = 0; k < 64; k++) begin
+      for (int s = 0; s < 256; s++) begin
+        product = jsh_channel_model::wipe_i[k][s];
+        if (product < 0) product = -product;
+        if (product > largest) largest = product;
+        product = jsh_channel_model::wipe_q[k][s];
+        if (product < 0) product = -product;
+        if (product > largest) largest = product;
+      end
+    end
+    if (largest > 930) jsh_check::fail($sformatf("wiped sample reaches %0d", largest));
+  endtask
+
+  // Sample formats: every code maps one to one onto the odd values of its width
+  task automatic check_formats();
+    int seen  [int];
+    int value;
+    jsh_check::expect_equal(jsh_math::decode(0, 1, 0), 1, "1-bit sign-magnitude 0");
+    jsh_check::expect_equal(jsh_math::decode(1, 1, 0), -1, "1-bit sign-magnitude 1");
+    jsh_check::expect_equal(jsh_math::decode(0, 1, 1), 1, "1-bit two's complement 0");
+    jsh_check::expect_equal(jsh_math::decode(1, 1, 1), -1, "1-bit two's complement 1");
+    jsh_check::expect_equal(jsh_math::decode(0, 1, 2), -1, "1-bit offset binary 0");
+    jsh_check::expect_equal(jsh_math::decode(1, 1, 2), 1, "1-bit offset binary 1");
+    jsh_check::expect_equal(jsh_math::decode(4'b1111, 4, 0), -15, "4-bit sign-magnitude 1111");
+    jsh_check::expect_equal(jsh_math::decode(4'b0101, 4, 0), 11, "4-bit sign-magnitude 0101");
+    jsh_check::expect_equal(jsh_math::decode(4'b1000, 4, 1), -15, "4-bit two's complement 1000");
+    jsh_check::expect_equal(jsh_math::decode(4'b0111, 4, 1), 15, "4-bit two's complement 0111");
+    jsh_check::expect_equal(jsh_math::decode(4'b0000, 4, 2), -15, "4-bit offset binary 0000");
+    jsh_check::expect_equal(jsh_math::decode(4'b1010, 4, 2), 5, "4-bit offset binary 1010");
+    jsh_check::expect_equal(jsh_math::decode(3'b110, 3, 0), -5, "3-bit sign-magnitude 110");
+    for (int width = 1; width <= 4; width++) begin
+      for (int encoding = 0; encoding < 3; encoding++) begin
+        seen.delete();
+        for (int raw = 0; raw < (1 << width); raw++) begin
+          value = jsh_math::decode(4'(raw), width, encoding);
+          if (value % 2 == 0 || value > (1 << width) - 1 || value < 1 - (1 << width))
+            jsh_check::fail($sformatf(
+                            "width %0d encoding %0d code %0d gives %0d", width, encoding, raw, value
+                            ));
+          seen[value] = 1;
+        end
+        jsh_check::expect_equal(seen.num(), 1 << width, "distinct values of one format");
+      end
+    end
+  endtask
+
+  task automatic check_words();
+    jsh_check::expect_equal(jsh_math::code_word(32'd1000, 32'd1, 32'hFFFF_FFFF, 32'd0), 999,
+                            "aiding of -1 rounds down");
+    jsh_check::expect_equal(jsh_math::code_word(0, 32'hFFFF_FFFF, 32'h7FFF_FFFF, 0), 32'h007F_FFFF,
+                            "largest positive aiding");
+    jsh_check::expect_equal(jsh_math::code_word(0, 32'hFFFF_FFFF, 32'h8000_0000, 0), 32'hFF80_0000,
+                            "largest negative aiding");
+    jsh_check::expect_equal(jsh_math::code_word(5, 32'h1500_0000, -32'sd5000, 7), 32'd10,
+                            "aiding of -5000");
+    jsh_check::expect_equal(jsh_math::slot_word(32'd100000, 32'd3000, 5'h19, 0), 32'd79000,
+                            "slot word of slot number -7");
+    jsh_check::expect_equal(jsh_math::slot_word(0, 32'd3000, 5'h19, 0), 32'hFFFF_ADF8,
+                            "slot word wraps");
+    jsh_check::expect_equal(jsh_math::slot_word(32'd100000, 32'd3000, 5'h19, 13), 32'd118000,
+                            "slot word of slot number 6");
+  endtask
+
+  // A noiseless code at 16 samples a chip, correlated against a sum written out here
+  task automatic check_engine_sums();
+    jsh_band_model band;
+    jsh_channel_model channel;
+    jsh_record record;
+    int chip_bit;
+    int value_i;
+    longint want_p_i;
+    longint want_p_q;
+    longint want_e_i;
+    longint want_h_i;
+    longint want_l_i;
+    int next_chip;
+    int previous_chip;
+
+    band = new(0);
+    channel = new(0, band);
+    channel.dump_records = 1;
+    for (int epoch = 0; epoch < 2; epoch++) begin
+      for (int k = 0; k < CODE_LEN; k++) begin
+        chip_bit = jsh_math::ranging_state[k][6];
+        for (int n = 0; n < 16; n++) band.samples.push_back(chip_bit ? 8'h0C : 8'h03);
+      end
+    end
+    band.samples.push_back(0);
+    channel.loop_regs = new();
+    channel.start(0, 0, MODE_OPEN, 0, 16'h8000, 0, 0, 0, 32'h0, 32'h1000_0000, 0, 0, 0);
+    channel.run_to(band.count());
+
+    // Sample value (7, 1) at phase index 0 gives wi = 7c*31 + 2 and wq = 31 - 14c
+    want_p_i = 0;
+    want_p_q = 0;
+    want_e_i = 0;
+    want_h_i = 0;
+    want_l_i = 0;
+    for (int k = 0; k < CODE_LEN; k++) begin
+      value_i   = jsh_math::ranging_chip(k);
+      next_chip = jsh_math::ranging_chip((k + 1) % CODE_LEN);
+      want_p_i += 16 * value_i * (7 * value_i * 31 + 2);
+      want_p_q += 16 * value_i * (31 - 14 * value_i);
+      previous_chip = jsh_math::ranging_chip((k + CODE_LEN - 1) % CODE_LEN);
+      want_e_i += 8 * (value_i + next_chip) * (7 * value_i * 31 + 2);
+      want_l_i += 8 * (value_i + previous_chip) * (7 * value_i * 31 + 2);
+      if (k < 256) want_h_i += 16 * value_i * (7 * value_i * 31 + 2);
+    end
+
+    jsh_check::expect_equal(channel.expected.size(), 2, "dumps of two epochs");
+    jsh_check::expect_equal(channel.dumps, 2, "dump count");
+    foreach (channel.expected[r]) begin
+      record = channel.expected[r];
+      jsh_check::expect_equal(record.words[1][63:32], r + 1, "dump epoch");
+      jsh_check::expect_equal(record.words[2][47:0], (r + 1) * 16 * CODE_LEN, "dump sample");
+      jsh_check::expect_equal(record.words[4][63:32], {32'(want_p_i)}, "prompt I");
+      jsh_check::expect_equal(record.words[4][31:0], {32'(want_p_q)}, "prompt Q");
+      jsh_check::expect_equal(record.words[3][63:32], {32'(want_e_i)}, "early I");
+      jsh_check::expect_equal(record.words[5][63:32], {32'(want_l_i)}, "late I");
+      jsh_check::expect_equal(record.words[7][63:32], {32'(want_h_i)}, "first-half prompt I");
+    end
+  endtask
+
+  // Phases after many samples against the integral of the words
+  task automatic check_engine_integral();
+    jsh_band_model band;
+    jsh_channel_model channel;
+    bit [31:0] carr_word;
+    bit [31:0] code_word;
+    bit [31:0] carr_frac;
+    bit [31:0] code_frac;
+    int chip;
+    longint unsigned samples;
+    bit [63:0] want_carr;
+    longint unsigned position;
+    longint unsigned epoch_length;
+
+    for (int trial = 0; trial < 20; trial++) begin
+      band = new(0);
+      channel = new(0, band);
+      samples = 40000 + $urandom_range(0, 5000);
+      for (longint unsigned n = 0; n < samples + 1; n++) band.samples.push_back(8'($urandom()));
+      carr_word = $urandom();
+      code_word = $urandom_range(32'h0100_0000, 32'h1080_0000);
+      carr_frac = $urandom();
+      code_frac = $urandom();
+      chip = $urandom_range(0, CODE_LEN - 1);
+      channel.loop_regs = new();
+      channel.start(0, 0, MODE_OPEN, 0, 16'h1000, 0, 0, 0, carr_word, code_word, chip, code_frac,
+                    carr_frac);
+      channel.run_to(samples);
+
+      want_carr = 64'(carr_frac) + samples * {{32{carr_word[31]}}, carr_word};
+      epoch_length = longint'(CODE_LEN) << 32;
+      position = (longint'(chip) << 32) + code_frac + samples * code_word;
+      jsh_check::expect_equal(channel.carr, want_carr, "carrier phase after a run");
+      jsh_check::expect_equal(channel.epoch, position / epoch_length, "epoch after a run");
+      jsh_check::expect_equal(channel.chip, (position % epoch_length) >> 32, "chip after a run");
+      jsh_check::expect_equal(channel.code_frac, position[31:0], "fraction after a run");
+      jsh_check::expect_equal(channel.dumps, position / epoch_length, "dumps of a run");
+      jsh_check::expect_equal(channel.lfsr_p, jsh_math::ranging_state[channel.chip],
+                              "ranging register after a run");
+    end
+  endtask
+
+  // Corrected code phase across the epoch edges
+  task automatic check_correction();
+    jsh_check::expect_equal(jsh_channel_model::corrected_code(23'd5, 0, 32'h0000_1000, 16'h0001), {
+                            23'd4, 9'd510, 32'hFFFF_1000}, "borrow below chip 0");
+    jsh_check::expect_equal(jsh_channel_model::corrected_code(23'd5, 510, 32'hFFFF_8000, 16'hFFFF),
+                            {23'd6, 9'd0, 32'h0000_8000}, "carry past chip 510");
+    jsh_check::expect_equal(jsh_channel_model::corrected_code(23'd0, 0, 32'h0, 16'h0001), {
+                            23'h7F_FFFF, 9'd510, 32'hFFFF_0000}, "borrow below epoch 0");
+  endtask
+
+  // The loop chapter's worked example
+  task automatic check_loop_example();
+    jsh_loop_regs regs;
+    jsh_loop_channel loop;
+    int theta;
+    longint magnitude;
+    regs = new();
+    regs.profiles[0].gains[GAIN_PLL_PROP] = 32'h0008_1661;
+    regs.profiles[0].gains[GAIN_PLL_FREQ] = 32'h0010_4C80;
+    regs.profiles[0].gains[GAIN_PULL_FREQ] = 32'h000C_9C40;
+    regs.profiles[0].gains[GAIN_DLL_PROP] = 32'h0008_0508;
+
+    jsh_loop_math::vector(12000, 5000, theta, magnitude);
+    jsh_check::expect_equal(theta, 4118, "theta_P");
+    jsh_check::expect_equal(magnitude, 21408, "M_P");
+    jsh_loop_math::vector(9000, 3500, theta, magnitude);
+    jsh_check::expect_equal(magnitude, 15903, "M_E");
+    jsh_loop_math::vector(8000, 3300, theta, magnitude);
+    jsh_check::expect_equal(magnitude, 14252, "M_L");
+    jsh_loop_math::vector(900, -1300, theta, magnitude);
+    jsh_check::expect_equal(magnitude, 2605, "M_N");
+    jsh_loop_math::vector(5900, 2600, theta, magnitude);
+    jsh_check::expect_equal(theta, 4329, "theta_S");
+    jsh_loop_math::vector(6100, 2400, theta, magnitude);
+    jsh_check::expect_equal(theta, 3910, "theta_H");
+    jsh_check::expect_equal(jsh_loop_math::ratio(30155, 1651), 3586, "DLL ratio");
+    jsh_check::expect_equal(jsh_loop_math::term(4118, 32'h0008_1661), 23592022, "PLL_PROP term");
+    jsh_check::expect_equal(jsh_loop_math::term(4118, 32'h0010_4C80), 315027, "PLL_FREQ term");
+    jsh_check::expect_equal(jsh_loop_math::term(419, 32'h000C_9C40), 1047500, "PULL_FREQ term");
+    jsh_check::expect_equal(jsh_loop_math::term(3586, 32'h0008_0508), 4618768, "DLL_PROP term");
+
+    loop = new(regs, MODE_CLOSED, 0, -32'sd123456, 0);
+    void'(loop.dump(9000, 3500, 12000, 5000, 8000, 3300, 900, -1300, 6100, 2400));
+    jsh_check::expect_equal(loop.f_acc, -64'sd8089449889, "F after the example dump");
+    jsh_check::expect_equal(loop.doppler, -64'sd123076, "Doppler of the example update");
+    jsh_check::expect_equal(loop.code_corr, 70, "code correction of the example update");
+
+    jsh_check::expect_equal(jsh_loop_math::bitlen(2605) - 10, 2, "C/N0 shift");
+    jsh_check::expect_equal(jsh_loop_math::log2q(572878080 - 8476020), 7444, "log2q of X");
+    jsh_check::expect_equal(jsh_loop_math::log2q(8476020), 5891, "log2q of NS");
+    jsh_check::expect_equal(((7444 - 5891) * 24660 >>> 13) + jsh_loop_math::offset_table[0], 12354,
+                            "C/N0 of the example period");
+  endtask
+
+  initial begin
+    check_loop_example();
+    check_codes();
+    check_table();
+    check_formats();
+    check_words();
+    check_engine_sums();
+    check_engine_integral();
+    check_correction();
+    if (jsh_check::errors == 0) $display("PASS model self-test");
+    else $display("FAIL model self-test: %0d errors", jsh_check::errors);
+    $finish;
+  end
+endmodule

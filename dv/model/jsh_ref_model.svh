@@ -1,0 +1,260 @@
+// Reference model fed with the samples that entered the design and the register accesses
+
+class jsh_ref_model;
+  jsh_band_model bands[NUM_BANDS];
+  jsh_channel_model channels[NUM_CHANNELS];
+
+  bit [31:0] meas_ctrl = 0;
+  bit [3:0] update_delay = 2;
+  jsh_loop_regs loop_regs;
+
+  // Command staging registers
+  bit [31:0] cmd_cfg = 0;
+  bit [31:0] cmd_block_lo = 0;
+  bit [31:0] cmd_block_hi = 0;
+  bit [31:0] cmd_doppler = 0;
+  bit [31:0] cmd_code_corr = 0;
+  bit [31:0] cmd_code_chip = 0;
+  bit [31:0] cmd_code_frac = 0;
+  bit [31:0] cmd_carr_frac = 0;
+
+  // A command waits here until its result is read
+  bit cmd_waiting = 0;
+  bit [31:0] cmd_word;
+  bit [31:0] cmd_snapshot[8];
+
+  int commands_applied = 0;
+
+  function new();
+    jsh_math::init();
+    loop_regs = new();
+    foreach (bands[b]) bands[b] = new(b);
+    foreach (channels[c]) begin
+      channels[c] = new(c, bands[0]);
+      channels[c].loop_regs = loop_regs;
+    end
+  endfunction
+
+  function void add_sample(int band, bit [ADC_W-1:0] raw_i, bit [ADC_W-1:0] raw_q);
+    bands[band].add_sample(raw_i, raw_q);
+  endfunction
+
+  // Channels run only over blocks that the writer has certainly passed, so that a later
+  // host update can still replace a pending one at or above the writer block
+  function void advance();
+    longint unsigned limit;
+    foreach (channels[c]) begin
+      if (!channels[c].running) continue;
+      limit = (channels[c].band_model.index_seen / BLOCK_SAMPLES) * BLOCK_SAMPLES;
+      channels[c].run_to(limit);
+    end
+  endfunction
+
+  function void set_record_switches();
+    foreach (channels[c]) begin
+      channels[c].writer_enabled = meas_ctrl[0];
+      channels[c].dump_records   = meas_ctrl[0] && meas_ctrl[1];
+      channels[c].status_records = meas_ctrl[0] && meas_ctrl[2];
+    end
+  endfunction
+
+  function void reg_write(bit [15:0] addr, bit [31:0] data, bit [1:0] resp);
+    int band;
+    bit [15:0] offset;
+    int index;
+
+    // Refused and erroneous writes change nothing, except that a command is judged
+    if (addr == WIN_SCHED + REG_CMD) begin
+      cmd_waiting = 1;
+      cmd_word = data;
+      cmd_snapshot = '{
+          cmd_cfg,
+          cmd_block_lo,
+          cmd_block_hi,
+          cmd_doppler,
+          cmd_code_corr,
+          cmd_code_chip,
+          cmd_code_frac,
+          cmd_carr_frac
+      };
+      return;
+    end
+    if (resp != 2'b00) return;
+
+    if (addr >= WIN_INPUT && addr < WIN_INPUT + NUM_BANDS * INPUT_BAND_STRIDE) begin
+      band   = int'((addr - WIN_INPUT) / INPUT_BAND_STRIDE);
+      offset = (addr - WIN_INPUT) % INPUT_BAND_STRIDE;
+      if (offset == REG_IN_CTRL) begin
+        bands[band].width = int'(data[1:0]) + 1;
+        bands[band].encoding = int'(data[3:2]);
+      end
+    end else if (addr >= WIN_NCO && addr < WIN_NCO + NUM_BANDS * NCO_BAND_STRIDE) begin
+      band   = int'((addr - WIN_NCO) / NCO_BAND_STRIDE);
+      offset = (addr - WIN_NCO) % NCO_BAND_STRIDE;
+      index  = int'(offset[5:2]);
+      case (offset)
+        REG_NCO_BASE: bands[band].nco_base = data;
+        REG_NCO_SPACING: bands[band].nco_spacing = data;
+        REG_NCO_FIRST_SLOT: bands[band].first_slot = data[4:0];
+        REG_NCO_CHIP_RATE: bands[band].chip_rate = data;
+        REG_NCO_COMMIT: bands[band].commit(longint'(data));
+        default: begin
+          if (index < NUM_SLOTS) begin
+            if (offset[8:6] == 3'd1) bands[band].ratio[index] = data;
+            if (offset[8:6] == 3'd2) bands[band].staged_code_bias[index] = data[15:0];
+            if (offset[8:6] == 3'd3) bands[band].staged_carr_bias[index] = data[15:0];
+          end
+        end
+      endcase
+    end else if (addr >= WIN_SCHED && addr < WIN_LOOP) begin
+      case (addr - WIN_SCHED)
+        REG_CMD_CFG: cmd_cfg = data;
+        REG_CMD_BLOCK_LO: cmd_block_lo = data;
+        REG_CMD_BLOCK_HI: cmd_block_hi = data;
+        REG_CMD_DOPPLER: cmd_doppler = data;
+        REG_CMD_CODE_CORR: cmd_code_corr = data;
+        REG_CMD_CODE_CHIP: cmd_code_chip = data;
+        REG_CMD_CODE_FRAC: cmd_code_frac = data;
+        REG_CMD_CARR_FRAC: cmd_carr_frac = data;
+        REG_UPDATE_DELAY: begin
+          update_delay = data[3:0];
+          foreach (channels[c]) channels[c].update_delay = int'(update_delay);
+        end
+        default: ;
+      endcase
+    end else if (addr >= WIN_LOOP && addr < WIN_MEAS) begin
+      offset = addr - WIN_LOOP;
+      if (offset < 16'h0100) begin
+        if (offset[5:2] < 9) loop_regs.profiles[offset[7:6]].gains[offset[5:2]] = data;
+      end else begin
+        case (offset)
+          REG_LOOP_CN0_LOST: loop_regs.cn0_lost = data;
+          REG_LOOP_LOST_MS: loop_regs.lost_ms = data;
+          REG_LOOP_PLOCK: loop_regs.plock = data;
+          16'h0110: loop_regs.flock = data;
+          default: ;
+        endcase
+      end
+    end else if (addr >= WIN_MEAS && addr < WIN_MTM) begin
+      offset = addr - WIN_MEAS;
+      if (offset == REG_MEAS_CTRL) begin
+        meas_ctrl = data;
+        set_record_switches();
+      end else if (offset >= REG_TIC_PERIOD && offset < REG_TIC_PERIOD + NUM_BANDS * MEAS_BAND_STRIDE)
+      begin
+        band = int'((offset - REG_TIC_PERIOD) / MEAS_BAND_STRIDE);
+        case ((offset - REG_TIC_PERIOD) % MEAS_BAND_STRIDE)
+          0: bands[band].tic_period = data;
+          4: bands[band].tic_base[31:0] = data;
+          8: bands[band].tic_base[47:32] = data[15:0];
+          16: bands[band].tic_enable = data[0];
+          default: ;
+        endcase
+      end
+    end
+  endfunction
+
+  function void reg_read(bit [15:0] addr, bit [31:0] data, bit [1:0] resp);
+    int band;
+    if (resp != 2'b00) return;
+    if (addr >= WIN_INPUT && addr < WIN_INPUT + NUM_BANDS * INPUT_BAND_STRIDE &&
+        (addr - WIN_INPUT) % INPUT_BAND_STRIDE == REG_IN_INDEX_LO) begin
+      band = int'((addr - WIN_INPUT) / INPUT_BAND_STRIDE);
+      // Index bits above 31 only matter after 2^32 samples, which no test reaches
+      if (longint'(data) > bands[band].index_seen) bands[band].index_seen = longint'(data);
+    end
+    if (addr == WIN_SCHED + REG_CMD_RESULT && cmd_waiting) begin
+      cmd_waiting = 0;
+      judge(data);
+    end
+  endfunction
+
+  // Apply a command whose result has been read
+  function void judge(bit [31:0] result);
+    int op;
+    int ch;
+    int code;
+    op   = int'(cmd_word[3:0]);
+    ch   = int'(cmd_word[13:8]);
+    code = int'(result[3:0]);
+    jsh_check::expect_equal(result[7:4], op, "CMD_RESULT op");
+    jsh_check::expect_equal(result[13:8], ch, "CMD_RESULT channel");
+    if (ch >= NUM_CHANNELS) return;
+    if (code == CMD_OK) begin
+      case (op)
+        OP_START:  apply_start(ch);
+        OP_STOP:   apply_stop(ch);
+        OP_UPDATE: apply_update(ch);
+        default:   jsh_check::fail($sformatf("op %0d accepted", op));
+      endcase
+      commands_applied++;
+    end
+    jsh_check::expect_equal(result[23:16], channels[ch].gen, $sformatf(
+                            "CMD_RESULT generation of channel %0d", ch));
+  endfunction
+
+  function void apply_start(int ch);
+    jsh_channel_model channel = channels[ch];
+    ch_cfg_t cfg;
+    int band;
+    int slot;
+    int mode;
+    longint unsigned block;
+    bit [31:0] carr_word;
+    bit [31:0] code_word;
+
+    band  = int'(cmd_snapshot[0][0]);
+    slot  = int'(cmd_snapshot[0][7:4]);
+    mode  = int'(cmd_snapshot[0][13:12]);
+    block = {cmd_snapshot[2][7:0], cmd_snapshot[1]};
+    if (mode == MODE_CAL)
+      jsh_check::fail($sformatf("channel %0d started for calibration, which the model lacks", ch));
+
+    // The previous run must have ended before a start is accepted
+    if (channel.running) begin
+      channel.run_to(channel.band_model.count());
+      if (channel.running)
+        jsh_check::fail($sformatf("channel %0d restarted while the model still runs it", ch));
+    end
+
+    channel.band_model = bands[band];
+    carr_word = jsh_math::carrier_word(bands[band].slot_carrier(slot), cmd_snapshot[3]);
+    code_word = jsh_math::code_word(bands[band].chip_rate, bands[band].ratio[slot], cmd_snapshot[3],
+                                    cmd_snapshot[4]);
+    channel.start(1'(band), slot, mode, int'(cmd_snapshot[0][9:8]), cmd_snapshot[0][31:16], block,
+                  cmd_snapshot[3], cmd_snapshot[4], carr_word, code_word,
+                  int'(cmd_snapshot[5][8:0]), cmd_snapshot[6], cmd_snapshot[7]);
+  endfunction
+
+  function void apply_stop(int ch);
+    channels[ch].stop_at({cmd_snapshot[2][7:0], cmd_snapshot[1]});
+  endfunction
+
+  function void apply_update(int ch);
+    jsh_channel_model channel = channels[ch];
+    jsh_band_model band = channel.band_model;
+    longint unsigned block;
+    longint unsigned writer_low;
+    longint unsigned writer_high;
+    bit [31:0] carr_word;
+    bit [31:0] code_word;
+
+    block = {cmd_snapshot[2][7:0], cmd_snapshot[1]};
+    writer_low = band.index_seen / BLOCK_SAMPLES;
+    writer_high = band.count() / BLOCK_SAMPLES;
+    foreach (channel.pending[k]) begin
+      if (channel.pending[k].from_sample / BLOCK_SAMPLES >= writer_low &&
+          channel.pending[k].from_sample / BLOCK_SAMPLES < writer_high)
+        jsh_check::fail($sformatf(
+                        "channel %0d: whether the update of block %0d is replaced depends on timing",
+                        ch,
+                        channel.pending[k].from_sample / BLOCK_SAMPLES
+                        ));
+    end
+    channel.replace_pending(writer_high * BLOCK_SAMPLES);
+    carr_word = jsh_math::carrier_word(band.slot_carrier(channel.slot), cmd_snapshot[3]);
+    code_word = jsh_math::code_word(band.chip_rate, band.ratio[channel.slot], cmd_snapshot[3],
+                                    cmd_snapshot[4]);
+    channel.update_at(block, carr_word, code_word);
+  endfunction
+endclass

@@ -1,0 +1,2 @@
++incdir+dv/model
+dv/model/jsh_model_pkg.sv
