@@ -103,6 +103,7 @@ two's complement    x = signed(r)                    2x + 1
 offset binary       x = r - 2^(n-1)                  2x + 1
 ==================  ===============================  ===========================
 
+Bits of ``i_adc_i`` and ``i_adc_q`` above the band's width are ignored.
 For n = 1 the three encodings give v = +1 for r = 0 (sign-magnitude and
 two's complement) and v = -1 for r = 0 (offset binary). The canonical code
 stored in the ring is c = (v - 1) / 2 as a 4-bit two's complement number, so
@@ -231,7 +232,9 @@ Scheduler window (0x1000)
 
 Channels are started, stopped and updated by commands. Software writes the
 staging registers, then ``CMD``. The write response of ``CMD`` returns once
-the command has been judged, and ``CMD_RESULT`` then holds the outcome.
+the command has been judged, and ``CMD_RESULT`` then holds the outcome. A
+``CMD`` write always completes with OKAY, also when the command is refused.
+A refusal raises ``IRQ_CMD_REFUSED``.
 
 ==========  ===================  ====  ==========================================================================
 Offset      Name                 Acc   Fields
@@ -365,7 +368,7 @@ Records
 -------
 
 Records are sequences of 64-bit words written to the record ring in system
-memory. Word 0 is the header.
+memory. Word 0 is the header. Bits that a layout below does not name are 0.
 
 ==========  =======  ====================================================
 Bits        Field    Meaning
@@ -385,7 +388,8 @@ TIC record (type 1, 5 words). Word 1 holds [31:0] the TIC number, [39:32]
 band 0 generation and [47:40] band 1 generation. Words 2 and 3 hold the sample
 indices of band 0 and band 1 in [47:0], captured in the same core cycle. Word
 4 holds the TIC sample in [47:0]. It is formed when the band's writer passes
-the TIC sample.
+the TIC sample, so TIC records of one band reach the ring in TIC order. On the
+small build the band 1 fields are 0.
 
 Measurement record (type 2, 8 words), one per active channel and TIC:
 

@@ -1,0 +1,163 @@
+// System memory behind the AXI4 master, with backpressure, reordering and error responses
+
+class jsh_axi_burst;
+  bit [AXI_ID_W-1:0] id;
+  bit [AXI_ADDR_W-1:0] addr;
+  int beats;
+  bit [1:0] resp;
+endclass
+
+class jsh_axi_mem;
+  virtual jsh_axi_if vif;
+  bit [63:0] words[bit [AXI_ADDR_W-4:0]];
+
+  int aw_ready_pct = 100;
+  int w_ready_pct = 100;
+  int ar_ready_pct = 100;
+  int b_delay_max = 0;
+  // Writes that touch this window get the error response below
+  bit [AXI_ADDR_W-1:0] error_low = '1;
+  bit [AXI_ADDR_W-1:0] error_high = '0;
+  bit [1:0] error_resp = 2'b10;
+
+  jsh_axi_burst aw_queue[$];
+  jsh_axi_burst ar_queue[$];
+  jsh_axi_burst b_waiting[AXI_ID_W**2][$];
+  int beats_written = 0;
+  int bursts_by_id[int];
+
+  function new(virtual jsh_axi_if vif);
+    this.vif = vif;
+  endfunction
+
+  function bit [63:0] read_word(bit [AXI_ADDR_W-1:0] addr);
+    if (!words.exists(addr[AXI_ADDR_W-1:3])) return '0;
+    return words[addr[AXI_ADDR_W-1:3]];
+  endfunction
+
+  function void write_word(bit [AXI_ADDR_W-1:0] addr, bit [63:0] data);
+    words[addr[AXI_ADDR_W-1:3]] = data;
+  endfunction
+
+  function bit chance(int pct);
+    return $urandom_range(0, 99) < pct;
+  endfunction
+
+  task run();
+    vif.awready <= 0;
+    vif.wready <= 0;
+    vif.bvalid <= 0;
+    vif.bid <= '0;
+    vif.bresp <= '0;
+    vif.arready <= 0;
+    vif.rvalid <= 0;
+    vif.rid <= '0;
+    vif.rdata <= '0;
+    vif.rresp <= '0;
+    vif.rlast <= 0;
+    fork
+      write_side();
+      response_side();
+      read_side();
+    join_none
+  endtask
+
+  task write_side();
+    jsh_axi_burst burst;
+    jsh_axi_burst current;
+    int beat;
+    beat = 0;
+    current = null;
+    forever begin
+      @(posedge vif.clk);
+      if (vif.awvalid === 1'b1 && vif.awready) begin
+        burst = new();
+        burst.id = vif.awid;
+        burst.addr = vif.awaddr;
+        burst.beats = int'(vif.awlen) + 1;
+        burst.resp = 2'b00;
+        aw_queue.push_back(burst);
+        if (bursts_by_id.exists(int'(burst.id))) bursts_by_id[int'(burst.id)]++;
+        else bursts_by_id[int'(burst.id)] = 1;
+      end
+      // Write data follows the order of the accepted addresses
+      if (vif.wvalid === 1'b1 && vif.wready) begin
+        if (current == null && aw_queue.size() > 0) begin
+          current = aw_queue.pop_front();
+          beat = 0;
+        end
+        if (current == null) begin
+          jsh_check::fail("write data without an accepted address");
+        end else begin
+          if (current.addr + beat * 8 >= error_low && current.addr + beat * 8 <= error_high)
+            current.resp = error_resp;
+          else write_word(current.addr + beat * 8, vif.wdata);
+          beats_written++;
+          beat++;
+          if (vif.wlast !== (beat == current.beats))
+            jsh_check::fail($sformatf("WLAST %b on beat %0d of %0d", vif.wlast, beat, current.beats
+                            ));
+          if (beat == current.beats) begin
+            b_waiting[current.id].push_back(current);
+            current = null;
+          end
+        end
+      end
+      vif.awready <= chance(aw_ready_pct);
+      // Data may wait for its address, so ready only once one is known
+      vif.wready <= chance(
+          w_ready_pct
+      ) && (current != null || aw_queue.size() > 0 || (vif.awvalid === 1'b1 && vif.awready));
+    end
+  endtask
+
+  // One response at a time, picking a random ID when several are due
+  task response_side();
+    int ids[$];
+    int pick;
+    jsh_axi_burst burst;
+    forever begin
+      @(posedge vif.clk);
+      if (vif.bvalid && vif.bready === 1'b1) vif.bvalid <= 0;
+      else if (vif.bvalid) continue;
+      ids.delete();
+      foreach (b_waiting[id]) if (b_waiting[id].size() > 0) ids.push_back(id);
+      if (ids.size() == 0) continue;
+      if (b_delay_max > 0) repeat ($urandom_range(0, b_delay_max)) @(posedge vif.clk);
+      pick  = ids[$urandom_range(0, ids.size()-1)];
+      burst = b_waiting[pick].pop_front();
+      vif.bvalid <= 1;
+      vif.bid <= burst.id;
+      vif.bresp <= burst.resp;
+    end
+  endtask
+
+  task read_side();
+    jsh_axi_burst burst;
+    forever begin
+      @(posedge vif.clk);
+      if (vif.arvalid === 1'b1 && vif.arready) begin
+        burst = new();
+        burst.id = vif.arid;
+        burst.addr = vif.araddr;
+        burst.beats = int'(vif.arlen) + 1;
+        ar_queue.push_back(burst);
+      end
+      vif.arready <= chance(ar_ready_pct) && ar_queue.size() < 4;
+      if (ar_queue.size() > 0 && !(vif.rvalid && vif.rready !== 1'b1)) begin
+        burst = ar_queue[0];
+        vif.rvalid <= 1;
+        vif.rid <= burst.id;
+        vif.rdata <= read_word(burst.addr);
+        vif.rresp <= 2'b00;
+        vif.rlast <= (burst.beats == 1);
+        burst.addr += 8;
+        burst.beats--;
+        if (burst.beats == 0) void'(ar_queue.pop_front());
+      end else if (vif.rvalid && vif.rready === 1'b1) begin
+        vif.rvalid <= 0;
+        vif.rlast  <= 0;
+      end
+    end
+  endtask
+endclass

@@ -1,0 +1,20 @@
+// Class library of the top-level testbench
+package jsh_tb_pkg;
+  import jsh_pkg::*;
+  import jsh_model_pkg::*;
+
+  `include "jsh_tb_cfg.svh"
+  `include "jsh_scenario.svh"
+  `include "jsh_frontend.svh"
+  `include "jsh_adc_agent.svh"
+  `include "jsh_axil_master.svh"
+  `include "jsh_axi_mem.svh"
+  `include "jsh_ring_reader.svh"
+  `include "jsh_loop_bus.svh"
+  `include "jsh_scoreboard.svh"
+  `include "jsh_env.svh"
+  `include "tests/jsh_test.svh"
+  `include "tests/jsh_tracking_tests.svh"
+  `include "tests/jsh_error_tests.svh"
+  `include "tests/jsh_test_list.svh"
+endpackage
