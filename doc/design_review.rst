@@ -1,0 +1,219 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part
+in it, working concrete cases through it. Each row below is a fault they could
+show, with the fix now in the specification and the test or run that covers
+it. Rows DR-13 to DR-18 come from a second pass over the same material. A
+top-level test named here runs in the test list on the small build and, where
+it matters, the large one (entries ending in ``_small`` and ``_large``), and
+its current result is given in the verification plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 7 37 32 18
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - DR-1
+     - High
+     - The memory stalls the record path (``AWREADY`` low for 300 us) or
+       answers SLVERR. If the event chain waited on AXI, it would back up
+       into the loop processor, NCO updates would stop and every channel
+       would hit OVERRUN within about 180 us. With SLVERR the event FIFO would
+       fill and the chip would hang. A stalled lane could also go on reading
+       ring words that the writer had overwritten.
+     - The chain never waits on AXI. Records pass through a record FIFO
+       sized for one TIC burst and are dropped whole and counted when it is
+       full or the writer has stopped on an error. A lane checks the writer
+       position during a block and abandons the block with OVERRUN rather
+       than read overwritten words (Interface specification, Records, and
+       Tracking arithmetic, Lag guard and overrun).
+     - ``err_record_stall``, ``err_record_slverr``
+   * - DR-2
+     - High
+     - Channel 5 is stopped and restarted on another slot while its last
+       dump is still in the event FIFO and its last block is on a lane. The
+       old block overwrites the new context, the old dump reaches the new
+       run, and its update lands on the new run's first block.
+     - Every start increments the channel's generation, which travels in the
+       context, every event and every update, and stale items are dropped.
+       A start is refused with BUSY until the previous stop event has left
+       the chain (Interface specification, Scheduler window).
+     - ``err_restart``
+   * - DR-3
+     - High
+     - A LOST stop from the loop or a host stop takes effect at core time,
+       so whether the next blocks run, and whether a TIC latch in them makes
+       a record, depends on queue depth. Records stop being reproducible
+       whenever a satellite sets.
+     - Stops are stamped. A host stop names its stop block and is refused
+       with STOP_LATE when late. A LOST stop rides on the dump's update and
+       takes effect at its apply block (Tracking arithmetic, Words and
+       updates).
+     - ``err_stop_tic`` on three seeds, host stops only. A LOST stop cannot
+       occur within the 20 ms of signal a top-level test may cover, because
+       the C/N0 period is at least 20 ms, so LOST near a TIC is not yet
+       covered.
+   * - DR-4
+     - High
+     - Bias tables, slot ratios or loop profiles written while channels run
+       take effect at core time, so one TIC's records can mix two bias
+       tables and a run cannot be reproduced.
+     - Bias tables are double-buffered and a commit names its first TIC. A
+       second commit waits a full TIC. Other tables in use are write-locked
+       (Interface specification, NCO window).
+     - ``err_bias_commit``, ``err_cmd_results``
+   * - DR-5
+     - High
+     - In pull-in with 1 ms windows, atan2 of cross and dot across a meander
+       or data edge reads about +-pi, a false 500 Hz error every 10 to 20 ms
+       that kicks the FLL-assisted PLL.
+     - Lanes also dump the first-half prompt, and the FLL discriminator
+       works between the two halves of one epoch. After symbol sync the
+       data-insensitive form is used across windows.
+     - ``loop_large`` and ``loop_small`` (pull-in from 250 Hz and 400 Hz
+       with data and meander on), ``loop_jitter``. Not covered at the top
+       level, where the meander unit is not built.
+   * - DR-6
+     - High
+     - Calibration runs while 20 L1 channels track at 35 to 45 dB-Hz. The 14
+       strong test signals raise the noise floor by about 22 dB and put a
+       copy of each channel's own code on its slot, so channels are pulled
+       off or lost and their records are corrupt without a flag.
+     - The calibration interval is stamped in samples, and tracking channels
+       of the band coast through it with flagged records (Bias calibration,
+       Tracking channels during a run).
+     - Not yet covered (calibration not built)
+   * - DR-7
+     - High
+     - With one code phase for all slots, slots an even number apart turn
+       through whole carrier cycles per ms, so their cross terms repeat every
+       ms and never average out. A noise-free model shows 7 to 10 ns of bias
+       on the worst slot.
+     - Each slot carries a per-epoch Hadamard sign times (-1)^(slot x
+       epoch), removed by the loop processor, so every cross term cancels
+       over the window (Bias calibration, Test signal).
+     - Not yet covered (calibration not built)
+   * - DR-8
+     - Medium
+     - The 14 equal slots add to a pulse every 1.78 us with an 11.5 dB crest
+       factor. A 1- or 2-bit ADC clips it, and third-order products land on
+       other slots with their delays.
+     - Slot start phases from a low-crest-factor table. The residual is
+       measured against ADC width, because the signs do not cancel
+       third-order products.
+     - Not yet covered (calibration not built)
+   * - DR-9
+     - High
+     - The sequencer starts the generator and then its channels fail
+       admission, an ADC reset stops them or the marker is lost. It waits
+       forever with the generator on. The small build at 24 MS/s would need
+       336 MS/s for 14 channels against a 300 MS/s limit.
+     - Admission is checked before the generator starts. A reserved channel
+       stop, an ADC reset, a lost marker or a timeout aborts the run with
+       the generator off. Tables are committed only when every slot is
+       solved, and the small build calibrates in batches (Bias calibration,
+       Sequence).
+     - Not yet covered (calibration not built)
+   * - DR-10
+     - High
+     - An ADC reset or FIFO overrun on L2 loses samples while the sample
+       index runs on, so every later L2 latch sits microseconds after the L1
+       latch of the same TIC. That is a pseudorange error of kilometres with
+       no flag.
+     - Dropped samples are counted and the index advances by exactly that
+       count. Each band has a time-base generation in every record, which
+       increments with an interrupt on overrun or ADC reset, and the TIC
+       record carries both band indices from one core cycle (Interface
+       specification, Sample input and time base, Resets).
+     - ``err_fifo_overrun``, ``err_reset_adc``
+   * - DR-11
+     - High
+     - A signal 0.25 chip off a cell of a 1,024-cell search and 250 Hz off a
+       Doppler bin loses 3.4 dB, giving Pd 0.85 at 39 dB-Hz. With random
+       placement the Pd 0.9 point sits 1.8 dB from the ideal curve, beyond
+       the 1 dB allowed.
+     - Two IFFT pipelines, one fed with a half-sample linear phase, give
+       2,048 code cells per ms in the same search time. The worst cell loses
+       2.1 dB.
+     - Not yet covered (acquisition not built)
+   * - DR-12
+     - Medium
+     - A radix-2^2 SDF FFT outputs in bit-reversed order, so a plain second
+       pipeline cannot take its output as it comes, and the peak search
+       needs natural order.
+     - The FFT is decimation in frequency (natural in, bit-reversed out) and
+       the IFFTs are decimation in time (bit-reversed in, natural out).
+     - Not yet covered (acquisition not built)
+   * - DR-13
+     - High
+     - The calibration solve scales the early-minus-late ratio by
+       (2 - d)/2, which assumes a sharp correlation triangle. At 20 MS/s and
+       0.1 chip the loopback passes at most +-10 MHz, the slope is 0.90 of the
+       assumed one, and a 20 ns delay solves to 18.6 ns. That error alone
+       (1.4 ns) exceeds the 1 ns budget.
+     - The ratio is turned into a delay by an odd cubic whose coefficients
+       software fits for the sample rate, spacing and front end. The fit
+       error (0.02 ns in this case) is in the budget (Bias calibration, Code
+       offset solve).
+     - Not yet covered (calibration not built)
+   * - DR-14
+     - High
+     - A tracking channel's dump whose epoch sample lies after the generator
+       stops but whose integration overlaps the run carries up to 0.9 ms of
+       80 dB-Hz test signal and is not coasted. The stop crosses a
+       synchronizer, so the model and the design can disagree on the
+       interval's end.
+     - The generator marks its last sample as well as its first. Every dump
+       whose integration overlaps S0 to S1 plus the loopback latency is
+       coasted and flagged (Bias calibration, Markers and Tracking channels
+       during a run).
+     - Not yet covered (calibration not built)
+   * - DR-15
+     - Medium
+     - One strong satellite midway between Doppler rows fills all four peaks
+       of its slot from neighbouring rows and code cells and hides a second
+       satellite in the same slot.
+     - Candidates within one chip and 1 kHz of a stronger peak are merged
+       into it (Acquisition, Peak merge). Sidelobes more than 1 kHz away can
+       still take a place.
+     - Not yet covered (acquisition not built)
+   * - DR-16
+     - High
+     - A snapshot that lost samples (a memory stall at 40 MS/s, an ADC reset
+       during the capture) is searched as if it were continuous and gives
+       wrong code phases without a flag.
+     - The capture is aborted with its cause and an interrupt on buffer
+       overflow, dropped samples, a time-base change or a write error, a
+       search of an incomplete snapshot is refused, and the buffer absorbs a
+       stall of 102 us at 40 MS/s (Acquisition, Capture and Search).
+     - Not yet covered (acquisition not built). ``err_fifo_overrun`` and
+       ``err_reset_adc`` check the time-base change that the capture relies
+       on.
+   * - DR-17
+     - Medium
+     - Calibration needs 21 ms of signal (the reserved channels start after
+       S0 and the 20-epoch window is aligned to generator epochs), but a
+       top-level test covers at most 20 ms, so the acceptance case cannot be
+       run.
+     - 14 rows of a 16 x 16 Hadamard matrix and a 16 ms window. A run needs
+       at most 17 ms after S0, and the noise rises from 0.25 to about 0.28 ns
+       rms (Bias calibration, Test signal and Sequence). The small build's
+       batched run at 40 MS/s still needs about 35 ms.
+     - Not yet covered (calibration not built)
+   * - DR-18
+     - High
+     - A bias commit accepted after the writer passed its TIC mixes two
+       tables in one TIC, and a host NCO update accepted after the writer
+       passed its apply block applies at a time that depends on the lanes.
+     - Already in the specification. A commit for a TIC below
+       ``TIC_COUNT`` is refused with COMMIT_LATE and an update with an
+       apply block below W with UPDATE_LATE (Interface specification, NCO
+       window and Scheduler window). Lanes read only blocks below W and
+       records look up their table by TIC number, so an accepted commit or
+       update can still be applied exactly.
+     - ``err_bias_commit``, ``err_update_late``

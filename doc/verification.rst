@@ -1,0 +1,249 @@
+Verification plan
+=================
+
+We verify Jinsha-GNSS against its specification, not against its RTL. The
+reference model is a set of SystemVerilog classes written from the interface
+specification, the tracking arithmetic and the unit chapters, and it
+reproduces every correlator dump and record bit for bit from the samples that
+entered the design and the stamped register writes. The top-level testbench
+is class-based and constrained-random. It drives the ADC ports, the register
+slave and a memory model behind the AXI master, and a scoreboard compares
+what reaches memory with the model. Only the hardest units get a testbench of
+their own.
+
+Every test prints PASS or FAIL, exits nonzero on failure and has a cycle
+watchdog that fails it when it stops making progress. Each test runs on fixed
+seeds, so a failure can be replayed, and covers at most 20 ms of signal.
+``make test`` runs every entry of the test list. An entry marked as a known
+issue runs and is reported but does not fail the target, and the known-issues
+list gives its reason.
+
+Unit tests
+----------
+
+==================  ===========================================================================
+Unit                What its testbench checks
+==================  ===========================================================================
+Common library      FIFOs and RAM wrappers under random traffic with backpressure on both
+                    sides, and a reset of either side of the async FIFO in mid-traffic with an
+                    access in the first cycle after it
+Sample input        Formatting of every width and encoding, AGC bins, ring banking, FIFO
+                    overrun counting and the sample index
+Correlator lane     Dumps, first-half prompt and TIC latches of one channel against a
+                    sample-by-sample model, for spacings from 0.05 to 1 chip
+Slot NCO bank       Word formulas, pending updates and their apply block, bias commits
+Lane scheduler      Commands and their result codes, admission, dispatch order, the update
+                    gate and the lag guard, with a formal proof that no sample is lost,
+                    repeated or reordered per channel at small sizes
+Loop processor      Pull-in from 250 Hz and 400 Hz with data and meander on, PLL jitter at
+                    35 and 45 dB-Hz against the thermal-noise formula
+Measurement, host   Records of every type, record FIFO drops, ring wrap, TIC generation,
+                    interrupts and the register slave
+==================  ===========================================================================
+
+Top-level tracking tests
+------------------------
+
+These tests compare every dump record and measurement record with the model:
+
+* one channel of one band from ADC to records on the small build,
+* 48 channels at 20 MS/s on the large build and 14 on the small build, with
+  zero overruns,
+* two antipodal satellites sharing one slot, an NCO update landing on a code
+  epoch, 16.368 MS/s (a non-integer number of samples per chip), 8 and 40
+  MS/s, and 1-bit and 4-bit samples in every encoding.
+
+Error, limit and reset tests
+----------------------------
+
+These tests run at the top level in the same testbench. Wherever a run goes on
+after the error, every record that reached memory is still compared with the
+model. Every record the model formed must then be either in memory or counted
+in ``REC_DROPPED``, and ``REC_DROPPED`` can never be below the sequence gaps.
+Where the design stops channels on its own (INPUT_LOST), the model takes the
+stop block from ``CH_BLOCK`` and the reason must match. Records formed near a
+break of the time base may carry the old or the new generation, and later ones
+must carry the new one. Each test runs on the small build, and on the large
+build where a second band or four lanes change what is checked (the test list
+names them ``_small`` and ``_large``).
+
+======================  ==================================================================================
+Test                    Stimulus and checks
+======================  ==================================================================================
+``err_admission``       Starts channels up to the admission limit at rates just inside and just outside it
+                        (small build 14 channels at 21.4 MS/s accepted, 21.5 MS/s refused for the 14th;
+                        large build 48 channels at 24.975 MS/s accepted, 24.976 MS/s refused). Rate and
+                        core clock writes that would break the rule are refused. ``LOAD_KHZ`` follows
+                        every start and drops back after the stop events leave the chain.
+``err_cmd_results``     Every result code from a directed command, the order of the checks when a command
+                        breaks several rules, ``CMD_RESULT`` fields, ``REFUSAL``, ``IRQ_CMD_REFUSED``,
+                        locked tables (slot words, ratios, profiles, ring and TIC registers) and SLVERR
+                        with read data 0 for unmapped addresses, absent bands and channels, and the
+                        reserved windows.
+``err_update_late``     Host updates of an open-loop channel timed to land within a few cycles of a block
+                        edge, with apply blocks around W. An update is refused with UPDATE_LATE only when
+                        its block is below W, and every accepted update takes effect exactly at its block.
+``err_bias_commit``     Bias commits mid-run with TICs every 1 ms. Every measurement record of a TIC uses
+                        one table, the commit's table from its TIC on. COMMIT_LATE below ``TIC_COUNT`` or
+                        with the TIC off, BUSY for a second commit, WRITE_LOCKED for a staged write while a
+                        commit is pending, ``IRQ_BIAS_COMMITTED`` and the pending bit.
+``err_record_stall``    Full traffic with dump records on, and ``AWREADY`` held low for 300 us. Tracking
+                        goes on, no channel stops, dumps stay bit-exact, dropped records are counted and
+                        raise ``IRQ_REC_DROP``.
+``err_record_slverr``   Full traffic and SLVERR on record writes. The writer stops with ``REC_STATUS`` and
+                        ``IRQ_REC_AXI_ERROR``, later records are dropped and counted, no channel stops,
+                        and after the host clears the status the writer resumes at the right offset.
+``err_ring_full``       A small ring that the host does not drain. Records wait, then drop whole.
+                        ``RING_WR`` never reaches ``RING_RD``, ``IRQ_REC_THRESHOLD`` rises at the threshold,
+                        and writing resumes once the host advances ``RING_RD``.
+``err_restart``         Channels stopped and restarted on another slot while their dumps are in the
+                        chain and a block is on a lane. BUSY until the stop event has left the chain, the
+                        generation increments, and nothing of the old run reaches the new one.
+``err_stop_tic``        Host stops with stop blocks just before, on and just after the block of a TIC
+                        sample, on three seeds with different traffic. Latch records exist exactly for
+                        the TICs below the stop sample.
+``err_fifo_overrun``    The ADC clock of one band runs faster than the core clock for a short burst. Drops
+                        are counted, the index advances by exactly the count, the overrun flag and the
+                        time-base generation are set, the band's channels stop with INPUT_LOST, the other
+                        band runs on bit-exact, and new channels on later blocks are bit-exact.
+``err_reset_adc``       An ADC reset of one band alone in mid-traffic. The band's channels stop with
+                        INPUT_LOST, its generation increments with ``IRQ_TIMEBASE_Bb``, the index goes on
+                        without a jump, a sample offered in the first cycle after the reset is not taken,
+                        and the other band runs on bit-exact.
+``err_reset_core``      A core reset in mid-traffic with bursts in flight. No AXI valid or ready while the
+                        reset is low and in the cycle after, a register access in that first cycle
+                        completes once allowed, every register reads its reset value, and a new run after
+                        the reset is bit-exact from sequence number 0.
+``err_random_init``     The design starts from a random two-state value in every flop and memory. After
+                        reset every register that configuration does not touch reads its reset value, and
+                        a short tracking run is bit-exact.
+======================  ==================================================================================
+
+Some error cases cannot be reached at the top level within these rules:
+
+* A LOST stop needs a C/N0 period of at least 20 ms, so it cannot occur within
+  the 20 ms of signal a top-level test may cover. LOST stops near a TIC are
+  covered by neither test, and LOST itself only by the loop processor
+  testbench.
+* A saturated drop count needs the core to read nothing for 65,535 ADC cycles,
+  which the testbench cannot arrange without stopping the core clock.
+* The testbench always writes with all byte strobes set, so the rule that other
+  strobes act as a full write is not exercised at the top level.
+* ``o_irq`` is not observed at the top level. The tests read ``IRQ_STATUS``.
+* A lane that abandons a block because the writer overtook it cannot be
+  provoked at an admitted load. The lane testbench covers it
+  (``lane_abandon``).
+
+Calibration and acquisition
+---------------------------
+
+These units are not built yet. Their tests are planned as follows and are not
+in the test list:
+
+* calibration next to 20 tracking L1 channels: tracking channels stay active,
+  every dump whose integration overlaps the interval is coasted and flagged,
+  and records match the model,
+* random delays of 0 to 20 ns at 80 dB-Hz, 20 MS/s and 0.1 chip, residual at
+  most 1 ns on every slot of both bands within 20 ms of signal, repeated at 1,
+  2, 3 and 4 ADC bits,
+* each abort cause (admission, reserved channel stop, ADC reset, lost marker,
+  timeout) with the generator off and the tables unchanged, and the small
+  build's batched run at 40 MS/s,
+* a capture with a write stall longer than the buffer absorbs, with an ADC
+  reset and with dropped samples, each aborted with its cause, and a search of
+  the aborted snapshot refused,
+* a strong signal midway between Doppler rows and a weaker one more than a
+  chip away in the same slot, both in the top four,
+* Pd and false alarms of the FFT correlator against the noncentral chi-square
+  curve, and the FFT and IFFT orders against a floating-point transform.
+
+The small build's batched calibration at 40 MS/s needs about 35 ms of signal,
+more than a top-level test may cover. Its test can check only the first batch
+and the start of the second.
+
+Invariants
+----------
+
+The scoreboard checks these in every top-level test:
+
+* no sample is lost, repeated or reordered per channel, which the bit-exact
+  dumps and the phases of the measurement records show,
+* the NCO phase is the exact integral of the commanded words,
+* all channels of a band latch on the same sample index,
+* records of one channel arrive in sample order, and sequence gaps equal
+  ``REC_DROPPED``,
+* no record of a run reaches memory after that run's stop.
+
+The RTL carries concurrent assertions on its handshakes, FIFOs and
+invariants, and the testbench interfaces assert the AXI rules (requests held
+until taken, INCR bursts of 8-byte beats with all strobes, no burst across
+4 KB, nothing valid or accepted in reset or in the cycle after).
+
+Cover points
+------------
+
+Coverage will measure these points once every unit runs at the top level.
+
+=============================  ============================================================
+Cover point                    Bins
+=============================  ============================================================
+Command result                 Every result code for start, stop and update
+Start block against W          start + 14 = W (accepted), start + 14 < W, start above W
+Stop and apply blocks          Block = W (accepted), block = W - 1 (late)
+Commit against ``TIC_COUNT``   T = ``TIC_COUNT`` (accepted), T = ``TIC_COUNT`` - 1, commit
+                               while pending
+Admission                      Start refused at the limit, accepted one step below, rate
+                               write refused
+Stop meets LOST                Host and LOST stop of one channel on the same block
+Stop near a TIC                TIC sample in the block before, at and after the stop block
+Dump meets latch               Dump and TIC latch on the same sample
+Update on an epoch             Apply block that holds a code epoch start
+Record drop                    FIFO full, writer stopped
+Ring                           Full (write waits), wrap inside a record, threshold reached
+AXI write                      ``AWREADY`` stall over 1,000 cycles, SLVERR, DECERR
+Input FIFO                     Overrun with a count of 1, a count over 1, a saturated count
+Reset in traffic               Core reset, ADC reset of each band, access in the first
+                               cycle after each
+Restart                        Start refused with BUSY while draining, then accepted
+=============================  ============================================================
+
+Mutants
+-------
+
+``dv/mutants/mutants.py`` draws 30 one-line faults across the units' RTL,
+half in control logic, on lines picked with ``shuf`` from a fixed seed. Each
+fault comes from a fixed list of operators (invert a condition, swap == and
+!=, swap < and <=, swap + and -, drop a term, stuck reset value, off-by-one
+constant, flip a bit, swap & and \|). The table lists the id, file, line, old
+and new text and the test that should catch each one, and states that these
+are deliberate test bugs. ``mutants.py run`` applies each fault to a copy of
+the tree and runs its test there. A fault counts as killed only when the test
+ran and failed (a cycle watchdog counts), and a build error or a wall-clock
+time-out does not. A unit's share joins ``make mutants`` once the unit's own
+tests pass.
+
+Status
+------
+
+The unit tests of the common library, the sample input, the correlator lane,
+the slot NCO bank, the loop processor, the measurement unit and the host
+interface pass. The lane scheduler's tests were not run for this plan.
+
+Every error, limit and reset test above ran against the wired design on seed
+1 (``make test``), and the timing-sensitive ones also on seeds 2 to 4 by hand.
+All pass except ``err_reset_core`` on both builds, which stays in the test list
+as a known issue. At the first clock edge with ``i_rst_n`` low the register
+slave still holds ``AWREADY``, ``WREADY`` and ``ARREADY`` high and the master
+still holds ``AWVALID`` and ``WVALID`` high, against the rule that the AXI
+ports present no valid and accept nothing while the reset is low. The tests
+need the error test file and its factory to be included in the testbench
+package and test list.
+
+The mutants of the landed units were run with ``mutants.py run``. Of 25 rows,
+19 are killed by their unit tests. M10, M11 (slot NCO bank), M14 (async FIFO),
+M16 (record writer), M21 and M23 (loop processor) survive and each still needs
+a test or an equivalence proof. The top-level error tests were also
+tried on M10, M11, M16, M21 and M23 and do not kill them. M13 has lost its
+line in a change of the RAM wrapper that is not yet committed. The lane
+scheduler's share is drawn when its current changes land. Coverage and the
+formal proofs are not run yet.
