@@ -11,10 +11,11 @@ DEFINES_small := -DJSH_SMALL
 MACRO_MODELS := $(shell cat rtl/sim_macros.f)
 
 include tools/tools.mk
+include tools/synth.mk
 
 export BUILD_DIR := $(abspath $(BUILD_DIR))
 
-.PHONY: all lint test elab versions $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint test elab mutants versions $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
 
@@ -34,6 +35,10 @@ elab: $(addprefix elab-,$(BUILDS))
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	$(call synth_lint,$(TOP),$(DEFINES_$*) -f $(FLIST_$*),$(MACRO_MODELS))
+
+# Mutants: each deliberate test bug of the units in CI, on its own copy of the tree
+mutants:
+	python3 dv/mutants/mutants.py run
 
 versions:
 	@$(TOOL_VERSIONS)
