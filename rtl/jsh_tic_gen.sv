@@ -32,6 +32,7 @@ module jsh_tic_gen
   logic      [TIC_NUM_W-1:0] count_r;
   sidx_t                     next_r;
   sidx_t                     prev_r;
+  block_t                    prev_guard_r;
   logic                      has_prev_r;
   logic                      passed_r;
   logic                      settle_r;
@@ -47,6 +48,7 @@ module jsh_tic_gen
       count_r <= '0;
       next_r <= '0;
       prev_r <= '0;
+      prev_guard_r <= '0;
       has_prev_r <= 1'b0;
       passed_r <= 1'b0;
       settle_r <= 1'b0;
@@ -62,6 +64,7 @@ module jsh_tic_gen
       if (advance) begin
         count_r <= count_r + 1'b1;
         prev_r <= next_r;
+        prev_guard_r <= block_of(next_r) + BLOCK_W'(GUARD_BLOCKS);
         next_r <= next_r + SAMPLE_IDX_W'(i_period);
         has_prev_r <= 1'b1;
       end
@@ -73,14 +76,14 @@ module jsh_tic_gen
   assign o_pass_sample = next_r;
   assign o_count = count_r;
 
-  // Lane view: the passed TIC while its block is within the ring, else the next
+  // Lane view: the passed TIC while its block is within the ring, else the next.
+  // The guard block is added when the TIC is passed, which keeps the add off
+  // the compare and select path.
   logic   near_prev;
-  block_t prev_block;
   block_t writer_block;
 
-  assign prev_block = block_of(prev_r);
   assign writer_block = block_of(i_sample_index);
-  assign near_prev = has_prev_r && (prev_block + BLOCK_W'(GUARD_BLOCKS) >= writer_block);
+  assign near_prev = has_prev_r && (prev_guard_r >= writer_block);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
