@@ -1,12 +1,12 @@
 // Lane scheduler
 //
-// We keep every channel's control state in flops (block counters, stop stamps,
-// pending update, update gate) and its lane context in a 1R1W RAM. Each cycle a
-// round-robin pick takes one eligible channel for a free lane, reads its context
-// and applies a pending update that is due, and write-backs from the lanes move
-// the channel to its next block. Stops are written as events when a channel
-// reaches its stop block or at once for error stops, and a channel stays
-// draining until its stop event has left the chain.
+// The channel control state lives in jsh_sched_chan and each channel's lane
+// context in a 1R1W RAM. Each cycle a round-robin pick takes one eligible
+// channel for a free lane, reads its context and applies a pending update that
+// is due, and write-backs from the lanes move the channel to its next block.
+// Stops are written as events when a channel reaches its stop block or at once
+// for error stops, and a channel stays draining until its stop event has left
+// the chain.
 module jsh_lane_sched
   import jsh_pkg::*;
 #(
@@ -59,68 +59,38 @@ module jsh_lane_sched
   localparam int LN_IDX_W = (NUM_LN > 1) ? $clog2(NUM_LN) : 1;
   localparam block_t GUARD_BLOCKS = block_t'(unsigned'(LAG_GUARD_BLOCKS));
 
-  // Per-channel control state
-  ch_state_e state_r[NUM_CH];
-  ch_state_e state_nxt[NUM_CH];
-  gen_t gen_r[NUM_CH];
-  gen_t gen_nxt[NUM_CH];
-  ch_cfg_t cfg_r[NUM_CH];
-  ch_cfg_t cfg_nxt[NUM_CH];
-  block_t next_block_r[NUM_CH];
-  block_t next_block_nxt[NUM_CH];
-  stop_reason_e last_reason_r[NUM_CH];
-  stop_reason_e last_reason_nxt[NUM_CH];
-  logic [NUM_CH-1:0] init_r;
-  logic [NUM_CH-1:0] init_nxt;
-  logic [NUM_CH-1:0] on_lane_r;
-  logic [NUM_CH-1:0] on_lane_nxt;
-  logic [NUM_CH-1:0] stale_r;
-  logic [NUM_CH-1:0] stale_nxt;
-  logic [NUM_CH-1:0] err_r;
-  logic [NUM_CH-1:0] err_nxt;
-  stop_reason_e err_reason_r[NUM_CH];
-  stop_reason_e err_reason_nxt[NUM_CH];
-  logic [NUM_CH-1:0] stop_valid_r;
-  logic [NUM_CH-1:0] stop_valid_nxt;
-  block_t stop_block_r[NUM_CH];
-  block_t stop_block_nxt[NUM_CH];
-  logic [NUM_CH-1:0] pend_valid_r;
-  logic [NUM_CH-1:0] pend_valid_nxt;
-  logic [NUM_CH-1:0] pend_stop_r;
-  logic [NUM_CH-1:0] pend_stop_nxt;
-  block_t pend_apply_r[NUM_CH];
-  block_t pend_apply_nxt[NUM_CH];
-  nco_words_t pend_words_r[NUM_CH];
-  nco_words_t pend_words_nxt[NUM_CH];
-  logic [NUM_CH-1:0] gate_armed_r;
-  logic [NUM_CH-1:0] gate_armed_nxt;
-  block_t gate_block_r[NUM_CH];
-  block_t gate_block_nxt[NUM_CH];
-
-  // Registered compares, one cycle behind the state
-  logic [NUM_CH-1:0] below_writer_r;
-  logic [NUM_CH-1:0] lagging_r;
-  logic [NUM_CH-1:0] host_stop_r;
-  logic [NUM_CH-1:0] lost_stop_r;
-  logic [NUM_CH-1:0] gate_closed_r;
-  logic [NUM_CH-1:0] pend_due_r;
+  // Channel state
+  ch_state_e ch_state[NUM_CH];
+  gen_t ch_gen[NUM_CH];
+  ch_cfg_t ch_cfg[NUM_CH];
+  block_t ch_next_block[NUM_CH];
+  stop_reason_e ch_last_reason[NUM_CH];
+  logic [NUM_CH-1:0] ch_on_lane;
+  logic [NUM_CH-1:0] ch_pend_valid;
+  logic [NUM_CH-1:0] ch_pend_due;
+  block_t ch_pend_apply[NUM_CH];
+  nco_words_t ch_pend_words[NUM_CH];
+  stop_reason_e ch_stop_reason[NUM_CH];
+  logic [NUM_CH-1:0] eligible;
+  logic [NUM_CH-1:0] stop_due;
+  logic [5:0] band_count[NUM_BD];
+  logic any_admitted;
 
   block_t writer_r[NUM_BD];
   block_t guard_limit_r[NUM_BD];
 
   // Channel selection
-  logic [NUM_CH-1:0] ready_base;
-  logic [NUM_CH-1:0] hold_mask;
-  logic [NUM_CH-1:0] eligible;
-  logic [NUM_CH-1:0] stop_due;
-  logic [NUM_CH-1:0] lag_trip;
-  logic [NUM_CH-1:0] band_lost;
   logic [CH_IDX_W-1:0] pick_pointer_r;
   logic [CH_IDX_W-1:0] stop_pointer_r;
   logic [NUM_CH-1:0] pick_onehot;
   logic [CH_IDX_W-1:0] pick_index;
   logic pick_found;
   logic pick_valid;
+  block_t pick_block;
+  logic [BAND_W-1:0] pick_band;
+  logic pick_apply;
+  nco_words_t pick_words;
+  logic [NUM_CH-1:0] stop_select;
   logic [NUM_CH-1:0] stop_onehot;
   logic [CH_IDX_W-1:0] stop_index;
   logic stop_found;
@@ -154,19 +124,17 @@ module jsh_lane_sched
   logic [LN_IDX_W-1:0] wb_pointer_r;
   logic [LN_IDX_W-1:0] wb_grant;
   logic wb_grant_valid;
+  logic [NUM_LN-1:0] wb_take;
+  writeback_t wb_selected;
   logic wb_valid_r;
   writeback_t wb_r;
   logic wb_current;
-  logic wb_pend_match;
   logic ram_we;
   logic [CH_IDX_W-1:0] ram_waddr;
   ch_ctx_t ram_wdata;
 
-  // Word responses; the Doppler word is not needed here
   logic wrsp_valid_r;
-  /* verilator lint_off UNUSEDSIGNAL */
   word_rsp_t wrsp_r;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Events
   logic ev_valid_r;
@@ -176,6 +144,7 @@ module jsh_lane_sched
   logic start_ev_done;
   event_t stop_event;
   stop_reason_e stop_reason;
+  block_t stop_block;
   logic irq_error_stop_r;
 
   // Lag samples
@@ -188,10 +157,6 @@ module jsh_lane_sched
   block_t stop_lag_r;
   logic lag_valid;
   block_t lag_value;
-
-  // Admission counts
-  logic [5:0] band_count_r[NUM_BD];
-  logic any_admitted_r;
 
   // Command unit
   logic cmd_accept_valid;
@@ -237,6 +202,7 @@ module jsh_lane_sched
     return (int'(index) == NUM_CH - 1) ? '0 : index + 1'b1;
   endfunction
 
+
   // Writer block and lag guard limit per band
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -252,48 +218,58 @@ module jsh_lane_sched
     end
   end
 
-  // Per-channel compares
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      below_writer_r <= '0;
-      lagging_r <= '0;
-      host_stop_r <= '0;
-      lost_stop_r <= '0;
-      gate_closed_r <= '0;
-      pend_due_r <= '0;
-    end else begin
-      for (int channel = 0; channel < NUM_CH; channel++) begin
-        block_t next_block;
-        logic [BAND_W-1:0] band;
-        next_block = next_block_r[channel];
-        band = (NUM_BD > 1) ? cfg_r[channel].band : '0;
-        below_writer_r[channel] <= next_block < writer_r[band];
-        lagging_r[channel] <= next_block < guard_limit_r[band];
-        host_stop_r[channel] <= stop_valid_r[channel] && next_block >= stop_block_r[channel];
-        lost_stop_r[channel] <= pend_valid_r[channel] && pend_stop_r[channel] &&
-            next_block >= pend_apply_r[channel];
-        gate_closed_r[channel] <= gate_armed_r[channel] && next_block >= gate_block_r[channel];
-        pend_due_r[channel] <= pend_valid_r[channel] && !pend_stop_r[channel] &&
-            next_block >= pend_apply_r[channel];
-      end
-    end
-  end
-
-  // Eligibility
-  always_comb begin
-    for (int channel = 0; channel < NUM_CH; channel++) begin
-      hold_mask[channel] = cmd_hold_valid && cmd_hold_ch == ch_t'(channel);
-      band_lost[channel] = i_input_lost[(NUM_BD>1)?cfg_r[channel].band : 1'b0];
-      ready_base[channel] = state_r[channel] == CH_ACTIVE && !init_r[channel] &&
-          !on_lane_r[channel] && !stale_r[channel];
-      eligible[channel] = ready_base[channel] && !hold_mask[channel] && !err_r[channel] &&
-          below_writer_r[channel] && !lagging_r[channel] && !gate_closed_r[channel] &&
-          !host_stop_r[channel] && !lost_stop_r[channel];
-      stop_due[channel] = ready_base[channel] &&
-          (err_r[channel] || host_stop_r[channel] || lost_stop_r[channel]);
-      lag_trip[channel] = ready_base[channel] && lagging_r[channel] && !err_r[channel];
-    end
-  end
+  // Channel state, eligibility and admission
+  jsh_sched_chan #(
+      .NUM_CH(NUM_CH),
+      .NUM_BD(NUM_BD)
+  ) u_chan (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_writer_block    (writer_r),
+      .i_guard_limit     (guard_limit_r),
+      .i_input_lost      (i_input_lost),
+      .i_pick            (pick_onehot),
+      .i_wb_valid        (wb_valid_r),
+      .i_wb              (wb_r),
+      .o_wb_current      (wb_current),
+      .i_wrsp_valid      (wrsp_valid_r),
+      .i_wrsp            (wrsp_r),
+      .i_stop            (stop_onehot),
+      .i_stop_reason     (stop_reason),
+      .i_start_ev_done   (start_ev_done),
+      .i_start_ev_ch     (ev_r.ch),
+      .i_released_valid  (i_released_valid),
+      .i_released_ch     (i_released_ch),
+      .i_accept_valid    (cmd_accept_valid),
+      .i_accept_ch       (cmd_accept_ch),
+      .i_accept_cfg      (cmd_accept_cfg),
+      .i_accept_gen      (cmd_accept_gen),
+      .i_accept_block    (cmd_accept_block),
+      .i_stop_cmd_valid  (cmd_stop_valid),
+      .i_stop_cmd_ch     (cmd_stop_ch),
+      .i_stop_cmd_block  (cmd_stop_block),
+      .i_pend_clear_valid(cmd_pend_clear_valid),
+      .i_hold_valid      (cmd_hold_valid),
+      .i_hold_ch         (cmd_hold_ch),
+      .o_state           (ch_state),
+      .o_gen             (ch_gen),
+      .o_cfg             (ch_cfg),
+      .o_next_block      (ch_next_block),
+      .o_last_reason     (ch_last_reason),
+      .o_on_lane         (ch_on_lane),
+      .o_pend_valid      (ch_pend_valid),
+      .o_pend_due        (ch_pend_due),
+      .o_pend_apply      (ch_pend_apply),
+      .o_pend_words      (ch_pend_words),
+      .o_eligible        (eligible),
+      .o_stop_due        (stop_due),
+      .o_stop_reason     (ch_stop_reason),
+      .o_band_count      (band_count),
+      .o_any_admitted    (any_admitted),
+      .o_band_active     (o_band_active),
+      .o_slot_in_use     (o_slot_in_use),
+      .o_profile_in_use  (o_profile_in_use)
+  );
 
   // Lane choice: a free output register, preferring a lane that is ready now
   always_comb begin
@@ -329,9 +305,28 @@ module jsh_lane_sched
 
     stop_found  = |stop_due;
     stop_index  = round_robin(stop_due, stop_pointer_r);
-    stop_onehot = '0;
-    if (stop_fire) begin
-      stop_onehot[stop_index] = 1'b1;
+    stop_select = '0;
+    if (stop_found) begin
+      stop_select[stop_index] = 1'b1;
+    end
+  end
+
+  assign stop_onehot = stop_fire ? stop_select : '0;
+
+  // The picked channel's fields are taken through its one-hot select rather
+  // than by index, so that no read can pass the end of the channel arrays.
+  always_comb begin
+    pick_block = '0;
+    pick_band  = '0;
+    pick_apply = 1'b0;
+    pick_words = '0;
+    for (int channel = 0; channel < NUM_CH; channel++) begin
+      if (pick_onehot[channel]) begin
+        pick_block = ch_next_block[channel];
+        pick_band  = ch_cfg[channel].band;
+        pick_apply = ch_pend_due[channel];
+        pick_words = ch_pend_words[channel];
+      end
     end
   end
 
@@ -342,23 +337,24 @@ module jsh_lane_sched
   assign start_ev_done = ev_valid_r && i_ev_ready && ev_r.kind == EV_START;
 
   always_comb begin
-    if (err_r[stop_index]) begin
-      stop_reason = err_reason_r[stop_index];
-    end else if (lost_stop_r[stop_index]) begin
-      stop_reason = STOP_LOST;
-    end else begin
-      stop_reason = STOP_HOST;
-    end
+    stop_reason = STOP_HOST;
+    stop_block = '0;
     stop_event = '0;
     stop_event.kind = EV_STOP;
-    stop_event.ch = ch_t'(stop_index);
-    stop_event.gen = gen_r[stop_index];
-    stop_event.band = cfg_r[stop_index].band;
-    stop_event.slot = cfg_r[stop_index].slot;
-    stop_event.mode = cfg_r[stop_index].mode;
-    stop_event.profile = cfg_r[stop_index].profile;
+    for (int channel = 0; channel < NUM_CH; channel++) begin
+      if (stop_select[channel]) begin
+        stop_reason = ch_stop_reason[channel];
+        stop_block = ch_next_block[channel];
+        stop_event.ch = ch_t'(channel);
+        stop_event.gen = ch_gen[channel];
+        stop_event.band = ch_cfg[channel].band;
+        stop_event.slot = ch_cfg[channel].slot;
+        stop_event.mode = ch_cfg[channel].mode;
+        stop_event.profile = ch_cfg[channel].profile;
+      end
+    end
     stop_event.reason = stop_reason;
-    stop_event.sample = {next_block_r[stop_index], BLOCK_SHIFT'(0)};
+    stop_event.sample = {stop_block, BLOCK_SHIFT'(0)};
   end
 
   always_ff @(posedge i_clk) begin
@@ -384,8 +380,8 @@ module jsh_lane_sched
         irq_error_stop_r <= stop_reason == STOP_LOST || stop_reason == STOP_OVERRUN ||
             stop_reason == STOP_INPUT_LOST;
         stop_lag_pending_r <= stop_reason == STOP_OVERRUN;
-        stop_lag_block_r <= next_block_r[stop_index];
-        stop_lag_band_r <= cfg_r[stop_index].band;
+        stop_lag_block_r <= stop_block;
+        stop_lag_band_r <= stop_event.band;
       end
     end
   end
@@ -394,21 +390,30 @@ module jsh_lane_sched
   assign o_ev = ev_r;
   assign o_irq_error_stop = irq_error_stop_r;
 
-  // Write-back grant, one lane a cycle
+  // Write-back grant, one lane a cycle: the lowest offer at or above the
+  // pointer, else the lowest
   always_comb begin
     wb_grant = '0;
     wb_grant_valid = 1'b0;
-    for (int offset = NUM_LN - 1; offset >= 0; offset--) begin
-      int lane;
-      lane = int'(wb_pointer_r) + offset;
-      if (lane >= NUM_LN) lane = lane - NUM_LN;
+    for (int lane = NUM_LN - 1; lane >= 0; lane--) begin
       if (i_wb_valid[lane]) begin
         wb_grant = LN_IDX_W'(unsigned'(lane));
         wb_grant_valid = 1'b1;
       end
     end
+    for (int lane = NUM_LN - 1; lane >= 0; lane--) begin
+      if (i_wb_valid[lane] && lane >= int'(wb_pointer_r)) begin
+        wb_grant = LN_IDX_W'(unsigned'(lane));
+      end
+    end
+
+    wb_selected = '0;
     for (int lane = 0; lane < NUM_LN; lane++) begin
-      o_wb_ready[lane] = wb_grant_valid && int'(wb_grant) == lane;
+      wb_take[lane] = wb_grant_valid && int'(wb_grant) == lane;
+      o_wb_ready[lane] = wb_take[lane];
+      if (wb_take[lane]) begin
+        wb_selected = i_wb[lane];
+      end
     end
   end
 
@@ -424,7 +429,7 @@ module jsh_lane_sched
     end else begin
       wb_valid_r <= wb_grant_valid;
       if (wb_grant_valid) begin
-        wb_r <= i_wb[wb_grant];
+        wb_r <= wb_selected;
         wb_pointer_r <= (int'(wb_grant) == NUM_LN - 1) ? '0 : wb_grant + 1'b1;
       end
       wrsp_valid_r <= i_wrsp_valid;
@@ -439,13 +444,6 @@ module jsh_lane_sched
       end
     end
   end
-
-  // A write-back of an older run cannot happen while stops wait for the lane,
-  // but it is dropped rather than trusted.
-  assign wb_current = wb_valid_r && state_r[CH_IDX_W'(wb_r.ch)] == CH_ACTIVE &&
-      on_lane_r[CH_IDX_W'(wb_r.ch)] && wb_r.ctx.gen == gen_r[CH_IDX_W'(wb_r.ch)];
-  assign wb_pend_match = pend_valid_r[CH_IDX_W'(wb_r.ch)] &&
-      pend_apply_r[CH_IDX_W'(wb_r.ch)] == wb_r.gate_block;
 
   // Context RAM port arbitration: write-back first. Both enables are gated by
   // the reset so that the RAM sees known enables from the first edge on.
@@ -475,181 +473,6 @@ module jsh_lane_sched
       .o_rdata(ram_rdata)
   );
 
-  // Channel next state; every cause that can meet on one channel is resolved
-  // here, in the order of the statements below.
-  always_comb begin
-    for (int channel = 0; channel < NUM_CH; channel++) begin
-      logic wb_hit;
-      logic wrsp_hit;
-      logic wrsp_take;
-      logic wrsp_loop;
-
-      state_nxt[channel] = state_r[channel];
-      gen_nxt[channel] = gen_r[channel];
-      cfg_nxt[channel] = cfg_r[channel];
-      next_block_nxt[channel] = next_block_r[channel];
-      last_reason_nxt[channel] = last_reason_r[channel];
-      init_nxt[channel] = init_r[channel];
-      on_lane_nxt[channel] = on_lane_r[channel];
-      stale_nxt[channel] = 1'b0;
-      err_nxt[channel] = err_r[channel];
-      err_reason_nxt[channel] = err_reason_r[channel];
-      stop_valid_nxt[channel] = stop_valid_r[channel];
-      stop_block_nxt[channel] = stop_block_r[channel];
-      pend_valid_nxt[channel] = pend_valid_r[channel];
-      pend_stop_nxt[channel] = pend_stop_r[channel];
-      pend_apply_nxt[channel] = pend_apply_r[channel];
-      pend_words_nxt[channel] = pend_words_r[channel];
-      gate_armed_nxt[channel] = gate_armed_r[channel];
-      gate_block_nxt[channel] = gate_block_r[channel];
-
-      wb_hit = wb_current && wb_r.ch == ch_t'(channel);
-      wrsp_hit = wrsp_valid_r && wrsp_r.ch == ch_t'(channel) &&
-          state_r[channel] == CH_ACTIVE && wrsp_r.gen == gen_r[channel];
-      wrsp_loop = wrsp_r.src == WSRC_LOOP;
-      wrsp_take = wrsp_hit && (wrsp_loop ? cfg_r[channel].mode == MODE_CLOSED :
-          (wrsp_r.src != WSRC_START && cfg_r[channel].mode != MODE_CLOSED));
-
-      // Error stops
-      if (state_r[channel] == CH_ACTIVE && band_lost[channel] && !err_r[channel]) begin
-        err_nxt[channel] = 1'b1;
-        err_reason_nxt[channel] = STOP_INPUT_LOST;
-      end else if (lag_trip[channel]) begin
-        err_nxt[channel] = 1'b1;
-        err_reason_nxt[channel] = STOP_OVERRUN;
-      end
-
-      // Lane write-back
-      if (wb_hit) begin
-        on_lane_nxt[channel] = 1'b0;
-        stale_nxt[channel]   = 1'b1;
-        if (wb_r.abandoned) begin
-          if (!err_nxt[channel]) begin
-            err_nxt[channel] = 1'b1;
-            err_reason_nxt[channel] = STOP_OVERRUN;
-          end
-        end else begin
-          next_block_nxt[channel] = wb_r.block + 1'b1;
-          if (wb_r.gate_arm && cfg_r[channel].mode == MODE_CLOSED && !wb_pend_match) begin
-            gate_armed_nxt[channel] = 1'b1;
-            gate_block_nxt[channel] = wb_r.gate_block;
-          end
-        end
-      end
-
-      // Dispatch takes a due update with it
-      if (pick_onehot[channel]) begin
-        on_lane_nxt[channel] = 1'b1;
-        if (pend_due_r[channel]) begin
-          pend_valid_nxt[channel] = 1'b0;
-        end
-      end
-
-      // Pending update from the NCO bank; a newer one replaces the old
-      if (wrsp_take) begin
-        stale_nxt[channel] = 1'b1;
-        pend_valid_nxt[channel] = 1'b1;
-        pend_stop_nxt[channel] = wrsp_r.stop;
-        pend_apply_nxt[channel] = wrsp_r.apply_block;
-        pend_words_nxt[channel] = wrsp_r.words;
-        if (wrsp_loop) begin
-          gate_armed_nxt[channel] = 1'b0;
-        end
-      end
-
-      // Host commands
-      if (cmd_stop_valid && cmd_stop_ch == ch_t'(channel)) begin
-        stale_nxt[channel] = 1'b1;
-        stop_valid_nxt[channel] = 1'b1;
-        stop_block_nxt[channel] = cmd_stop_block;
-      end
-      if (cmd_pend_clear_valid && cmd_hold_ch == ch_t'(channel)) begin
-        stale_nxt[channel] = 1'b1;
-        pend_valid_nxt[channel] = 1'b0;
-      end
-
-      // Stop event written
-      if (stop_onehot[channel]) begin
-        state_nxt[channel] = CH_DRAINING;
-        last_reason_nxt[channel] = stop_reason;
-        err_nxt[channel] = 1'b0;
-        stop_valid_nxt[channel] = 1'b0;
-        pend_valid_nxt[channel] = 1'b0;
-        gate_armed_nxt[channel] = 1'b0;
-      end
-
-      // Stop event has left the chain
-      if (i_released_valid && i_released_ch == ch_t'(channel) &&
-          state_r[channel] == CH_DRAINING) begin
-        state_nxt[channel] = CH_IDLE;
-      end
-
-      // Start accepted; the context and start event follow
-      if (cmd_accept_valid && cmd_accept_ch == ch_t'(channel)) begin
-        state_nxt[channel] = CH_ACTIVE;
-        gen_nxt[channel] = cmd_accept_gen;
-        cfg_nxt[channel] = cmd_accept_cfg;
-        next_block_nxt[channel] = cmd_accept_block;
-        init_nxt[channel] = 1'b1;
-        on_lane_nxt[channel] = 1'b0;
-        stale_nxt[channel] = 1'b1;
-        err_nxt[channel] = 1'b0;
-        stop_valid_nxt[channel] = 1'b0;
-        pend_valid_nxt[channel] = 1'b0;
-        gate_armed_nxt[channel] = 1'b0;
-      end
-      if (start_ev_done && ev_r.ch == ch_t'(channel)) begin
-        init_nxt[channel] = 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int channel = 0; channel < NUM_CH; channel++) begin
-        state_r[channel] <= CH_IDLE;
-        gen_r[channel] <= '0;
-        cfg_r[channel] <= '0;
-        next_block_r[channel] <= '0;
-        last_reason_r[channel] <= STOP_NONE;
-        err_reason_r[channel] <= STOP_NONE;
-        stop_block_r[channel] <= '0;
-        pend_apply_r[channel] <= '0;
-        pend_words_r[channel] <= '0;
-        gate_block_r[channel] <= '0;
-      end
-      init_r <= '0;
-      on_lane_r <= '0;
-      stale_r <= '0;
-      err_r <= '0;
-      stop_valid_r <= '0;
-      pend_valid_r <= '0;
-      pend_stop_r <= '0;
-      gate_armed_r <= '0;
-    end else begin
-      for (int channel = 0; channel < NUM_CH; channel++) begin
-        state_r[channel] <= state_nxt[channel];
-        gen_r[channel] <= gen_nxt[channel];
-        cfg_r[channel] <= cfg_nxt[channel];
-        next_block_r[channel] <= next_block_nxt[channel];
-        last_reason_r[channel] <= last_reason_nxt[channel];
-        err_reason_r[channel] <= err_reason_nxt[channel];
-        stop_block_r[channel] <= stop_block_nxt[channel];
-        pend_apply_r[channel] <= pend_apply_nxt[channel];
-        pend_words_r[channel] <= pend_words_nxt[channel];
-        gate_block_r[channel] <= gate_block_nxt[channel];
-      end
-      init_r <= init_nxt;
-      on_lane_r <= on_lane_nxt;
-      stale_r <= stale_nxt;
-      err_r <= err_nxt;
-      stop_valid_r <= stop_valid_nxt;
-      pend_valid_r <= pend_valid_nxt;
-      pend_stop_r <= pend_stop_nxt;
-      gate_armed_r <= gate_armed_nxt;
-    end
-  end
-
   // Dispatch pipeline
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -677,10 +500,10 @@ module jsh_lane_sched
       if (pick_valid) begin
         p_ch_r <= ch_t'(pick_index);
         p_lane_r <= pick_lane;
-        p_block_r <= next_block_r[pick_index];
-        p_band_r <= cfg_r[pick_index].band;
-        p_apply_r <= pend_due_r[pick_index];
-        p_words_r <= pend_words_r[pick_index];
+        p_block_r <= pick_block;
+        p_band_r <= pick_band;
+        p_apply_r <= pick_apply;
+        p_words_r <= pick_words;
       end
 
       r_valid_r <= p_valid_r;
@@ -698,14 +521,14 @@ module jsh_lane_sched
         if (disp_valid_r[lane] && i_disp_ready[lane]) begin
           disp_valid_r[lane] <= 1'b0;
         end
-      end
-      if (r_valid_r) begin
-        disp_valid_r[r_lane_r] <= 1'b1;
-        disp_r[r_lane_r].ch <= r_ch_r;
-        disp_r[r_lane_r].block <= r_block_r;
-        disp_r[r_lane_r].ctx <= ram_rdata;
-        if (r_apply_r) begin
-          disp_r[r_lane_r].ctx.words <= r_words_r;
+        if (r_valid_r && int'(r_lane_r) == lane) begin
+          disp_valid_r[lane] <= 1'b1;
+          disp_r[lane].ch <= r_ch_r;
+          disp_r[lane].block <= r_block_r;
+          disp_r[lane].ctx <= ram_rdata;
+          if (r_apply_r) begin
+            disp_r[lane].ctx.words <= r_words_r;
+          end
         end
       end
     end
@@ -739,72 +562,6 @@ module jsh_lane_sched
     end
   end
 
-  // Admission counts and locks
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int band = 0; band < NUM_BD; band++) begin
-        band_count_r[band]  <= '0;
-        o_band_active[band] <= 1'b0;
-        for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-          o_slot_in_use[band][slot] <= 1'b0;
-        end
-      end
-      for (int profile = 0; profile < NUM_PROFILES; profile++) begin
-        o_profile_in_use[profile] <= 1'b0;
-      end
-      any_admitted_r <= 1'b0;
-    end else begin
-      logic any_admitted;
-      for (int band = 0; band < NUM_BD; band++) begin
-        logic add;
-        logic remove;
-        add = cmd_accept_valid && int'(cmd_accept_cfg.band) == band;
-        remove = i_released_valid && state_r[CH_IDX_W'(i_released_ch)] == CH_DRAINING &&
-            int'(cfg_r[CH_IDX_W'(i_released_ch)].band) == band;
-        if (add && !remove) begin
-          band_count_r[band] <= band_count_r[band] + 1'b1;
-        end else if (remove && !add) begin
-          band_count_r[band] <= band_count_r[band] - 1'b1;
-        end
-      end
-
-      any_admitted = 1'b0;
-      for (int band = 0; band < NUM_BD; band++) begin
-        logic band_active;
-        band_active = 1'b0;
-        for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-          logic in_use;
-          in_use = 1'b0;
-          for (int channel = 0; channel < NUM_CH; channel++) begin
-            if (state_r[channel] != CH_IDLE && int'(cfg_r[channel].band) == band &&
-                int'(cfg_r[channel].slot) == slot) begin
-              in_use = 1'b1;
-            end
-          end
-          o_slot_in_use[band][slot] <= in_use;
-        end
-        for (int channel = 0; channel < NUM_CH; channel++) begin
-          if (state_r[channel] != CH_IDLE && int'(cfg_r[channel].band) == band) begin
-            band_active = 1'b1;
-          end
-        end
-        o_band_active[band] <= band_active;
-        any_admitted = any_admitted || band_active;
-      end
-      for (int profile = 0; profile < NUM_PROFILES; profile++) begin
-        logic in_use;
-        in_use = 1'b0;
-        for (int channel = 0; channel < NUM_CH; channel++) begin
-          if (state_r[channel] != CH_IDLE && int'(cfg_r[channel].profile) == profile) begin
-            in_use = 1'b1;
-          end
-        end
-        o_profile_in_use[profile] <= in_use;
-      end
-      any_admitted_r <= any_admitted;
-    end
-  end
-
   // Registers and commands
   jsh_sched_cmd #(
       .NUM_CH(NUM_CH),
@@ -815,16 +572,16 @@ module jsh_lane_sched
       .i_rst_n           (i_rst_n),
       .i_reg_req         (i_reg_req),
       .o_reg_rsp         (o_reg_rsp),
-      .i_ch_state        (state_r),
-      .i_ch_gen          (gen_r),
-      .i_ch_cfg          (cfg_r),
-      .i_ch_next_block   (next_block_r),
-      .i_ch_last_reason  (last_reason_r),
-      .i_ch_pend_valid   (pend_valid_r),
-      .i_ch_pend_apply   (pend_apply_r),
+      .i_ch_state        (ch_state),
+      .i_ch_gen          (ch_gen),
+      .i_ch_cfg          (ch_cfg),
+      .i_ch_next_block   (ch_next_block),
+      .i_ch_last_reason  (ch_last_reason),
+      .i_ch_pend_valid   (ch_pend_valid),
+      .i_ch_pend_apply   (ch_pend_apply),
       .i_writer_block    (writer_r),
-      .i_band_count      (band_count_r),
-      .i_any_admitted    (any_admitted_r),
+      .i_band_count      (band_count),
+      .i_any_admitted    (any_admitted),
       .i_lag_valid       (lag_valid),
       .i_lag             (lag_value),
       .o_accept_valid    (cmd_accept_valid),
@@ -873,6 +630,27 @@ module jsh_lane_sched
     endproperty
     a_disp_held :
     assert property (p_disp_held);
+
+    // An offer is the next block of an active channel marked on a lane
+    property p_disp_next_block;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        disp_valid_r[lane] |-> int'(disp_r[lane].ch) < NUM_CH &&
+        ch_state[CH_IDX_W'(disp_r[lane].ch)] == CH_ACTIVE &&
+        ch_on_lane[CH_IDX_W'(disp_r[lane].ch)] &&
+        disp_r[lane].block == ch_next_block[CH_IDX_W'(disp_r[lane].ch)];
+    endproperty
+    a_disp_next_block :
+    assert property (p_disp_next_block);
+
+    // No channel is offered on two lanes
+    for (genvar other = lane + 1; other < NUM_LN; other++) begin : g_pairs
+      property p_one_offer;
+        @(posedge i_clk) disable iff (!i_rst_n)
+          !(disp_valid_r[lane] && disp_valid_r[other] && disp_r[lane].ch == disp_r[other].ch);
+      endproperty
+      a_one_offer :
+      assert property (p_one_offer);
+    end
   end
 
   property p_ev_held;
@@ -883,13 +661,29 @@ module jsh_lane_sched
   a_ev_held :
   assert property (p_ev_held);
 
+  property p_ev_channel_range;
+    @(posedge i_clk) disable iff (!i_rst_n) o_ev_valid |-> int'(o_ev.ch) < NUM_CH;
+  endproperty
+  a_ev_channel_range :
+  assert property (p_ev_channel_range);
+
+  // A stop event carries the first block not run of a draining channel
+  property p_stop_event_block;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      o_ev_valid && o_ev.kind == EV_STOP |->
+      ch_state[CH_IDX_W'(o_ev.ch)] == CH_DRAINING && !ch_on_lane[CH_IDX_W'(o_ev.ch)] &&
+      o_ev.sample == {ch_next_block[CH_IDX_W'(o_ev.ch)], BLOCK_SHIFT'(0)};
+  endproperty
+  a_stop_event_block :
+  assert property (p_stop_event_block);
+
   // A picked channel is off the lanes, below the writer and inside the guard
   property p_pick_in_window;
     @(posedge i_clk) disable iff (!i_rst_n)
-      pick_valid |-> !on_lane_r[pick_index] &&
-        next_block_r[pick_index] < writer_r[(NUM_BD>1)?cfg_r[pick_index].band : 1'b0] &&
-        next_block_r[pick_index] + GUARD_BLOCKS >=
-        writer_r[(NUM_BD>1)?cfg_r[pick_index].band : 1'b0];
+      pick_valid |-> !ch_on_lane[pick_index] &&
+        ch_next_block[pick_index] < writer_r[(NUM_BD > 1) ? ch_cfg[pick_index].band : 1'b0] &&
+        ch_next_block[pick_index] + GUARD_BLOCKS >=
+        writer_r[(NUM_BD > 1) ? ch_cfg[pick_index].band : 1'b0];
   endproperty
   a_pick_in_window :
   assert property (p_pick_in_window);
@@ -897,7 +691,7 @@ module jsh_lane_sched
   // A write-back belongs to the block on the lane
   property p_wb_matches;
     @(posedge i_clk) disable iff (!i_rst_n)
-      wb_valid_r |-> wb_current && wb_r.block == next_block_r[CH_IDX_W'(wb_r.ch)];
+      wb_valid_r |-> wb_current && wb_r.block == ch_next_block[CH_IDX_W'(wb_r.ch)];
   endproperty
   a_wb_matches :
   assert property (p_wb_matches);
@@ -905,62 +699,10 @@ module jsh_lane_sched
   // Gate arms come only for closed-loop channels
   property p_gate_closed_loop;
     @(posedge i_clk) disable iff (!i_rst_n)
-      wb_valid_r && wb_r.gate_arm |-> cfg_r[CH_IDX_W'(wb_r.ch)].mode == MODE_CLOSED;
+      wb_valid_r && wb_r.gate_arm |-> ch_cfg[CH_IDX_W'(wb_r.ch)].mode == MODE_CLOSED;
   endproperty
   a_gate_closed_loop :
   assert property (p_gate_closed_loop);
-
-  for (genvar channel = 0; channel < NUM_CH; channel++) begin : g_channel_checks
-    block_t channel_block;
-    logic   channel_accept;
-    assign channel_block  = next_block_r[channel];
-    assign channel_accept = cmd_accept_valid && cmd_accept_ch == ch_t'(channel);
-
-    // The block counter moves only by one at a write-back or to the start block
-    // (registered copies again instead of $past)
-    block_t channel_block_last;
-    logic   channel_accept_last;
-    always_ff @(posedge i_clk) begin
-      channel_block_last  <= channel_block;
-      channel_accept_last <= channel_accept;
-    end
-
-    property p_block_steps;
-      @(posedge i_clk) disable iff (!i_rst_n)
-        channel_block != channel_block_last |->
-        channel_accept_last || channel_block == channel_block_last + 1'b1;
-    endproperty
-    a_block_steps :
-    assert property (p_block_steps);
-
-    // Never picked twice
-    property p_single_lane;
-      @(posedge i_clk) disable iff (!i_rst_n) pick_onehot[channel] |-> !on_lane_r[channel];
-    endproperty
-    a_single_lane :
-    assert property (p_single_lane);
-
-    // Stops wait for the lane
-    property p_stop_off_lane;
-      @(posedge i_clk) disable iff (!i_rst_n) stop_onehot[channel] |-> !on_lane_r[channel];
-    endproperty
-    a_stop_off_lane :
-    assert property (p_stop_off_lane);
-
-    // Released only while draining
-    property p_release_draining;
-      @(posedge i_clk) disable iff (!i_rst_n)
-        i_released_valid && i_released_ch == ch_t'(channel) |-> state_r[channel] == CH_DRAINING;
-    endproperty
-    a_release_draining :
-    assert property (p_release_draining);
-  end
-
-  property p_no_pick_and_stop;
-    @(posedge i_clk) disable iff (!i_rst_n) (pick_onehot & stop_onehot) == '0;
-  endproperty
-  a_no_pick_and_stop :
-  assert property (p_no_pick_and_stop);
 `endif
 
 endmodule

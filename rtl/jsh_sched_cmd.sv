@@ -138,7 +138,6 @@ module jsh_sched_cmd
   kind_e kind_r;
   cmd_op_e op_r;
   ch_t cmd_ch_r;
-  logic [CH_IDX_W-1:0] cmd_index;
   ch_t ch_r;
   logic ch_bad_r;
   logic [BAND_W-1:0] band_r;
@@ -180,8 +179,6 @@ module jsh_sched_cmd
   // earliest and samples a new request only after that pulse.
   assign accept_req = i_reg_req.valid && !busy_r && state_r == S_IDLE;
 
-  assign cmd_index  = cmd_ch_r[CH_IDX_W-1:0];
-
   // Address decode
   always_comb begin
     offset = i_reg_req.addr - WIN_SCHED;
@@ -215,6 +212,81 @@ module jsh_sched_cmd
     return (|value[ADM_W-1:32]) ? '1 : value[31:0];
   endfunction
 
+  // Channel rows addressed by the channel window and by the command. We take
+  // them by a loop over the channels instead of by index, so that no read
+  // passes the end of the channel arrays, and a row past the build reads as an
+  // idle channel.
+  ch_state_e row_state;
+  stop_reason_e row_last_reason;
+  gen_t row_gen;
+  ch_cfg_t row_cfg;
+  block_t row_next_block;
+  ch_state_e cmd_row_state;
+  gen_t cmd_row_gen;
+  ch_mode_e cmd_row_mode;
+  logic [BAND_W-1:0] cmd_row_band;
+  slot_idx_t cmd_row_slot;
+  logic cmd_row_pend_valid;
+  block_t cmd_row_pend_apply;
+
+  always_comb begin
+    row_state = CH_IDLE;
+    row_last_reason = STOP_NONE;
+    row_gen = '0;
+    row_cfg = '0;
+    row_next_block = '0;
+    cmd_row_state = CH_IDLE;
+    cmd_row_gen = '0;
+    cmd_row_mode = MODE_CLOSED;
+    cmd_row_band = '0;
+    cmd_row_slot = '0;
+    cmd_row_pend_valid = 1'b0;
+    cmd_row_pend_apply = '0;
+    for (int channel = 0; channel < NUM_CH; channel++) begin
+      if (int'(chan_index) == channel) begin
+        row_state = i_ch_state[channel];
+        row_last_reason = i_ch_last_reason[channel];
+        row_gen = i_ch_gen[channel];
+        row_cfg = i_ch_cfg[channel];
+        row_next_block = i_ch_next_block[channel];
+      end
+      if (int'(cmd_ch_r) == channel) begin
+        cmd_row_state = i_ch_state[channel];
+        cmd_row_gen = i_ch_gen[channel];
+        cmd_row_mode = i_ch_cfg[channel].mode;
+        cmd_row_band = i_ch_cfg[channel].band;
+        cmd_row_slot = i_ch_cfg[channel].slot;
+        cmd_row_pend_valid = i_ch_pend_valid[channel];
+        cmd_row_pend_apply = i_ch_pend_apply[channel];
+      end
+    end
+  end
+
+  // Band rows of the command and of a BAND_KHZx write, taken the same way; a
+  // band past the build reads zero
+  block_t band_writer;
+  logic [REG_DATA_W-1:0] band_rate;
+  logic [5:0] reg_band_count;
+  logic [ADM_W-1:0] other_product;
+
+  always_comb begin
+    band_writer = '0;
+    band_rate = '0;
+    reg_band_count = '0;
+    other_product = '0;
+    for (int band = 0; band < NUM_BD; band++) begin
+      if (int'(band_r) == band) begin
+        band_writer = i_writer_block[band];
+        band_rate   = band_khz_r[band];
+      end
+      if (int'(reg_band_r) == band) begin
+        reg_band_count = i_band_count[band];
+      end else begin
+        other_product = other_product + load_product_r[band];
+      end
+    end
+  end
+
   logic [NUM_CH-1:0] active_vector;
   logic [63:0] active_wide;
   logic read_hit;
@@ -229,134 +301,56 @@ module jsh_sched_cmd
   end
 
   // Simple registers answer in one cycle; CMD and the admission-checked
-  // writes go through the judge.
+  // writes go through the judge. Every readable register is also writable.
   always_comb begin
-    read_hit  = 1'b0;
-    write_hit = 1'b0;
+    read_hit  = 1'b1;
     read_data = '0;
     if (aligned && in_sched) begin
       case (offset)
-        REG_CMD: begin
-          read_hit  = 1'b1;
-          write_hit = 1'b1;
-        end
-        REG_CMD_RESULT: begin
-          read_hit  = 1'b1;
-          write_hit = 1'b1;
-          read_data = result_r;
-        end
-        REG_CMD_CFG: begin
-          read_hit  = 1'b1;
-          write_hit = 1'b1;
-          read_data = cfg_word(staged_cfg_r);
-        end
-        REG_CMD_BLOCK_LO: begin
-          read_hit  = 1'b1;
-          write_hit = 1'b1;
-          read_data = staged_block_r[31:0];
-        end
-        REG_CMD_BLOCK_HI: begin
-          read_hit  = 1'b1;
-          write_hit = 1'b1;
-          read_data = 32'(staged_block_r[BLOCK_W-1:32]);
-        end
-        REG_CMD_DOPPLER: begin
-          read_hit  = 1'b1;
-          write_hit = 1'b1;
-          read_data = staged_doppler_r;
-        end
-        REG_CMD_CODE_CORR: begin
-          read_hit  = 1'b1;
-          write_hit = 1'b1;
-          read_data = staged_code_corr_r;
-        end
-        REG_CMD_CODE_CHIP: begin
-          read_hit  = 1'b1;
-          write_hit = 1'b1;
-          read_data = 32'(staged_chip_r);
-        end
-        REG_CMD_CODE_FRAC: begin
-          read_hit  = 1'b1;
-          write_hit = 1'b1;
-          read_data = staged_code_frac_r;
-        end
-        REG_CMD_CARR_FRAC: begin
-          read_hit  = 1'b1;
-          write_hit = 1'b1;
-          read_data = staged_carr_frac_r;
-        end
-        REG_ACTIVE_LO: begin
-          read_hit  = 1'b1;
-          write_hit = 1'b1;
-          read_data = active_wide[31:0];
-        end
-        REG_ACTIVE_HI: begin
-          read_hit  = 1'b1;
-          write_hit = 1'b1;
-          read_data = active_wide[63:32];
-        end
-        REG_LOAD_KHZ: begin
-          read_hit  = 1'b1;
-          write_hit = 1'b1;
-          read_data = saturate32(load_r);
-        end
-        REG_MAX_LAG: begin
-          read_hit  = 1'b1;
-          write_hit = 1'b1;
-          read_data = max_lag_r;
-        end
-        REG_BAND_KHZ0: begin
-          read_hit  = 1'b1;
-          write_hit = 1'b1;
-          read_data = band_khz_r[0];
-        end
+        REG_CMD: ;
+        REG_CMD_RESULT: read_data = result_r;
+        REG_CMD_CFG: read_data = cfg_word(staged_cfg_r);
+        REG_CMD_BLOCK_LO: read_data = staged_block_r[31:0];
+        REG_CMD_BLOCK_HI: read_data = 32'(staged_block_r[BLOCK_W-1:32]);
+        REG_CMD_DOPPLER: read_data = staged_doppler_r;
+        REG_CMD_CODE_CORR: read_data = staged_code_corr_r;
+        REG_CMD_CODE_CHIP: read_data = 32'(staged_chip_r);
+        REG_CMD_CODE_FRAC: read_data = staged_code_frac_r;
+        REG_CMD_CARR_FRAC: read_data = staged_carr_frac_r;
+        REG_ACTIVE_LO: read_data = active_wide[31:0];
+        REG_ACTIVE_HI: read_data = active_wide[63:32];
+        REG_LOAD_KHZ: read_data = saturate32(load_r);
+        REG_MAX_LAG: read_data = max_lag_r;
+        REG_BAND_KHZ0: read_data = band_khz_r[0];
         REG_BAND_KHZ1: begin
           if (NUM_BD > 1) begin
-            read_hit  = 1'b1;
-            write_hit = 1'b1;
             read_data = band_khz_r[NUM_BD-1];
+          end else begin
+            read_hit = 1'b0;
           end
         end
-        REG_CORE_KHZ: begin
-          read_hit  = 1'b1;
-          write_hit = 1'b1;
-          read_data = core_khz_r;
-        end
-        REG_UPDATE_DELAY: begin
-          read_hit  = 1'b1;
-          write_hit = 1'b1;
-          read_data = 32'(update_delay_r);
-        end
-        default: ;
+        REG_CORE_KHZ: read_data = core_khz_r;
+        REG_UPDATE_DELAY: read_data = 32'(update_delay_r);
+        default: read_hit = 1'b0;
       endcase
     end else if (aligned && in_chan) begin
       case (REG_ADDR_W'(chan_offset))
         REG_CH_STATE: begin
-          read_hit = 1'b1;
-          write_hit = 1'b1;
-          read_data[1:0] = i_ch_state[chan_index];
-          read_data[7:4] = i_ch_last_reason[chan_index];
-          read_data[15:8] = i_ch_gen[chan_index];
+          read_data[1:0]  = row_state;
+          read_data[7:4]  = row_last_reason;
+          read_data[15:8] = row_gen;
         end
-        REG_CH_CFG: begin
-          read_hit  = 1'b1;
-          write_hit = 1'b1;
-          read_data = cfg_word(i_ch_cfg[chan_index]);
-        end
-        REG_CH_BLOCK_LO: begin
-          read_hit  = 1'b1;
-          write_hit = 1'b1;
-          read_data = i_ch_next_block[chan_index][31:0];
-        end
-        REG_CH_BLOCK_HI: begin
-          read_hit  = 1'b1;
-          write_hit = 1'b1;
-          read_data = 32'(i_ch_next_block[chan_index][BLOCK_W-1:32]);
-        end
-        default: ;
+        REG_CH_CFG: read_data = cfg_word(row_cfg);
+        REG_CH_BLOCK_LO: read_data = row_next_block[31:0];
+        REG_CH_BLOCK_HI: read_data = 32'(row_next_block[BLOCK_W-1:32]);
+        default: read_hit = 1'b0;
       endcase
+    end else begin
+      read_hit = 1'b0;
     end
   end
+
+  assign write_hit = read_hit;
 
   // Code register state for the staged chip index
   jsh_code_state_rom u_code_state_rom (
@@ -521,40 +515,33 @@ module jsh_sched_cmd
           state_r <= S_ADM_A;
           ch_r <= cmd_ch_r;
           ch_bad_r <= int'(cmd_ch_r) >= NUM_CH;
-          if (int'(cmd_ch_r) < NUM_CH) begin
-            ch_state_r <= i_ch_state[cmd_index];
-            ch_gen_r <= i_ch_gen[cmd_index];
-            ch_mode_r <= i_ch_cfg[cmd_index].mode;
-            pend_valid_r <= i_ch_pend_valid[cmd_index];
-            pend_apply_r <= i_ch_pend_apply[cmd_index];
-            if (kind_r == K_START) begin
-              band_r <= staged_cfg_r.band;
-            end else begin
-              band_r <= i_ch_cfg[cmd_index].band;
-            end
-          end else begin
-            ch_state_r <= CH_IDLE;
-            ch_gen_r <= '0;
-            ch_mode_r <= MODE_CLOSED;
-            pend_valid_r <= 1'b0;
-            pend_apply_r <= '0;
+          ch_state_r <= cmd_row_state;
+          ch_gen_r <= cmd_row_gen;
+          ch_mode_r <= cmd_row_mode;
+          pend_valid_r <= cmd_row_pend_valid;
+          pend_apply_r <= cmd_row_pend_apply;
+          if (int'(cmd_ch_r) >= NUM_CH) begin
             band_r <= '0;
+          end else if (kind_r == K_START) begin
+            band_r <= staged_cfg_r.band;
+          end else begin
+            band_r <= cmd_row_band;
           end
           if ((kind_r == K_STOP || kind_r == K_UPDATE) && int'(cmd_ch_r) < NUM_CH) begin
             o_hold_valid <= 1'b1;
             o_hold_ch <= cmd_ch_r;
           end
           if (kind_r == K_BAND) begin
-            other_product_r <= (NUM_BD > 1) ? load_product_r[NUM_BD-1-int'(reg_band_r)] : '0;
+            other_product_r <= other_product;
           end
         end
 
         // Products, lateness sums, argument checks
         S_ADM_A: begin
           state_r <= S_ADM_B;
-          writer_r <= (int'(band_r) < NUM_BD) ? i_writer_block[band_r] : '0;
+          writer_r <= band_writer;
           late_sum_r <= {1'b0, staged_block_r} + {1'b0, guard_blocks};
-          new_product_r <= ADM_W'(i_band_count[reg_band_r]) * ADM_W'(new_value_r);
+          new_product_r <= ADM_W'(reg_band_count) * ADM_W'(new_value_r);
           new_limit_r <= ADM_W'(new_value_r) * ADM_W'(unsigned'(9 * NUM_LN));
           case (kind_r)
             K_START:
@@ -576,7 +563,7 @@ module jsh_sched_cmd
           pend_settled_r <= pend_valid_r && pend_apply_r < writer_r;
           case (kind_r)
             K_START: begin
-              candidate_r <= load_r + ADM_W'(band_khz_r[band_r]);
+              candidate_r <= load_r + ADM_W'(band_rate);
               candidate_limit_r <= limit_r;
             end
             K_BAND: begin
@@ -736,7 +723,7 @@ module jsh_sched_cmd
     o_wreq.upd.ch = ch_r;
     o_wreq.upd.gen = (kind_r == K_START) ? new_gen_r : ch_gen_r;
     o_wreq.upd.band = band_r;
-    o_wreq.upd.slot = (kind_r == K_START) ? staged_cfg_r.slot : i_ch_cfg[CH_IDX_W'(ch_r)].slot;
+    o_wreq.upd.slot = (kind_r == K_START) ? staged_cfg_r.slot : cmd_row_slot;
     o_wreq.upd.doppler = staged_doppler_r;
     o_wreq.upd.code_corr = staged_code_corr_r;
     o_wreq.upd.apply_block = staged_block_r;

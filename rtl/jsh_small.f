@@ -13,6 +13,7 @@ rtl/jsh_sample_ring.sv
 rtl/jsh_sample_in.sv
 rtl/jsh_code_state_rom.sv
 rtl/jsh_sched_cmd.sv
+rtl/jsh_sched_chan.sv
 rtl/jsh_lane_sched.sv
 rtl/jsh_sincos_rom.sv
 rtl/jsh_lane_dp.sv
