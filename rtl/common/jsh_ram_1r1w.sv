@@ -27,6 +27,7 @@ module jsh_ram_1r1w #(
   localparam int ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
   localparam int COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
   localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int LOW_ADDR_W = (ADDR_W < TILE_ADDR_W) ? ADDR_W : TILE_ADDR_W;
 
   if (BITS <= FLOP_MAX_BITS) begin : g_flops
 
@@ -57,9 +58,15 @@ module jsh_ram_1r1w #(
     logic [COLUMNS*TILE_WIDTH-1:0] wdata_wide;
     logic [2**ROW_W-1:0][COLUMNS*TILE_WIDTH-1:0] rdata_rows;
 
-    assign tile_waddr = TILE_ADDR_W'(i_waddr);
-    assign tile_raddr = TILE_ADDR_W'(i_raddr);
-    assign wdata_wide = (COLUMNS * TILE_WIDTH)'(i_wdata);
+    // Resized by slices, since slang flags a cast between equal widths as useless
+    always_comb begin
+      tile_waddr = '0;
+      tile_raddr = '0;
+      wdata_wide = '0;
+      tile_waddr[LOW_ADDR_W-1:0] = i_waddr[LOW_ADDR_W-1:0];
+      tile_raddr[LOW_ADDR_W-1:0] = i_raddr[LOW_ADDR_W-1:0];
+      wdata_wide[WIDTH-1:0] = i_wdata;
+    end
 
     if (ROWS > 1) begin : g_row
       assign wrow = ROW_W'(i_waddr >> TILE_ADDR_W);
@@ -116,7 +123,7 @@ module jsh_ram_1r1w #(
       assign rdata_rows[r] = '0;
     end
 
-    assign o_rdata = WIDTH'(rdata_rows[rrow_r]);
+    assign o_rdata = rdata_rows[rrow_r][WIDTH-1:0];
 
   end
 
@@ -131,8 +138,14 @@ module jsh_ram_1r1w #(
   assert property (@(posedge i_clk) i_we |-> !$isunknown(i_waddr) && (int'(i_waddr) < DEPTH));
   a_raddr_range :
   assert property (@(posedge i_clk) i_re |-> !$isunknown(i_raddr) && (int'(i_raddr) < DEPTH));
+
+  // The enables may be X until the user's reset has been applied, so we check
+  // only that they stay known once they are.
+  logic enables_known;
+  assign enables_known = !$isunknown({i_we, i_re});
+
   a_enables_known :
-  assert property (@(posedge i_clk) !$isunknown(i_we) && !$isunknown(i_re));
+  assert property (@(posedge i_clk) enables_known |=> enables_known);
 `endif
 
 endmodule

@@ -31,6 +31,7 @@ module jsh_ram_sp #(
   localparam int ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
   localparam int COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
   localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int LOW_ADDR_W = (ADDR_W < TILE_ADDR_W) ? ADDR_W : TILE_ADDR_W;
 
   if (BITS <= FLOP_MAX_BITS) begin : g_flops
 
@@ -72,8 +73,13 @@ module jsh_ram_sp #(
     logic [COLUMNS*TILE_WIDTH-1:0] wdata_wide;
     logic [2**ROW_W-1:0][COLUMNS*TILE_WIDTH-1:0] rdata_rows;
 
-    assign tile_addr  = TILE_ADDR_W'(i_addr);
-    assign wdata_wide = (COLUMNS * TILE_WIDTH)'(i_wdata);
+    // Resized by slices, since slang flags a cast between equal widths as useless
+    always_comb begin
+      tile_addr = '0;
+      wdata_wide = '0;
+      tile_addr[LOW_ADDR_W-1:0] = i_addr[LOW_ADDR_W-1:0];
+      wdata_wide[WIDTH-1:0] = i_wdata;
+    end
 
     if (ROWS > 1) begin : g_row
       assign row = ROW_W'(i_addr >> TILE_ADDR_W);
@@ -129,7 +135,7 @@ module jsh_ram_sp #(
       assign rdata_rows[r] = '0;
     end
 
-    assign o_rdata = WIDTH'(rdata_rows[row_r]);
+    assign o_rdata = rdata_rows[row_r][WIDTH-1:0];
 
   end
 
@@ -142,8 +148,14 @@ module jsh_ram_sp #(
 `ifndef SYNTHESIS
   a_addr_range :
   assert property (@(posedge i_clk) i_en |-> !$isunknown(i_addr) && (int'(i_addr) < DEPTH));
+
+  // The enables may be X until the user's reset has been applied, so we check
+  // only that they stay known once they are.
+  logic enables_known;
+  assign enables_known = !$isunknown(i_en) && (!i_en || !$isunknown(i_we));
+
   a_we_known :
-  assert property (@(posedge i_clk) !$isunknown(i_en) && (!i_en || !$isunknown(i_we)));
+  assert property (@(posedge i_clk) enables_known |=> enables_known);
 `endif
 
 endmodule
