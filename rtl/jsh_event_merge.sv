@@ -30,36 +30,56 @@ module jsh_event_merge
 
   localparam int SRC_W = (NUM_SOURCES > 1) ? $clog2(NUM_SOURCES) : 1;
 
-  logic [SRC_W-1:0] priority_r;
-  logic [SRC_W-1:0] priority_nxt;
-  logic [SRC_W-1:0] grant;
-  logic             grant_valid;
-  logic             fifo_ready;
-  logic             push;
+  logic   [SRC_W-1:0] priority_r;
+  logic   [SRC_W-1:0] priority_nxt;
+  logic   [SRC_W-1:0] grant;
+  logic               grant_valid;
+  logic               fifo_ready;
+  logic               push;
+  event_t             grant_event;
 
-  // Round-robin pick starting at the priority pointer
+  // Round-robin pick: the lowest requester at or above the priority pointer,
+  // else the lowest requester overall
+  logic   [SRC_W-1:0] grant_upper;
+  logic   [SRC_W-1:0] grant_lower;
+  logic               found_upper;
+
   always_comb begin
-    grant = '0;
+    grant_upper = '0;
+    grant_lower = '0;
+    found_upper = 1'b0;
     grant_valid = 1'b0;
-    for (int offset = NUM_SOURCES - 1; offset >= 0; offset--) begin
-      int candidate;
-      candidate = int'(priority_r) + offset;
-      if (candidate >= NUM_SOURCES) begin
-        candidate = candidate - NUM_SOURCES;
-      end
-      if (i_src_valid[candidate]) begin
-        grant = SRC_W'(candidate);
+    for (int source = NUM_SOURCES - 1; source >= 0; source--) begin
+      if (i_src_valid[source]) begin
+        grant_lower = SRC_W'(source);
         grant_valid = 1'b1;
+        if (source >= int'(priority_r)) begin
+          grant_upper = SRC_W'(source);
+          found_upper = 1'b1;
+        end
       end
     end
+    grant = found_upper ? grant_upper : grant_lower;
   end
 
   assign push = grant_valid && fifo_ready;
 
+  // Granted event, selected over constant indices so no read can pass the array end
+  always_comb begin
+    grant_event = '0;
+    for (int source = 0; source < NUM_SOURCES; source++) begin
+      if (int'(grant) == source) begin
+        grant_event = i_src_event[source];
+      end
+    end
+  end
+
   always_comb begin
     o_src_ready = '0;
-    if (push) begin
-      o_src_ready[grant] = 1'b1;
+    for (int source = 0; source < NUM_SOURCES; source++) begin
+      if (push && int'(grant) == source) begin
+        o_src_ready[source] = 1'b1;
+      end
     end
   end
 
@@ -87,7 +107,7 @@ module jsh_event_merge
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(grant_valid),
-      .i_data (i_src_event[grant]),
+      .i_data (grant_event),
       .o_ready(fifo_ready),
       .o_valid(o_ev_valid),
       .o_data (o_ev),
@@ -97,6 +117,12 @@ module jsh_event_merge
 
   // Assertions
 `ifndef SYNTHESIS
+  property p_priority_range;
+    @(posedge i_clk) disable iff (!i_rst_n) int'(priority_r) < NUM_SOURCES;
+  endproperty
+  a_priority_range :
+  assert property (p_priority_range);
+
   property p_never_full;
     @(posedge i_clk) disable iff (!i_rst_n) grant_valid |-> fifo_ready;
   endproperty

@@ -86,9 +86,21 @@ module jsh_sync_fifo #(
       end
     end
 
+    // Head entry, selected over constant indices so no read can pass the array end
+    logic [WIDTH-1:0] store_head;
+
+    always_comb begin
+      store_head = '0;
+      for (int entry = 0; entry < STORE; entry++) begin
+        if (int'(head_r) == entry) begin
+          store_head = store_r[entry];
+        end
+      end
+    end
+
     always_ff @(posedge i_clk) begin
       if (out_load) begin
-        out_data_r <= store_empty ? i_data : store_r[head_r];
+        out_data_r <= store_empty ? i_data : store_head;
       end
     end
 
