@@ -15,7 +15,7 @@ include tools/synth.mk
 
 export BUILD_DIR := $(abspath $(BUILD_DIR))
 
-.PHONY: all lint test elab mutants versions $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint test elab mutants formal versions $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
 
@@ -39,6 +39,10 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # Mutants: each deliberate test bug of the units in CI, on its own copy of the tree
 mutants:
 	python3 dv/mutants/mutants.py run
+
+# Formal: the scheduler with the ring, at small sizes
+formal:
+	cd formal/sched_ring && sby -f sched_ring.sby
 
 versions:
 	@$(TOOL_VERSIONS)
