@@ -1,0 +1,44 @@
+Known issues
+============
+
+Each line is a feature not yet built, a target not yet met, a failing test
+or a weakness found by a probe or by reasoning, with the reason. Tests named
+here are in the test list with the flag ``known-issue``, so they run and are
+reported but do not fail ``make test``.
+
+Features not built
+------------------
+
+==============================================  ==============================================================
+Item                                            Reason
+==============================================  ==============================================================
+Meander and time-mark unit                      Not built yet; the loop processor runs 1 ms windows only, and
+                                                string-epoch records and the symbol FIFO do not exist
+Acquisition front and FFT correlator            Not built yet; their window answers SLVERR, capture and
+                                                readback ports of the AXI master are idle
+Calibration generator and sequencer             Not built yet; the DAC outputs are 0 and the loop
+                                                processor's calibration solve is reachable from its own
+                                                testbench only
+Coverage, formal and place-and-route targets    Coverage and formal join CI once every unit is built;
+                                                ``make pnr`` is not written yet
+==============================================  ==============================================================
+
+Failing tests and weaknesses
+----------------------------
+
+==============================================  ==============================================================
+Item                                            Reason
+==============================================  ==============================================================
+``loop_jitter_short``                           An 8 s run measured 1.161 times the formula at 35 dB-Hz and
+                                                20 Hz on one seed; the 30 s runs of ``loop_jitter`` pass
+``loop_jitter_seeds``                           At 35 dB-Hz and 10 Hz some noise realizations leave PLL
+                                                state for a few dumps; cause under study
+``loop_cn0``                                    C/N0 reads 28.0 and 29.1 dB-Hz at 30 dB-Hz (1 dB criterion)
+C/N0 above about 55 dB-Hz                       By reasoning, the noise arm picks up code cross-correlation
+                                                and the estimate reads low; not measured
+LOST within 20 ms of signal                     The C/N0 period is at least 20 ms, so a top-level test of
+                                                20 ms cannot show a LOST stop; the unit testbench does
+Time-base generation in a long overrun          The 8-bit generation steps once per drop report and wraps
+                                                in a long overrun, so two breaks can show one value
+Register bus has no timeout                     A unit that never answers would hang the AXI4-Lite slave
+==============================================  ==============================================================
