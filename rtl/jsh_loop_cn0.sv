@@ -34,7 +34,7 @@ module jsh_loop_cn0
   import jsh_loop_tables_pkg::CN0_OFFSET;
 
   logic [4:0] sh_r;
-  logic [4:0] period_ms_r;
+  logic [PERIOD_MS_W-1:0] period_ms_r;
   logic [15:0] mp_r;
   logic [15:0] mn_r;
   logic period_start_r;
@@ -114,8 +114,8 @@ module jsh_loop_cn0
   always_ff @(posedge i_clk) begin
     if (i_calc) begin
       if (int'(i_step) == T_SH) begin
-        period_start_r <= (i_state.per_ms == 5'd0) || (i_state.per_nw != i_nw);
-        sh_r <= ((i_state.per_ms == 5'd0) || (i_state.per_nw != i_nw)) ? sh_new : i_state.per_sh;
+        period_start_r <= (i_state.per_ms == '0) || (i_state.per_nw != i_nw);
+        sh_r <= ((i_state.per_ms == '0) || (i_state.per_nw != i_nw)) ? sh_new : i_state.per_sh;
       end
 
       if (int'(i_step) == T_MPN) begin
@@ -124,7 +124,7 @@ module jsh_loop_cn0
       end
 
       if (int'(i_step) == T_X) begin
-        period_end_r <= (i_state.per_ms >= 5'd20);
+        period_end_r <= (i_state.per_ms >= PERIOD_MS_W'(CN0_PERIOD_MS));
         period_ms_r  <= i_state.per_ms;
         power_pos_r  <= (i_state.ps > i_state.ns);
         x_pow_r      <= i_state.ps - i_state.ns;
@@ -164,18 +164,18 @@ module jsh_loop_cn0
         if (period_start_r) begin
           o_state.ps     = sq_p_r;
           o_state.ns     = sq_n_r;
-          o_state.per_ms = 5'(i_nw);
+          o_state.per_ms = PERIOD_MS_W'(i_nw);
           o_state.per_nw = i_nw;
           o_state.per_sh = sh_r;
         end else begin
           o_state.ps     = i_state.ps + sq_p_r;
           o_state.ns     = i_state.ns + sq_n_r;
-          o_state.per_ms = i_state.per_ms + 5'(i_nw);
+          o_state.per_ms = i_state.per_ms + PERIOD_MS_W'(i_nw);
         end
       end
 
       if (int'(i_step) == T_CNF && period_end_r) begin
-        o_state.per_ms = 5'd0;
+        o_state.per_ms = '0;
         o_state.cn0_valid = 1'b1;
         o_state.cn0 = i_state.cn0_valid ? 16'($signed({1'b0, i_state.cn0}) + (cn0_delta >>> 2)) :
             cn0_new_r;
@@ -197,9 +197,10 @@ module jsh_loop_cn0
 
   // Assertions
 `ifndef SYNTHESIS
-  // A period ends at 20 ms or more and a window adds at most 10, so the count never wraps
+  // A period ends at CN0_PERIOD_MS or more and a window adds at most 10, so the count never wraps
   a_period_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_calc |-> i_state.per_ms < 5'd30);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_calc |-> i_state.per_ms < PERIOD_MS_W'(CN0_PERIOD_MS + 10));
 `endif
 
 endmodule

@@ -300,11 +300,11 @@ module jsh_loop_filter
     o_state = i_state;
     if (i_calc) begin
       if (int'(i_step) == T_PHI + 1) begin
-        o_state.pm = metric_step(i_state.pm, {abs_phi, 4'b0});
+        o_state.pm = phase_metric_step(i_state.pm, {abs_phi, 4'b0}, i_state.trk == TRK_PLL);
       end
 
       if (int'(i_step) == T_EF + 1) begin
-        o_state.fm         = metric_step(i_state.fm, METRIC_W'(ef_r) <<< 4);
+        o_state.fm         = freq_metric_step(i_state.fm, METRIC_W'(ef_r) <<< 4);
         o_state.theta_prev = i_theta_p;
         o_state.prev_valid = 1'b1;
       end

@@ -15,6 +15,8 @@ package jsh_loop_pkg;
   localparam int NUM_COEFS = 9;
   localparam int EVENT_BUDGET = 128;
   localparam int STEP_W = 7;
+  localparam int CN0_PERIOD_MS = 50;
+  localparam int PERIOD_MS_W = 6;
 
   typedef logic [COEF_W-1:0] coef_t;
 
@@ -31,6 +33,12 @@ package jsh_loop_pkg;
 
   localparam logic [METRIC_W-1:0] PM_INIT = METRIC_W'(1 << 17);
   localparam logic [METRIC_W-1:0] FM_INIT = METRIC_W'((1 << 19) - 1);
+
+  // The phase metric runs four times slower in PLL. With 16 windows, noise alone at
+  // 35 dB-Hz and 1 ms crossed the unlock threshold and the pull-in FLL then lost the carrier.
+  localparam int PM_SHIFT_PULL_IN = 4;
+  localparam int PM_SHIFT_PLL = 6;
+  localparam int FM_SHIFT = 4;
 
   // CORDIC tags
   localparam int CT_W = 3;
@@ -146,7 +154,7 @@ package jsh_loop_pkg;
     logic [CN0_W-1:0] cn0;
     logic cn0_valid;
     logic [3:0] per_nw;
-    logic [4:0] per_ms;
+    logic [PERIOD_MS_W-1:0] per_ms;
     logic [4:0] per_sh;
     logic [POWER_W-1:0] ps;
     logic [POWER_W-1:0] ns;
@@ -180,12 +188,23 @@ package jsh_loop_pkg;
     return (value > MAG_W'(16'hFFFF)) ? 16'hFFFF : value[15:0];
   endfunction
 
-  // Low-pass step of a lock metric
-  function automatic logic [METRIC_W-1:0] metric_step(input logic [METRIC_W-1:0] metric,
-                                                      input logic [METRIC_W-1:0] target);
+  // Low-pass steps of the lock metrics
+  function automatic logic [METRIC_W-1:0] phase_metric_step(
+      input logic [METRIC_W-1:0] metric, input logic [METRIC_W-1:0] target, input logic in_pll);
     logic signed [METRIC_W:0] delta;
     delta = $signed({1'b0, target}) - $signed({1'b0, metric});
-    return metric + METRIC_W'(delta >>> 4);
+    if (in_pll) begin
+      return metric + METRIC_W'(delta >>> PM_SHIFT_PLL);
+    end
+    return metric + METRIC_W'(delta >>> PM_SHIFT_PULL_IN);
+  endfunction
+
+  // Signed, because the frequency metric and its target change sign
+  function automatic logic signed [METRIC_W-1:0] freq_metric_step(
+      input logic signed [METRIC_W-1:0] metric, input logic signed [METRIC_W-1:0] target);
+    logic signed [METRIC_W:0] delta;
+    delta = (METRIC_W + 1)'(target) - (METRIC_W + 1)'(metric);
+    return metric + METRIC_W'(delta >>> FM_SHIFT);
   endfunction
 
   // log2 by leading one and table

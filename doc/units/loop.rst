@@ -195,8 +195,9 @@ Lock detectors
 
 At a window close (not coasted):
 
-* Phase metric ``pm' = pm + (((|phi| << 4) - pm) >>> 4)`` (20 bits). This is
-  the narrow-band angle of the prompt sum, and thresholding it is the same as
+* Phase metric ``pm' = pm + (((|phi| << 4) - pm) >>> s)`` (20 bits), with
+  s = 4 in pull-in and s = 6 in PLL, taken from the state before this window.
+  This is the narrow-band angle of the prompt sum, and thresholding it is the same as
   thresholding cos 2 phi, the ratio of the narrow-band difference and power.
   Phase lock is set when ``pm' >> 4`` is below ``PLOCK[15:0]``, cleared when it
   is above ``PLOCK[31:16]``, and held otherwise.
@@ -209,18 +210,30 @@ At a window close (not coasted):
 Then the state moves from pull-in to PLL when phase lock is set, and from PLL
 back to pull-in when it is cleared.
 
+The phase metric averages over 16 windows in pull-in and 64 in PLL. At
+35 dB-Hz with 1 ms windows a tracking loop has a mean ``|phi|`` of about
+0.05 cycle (``pm >> 4`` near 3400), against 0.125 cycle (8192) for noise
+alone, so the unlock threshold of 6656 is only some 3300 above the tracking
+level. A 16-window average can reach it from noise alone, and did once in 32
+minutes of simulated lock at 35 dB-Hz and 20 Hz. Every false unlock turns the pull-in
+FLL back on, whose half-epoch discriminator at that C/N0 adds several hertz of
+frequency noise and can hold the loop out of PLL for hundreds of milliseconds. The 64-window average in PLL halves
+the spread of the metric. Pull-in keeps the short average, because a loop that
+already tracks should leave the noisy FLL quickly. A real loss of lock then
+takes about 100 windows to leave PLL (0.1 s at 1 ms, 1 s at 10 ms).
+
 C/N0
 ----
 
 The estimator compares prompt power with noise-arm power over a period of at
-least 20 ms of non-coasted windows of one length. At the first window of a
+least 50 ms of non-coasted windows of one length. At the first window of a
 period it picks ``sh = max(0, bitlen(M_N) - 10)`` and keeps it for the period.
 Each window then adds ``mp^2`` and ``mn^2`` to the 40-bit sums PS and NS, with
 ``mp = min(M_P >> sh, 65535)`` and ``mn = min(M_N >> sh, 65535)``, and adds
 ``Nw`` to the period's ms count. A window whose ``Nw`` differs from the
 period's restarts the period with itself.
 
-When the ms count reaches 20 or more the period ends. With X = PS - NS:
+When the ms count reaches 50 or more the period ends. With X = PS - NS:
 
   ``c = ((log2q(X) - log2q(NS)) x 24660) >>> 13 + OFFSET[Nw]``
 
@@ -237,6 +250,12 @@ The reported C/N0 is ``cn0 = c`` after the first period and
 the signal through the cross-correlation of the two codes (3/511 at zero
 lag, up to 7/511 within a chip), so estimates above about 55 dB-Hz at 1 ms
 read low.
+
+We average over at least 50 ms because c is the log of a noisy ratio, which
+reads low on average. At 30 dB-Hz with 1 ms windows X has a relative spread of
+about 45 % over 20 ms, and about one period in 80 has PS <= NS and reads 0,
+which the filter then carries for several periods. Over 50 ms the spread falls
+to about 28 % and an empty excess practically never happens.
 
 LOST
 ----
@@ -459,3 +478,43 @@ For the C/N0 step with one-dump windows, sh = bitlen(2605) - 10 = 2. A period
 with PS = 572878080 and NS = 8476020 gives log2q(X) = 7444,
 log2q(NS) = 5891 and c = ((1553 x 24660) >>> 13) + 7680 = 12354, which is
 48.26 dB-Hz.
+
+Closed-loop results
+-------------------
+
+The loop testbench closes the loop around a signal model with data and meander
+on, 2 Hz and 0.05 chip from the start values. PLL jitter is the standard
+deviation of the true phase error at mid-epoch, folded to half a cycle, over
+30 s that start after one second without leaving PLL. Any dump out of PLL in
+that time fails the run, and so does a dump without frequency lock at
+45 dB-Hz. The table gives the ratio to the thermal-noise formula (second-order
+PLL, 1 ms, squaring loss included) over seeds 1 to 64 of
+``make -C dv/unit/loop loop_jitter_seeds`` with ``JITTER_SEEDS`` set to 1 to 64.
+
+=========  =========  ==========  =========  ========
+C/N0       Bandwidth  Mean ratio  Std. dev.  Largest
+=========  =========  ==========  =========  ========
+35 dB-Hz   10 Hz      1.059       0.028      1.125
+35 dB-Hz   20 Hz      1.078       0.025      1.142
+45 dB-Hz   10 Hz      1.016       0.026      1.081
+45 dB-Hz   20 Hz      1.028       0.023      1.090
+=========  =========  ==========  =========  ========
+
+The ratio sits above 1 for two reasons that are not rounding. The loop updates
+once per window and the update acts one window later, which raises the jitter
+by 1.3 % at 10 Hz and 2.6 % at 20 Hz. At 35 dB-Hz the two-quadrant
+arctangent works at 5 dB per window, where its noise is about 3 % above the
+squaring loss of the formula and its slope about 4 % below 1.
+
+An 8 s run (``loop_jitter_short``) is too short to judge the 15 % limit at
+35 dB-Hz. The spread of the estimate scales with the inverse square root of its
+length, so the deviations above become about 0.054 and 0.048 at 8 s, and a
+single 8 s case at 35 dB-Hz and 20 Hz exceeds 1.15 with a probability of about
+7 %. The 1.161 of seed 1 is 1.7 standard deviations above the mean.
+
+The C/N0 test runs 2 s at 30 to 50 dB-Hz and compares the mean report from
+0.5 s on with the C/N0 left in the prompt (the truth less the loss from the
+testbench's own code and carrier errors). Run once per seed 1 to 16 with
+``make -C dv/unit/loop loop_cn0``, the mean error was -0.34 dB at 30 dB-Hz
+(standard deviation 0.35 dB, worst -1.01 dB on seed 7) and within 0.05 dB from
+35 dB-Hz up.

@@ -183,6 +183,8 @@ module tb;
   longint epoch_count;
   real phase_error_mid;
   real code_error_mid;
+  real prompt_power_ratio;
+  logic debug = 1'b0;
 
   function automatic real gauss();
     real u1;
@@ -269,6 +271,8 @@ module tb;
     tau = true_code0 + CHIP_RATE * (1.0 + (true_freq + true_rate * (t0 + 0.001)) / CARRIER_HZ) *
         (t0 + 0.001) - rep_code;
     code_error_mid = tau;
+    prompt_power_ratio = signal_on ? triangle(tau) ** 2 * (
+        (sum_i[0] + sum_i[1]) ** 2 + (sum_q[0] + sum_q[1]) ** 2) / (amp * EPOCH_SAMPLES) ** 2 : 0.0;
     sigma_half = SIGMA_SAMPLE * $sqrt(EPOCH_SAMPLES / 2.0);
     sigma_epoch = SIGMA_SAMPLE * $sqrt(1.0 * EPOCH_SAMPLES);
     for (int half = 0; half < 2; half++) begin
@@ -395,7 +399,10 @@ module tb;
     int  count;
     real cn0_lin;
     int  lock_epoch;
+    int  pll_run;
+    int  settle_epoch;
     int  unlocks;
+    int  no_freq_lock;
     // A narrow pull-in FLL: the half-epoch discriminator is too noisy at 35 dB-Hz for more
     set_profile(0, bn, 0.5, 1.0);
     new_scenario(cn0, 2.0, 0.05);
@@ -404,18 +411,28 @@ module tb;
     sum_sq = 0.0;
     count = 0;
     lock_epoch = -1;
+    pll_run = 0;
+    settle_epoch = -1;
     unlocks = 0;
+    no_freq_lock = 0;
+
+    // Pull-in can enter PLL and fall back while the FLL noise settles, so the
+    // measurement starts after one second without leaving PLL
     for (
-        int k = 0; (lock_epoch < 0) ? (k < 6000) : (k < lock_epoch + 1000 + seconds * 1000); k++
+        int k = 0; (settle_epoch < 0) ? (k < 6000) : (k < settle_epoch + seconds * 1000); k++
     ) begin
       run_epoch();
       if (debug && k % 100 == 0) begin
-        $display("  k=%0d state=%0d pm=%0d err=%0.4f", k, last_ann.state, last_ann.phase_lock,
+        $display("  k=%0d state=%0d lock=%0d err=%0.4f", k, last_ann.state, last_ann.phase_lock,
                  phase_error_mid - $floor(phase_error_mid + 0.5));
       end
-      if (lock_epoch < 0 && last_ann.state == TRK_PLL) lock_epoch = k;
-      if (lock_epoch >= 0 && k >= lock_epoch + 1000) begin
+      if (settle_epoch < 0) begin
+        if (lock_epoch < 0 && last_ann.state == TRK_PLL) lock_epoch = k;
+        pll_run = (last_ann.state == TRK_PLL) ? pll_run + 1 : 0;
+        if (pll_run == 1000) settle_epoch = k + 1;
+      end else begin
         if (last_ann.state != TRK_PLL) unlocks++;
+        if (!last_ann.freq_lock) no_freq_lock++;
         e = phase_error_mid - $floor(phase_error_mid + 0.5);
         if (e >= 0.25) e -= 0.5;
         if (e < -0.25) e += 0.5;
@@ -424,19 +441,24 @@ module tb;
         count++;
       end
     end
+
     if (count == 0) begin
-      fail("no phase lock within 6 s");
+      fail("no steady phase lock within 6 s");
       count = 1;
     end
     if (unlocks != 0) fail($sformatf("%0d dumps out of PLL during the measurement", unlocks));
+    // The half-epoch frequency discriminator is too noisy at 35 dB-Hz for a steady frequency lock
+    if (cn0 >= 45.0 && no_freq_lock != 0) begin
+      fail($sformatf("%0d dumps without frequency lock during the measurement", no_freq_lock));
+    end
     mean = sum / count;
     sigma = $sqrt(sum_sq / count - mean * mean);
     cn0_lin = 10.0 ** (cn0 / 10.0);
     formula = $sqrt(bn / cn0_lin * (1.0 + 1.0 / (2.0 * 0.001 * cn0_lin))) / (2.0 * PI);
     ratio = sigma / formula;
     $display(
-        "JITTER cn0=%0.1f dB-Hz bn=%0.1f Hz T=1 ms: locked after %0d ms, %0d ms measured, sigma %0.5f cycle, formula %0.5f cycle, ratio %0.3f",
-        cn0, bn, lock_epoch, count, sigma, formula, ratio);
+        "JITTER cn0=%0.1f dB-Hz bn=%0.1f Hz T=1 ms: PLL from %0d ms, steady from %0d ms, %0d ms measured, sigma %0.5f cycle, formula %0.5f cycle, ratio %0.3f, %0d ms without frequency lock",
+        cn0, bn, lock_epoch, settle_epoch, count, sigma, formula, ratio, no_freq_lock);
     stop_channel();
   endtask
 
@@ -486,33 +508,47 @@ module tb;
         "PULLIN %0.0f Hz: PLL after %0d ms, final frequency error %0.2f Hz, code error %0.3f chip",
         error_hz, lock_ms, final_error, code_error_mid);
     if (lock_ms < 0 || last_ann.state != TRK_PLL) fail("no phase lock after pull-in");
+    if (!last_ann.freq_lock) fail("no frequency lock after pull-in");
     if (final_error > 5.0 || final_error < -5.0) fail("frequency not pulled in");
     if (code_error_mid > 0.1 || code_error_mid < -0.1) fail("code not pulled in");
     stop_channel();
   endtask
 
+  // The reference is the C/N0 of the prompt the testbench generated: the truth less the
+  // loss from its own code and carrier errors, which the estimator sees and cannot remove
   task automatic test_cn0();
-    real truth [5] = '{30.0, 35.0, 40.0, 45.0, 50.0};
+    real truth[5] = '{30.0, 35.0, 40.0, 45.0, 50.0};
     real sum;
-    int  count;
+    int count;
     real mean;
+    real power_sum;
+    int power_count;
+    real present;
     set_profile(0, 15.0, 10.0, 1.0);
     foreach (truth[i]) begin
       new_scenario(truth[i], 2.0, 0.0);
       start_channel(1500.0, 2'd0);
-      sum   = 0.0;
+      sum = 0.0;
       count = 0;
+      power_sum = 0.0;
+      power_count = 0;
       for (int k = 0; k < 2000; k++) begin
         run_epoch();
+        if (k >= 500) begin
+          power_sum += prompt_power_ratio;
+          power_count++;
+        end
         if (k >= 500 && k % 20 == 0) begin
           sum += last_ann.cn0 / 256.0;
           count++;
         end
       end
       mean = sum / count;
-      $display("CN0 truth %0.1f dB-Hz: mean estimate %0.2f dB-Hz, code lock %0d", truth[i], mean,
-               last_ann.code_lock);
-      if (mean - truth[i] > 1.0 || mean - truth[i] < -1.0) fail("C/N0 estimate off by over 1 dB");
+      present = truth[i] + 10.0 * $log10(power_sum / power_count);
+      $display(
+          "CN0 truth %0.1f dB-Hz, %0.2f dB-Hz in the prompt: mean estimate %0.2f dB-Hz, error %0.2f dB, code lock %0d",
+          truth[i], present, mean, mean - present, last_ann.code_lock);
+      if (mean - present > 1.0 || mean - present < -1.0) fail("C/N0 estimate off by over 1 dB");
       stop_channel();
     end
   endtask
@@ -531,7 +567,7 @@ module tb;
       run_epoch();
       if (last_upd.stop) lost_ms = k;
     end
-    $display("LOST after %0d ms without signal (LOST_MS 200, C/N0 period 20 ms)", lost_ms);
+    $display("LOST after %0d ms without signal (LOST_MS 200, C/N0 period 50 ms)", lost_ms);
     if (lost_ms < 0) fail("no LOST");
     if (last_ann.state != TRK_LOST) fail("state not LOST");
     // Later dumps keep the stop and the words
@@ -925,7 +961,6 @@ module tb;
     cal_case("ideal and fitted per band, 80 dB-Hz", 80.0, 1'b1, mixed_c1, mixed_c3);
   endtask
 
-  logic debug = 1'b0;
   string test_name;
   int seconds;
   int seed;
