@@ -240,10 +240,30 @@ need the error test file and its factory to be included in the testbench
 package and test list.
 
 The mutants of the landed units were run with ``mutants.py run``. Of 25 rows,
-19 are killed by their unit tests. M10, M11 (slot NCO bank), M14 (async FIFO),
-M16 (record writer), M21 and M23 (loop processor) survive and each still needs
-a test or an equivalence proof. The top-level error tests were also
-tried on M10, M11, M16, M21 and M23 and do not kill them. M13 has lost its
-line in a change of the RAM wrapper that is not yet committed. The lane
+19 were killed by their unit tests in the first run. The six survivors were run
+again after new checks were added, and five of them are now killed:
+
+* M11 (slot NCO bank) by the check that an error answer carries read data 0,
+  on reads of a missing band and of unaligned offsets next to live registers.
+* M14 (asynchronous FIFO) by the check that the write side never shows full
+  before it has accepted ``DEPTH`` words since its last flush.
+* M16 (record writer) by a record that first lacks one word of room and then
+  fits with exactly one word to spare.
+* M21 and M23 (loop processor) by ``loop_model``, which runs the loop
+  processor against the reference model and compares every update and
+  annotation bit-exactly. M21 shows on a C/N0 period whose prompt and noise
+  powers are equal, and M23 through the CORDIC magnitude of the late arm.
+
+M10 is waived as equivalent. It resets the bias table's newest-bank pointer to
+1, which only swaps two banks that both hold zeros with TIC 0, and sby proves
+on the table and its mutated copy that every output agrees after a reset
+(``mutant_m10_equiv``). M13 has lost its line in a change of the RAM wrapper
+that is not yet committed.
+
+``loop_model_full`` is the same comparison with the frequency lock included,
+and it fails as a known issue. The unit's metric step takes the signed
+frequency metric as unsigned, so a step whose metric and target differ in sign
+goes wrong. For example fm = 100 and ef = -1 give fm' = 65628 instead of 92,
+and the frequency lock clears where it should stay set. The lane
 scheduler's share is drawn when its current changes land. Coverage and the
 formal proofs are not run yet.

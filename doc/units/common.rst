@@ -234,4 +234,7 @@ write clock slower than, faster than and close to the read clock, with resets
 of each side in mid-traffic. It checks that no word is lost, repeated,
 reordered or left over after a flush, that a side accepts nothing in its own
 reset and the cycle after, and that it accepts nothing once the other side has
-been in reset for four of its cycles.
+been in reset for four of its cycles. On the write side it also checks that
+``o_wready`` is high exactly when neither ``o_wfull`` nor ``o_wflush`` is, and
+that ``o_wfull`` never shows before ``DEPTH`` words have been accepted since the
+last flush.

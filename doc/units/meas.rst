@@ -194,8 +194,9 @@ a model written from the interface chapter. It runs through normal traffic on
 a 3264-byte ring that is not 4 KB aligned (so bursts wrap and split), a TIC
 burst of every channel with the memory stalled (no drop), an 8000-cycle
 address stall under heavy traffic, a full ring, an error response with
-recovery, a jump of the sample index over three TICs and a threshold hit
-exactly. At the end the records missing from the ring, the gaps in the
+recovery, a jump of the sample index over three TICs, a threshold hit exactly
+and an 8-word record that must wait while the ring has only 8 free words and
+go out once ``RING_RD`` leaves it 9. At the end the records missing from the ring, the gaps in the
 sequence numbers and ``REC_DROPPED`` must all agree. It also checks
 ``TIC_COUNT`` and ``o_tic_next`` every cycle and the release pulses. On seed 1
 the chain was held for at most 18 cycles (limit 40 in the testbench and in an

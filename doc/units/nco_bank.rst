@@ -155,7 +155,9 @@ seeds 1 to 3 with ``make -C dv/unit/nco bank``, and on the small build with
 ``bank_small``. It covers:
 
 * register reset values, read-back of every register and errors for holes,
-  slot offsets past 13, unaligned addresses and missing bands,
+  slot offsets past 13, unaligned addresses and missing bands, each with read
+  data 0 (including unaligned offsets inside the ratio and bias groups and
+  band 0's registers seen through a missing band),
 * word formulas for random base, spacing, first slot, chip rate and ratios,
   random D and C, and D of -2^31, 2^31 - 1 and -1, against request order per
   source, with both sources at full rate and at random rates,

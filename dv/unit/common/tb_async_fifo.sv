@@ -71,6 +71,7 @@ module tb_async_fifo;
   int r_resets = 0;
   int w_full_cycles = 0;
   int peer_checks = 0;
+  int w_flush_ends = 0;
 
   always @(wflush, rflush) begin
     if (wflush === 1'b1 && rflush === 1'b1) begin
@@ -107,6 +108,8 @@ module tb_async_fifo;
   initial begin
     automatic int reset_cycles = 0;
     automatic bit was_reset = 1'b1;
+    automatic bit was_flushed = 1'b1;
+    automatic int pushed_since_flush = 0;
     wrst_n = 1'b0;
     wvalid = 1'b0;
     wdata  = '0;
@@ -135,10 +138,23 @@ module tb_async_fifo;
         peer_checks++;
         if (wready) fail("write side ready while the read side is in reset");
       end
+
+      // Full and ready as the write side sees them
+      if (wready !== (!wfull && !wflush)) fail("write ready is not (not full and not flushing)");
+      if (wflush) begin
+        pushed_since_flush = 0;
+      end else begin
+        if (was_flushed) w_flush_ends++;
+        if (wfull && pushed_since_flush < DEPTH)
+          fail($sformatf("write side full after %0d words since the flush", pushed_since_flush));
+      end
+      was_flushed = wflush;
+
       // The handshake inputs are stable until the edge, so the push is certain
       if (wvalid && wready) begin
         epoch_of[next_seq] = flush_epoch;
         next_seq++;
+        pushed_since_flush++;
       end
     end
   end
@@ -238,13 +254,15 @@ module tb_async_fifo;
           scenario, w_half, r_half, next_seq, reads, flushed);
     end
 
-    if (w_resets < 10 || r_resets < 10 || w_full_cycles == 0 || peer_checks == 0 || reads < 1000) begin
+    if (w_resets < 10 || r_resets < 10 || w_full_cycles == 0 || peer_checks == 0 || reads < 1000
+        || w_flush_ends < 10) begin
       fail($sformatf(
-           "too little exercise: %0d write resets, %0d read resets, %0d full cycles, %0d peer checks",
+           "too little exercise: %0d write resets, %0d read resets, %0d full cycles, %0d peer checks, %0d flush ends",
            w_resets,
            r_resets,
            w_full_cycles,
-           peer_checks
+           peer_checks,
+           w_flush_ends
            ));
     end
     $display("%0d write resets, %0d read resets, %0d flush epochs, %0d errors", w_resets, r_resets,

@@ -806,6 +806,7 @@ module tb_meas;
 
   initial begin
     logic [31:0] value;
+    logic [31:0] ring_wr_before;
     logic [31:0] dropped;
     logic error;
     logic refused;
@@ -961,6 +962,30 @@ module tb_meas;
     reg_write(REG_RING_THRESHOLD, 32'd0);
     threshold_now = 0;
     host_reading  = 1'b1;
+
+    // Phase 8: room for a record is counted with one word left free. RING_RD
+    // is moved by hand so that an 8-word record first lacks one word, then
+    // fits exactly.
+    drain();
+    wait_away_from_tics(800);
+    host_read_ring();
+    host_reading = 1'b0;
+    reg_read(REG_RING_WR, ring_wr_before);
+    reg_write(REG_RING_RD, (ring_wr_before + 8 * 8) % RING_BYTES);
+    send_one(0, int'(EV_DUMP));
+    wait_cycles(300);
+    reg_read(REG_RING_WR, value);
+    if (value != ring_wr_before)
+      fail($sformatf("record written with only its own length free, RING_WR %0d", value));
+    reg_write(REG_RING_RD, (ring_wr_before + 9 * 8) % RING_BYTES);
+    wait_cycles(300);
+    reg_read(REG_RING_WR, value);
+    if (value != (ring_wr_before + 8 * 8) % RING_BYTES)
+      fail($sformatf(
+           "record not written with one word to spare, RING_WR %0d from %0d", value, ring_wr_before
+           ));
+    reg_write(REG_RING_RD, host_rd);
+    host_reading = 1'b1;
 
     // A last record that is surely written, so that no drop trails the
     // last sequence number read

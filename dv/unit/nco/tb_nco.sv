@@ -177,6 +177,8 @@ module tb_nco;
     reg_rsp_t rsp;
     reg_access(write, band, offset, 32'hDEAD_BEEF, rsp);
     if (!rsp.error) fail($sformatf("access of band %0d offset %h not answered with an error", band, offset));
+    if (rsp.rdata !== '0) fail($sformatf("error answer of band %0d offset %h carries data %h", band, offset, rsp.rdata));
+    if (rsp.refused) fail($sformatf("error answer of band %0d offset %h also refused", band, offset));
   endtask
 
   // Model-side register writes
@@ -444,6 +446,14 @@ module tb_nco;
     reg_expect_error(1, 0, 9'h001);
     reg_expect_error(0, NUM_BANDS, 9'h000);
     reg_expect_error(1, 3, 9'h004);
+
+    // Error reads next to live registers: a missing band over band 0's copy,
+    // and unaligned offsets inside the ratio and bias groups
+    reg_expect_error(0, NUM_BANDS, REG_NCO_CHIP_RATE[8:0]);
+    reg_expect_error(0, NUM_BANDS, 9'h044);
+    reg_expect_error(0, 0, 9'h042);
+    reg_expect_error(0, 0, 9'h081);
+    reg_expect_error(0, 0, 9'h0C3);
   endtask
 
   task automatic phase_locks();
