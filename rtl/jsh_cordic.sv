@@ -27,16 +27,34 @@ module jsh_cordic #(
 
   import jsh_loop_tables_pkg::CORDIC_ATAN;
 
-  logic                    valid_r [STAGES+1];
-  logic                    linear_r[STAGES+1];
-  logic        [TAG_W-1:0] tag_r   [STAGES+1];
-  logic signed [ XY_W-1:0] x_r     [STAGES+1];
-  logic signed [ XY_W-1:0] y_r     [STAGES+1];
-  logic signed [  Z_W-1:0] z_r     [STAGES+1];
+  localparam int LOW_W = XY_W / 2;
+  localparam int HIGH_W = XY_W - LOW_W;
+
+  // Copies of the sign of y
+  localparam int COPY_X_LOW = 0;
+  localparam int COPY_X_HIGH = 1;
+  localparam int COPY_Y_LOW = 2;
+  localparam int COPY_Y_HIGH = 3;
+  localparam int COPY_Z = 4;
+  localparam int COPIES = 5;
+
+  logic                     valid_r     [STAGES+1];
+  logic                     linear_r    [STAGES+1];
+  logic        [ TAG_W-1:0] tag_r       [STAGES+1];
+  logic signed [  XY_W-1:0] x_r         [STAGES+1];
+  logic signed [  XY_W-1:0] y_r         [STAGES+1];
+  logic signed [   Z_W-1:0] z_r         [STAGES+1];
+
+  // The sign of y steers every bit of the next stage's three adds, some 160
+  // gates. Each half word and z read their own registered copy of it, and the
+  // keep stops synthesis from joining the copies back into one register.
+  (* keep *)logic        [COPIES-1:0] y_negative_r[STAGES+1];
 
   // Input and half-turn pre-rotation
-  logic signed [ XY_W-1:0] x_in;
-  logic signed [ XY_W-1:0] y_in;
+  logic signed [  XY_W-1:0] x_in;
+  logic signed [  XY_W-1:0] y_in;
+  logic                     turn_in;
+  logic signed [  XY_W-1:0] y_first;
 
   always_comb begin
     if (i_linear) begin
@@ -47,6 +65,9 @@ module jsh_cordic #(
       y_in = XY_W'(i_y) <<< 2;
     end
   end
+
+  assign turn_in = !i_linear && x_in < 0;
+  assign y_first = turn_in ? -y_in : y_in;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -59,14 +80,14 @@ module jsh_cordic #(
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
       linear_r[0] <= i_linear;
-      tag_r[0]    <= i_tag;
-      if (!i_linear && x_in < 0) begin
+      tag_r[0] <= i_tag;
+      y_r[0] <= y_first;
+      y_negative_r[0] <= {COPIES{y_first[XY_W-1]}};
+      if (turn_in) begin
         x_r[0] <= -x_in;
-        y_r[0] <= -y_in;
         z_r[0] <= Z_W'(1 << (Z_W - 1));
       end else begin
         x_r[0] <= x_in;
-        y_r[0] <= y_in;
         z_r[0] <= '0;
       end
     end
@@ -74,13 +95,31 @@ module jsh_cordic #(
 
   // Iterations
   for (genvar i = 0; i < STAGES; i++) begin : g_stage
-    logic signed [XY_W-1:0] x_shift;
-    logic signed [XY_W-1:0] y_shift;
-    logic signed [ Z_W-1:0] step;
+    logic signed [  XY_W-1:0] x_shift;
+    logic signed [  XY_W-1:0] y_shift;
+    logic signed [   Z_W-1:0] step;
+    logic        [COPIES-1:0] negative;
+    logic        [  XY_W-1:0] x_operand;
+    logic        [  XY_W-1:0] y_operand;
+    logic        [   Z_W-1:0] z_operand;
+    logic signed [  XY_W-1:0] x_next;
+    logic signed [  XY_W-1:0] y_next;
+    logic signed [   Z_W-1:0] z_next;
 
-    assign x_shift = x_r[i] >>> i;
-    assign y_shift = y_r[i] >>> i;
-    assign step    = linear_r[i] ? Z_W'(1 << (16 - i)) : CORDIC_ATAN[i];
+    assign x_shift   = x_r[i] >>> i;
+    assign y_shift   = y_r[i] >>> i;
+    assign step      = linear_r[i] ? Z_W'(1 << (16 - i)) : CORDIC_ATAN[i];
+    assign negative  = y_negative_r[i];
+
+    // Add or subtract as a + (b ^ s) + s, so that the low and high halves of
+    // the inverted operand can take different copies of the same sign s
+    assign x_operand = y_shift ^ {{HIGH_W{negative[COPY_X_HIGH]}}, {LOW_W{negative[COPY_X_LOW]}}};
+    assign y_operand = x_shift ^ ~{{HIGH_W{negative[COPY_Y_HIGH]}}, {LOW_W{negative[COPY_Y_LOW]}}};
+    assign z_operand = step ^ {Z_W{negative[COPY_Z]}};
+
+    assign x_next    = x_r[i] + x_operand + XY_W'(negative[COPY_X_LOW]);
+    assign y_next    = y_r[i] + y_operand + XY_W'(!negative[COPY_Y_LOW]);
+    assign z_next    = z_r[i] + z_operand + Z_W'(negative[COPY_Z]);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -93,16 +132,11 @@ module jsh_cordic #(
     always_ff @(posedge i_clk) begin
       if (valid_r[i]) begin
         linear_r[i+1] <= linear_r[i];
-        tag_r[i+1]    <= tag_r[i];
-        if (y_r[i] >= 0) begin
-          x_r[i+1] <= linear_r[i] ? x_r[i] : x_r[i] + y_shift;
-          y_r[i+1] <= y_r[i] - x_shift;
-          z_r[i+1] <= z_r[i] + step;
-        end else begin
-          x_r[i+1] <= linear_r[i] ? x_r[i] : x_r[i] - y_shift;
-          y_r[i+1] <= y_r[i] + x_shift;
-          z_r[i+1] <= z_r[i] - step;
-        end
+        tag_r[i+1] <= tag_r[i];
+        x_r[i+1] <= linear_r[i] ? x_r[i] : x_next;
+        y_r[i+1] <= y_next;
+        z_r[i+1] <= z_next;
+        y_negative_r[i+1] <= {COPIES{y_next[XY_W-1]}};
       end
     end
   end
@@ -130,6 +164,13 @@ module jsh_cordic #(
   // Pre-rotation leaves x non-negative, and the iterations keep it so
   a_x_positive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[STAGES] |-> x_r[STAGES] >= 0);
+
+  // Every copy agrees with the sign of the word it stands for
+  for (genvar i = 0; i <= STAGES; i++) begin : g_copy_check
+    a_sign_copies :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        valid_r[i] |-> y_negative_r[i] == {COPIES{y_r[i][XY_W-1]}});
+  end
 `endif
 
 endmodule

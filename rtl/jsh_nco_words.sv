@@ -62,19 +62,23 @@ module jsh_nco_words
   part_t s1_low_high_r;
   part_t s1_high_low_r;
   logic [FREQ_W-1:0] s1_high_high_r;
+  logic [HALF_W-1:0] s1_ratio_high_r;
   logic [FREQ_W-1:0] s1_slot_term_r;
   logic [FREQ_W-1:0] s1_carr_sum_r;
   logic [FREQ_W-1:0] s1_code_sum_r;
   logic signed [FREQ_W-1:0] slot_num_ext;
   logic signed [HALF_W:0] doppler_low;
   logic signed [HALF_W-1:0] doppler_high;
+  logic [HALF_W-1:0] doppler_high_bits;
   logic signed [HALF_W:0] ratio_low;
   logic signed [HALF_W:0] ratio_high;
+  logic [HALF_W-1:0] ratio_high_bits;
 
   // Stage 2
   part_t s2_low_low_r;
   logic signed [MID_W-1:0] s2_mid_r;
   logic [FREQ_W-1:0] s2_high_high_r;
+  logic [HALF_W-1:0] high_fix;
   logic [FREQ_W-1:0] s2_carr_word_r;
   logic [FREQ_W-1:0] s2_code_sum_r;
 
@@ -139,27 +143,37 @@ module jsh_nco_words
   assign slot_num_ext = FREQ_W'(s0_slot_num_r);
   assign doppler_low = {1'b0, pass_r[0].doppler[HALF_W-1:0]};
   assign doppler_high = pass_r[0].doppler[FREQ_W-1:HALF_W];
+  assign doppler_high_bits = pass_r[0].doppler[FREQ_W-1:HALF_W];
   assign ratio_low = {1'b0, s0_ratio_r[HALF_W-1:0]};
   assign ratio_high = {1'b0, s0_ratio_r[RATIO_W-1:HALF_W]};
+  assign ratio_high_bits = s0_ratio_r[RATIO_W-1:HALF_W];
+
+  // The high Doppler half is multiplied as unsigned, because its sign bit would
+  // otherwise fan out over every row of the signed product. Stage 2 takes
+  // 2^16 x ratio_high off again for a negative Doppler, which gives the same
+  // low 32 bits.
 
   always_ff @(posedge i_clk) begin
     if (valid_r[0]) begin
-      s1_low_low_r   <= doppler_low * ratio_low;
-      s1_low_high_r  <= doppler_low * ratio_high;
-      s1_high_low_r  <= doppler_high * ratio_low;
-      s1_high_high_r <= doppler_high * ratio_high;
+      s1_low_low_r <= doppler_low * ratio_low;
+      s1_low_high_r <= doppler_low * ratio_high;
+      s1_high_low_r <= doppler_high * ratio_low;
+      s1_high_high_r <= FREQ_W'(doppler_high_bits * ratio_high_bits);
+      s1_ratio_high_r <= ratio_high_bits;
       s1_slot_term_r <= slot_num_ext * $signed(s0_spacing_r);
-      s1_carr_sum_r  <= s0_base_r + pass_r[0].doppler;
-      s1_code_sum_r  <= s0_chip_rate_r + s0_code_corr_r;
+      s1_carr_sum_r <= s0_base_r + pass_r[0].doppler;
+      s1_code_sum_r <= s0_chip_rate_r + s0_code_corr_r;
     end
   end
 
-  // Stage 2: carrier word, middle partial products
+  // Stage 2: carrier word, middle partial products, sign of the high product
+  assign high_fix = pass_r[1].doppler[FREQ_W-1] ? s1_ratio_high_r : '0;
+
   always_ff @(posedge i_clk) begin
     if (valid_r[1]) begin
       s2_low_low_r <= s1_low_low_r;
       s2_mid_r <= MID_W'(s1_low_high_r) + MID_W'(s1_high_low_r);
-      s2_high_high_r <= s1_high_high_r;
+      s2_high_high_r <= s1_high_high_r - {high_fix, HALF_W'(0)};
       s2_carr_word_r <= s1_carr_sum_r + s1_slot_term_r;
       s2_code_sum_r <= s1_code_sum_r;
     end

@@ -72,6 +72,12 @@ module jsh_sched_cmd
 );
 
   localparam int ADM_W = 48;
+  localparam int COUNT_W = 6;
+  localparam int COUNT_SPLIT = 3;
+  localparam int TEN_W = REG_DATA_W + 4;
+  localparam int PART_W = TEN_W + COUNT_SPLIT;
+  localparam int RATE_GROUPS = 4;
+  localparam int GROUP_W = TEN_W / RATE_GROUPS;
   localparam int CH_IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
   localparam int SCHED_SPAN = int'(WIN_LOOP) - int'(WIN_SCHED);
   localparam int CHAN_SPAN = NUM_CH * int'(CHAN_STRIDE);
@@ -121,6 +127,8 @@ module jsh_sched_cmd
   logic [PHASE_W-1:0] staged_carr_frac_r;
   logic [REG_DATA_W-1:0] result_r;
   logic [REG_DATA_W-1:0] max_lag_r;
+  logic lag_valid_r;
+  block_t lag_r;
   logic [REG_DATA_W-1:0] band_khz_r[NUM_BD];
   logic [REG_DATA_W-1:0] core_khz_r;
   logic [UPDATE_DELAY_W-1:0] update_delay_r;
@@ -149,16 +157,26 @@ module jsh_sched_cmd
   block_t writer_r;
   logic [REG_DATA_W-1:0] new_value_r;
   logic [BAND_W-1:0] reg_band_r;
+  (* keep *) logic [RATE_GROUPS-1:0][COUNT_W-1:0] reg_count_r;
   logic bad_arg_r;
 
   // Admission and lateness arithmetic
+  (* keep *) logic [RATE_GROUPS-1:0][COUNT_W-1:0] count_copy_r[NUM_BD];
+  logic [PART_W-1:0] load_low_r[NUM_BD];
+  logic [PART_W-1:0] load_high_r[NUM_BD];
   logic [ADM_W-1:0] load_product_r[NUM_BD];
   logic [ADM_W-1:0] load_r;
+  logic [ADM_W-1:0] ten_product_r[NUM_BD];
+  logic [ADM_W-1:0] ten_rate_r[NUM_BD];
+  logic [ADM_W-1:0] ten_load_r;
+  logic [TEN_W-1:0] ten_new_value_r;
   logic [ADM_W-1:0] limit_r;
-  logic [ADM_W-1:0] new_product_r;
+  logic [PART_W-1:0] new_low_r;
+  logic [PART_W-1:0] new_high_r;
   logic [ADM_W-1:0] new_limit_r;
-  logic [ADM_W-1:0] other_product_r;
-  logic [ADM_W-1:0] candidate_r;
+  logic [ADM_W-1:0] ten_other_r;
+  logic [ADM_W-1:0] addend_r;
+  logic [ADM_W-1:0] augend_r;
   logic [ADM_W-1:0] candidate_limit_r;
   logic [ADM_W-1:0] ten_candidate_r;
   logic [BLOCK_W:0] late_sum_r;
@@ -207,6 +225,21 @@ module jsh_sched_cmd
     return cfg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Low or high three bits of a channel count times a rate, summed over four
+  // groups of rate bits. Every group takes its own copy of the count.
+  function automatic logic [PART_W-1:0] part_times_rate(
+      input logic [RATE_GROUPS-1:0][COUNT_W-1:0] counts, input logic high,
+      input logic [TEN_W-1:0] rate);
+    logic [PART_W-1:0] product;
+    product = '0;
+    for (int group = 0; group < RATE_GROUPS; group++) begin
+      logic [COUNT_SPLIT-1:0] digit;
+      digit   = high ? counts[group][COUNT_W-1:COUNT_SPLIT] : counts[group][COUNT_SPLIT-1:0];
+      product = product + (PART_W'(digit * rate[group*GROUP_W+:GROUP_W]) << (group * GROUP_W));
+    end
+    return product;
+  endfunction
 
   function automatic logic [REG_DATA_W-1:0] saturate32(input logic [ADM_W-1:0] value);
     return (|value[ADM_W-1:32]) ? '1 : value[31:0];
@@ -265,24 +298,24 @@ module jsh_sched_cmd
   // Band rows of the command and of a BAND_KHZx write, taken the same way; a
   // band past the build reads zero
   block_t band_writer;
-  logic [REG_DATA_W-1:0] band_rate;
-  logic [5:0] reg_band_count;
-  logic [ADM_W-1:0] other_product;
+  logic [ADM_W-1:0] band_ten_rate;
+  logic [COUNT_W-1:0] reg_band_count;
+  logic [ADM_W-1:0] ten_other;
 
   always_comb begin
     band_writer = '0;
-    band_rate = '0;
+    band_ten_rate = '0;
     reg_band_count = '0;
-    other_product = '0;
+    ten_other = '0;
     for (int band = 0; band < NUM_BD; band++) begin
       if (int'(band_r) == band) begin
-        band_writer = i_writer_block[band];
-        band_rate   = band_khz_r[band];
+        band_writer   = i_writer_block[band];
+        band_ten_rate = ten_rate_r[band];
       end
       if (int'(reg_band_r) == band) begin
         reg_band_count = i_band_count[band];
       end else begin
-        other_product = other_product + load_product_r[band];
+        ten_other = ten_other + ten_product_r[band];
       end
     end
   end
@@ -360,15 +393,25 @@ module jsh_sched_cmd
       .o_lfsr_n(rom_lfsr_n)
   );
 
-  // Admitted load and lane budget, recomputed every cycle
+  // Admitted load, ten times the load and the rates, and the lane budget,
+  // recomputed every cycle. A count bit would drive every bit of a 6 x 32
+  // product, so we take kept copies of the counts first, one per group of rate
+  // bits, and build the product from its low and high three count bits over
+  // two more cycles. LOAD_KHZ trails the counts by four cycles.
   always_ff @(posedge i_clk) begin
     logic [ADM_W-1:0] sum;
     sum = '0;
     for (int band = 0; band < NUM_BD; band++) begin
-      load_product_r[band] <= ADM_W'(i_band_count[band]) * ADM_W'(band_khz_r[band]);
+      count_copy_r[band] <= {RATE_GROUPS{i_band_count[band]}};
+      load_low_r[band] <= part_times_rate(count_copy_r[band], 1'b0, TEN_W'(band_khz_r[band]));
+      load_high_r[band] <= part_times_rate(count_copy_r[band], 1'b1, TEN_W'(band_khz_r[band]));
+      load_product_r[band] <= ADM_W'(load_low_r[band]) + (ADM_W'(load_high_r[band]) << COUNT_SPLIT);
+      ten_product_r[band] <= (load_product_r[band] << 3) + (load_product_r[band] << 1);
+      ten_rate_r[band] <= (ADM_W'(band_khz_r[band]) << 3) + (ADM_W'(band_khz_r[band]) << 1);
       sum = sum + load_product_r[band];
     end
-    load_r  <= sum;
+    load_r <= sum;
+    ten_load_r <= (load_r << 3) + (load_r << 1);
     limit_r <= (ADM_W'(core_khz_r) * ADM_W'(unsigned'(9 * NUM_LN)));
   end
 
@@ -390,6 +433,8 @@ module jsh_sched_cmd
       staged_carr_frac_r <= '0;
       result_r <= '0;
       max_lag_r <= '0;
+      lag_valid_r <= 1'b0;
+      lag_r <= '0;
       for (int band = 0; band < NUM_BD; band++) begin
         band_khz_r[band] <= BAND_KHZ_RESET;
       end
@@ -409,11 +454,15 @@ module jsh_sched_cmd
       writer_r <= '0;
       new_value_r <= '0;
       reg_band_r <= '0;
+      reg_count_r <= '0;
       bad_arg_r <= 1'b0;
-      new_product_r <= '0;
+      new_low_r <= '0;
+      new_high_r <= '0;
       new_limit_r <= '0;
-      other_product_r <= '0;
-      candidate_r <= '0;
+      ten_new_value_r <= '0;
+      ten_other_r <= '0;
+      addend_r <= '0;
+      augend_r <= '0;
       candidate_limit_r <= '0;
       ten_candidate_r <= '0;
       late_sum_r <= '0;
@@ -434,12 +483,18 @@ module jsh_sched_cmd
         busy_r <= 1'b0;
       end
 
-      // Lag samples; a write of MAX_LAG in the same cycle wins
+      // Lag samples, registered first because the scheduler picks the larger
+      // of two lags just ahead of this port. A write of MAX_LAG in the cycle
+      // a registered sample is taken wins.
+      lag_valid_r <= i_lag_valid;
       if (i_lag_valid) begin
-        if (|i_lag[BLOCK_W-1:32]) begin
+        lag_r <= i_lag;
+      end
+      if (lag_valid_r) begin
+        if (|lag_r[BLOCK_W-1:32]) begin
           max_lag_r <= '1;
-        end else if (i_lag[31:0] > max_lag_r) begin
-          max_lag_r <= i_lag[31:0];
+        end else if (lag_r[31:0] > max_lag_r) begin
+          max_lag_r <= lag_r[31:0];
         end
       end
 
@@ -532,7 +587,9 @@ module jsh_sched_cmd
             o_hold_ch <= cmd_ch_r;
           end
           if (kind_r == K_BAND) begin
-            other_product_r <= other_product;
+            ten_other_r <= ten_other;
+            reg_count_r <= {RATE_GROUPS{reg_band_count}};
+            ten_new_value_r <= (TEN_W'(new_value_r) << 3) + (TEN_W'(new_value_r) << 1);
           end
         end
 
@@ -541,7 +598,8 @@ module jsh_sched_cmd
           state_r <= S_ADM_B;
           writer_r <= band_writer;
           late_sum_r <= {1'b0, staged_block_r} + {1'b0, guard_blocks};
-          new_product_r <= ADM_W'(reg_band_count) * ADM_W'(new_value_r);
+          new_low_r <= part_times_rate(reg_count_r, 1'b0, ten_new_value_r);
+          new_high_r <= part_times_rate(reg_count_r, 1'b1, ten_new_value_r);
           new_limit_r <= ADM_W'(new_value_r) * ADM_W'(unsigned'(9 * NUM_LN));
           case (kind_r)
             K_START:
@@ -555,7 +613,7 @@ module jsh_sched_cmd
           endcase
         end
 
-        // Candidate load, lateness compares
+        // Operands of ten times the candidate load, lateness compares
         S_ADM_B: begin
           state_r <= S_ADM_C;
           start_late_r <= late_sum_r < {1'b0, writer_r};
@@ -563,19 +621,23 @@ module jsh_sched_cmd
           pend_settled_r <= pend_valid_r && pend_apply_r < writer_r;
           case (kind_r)
             K_START: begin
-              candidate_r <= load_r + ADM_W'(band_rate);
+              augend_r <= ten_load_r;
+              addend_r <= band_ten_rate;
               candidate_limit_r <= limit_r;
             end
             K_BAND: begin
-              candidate_r <= new_product_r + other_product_r;
+              augend_r <= ADM_W'(new_low_r) + (ADM_W'(new_high_r) << COUNT_SPLIT);
+              addend_r <= ten_other_r;
               candidate_limit_r <= limit_r;
             end
             K_CORE: begin
-              candidate_r <= load_r;
+              augend_r <= ten_load_r;
+              addend_r <= '0;
               candidate_limit_r <= new_limit_r;
             end
             default: begin
-              candidate_r <= '0;
+              augend_r <= '0;
+              addend_r <= '0;
               candidate_limit_r <= '1;
             end
           endcase
@@ -583,7 +645,7 @@ module jsh_sched_cmd
 
         S_ADM_C: begin
           state_r <= S_DECIDE;
-          ten_candidate_r <= (candidate_r << 3) + (candidate_r << 1);
+          ten_candidate_r <= augend_r + addend_r;
         end
 
         // Result in the order of the result table

@@ -84,46 +84,51 @@ Results
      - Large
      - Small
    * - Cells (macros included)
-     - 261,160
-     - 121,260
+     - 264,417
+     - 121,519
    * - Registers
-     - 59,314
-     - 27,539
+     - 60,104
+     - 28,145
    * - Area (um²)
-     - 48,596
-     - 26,437
+     - 49,104
+     - 26,610
    * - Macros
      - 4 fakeram_256x64, 11 fakeregfile_128x64, 21 fakeregfile_64x64
      - 2 fakeram_256x64, 4 fakeregfile_128x64, 28 fakeregfile_64x64
    * - Setup slack by the layout estimate (ps)
-     - +116
-     - +25
+     - +9
+     - +23
    * - Worst path slack, ``core_clk`` (ps)
-     - −84.9
-     - −134.9
+     - −82.8
+     - +1.0
    * - Worst path slack, ``adc_clk0`` (ps)
-     - +14,376
-     - +14,232
+     - +14,356
+     - +14,161
    * - Worst path slack, ``adc_clk1`` (ps)
-     - +14,317
+     - +14,306
      - (no band 1)
    * - Failing endpoints, total negative slack (ps)
-     - 25, −654
-     - 10, −699
+     - 3, −139
+     - 0, 0
    * - Run time with 4 threads (s)
-     - 60
-     - 19
+     - 80
+     - 31
 
-Both builds therefore fail ``make synth`` on the core clock. The ADC domains
-hold little more than the write side of the sample FIFO and its drop counter,
-and have more than half of their period to spare.
+The small build passes ``make synth-small``. The large build fails
+``make synth-large`` on one path of the core clock, listed below. The ADC
+domains hold little more than the write side of the sample FIFO and its drop
+counter, and have more than half of their period to spare.
+
+Note that the path timing moves by some tens of picoseconds from one run to
+the next whenever the RTL changes, because synthesis rebuilds its adders for
+the estimate. A path with less than about 50 ps to spare can therefore turn up
+as failing after an unrelated edit (the small build's worst path, in
+``g_lane[0].u_corr_lane.slot_ctx_r``, has 1.0 ps).
 
 Failing paths
 -------------
 
-Every failing path ends in one of the six places below. Most start at a
-register with a fan-out of 40 to 160 and end in a 38 to 48 bit carry chain in
-the same cycle. The slacks are of the large build unless noted.
+Only one register still misses setup, in the large build.
 
 .. list-table::
    :header-rows: 1
@@ -132,69 +137,104 @@ the same cycle. The slacks are of the large build unless noted.
      - Start
      - Slack (ps)
      - RTL
-   * - ``u_lane_sched.u_cmd.load_product_r[0][36]`` (and ``[1]``)
-     - ``u_lane_sched.band_count_r[0][2]``
-     - −84.9 (small −134.9)
-     - ``jsh_sched_cmd.sv``, admitted load
-   * - ``u_lane_sched.u_cmd.new_product_r[37]``
-     - ``u_lane_sched.band_count_r[0][2]``
-     - −70.2 (small −111.0)
-     - ``jsh_sched_cmd.sv``, state ``S_ADM_A``
-   * - ``u_lane_sched.u_cmd.candidate_r[38]``
-     - ``u_lane_sched.u_cmd.kind_r[2]``
-     - −16.8
-     - ``jsh_sched_cmd.sv``, state ``S_ADM_B``
-   * - ``u_loop_proc.u_cordic.y_r[7][36]`` and 9 more ``x_r`` and ``y_r`` stages
-     - ``u_loop_proc.u_cordic.y_r[6][37]``
-     - −48.7 (small −32.6)
-     - ``jsh_cordic.sv``, iteration stages
-   * - ``u_nco_bank.u_words.s1_high_high_r[31]``
-     - ``u_nco_bank.u_words.pass_r[0][58]``
-     - −16.7
-     - ``jsh_nco_words.sv``, stage 1
-   * - ``u_meas.g_tic[0].u_tic_gen.tic_next_r[79]`` (small only)
-     - ``g_band[0].u_sample_in.index_r[9]``
-     - −43.0
-     - ``jsh_tic_gen.sv``, lane view
+   * - ``u_lane_sched.stop_lag_r[39:37]``
+     - ``u_lane_sched.stop_lag_band_r``
+     - −82.8
+     - ``jsh_lane_sched.sv``, lag of an overrun stop
+
+The band of an overrun stop selects the writer block (fan-out 68) ahead of a
+40-bit subtract. Registering the selected writer block together with
+``stop_lag_band_r`` would leave the subtract alone in its cycle.
+
+Paths closed in the RTL
+-----------------------
+
+With the RTL before the changes below, the same runs gave −277.9 ps (large,
+27 failing endpoints) and −47.4 ps (small). Each path was fixed in the RTL at
+its cause, and the clock and the constraints are unchanged. A register that
+is not among the 200 worst endpoints of ``reports/endpoints.txt`` is given as
+better than the last one listed. The sign-copy and word changes were made for
+paths that an earlier run had shown failing (−48.7 ps on the CORDIC and
+−16.7 ps on ``s1_high_high_r``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Before, large / small (ps)
+     - Change
+     - Now, large / small (ps)
+   * - ``jsh_sched_cmd`` ``load_product_r``, admitted load
+     - −132.9 / −22.5
+     - Kept copies of the channel counts, product split at count bit 3
+     - above +275 / above +256
+   * - ``jsh_sched_cmd`` ``new_product_r``, band rate check
+     - −277.9 / +19.6
+     - Count selected in ``S_CAPTURE``, same split product
+     - above +275 / above +256
+   * - ``jsh_sched_cmd`` ``candidate_r``, candidate load
+     - +17.7 / +46.5
+     - Operands selected into registers in ``S_ADM_B``
+     - above +275 / above +256
+   * - ``jsh_sched_cmd`` ``max_lag_r``, lag samples
+     - above +281 / above +210 (−63.2 in the large build once the first
+       three were fixed)
+     - Lag sample registered before the compare
+     - above +275 / above +256
+   * - ``jsh_cordic`` ``x_r``, ``y_r``, iteration stages
+     - −105.1 / −3.6
+     - Kept copies of the sign of y, one per half word and one for z
+     - +70.9 / +154.4
+   * - ``jsh_nco_words`` ``s1_high_high_r``, stage 1
+     - +141.3 / +143.4
+     - High Doppler half multiplied as unsigned, sign taken off in stage 2
+     - +192.2 / +146.2
 
 Admitted load (``load_product_r``)
-  Each band's channel count (6 bits) is multiplied by the band's sample rate in
-  kHz (32 bits) into 48 bits, every cycle. Bit 2 of the count reaches a net of
-  55 loads in the partial products, ahead of a 38-bit ripple sum. The count changes only on
-  a start or a stop, so the product could take a second cycle (multiply,
-  register, then sum) if ``load_r`` may lag by one more cycle.
+  Each band's channel count (6 bits) was multiplied by the band's rate in kHz
+  in one cycle, and every count bit drove 40 to 55 gates ahead of a 38-bit
+  ripple sum. We now register four kept copies of each count, one per group of
+  nine rate bits, and form count x rate as two partial products (count bits 2:0
+  and 5:3) that are added a cycle later. ``LOAD_KHZ`` trails the channel
+  counts by four cycles instead of two.
 
 Band rate check (``new_product_r``)
-  The same 6 by 32 bit product, but the count is first selected by
-  ``reg_band_r``. The select and the product share one cycle. Selecting the
-  count into a register in ``S_CAPTURE`` takes the select off the path, if
-  the count cannot change in that cycle.
+  The same product for a ``BAND_KHZx`` write, with the count selected by
+  ``reg_band_r`` in the same cycle. The count is now selected in
+  ``S_CAPTURE`` into kept copies, and ``S_ADM_A`` forms the two partial
+  products.
 
 Candidate load (``candidate_r``)
-  ``kind_r`` is decoded into a select of the two 48-bit operands (fan-out about
-  60), followed by the 48-bit add. Selecting the operands into registers in
-  ``S_ADM_A`` leaves the add alone in ``S_ADM_B``, at the cost of a one-cycle
-  older ``load_r``, which the designer has to judge.
+  ``kind_r`` selected the two 48-bit operands (fan-out about 60) right before
+  the add. ``S_ADM_B`` now selects them into registers and ``S_ADM_C`` adds
+  them. To keep the number of judgement steps, the operands are already ten
+  times the load, the rate or the new product (kept by the free-running load
+  pipeline and by ``S_CAPTURE``), so the add gives 10 x the candidate load
+  directly and the separate x10 step is gone. A command therefore still
+  reaches ``S_DECIDE`` four cycles after ``S_CAPTURE``. The channel state is
+  taken in ``S_CAPTURE`` and acted on in ``S_DECIDE``, so lengthening that
+  window lets more stop events pass unseen. A trial with one more step failed
+  ``sched_large`` (a stop accepted for a channel that had just gone idle).
+
+Lag samples (``max_lag_r``)
+  This path appeared once the admission paths were fixed. The scheduler picks
+  the larger of two lags right before the port, and ``max_lag_r`` compared
+  that again in the same cycle. The sample is now registered first, so
+  ``MAX_LAG`` follows the lag guard one cycle later.
 
 CORDIC stages (``x_r``, ``y_r``)
-  The sign of ``y_r[i]`` picks add or subtract for both 38-bit words of the
-  next stage and fans out to about 160 gates, which costs 0.6 ns before the
-  carry chain starts. A registered copy of the sign for each word, written
-  with ``y_r[i]``, halves the fan-out. The copies need a keep attribute,
-  because synthesis merges equal registers. Copying registers by fan-out as a
-  synthesis setting was tried on the large build and made the worst path
-  worse (−307 ps, on the admission products).
+  The sign of ``y_r[i]`` chose add or subtract for all three words of the next
+  stage (about 160 gates). Each stage now also registers five kept copies of
+  the sign of the y that it writes, one for each half of x and of y and one
+  for z. The adds are written as a + (b ^ s) + s, so the two halves of one operand
+  can take different copies of the same sign.
 
 Word pipeline (``s1_high_high_r``)
-  The sign bit of the Doppler word (``pass_r[0]``, bit 58) drives 43 loads
-  into a 16 by 17 bit signed product. A kept register copy of the high
-  Doppler half at stage 0 would take most of that load.
-
-TIC lane view (``tic_next_r``)
-  ``prev_block + GUARD_BLOCKS`` is added and then compared with the writer
-  block, and the result selects 48 + 32 bits, all in one cycle. The sum
-  depends on ``prev_r`` alone, so it can be registered whenever ``prev_r`` is
-  written, which keeps the behaviour cycle for cycle.
+  The sign bit of the Doppler word drove the sign extension of every row of the
+  16 x 17 bit signed product. The high half is now multiplied as unsigned, and
+  stage 2 subtracts 2^16 x ratio_high for a negative Doppler, which gives the
+  same low 32 bits. The unit tests ``nco_bank`` and ``nco_bank_small`` compare
+  every word bit-exactly over the full Doppler range.
 
 Equivalence
 -----------
@@ -225,11 +265,11 @@ without either exception. The check was shown to fail on a copy of the
      - Result
      - Time (s)
    * - ``make synth-equiv-small``
-     - small build, 121,260 cells
+     - small build, 121,260 cells, RTL before the timing changes
      - equal
      - 128
    * - ``make synth-equiv-large``
-     - large build, 261,160 cells
+     - large build, 261,160 cells, RTL before the timing changes
      - equal
      - 235
    * - ``make synth-equiv``
@@ -237,9 +277,10 @@ without either exception. The check was shown to fail on a copy of the
      - equal
      - 2
    * - ``make synth-equiv EQUIV_UNIT=jsh_cordic`` with its ``EQUIV_SOURCES``
-     - ``jsh_cordic``, 9,310 cells
+     - ``jsh_cordic``, 8,972 cells
      - equal
-     - 9
+     - 6
 
-The times include synthesis. Equivalence of the routed netlists belongs to
+The times include synthesis. The two whole-build runs have not been repeated
+since the scheduler, CORDIC and word pipeline changes. Equivalence of the routed netlists belongs to
 ``make pnr``.
