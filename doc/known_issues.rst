@@ -36,8 +36,8 @@ Item                                            Reason
 ``loop_cn0``                                    C/N0 reads 28.0 and 29.1 dB-Hz at 30 dB-Hz (1 dB criterion)
 C/N0 above about 55 dB-Hz                       By reasoning, the noise arm picks up code cross-correlation
                                                 and the estimate reads low; not measured
-LOST within 20 ms of signal                     The C/N0 period is at least 20 ms, so a top-level test of
-                                                20 ms cannot show a LOST stop; the unit testbench does
+C/N0, code lock and LOST within 20 ms           The C/N0 period is at least 50 ms, so a top-level test of
+                                                20 ms cannot show them; the unit testbench does
 Time-base generation in a long overrun          The 8-bit generation steps once per drop report and wraps
                                                 in a long overrun, so two breaks can show one value
 Register bus has no timeout                     A unit that never answers would hang the AXI4-Lite slave

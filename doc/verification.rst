@@ -61,70 +61,75 @@ after the error, every record that reached memory is still compared with the
 model. Every record the model formed must then be either in memory or counted
 in ``REC_DROPPED``, and ``REC_DROPPED`` can never be below the sequence gaps.
 Where the design stops channels on its own (INPUT_LOST), the model takes the
-stop block from ``CH_BLOCK`` and the reason must match. Records formed near a
+stop block from ``CH_BLOCK``, the reason must match, and the block must lie
+within 15 blocks below the writer block at the break. Records formed near a
 break of the time base may carry the old or the new generation, and later ones
 must carry the new one. Each test runs on the small build, and on the large
 build where a second band or four lanes change what is checked (the test list
 names them ``_small`` and ``_large``).
 
-======================  ==================================================================================
-Test                    Stimulus and checks
-======================  ==================================================================================
-``err_admission``       Starts channels up to the admission limit at rates just inside and just outside it
-                        (small build 14 channels at 21.4 MS/s accepted, 21.5 MS/s refused for the 14th;
-                        large build 48 channels at 24.975 MS/s accepted, 24.976 MS/s refused). Rate and
-                        core clock writes that would break the rule are refused. ``LOAD_KHZ`` follows
-                        every start and drops back after the stop events leave the chain.
-``err_cmd_results``     Every result code from a directed command, the order of the checks when a command
-                        breaks several rules, ``CMD_RESULT`` fields, ``REFUSAL``, ``IRQ_CMD_REFUSED``,
-                        locked tables (slot words, ratios, profiles, ring and TIC registers) and SLVERR
-                        with read data 0 for unmapped addresses, absent bands and channels, and the
-                        reserved windows.
-``err_update_late``     Host updates of an open-loop channel timed to land within a few cycles of a block
-                        edge, with apply blocks around W. An update is refused with UPDATE_LATE only when
-                        its block is below W, and every accepted update takes effect exactly at its block.
-``err_bias_commit``     Bias commits mid-run with TICs every 1 ms. Every measurement record of a TIC uses
-                        one table, the commit's table from its TIC on. COMMIT_LATE below ``TIC_COUNT`` or
-                        with the TIC off, BUSY for a second commit, WRITE_LOCKED for a staged write while a
-                        commit is pending, ``IRQ_BIAS_COMMITTED`` and the pending bit.
-``err_record_stall``    Full traffic with dump records on, and ``AWREADY`` held low for 300 us. Tracking
-                        goes on, no channel stops, dumps stay bit-exact, dropped records are counted and
-                        raise ``IRQ_REC_DROP``.
-``err_record_slverr``   Full traffic and SLVERR on record writes. The writer stops with ``REC_STATUS`` and
-                        ``IRQ_REC_AXI_ERROR``, later records are dropped and counted, no channel stops,
-                        and after the host clears the status the writer resumes at the right offset.
-``err_ring_full``       A small ring that the host does not drain. Records wait, then drop whole.
-                        ``RING_WR`` never reaches ``RING_RD``, ``IRQ_REC_THRESHOLD`` rises at the threshold,
-                        and writing resumes once the host advances ``RING_RD``.
-``err_restart``         Channels stopped and restarted on another slot while their dumps are in the
-                        chain and a block is on a lane. BUSY until the stop event has left the chain, the
-                        generation increments, and nothing of the old run reaches the new one.
-``err_stop_tic``        Host stops with stop blocks just before, on and just after the block of a TIC
-                        sample, on three seeds with different traffic. Latch records exist exactly for
-                        the TICs below the stop sample.
-``err_fifo_overrun``    The ADC clock of one band runs faster than the core clock for a short burst. Drops
-                        are counted, the index advances by exactly the count, the overrun flag and the
-                        time-base generation are set, the band's channels stop with INPUT_LOST, the other
-                        band runs on bit-exact, and new channels on later blocks are bit-exact.
-``err_reset_adc``       An ADC reset of one band alone in mid-traffic. The band's channels stop with
-                        INPUT_LOST, its generation increments with ``IRQ_TIMEBASE_Bb``, the index goes on
-                        without a jump, a sample offered in the first cycle after the reset is not taken,
-                        and the other band runs on bit-exact.
-``err_reset_core``      A core reset in mid-traffic with bursts in flight. No AXI valid or ready while the
-                        reset is low and in the cycle after, a register access in that first cycle
-                        completes once allowed, every register reads its reset value, and a new run after
-                        the reset is bit-exact from sequence number 0.
-``err_random_init``     The design starts from a random two-state value in every flop and memory. After
-                        reset every register that configuration does not touch reads its reset value, and
-                        a short tracking run is bit-exact.
-======================  ==================================================================================
+============================  ==================================================================================
+Test                          Stimulus and checks
+============================  ==================================================================================
+``err_admission``             Starts channels up to the admission limit at rates just inside and just outside it
+                              (small build 14 channels at 21.4 MS/s accepted, 21.5 MS/s refused for the 14th;
+                              large build 48 channels at 24.975 MS/s accepted, 24.976 MS/s refused). Rate and
+                              core clock writes that would break the rule are refused. ``LOAD_KHZ`` follows
+                              every start and drops back after the stop events leave the chain.
+``err_cmd_results``           Every result code from a directed command, the order of the checks when a command
+                              breaks several rules, ``CMD_RESULT`` fields, ``REFUSAL``, ``IRQ_CMD_REFUSED``,
+                              locked tables (slot words, ratios, profiles, ring and TIC registers) and SLVERR
+                              with read data 0 for unmapped addresses, absent bands and channels, and the
+                              reserved windows.
+``err_update_late``           Host updates of an open-loop channel timed to land within a few cycles of a block
+                              edge, with apply blocks around W. An update is refused with UPDATE_LATE only when
+                              its block is below W, and every accepted update takes effect exactly at its block.
+``err_bias_commit``           Bias commits mid-run with TICs every 1 ms. Every measurement record of a TIC uses
+                              one table, the commit's table from its TIC on. COMMIT_LATE below ``TIC_COUNT`` or
+                              with the TIC off, BUSY for a second commit, WRITE_LOCKED for a staged write while a
+                              commit is pending, ``IRQ_BIAS_COMMITTED`` and the pending bit.
+``err_record_stall``          Full traffic with dump records on, and ``AWREADY`` held low for 300 us. Tracking
+                              goes on, no channel stops, dumps stay bit-exact, dropped records are counted and
+                              raise ``IRQ_REC_DROP``.
+``err_record_slverr``         Full traffic and SLVERR on record writes. The writer stops with ``REC_STATUS`` and
+                              ``IRQ_REC_AXI_ERROR``, later records are dropped and counted, no channel stops,
+                              and after the host clears the status the writer resumes at the right offset.
+``err_ring_full``             A small ring that the host does not drain. Records wait, then drop whole.
+                              ``RING_WR`` never reaches ``RING_RD``, ``IRQ_REC_THRESHOLD`` rises at the threshold,
+                              and writing resumes once the host advances ``RING_RD``.
+``err_restart``               Channels stopped and restarted on another slot while their dumps are in the
+                              chain and a block is on a lane. BUSY until the stop event has left the chain, the
+                              generation increments, and nothing of the old run reaches the new one.
+``err_stop_tic``              Host stops with stop blocks just before, on and just after the block of a TIC
+                              sample, on three seeds with different traffic. Latch records exist exactly for
+                              the TICs below the stop sample.
+``err_fifo_overrun``          The ADC clock of one band runs faster than the core clock for a short burst. Drops
+                              are counted, the index advances by exactly the count, the overrun flag and the
+                              time-base generation are set, the band's channels stop with INPUT_LOST, the other
+                              band runs on bit-exact, and new channels on later blocks are bit-exact.
+``err_reset_adc``             An ADC reset of one band alone in mid-traffic. The band's channels stop with
+                              INPUT_LOST, its generation increments with ``IRQ_TIMEBASE_Bb``, the index goes on
+                              without a jump, a sample offered in the first cycle after the reset is not taken,
+                              and the other band runs on bit-exact.
+``err_reset_core``            A core reset in mid-traffic with a record write waiting for ``AWREADY``. No AXI
+                              valid or ready while the reset is low and in the cycle after, a register access in
+                              that first cycle completes once allowed, every register reads its reset value, and
+                              a new run after the reset is bit-exact from sequence number 0.
+``err_reset_core_inflight``    The same checks with slow write data and late write responses, so that the reset
+                              finds a burst half written and a response owed. The memory model forgets both at
+                              the reset.
+``err_random_init``           The design starts from a random two-state value in every flop and memory. After
+                              reset every register that configuration does not touch reads its reset value, and
+                              a short tracking run is bit-exact.
+============================  ==================================================================================
 
 Some error cases cannot be reached at the top level within these rules:
 
-* A LOST stop needs a C/N0 period of at least 20 ms, so it cannot occur within
-  the 20 ms of signal a top-level test may cover. LOST stops near a TIC are
-  covered by neither test, and LOST itself only by the loop processor
-  testbench.
+* A C/N0 period lasts at least 50 ms, so within the 20 ms of signal a
+  top-level test may cover no record carries a C/N0 or code lock and no LOST
+  stop can occur. The top-level tests compare these fields as 0. C/N0, code
+  lock and LOST are checked only by the loop processor testbench, and LOST
+  stops near a TIC by neither.
 * A saturated drop count needs the core to read nothing for 65,535 ADC cycles,
   which the testbench cannot arrange without stopping the core clock.
 * The testbench always writes with all byte strobes set, so the rule that other

@@ -54,8 +54,11 @@ class jsh_channel_model;
   int stop_reason = STOP_HOST;
   bit host_pending = 0;
   bit lost_pending = 0;
+  bit error_pending = 0;
+  int error_reason = STOP_NONE;
   longint unsigned host_sample;
   longint unsigned lost_sample;
+  longint unsigned error_sample;
 
   // Loop state, and the registers and delay it works with
   jsh_loop_regs loop_regs;
@@ -142,6 +145,7 @@ class jsh_channel_model;
     stop_reason = STOP_HOST;
     host_pending = 0;
     lost_pending = 0;
+    error_pending = 0;
     this.band = band;
     this.slot = slot;
     this.mode = mode;
@@ -176,25 +180,45 @@ class jsh_channel_model;
     if (status_records) emit_status(1, 0, start_sample);
   endfunction
 
-  // Host and LOST stops are kept apart; the earlier wins and LOST wins a tie. A host
-  // stop below the start block stops the channel at its start block.
+  // Host, LOST and error stops are kept apart. The earliest wins, and on a tie an error
+  // stop wins over LOST and LOST over a host stop. A second error stop leaves the first in
+  // place, and a host stop below the start block stops the channel at its start block.
   function void stop_at(longint unsigned block, int reason = STOP_HOST);
     longint unsigned sample;
     sample = block * BLOCK_SAMPLES;
-    if (reason == STOP_LOST) begin
-      if (!lost_pending || sample < lost_sample) lost_sample = sample;
-      lost_pending = 1;
-    end else begin
-      host_sample  = (sample < start_sample) ? start_sample : sample;
-      host_pending = 1;
-    end
+    case (reason)
+      STOP_HOST: begin
+        host_sample  = (sample < start_sample) ? start_sample : sample;
+        host_pending = 1;
+      end
+      STOP_LOST: begin
+        if (!lost_pending || sample < lost_sample) lost_sample = sample;
+        lost_pending = 1;
+      end
+      STOP_OVERRUN, STOP_INPUT_LOST: begin
+        if (!error_pending) begin
+          error_sample  = sample;
+          error_reason  = reason;
+          error_pending = 1;
+        end
+      end
+      default:
+      jsh_check::fail($sformatf("channel %0d: stop reason %0d is not modelled", ch, reason));
+    endcase
     stop_pending = 1;
-    if (lost_pending && (!host_pending || lost_sample <= host_sample)) begin
-      stop_sample = lost_sample;
-      stop_reason = STOP_LOST;
-    end else begin
+
+    stop_sample  = '1;
+    if (host_pending) begin
       stop_sample = host_sample;
       stop_reason = STOP_HOST;
+    end
+    if (lost_pending && lost_sample <= stop_sample) begin
+      stop_sample = lost_sample;
+      stop_reason = STOP_LOST;
+    end
+    if (error_pending && error_sample <= stop_sample) begin
+      stop_sample = error_sample;
+      stop_reason = error_reason;
     end
   endfunction
 
@@ -434,6 +458,7 @@ class jsh_channel_model;
       stop_pending = 0;
       host_pending = 0;
       lost_pending = 0;
+      error_pending = 0;
     end
   endfunction
 endclass

@@ -143,6 +143,8 @@ endclass
 
 // Loop state of one channel run
 class jsh_loop_channel;
+  localparam int CN0_PERIOD_MS = 50;
+
   jsh_loop_regs regs;
   int mode;
   int profile;
@@ -226,6 +228,9 @@ class jsh_loop_channel;
     longint f_next;
     bit [31:0] fll_freq;
     bit [31:0] fll_rate;
+    int pm_shift;
+    longint pm_level;
+    longint fm_level;
 
     if (mode == MODE_CAL) return 0;
     sum_e_i += e_i;
@@ -292,12 +297,19 @@ class jsh_loop_channel;
           jsh_loop_math::wrap((ci_acc + jsh_loop_math::term(r, gain(GAIN_DLL_PROP))) >>> 16, 32);
 
       // Lock detectors
-      pm = jsh_loop_math::wrap(pm + ((((phi < 0 ? -phi : phi)) * 16 - pm) >>> 4), 20);
-      if ((pm >>> 4) < regs.plock[15:0]) phase_lock = 1;
-      else if ((pm >>> 4) > regs.plock[31:16]) phase_lock = 0;
+      pm_shift = (state == TRK_PLL) ? 6 : 4;
+      pm = jsh_loop_math::wrap(pm + ((((phi < 0 ? -phi : phi)) * 16 - pm) >>> pm_shift), 20);
+      pm_level = pm >>> 4;
+      if (pm_level < longint'(regs.plock[15:0])) phase_lock = 1;
+      else if (pm_level > longint'(regs.plock[31:16])) phase_lock = 0;
+
+      // The thresholds are cast to signed before the compare. An unsigned operand would make
+      // the whole expression unsigned and turn the shift of a negative metric into a logical one.
       fm = jsh_loop_math::wrap(fm + ((ef * 16 - fm) >>> 4), 20);
-      if (((fm >>> 4) < 0 ? -(fm >>> 4) : (fm >>> 4)) < regs.flock[15:0]) freq_lock = 1;
-      else if (((fm >>> 4) < 0 ? -(fm >>> 4) : (fm >>> 4)) > regs.flock[31:16]) freq_lock = 0;
+      fm_level = fm >>> 4;
+      if (fm_level < 0) fm_level = -fm_level;
+      if (fm_level < longint'(regs.flock[15:0])) freq_lock = 1;
+      else if (fm_level > longint'(regs.flock[31:16])) freq_lock = 0;
 
       estimate_cn0(nw, m_p, m_n);
 
@@ -328,7 +340,7 @@ class jsh_loop_channel;
     period_ps += mp * mp;
     period_ns += mn * mn;
     period_ms += nw;
-    if (period_ms < 20) return;
+    if (period_ms < CN0_PERIOD_MS) return;
 
     if (period_ps <= period_ns) begin
       c = 0;
@@ -347,9 +359,12 @@ class jsh_loop_channel;
     cn0_valid = 1;
     code_lock = (cn0 >= int'(regs.cn0_lost[31:16]));
     if (mode == MODE_CLOSED) begin
-      if (cn0 < int'(regs.cn0_lost[15:0])) lost_count += period_ms;
-      else lost_count = 0;
-      if (lost_count >= int'(regs.lost_ms[15:0])) state = TRK_LOST;
+      if (cn0 < int'(regs.cn0_lost[15:0])) begin
+        lost_count += period_ms;
+        if (lost_count >= int'(regs.lost_ms[15:0])) state = TRK_LOST;
+      end else begin
+        lost_count = 0;
+      end
     end
     period_open = 0;
   endfunction

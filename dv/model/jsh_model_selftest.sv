@@ -291,8 +291,56 @@ module jsh_model_selftest;
                             "C/N0 of the example period");
   endtask
 
+  // Lock metrics, C/N0 period and LOST rule of the loop chapter
+  task automatic check_loop_rules();
+    jsh_loop_regs regs;
+    jsh_loop_channel loop;
+
+    // Phase metric of the example prompt (phi = 4118) from pm = 2^17, shift 4 then 6
+    regs = new();
+    loop = new(regs, MODE_CLOSED, 0, 0, 0);
+    void'(loop.dump(0, 0, 12000, 5000, 0, 0, 0, 0, 0, 0));
+    jsh_check::expect_equal(loop.pm, 126998, "phase metric after a pull-in window");
+    loop = new(regs, MODE_CLOSED, 0, 0, 0);
+    loop.state = TRK_PLL;
+    void'(loop.dump(0, 0, 12000, 5000, 0, 0, 0, 0, 0, 0));
+    jsh_check::expect_equal(loop.pm, 130053, "phase metric after a PLL window");
+
+    // A negative frequency metric locks on its magnitude: ef = 0, fm from -4000 to -3750,
+    // and -3750 >>> 4 = -235 is inside the lock threshold of 2048
+    loop = new(regs, MODE_CLOSED, 0, 0, 0);
+    loop.fm = -4000;
+    void'(loop.dump(0, 0, 12000, 5000, 0, 0, 0, 0, 0, 0));
+    jsh_check::expect_equal(64'(loop.fm), 64'(-64'sd3750), "frequency metric from -4000");
+    jsh_check::expect_equal(loop.freq_lock, 1, "frequency lock of a negative metric");
+    loop.fm = -80000;
+    void'(loop.dump(0, 0, 12000, 5000, 0, 0, 0, 0, 0, 0));
+    jsh_check::expect_equal(loop.freq_lock, 0, "frequency unlock of a negative metric");
+
+    // The C/N0 period ends at 50 one-dump windows
+    loop = new(regs, MODE_OPEN, 0, 0, 0);
+    for (int k = 1; k <= 50; k++) begin
+      void'(loop.dump(0, 0, 12000, 5000, 0, 0, 900, -1300, 0, 0));
+      jsh_check::expect_equal(loop.cn0_valid, k == 50, $sformatf("C/N0 valid after %0d windows", k
+                              ));
+    end
+    if (loop.cn0 == 0) jsh_check::fail("C/N0 of a strong prompt reads 0");
+
+    // LOST needs a grown count: with LOST_MS = 0 a good C/N0 keeps the channel
+    regs.lost_ms = 0;
+    regs.cn0_lost = 32'h0000_0100;
+    loop = new(regs, MODE_CLOSED, 0, 0, 0);
+    for (int k = 0; k < 50; k++) void'(loop.dump(0, 0, 12000, 5000, 0, 0, 900, -1300, 0, 0));
+    if (loop.state == TRK_LOST) jsh_check::fail("LOST with a C/N0 above the threshold");
+    regs.cn0_lost = 32'h0000_FFFF;
+    for (int k = 0; k < 50; k++) void'(loop.dump(0, 0, 12000, 5000, 0, 0, 900, -1300, 0, 0));
+    jsh_check::expect_equal(loop.state, TRK_LOST, "state after a period below the threshold");
+    jsh_check::expect_equal(loop.lost_count, 50, "LOST count after one period");
+  endtask
+
   initial begin
     check_loop_example();
+    check_loop_rules();
     check_codes();
     check_table();
     check_formats();

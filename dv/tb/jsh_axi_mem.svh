@@ -23,8 +23,16 @@ class jsh_axi_mem;
   jsh_axi_burst aw_queue[$];
   jsh_axi_burst ar_queue[$];
   jsh_axi_burst b_waiting[AXI_ID_W**2][$];
+  jsh_axi_burst current_write;
+  int current_beat = 0;
   int beats_written = 0;
   int bursts_by_id[int];
+
+  // What a reset found in flight
+  int dropped_addresses = 0;
+  int dropped_partial_bursts = 0;
+  int dropped_responses = 0;
+  int dropped_reads = 0;
 
   function new(virtual jsh_axi_if vif);
     this.vif = vif;
@@ -41,6 +49,38 @@ class jsh_axi_mem;
 
   function bit chance(int pct);
     return $urandom_range(0, 99) < pct;
+  endfunction
+
+  function int in_flight();
+    int count;
+    count = aw_queue.size() + ar_queue.size() + (current_write != null);
+    foreach (b_waiting[id]) count += b_waiting[id].size();
+    return count;
+  endfunction
+
+  // A reset of the memory side together with the core. Every burst in flight is forgotten:
+  // addresses without data, the burst whose data is half taken, owed write responses and reads.
+  // Beats already taken stay written. Call it in the cycle the core reset is asserted.
+  function void reset();
+    dropped_addresses += aw_queue.size();
+    dropped_partial_bursts += (current_write != null);
+    dropped_reads += ar_queue.size();
+    foreach (b_waiting[id]) begin
+      dropped_responses += b_waiting[id].size();
+      b_waiting[id].delete();
+    end
+    dropped_responses += (vif.bvalid === 1'b1);
+    dropped_reads += (vif.rvalid === 1'b1);
+    aw_queue.delete();
+    ar_queue.delete();
+    current_write = null;
+    current_beat  = 0;
+    vif.awready <= 0;
+    vif.wready  <= 0;
+    vif.bvalid  <= 0;
+    vif.arready <= 0;
+    vif.rvalid  <= 0;
+    vif.rlast   <= 0;
   endfunction
 
   task run();
@@ -64,10 +104,6 @@ class jsh_axi_mem;
 
   task write_side();
     jsh_axi_burst burst;
-    jsh_axi_burst current;
-    int beat;
-    beat = 0;
-    current = null;
     forever begin
       @(posedge vif.clk);
       if (vif.awvalid === 1'b1 && vif.awready) begin
@@ -82,24 +118,26 @@ class jsh_axi_mem;
       end
       // Write data follows the order of the accepted addresses
       if (vif.wvalid === 1'b1 && vif.wready) begin
-        if (current == null && aw_queue.size() > 0) begin
-          current = aw_queue.pop_front();
-          beat = 0;
+        if (current_write == null && aw_queue.size() > 0) begin
+          current_write = aw_queue.pop_front();
+          current_beat  = 0;
         end
-        if (current == null) begin
+        if (current_write == null) begin
           jsh_check::fail("write data without an accepted address");
         end else begin
-          if (current.addr + beat * 8 >= error_low && current.addr + beat * 8 <= error_high)
-            current.resp = error_resp;
-          else write_word(current.addr + beat * 8, vif.wdata);
+          if (current_write.addr + current_beat * 8 >= error_low &&
+              current_write.addr + current_beat * 8 <= error_high)
+            current_write.resp = error_resp;
+          else write_word(current_write.addr + current_beat * 8, vif.wdata);
           beats_written++;
-          beat++;
-          if (vif.wlast !== (beat == current.beats))
-            jsh_check::fail($sformatf("WLAST %b on beat %0d of %0d", vif.wlast, beat, current.beats
-                            ));
-          if (beat == current.beats) begin
-            b_waiting[current.id].push_back(current);
-            current = null;
+          current_beat++;
+          if (vif.wlast !== (current_beat == current_write.beats))
+            jsh_check::fail(
+                $sformatf(
+                "WLAST %b on beat %0d of %0d", vif.wlast, current_beat, current_write.beats));
+          if (current_beat == current_write.beats) begin
+            b_waiting[current_write.id].push_back(current_write);
+            current_write = null;
           end
         end
       end
@@ -107,7 +145,7 @@ class jsh_axi_mem;
       // Data may wait for its address, so ready only once one is known
       vif.wready <= chance(
           w_ready_pct
-      ) && (current != null || aw_queue.size() > 0 || (vif.awvalid === 1'b1 && vif.awready));
+      ) && (current_write != null || aw_queue.size() > 0 || (vif.awvalid === 1'b1 && vif.awready));
     end
   endtask
 
@@ -124,7 +162,9 @@ class jsh_axi_mem;
       foreach (b_waiting[id]) if (b_waiting[id].size() > 0) ids.push_back(id);
       if (ids.size() == 0) continue;
       if (b_delay_max > 0) repeat ($urandom_range(0, b_delay_max)) @(posedge vif.clk);
-      pick  = ids[$urandom_range(0, ids.size()-1)];
+      pick = ids[$urandom_range(0, ids.size()-1)];
+      // A reset during the delay may have dropped the response
+      if (b_waiting[pick].size() == 0) continue;
       burst = b_waiting[pick].pop_front();
       vif.bvalid <= 1;
       vif.bid <= burst.id;

@@ -208,12 +208,21 @@ virtual class jsh_error_test extends jsh_test;
     while (env.monitor[0].count < samples) #(1000ns);
   endtask
 
-  // A band's channels that the design stopped on its own: the model stops them at the same
-  // block with the reason the design gave
-  task adopt_error_stops(int band, int reason);
+  // A band's channels that the design stopped on its own: the model stops them at the block
+  // the design gave, which must lie in the window the scheduler allows. Lanes only take blocks
+  // below the writer block, and the lag guard keeps a channel within 14 blocks of it, so the
+  // stop block lies between the writer block before the break less 15 and the writer block now.
+  task adopt_error_stops(int band, int reason, longint unsigned index_before);
     bit [31:0] state;
     bit [31:0] block_lo;
     bit [31:0] block_hi;
+    longint unsigned block;
+    longint unsigned writer_now;
+    longint unsigned lowest;
+
+    env.writer_block(band, writer_now);
+    lowest = index_before / BLOCK_SAMPLES;
+    lowest = (lowest > 15) ? lowest - 15 : 0;
     foreach (env.model.channels[c]) begin
       if (!env.model.channels[c].running || int'(env.model.channels[c].band) != band) continue;
       wait_idle(c);
@@ -223,9 +232,11 @@ virtual class jsh_error_test extends jsh_test;
                                   reason));
       env.bus.read_ok(chan_reg(c, REG_CH_BLOCK_LO), block_lo);
       env.bus.read_ok(chan_reg(c, REG_CH_BLOCK_HI), block_hi);
-      env.model.channels[c].stop_at({block_hi[7:0], block_lo}, reason);
-      // The model knows host and LOST stops only
-      env.model.channels[c].stop_reason = reason;
+      block = {block_hi[7:0], block_lo};
+      if (block < lowest || block > writer_now)
+        jsh_check::fail($sformatf("channel %0d stopped at block %0d, outside blocks %0d to %0d", c,
+                                  block, lowest, writer_now));
+      env.model.channels[c].stop_at(block, reason);
     end
   endtask
 

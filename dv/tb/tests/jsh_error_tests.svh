@@ -859,7 +859,7 @@ class jsh_test_err_fifo_overrun extends jsh_error_test;
     env.adc_vif[band].half_period = half_period;
     #(20us);
 
-    adopt_error_stops(band, STOP_INPUT_LOST);
+    adopt_error_stops(band, STOP_INPUT_LOST, from_sample);
     env.bus.read_ok(env.input_reg(band, REG_IN_STATUS), status);
     if (status[0] != 1) jsh_check::fail("overrun flag not set");
     if (status[15:8] == old_gen) jsh_check::fail("time-base generation unchanged by the overrun");
@@ -948,7 +948,7 @@ class jsh_test_err_reset_adc extends jsh_error_test;
     if (status[1] != 0) jsh_check::fail("IN_STATUS still shows the ADC side in reset");
     if (status[0] != 0) jsh_check::fail("an ADC reset set the overrun flag");
 
-    adopt_error_stops(band, STOP_INPUT_LOST);
+    adopt_error_stops(band, STOP_INPUT_LOST, from_sample);
     env.bus.read_ok(env.input_reg(band, REG_IN_STATUS), status);
     if (status[15:8] == old_gen) jsh_check::fail("time-base generation unchanged by the ADC reset");
     env.model.bands[band].tbgen = status[15:8];
@@ -964,10 +964,15 @@ class jsh_test_err_reset_adc extends jsh_error_test;
   endtask
 endclass
 
-// A core reset in mid-traffic with a record write waiting for its address handshake
+// A core reset in mid-traffic. The plain test resets with a record write waiting for its
+// address handshake and nothing else open. The in-flight variant holds write data and responses
+// back, so that the reset finds bursts half written and responses owed.
 class jsh_test_err_reset_core extends jsh_error_test;
-  function new(string name = "err_reset_core");
+  bit in_flight;
+
+  function new(string name = "err_reset_core", bit in_flight = 0);
     super.new(name);
+    this.in_flight = in_flight;
   endfunction
 
   function void setup();
@@ -977,16 +982,9 @@ class jsh_test_err_reset_core extends jsh_error_test;
     plan_channels(6);
   endfunction
 
-  task scenario_body();
-    jsh_ref_model discard;
-    bit [31:0] value;
-    bit [1:0] resp;
+  // Let the accepted bursts finish, then hold the next address so it is pending at the reset
+  task hold_address();
     int waits;
-
-    start_tracking();
-    run_ms(0.8);
-
-    // Let the accepted bursts finish, then hold the next address so it is pending at the reset
     env.mem.aw_ready_pct = 0;
     waits = 0;
     do begin
@@ -999,13 +997,49 @@ class jsh_test_err_reset_core extends jsh_error_test;
     pause_polling();
     for (int k = 0; k < 3000 && env.axi_vif.awvalid !== 1'b1; k++) #(1us);
     if (env.axi_vif.awvalid !== 1'b1) jsh_check::fail("no record write waiting for AWREADY");
+  endtask
+
+  // Aims for an owed response and a half-written burst at once, and settles for either one
+  // after 3 ms, because the chapter sets no number of bursts in flight. Records come in
+  // bunches at the TICs, so the wait can be long.
+  task hold_bursts();
+    int owed;
+    bit half_written;
+    pause_polling();
+    env.mem.w_ready_pct = 20;
+    env.mem.b_delay_max = 2000;
+    for (int k = 0; k < 1_000_000; k++) begin
+      @(posedge env.core_vif.clk);
+      owed = 0;
+      foreach (env.mem.b_waiting[id]) owed += env.mem.b_waiting[id].size();
+      half_written = env.mem.current_write != null && env.mem.current_beat > 0;
+      if (owed > 0 && half_written) break;
+    end
+    $display("%t: reset with %0d write responses owed, %0s burst half written", $time, owed,
+             half_written ? "a" : "no");
+    if (owed == 0 && !half_written) jsh_check::fail("no write burst in flight at the reset");
+  endtask
+
+  task scenario_body();
+    jsh_ref_model discard;
+    bit [31:0] value;
+    bit [1:0] resp;
+
+    start_tracking();
+    run_ms(0.8);
+    if (in_flight) hold_bursts();
+    else hold_address();
 
     // Samples go on through the reset and must be dropped uncounted
     discard = new();
     foreach (env.monitor[b]) env.monitor[b].model = discard;
     @(posedge env.core_vif.clk);
     env.core_vif.rst_n <= 0;
+    env.mem.reset();
     $display("%t: core reset asserted with AWVALID %b", $time, env.axi_vif.awvalid);
+    $display("%t: memory dropped %0d addresses, %0d half-written bursts, %0d responses, %0d reads",
+             $time, env.mem.dropped_addresses, env.mem.dropped_partial_bursts,
+             env.mem.dropped_responses, env.mem.dropped_reads);
     repeat (2) begin
       @(posedge env.core_vif.clk);
       $display("%t: in reset, slave ready %b%b%b valid %b%b, master valid %b%b%b", $time,
@@ -1020,7 +1054,9 @@ class jsh_test_err_reset_core extends jsh_error_test;
     @(posedge env.core_vif.clk);
     env.core_vif.rst_n <= 1;
     $display("%t: core reset released, register read offered at once", $time);
-    env.mem.aw_ready_pct = 100;
+    env.mem.aw_ready_pct = cfg.aw_ready_pct;
+    env.mem.w_ready_pct = cfg.w_ready_pct;
+    env.mem.b_delay_max = cfg.b_delay_max;
     env.bus.read(REG_ID, value, resp);
     if (resp != 2'b00 || value != JSH_ID_VALUE)
       jsh_check::fail($sformatf("first read after the reset gave 0x%08h, response %0d", value, resp));

@@ -43,7 +43,7 @@ class jsh_test_closed_loop extends jsh_test;
   function void setup();
     cfg.scenario_path = case_file("all_small.scn");
     cfg.signal_ms = 20.0;
-    // Half-millisecond TICs so that the first C/N0 period end shows in a record
+    // Half-millisecond TICs for more records with a loop annotation
     cfg.tic_ms = 0.5;
     plan_channels(4);
     foreach (cfg.plans[p]) begin
