@@ -7,17 +7,16 @@ CHECK_SRC := -f rtl/sim_macros.f $(RTL) -f dv/model/model.f $(HERE)/tb_loop_mode
 
 .PHONY: model_check model_check_small model_check_full
 
-# The frequency lock stays out of these two until the metric step is fixed
 model_check:
 	cd $(ROOT) && for seed in $(CHECK_SEEDS); do \
 	  echo "seed $$seed"; \
-	  $(call sim_run,$(CHECK_SRC) +skip_freq_lock,tb_loop_model,$$seed) || exit 1; \
+	  $(call sim_run,$(CHECK_SRC),tb_loop_model,$$seed) || exit 1; \
 	done
 
 model_check_small:
 	cd $(ROOT) && for seed in $(CHECK_SEEDS); do \
 	  echo "seed $$seed small build"; \
-	  $(call sim_run,-DJSH_SMALL $(CHECK_SRC) +skip_freq_lock,tb_loop_model,$$seed) || exit 1; \
+	  $(call sim_run,-DJSH_SMALL $(CHECK_SRC),tb_loop_model,$$seed) || exit 1; \
 	done
 
 model_check_full:

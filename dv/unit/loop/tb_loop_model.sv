@@ -212,11 +212,6 @@ module tb_loop_model;
     if (event_in.kind == EV_STOP) running[ch] = 1'b0;
   endfunction
 
-  // The frequency lock can be left out of the comparison (+skip_freq_lock)
-  // while the unit's metric step treats the signed metric as unsigned, which is
-  // a listed known issue. The full comparison runs as its own test.
-  bit skip_freq_lock = 1'b0;
-
   // Output checkers
   always @(posedge clk) begin
     if (rst_n && cev_valid && cev_ready) begin
@@ -227,7 +222,6 @@ module tb_loop_model;
       end else begin
         chain_event_t want;
         want = cev_expect[ch].pop_front();
-        if (skip_freq_lock) want.loop.freq_lock = cev.loop.freq_lock;
         if (cev.ev !== want.ev)
           fail($sformatf("channel %0d: forwarded event differs from the input", ch));
         if (cev.mtm !== '0) fail($sformatf("channel %0d: meander annotation not zero", ch));
@@ -480,7 +474,6 @@ module tb_loop_model;
       cal_c3[band]     = '0;
     end
     model_regs = new();
-    skip_freq_lock = $test$plusargs("skip_freq_lock");
     foreach (running[ch]) running[ch] = 1'b0;
     foreach (lanes[index]) begin
       lanes[index].ch   = -1;
