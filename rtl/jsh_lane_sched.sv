@@ -109,7 +109,6 @@ module jsh_lane_sched
   ch_t p_ch_r;
   logic [LN_IDX_W-1:0] p_lane_r;
   block_t p_block_r;
-  logic [BAND_W-1:0] p_band_r;
   logic p_apply_r;
   nco_words_t p_words_r;
   logic r_valid_r;
@@ -150,9 +149,12 @@ module jsh_lane_sched
   // Lag samples
   logic dispatch_lag_valid_r;
   block_t dispatch_lag_r;
+  block_t p_writer_r;
+  block_t pick_writer;
   logic stop_lag_pending_r;
   block_t stop_lag_block_r;
-  logic [BAND_W-1:0] stop_lag_band_r;
+  block_t stop_lag_writer_r;
+  block_t stop_writer;
   logic stop_lag_valid_r;
   block_t stop_lag_r;
   logic lag_valid;
@@ -330,6 +332,22 @@ module jsh_lane_sched
     end
   end
 
+  // Writer block of the picked and of the stopped channel's band. We take it
+  // from the input, which writer_r holds one cycle later, so that each lag
+  // subtract starts from a register instead of behind a band select.
+  always_comb begin
+    pick_writer = '0;
+    stop_writer = '0;
+    for (int band = 0; band < NUM_BD; band++) begin
+      if (NUM_BD == 1 || int'(pick_band) == band) begin
+        pick_writer = i_writer_block[band];
+      end
+      if (NUM_BD == 1 || int'(stop_event.band) == band) begin
+        stop_writer = i_writer_block[band];
+      end
+    end
+  end
+
   // Event slot: start events first, then stops
   assign ev_free = !ev_valid_r || i_ev_ready;
   assign start_ev_load = start_ev_valid && ev_free;
@@ -364,7 +382,7 @@ module jsh_lane_sched
       irq_error_stop_r <= 1'b0;
       stop_lag_pending_r <= 1'b0;
       stop_lag_block_r <= '0;
-      stop_lag_band_r <= '0;
+      stop_lag_writer_r <= '0;
     end else begin
       irq_error_stop_r   <= 1'b0;
       stop_lag_pending_r <= 1'b0;
@@ -381,7 +399,7 @@ module jsh_lane_sched
             stop_reason == STOP_INPUT_LOST;
         stop_lag_pending_r <= stop_reason == STOP_OVERRUN;
         stop_lag_block_r <= stop_block;
-        stop_lag_band_r <= stop_event.band;
+        stop_lag_writer_r <= stop_writer;
       end
     end
   end
@@ -480,7 +498,7 @@ module jsh_lane_sched
       p_ch_r <= '0;
       p_lane_r <= '0;
       p_block_r <= '0;
-      p_band_r <= '0;
+      p_writer_r <= '0;
       p_apply_r <= 1'b0;
       p_words_r <= '0;
       r_valid_r <= 1'b0;
@@ -501,7 +519,7 @@ module jsh_lane_sched
         p_ch_r <= ch_t'(pick_index);
         p_lane_r <= pick_lane;
         p_block_r <= pick_block;
-        p_band_r <= pick_band;
+        p_writer_r <= pick_writer;
         p_apply_r <= pick_apply;
         p_words_r <= pick_words;
       end
@@ -514,7 +532,7 @@ module jsh_lane_sched
         r_block_r <= p_block_r;
         r_apply_r <= p_apply_r;
         r_words_r <= p_words_r;
-        dispatch_lag_r <= writer_r[(NUM_BD>1)?p_band_r : 1'b0] - p_block_r;
+        dispatch_lag_r <= p_writer_r - p_block_r;
       end
 
       for (int lane = 0; lane < NUM_LN; lane++) begin
@@ -549,7 +567,7 @@ module jsh_lane_sched
     end else begin
       stop_lag_valid_r <= stop_lag_pending_r;
       if (stop_lag_pending_r) begin
-        stop_lag_r <= writer_r[(NUM_BD>1)?stop_lag_band_r : 1'b0] - stop_lag_block_r;
+        stop_lag_r <= stop_lag_writer_r - stop_lag_block_r;
       end
     end
   end

@@ -135,6 +135,8 @@ module jsh_sched_chan
   logic [NUM_CH-1:0] release_hit;
 
   logic [5:0] band_count_r[NUM_BD];
+  logic [NUM_BD-1:0] band_add;
+  logic [NUM_BD-1:0] band_remove;
   logic any_admitted_r;
 
 
@@ -383,6 +385,20 @@ module jsh_sched_chan
     end
   end
 
+  // A band loses at most one channel a cycle, because releases arrive one at a
+  // time on a single port and release_hit decodes its channel number.
+  always_comb begin
+    for (int band = 0; band < NUM_BD; band++) begin
+      band_add[band] = i_accept_valid && int'(i_accept_cfg.band) == band;
+      band_remove[band] = 1'b0;
+      for (int channel = 0; channel < NUM_CH; channel++) begin
+        if (release_hit[channel] && int'(cfg_r[channel].band) == band) begin
+          band_remove[band] = 1'b1;
+        end
+      end
+    end
+  end
+
   // Admission counts and locks
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -400,18 +416,9 @@ module jsh_sched_chan
     end else begin
       logic any_admitted;
       for (int band = 0; band < NUM_BD; band++) begin
-        logic add;
-        logic remove;
-        add = i_accept_valid && int'(i_accept_cfg.band) == band;
-        remove = 1'b0;
-        for (int channel = 0; channel < NUM_CH; channel++) begin
-          if (release_hit[channel] && int'(cfg_r[channel].band) == band) begin
-            remove = 1'b1;
-          end
-        end
-        if (add && !remove) begin
+        if (band_add[band] && !band_remove[band]) begin
           band_count_r[band] <= band_count_r[band] + 1'b1;
-        end else if (remove && !add) begin
+        end else if (band_remove[band] && !band_add[band]) begin
           band_count_r[band] <= band_count_r[band] - 1'b1;
         end
       end
@@ -527,6 +534,45 @@ module jsh_sched_chan
     endproperty
     a_release_draining :
     assert property (p_release_draining);
+
+    // Host stops and update clears act on active channels only
+    property p_stop_cmd_active;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        i_stop_cmd_valid && i_stop_cmd_ch == ch_t'(channel) |-> state_r[channel] == CH_ACTIVE;
+    endproperty
+    a_stop_cmd_active :
+    assert property (p_stop_cmd_active);
+
+    property p_pend_clear_active;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        i_pend_clear_valid && i_hold_ch == ch_t'(channel) |-> state_r[channel] == CH_ACTIVE;
+    endproperty
+    a_pend_clear_active :
+    assert property (p_pend_clear_active);
+  end
+
+  property p_one_release;
+    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        release_hit
+    );
+  endproperty
+  a_one_release :
+  assert property (p_one_release);
+
+  // Counts stay within the channels of the build
+  for (genvar band = 0; band < NUM_BD; band++) begin : g_band_checks
+    property p_count_floor;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        band_remove[band] && !band_add[band] |-> band_count_r[band] != '0;
+    endproperty
+    a_count_floor :
+    assert property (p_count_floor);
+
+    property p_count_ceiling;
+      @(posedge i_clk) disable iff (!i_rst_n) int'(band_count_r[band]) <= NUM_CH;
+    endproperty
+    a_count_ceiling :
+    assert property (p_count_ceiling);
   end
 
   property p_pick_and_stop_apart;

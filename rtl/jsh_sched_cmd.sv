@@ -2,11 +2,13 @@
 //
 // This block owns the scheduler window and the channel window. A write of CMD
 // is judged over a few pipelined steps (argument checks, admission arithmetic,
-// lateness against the writer block), then applied: a start fetches its words
-// from the NCO bank, writes the channel context and sends the start event, and
-// an update fetches its words, which the scheduler keeps as the pending update.
-// The register response is held until the command is complete, so one command
-// is in flight at a time and the staging registers cannot change under it.
+// lateness against the writer block) on a snapshot of the channel. In the
+// deciding step we compare the snapshot with the channel as it is in that
+// cycle, and if the channel has moved meanwhile we take a new snapshot and
+// judge again. An accepted start then fetches its words, writes the context and
+// sends the start event, and an update fetches the words that become the
+// pending update. The register response is held until the command is complete,
+// so one command is in flight at a time.
 module jsh_sched_cmd
   import jsh_pkg::*;
 #(
@@ -147,6 +149,7 @@ module jsh_sched_cmd
   cmd_op_e op_r;
   ch_t cmd_ch_r;
   ch_t ch_r;
+  logic [NUM_CH-1:0] ch_select_r;
   logic ch_bad_r;
   logic [BAND_W-1:0] band_r;
   ch_state_e ch_state_r;
@@ -292,6 +295,36 @@ module jsh_sched_cmd
         cmd_row_pend_valid = i_ch_pend_valid[channel];
         cmd_row_pend_apply = i_ch_pend_apply[channel];
       end
+    end
+  end
+
+  // The judged channel as it is now. Its generation and configuration change
+  // only with an accepted start, which cannot happen during a judgement.
+  ch_state_e live_state;
+  logic live_pend_valid;
+  block_t live_pend_apply;
+  logic channel_moved;
+  logic rejudge;
+  logic deciding;
+
+  always_comb begin
+    logic [1:0] state_bits;
+    state_bits = '0;
+    live_pend_valid = 1'b0;
+    live_pend_apply = '0;
+    for (int channel = 0; channel < NUM_CH; channel++) begin
+      state_bits = state_bits | ({2{ch_select_r[channel]}} & i_ch_state[channel]);
+      live_pend_valid = live_pend_valid | (ch_select_r[channel] & i_ch_pend_valid[channel]);
+      live_pend_apply = live_pend_apply |
+          ({BLOCK_W{ch_select_r[channel]}} & i_ch_pend_apply[channel]);
+    end
+    live_state = ch_state_e'(state_bits);
+    channel_moved = live_state != ch_state_r;
+    if (kind_r == K_UPDATE && live_pend_valid != pend_valid_r) begin
+      channel_moved = 1'b1;
+    end
+    if (kind_r == K_UPDATE && live_pend_valid && live_pend_apply != pend_apply_r) begin
+      channel_moved = 1'b1;
     end
   end
 
@@ -444,6 +477,7 @@ module jsh_sched_cmd
       op_r <= OP_NONE;
       cmd_ch_r <= '0;
       ch_r <= '0;
+      ch_select_r <= '0;
       ch_bad_r <= 1'b0;
       band_r <= '0;
       ch_state_r <= CH_IDLE;
@@ -569,6 +603,9 @@ module jsh_sched_cmd
         S_CAPTURE: begin
           state_r <= S_ADM_A;
           ch_r <= cmd_ch_r;
+          for (int channel = 0; channel < NUM_CH; channel++) begin
+            ch_select_r[channel] <= int'(cmd_ch_r) == channel;
+          end
           ch_bad_r <= int'(cmd_ch_r) >= NUM_CH;
           ch_state_r <= cmd_row_state;
           ch_gen_r <= cmd_row_gen;
@@ -648,7 +685,8 @@ module jsh_sched_cmd
           ten_candidate_r <= augend_r + addend_r;
         end
 
-        // Result in the order of the result table
+        // Result in the order of the result table. A channel that moved since
+        // the snapshot is judged again from a new one.
         S_DECIDE: begin
           logic over;
           cmd_result_e code;
@@ -680,7 +718,9 @@ module jsh_sched_cmd
           result_code_r <= code;
           new_gen_r <= ch_gen_r + 1'b1;
 
-          if (kind_r == K_BAND || kind_r == K_CORE) begin
+          if (rejudge) begin
+            state_r <= S_CAPTURE;
+          end else if (kind_r == K_BAND || kind_r == K_CORE) begin
             state_r <= S_RESPOND;
             refused_write_r <= code != CMD_OK;
             if (code == CMD_OK) begin
@@ -760,21 +800,24 @@ module jsh_sched_cmd
   assign o_update_delay = update_delay_r;
 
   // Actions towards the channel state
-  assign o_accept_valid = state_r == S_DECIDE && kind_r == K_START && !bad_arg_r &&
+  assign rejudge = (kind_r == K_START || kind_r == K_STOP || kind_r == K_UPDATE) && channel_moved;
+  assign deciding = state_r == S_DECIDE && !rejudge;
+
+  assign o_accept_valid = deciding && kind_r == K_START && !bad_arg_r &&
       !(ten_candidate_r > candidate_limit_r) && !start_late_r && ch_state_r == CH_IDLE;
   assign o_accept_ch = ch_r;
   assign o_accept_cfg = staged_cfg_r;
   assign o_accept_gen = ch_gen_r + 1'b1;
   assign o_accept_block = staged_block_r;
 
-  assign o_stop_valid = state_r == S_DECIDE && kind_r == K_STOP && !bad_arg_r &&
+  assign o_stop_valid = deciding && kind_r == K_STOP && !bad_arg_r &&
       !block_late_r && ch_state_r == CH_ACTIVE;
   assign o_stop_ch = ch_r;
   assign o_stop_block = staged_block_r;
 
   // A host update clears the pending one when it is judged; the new words
   // land later, and the hold keeps the channel off the lanes meanwhile.
-  assign o_pend_clear_valid = state_r == S_DECIDE && kind_r == K_UPDATE && !bad_arg_r &&
+  assign o_pend_clear_valid = deciding && kind_r == K_UPDATE && !bad_arg_r &&
       !pend_settled_r && !block_late_r && ch_state_r == CH_ACTIVE;
 
   // Word request

@@ -93,6 +93,9 @@ module tb_sched;
   int lost_permille = 0;
   int dump_every = 5;
   int loop_delay_max = 150;
+  int release_min = 3;
+  int release_max = 200;
+  bit release_held = 0;
   bit loop_mute[NUM_CH];
 
   // Reference state of each channel, written from the interface rules
@@ -180,6 +183,7 @@ module tb_sched;
   } release_item_t;
 
   release_item_t release_queue[$];
+  release_item_t held_releases[$];
 
   int starts_seen = 0;
   int stops_seen = 0;
@@ -206,6 +210,7 @@ module tb_sched;
     end
     rsp_queue.delete();
     release_queue.delete();
+    held_releases.delete();
   endfunction
 
   // Dispatch presented: block order, gate, words and context round trip
@@ -396,8 +401,9 @@ module tb_sched;
           release_item_t item;
           check_stop(ev);
           item.ch  = ev.ch;
-          item.due = cycle + longint'($urandom_range(3, 200));
-          release_queue.push_back(item);
+          item.due = cycle + longint'($urandom_range(release_min, release_max));
+          if (release_held) held_releases.push_back(item);
+          else release_queue.push_back(item);
         end else fail("scheduler wrote a dump or latch");
       end
       ev_ready <= ($urandom_range(99) < ev_ready_pct);
@@ -623,7 +629,8 @@ module tb_sched;
 
   // Stage and issue one command; returns the result code
   task automatic command(input cmd_op_e op, input int channel, input block_t block,
-                         input logic [31:0] cfg, input logic [8:0] chip, output cmd_result_e code);
+                         input logic [31:0] cfg, input logic [8:0] chip, output cmd_result_e code,
+                         input bit check = 1'b1);
     reg_rsp_t rsp;
     logic [31:0] result;
     logic [FREQ_W-1:0] doppler;
@@ -651,7 +658,7 @@ module tb_sched;
     code = cmd_result_e'(result[3:0]);
     if (result[7:4] != 4'(op) || result[13:8] != 6'(channel))
       fail($sformatf("CMD_RESULT %h does not name the command", result));
-    check_result(code, result[23:16]);
+    if (check) check_result(code, result[23:16]);
     cmd_record.valid = 0;
   endtask
 
@@ -920,6 +927,203 @@ module tb_sched;
     if (state[7:4] != STOP_INPUT_LOST) fail("channel 10 did not stop with INPUT_LOST");
   endtask
 
+  // Timeline of one channel around one CMD write, for the judge race. Every
+  // stamp is the cycle in which the DUT saw the value.
+  int watch_ch = -1;
+  bit watch_cmd_seen;
+  bit watch_stop_seen;
+  bit watch_release_seen;
+  bit watch_rsp_seen;
+  bit watch_wreq_seen;
+  longint unsigned watch_cmd_cycle;
+  longint unsigned watch_stop_cycle;
+  longint unsigned watch_release_cycle;
+  longint unsigned watch_rsp_cycle;
+  longint unsigned watch_wreq_cycle;
+
+  always @(posedge clk) begin
+    if (watch_ch >= 0) begin
+      if (!watch_cmd_seen && reg_req.valid && reg_req.write && reg_req.addr == WIN_SCHED + REG_CMD)
+      begin
+        watch_cmd_seen  = 1;
+        watch_cmd_cycle = cycle;
+      end else if (watch_cmd_seen && !watch_rsp_seen && reg_rsp.valid) begin
+        watch_rsp_seen  = 1;
+        watch_rsp_cycle = cycle;
+      end
+      if (watch_cmd_seen && !watch_wreq_seen && wreq_valid) begin
+        watch_wreq_seen  = 1;
+        watch_wreq_cycle = cycle;
+      end
+      if (!watch_stop_seen && ev_valid && ev.kind == EV_STOP && int'(ev.ch) == watch_ch) begin
+        watch_stop_seen  = 1;
+        watch_stop_cycle = cycle;
+      end
+      if (!watch_release_seen && released_valid && int'(released_ch) == watch_ch) begin
+        watch_release_seen  = 1;
+        watch_release_cycle = cycle;
+      end
+    end
+  end
+
+  function automatic void watch(input int channel);
+    watch_cmd_seen = 0;
+    watch_stop_seen = 0;
+    watch_release_seen = 0;
+    watch_rsp_seen = 0;
+    watch_wreq_seen = 0;
+    watch_ch = channel;
+  endfunction
+
+  // The stop event is out in the cycle the channel turns draining, and the
+  // channel is idle from the cycle after its release
+  function automatic ch_state_e watched_state(input longint unsigned at);
+    if (!watch_stop_seen || at < watch_stop_cycle) return CH_ACTIVE;
+    if (watch_release_seen && at > watch_release_cycle) return CH_IDLE;
+    return CH_DRAINING;
+  endfunction
+
+  // An accepted start or update is decided in the cycle before its word
+  // request, any other command two cycles before its response
+  function automatic ch_state_e judged_state(input cmd_result_e code);
+    if (code == CMD_OK && watch_wreq_seen) return watched_state(watch_wreq_cycle - 1);
+    return watched_state(watch_rsp_cycle - 2);
+  endfunction
+
+  // Bring the channel up on a frozen writer and wait until it has run every
+  // complete block and is off its lane
+  task automatic race_start(input int channel);
+    block_t writer;
+    writer = writer_block[0];
+    expect_command(OP_START, channel, writer - 2, cfg_word(0, 9, 0, MODE_OPEN, 3277), 9'd5, CMD_OK);
+    wait_running(channel, writer, 2000);
+    wait_cycles(20);
+    if (ref_ch[channel].on_lane || ref_ch[channel].next != writer)
+      fail($sformatf("channel %0d did not settle at the writer block", channel));
+  endtask
+
+  // Judge race. We move the channel (INPUT_LOST stop and a quick release, or
+  // a held release) at every offset after the CMD write and compare the
+  // result with the channel's state in the cycle the command was decided.
+  task automatic test_judge_race();
+    localparam int CHANNEL = 11;
+    localparam int OFFSETS = 8;
+    int saved_ev_ready;
+    saved_ev_ready = ev_ready_pct;
+    ev_ready_pct   = 100;
+    wait_cycles(5);
+    writer_frozen = 1;
+    wait_cycles(5);
+
+    // Stop and update while the channel stops and is released
+    release_min = 0;
+    release_max = 0;
+    for (int trial = 0; trial < 2 * OFFSETS; trial++) begin
+      cmd_op_e op;
+      cmd_result_e code;
+      ch_state_e judged;
+      int offset;
+      op = (trial < OFFSETS) ? OP_STOP : OP_UPDATE;
+      offset = trial % OFFSETS;
+      race_start(CHANNEL);
+      watch(CHANNEL);
+      fork
+        command(op, CHANNEL, writer_block[0] + 5, '0, 9'd0, code, 1'b0);
+        begin
+          wait (watch_cmd_seen);
+          repeat (offset) @(posedge clk);
+          input_lost[0] <= 1'b1;
+          @(posedge clk);
+          input_lost[0] <= 1'b0;
+        end
+      join
+      if (!watch_rsp_seen) fail("judge race: no response seen");
+      judged = judged_state(code);
+      if ((code == CMD_OK) != (judged == CH_ACTIVE) || (code != CMD_OK && code != CMD_NOT_ACTIVE))
+        fail($sformatf(
+             {
+               "judge race: op %0d, lost at +%0d: result %0d, channel %0s when decided ",
+               "(CMD at %0d, stop at %0d, release at %0d, response at %0d)"
+             },
+             op,
+             offset,
+             code,
+             judged.name(),
+             watch_cmd_cycle,
+             watch_stop_cycle,
+             watch_release_cycle,
+             watch_rsp_cycle
+             ));
+      if (code == CMD_OK && op == OP_STOP && ref_ch[CHANNEL].running) begin
+        ref_ch[CHANNEL].host_stop_valid = 1;
+        ref_ch[CHANNEL].host_stop_block = writer_block[0] + 5;
+      end
+      wait_idle(CHANNEL, 400);
+      watch_ch = -1;
+    end
+    release_min = 3;
+    release_max = 200;
+
+    // Start while the channel drains, released at every offset
+    for (int offset = 0; offset < OFFSETS; offset++) begin
+      cmd_result_e code;
+      ch_state_e   judged;
+      race_start(CHANNEL);
+      release_held = 1;
+      expect_command(OP_STOP, CHANNEL, writer_block[0], '0, 9'd0, CMD_OK);
+      for (int attempt = 0; attempt < 100 && held_releases.size() == 0; attempt++) begin
+        wait_cycles(5);
+      end
+      release_held = 0;
+      if (held_releases.size() != 1) fail("judge race: stop event of the channel not seen");
+      watch(CHANNEL);
+      watch_stop_seen  = 1;
+      watch_stop_cycle = 0;
+      fork
+        command(OP_START, CHANNEL, writer_block[0], cfg_word(0, 9, 0, MODE_OPEN, 3277), 9'd5, code);
+        begin
+          release_item_t item;
+          wait (watch_cmd_seen);
+          repeat (offset) @(posedge clk);
+          item = held_releases.pop_front();
+          item.due = cycle;
+          release_queue.push_back(item);
+        end
+      join
+      judged = judged_state(code);
+      if (code == CMD_BUSY) begin
+        if (judged != CH_DRAINING)
+          fail($sformatf(
+               {
+                 "judge race: start refused BUSY, released at +%0d, channel %0s when decided ",
+                 "(CMD at %0d, release at %0d, response at %0d)"
+               },
+               offset,
+               judged.name(),
+               watch_cmd_cycle,
+               watch_release_cycle,
+               watch_rsp_cycle
+               ));
+        wait_idle(CHANNEL, 400);
+      end else if (code == CMD_OK) begin
+        if (judged != CH_IDLE)
+          fail($sformatf(
+               "judge race: start accepted, released at +%0d, channel %0s when decided",
+               offset,
+               judged.name()
+               ));
+        expect_command(OP_STOP, CHANNEL, writer_block[0], '0, 9'd0, CMD_OK);
+        wait_idle(CHANNEL, 400);
+      end else begin
+        fail($sformatf("judge race: start released at +%0d gave result %0d", offset, code));
+      end
+      watch_ch = -1;
+    end
+
+    writer_frozen = 0;
+    ev_ready_pct  = saved_ev_ready;
+  endtask
+
   // Random commands with backpressure everywhere
   task automatic test_random(input int commands);
     for (int index = 0; index < commands; index++) begin
@@ -1038,6 +1242,8 @@ module tb_sched;
     test_restart_stale();
     $display("input lost");
     test_input_lost();
+    $display("judge race");
+    test_judge_race();
     $display("full load");
     overrun_stops = 0;
     test_full_load();
