@@ -86,7 +86,7 @@ module jsh_meas
   assign status_enable = ctrl_r[2];
   assign ring_size_words = {ring_size_r, 3'b000};
 
-  // Request decode; the window is 1 KB aligned, so the offset is the low bits
+  // Request decode, offset in the low bits of the 1 KB aligned window
   logic                     req_busy_r;
   logic                     req_new;
   logic        [       9:0] offset;
@@ -699,19 +699,23 @@ module jsh_meas
       .i_b_resp         (i_b_resp)
   );
 
-  // Drop count, saturating
+  // Drop count, saturating. The drops of a cycle are registered before the
+  // add, so the reset and the record former stay off the 33-bit carry chain.
   logic [ 1:0] drops;
+  logic [ 1:0] drops_r;
   logic [32:0] dropped_sum;
   logic        irq_drop_r;
 
   assign drops = 2'(former_drop) + writer_drops;
-  assign dropped_sum = {1'b0, dropped_r} + 33'(drops);
+  assign dropped_sum = {1'b0, dropped_r} + 33'(drops_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      drops_r    <= '0;
       dropped_r  <= '0;
       irq_drop_r <= 1'b0;
     end else begin
+      drops_r    <= drops;
       dropped_r  <= dropped_sum[32] ? '1 : dropped_sum[31:0];
       irq_drop_r <= (drops != '0);
     end
