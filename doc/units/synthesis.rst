@@ -84,51 +84,47 @@ Results
      - Large
      - Small
    * - Cells (macros included)
-     - 264,417
-     - 121,519
+     - 266,714
+     - 122,429
    * - Registers
-     - 60,104
-     - 28,145
+     - 60,232
+     - 28,241
    * - Area (um²)
-     - 49,104
-     - 26,610
-   * - Macros
-     - 4 fakeram_256x64, 11 fakeregfile_128x64, 21 fakeregfile_64x64
-     - 2 fakeram_256x64, 4 fakeregfile_128x64, 28 fakeregfile_64x64
+     - 49,317
+     - 26,719
    * - Setup slack by the layout estimate (ps)
-     - +9
-     - +23
+     - +128
+     - +7
    * - Worst path slack, ``core_clk`` (ps)
-     - −82.8
-     - +1.0
+     - +136.1
+     - −72.5
    * - Worst path slack, ``adc_clk0`` (ps)
-     - +14,356
-     - +14,161
+     - +14,176
+     - +14,214
    * - Worst path slack, ``adc_clk1`` (ps)
-     - +14,306
+     - +14,138
      - (no band 1)
    * - Failing endpoints, total negative slack (ps)
-     - 3, −139
      - 0, 0
+     - 3, −128
    * - Run time with 4 threads (s)
-     - 80
-     - 31
+     - 35
+     - 15
 
-The small build passes ``make synth-small``. The large build fails
-``make synth-large`` on one path of the core clock, listed below. The ADC
-domains hold little more than the write side of the sample FIFO and its drop
-counter, and have more than half of their period to spare.
+The large build passes ``make synth-large``. The small build fails
+``make synth-small`` on the two paths listed below, although the layout
+estimate meets the clock. The ADC domains hold little more than the write side
+of the sample FIFO and its drop counter, and have more than half of their
+period to spare.
 
-Note that the path timing moves by some tens of picoseconds from one run to
-the next whenever the RTL changes, because synthesis rebuilds its adders for
-the estimate. A path with less than about 50 ps to spare can therefore turn up
-as failing after an unrelated edit (the small build's worst path, in
-``g_lane[0].u_corr_lane.slot_ctx_r``, has 1.0 ps).
+Note that the path timing moves by up to about 200 ps from one run to the next
+whenever the RTL changes, because synthesis rebuilds its adders for the
+estimate. A path with little to spare can therefore turn up as failing after
+an unrelated edit. On an earlier version of the RTL the small build met the
+clock with 1.0 ps to spare, and the large build missed it by 82.8 ps.
 
 Failing paths
 -------------
-
-Only one register still misses setup, in the large build.
 
 .. list-table::
    :header-rows: 1
@@ -137,14 +133,21 @@ Only one register still misses setup, in the large build.
      - Start
      - Slack (ps)
      - RTL
-   * - ``u_lane_sched.stop_lag_r[39:37]``
-     - ``u_lane_sched.stop_lag_band_r``
-     - −82.8
-     - ``jsh_lane_sched.sv``, lag of an overrun stop
+   * - ``u_meas.g_tic[0].u_tic_gen.tic_next_r``
+     - ``g_band[0].u_sample_in.index_r``
+     - −72.5
+     - ``jsh_tic_gen.sv``, lane view of the next TIC
+   * - ``u_meas.u_writer.issue_ptr_r``
+     - ``u_host_regs.req_r``
+     - −23.8
+     - ``jsh_rec_writer.sv``, ring pointer update from a register write
 
-The band of an overrun stop selects the writer block (fan-out 68) ahead of a
-40-bit subtract. Registering the selected writer block together with
-``stop_lag_band_r`` would leave the subtract alone in its cycle.
+The TIC path compares the band's sample index with the guard block and selects
+80 bits in the same cycle. Registering the writer block first would close it,
+but it moves the lane view one cycle later, and the measurement unit's
+testbench pins that latency, so the change waits for the test to follow. The
+ring pointer path decodes a register write through a wide select into the
+pointer add.
 
 Paths closed in the RTL
 -----------------------
