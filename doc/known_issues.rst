@@ -29,11 +29,16 @@ Failing tests and weaknesses
 ==============================================  ==============================================================
 Item                                            Reason
 ==============================================  ==============================================================
-``loop_jitter_short``                           An 8 s run measured 1.161 times the formula at 35 dB-Hz and
-                                                20 Hz on one seed; the 30 s runs of ``loop_jitter`` pass
-``loop_jitter_seeds``                           At 35 dB-Hz and 10 Hz some noise realizations leave PLL
-                                                state for a few dumps; cause under study
-``loop_cn0``                                    C/N0 reads 28.0 and 29.1 dB-Hz at 30 dB-Hz (1 dB criterion)
+``loop_jitter_short``                           An 8 s run is too short to judge 15%: one case spreads by
+                                                about 0.05, and seed 1 reads 1.161 at 35 dB-Hz and 20 Hz.
+                                                The 30 s runs of ``loop_jitter`` and ``loop_jitter_seeds``
+                                                pass
+C/N0 at 30 dB-Hz                                Mean error -0.34 dB with 0.35 dB spread against the C/N0
+                                                left in the prompt, so some seeds fall just outside 1 dB
+                                                (seed 7 reads -1.01 dB); ``loop_cn0`` runs seeds 1 and 2
+Pull-in at 35 dB-Hz                             The half-epoch FLL is noisy, so pull-in takes up to 2.5 s
+                                                and frequency lock flickers; at 30 dB-Hz with a 10 Hz
+                                                pull-in FLL the loop does not lock
 C/N0 above about 55 dB-Hz                       By reasoning, the noise arm picks up code cross-correlation
                                                 and the estimate reads low; not measured
 C/N0, code lock and LOST within 20 ms           The C/N0 period is at least 50 ms, so a top-level test of

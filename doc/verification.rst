@@ -115,7 +115,7 @@ Test                          Stimulus and checks
                               valid or ready while the reset is low and in the cycle after, a register access in
                               that first cycle completes once allowed, every register reads its reset value, and
                               a new run after the reset is bit-exact from sequence number 0.
-``err_reset_core_inflight``    The same checks with slow write data and late write responses, so that the reset
+``err_reset_core_inflight``   The same checks with slow write data and late write responses, so that the reset
                               finds a burst half written and a response owed. The memory model forgets both at
                               the reset.
 ``err_random_init``           The design starts from a random two-state value in every flop and memory. After
@@ -230,19 +230,16 @@ tests pass.
 Status
 ------
 
-The unit tests of the common library, the sample input, the correlator lane,
-the slot NCO bank, the loop processor, the measurement unit and the host
-interface pass. The lane scheduler's tests were not run for this plan.
+Every entry of the test list runs with ``make test``. The unit tests of the
+common library, the sample input, the correlator lane, the lane scheduler, the
+slot NCO bank, the loop processor, the measurement unit and the host interface
+pass. ``loop_jitter_short`` fails and is a listed known issue.
 
 Every error, limit and reset test above ran against the wired design on seed
 1 (``make test``), and the timing-sensitive ones also on seeds 2 to 4 by hand.
-All pass except ``err_reset_core`` on both builds, which stays in the test list
-as a known issue. At the first clock edge with ``i_rst_n`` low the register
-slave still holds ``AWREADY``, ``WREADY`` and ``ARREADY`` high and the master
-still holds ``AWVALID`` and ``WVALID`` high, against the rule that the AXI
-ports present no valid and accept nothing while the reset is low. The tests
-need the error test file and its factory to be included in the testbench
-package and test list.
+All of them pass on both builds, ``err_reset_core`` included, because the
+register slave and the master gate their valid and ready outputs with the
+reset itself.
 
 The mutants of the landed units were run with ``mutants.py run``. Of 25 rows,
 19 were killed by their unit tests in the first run. The six survivors were run
@@ -262,13 +259,11 @@ again after new checks were added, and five of them are now killed:
 M10 is waived as equivalent. It resets the bias table's newest-bank pointer to
 1, which only swaps two banks that both hold zeros with TIC 0, and sby proves
 on the table and its mutated copy that every output agrees after a reset
-(``mutant_m10_equiv``). M13 has lost its line in a change of the RAM wrapper
-that is not yet committed.
+(``mutant_m10_equiv``). M13 left the table when a change of the RAM wrapper
+removed its line. The scheduler's rows (M26 to M30) and M31 were drawn later,
+and their results are not part of the count above.
 
-``loop_model_full`` is the same comparison with the frequency lock included,
-and it fails as a known issue. The unit's metric step takes the signed
-frequency metric as unsigned, so a step whose metric and target differ in sign
-goes wrong. For example fm = 100 and ef = -1 give fm' = 65628 instead of 92,
-and the frequency lock clears where it should stay set. The lane
-scheduler's share is drawn when its current changes land. Coverage and the
-formal proofs are not run yet.
+``loop_model_full`` is the same comparison with the frequency lock included.
+It passes, since the metric step of the frequency lock takes the metric and
+its target as signed values. Coverage and the formal proof of the scheduler
+with the ring are not in the test list yet.

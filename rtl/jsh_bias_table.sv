@@ -1,4 +1,5 @@
-// Staged and committed bias tables of one band.
+// Staged and committed bias tables of one band
+//
 // The host writes the staged table, and a commit copies it into the older of
 // two committed banks together with its first TIC. A lookup takes the newest
 // bank whose first TIC is at or below the record's TIC, and the older bank

@@ -1,8 +1,10 @@
-// Correlator lane: runs one 256-sample block of one channel at a time.
-// Two context slots alternate, so the next block's context and first ring words
-// arrive while the current block runs, and a block costs 257 cycles when the
-// next one is ready. Events of a block sit uncommitted in a small queue until
-// its last sample, so a block abandoned on a late ring read leaves no event.
+// Correlator lane
+//
+// The lane runs one 256-sample block of one channel at a time. Two context
+// slots alternate, so the next block's context and first ring words arrive
+// while the current block runs, and a block costs 257 cycles when the next one
+// is ready. Events of a block sit uncommitted in a small queue until its last
+// sample, so a block abandoned on a late ring read leaves no event.
 module jsh_corr_lane
   import jsh_pkg::*;
 #(

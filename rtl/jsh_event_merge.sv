@@ -2,10 +2,10 @@
 //
 // The scheduler (start and stop events) and every lane (dumps and latches)
 // offer events here, and one of them is taken into the event FIFO per cycle.
-// A source sees ready only in the cycle its event is written, so a lane knows
-// exactly when its last event of a block is in the FIFO and may write its
-// context back. The FIFO is deep enough that it never fills at any admitted
-// load; a full FIFO stalls the sources and is flagged by an assertion.
+// A source sees ready only in the cycle its event is written, which tells a
+// lane when the last event of its block is in the FIFO and its context may go
+// back. The FIFO is deep enough never to fill at an admitted load, and a full
+// FIFO stalls the sources and fires an assertion.
 module jsh_event_merge
   import jsh_pkg::*;
 #(
@@ -38,8 +38,8 @@ module jsh_event_merge
   logic               push;
   event_t             grant_event;
 
-  // Round-robin pick: the lowest requester at or above the priority pointer,
-  // else the lowest requester overall
+  // Round-robin pick, the lowest requester at or above the priority pointer
+  // and otherwise the lowest requester overall
   logic   [SRC_W-1:0] grant_upper;
   logic   [SRC_W-1:0] grant_lower;
   logic               found_upper;

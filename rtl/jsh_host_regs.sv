@@ -2,7 +2,7 @@
 //
 // We hold one write (address and data) and one read from the host, and a
 // single engine serves them one at a time, the write first when both are
-// ready. The host window is answered here; every other window is forwarded as
+// ready. The host window is answered here. Every other window is forwarded as
 // a held request on the internal register bus to the unit that owns it, and
 // the unit's response becomes the AXI response. Unmapped addresses, missing
 // bands and refused writes answer SLVERR.

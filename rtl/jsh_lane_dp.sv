@@ -1,4 +1,5 @@
-// Per-sample datapath of a correlator lane.
+// Per-sample datapath of a correlator lane
+//
 // The NCO registers step once per issued sample and hold the state of the block
 // that is running; they are loaded from the context at each block start. The
 // wiped and despread sample then flows through three more stages into the E, P,

@@ -1,7 +1,7 @@
 // Loop filter steps of a closing window
 //
-// The discriminators, the carrier and code loop filters and the phase and
-// frequency lock detectors of one window, run on the loop processor's step
+// We run the discriminators, the carrier and code loop filters and the phase
+// and frequency lock detectors of one window on the loop processor's step
 // counter. The module issues its CORDIC and multiplier operations at fixed
 // steps, keeps its intermediate values, and returns the loop state with its own
 // fields updated. Nothing changes outside a window calculation.

@@ -774,7 +774,7 @@ module jsh_loop_proc
       o_upd
   ));
 
-  // Exactly one update per closed-loop dump: it leaves together with the dump
+  // One update per closed-loop dump, leaving together with the dump
   a_upd_with_dump :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       seq_r == SQ_WRITE |=> o_upd_valid == (o_cev.ev.kind == EV_DUMP && st_r.mode == MODE_CLOSED &&

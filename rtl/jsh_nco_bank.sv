@@ -1,8 +1,11 @@
-// Slot NCO bank: slot tables, channel words and bias tables for every band.
-// Start words, host updates and loop updates share one word pipeline, which
-// takes one request a cycle with the two sources served in turn. Slot tables are
-// write-locked while channels use them, and each band keeps its bias tables in
-// its own jsh_bias_table, looked up by TIC number for the measurement unit.
+// Slot NCO bank
+//
+// The bank holds the slot and bias tables of every band and forms the carrier
+// and code words of the channels. Start words, host updates and loop updates
+// share one word pipeline, which takes one request a cycle with the two sources
+// served in turn. Slot tables are write-locked while channels use them, and the
+// bias tables of each band sit in a jsh_bias_table, looked up by TIC number for
+// the measurement unit.
 module jsh_nco_bank
   import jsh_pkg::*;
 (

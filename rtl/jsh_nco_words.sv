@@ -1,4 +1,5 @@
-// Word pipeline of the slot NCO bank.
+// Word pipeline of the slot NCO bank
+//
 // One request enters per cycle with the slot table values it needs and leaves
 // six cycles later with its carrier and code words. The Doppler times ratio
 // product is built from four 16 x 16 partial products over three stages, so this

@@ -131,9 +131,9 @@ package jsh_pkg;
   } cmd_result_e;
 
   typedef enum logic [3:0] {
-    OP_NONE = 4'd0,
-    OP_START = 4'd1,
-    OP_STOP = 4'd2,
+    OP_NONE   = 4'd0,
+    OP_START  = 4'd1,
+    OP_STOP   = 4'd2,
     OP_UPDATE = 4'd3
   } cmd_op_e;
 
@@ -189,9 +189,9 @@ package jsh_pkg;
   // Events on the chain
   typedef enum logic [1:0] {
     EV_START = 2'd0,
-    EV_DUMP = 2'd1,
+    EV_DUMP  = 2'd1,
     EV_LATCH = 2'd2,
-    EV_STOP = 2'd3
+    EV_STOP  = 2'd3
   } ev_kind_e;
 
   typedef struct packed {
@@ -326,13 +326,13 @@ package jsh_pkg;
   // Word requests to the NCO bank from the scheduler and its answers
   typedef enum logic [1:0] {
     WSRC_START = 2'd0,
-    WSRC_HOST = 2'd1,
-    WSRC_LOOP = 2'd2,
-    WSRC_CAL = 2'd3
+    WSRC_HOST  = 2'd1,
+    WSRC_LOOP  = 2'd2,
+    WSRC_CAL   = 2'd3
   } word_src_e;
 
   typedef struct packed {
-    word_src_e src;
+    word_src_e   src;
     nco_update_t upd;
   } word_req_t;
 
@@ -362,7 +362,7 @@ package jsh_pkg;
   // AXI master source ports
   typedef struct packed {
     logic [AXI_ADDR_W-1:0] addr;
-    logic [AXI_LEN_W-1:0] len;
+    logic [AXI_LEN_W-1:0]  len;
   } axi_req_t;
 
   localparam int NUM_WR_SOURCES = 3;
@@ -390,8 +390,8 @@ package jsh_pkg;
     logic [REG_DATA_W-1:0] wdata;
   } reg_req_t;
 
-  // A unit answers a held request with one response pulse; refused writes carry
-  // their command result code in rdata[3:0]
+  // A unit answers a held request with one response pulse. A refused write
+  // carries its command result code in rdata[3:0].
   typedef struct packed {
     logic valid;
     logic [REG_DATA_W-1:0] rdata;
@@ -413,11 +413,11 @@ package jsh_pkg;
   localparam int REC_STATUS_WORDS = 2;
 
   typedef struct packed {
-    logic [7:0] rtype;
-    logic [7:0] ch;
-    logic [3:0] len;
-    logic [3:0] flags;
-    logic [7:0] tbgen;
+    logic [7:0]  rtype;
+    logic [7:0]  ch;
+    logic [3:0]  len;
+    logic [3:0]  flags;
+    logic [7:0]  tbgen;
     logic [31:0] seq;
   } rec_hdr_t;
 

@@ -5,9 +5,8 @@
 // the ring. Admitted words are written in INCR bursts of up to 16 beats that
 // stop at every 4 KB boundary and at the ring end, and RING_WR moves past a
 // record only once every burst holding it has an OKAY response. An error
-// response stops the writer: it lets the bursts in flight finish, discards and
-// counts every record it still holds, and stays stopped until software clears
-// the status.
+// response stops the writer, which lets the bursts in flight finish and then
+// discards and counts every record until software clears the status.
 module jsh_rec_writer
   import jsh_pkg::*;
 #(

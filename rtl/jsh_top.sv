@@ -78,8 +78,8 @@ module jsh_top
   logic [NUM_BANDS-1:0][7:0] timebase_gen;
   logic [NUM_BANDS-1:0] input_lost;
   logic [NUM_BANDS-1:0] timebase_irq;
-  // The acquisition front and the calibration sequencer, which are not built
-  // yet, are the readers of the reset level, the snapshot tap and the marker
+  // The reset level, the snapshot tap and the marker are read only by the
+  // acquisition front and the calibration sequencer, which are not built yet
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_BANDS-1:0] adc_in_reset;
   logic [NUM_BANDS-1:0][NUM_LANES-1:0] ring_rd_valid;
@@ -399,7 +399,9 @@ module jsh_top
       .o_irq_bias_committed(nco_irq_committed)
   );
 
-  // Loop processor; the calibration sequencer and the meander unit are not built yet
+  // Loop processor
+  // Symbol sync and calibration are tied off until the meander unit and the
+  // calibration sequencer are built.
   sidx_t              cal_start  [NUM_BANDS];
   sidx_t              cal_end    [NUM_BANDS];
   logic        [ 3:0] cal_epoch0 [NUM_BANDS];
@@ -479,7 +481,7 @@ module jsh_top
       .o_irq_rec_threshold(meas_irq_threshold)
   );
 
-  // Capture and result writers and the readback belong to acquisition, which is not built yet
+  // Capture, result and readback ports stay idle until acquisition is built
   assign src_aw_valid[WR_SRC_CAPTURE] = 1'b0;
   assign src_aw[WR_SRC_CAPTURE] = '0;
   assign src_w_valid[WR_SRC_CAPTURE] = 1'b0;

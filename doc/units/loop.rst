@@ -47,15 +47,22 @@ Latch         Forward with the current annotation
 Stop          Forward with the current annotation, then free the channel
 ============  ===============================================================================
 
-A start initialises: the mode, profile, band and slot of the event; state
-pull-in (calibration for a ``MODE_CAL`` channel); all locks 0; coherent length
-1 and no symbol sync; the sums and window count 0; previous-window angle
-invalid; ``F = D0 x 2^16``, ``R = 0``, ``Ci = C0 x 2^16``, ``D = D0`` and
-``C = C0``, where D0 and C0 are the ``doppler`` and ``code_corr`` fields of the
-start payload (``start_payload_t``); phase metric ``pm = 2^17``, frequency
-metric ``fm = 2^19 - 1``; C/N0 0 and not yet valid; the C/N0 period and the
-LOST count cleared. The previous sample is set to the start sample, and the
-calibration epoch G0 to ``i_cal_epoch0`` of the event's band.
+A start initialises the loop state as follows:
+
+* mode, profile, band and slot are taken from the event,
+* the state is pull-in (calibration for a ``MODE_CAL`` channel) and every lock
+  is 0,
+* the coherent length is 1 and symbol sync is off,
+* the sums and the window count are 0 and the previous-window angle is invalid,
+* ``F = D0 x 2^16``, ``R = 0``, ``Ci = C0 x 2^16``, ``D = D0`` and ``C = C0``,
+  where D0 and C0 are the ``doppler`` and ``code_corr`` fields of the start
+  payload (``start_payload_t``),
+* the phase metric is ``pm = 2^17`` and the frequency metric ``fm = 2^19 - 1``,
+* C/N0 is 0 and not yet valid, and the C/N0 period and the LOST count are
+  cleared.
+
+The previous sample is set to the start sample, and the calibration epoch G0
+to ``i_cal_epoch0`` of the event's band.
 
 Channels in ``MODE_CAL`` are forwarded with state 3 (calibration), get no
 update and follow the section on calibration mode instead of the tracking
@@ -74,7 +81,7 @@ S = P - H are used only before symbol sync, when every window is one dump.
 
 Symbol sync reaches the unit as ``sym_switch_t`` on ``i_sym_valid``/``i_sym``
 (always accepted). It names a channel, its generation, a switch epoch Es, the
-new coherent length (1 to 10 ms; 0 or more than 10 is taken as 1) and a sync
+new coherent length (1 to 10 ms, with 0 or more than 10 taken as 1) and a sync
 flag. A new switch replaces a pending one. At the dump whose ``epoch`` field
 equals Es and whose generation matches, the window closes after that dump is
 added, and from the next dump on the coherent length and the sync flag are the
@@ -321,9 +328,9 @@ With slot index i, the sign of a dump is
 
 where ``n_odd = i_cal_first_odd XOR i[0]`` is the parity of the slot number
 and ``g_odd = NOT c[0]``. This is the sign s(i, g) of the test signal in the
-bias calibration chapter (section Test signal). Each window dump adds s times its E, P and L (I and Q) into the
-channel's 32-bit E, P and L sums, which start at 0. Sixteen dumps of 28 bits
-never overflow them. N and H are not used.
+bias calibration chapter (section Test signal). Each window dump adds s times
+its E, P and L (I and Q) into the channel's 32-bit E, P and L sums, which start
+at 0. Sixteen dumps of 28 bits never overflow them. N and H are not used.
 
 Solve
 ~~~~~

@@ -7,12 +7,13 @@ into records, and copies the records into the record ring in system memory
 through the AXI master. It has three parts:
 
 * ``jsh_tic_gen``, one per band, which follows the band's sample index and
-  tells when the writer passes a TIC sample;
-* the record former in ``jsh_meas``, which builds one record at a time;
+  tells when the writer passes a TIC sample,
+* the record former in ``jsh_meas``, which builds one record at a time,
 * ``jsh_rec_writer``, which holds the record FIFO and writes the ring.
 
 The chain is only held while a record is being built, which takes 12 cycles
-for a measurement record and 7 for a TIC header. Nothing the memory does can hold the chain.
+for a measurement record and 7 for a TIC header. Nothing the memory does can
+hold the chain.
 A stalled or failing memory costs records, never tracking.
 
 TIC sequence

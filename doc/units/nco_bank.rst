@@ -65,7 +65,7 @@ Stage  Work
 0      Operands: D, C, base, spacing, slot number, chip rate, ratio
 1      Four partial products, slot number x spacing (6 x 32 bits),
        base + D, chip rate + C
-2      Carrier word; sum of the two middle partial products
+2      Carrier word, sum of the two middle partial products
 3      Low and middle products added, bits [63:32] kept
 4      High product added, bits [63:40] kept
 5      Code word: chip rate + C + sign-extended bits [63:40]
@@ -103,7 +103,7 @@ Base, spacing, first slot, chip rate       WRITE_LOCKED while ``i_band_active`` 
                                            and slot i
 Staged code or carrier bias                WRITE_LOCKED while a commit of the band is pending
 ``NCO_COMMIT`` of TIC T                    BUSY while ``TIC_COUNT`` <= T' + 1, where T' is the
-                                           band's last accepted commit; otherwise
+                                           band's last accepted commit, and otherwise
                                            COMMIT_LATE when the TIC is not enabled or
                                            T < ``TIC_COUNT``
 =========================================  ===================================================

@@ -1,8 +1,8 @@
 // One-read one-write RAM wrapper on one clock, one-cycle read latency
 //
 // A read of the address written in the same cycle returns the old word. o_rdata
-// holds the word of the last read. Arrays of up to FLOP_MAX_BITS bits are flops;
-// larger ones are tiled from the PDK's 1R1W register-file macros.
+// holds the word of the last read. Arrays of up to FLOP_MAX_BITS bits are
+// flops, and larger ones are tiled from the PDK's 1R1W register-file macros.
 module jsh_ram_1r1w #(
     parameter int DEPTH = 64,
     parameter int WIDTH = 64,

@@ -1,8 +1,8 @@
 // Single-port RAM wrapper, one-cycle read latency
 //
-// A cycle with i_en reads the addressed word, and with i_we also writes it. The
-// read of a write cycle returns the old word (read first). o_rdata holds the
-// word of the last enabled cycle. Arrays of up to FLOP_MAX_BITS bits are flops;
+// A cycle with i_en reads the addressed word, and with i_we also writes it
+// after the read, so a write cycle returns the old word. o_rdata holds the word
+// of the last enabled cycle. Arrays of up to FLOP_MAX_BITS bits are flops, and
 // larger ones are tiled from the PDK's single-port macros.
 module jsh_ram_sp #(
     parameter int DEPTH = 256,

@@ -5,7 +5,8 @@
 // then drops req and waits for the echo to read low again. Busy stays high for the
 // whole episode, so the peer, which holds itself while it sees busy, is held at
 // some point after our last reset, however short that reset was. o_hold is the
-// local logic's effective reset: our own reset, our episode, or the peer's busy.
+// effective reset of the local logic, high in our own reset, in our episode and
+// while the peer is busy.
 module jsh_reset_handshake (
     input  logic i_clk,
     input  logic i_rst_n,
