@@ -58,11 +58,22 @@ module jsh_loop_cn0
   assign len_mn = bit_length(POWER_W'(i_mag_n));
   assign sh_new = (len_mn > 6'd10) ? 5'(len_mn - 6'd10) : 5'd0;
 
-  // Candidate
+  // Candidate, with the offset table read by compare because 11 entries do
+  // not fill the index
+  logic [15:0] cn0_offset;
   logic signed [ACC48_W-1:0] cn0_sum;
   logic signed [16:0] cn0_delta;
 
-  assign cn0_sum   = cn0_mul_r + ACC48_W'(CN0_OFFSET[i_nw]);
+  always_comb begin
+    cn0_offset = '0;
+    for (int n = 0; n < $size(CN0_OFFSET); n++) begin
+      if (4'(n) == i_nw) begin
+        cn0_offset = CN0_OFFSET[n];
+      end
+    end
+  end
+
+  assign cn0_sum   = cn0_mul_r + ACC48_W'(cn0_offset);
   assign cn0_delta = $signed({1'b0, cn0_new_r}) - $signed({1'b0, i_state.cn0});
 
   // Multiplier issue

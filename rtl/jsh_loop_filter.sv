@@ -56,6 +56,18 @@ module jsh_loop_filter
   assign coef_fll_freq = pull_in ? i_coef[prof][C_PULL_FREQ] : i_coef[prof][C_ASSIST_FREQ];
   assign coef_fll_rate = pull_in ? i_coef[prof][C_PULL_RATE] : i_coef[prof][C_ASSIST_RATE];
 
+  // Table entry by compare, because 11 entries do not fill the index
+  logic [15:0] fll_norm;
+
+  always_comb begin
+    fll_norm = '0;
+    for (int n = 0; n < $size(FLL_NORM); n++) begin
+      if (4'(n) == i_nw) begin
+        fll_norm = FLL_NORM[n];
+      end
+    end
+  end
+
   // Working registers
   logic signed [15:0] phi_r;
   logic signed [19:0] nw_phi_r;
@@ -196,7 +208,7 @@ module jsh_loop_filter
         T_M_NORM: begin
           o_mul_valid = 1'b1;
           o_mul_a     = 22'(dtheta_r);
-          o_mul_m     = FLL_NORM[i_nw];
+          o_mul_m     = fll_norm;
           o_mul_shift = 5'd24;
           o_mul_tag   = MT_NORM;
         end

@@ -85,19 +85,6 @@ module jsh_loop_proc
       .i_doppler_word  (reg_doppler_word)
   );
 
-  // Symbol-sync switches
-  logic [NUM_CHANNELS-1:0] sw_pending_r;
-  logic [NUM_CHANNELS-1:0] sw_toggle_r;
-  gen_t sw_gen_r[NUM_CHANNELS];
-  logic [EPOCH_W-1:0] sw_epoch_r[NUM_CHANNELS];
-  logic [3:0] sw_coh_r[NUM_CHANNELS];
-  logic [NUM_CHANNELS-1:0] sw_sync_r;
-
-  // Calibration intervals
-  sidx_t cal_start_r[NUM_BANDS];
-  sidx_t cal_end_r[NUM_BANDS];
-  logic [NUM_BANDS-1:0] cal_valid_r;
-
   // Sequencer
   seq_e seq_r;
   event_t ev_r;
@@ -107,7 +94,6 @@ module jsh_loop_proc
   logic known_r;
   logic sw_hit_r;
   logic sw_drop_r;
-  logic sw_toggle_snap_r;
   logic [3:0] nw_r;
   logic close_r;
   logic calc_r;
@@ -115,7 +101,11 @@ module jsh_loop_proc
   logic coasted_r;
   logic send_upd_r;
 
-  // CORDIC results
+  // Shared unit results
+  logic cordic_out_valid;
+  logic mul_out_valid;
+  logic [MT_W-1:0] mul_out_tag;
+  logic signed [ACC48_W-1:0] mul_p;
   logic signed [15:0] theta_p_r;
   logic signed [15:0] theta_h_r;
   logic signed [15:0] theta_s_r;
@@ -169,60 +159,6 @@ module jsh_loop_proc
   };
   assign reg_doppler_word = ram_state.doppler;
 
-  // Shared CORDIC
-  logic cordic_valid;
-  logic cordic_linear;
-  logic signed [MAG_W-1:0] cordic_x;
-  logic signed [MAG_W-1:0] cordic_y;
-  logic [CT_W-1:0] cordic_tag;
-  logic cordic_out_valid;
-  logic [CT_W-1:0] cordic_out_tag;
-  logic signed [15:0] cordic_angle;
-  logic [MAG_W-1:0] cordic_mag;
-  logic signed [17:0] cordic_ratio;
-
-  jsh_cordic #(
-      .TAG_W(CT_W)
-  ) u_cordic (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_valid (cordic_valid),
-      .i_linear(cordic_linear),
-      .i_x     (cordic_x),
-      .i_y     (cordic_y),
-      .i_tag   (cordic_tag),
-      .o_valid (cordic_out_valid),
-      .o_tag   (cordic_out_tag),
-      .o_angle (cordic_angle),
-      .o_mag   (cordic_mag),
-      .o_ratio (cordic_ratio)
-  );
-
-  // Shared multiplier
-  logic mul_valid;
-  logic signed [21:0] mul_a;
-  logic [15:0] mul_m;
-  logic [4:0] mul_shift;
-  logic [MT_W-1:0] mul_tag;
-  logic mul_out_valid;
-  logic [MT_W-1:0] mul_out_tag;
-  logic signed [ACC48_W-1:0] mul_p;
-
-  jsh_loop_mul #(
-      .TAG_W(MT_W)
-  ) u_mul (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(mul_valid),
-      .i_a    (mul_a),
-      .i_m    (mul_m),
-      .i_shift(mul_shift),
-      .i_tag  (mul_tag),
-      .o_valid(mul_out_valid),
-      .o_tag  (mul_out_tag),
-      .o_p    (mul_p)
-  );
-
   // Event decode
   logic [CH_BITS-1:0] ev_ch;
   logic [CH_BITS-1:0] in_ch;
@@ -232,35 +168,10 @@ module jsh_loop_proc
   /* verilator lint_on UNUSEDSIGNAL */
   corr_acc_t dump_acc;
 
-  // Selected by compare so that the one-band build never indexes past the array
-  logic [3:0] cal_epoch0;
-
-  always_comb begin
-    cal_epoch0 = i_cal_epoch0[0];
-    for (int b = 1; b < NUM_BANDS; b++) begin
-      if (BAND_W'(b) == ev_r.band) begin
-        cal_epoch0 = i_cal_epoch0[b];
-      end
-    end
-  end
-
   assign ev_ch = CH_BITS'(ev_r.ch);
   assign in_ch = CH_BITS'(i_ev.ch);
   assign start_payload = start_payload_t'(ev_r.payload[$bits(start_payload_t)-1:0]);
   assign dump_acc = corr_acc_t'(ev_r.payload);
-
-  // Calibration interval check
-  logic coast_hit;
-
-  always_comb begin
-    coast_hit = 1'b0;
-    for (int b = 0; b < NUM_BANDS; b++) begin
-      if (BAND_W'(b) == ev_r.band && cal_valid_r[b] && st_r.prev_sample < cal_end_r[b] &&
-          ev_r.sample > cal_start_r[b]) begin
-        coast_hit = 1'b1;
-      end
-    end
-  end
 
   // The sequencer owns the RAM read port in the cycle it takes an event, so a
   // channel register read waits for a cycle without one
@@ -284,12 +195,55 @@ module jsh_loop_proc
     end
   end
 
-  // Dump sums and window close
-  logic [3:0] coh_next;
-  logic close_now;
-  logic sw_match;
+  // Symbol switches and coasting
   logic sw_hit_now;
   logic sw_drop_now;
+  logic [3:0] coh_next;
+  logic sw_sync;
+  logic coast_hit;
+  logic [3:0] cal_epoch0;
+
+  jsh_loop_window u_window (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_sym_valid  (i_sym_valid),
+      .i_sym        (i_sym),
+      .i_cal_active (i_cal_active),
+      .i_cal_start  (i_cal_start),
+      .i_cal_end    (i_cal_end),
+      .i_cal_epoch0 (i_cal_epoch0),
+      .i_take       (seq_take),
+      .i_take_ch    (in_ch),
+      .i_ch         (ev_ch),
+      .i_gen        (ev_r.gen),
+      .i_epoch      (ev_r.epoch),
+      .i_band       (ev_r.band),
+      .i_sample     (ev_r.sample),
+      .i_prev_sample(st_r.prev_sample),
+      .i_release    ((seq_r == SQ_WRITE) && (sw_hit_r || sw_drop_r)),
+      .o_hit        (sw_hit_now),
+      .o_drop       (sw_drop_now),
+      .o_coh        (coh_next),
+      .o_sync       (sw_sync),
+      .o_coast      (coast_hit),
+      .o_cal_epoch0 (cal_epoch0)
+  );
+
+  // Running flag of the event channel, read through a decode to stay inside
+  // the array
+  logic [NUM_CHANNELS-1:0] ev_hot;
+  logic ev_active;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      ev_hot[c] = CH_BITS'(c) == ev_ch;
+    end
+  end
+
+  assign ev_active = |(active_r & ev_hot);
+
+  // Dump sums and window close
+  logic close_now;
   logic ev_ok;
   logic tracking;
   logic calibrating;
@@ -310,20 +264,10 @@ module jsh_loop_proc
     st_summed.prev_sample = ev_r.sample;
   end
 
-  assign sw_match = sw_pending_r[ev_ch] && sw_gen_r[ev_ch] == ev_r.gen;
-  assign sw_hit_now = sw_match && sw_epoch_r[ev_ch] == ev_r.epoch;
-  assign sw_drop_now = sw_match && sw_epoch_r[ev_ch] < ev_r.epoch;
   assign close_now = sw_hit_now || (st_summed.count >= st_r.coh);
   assign ev_ok = (ev_r.kind == EV_START) || (known_r && ev_r.gen == st_r.gen);
   assign tracking = (st_r.trk != TRK_CAL) && (st_r.trk != TRK_LOST);
   assign calibrating = (st_r.trk == TRK_CAL);
-
-  always_comb begin
-    coh_next = sw_coh_r[ev_ch];
-    if (coh_next == 4'd0 || coh_next > 4'd10) begin
-      coh_next = 4'd1;
-    end
-  end
 
   // Calibration sums and solve
   loop_state_t cal_summed;
@@ -453,55 +397,48 @@ module jsh_loop_proc
       .o_state    (calc_state)
   );
 
-  // Unit issue
-  always_comb begin
-    cordic_valid  = filter_cordic_valid | cal_cordic_valid;
-    cordic_linear = filter_cordic_linear;
-    cordic_x      = filter_cordic_x;
-    cordic_y      = filter_cordic_y;
-    cordic_tag    = filter_cordic_tag;
-    if (cal_cordic_valid) begin
-      cordic_linear = cal_cordic_linear;
-      cordic_x      = cal_cordic_x;
-      cordic_y      = cal_cordic_y;
-      cordic_tag    = cal_cordic_tag;
-    end
-
-    mul_valid = filter_mul_valid | cn0_mul_valid | cal_mul_valid;
-    mul_a     = filter_mul_a;
-    mul_m     = filter_mul_m;
-    mul_shift = filter_mul_shift;
-    mul_tag   = filter_mul_tag;
-    if (cn0_mul_valid) begin
-      mul_a     = cn0_mul_a;
-      mul_m     = cn0_mul_m;
-      mul_shift = cn0_mul_shift;
-      mul_tag   = cn0_mul_tag;
-    end else if (cal_mul_valid) begin
-      mul_a     = cal_mul_a;
-      mul_m     = cal_mul_m;
-      mul_shift = cal_mul_shift;
-      mul_tag   = cal_mul_tag;
-    end
-  end
-
-  // CORDIC results
-  always_ff @(posedge i_clk) begin
-    if (cordic_out_valid) begin
-      case (cordic_out_tag)
-        CT_P: begin
-          theta_p_r <= cordic_angle;
-          mag_p_r   <= cordic_mag;
-        end
-        CT_E: mag_e_r <= cordic_mag;
-        CT_L: mag_l_r <= cordic_mag;
-        CT_N: mag_n_r <= cordic_mag;
-        CT_H: theta_h_r <= cordic_angle;
-        CT_S: theta_s_r <= cordic_angle;
-        default: ratio_r <= cordic_ratio;
-      endcase
-    end
-  end
+  // Shared CORDIC and multiplier
+  jsh_loop_units u_units (
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_filter_cordic_valid (filter_cordic_valid),
+      .i_filter_cordic_linear(filter_cordic_linear),
+      .i_filter_cordic_x     (filter_cordic_x),
+      .i_filter_cordic_y     (filter_cordic_y),
+      .i_filter_cordic_tag   (filter_cordic_tag),
+      .i_cal_cordic_valid    (cal_cordic_valid),
+      .i_cal_cordic_linear   (cal_cordic_linear),
+      .i_cal_cordic_x        (cal_cordic_x),
+      .i_cal_cordic_y        (cal_cordic_y),
+      .i_cal_cordic_tag      (cal_cordic_tag),
+      .i_filter_mul_valid    (filter_mul_valid),
+      .i_filter_mul_a        (filter_mul_a),
+      .i_filter_mul_m        (filter_mul_m),
+      .i_filter_mul_shift    (filter_mul_shift),
+      .i_filter_mul_tag      (filter_mul_tag),
+      .i_cn0_mul_valid       (cn0_mul_valid),
+      .i_cn0_mul_a           (cn0_mul_a),
+      .i_cn0_mul_m           (cn0_mul_m),
+      .i_cn0_mul_shift       (cn0_mul_shift),
+      .i_cn0_mul_tag         (cn0_mul_tag),
+      .i_cal_mul_valid       (cal_mul_valid),
+      .i_cal_mul_a           (cal_mul_a),
+      .i_cal_mul_m           (cal_mul_m),
+      .i_cal_mul_shift       (cal_mul_shift),
+      .i_cal_mul_tag         (cal_mul_tag),
+      .o_cordic_valid        (cordic_out_valid),
+      .o_theta_p             (theta_p_r),
+      .o_theta_h             (theta_h_r),
+      .o_theta_s             (theta_s_r),
+      .o_mag_p               (mag_p_r),
+      .o_mag_e               (mag_e_r),
+      .o_mag_l               (mag_l_r),
+      .o_mag_n               (mag_n_r),
+      .o_ratio               (ratio_r),
+      .o_mul_valid           (mul_out_valid),
+      .o_mul_tag             (mul_out_tag),
+      .o_mul_p               (mul_p)
+  );
 
   // State after the event, as written back and annotated
   loop_state_t st_final;
@@ -523,8 +460,8 @@ module jsh_loop_proc
         st_final.prev_valid = 1'b0;
       end
       if (sw_hit_r) begin
-        st_final.coh = sw_sync_r[ev_ch] ? coh_next : 4'd1;
-        st_final.synced = sw_sync_r[ev_ch];
+        st_final.coh = sw_sync ? coh_next : 4'd1;
+        st_final.synced = sw_sync;
       end
     end
   end
@@ -549,20 +486,13 @@ module jsh_loop_proc
   // Sequencer control
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      seq_r        <= SQ_IDLE;
-      step_r       <= '0;
-      cev_valid_r  <= 1'b0;
-      upd_valid_r  <= 1'b0;
-      active_r     <= '0;
-      started_r    <= '0;
-      sw_pending_r <= '0;
-      sw_toggle_r  <= '0;
+      seq_r       <= SQ_IDLE;
+      step_r      <= '0;
+      cev_valid_r <= 1'b0;
+      upd_valid_r <= 1'b0;
+      active_r    <= '0;
+      started_r   <= '0;
     end else begin
-      if (i_sym_valid && 32'(i_sym.ch) < NUM_CHANNELS) begin
-        sw_pending_r[CH_BITS'(i_sym.ch)] <= 1'b1;
-        sw_toggle_r[CH_BITS'(i_sym.ch)]  <= ~sw_toggle_r[CH_BITS'(i_sym.ch)];
-      end
-
       case (seq_r)
         SQ_IDLE: begin
           if (seq_take) begin
@@ -605,11 +535,6 @@ module jsh_loop_proc
           seq_r       <= SQ_EMIT;
           cev_valid_r <= 1'b1;
           upd_valid_r <= send_upd_r;
-          // A switch that arrived while this event was in flight stays pending
-          if ((sw_hit_r || sw_drop_r) && sw_toggle_r[ev_ch] == sw_toggle_snap_r &&
-              !(i_sym_valid && CH_BITS'(i_sym.ch) == ev_ch)) begin
-            sw_pending_r[ev_ch] <= 1'b0;
-          end
         end
 
         SQ_EMIT: begin
@@ -629,37 +554,6 @@ module jsh_loop_proc
     end
   end
 
-  // Switch and calibration inputs
-  always_ff @(posedge i_clk) begin
-    if (i_sym_valid && 32'(i_sym.ch) < NUM_CHANNELS) begin
-      sw_gen_r[CH_BITS'(i_sym.ch)]   <= i_sym.gen;
-      sw_epoch_r[CH_BITS'(i_sym.ch)] <= i_sym.epoch;
-      sw_coh_r[CH_BITS'(i_sym.ch)]   <= i_sym.coh_ms;
-      sw_sync_r[CH_BITS'(i_sym.ch)]  <= i_sym.sync;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cal_valid_r <= '0;
-    end else begin
-      for (int b = 0; b < NUM_BANDS; b++) begin
-        if (i_cal_active[b]) begin
-          cal_valid_r[b] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int b = 0; b < NUM_BANDS; b++) begin
-      if (i_cal_active[b]) begin
-        cal_start_r[b] <= i_cal_start[b];
-        cal_end_r[b]   <= i_cal_end[b];
-      end
-    end
-  end
-
   // Event path
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -673,13 +567,12 @@ module jsh_loop_proc
 
   always_ff @(posedge i_clk) begin
     if (seq_take) begin
-      ev_r             <= i_ev;
-      sw_toggle_snap_r <= sw_toggle_r[in_ch];
+      ev_r <= i_ev;
     end
 
     if (seq_r == SQ_READ) begin
       st_r    <= ram_state;
-      known_r <= active_r[ev_ch];
+      known_r <= ev_active;
     end
 
     // Start and dump
@@ -788,14 +681,6 @@ module jsh_loop_proc
   a_units_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       seq_r == SQ_WRITE |-> !cordic_out_valid && !mul_out_valid);
-
-  a_one_cordic_issue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(filter_cordic_valid && cal_cordic_valid));
-
-  a_one_mul_issue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {filter_mul_valid, cn0_mul_valid, cal_mul_valid}
-  ));
 
   a_cal_no_update :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_upd_valid |-> st_r.mode != MODE_CAL);

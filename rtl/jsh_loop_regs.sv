@@ -74,6 +74,29 @@ module jsh_loop_regs
   logic [31:0] flock_r;
   logic cal_band_r;
 
+  // Read selects. Neither 9 coefficients nor 48 or 14 channels fill their
+  // index, so we compare with each entry rather than index past the end.
+  logic [COEF_W-1:0] coef_read;
+  logic [NUM_CHANNELS-1:0] ram_hot;
+  logic started_read;
+
+  always_comb begin
+    coef_read = '0;
+    for (int c = 0; c < NUM_COEFS; c++) begin
+      if (4'(c) == coef) begin
+        coef_read = coef_r[profile][c];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      ram_hot[c] = CH_BITS'(c) == ram_ch_r;
+    end
+  end
+
+  assign started_read = |(i_started & ram_hot);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       busy_r       <= 1'b0;
@@ -112,7 +135,7 @@ module jsh_loop_regs
         ram_data_r  <= 1'b0;
         rsp_valid_r <= 1'b1;
         busy_r      <= 1'b1;
-        rdata_r     <= !i_started[ram_ch_r] ? 32'd0 : ram_second_r ? i_doppler_word : i_state_word;
+        rdata_r     <= !started_read ? 32'd0 : ram_second_r ? i_doppler_word : i_state_word;
       end
 
       if (take) begin
@@ -128,7 +151,7 @@ module jsh_loop_regs
           busy_r      <= 1'b1;
           if (is_profile) begin
             if (!i_reg_req.write) begin
-              rdata_r <= 32'(coef_r[profile][coef]);
+              rdata_r <= 32'(coef_read);
             end else if (i_profile_in_use[profile]) begin
               refused_r <= 1'b1;
               rdata_r   <= 32'(CMD_WRITE_LOCKED);

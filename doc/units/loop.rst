@@ -11,12 +11,16 @@ annotation filled in. The arithmetic below is bit-exact, so the reference model
 can reproduce every update and annotation from the events alone.
 
 The unit is one sequencer (``jsh_loop_proc``) with the channel state RAM, a
-shared CORDIC and a shared multiplier. The window steps live in three modules
-that run on the sequencer's step counter: ``jsh_loop_filter`` (discriminators,
-loop filters, phase and frequency lock), ``jsh_loop_cn0`` (C/N0, code lock and
-LOST) and ``jsh_loop_cal`` (calibration sums and solve). A closing tracking
-window takes 52 steps and a calibration solve 64, so an event stays well inside
-its 128-cycle budget.
+shared CORDIC and a shared multiplier. The two shared units sit in
+``jsh_loop_units``, which passes on the one request of each cycle and keeps the
+CORDIC results by tag. The pending symbol-sync switches and the calibration
+intervals are held in flops by ``jsh_loop_window``, which tells the sequencer
+whether the event in hand closes, drops or coasts its window. The window steps
+live in three modules that run on the sequencer's step counter:
+``jsh_loop_filter`` (discriminators, loop filters, phase and frequency lock),
+``jsh_loop_cn0`` (C/N0, code lock and LOST) and ``jsh_loop_cal`` (calibration
+sums and solve). A closing tracking window takes 52 steps and a calibration
+solve 64, so an event stays well inside its 128-cycle budget.
 
 Notation
 --------

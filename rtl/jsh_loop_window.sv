@@ -1,0 +1,192 @@
+// Window bookkeeping of the loop processor
+//
+// We hold the pending symbol-sync switch of every channel and the latest
+// calibration interval of every band in flops beside the state RAM. For the
+// event in hand the module tells whether a switch closes or drops its window,
+// which coherent length and sync flag follow, and whether the dump is coasted.
+module jsh_loop_window
+  import jsh_pkg::*;
+#(
+    localparam int CH_BITS = $clog2(NUM_CHANNELS)
+) (
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_sym_valid,
+    input  sym_switch_t                 i_sym,
+    input  logic        [NUM_BANDS-1:0] i_cal_active,
+    input  sidx_t                       i_cal_start  [NUM_BANDS],
+    input  sidx_t                       i_cal_end    [NUM_BANDS],
+    input  logic        [          3:0] i_cal_epoch0 [NUM_BANDS],
+    input  logic                        i_take,
+    input  logic        [  CH_BITS-1:0] i_take_ch,
+    input  logic        [  CH_BITS-1:0] i_ch,
+    input  gen_t                        i_gen,
+    input  logic        [  EPOCH_W-1:0] i_epoch,
+    input  logic        [   BAND_W-1:0] i_band,
+    input  sidx_t                       i_sample,
+    input  sidx_t                       i_prev_sample,
+    input  logic                        i_release,
+    output logic                        o_hit,
+    output logic                        o_drop,
+    output logic        [          3:0] o_coh,
+    output logic                        o_sync,
+    output logic                        o_coast,
+    output logic        [          3:0] o_cal_epoch0
+);
+
+  // Symbol-sync switches
+  logic [NUM_CHANNELS-1:0] sw_pending_r;
+  logic [NUM_CHANNELS-1:0] sw_toggle_r;
+  gen_t sw_gen_r[NUM_CHANNELS];
+  logic [EPOCH_W-1:0] sw_epoch_r[NUM_CHANNELS];
+  logic [3:0] sw_coh_r[NUM_CHANNELS];
+  logic [NUM_CHANNELS-1:0] sw_sync_r;
+  logic sw_toggle_snap_r;
+
+  // Calibration intervals
+  sidx_t cal_start_r[NUM_BANDS];
+  sidx_t cal_end_r[NUM_BANDS];
+  logic [NUM_BANDS-1:0] cal_valid_r;
+
+  // Channel selects
+  logic [NUM_CHANNELS-1:0] ev_hot;
+  logic [NUM_CHANNELS-1:0] take_hot;
+  logic ev_pending;
+  gen_t ev_gen;
+  logic [EPOCH_W-1:0] ev_epoch;
+  logic [3:0] ev_coh;
+  logic ev_sync;
+  logic ev_toggle;
+  logic take_toggle;
+
+  // The arrays are read through a decoded channel and an AND-OR tree. A plain
+  // index could pass the end of 48 or 14 entries, where synthesis may return
+  // anything, and a compare chain would put one mux per channel on the path.
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      ev_hot[c]   = CH_BITS'(c) == i_ch;
+      take_hot[c] = CH_BITS'(c) == i_take_ch;
+    end
+  end
+
+  always_comb begin
+    ev_gen   = '0;
+    ev_epoch = '0;
+    ev_coh   = '0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      ev_gen   = ev_gen | (sw_gen_r[c] & {GEN_W{ev_hot[c]}});
+      ev_epoch = ev_epoch | (sw_epoch_r[c] & {EPOCH_W{ev_hot[c]}});
+      ev_coh   = ev_coh | (sw_coh_r[c] & {4{ev_hot[c]}});
+    end
+  end
+
+  assign ev_pending = |(sw_pending_r & ev_hot);
+  assign ev_sync = |(sw_sync_r & ev_hot);
+  assign ev_toggle = |(sw_toggle_r & ev_hot);
+  assign take_toggle = |(sw_toggle_r & take_hot);
+
+  // Switch of the event
+  logic sw_match;
+
+  assign sw_match = ev_pending && ev_gen == i_gen;
+  assign o_hit = sw_match && ev_epoch == i_epoch;
+  assign o_drop = sw_match && ev_epoch < i_epoch;
+  assign o_sync = ev_sync;
+
+  always_comb begin
+    o_coh = ev_coh;
+    if (o_coh == 4'd0 || o_coh > 4'd10) begin
+      o_coh = 4'd1;
+    end
+  end
+
+  // Pending flags
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sw_pending_r <= '0;
+      sw_toggle_r  <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (i_sym_valid && 32'(i_sym.ch) == c) begin
+          sw_pending_r[c] <= 1'b1;
+          sw_toggle_r[c]  <= ~sw_toggle_r[c];
+        end
+      end
+
+      // A switch that arrived while this event was in flight stays pending
+      if (i_release && ev_toggle == sw_toggle_snap_r &&
+          !(i_sym_valid && CH_BITS'(i_sym.ch) == i_ch)) begin
+        sw_pending_r[i_ch] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_take) begin
+      sw_toggle_snap_r <= take_toggle;
+    end
+  end
+
+  // Switch contents
+  always_ff @(posedge i_clk) begin
+    if (i_sym_valid && 32'(i_sym.ch) < NUM_CHANNELS) begin
+      sw_gen_r[CH_BITS'(i_sym.ch)]   <= i_sym.gen;
+      sw_epoch_r[CH_BITS'(i_sym.ch)] <= i_sym.epoch;
+      sw_coh_r[CH_BITS'(i_sym.ch)]   <= i_sym.coh_ms;
+      sw_sync_r[CH_BITS'(i_sym.ch)]  <= i_sym.sync;
+    end
+  end
+
+  // Calibration intervals
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cal_valid_r <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BANDS; b++) begin
+        if (i_cal_active[b]) begin
+          cal_valid_r[b] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < NUM_BANDS; b++) begin
+      if (i_cal_active[b]) begin
+        cal_start_r[b] <= i_cal_start[b];
+        cal_end_r[b]   <= i_cal_end[b];
+      end
+    end
+  end
+
+  // Coasting and start epoch of the event band
+  always_comb begin
+    o_coast = 1'b0;
+    for (int b = 0; b < NUM_BANDS; b++) begin
+      if (BAND_W'(b) == i_band && cal_valid_r[b] && i_prev_sample < cal_end_r[b] &&
+          i_sample > cal_start_r[b]) begin
+        o_coast = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    o_cal_epoch0 = i_cal_epoch0[0];
+    for (int b = 1; b < NUM_BANDS; b++) begin
+      if (BAND_W'(b) == i_band) begin
+        o_cal_epoch0 = i_cal_epoch0[b];
+      end
+    end
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  // A switch that meets the release of its own channel is kept
+  a_switch_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_sym_valid && 32'(i_sym.ch) < NUM_CHANNELS |=> sw_pending_r[$past(
+      CH_BITS'(i_sym.ch)
+  )]);
+`endif
+
+endmodule
