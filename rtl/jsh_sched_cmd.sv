@@ -1,14 +1,13 @@
-// Scheduler registers and command judge
+// Scheduler command judge
 //
-// This block owns the scheduler window and the channel window. A write of CMD
-// is judged over a few pipelined steps (argument checks, admission arithmetic,
-// lateness against the writer block) on a snapshot of the channel. In the
-// deciding step we compare the snapshot with the channel as it is in that
-// cycle, and if the channel has moved meanwhile we take a new snapshot and
-// judge again. An accepted start then fetches its words, writes the context and
-// sends the start event, and an update fetches the words that become the
-// pending update. The register response is held until the command is complete,
-// so one command is in flight at a time.
+// A write of CMD, BAND_KHZx or CORE_KHZ is judged over a few pipelined steps
+// (argument checks, admission arithmetic, lateness against the writer block) on
+// a snapshot of the channel. In the deciding step we compare the snapshot with
+// the channel as it is in that cycle, and if the channel has moved meanwhile we
+// take a new snapshot and judge again. An accepted start then fetches its words,
+// writes the context and sends the start event, and an update fetches the words
+// that become the pending update. The register response is held until the
+// command is complete, so one command is in flight at a time.
 module jsh_sched_cmd
   import jsh_pkg::*;
 #(
@@ -73,19 +72,6 @@ module jsh_sched_cmd
     output logic                      o_irq_cmd_refused
 );
 
-  localparam int ADM_W = 48;
-  localparam int COUNT_W = 6;
-  localparam int COUNT_SPLIT = 3;
-  localparam int TEN_W = REG_DATA_W + 4;
-  localparam int PART_W = TEN_W + COUNT_SPLIT;
-  localparam int RATE_GROUPS = 4;
-  localparam int GROUP_W = TEN_W / RATE_GROUPS;
-  localparam int CH_IDX_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
-  localparam int SCHED_SPAN = int'(WIN_LOOP) - int'(WIN_SCHED);
-  localparam int CHAN_SPAN = NUM_CH * int'(CHAN_STRIDE);
-  localparam logic [REG_DATA_W-1:0] BAND_KHZ_RESET = 32'd20000;
-  localparam logic [REG_DATA_W-1:0] CORE_KHZ_RESET = 32'd333000;
-  localparam logic [UPDATE_DELAY_W-1:0] UPDATE_DELAY_RESET = 4'd2;
   localparam int MAX_SLOT = NUM_SLOTS - 1;
   localparam int MAX_CHIP = CODE_LEN - 1;
 
@@ -118,31 +104,20 @@ module jsh_sched_cmd
   logic busy_r;
   logic accept_req;
   reg_rsp_t rsp_r;
-
-  // Staging and control registers
-  ch_cfg_t staged_cfg_r;
-  block_t staged_block_r;
-  logic [FREQ_W-1:0] staged_doppler_r;
-  logic [FREQ_W-1:0] staged_code_corr_r;
-  logic [CHIP_IDX_W-1:0] staged_chip_r;
-  logic [PHASE_W-1:0] staged_code_frac_r;
-  logic [PHASE_W-1:0] staged_carr_frac_r;
   logic [REG_DATA_W-1:0] result_r;
-  logic [REG_DATA_W-1:0] max_lag_r;
-  logic lag_valid_r;
-  block_t lag_r;
-  logic [REG_DATA_W-1:0] band_khz_r[NUM_BD];
-  logic [REG_DATA_W-1:0] core_khz_r;
-  logic [UPDATE_DELAY_W-1:0] update_delay_r;
 
-  // Decode of the held request
-  logic in_sched;
+  // Decode and staged command
+  logic reg_hit;
   logic in_chan;
   logic [REG_ADDR_W-1:0] offset;
-  logic [REG_ADDR_W-1:0] chan_rel;
-  logic [CH_IDX_W-1:0] chan_index;
-  logic [4:0] chan_offset;
-  logic aligned;
+  logic [REG_DATA_W-1:0] read_data;
+  ch_cfg_t staged_cfg;
+  block_t staged_block;
+  logic [FREQ_W-1:0] staged_doppler;
+  logic [FREQ_W-1:0] staged_code_corr;
+  logic [CHIP_IDX_W-1:0] staged_chip;
+  logic [PHASE_W-1:0] staged_code_frac;
+  logic [PHASE_W-1:0] staged_carr_frac;
 
   // Command under judgement
   kind_e kind_r;
@@ -160,28 +135,14 @@ module jsh_sched_cmd
   block_t writer_r;
   logic [REG_DATA_W-1:0] new_value_r;
   logic [BAND_W-1:0] reg_band_r;
-  (* keep *) logic [RATE_GROUPS-1:0][COUNT_W-1:0] reg_count_r;
   logic bad_arg_r;
 
-  // Admission and lateness arithmetic
-  (* keep *) logic [RATE_GROUPS-1:0][COUNT_W-1:0] count_copy_r[NUM_BD];
-  logic [PART_W-1:0] load_low_r[NUM_BD];
-  logic [PART_W-1:0] load_high_r[NUM_BD];
-  logic [ADM_W-1:0] load_product_r[NUM_BD];
-  logic [ADM_W-1:0] load_r;
-  logic [ADM_W-1:0] ten_product_r[NUM_BD];
-  logic [ADM_W-1:0] ten_rate_r[NUM_BD];
-  logic [ADM_W-1:0] ten_load_r;
-  logic [TEN_W-1:0] ten_new_value_r;
-  logic [ADM_W-1:0] limit_r;
-  logic [PART_W-1:0] new_low_r;
-  logic [PART_W-1:0] new_high_r;
-  logic [ADM_W-1:0] new_limit_r;
-  logic [ADM_W-1:0] ten_other_r;
-  logic [ADM_W-1:0] addend_r;
-  logic [ADM_W-1:0] augend_r;
-  logic [ADM_W-1:0] candidate_limit_r;
-  logic [ADM_W-1:0] ten_candidate_r;
+  // Admission and lateness
+  logic over;
+  logic rate_commit;
+  logic [REG_DATA_W-1:0] load_khz;
+  logic [REG_DATA_W-1:0] band_khz[NUM_BD];
+  logic [REG_DATA_W-1:0] core_khz;
   logic [BLOCK_W:0] late_sum_r;
   logic start_late_r;
   logic block_late_r;
@@ -200,63 +161,9 @@ module jsh_sched_cmd
   // earliest and samples a new request only after that pulse.
   assign accept_req = i_reg_req.valid && !busy_r && state_r == S_IDLE;
 
-  // Address decode
-  always_comb begin
-    offset = i_reg_req.addr - WIN_SCHED;
-    chan_rel = i_reg_req.addr - WIN_CHAN;
-    in_sched = i_reg_req.addr >= WIN_SCHED && int'(offset) < SCHED_SPAN;
-    in_chan = i_reg_req.addr >= WIN_CHAN && int'(chan_rel) < CHAN_SPAN;
-    chan_index = chan_rel[CH_IDX_W+4:5];
-    chan_offset = chan_rel[4:0];
-    aligned = i_reg_req.addr[1:0] == 2'b00;
-  end
-
-  // Register read data
-  function automatic logic [REG_DATA_W-1:0] cfg_word(input ch_cfg_t cfg);
-    return {cfg.half_spacing, 2'b00, cfg.mode, 2'b00, cfg.profile, cfg.slot, 3'b000, cfg.band};
-  endfunction
-
-  // Unnamed fields of CMD_CFG are dropped
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic ch_cfg_t cfg_from_word(input logic [REG_DATA_W-1:0] word);
-    ch_cfg_t cfg;
-    cfg.band = word[0];
-    cfg.slot = word[7:4];
-    cfg.profile = word[9:8];
-    cfg.mode = ch_mode_e'(word[13:12]);
-    cfg.half_spacing = word[31:16];
-    return cfg;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Low or high three bits of a channel count times a rate, summed over four
-  // groups of rate bits. Every group takes its own copy of the count.
-  function automatic logic [PART_W-1:0] part_times_rate(
-      input logic [RATE_GROUPS-1:0][COUNT_W-1:0] counts, input logic high,
-      input logic [TEN_W-1:0] rate);
-    logic [PART_W-1:0] product;
-    product = '0;
-    for (int group = 0; group < RATE_GROUPS; group++) begin
-      logic [COUNT_SPLIT-1:0] digit;
-      digit   = high ? counts[group][COUNT_W-1:COUNT_SPLIT] : counts[group][COUNT_SPLIT-1:0];
-      product = product + (PART_W'(digit * rate[group*GROUP_W+:GROUP_W]) << (group * GROUP_W));
-    end
-    return product;
-  endfunction
-
-  function automatic logic [REG_DATA_W-1:0] saturate32(input logic [ADM_W-1:0] value);
-    return (|value[ADM_W-1:32]) ? '1 : value[31:0];
-  endfunction
-
-  // Channel rows addressed by the channel window and by the command. We take
-  // them by a loop over the channels instead of by index, so that no read
-  // passes the end of the channel arrays, and a row past the build reads as an
-  // idle channel.
-  ch_state_e row_state;
-  stop_reason_e row_last_reason;
-  gen_t row_gen;
-  ch_cfg_t row_cfg;
-  block_t row_next_block;
+  // Channel row of the command. We take it by a loop over the channels instead
+  // of by index, so that no read passes the end of the channel arrays, and a
+  // row past the build reads as an idle channel.
   ch_state_e cmd_row_state;
   gen_t cmd_row_gen;
   ch_mode_e cmd_row_mode;
@@ -266,11 +173,6 @@ module jsh_sched_cmd
   block_t cmd_row_pend_apply;
 
   always_comb begin
-    row_state = CH_IDLE;
-    row_last_reason = STOP_NONE;
-    row_gen = '0;
-    row_cfg = '0;
-    row_next_block = '0;
     cmd_row_state = CH_IDLE;
     cmd_row_gen = '0;
     cmd_row_mode = MODE_CLOSED;
@@ -279,13 +181,6 @@ module jsh_sched_cmd
     cmd_row_pend_valid = 1'b0;
     cmd_row_pend_apply = '0;
     for (int channel = 0; channel < NUM_CH; channel++) begin
-      if (int'(chan_index) == channel) begin
-        row_state = i_ch_state[channel];
-        row_last_reason = i_ch_last_reason[channel];
-        row_gen = i_ch_gen[channel];
-        row_cfg = i_ch_cfg[channel];
-        row_next_block = i_ch_next_block[channel];
-      end
       if (int'(cmd_ch_r) == channel) begin
         cmd_row_state = i_ch_state[channel];
         cmd_row_gen = i_ch_gen[channel];
@@ -328,125 +223,88 @@ module jsh_sched_cmd
     end
   end
 
-  // Band rows of the command and of a BAND_KHZx write, taken the same way; a
-  // band past the build reads zero
+  // Writer block of the command band, taken the same way; a band past the
+  // build reads zero
   block_t band_writer;
-  logic [ADM_W-1:0] band_ten_rate;
-  logic [COUNT_W-1:0] reg_band_count;
-  logic [ADM_W-1:0] ten_other;
 
   always_comb begin
     band_writer = '0;
-    band_ten_rate = '0;
-    reg_band_count = '0;
-    ten_other = '0;
     for (int band = 0; band < NUM_BD; band++) begin
       if (int'(band_r) == band) begin
-        band_writer   = i_writer_block[band];
-        band_ten_rate = ten_rate_r[band];
-      end
-      if (int'(reg_band_r) == band) begin
-        reg_band_count = i_band_count[band];
-      end else begin
-        ten_other = ten_other + ten_product_r[band];
+        band_writer = i_writer_block[band];
       end
     end
   end
 
-  logic [NUM_CH-1:0] active_vector;
-  logic [63:0] active_wide;
-  logic read_hit;
-  logic write_hit;
-  logic [REG_DATA_W-1:0] read_data;
-
-  always_comb begin
-    for (int channel = 0; channel < NUM_CH; channel++) begin
-      active_vector[channel] = i_ch_state[channel] == CH_ACTIVE;
-    end
-    active_wide = 64'(active_vector);
-  end
-
-  // Simple registers answer in one cycle; CMD and the admission-checked
-  // writes go through the judge. Every readable register is also writable.
-  always_comb begin
-    read_hit  = 1'b1;
-    read_data = '0;
-    if (aligned && in_sched) begin
-      case (offset)
-        REG_CMD: ;
-        REG_CMD_RESULT: read_data = result_r;
-        REG_CMD_CFG: read_data = cfg_word(staged_cfg_r);
-        REG_CMD_BLOCK_LO: read_data = staged_block_r[31:0];
-        REG_CMD_BLOCK_HI: read_data = 32'(staged_block_r[BLOCK_W-1:32]);
-        REG_CMD_DOPPLER: read_data = staged_doppler_r;
-        REG_CMD_CODE_CORR: read_data = staged_code_corr_r;
-        REG_CMD_CODE_CHIP: read_data = 32'(staged_chip_r);
-        REG_CMD_CODE_FRAC: read_data = staged_code_frac_r;
-        REG_CMD_CARR_FRAC: read_data = staged_carr_frac_r;
-        REG_ACTIVE_LO: read_data = active_wide[31:0];
-        REG_ACTIVE_HI: read_data = active_wide[63:32];
-        REG_LOAD_KHZ: read_data = saturate32(load_r);
-        REG_MAX_LAG: read_data = max_lag_r;
-        REG_BAND_KHZ0: read_data = band_khz_r[0];
-        REG_BAND_KHZ1: begin
-          if (NUM_BD > 1) begin
-            read_data = band_khz_r[NUM_BD-1];
-          end else begin
-            read_hit = 1'b0;
-          end
-        end
-        REG_CORE_KHZ: read_data = core_khz_r;
-        REG_UPDATE_DELAY: read_data = 32'(update_delay_r);
-        default: read_hit = 1'b0;
-      endcase
-    end else if (aligned && in_chan) begin
-      case (REG_ADDR_W'(chan_offset))
-        REG_CH_STATE: begin
-          read_data[1:0]  = row_state;
-          read_data[7:4]  = row_last_reason;
-          read_data[15:8] = row_gen;
-        end
-        REG_CH_CFG: read_data = cfg_word(row_cfg);
-        REG_CH_BLOCK_LO: read_data = row_next_block[31:0];
-        REG_CH_BLOCK_HI: read_data = 32'(row_next_block[BLOCK_W-1:32]);
-        default: read_hit = 1'b0;
-      endcase
-    end else begin
-      read_hit = 1'b0;
-    end
-  end
-
-  assign write_hit = read_hit;
+  // Register windows
+  jsh_sched_regs #(
+      .NUM_CH(NUM_CH),
+      .NUM_BD(NUM_BD)
+  ) u_regs (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_reg_req         (i_reg_req),
+      .i_req_accept      (accept_req),
+      .i_any_admitted    (i_any_admitted),
+      .o_hit             (reg_hit),
+      .o_in_chan         (in_chan),
+      .o_offset          (offset),
+      .o_read_data       (read_data),
+      .i_ch_state        (i_ch_state),
+      .i_ch_gen          (i_ch_gen),
+      .i_ch_cfg          (i_ch_cfg),
+      .i_ch_next_block   (i_ch_next_block),
+      .i_ch_last_reason  (i_ch_last_reason),
+      .i_result          (result_r),
+      .i_load_khz        (load_khz),
+      .i_band_khz        (band_khz),
+      .i_core_khz        (core_khz),
+      .i_lag_valid       (i_lag_valid),
+      .i_lag             (i_lag),
+      .o_staged_cfg      (staged_cfg),
+      .o_staged_block    (staged_block),
+      .o_staged_doppler  (staged_doppler),
+      .o_staged_code_corr(staged_code_corr),
+      .o_staged_chip     (staged_chip),
+      .o_staged_code_frac(staged_code_frac),
+      .o_staged_carr_frac(staged_carr_frac),
+      .o_update_delay    (o_update_delay)
+  );
 
   // Code register state for the staged chip index
   jsh_code_state_rom u_code_state_rom (
       .i_clk   (i_clk),
-      .i_chip  (staged_chip_r),
+      .i_chip  (staged_chip),
       .o_lfsr_p(rom_lfsr_p),
       .o_lfsr_n(rom_lfsr_n)
   );
 
-  // Admitted load, ten times the load and the rates, and the lane budget,
-  // recomputed every cycle. A count bit would drive every bit of a 6 x 32
-  // product, so we take kept copies of the counts first, one per group of rate
-  // bits, and build the product from its low and high three count bits over
-  // two more cycles. LOAD_KHZ trails the counts by four cycles.
-  always_ff @(posedge i_clk) begin
-    logic [ADM_W-1:0] sum;
-    sum = '0;
-    for (int band = 0; band < NUM_BD; band++) begin
-      count_copy_r[band] <= {RATE_GROUPS{i_band_count[band]}};
-      load_low_r[band] <= part_times_rate(count_copy_r[band], 1'b0, TEN_W'(band_khz_r[band]));
-      load_high_r[band] <= part_times_rate(count_copy_r[band], 1'b1, TEN_W'(band_khz_r[band]));
-      load_product_r[band] <= ADM_W'(load_low_r[band]) + (ADM_W'(load_high_r[band]) << COUNT_SPLIT);
-      ten_product_r[band] <= (load_product_r[band] << 3) + (load_product_r[band] << 1);
-      ten_rate_r[band] <= (ADM_W'(band_khz_r[band]) << 3) + (ADM_W'(band_khz_r[band]) << 1);
-      sum = sum + load_product_r[band];
-    end
-    load_r <= sum;
-    ten_load_r <= (load_r << 3) + (load_r << 1);
-    limit_r <= (ADM_W'(core_khz_r) * ADM_W'(unsigned'(9 * NUM_LN)));
-  end
+  // Admission arithmetic
+  assign rate_commit = state_r == S_DECIDE && (kind_r == K_BAND || kind_r == K_CORE) && !over;
+
+  jsh_sched_admit #(
+      .NUM_LN(NUM_LN),
+      .NUM_BD(NUM_BD)
+  ) u_admit (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_band_count(i_band_count),
+      .i_capture   (state_r == S_CAPTURE),
+      .i_adm_a     (state_r == S_ADM_A),
+      .i_adm_b     (state_r == S_ADM_B),
+      .i_adm_c     (state_r == S_ADM_C),
+      .i_is_start  (kind_r == K_START),
+      .i_is_band   (kind_r == K_BAND),
+      .i_is_core   (kind_r == K_CORE),
+      .i_band      (band_r),
+      .i_reg_band  (reg_band_r),
+      .i_new_value (new_value_r),
+      .i_commit    (rate_commit),
+      .o_over      (over),
+      .o_load_khz  (load_khz),
+      .o_band_khz  (band_khz),
+      .o_core_khz  (core_khz)
+  );
 
   // Judgement steps
   logic [BLOCK_W-1:0] guard_blocks;
@@ -457,22 +315,7 @@ module jsh_sched_cmd
       state_r <= S_IDLE;
       busy_r <= 1'b0;
       rsp_r <= '0;
-      staged_cfg_r <= '0;
-      staged_block_r <= '0;
-      staged_doppler_r <= '0;
-      staged_code_corr_r <= '0;
-      staged_chip_r <= '0;
-      staged_code_frac_r <= '0;
-      staged_carr_frac_r <= '0;
       result_r <= '0;
-      max_lag_r <= '0;
-      lag_valid_r <= 1'b0;
-      lag_r <= '0;
-      for (int band = 0; band < NUM_BD; band++) begin
-        band_khz_r[band] <= BAND_KHZ_RESET;
-      end
-      core_khz_r <= CORE_KHZ_RESET;
-      update_delay_r <= UPDATE_DELAY_RESET;
       kind_r <= K_BAD_OP;
       op_r <= OP_NONE;
       cmd_ch_r <= '0;
@@ -488,17 +331,7 @@ module jsh_sched_cmd
       writer_r <= '0;
       new_value_r <= '0;
       reg_band_r <= '0;
-      reg_count_r <= '0;
       bad_arg_r <= 1'b0;
-      new_low_r <= '0;
-      new_high_r <= '0;
-      new_limit_r <= '0;
-      ten_new_value_r <= '0;
-      ten_other_r <= '0;
-      addend_r <= '0;
-      augend_r <= '0;
-      candidate_limit_r <= '0;
-      ten_candidate_r <= '0;
       late_sum_r <= '0;
       start_late_r <= 1'b0;
       block_late_r <= 1'b0;
@@ -517,30 +350,15 @@ module jsh_sched_cmd
         busy_r <= 1'b0;
       end
 
-      // Lag samples, registered first because the scheduler picks the larger
-      // of two lags just ahead of this port. A write of MAX_LAG in the cycle
-      // a registered sample is taken wins.
-      lag_valid_r <= i_lag_valid;
-      if (i_lag_valid) begin
-        lag_r <= i_lag;
-      end
-      if (lag_valid_r) begin
-        if (|lag_r[BLOCK_W-1:32]) begin
-          max_lag_r <= '1;
-        end else if (lag_r[31:0] > max_lag_r) begin
-          max_lag_r <= lag_r[31:0];
-        end
-      end
-
       case (state_r)
         S_IDLE: begin
           if (accept_req) begin
             busy_r <= 1'b1;
             if (!i_reg_req.write) begin
               rsp_r.valid <= 1'b1;
-              rsp_r.error <= !read_hit;
-              rsp_r.rdata <= read_hit ? read_data : '0;
-            end else if (!write_hit) begin
+              rsp_r.error <= !reg_hit;
+              rsp_r.rdata <= reg_hit ? read_data : '0;
+            end else if (!reg_hit) begin
               rsp_r.valid <= 1'b1;
               rsp_r.error <= 1'b1;
             end else if (in_chan) begin
@@ -575,25 +393,9 @@ module jsh_sched_cmd
                   if (i_any_admitted) begin
                     rsp_r.refused <= 1'b1;
                     rsp_r.rdata   <= 32'(CMD_WRITE_LOCKED);
-                  end else begin
-                    update_delay_r <= i_reg_req.wdata[UPDATE_DELAY_W-1:0];
                   end
                 end
-                default: begin
-                  rsp_r.valid <= 1'b1;
-                  case (offset)
-                    REG_CMD_CFG: staged_cfg_r <= cfg_from_word(i_reg_req.wdata);
-                    REG_CMD_BLOCK_LO: staged_block_r[31:0] <= i_reg_req.wdata;
-                    REG_CMD_BLOCK_HI: staged_block_r[BLOCK_W-1:32] <= i_reg_req.wdata[BLOCK_W-33:0];
-                    REG_CMD_DOPPLER: staged_doppler_r <= i_reg_req.wdata;
-                    REG_CMD_CODE_CORR: staged_code_corr_r <= i_reg_req.wdata;
-                    REG_CMD_CODE_CHIP: staged_chip_r <= i_reg_req.wdata[CHIP_IDX_W-1:0];
-                    REG_CMD_CODE_FRAC: staged_code_frac_r <= i_reg_req.wdata;
-                    REG_CMD_CARR_FRAC: staged_carr_frac_r <= i_reg_req.wdata;
-                    REG_MAX_LAG: max_lag_r <= i_reg_req.wdata;
-                    default: ;
-                  endcase
-                end
+                default: rsp_r.valid <= 1'b1;
               endcase
             end
           end
@@ -615,7 +417,7 @@ module jsh_sched_cmd
           if (int'(cmd_ch_r) >= NUM_CH) begin
             band_r <= '0;
           end else if (kind_r == K_START) begin
-            band_r <= staged_cfg_r.band;
+            band_r <= staged_cfg.band;
           end else begin
             band_r <= cmd_row_band;
           end
@@ -623,26 +425,18 @@ module jsh_sched_cmd
             o_hold_valid <= 1'b1;
             o_hold_ch <= cmd_ch_r;
           end
-          if (kind_r == K_BAND) begin
-            ten_other_r <= ten_other;
-            reg_count_r <= {RATE_GROUPS{reg_band_count}};
-            ten_new_value_r <= (TEN_W'(new_value_r) << 3) + (TEN_W'(new_value_r) << 1);
-          end
         end
 
-        // Products, lateness sums, argument checks
+        // Lateness sums, argument checks
         S_ADM_A: begin
           state_r <= S_ADM_B;
           writer_r <= band_writer;
-          late_sum_r <= {1'b0, staged_block_r} + {1'b0, guard_blocks};
-          new_low_r <= part_times_rate(reg_count_r, 1'b0, ten_new_value_r);
-          new_high_r <= part_times_rate(reg_count_r, 1'b1, ten_new_value_r);
-          new_limit_r <= ADM_W'(new_value_r) * ADM_W'(unsigned'(9 * NUM_LN));
+          late_sum_r <= {1'b0, staged_block} + {1'b0, guard_blocks};
           case (kind_r)
             K_START:
-            bad_arg_r <= ch_bad_r || int'(staged_cfg_r.band) >= NUM_BD ||
-                int'(staged_cfg_r.slot) > MAX_SLOT || staged_cfg_r.mode > MODE_CAL ||
-                int'(staged_chip_r) > MAX_CHIP;
+            bad_arg_r <= ch_bad_r || int'(staged_cfg.band) >= NUM_BD ||
+                int'(staged_cfg.slot) > MAX_SLOT || staged_cfg.mode > MODE_CAL ||
+                int'(staged_chip) > MAX_CHIP;
             K_STOP: bad_arg_r <= ch_bad_r;
             K_UPDATE:
             bad_arg_r <= ch_bad_r || (ch_state_r == CH_ACTIVE && ch_mode_r == MODE_CLOSED);
@@ -650,47 +444,20 @@ module jsh_sched_cmd
           endcase
         end
 
-        // Operands of ten times the candidate load, lateness compares
+        // Lateness compares
         S_ADM_B: begin
           state_r <= S_ADM_C;
           start_late_r <= late_sum_r < {1'b0, writer_r};
-          block_late_r <= staged_block_r < writer_r;
+          block_late_r <= staged_block < writer_r;
           pend_settled_r <= pend_valid_r && pend_apply_r < writer_r;
-          case (kind_r)
-            K_START: begin
-              augend_r <= ten_load_r;
-              addend_r <= band_ten_rate;
-              candidate_limit_r <= limit_r;
-            end
-            K_BAND: begin
-              augend_r <= ADM_W'(new_low_r) + (ADM_W'(new_high_r) << COUNT_SPLIT);
-              addend_r <= ten_other_r;
-              candidate_limit_r <= limit_r;
-            end
-            K_CORE: begin
-              augend_r <= ten_load_r;
-              addend_r <= '0;
-              candidate_limit_r <= new_limit_r;
-            end
-            default: begin
-              augend_r <= '0;
-              addend_r <= '0;
-              candidate_limit_r <= '1;
-            end
-          endcase
         end
 
-        S_ADM_C: begin
-          state_r <= S_DECIDE;
-          ten_candidate_r <= augend_r + addend_r;
-        end
+        S_ADM_C: state_r <= S_DECIDE;
 
         // Result in the order of the result table. A channel that moved since
         // the snapshot is judged again from a new one.
         S_DECIDE: begin
-          logic over;
           cmd_result_e code;
-          over = ten_candidate_r > candidate_limit_r;
           code = CMD_OK;
           case (kind_r)
             K_START: begin
@@ -723,13 +490,6 @@ module jsh_sched_cmd
           end else if (kind_r == K_BAND || kind_r == K_CORE) begin
             state_r <= S_RESPOND;
             refused_write_r <= code != CMD_OK;
-            if (code == CMD_OK) begin
-              if (kind_r == K_BAND) begin
-                band_khz_r[reg_band_r] <= new_value_r;
-              end else begin
-                core_khz_r <= new_value_r;
-              end
-            end
           end else begin
             refused_write_r <= 1'b0;
             result_r <= '0;
@@ -797,23 +557,22 @@ module jsh_sched_cmd
   end
 
   assign o_reg_rsp = rsp_r;
-  assign o_update_delay = update_delay_r;
 
   // Actions towards the channel state
   assign rejudge = (kind_r == K_START || kind_r == K_STOP || kind_r == K_UPDATE) && channel_moved;
   assign deciding = state_r == S_DECIDE && !rejudge;
 
   assign o_accept_valid = deciding && kind_r == K_START && !bad_arg_r &&
-      !(ten_candidate_r > candidate_limit_r) && !start_late_r && ch_state_r == CH_IDLE;
+      !over && !start_late_r && ch_state_r == CH_IDLE;
   assign o_accept_ch = ch_r;
-  assign o_accept_cfg = staged_cfg_r;
+  assign o_accept_cfg = staged_cfg;
   assign o_accept_gen = ch_gen_r + 1'b1;
-  assign o_accept_block = staged_block_r;
+  assign o_accept_block = staged_block;
 
   assign o_stop_valid = deciding && kind_r == K_STOP && !bad_arg_r &&
       !block_late_r && ch_state_r == CH_ACTIVE;
   assign o_stop_ch = ch_r;
-  assign o_stop_block = staged_block_r;
+  assign o_stop_block = staged_block;
 
   // A host update clears the pending one when it is judged; the new words
   // land later, and the hold keeps the channel off the lanes meanwhile.
@@ -828,10 +587,10 @@ module jsh_sched_cmd
     o_wreq.upd.ch = ch_r;
     o_wreq.upd.gen = (kind_r == K_START) ? new_gen_r : ch_gen_r;
     o_wreq.upd.band = band_r;
-    o_wreq.upd.slot = (kind_r == K_START) ? staged_cfg_r.slot : cmd_row_slot;
-    o_wreq.upd.doppler = staged_doppler_r;
-    o_wreq.upd.code_corr = staged_code_corr_r;
-    o_wreq.upd.apply_block = staged_block_r;
+    o_wreq.upd.slot = (kind_r == K_START) ? staged_cfg.slot : cmd_row_slot;
+    o_wreq.upd.doppler = staged_doppler;
+    o_wreq.upd.code_corr = staged_code_corr;
+    o_wreq.upd.apply_block = staged_block;
     o_wreq.upd.stop = 1'b0;
   end
 
@@ -842,35 +601,35 @@ module jsh_sched_cmd
     o_start_ctx_valid = state_r == S_CTX;
     o_start_ctx_ch = ch_r;
     o_start_ctx = '0;
-    o_start_ctx.cfg = staged_cfg_r;
+    o_start_ctx.cfg = staged_cfg;
     o_start_ctx.gen = new_gen_r;
     o_start_ctx.nco.carr_cycles = '0;
-    o_start_ctx.nco.carr_frac = staged_carr_frac_r;
+    o_start_ctx.nco.carr_frac = staged_carr_frac;
     o_start_ctx.nco.epoch = '0;
-    o_start_ctx.nco.chip = staged_chip_r;
-    o_start_ctx.nco.code_frac = staged_code_frac_r;
+    o_start_ctx.nco.chip = staged_chip;
+    o_start_ctx.nco.code_frac = staged_code_frac;
     o_start_ctx.nco.lfsr_p = rom_lfsr_p;
     o_start_ctx.nco.lfsr_n = rom_lfsr_n;
     o_start_ctx.words = words_r;
     o_start_ctx.acc = '0;
 
-    start_payload.doppler = staged_doppler_r;
-    start_payload.code_corr = staged_code_corr_r;
+    start_payload.doppler = staged_doppler;
+    start_payload.code_corr = staged_code_corr;
     start_payload.words = words_r;
-    start_payload.half_spacing = staged_cfg_r.half_spacing;
+    start_payload.half_spacing = staged_cfg.half_spacing;
 
     o_start_ev_valid = state_r == S_EVENT;
     o_start_ev = '0;
     o_start_ev.kind = EV_START;
     o_start_ev.ch = ch_r;
     o_start_ev.gen = new_gen_r;
-    o_start_ev.band = staged_cfg_r.band;
-    o_start_ev.slot = staged_cfg_r.slot;
-    o_start_ev.mode = staged_cfg_r.mode;
-    o_start_ev.profile = staged_cfg_r.profile;
+    o_start_ev.band = staged_cfg.band;
+    o_start_ev.slot = staged_cfg.slot;
+    o_start_ev.mode = staged_cfg.mode;
+    o_start_ev.profile = staged_cfg.profile;
     o_start_ev.reason = STOP_NONE;
-    o_start_ev.sample = {staged_block_r, BLOCK_SHIFT'(0)};
-    o_start_ev.apply_block = staged_block_r;
+    o_start_ev.sample = {staged_block, BLOCK_SHIFT'(0)};
+    o_start_ev.apply_block = staged_block;
     o_start_ev.payload = PAYLOAD_W'(start_payload);
   end
 
@@ -899,7 +658,7 @@ module jsh_sched_cmd
   assert property (p_one_command_action);
 
   property p_start_chip_in_range;
-    @(posedge i_clk) disable iff (!i_rst_n) o_accept_valid |-> int'(staged_chip_r) <= MAX_CHIP;
+    @(posedge i_clk) disable iff (!i_rst_n) o_accept_valid |-> int'(staged_chip) <= MAX_CHIP;
   endproperty
   a_start_chip_in_range :
   assert property (p_start_chip_in_range);
