@@ -12,6 +12,8 @@ rtl/jsh_agc.sv
 rtl/jsh_sample_ring.sv
 rtl/jsh_sample_in.sv
 rtl/jsh_code_state_rom.sv
+rtl/jsh_sched_regs.sv
+rtl/jsh_sched_admit.sv
 rtl/jsh_sched_cmd.sv
 rtl/jsh_sched_chan.sv
 rtl/jsh_lane_sched.sv
@@ -28,9 +30,12 @@ rtl/jsh_loop_regs.sv
 rtl/jsh_loop_filter.sv
 rtl/jsh_loop_cn0.sv
 rtl/jsh_loop_cal.sv
+rtl/jsh_loop_units.sv
+rtl/jsh_loop_window.sv
 rtl/jsh_loop_proc.sv
 rtl/jsh_tic_gen.sv
 rtl/jsh_rec_writer.sv
+rtl/jsh_rec_former.sv
 rtl/jsh_meas.sv
 rtl/jsh_axi_master.sv
 rtl/jsh_host_regs.sv

@@ -30,6 +30,7 @@ module jsh_tic_gen
   localparam int GUARD_BLOCKS = RING_BLOCKS;
 
   logic      [TIC_NUM_W-1:0] count_r;
+  logic      [TIC_NUM_W-1:0] prev_num_r;
   sidx_t                     next_r;
   sidx_t                     prev_r;
   block_t                    prev_guard_r;
@@ -46,6 +47,7 @@ module jsh_tic_gen
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= '0;
+      prev_num_r <= '0;
       next_r <= '0;
       prev_r <= '0;
       prev_guard_r <= '0;
@@ -63,6 +65,7 @@ module jsh_tic_gen
       settle_r <= advance;
       if (advance) begin
         count_r <= count_r + 1'b1;
+        prev_num_r <= count_r;
         prev_r <= next_r;
         prev_guard_r <= block_of(next_r) + BLOCK_W'(GUARD_BLOCKS);
         next_r <= next_r + SAMPLE_IDX_W'(i_period);
@@ -77,20 +80,23 @@ module jsh_tic_gen
   assign o_count = count_r;
 
   // Lane view: the passed TIC while its block is within the ring, else the next.
-  // The guard block is added when the TIC is passed, which keeps the add off
-  // the compare and select path.
+  // The guard block and the passed TIC's number are kept in registers, so that
+  // synthesis puts no adder behind the compare and the 80-bit select. The writer
+  // block is registered as well, so the view follows W two cycles late, which
+  // the lanes allow because they only need it within a block's time.
   logic   near_prev;
-  block_t writer_block;
+  block_t writer_block_r;
 
-  assign writer_block = block_of(i_sample_index);
-  assign near_prev = has_prev_r && (prev_guard_r >= writer_block);
+  assign near_prev = has_prev_r && (prev_guard_r >= writer_block_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      writer_block_r <= '0;
       tic_next_r <= '0;
     end else begin
+      writer_block_r <= block_of(i_sample_index);
       tic_next_r.valid <= i_enable && !i_start;
-      tic_next_r.num <= near_prev ? count_r - 1'b1 : count_r;
+      tic_next_r.num <= near_prev ? prev_num_r : count_r;
       tic_next_r.sample <= near_prev ? prev_r : next_r;
     end
   end
@@ -104,6 +110,12 @@ module jsh_tic_gen
   endproperty
   a_period_floor :
   assert property (p_period_floor);
+
+  property p_prev_num;
+    @(posedge i_clk) disable iff (!i_rst_n) has_prev_r |-> prev_num_r == count_r - 1'b1;
+  endproperty
+  a_prev_num :
+  assert property (p_prev_num);
 
   property p_pass_after_sample;
     @(posedge i_clk) disable iff (!i_rst_n) o_pass |-> i_sample_index > o_pass_sample;

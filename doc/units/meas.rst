@@ -4,11 +4,13 @@ Measurement unit
 The measurement unit (``jsh_meas``) sits at the end of the event chain. It
 keeps the TIC sequence of each band, turns latch, dump, start and stop events
 into records, and copies the records into the record ring in system memory
-through the AXI master. It has three parts:
+through the AXI master. It has three parts below ``jsh_meas``, which itself
+holds the register window and the drop count:
 
 * ``jsh_tic_gen``, one per band, which follows the band's sample index and
   tells when the writer passes a TIC sample,
-* the record former in ``jsh_meas``, which builds one record at a time,
+* ``jsh_rec_former``, which parks the TIC headers and builds one record at a
+  time,
 * ``jsh_rec_writer``, which holds the record FIFO and writes the ring.
 
 The chain is only held while a record is being built, which takes 12 cycles
@@ -32,9 +34,11 @@ The lanes need the TIC of the blocks they still have to run, which lie between
 block W - 16 and W. Because the period is at least 4352 samples (17 blocks),
 at most one TIC falls in that range. ``o_tic_next`` therefore shows the last
 passed TIC while its block is at or above W - 16, and otherwise the next TIC.
-It is registered, so it follows W one cycle late. For example, with a period
-of 4663 and TIC 3 on sample 13989 (block 54), the lanes see TIC 3 until W
-reaches block 71 and TIC 4 (sample 18652, block 72) from then on.
+We register the writer block before the compare and the view after it, so the
+view follows W two cycles late. The lanes only need it within a block's time.
+For example, with a period of 4663 and TIC 3 on sample 13989 (block 54), the
+lanes see TIC 3 until W reaches block 71 and TIC 4 (sample 18652, block 72)
+two cycles after that.
 
 When the writer passes a TIC, both bands' sample indices and time-base
 generations are taken in that same cycle and parked in the band's TIC slot
@@ -147,7 +151,10 @@ Register            Result           Rule
 ``TIC_CTRL``        START_LATE       Enable with the base sample in a block below W
 ==================  ===============  ============================================================
 
-A write of ``RING_SIZE`` also sets ``RING_WR`` and ``RING_RD`` to 0. The low
+A write of ``RING_SIZE`` also sets ``RING_WR`` and ``RING_RD`` to 0. The new
+size and the zeroed pointers take effect together, one cycle after the
+response. A request can't arrive in that cycle, because the window takes a new
+request only after the bus has dropped the last one. The low
 bits of ``RING_BASE_LO`` (5:0), ``RING_SIZE`` (5:0) and ``RING_RD`` (2:0)
 read 0. Registers of band 1 on the small build and unmapped offsets answer
 with an error.
@@ -199,6 +206,9 @@ recovery, a jump of the sample index over three TICs, a threshold hit exactly
 and an 8-word record that must wait while the ring has only 8 free words and
 go out once ``RING_RD`` leaves it 9. At the end the records missing from the ring, the gaps in the
 sequence numbers and ``REC_DROPPED`` must all agree. It also checks
-``TIC_COUNT`` and ``o_tic_next`` every cycle and the release pulses. On seed 1
+``TIC_COUNT`` and ``o_tic_next`` every cycle and the release pulses. The
+expected ``o_tic_next`` is computed from the sample index of two edges before,
+exactly as the writer block register sees it, so a view one cycle early or
+late fails the test. On seed 1
 the chain was held for at most 18 cycles (limit 40 in the testbench and in an
 assertion).

@@ -329,10 +329,16 @@ module tb_meas;
   // TIC outputs: the count follows the writer within a few cycles, and the
   // lane view is a TIC of the sequence at or after block W - 16
   int tic_lag[NUM_BANDS];
+  sidx_t index_delayed[NUM_BANDS];
   sidx_t index_before[NUM_BANDS];
 
+  // The generator registers the writer block and then the view, so the view
+  // checked at an edge was formed from the index of two edges earlier
   always @(posedge clk) begin
-    for (int band = 0; band < NUM_BANDS; band++) index_before[band] <= sample_index[band];
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      index_delayed[band] <= sample_index[band];
+      index_before[band]  <= index_delayed[band];
+    end
   end
 
   always @(posedge clk) begin
@@ -357,7 +363,7 @@ module tb_meas;
             if (longint'(tic_next[band].sample) != expected_sample)
               fail("tic_next sample off the sequence");
 
-            // First TIC at or after block W - 16, W as the output register saw it
+            // First TIC at or after block W - 16, W as the writer block register saw it
             first_block = (longint'(index_before[band]) >>> BLOCK_SHIFT) - 16;
             if (first_block * 256 <= model_tic_base[band]) begin
               expected_num = 0;

@@ -1,0 +1,449 @@
+// Record former of the measurement unit
+//
+// A TIC pass parks a header with both bands' indices in its band's slot. The
+// former takes parked headers first, then events from the end of the chain,
+// and builds one record at a time (looking up the biases for a latch). It then
+// either pushes the record whole into the writer's FIFO or drops it, so the
+// chain is held only while a record is being built.
+module jsh_rec_former
+  import jsh_pkg::*;
+#(
+    parameter int ROOM_W = 10
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic i_writer_enable,
+    input logic i_dump_enable,
+    input logic i_status_enable,
+
+    // TIC passes and the time base
+    input  logic  [NUM_BANDS-1:0]                i_tic_pass,
+    input  logic  [NUM_BANDS-1:0][TIC_NUM_W-1:0] i_tic_pass_num,
+    input  sidx_t [NUM_BANDS-1:0]                i_tic_pass_sample,
+    output logic  [NUM_BANDS-1:0]                o_slot_free,
+    input  sidx_t [NUM_BANDS-1:0]                i_sample_index,
+    input  logic  [NUM_BANDS-1:0][    GEN_W-1:0] i_timebase_gen,
+
+    // End of the event chain
+    input  logic         i_cev_valid,
+    input  chain_event_t i_cev,
+    output logic         o_cev_ready,
+    output logic         o_released_valid,
+    output ch_t          o_released_ch,
+
+    // Bias lookup, answered in the next cycle
+    output bias_req_t o_bias_req,
+    input  bias_rsp_t i_bias_rsp,
+
+    // Record words to the writer
+    input  logic [ROOM_W-1:0] i_room,
+    input  logic              i_writer_stopped,
+    output logic              o_push,
+    output logic [ REC_W-1:0] o_push_data,
+    output logic              o_push_end,
+    output logic [       3:0] o_push_len,
+    output logic              o_emitting,
+    output logic              o_drop
+);
+
+  localparam logic [7:0] CH_NONE = 8'hFF;
+  localparam int MAX_REC_WORDS = 8;
+
+  // One parked TIC header per band
+  logic  [NUM_BANDS-1:0]                           park_valid_r;
+  logic  [NUM_BANDS-1:0][TIC_NUM_W-1:0]            park_num_r;
+  sidx_t [NUM_BANDS-1:0]                           park_sample_r;
+  sidx_t [NUM_BANDS-1:0][MAX_BANDS-1:0]            park_index_r;
+  logic  [NUM_BANDS-1:0][MAX_BANDS-1:0][GEN_W-1:0] park_gen_r;
+  logic  [NUM_BANDS-1:0]                           park_take;
+
+  assign o_slot_free = ~park_valid_r;
+
+  // Both bands' indices are taken in the cycle the TIC is passed
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      park_valid_r <= '0;
+      park_num_r <= '0;
+      park_sample_r <= '0;
+      park_index_r <= '0;
+      park_gen_r <= '0;
+    end else begin
+      for (int band = 0; band < NUM_BANDS; band++) begin
+        if (i_tic_pass[band]) begin
+          park_valid_r[band] <= 1'b1;
+          park_num_r[band] <= i_tic_pass_num[band];
+          park_sample_r[band] <= i_tic_pass_sample[band];
+          for (int other = 0; other < NUM_BANDS; other++) begin
+            park_index_r[band][other] <= i_sample_index[other];
+            park_gen_r[band][other]   <= i_timebase_gen[other];
+          end
+        end else if (park_take[band]) begin
+          park_valid_r[band] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Former states
+  typedef enum logic [2:0] {
+    F_IDLE = 3'd0,
+    F_LOOKUP = 3'd1,
+    F_BIAS = 3'd2,
+    F_COMPOSE = 3'd3,
+    F_DECIDE = 3'd4,
+    F_EMIT = 3'd5
+  } former_state_e;
+
+  former_state_e               state_r;
+  chain_event_t                ev_r;
+  logic                        ev_is_tic_r;
+  logic           [BAND_W-1:0] tic_band_r;
+  latch_payload_t              latch;
+  corr_acc_t                   acc;
+  logic           [BAND_W-1:0] ev_band;
+  logic                        tic_waiting;
+  logic           [BAND_W-1:0] tic_pick;
+  logic                        cev_fire;
+  logic                        makes_record;
+
+  assign latch = latch_payload_t'(ev_r.ev.payload[$bits(latch_payload_t)-1:0]);
+  assign acc = corr_acc_t'(ev_r.ev.payload);
+  assign ev_band = (NUM_BANDS > 1) ? ev_r.ev.band : '0;
+
+  always_comb begin
+    tic_waiting = |park_valid_r;
+    tic_pick = '0;
+    for (int band = NUM_BANDS - 1; band >= 0; band--) begin
+      if (park_valid_r[band]) begin
+        tic_pick = BAND_W'(band);
+      end
+    end
+  end
+
+  assign o_cev_ready = (state_r == F_IDLE) && !tic_waiting;
+  assign cev_fire = i_cev_valid && o_cev_ready;
+
+  always_comb begin
+    makes_record = 1'b0;
+    if (i_writer_enable) begin
+      unique case (i_cev.ev.kind)
+        EV_START, EV_STOP: makes_record = i_status_enable;
+        EV_DUMP: makes_record = i_dump_enable;
+        EV_LATCH: makes_record = 1'b1;
+        default: makes_record = 1'b0;
+      endcase
+    end
+  end
+
+  // Bias lookup and corrected phases
+  bias_rsp_t          bias_r;
+  logic        [32:0] carr_low_r;
+  logic        [31:0] carr_high;
+  logic signed [33:0] code_frac_r;
+  logic        [31:0] carr_bias_high;
+  logic        [63:0] carr_corrected;
+  logic        [ 8:0] chip_corrected;
+  logic        [22:0] epoch_corrected;
+  logic        [31:0] frac_corrected;
+
+  assign o_bias_req = '{band: ev_band, slot: ev_r.ev.slot, tic: latch.tic};
+  // The bias sits in bits 31:16 of the 64-bit phase, so the high word only
+  // sees its sign
+  assign carr_bias_high = {32{bias_r.carr_bias[BIAS_W-1]}};
+  assign carr_high = latch.carr_cycles - carr_bias_high - 32'(carr_low_r[32]);
+  assign carr_corrected = {carr_high, carr_low_r[31:0]};
+
+  // A borrow below chip 0 or a carry past chip 510 moves into the epoch
+  always_comb begin
+    chip_corrected  = latch.chip;
+    epoch_corrected = latch.epoch[22:0];
+    frac_corrected  = code_frac_r[31:0];
+    if (code_frac_r < 0) begin
+      if (latch.chip == 9'd0) begin
+        chip_corrected  = 9'(CODE_LEN - 1);
+        epoch_corrected = latch.epoch[22:0] - 1'b1;
+      end else begin
+        chip_corrected = latch.chip - 1'b1;
+      end
+    end else if (code_frac_r[32]) begin
+      if (latch.chip == 9'(CODE_LEN - 1)) begin
+        chip_corrected  = '0;
+        epoch_corrected = latch.epoch[22:0] + 1'b1;
+      end else begin
+        chip_corrected = latch.chip + 1'b1;
+      end
+    end
+  end
+
+  // Record assembly
+  logic     [              7:0]            rtype_r;
+  logic     [              7:0]            rch_r;
+  logic     [              3:0]            rlen_r;
+  logic     [              3:0]            rflags_r;
+  logic     [              7:0]            rtbgen_r;
+  logic     [             31:0]            seq_r;
+  logic     [MAX_REC_WORDS-1:0][REC_W-1:0] words_r;
+  logic     [MAX_REC_WORDS-1:0][REC_W-1:0] words;
+  logic     [              7:0]            rtype;
+  logic     [              7:0]            rch;
+  logic     [              3:0]            rlen;
+  logic     [              3:0]            rflags;
+  logic     [              7:0]            rtbgen;
+  logic     [              2:0]            word_index_r;
+  logic                                    keep;
+  logic                                    former_drop;
+  rec_hdr_t                                header;
+  logic                                    push;
+  logic                                    push_end;
+  logic     [        REC_W-1:0]            push_data;
+
+  // Per-band fields of the TIC being formed and of the event's band
+  logic     [    TIC_NUM_W-1:0]            tic_park_num;
+  sidx_t                                   tic_park_sample;
+  sidx_t    [    MAX_BANDS-1:0]            tic_park_index;
+  logic     [    MAX_BANDS-1:0][GEN_W-1:0] tic_park_gen;
+  logic     [        GEN_W-1:0]            tic_gen_sel;
+  logic     [        GEN_W-1:0]            ev_gen_sel;
+
+  always_comb begin
+    tic_park_num = '0;
+    tic_park_sample = '0;
+    tic_park_index = '0;
+    tic_park_gen = '0;
+    tic_gen_sel = '0;
+    ev_gen_sel = '0;
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      if (tic_band_r == BAND_W'(band)) begin
+        tic_park_num = park_num_r[band];
+        tic_park_sample = park_sample_r[band];
+        tic_park_index = park_index_r[band];
+        tic_park_gen = park_gen_r[band];
+        tic_gen_sel = i_timebase_gen[band];
+      end
+      if (ev_band == BAND_W'(band)) begin
+        ev_gen_sel = i_timebase_gen[band];
+      end
+    end
+  end
+
+  function automatic logic [REC_W-1:0] acc_pair(input logic signed [ACC_W-1:0] i_part,
+                                                input logic signed [ACC_W-1:0] q_part);
+    return {32'(i_part), 32'(q_part)};
+  endfunction
+
+  always_comb begin
+    words = '0;
+    rtype = REC_STATUS;
+    rch = CH_NONE;
+    rlen = 4'(REC_STATUS_WORDS);
+    rflags = '0;
+    rtbgen = '0;
+    if (ev_is_tic_r) begin
+      rtype = REC_TIC;
+      rlen = 4'(REC_TIC_WORDS);
+      rflags[REC_FLAG_BAND] = tic_band_r;
+      rtbgen = tic_gen_sel;
+      words[1] = {16'd0, tic_park_gen[1], tic_park_gen[0], tic_park_num};
+      words[2] = {16'd0, tic_park_index[0]};
+      words[3] = {16'd0, tic_park_index[1]};
+      words[4] = {16'd0, tic_park_sample};
+    end else begin
+      rch = 8'(ev_r.ev.ch);
+      rflags[REC_FLAG_BAND] = ev_r.ev.band;
+      rflags[REC_FLAG_COASTED] = ev_r.loop.coasted && (ev_r.ev.kind == EV_LATCH || ev_r.ev.kind == EV_DUMP);
+      rtbgen = ev_gen_sel;
+      unique case (ev_r.ev.kind)
+        EV_LATCH: begin
+          rtype = REC_MEAS;
+          rlen = 4'(REC_MEAS_WORDS);
+          words[1] = {
+            latch.tic,
+            ev_r.loop.cn0,
+            ev_r.ev.gen,
+            ev_r.ev.slot,
+            ev_r.loop.state,
+            ev_r.loop.phase_lock,
+            ev_r.loop.code_lock
+          };
+          words[2] = {latch.carr_cycles, latch.carr_frac};
+          words[3] = {latch.epoch[22:0], latch.chip, latch.code_frac};
+          words[4] = {latch.words.carr_word, latch.words.code_word};
+          words[5] = {bias_r.table_tic, bias_r.code_bias, bias_r.carr_bias};
+          words[6] = carr_corrected;
+          words[7] = {epoch_corrected, chip_corrected, frac_corrected};
+        end
+        EV_DUMP: begin
+          rtype = REC_DUMP;
+          rlen = 4'(REC_DUMP_WORDS);
+          words[1] = {ev_r.ev.epoch, 16'd0, ev_r.ev.gen, 8'd0};
+          words[2] = {16'd0, ev_r.ev.sample};
+          words[3] = acc_pair(acc.e_i, acc.e_q);
+          words[4] = acc_pair(acc.p_i, acc.p_q);
+          words[5] = acc_pair(acc.l_i, acc.l_q);
+          words[6] = acc_pair(acc.n_i, acc.n_q);
+          words[7] = acc_pair(acc.h_i, acc.h_q);
+        end
+        default: begin
+          rtype = REC_STATUS;
+          rlen = 4'(REC_STATUS_WORDS);
+          rflags[REC_FLAG_START] = (ev_r.ev.kind == EV_START);
+          words[1] = {ev_r.ev.reason, 12'd0, ev_r.ev.sample};
+        end
+      endcase
+    end
+  end
+
+  assign keep = !i_writer_stopped && (i_room >= ROOM_W'(rlen_r));
+  assign former_drop = (state_r == F_DECIDE) && !keep;
+  assign header = '{
+          rtype: rtype_r,
+          ch: rch_r,
+          len: rlen_r,
+          flags: rflags_r,
+          tbgen: rtbgen_r,
+          seq: seq_r
+      };
+  assign push = (state_r == F_EMIT);
+  assign push_end = push && (word_index_r == 3'(rlen_r - 1'b1));
+  assign push_data = (word_index_r == '0) ? REC_W'(header) : words_r[word_index_r];
+
+  always_comb begin
+    park_take = '0;
+    if (state_r == F_IDLE && tic_waiting) begin
+      park_take[tic_pick] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= F_IDLE;
+      ev_r <= '0;
+      ev_is_tic_r <= 1'b0;
+      tic_band_r <= '0;
+      bias_r <= '0;
+      carr_low_r <= '0;
+      code_frac_r <= '0;
+      rtype_r <= '0;
+      rch_r <= '0;
+      rlen_r <= '0;
+      rflags_r <= '0;
+      rtbgen_r <= '0;
+      words_r <= '0;
+      seq_r <= '0;
+      word_index_r <= '0;
+    end else begin
+      unique case (state_r)
+        F_IDLE: begin
+          if (tic_waiting) begin
+            ev_is_tic_r <= 1'b1;
+            tic_band_r  <= tic_pick;
+            if (i_writer_enable) begin
+              state_r <= F_COMPOSE;
+            end
+          end else if (cev_fire) begin
+            ev_r <= i_cev;
+            ev_is_tic_r <= 1'b0;
+            if (makes_record) begin
+              state_r <= (i_cev.ev.kind == EV_LATCH) ? F_LOOKUP : F_COMPOSE;
+            end
+          end
+        end
+        F_LOOKUP: state_r <= F_BIAS;
+        F_BIAS: begin
+          bias_r <= i_bias_rsp;
+          carr_low_r <= {1'b0, latch.carr_frac} - {1'b0, i_bias_rsp.carr_bias, 16'd0};
+          code_frac_r <= $signed(
+              {2'b00, latch.code_frac}
+          ) - 34'($signed(
+              {i_bias_rsp.code_bias, 16'd0}
+          ));
+          state_r <= F_COMPOSE;
+        end
+        F_COMPOSE: begin
+          rtype_r <= rtype;
+          rch_r <= rch;
+          rlen_r <= rlen;
+          rflags_r <= rflags;
+          rtbgen_r <= rtbgen;
+          words_r <= words;
+          state_r <= F_DECIDE;
+        end
+        F_DECIDE: begin
+          word_index_r <= '0;
+          state_r <= keep ? F_EMIT : F_IDLE;
+        end
+        F_EMIT: begin
+          seq_r <= push_end ? seq_r + 1'b1 : seq_r;
+          word_index_r <= word_index_r + 1'b1;
+          if (push_end) begin
+            state_r <= F_IDLE;
+          end
+        end
+        default:  state_r <= F_IDLE;
+      endcase
+      if (former_drop) begin
+        seq_r <= seq_r + 1'b1;
+      end
+    end
+  end
+
+  // Release of a stopped channel
+  logic released_r;
+  ch_t  released_ch_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      released_r <= 1'b0;
+      released_ch_r <= '0;
+    end else begin
+      released_r <= cev_fire && (i_cev.ev.kind == EV_STOP);
+      released_ch_r <= i_cev.ev.ch;
+    end
+  end
+
+  assign o_released_valid = released_r;
+  assign o_released_ch    = released_ch_r;
+
+
+  // Records to the writer
+  assign o_push           = push;
+  assign o_push_data      = push_data;
+  assign o_push_end       = push_end;
+  assign o_push_len       = rlen_r;
+  assign o_emitting       = (state_r == F_EMIT);
+  assign o_drop           = former_drop;
+
+  // Unused fields of the chain event
+  logic unused_fields;
+  assign unused_fields = ^{ev_r.ev.mode, ev_r.ev.profile, ev_r.ev.apply_block, ev_r.loop.freq_lock,
+                           ev_r.loop.doppler, ev_r.loop.coh_ms, ev_r.mtm};
+
+  // Assertions
+`ifndef SYNTHESIS
+  property p_chain_waits_only_on_former;
+    @(posedge i_clk) disable iff (!i_rst_n) !o_cev_ready |-> state_r != F_IDLE || tic_waiting;
+  endproperty
+  a_chain_waits_only_on_former :
+  assert property (p_chain_waits_only_on_former);
+
+  property p_chain_not_held_long;
+    @(posedge i_clk) disable iff (!i_rst_n) i_cev_valid && !o_cev_ready |-> ##[1:40] o_cev_ready;
+  endproperty
+  a_chain_not_held_long :
+  assert property (p_chain_not_held_long);
+
+  property p_record_whole;
+    @(posedge i_clk) disable iff (!i_rst_n) push && !push_end |=> push;
+  endproperty
+  a_record_whole :
+  assert property (p_record_whole);
+
+  property p_tic_slot_order;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_tic_pass & park_valid_r) == '0;
+  endproperty
+  a_tic_slot_order :
+  assert property (p_tic_slot_order);
+`endif
+
+endmodule
