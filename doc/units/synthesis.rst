@@ -84,44 +84,46 @@ Results
      - Large
      - Small
    * - Cells (macros included)
-     - 266,714
-     - 122,429
+     - 267,858
+     - 122,471
    * - Registers
-     - 60,232
-     - 28,241
+     - 60,406
+     - 28,333
    * - Area (um²)
-     - 49,317
-     - 26,719
+     - 49,409
+     - 26,738
    * - Setup slack by the layout estimate (ps)
-     - +128
-     - +7
+     - +11
+     - +98
    * - Worst path slack, ``core_clk`` (ps)
-     - +136.1
-     - −72.5
+     - −22.3
+     - +99.8
    * - Worst path slack, ``adc_clk0`` (ps)
-     - +14,176
-     - +14,214
+     - +14,154
+     - +14,060
    * - Worst path slack, ``adc_clk1`` (ps)
-     - +14,138
+     - +14,114
      - (no band 1)
    * - Failing endpoints, total negative slack (ps)
+     - 1, −22.3
      - 0, 0
-     - 3, −128
-   * - Run time with 4 threads (s)
-     - 35
-     - 15
+   * - Run time with 8 threads (s)
+     - 26
+     - 14
 
-The large build passes ``make synth-large``. The small build fails
-``make synth-small`` on the two paths listed below, although the layout
+The small build passes ``make synth-small``. The large build fails
+``make synth-large`` on one endpoint, listed below, although the layout
 estimate meets the clock. The ADC domains hold little more than the write side
 of the sample FIFO and its drop counter, and have more than half of their
 period to spare.
 
-Note that the path timing moves by up to about 200 ps from one run to the next
+Note that the path timing moves by up to about 100 ps from one run to the next
 whenever the RTL changes, because synthesis rebuilds its adders for the
 estimate. A path with little to spare can therefore turn up as failing after
-an unrelated edit. On an earlier version of the RTL the small build met the
-clock with 1.0 ps to spare, and the large build missed it by 82.8 ps.
+an unrelated edit. The carrier phase add of the lane datapath
+(``u_dp.carr_frac_r`` into ``u_dp.carr_cycles_r``) is the latest path of both
+builds by the layout estimate and has failed by up to 54 ps in one of those
+runs.
 
 Failing paths
 -------------
@@ -130,24 +132,16 @@ Failing paths
    :header-rows: 1
 
    * - Endpoint
-     - Start
      - Slack (ps)
      - RTL
-   * - ``u_meas.g_tic[0].u_tic_gen.tic_next_r``
-     - ``g_band[0].u_sample_in.index_r``
-     - −72.5
-     - ``jsh_tic_gen.sv``, lane view of the next TIC
-   * - ``u_meas.u_writer.issue_ptr_r``
-     - ``u_host_regs.req_r``
-     - −23.8
-     - ``jsh_rec_writer.sv``, ring pointer update from a register write
+   * - ``u_nco_bank.u_words.s1_high_low_r[31]``
+     - −22.3
+     - ``jsh_nco_words.sv``, high Doppler half times low ratio half
 
-The TIC path compares the band's sample index with the guard block and selects
-80 bits in the same cycle. Registering the writer block first would close it,
-but it moves the lane view one cycle later, and the measurement unit's
-testbench pins that latency, so the change waits for the test to follow. The
-ring pointer path decodes a register write through a wide select into the
-pointer add.
+The first stage of the word pipeline forms four 16 x 16 partial products of
+the Doppler word and the slot ratio in one cycle. Registering the two operand
+halves once more before the multiply would close it, at one cycle more of
+word latency.
 
 Paths closed in the RTL
 -----------------------
@@ -167,19 +161,19 @@ paths that an earlier run had shown failing (−48.7 ps on the CORDIC and
      - Before, large / small (ps)
      - Change
      - Now, large / small (ps)
-   * - ``jsh_sched_cmd`` ``load_product_r``, admitted load
+   * - ``jsh_sched_admit`` ``load_product_r``, admitted load
      - −132.9 / −22.5
      - Kept copies of the channel counts, product split at count bit 3
      - above +275 / above +256
-   * - ``jsh_sched_cmd`` ``new_product_r``, band rate check
+   * - ``jsh_sched_admit`` ``new_product_r``, band rate check
      - −277.9 / +19.6
      - Count selected in ``S_CAPTURE``, same split product
      - above +275 / above +256
-   * - ``jsh_sched_cmd`` ``candidate_r``, candidate load
+   * - ``jsh_sched_admit`` ``candidate_r``, candidate load
      - +17.7 / +46.5
      - Operands selected into registers in ``S_ADM_B``
      - above +275 / above +256
-   * - ``jsh_sched_cmd`` ``max_lag_r``, lag samples
+   * - ``jsh_sched_regs`` ``max_lag_r``, lag samples
      - above +281 / above +210 (−63.2 in the large build once the first
        three were fixed)
      - Lag sample registered before the compare
@@ -218,6 +212,10 @@ Candidate load (``candidate_r``)
   taken in ``S_CAPTURE`` and acted on in ``S_DECIDE``, so lengthening that
   window lets more stop events pass unseen. A trial with one more step failed
   ``sched_large`` (a stop accepted for a channel that had just gone idle).
+  The judge now compares the snapshot with the live channel state in the
+  deciding cycle and judges again when it moved. The admission steps and the
+  register windows have since moved into ``jsh_sched_admit`` and
+  ``jsh_sched_regs``.
 
 Lag samples (``max_lag_r``)
   This path appeared once the admission paths were fixed. The scheduler picks
@@ -248,10 +246,9 @@ the macros compared at their pins. Registers need not pair one to one, and
 the RTL may power up in any state. Two settings are looser than a proof of a
 single unit:
 
-* An x of the RTL may stand for any value in the netlist. The RTL reads some
-  arrays past their end (for example ``i_ch_state`` in ``jsh_sched_cmd`` with
-  a 4-bit index into 14 channels in the small build), where simulation
-  gives x.
+* An x of the RTL may stand for any value in the netlist. This was needed
+  when the runs below were made, because the RTL then read some arrays past
+  their end. The elaboration check now reports no such read.
 * Glitches and clock crossings are not checked, because the design has more
   than one clock.
 
