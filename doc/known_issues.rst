@@ -12,15 +12,32 @@ Features not built
 ==============================================  ==============================================================
 Item                                            Reason
 ==============================================  ==============================================================
-Meander and time-mark unit                      Not built yet; the loop processor runs 1 ms windows only, and
+Meander and time-mark unit                      Not built yet. The loop processor runs 1 ms windows only, and
                                                 string-epoch records and the symbol FIFO do not exist
-Acquisition front and FFT correlator            Not built yet; their window answers SLVERR, capture and
-                                                readback ports of the AXI master are idle
-Calibration generator and sequencer             Not built yet; the DAC outputs are 0 and the loop
+Acquisition front and FFT correlator            Not built yet. Their window answers SLVERR, and the capture
+                                                and readback ports of the AXI master are idle
+Calibration generator and sequencer             Not built yet. The DAC outputs are 0, and the loop
                                                 processor's calibration solve is reachable from its own
                                                 testbench only
-Coverage, formal and place-and-route targets    Coverage and formal join CI once every unit is built;
-                                                ``make pnr`` is not written yet
+Coverage target                                 Joins CI once every unit is built. The testbenches build in
+                                                Verilator, but no line or branch figure has been taken
+Place and route (``make pnr``)                  Not written yet, so there is no layout, hold timing, fast
+                                                corner or equivalence of a routed netlist
+==============================================  ==============================================================
+
+Targets not met
+---------------
+
+==============================================  ==============================================================
+Item                                            Reason
+==============================================  ==============================================================
+Core clock, large build                         ``make synth-large`` misses 333 MHz by 22.3 ps on one endpoint
+                                                of the NCO word pipeline (path timing). The layout estimate
+                                                meets it with 11 ps. Best figure over the attempts: +136 ps
+                                                on an earlier version of the RTL. Run-to-run variation is
+                                                about 100 ps, so the lane carrier add can also fail
+Core clock, small build                         Passes with +99.8 ps in the latest run, but failed by up to
+                                                72 ps in earlier runs of nearly the same RTL
 ==============================================  ==============================================================
 
 Failing tests and weaknesses
@@ -35,15 +52,28 @@ Item                                            Reason
                                                 pass
 C/N0 at 30 dB-Hz                                Mean error -0.34 dB with 0.35 dB spread against the C/N0
                                                 left in the prompt, so some seeds fall just outside 1 dB
-                                                (seed 7 reads -1.01 dB); ``loop_cn0`` runs seeds 1 and 2
+                                                (seed 7 reads -1.01 dB). ``loop_cn0`` runs seeds 1 and 2
 Pull-in at 35 dB-Hz                             The half-epoch FLL is noisy, so pull-in takes up to 2.5 s
-                                                and frequency lock flickers; at 30 dB-Hz with a 10 Hz
+                                                and frequency lock flickers. At 30 dB-Hz with a 10 Hz
                                                 pull-in FLL the loop does not lock
 C/N0 above about 55 dB-Hz                       By reasoning, the noise arm picks up code cross-correlation
-                                                and the estimate reads low; not measured
+                                                and the estimate reads low. Not measured
 C/N0, code lock and LOST within 20 ms           The C/N0 period is at least 50 ms, so a top-level test of
-                                                20 ms cannot show them; the unit testbench does
+                                                20 ms cannot show them. The loop processor's own testbench
+                                                and its model comparison do
+Admission right after a release                 The admitted load trails the channel counts by a few cycles,
+                                                so a start judged within five cycles of a release can still
+                                                be refused with CONFIG_REJECTED. It errs only towards refusing
+Scheduler proof depth                           The three block-order properties are checked to depth 25
+                                                only (``make formal``); two others are proved unbounded
 Time-base generation in a long overrun          The 8-bit generation steps once per drop report and wraps
                                                 in a long overrun, so two breaks can show one value
 Register bus has no timeout                     A unit that never answers would hang the AXI4-Lite slave
+Back-to-back register requests in Verilator     The sample input testbench lost every second request when it
+                                                held valid into a new request under Verilator but not in
+                                                the simulator. The host never does this, and the cause is
+                                                not settled
+Equivalence after the last changes              The synthesized netlists of both builds were proved equal to
+                                                an earlier version of the RTL. The runs have not been
+                                                repeated since
 ==============================================  ==============================================================
