@@ -56,8 +56,10 @@ its current result is given in the verification plan.
        updates).
      - ``err_stop_tic`` on three seeds, host stops only. A LOST stop cannot
        occur within the 20 ms of signal a top-level test may cover, because
-       the C/N0 period is at least 20 ms, so LOST near a TIC is not yet
-       covered.
+       the C/N0 period is at least 50 ms. The unit tests cover its two halves
+       (``loop_model``: the stop bit on the update, bit-exact with the model;
+       ``sched_large``: the stop taking effect at its apply block), but LOST
+       near a TIC at the top level is not yet covered.
    * - DR-4
      - High
      - Bias tables, slot ratios or loop profiles written while channels run
