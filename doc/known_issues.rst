@@ -19,6 +19,9 @@ Acquisition front and FFT correlator            Not built yet. Their window answ
 Calibration generator and sequencer             Not built yet. The DAC outputs are 0, and the loop
                                                 processor's calibration solve is reachable from its own
                                                 testbench only
+Small-build calibration at 40 MS/s              By the Bias calibration chapter it runs in batches and needs
+                                                about 35 ms of signal, more than the 20 ms a top-level test
+                                                may cover
 Coverage target                                 Joins CI once every unit is built. The testbenches build in
                                                 Verilator, but no line or branch figure has been taken
 Place and route (``make pnr``)                  Not written yet, so there is no layout, hold timing, fast
