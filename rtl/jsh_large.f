@@ -1,6 +1,7 @@
 rtl/jsh_pkg.sv
 rtl/jsh_loop_tables_pkg.sv
 rtl/jsh_loop_pkg.sv
+rtl/jsh_acq_pkg.sv
 rtl/common/jsh_sync.sv
 rtl/common/jsh_reset_handshake.sv
 rtl/common/jsh_async_fifo.sv

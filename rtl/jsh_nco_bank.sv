@@ -36,6 +36,9 @@ module jsh_nco_bank
     input logic [NUM_BANDS-1:0][TIC_NUM_W-1:0] i_tic_count,
     input logic [NUM_BANDS-1:0]                i_tic_enabled,
 
+    // Slot tables for the acquisition front and the calibration units
+    output slot_cfg_t [NUM_BANDS-1:0] o_slot_cfg,
+
     output logic o_irq_bias_committed
 );
 
@@ -76,6 +79,15 @@ module jsh_nco_bank
   logic [SLOT_NUM_W-1:0] first_slot_r[NUM_BANDS];
   logic [FREQ_W-1:0] chip_rate_r[NUM_BANDS];
   logic [RATIO_W-1:0] ratio_r[NUM_BANDS][NUM_SLOTS];
+
+  for (genvar band = 0; band < NUM_BANDS; band++) begin : g_slot_cfg
+    assign o_slot_cfg[band] = '{
+            base: base_r[band],
+            spacing: spacing_r[band],
+            first_slot: first_slot_r[band],
+            chip_rate: chip_rate_r[band]
+        };
+  end
 
   // Register access
   logic take;

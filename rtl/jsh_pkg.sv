@@ -346,6 +346,14 @@ package jsh_pkg;
     logic stop;
   } word_rsp_t;
 
+  // Slot table of one band, read by the acquisition front and the calibration units
+  typedef struct packed {
+    logic [FREQ_W-1:0] base;
+    logic [FREQ_W-1:0] spacing;
+    logic signed [SLOT_NUM_W-1:0] first_slot;
+    logic [FREQ_W-1:0] chip_rate;
+  } slot_cfg_t;
+
   // Bias lookup by the measurement unit
   typedef struct packed {
     logic [BAND_W-1:0] band;
@@ -371,16 +379,19 @@ package jsh_pkg;
   localparam int WR_SRC_RESULT = 2;
 
   // Register bus clients
-  typedef enum logic [2:0] {
-    RU_INPUT0 = 3'd0,
-    RU_INPUT1 = 3'd1,
-    RU_NCO = 3'd2,
-    RU_SCHED = 3'd3,
-    RU_LOOP = 3'd4,
-    RU_MEAS = 3'd5
+  typedef enum logic [3:0] {
+    RU_INPUT0 = 4'd0,
+    RU_INPUT1 = 4'd1,
+    RU_NCO = 4'd2,
+    RU_SCHED = 4'd3,
+    RU_LOOP = 4'd4,
+    RU_MEAS = 4'd5,
+    RU_MTM = 4'd6,
+    RU_ACQ = 4'd7,
+    RU_CAL = 4'd8
   } reg_unit_e;
 
-  localparam int NUM_REG_UNITS = 6;
+  localparam int NUM_REG_UNITS = 9;
 
   // Internal register bus, request held until its response
   typedef struct packed {

@@ -135,6 +135,10 @@ module jsh_top
   bias_req_t bias_req;
   bias_rsp_t bias_rsp;
   logic nco_irq_committed;
+  // The slot tables are read by the acquisition and calibration units once they are wired
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_cfg_t [NUM_BANDS-1:0] slot_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Measurement
   tic_next_t [NUM_BANDS-1:0] tic_next;
@@ -254,6 +258,15 @@ module jsh_top
     /* verilator lint_on UNUSEDSIGNAL */
     assign unused_req = reg_req[RU_INPUT1];
     assign reg_rsp[RU_INPUT1] = '0;
+  end
+
+  // Windows of units not yet wired answer SLVERR in the host decode
+  for (genvar unit = int'(RU_MTM); unit <= int'(RU_CAL); unit++) begin : g_reg_unwired
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg_req_t unused_req;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign unused_req = reg_req[unit];
+    assign reg_rsp[unit] = '0;
   end
 
   // Lane scheduler
@@ -396,6 +409,7 @@ module jsh_top
       .i_slot_in_use       (slot_in_use),
       .i_tic_count         (tic_count),
       .i_tic_enabled       (tic_enabled),
+      .o_slot_cfg          (slot_cfg),
       .o_irq_bias_committed(nco_irq_committed)
   );
 

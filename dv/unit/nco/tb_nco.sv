@@ -48,6 +48,7 @@ module tb_nco;
       .i_slot_in_use       (slot_in_use),
       .i_tic_count         (tic_count),
       .i_tic_enabled       (tic_enabled),
+      .o_slot_cfg          (),
       .o_irq_bias_committed(irq_committed)
   );
 
