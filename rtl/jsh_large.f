@@ -39,5 +39,9 @@ rtl/jsh_rec_writer.sv
 rtl/jsh_rec_former.sv
 rtl/jsh_meas.sv
 rtl/jsh_axi_master.sv
+rtl/jsh_fft_twiddle_rom.sv
+rtl/jsh_fft_bf.sv
+rtl/jsh_fft_twiddle.sv
+rtl/jsh_fft.sv
 rtl/jsh_host_regs.sv
 rtl/jsh_top.sv

@@ -1,0 +1,248 @@
+// One radix-2 single-path delay-feedback stage of jsh_fft, with span DELAY
+//
+// The first DELAY samples of each 2 x DELAY block go into the feedback delay.
+// The next DELAY samples meet them in the butterfly: the sum leaves at once and
+// the difference goes back into the delay and leaves DELAY cycles later. The
+// delay advances on every cycle from a sample's entry to its exit, with or
+// without input, so output frames follow input frames at DELAY + 1 cycles
+// whatever the gaps. ROT selects the trivial rotation of radix-2^2 in the
+// second half of each 4 x DELAY block: 0 none, 1 the forward -j on the later
+// input, 2 the inverse +j on the difference (doc/units/acquisition.rst).
+module jsh_fft_bf #(
+    parameter int DATA_W = 16,
+    parameter int DELAY = 512,
+    parameter bit SCALE = 1'b1,
+    parameter int ROT = 0,
+    parameter int RAM_MIN = 64
+) (
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_valid,
+    input  logic signed [DATA_W-1:0] i_re,
+    input  logic signed [DATA_W-1:0] i_im,
+    output logic                     o_valid,
+    output logic signed [DATA_W-1:0] o_re,
+    output logic signed [DATA_W-1:0] o_im,
+    output logic                     o_ovf
+);
+
+  localparam int PH_W = $clog2(DELAY) + ((ROT != 0) ? 2 : 1);
+  localparam int CNT_W = $clog2(DELAY) + 1;
+  localparam int WORD_W = 2 * DATA_W;
+  localparam int EXT_W = DATA_W + 2;
+  localparam logic [CNT_W-1:0] EXIT_LEN = CNT_W'(DELAY);
+  localparam logic [CNT_W-1:0] RUN_HOLD = CNT_W'(DELAY - 1);
+  localparam logic signed [EXT_W-1:0] ONE = EXT_W'(1);
+
+  // Phase in the 2 x DELAY block (and the 4 x DELAY block for ROT)
+  logic [PH_W-1:0] phase_r;
+  logic second;
+  logic block_end;
+  logic rot_half;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_r <= '0;
+    end else if (i_valid) begin
+      phase_r <= phase_r + 1'b1;
+    end
+  end
+
+  assign second = i_valid && phase_r[$clog2(DELAY)];
+  assign block_end = second && (phase_r[$clog2(DELAY):0] == {($clog2(DELAY) + 1) {1'b1}});
+
+  if (ROT != 0) begin : g_rot_half
+    assign rot_half = phase_r[$clog2(DELAY)+1];
+  end else begin : g_no_rot_half
+    assign rot_half = 1'b0;
+  end
+
+  // Feedback delay: the word entering at cycle c leaves at cycle c + DELAY
+  logic [WORD_W-1:0] fb_in;
+  logic [WORD_W-1:0] fb_out;
+  logic run;
+  logic [CNT_W-1:0] run_cnt_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_cnt_r <= '0;
+    end else if (i_valid) begin
+      run_cnt_r <= RUN_HOLD;
+    end else if (run_cnt_r != '0) begin
+      run_cnt_r <= run_cnt_r - 1'b1;
+    end
+  end
+
+  assign run = i_valid || (run_cnt_r != '0);
+
+  if (DELAY >= RAM_MIN) begin : g_ram
+
+    // Entry register, circular buffer of DELAY - 2 words, read register
+    localparam int DEPTH = DELAY - 2;
+    localparam int ADDR_W = $clog2(DEPTH);
+    localparam logic [ADDR_W-1:0] LAST = ADDR_W'(DEPTH - 1);
+
+    logic [WORD_W-1:0] entry_r;
+    logic [ADDR_W-1:0] ptr_r;
+
+    always_ff @(posedge i_clk) begin
+      if (run) begin
+        entry_r <= fb_in;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ptr_r <= '0;
+      end else if (run) begin
+        ptr_r <= (ptr_r == LAST) ? '0 : ptr_r + 1'b1;
+      end
+    end
+
+    jsh_ram_1r1w #(
+        .DEPTH(DEPTH),
+        .WIDTH(WORD_W),
+        .FLOP_MAX_BITS(0)
+    ) u_delay (
+        .i_clk  (i_clk),
+        .i_we   (run),
+        .i_waddr(ptr_r),
+        .i_wdata(entry_r),
+        .i_re   (run),
+        .i_raddr(ptr_r),
+        .o_rdata(fb_out)
+    );
+
+  end else begin : g_flops
+
+    logic [WORD_W-1:0] line_r[DELAY];
+
+    always_ff @(posedge i_clk) begin
+      if (run) begin
+        line_r[0] <= fb_in;
+        for (int k = 1; k < DELAY; k++) begin
+          line_r[k] <= line_r[k-1];
+        end
+      end
+    end
+
+    assign fb_out = line_r[DELAY-1];
+
+  end
+
+  // Butterfly: u is the earlier sample (from the delay), v the later one
+  logic signed [DATA_W-1:0] u_re;
+  logic signed [DATA_W-1:0] u_im;
+  logic signed [EXT_W-1:0] sum_re;
+  logic signed [EXT_W-1:0] sum_im;
+  logic signed [EXT_W-1:0] dif_re;
+  logic signed [EXT_W-1:0] dif_im;
+
+  assign {u_im, u_re} = fb_out;
+
+  always_comb begin
+    if ((ROT == 1) && rot_half) begin
+      // v replaced by -jv = (v.im, -v.re)
+      sum_re = EXT_W'(u_re) + EXT_W'(i_im);
+      sum_im = EXT_W'(u_im) - EXT_W'(i_re);
+      dif_re = EXT_W'(u_re) - EXT_W'(i_im);
+      dif_im = EXT_W'(u_im) + EXT_W'(i_re);
+    end else if ((ROT == 2) && rot_half) begin
+      // difference replaced by j(u - v) = (v.im - u.im, u.re - v.re)
+      sum_re = EXT_W'(u_re) + EXT_W'(i_re);
+      sum_im = EXT_W'(u_im) + EXT_W'(i_im);
+      dif_re = EXT_W'(i_im) - EXT_W'(u_im);
+      dif_im = EXT_W'(u_re) - EXT_W'(i_re);
+    end else begin
+      sum_re = EXT_W'(u_re) + EXT_W'(i_re);
+      sum_im = EXT_W'(u_im) + EXT_W'(i_im);
+      dif_re = EXT_W'(u_re) - EXT_W'(i_re);
+      dif_im = EXT_W'(u_im) - EXT_W'(i_im);
+    end
+  end
+
+  // Rounding: (v + 1) >>> 1 when scaled, then wrap to DATA_W
+  function automatic logic signed [EXT_W-1:0] scaled(input logic signed [EXT_W-1:0] v);
+    if (SCALE) begin
+      return (v + ONE) >>> 1;
+    end
+    return v;
+  endfunction
+
+  function automatic logic fits(input logic signed [EXT_W-1:0] v);
+    return v[EXT_W-1:DATA_W-1] == {(EXT_W - DATA_W + 1) {v[DATA_W-1]}};
+  endfunction
+
+  logic signed [EXT_W-1:0] sum_re_s;
+  logic signed [EXT_W-1:0] sum_im_s;
+  logic signed [EXT_W-1:0] dif_re_s;
+  logic signed [EXT_W-1:0] dif_im_s;
+
+  assign sum_re_s = scaled(sum_re);
+  assign sum_im_s = scaled(sum_im);
+  assign dif_re_s = scaled(dif_re);
+  assign dif_im_s = scaled(dif_im);
+
+  // The difference enters the delay in the second half, the sample itself in
+  // the first half (and anything while idle)
+  assign fb_in = second ? {dif_im_s[DATA_W-1:0], dif_re_s[DATA_W-1:0]} : {i_im, i_re};
+
+  // Differences leave for DELAY cycles after the end of each block
+  logic [CNT_W-1:0] exit_cnt_r;
+  logic exiting;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      exit_cnt_r <= '0;
+    end else if (block_end) begin
+      exit_cnt_r <= EXIT_LEN;
+    end else if (exiting) begin
+      exit_cnt_r <= exit_cnt_r - 1'b1;
+    end
+  end
+
+  assign exiting = exit_cnt_r != '0;
+
+  // Registered output: the sum in the second half, else a leaving difference
+  logic valid_r;
+  logic signed [DATA_W-1:0] re_r;
+  logic signed [DATA_W-1:0] im_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= 1'b0;
+    end else begin
+      valid_r <= second || exiting;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (second) begin
+      re_r <= sum_re_s[DATA_W-1:0];
+      im_r <= sum_im_s[DATA_W-1:0];
+    end else begin
+      re_r <= u_re;
+      im_r <= u_im;
+    end
+  end
+
+  assign o_valid = valid_r;
+  assign o_re = re_r;
+  assign o_im = im_r;
+  assign o_ovf = second && !(fits(sum_re_s) && fits(sum_im_s) && fits(dif_re_s) && fits(dif_im_s));
+
+  // Parameter checks
+  if ((DELAY < 1) || (DELAY != (1 << $clog2(DELAY)))) begin : g_bad_delay
+    $error("jsh_fft_bf needs a power-of-two delay");
+  end
+  if ((RAM_MIN < 4) || (ROT < 0) || (ROT > 2)) begin : g_bad_param
+    $error("jsh_fft_bf needs RAM_MIN of at least 4 and ROT of 0 to 2");
+  end
+
+`ifndef SYNTHESIS
+  // Exits never overlap the sums of a frame
+  a_exit_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(second && exiting));
+`endif
+
+endmodule
