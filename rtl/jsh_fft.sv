@@ -32,8 +32,8 @@ module jsh_fft #(
   localparam int TW_LATENCY = 4;
   localparam int LATENCY = 1 + BF_LATENCY + TWIDDLES * TW_LATENCY;
 
-  // Delays of 64 and more sit in register-file macros
-  localparam int RAM_MIN = 64;
+  // Delays of 32 and more sit in register-file macros
+  localparam int RAM_MIN = 32;
 
   // Input register
   logic in_valid_r;

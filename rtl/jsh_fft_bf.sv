@@ -77,41 +77,59 @@ module jsh_fft_bf #(
 
   if (DELAY >= RAM_MIN) begin : g_ram
 
-    // Entry register, circular buffer of DELAY - 2 words, read register
-    localparam int DEPTH = DELAY - 2;
+    // Entry and pairing registers, a circular buffer of DELAY / 2 - 2 words of
+    // two samples, and an output register: a delay of DELAY run cycles. A pair
+    // is written and read on every other run cycle, so the macro holds full
+    // 4 x DATA_W words.
+    localparam int DEPTH = DELAY / 2 - 2;
     localparam int ADDR_W = $clog2(DEPTH);
     localparam logic [ADDR_W-1:0] LAST = ADDR_W'(DEPTH - 1);
 
     logic [WORD_W-1:0] entry_r;
+    logic [WORD_W-1:0] hold_r;
+    logic [WORD_W-1:0] exit_r;
+    logic [2*WORD_W-1:0] pair_rdata;
+    logic pair_r;
+    logic pair_access;
     logic [ADDR_W-1:0] ptr_r;
 
     always_ff @(posedge i_clk) begin
       if (run) begin
         entry_r <= fb_in;
+        hold_r  <= entry_r;
+        exit_r  <= pair_r ? pair_rdata[WORD_W+:WORD_W] : pair_rdata[WORD_W-1:0];
       end
     end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        ptr_r <= '0;
+        pair_r <= 1'b0;
+        ptr_r  <= '0;
       end else if (run) begin
-        ptr_r <= (ptr_r == LAST) ? '0 : ptr_r + 1'b1;
+        pair_r <= !pair_r;
+        if (pair_r) begin
+          ptr_r <= (ptr_r == LAST) ? '0 : ptr_r + 1'b1;
+        end
       end
     end
 
+    assign pair_access = run && pair_r;
+
     jsh_ram_1r1w #(
         .DEPTH(DEPTH),
-        .WIDTH(WORD_W),
+        .WIDTH(2 * WORD_W),
         .FLOP_MAX_BITS(0)
     ) u_delay (
         .i_clk  (i_clk),
-        .i_we   (run),
+        .i_we   (pair_access),
         .i_waddr(ptr_r),
-        .i_wdata(entry_r),
-        .i_re   (run),
+        .i_wdata({entry_r, hold_r}),
+        .i_re   (pair_access),
         .i_raddr(ptr_r),
-        .o_rdata(fb_out)
+        .o_rdata(pair_rdata)
     );
+
+    assign fb_out = exit_r;
 
   end else begin : g_flops
 
@@ -235,8 +253,8 @@ module jsh_fft_bf #(
   if ((DELAY < 1) || (DELAY != (1 << $clog2(DELAY)))) begin : g_bad_delay
     $error("jsh_fft_bf needs a power-of-two delay");
   end
-  if ((RAM_MIN < 4) || (ROT < 0) || (ROT > 2)) begin : g_bad_param
-    $error("jsh_fft_bf needs RAM_MIN of at least 4 and ROT of 0 to 2");
+  if ((RAM_MIN < 8) || (ROT < 0) || (ROT > 2)) begin : g_bad_param
+    $error("jsh_fft_bf needs RAM_MIN of at least 8 and ROT of 0 to 2");
   end
 
 `ifndef SYNTHESIS
