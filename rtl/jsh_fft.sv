@@ -162,12 +162,17 @@ module jsh_fft #(
     end
   end
 
+  // (the reset is sampled too, since a one-cycle reset has already ended when
+  // disable iff looks at it)
   a_in_frame :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (in_pos_r != '0) |-> i_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_rst_n && (in_pos_r != '0)) |-> i_valid);
 
   // No butterfly or twiddle result of a valid sample leaves DATA_W bits
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (bf_ovf == '0) && (tw_ovf == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (bf_ovf == '0) && (tw_ovf == '0))
+  else $error("a_no_overflow: a butterfly (%b) or twiddle (%b) result left %0d bits", bf_ovf, tw_ovf,
+              DATA_W);
 
   // Output framing: contiguous frames, ending at position 1,023, at the fixed
   // latency after the input

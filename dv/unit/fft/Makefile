@@ -25,24 +25,28 @@ SCALES_default := 0x3FF 0x3FF 0x000
 SCALES_scales := 0x3C0 0x0FF 0x000
 SCALES_mixed := 0x2AA 0x155 0x000
 SCALES_roundtrip := 0x3E0 0x3E0 0x3E0
+SCALES_narrow := 0x155 0x3F0 0x000
+SCALES_overflow := 0x000 0x000 0x000
+DATA_W_narrow := 12
+dw = $(or $(DATA_W_$(1)),16)
 
 # $(call run_one,TEST,SCALES,EXTRA) for every seed
 define run_one
 	cd $(ROOT) && for seed in $(SEEDS); do \
 	  w=$(WORK)/$(1)_$$seed; \
 	  set -- $(2); \
-	  $(PY) gen --test $(3) --seed $$seed --frames $(FRAMES) --work $$w \
+	  $(PY) gen --test $(3) --seed $$seed --frames $(FRAMES) --work $$w --data-w $(call dw,$(1)) \
 	    --fwd-scale $$1 --inv-scale $$2 --rt-scale $$3 $(4) || exit 1; \
 	  $(call sim_run,-DFWD_SCALE=10\'h$${1#0x} -DINV_SCALE=10\'h$${2#0x} -DRT_SCALE=10\'h$${3#0x} \
-	    $(5) $(SRC) +work=$$w,tb_fft,$$seed) > $$w/sim.log 2>&1; \
+	    -DDATA_W=$(call dw,$(1)) $(5) $(SRC) +work=$$w,tb_fft,$$seed) > $$w/sim.log 2>&1; \
 	  status=$$?; grep -E '^(PASS|FAIL|ERROR)' $$w/sim.log | head -20; \
 	  [ $$status -eq 0 ] && grep -q '^PASS' $$w/sim.log || { tail -20 $$w/sim.log; echo "FAIL: seed $$seed"; exit 1; }; \
-	  $(PY) check --test $(3) --seed $$seed --work $$w \
+	  $(PY) check --test $(3) --seed $$seed --work $$w --data-w $(call dw,$(1)) \
 	    --fwd-scale $$1 --inv-scale $$2 --rt-scale $$3 $(4) || exit 1; \
 	done
 endef
 
-TESTS := random struct gaps reset scales mixed roundtrip
+TESTS := random struct gaps reset scales mixed roundtrip narrow overflow
 
 .PHONY: all $(TESTS) lint verilator
 
@@ -52,8 +56,23 @@ random struct gaps reset:
 	$(call run_one,$@,$(SCALES_default),$@)
 	@echo PASS
 
-scales mixed:
+scales mixed narrow:
 	$(call run_one,$@,$(SCALES_$@),random)
+	@echo PASS
+
+# Out of the contract on purpose (full-scale DC, no stage scaled): the outputs
+# still match the model, which wraps as the specification says, and the
+# overflow assertion must fire
+overflow:
+	cd $(ROOT) && w=$(WORK)/overflow; \
+	  $(PY) gen --test overflow --seed 1 --frames 3 --work $$w --overflow \
+	    --fwd-scale 0x000 --inv-scale 0x000 --rt-scale 0x000 || exit 1; \
+	  $(call sim_run,-DFWD_SCALE=10\'h000 -DINV_SCALE=10\'h000 $(SRC) +work=$$w,tb_fft,1) \
+	    > $$w/sim.log 2>&1; status=$$?; \
+	  if [ $$status -ne 0 ] && grep -q '^PASS' $$w/sim.log && grep -q 'a_no_overflow' $$w/sim.log \
+	    && ! grep -q 'ERROR at cycle' $$w/sim.log; then \
+	    echo "overflow: wrapped outputs bit-exact and a_no_overflow fired"; \
+	  else tail -20 $$w/sim.log; echo "FAIL: overflow"; exit 1; fi
 	@echo PASS
 
 roundtrip:

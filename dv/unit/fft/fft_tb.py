@@ -20,8 +20,6 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from fft_model import N, FftModel, Overflow, reference  # noqa: E402
 
 LATENCY = 1050
-DATA_W = 16
-FULL = (1 << (DATA_W - 1)) - 1
 
 
 def code_chips():
@@ -108,6 +106,7 @@ TESTS = {
     'gaps': (['noise', 'gauss', 'tone'], 'edges', False),
     'reset': (['noise', 'gauss', 'tone'], 'mixed', True),
     'roundtrip': (['gauss', 'code', 'bb8', 'gauss', 'tone'], 'mixed', False),
+    'overflow': (['dc'], 'mixed', False),
 }
 
 DELAYS = [1, 2, 4, 8, 16, 32, 64, 128, 256, 512]
@@ -140,9 +139,9 @@ def gap_list(style, rng, frames):
 def builds(args):
     """The three DUTs: forward, inverse, round trip (inverse of forward)."""
     return {
-        'fwd': FftModel(0, scale=args.fwd_scale, strict=True),
-        'inv': FftModel(1, scale=args.inv_scale, strict=True),
-        'rt': FftModel(1, scale=args.rt_scale, strict=True),
+        'fwd': FftModel(0, data_w=args.data_w, scale=args.fwd_scale, strict=not args.overflow),
+        'inv': FftModel(1, data_w=args.data_w, scale=args.inv_scale, strict=not args.overflow),
+        'rt': FftModel(1, data_w=args.data_w, scale=args.rt_scale, strict=not args.overflow),
     }
 
 
@@ -152,6 +151,9 @@ def gen(args):
     frames = args.frames
     m = builds(args)
     amp = min(m['fwd'].safe_input(), m['inv'].safe_input())
+    if args.overflow:
+        # leaves the contract on purpose: full-scale components
+        amp = (1 << (args.data_w - 1)) - 1
     gaps = gap_list(style, rng, frames)
     os.makedirs(args.work, exist_ok=True)
     stim = []
@@ -169,15 +171,18 @@ def gen(args):
                 # only the round trip can leave the contract; halve and redraw
                 a = a / 2
         rst = 0
+        cut = 0
         if resets and f > 0 and rng.random() < 0.35:
             rst = int(rng.integers(1, 4))
-        stim.append((gaps[f], rst, kind, data))
+        elif resets and rng.random() < 0.2:
+            cut = int(rng.integers(1, N))
+        stim.append((gaps[f], rst, cut, kind, data))
         for k in m:
             exp[k].append(outs[k])
     with open(os.path.join(args.work, 'stim.txt'), 'w') as fh:
         fh.write(f'{frames}\n')
-        for gap, rst, kind, data in stim:
-            fh.write(f'{gap} {rst} {kind}\n')
+        for gap, rst, cut, kind, data in stim:
+            fh.write(f'{gap} {rst} {cut} {kind}\n')
             for r, i in data:
                 fh.write(f'{r} {i}\n')
     for k in m:
@@ -186,7 +191,8 @@ def gen(args):
                 for r, i in out:
                     fh.write(f'{r} {i}\n')
     print(f'gen: test {args.test} seed {args.seed}: {frames} frames, amplitude {amp:.0f}, '
-          f'gaps {sorted(set(gaps))[:12]}, resets {sum(1 for s in stim if s[1])}')
+          f'gaps {sorted(set(gaps))[:12]}, resets {sum(1 for s in stim if s[1])}, '
+          f'cut frames {sum(1 for s in stim if s[2])}')
 
 
 def read_frames(path):
@@ -279,6 +285,8 @@ def main():
     p.add_argument('--inv-scale', type=lambda s: int(s, 0), default=0x3FF)
     p.add_argument('--rt-scale', type=lambda s: int(s, 0), default=0x000)
     p.add_argument('--roundtrip', action='store_true')
+    p.add_argument('--data-w', type=int, default=16)
+    p.add_argument('--overflow', action='store_true')
     args = p.parse_args()
     if args.cmd == 'gen':
         gen(args)

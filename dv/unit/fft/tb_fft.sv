@@ -15,11 +15,14 @@
 `ifndef RT_SCALE
 `define RT_SCALE 10'h000
 `endif
+`ifndef DATA_W
+`define DATA_W 16
+`endif
 
 module tb_fft;
 
   localparam int N = 1024;
-  localparam int DATA_W = 16;
+  localparam int DATA_W = `DATA_W;
   localparam int LATENCY = 1050;
   localparam int MAX_FRAMES = 64;
   localparam int NUM_DUTS = 3;
@@ -41,6 +44,7 @@ module tb_fft;
   int stim_im[MAX_FRAMES][N];
   int gap[MAX_FRAMES];
   int rst_len[MAX_FRAMES];
+  int cut[MAX_FRAMES];
   int exp_re[NUM_DUTS][MAX_FRAMES][N];
   int exp_im[NUM_DUTS][MAX_FRAMES][N];
   longint start_cycle[MAX_FRAMES];
@@ -158,7 +162,7 @@ module tb_fft;
     code = $fscanf(fd, "%d\n", num_frames);
     if ((num_frames < 1) || (num_frames > MAX_FRAMES)) $fatal(1, "bad frame count %0d", num_frames);
     for (int f = 0; f < num_frames; f++) begin
-      code = $fscanf(fd, "%d %d %s\n", gap[f], rst_len[f], kind);
+      code = $fscanf(fd, "%d %d %d %s\n", gap[f], rst_len[f], cut[f], kind);
       for (int p = 0; p < N; p++) begin
         code = $fscanf(fd, "%d %d\n", stim_re[f][p], stim_im[f][p]);
       end
@@ -200,6 +204,21 @@ module tb_fft;
           @(posedge clk);
           reset_cycle.push_back(cycle);
         end
+        rst_n <= 1'b1;
+      end
+      // A cut frame is reset after its first cut samples and sent again whole
+      if (cut[f] > 0) begin
+        for (int p = 0; p < cut[f]; p++) begin
+          @(posedge clk);
+          in_valid <= 1'b1;
+          in_re <= DATA_W'(stim_re[f][p]);
+          in_im <= DATA_W'(stim_im[f][p]);
+        end
+        @(posedge clk);
+        in_valid <= 1'b0;
+        rst_n <= 1'b0;
+        @(posedge clk);
+        reset_cycle.push_back(cycle);
         rst_n <= 1'b1;
       end
       for (int p = 0; p < N; p++) begin
