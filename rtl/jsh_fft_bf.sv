@@ -30,7 +30,8 @@ module jsh_fft_bf #(
   localparam int CNT_W = $clog2(DELAY) + 1;
   localparam int WORD_W = 2 * DATA_W;
   localparam int EXT_W = DATA_W + 2;
-  localparam logic [CNT_W-1:0] EXIT_LEN = CNT_W'(DELAY);
+  localparam int EXIT_W = (DELAY > 1) ? $clog2(DELAY) : 1;
+  localparam logic [EXIT_W-1:0] EXIT_LAST = EXIT_W'(DELAY - 1);
   localparam logic [CNT_W-1:0] RUN_HOLD = CNT_W'(DELAY - 1);
   localparam logic signed [EXT_W-1:0] ONE = EXT_W'(1);
 
@@ -205,21 +206,28 @@ module jsh_fft_bf #(
   // the first half (and anything while idle)
   assign fb_in = second ? {dif_im_s[DATA_W-1:0], dif_re_s[DATA_W-1:0]} : {i_im, i_re};
 
-  // Differences leave for DELAY cycles after the end of each block
-  logic [CNT_W-1:0] exit_cnt_r;
-  logic exiting;
+  // Differences leave for DELAY cycles after the end of each block, counted
+  // by their position in the block
+  logic exiting_r;
+  logic [EXIT_W-1:0] exit_pos_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      exit_cnt_r <= '0;
+      exiting_r <= 1'b0;
     end else if (block_end) begin
-      exit_cnt_r <= EXIT_LEN;
-    end else if (exiting) begin
-      exit_cnt_r <= exit_cnt_r - 1'b1;
+      exiting_r <= 1'b1;
+    end else if (exit_pos_r == EXIT_LAST) begin
+      exiting_r <= 1'b0;
     end
   end
 
-  assign exiting = exit_cnt_r != '0;
+  always_ff @(posedge i_clk) begin
+    if (block_end) begin
+      exit_pos_r <= '0;
+    end else if (exiting_r) begin
+      exit_pos_r <= exit_pos_r + 1'b1;
+    end
+  end
 
   // Registered output: the sum in the second half, else a leaving difference
   logic valid_r;
@@ -230,7 +238,7 @@ module jsh_fft_bf #(
     if (!i_rst_n) begin
       valid_r <= 1'b0;
     end else begin
-      valid_r <= second || exiting;
+      valid_r <= second || exiting_r;
     end
   end
 
@@ -258,9 +266,26 @@ module jsh_fft_bf #(
   end
 
 `ifndef SYNTHESIS
+  // The delay runs exactly from a sample's entry until DELAY - 1 cycles after
+  // the last one, and stands still otherwise
+  int unsigned idle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      idle_r <= DELAY;
+    end else if (i_valid) begin
+      idle_r <= 1;
+    end else if (idle_r < DELAY) begin
+      idle_r <= idle_r + 1;
+    end
+  end
+
+  a_run_tail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) run == (i_valid || (idle_r < DELAY)));
+
   // Exits never overlap the sums of a frame
   a_exit_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(second && exiting));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(second && exiting_r));
 `endif
 
 endmodule

@@ -71,7 +71,7 @@ module jsh_fft_twiddle #(
 
   assign e = 10'(nr) << (2 * PASS);
   assign rest = e[7:0];
-  assign fold = rest > 8'd128;
+  assign fold = rest[7];
   assign addr = fold ? 8'(9'd256 - {1'b0, rest}) : rest;
 
   logic [7:0] addr_r;
