@@ -26,7 +26,7 @@ module jsh_fft_bf #(
     output logic                     o_ovf
 );
 
-  localparam int PH_W = $clog2(DELAY) + ((ROT != 0) ? 2 : 1);
+  localparam int PH_W = $clog2(DELAY) + 2;
   localparam int CNT_W = $clog2(DELAY) + 1;
   localparam int WORD_W = 2 * DATA_W;
   localparam int EXT_W = DATA_W + 2;
@@ -35,7 +35,7 @@ module jsh_fft_bf #(
   localparam logic [CNT_W-1:0] RUN_HOLD = CNT_W'(DELAY - 1);
   localparam logic signed [EXT_W-1:0] ONE = EXT_W'(1);
 
-  // Phase in the 2 x DELAY block (and the 4 x DELAY block for ROT)
+  // Phase in the 4 x DELAY block
   logic [PH_W-1:0] phase_r;
   logic second;
   logic block_end;
@@ -52,11 +52,7 @@ module jsh_fft_bf #(
   assign second = i_valid && phase_r[$clog2(DELAY)];
   assign block_end = second && (phase_r[$clog2(DELAY):0] == {($clog2(DELAY) + 1) {1'b1}});
 
-  if (ROT != 0) begin : g_rot_half
-    assign rot_half = phase_r[$clog2(DELAY)+1];
-  end else begin : g_no_rot_half
-    assign rot_half = 1'b0;
-  end
+  assign rot_half = phase_r[$clog2(DELAY)+1];
 
   // Feedback delay: the word entering at cycle c leaves at cycle c + DELAY
   logic [WORD_W-1:0] fb_in;
@@ -84,37 +80,40 @@ module jsh_fft_bf #(
     // 4 x DATA_W words.
     localparam int DEPTH = DELAY / 2 - 2;
     localparam int ADDR_W = $clog2(DEPTH);
-    localparam logic [ADDR_W-1:0] LAST = ADDR_W'(DEPTH - 1);
 
     logic [WORD_W-1:0] entry_r;
     logic [WORD_W-1:0] hold_r;
     logic [WORD_W-1:0] exit_r;
     logic [2*WORD_W-1:0] pair_rdata;
-    logic pair_r;
     logic pair_access;
-    logic [ADDR_W-1:0] ptr_r;
+
+    // Slot counter: the pointer above its lowest bit, which marks the second
+    // sample of a pair
+    localparam logic [ADDR_W:0] SLOT_LAST = (ADDR_W + 1)'(2 * DEPTH - 1);
+
+    logic [ADDR_W:0] slot_r;
+    logic pair;
+    logic [ADDR_W-1:0] ptr;
 
     always_ff @(posedge i_clk) begin
       if (run) begin
         entry_r <= fb_in;
         hold_r  <= entry_r;
-        exit_r  <= pair_r ? pair_rdata[WORD_W+:WORD_W] : pair_rdata[WORD_W-1:0];
+        exit_r  <= pair ? pair_rdata[WORD_W+:WORD_W] : pair_rdata[WORD_W-1:0];
       end
     end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        pair_r <= 1'b0;
-        ptr_r  <= '0;
+        slot_r <= '0;
       end else if (run) begin
-        pair_r <= !pair_r;
-        if (pair_r) begin
-          ptr_r <= (ptr_r == LAST) ? '0 : ptr_r + 1'b1;
-        end
+        slot_r <= (slot_r == SLOT_LAST) ? '0 : slot_r + 1'b1;
       end
     end
 
-    assign pair_access = run && pair_r;
+    assign pair = slot_r[0];
+    assign ptr = slot_r[ADDR_W:1];
+    assign pair_access = run && pair;
 
     jsh_ram_1r1w #(
         .DEPTH(DEPTH),
@@ -123,10 +122,10 @@ module jsh_fft_bf #(
     ) u_delay (
         .i_clk  (i_clk),
         .i_we   (pair_access),
-        .i_waddr(ptr_r),
+        .i_waddr(ptr),
         .i_wdata({entry_r, hold_r}),
         .i_re   (pair_access),
-        .i_raddr(ptr_r),
+        .i_raddr(ptr),
         .o_rdata(pair_rdata)
     );
 

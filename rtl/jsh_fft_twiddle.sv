@@ -72,7 +72,8 @@ module jsh_fft_twiddle #(
   assign e = 10'(nr) << (2 * PASS);
   assign rest = e[7:0];
   assign fold = rest[7];
-  assign addr = fold ? 8'(9'd256 - {1'b0, rest}) : rest;
+  // the mirror entry 256 - rest is -rest modulo 256
+  assign addr = fold ? -rest : rest;
 
   logic [7:0] addr_r;
   logic fold_r;
@@ -151,9 +152,11 @@ module jsh_fft_twiddle #(
     re_s_r <= b_re_r * s_r;
   end
 
-  // Step 4: sums, rounding half up, wrap
+  // Step 4: sums, rounding half up, wrap (the fraction bits only round)
+  /* verilator lint_off UNUSEDSIGNAL */
   logic signed [ACC_W-1:0] acc_re;
   logic signed [ACC_W-1:0] acc_im;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic signed [ACC_W-FRAC-1:0] res_re;
   logic signed [ACC_W-FRAC-1:0] res_im;
 
@@ -165,8 +168,8 @@ module jsh_fft_twiddle #(
     assign acc_im = ACC_W'(im_c_r) - ACC_W'(re_s_r) + HALF;
   end
 
-  assign res_re = (ACC_W - FRAC)'(acc_re >>> FRAC);
-  assign res_im = (ACC_W - FRAC)'(acc_im >>> FRAC);
+  assign res_re = acc_re[ACC_W-1:FRAC];
+  assign res_im = acc_im[ACC_W-1:FRAC];
 
   logic signed [DATA_W-1:0] re_r;
   logic signed [DATA_W-1:0] im_r;
