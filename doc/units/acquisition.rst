@@ -278,9 +278,9 @@ Tests
 ``dv/unit/fft`` drives a forward build, an inverse build and, for the round
 trip, an inverse build fed by the forward output, with frames back to back,
 with gaps of every length around the delays and the latency, and with resets
-between frames and in the middle of one. Every output is compared bit for bit with a Python model of
-the algorithms above (``fft_model.py``), with its ``o_index``, ``o_last``,
-contiguity and latency, and then with NumPy's FFT of the same input within the
+between frames and in the middle of one. Every output is compared bit for bit
+with a Python model of the algorithms above (``fft_model.py``), with its
+``o_index``, ``o_last``, contiguity and latency, and then with NumPy's FFT of the same input within the
 bound E (and the round trip with its input). The frames are random noise up to
 the contract's amplitude, Gaussian noise, impulses, tones on and off the bins,
 DC, the alternating sequence, the 511-chip code resampled to 1,024 samples
