@@ -1,5 +1,5 @@
 // 1,024-point radix-2^2 single-path delay-feedback FFT, one complex sample per
-// cycle (doc/units/acquisition.rst, FFT pipeline)
+// cycle (Acquisition chapter, FFT pipeline)
 //
 // INVERSE = 0: forward, decimation in frequency, natural order in, bit-reversed
 // order out. INVERSE = 1: inverse (conjugate kernel), decimation in time,

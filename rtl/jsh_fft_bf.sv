@@ -7,7 +7,7 @@
 // without input, so output frames follow input frames at DELAY + 1 cycles
 // whatever the gaps. ROT selects the trivial rotation of radix-2^2 in the
 // second half of each 4 x DELAY block: 0 none, 1 the forward -j on the later
-// input, 2 the inverse +j on the difference (doc/units/acquisition.rst).
+// input, 2 the inverse +j on the difference.
 module jsh_fft_bf #(
     parameter int DATA_W = 16,
     parameter int DELAY = 512,

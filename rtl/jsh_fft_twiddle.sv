@@ -1,6 +1,6 @@
 // Twiddle pass PASS of jsh_fft: multiplies the sample at position B + qD + n
 // of each block of M = 1024 / 4^PASS by W[(n x r(q)) x 4^PASS], with D = M / 4
-// and r = 0, 2, 1, 3 (doc/units/acquisition.rst). Four registered steps: index
+// and r = 0, 2, 1, 3. Four registered steps: index
 // and octant, table and sign, four products, sum and rounding.
 module jsh_fft_twiddle #(
     parameter bit INVERSE = 1'b0,

@@ -3,7 +3,7 @@
 
 Entry m (0 to 128) holds C[m] = floor(2^14 cos(2 pi m / 1024) + 0.5) and
 S[m] = floor(2^14 sin(2 pi m / 1024) + 0.5), both unsigned 15-bit. The FFT
-section of doc/units/acquisition.rst defines C and S for every e from 0 to
+section of the Acquisition chapter defines C and S for every e from 0 to
 1,023; jsh_fft_twiddle folds e onto this octant, which is exact because no
 value is near a rounding tie (checked here). Run from the repository root, or
 pass the output path.

@@ -1,5 +1,5 @@
 """Bit-exact model of jsh_fft, written from the FFT section of
-doc/units/acquisition.rst (the in-place array algorithm), and the error bound
+the Acquisition chapter (the in-place array algorithm), and the error bound
 of that section.
 
 Values are Python ints, so nothing here depends on NumPy's integer widths.
