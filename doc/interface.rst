@@ -342,12 +342,30 @@ Offset              Name                   Acc   Fields
 while the writer or that band's TIC is enabled. Enabling a TIC whose base sample
 lies in a block below W is refused with START_LATE.
 
-Meander, acquisition and calibration windows
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Meander window (0x2000)
+~~~~~~~~~~~~~~~~~~~~~~~
 
-The windows at 0x2000 (meander and time mark), 0x2400 (acquisition) and 0x2800
-(calibration) are reserved for those units. Until they are built, accesses to
-them return SLVERR.
+==============  ====================  ====  ==================================================================
+Offset          Name                  Acc   Fields
+==============  ====================  ====  ==================================================================
+0x000           ``MTM_SYNC``          RW    [15:0] minimum count, [23:16] margin, [31:24] ratio (2^-4); reset 0x1410_00C8
+0x004           ``MTM_PATTERN``       RW    [29:0] time-mark pattern, bit 29 first; reset 0x3E37_5096
+0x008           ``MTM_MARK``          RW    [4:0] error tolerance, [11:8] miss limit in string lock; reset 0x0000_0203
+0x00C           ``MTM_COH``           RW    [4p+3:4p] coherent length in ms after symbol sync for profile p; reset 0x0000_AAAA
+0x010           ``MTM_FIFO``          RO    Pops the oldest symbol FIFO entry, 0 when empty
+0x014           ``MTM_FIFO_STATUS``   RW    [8:0] level, [16] overflow, sticky, write one to clear
+0x100 + 4 ch    ``MTM_CH``            RO    [0] symbol sync, [1] string lock, [2] polarity, [3] candidate, [7:4] symbol phase
+==============  ====================  ====  ==================================================================
+
+The first four registers are write-locked while any channel runs in the unit.
+The meander and time mark chapter defines the fields, the FIFO entry and the
+rules.
+
+Acquisition and calibration windows
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The windows at 0x2400 (acquisition) and 0x2800 (calibration) are reserved for
+those units. Until they are built, accesses to them return SLVERR.
 
 Channel window (0x4000 + 0x20 x channel)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -413,6 +431,12 @@ Dump record (type 3, 8 words), one per epoch when dump records are enabled:
 word 1 holds [63:32] epoch count and [15:8] generation, word 2 the epoch
 sample in [47:0], and words 3 to 7 the E, P, L, N and first-half P pairs with
 I in [63:32] and Q in [31:0], each sign-extended.
+
+String epoch record (type 4, 2 words), one per time mark accepted by the
+meander unit: word 1 holds [47:0] the string epoch (the sample of the dump
+that completes the mark), [48] the polarity, [49] string lock after the mark
+and [63:56] the channel generation. When dump records are enabled the dump
+record of the same dump comes first.
 
 Status record (type 5, 2 words), at each start and stop when status records
 are enabled: flag 2 is set for a start, and word 1 holds [63:60] the stop

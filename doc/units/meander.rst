@@ -1,0 +1,346 @@
+Meander and time mark
+=====================
+
+The meander and time-mark unit (``jsh_meander``) sits in the event chain
+between the loop processor and the measurement unit. For every tracking
+channel it finds where the 10 ms symbols start, decides the symbols, pairs
+them into 20 ms data bits, and looks for the 30-symbol time mark that ends
+each 2 s string. It tells the loop processor where the symbol edges are, so
+the loop can integrate up to 10 ms coherently, it annotates every event it
+forwards, and it fills a symbol FIFO that software reads through the register
+window. The measurement unit turns each accepted time mark into a string epoch
+record.
+
+Everything below follows from the events alone, so the reference model can
+reproduce every annotation, switch, FIFO entry and record bit for bit.
+
+Structure
+---------
+
+The unit takes one event at a time. It reads the channel's state from a RAM,
+runs a fixed sequence of steps and writes the state back, then forwards the
+event with ``mtm_ann_t`` filled in. The sequence takes at most 40 cycles, well
+inside the chain's budget of one event per 128 cycles, so the unit never holds
+the loop processor back in normal traffic. Its output is a valid/ready port and
+the measurement unit only holds it while it builds a record. The unit never
+waits on AXI.
+
+=======================  =========================================================
+Module                   Job
+=======================  =========================================================
+``jsh_meander``          Event sequencer, channel state RAM, annotation, switch
+``jsh_mtm_sync``         Prompt normalization, sign change and histogram decision
+``jsh_mtm_symbol``       Symbol sums, pairing, time-mark correlation and lock
+``jsh_mtm_regs``         Register window and the symbol FIFO
+=======================  =========================================================
+
+Notation
+--------
+
+Numbers are two's complement unless called unsigned. ``a >>> s`` is an
+arithmetic right shift, ``bitlen(x)`` of an unsigned x is the position of its
+leading one plus one (``bitlen(0) = 0``), and ``sat16(x)`` is
+``min(x, 65535)``. The epoch k of a dump is its ``epoch`` field (32 bits,
+unsigned), and ``r = k mod 10``. A dump with epoch k carries the sums of
+channel epoch k - 1. P_I and P_Q are the dump's ``p_i`` and ``p_q``.
+
+Per-channel flow
+----------------
+
+A channel is running in the unit from its start event until its stop event.
+An event whose generation differs from the channel's current one, or any event
+other than a start for a channel that is not running, is dropped. It is not
+forwarded, as in the loop processor, which drops the same events first.
+
+============  ===================================================================
+Event         Action
+============  ===================================================================
+Start         Clear the state, take the generation, forward with a zero annotation
+Dump          Run the steps below, forward with the annotation after this dump
+Latch         Forward with the current annotation
+Stop          Forward with the current annotation, then clear the state
+============  ===================================================================
+
+A cleared state has every count, sum, flag and shift register at 0, no previous
+prompt, no symbol sync, no candidate, no string lock and polarity 0.
+
+A start of a channel in ``MODE_CAL`` makes it running but passive. Its events
+are forwarded with a zero annotation and nothing else happens. Closed-loop and
+open-loop channels run every step.
+
+A dump whose loop annotation has state LOST clears the state (the channel stays
+running with its generation) and is forwarded with a zero annotation. Since the
+loop processor marks every later dump LOST as well, the channel stays cleared
+until its stop.
+
+Restart in mid-string
+~~~~~~~~~~~~~~~~~~~~~
+
+A stop and a new start clear everything. The new run starts again from an
+empty histogram, with no sync, no candidate and polarity 0, whatever the old
+run had found. Events of the old run that are still in the chain carry the old
+generation and are dropped. A switch sent for the old run carries the old
+generation too, so the loop processor never applies it to the new run.
+
+Symbol sync
+-----------
+
+Before sync, every dump of a running channel goes through these steps, in
+order.
+
+1. Normalize the prompt. With ``m = max(|P_I|, |P_Q|)`` and
+   ``sh = max(0, bitlen(m) - 15)``, the normalized prompt is
+   ``u = (P_I >>> sh, P_Q >>> sh)``, two 16-bit signed numbers.
+2. If the dump is coasted (``loop.coasted``), the previous prompt becomes
+   invalid and nothing else happens.
+3. If a previous prompt v is valid, the dump is *compared*:
+   ``d = u_I v_I + u_Q v_Q`` (exact, 33 bits) and a sign change is counted when
+   ``d < 0``. Then ``h[r] = sat16(h[r] + 1)`` for a sign change and
+   ``n = sat16(n + 1)`` for every compared dump.
+4. The previous prompt becomes u and is valid.
+5. After a compared dump the decision below is made.
+
+The dot product of consecutive prompts does not need phase lock, because a
+residual frequency of a few hertz turns the prompt by only a few degrees per
+millisecond. A sign change at the dump with epoch k means that channel epoch
+k - 1 starts a new symbol, so the bin ``r`` of the dump names the symbol phase.
+
+The decision takes the best bin b (the smallest index among the bins with the
+largest count) and h2, the largest count among the other nine bins. Sync is
+declared when all three hold:
+
+* ``n >= SYNC_MIN``
+* ``h[b] - h2 >= SYNC_MARGIN``
+* ``16 h[b] >= SYNC_RATIO x h2``
+
+The channel is then in sync with phase ``p = b``. The histogram stops and is
+never read again in this run. With the reset values (200, 16, 20) a clean
+signal syncs after about 220 ms. At 25 dB-Hz a noise bin gets a sign change on
+about one compared dump in three and the symbol bin on about 0.58, and the
+margin is met after roughly 1 s.
+
+Switch to the loop processor
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At the dump with epoch k that declares sync (with ``r = k mod 10``), the unit
+sends one ``sym_switch_t`` on ``o_sym_valid``/``o_sym``, in the cycle the dump
+is forwarded:
+
+==========  ===================================================================
+Field       Value
+==========  ===================================================================
+``ch``      The dump's channel
+``gen``     The dump's generation
+``epoch``   ``Es = k + 2 + ((p + 7 - r) mod 10)``, modulo 2^32
+``coh_ms``  Field of ``MTM_COH`` for the dump's profile
+``sync``    1
+==========  ===================================================================
+
+Es is the first epoch at least two above k with ``Es mod 10 = (p + 9) mod 10``,
+so the dump with epoch Es closes the last millisecond of a symbol. The loop
+processor closes its window there and, from the next dump on, integrates
+``coh_ms`` dumps per window. With 1, 2, 5 or 10 every window stays inside one
+symbol. For example with p = 3 and sync declared at k = 1234 (r = 4),
+Es = 1234 + 2 + 6 = 1242, and the loop's 10 ms windows are then the dumps 1243
+to 1252, 1253 to 1262 and so on, each a whole symbol.
+
+Symbols
+-------
+
+After the sync dump, every dump has the position ``pos = (r - p) mod 10``
+inside its symbol. Dumps with pos 0 to 9 carry the ten milliseconds of one
+symbol. A coasted dump adds 0 instead of its P_I.
+
+* pos 0: ``S = P_I`` and the symbol is open.
+* pos 1 to 9: if the symbol is open, ``S = S + P_I`` (32 bits, which never
+  overflow).
+* pos 9 with the symbol open: the symbol is complete and closed, and its raw
+  value is ``s = 1`` when ``S < 0``, otherwise ``s = 0``.
+
+Dumps before the first pos 0 after the sync dump make no symbol. The symbol
+index j counts complete symbols from 0 (16 bits, wrapping). The steps below run
+in order at each complete symbol, at the dump with epoch k that completes it.
+
+Pairing and meander wipe-off
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The data bit is sent as two symbols, the bit and its inverse, so a correct
+pairing never has two equal symbols in a pair. The unit counts these meander
+violations for both pairings: for j >= 1, when ``s_j = s_(j-1)``,
+``v[j mod 2] = sat16(v[j mod 2] + 1)``. Here ``v[q]`` counts the violations
+of the pairing whose pairs end at symbols with ``j mod 2 = q``.
+
+The pairing is decided when ``v[0] != v[1]``, and then ``q = 0`` when
+``v[0] < v[1]``, otherwise ``q = 1``. A symbol with ``j mod 2 = q`` completes
+a data bit, and the bit is ``s_(j-1) XOR pol`` (the first symbol of the pair,
+after polarity). A data transition on a meander edge (two equal symbols across
+a bit boundary) is a violation of the wrong pairing only, so it helps the
+decision rather than harming it. The symbols of the time mark are not meander
+coded and add violations to both pairings about equally.
+
+Time-mark correlation
+~~~~~~~~~~~~~~~~~~~~~
+
+The raw symbols enter a 30-bit shift register, ``sr = {sr[28:0], s}``, so the
+newest symbol is bit 0, and the fill count grows to at most 30. When the fill
+is 30 the unit counts the mismatches ``e = popcount(sr XOR PATTERN)`` against
+``MTM_PATTERN``, whose bit 29 is the first symbol of the mark and bit 0 the
+last. The mark is found
+
+* with polarity 0 when ``e <= TOL``,
+* otherwise with polarity 1 when ``30 - e <= TOL``,
+
+where TOL is ``MTM_MARK[4:0]``. A TOL of 15 or more finds a mark with
+polarity 0 on every symbol. The reset pattern 0x3E37_5096 is the GLONASS time
+mark 111110001101110101000010010110 in transmission order.
+
+Polarity 0 means that a transmitted 1 gives a negative in-phase sum. The
+polarity covers the half-cycle ambiguity of the Costas loop and the sign of
+the carrier together, and ``s XOR pol`` is the transmitted symbol.
+
+The meander-coded data part can never match the mark within 6 errors. Under
+either pairing the reset pattern has 7 pairs of equal symbols, and each of
+them is a mismatch against any meander-coded sequence.
+
+String epoch
+~~~~~~~~~~~~
+
+A mark found at the dump with epoch k names the string epoch. It is the
+dump's ``sample`` field, the first band sample of the epoch after the last
+symbol of the mark, which is the first sample of the next string. X below is
+the epoch at which the next mark is expected, and M the count of misses in
+lock.
+
+Not in lock:
+
+* A found mark at ``k = X`` while a candidate is held, with the polarity of the
+  candidate: the string is locked, ``X = k + 2000`` and ``M = 0``. The mark is
+  accepted.
+* Any other found mark: it becomes the candidate, ``pol`` becomes its
+  polarity, ``X = k + 2000`` and ``M = 0``. The mark is accepted.
+* No mark found at ``k = X`` while a candidate is held: the candidate is
+  dropped.
+
+In lock only the symbol that completes at ``k = X`` is judged, and marks found
+elsewhere are ignored:
+
+* Found with polarity ``pol``: accepted, ``X = k + 2000`` and ``M = 0``.
+* Not found, or found with the other polarity: ``M = M + 1``. When M reaches
+  ``MTM_MARK[11:8]`` (0 is taken as 1) the lock and the candidate are dropped
+  and M is cleared, otherwise ``X = k + 2000``.
+
+2000 epochs are 200 symbols, or 2 s. Every accepted mark sets ``string_epoch``
+in the dump's annotation and adds one to the string epoch count, and the
+measurement unit writes a string epoch record for it. The record tells whether
+the mark locked or confirmed the string, so software can ignore the
+unconfirmed first detection.
+
+For example a channel in sync finds a mark at k = 5040 and holds it as a
+candidate (record with lock 0). At k = 7040 the mark is found again with the
+same polarity, the string is locked (record with lock 1), and from then on only
+the symbols completing at k = 9040, 11040 and so on are judged. With a miss
+limit of 2, two missed marks in a row drop the lock, and the search starts
+again at the next symbol.
+
+FIFO entry
+~~~~~~~~~~
+
+Last, the symbol is offered to the symbol FIFO, with ``pol``, the pairing and
+the lock after the steps above:
+
+=========  ==========================================================
+Bits       Field
+=========  ==========================================================
+[15:0]     Symbol index j
+[21:16]    Channel
+[24]       Symbol, ``s XOR pol``
+[25]       Data bit valid, the pairing is decided and ``j mod 2 = q``
+[26]       Data bit, ``s_(j-1) XOR pol`` when bit 25 is set, otherwise 0
+[27]       String lock
+[31]       Entry valid, set in every entry read from the FIFO
+=========  ==========================================================
+
+The FIFO holds 256 entries. An entry offered while it holds 256 is dropped,
+the sticky overflow flag is set and ``IRQ_SYMBOL_OVERFLOW`` is raised. A
+read of ``MTM_FIFO`` in the same cycle does not make room for it. At 48
+channels the FIFO fills in about 53 ms, so software must read it at least that
+often.
+
+Annotation
+----------
+
+Every forwarded event carries ``mtm_ann_t`` with the state after the event:
+
+=======================  ===========================================================
+Field                    Value
+=======================  ===========================================================
+``symbol_sync``          The channel is in sync
+``string_lock``          The string is locked
+``polarity``             pol
+``string_epoch``         This dump completes an accepted mark (0 for other events)
+``string_epoch_count``   Accepted marks since the start, 32 bits, wrapping
+=======================  ===========================================================
+
+The ``ev`` and ``loop`` parts pass through unchanged.
+
+String epoch record
+-------------------
+
+The measurement unit forms a string epoch record (type 4, 2 words) for every
+dump with ``string_epoch`` set, while the record writer is enabled. When dump
+records are also enabled, the dump record comes first. The header has the
+band flag. Word 1 holds:
+
+==========  ================================================================
+Bits        Field
+==========  ================================================================
+[47:0]      String epoch, the dump's sample
+[48]        Polarity
+[49]        String lock after the mark (1 when it locked or confirmed)
+[63:56]     Channel generation
+==========  ================================================================
+
+Registers
+---------
+
+The window is at 0x2000. The settings ``MTM_SYNC``, ``MTM_PATTERN``,
+``MTM_MARK`` and ``MTM_COH`` are write-locked (refused with ``WRITE_LOCKED``)
+while any channel is running in the unit, so one run sees one set of rules.
+Other offsets answer SLVERR.
+
+==============  ====================  ====  ==================================================================
+Offset          Name                  Acc   Fields
+==============  ====================  ====  ==================================================================
+0x000           ``MTM_SYNC``          RW    [15:0] SYNC_MIN, [23:16] SYNC_MARGIN, [31:24] SYNC_RATIO (2^-4); reset 0x1410_00C8
+0x004           ``MTM_PATTERN``       RW    [29:0] time-mark pattern, bit 29 first; reset 0x3E37_5096
+0x008           ``MTM_MARK``          RW    [4:0] TOL, [11:8] miss limit in lock; reset 0x0000_0203
+0x00C           ``MTM_COH``           RW    [4p+3:4p] coherent length in ms after sync for profile p; reset 0x0000_AAAA
+0x010           ``MTM_FIFO``          RO    Pops the oldest entry (layout above), 0 when empty
+0x014           ``MTM_FIFO_STATUS``   RW    [8:0] level, [16] overflow, sticky, write one to clear
+0x100 + 4 ch    ``MTM_CH``            RO    [0] sync, [1] string lock, [2] polarity, [3] candidate, [7:4] p
+==============  ====================  ====  ==================================================================
+
+``MTM_CH`` shows the state after the last event the unit finished for the
+channel, and reads 0 for a channel that has never started. A write of one to
+the overflow flag in the cycle an entry is dropped leaves it set. A read of
+``MTM_FIFO`` while entries are still on their way into the FIFO's output
+register waits for them, so a read returns 0 only when the level is 0.
+
+Ports
+-----
+
+===================  ====  ===================================================
+Port                 Dir   Meaning
+===================  ====  ===================================================
+``i_reg_req``        in    Meander window of the register bus
+``o_reg_rsp``        out   Response
+``i_cev_valid``      in    Event from the loop processor
+``i_cev``            in    The event (``chain_event_t``)
+``o_cev_ready``      out   Event taken
+``o_cev_valid``      out   Event to the measurement unit
+``o_cev``            out   The event with ``mtm_ann_t`` filled in
+``i_cev_ready``      in    Taken by the measurement unit
+``o_sym_valid``      out   One-cycle strobe of a switch, always accepted
+``o_sym``            out   The switch (``sym_switch_t``)
+``o_irq_overflow``   out   Pulse: a symbol FIFO entry was dropped
+===================  ====  ===================================================
