@@ -553,6 +553,16 @@ package jsh_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_TIC_COUNT = 16'h004C;
   localparam logic [REG_ADDR_W-1:0] REG_TIC_CTRL = 16'h0050;
 
+  // Meander window
+  localparam logic [REG_ADDR_W-1:0] REG_MTM_SYNC = 16'h0000;
+  localparam logic [REG_ADDR_W-1:0] REG_MTM_PATTERN = 16'h0004;
+  localparam logic [REG_ADDR_W-1:0] REG_MTM_MARK = 16'h0008;
+  localparam logic [REG_ADDR_W-1:0] REG_MTM_COH = 16'h000C;
+  localparam logic [REG_ADDR_W-1:0] REG_MTM_FIFO = 16'h0010;
+  localparam logic [REG_ADDR_W-1:0] REG_MTM_FIFO_STATUS = 16'h0014;
+  localparam logic [REG_ADDR_W-1:0] MTM_CH_STRIDE = 16'h0004;
+  localparam logic [REG_ADDR_W-1:0] REG_MTM_CH0 = 16'h0100;
+
   // Channel status window, per channel at WIN_CHAN + ch * CHAN_STRIDE
   localparam logic [REG_ADDR_W-1:0] CHAN_STRIDE = 16'h0020;
   localparam logic [REG_ADDR_W-1:0] REG_CH_STATE = 16'h0000;
