@@ -1,0 +1,752 @@
+// Meander and time-mark unit: annotations, switches and FIFO entries against
+// the chapter model, and string epochs against the signal truth
+module tb_meander;
+  import jsh_pkg::*;
+  import mtm_model_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 20000000;
+  localparam int SAMPLES_PER_MS = 20000;
+  localparam int STRING_SYMBOLS = 200;
+  localparam int DATA_SYMBOLS = 170;
+  localparam logic [29:0] MARK_PATTERN = 30'h3E37_5096;
+  localparam real PI = 3.14159265358979;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  reg_req_t reg_req = '0;
+  reg_rsp_t reg_rsp;
+  logic in_valid = 1'b0;
+  chain_event_t in_ev = '0;
+  logic in_ready;
+  logic out_valid;
+  chain_event_t out_ev;
+  logic out_ready = 1'b1;
+  logic sym_valid;
+  sym_switch_t sym;
+  logic irq_overflow;
+
+  jsh_meander dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_reg_req     (reg_req),
+      .o_reg_rsp     (reg_rsp),
+      .i_cev_valid   (in_valid),
+      .i_cev         (in_ev),
+      .o_cev_ready   (in_ready),
+      .o_cev_valid   (out_valid),
+      .o_cev         (out_ev),
+      .i_cev_ready   (out_ready),
+      .o_sym_valid   (sym_valid),
+      .o_sym         (sym),
+      .o_irq_overflow(irq_overflow)
+  );
+
+  int errors = 0;
+  int cycle = 0;
+  string test_name;
+  int seed = 1;
+
+  function automatic void fail(input string message);
+    errors++;
+    $display("ERROR @%0d: %s", cycle, message);
+    if (errors >= 20) begin
+      $display("FAIL: stopped after %0d errors", errors);
+      $fatal(1, "meander");
+    end
+  endfunction
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Cycle watchdog
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("FAIL: watchdog after %0d cycles", WATCHDOG_CYCLES);
+    $fatal(1, "watchdog");
+  end
+
+  // Register bus, shared by the test and the FIFO reader
+  semaphore bus = new(1);
+
+  task automatic reg_access(input logic write, input logic [REG_ADDR_W-1:0] offset,
+                            input logic [31:0] wdata, output logic [31:0] rdata, output logic error,
+                            output logic refused);
+    bus.get(1);
+    @(negedge clk);
+    reg_req.valid = 1'b1;
+    reg_req.write = write;
+    reg_req.addr  = WIN_MTM + offset;
+    reg_req.wdata = wdata;
+    do @(posedge clk); while (!reg_rsp.valid);
+    rdata   = reg_rsp.rdata;
+    error   = reg_rsp.error;
+    refused = reg_rsp.refused;
+    @(negedge clk);
+    reg_req = '0;
+    bus.put(1);
+  endtask
+
+  task automatic reg_write(input logic [REG_ADDR_W-1:0] offset, input logic [31:0] wdata);
+    logic [31:0] rdata;
+    logic error;
+    logic refused;
+    reg_access(1'b1, offset, wdata, rdata, error, refused);
+    if (error || refused)
+      fail($sformatf("write %h = %h: error %0b refused %0b", offset, wdata, error, refused));
+  endtask
+
+  task automatic reg_read(input logic [REG_ADDR_W-1:0] offset, output logic [31:0] rdata);
+    logic error;
+    logic refused;
+    reg_access(1'b0, offset, '0, rdata, error, refused);
+    if (error) fail($sformatf("read %h: error", offset));
+  endtask
+
+  // Model and expectations
+  mtm_model model = new();
+  chain_event_t expect_ev[$];
+  mtm_ann_t expect_ann[$];
+  sym_switch_t expect_sym[$];
+  logic [31:0] expect_entry[$];
+  int expect_entry_epoch[$];
+  int expect_entry_ch[$];
+
+  // Signal truth of each channel
+  typedef struct {
+    int offset;
+    int string_offset;
+    bit alternate;
+    bit invert;
+    real amplitude;
+    real noise;
+    int flip_symbol;
+    int epoch;
+    int generation;
+    int profile;
+    longint base;
+    bit data[int];
+  } truth_t;
+
+  truth_t truth[NUM_CHANNELS];
+
+  // Results seen
+  int switches_seen[NUM_CHANNELS];
+  int switch_phase[NUM_CHANNELS];
+  longint string_samples[NUM_CHANNELS][$];
+  bit string_locks[NUM_CHANNELS][$];
+  bit string_polarity[NUM_CHANNELS][$];
+  int entries_seen = 0;
+  int bits_checked = 0;
+  int symbols_checked = 0;
+
+  function automatic int symbol_number(int ch, int ms);
+    return (ms + truth[ch].offset) / 10;
+  endfunction
+
+  function automatic bit data_bit(int ch, int string_number, int bit_index);
+    int key = string_number * 100 + bit_index;
+    if (truth[ch].alternate) return bit'(bit_index % 2);
+    if (!truth[ch].data.exists(key)) truth[ch].data[key] = bit'($urandom_range(0, 1));
+    return truth[ch].data[key];
+  endfunction
+
+  function automatic bit true_symbol(int ch, int global_symbol);
+    int position = (global_symbol + truth[ch].string_offset) % STRING_SYMBOLS;
+    int string_number = (global_symbol + truth[ch].string_offset) / STRING_SYMBOLS;
+    if (position < DATA_SYMBOLS) begin
+      return data_bit(ch, string_number, position / 2) ^ bit'(position % 2);
+    end
+    return MARK_PATTERN[29-(position-DATA_SYMBOLS)];
+  endfunction
+
+  function automatic int string_position(int ch, int global_symbol);
+    return (global_symbol + truth[ch].string_offset) % STRING_SYMBOLS;
+  endfunction
+
+  function automatic real gauss();
+    real u1 = ($urandom_range(1, 1000000)) / 1000001.0;
+    real u2 = ($urandom_range(0, 1000000)) / 1000001.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
+  endfunction
+
+  function automatic chain_event_t make_event(int ch, ev_kind_e kind);
+    chain_event_t cev = '0;
+    cev.ev.kind = kind;
+    cev.ev.ch = ch_t'(ch);
+    cev.ev.gen = gen_t'(truth[ch].generation);
+    cev.ev.profile = 2'(truth[ch].profile);
+    cev.ev.mode = MODE_CLOSED;
+    cev.ev.epoch = 32'(truth[ch].epoch);
+    cev.ev.sample = sidx_t'(truth[ch].base + longint'(truth[ch].epoch) * SAMPLES_PER_MS);
+    cev.loop.state = TRK_PLL;
+    cev.loop.coh_ms = 4'd1;
+    return cev;
+  endfunction
+
+  function automatic chain_event_t make_dump(int ch, bit flip, bit coasted);
+    chain_event_t cev = make_event(ch, EV_DUMP);
+    corr_acc_t acc = '0;
+    int ms = truth[ch].epoch - 1;
+    int g = symbol_number(ch, ms);
+    bit s = true_symbol(ch, g) ^ flip;
+    real value = (s ^ truth[ch].invert) ? -truth[ch].amplitude : truth[ch].amplitude;
+    real phase = 0.15 * gauss();
+    acc.p_i = ACC_W'($rtoi(value * $cos(phase) + truth[ch].noise * gauss()));
+    acc.p_q = ACC_W'($rtoi(value * $sin(phase) + truth[ch].noise * gauss()));
+    acc.e_i = ACC_W'($urandom_range(0, 1000));
+    acc.h_i = acc.p_i >>> 1;
+    cev.ev.payload = acc;
+    cev.loop.coasted = coasted;
+    return cev;
+  endfunction
+
+  // Driver: the model judges each event as it is queued
+  chain_event_t drive_queue[$];
+  int gap_max = 3;
+
+  task automatic push_event(chain_event_t cev);
+    result_t res = model.process(cev);
+    if (res.forwarded) begin
+      expect_ev.push_back(cev);
+      expect_ann.push_back(res.ann);
+    end
+    if (res.switch_valid) expect_sym.push_back(res.switch_value);
+    if (res.entry_valid) begin
+      expect_entry.push_back(res.entry);
+      expect_entry_epoch.push_back(int'(cev.ev.epoch));
+      expect_entry_ch.push_back(int'(cev.ev.ch));
+    end
+    drive_queue.push_back(cev);
+  endtask
+
+  initial begin : driver
+    forever begin
+      @(negedge clk);
+      if (!in_valid && drive_queue.size() > 0 && $urandom_range(0, gap_max) == 0) begin
+        in_ev = drive_queue.pop_front();
+        in_valid = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && in_valid && in_ready) begin
+      in_valid <= 1'b0;
+    end
+  end
+
+  // Sink with backpressure
+  int ready_percent = 100;
+
+  always @(negedge clk) begin
+    out_ready = ($urandom_range(1, 100) <= ready_percent);
+  end
+
+  // Output monitor
+  always @(posedge clk) begin
+    if (rst_n && out_valid && out_ready) begin
+      if (expect_ev.size() == 0) begin
+        fail($sformatf("unexpected event ch %0d kind %0d", out_ev.ev.ch, out_ev.ev.kind));
+      end else begin
+        automatic chain_event_t want = expect_ev.pop_front();
+        automatic mtm_ann_t ann = expect_ann.pop_front();
+        if (out_ev.ev !== want.ev || out_ev.loop !== want.loop) begin
+          fail($sformatf(
+               "event ch %0d kind %0d epoch %0d: fields differ (got ch %0d kind %0d epoch %0d)",
+               want.ev.ch,
+               want.ev.kind,
+               want.ev.epoch,
+               out_ev.ev.ch,
+               out_ev.ev.kind,
+               out_ev.ev.epoch
+               ));
+        end else if (out_ev.mtm !== ann) begin
+          fail($sformatf(
+               "ch %0d epoch %0d annotation %h, expected %h",
+               want.ev.ch,
+               want.ev.epoch,
+               out_ev.mtm,
+               ann
+               ));
+        end
+        if (out_ev.mtm.string_epoch) begin
+          string_samples[out_ev.ev.ch].push_back(longint'(out_ev.ev.sample));
+          string_locks[out_ev.ev.ch].push_back(out_ev.mtm.string_lock);
+          string_polarity[out_ev.ev.ch].push_back(out_ev.mtm.polarity);
+        end
+      end
+    end
+    if (rst_n && sym_valid) begin
+      if (expect_sym.size() == 0) begin
+        fail($sformatf("unexpected switch ch %0d", sym.ch));
+      end else begin
+        automatic sym_switch_t want = expect_sym.pop_front();
+        if (sym !== want) fail($sformatf("switch %p, expected %p", sym, want));
+        switches_seen[sym.ch]++;
+        switch_phase[sym.ch] = int'((sym.epoch + 1) % 10);
+      end
+    end
+  end
+
+  int irq_total = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && irq_overflow) irq_total++;
+  end
+
+  // FIFO reader
+  bit reader_on = 1'b0;
+
+  task automatic check_entry(logic [31:0] entry);
+    if (entry[31] !== 1'b1) begin
+      fail($sformatf("FIFO read %h without the valid bit", entry));
+      return;
+    end
+    if (expect_entry.size() == 0) begin
+      fail($sformatf("unexpected FIFO entry %h", entry));
+    end else begin
+      logic [31:0] want = expect_entry.pop_front();
+      int epoch = expect_entry_epoch.pop_front();
+      int ch = expect_entry_ch.pop_front();
+      entries_seen++;
+      if (entry !== want) fail($sformatf("FIFO entry %h, expected %h", entry, want));
+      check_entry_truth(ch, epoch, entry);
+    end
+  endtask
+
+  // Once polarity and pairing are settled the entries must match the signal
+  task automatic check_entry_truth(int ch, int epoch, logic [31:0] entry);
+    int g = symbol_number(ch, epoch - 1);
+    int position = string_position(ch, g);
+    if (!entry[27]) return;
+    symbols_checked++;
+    if (truth[ch].flip_symbol != g && entry[24] !== true_symbol(ch, g)) begin
+      fail($sformatf(
+           "ch %0d symbol %0d at string position %0d reads %0b", ch, g, position, entry[24]));
+    end
+    if (entry[25] && position < DATA_SYMBOLS) begin
+      bits_checked++;
+      if (position % 2 != 1)
+        fail($sformatf("ch %0d data bit ends at even position %0d", ch, position));
+      else if (entry[26] !== data_bit(
+              ch, (g + truth[ch].string_offset) / STRING_SYMBOLS, position / 2
+          ))
+        fail($sformatf("ch %0d data bit at position %0d wrong", ch, position));
+    end
+  endtask
+
+  initial begin : reader
+    logic [31:0] value;
+    forever begin
+      @(negedge clk);
+      if (reader_on) begin
+        reg_read(REG_MTM_FIFO, value);
+        if (value != 0) check_entry(value);
+      end
+    end
+  end
+
+  task automatic drain_fifo();
+    logic [31:0] value;
+    do begin
+      reg_read(REG_MTM_FIFO, value);
+      if (value != 0) check_entry(value);
+    end while (value != 0);
+  endtask
+
+  task automatic wait_idle();
+    int quiet = 0;
+    while (quiet < 60) begin
+      @(posedge clk);
+      if (drive_queue.size() == 0 && !in_valid && !out_valid) quiet++;
+      else quiet = 0;
+    end
+  endtask
+
+  // Channel setup and stimulus
+  task automatic setup_channel(int ch, int offset, int string_offset, real amplitude, real noise);
+    truth[ch].offset = offset;
+    truth[ch].string_offset = string_offset;
+    truth[ch].alternate = 0;
+    truth[ch].invert = 0;
+    truth[ch].amplitude = amplitude;
+    truth[ch].noise = noise;
+    truth[ch].flip_symbol = -1;
+    truth[ch].epoch = 0;
+    truth[ch].profile = ch % NUM_PROFILES;
+    truth[ch].base = longint'(ch) * 1000003;
+    truth[ch].data.delete();
+  endtask
+
+  task automatic start_channel(int ch);
+    truth[ch].generation = (truth[ch].generation + 1) % 256;
+    truth[ch].epoch = 0;
+    push_event(make_event(ch, EV_START));
+  endtask
+
+  task automatic stop_channel(int ch);
+    chain_event_t cev = make_event(ch, EV_STOP);
+    cev.ev.epoch  = '0;
+    cev.ev.reason = STOP_HOST;
+    push_event(cev);
+  endtask
+
+  task automatic run_ms(int channels[$], int ms, int coast_percent = 0);
+    for (int step = 0; step < ms; step++) begin
+      foreach (channels[i]) begin
+        int ch = channels[i];
+        int g;
+        truth[ch].epoch++;
+        g = symbol_number(ch, truth[ch].epoch - 1);
+        push_event(make_dump(ch, g == truth[ch].flip_symbol, $urandom_range(1, 100) <= coast_percent
+                   ));
+        if ($urandom_range(0, 40) == 0) begin
+          chain_event_t latch = make_event(ch, EV_LATCH);
+          push_event(latch);
+        end
+      end
+      while (drive_queue.size() > 64) @(posedge clk);
+    end
+  endtask
+
+  // The symbol phase and string epochs of a channel against its truth
+  function automatic int true_phase(int ch);
+    return ((1 - truth[ch].offset) % 10 + 10) % 10;
+  endfunction
+
+  function automatic bit is_string_epoch(int ch, longint sample);
+    longint k = (sample - truth[ch].base) / SAMPLES_PER_MS;
+    int ms = int'(k) - 1;
+    int g = symbol_number(ch, ms);
+    if ((sample - truth[ch].base) % SAMPLES_PER_MS != 0) return 0;
+    if ((ms + truth[ch].offset) % 10 != 9) return 0;
+    return string_position(ch, g) == STRING_SYMBOLS - 1;
+  endfunction
+
+  task automatic check_strings(int ch, int min_count, int min_locked);
+    int locked = 0;
+    if (switches_seen[ch] == 0) fail($sformatf("ch %0d never reached symbol sync", ch));
+    else if (switch_phase[ch] != true_phase(ch))
+      fail($sformatf(
+           "ch %0d switch names phase %0d, truth %0d", ch, switch_phase[ch], true_phase(ch)));
+    for (int i = 0; i < string_samples[ch].size(); i++) begin
+      if (!is_string_epoch(ch, string_samples[ch][i]))
+        fail($sformatf("ch %0d false string epoch at sample %0d", ch, string_samples[ch][i]));
+      if (string_locks[ch][i]) locked++;
+    end
+    if (string_samples[ch].size() < min_count)
+      fail($sformatf(
+           "ch %0d found %0d string epochs, expected at least %0d",
+           ch,
+           string_samples[ch].size(),
+           min_count
+           ));
+    if (locked < min_locked)
+      fail($sformatf(
+           "ch %0d confirmed %0d string epochs, expected at least %0d", ch, locked, min_locked));
+  endtask
+
+  task automatic write_settings(int sync_min, int margin, int ratio, int tolerance, int miss);
+    reg_write(REG_MTM_SYNC, {8'(ratio), 8'(margin), 16'(sync_min)});
+    reg_write(REG_MTM_MARK, {20'd0, 4'(miss), 3'd0, 5'(tolerance)});
+    model.sync_min = sync_min;
+    model.sync_margin = margin;
+    model.sync_ratio = ratio;
+    model.tolerance = tolerance;
+    model.miss_limit = miss;
+  endtask
+
+  task automatic clear_results();
+    foreach (switches_seen[c]) begin
+      switches_seen[c] = 0;
+      string_samples[c].delete();
+      string_locks[c].delete();
+      string_polarity[c].delete();
+    end
+  endtask
+
+  // Tests
+  task automatic test_sync_min();
+    int chans[$] = '{3};
+    logic [31:0] value;
+    write_settings(50, 0, 0, 3, 2);
+    setup_channel(3, 4, 20, 5000.0, 0.0);
+    start_channel(3);
+    run_ms(chans, 50);
+    wait_idle();
+    if (switches_seen[3] != 0) fail("sync before the minimum count");
+    run_ms(chans, 1);
+    wait_idle();
+    if (switches_seen[3] != 1) fail("no sync at the dump that reaches the minimum count");
+    if (switch_phase[3] != true_phase(3)) fail("wrong phase at the minimum count");
+    reg_read(REG_MTM_CH0 + 16'(4 * 3), value);
+    if (value[0] !== 1'b1 || int'(value[7:4]) != true_phase(3))
+      fail($sformatf("MTM_CH reads %h", value));
+    stop_channel(3);
+    wait_idle();
+
+    // Reset settings need 200 compared dumps and a margin of 16
+    write_settings(200, 16, 20, 3, 2);
+    clear_results();
+    setup_channel(5, 7, 0, 5000.0, 0.0);
+    start_channel(5);
+    chans = '{5};
+    run_ms(chans, 200);
+    wait_idle();
+    if (switches_seen[5] != 0) fail("sync before 200 compared dumps");
+    run_ms(chans, 150);
+    wait_idle();
+    if (switches_seen[5] != 1) fail("no sync after the reset minimum count");
+    stop_channel(5);
+    wait_idle();
+    drain_fifo();
+  endtask
+
+  task automatic run_strings(int chans[$], int ms);
+    reader_on = 1'b1;
+    run_ms(chans, ms);
+    wait_idle();
+    reader_on = 1'b0;
+    repeat (20) @(posedge clk);
+    drain_fifo();
+  endtask
+
+  task automatic test_meander_edge();
+    int chans[$] = '{0, 1};
+    write_settings(100, 16, 20, 3, 2);
+    setup_channel(0, 3, 150, 4000.0, 900.0);
+    setup_channel(1, 8, 60, 4000.0, 900.0);
+    truth[0].alternate = 1;
+    start_channel(0);
+    start_channel(1);
+    run_strings(chans, 6500);
+    check_strings(0, 3, 2);
+    check_strings(1, 3, 2);
+    if (bits_checked < 200) fail($sformatf("only %0d data bits checked", bits_checked));
+    stop_channel(0);
+    stop_channel(1);
+    wait_idle();
+  endtask
+
+  task automatic test_mark_flip(int tolerance);
+    int chans[$] = '{2};
+    int first_mark_symbol;
+    write_settings(100, 16, 20, tolerance, 2);
+    setup_channel(2, 5, 100, 4000.0, 600.0);
+    // Flip symbol 12 of the first time mark the unit can see
+    first_mark_symbol = (DATA_SYMBOLS - truth[2].string_offset) + 12;
+    truth[2].flip_symbol = first_mark_symbol;
+    start_channel(2);
+    run_strings(chans, 5200);
+    for (int i = 0; i < string_samples[2].size(); i++) begin
+      if (!is_string_epoch(2, string_samples[2][i]))
+        fail($sformatf("false string epoch at %0d", string_samples[2][i]));
+    end
+    if (tolerance > 0) begin
+      if (string_samples[2].size() != 3 || !string_locks[2][1] || !string_locks[2][2])
+        fail($sformatf(
+             "tolerance %0d: %0d marks found, expected 3 with the last two locked",
+             tolerance,
+             string_samples[2].size()
+             ));
+    end else begin
+      if (string_samples[2].size() != 2 || string_locks[2][0] || !string_locks[2][1])
+        fail($sformatf(
+             "tolerance 0: %0d marks found, expected 2 (flipped mark missed)",
+             string_samples[2].size()
+             ));
+    end
+    stop_channel(2);
+    wait_idle();
+  endtask
+
+  task automatic test_polarity();
+    int chans[$] = '{4};
+    write_settings(100, 16, 20, 3, 2);
+    setup_channel(4, 1, 30, 4000.0, 700.0);
+    truth[4].invert = 1;
+    start_channel(4);
+    run_strings(chans, 4800);
+    check_strings(4, 2, 1);
+    for (int i = 0; i < string_polarity[4].size(); i++)
+      if (string_polarity[4][i] !== 1'b1) fail("polarity not 1");
+    if (symbols_checked < 100) fail($sformatf("only %0d symbols checked", symbols_checked));
+    stop_channel(4);
+    wait_idle();
+  endtask
+
+  task automatic test_restart();
+    int chans[$] = '{6};
+    chain_event_t stale;
+    int old_gen;
+    write_settings(100, 16, 20, 3, 2);
+    setup_channel(6, 2, 120, 4000.0, 600.0);
+    start_channel(6);
+    reader_on = 1'b1;
+    run_ms(chans, 3300);
+    wait_idle();
+    if (string_samples[6].size() < 2 || !string_locks[6][1])
+      fail("no string lock before the restart");
+    reader_on = 1'b0;
+    repeat (20) @(posedge clk);
+    drain_fifo();
+
+    // Stop in mid-string, then dumps of the old run are stale
+    old_gen = truth[6].generation;
+    stop_channel(6);
+    stale = make_dump(6, 0, 0);
+    push_event(stale);
+    start_channel(6);
+    stale = make_dump(6, 0, 0);
+    stale.ev.gen = gen_t'(old_gen);
+    push_event(stale);
+    stale.ev.kind = EV_LATCH;
+    push_event(stale);
+    stale.ev.kind = EV_STOP;
+    push_event(stale);
+    truth[6].offset = 6;
+    truth[6].string_offset = 37;
+    truth[6].base = truth[6].base + 7777;
+    clear_results();
+    reader_on = 1'b1;
+    run_ms(chans, 4500);
+    wait_idle();
+    reader_on = 1'b0;
+    repeat (20) @(posedge clk);
+    drain_fifo();
+    check_strings(6, 2, 1);
+
+    // Events of a channel that never started are dropped
+    stale = make_event(9, EV_DUMP);
+    push_event(stale);
+    wait_idle();
+    stop_channel(6);
+    wait_idle();
+  endtask
+
+  task automatic test_overflow();
+    int chans[$];
+    logic [31:0] value;
+    logic [31:0] rdata;
+    logic error;
+    logic refused;
+    int irq_start;
+    write_settings(60, 8, 16, 3, 2);
+    model.allow_overflow = 1;
+    for (int c = 0; c < 6; c++) begin
+      setup_channel(c, c, 10 * c, 5000.0, 200.0);
+      start_channel(c);
+      chans.push_back(c);
+    end
+    wait_idle();
+
+    // A setting is write-locked while channels run
+    reg_access(1'b1, REG_MTM_SYNC, 32'd1, rdata, error, refused);
+    if (!refused || rdata[3:0] != CMD_WRITE_LOCKED) fail("MTM_SYNC write not locked");
+
+    irq_start = irq_total;
+    run_ms(chans, 600);
+    wait_idle();
+    reg_read(REG_MTM_FIFO_STATUS, value);
+    if (value[8:0] != 9'd256 || !value[16]) fail($sformatf("FIFO status %h after overflow", value));
+    if (irq_total - irq_start != model.overflows)
+      fail($sformatf(
+           "%0d overflow pulses, model dropped %0d", irq_total - irq_start, model.overflows));
+    if (model.overflows < 10) fail("overflow test did not overflow");
+    reg_write(REG_MTM_FIFO_STATUS, 32'h0001_0000);
+    reg_read(REG_MTM_FIFO_STATUS, value);
+    if (value[16]) fail("overflow flag not cleared");
+    model.allow_overflow = 0;
+    drain_fifo();
+    if (expect_entry.size() != 0) fail($sformatf("%0d entries missing", expect_entry.size()));
+    reg_read(REG_MTM_FIFO_STATUS, value);
+    if (value[8:0] != 0) fail("FIFO not empty after draining");
+    foreach (chans[i]) stop_channel(chans[i]);
+    wait_idle();
+    model.fifo_level = 0;
+  endtask
+
+  task automatic test_random();
+    int chans[$];
+    write_settings(80, 10, 18, 2, 2);
+    for (int c = 0; c < NUM_CHANNELS && c < 12; c++) begin
+      setup_channel(c, $urandom_range(0, 9), $urandom_range(0, 199), 3000.0,
+                    200.0 + 200.0 * (c % 4));
+      truth[c].invert = bit'(c % 3 == 1);
+      start_channel(c);
+      chans.push_back(c);
+    end
+    ready_percent = 60;
+    gap_max = 6;
+    reader_on = 1'b1;
+    run_ms(chans, 1500, 2);
+    // A LOST channel clears, a calibration channel stays passive
+    begin
+      chain_event_t cev;
+      truth[2].epoch++;
+      cev = make_dump(2, 0, 0);
+      cev.loop.state = TRK_LOST;
+      push_event(cev);
+    end
+    run_ms(chans, 2600, 2);
+    wait_idle();
+    reader_on = 1'b0;
+    repeat (20) @(posedge clk);
+    drain_fifo();
+    foreach (chans[i]) begin
+      int ch = chans[i];
+      for (int j = 0; j < string_samples[ch].size(); j++) begin
+        if (!is_string_epoch(ch, string_samples[ch][j]))
+          fail($sformatf("ch %0d false string epoch", ch));
+      end
+      if (string_samples[ch].size() == 0) fail($sformatf("ch %0d found no string epoch", ch));
+      stop_channel(ch);
+    end
+    wait_idle();
+  endtask
+
+  initial begin : main
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "all";
+    if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+    if (test_name == "sync_min" || test_name == "all") test_sync_min();
+    if (test_name == "meander_edge" || test_name == "all") test_meander_edge();
+    if (test_name == "mark_flip" || test_name == "all") begin
+      clear_results();
+      test_mark_flip(3);
+      clear_results();
+      test_mark_flip(0);
+    end
+    if (test_name == "polarity" || test_name == "all") begin
+      clear_results();
+      test_polarity();
+    end
+    if (test_name == "restart" || test_name == "all") begin
+      clear_results();
+      test_restart();
+    end
+    if (test_name == "overflow" || test_name == "all") begin
+      clear_results();
+      test_overflow();
+    end
+    if (test_name == "random" || test_name == "all") begin
+      clear_results();
+      test_random();
+    end
+    wait_idle();
+    if (expect_ev.size() != 0) fail($sformatf("%0d events never left", expect_ev.size()));
+    if (expect_sym.size() != 0) fail($sformatf("%0d switches never sent", expect_sym.size()));
+    if (expect_entry.size() != 0)
+      fail($sformatf("%0d FIFO entries never read", expect_entry.size()));
+    $display("%s: %0d FIFO entries, %0d symbols and %0d data bits checked against the signal",
+             test_name, entries_seen, symbols_checked, bits_checked);
+    if (errors == 0) $display("PASS");
+    else $display("FAIL: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
