@@ -37,15 +37,15 @@ Correlator lane             ``jsh_corr_lane``        NCOs, code generator, wipe-
 Event FIFO                  ``jsh_event_merge``      Merge of scheduler and lane events
 Slot NCO bank               ``jsh_nco_bank``         Slot tables, words, code aiding, bias tables
 Loop processor              ``jsh_loop_proc``        Discriminators, loop filters, locks, C/N0
+Meander and time mark       ``jsh_meander``          Symbol sync, symbols, time mark, string epochs
 Measurement                 ``jsh_meas``             TICs, records, record FIFO and ring writer
 Host interface              ``jsh_host_regs``        AXI4-Lite registers and interrupts
 AXI master                  ``jsh_axi_master``       Write arbitration and readback reads
 ==========================  =======================  ================================================
 
-The meander and time-mark unit, the acquisition front, the FFT correlator and
-the bias calibration generator and sequencer are specified but not built yet.
-Until they are, their register windows answer SLVERR, the chain runs from the
-loop processor straight into the measurement unit, and the DAC outputs are 0.
+The acquisition front, the FFT correlator and the bias calibration generator
+and sequencer are specified but not built yet. Until they are, their register
+windows answer SLVERR and the DAC outputs are 0.
 
 Time base
 ---------

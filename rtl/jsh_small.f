@@ -2,6 +2,7 @@ rtl/jsh_pkg.sv
 rtl/jsh_loop_tables_pkg.sv
 rtl/jsh_loop_pkg.sv
 rtl/jsh_acq_pkg.sv
+rtl/jsh_mtm_pkg.sv
 rtl/common/jsh_sync.sv
 rtl/common/jsh_reset_handshake.sv
 rtl/common/jsh_async_fifo.sv
@@ -34,6 +35,10 @@ rtl/jsh_loop_cal.sv
 rtl/jsh_loop_units.sv
 rtl/jsh_loop_window.sv
 rtl/jsh_loop_proc.sv
+rtl/jsh_mtm_sync.sv
+rtl/jsh_mtm_symbol.sv
+rtl/jsh_mtm_regs.sv
+rtl/jsh_meander.sv
 rtl/jsh_tic_gen.sv
 rtl/jsh_rec_writer.sv
 rtl/jsh_rec_former.sv

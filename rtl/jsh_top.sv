@@ -122,6 +122,12 @@ module jsh_top
   logic cev_valid;
   chain_event_t cev;
   logic cev_ready;
+  logic mtm_cev_valid;
+  chain_event_t mtm_cev;
+  logic mtm_cev_ready;
+  logic sym_valid;
+  sym_switch_t sym;
+  logic mtm_irq_overflow;
 
   // NCO bank
   logic wreq_valid;
@@ -207,6 +213,7 @@ module jsh_top
     irq_set[IRQ_REC_DROP] = meas_irq_drop;
     irq_set[IRQ_REC_AXI_ERROR] = meas_irq_axi_error;
     irq_set[IRQ_REC_THRESHOLD] = meas_irq_threshold;
+    irq_set[IRQ_SYMBOL_OVERFLOW] = mtm_irq_overflow;
     irq_set[IRQ_BIAS_COMMITTED] = nco_irq_committed;
     if (NUM_BANDS > 1) begin
       irq_set[IRQ_TIMEBASE_B1] = timebase_irq[NUM_BANDS-1];
@@ -261,7 +268,7 @@ module jsh_top
   end
 
   // Windows of units not yet wired answer SLVERR in the host decode
-  for (genvar unit = int'(RU_MTM); unit <= int'(RU_CAL); unit++) begin : g_reg_unwired
+  for (genvar unit = int'(RU_ACQ); unit <= int'(RU_CAL); unit++) begin : g_reg_unwired
     /* verilator lint_off UNUSEDSIGNAL */
     reg_req_t unused_req;
     /* verilator lint_on UNUSEDSIGNAL */
@@ -414,8 +421,7 @@ module jsh_top
   );
 
   // Loop processor
-  // Symbol sync and calibration are tied off until the meander unit and the
-  // calibration sequencer are built.
+  // Calibration is tied off until the calibration sequencer is built
   sidx_t              cal_start  [NUM_BANDS];
   sidx_t              cal_end    [NUM_BANDS];
   logic        [ 3:0] cal_epoch0 [NUM_BANDS];
@@ -450,8 +456,8 @@ module jsh_top
       .o_upd           (lupd),
       .i_upd_ready     (lupd_ready),
       .i_profile_in_use(profile_in_use),
-      .i_sym_valid     (1'b0),
-      .i_sym           ('0),
+      .i_sym_valid     (sym_valid),
+      .i_sym           (sym),
       .i_cal_active    ('0),
       .i_cal_start     (cal_start),
       .i_cal_end       (cal_end),
@@ -463,15 +469,32 @@ module jsh_top
       .o_cal_result    (cal_result)
   );
 
+  // Meander and time mark
+  jsh_meander u_meander (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_reg_req     (reg_req[RU_MTM]),
+      .o_reg_rsp     (reg_rsp[RU_MTM]),
+      .i_cev_valid   (cev_valid),
+      .i_cev         (cev),
+      .o_cev_ready   (cev_ready),
+      .o_cev_valid   (mtm_cev_valid),
+      .o_cev         (mtm_cev),
+      .i_cev_ready   (mtm_cev_ready),
+      .o_sym_valid   (sym_valid),
+      .o_sym         (sym),
+      .o_irq_overflow(mtm_irq_overflow)
+  );
+
   // Measurement and records
   jsh_meas u_meas (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_reg_req          (reg_req[RU_MEAS]),
       .o_reg_rsp          (reg_rsp[RU_MEAS]),
-      .i_cev_valid        (cev_valid),
-      .i_cev              (cev),
-      .o_cev_ready        (cev_ready),
+      .i_cev_valid        (mtm_cev_valid),
+      .i_cev              (mtm_cev),
+      .o_cev_ready        (mtm_cev_ready),
       .o_released_valid   (released_valid),
       .o_released_ch      (released_ch),
       .i_sample_index     (sample_index),
