@@ -129,12 +129,17 @@ module jsh_rec_former
     if (i_writer_enable) begin
       unique case (i_cev.ev.kind)
         EV_START, EV_STOP: makes_record = i_status_enable;
-        EV_DUMP: makes_record = i_dump_enable;
+        EV_DUMP: makes_record = i_dump_enable || i_cev.mtm.string_epoch;
         EV_LATCH: makes_record = 1'b1;
         default: makes_record = 1'b0;
       endcase
     end
   end
+
+  // A dump that ends a time mark also makes a string epoch record, after its
+  // dump record when dump records are on
+  logic               string_r;
+  logic               string_due_r;
 
   // Bias lookup and corrected phases
   bias_rsp_t          bias_r;
@@ -251,7 +256,8 @@ module jsh_rec_former
     end else begin
       rch = 8'(ev_r.ev.ch);
       rflags[REC_FLAG_BAND] = ev_r.ev.band;
-      rflags[REC_FLAG_COASTED] = ev_r.loop.coasted && (ev_r.ev.kind == EV_LATCH || ev_r.ev.kind == EV_DUMP);
+      rflags[REC_FLAG_COASTED] = ev_r.loop.coasted && !string_r &&
+          (ev_r.ev.kind == EV_LATCH || ev_r.ev.kind == EV_DUMP);
       rtbgen = ev_gen_sel;
       unique case (ev_r.ev.kind)
         EV_LATCH: begin
@@ -291,6 +297,12 @@ module jsh_rec_former
           words[1] = {ev_r.ev.reason, 12'd0, ev_r.ev.sample};
         end
       endcase
+      if (string_r) begin
+        rtype = REC_STRING;
+        rlen = 4'(REC_STRING_WORDS);
+        words = '0;
+        words[1] = {ev_r.ev.gen, 6'd0, ev_r.mtm.string_lock, ev_r.mtm.polarity, ev_r.ev.sample};
+      end
     end
   end
 
@@ -332,6 +344,8 @@ module jsh_rec_former
       words_r <= '0;
       seq_r <= '0;
       word_index_r <= '0;
+      string_r <= 1'b0;
+      string_due_r <= 1'b0;
     end else begin
       unique case (state_r)
         F_IDLE: begin
@@ -344,6 +358,8 @@ module jsh_rec_former
           end else if (cev_fire) begin
             ev_r <= i_cev;
             ev_is_tic_r <= 1'b0;
+            string_r <= i_cev.ev.kind == EV_DUMP && i_cev.mtm.string_epoch && !i_dump_enable;
+            string_due_r <= i_cev.ev.kind == EV_DUMP && i_cev.mtm.string_epoch && i_dump_enable;
             if (makes_record) begin
               state_r <= (i_cev.ev.kind == EV_LATCH) ? F_LOOKUP : F_COMPOSE;
             end
@@ -372,12 +388,19 @@ module jsh_rec_former
         F_DECIDE: begin
           word_index_r <= '0;
           state_r <= keep ? F_EMIT : F_IDLE;
+          if (!keep && string_due_r) begin
+            state_r <= F_COMPOSE;
+            string_r <= 1'b1;
+            string_due_r <= 1'b0;
+          end
         end
         F_EMIT: begin
           seq_r <= push_end ? seq_r + 1'b1 : seq_r;
           word_index_r <= word_index_r + 1'b1;
           if (push_end) begin
-            state_r <= F_IDLE;
+            state_r <= string_due_r ? F_COMPOSE : F_IDLE;
+            string_r <= string_due_r;
+            string_due_r <= 1'b0;
           end
         end
         default:  state_r <= F_IDLE;
@@ -417,7 +440,8 @@ module jsh_rec_former
   // Unused fields of the chain event
   logic unused_fields;
   assign unused_fields = ^{ev_r.ev.mode, ev_r.ev.profile, ev_r.ev.apply_block, ev_r.loop.freq_lock,
-                           ev_r.loop.doppler, ev_r.loop.coh_ms, ev_r.mtm};
+                           ev_r.loop.doppler, ev_r.loop.coh_ms, ev_r.mtm.symbol_sync,
+                           ev_r.mtm.string_epoch, ev_r.mtm.string_epoch_count};
 
   // Assertions
 `ifndef SYNTHESIS

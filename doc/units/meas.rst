@@ -54,14 +54,16 @@ Record former
 
 The former takes a parked TIC header first (band 0 before band 1), and
 otherwise the event offered by the chain. An event that makes no record (a
-dump with dump records off, a start or stop with status records off, anything
-while the writer is disabled) is taken in one cycle and the chain goes on.
+dump with dump records off that ends no time mark, a start or stop with status
+records off, anything while the writer is disabled) is taken in one cycle and
+the chain goes on.
 
 ========  ==========================================  ================================
 Event     Record                                      Condition
 ========  ==========================================  ================================
 latch     measurement record (type 2, 8 words)        writer enabled
 dump      dump record (type 3, 8 words)               ``MEAS_CTRL`` bit 1
+dump      string epoch record (type 4, 2 words)       ``string_epoch`` annotation set
 start     status record (type 5, 2 words), flag 2     ``MEAS_CTRL`` bit 2
 stop      status record (type 5, 2 words)             ``MEAS_CTRL`` bit 2
 TIC pass  TIC header (type 1, 5 words)                writer enabled
@@ -89,7 +91,9 @@ A few details that the interface chapter leaves open:
 * The header's tbgen is the band's time-base generation when the record is
   built. For a TIC header it is the generation of the TIC's band.
 * Word 1 of a status record for a start holds reason 0.
-* Records of type 4 (string epoch) are not built yet.
+* A dump that ends a time mark can make two records. The dump record comes
+  first and the string epoch record follows without releasing the chain in
+  between. The string epoch record carries flag 0 (band) only.
 
 Before the first word is pushed the former decides, in one cycle, whether the
 record is kept. It is kept when the writer is running and the FIFO has room for

@@ -16,3 +16,13 @@ meander:
 
 meander_small:
 	$(call sim_run,-DJSH_SMALL $(SOURCES) +TEST=$(TEST) +SEED=$(SEED),tb_meander,$(SEED))
+
+STRING_SOURCES := $(ROOT)/rtl/jsh_pkg.sv $(ROOT)/rtl/jsh_rec_former.sv tb_string_record.sv
+
+.PHONY: string_record string_record_small
+
+string_record:
+	$(call sim_run,$(STRING_SOURCES),tb_string_record,$(SEED))
+
+string_record_small:
+	$(call sim_run,-DJSH_SMALL $(STRING_SOURCES),tb_string_record,$(SEED))
