@@ -90,20 +90,15 @@ module jsh_meander
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= SQ_IDLE;
-      step_r  <= '0;
     end else begin
-      unique case (state_r)
+      case (state_r)
         SQ_IDLE: begin
           if (take && in_current) begin
             state_r <= SQ_READ;
           end
         end
-        SQ_READ: begin
-          state_r <= is_dump ? SQ_STEPS : SQ_WRITE;
-          step_r  <= STEP_W'(1);
-        end
+        SQ_READ:  state_r <= is_dump ? SQ_STEPS : SQ_WRITE;
         SQ_STEPS: begin
-          step_r <= step_r + 1'b1;
           if (step_r == LAST_STEP) begin
             state_r <= SQ_WRITE;
           end
@@ -116,9 +111,15 @@ module jsh_meander
         end
         default:  state_r <= SQ_IDLE;
       endcase
-      if (state_r == SQ_IDLE) begin
-        step_r <= '0;
-      end
+    end
+  end
+
+  // Step 0 is the read cycle, so the count runs from the take on
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || state_r == SQ_IDLE) begin
+      step_r <= '0;
+    end else if (step_r != '1) begin
+      step_r <= step_r + 1'b1;
     end
   end
 
@@ -241,7 +242,7 @@ module jsh_meander
 
   always_comb begin
     st_new = st_r;
-    unique case (ev_r.ev.kind)
+    case (ev_r.ev.kind)
       EV_START: begin
         st_new = '0;
         st_new.passive = passive_start;
@@ -290,7 +291,25 @@ module jsh_meander
     end
   end
 
-  // Output, switch, FIFO and flags
+  // Output, switch, FIFO and flags. Channel flags are written through a
+  // decoded channel, because an index could pass the end of 48 or 14 entries.
+  logic [NUM_CHANNELS-1:0] ev_hot;
+  mtm_status_t status_new;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      ev_hot[c] = CH_BITS'(c) == ev_ch;
+    end
+  end
+
+  assign status_new = '{
+          phase: st_new.sync ? st_new.phase : '0,
+          candidate: st_new.candidate,
+          polarity: st_new.polarity,
+          lock: st_new.lock,
+          sync: st_new.sync
+      };
+
   chain_event_t out_r;
   logic out_valid_r;
   logic sym_valid_r;
@@ -315,18 +334,14 @@ module jsh_meander
         out_valid_r <= 1'b1;
         sym_valid_r <= sync_dump && declare;
         push_r <= tracks && st_r.sync && symbol_complete;
-        if (ev_r.ev.kind == EV_START) begin
-          running_r[ev_ch] <= 1'b1;
-        end else if (ev_r.ev.kind == EV_STOP) begin
-          running_r[ev_ch] <= 1'b0;
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          if (ev_hot[c]) begin
+            if (ev_r.ev.kind == EV_START || ev_r.ev.kind == EV_STOP) begin
+              running_r[c] <= ev_r.ev.kind == EV_START;
+            end
+            status_r[c] <= status_new;
+          end
         end
-        status_r[ev_ch] <= '{
-            phase: st_new.sync ? st_new.phase : '0,
-            candidate: st_new.candidate,
-            polarity: st_new.polarity,
-            lock: st_new.lock,
-            sync: st_new.sync
-        };
       end
     end
   end
@@ -345,8 +360,10 @@ module jsh_meander
       };
       push_entry_r <= entry;
       push_entry_r.ch <= ev_r.ev.ch;
-      if (ev_r.ev.kind == EV_START) begin
-        gen_r[ev_ch] <= ev_r.ev.gen;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (ev_hot[c] && ev_r.ev.kind == EV_START) begin
+          gen_r[c] <= ev_r.ev.gen;
+        end
       end
     end
   end

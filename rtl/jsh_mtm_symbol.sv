@@ -87,12 +87,10 @@ module jsh_mtm_symbol
     if (!i_rst_n) begin
       open_r <= 1'b0;
       complete_r <= 1'b0;
-    end else if (i_run && i_step == STEP_POSITION) begin
-      complete_r <= 1'b0;
-    end else if (i_run && i_step == STEP_SUM) begin
+    end else if (i_run && (i_step == STEP_POSITION || i_step == STEP_SUM)) begin
       open_r <= i_state.open;
       complete_r <= 1'b0;
-      if (live_r) begin
+      if (i_step == STEP_SUM && live_r) begin
         if (position_r == '0) begin
           open_r <= 1'b1;
         end else if (position_r == 4'd9) begin
@@ -273,10 +271,8 @@ module jsh_mtm_symbol
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       entry_valid_r <= 1'b0;
-    end else if (i_run && i_step == STEP_POSITION) begin
-      entry_valid_r <= 1'b0;
-    end else if (i_run && i_step == STEP_ENTRY) begin
-      entry_valid_r <= complete_r;
+    end else if (i_run && (i_step == STEP_POSITION || i_step == STEP_ENTRY)) begin
+      entry_valid_r <= i_step == STEP_ENTRY && complete_r;
     end
   end
 

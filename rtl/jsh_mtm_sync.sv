@@ -230,10 +230,8 @@ module jsh_mtm_sync
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       declare_r <= 1'b0;
-    end else if (i_run && i_step == STEP_ABS) begin
-      declare_r <= 1'b0;
-    end else if (i_run && i_step == STEP_DECIDE) begin
-      declare_r <= compare_r && min_ok_r && margin_ok_r && ratio_ok_r;
+    end else if (i_run && (i_step == STEP_ABS || i_step == STEP_DECIDE)) begin
+      declare_r <= i_step == STEP_DECIDE && compare_r && min_ok_r && margin_ok_r && ratio_ok_r;
     end
   end
 

@@ -745,7 +745,10 @@ module tb_meander;
     $display("%s: %0d FIFO entries, %0d symbols and %0d data bits checked against the signal",
              test_name, entries_seen, symbols_checked, bits_checked);
     if (errors == 0) $display("PASS");
-    else $display("FAIL: %0d errors", errors);
+    else begin
+      $display("FAIL: %0d errors", errors);
+      $fatal(1, "meander");
+    end
     $finish;
   end
 

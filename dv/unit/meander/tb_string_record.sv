@@ -188,7 +188,10 @@ module tb_string_record;
     if (words.size() != 0 || drops != 3) fail("record formed with the writer disabled");
 
     if (errors == 0) $display("PASS");
-    else $display("FAIL: %0d errors", errors);
+    else begin
+      $display("FAIL: %0d errors", errors);
+      $fatal(1, "string record");
+    end
     $finish;
   end
 
