@@ -19,11 +19,12 @@ Structure
 
 The unit takes one event at a time. It reads the channel's state from a RAM,
 runs a fixed sequence of steps and writes the state back, then forwards the
-event with ``mtm_ann_t`` filled in. The sequence takes at most 40 cycles, well
-inside the chain's budget of one event per 128 cycles, so the unit never holds
-the loop processor back in normal traffic. Its output is a valid/ready port and
-the measurement unit only holds it while it builds a record. The unit never
-waits on AXI.
+event with ``mtm_ann_t`` filled in. A dump is offered downstream 21 cycles
+after it was taken and any other event 3 cycles after, and the unit takes the
+next event one cycle after the measurement unit has taken the last. That is
+well inside the chain's budget of one event per 128 cycles. The measurement
+unit only holds the output while it builds a record, so the unit never waits
+on AXI.
 
 =======================  =========================================================
 Module                   Job
@@ -344,3 +345,56 @@ Port                 Dir   Meaning
 ``o_sym``            out   The switch (``sym_switch_t``)
 ``o_irq_overflow``   out   Pulse: a symbol FIFO entry was dropped
 ===================  ====  ===================================================
+
+Verification
+------------
+
+The unit testbench (``dv/unit/meander``) drives chain events of several
+channels with random gaps into the unit and takes its output with random
+backpressure. A model written from this chapter judges every event as it is
+queued, and every forwarded event, annotation, switch and FIFO entry must match
+it bit for bit. The dumps come from a signal model with the string structure
+(85 meander-coded bits and the time mark per string), a random symbol phase
+and string position, a small phase jitter and Gaussian noise, so the switch
+phase, the string epochs, the symbols and the data bits are also checked
+against the truth. Each scenario is a line of the test list.
+
+=========================  ================================================================
+Test                       What it shows
+=========================  ================================================================
+``meander_sync_min``       No sync before the minimum count, sync at the dump that reaches
+                           it (margin and ratio 0), the reset values, ``MTM_CH``
+``meander_edge``           Alternating data, so every bit edge is a data transition on a
+                           meander edge: sync, pairing and every data bit still right
+``meander_mark_flip``      One flipped mark symbol: found at tolerance 3, missed at
+                           tolerance 0, then found and locked on the next two strings
+``meander_polarity``       Inverted prompt: polarity 1 and the transmitted symbols
+``meander_restart``        String lock, then a stop and restart in mid-string with stale
+                           dumps, latches and a stop of the old generation in flight
+``meander_overflow``       256 entries, dropped entries counted by the interrupt, the
+                           sticky flag and its clear, write lock of the settings
+``meander_random``         12 channels, noise, coasted dumps, a LOST dump, inverted
+                           channels and 60% output readiness
+``meander_all_small``      Every scenario on the small build
+``meander_string_record``  The record former's string epoch records: layout, order after
+                           the dump record, drops and the sequence number
+=========================  ================================================================
+
+On seed 1 the large-build scenarios checked 8,416 FIFO entries against the
+model, 1,839 symbols and 862 data bits against the signal, with no false
+string epoch. The signals of these runs lie between about 38 and 47 dB-Hz,
+so they say nothing about the low end of the acceptance range (25 dB-Hz),
+which the use-case testbench covers.
+
+The three deliberate test bugs of the unit (rows M32, M34 and M35 of the
+mutant table) are all caught, by ``meander_random`` and ``meander_sync_min``.
+
+Synthesis of the unit alone at the slow corner against the unit constraints
+(``make synth-equiv EQUIV_UNIT=jsh_meander`` with the unit's sources) gave
+14,144 cells with 3,232 registers, and the 3.0 ns clock met with 100 ps by the
+layout estimate. An earlier run of nearly the same RTL gave 433 ps. The
+latest path runs from the reset input, which the unit constraints delay by
+40% of the period, into the FIFO level. The netlist was proved equal to the
+RTL with the memory macros compared at their pins. The equivalence step of
+that target does not give the macro libraries to the reference, so the proof
+was run by hand with them.
