@@ -140,6 +140,10 @@ module tb_meander;
   int bits_checked = 0;
   int symbols_checked = 0;
 
+  // Weak signals have symbol errors of their own, which are counted instead
+  bit count_symbol_errors = 1'b0;
+  int symbol_errors = 0;
+
   function automatic int symbol_number(int ch, int ms);
     return (ms + truth[ch].offset) / 10;
   endfunction
@@ -321,11 +325,13 @@ module tb_meander;
     int position = string_position(ch, g);
     if (!entry[27]) return;
     symbols_checked++;
-    if (truth[ch].flip_symbol != g && entry[24] !== true_symbol(ch, g)) begin
+    if (truth[ch].flip_symbol != g && entry[24] !== true_symbol(ch, g) && count_symbol_errors) begin
+      symbol_errors++;
+    end else if (truth[ch].flip_symbol != g && entry[24] !== true_symbol(ch, g)) begin
       fail($sformatf(
            "ch %0d symbol %0d at string position %0d reads %0b", ch, g, position, entry[24]));
     end
-    if (entry[25] && position < DATA_SYMBOLS) begin
+    if (entry[25] && position < DATA_SYMBOLS && !count_symbol_errors) begin
       bits_checked++;
       if (position % 2 != 1)
         fail($sformatf("ch %0d data bit ends at even position %0d", ch, position));
@@ -706,6 +712,48 @@ module tb_meander;
     wait_idle();
   endtask
 
+  // Weak signals with the reset settings: C/N0 T = A^2 / (2 sigma^2) per ms
+  task automatic test_weak();
+    int chans[$];
+    real cn0[4] = '{25.0, 30.0, 35.0, 45.0};
+    int sync_ms[NUM_CHANNELS];
+    write_settings(200, 16, 20, 3, 2);
+    count_symbol_errors = 1'b1;
+    for (int c = 0; c < 4; c++) begin
+      real snr = 10.0 ** (cn0[c] / 10.0) * 0.001;
+      setup_channel(c, $urandom_range(0, 9), $urandom_range(0, 199), 1000.0 * $sqrt(2.0 * snr),
+                    1000.0);
+      truth[c].invert = bit'(c % 2);
+      start_channel(c);
+      chans.push_back(c);
+      sync_ms[c] = -1;
+    end
+    reader_on = 1'b1;
+    for (int ms = 0; ms < 12000; ms += 100) begin
+      run_ms(chans, 100);
+      foreach (chans[i]) if (sync_ms[i] < 0 && switches_seen[i] > 0) sync_ms[i] = ms + 100;
+    end
+    wait_idle();
+    reader_on = 1'b0;
+    repeat (20) @(posedge clk);
+    drain_fifo();
+    foreach (chans[i]) begin
+      int locked = 0;
+      for (int j = 0; j < string_locks[i].size(); j++) locked += string_locks[i][j];
+      $display("weak: %4.1f dB-Hz, sync within %0d ms, %0d string epochs, %0d confirmed", cn0[i],
+               sync_ms[i], string_samples[i].size(), locked);
+      check_strings(i, 3, 2);
+      stop_channel(i);
+    end
+    wait_idle();
+
+    // Mostly from the 25 dB-Hz channel, where a 10 ms symbol errs with about 0.6%
+    $display("weak: %0d symbol errors in %0d symbols under string lock", symbol_errors,
+             symbols_checked);
+    if (symbol_errors * 100 > symbols_checked) fail("more than 1% symbol errors");
+    count_symbol_errors = 1'b0;
+  endtask
+
   initial begin : main
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "all";
     if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
@@ -736,6 +784,10 @@ module tb_meander;
     if (test_name == "random" || test_name == "all") begin
       clear_results();
       test_random();
+    end
+    if (test_name == "weak") begin
+      clear_results();
+      test_weak();
     end
     wait_idle();
     if (expect_ev.size() != 0) fail($sformatf("%0d events never left", expect_ev.size()));
