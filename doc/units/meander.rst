@@ -382,9 +382,24 @@ Test                       What it shows
 
 On seed 1 the large-build scenarios checked 8,416 FIFO entries against the
 model, 1,839 symbols and 862 data bits against the signal, with no false
-string epoch. The signals of these runs lie between about 38 and 47 dB-Hz,
-so they say nothing about the low end of the acceptance range (25 dB-Hz),
-which the use-case testbench covers.
+string epoch. The signals of these runs lie between about 38 and 47 dB-Hz.
+
+``meander_weak`` runs four channels at 25, 30, 35 and 45 dB-Hz for 12 s with
+the reset settings. The signal model tracks the phase ideally apart from a
+jitter of 0.15 rad rms, so this is not a loop in closed form, and the use-case
+testbench remains the judge of the acceptance range. Over seeds 1 to 3 every
+channel found the right symbol phase and only true string epochs (5 or 6 each,
+4 or 5 of them confirmed), and the symbol errors under string lock were 1 to 6
+in about 3,200 symbols.
+
+======  ===================  ===================
+C/N0    Sync within (ms)     String epochs found
+======  ===================  ===================
+25      1,700 to 2,500       5
+30      400 to 600           6
+35      300 to 400           5 or 6
+45      300                  6
+======  ===================  ===================
 
 The three deliberate test bugs of the unit (rows M32, M34 and M35 of the
 mutant table) are all caught, by ``meander_random`` and ``meander_sync_min``.
