@@ -409,7 +409,14 @@ Synthesis of the unit alone at the slow corner against the unit constraints
 14,144 cells with 3,232 registers, and the 3.0 ns clock met with 100 ps by the
 layout estimate. An earlier run of nearly the same RTL gave 433 ps. The
 latest path runs from the reset input, which the unit constraints delay by
-40% of the period, into the FIFO level. The netlist was proved equal to the
-RTL with the memory macros compared at their pins. The equivalence step of
+40% of the period, into the FIFO level. In the whole builds the unit
+adds about 20,600 cells to the large build and 13,600 to the small one. No
+endpoint of the unit is among the 200 worst of either build, which end at
++229.6 ps (``make synth-large``) and +233.7 ps (``make synth-small``). In
+those runs the large build met the clock with +70.4 ps, and the small build
+missed it by 77.2 ps on paths of the correlator lane and the loop CORDIC.
+
+The unit's netlist was proved equal to the RTL with the memory macros compared
+at their pins. The equivalence step of
 that target does not give the macro libraries to the reference, so the proof
 was run by hand with them.
