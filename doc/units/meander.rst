@@ -19,9 +19,10 @@ Structure
 
 The unit takes one event at a time. It reads the channel's state from a RAM,
 runs a fixed sequence of steps and writes the state back, then forwards the
-event with ``mtm_ann_t`` filled in. A dump is offered downstream 21 cycles
-after it was taken and any other event 3 cycles after, and the unit takes the
-next event one cycle after the measurement unit has taken the last. That is
+event with ``mtm_ann_t`` filled in. The measurement unit can take a dump 21
+cycles after the unit took it, and any other event 3 cycles after, and the
+unit takes its next event one cycle after the measurement unit has taken the
+last. That is
 well inside the chain's budget of one event per 128 cycles. The measurement
 unit only holds the output while it builds a record, so the unit never waits
 on AXI.

@@ -240,6 +240,22 @@ module tb_meander;
     end
   end
 
+  // Latency from the take to the offer, as the chapter gives it
+  int take_cycle = 0;
+  bit take_dump = 1'b0;
+  bit out_valid_last = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && in_valid && in_ready) begin
+      take_cycle = cycle;
+      take_dump  = in_ev.ev.kind == EV_DUMP;
+    end
+    if (rst_n && out_valid && !out_valid_last && cycle - take_cycle != (take_dump ? 21 : 3)) begin
+      fail($sformatf("event offered %0d cycles after its take", cycle - take_cycle));
+    end
+    out_valid_last = out_valid && !(out_valid && out_ready);
+  end
+
   // Sink with backpressure
   int ready_percent = 100;
 
