@@ -363,6 +363,8 @@ against the truth. Each scenario is a line of the test list.
 =========================  ================================================================
 Test                       What it shows
 =========================  ================================================================
+``meander_regs``           Reset values, field masks, SLVERR for gaps, read-only registers
+                           and absent channels
 ``meander_sync_min``       No sync before the minimum count, sync at the dump that reaches
                            it (margin and ratio 0), the reset values, ``MTM_CH``
 ``meander_edge``           Alternating data, so every bit edge is a data transition on a
@@ -376,7 +378,8 @@ Test                       What it shows
                            sticky flag and its clear, write lock of the settings
 ``meander_random``         12 channels, noise, coasted dumps, a LOST dump, inverted
                            channels and 60% output readiness
-``meander_all_small``      Every scenario on the small build
+``meander_all_small``      Every scenario but the weak signals on the small build
+``meander_weak``           Four channels from 25 to 45 dB-Hz with the reset settings
 ``meander_string_record``  The record former's string epoch records: layout, order after
                            the dump record, drops and the sequence number
 =========================  ================================================================

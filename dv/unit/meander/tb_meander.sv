@@ -728,6 +728,57 @@ module tb_meander;
     wait_idle();
   endtask
 
+  // Register window: reset values, field masks and answers outside the map
+  task automatic expect_read(input logic [REG_ADDR_W-1:0] offset, input logic [31:0] want);
+    logic [31:0] value;
+    reg_read(offset, value);
+    if (value !== want) fail($sformatf("read %h = %h, expected %h", offset, value, want));
+  endtask
+
+  task automatic expect_error(input logic write, input logic [REG_ADDR_W-1:0] offset);
+    logic [31:0] rdata;
+    logic error;
+    logic refused;
+    reg_access(write, offset, 32'hFFFF_FFFF, rdata, error, refused);
+    if (!error || refused || rdata != 0)
+      fail($sformatf(
+           "%s %h: error %0b refused %0b data %h",
+           write ? "write" : "read",
+           offset,
+           error,
+           refused,
+           rdata
+           ));
+  endtask
+
+  task automatic test_regs();
+    expect_read(REG_MTM_SYNC, 32'h1410_00C8);
+    expect_read(REG_MTM_PATTERN, 32'h3E37_5096);
+    expect_read(REG_MTM_MARK, 32'h0000_0203);
+    expect_read(REG_MTM_COH, 32'h0000_AAAA);
+    expect_read(REG_MTM_FIFO, 32'h0);
+    expect_read(REG_MTM_FIFO_STATUS, 32'h0);
+    expect_read(REG_MTM_CH0 + 16'(4 * (NUM_CHANNELS - 1)), 32'h0);
+    reg_write(REG_MTM_PATTERN, 32'hFFFF_FFFF);
+    expect_read(REG_MTM_PATTERN, 32'h3FFF_FFFF);
+    reg_write(REG_MTM_MARK, 32'hFFFF_FFFF);
+    expect_read(REG_MTM_MARK, 32'h0000_0F1F);
+    reg_write(REG_MTM_COH, 32'hFFFF_5A21);
+    expect_read(REG_MTM_COH, 32'h0000_5A21);
+    reg_write(REG_MTM_SYNC, 32'h8765_4321);
+    expect_read(REG_MTM_SYNC, 32'h8765_4321);
+    reg_write(REG_MTM_PATTERN, 32'h3E37_5096);
+    reg_write(REG_MTM_COH, 32'h0000_AAAA);
+    write_settings(200, 16, 20, 3, 2);
+    expect_error(1'b0, 16'h0018);
+    expect_error(1'b0, 16'h00FC);
+    expect_error(1'b1, REG_MTM_FIFO);
+    expect_error(1'b1, REG_MTM_CH0);
+    expect_error(1'b0, REG_MTM_CH0 + 16'(4 * NUM_CHANNELS));
+    expect_error(1'b0, 16'h0200);
+    expect_error(1'b0, 16'h03FC);
+  endtask
+
   // Weak signals with the reset settings: C/N0 T = A^2 / (2 sigma^2) per ms
   task automatic test_weak();
     int chans[$];
@@ -777,6 +828,7 @@ module tb_meander;
     @(negedge clk);
     rst_n = 1'b1;
     repeat (5) @(posedge clk);
+    if (test_name == "regs" || test_name == "all") test_regs();
     if (test_name == "sync_min" || test_name == "all") test_sync_min();
     if (test_name == "meander_edge" || test_name == "all") test_meander_edge();
     if (test_name == "mark_flip" || test_name == "all") begin
