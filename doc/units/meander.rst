@@ -22,10 +22,9 @@ runs a fixed sequence of steps and writes the state back, then forwards the
 event with ``mtm_ann_t`` filled in. The measurement unit can take a dump 21
 cycles after the unit took it, and any other event 3 cycles after, and the
 unit takes its next event one cycle after the measurement unit has taken the
-last. That is
-well inside the chain's budget of one event per 128 cycles. The measurement
-unit only holds the output while it builds a record, so the unit never waits
-on AXI.
+last. That is well inside the chain's budget of one event per 128 cycles. The
+measurement unit only holds the output while it builds a record, so the unit
+never waits on AXI.
 
 =======================  =========================================================
 Module                   Job
@@ -116,17 +115,19 @@ declared when all three hold:
 * ``16 h[b] >= SYNC_RATIO x h2``
 
 The channel is then in sync with phase ``p = b``. The histogram stops and is
-never read again in this run. With the reset values (200, 16, 20) a clean
-signal syncs after about 220 ms. At 25 dB-Hz a noise bin gets a sign change on
-about one compared dump in three and the symbol bin on about 0.58, and the
-margin is met after roughly 1 s.
+never read again in this run. A symbol edge changes sign three times in four
+with random data (always in mid-bit, and at a bit edge when the bit repeats).
+With the reset values (200, 16, 20) a strong signal therefore syncs after
+about 300 ms. At 25 dB-Hz a noise bin also gets a sign change on about one
+compared dump in three and the symbol bin on about 0.58, and sync took 1.7 to
+2.5 s in ``meander_weak``.
 
 Switch to the loop processor
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 At the dump with epoch k that declares sync (with ``r = k mod 10``), the unit
-sends one ``sym_switch_t`` on ``o_sym_valid``/``o_sym``, in the cycle the dump
-is forwarded:
+sends one ``sym_switch_t`` on ``o_sym_valid``/``o_sym``, in the first cycle in
+which the dump is offered downstream:
 
 ==========  ===================================================================
 Field       Value
@@ -200,9 +201,9 @@ Polarity 0 means that a transmitted 1 gives a negative in-phase sum. The
 polarity covers the half-cycle ambiguity of the Costas loop and the sign of
 the carrier together, and ``s XOR pol`` is the transmitted symbol.
 
-The meander-coded data part can never match the mark within 6 errors. Under
-either pairing the reset pattern has 7 pairs of equal symbols, and each of
-them is a mismatch against any meander-coded sequence.
+A window of 30 meander-coded data symbols can never match the reset pattern
+within 6 errors. Under either pairing the pattern has 7 pairs of equal
+symbols, and each of them is a mismatch against any meander-coded sequence.
 
 String epoch
 ~~~~~~~~~~~~
@@ -384,13 +385,14 @@ Test                       What it shows
                            the dump record, drops and the sequence number
 =========================  ================================================================
 
-On seed 1 the large-build scenarios checked 8,416 FIFO entries against the
-model, 1,839 symbols and 862 data bits against the signal, with no false
+On seed 1 all scenarios but the weak signals together
+(``make -C dv/unit/meander meander TEST=all``) checked 8,416 FIFO entries
+against the model, 1,839 symbols and 862 data bits against the signal, with no false
 string epoch. The signals of these runs lie between about 38 and 47 dB-Hz.
 
 ``meander_weak`` runs four channels at 25, 30, 35 and 45 dB-Hz for 12 s with
 the reset settings. The signal model tracks the phase ideally apart from a
-jitter of 0.15 rad rms, so this is not a loop in closed form, and the use-case
+jitter of 0.15 rad rms, so this is not a closed loop, and the use-case
 testbench remains the judge of the acceptance range. Over seeds 1 to 3 every
 channel found the right symbol phase and only true string epochs (5 or 6 each,
 4 or 5 of them confirmed), and the symbol errors under string lock were 1 to 6
