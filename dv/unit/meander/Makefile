@@ -49,5 +49,5 @@ verilator verilator_small: verilator%:
 	  $(if $(filter _small,$*),-DJSH_SMALL) -Mdir $(WORK)/verilator$* -j 2 $(SOURCES) \
 	  > $(WORK)/verilator$*.build.log 2>&1 || { tail -20 $(WORK)/verilator$*.build.log; exit 1; }
 	$(WORK)/verilator$*/Vtb_meander +TEST=$(TEST) +SEED=$(SEED) > $(WORK)/verilator$*.log 2>&1; \
-	  status=$$?; tail -3 $(WORK)/verilator$*.log; \
+	  status=$$?; grep -E '^(ERROR|PASS|FAIL|$(TEST):)' $(WORK)/verilator$*.log; \
 	  [ $$status -eq 0 ] && grep -q '^PASS' $(WORK)/verilator$*.log
