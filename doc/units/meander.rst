@@ -383,6 +383,9 @@ Test                       What it shows
 ``meander_weak``           Four channels from 25 to 45 dB-Hz with the reset settings
 ``meander_string_record``  The record former's string epoch records: layout, order after
                            the dump record, drops and the sequence number
+``meander_lint``           The unit alone on both builds through Verilator, slang and the
+                           synthesis rules
+``meander_verilator``      The random scenario built and run in Verilator
 =========================  ================================================================
 
 On seed 1 all scenarios but the weak signals together
