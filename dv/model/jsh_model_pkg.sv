@@ -9,5 +9,6 @@ package jsh_model_pkg;
   `include "jsh_band_model.svh"
   `include "jsh_channel_model.svh"
   `include "jsh_ref_model.svh"
+  `include "jsh_mtm_model.svh"
 
 endpackage

@@ -1,0 +1,55 @@
+# Use case 4: string time of the meander unit from sample-level dumps
+ROOT := $(abspath ../../..)
+include $(ROOT)/tools/tools.mk
+
+SEED ?= 1
+BUILD_DIR ?= $(ROOT)/build
+WORK := $(BUILD_DIR)/unit/meander_uc4
+SIGNAL_MS ?= 10000
+TRUTH_OPTIONS ?=
+PLUSARGS ?=
+
+SOURCES := $(ROOT)/rtl/jsh_pkg.sv $(ROOT)/rtl/jsh_mtm_pkg.sv $(ROOT)/rtl/common/jsh_sync_fifo.sv \
+	$(ROOT)/rtl/common/jsh_ram_1r1w.sv $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/sim_macros.f)) \
+	$(ROOT)/rtl/jsh_mtm_sync.sv $(ROOT)/rtl/jsh_mtm_symbol.sv $(ROOT)/rtl/jsh_mtm_regs.sv \
+	$(ROOT)/rtl/jsh_meander.sv +incdir+$(ROOT)/dv/model $(ROOT)/dv/model/jsh_model_pkg.sv \
+	+incdir+$(CURDIR) tb_meander_uc4.sv
+
+.PHONY: uc4 edge flip flip_tol0 polarity restart sweep
+
+# One seed: the truth, then the run
+define run_seed
+	mkdir -p $(WORK)
+	python3 $(ROOT)/dv/scripts/gen_strings.py --seed $(1) --duration-ms $(2) $(3) \
+	  -o $(WORK)/truth_$(4)_$(1).txt
+	$(call sim_run,$(SOURCES) +TRUTH=$(WORK)/truth_$(4)_$(1).txt +SEED=$(1) +SIGNAL_MS=$(2) \
+	  +TEST=$(4) $(5),tb_meander_uc4,$(1))
+endef
+
+uc4:
+	$(call run_seed,$(SEED),$(SIGNAL_MS),$(TRUTH_OPTIONS),uc4,$(PLUSARGS))
+
+edge:
+	$(call run_seed,$(SEED),6000,--cn0 40 45 --alternate,edge,)
+
+flip:
+	$(call run_seed,$(SEED),7000,--cn0 40 45 --flip-mark,flip,)
+
+flip_tol0:
+	$(call run_seed,$(SEED),7000,--cn0 40 45 --flip-mark,flip_tol0,+TOL=0)
+
+polarity:
+	$(call run_seed,$(SEED),6000,--cn0 35 45 --inverted,polarity,)
+
+restart:
+	$(call run_seed,$(SEED),10000,--cn0 45,restart,+RESTART_MS=5300)
+
+# Seed sweep for the rates, outside CI
+SEEDS ?= $(shell seq 1 20)
+sweep:
+	mkdir -p $(WORK)
+	rm -f $(WORK)/sweep.log
+	for seed in $(SEEDS); do \
+	  $(MAKE) --no-print-directory uc4 SEED=$$seed >> $(WORK)/sweep.log 2>&1 || echo "FAIL seed $$seed" >> $(WORK)/sweep.log; \
+	done
+	python3 $(ROOT)/dv/scripts/uc4_rates.py $(WORK)/sweep.log

@@ -1,0 +1,588 @@
+// Use case 4: string time from sample-level dumps, against the model and the truth
+module automatic tb_meander_uc4;
+  import jsh_pkg::*;
+  import jsh_model_pkg::*;
+
+  `include "uc4_truth.svh"
+
+  logic i_clk = 0;
+  logic i_rst_n = 0;
+  reg_req_t i_reg_req;
+  reg_rsp_t o_reg_rsp;
+  logic i_cev_valid;
+  chain_event_t i_cev;
+  logic o_cev_ready;
+  logic o_cev_valid;
+  chain_event_t o_cev;
+  logic i_cev_ready;
+  logic o_sym_valid;
+  sym_switch_t o_sym;
+  logic o_irq_overflow;
+
+  always #1.5 i_clk = ~i_clk;
+
+  jsh_meander dut (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_reg_req     (i_reg_req),
+      .o_reg_rsp     (o_reg_rsp),
+      .i_cev_valid   (i_cev_valid),
+      .i_cev         (i_cev),
+      .o_cev_ready   (o_cev_ready),
+      .o_cev_valid   (o_cev_valid),
+      .o_cev         (o_cev),
+      .i_cev_ready   (i_cev_ready),
+      .o_sym_valid   (o_sym_valid),
+      .o_sym         (o_sym),
+      .o_irq_overflow(o_irq_overflow)
+  );
+
+  localparam int SAMPLES_PER_MS = 8000;
+  localparam int CHUNK = 1000;
+
+  // One run of one channel and what the truth says of it
+  class uc4_run;
+    uc4_sat sat;
+    int ch;
+    bit [GEN_W-1:0] gen;
+    longint offset;
+    longint last_epoch = 0;
+    longint sync_epoch = -1;
+    longint switch_epoch = -1;
+    int marks_found = 0;
+    int marks_locked = 0;
+    int marks_false = 0;
+    int marks_expected = 0;
+    int marks_missed = 0;
+    int symbols_locked = 0;
+    int symbol_errors = 0;
+    int bits_checked = 0;
+    int bit_errors = 0;
+    int pairing_errors = 0;
+    longint found_epochs[$];
+  endclass
+
+  // Settings of the test
+  string test_name;
+  int seed;
+  int signal_ms;
+  string truth_path;
+  int tolerance = -1;
+  int restart_ms = -1;
+  int ready_pct = 70;
+
+  jsh_mtm_model model;
+  uc4_truth truth;
+  jsh_band_model band;
+  jsh_channel_model channels[NUM_CHANNELS];
+  jsh_loop_regs loop_regs;
+  uc4_run runs[$];
+  uc4_run current[int];
+
+  chain_event_t drive_queue[$];
+  chain_event_t expect_queue[$];
+  bit expect_switch[$];
+  sym_switch_t expect_switch_value[$];
+  int events_driven = 0;
+  int events_out = 0;
+  int switches_seen = 0;
+  int entries_read = 0;
+  bit generating = 1;
+
+  // Register bus
+  task automatic reg_access(bit write, bit [15:0] addr, bit [31:0] data, output bit [31:0] rdata,
+                            output bit error, output bit refused);
+    @(posedge i_clk);
+    i_reg_req.valid <= 1;
+    i_reg_req.write <= write;
+    i_reg_req.addr  <= addr;
+    i_reg_req.wdata <= data;
+    do @(posedge i_clk); while (!o_reg_rsp.valid);
+    rdata   = o_reg_rsp.rdata;
+    error   = o_reg_rsp.error;
+    refused = o_reg_rsp.refused;
+    i_reg_req.valid <= 0;
+  endtask
+
+  task automatic reg_write_checked(bit [15:0] offset, bit [31:0] data);
+    bit [31:0] rdata;
+    bit error;
+    bit refused;
+    bit want_error;
+    bit want_refused;
+    model.reg_write(offset, data, want_error, want_refused);
+    reg_access(1, WIN_MTM + offset, data, rdata, error, refused);
+    jsh_check::expect_equal({error, refused}, {want_error, want_refused}, $sformatf(
+                            "response to the write of 0x%08h at 0x%03h", data, offset));
+    if (want_refused) jsh_check::expect_equal(rdata[3:0], CMD_WRITE_LOCKED, "refusal code");
+  endtask
+
+  task automatic reg_read_checked(bit [15:0] offset, bit [31:0] want, string what);
+    bit [31:0] rdata;
+    bit error;
+    bit refused;
+    reg_access(0, WIN_MTM + offset, 0, rdata, error, refused);
+    jsh_check::expect_equal(error, 0, {what, " read error"});
+    jsh_check::expect_equal(rdata, want, what);
+  endtask
+
+  // Pops the FIFO until it reads 0
+  task automatic drain_fifo();
+    bit [31:0] rdata;
+    bit error;
+    bit refused;
+    int seen_before;
+    jsh_mtm_entry entry;
+    forever begin
+      seen_before = events_out;
+      reg_access(0, WIN_MTM + REG_MTM_FIFO, 0, rdata, error, refused);
+      jsh_check::expect_equal(error, 0, "MTM_FIFO read error");
+      if (rdata == 0) begin
+        if (model.fifo.size() > 0 && model.fifo[0].event_number <= seen_before)
+          jsh_check::fail($sformatf(
+                          "MTM_FIFO read 0 while the entry 0x%08h of a forwarded event is waiting",
+                          model.fifo[0].word));
+        return;
+      end
+      if (model.fifo.size() == 0) begin
+        jsh_check::fail($sformatf("MTM_FIFO gave 0x%08h, the model has no entry", rdata));
+        return;
+      end
+      entry = model.fifo.pop_front();
+      entries_read++;
+      jsh_check::expect_equal(rdata, entry.word, $sformatf("FIFO entry %0d", entries_read));
+      if (entry.event_number > events_out + 1)
+        jsh_check::fail($sformatf("FIFO entry 0x%08h came before its event", rdata));
+    end
+  endtask
+
+  // Event queueing, with the model's verdict
+  function void queue_event(chain_event_t in_event);
+    chain_event_t out_event;
+    bit switch_valid;
+    sym_switch_t switch_out;
+    drive_queue.push_back(in_event);
+    if (!model.event_in(in_event, out_event, switch_valid, switch_out)) return;
+    expect_queue.push_back(out_event);
+    expect_switch.push_back(switch_valid);
+    expect_switch_value.push_back(switch_out);
+    if (in_event.ev.kind == EV_DUMP) judge_dump(in_event, out_event, switch_valid, switch_out);
+  endfunction
+
+  function chain_event_t base_event(jsh_channel_model channel, ev_kind_e kind);
+    chain_event_t ce;
+    ce = '0;
+    ce.ev.kind = kind;
+    ce.ev.ch = CH_W'(channel.ch);
+    ce.ev.gen = channel.gen;
+    ce.ev.band = channel.band;
+    ce.ev.slot = SLOT_IDX_W'(channel.slot);
+    ce.ev.mode = ch_mode_e'(channel.mode);
+    ce.ev.profile = PROFILE_W'(channel.profile);
+    return ce;
+  endfunction
+
+  function void loop_annotation(jsh_channel_model channel, ref chain_event_t ce);
+    ce.loop.state = trk_state_e'(channel.loop.state);
+    ce.loop.phase_lock = channel.loop.phase_lock;
+    ce.loop.freq_lock = channel.loop.freq_lock;
+    ce.loop.code_lock = channel.loop.code_lock;
+    ce.loop.coasted = 0;
+    ce.loop.cn0 = CN0_W'(channel.loop.cn0);
+    ce.loop.doppler = 32'(channel.loop.doppler);
+    ce.loop.coh_ms = 4'(channel.loop.coh_len);
+  endfunction
+
+  // A dump record of the channel model as a chain event
+  function chain_event_t dump_event(jsh_channel_model channel, jsh_record record);
+    chain_event_t ce;
+    corr_acc_t acc;
+    ce = base_event(channel, EV_DUMP);
+    ce.ev.epoch = record.words[1][63:32];
+    ce.ev.sample = record.words[2][47:0];
+    acc.e_i = record.words[3][59:32];
+    acc.e_q = record.words[3][27:0];
+    acc.p_i = record.words[4][59:32];
+    acc.p_q = record.words[4][27:0];
+    acc.l_i = record.words[5][59:32];
+    acc.l_q = record.words[5][27:0];
+    acc.n_i = record.words[6][59:32];
+    acc.n_q = record.words[6][27:0];
+    acc.h_i = record.words[7][59:32];
+    acc.h_q = record.words[7][27:0];
+    ce.ev.payload = acc;
+    loop_annotation(channel, ce);
+    return ce;
+  endfunction
+
+  // Truth checks of one dump of the model
+  function void judge_dump(chain_event_t in_event, chain_event_t out_event, bit switch_valid,
+                           sym_switch_t switch_out);
+    uc4_run run;
+    jsh_mtm_channel state;
+    longint k;
+    longint truth_epochs[$];
+    int i;
+    int position;
+    bit [31:0] entry;
+    bit found_true;
+    if (!current.exists(int'(in_event.ev.ch))) return;
+    run = current[int'(in_event.ev.ch)];
+    if (run.gen != in_event.ev.gen) return;
+    state = model.channels[run.ch];
+    k = longint'(in_event.ev.epoch);
+    run.last_epoch = k;
+
+    if (switch_valid) begin
+      run.sync_epoch = k;
+      run.switch_epoch = longint'(switch_out.epoch);
+      if ((switch_out.epoch + 1) % 10 != run.sat.phase(run.offset))
+        jsh_check::fail($sformatf("ch %0d: switch epoch %0d, truth symbol phase %0d", run.ch,
+                                  switch_out.epoch, run.sat.phase(run.offset)));
+    end
+
+    if (out_event.mtm.string_epoch) begin
+      run.sat.string_epochs(truth_epochs);
+      found_true = 0;
+      foreach (truth_epochs[n]) if (truth_epochs[n] - run.offset == k) found_true = 1;
+      if (found_true && out_event.mtm.polarity == run.sat.polarity()) begin
+        run.marks_found++;
+        if (out_event.mtm.string_lock) run.marks_locked++;
+        run.found_epochs.push_back(k);
+      end else begin
+        run.marks_false++;
+        jsh_check::fail($sformatf("ch %0d: false string epoch at epoch %0d, polarity %0d",
+                                  run.ch, k, out_event.mtm.polarity));
+      end
+    end
+
+    if (state.symbol_valid) begin
+      entry = state.symbol_entry;
+      i = run.sat.symbol_of_epoch(run.offset + k - 10);
+      if (entry[27]) begin
+        run.symbols_locked++;
+        if (entry[24] != run.sat.symbol_at(i)) run.symbol_errors++;
+        position = (run.sat.symbol_in_string + i - 1) % 200;
+        if (entry[25] && position < 170 && i >= 1) begin
+          run.bits_checked++;
+          if (position % 2 != 0) run.pairing_errors++;
+          else if (entry[26] != run.sat.symbol_at(i - 1)) run.bit_errors++;
+        end
+      end
+    end
+  endfunction
+
+  // Expected string epochs of a finished run: every mark whose symbols all follow the sync dump
+  function void close_run(uc4_run run);
+    longint truth_epochs[$];
+    longint k;
+    bit found;
+    run.sat.string_epochs(truth_epochs);
+    if (run.sync_epoch < 0) return;
+    foreach (truth_epochs[n]) begin
+      k = truth_epochs[n] - run.offset;
+      if (k - 300 < run.sync_epoch + 10 || k > run.last_epoch) continue;
+      run.marks_expected++;
+      found = 0;
+      foreach (run.found_epochs[m]) if (run.found_epochs[m] == k) found = 1;
+      if (!found) begin
+        run.marks_missed++;
+        if (tolerance != 0)
+          jsh_check::fail($sformatf("ch %0d: string epoch at epoch %0d missed", run.ch, k));
+      end
+    end
+  endfunction
+
+  // Channel starts, on the truth words
+  function void start_channel(uc4_sat sat, int ch, longint unsigned block, longint truth_epoch,
+                              int chip, bit [31:0] code_frac, bit [63:0] carr);
+    jsh_channel_model channel = channels[ch];
+    uc4_run run = new();
+    bit [31:0] doppler;
+    bit [31:0] code_corr;
+    bit [31:0] carr_word;
+    bit [31:0] code_word;
+    chain_event_t ce;
+    doppler = 32'(longint'($floor(sat.doppler_hz / truth.rate_hz * 4294967296.0 + 0.5)));
+    code_corr = 32'(longint'($floor(
+        sat.doppler_hz * 511.0e3 / 1602.0e6 / truth.rate_hz * 4294967296.0 + 0.5)));
+    carr_word = jsh_math::carrier_word(band.slot_carrier(sat.slot + 7), doppler);
+    code_word = jsh_math::code_word(band.chip_rate, 0, doppler, code_corr);
+    if (block == 0) begin
+      truth.set_words(sat, carr_word, code_word);
+      chip = sat.chip;
+      code_frac = sat.code_frac;
+      carr = 0;
+    end
+    channel.start(0, sat.slot + 7, MODE_OPEN, $urandom_range(0, 3), 16'h4000, block, doppler,
+                  code_corr, carr_word, code_word, chip, code_frac, carr[31:0]);
+    run.sat = sat;
+    run.ch = ch;
+    run.gen = channel.gen;
+    run.offset = truth_epoch;
+    runs.push_back(run);
+    current[ch] = run;
+    ce = base_event(channel, EV_START);
+    ce.ev.sample = block * BLOCK_SAMPLES;
+    ce.loop.state = TRK_PULL_IN;
+    queue_event(ce);
+  endfunction
+
+  function int channel_of(int index);
+    return (5 * index + 1) % NUM_CHANNELS;
+  endfunction
+
+  // Channel runs over the samples of one millisecond, one event per dump
+  function void run_channels(longint unsigned upto);
+    jsh_channel_model channel;
+    jsh_record record;
+    chain_event_t ce;
+    foreach (truth.sats[k]) begin
+      channel = channels[channel_of(k)];
+      for (longint unsigned limit = upto - SAMPLES_PER_MS + CHUNK; limit <= upto; limit += CHUNK)
+      begin
+        channel.run_to(limit);
+        while (channel.expected.size() > 0) begin
+          record = channel.expected.pop_front();
+          queue_event(dump_event(channel, record));
+        end
+      end
+      if ((upto / SAMPLES_PER_MS) % 100 == 0) begin
+        ce = base_event(channel, EV_LATCH);
+        ce.ev.sample = upto;
+        ce.ev.epoch = channel.epoch;
+        loop_annotation(channel, ce);
+        queue_event(ce);
+      end
+    end
+  endfunction
+
+  // Stop and restart in mid-string, with events of the old run still in flight
+  function void restart(int index, longint unsigned block);
+    jsh_channel_model channel = channels[channel_of(index)];
+    uc4_sat sat = truth.sats[index];
+    chain_event_t stale_dump;
+    chain_event_t stale_latch;
+    chain_event_t stop_event;
+    close_run(current[channel_of(index)]);
+    channel.stop_at(block);
+    channel.run_to(block * BLOCK_SAMPLES);
+    stop_event = base_event(channel, EV_STOP);
+    stop_event.ev.sample = block * BLOCK_SAMPLES;
+    queue_event(stop_event);
+    stale_latch = base_event(channel, EV_LATCH);
+    stale_dump = base_event(channel, EV_DUMP);
+    stale_dump.ev.epoch = channel.epoch + 1;
+    stale_dump.ev.payload = '1;
+    start_channel(sat, channel_of(index), block, sat.epochs, sat.chip, sat.code_frac, sat.carr);
+    queue_event(stale_dump);
+    queue_event(stale_latch);
+    queue_event(stop_event);
+  endfunction
+
+  task automatic generate_signal();
+    longint unsigned upto;
+    for (int ms = 0; ms < signal_ms; ms++) begin
+      if (ms == restart_ms) restart(0, longint'(ms) * SAMPLES_PER_MS / BLOCK_SAMPLES);
+      for (int n = 0; n < SAMPLES_PER_MS; n++) band.samples.push_back(truth.next_sample());
+      upto = longint'(ms + 1) * SAMPLES_PER_MS;
+      run_channels(upto);
+      while (drive_queue.size() > 400) @(posedge i_clk);
+    end
+    generating = 0;
+  endtask
+
+  // Driver and monitor
+  task automatic drive_events();
+    forever begin
+      if (drive_queue.size() == 0) begin
+        i_cev_valid <= 0;
+        if (!generating) return;
+        @(posedge i_clk);
+        continue;
+      end
+      repeat ($urandom_range(0, 2)) begin
+        i_cev_valid <= 0;
+        @(posedge i_clk);
+      end
+      i_cev_valid <= 1;
+      i_cev <= drive_queue[0];
+      do @(posedge i_clk); while (!o_cev_ready);
+      void'(drive_queue.pop_front());
+      events_driven++;
+      i_cev_valid <= 0;
+    end
+  endtask
+
+  // The switch must come in the first cycle in which its dump is offered
+  bit head_offered = 0;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      if (o_sym_valid) switches_seen++;
+      if (o_sym_valid && !o_cev_valid) jsh_check::fail($sformatf("switch 0x%0h with no event", o_sym));
+      if (o_cev_valid) begin
+        if (expect_queue.size() == 0) begin
+          jsh_check::fail("event offered with none expected");
+        end else if (!head_offered) begin
+          if (o_sym_valid != expect_switch[0])
+            jsh_check::fail($sformatf("ch %0d epoch %0d: switch strobe %0d, expected %0d",
+                                      o_cev.ev.ch, o_cev.ev.epoch, o_sym_valid, expect_switch[0]));
+          else if (o_sym_valid) jsh_check::expect_equal(o_sym, expect_switch_value[0], "switch");
+        end else if (o_sym_valid) begin
+          jsh_check::fail("switch strobe after the first cycle of its dump");
+        end
+        head_offered = 1;
+      end
+      if (o_cev_valid && i_cev_ready && expect_queue.size() > 0) begin
+        if (o_cev !== expect_queue[0])
+          jsh_check::fail($sformatf(
+                          "event %0d (kind %0d ch %0d epoch %0d): mtm 0x%0h, expected 0x%0h%s",
+                          events_out,
+                          expect_queue[0].ev.kind,
+                          expect_queue[0].ev.ch,
+                          expect_queue[0].ev.epoch,
+                          o_cev.mtm,
+                          expect_queue[0].mtm,
+                          (o_cev.ev !== expect_queue[0].ev ||
+                           o_cev.loop !== expect_queue[0].loop) ? ", ev or loop changed" : ""));
+        void'(expect_queue.pop_front());
+        void'(expect_switch.pop_front());
+        void'(expect_switch_value.pop_front());
+        events_out++;
+        head_offered = 0;
+      end
+      if (o_irq_overflow) jsh_check::fail("symbol FIFO overflow");
+      i_cev_ready <= ($urandom_range(0, 99) < ready_pct);
+    end
+  end
+
+  task automatic poll_fifo();
+    while (generating || drive_queue.size() > 0 || expect_queue.size() > 0) begin
+      repeat (4000) @(posedge i_clk);
+      drain_fifo();
+    end
+  endtask
+
+  task automatic check_status();
+    foreach (channels[c])
+      reg_read_checked(REG_MTM_CH0 + 16'(4 * c), model.channel_status(c), $sformatf("MTM_CH%0d", c));
+    reg_read_checked(REG_MTM_FIFO_STATUS, 32'(model.fifo.size()), "MTM_FIFO_STATUS");
+  endtask
+
+  task automatic stop_all();
+    chain_event_t ce;
+    foreach (truth.sats[k]) begin
+      jsh_channel_model channel = channels[channel_of(k)];
+      ce = base_event(channel, EV_STOP);
+      ce.ev.sample = band.count();
+      queue_event(ce);
+    end
+    fork
+      drive_events();
+    join_none
+    wait (drive_queue.size() == 0 && expect_queue.size() == 0);
+  endtask
+
+  function void report();
+    int expected = 0;
+    int found = 0;
+    int false_marks = 0;
+    foreach (runs[r]) begin
+      uc4_run run = runs[r];
+      $display(
+          "uc4: seed %0d ch %0d gen %0d cn0 %0.1f sync_ms %0d tracked_ms %0d phase %0d strings_expected %0d found %0d locked %0d false %0d missed %0d symbols %0d symbol_errors %0d bits %0d bit_errors %0d pairing_errors %0d",
+          seed, run.ch, run.gen, run.sat.cn0_dbhz, run.sync_epoch,
+          (run.sync_epoch < 0) ? 0 : run.last_epoch - run.sync_epoch, run.sat.phase(run.offset),
+          run.marks_expected, run.marks_found, run.marks_locked, run.marks_false,
+          run.marks_missed, run.symbols_locked, run.symbol_errors, run.bits_checked,
+          run.bit_errors, run.pairing_errors);
+      expected += run.marks_expected;
+      found += run.marks_found;
+      false_marks += run.marks_false;
+      if (run.sync_epoch < 0) jsh_check::fail($sformatf("ch %0d: no symbol sync", run.ch));
+      if (tolerance == 0 && run.marks_found > 0)
+        jsh_check::fail($sformatf("ch %0d: flipped mark found at tolerance 0", run.ch));
+      if (tolerance != 0 && run.marks_expected >= 2 && run.marks_locked == 0)
+        jsh_check::fail($sformatf("ch %0d: never in string lock", run.ch));
+    end
+    $display("%s: events %0d, switches %0d, FIFO entries %0d, string epochs expected %0d found %0d false %0d",
+             test_name, events_out, switches_seen, entries_read, expected, found, false_marks);
+  endfunction
+
+  initial begin
+    bit [31:0] rdata;
+    bit error;
+    bit refused;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "uc4";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("SIGNAL_MS=%d", signal_ms)) signal_ms = 10000;
+    if (!$value$plusargs("TRUTH=%s", truth_path)) jsh_check::fatal("no +TRUTH file");
+    void'($value$plusargs("TOL=%d", tolerance));
+    if ($value$plusargs("RESTART_MS=%d", restart_ms)) restart_ms -= restart_ms % 4;
+    void'($urandom(seed));
+
+    model = new();
+    truth = new();
+    truth.load(truth_path);
+    band = new(0);
+    band.nco_spacing = 32'(longint'($floor(0.5625e6 / truth.rate_hz * 4294967296.0 + 0.5)));
+    band.chip_rate = 32'(longint'($floor(0.511e6 / truth.rate_hz * 4294967296.0 + 0.5)));
+    loop_regs = new();
+    foreach (channels[c]) begin
+      channels[c] = new(c, band);
+      channels[c].loop_regs = loop_regs;
+      channels[c].dump_records = 1;
+    end
+
+    i_reg_req   = '0;
+    i_cev_valid = 0;
+    i_cev       = '0;
+    i_cev_ready = 0;
+    repeat (5) @(posedge i_clk);
+    i_rst_n <= 1;
+    repeat (2) @(posedge i_clk);
+
+    // Settings before any channel runs
+    reg_read_checked(REG_MTM_SYNC, model.settings.sync_word(), "MTM_SYNC");
+    reg_read_checked(REG_MTM_PATTERN, {2'b0, model.settings.pattern}, "MTM_PATTERN");
+    reg_read_checked(REG_MTM_MARK, model.settings.mark_word(), "MTM_MARK");
+    if (tolerance >= 0) reg_write_checked(REG_MTM_MARK, {20'b0, 4'd2, 3'b0, 5'(tolerance)});
+    reg_read_checked(REG_MTM_MARK, model.settings.mark_word(), "MTM_MARK");
+
+    foreach (truth.sats[k]) start_channel(truth.sats[k], channel_of(k), 0, 0, 0, 0, 0);
+
+    fork
+      generate_signal();
+      drive_events();
+      poll_fifo();
+    join_any
+    wait (!generating && drive_queue.size() == 0 && expect_queue.size() == 0);
+    repeat (50) @(posedge i_clk);
+    drain_fifo();
+    check_status();
+
+    // The settings are locked while a channel runs
+    reg_write_checked(REG_MTM_SYNC, model.settings.sync_word());
+
+    foreach (current[ch]) close_run(current[ch]);
+    stop_all();
+    repeat (50) @(posedge i_clk);
+    drain_fifo();
+    check_status();
+    reg_write_checked(REG_MTM_SYNC, model.settings.sync_word());
+    jsh_check::expect_equal(model.dropped, 0, "entries the model dropped");
+
+    report();
+    if (jsh_check::errors == 0) $display("PASS %s seed %0d", test_name, seed);
+    else $display("FAIL %s seed %0d: %0d errors", test_name, seed, jsh_check::errors);
+    $finish;
+  end
+
+  initial begin
+    longint unsigned limit = 400_000_000;
+    void'($value$plusargs("WATCHDOG=%d", limit));
+    repeat (limit) @(posedge i_clk);
+    jsh_check::fatal("watchdog: the run did not end");
+  end
+endmodule
