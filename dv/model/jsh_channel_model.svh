@@ -82,6 +82,10 @@ class jsh_channel_model;
   jsh_run_history history;
   jsh_run_history runs[int];
 
+  // Meander unit shared by all channels, when the model has one
+  jsh_mtm_model mtm;
+  int mtm_string_epochs = 0;
+
   // Record switches in force, and the expected records of the channel
   bit writer_enabled = 0;
   bit dump_records = 0;
@@ -178,6 +182,7 @@ class jsh_channel_model;
     history.segments.push_back(segment);
     runs[int'(gen)] = history;
     if (status_records) emit_status(1, 0, start_sample);
+    if (mtm != null) mtm.channel_start(ch, gen, mode, profile);
   endfunction
 
   // Host, LOST and error stops are kept apart. The earliest wins, and on a tie an error
@@ -316,12 +321,36 @@ class jsh_channel_model;
     expected.push_back(record);
   endfunction
 
+  function void emit_string(longint unsigned sample, bit polarity, bit lock);
+    jsh_record record = new();
+    mtm_string_epochs++;
+    if (!writer_enabled) return;
+    record.add(jsh_header(REC_STRING, ch, REC_STRING_WORDS, {3'b0, band}, band_model.tbgen),
+               JSH_HEADER_MASK);
+    record.add({gen, 6'b0, lock, polarity, 48'(sample)}, 64'hFF03_FFFF_FFFF_FFFF);
+    record.sample = sample;
+    expected.push_back(record);
+  endfunction
+
+  // The meander unit sees the dump after the loop; its switch reaches the loop a few
+  // epochs ahead, and an accepted mark gives a string epoch record after the dump record
+  function void meander_dump(longint unsigned sample);
+    mtm_ann_t ann;
+    bit switch_valid;
+    sym_switch_t switch_out;
+    ann = mtm.channel_dump(ch, gen, profile, epoch, acc_value(acc_p_i), acc_value(acc_p_q),
+                           loop.state == TRK_LOST, 1'b0, switch_valid, switch_out);
+    if (switch_valid) loop.take_switch(switch_out);
+    if (ann.string_epoch) emit_string(sample, ann.polarity, ann.string_lock);
+  endfunction
+
   // The loop sees every dump; a closed-loop channel gets one update from each
   function void close_epoch(longint unsigned sample);
     bit stop;
     longint unsigned apply_block;
     bit [31:0] new_carr;
     bit [31:0] new_code;
+    loop.dump_epoch = epoch;
     stop = loop.dump(
         acc_value(
             acc_e_i
@@ -353,6 +382,7 @@ class jsh_channel_model;
         acc_value(
             acc_h_q)
     );
+    if (mtm != null) meander_dump(sample);
     if (mode != MODE_CLOSED) return;
     apply_block = (sample >> BLOCK_SHIFT) + 1 + update_delay;
     new_carr = jsh_math::carrier_word(band_model.slot_carrier(slot), 32'(loop.doppler));
@@ -454,6 +484,7 @@ class jsh_channel_model;
       if (status_records) emit_status(0, stop_reason, stop_sample);
       history.stop_sample = stop_sample;
       history.stopped = 1;
+      if (mtm != null) mtm.channel_stop(ch, gen);
       running = 0;
       stop_pending = 0;
       host_pending = 0;

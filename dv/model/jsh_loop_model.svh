@@ -175,6 +175,15 @@ class jsh_loop_channel;
   bit period_open;
   int lost_count;
 
+  // Symbol sync: the switch in waiting and the epoch of the dump in hand
+  bit sync = 0;
+  bit switch_pending = 0;
+  bit [31:0] switch_epoch;
+  int switch_coh;
+  bit switch_sync;
+  bit [31:0] dump_epoch = 0;
+  int switches_applied = 0;
+
   function new(jsh_loop_regs regs, int mode, int profile, bit [31:0] doppler0,
                bit [31:0] code_corr0);
     this.regs = regs;
@@ -199,6 +208,13 @@ class jsh_loop_channel;
     lost_count = 0;
   endfunction
 
+  function void take_switch(sym_switch_t switch_in);
+    switch_pending = 1;
+    switch_epoch = switch_in.epoch;
+    switch_coh = (switch_in.coh_ms == 0 || switch_in.coh_ms > 10) ? 1 : int'(switch_in.coh_ms);
+    switch_sync = switch_in.sync;
+  endfunction
+
   function void clear_sums();
     {sum_e_i, sum_e_q, sum_p_i, sum_p_q, sum_l_i, sum_l_q, sum_n_i, sum_n_q} = '0;
     count = 0;
@@ -206,6 +222,10 @@ class jsh_loop_channel;
 
   function bit [31:0] gain(jsh_gain_e which);
     return regs.profiles[profile].gains[which];
+  endfunction
+
+  static function int norm(int n);
+    return int'($floor(32768.0 / real'(n) + 0.5));
   endfunction
 
   // One dump with its accumulators; returns 1 when the update carries the stop flag
@@ -232,7 +252,10 @@ class jsh_loop_channel;
     longint pm_level;
     longint fm_level;
 
+    bit switch_here;
     if (mode == MODE_CAL) return 0;
+    if (switch_pending && dump_epoch > switch_epoch) switch_pending = 0;
+    switch_here = switch_pending && dump_epoch == switch_epoch;
     sum_e_i += e_i;
     sum_e_q += e_q;
     sum_p_i += p_i;
@@ -242,8 +265,12 @@ class jsh_loop_channel;
     sum_n_i += n_i;
     sum_n_q += n_q;
     count++;
-    if (count < coh_len) return state == TRK_LOST;
+    if (count < coh_len && !switch_here) return state == TRK_LOST;
     nw = count;
+    if (switch_here) begin
+      switch_pending = 0;
+      switches_applied++;
+    end
 
     // Discriminators
     jsh_loop_math::vector(sum_p_i, sum_p_q, theta_p, m_p);
@@ -251,7 +278,10 @@ class jsh_loop_channel;
     jsh_loop_math::vector(sum_l_i, sum_l_q, theta_unused, m_l);
     jsh_loop_math::vector(sum_n_i, sum_n_q, theta_unused, m_n);
     phi = jsh_loop_math::fold(theta_p);
-    if (h_i == 0 && h_q == 0) begin
+    if (sync) begin
+      ef = prev_valid ? int'((longint'(jsh_loop_math::fold(int'(jsh_loop_math::wrap(
+          theta_p - theta_prev, 16)))) * longint'(norm(nw))) >>> 16) : 0;
+    end else if (h_i == 0 && h_q == 0) begin
       ef = 0;
     end else begin
       jsh_loop_math::vector(h_i, h_q, theta_h, m_unused);
@@ -262,6 +292,10 @@ class jsh_loop_channel;
     prev_valid = 1;
     r = jsh_loop_math::ratio(m_e + m_l, m_e - m_l);
     clear_sums();
+    if (switch_here) begin
+      coh_len = switch_coh;
+      sync = switch_sync;
+    end
 
     // Filters, with the gains of the state before this window
     if (state == TRK_PLL) begin

@@ -7,8 +7,8 @@ package jsh_model_pkg;
   `include "jsh_record.svh"
   `include "jsh_loop_model.svh"
   `include "jsh_band_model.svh"
+  `include "jsh_mtm_model.svh"
   `include "jsh_channel_model.svh"
   `include "jsh_ref_model.svh"
-  `include "jsh_mtm_model.svh"
 
 endpackage

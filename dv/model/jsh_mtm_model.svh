@@ -391,6 +391,56 @@ class jsh_mtm_model;
     return 1;
   endfunction
 
+  // Calls of the channel model, which has no chain events of its own
+  function void channel_start(int ch, bit [GEN_W-1:0] gen, int mode, int profile);
+    chain_event_t ce;
+    chain_event_t out_event;
+    bit switch_valid;
+    sym_switch_t switch_out;
+    ce = '0;
+    ce.ev.kind = EV_START;
+    ce.ev.ch = CH_W'(ch);
+    ce.ev.gen = gen;
+    ce.ev.mode = ch_mode_e'(mode);
+    ce.ev.profile = PROFILE_W'(profile);
+    void'(event_in(ce, out_event, switch_valid, switch_out));
+  endfunction
+
+  function void channel_stop(int ch, bit [GEN_W-1:0] gen);
+    chain_event_t ce;
+    chain_event_t out_event;
+    bit switch_valid;
+    sym_switch_t switch_out;
+    ce = '0;
+    ce.ev.kind = EV_STOP;
+    ce.ev.ch = CH_W'(ch);
+    ce.ev.gen = gen;
+    void'(event_in(ce, out_event, switch_valid, switch_out));
+  endfunction
+
+  // Returns the annotation of the dump; a switch comes out when sync is declared
+  function mtm_ann_t channel_dump(int ch, bit [GEN_W-1:0] gen, int profile, bit [31:0] epoch,
+                                  longint p_i, longint p_q, bit lost, bit coasted,
+                                  output bit switch_valid, output sym_switch_t switch_out);
+    chain_event_t ce;
+    chain_event_t out_event;
+    corr_acc_t acc;
+    ce = '0;
+    acc = '0;
+    ce.ev.kind = EV_DUMP;
+    ce.ev.ch = CH_W'(ch);
+    ce.ev.gen = gen;
+    ce.ev.profile = PROFILE_W'(profile);
+    ce.ev.epoch = epoch;
+    acc.p_i = ACC_W'(p_i);
+    acc.p_q = ACC_W'(p_q);
+    ce.ev.payload = acc;
+    ce.loop.state = lost ? TRK_LOST : TRK_PULL_IN;
+    ce.loop.coasted = coasted;
+    if (!event_in(ce, out_event, switch_valid, switch_out)) return '0;
+    return out_event.mtm;
+  endfunction
+
   static function int payload_p_i(chain_event_t in_event);
     corr_acc_t acc;
     acc = corr_acc_t'(in_event.ev.payload);
@@ -403,32 +453,31 @@ class jsh_mtm_model;
     return int'(acc.p_q);
   endfunction
 
-  // Register window, by offset. Returns the response as {error, refused} and the data.
+  // Register window, by offset: the response to a write and its effect
   function void reg_write(bit [15:0] offset, bit [31:0] data, output bit error,
                           output bit refused);
     error   = 0;
     refused = 0;
+    if (offset <= 16'h00C && offset[1:0] == 0 && any_running()) refused = 1;
+    else if (offset != 16'h014 && offset > 16'h00C && !is_channel_offset(offset)) error = 1;
+    else apply_write(offset, data);
+  endfunction
+
+  function bit is_channel_offset(bit [15:0] offset);
+    return offset >= 16'h100 && offset < 16'h100 + 4 * NUM_CHANNELS && offset[1:0] == 0;
+  endfunction
+
+  function void apply_write(bit [15:0] offset, bit [31:0] data);
     case (offset)
-      16'h000, 16'h004, 16'h008, 16'h00C: begin
-        if (any_running()) begin
-          refused = 1;
-          return;
-        end
-        case (offset)
-          16'h000: {settings.sync_ratio, settings.sync_margin, settings.sync_min} = data;
-          16'h004: settings.pattern = data[29:0];
-          16'h008: begin
-            settings.tolerance  = data[4:0];
-            settings.miss_limit = data[11:8];
-          end
-          default: settings.coh = data[15:0];
-        endcase
+      16'h000: {settings.sync_ratio, settings.sync_margin, settings.sync_min} = data;
+      16'h004: settings.pattern = data[29:0];
+      16'h008: begin
+        settings.tolerance  = data[4:0];
+        settings.miss_limit = data[11:8];
       end
+      16'h00C: settings.coh = data[15:0];
       16'h014: if (data[16]) overflow = 0;
-      default: begin
-        if (!(offset >= 16'h100 && offset < 16'h100 + 4 * NUM_CHANNELS && offset[1:0] == 0))
-          error = 1;
-      end
+      default: ;
     endcase
   endfunction
 

@@ -7,6 +7,7 @@ class jsh_ref_model;
   bit [31:0] meas_ctrl = 0;
   bit [3:0] update_delay = 2;
   jsh_loop_regs loop_regs;
+  jsh_mtm_model mtm;
 
   // Command staging registers
   bit [31:0] cmd_cfg = 0;
@@ -28,10 +29,12 @@ class jsh_ref_model;
   function new();
     jsh_math::init();
     loop_regs = new();
+    mtm = new();
     foreach (bands[b]) bands[b] = new(b);
     foreach (channels[c]) begin
       channels[c] = new(c, bands[0]);
       channels[c].loop_regs = loop_regs;
+      channels[c].mtm = mtm;
     end
   endfunction
 
@@ -135,6 +138,8 @@ class jsh_ref_model;
           default: ;
         endcase
       end
+    end else if (addr >= WIN_MTM && addr < WIN_ACQ) begin
+      mtm.apply_write(addr - WIN_MTM, data);
     end else if (addr >= WIN_MEAS && addr < WIN_MTM) begin
       offset = addr - WIN_MEAS;
       if (offset == REG_MEAS_CTRL) begin
