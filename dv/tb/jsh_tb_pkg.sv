@@ -16,5 +16,6 @@ package jsh_tb_pkg;
   `include "tests/jsh_test.svh"
   `include "tests/jsh_tracking_tests.svh"
   `include "tests/jsh_error_tests.svh"
+  `include "tests/jsh_meander_tests.svh"
   `include "tests/jsh_test_list.svh"
 endpackage

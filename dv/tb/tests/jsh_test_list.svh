@@ -92,6 +92,18 @@ function automatic jsh_test jsh_make_test(string name);
       jsh_test_err_record_path test = new(name, 1);
       return test;
     end
+    "meander_window": begin
+      jsh_test_meander_window test = new();
+      return test;
+    end
+    "meander_switch": begin
+      jsh_test_meander_switch test = new();
+      return test;
+    end
+    "meander_sync_min": begin
+      jsh_test_meander_switch test = new(name, 32'h0000_0001, 32'h0000_000A, 1);
+      return test;
+    end
     default: return null;
   endcase
   return front_end;
