@@ -28,31 +28,34 @@ def main():
     passed = failed = 0
     for path in sys.argv[1:]:
         with open(path, encoding="ascii", errors="replace") as log:
-            for line in log:
-                if line.startswith("PASS uc4"):
-                    passed += 1
-                if line.startswith("FAIL"):
-                    failed += 1
-                match = LINE.match(line)
-                if not match:
-                    continue
-                seed, cn0, sync_ms, tracked, expected, found, locked, false, missed, symbols, \
-                    errors = match.groups()
-                row = rows[float(cn0)]
-                seeds.add(int(seed))
-                row["runs"] += 1
-                row["tracked_ms"] += int(tracked)
-                row["expected"] += int(expected)
-                row["found"] += int(found)
-                row["locked"] += int(locked)
-                row["false"] += int(false)
-                row["missed"] += int(missed)
-                row["symbols"] += int(symbols)
-                row["symbol_errors"] += int(errors)
-                if int(sync_ms) >= 0:
-                    sync[float(cn0)].append(int(sync_ms))
-                else:
-                    row["no_sync"] += 1
+            lines = log.readlines()
+        if any(line.startswith("PASS uc4") for line in lines) and \
+                not any(line.startswith("FAIL") for line in lines):
+            passed += 1
+        else:
+            failed += 1
+            print(f"failed or incomplete run: {path}")
+        for line in lines:
+            match = LINE.match(line)
+            if not match:
+                continue
+            seed, cn0, sync_ms, tracked, expected, found, locked, false, missed, symbols, \
+                errors = match.groups()
+            row = rows[float(cn0)]
+            seeds.add(int(seed))
+            row["runs"] += 1
+            row["tracked_ms"] += int(tracked)
+            row["expected"] += int(expected)
+            row["found"] += int(found)
+            row["locked"] += int(locked)
+            row["false"] += int(false)
+            row["missed"] += int(missed)
+            row["symbols"] += int(symbols)
+            row["symbol_errors"] += int(errors)
+            if int(sync_ms) >= 0:
+                sync[float(cn0)].append(int(sync_ms))
+            else:
+                row["no_sync"] += 1
     if not rows:
         print("FAIL: no per-channel lines found")
         sys.exit(1)

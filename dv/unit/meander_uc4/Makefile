@@ -15,7 +15,7 @@ SOURCES := $(ROOT)/rtl/jsh_pkg.sv $(ROOT)/rtl/jsh_mtm_pkg.sv $(ROOT)/rtl/common/
 	$(ROOT)/rtl/jsh_meander.sv +incdir+$(ROOT)/dv/model $(ROOT)/dv/model/jsh_model_pkg.sv \
 	+incdir+$(CURDIR) tb_meander_uc4.sv
 
-.PHONY: uc4 edge flip flip_tol0 polarity restart sweep
+.PHONY: uc4 edge flip flip_tol0 polarity restart sweep sweep_runs
 
 # One seed: the truth, then the run
 define run_seed
@@ -44,12 +44,18 @@ polarity:
 restart:
 	$(call run_seed,$(SEED),10000,--cn0 45,restart,+RESTART_MS=5300)
 
-# Seed sweep for the rates, outside CI
-SEEDS ?= $(shell seq 1 20)
+# Seed sweep for the rates (make -j2 sweep SEEDS="..."); CI runs four seeds of it
+SEEDS ?= $(shell seq 1 60)
+SWEEP_NAME ?= sweep
+SWEEP_LOGS := $(foreach seed,$(SEEDS),$(WORK)/$(SWEEP_NAME)/seed_$(seed).log)
+
 sweep:
-	mkdir -p $(WORK)
-	rm -f $(WORK)/sweep.log
-	for seed in $(SEEDS); do \
-	  $(MAKE) --no-print-directory uc4 SEED=$$seed >> $(WORK)/sweep.log 2>&1 || echo "FAIL seed $$seed" >> $(WORK)/sweep.log; \
-	done
-	python3 $(ROOT)/dv/scripts/uc4_rates.py $(WORK)/sweep.log
+	rm -rf $(WORK)/$(SWEEP_NAME)
+	$(MAKE) --no-print-directory sweep_runs SEEDS="$(SEEDS)"
+	python3 $(ROOT)/dv/scripts/uc4_rates.py $(SWEEP_LOGS)
+
+sweep_runs: $(SWEEP_LOGS)
+
+$(WORK)/$(SWEEP_NAME)/seed_%.log:
+	mkdir -p $(dir $@)
+	$(MAKE) --no-print-directory uc4 SEED=$* > $@.part 2>&1; mv $@.part $@
