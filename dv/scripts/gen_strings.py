@@ -10,9 +10,10 @@ from gen_scenario import CODE_CHIPS, MARK_SYMBOLS, STRING_MS, SYMBOL_MS, TIME_MA
 
 STRING_SYMBOLS = STRING_MS // SYMBOL_MS
 DATA_BITS = (STRING_SYMBOLS - MARK_SYMBOLS) // 2
+BAD_MARK_FLIPS = 6
 
 
-def string_symbols(rng, alternate, flip_mark):
+def string_symbols(rng, alternate, flip_mark, bad_mark):
     """One string in transmission order: data bits as (bit, not bit), then the mark."""
     if alternate:
         bits = np.arange(DATA_BITS) % 2
@@ -22,6 +23,8 @@ def string_symbols(rng, alternate, flip_mark):
     mark = np.array([int(c) for c in TIME_MARK])
     if flip_mark:
         mark[rng.integers(0, MARK_SYMBOLS)] ^= 1
+    if bad_mark:
+        mark[rng.choice(MARK_SYMBOLS, BAD_MARK_FLIPS, replace=False)] ^= 1
     return np.concatenate([data, mark])
 
 
@@ -34,6 +37,9 @@ def main():
                         help="alternating data, so every bit edge is a transition on a meander edge")
     parser.add_argument("--flip-mark", action="store_true",
                         help="flip one symbol of every time mark")
+    parser.add_argument("--bad-marks", type=int, nargs="*", default=[],
+                        help="strings, counted from the first one the run sees, whose mark has "
+                             f"{BAD_MARK_FLIPS} flipped symbols")
     parser.add_argument("--inverted", action="store_true",
                         help="carrier half a cycle off, so the prompt is inverted")
     parser.add_argument("-o", "--output", required=True)
@@ -47,8 +53,11 @@ def main():
         count = (start_ms % SYMBOL_MS + args.duration_ms) // SYMBOL_MS + 2
         first = start_ms // SYMBOL_MS
         strings = (first + count) // STRING_SYMBOLS + 1
-        symbols = np.concatenate([string_symbols(rng, args.alternate, args.flip_mark)
-                                  for _ in range(strings)])[first:first + count]
+        first_string = first // STRING_SYMBOLS
+        symbols = np.concatenate([
+            string_symbols(rng, args.alternate, args.flip_mark,
+                           number - first_string in args.bad_marks)
+            for number in range(strings)])[first:first + count]
         inverted = args.inverted or bool(rng.integers(0, 2))
         carrier = 0.5 * inverted + float(rng.normal(0.0, 0.02))
         lines.append(

@@ -15,7 +15,7 @@ SOURCES := $(ROOT)/rtl/jsh_pkg.sv $(ROOT)/rtl/jsh_mtm_pkg.sv $(ROOT)/rtl/common/
 	$(ROOT)/rtl/jsh_meander.sv +incdir+$(ROOT)/dv/model $(ROOT)/dv/model/jsh_model_pkg.sv \
 	+incdir+$(CURDIR) tb_meander_uc4.sv
 
-.PHONY: uc4 edge flip flip_tol0 polarity restart sweep sweep_runs
+.PHONY: uc4 edge flip flip_tol0 polarity restart misses events overflow sweep sweep_runs
 
 # One seed: the truth, then the run
 define run_seed
@@ -43,6 +43,15 @@ polarity:
 
 restart:
 	$(call run_seed,$(SEED),10000,--cn0 45,restart,+RESTART_MS=5300)
+
+misses:
+	$(call run_seed,$(SEED),9000,--cn0 40 45 --bad-marks 2 3,misses,)
+
+events:
+	$(call run_seed,$(SEED),5000,--cn0 35 40 45 45,events,+COAST_PCT=3 +LOST_MS=3000 +CAL_SAT=2)
+
+overflow:
+	$(call run_seed,$(SEED),1000,--cn0 45 45 45 45 45,overflow,+NO_POLL)
 
 # Seed sweep for the rates (make -j2 sweep SEEDS="..."); CI runs four seeds of it
 SEEDS ?= $(shell seq 1 60)

@@ -60,6 +60,8 @@ module automatic tb_meander_uc4;
     int bit_errors = 0;
     int pairing_errors = 0;
     longint found_epochs[$];
+    bit lost = 0;
+    bit passive = 0;
   endclass
 
   // Settings of the test
@@ -70,6 +72,11 @@ module automatic tb_meander_uc4;
   int tolerance = -1;
   int restart_ms = -1;
   int ready_pct = 70;
+  int coast_pct = 0;
+  int lost_ms = -1;
+  int cal_sat = -1;
+  bit no_poll = 0;
+  int overflow_pulses = 0;
 
   jsh_mtm_model model;
   uc4_truth truth;
@@ -89,9 +96,12 @@ module automatic tb_meander_uc4;
   int entries_read = 0;
   bit generating = 1;
 
-  // Register bus
+  // Register bus, shared by the FIFO poller and the main sequence
+  semaphore bus_lock = new(1);
+
   task automatic reg_access(bit write, bit [15:0] addr, bit [31:0] data, output bit [31:0] rdata,
                             output bit error, output bit refused);
+    bus_lock.get();
     @(posedge i_clk);
     i_reg_req.valid <= 1;
     i_reg_req.write <= write;
@@ -102,6 +112,7 @@ module automatic tb_meander_uc4;
     error   = o_reg_rsp.error;
     refused = o_reg_rsp.refused;
     i_reg_req.valid <= 0;
+    bus_lock.put();
   endtask
 
   task automatic reg_write_checked(bit [15:0] offset, bit [31:0] data);
@@ -178,6 +189,7 @@ module automatic tb_meander_uc4;
     ce.ev.band = channel.band;
     ce.ev.slot = SLOT_IDX_W'(channel.slot);
     ce.ev.mode = ch_mode_e'(channel.mode);
+    if (cal_sat >= 0 && channel.ch == channel_of(cal_sat)) ce.ev.mode = MODE_CAL;
     ce.ev.profile = PROFILE_W'(channel.profile);
     return ce;
   endfunction
@@ -212,6 +224,9 @@ module automatic tb_meander_uc4;
     acc.h_q = record.words[7][27:0];
     ce.ev.payload = acc;
     loop_annotation(channel, ce);
+    ce.loop.coasted = ($urandom_range(0, 99) < coast_pct);
+    if (lost_ms >= 0 && channel.ch == channel_of(1) && ce.ev.sample >= longint'(lost_ms) * SAMPLES_PER_MS)
+      ce.loop.state = TRK_LOST;
     return ce;
   endfunction
 
@@ -222,13 +237,23 @@ module automatic tb_meander_uc4;
     jsh_mtm_channel state;
     longint k;
     longint truth_epochs[$];
+    longint good_epochs[$];
     int i;
     int position;
     bit [31:0] entry;
     bit found_true;
     if (!current.exists(int'(in_event.ev.ch))) return;
     run = current[int'(in_event.ev.ch)];
-    if (run.gen != in_event.ev.gen) return;
+    if (run.gen != in_event.ev.gen || run.lost) return;
+    if (run.passive) begin
+      if (switch_valid || out_event.mtm != 0)
+        jsh_check::fail($sformatf("ch %0d: calibration channel with a switch or annotation", run.ch));
+      return;
+    end
+    if (in_event.loop.state == TRK_LOST) begin
+      run.lost = 1;
+      return;
+    end
     state = model.channels[run.ch];
     k = longint'(in_event.ev.epoch);
     run.last_epoch = k;
@@ -242,9 +267,10 @@ module automatic tb_meander_uc4;
     end
 
     if (out_event.mtm.string_epoch) begin
-      run.sat.string_epochs(truth_epochs);
+      run.sat.string_epochs(model.settings.tolerance, model.settings.pattern, truth_epochs,
+                            good_epochs);
       found_true = 0;
-      foreach (truth_epochs[n]) if (truth_epochs[n] - run.offset == k) found_true = 1;
+      foreach (good_epochs[n]) if (good_epochs[n] - run.offset == k) found_true = 1;
       if (found_true && out_event.mtm.polarity == run.sat.polarity()) begin
         run.marks_found++;
         if (out_event.mtm.string_lock) run.marks_locked++;
@@ -272,23 +298,25 @@ module automatic tb_meander_uc4;
     end
   endfunction
 
-  // Expected string epochs of a finished run: every mark whose symbols all follow the sync dump
+  // Expected string epochs of a finished run: every good mark whose symbols all follow the
+  // sync dump
   function void close_run(uc4_run run);
     longint truth_epochs[$];
+    longint good_epochs[$];
     longint k;
     bit found;
-    run.sat.string_epochs(truth_epochs);
-    if (run.sync_epoch < 0) return;
-    foreach (truth_epochs[n]) begin
-      k = truth_epochs[n] - run.offset;
+    if (run.sync_epoch < 0 || run.passive) return;
+    run.sat.string_epochs(model.settings.tolerance, model.settings.pattern, truth_epochs,
+                          good_epochs);
+    foreach (good_epochs[n]) begin
+      k = good_epochs[n] - run.offset;
       if (k - 300 < run.sync_epoch + 10 || k > run.last_epoch) continue;
       run.marks_expected++;
       found = 0;
       foreach (run.found_epochs[m]) if (run.found_epochs[m] == k) found = 1;
       if (!found) begin
         run.marks_missed++;
-        if (tolerance != 0)
-          jsh_check::fail($sformatf("ch %0d: string epoch at epoch %0d missed", run.ch, k));
+        jsh_check::fail($sformatf("ch %0d: string epoch at epoch %0d missed", run.ch, k));
       end
     end
   endfunction
@@ -320,6 +348,7 @@ module automatic tb_meander_uc4;
     run.ch = ch;
     run.gen = channel.gen;
     run.offset = truth_epoch;
+    run.passive = (cal_sat >= 0 && ch == channel_of(cal_sat));
     runs.push_back(run);
     current[ch] = run;
     ce = base_event(channel, EV_START);
@@ -452,7 +481,7 @@ module automatic tb_meander_uc4;
         events_out++;
         head_offered = 0;
       end
-      if (o_irq_overflow) jsh_check::fail("symbol FIFO overflow");
+      if (o_irq_overflow) overflow_pulses++;
       i_cev_ready <= ($urandom_range(0, 99) < ready_pct);
     end
   end
@@ -460,14 +489,15 @@ module automatic tb_meander_uc4;
   task automatic poll_fifo();
     while (generating || drive_queue.size() > 0 || expect_queue.size() > 0) begin
       repeat (4000) @(posedge i_clk);
-      drain_fifo();
+      if (!no_poll) drain_fifo();
     end
   endtask
 
   task automatic check_status();
     foreach (channels[c])
       reg_read_checked(REG_MTM_CH0 + 16'(4 * c), model.channel_status(c), $sformatf("MTM_CH%0d", c));
-    reg_read_checked(REG_MTM_FIFO_STATUS, 32'(model.fifo.size()), "MTM_FIFO_STATUS");
+    reg_read_checked(REG_MTM_FIFO_STATUS, {15'b0, model.overflow, 7'b0, 9'(model.fifo.size())},
+                     "MTM_FIFO_STATUS");
   endtask
 
   task automatic stop_all();
@@ -500,10 +530,9 @@ module automatic tb_meander_uc4;
       expected += run.marks_expected;
       found += run.marks_found;
       false_marks += run.marks_false;
+      if (run.passive) continue;
       if (run.sync_epoch < 0) jsh_check::fail($sformatf("ch %0d: no symbol sync", run.ch));
-      if (tolerance == 0 && run.marks_found > 0)
-        jsh_check::fail($sformatf("ch %0d: flipped mark found at tolerance 0", run.ch));
-      if (tolerance != 0 && run.marks_expected >= 2 && run.marks_locked == 0)
+      if (run.marks_expected >= 2 && run.marks_locked == 0)
         jsh_check::fail($sformatf("ch %0d: never in string lock", run.ch));
     end
     $display("%s: events %0d, switches %0d, FIFO entries %0d, string epochs expected %0d found %0d false %0d",
@@ -520,6 +549,10 @@ module automatic tb_meander_uc4;
     if (!$value$plusargs("TRUTH=%s", truth_path)) jsh_check::fatal("no +TRUTH file");
     void'($value$plusargs("TOL=%d", tolerance));
     if ($value$plusargs("RESTART_MS=%d", restart_ms)) restart_ms -= restart_ms % 4;
+    void'($value$plusargs("COAST_PCT=%d", coast_pct));
+    void'($value$plusargs("LOST_MS=%d", lost_ms));
+    void'($value$plusargs("CAL_SAT=%d", cal_sat));
+    no_poll = $test$plusargs("NO_POLL");
     void'($urandom(seed));
 
     model = new();
@@ -559,8 +592,17 @@ module automatic tb_meander_uc4;
     join_any
     wait (!generating && drive_queue.size() == 0 && expect_queue.size() == 0);
     repeat (50) @(posedge i_clk);
+    if (no_poll) begin
+      check_status();
+      jsh_check::expect_equal(overflow_pulses, model.dropped, "overflow interrupt pulses");
+      if (model.dropped == 0) jsh_check::fail("the FIFO never overflowed");
+    end
     drain_fifo();
     check_status();
+    if (no_poll) begin
+      reg_write_checked(REG_MTM_FIFO_STATUS, 32'h0001_0000);
+      check_status();
+    end
 
     // The settings are locked while a channel runs
     reg_write_checked(REG_MTM_SYNC, model.settings.sync_word());
@@ -571,7 +613,8 @@ module automatic tb_meander_uc4;
     drain_fifo();
     check_status();
     reg_write_checked(REG_MTM_SYNC, model.settings.sync_word());
-    jsh_check::expect_equal(model.dropped, 0, "entries the model dropped");
+    if (!no_poll) jsh_check::expect_equal(model.dropped, 0, "entries the model dropped");
+    jsh_check::expect_equal(overflow_pulses, model.dropped, "overflow interrupt pulses");
 
     report();
     if (jsh_check::errors == 0) $display("PASS %s seed %0d", test_name, seed);

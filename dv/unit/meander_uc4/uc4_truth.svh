@@ -35,12 +35,25 @@ class uc4_sat;
     return int'((longint'(epoch_in_symbol) + epoch) / 10);
   endfunction
 
-  // True string epochs in truth epochs: the first epoch of each string after the first symbol
-  function void string_epochs(output longint epochs_out[$]);
-    epochs_out.delete();
+  // Mismatches of the 30 symbols that end with symbol last against the pattern
+  function int mark_errors(int last, bit [29:0] pattern);
+    int errors = 0;
+    for (int n = 0; n < 30; n++) if (symbol_at(last - 29 + n) != pattern[29-n]) errors++;
+    return errors;
+  endfunction
+
+  // String boundaries in truth epochs (the first epoch of each string after the first
+  // symbol), and those whose mark a decoder without symbol errors finds within tolerance
+  function void string_epochs(int tolerance, bit [29:0] pattern, output longint all[$],
+                              output longint good[$]);
+    longint epoch;
+    all.delete();
+    good.delete();
     for (int i = 0; i < symbols.len(); i++) begin
-      if ((symbol_in_string + i + 1) % 200 == 0)
-        epochs_out.push_back(10 * longint'(i + 1) - epoch_in_symbol);
+      if ((symbol_in_string + i + 1) % 200 != 0) continue;
+      epoch = 10 * longint'(i + 1) - epoch_in_symbol;
+      all.push_back(epoch);
+      if (i >= 29 && mark_errors(i, pattern) <= tolerance) good.push_back(epoch);
     end
   endfunction
 
