@@ -622,10 +622,17 @@ module automatic tb_meander_uc4;
     $finish;
   end
 
+  // Cycle watchdog: the run fails when neither an event nor a register answer moves for
+  // the limit
   initial begin
-    longint unsigned limit = 400_000_000;
+    longint unsigned limit = 2_000_000;
+    longint unsigned idle = 0;
     void'($value$plusargs("WATCHDOG=%d", limit));
-    repeat (limit) @(posedge i_clk);
-    jsh_check::fatal("watchdog: the run did not end");
+    forever begin
+      @(posedge i_clk);
+      if ((o_cev_valid && i_cev_ready) || o_reg_rsp.valid) idle = 0;
+      else idle++;
+      if (idle > limit) jsh_check::fatal($sformatf("watchdog: %0d cycles without progress", idle));
+    end
   end
 endmodule
