@@ -15,7 +15,7 @@ SOURCES := $(ROOT)/rtl/jsh_pkg.sv $(ROOT)/rtl/jsh_mtm_pkg.sv $(ROOT)/rtl/common/
 	$(ROOT)/rtl/jsh_meander.sv +incdir+$(ROOT)/dv/model $(ROOT)/dv/model/jsh_model_pkg.sv \
 	+incdir+$(CURDIR) tb_meander_uc4.sv
 
-.PHONY: uc4 edge flip flip_tol0 polarity restart misses events overflow sweep sweep_runs
+.PHONY: uc4 edge flip flip_tol0 polarity restart misses events overflow epoch_high epoch_wrap tolerance_high sweep sweep_runs
 
 # One seed: the truth, then the run
 define run_seed
@@ -52,6 +52,17 @@ events:
 
 overflow:
 	$(call run_seed,$(SEED),1000,--cn0 45 45 45 45 45,overflow,+NO_POLL)
+
+# Epoch fields near the top of their range, first without and then with the wrap at 2^32
+epoch_high:
+	$(call run_seed,$(SEED),7000,--cn0 40 45,epoch_high,+EPOCH_BASE=4294950000)
+
+epoch_wrap:
+	$(call run_seed,$(SEED),7000,--cn0 40 45,epoch_wrap,+EPOCH_BASE=4294963000 +MODEL_ONLY)
+
+# Tolerances of 15 and more find a mark on every symbol, so only the model can judge
+tolerance_high:
+	$(call run_seed,$(SEED),3000,--cn0 45 --flip-mark,tolerance_high,+TOL=20 +MODEL_ONLY)
 
 # Seed sweep for the rates (make -j2 sweep SEEDS="..."); CI runs four seeds of it
 SEEDS ?= $(shell seq 1 60)

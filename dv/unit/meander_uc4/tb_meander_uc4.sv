@@ -76,6 +76,8 @@ module automatic tb_meander_uc4;
   int lost_ms = -1;
   int cal_sat = -1;
   bit no_poll = 0;
+  bit model_only = 0;
+  bit [31:0] epoch_base = 0;
   int overflow_pulses = 0;
 
   jsh_mtm_model model;
@@ -210,7 +212,7 @@ module automatic tb_meander_uc4;
     chain_event_t ce;
     corr_acc_t acc;
     ce = base_event(channel, EV_DUMP);
-    ce.ev.epoch = record.words[1][63:32];
+    ce.ev.epoch = record.words[1][63:32] + epoch_base;
     ce.ev.sample = record.words[2][47:0];
     acc.e_i = record.words[3][59:32];
     acc.e_q = record.words[3][27:0];
@@ -228,6 +230,12 @@ module automatic tb_meander_uc4;
     if (lost_ms >= 0 && channel.ch == channel_of(1) && ce.ev.sample >= longint'(lost_ms) * SAMPLES_PER_MS)
       ce.loop.state = TRK_LOST;
     return ce;
+  endfunction
+
+  // Truth verdicts fail the run unless only the model comparison is asked for
+  function void truth_fail(string text);
+    if (model_only) $display("truth: %s", text);
+    else jsh_check::fail(text);
   endfunction
 
   // Truth checks of one dump of the model
@@ -255,14 +263,14 @@ module automatic tb_meander_uc4;
       return;
     end
     state = model.channels[run.ch];
-    k = longint'(in_event.ev.epoch);
+    k = longint'(32'(in_event.ev.epoch - epoch_base));
     run.last_epoch = k;
 
     if (switch_valid) begin
       run.sync_epoch = k;
       run.switch_epoch = longint'(switch_out.epoch);
-      if ((switch_out.epoch + 1) % 10 != run.sat.phase(run.offset))
-        jsh_check::fail($sformatf("ch %0d: switch epoch %0d, truth symbol phase %0d", run.ch,
+      if ((32'(switch_out.epoch - epoch_base) + 1) % 10 != run.sat.phase(run.offset))
+        truth_fail($sformatf("ch %0d: switch epoch %0d, truth symbol phase %0d", run.ch,
                                   switch_out.epoch, run.sat.phase(run.offset)));
     end
 
@@ -277,7 +285,7 @@ module automatic tb_meander_uc4;
         run.found_epochs.push_back(k);
       end else begin
         run.marks_false++;
-        jsh_check::fail($sformatf("ch %0d: false string epoch at epoch %0d, polarity %0d",
+        truth_fail($sformatf("ch %0d: false string epoch at epoch %0d, polarity %0d",
                                   run.ch, k, out_event.mtm.polarity));
       end
     end
@@ -316,7 +324,7 @@ module automatic tb_meander_uc4;
       foreach (run.found_epochs[m]) if (run.found_epochs[m] == k) found = 1;
       if (!found) begin
         run.marks_missed++;
-        jsh_check::fail($sformatf("ch %0d: string epoch at epoch %0d missed", run.ch, k));
+        truth_fail($sformatf("ch %0d: string epoch at epoch %0d missed", run.ch, k));
       end
     end
   endfunction
@@ -379,7 +387,7 @@ module automatic tb_meander_uc4;
       if ((upto / SAMPLES_PER_MS) % 100 == 0) begin
         ce = base_event(channel, EV_LATCH);
         ce.ev.sample = upto;
-        ce.ev.epoch = channel.epoch;
+        ce.ev.epoch = channel.epoch + epoch_base;
         loop_annotation(channel, ce);
         queue_event(ce);
       end
@@ -531,9 +539,9 @@ module automatic tb_meander_uc4;
       found += run.marks_found;
       false_marks += run.marks_false;
       if (run.passive) continue;
-      if (run.sync_epoch < 0) jsh_check::fail($sformatf("ch %0d: no symbol sync", run.ch));
+      if (run.sync_epoch < 0) truth_fail($sformatf("ch %0d: no symbol sync", run.ch));
       if (run.marks_expected >= 2 && run.marks_locked == 0)
-        jsh_check::fail($sformatf("ch %0d: never in string lock", run.ch));
+        truth_fail($sformatf("ch %0d: never in string lock", run.ch));
     end
     $display("%s: events %0d, switches %0d, FIFO entries %0d, string epochs expected %0d found %0d false %0d",
              test_name, events_out, switches_seen, entries_read, expected, found, false_marks);
@@ -553,6 +561,8 @@ module automatic tb_meander_uc4;
     void'($value$plusargs("LOST_MS=%d", lost_ms));
     void'($value$plusargs("CAL_SAT=%d", cal_sat));
     no_poll = $test$plusargs("NO_POLL");
+    model_only = $test$plusargs("MODEL_ONLY");
+    void'($value$plusargs("EPOCH_BASE=%d", epoch_base));
     void'($urandom(seed));
 
     model = new();
