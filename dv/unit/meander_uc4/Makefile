@@ -15,7 +15,7 @@ SOURCES := $(ROOT)/rtl/jsh_pkg.sv $(ROOT)/rtl/jsh_mtm_pkg.sv $(ROOT)/rtl/common/
 	$(ROOT)/rtl/jsh_meander.sv +incdir+$(ROOT)/dv/model $(ROOT)/dv/model/jsh_model_pkg.sv \
 	+incdir+$(CURDIR) tb_meander_uc4.sv
 
-.PHONY: uc4 edge flip flip_tol0 polarity restart misses events overflow epoch_high epoch_wrap tolerance_high sweep sweep_runs
+.PHONY: uc4 edge flip flip_tol0 polarity restart misses events overflow epoch_high epoch_wrap tolerance_high sync_first sync_strict miss_zero reset sweep sweep_runs
 
 # One seed: the truth, then the run
 define run_seed
@@ -59,6 +59,21 @@ epoch_high:
 
 epoch_wrap:
 	$(call run_seed,$(SEED),7000,--cn0 40 45,epoch_wrap,+EPOCH_BASE=4294963000 +MODEL_ONLY)
+
+# Core reset in traffic and accesses in the first cycle after it
+reset:
+	$(call run_seed,$(SEED),1000,--cn0 40 45,reset,+RESET_PROBE)
+
+# Settings away from reset: sync at the first compared dump with every profile's length,
+# a strict decision, and a miss limit of 0 (taken as 1)
+sync_first:
+	$(call run_seed,$(SEED),3000,--cn0 35 40 45 45,sync_first,+SYNC_WORD=0 +COH_WORD=0A52 +MODEL_ONLY)
+
+sync_strict:
+	$(call run_seed,$(SEED),7000,--cn0 35 40 45,sync_strict,+SYNC_WORD=40080032 +COH_WORD=0A52)
+
+miss_zero:
+	$(call run_seed,$(SEED),9000,--cn0 40 45 --bad-marks 2,miss_zero,+MARK_WORD=3)
 
 # Tolerances of 15 and more find a mark on every symbol, so only the model can judge
 tolerance_high:

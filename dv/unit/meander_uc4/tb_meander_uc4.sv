@@ -78,6 +78,7 @@ module automatic tb_meander_uc4;
   bit no_poll = 0;
   bit model_only = 0;
   bit [31:0] epoch_base = 0;
+  bit abort_drive = 0;
   int overflow_pulses = 0;
 
   jsh_mtm_model model;
@@ -444,7 +445,13 @@ module automatic tb_meander_uc4;
       end
       i_cev_valid <= 1;
       i_cev <= drive_queue[0];
-      do @(posedge i_clk); while (!o_cev_ready);
+      do begin
+        @(posedge i_clk);
+        if (abort_drive) begin
+          i_cev_valid <= 0;
+          return;
+        end
+      end while (!o_cev_ready);
       void'(drive_queue.pop_front());
       events_driven++;
       i_cev_valid <= 0;
@@ -522,6 +529,82 @@ module automatic tb_meander_uc4;
     wait (drive_queue.size() == 0 && expect_queue.size() == 0);
   endtask
 
+  // Core reset with events in flight, then a register read and an event in the first cycle
+  // after it. The unit must come back with reset settings, an empty FIFO and no channel.
+  task automatic reset_probe();
+    chain_event_t ce;
+    corr_acc_t acc;
+    int ready_in_reset = 0;
+    ce = '0;
+    ce.ev.kind = EV_START;
+    ce.ev.gen = 8'h55;
+    ce.ev.mode = MODE_OPEN;
+    ce.ev.profile = 1;
+    queue_event(ce);
+    for (int n = 1; n <= 40; n++) begin
+      ce.ev.kind = EV_DUMP;
+      ce.ev.epoch = n;
+      acc = '0;
+      acc.p_i = ACC_W'($urandom_range(0, 400000) - 200000);
+      acc.p_q = ACC_W'($urandom_range(0, 400000) - 200000);
+      ce.ev.payload = acc;
+      queue_event(ce);
+    end
+    reg_write_checked(REG_MTM_FIFO_STATUS, 32'h0001_0000);
+    fork
+      drive_events();
+    join_none
+    wait (events_out >= 12);
+    abort_drive = 1;
+    @(posedge i_clk);
+    i_rst_n <= 0;
+    @(posedge i_clk);
+    repeat (6) begin
+      @(posedge i_clk);
+      if (o_cev_valid || o_sym_valid || o_reg_rsp.valid || o_irq_overflow)
+        jsh_check::fail("a valid output in reset");
+      if (o_cev_ready) ready_in_reset++;
+    end
+
+    drive_queue.delete();
+    expect_queue.delete();
+    expect_switch.delete();
+    expect_switch_value.delete();
+    head_offered = 0;
+    model = new();
+    overflow_pulses = 0;
+    ce = '0;
+    ce.ev.kind = EV_START;
+    ce.ev.ch = 2;
+    ce.ev.gen = 8'h03;
+    ce.ev.mode = MODE_CLOSED;
+    queue_event(ce);
+
+    i_rst_n <= 1;
+    i_reg_req.valid <= 1;
+    i_reg_req.write <= 0;
+    i_reg_req.addr <= WIN_MTM + REG_MTM_SYNC;
+    i_cev_valid <= 1;
+    i_cev <= ce;
+    fork
+      begin
+        do @(posedge i_clk); while (!o_reg_rsp.valid);
+        jsh_check::expect_equal({o_reg_rsp.error, o_reg_rsp.rdata}, {1'b0, 32'h1410_00C8},
+                                "MTM_SYNC read in the first cycle after the reset");
+        i_reg_req.valid <= 0;
+      end
+      begin
+        do @(posedge i_clk); while (!o_cev_ready);
+        i_cev_valid <= 0;
+      end
+    join
+    wait (expect_queue.size() == 0);
+    check_status();
+    reg_read_checked(REG_MTM_MARK, 32'h0000_0203, "MTM_MARK after the reset");
+    reg_read_checked(REG_MTM_FIFO, 0, "MTM_FIFO after the reset");
+    $display("reset probe: o_cev_ready high in %0d of 6 reset cycles", ready_in_reset);
+  endtask
+
   function void report();
     int expected = 0;
     int found = 0;
@@ -549,6 +632,7 @@ module automatic tb_meander_uc4;
 
   initial begin
     bit [31:0] rdata;
+    bit [31:0] word;
     bit error;
     bit refused;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "uc4";
@@ -591,7 +675,12 @@ module automatic tb_meander_uc4;
     reg_read_checked(REG_MTM_PATTERN, {2'b0, model.settings.pattern}, "MTM_PATTERN");
     reg_read_checked(REG_MTM_MARK, model.settings.mark_word(), "MTM_MARK");
     if (tolerance >= 0) reg_write_checked(REG_MTM_MARK, {20'b0, 4'd2, 3'b0, 5'(tolerance)});
+    if ($value$plusargs("MARK_WORD=%h", word)) reg_write_checked(REG_MTM_MARK, word);
+    if ($value$plusargs("SYNC_WORD=%h", word)) reg_write_checked(REG_MTM_SYNC, word);
+    if ($value$plusargs("COH_WORD=%h", word)) reg_write_checked(REG_MTM_COH, word);
+    reg_read_checked(REG_MTM_SYNC, model.settings.sync_word(), "MTM_SYNC");
     reg_read_checked(REG_MTM_MARK, model.settings.mark_word(), "MTM_MARK");
+    reg_read_checked(REG_MTM_COH, {16'b0, model.settings.coh}, "MTM_COH");
 
     foreach (truth.sats[k]) start_channel(truth.sats[k], channel_of(k), 0, 0, 0, 0, 0);
 
@@ -626,6 +715,7 @@ module automatic tb_meander_uc4;
     if (!no_poll) jsh_check::expect_equal(model.dropped, 0, "entries the model dropped");
     jsh_check::expect_equal(overflow_pulses, model.dropped, "overflow interrupt pulses");
 
+    if ($test$plusargs("RESET_PROBE")) reset_probe();
     report();
     if (jsh_check::errors == 0) $display("PASS %s seed %0d", test_name, seed);
     else $display("FAIL %s seed %0d: %0d errors", test_name, seed, jsh_check::errors);
