@@ -319,7 +319,7 @@ module automatic tb_meander_uc4;
                           good_epochs);
     foreach (good_epochs[n]) begin
       k = good_epochs[n] - run.offset;
-      if (k - 300 < run.sync_epoch + 10 || k > run.last_epoch) continue;
+      if (k - 300 < run.sync_epoch || k > run.last_epoch) continue;
       run.marks_expected++;
       found = 0;
       foreach (run.found_epochs[m]) if (run.found_epochs[m] == k) found = 1;
