@@ -39,6 +39,9 @@ Loop processor      Pull-in from 250 Hz and 400 Hz with data and meander on, PLL
                     35 and 45 dB-Hz against the thermal-noise formula
 Measurement, host   Records of every type, record FIFO drops, ring wrap, TIC generation,
                     interrupts and the register slave
+Meander, string     Every annotation, switch, FIFO entry and register answer against the
+time                chapter model on sample-level dumps of 25 to 45 dB-Hz, and the symbol
+                    phase and every string epoch against the truth (String time, below)
 ==================  ===========================================================================
 
 Top-level tracking tests
@@ -138,6 +141,58 @@ Some error cases cannot be reached at the top level within these rules:
 * A lane that abandons a block because the writer overtook it cannot be
   provoked at an admitted load. The lane testbench covers it
   (``lane_abandon``).
+
+String time
+-----------
+
+Use case 4 is judged in a unit testbench of the meander unit
+(``dv/unit/meander_uc4``), because a string lasts 2 s and a top-level test
+covers at most 20 ms. The truth has 50 bit/s random data with the meander and
+a time mark at the end of every string, one satellite per C/N0 at a random
+string position. The testbench samples it at 8 MS/s with 2 bits in Gaussian
+noise, and the model's channel and loop classes turn the samples into dumps
+and loop annotations. The channels run open loop on the truth's NCO words, so
+no closed PLL is involved. The unit's model judges every output bit for bit,
+and the truth judges the symbol phase and every string epoch. A mark is
+expected once its first symbol follows the sync dump.
+
+The figures are 60 seeds of 10 s with the reset settings
+(``make -C dv/unit/meander_uc4 -j2 sweep``). Bounds are one-sided 95%
+Clopper-Pearson limits, and a tracked string is 2 s after sync.
+
+======  ================  =========  =====  =====  =========  ======================  ===================
+C/N0    Sync within (ms)  Expected   Found  False  Miss rate  False epochs per        Symbol errors
+                                                              tracked string          in string lock
+======  ================  =========  =====  =====  =========  ======================  ===================
+25      598 to 5,469      260        260    0      <= 0.012   0 of 260, <= 0.012      342 of 33,646
+30      283 to 798        274        274    0      <= 0.011   0 of 285, <= 0.011      0 of 37,349
+35      201 to 345        285        285    0      <= 0.011   0 of 292, <= 0.011      0 of 38,172
+40      201 to 302        283        283    0      <= 0.011   0 of 293, <= 0.011      0 of 38,845
+45      201 to 331        277        277    0      <= 0.011   0 of 292, <= 0.011      0 of 38,514
+======  ================  =========  =====  =====  =========  ======================  ===================
+
+Over all five C/N0 values that is 1,379 of 1,379 string epochs with no false
+one, a miss rate of at most 0.0022 and at most 0.0021 false epochs per
+tracked string. Every run at 25 dB-Hz found at least three string epochs.
+Every channel found the true symbol phase. CI runs seeds 1 to 4
+(``meander_uc4``), and the testbench's README lists the corner cases that CI
+also runs (a data transition on every meander edge, a flipped mark symbol at
+tolerance 3 and 0, inverted prompts, a restart in mid-string, misses in lock,
+coasted, LOST and calibration dumps, FIFO overflow, epochs at 2^32, a core
+reset in traffic).
+
+At the top level 20 ms of signal reaches symbol sync only with a low minimum
+count. ``meander_switch`` (minimum 8, margin 1, 5 ms after sync) and
+``meander_sync_min`` (minimum 1, 10 ms after sync) show that the switch
+reaches the loop processor, that the loop's longer windows and every record
+and NCO update after them match the model, and that the FIFO entries read
+through AXI-Lite match. ``meander_window`` checks the register window through
+AXI-Lite. Only the unit testbenches show the time mark, string epochs and
+string lock, polarity, pairing and data bits, misses in lock, FIFO overflow,
+coasted, LOST and calibration dumps, restarts and the sync decision at the
+reset settings. The model forms string epoch records at the top level, but no
+top-level test can reach a mark, so the record's layout is checked only by
+``meander_string_record`` on the record former.
 
 Calibration and acquisition
 ---------------------------
