@@ -342,12 +342,48 @@ Offset              Name                   Acc   Fields
 while the writer or that band's TIC is enabled. Enabling a TIC whose base sample
 lies in a block below W is refused with START_LATE.
 
-Meander, acquisition and calibration windows
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Meander and calibration windows
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The windows at 0x2000 (meander and time mark), 0x2400 (acquisition) and 0x2800
-(calibration) are reserved for those units. Until they are built, accesses to
-them return SLVERR.
+The windows at 0x2000 (meander and time mark) and 0x2800 (calibration) are
+reserved for those units. Until they are built, accesses to them return
+SLVERR.
+
+Acquisition window (0x2400)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The window runs from 0x2400 to 0x27FF. Offsets not in the table answer
+SLVERR. Writes to read-only registers are ignored and answered OKAY. The
+capture and search rules, their refusals and the status codes are in the
+Acquisition chapter.
+
+==========  =====================  ====  ==========================================================================
+Offset      Name                   Acc   Fields
+==========  =====================  ====  ==========================================================================
+0x00        ``ACQ_CMD``            WO    [1:0] op (1 capture, 2 search, 3 capture abort); op 0 does nothing
+0x04        ``ACQ_STATUS``         RO    [1:0] capture state, [2] capture draining, [3] capture waiting, [6:4] capture abort cause, [9:8] search state, [13:12] search cause, [14] search draining
+0x08        ``ACQ_CAP_CFG``        RW    [0] band, [12:8] length in ms (1 to 20), reset 0x0000_0100 (band 0, 1 ms)
+0x0C        ``ACQ_CAP_KHZ``        RW    [15:0] band sample rate, kHz (8000 to 40000), reset 20000
+0x10        ``ACQ_CAP_START_LO``   RW    Start sample S [31:0]
+0x14        ``ACQ_CAP_START_HI``   RW    [15:0] start sample S [47:32]
+0x18        ``ACQ_CAP_ADDR_LO``    RW    Snapshot address [31:0]; bits 6:0 read 0 (128-byte aligned)
+0x1C        ``ACQ_CAP_ADDR_HI``    RW    [7:0] snapshot address [39:32]
+0x20        ``ACQ_CAP_COUNT``      RO    Samples taken into the capture buffer by the current or last capture
+0x24        ``ACQ_SLOT_MASK``      RW    [13:0] slot indices to search
+0x28        ``ACQ_DOPPLER``        RW    [7:0] Doppler centre, signed, units 500 Hz; [15:8] half-width in 500 Hz rows (10 to 80), reset 0x0000_0A00 (0 Hz, 5 kHz)
+0x2C        ``ACQ_NC``             RW    [4:0] noncoherent length in 1 ms blocks (1 to the snapshot length), reset 1
+0x30        ``ACQ_CFAR``           RW    [15:0] CFAR factor alpha, units 2^-8
+0x34        ``ACQ_RESULT_LO``      RW    Result table address [31:0]; bits 6:0 read 0 (128-byte aligned)
+0x38        ``ACQ_RESULT_HI``      RW    [7:0] result table address [39:32]
+0x3C        ``ACQ_RATE``           RW    Resampler rate R, output samples per input sample x 2^32, reset 0x0D1B7176 (20 MS/s)
+0x40        ``ACQ_SHIFT``          RW    [4:0] resampler output shift, reset 14
+==========  =====================  ====  ==========================================================================
+
+A write of ``ACQ_CMD`` that is refused follows the rule for refused register
+writes above, with the result codes of the command table (BAD_ARG, START_LATE,
+BUSY, NOT_ACTIVE). An accepted ``ACQ_CMD`` write answers OKAY. The other
+registers never refuse a write, and every value is checked when a command
+reads it.
 
 Channel window (0x4000 + 0x20 x channel)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
