@@ -560,6 +560,25 @@ package jsh_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_CH_BLOCK_LO = 16'h0008;
   localparam logic [REG_ADDR_W-1:0] REG_CH_BLOCK_HI = 16'h000C;
 
+  // Acquisition window
+  localparam logic [REG_ADDR_W-1:0] REG_ACQ_CMD = 16'h0000;
+  localparam logic [REG_ADDR_W-1:0] REG_ACQ_STATUS = 16'h0004;
+  localparam logic [REG_ADDR_W-1:0] REG_ACQ_CAP_CFG = 16'h0008;
+  localparam logic [REG_ADDR_W-1:0] REG_ACQ_CAP_KHZ = 16'h000C;
+  localparam logic [REG_ADDR_W-1:0] REG_ACQ_CAP_START_LO = 16'h0010;
+  localparam logic [REG_ADDR_W-1:0] REG_ACQ_CAP_START_HI = 16'h0014;
+  localparam logic [REG_ADDR_W-1:0] REG_ACQ_CAP_ADDR_LO = 16'h0018;
+  localparam logic [REG_ADDR_W-1:0] REG_ACQ_CAP_ADDR_HI = 16'h001C;
+  localparam logic [REG_ADDR_W-1:0] REG_ACQ_CAP_COUNT = 16'h0020;
+  localparam logic [REG_ADDR_W-1:0] REG_ACQ_SLOT_MASK = 16'h0024;
+  localparam logic [REG_ADDR_W-1:0] REG_ACQ_DOPPLER = 16'h0028;
+  localparam logic [REG_ADDR_W-1:0] REG_ACQ_NC = 16'h002C;
+  localparam logic [REG_ADDR_W-1:0] REG_ACQ_CFAR = 16'h0030;
+  localparam logic [REG_ADDR_W-1:0] REG_ACQ_RESULT_LO = 16'h0034;
+  localparam logic [REG_ADDR_W-1:0] REG_ACQ_RESULT_HI = 16'h0038;
+  localparam logic [REG_ADDR_W-1:0] REG_ACQ_RATE = 16'h003C;
+  localparam logic [REG_ADDR_W-1:0] REG_ACQ_SHIFT = 16'h0040;
+
   // Helpers
   // Only the block bits of the sample index are read
   /* verilator lint_off UNUSEDSIGNAL */
