@@ -33,8 +33,9 @@ Address             Goes to      Notes
 0x1000 - 0x17FF     RU_SCHED
 0x1800 - 0x1BFF     RU_LOOP
 0x1C00 - 0x1FFF     RU_MEAS
+0x2400 - 0x27FF     RU_ACQ
 0x4000 + 0x20 x ch  RU_SCHED     Channels below NUM_CHANNELS only
-anything else       SLVERR       Reserved windows 0x2000, 0x2400, 0x2800 too
+anything else       SLVERR       Reserved windows 0x2000, 0x2800 too
 ==================  ===========  ==========================================
 
 An answer of SLVERR returns read data 0.
