@@ -49,6 +49,71 @@ package jsh_acq_pkg;
     logic rotate;
   } acq_bb_req_t;
 
+  // Acquisition front
+  localparam int ACQ_LANES = 4;
+  localparam int CAP_LEN_W = 20;
+  localparam int CAP_KHZ_W = 16;
+  localparam int BB_ADDR_W = 15;
+  localparam int ACQ_HALF_SAMPLES = ACQ_HALF_MS * FFT_N;
+  localparam int MIX_W = 13;
+  localparam int TAP_W = 10;
+  localparam int RS_ACC_W = 32;
+  localparam int SHIFT_W = 5;
+  localparam int BB_MAX = 127;
+
+  typedef enum logic [1:0] {
+    CAP_IDLE = 2'd0,
+    CAP_RUNNING = 2'd1,
+    CAP_COMPLETE = 2'd2,
+    CAP_ABORTED = 2'd3
+  } cap_state_e;
+
+  typedef enum logic [2:0] {
+    CAUSE_NONE = 3'd0,
+    CAUSE_FULL = 3'd1,
+    CAUSE_DROPPED = 3'd2,
+    CAUSE_TIMEBASE = 3'd3,
+    CAUSE_WRITE_ERROR = 3'd4,
+    CAUSE_HOST = 3'd5
+  } cap_cause_e;
+
+  typedef enum logic [1:0] {
+    SRCH_IDLE = 2'd0,
+    SRCH_RUNNING = 2'd1,
+    SRCH_DONE = 2'd2,
+    SRCH_ABORTED = 2'd3
+  } srch_state_e;
+
+  typedef enum logic [1:0] {
+    SRCH_CAUSE_NONE = 2'd0,
+    SRCH_CAUSE_WRITE = 2'd1,
+    SRCH_CAUSE_READ = 2'd2
+  } srch_cause_e;
+
+  // Capture command, read from the registers when it is accepted
+  typedef struct packed {
+    logic [BAND_W-1:0] band;
+    logic [CAP_LEN_W-1:0] len;
+    sidx_t start;
+    logic [AXI_ADDR_W-1:0] addr;
+  } cap_cmd_t;
+
+  // Snapshot and resampler settings of a search
+  typedef struct packed {
+    logic [BAND_W-1:0] band;
+    logic [ACQ_MS_W-1:0] ms;
+    logic [CAP_LEN_W-1:0] len;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [FREQ_W-1:0] rate;
+    logic [SHIFT_W-1:0] shift;
+  } acq_front_cfg_t;
+
+  // Mixed sample, 13-bit I and Q
+  typedef struct packed {
+    logic signed [MIX_W-1:0] q;
+    logic signed [MIX_W-1:0] i;
+  } mix_sample_t;
+
   /* verilator lint_on UNUSEDPARAM */
 
 endpackage
