@@ -1,0 +1,407 @@
+// Snapshot capture: tap of one band into a beat buffer and write bursts on ID 0
+//
+// We wait for the start sample on the band's tap, pack eight samples into a
+// beat and push every beat into a 512-beat buffer. A burst address goes out
+// only when all its beats are in the buffer, so accepted bursts never wait for
+// samples, and after an abort we still send them and collect their responses.
+module jsh_acq_capture
+  import jsh_pkg::*;
+  import jsh_acq_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic     i_start,
+    input cap_cmd_t i_cmd,
+    input logic     i_abort,
+
+    // Taps and time base of every band
+    input logic    [NUM_BANDS-1:0]            i_tap_valid,
+    input sample_t [NUM_BANDS-1:0]            i_tap_sample,
+    input sidx_t   [NUM_BANDS-1:0]            i_tap_index,
+    input logic    [NUM_BANDS-1:0][GEN_W-1:0] i_timebase_gen,
+
+    // Write source
+    output logic                  o_aw_valid,
+    output axi_req_t              o_aw,
+    input  logic                  i_aw_ready,
+    output logic                  o_w_valid,
+    output logic [AXI_DATA_W-1:0] o_w_data,
+    output logic                  o_w_last,
+    input  logic                  i_w_ready,
+    input  logic                  i_b_valid,
+    input  logic [           1:0] i_b_resp,
+
+    // Status
+    output cap_state_e                  o_state,
+    output logic                        o_draining,
+    output logic                        o_waiting,
+    output cap_cause_e                  o_cause,
+    output logic       [REG_DATA_W-1:0] o_count,
+    output logic                        o_irq_done,
+    output logic                        o_irq_error
+);
+
+  localparam int BUFFER_BEATS = 512;
+  localparam int BURST_BEATS = 16;
+  localparam int BEAT_W = CAP_LEN_W - 3 + 1;
+  localparam int BURST_W = BEAT_W - 4 + 1;
+  localparam int FILL_W = 3;
+  localparam int COUNT_W = $clog2(BUFFER_BEATS + 1);
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+
+  typedef enum logic [1:0] {
+    TAKE_IDLE = 2'd0,
+    TAKE_WAIT = 2'd1,
+    TAKE_RUN  = 2'd2,
+    TAKE_DONE = 2'd3
+  } take_e;
+
+  // Command
+  logic                    [    BAND_W-1:0] band_r;
+  logic                    [ CAP_LEN_W-1:0] len_r;
+  sidx_t                                    next_index_r;
+  logic                    [AXI_ADDR_W-1:0] addr_r;
+  logic                    [     GEN_W-1:0] gen_r;
+  logic                    [    BEAT_W-1:0] total_beats_r;
+
+  // Tap of the selected band, registered. The generation steps one cycle
+  // after the tap of a sample that follows a gap, so we compare the live
+  // generation against the registered tap and both events land in one cycle.
+  logic                                     tap_valid_r;
+  sample_t                                  tap_sample_r;
+  sidx_t                                    tap_index_r;
+  logic                    [    BAND_W-1:0] tap_band;
+  logic                    [     GEN_W-1:0] live_gen;
+
+  assign tap_band = i_start ? i_cmd.band : band_r;
+
+  always_comb begin
+    live_gen = i_timebase_gen[0];
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      if (band_r == BAND_W'(band)) begin
+        live_gen = i_timebase_gen[band];
+      end
+    end
+  end
+
+  logic [GEN_W-1:0] start_gen;
+
+  always_comb begin
+    start_gen = i_timebase_gen[0];
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      if (i_cmd.band == BAND_W'(band)) begin
+        start_gen = i_timebase_gen[band];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tap_valid_r <= 1'b0;
+      tap_sample_r <= '0;
+      tap_index_r <= '0;
+    end else begin
+      tap_valid_r <= 1'b0;
+      for (int band = 0; band < NUM_BANDS; band++) begin
+        if (tap_band == BAND_W'(band)) begin
+          tap_valid_r <= i_tap_valid[band];
+          tap_sample_r <= i_tap_sample[band];
+          tap_index_r <= i_tap_index[band];
+        end
+      end
+    end
+  end
+
+  // Sample taking
+  take_e                                    take_r;
+  logic                    [ CAP_LEN_W-1:0] taken_r;
+  logic                    [AXI_DATA_W-1:0] beat_r;
+  logic                    [    FILL_W-1:0] fill_r;
+  logic                                     aborted_r;
+  cap_cause_e                               cause_r;
+  cap_state_e                               state_r;
+
+  logic                                     sample_in_range;
+  logic                                     sample_hit;
+  logic                                     sample_gap;
+  logic                                     sample_last;
+  logic                                     beat_done;
+  logic                    [AXI_DATA_W-1:0] beat_nxt;
+  logic                                     buffer_push;
+  logic                                     buffer_ready;
+  logic                                     taking;
+
+  // Events that abort
+  logic                                     full_event;
+  logic                                     gap_event;
+  logic                                     timebase_event;
+  logic                                     error_event;
+  cap_cause_e                               abort_cause;
+  logic                                     abort_now;
+
+  assign taking = (take_r == TAKE_WAIT) || (take_r == TAKE_RUN);
+  assign sample_in_range = tap_valid_r && (tap_index_r >= next_index_r);
+  assign sample_hit = taking && sample_in_range && (tap_index_r == next_index_r);
+  assign sample_gap = taking && sample_in_range && (tap_index_r != next_index_r) ||
+      (take_r == TAKE_RUN) && tap_valid_r && (tap_index_r < next_index_r);
+  assign sample_last = (taken_r == len_r - 1'b1);
+  assign beat_done = sample_hit && ((fill_r == '1) || sample_last);
+
+  always_comb begin
+    beat_nxt = beat_r;
+    for (int slot = 0; slot < 8; slot++) begin
+      if (fill_r == FILL_W'(slot)) begin
+        beat_nxt[slot*SAMPLE_W+:SAMPLE_W] = tap_sample_r;
+      end
+    end
+  end
+
+  assign full_event = beat_done && !buffer_ready;
+  assign gap_event = sample_gap;
+  assign timebase_event = taking && (live_gen != gen_r);
+  assign error_event = i_b_valid && (i_b_resp != RESP_OKAY);
+
+  always_comb begin
+    abort_cause = CAUSE_NONE;
+    if (!aborted_r && (state_r == CAP_RUNNING)) begin
+      if (full_event) begin
+        abort_cause = CAUSE_FULL;
+      end else if (gap_event) begin
+        abort_cause = CAUSE_DROPPED;
+      end else if (timebase_event) begin
+        abort_cause = CAUSE_TIMEBASE;
+      end else if (error_event) begin
+        abort_cause = CAUSE_WRITE_ERROR;
+      end else if (i_abort) begin
+        abort_cause = CAUSE_HOST;
+      end
+    end
+  end
+
+  assign abort_now = (abort_cause != CAUSE_NONE);
+  assign buffer_push = beat_done && buffer_ready && !abort_now;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      take_r <= TAKE_IDLE;
+      taken_r <= '0;
+      beat_r <= '0;
+      fill_r <= '0;
+      band_r <= '0;
+      len_r <= '0;
+      next_index_r <= '0;
+      addr_r <= '0;
+      gen_r <= '0;
+      total_beats_r <= '0;
+    end else if (i_start) begin
+      take_r <= TAKE_WAIT;
+      taken_r <= '0;
+      beat_r <= '0;
+      fill_r <= '0;
+      band_r <= i_cmd.band;
+      len_r <= i_cmd.len;
+      next_index_r <= i_cmd.start;
+      addr_r <= i_cmd.addr;
+      gen_r <= start_gen;
+      total_beats_r <= BEAT_W'((i_cmd.len + CAP_LEN_W'(7)) >> 3);
+    end else if (abort_now) begin
+      take_r <= TAKE_IDLE;
+    end else if (sample_hit) begin
+      take_r <= sample_last ? TAKE_DONE : TAKE_RUN;
+      taken_r <= taken_r + 1'b1;
+      next_index_r <= next_index_r + 1'b1;
+      fill_r <= fill_r + 1'b1;
+      beat_r <= beat_done ? '0 : beat_nxt;
+    end
+  end
+
+  // Capture buffer
+  logic                  buffer_valid;
+  logic [AXI_DATA_W-1:0] buffer_data;
+  logic                  buffer_pop;
+  logic [   COUNT_W-1:0] buffer_count;
+
+  jsh_sync_fifo #(
+      .DEPTH  (BUFFER_BEATS),
+      .WIDTH  (AXI_DATA_W),
+      .USE_RAM(1'b1)
+  ) u_buffer (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(buffer_push),
+      .i_data (beat_nxt),
+      .o_ready(buffer_ready),
+      .o_valid(buffer_valid),
+      .o_data (buffer_data),
+      .i_ready(buffer_pop),
+      .o_count(buffer_count)
+  );
+
+  // Burst addresses
+  logic [BEAT_W-1:0] pushed_r;
+  logic [BEAT_W-1:0] announced_r;
+  logic [BEAT_W-1:0] sent_r;
+  logic [BURST_W-1:0] outstanding_r;
+  logic [BEAT_W-1:0] unannounced;
+  logic all_in;
+  logic aw_valid_r;
+  axi_req_t aw_r;
+  logic aw_fire;
+  logic aw_want;
+  logic [BEAT_W-1:0] burst_beats;
+
+  assign unannounced = pushed_r - announced_r;
+  assign all_in = (pushed_r == total_beats_r);
+  assign aw_want = !aborted_r && (state_r == CAP_RUNNING) && !aw_valid_r &&
+      ((unannounced >= BEAT_W'(BURST_BEATS)) || (all_in && (unannounced != '0)));
+  assign burst_beats = (unannounced >= BEAT_W'(BURST_BEATS)) ? BEAT_W'(BURST_BEATS) : unannounced;
+  assign aw_fire = aw_valid_r && i_aw_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_valid_r <= 1'b0;
+      aw_r <= '0;
+      pushed_r <= '0;
+      announced_r <= '0;
+    end else if (i_start) begin
+      pushed_r <= '0;
+      announced_r <= '0;
+    end else begin
+      if (buffer_push) begin
+        pushed_r <= pushed_r + 1'b1;
+      end
+      if (aw_want) begin
+        aw_valid_r <= 1'b1;
+        aw_r <= '{addr: addr_r + AXI_ADDR_W'({announced_r, 3'b000}), len: AXI_LEN_W'(burst_beats - 1'b1)};
+        announced_r <= announced_r + burst_beats;
+      end else if (aw_fire) begin
+        aw_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_aw_valid = i_rst_n && aw_valid_r;
+  assign o_aw = aw_r;
+
+  // Beats follow their addresses. Beats that no address covers are dropped
+  // after an abort, once the covered ones are out.
+  logic [BEAT_W-1:0] accepted_r;
+  logic w_fire;
+  logic discard;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      accepted_r <= '0;
+    end else if (i_start) begin
+      accepted_r <= '0;
+    end else if (aw_fire) begin
+      accepted_r <= announced_r;
+    end
+  end
+
+  assign o_w_valid = buffer_valid && (sent_r != accepted_r);
+  assign o_w_data = buffer_data;
+  assign o_w_last = (sent_r[3:0] == 4'd15) || (sent_r + 1'b1 == accepted_r);
+  assign w_fire = o_w_valid && i_w_ready;
+  assign discard = aborted_r && buffer_valid && (sent_r == announced_r) && !aw_valid_r;
+  assign buffer_pop = w_fire || discard;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sent_r <= '0;
+      outstanding_r <= '0;
+    end else if (i_start) begin
+      sent_r <= '0;
+    end else begin
+      if (w_fire) begin
+        sent_r <= sent_r + 1'b1;
+      end
+      outstanding_r <= outstanding_r + BURST_W'(aw_fire) - BURST_W'(i_b_valid);
+    end
+  end
+
+  // Status
+  logic finished;
+  logic irq_done_r;
+  logic irq_error_r;
+
+  assign finished = (take_r == TAKE_DONE) && all_in && (announced_r == pushed_r) && !aw_valid_r &&
+      (sent_r == announced_r) && (outstanding_r == '0) && !i_b_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= CAP_IDLE;
+      cause_r <= CAUSE_NONE;
+      aborted_r <= 1'b0;
+      irq_done_r <= 1'b0;
+      irq_error_r <= 1'b0;
+    end else begin
+      irq_done_r  <= 1'b0;
+      irq_error_r <= 1'b0;
+      if (i_start) begin
+        state_r   <= CAP_RUNNING;
+        cause_r   <= CAUSE_NONE;
+        aborted_r <= 1'b0;
+      end else if (abort_now) begin
+        state_r <= CAP_ABORTED;
+        cause_r <= abort_cause;
+        aborted_r <= 1'b1;
+        irq_error_r <= 1'b1;
+      end else if ((state_r == CAP_RUNNING) && finished) begin
+        state_r <= CAP_COMPLETE;
+        irq_done_r <= 1'b1;
+      end
+      if (aborted_r && !o_draining) begin
+        aborted_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_state = state_r;
+  assign o_draining = aborted_r && (aw_valid_r || (sent_r != accepted_r) || buffer_valid ||
+                                    (buffer_count != '0) || (outstanding_r != '0));
+  assign o_waiting = (take_r == TAKE_WAIT);
+  assign o_cause = cause_r;
+  assign o_count = REG_DATA_W'(taken_r);
+  assign o_irq_done = irq_done_r;
+  assign o_irq_error = irq_error_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_aw_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_aw_valid && !i_aw_ready |=> o_aw_valid && $stable(
+      o_aw
+  ));
+
+  a_w_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_w_valid && !i_w_ready |=> o_w_valid && $stable(
+      o_w_data
+  ) && $stable(
+      o_w_last
+  ));
+
+  a_no_4k_cross :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_aw_valid |-> (int'(o_aw.addr[11:0]) + 8 * (int'(o_aw.len) + 1) <= 4096));
+
+  a_beats_announced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) announced_r <= pushed_r);
+
+  a_beats_sent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sent_r <= accepted_r);
+
+  a_no_response_without_burst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_valid |-> (outstanding_r != '0));
+
+  a_push_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) buffer_push |-> buffer_ready);
+
+  a_start_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (state_r != CAP_RUNNING) && !o_draining);
+
+  a_quiet_after_reset :
+  assert property (@(posedge i_clk) $rose(i_rst_n) |-> !o_aw_valid && !o_w_valid);
+`endif
+
+endmodule
