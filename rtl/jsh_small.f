@@ -2,6 +2,7 @@ rtl/jsh_pkg.sv
 rtl/jsh_loop_tables_pkg.sv
 rtl/jsh_loop_pkg.sv
 rtl/jsh_acq_pkg.sv
+rtl/jsh_acq_tables_pkg.sv
 rtl/common/jsh_sync.sv
 rtl/common/jsh_reset_handshake.sv
 rtl/common/jsh_async_fifo.sv
@@ -38,6 +39,13 @@ rtl/jsh_tic_gen.sv
 rtl/jsh_rec_writer.sv
 rtl/jsh_rec_former.sv
 rtl/jsh_meas.sv
+rtl/jsh_acq_regs.sv
+rtl/jsh_acq_capture.sv
+rtl/jsh_acq_readback.sv
+rtl/jsh_acq_mixer.sv
+rtl/jsh_acq_resampler.sv
+rtl/jsh_acq_bb_ram.sv
+rtl/jsh_acq_front.sv
 rtl/jsh_axi_master.sv
 rtl/jsh_host_regs.sv
 rtl/jsh_top.sv
