@@ -76,6 +76,8 @@ module jsh_host_regs
       result.unit = RU_LOOP;
     end else if (addr < WIN_MTM) begin
       result.unit = RU_MEAS;
+    end else if (addr >= WIN_ACQ && addr < WIN_CAL) begin
+      result.unit = RU_ACQ;
     end else if (addr >= WIN_CHAN && addr < CHAN_END) begin
       result.unit = RU_SCHED;
     end else begin
