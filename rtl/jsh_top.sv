@@ -1,6 +1,7 @@
 // Jinsha-GNSS baseband top level
 module jsh_top
   import jsh_pkg::*;
+  import jsh_acq_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -78,8 +79,8 @@ module jsh_top
   logic [NUM_BANDS-1:0][7:0] timebase_gen;
   logic [NUM_BANDS-1:0] input_lost;
   logic [NUM_BANDS-1:0] timebase_irq;
-  // The reset level, the snapshot tap and the marker are read only by the
-  // acquisition front and the calibration sequencer, which are not built yet
+  // The reset level and the marker are read only by the calibration
+  // sequencer, which is not built yet
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_BANDS-1:0] adc_in_reset;
   logic [NUM_BANDS-1:0][NUM_LANES-1:0] ring_rd_valid;
@@ -135,10 +136,7 @@ module jsh_top
   bias_req_t bias_req;
   bias_rsp_t bias_rsp;
   logic nco_irq_committed;
-  // The slot tables are read by the acquisition and calibration units once they are wired
-  /* verilator lint_off UNUSEDSIGNAL */
   slot_cfg_t [NUM_BANDS-1:0] slot_cfg;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Measurement
   tic_next_t [NUM_BANDS-1:0] tic_next;
@@ -160,8 +158,6 @@ module jsh_top
   logic [NUM_WR_SOURCES-1:0] src_w_ready;
   logic [NUM_WR_SOURCES-1:0] src_b_valid;
   logic [NUM_WR_SOURCES-1:0][1:0] src_b_resp;
-  // Readback port of the acquisition front, which is not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   logic rd_ar_valid;
   axi_req_t rd_ar;
   logic rd_ar_ready;
@@ -169,7 +165,25 @@ module jsh_top
   logic [AXI_DATA_W-1:0] rd_r_data;
   logic rd_r_last;
   logic [1:0] rd_r_resp;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic rd_r_ready;
+
+  // Acquisition
+  logic acq_irq_done;
+  logic acq_irq_error;
+  logic corr_start;
+  acq_search_cfg_t corr_cfg;
+  logic corr_done;
+  logic corr_error;
+  logic slot_valid;
+  acq_slot_t offered_slot;
+  logic slot_ready;
+  logic slot_release;
+  logic bb_req_valid;
+  acq_bb_req_t bb_req;
+  logic bb_req_ready;
+  logic bb_valid;
+  bb_sample_t bb_sample;
+  logic bb_last;
 
   // Host interface
   jsh_host_regs u_host_regs (
@@ -208,6 +222,8 @@ module jsh_top
     irq_set[IRQ_REC_AXI_ERROR] = meas_irq_axi_error;
     irq_set[IRQ_REC_THRESHOLD] = meas_irq_threshold;
     irq_set[IRQ_BIAS_COMMITTED] = nco_irq_committed;
+    irq_set[IRQ_ACQ_DONE] = acq_irq_done;
+    irq_set[IRQ_ACQ_ERROR] = acq_irq_error;
     if (NUM_BANDS > 1) begin
       irq_set[IRQ_TIMEBASE_B1] = timebase_irq[NUM_BANDS-1];
     end
@@ -262,11 +278,13 @@ module jsh_top
 
   // Windows of units not yet wired answer SLVERR in the host decode
   for (genvar unit = int'(RU_MTM); unit <= int'(RU_CAL); unit++) begin : g_reg_unwired
-    /* verilator lint_off UNUSEDSIGNAL */
-    reg_req_t unused_req;
-    /* verilator lint_on UNUSEDSIGNAL */
-    assign unused_req = reg_req[unit];
-    assign reg_rsp[unit] = '0;
+    if (unit != int'(RU_ACQ)) begin : g_unwired
+      /* verilator lint_off UNUSEDSIGNAL */
+      reg_req_t unused_req;
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign unused_req = reg_req[unit];
+      assign reg_rsp[unit] = '0;
+    end
   end
 
   // Lane scheduler
@@ -495,19 +513,70 @@ module jsh_top
       .o_irq_rec_threshold(meas_irq_threshold)
   );
 
-  // Capture, result and readback ports stay idle until acquisition is built
-  assign src_aw_valid[WR_SRC_CAPTURE] = 1'b0;
-  assign src_aw[WR_SRC_CAPTURE] = '0;
-  assign src_w_valid[WR_SRC_CAPTURE] = 1'b0;
-  assign src_w_data[WR_SRC_CAPTURE] = '0;
-  assign src_w_last[WR_SRC_CAPTURE] = 1'b0;
+  // Acquisition front
+  jsh_acq_front u_acq_front (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_reg_req     (reg_req[RU_ACQ]),
+      .o_reg_rsp     (reg_rsp[RU_ACQ]),
+      .i_tap_valid   (tap_valid),
+      .i_tap_sample  (tap_sample),
+      .i_tap_index   (tap_index),
+      .i_sample_index(sample_index),
+      .i_timebase_gen(timebase_gen),
+      .i_slot_cfg    (slot_cfg),
+      .o_aw_valid    (src_aw_valid[WR_SRC_CAPTURE]),
+      .o_aw          (src_aw[WR_SRC_CAPTURE]),
+      .i_aw_ready    (src_aw_ready[WR_SRC_CAPTURE]),
+      .o_w_valid     (src_w_valid[WR_SRC_CAPTURE]),
+      .o_w_data      (src_w_data[WR_SRC_CAPTURE]),
+      .o_w_last      (src_w_last[WR_SRC_CAPTURE]),
+      .i_w_ready     (src_w_ready[WR_SRC_CAPTURE]),
+      .i_b_valid     (src_b_valid[WR_SRC_CAPTURE]),
+      .i_b_resp      (src_b_resp[WR_SRC_CAPTURE]),
+      .o_ar_valid    (rd_ar_valid),
+      .o_ar          (rd_ar),
+      .i_ar_ready    (rd_ar_ready),
+      .i_r_valid     (rd_r_valid),
+      .i_r_data      (rd_r_data),
+      .i_r_last      (rd_r_last),
+      .i_r_resp      (rd_r_resp),
+      .o_r_ready     (rd_r_ready),
+      .o_corr_start  (corr_start),
+      .o_corr_cfg    (corr_cfg),
+      .i_corr_done   (corr_done),
+      .i_corr_error  (corr_error),
+      .o_slot_valid  (slot_valid),
+      .o_slot        (offered_slot),
+      .i_slot_ready  (slot_ready),
+      .i_slot_release(slot_release),
+      .i_bb_req_valid(bb_req_valid),
+      .i_bb_req      (bb_req),
+      .o_bb_req_ready(bb_req_ready),
+      .o_bb_valid    (bb_valid),
+      .o_bb_sample   (bb_sample),
+      .o_bb_last     (bb_last),
+      .o_irq_done    (acq_irq_done),
+      .o_irq_error   (acq_irq_error)
+  );
+
+  // The FFT correlator is not wired yet, so a search never takes a slot and
+  // the result port stays idle
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_corr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_corr = ^{corr_start, corr_cfg, slot_valid, offered_slot, bb_req_ready, bb_valid, bb_sample, bb_last};
+  assign corr_done = 1'b0;
+  assign corr_error = 1'b0;
+  assign slot_ready = 1'b0;
+  assign slot_release = 1'b0;
+  assign bb_req_valid = 1'b0;
+  assign bb_req = '0;
   assign src_aw_valid[WR_SRC_RESULT] = 1'b0;
   assign src_aw[WR_SRC_RESULT] = '0;
   assign src_w_valid[WR_SRC_RESULT] = 1'b0;
   assign src_w_data[WR_SRC_RESULT] = '0;
   assign src_w_last[WR_SRC_RESULT] = 1'b0;
-  assign rd_ar_valid = 1'b0;
-  assign rd_ar = '0;
 
   // AXI4 master
   jsh_axi_master u_axi_master (
@@ -529,7 +598,7 @@ module jsh_top
       .o_r_data     (rd_r_data),
       .o_r_last     (rd_r_last),
       .o_r_resp     (rd_r_resp),
-      .i_r_ready    (1'b1),
+      .i_r_ready    (rd_r_ready),
       .o_axi_awid   (o_axi_awid),
       .o_axi_awaddr (o_axi_awaddr),
       .o_axi_awlen  (o_axi_awlen),
