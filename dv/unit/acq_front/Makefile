@@ -1,0 +1,44 @@
+# Acquisition front testbench: one target per test, tone searches checked by acq_check.py
+ROOT := $(abspath ../../..)
+BUILD_DIR ?= $(ROOT)/build
+WORK := $(BUILD_DIR)/acq_front
+SEED ?= 1
+HERE := dv/unit/acq_front
+
+include $(ROOT)/tools/tools.mk
+
+RTL := rtl/jsh_pkg.sv rtl/jsh_acq_pkg.sv rtl/jsh_acq_tables_pkg.sv \
+	rtl/common/jsh_sync_fifo.sv rtl/common/jsh_ram_1r1w.sv rtl/common/jsh_ram_sp.sv \
+	$(shell cat $(ROOT)/rtl/sim_macros.f) \
+	rtl/jsh_acq_regs.sv rtl/jsh_acq_capture.sv rtl/jsh_acq_readback.sv rtl/jsh_acq_mixer.sv \
+	rtl/jsh_acq_resampler.sv rtl/jsh_acq_bb_ram.sv rtl/jsh_acq_front.sv rtl/jsh_axi_master.sv
+SRC := $(RTL) +incdir+$(HERE) $(HERE)/tb_acq_front.sv
+
+.PHONY: capture aborts refusals resets search_errors search_8 search_16 search_40 search_long response small
+
+capture aborts refusals resets search_errors:
+	cd $(ROOT) && $(call sim_run,$(SRC) +TEST=$@,tb_acq_front,$(SEED))
+
+small:
+	cd $(ROOT) && $(call sim_run,-DJSH_SMALL $(SRC) +TEST=refusals,tb_acq_front,$(SEED))
+
+# Tone searches: rate in kHz, length in ms, slot mask
+search_8:
+	$(MAKE) tone KHZ=8000 MS=2 MASK=2021 NAME=$@
+search_16:
+	$(MAKE) tone KHZ=16368 MS=1 MASK=000c NAME=$@
+search_40:
+	$(MAKE) tone KHZ=40000 MS=1 MASK=0080 NAME=$@
+search_long:
+	$(MAKE) tone KHZ=8000 MS=11 MASK=0002 NAME=$@
+
+tone:
+	mkdir -p $(WORK)
+	cd $(ROOT) && python3 $(HERE)/acq_check.py stimulus --khz $(KHZ) --ms $(MS) --mask $(MASK) \
+	  --out $(WORK)/$(NAME) > $(WORK)/$(NAME).args
+	cd $(ROOT) && $(call sim_run,$(SRC) +TEST=search +STIM=$(WORK)/$(NAME).stim \
+	  +OUT=$(WORK)/$(NAME).out $$(cat $(WORK)/$(NAME).args),tb_acq_front,$(SEED))
+	cd $(ROOT) && python3 $(HERE)/acq_check.py check --out $(WORK)/$(NAME)
+
+response:
+	cd $(ROOT) && python3 rtl/gen/gen_acq_tables.py --response
