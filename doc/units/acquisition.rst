@@ -120,7 +120,12 @@ Cause       Event
 5           ``ACQ_CMD`` op 3 (capture abort) from software
 ==========  =========================================================================
 
-When several causes meet in one cycle the lowest number is recorded. At an
+When several causes meet in one cycle the lowest number is recorded. Note
+that the generation steps one cycle after the tap delivers the sample that
+follows a gap, and the front looks at both in the same cycle, so an overrun
+inside a running capture always reports cause 2. The start sample is judged
+against ``IN_INDEX`` in the cycle the command is taken, and a sample S that
+leaves the FIFO in that cycle is still captured. At an
 abort the capture state becomes aborted with its cause, ``IRQ_ACQ_ERROR`` is
 raised, and no new sample or burst address is taken. Bursts whose addresses
 were accepted are still sent with their data from the buffer, and the capture
@@ -366,3 +371,56 @@ alone, and a new search command does the reverse. ``IRQ_ACQ_DONE`` is raised
 when a capture completes and when a search is done, and ``IRQ_ACQ_ERROR`` when
 a capture is aborted and when a search ends aborted. Note that an aborted
 capture raises its interrupt at the abort, before it has drained.
+
+Verification
+------------
+
+``dv/unit/acq_front`` tests the front with the AXI master and a memory model
+that accepts write data ahead of its address, delays write responses by 1 to
+30 cycles and returns read data 40 to 120 cycles after the address, with
+random ready on every channel. The testbench also plays the correlator. Each
+target is one line of the test list:
+
+====================  =========================================================================
+Target                Checks
+====================  =========================================================================
+``capture``           Two captures of 8,000 and 8,003 samples, the second with heavy write
+                      backpressure: every byte in memory, the zeroed tail of the last beat,
+                      16-beat bursts, ``ACQ_CAP_COUNT``, status and ``IRQ_ACQ_DONE``
+``aborts``            Each abort cause 1 to 5 in a running capture (a write stall, an index
+                      jump, a generation step, an SLVERR burst, op 3) and cause 3 while
+                      waiting: status, draining, one ``IRQ_ACQ_ERROR``, search refused, and a
+                      complete capture afterwards
+``refusals``          Every refusal rule of both commands and op 3, with its code, plus holes,
+                      read-only writes, address alignment and reset values (``small`` runs it
+                      on the small build, with the missing band)
+``resets``            Core reset in a capture with a register read waiting in the first cycle
+                      after it, and core reset in a search: status, quiet ports, search
+                      refused, and a new capture that completes
+``search_errors``     A read error on ID 3 ends the search aborted with cause 2, and a
+                      correlator error after the first slot drains the slot in progress,
+                      offers no more slots and ends with cause 1
+``search_8``          8 MS/s, 2 ms, slots 0, 5 and 13 through both halves in turn
+``search_16``         16.368 MS/s, 1 ms, slots 2 and 3
+``search_40``         40 MS/s, 1 ms, slot 7
+``search_long``       8 MS/s, 11 ms in the whole RAM, slot 1
+====================  =========================================================================
+
+The search targets capture a tone 3 kHz above the first slot of the mask
+with noise, in 4-bit codes, search it, and read every block of every slot
+plain and rotated. ``acq_check.py`` recomputes the mixing, resampling and
+rotation of this chapter with NumPy, and every sample must match exactly. It
+also requires the tone to peak in bin 3 of every plain block at least 10 dB
+above any other bin (the runs give 37 to 44 dB). The testbench checks the
+slot order, halves, block counts and ``last``, the latency of 6 cycles from
+an idle stream, ``o_bb_last`` and that queued blocks stream without a gap.
+
+With that memory model a slot of 16,000 samples took 4,112 to 4,143 cycles
+from one offer to the next (``search_8``), against 4,000 at four samples per
+cycle, and 16,368 samples took 4,197 cycles (``search_16``). A 10 ms snapshot
+at 20 MS/s thus takes about 0.15 ms per slot.
+
+Not covered by these tests: snapshots longer than 11 ms, rates other than the
+three above, an ADC reset seen through a real sample input (the tests step
+the generation directly), and the front inside the top-level testbench, which
+has no acquisition test yet.
