@@ -280,7 +280,7 @@ class jsh_test_err_cmd_results extends jsh_error_test;
     expect_slverr(WIN_MEAS + 16'h0024, "measurement window gap");
     expect_slverr(WIN_LOOP + 16'h011C, "loop window gap");
     expect_slverr(WIN_MTM, "meander window");
-    expect_slverr(WIN_ACQ + 16'h0010, "acquisition window");
+    expect_slverr(WIN_ACQ + 16'h0044, "acquisition window gap");
     expect_slverr(WIN_CAL + 16'h0004, "calibration window");
     expect_slverr(WIN_END, "end of the map");
     expect_slverr(16'hFFFC, "top of the address space");
