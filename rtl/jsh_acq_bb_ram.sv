@@ -184,20 +184,37 @@ module jsh_acq_bb_ram
     end
   end
 
+  function automatic logic signed [ROT_W-1:0] rot_entry(input logic [K_W-1:0] index);
+    if (index[K_W-1]) begin
+      return ACQ_ROT_SIN[HALF_POINT];
+    end
+    return ACQ_ROT_SIN[{1'b0, index[K_W-2:0]}];
+  endfunction
+
   logic [WORD_W-1:0] word;
   logic signed [ROT_W-1:0] rot_cos;
   logic signed [ROT_W-1:0] rot_sin;
 
   assign word = rdata[s1_ram_r];
 
+  // Both indices lie in 0 to 512. Index 512 is the peak of the table and is
+  // decoded apart, so the table read stays inside its 512 lower entries.
+  logic [K_W-1:0] sin_index;
+  logic [K_W-1:0] cos_index;
+  logic cos_negative;
+
   always_comb begin
     if (int'(s1_k_r) <= HALF_POINT) begin
-      rot_sin = ACQ_ROT_SIN[int'(s1_k_r)];
-      rot_cos = ACQ_ROT_SIN[HALF_POINT-int'(s1_k_r)];
+      sin_index = s1_k_r;
+      cos_index = K_W'(HALF_POINT) - s1_k_r;
+      cos_negative = 1'b0;
     end else begin
-      rot_sin = ACQ_ROT_SIN[FFT_N-int'(s1_k_r)];
-      rot_cos = -ACQ_ROT_SIN[int'(s1_k_r)-HALF_POINT];
+      sin_index = K_W'(FFT_N - int'(s1_k_r));
+      cos_index = s1_k_r - K_W'(HALF_POINT);
+      cos_negative = 1'b1;
     end
+    rot_sin = rot_entry(sin_index);
+    rot_cos = cos_negative ? -rot_entry(cos_index) : rot_entry(cos_index);
   end
 
   logic s2_valid_r;

@@ -214,6 +214,17 @@ module jsh_acq_front
     next_last = ((remaining_r & (remaining_r - 1'b1)) == '0);
   end
 
+  logic [FREQ_W-1:0] next_word;
+
+  always_comb begin
+    next_word = word_table_r[0];
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (next_slot == SLOT_IDX_W'(slot)) begin
+        next_word = word_table_r[slot];
+      end
+    end
+  end
+
   assign split = (int'(front_cfg.ms) <= ACQ_HALF_MS);
   assign half_free = !(fill_active_r && (fill_r.half == next_half_r)) &&
       !(ready_valid_r && (ready_r.half == next_half_r)) && !(held_r && (held_half_r == next_half_r));
@@ -297,7 +308,7 @@ module jsh_acq_front
         fill_r <= '{slot: next_slot, half: next_half_r, num_blocks: front_cfg.ms, last: next_last};
         remaining_r[next_slot] <= 1'b0;
         next_half_r <= split && !next_half_r;
-        slot_word_r <= word_table_r[next_slot];
+        slot_word_r <= next_word;
         rb_run_r <= 1'b1;
       end
       if (rs_done) begin

@@ -125,7 +125,12 @@ module jsh_acq_resampler
         step_lane = LANE_INDEX_W'(lane);
       end
     end
-    done_acc = (step_lane == '0) ? s1_prev_whole_r - 2'd1 : s1_whole_r[step_lane-1] - 2'd1;
+    done_acc = s1_prev_whole_r - 2'd1;
+    for (int lane = 1; lane < ACQ_LANES; lane++) begin
+      if (step_lane == LANE_INDEX_W'(lane)) begin
+        done_acc = s1_whole_r[lane-1] - 2'd1;
+      end
+    end
     for (int lane = 0; lane < ACQ_LANES; lane++) begin
       for (int acc = 0; acc < ACQ_LANES; acc++) begin
         early[lane][acc] = any_step && (done_acc == 2'(acc)) && (LANE_INDEX_W'(lane) < step_lane);
