@@ -136,8 +136,10 @@ module jsh_acq_bb_ram
     logic write;
     logic read;
 
-    assign write = wr_en_r && (wr_ram_r == 1'(ram));
-    assign read = active_r && (rd_ram == 1'(ram));
+    // Gated with the reset itself, since the registers behind the enables
+    // only clear at the first edge in reset
+    assign write = i_rst_n && wr_en_r && (wr_ram_r == 1'(ram));
+    assign read = i_rst_n && active_r && (rd_ram == 1'(ram));
 
     jsh_ram_sp #(
         .DEPTH(WORDS),
