@@ -311,9 +311,9 @@ module jsh_acq_bb_ram
     end
   end
 
-  assign o_valid  = out_valid_r;
+  assign o_valid  = i_rst_n && out_valid_r;
   assign o_sample = out_sample_r;
-  assign o_last   = out_last_r;
+  assign o_last   = i_rst_n && out_last_r;
 
   // The queue level is only read by an assertion
   logic unused_count;

@@ -332,7 +332,7 @@ module jsh_acq_front
     end
   end
 
-  assign o_slot_valid = ready_valid_r && !corr_error_r && (phase_r == PHASE_RUN);
+  assign o_slot_valid = i_rst_n && ready_valid_r && !corr_error_r && (phase_r == PHASE_RUN);
   assign o_slot = ready_r;
 
   // Search status
@@ -382,7 +382,7 @@ module jsh_acq_front
   end
 
   assign srch_draining = (phase_r == PHASE_RUN) && corr_error_r;
-  assign o_corr_start = corr_start_r;
+  assign o_corr_start = i_rst_n && corr_start_r;
   assign o_corr_cfg = srch_cfg;
   assign o_irq_done = cap_irq_done || srch_irq_done_r;
   assign o_irq_error = cap_irq_error || srch_irq_error_r;
