@@ -66,6 +66,213 @@ Doppler are distinct signals. Sidelobes of a strong signal more than 1 kHz
 away can still take a place, because the Doppler response of a 1 ms block has
 its first sidelobe at -13 dB.
 
+FFT correlator
+--------------
+
+The correlator runs one forward FFT and two inverse FFTs (``jsh_fft``) as a
+single streaming pipeline. It first transforms the local code once per search
+and keeps its spectrum. Every 1 ms block of a slot then goes through the
+forward FFT, is multiplied by the code spectrum shifted to the row's Doppler,
+and comes back through both inverse FFTs in parallel, the second one with a
+half-sample phase ramp. This gives 2,048 code cells per ms. The squared
+magnitudes are summed over the blocks of a row in a 2,048-cell accumulator,
+and during the last block of a row the peak logic picks the row's candidates.
+Nothing waits on a block, so the FFTs take one block after the other without
+a gap as long as the front delivers them.
+
+Rows and blocks
+~~~~~~~~~~~~~~~
+
+A slot is searched in rows r = 0 to 2 x ``half_rows``. Row r has the Doppler
+number d = ``doppler_centre`` + r - ``half_rows`` and covers d x 500 Hz. For an
+odd d the row reads rotated blocks (the front removes 500 Hz) and for an even
+d unrotated ones. Either way the code spectrum is shifted by s = floor(d / 2)
+bins of 1 kHz, which is d shifted right by one with its sign kept.
+
+Each row reads the blocks 0 to B - 1 of the slot's buffer half, where B is
+``nc_blocks``, or the slot's ``num_blocks`` if that is smaller. A value of 0
+counts as 1. Rows go in order of r and blocks in order within a row, and the
+slots in the order the front offers them.
+
+For example, with ``doppler_centre`` = -3 and ``half_rows`` = 10, row 0 has
+d = -13 (-6.5 kHz), reads rotated blocks and uses s = -7, and row 13 has d = 0
+with unrotated blocks and s = 0.
+
+Arithmetic
+~~~~~~~~~~
+
+All FFTs run with ``DATA_W`` = 16 and ``SCALE`` = 10'h3FF, so every radix-2
+stage halves with rounding and no FFT can overflow. The forward FFT is
+``INVERSE`` = 0 and the two inverse FFTs are ``INVERSE`` = 1. Their own
+arithmetic is given in the FFT section. Rounding below means adding half an
+LSB of the result and shifting right arithmetically (round half up), and
+saturation clamps to -32,768 and 32,767.
+
+=======================  ======================================================================
+Step                     Rule
+=======================  ======================================================================
+Code samples             Sample n (0 to 1,023) takes chip floor(n x 511 / 1,024) of the ranging
+                         code as the lanes generate it (Tracking datapath chapter). Chip bit 0
+                         enters as re = +16,384 and bit 1 as re = -16,384, with im = 0.
+Code spectrum            The forward FFT of the code samples, C[k], stored in natural order k
+Block samples            Sample m of a block enters as re = 128 x i, im = 128 x q
+Block spectrum           The forward FFT output X[k], taken in its bit-reversed order with its
+                         index k
+Shifted code             C'[k] = C[(k - s) mod 1,024]
+Product                  P = X x conj(C'): P.re = X.re C'.re + X.im C'.im and
+                         P.im = X.im C'.re - X.re C'.im, each sum exact (33 bits), rounded by 5
+                         bits and saturated to 16 bits
+Half-sample phase        H[k] = (Hc, Hs) for k' = k (k < 512) or k - 1,024 (k >= 512), with
+                         Hc = min(round(32,768 cos(pi k' / 1,024)), 32,767) and
+                         Hs = round(32,768 sin(pi k' / 1,024)), rounded half away from zero
+Phased product           Q = P x H: Q.re = P.re Hc - P.im Hs and Q.im = P.re Hs + P.im Hc, each
+                         sum exact, rounded by 15 bits and saturated to 16 bits
+Inverse transforms       P into the first inverse FFT and Q into the second, both in the
+                         bit-reversed order in which they were formed
+Correlation              The inverse outputs at natural index n give cell 2n (first FFT) and
+                         cell 2n + 1 (second FFT)
+Cell power               p = re^2 + im^2 of the inverse output, exact, 32 bits unsigned
+Accumulation             A = p for the first block of a row, then A = min(A + p, 2^32 - 1)
+Row sum                  S = sum of the 2,048 final A of the row, exact, 43 bits unsigned
+=======================  ======================================================================
+
+The products are rounded by 5 bits so that white noise of 32 LSB rms per
+component in the 8-bit block leaves P at about 2,900 rms and 10,000 at its
+largest, and a noise-free block of amplitude 127 stays below 23,000. A strong
+narrowband interferer can saturate P.
+
+Cell 2n is the correlation at a lag of n samples and cell 2n + 1 at n + 1/2
+samples. A block whose code is delayed by t samples against the local code
+(sample m carries chip floor((m - t) x 511 / 1,024)) peaks in cell 2t, and a
+block with a carrier of f Hz after the front's mixing peaks in the row with
+d x 500 Hz nearest to f. Cell c is a code delay of c x 511 / 2,048 chips.
+
+Peak detection
+~~~~~~~~~~~~~~
+
+The peak logic sees the final A of a row as it streams out of the last block,
+two cells per cycle, and works on it without reading the accumulator again.
+
+=======================  ======================================================================
+Rule                     Definition
+=======================  ======================================================================
+Local maximum            Cell i, when A[i] > A[i - 1] and A[i] >= A[i + 1], indices modulo
+                         2,048. On a plateau the lowest cell of the plateau is the maximum, and
+                         a row with all cells equal has none.
+Row order                By A, larger first. Of two equal A the lower cell comes first.
+Row top four             The first four local maxima of the row in row order
+CFAR                     A cell passes when A x 2^19 > ``cfar_alpha`` x S, compared as exact
+                         integers. With ``cfar_alpha`` in units of 2^-8 this is
+                         2,048 x A > alpha x S.
+Row candidates           The top-four entries that pass CFAR, in row order
+=======================  ======================================================================
+
+Because every cell of a row has the same threshold, the candidates are always
+a leading part of the row top four, from none to all four.
+
+Merge procedure
+~~~~~~~~~~~~~~~
+
+Candidates are merged into the slot's list one at a time, rows in order of r
+and the candidates of a row in row order. The list starts empty for every
+slot and holds at most four entries, ordered by power, larger first. A
+candidate c and an entry e are near when the code distance
+min((c - e) mod 2,048, (e - c) mod 2,048) is at most 4 and their rows differ
+by at most 2. Each candidate is merged as follows:
+
+1. If any near entry has a power of at least that of c, c is dropped.
+2. Otherwise every near entry is removed and c is inserted after the last
+   entry whose power is at least that of c.
+3. If the list now holds five entries, the last one is dropped.
+
+For example, a signal midway between rows 4 and 5 gives candidates (cell 600,
+row 4, power 900) and (cell 601, row 5, power 1,000). The second is near the
+first and stronger, so it replaces it. A second signal at cell 1,400 in row
+5 is far in code and keeps its own place.
+
+Result table
+------------
+
+Each slot of the mask gets a record of eight 64-bit words (64 bytes) at
+``result_base`` + 64 x slot, where slot is the slot index of
+``acq_slot_t``. Bits [5:0] of ``result_base`` are taken as zero. A record is
+written as one 8-beat INCR burst on AXI ID 2 once the last row of its slot is
+merged, so records arrive in the order of the slots, and records of slots
+outside the mask are not written.
+
+Entry e (0 to 3) of the slot's list fills words 2e and 2e + 1:
+
+======  =======  ==========================================================================
+Word    Bits     Field
+======  =======  ==========================================================================
+2e      31:0     Power A of the entry's cell
+2e      42:32    Code cell (0 to 2,047)
+2e      47       Valid, 1 for e below the count
+2e      63:48    Doppler number d of the entry's row, signed (500 Hz units)
+2e + 1  42:0     Row sum S of the entry's row
+2e + 1  50:48    Count of valid entries in the record (0 to 4)
+2e + 1  59:56    Slot index
+======  =======  ==========================================================================
+
+All other bits are 0. An entry at or past the count has word 2e and the row
+sum at zero, while its count and slot index are filled in like the others.
+
+Search control
+--------------
+
+=====================  ======================================================================
+Port                   Behaviour
+=====================  ======================================================================
+``i_start``            Starts a search when ``o_busy`` is low, and is ignored otherwise.
+                       ``i_cfg`` must hold from the start until ``o_done`` or ``o_error``.
+``o_busy``             High from the cycle after ``i_start`` to the cycle of ``o_done`` or
+                       ``o_error``, both included
+``o_done``             One-cycle pulse in the cycle after the write response of the record
+                       of the slot marked last
+``o_error``            One-cycle pulse that ends a search after an error response (below)
+``o_slot_ready``       High when the correlator will take the next slot, at the latest once
+                       the last block request of the current slot has been issued
+``o_slot_release``     One-cycle pulse in the cycle after ``i_bb_last`` of the last block a
+                       slot reads, once per slot taken
+``o_bb_req_valid``     At most two requests are outstanding, counted from the request cycle
+                       to the ``i_bb_last`` of their block. Requests hold while not ready.
+Result writes          At most two record bursts are outstanding. A burst's address is
+                       presented before its data, and the data beats follow without a gap
+                       when ``i_w_ready`` is high.
+=====================  ======================================================================
+
+The first block request is issued only after the 1,024 code samples have
+entered the forward FFT, which happens in the 1,024 cycles after the start.
+The front needs far longer than that to resample the first slot.
+
+Blocks stream in with no backpressure, so every stage behind the input
+accepts one sample per cycle and has a fixed latency, and a block that
+arrives while a later stage is still busy with the block before is never a
+hazard. The accumulator is read and written at the same address one block
+period apart.
+
+Errors
+~~~~~~
+
+Any write response other than OKAY ends the search. From that cycle on the
+correlator issues no new block request and no new record burst. It finishes
+the data of the bursts whose address was accepted, waits for their
+responses, takes and discards the blocks already requested, releases every
+slot it had taken, and lets its pipeline run empty. It then pulses
+``o_error`` and drops ``o_busy``, without ``o_done``. Records written before
+the error stay in memory, and the rest of the table is not touched.
+
+Cycle budget
+~~~~~~~~~~~~
+
+Once its first slot is ready, a search costs 1,024 cycles for every block
+read, as long as the front delivers the blocks back to back and offers the
+next slot before the last request of the current one. At the end come the
+latency of one forward and one inverse FFT, a few cycles of peak logic and
+merge, and the last record write with its response. The search of 14 slots
+at 21 rows of 10 blocks is therefore 3,010,560 cycles (9.04 ms at 333 MHz)
+of blocks plus the first slot's resampling time and this tail.
+
 Status
 ------
 
