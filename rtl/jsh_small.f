@@ -2,6 +2,7 @@ rtl/jsh_pkg.sv
 rtl/jsh_loop_tables_pkg.sv
 rtl/jsh_loop_pkg.sv
 rtl/jsh_acq_pkg.sv
+rtl/jsh_fft_corr_pkg.sv
 rtl/common/jsh_sync.sv
 rtl/common/jsh_reset_handshake.sv
 rtl/common/jsh_async_fifo.sv
@@ -38,6 +39,14 @@ rtl/jsh_tic_gen.sv
 rtl/jsh_rec_writer.sv
 rtl/jsh_rec_former.sv
 rtl/jsh_meas.sv
+rtl/jsh_fft_corr_code.sv
+rtl/jsh_fft_corr_phase_rom.sv
+rtl/jsh_fft_corr_mul.sv
+rtl/jsh_fft_corr_acc.sv
+rtl/jsh_fft_corr_peak.sv
+rtl/jsh_fft_corr_merge.sv
+rtl/jsh_fft_corr_writer.sv
+rtl/jsh_fft_corr.sv
 rtl/jsh_axi_master.sv
 rtl/jsh_host_regs.sv
 rtl/jsh_top.sv
