@@ -1,0 +1,290 @@
+#!/usr/bin/env python3
+"""Cases for the FFT correlator testbench and checks of its result table.
+
+`gen NAME DIR` writes DIR/NAME.case for the testbench and DIR/NAME.json with
+the scenario truth and the expected records from a floating-point model of the
+correlator (the Acquisition chapter's rules, with exact transforms in place of
+the fixed-point ones). `check NAME DIR` compares the testbench dump with them.
+"""
+
+import json
+import math
+import sys
+
+import numpy as np
+
+N = 1024
+CELLS = 2 * N
+MS_RATE = 1.024e6
+SLOTS = 14
+
+# Relative tolerance on powers and row sums between the model and the design
+POWER_TOL = 0.04
+# A CFAR margin closer than this to the threshold is not judged
+CFAR_TOL = 0.06
+
+
+def ranging_chips():
+    state = [1] * 9
+    chips = []
+    for _ in range(511):
+        chips.append(state[6])
+        feedback = state[4] ^ state[8]
+        state = [feedback] + state[:8]
+    return np.array(chips)
+
+
+CHIPS = ranging_chips()
+
+
+def code_at(times):
+    """Chip values (+1 for bit 0) at sample times within the code period."""
+    chip = np.floor(np.mod(times, N) * 511 / N).astype(int) % 511
+    return np.where(CHIPS[chip] == 0, 1.0, -1.0)
+
+
+# Scenarios: signals as (code delay in samples, Doppler in Hz, amplitude)
+CASES = {
+    "found": dict(half_rows=10, centre=0, nc=2, alpha=2560, noise=6.0, seed=1,
+                  slots=[(3, 3, [(300.0, 2000.0, 24.0)]), (9, 3, [(711.5, -1500.0, 24.0)])]),
+    "between": dict(half_rows=10, centre=1, nc=2, alpha=2560, noise=6.0, seed=2,
+                    slots=[(5, 2, [(200.25, 1250.0, 24.0)])]),
+    "two": dict(half_rows=10, centre=0, nc=3, alpha=2560, noise=6.0, seed=3,
+                slots=[(0, 3, [(400.0, 2750.0, 30.0), (900.5, -2000.0, 15.0)]),
+                       (13, 3, [(100.0, 500.0, 30.0), (103.0, -3000.0, 20.0)])]),
+    "cfar_pass": dict(half_rows=10, centre=-2, nc=1, alpha=256, noise=20.0, seed=4,
+                      slots=[(6, 1, []), (7, 1, [(512.0, -1000.0, 8.0)])]),
+    "cfar_fail": dict(half_rows=10, centre=-2, nc=1, alpha=60000, noise=20.0, seed=4,
+                      slots=[(6, 1, []), (7, 1, [(512.0, -1000.0, 8.0)])]),
+    "layout": dict(half_rows=12, centre=5, nc=4, alpha=3000, noise=10.0, seed=5, base=0x12_3456_7840,
+                   slots=[(1, 2, [(55.0, 3000.0, 20.0)]), (4, 5, [(1000.0, 5500.0, 20.0)]),
+                          (12, 4, [])]),
+    "error": dict(half_rows=10, centre=0, nc=1, alpha=2560, noise=6.0, seed=6, error_burst=1,
+                  slots=[(2, 1, [(10.0, 0.0, 24.0)]), (3, 1, [(20.0, 0.0, 24.0)]),
+                         (4, 1, [(30.0, 0.0, 24.0)]), (5, 1, [(40.0, 0.0, 24.0)])]),
+}
+
+
+def quantize(values):
+    return np.clip(np.floor(values + 0.5), -128, 127).astype(int)
+
+
+def make_slot(rng, blocks, signals, noise):
+    m = np.arange(blocks * N)
+    x = noise * (rng.standard_normal(m.size) + 1j * rng.standard_normal(m.size))
+    for delay, doppler, amplitude in signals:
+        phase = 2 * math.pi * doppler * m / MS_RATE + rng.uniform(0, 2 * math.pi)
+        x = x + amplitude * code_at(m - delay) * np.exp(1j * phase)
+    rotated = x * np.exp(-2j * math.pi * 500.0 * m / MS_RATE)
+    plain = (quantize(x.real), quantize(x.imag))
+    turned = (quantize(rotated.real), quantize(rotated.imag))
+    return plain, turned
+
+
+CODE_SPECTRUM = np.fft.fft(np.where(CHIPS[(np.arange(N) * 511) // N] == 0, 16384.0, -16384.0)) / N
+signed_k = np.where(np.arange(N) < N // 2, np.arange(N), np.arange(N) - N)
+HALF_PHASE = np.exp(1j * math.pi * signed_k / N)
+
+
+def row_cells(block):
+    spectrum = np.fft.fft(block * 128.0) / N
+    return spectrum
+
+
+def search_slot(plain, turned, blocks, cfg):
+    """Rows of final sums and the slot list, by the chapter's rules."""
+    use = max(1, min(cfg["nc"], blocks))
+    rows = []
+    for r in range(2 * cfg["half_rows"] + 1):
+        d = cfg["centre"] + r - cfg["half_rows"]
+        shift = d >> 1
+        source = turned if d & 1 else plain
+        acc = np.zeros(CELLS)
+        for b in range(use):
+            x = source[0][b * N:(b + 1) * N] + 1j * source[1][b * N:(b + 1) * N]
+            spectrum = row_cells(x)
+            product = spectrum * np.conj(np.roll(CODE_SPECTRUM, shift)) / 64.0
+            even = np.fft.ifft(product)
+            odd = np.fft.ifft(product * HALF_PHASE)
+            power = np.empty(CELLS)
+            power[0::2] = np.abs(even) ** 2
+            power[1::2] = np.abs(odd) ** 2
+            acc += power
+        rows.append((d, acc))
+    return rows
+
+
+def row_candidates(acc, alpha):
+    left = np.roll(acc, 1)
+    right = np.roll(acc, -1)
+    maxima = np.nonzero((acc > left) & (acc >= right))[0]
+    order = sorted(maxima, key=lambda c: (-acc[c], c))[:4]
+    total = acc.sum()
+    return [(int(c), float(acc[c]), 2048 * acc[c] / total * 256) for c in order], float(total)
+
+
+def near(a, b):
+    distance = (a["cell"] - b["cell"]) % CELLS
+    return min(distance, CELLS - distance) <= 4 and abs(a["d"] - b["d"]) <= 2
+
+
+def merge(entries, cand):
+    if any(near(cand, e) and e["power"] >= cand["power"] for e in entries):
+        return entries
+    kept = [e for e in entries if not near(cand, e)]
+    stronger = [e for e in kept if e["power"] >= cand["power"]]
+    weaker = [e for e in kept if e["power"] < cand["power"]]
+    return (stronger + [cand] + weaker)[:4]
+
+
+def expected_slot(rows, alpha):
+    entries = []
+    margins = []
+    for d, acc in rows:
+        cands, total = row_candidates(acc, alpha)
+        for cell, power, ratio in cands:
+            margins.append(ratio / alpha)
+            if ratio > alpha:
+                entries = merge(entries, dict(cell=cell, d=d, power=power, row_sum=total))
+    return entries, margins
+
+
+def gen(name, folder):
+    spec = CASES[name]
+    rng = np.random.default_rng(spec["seed"])
+    base = spec.get("base", 0x40_0000_1000)
+    cfg = dict(half_rows=spec["half_rows"], centre=spec["centre"], nc=spec["nc"])
+    lines = [f"cfg {spec['half_rows']} {spec['centre']} {spec['nc']} {spec['alpha']} {base:x} {len(spec['slots'])}"]
+    expect = dict(base=base, error_burst=spec.get("error_burst", -1), slots=[])
+    for slot, blocks, signals in spec["slots"]:
+        plain, turned = make_slot(rng, blocks, signals, spec["noise"])
+        lines.append(f"slot {slot} {blocks}")
+        for m in range(blocks * N):
+            lines.append(f"{plain[0][m]} {plain[1][m]} {turned[0][m]} {turned[1][m]}")
+        rows = search_slot(plain, turned, blocks, cfg)
+        entries, margins = expected_slot(rows, spec["alpha"])
+        truth = [dict(cell=int(round(2 * delay)) % CELLS, d=int(round(doppler / 500.0)))
+                 for delay, doppler, _ in signals]
+        expect["slots"].append(dict(slot=slot, entries=entries, truth=truth,
+                                    ambiguous=any(abs(m - 1) < CFAR_TOL for m in margins)))
+    with open(f"{folder}/{name}.case", "w", encoding="ascii") as out:
+        out.write("\n".join(lines) + "\n")
+    with open(f"{folder}/{name}.json", "w", encoding="ascii") as out:
+        json.dump(expect, out, indent=1)
+
+
+def field(word, high, low):
+    return (word >> low) & ((1 << (high - low + 1)) - 1)
+
+
+def signed(value, bits):
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def check(name, folder):
+    with open(f"{folder}/{name}.json", encoding="ascii") as src:
+        expect = json.load(src)
+    words = {}
+    status = {}
+    with open(f"{folder}/{name}.dump", encoding="ascii") as src:
+        for line in src:
+            parts = line.split()
+            if parts[0] == "end":
+                status = dict(p.split("=") for p in parts[1:])
+            elif parts[0] == "word":
+                words[int(parts[1], 16)] = int(parts[2], 16)
+    failures = []
+    base = expect["base"]
+    error_case = expect["error_burst"] >= 0
+    if not status:
+        failures.append("no end line in the dump")
+    elif error_case:
+        if status["done"] != "0" or status["error"] != "1":
+            failures.append(f"error case ended with done={status['done']} error={status['error']}")
+    elif status["done"] != "1" or status["error"] != "0":
+        failures.append(f"search ended with done={status['done']} error={status['error']}")
+
+    written = sorted({(a - base) // 64 for a in words})
+    record_slots = [s["slot"] for s in expect["slots"]]
+    if error_case:
+        # Records up to and including the failing burst are written, none after
+        allowed = record_slots[:expect["error_burst"] + 1]
+        if any(s not in allowed for s in written):
+            failures.append(f"records written after the error: {written}")
+        if int(status.get("bursts", -1)) != expect["error_burst"] + 1:
+            failures.append(f"{status.get('bursts')} bursts, expected {expect['error_burst'] + 1}")
+        checked = [s for s in expect["slots"] if s["slot"] in written]
+    else:
+        if written != sorted(record_slots):
+            failures.append(f"records at slots {written}, expected {sorted(record_slots)}")
+        checked = expect["slots"]
+    if any((a - base) % 8 or not 0 <= a - base < SLOTS * 64 for a in words):
+        failures.append("a word written outside the table")
+
+    for slot in checked:
+        s = slot["slot"]
+        record = [words.get(base + 64 * s + 8 * w) for w in range(8)]
+        if None in record:
+            failures.append(f"slot {s}: record incomplete")
+            continue
+        count = field(record[1], 50, 48)
+        got = []
+        for e in range(4):
+            even, odd = record[2 * e], record[2 * e + 1]
+            if field(odd, 59, 56) != s or field(odd, 50, 48) != count:
+                failures.append(f"slot {s} entry {e}: slot or count field wrong")
+            if odd & ~((1 << 43) | ((1 << 43) - 1) | (7 << 48) | (15 << 56)) & ((1 << 64) - 1):
+                failures.append(f"slot {s} entry {e}: reserved bits set in word {2 * e + 1}")
+            if even & (0x7 << 44 | 0xF << 43 & (1 << 43)):
+                failures.append(f"slot {s} entry {e}: reserved bits set in word {2 * e}")
+            valid = field(even, 47, 47)
+            if valid != (e < count):
+                failures.append(f"slot {s} entry {e}: valid bit {valid} with count {count}")
+            if e >= count:
+                if even != 0 or field(odd, 42, 0) != 0:
+                    failures.append(f"slot {s} entry {e}: invalid entry not cleared")
+                continue
+            got.append(dict(power=field(even, 31, 0), cell=field(even, 42, 32),
+                            d=signed(field(even, 63, 48), 16), row_sum=field(odd, 42, 0)))
+        if any(got[i]["power"] < got[i + 1]["power"] for i in range(len(got) - 1)):
+            failures.append(f"slot {s}: entries not in power order")
+        want = slot["entries"]
+        if not slot["ambiguous"] and count != len(want):
+            failures.append(f"slot {s}: count {count}, model {len(want)}")
+        for w in want:
+            if w["power"] < 0.2 * want[0]["power"] and slot["ambiguous"]:
+                continue
+            match = [g for g in got if g["cell"] == w["cell"] and g["d"] == w["d"]]
+            if not match:
+                failures.append(f"slot {s}: model entry cell {w['cell']} row {w['d']} missing, got "
+                                f"{[(g['cell'], g['d']) for g in got]}")
+                continue
+            g = match[0]
+            if abs(g["power"] - w["power"]) > POWER_TOL * w["power"] + 4:
+                failures.append(f"slot {s}: cell {w['cell']} power {g['power']}, model {w['power']:.0f}")
+            if abs(g["row_sum"] - w["row_sum"]) > POWER_TOL * w["row_sum"]:
+                failures.append(f"slot {s}: cell {w['cell']} row sum {g['row_sum']}, model {w['row_sum']:.0f}")
+        for t in slot["truth"]:
+            hits = [g for g in got if min((g["cell"] - t["cell"]) % CELLS, (t["cell"] - g["cell"]) % CELLS) <= 1
+                    and abs(g["d"] - t["d"]) <= 1]
+            if slot["entries"] and not hits and not error_case and name != "cfar_fail":
+                failures.append(f"slot {s}: signal at cell {t['cell']} row {t['d']} not found")
+        print(f"slot {s}: count {count}, entries {[(g['cell'], g['d'], g['power']) for g in got]}")
+    print(f"{name}: {status.get('cycles')} cycles")
+    for failure in failures:
+        print(f"FAIL {failure}")
+    if not failures:
+        print(f"PASS {name}")
+    return 1 if failures else 0
+
+
+def main():
+    command, name, folder = sys.argv[1:4]
+    if command == "gen":
+        gen(name, folder)
+        return 0
+    return check(name, folder)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
