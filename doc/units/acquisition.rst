@@ -120,11 +120,13 @@ Block spectrum           The forward FFT output X[k], taken in its bit-reversed 
                          index k
 Shifted code             C'[k] = C[(k - s) mod 1,024]
 Product                  P = X x conj(C'): P.re = X.re C'.re + X.im C'.im and
-                         P.im = X.im C'.re - X.re C'.im, each sum exact (33 bits), rounded by 5
-                         bits and saturated to 16 bits
+                         P.im = X.im C'.re - X.re C'.im, each sum exact (33 bits), rounded by 6
+                         bits and clamped to -16,384 and 16,383
 Half-sample phase        H[k] = (Hc, Hs) for k' = k (k < 512) or k - 1,024 (k >= 512), with
-                         Hc = min(round(32,768 cos(pi k' / 1,024)), 32,767) and
-                         Hs = round(32,768 sin(pi k' / 1,024)), rounded half away from zero
+                         Hc = round(32,768 cos(pi k' / 1,024)) and
+                         Hs = round(32,768 sin(pi k' / 1,024)), rounded half away from zero and
+                         saturated (k = 0 gives Hc = 32,767, k = 511 gives Hs = 32,767 and
+                         k = 512 gives Hs = -32,768)
 Phased product           Q = P x H: Q.re = P.re Hc - P.im Hs and Q.im = P.re Hs + P.im Hc, each
                          sum exact, rounded by 15 bits and saturated to 16 bits
 Inverse transforms       P into the first inverse FFT and Q into the second, both in the
@@ -136,10 +138,13 @@ Accumulation             A = p for the first block of a row, then A = min(A + p,
 Row sum                  S = sum of the 2,048 final A of the row, exact, 43 bits unsigned
 =======================  ======================================================================
 
-The products are rounded by 5 bits so that white noise of 32 LSB rms per
-component in the 8-bit block leaves P at about 2,900 rms and 10,000 at its
-largest, and a noise-free block of amplitude 127 stays below 23,000. A strong
-narrowband interferer can saturate P.
+Every FFT input stays inside the FFT's overflow contract (a modulus of at
+most 32,750). Block samples reach 23,170 at most and code samples 16,384, and
+P is clamped to 15 bits, so P and Q stay below 23,200. We round P by 6 bits,
+which leaves white noise of 32 LSB rms per component in the 8-bit block at
+about 1,450 rms in P and 45 rms at the inverse output, well above the FFT's
+rounding error of about 1. A noise-free block of amplitude 127 gives P up to
+11,500. A strong narrowband interferer can saturate P.
 
 Cell 2n is the correlation at a lag of n samples and cell 2n + 1 at n + 1/2
 samples. A block whose code is delayed by t samples against the local code
@@ -230,10 +235,12 @@ Port                   Behaviour
 ``o_done``             One-cycle pulse in the cycle after the write response of the record
                        of the slot marked last
 ``o_error``            One-cycle pulse that ends a search after an error response (below)
-``o_slot_ready``       High when the correlator will take the next slot, at the latest once
-                       the last block request of the current slot has been issued
+``o_slot_ready``       High from the end of the code frame while no slot is held, the slot
+                       marked last has not been taken, no error has been seen and fewer than
+                       two taken slots still wait for their record to be sent
 ``o_slot_release``     One-cycle pulse in the cycle after ``i_bb_last`` of the last block a
-                       slot reads, once per slot taken
+                       slot reads. A slot is held from its take to its release, so the
+                       release always frees the half of the slot taken last.
 ``o_bb_req_valid``     At most two requests are outstanding, counted from the request cycle
                        to the ``i_bb_last`` of their block. Requests hold while not ready.
 Result writes          At most two record bursts are outstanding. A burst's address is
@@ -266,12 +273,15 @@ Cycle budget
 ~~~~~~~~~~~~
 
 Once its first slot is ready, a search costs 1,024 cycles for every block
-read, as long as the front delivers the blocks back to back and offers the
-next slot before the last request of the current one. At the end come the
-latency of one forward and one inverse FFT, a few cycles of peak logic and
-merge, and the last record write with its response. The search of 14 slots
-at 21 rows of 10 blocks is therefore 3,010,560 cycles (9.04 ms at 333 MHz)
-of blocks plus the first slot's resampling time and this tail.
+read, as long as the front answers a request within a block time, so that the
+blocks of a slot arrive back to back. Between slots the input waits for the
+release, the next take and its first block, which is three cycles plus the
+front's request latency and, if the front is late, its resampling time. At
+the end come the latency of one forward and one inverse FFT (2 x 1,050
+cycles), 14 cycles of multiply and accumulation, 10 of peak logic and merge,
+and the last record write with its response. The search of 14 slots at 21
+rows of 10 blocks is therefore 3,010,560 cycles (9.04 ms at 333 MHz) of
+blocks plus the first slot's resampling time and these gaps.
 
 Status
 ------
