@@ -45,6 +45,7 @@ module jsh_fft_corr_mul
   endfunction
 
   // Valid bits of stages 1 to 6; stage 2 on carries block samples only
+  logic block_read;
   logic valid1_r;
   logic valid2_r;
   logic valid3_r;
@@ -77,7 +78,6 @@ module jsh_fft_corr_mul
 
   // Code RAM and phase table
   logic                         code_write;
-  logic                         block_read;
   logic        [  FFT_LOG2-1:0] shift;
   logic        [  FFT_LOG2-1:0] code_addr;
   cplx_t                        code;
