@@ -7,18 +7,29 @@ OUT := $(BUILD_DIR)/fft_corr
 ifeq ($(BUILD_DIR),)
 OUT := $(ROOT)/build/fft_corr
 endif
-SOURCES := $(ROOT)/rtl/jsh_pkg.sv $(ROOT)/rtl/jsh_acq_pkg.sv $(ROOT)/rtl/jsh_fft_corr_pkg.sv \
+RTL := $(ROOT)/rtl/jsh_pkg.sv $(ROOT)/rtl/jsh_acq_pkg.sv $(ROOT)/rtl/jsh_fft_corr_pkg.sv \
 	$(ROOT)/rtl/common/jsh_sync_fifo.sv $(ROOT)/rtl/common/jsh_ram_1r1w.sv \
 	$(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/sim_macros.f)) \
 	$(ROOT)/rtl/jsh_fft_corr_code.sv $(ROOT)/rtl/jsh_fft_corr_phase_rom.sv $(ROOT)/rtl/jsh_fft_corr_mul.sv \
 	$(ROOT)/rtl/jsh_fft_corr_acc.sv $(ROOT)/rtl/jsh_fft_corr_peak.sv $(ROOT)/rtl/jsh_fft_corr_merge.sv \
-	$(ROOT)/rtl/jsh_fft_corr_writer.sv $(ROOT)/rtl/jsh_fft_corr.sv fft_model.sv tb_fft_corr.sv
+	$(ROOT)/rtl/jsh_fft_corr_writer.sv $(ROOT)/rtl/jsh_fft_corr.sv
+SOURCES := $(RTL) fft_model.sv tb_fft_corr.sv
 
-CASES := found between two cfar_pass cfar_fail layout error
+CASES := found noise_free between two cfar_pass cfar_fail layout error budget
 PLUSARGS_error := +error_burst=1
 PLUSARGS_layout := +ready=60 +latency=40
+# The front needs about 0.15 ms to resample the first slot
+PLUSARGS_budget := +first_slot=50000
 
-.PHONY: $(CASES)
+.PHONY: $(CASES) lint
+
+# Lint of the correlator with the FFT stand-in in place of jsh_fft
+lint:
+	for defines in "" "-DJSH_SMALL"; do \
+	  verilator --lint-only -Wall --top-module jsh_fft_corr $$defines lint.vlt $(RTL) $(CURDIR)/fft_model.sv && \
+	  slang --quiet -Werror --top jsh_fft_corr $$defines $(RTL) fft_model.sv || exit 1; \
+	done
+	@echo PASS
 
 $(CASES):
 	mkdir -p $(OUT)

@@ -20,6 +20,8 @@ SLOTS = 14
 
 # Relative tolerance on powers and row sums between the model and the design
 POWER_TOL = 0.04
+# Requirement: 15 ms of core time at 333 MHz
+BUDGET_CYCLES = 15 * 333000
 # A CFAR margin closer than this to the threshold is not judged
 CFAR_TOL = 0.06
 
@@ -56,9 +58,13 @@ CASES = {
                       slots=[(6, 1, []), (7, 1, [(512.0, -1000.0, 8.0)])]),
     "cfar_fail": dict(half_rows=10, centre=-2, nc=1, alpha=60000, noise=20.0, seed=4,
                       slots=[(6, 1, []), (7, 1, [(512.0, -1000.0, 8.0)])]),
-    "layout": dict(half_rows=12, centre=5, nc=4, alpha=3000, noise=10.0, seed=5, base=0x12_3456_7840,
+    "layout": dict(half_rows=12, centre=5, nc=4, alpha=3000, noise=10.0, seed=5, base=0x12_3456_7855,
                    slots=[(1, 2, [(55.0, 3000.0, 20.0)]), (4, 5, [(1000.0, 5500.0, 20.0)]),
                           (12, 4, [])]),
+    "noise_free": dict(half_rows=10, centre=-4, nc=1, alpha=2560, noise=0.0, seed=7,
+                       slots=[(8, 1, [(777.0, -4000.0, 40.0)]), (10, 1, [(64.5, 1500.0, 40.0)])]),
+    "budget": dict(half_rows=10, centre=0, nc=10, alpha=3328, noise=20.0, seed=8,
+                   slots=[(s, 10, [(37.0 * s + 5.0, 500.0 * (s - 7), 6.0)]) for s in range(SLOTS)]),
     "error": dict(half_rows=10, centre=0, nc=1, alpha=2560, noise=6.0, seed=6, error_burst=1,
                   slots=[(2, 1, [(10.0, 0.0, 24.0)]), (3, 1, [(20.0, 0.0, 24.0)]),
                          (4, 1, [(30.0, 0.0, 24.0)]), (5, 1, [(40.0, 0.0, 24.0)])]),
@@ -155,7 +161,11 @@ def gen(name, folder):
     base = spec.get("base", 0x40_0000_1000)
     cfg = dict(half_rows=spec["half_rows"], centre=spec["centre"], nc=spec["nc"])
     lines = [f"cfg {spec['half_rows']} {spec['centre']} {spec['nc']} {spec['alpha']} {base:x} {len(spec['slots'])}"]
-    expect = dict(base=base, error_burst=spec.get("error_burst", -1), slots=[])
+    # Records sit at the base with its low six bits cleared
+    expect = dict(base=base & ~0x3F, error_burst=spec.get("error_burst", -1), slots=[])
+    if name == "budget":
+        expect["budget"] = sum(max(1, min(spec["nc"], blocks)) for _, blocks, _ in spec["slots"]) * \
+            (2 * spec["half_rows"] + 1) * N
     for slot, blocks, signals in spec["slots"]:
         plain, turned = make_slot(rng, blocks, signals, spec["noise"])
         lines.append(f"slot {slot} {blocks}")
@@ -271,6 +281,11 @@ def check(name, folder):
                 failures.append(f"slot {s}: signal at cell {t['cell']} row {t['d']} not found")
         print(f"slot {s}: count {count}, entries {[(g['cell'], g['d'], g['power']) for g in got]}")
     print(f"{name}: {status.get('cycles')} cycles")
+    if "budget" in expect and status:
+        cycles = int(status["cycles"])
+        print(f"search time {cycles / 333e3:.3f} ms at 333 MHz, blocks alone {expect['budget'] / 333e3:.3f} ms")
+        if cycles > BUDGET_CYCLES:
+            failures.append(f"search took {cycles} cycles, budget {BUDGET_CYCLES}")
     for failure in failures:
         print(f"FAIL {failure}")
     if not failures:

@@ -29,6 +29,7 @@ module tb_fft_corr;
   int error_burst = -1;
   int ready_percent = 100;
   int resample_cycles = 200;
+  int first_slot_cycles = 200;
   int request_latency = 6;
   longint watchdog_cycles = 0;
   string case_file;
@@ -137,7 +138,7 @@ module tb_fft_corr;
   always @(posedge clk) begin
     if (!rst_n) begin
       slot_valid <= 1'b0;
-      resample_wait = resample_cycles;
+      resample_wait = first_slot_cycles;
       half_busy[0] = 1'b0;
       half_busy[1] = 1'b0;
     end else begin
@@ -316,6 +317,7 @@ module tb_fft_corr;
     void'($value$plusargs("error_burst=%d", error_burst));
     void'($value$plusargs("ready=%d", ready_percent));
     void'($value$plusargs("latency=%d", request_latency));
+    void'($value$plusargs("first_slot=%d", first_slot_cycles));
     load_case(case_file);
 
     total_blocks = 0;
