@@ -132,10 +132,12 @@ module jsh_fft_corr
   logic                        release_r;
   logic        [ ACQ_MS_W-1:0] slot_blocks;
 
-  assign o_slot_ready = busy_r && code_sent_r && !held_r && !last_taken_r && !stopping &&
+  // Ready and valid outputs are gated with the reset itself, so nothing is
+  // handed over in the cycle a reset starts
+  assign o_slot_ready = i_rst_n && busy_r && code_sent_r && !held_r && !last_taken_r && !stopping &&
       (open_slots_r < COUNT_W'(MAX_OPEN_SLOTS));
   assign slot_take = i_slot_valid && o_slot_ready;
-  assign req_fire = req_valid_r && i_bb_req_ready;
+  assign req_fire = o_bb_req_valid && i_bb_req_ready;
   assign block_end = i_bb_valid && i_bb_last;
   assign slot_done = block_end && req_head.slot_end;
   assign error_release = stopping && loaded_r && !req_valid_r && (requests_r == '0);
@@ -224,7 +226,7 @@ module jsh_fft_corr
     end
   end
 
-  assign o_bb_req_valid = req_valid_r;
+  assign o_bb_req_valid = i_rst_n && req_valid_r;
   assign o_bb_req = req_r;
   assign o_slot_release = release_r;
 

@@ -51,7 +51,7 @@ module jsh_fft_corr_writer
   logic                        discard;
   logic           [BASE_W-1:0] record_base;
 
-  assign aw_fire = aw_valid_r && i_aw_ready;
+  assign aw_fire = o_aw_valid && i_aw_ready;
   assign w_fire = o_w_valid && i_w_ready;
   assign final_beat = (beat_r == BEAT_W'(RECORD_WORDS - 1));
   assign b_error = i_b_valid && (i_b_resp != RESP_OKAY);
@@ -118,10 +118,10 @@ module jsh_fft_corr_writer
 
   assign record_base = i_result_base[AXI_ADDR_W-1:RECORD_BYTES_LOG2] + BASE_W'(record_r.slot);
 
-  assign o_aw_valid = aw_valid_r;
+  assign o_aw_valid = i_rst_n && aw_valid_r;
   assign o_aw.addr = {record_base, RECORD_BYTES_LOG2'(0)};
   assign o_aw.len = AXI_LEN_W'(RECORD_WORDS - 1);
-  assign o_w_valid = address_taken_r;
+  assign o_w_valid = i_rst_n && address_taken_r;
   assign o_w_data = record_r.words[beat_r];
   assign o_w_last = final_beat;
   assign o_record_gone = (w_fire && final_beat) || discard;
