@@ -15,8 +15,10 @@ RTL := $(ROOT)/rtl/jsh_pkg.sv $(ROOT)/rtl/jsh_acq_pkg.sv $(ROOT)/rtl/jsh_fft_cor
 	$(ROOT)/rtl/jsh_fft_corr_writer.sv $(ROOT)/rtl/jsh_fft_corr.sv
 SOURCES := $(RTL) fft_model.sv tb_fft_corr.sv
 
-CASES := found noise_free between two cfar_pass cfar_fail layout error budget
+CASES := found noise_free between two reset cfar_pass cfar_fail layout error budget
 PLUSARGS_error := +error_burst=1
+# Core reset during the second slot, after the first record is written
+PLUSARGS_reset := +reset_at=70000
 PLUSARGS_layout := +ready=60 +latency=40
 # The front needs about 0.15 ms to resample the first slot
 PLUSARGS_budget := +first_slot=50000
@@ -34,5 +36,6 @@ lint:
 $(CASES):
 	mkdir -p $(OUT)
 	python3 fft_corr_case.py gen $@ $(OUT)
-	$(call sim_run,$(SOURCES) +case=$(OUT)/$@.case +dump=$(OUT)/$@.dump $(PLUSARGS_$@),tb_fft_corr,$(SEED))
+	$(call sim_run,$(SOURCES) +case=$(OUT)/$@.case +dump=$(OUT)/$@.dump $(PLUSARGS_$@),tb_fft_corr,$(SEED)) \
+	  || { echo "FAIL $@: simulation ended with an error"; exit 1; }
 	python3 fft_corr_case.py check $@ $(OUT)

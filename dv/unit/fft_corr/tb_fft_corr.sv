@@ -30,6 +30,7 @@ module tb_fft_corr;
   int ready_percent = 100;
   int resample_cycles = 200;
   int first_slot_cycles = 200;
+  longint reset_at = 0;
   int request_latency = 6;
   longint watchdog_cycles = 0;
   string case_file;
@@ -141,6 +142,10 @@ module tb_fft_corr;
       resample_wait = first_slot_cycles;
       half_busy[0] = 1'b0;
       half_busy[1] = 1'b0;
+      held.delete();
+      offered = 0;
+      taken = 0;
+      released = 0;
     end else begin
       if (slot_release) begin
         if (held.size() != 1) begin
@@ -195,6 +200,7 @@ module tb_fft_corr;
       bb_valid <= 1'b0;
       bb_last <= 1'b0;
       stream_pos = -1;
+      requests.delete();
     end else begin
       if (bb_req_valid && bb_req_ready) begin
         int position;
@@ -247,6 +253,10 @@ module tb_fft_corr;
       aw_ready <= 1'b0;
       w_ready <= 1'b0;
       b_valid <= 1'b0;
+      burst_addr.delete();
+      responses_owed.delete();
+      burst_beat = 0;
+      b_wait = 0;
     end else begin
       if (aw_valid && aw_ready) begin
         if (aw.len != 8'd7 || aw.addr[5:0] != '0) begin
@@ -298,6 +308,9 @@ module tb_fft_corr;
   a_req_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       bb_req_valid && !bb_req_ready |=> bb_req_valid && $stable(bb_req));
+  // Nothing is offered or taken while the reset is low
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !slot_ready && !bb_req_valid && !aw_valid && !w_valid);
   a_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) done |-> busy ##1 !done);
   a_error_pulse :
@@ -318,6 +331,7 @@ module tb_fft_corr;
     void'($value$plusargs("ready=%d", ready_percent));
     void'($value$plusargs("latency=%d", request_latency));
     void'($value$plusargs("first_slot=%d", first_slot_cycles));
+    void'($value$plusargs("reset_at=%d", reset_at));
     load_case(case_file);
 
     total_blocks = 0;
@@ -342,6 +356,27 @@ module tb_fft_corr;
     start_cycle = cycle;
     @(posedge clk);
     start <= 1'b0;
+
+    // Reset in mid-search, then a new search started in the first cycle after it
+    if (reset_at > 0) begin
+      while ((cycle - start_cycle) < reset_at) @(posedge clk);
+      if (!busy) begin
+        $error("search over before the reset at %0d cycles", reset_at);
+        errors++;
+      end
+      rst_n <= 1'b0;
+      repeat (4) @(posedge clk);
+      rst_n <= 1'b1;
+      start <= 1'b1;
+      start_cycle = cycle + 1;
+      @(posedge clk);
+      start <= 1'b0;
+      @(posedge clk);
+      if (!busy) begin
+        $error("start in the first cycle after the reset not taken");
+        errors++;
+      end
+    end
 
     while (!(done || error) && (cycle - start_cycle) < watchdog_cycles) @(posedge clk);
     end_cycle = cycle;
@@ -373,7 +408,10 @@ module tb_fft_corr;
     end
     $fclose(fd);
 
-    if (errors != 0) $fatal(1, "%0d testbench errors", errors);
+    if (errors != 0) begin
+      $display("FAIL %0d testbench errors", errors);
+      $fatal(1, "%0d testbench errors", errors);
+    end
     $display("Search ended after %0d cycles", end_cycle - start_cycle);
     $finish;
   end
