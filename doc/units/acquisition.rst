@@ -8,9 +8,8 @@ The FFT correlator (``jsh_fft_corr``) searches each slot over code phase and
 Doppler and writes the four strongest peaks per slot to a result table in
 system memory.
 
-The front is built, and the correlator is not yet. The rules for the merge of
-peaks below bind its design and tests. The registers of both units are in the
-acquisition window of the interface specification.
+The registers of both units are in the acquisition window of the interface
+specification.
 
 Front modules
 -------------
@@ -69,8 +68,8 @@ Capture
 -------
 
 A capture is started by writing ``ACQ_CMD`` with op 1 after the capture
-registers. It takes ``ACQ_CAP_MS`` (1 to 20) milliseconds of band
-``ACQ_CAP_BAND``, that is L = ``ACQ_CAP_MS`` x ``ACQ_CAP_KHZ`` samples,
+registers. It takes M milliseconds (1 to 20, the length field of
+``ACQ_CAP_CFG``) of the band named there, that is L = M x ``ACQ_CAP_KHZ`` samples,
 starting at sample index S = ``ACQ_CAP_START``. ``ACQ_CAP_KHZ`` is the band
 rate in kHz as the acquisition front sees it. It is a register of its own so
 that a capture never depends on the scheduler's admission registers, and
@@ -99,7 +98,7 @@ buffer absorbs a write stall of 102 us at 40 MS/s and 204 us at 20 MS/s.
 A command is refused (SLVERR, ``REFUSAL``, ``IRQ_CMD_REFUSED``) with the
 first of these that applies:
 
-* BAD_ARG when ``ACQ_CAP_MS`` is 0 or above 20, ``ACQ_CAP_KHZ`` is below
+* BAD_ARG when M is 0 or above 20, ``ACQ_CAP_KHZ`` is below
   8,000 or above 40,000, or the band does not exist in the build,
 * START_LATE when S is below the band's sample index (``IN_INDEX``), that is
   when sample S has already left the input FIFO,
@@ -165,9 +164,9 @@ allows while no channel is active, changes only the next search.
 
 The slots of ``ACQ_SLOT_MASK`` are processed in increasing slot index. For
 each slot the front reads the snapshot back, mixes, resamples and writes
-1,024 x ``ACQ_CAP_MS`` baseband samples into a buffer half, then offers the
+1,024 x M baseband samples into a buffer half, then offers the
 slot to the correlator as ``acq_slot_t`` (slot index, half, number of 1 ms
-blocks equal to ``ACQ_CAP_MS``, and ``last`` on the highest slot of the mask).
+blocks equal to M, and ``last`` on the highest slot of the mask).
 The search ends when the correlator reports ``o_done`` or ``o_error`` and the
 front holds no slot in progress. The search state then becomes done or
 aborted and ``IRQ_ACQ_DONE`` or ``IRQ_ACQ_ERROR`` is raised.
@@ -231,7 +230,7 @@ s = ``ACQ_SHIFT`` the baseband sample is
    y_n = clamp(floor((acc_n + 2^(s-1)) / 2^s), -127, 127)     (s >= 1)
    y_n = clamp(acc_n, -127, 127)                               (s = 0)
 
-and outputs n = 0 to N - 1 with N = 1,024 x ``ACQ_CAP_MS`` are written.
+and outputs n = 0 to N - 1 with N = 1,024 x M are written.
 
 The 256 taps sample a Hann-windowed sinc four output samples long, at the
 middle of each of 64 phases per output sample:
