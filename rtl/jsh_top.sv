@@ -560,23 +560,40 @@ module jsh_top
       .o_irq_error   (acq_irq_error)
   );
 
-  // The FFT correlator is not wired yet, so a search never takes a slot and
-  // the result port stays idle
+  // FFT correlator
+  // The busy level is for debug visibility in simulation only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_corr;
+  logic corr_busy;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_corr = ^{corr_start, corr_cfg, slot_valid, offered_slot, bb_req_ready, bb_valid, bb_sample, bb_last};
-  assign corr_done = 1'b0;
-  assign corr_error = 1'b0;
-  assign slot_ready = 1'b0;
-  assign slot_release = 1'b0;
-  assign bb_req_valid = 1'b0;
-  assign bb_req = '0;
-  assign src_aw_valid[WR_SRC_RESULT] = 1'b0;
-  assign src_aw[WR_SRC_RESULT] = '0;
-  assign src_w_valid[WR_SRC_RESULT] = 1'b0;
-  assign src_w_data[WR_SRC_RESULT] = '0;
-  assign src_w_last[WR_SRC_RESULT] = 1'b0;
+
+  jsh_fft_corr u_fft_corr (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_start       (corr_start),
+      .i_cfg         (corr_cfg),
+      .o_busy        (corr_busy),
+      .o_done        (corr_done),
+      .o_error       (corr_error),
+      .i_slot_valid  (slot_valid),
+      .i_slot        (offered_slot),
+      .o_slot_ready  (slot_ready),
+      .o_slot_release(slot_release),
+      .o_bb_req_valid(bb_req_valid),
+      .o_bb_req      (bb_req),
+      .i_bb_req_ready(bb_req_ready),
+      .i_bb_valid    (bb_valid),
+      .i_bb_sample   (bb_sample),
+      .i_bb_last     (bb_last),
+      .o_aw_valid    (src_aw_valid[WR_SRC_RESULT]),
+      .o_aw          (src_aw[WR_SRC_RESULT]),
+      .i_aw_ready    (src_aw_ready[WR_SRC_RESULT]),
+      .o_w_valid     (src_w_valid[WR_SRC_RESULT]),
+      .o_w_data      (src_w_data[WR_SRC_RESULT]),
+      .o_w_last      (src_w_last[WR_SRC_RESULT]),
+      .i_w_ready     (src_w_ready[WR_SRC_RESULT]),
+      .i_b_valid     (src_b_valid[WR_SRC_RESULT]),
+      .i_b_resp      (src_b_resp[WR_SRC_RESULT])
+  );
 
   // AXI4 master
   jsh_axi_master u_axi_master (
