@@ -857,6 +857,10 @@ Target                Checks
 ``search_16``         16.368 MS/s, 1 ms, slots 2 and 3
 ``search_40``         40 MS/s, 1 ms, slot 7
 ``search_long``       8 MS/s, 11 ms in the whole RAM, slot 1
+``integration``       Front and FFT correlator together: a search of slots 0 and 13 over a 2 ms
+                      snapshot ends done with one result record per slot
+``budget``            The same for 14 slots at 5 kHz over a 10 ms snapshot at 20 MS/s, which
+                      must end within 4,995,000 cycles (15 ms at 333 MHz)
 ====================  =========================================================================
 
 The search targets capture a tone 3 kHz above the first slot of the mask
@@ -871,7 +875,9 @@ an idle stream, ``o_bb_last`` and that queued blocks stream without a gap.
 With that memory model a slot of 16,000 samples took 4,112 to 4,143 cycles
 from one offer to the next (``search_8``), against 4,000 at four samples per
 cycle, and 16,368 samples took 4,197 cycles (``search_16``). A 10 ms snapshot
-at 20 MS/s thus takes about 0.15 ms per slot.
+at 20 MS/s thus takes about 0.15 ms per slot. The full search of the
+``budget`` target took 3,062,993 cycles (9.20 ms at 333 MHz) from the search
+command to its end (``make -C dv/unit/acq_front budget``).
 
 Not covered by these tests: snapshots longer than 11 ms, rates other than the
 three above, an ADC reset seen through a real sample input (the tests step

@@ -13,11 +13,23 @@ RTL := rtl/jsh_pkg.sv rtl/jsh_acq_pkg.sv rtl/jsh_acq_tables_pkg.sv \
 	rtl/jsh_acq_regs.sv rtl/jsh_acq_capture.sv rtl/jsh_acq_readback.sv rtl/jsh_acq_mixer.sv \
 	rtl/jsh_acq_resampler.sv rtl/jsh_acq_bb_ram.sv rtl/jsh_acq_front.sv rtl/jsh_axi_master.sv
 SRC := $(RTL) +incdir+$(HERE) $(HERE)/tb_acq_front.sv
+CORR := rtl/jsh_fft_corr_pkg.sv rtl/jsh_fft_corr_code.sv rtl/jsh_fft_corr_phase_rom.sv rtl/jsh_fft_corr_mul.sv \
+	rtl/jsh_fft_corr_acc.sv rtl/jsh_fft_corr_peak.sv rtl/jsh_fft_corr_merge.sv rtl/jsh_fft_corr_writer.sv \
+	rtl/jsh_fft_corr.sv rtl/jsh_fft_twiddle_rom.sv rtl/jsh_fft_bf.sv rtl/jsh_fft_twiddle.sv rtl/jsh_fft.sv
 
-.PHONY: capture aborts refusals resets search_errors search_8 search_16 search_40 search_long response small
+.PHONY: capture aborts refusals resets search_errors integration budget search_8 search_16 search_40 search_long response small
 
 capture aborts refusals resets search_errors:
 	cd $(ROOT) && $(call sim_run,$(SRC) +TEST=$@,tb_acq_front,$(SEED))
+
+# Front and FFT correlator together
+integration:
+	cd $(ROOT) && $(call sim_run,-DWITH_CORR $(CORR) $(SRC) +TEST=integration,tb_acq_front,$(SEED))
+
+# Use case 2: 14 slots, 5 kHz, 10 ms at 20 MS/s within 15 ms of core time (4,995,000 cycles)
+budget:
+	cd $(ROOT) && $(call sim_run,-DWITH_CORR $(CORR) $(SRC) +TEST=integration +MS=10 +KHZ=20000 +MASK=3fff \
+	  +BUDGET=4995000,tb_acq_front,$(SEED))
 
 small:
 	cd $(ROOT) && $(call sim_run,-DJSH_SMALL $(SRC) +TEST=refusals,tb_acq_front,$(SEED))

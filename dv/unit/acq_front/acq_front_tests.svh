@@ -162,6 +162,7 @@ task automatic test_refusals();
   end
 endtask
 
+`ifndef WITH_CORR
 // Correlator model: takes every slot, reads every block plain and rotated
 int slot_cycles[$];
 
@@ -408,14 +409,70 @@ task automatic test_search_errors();
   command(2, CMD_OK);
 endtask
 
+`else
+// Front and correlator together: a search ends done with a record per slot.
+// The budget case is use case 2: 14 slots at 5 kHz over a 10 ms snapshot.
+task automatic test_integration();
+  logic [31:0] value;
+  int waited = 0;
+  int ms = 2;
+  int khz = 8000;
+  int mask = 32'h2001;
+  int budget = 0;
+  int rate;
+  int slots = 0;
+  void'($value$plusargs("MS=%d", ms));
+  void'($value$plusargs("KHZ=%d", khz));
+  void'($value$plusargs("MASK=%h", mask));
+  void'($value$plusargs("BUDGET=%d", budget));
+  for (int s = 0; s < NUM_SLOTS; s++) slots += mask[s];
+  rate = int'((64'd1024000 << 32) / 64'(khz * 1000));
+  fill_random_stimulus();
+  tap_enable = 1'b1;
+  tap_gap = 1;
+  slot_cfg[0] = '{base: 32'h0200_0000, spacing: 32'h1200_0000, first_slot: -5'sd7, chip_rate: '0};
+  setup_capture(ms, khz, next_index + 100, SNAP_ADDR);
+  command(1, CMD_OK);
+  wait_capture_end(2 * SAMPLES_MAX + 100000);
+  check(u_dut.cap_state == CAP_COMPLETE, "snapshot complete");
+  tap_enable = 1'b0;
+  reg_write(REG_ACQ_SLOT_MASK, 32'(mask));
+  reg_write(REG_ACQ_RATE, 32'(rate));
+  reg_write(REG_ACQ_SHIFT, 32'd16);
+  reg_write(REG_ACQ_NC, 32'(ms));
+  reg_write(REG_ACQ_CFAR, 32'h0000_4000);
+  reg_write(REG_ACQ_RESULT_LO, 32'h0010_0000);
+  command(2, CMD_OK);
+  while (u_dut.srch_state_r == SRCH_RUNNING && waited < 8000000) begin
+    @(negedge clk);
+    waited++;
+    if (waited % 1000 == 0) progress();
+  end
+  reg_read(REG_ACQ_STATUS, value);
+  check(value[9:8] == 2'd2, $sformatf("search with the correlator done, status %08h after %0d cycles", value,
+                                     waited));
+  check(result_bursts == slots, $sformatf("one result record per slot, %0d bursts", result_bursts));
+  check(done_irqs == 2 && error_irqs == 0, "done interrupts of the capture and the search");
+  $display("search of %0d slots over %0d ms at %0d kHz: %0d cycles (%.3f ms at 333 MHz)", slots, ms, khz, waited,
+           real'(waited) / 333.0e3);
+  if (budget > 0) begin
+    check(waited <= budget, $sformatf("search within %0d cycles", budget));
+  end
+endtask
+`endif
+
 task automatic run_test(input string name);
   unique case (name)
     "capture": test_capture();
     "aborts": test_aborts();
     "refusals": test_refusals();
+`ifndef WITH_CORR
     "search": test_search();
     "resets": test_resets();
     "search_errors": test_search_errors();
+`else
+    "integration": test_integration();
+`endif
     default: check(1'b0, {"unknown test ", name});
   endcase
 endtask

@@ -167,11 +167,45 @@ module tb_acq_front;
   assign src_w_valid[WR_SRC_RECORD] = 1'b0;
   assign src_w_data[WR_SRC_RECORD] = '0;
   assign src_w_last[WR_SRC_RECORD] = 1'b0;
+`ifdef WITH_CORR
+  // The correlator itself on the other side of the slot and block ports
+  logic corr_busy;
+
+  jsh_fft_corr u_corr (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_start       (corr_start),
+      .i_cfg         (corr_cfg),
+      .o_busy        (corr_busy),
+      .o_done        (corr_done),
+      .o_error       (corr_error),
+      .i_slot_valid  (slot_valid),
+      .i_slot        (slot),
+      .o_slot_ready  (slot_ready),
+      .o_slot_release(slot_release),
+      .o_bb_req_valid(bb_req_valid),
+      .o_bb_req      (bb_req),
+      .i_bb_req_ready(bb_req_ready),
+      .i_bb_valid    (bb_valid),
+      .i_bb_sample   (bb_sample),
+      .i_bb_last     (bb_last),
+      .o_aw_valid    (src_aw_valid[WR_SRC_RESULT]),
+      .o_aw          (src_aw[WR_SRC_RESULT]),
+      .i_aw_ready    (src_aw_ready[WR_SRC_RESULT]),
+      .o_w_valid     (src_w_valid[WR_SRC_RESULT]),
+      .o_w_data      (src_w_data[WR_SRC_RESULT]),
+      .o_w_last      (src_w_last[WR_SRC_RESULT]),
+      .i_w_ready     (src_w_ready[WR_SRC_RESULT]),
+      .i_b_valid     (src_b_valid[WR_SRC_RESULT]),
+      .i_b_resp      (src_b_resp[WR_SRC_RESULT])
+  );
+`else
   assign src_aw_valid[WR_SRC_RESULT] = 1'b0;
   assign src_aw[WR_SRC_RESULT] = '0;
   assign src_w_valid[WR_SRC_RESULT] = 1'b0;
   assign src_w_data[WR_SRC_RESULT] = '0;
   assign src_w_last[WR_SRC_RESULT] = 1'b0;
+`endif
 
   jsh_axi_master u_master (
       .i_clk        (clk),
@@ -234,6 +268,7 @@ module tb_acq_front;
   logic [AXI_ADDR_W-1:0] write_error_addr = '1;
   logic [AXI_ADDR_W-1:0] read_error_addr = '1;
   int bursts_written = 0;
+  int result_bursts = 0;
   int max_burst_beats = 0;
 
   typedef struct {
@@ -294,6 +329,7 @@ module tb_acq_front;
           done.due = cycle + longint'($urandom_range(1, 30));
           b_queue.push_back(done);
           bursts_written++;
+          if (done.id == AXI_ID_ACQ_RESULT) result_bursts++;
           w_beat = 0;
         end
       end
@@ -498,12 +534,14 @@ module tb_acq_front;
     tap_index = '0;
     timebase_gen = '0;
     slot_cfg = '0;
+`ifndef WITH_CORR
     corr_done = 1'b0;
     corr_error = 1'b0;
     slot_ready = 1'b0;
     slot_release = 1'b0;
     bb_req_valid = 1'b0;
     bb_req = '0;
+`endif
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "capture";
     if (!$value$plusargs("STIM=%s", stim_file)) stim_file = "";
     if (!$value$plusargs("OUT=%s", out_file)) out_file = "";
