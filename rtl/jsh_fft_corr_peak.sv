@@ -188,7 +188,14 @@ module jsh_fft_corr_peak
     end
   end
 
-  // CFAR threshold alpha x S in three 16-bit partial products
+  // CFAR threshold alpha x S in three 16-bit partial products. Alpha is
+  // registered first, so the products start from a flop.
+  logic [ALPHA_W-1:0] alpha_r;
+
+  always_ff @(posedge i_clk) begin
+    alpha_r <= i_alpha;
+  end
+
   logic [PART_W+ALPHA_W-1:0] low_r;
   logic [PART_W+ALPHA_W-1:0] mid_r;
   logic [HIGH_PART_W+ALPHA_W-1:0] high_r;
@@ -201,9 +208,9 @@ module jsh_fft_corr_peak
   always_ff @(posedge i_clk) begin
     if (end_r[2]) begin
       final_sum_r <= row_sum_r;
-      low_r <= row_sum_r[PART_W-1:0] * i_alpha;
-      mid_r <= row_sum_r[2*PART_W-1:PART_W] * i_alpha;
-      high_r <= row_sum_r[ROW_SUM_W-1:2*PART_W] * i_alpha;
+      low_r <= row_sum_r[PART_W-1:0] * alpha_r;
+      mid_r <= row_sum_r[2*PART_W-1:PART_W] * alpha_r;
+      high_r <= row_sum_r[ROW_SUM_W-1:2*PART_W] * alpha_r;
     end
     if (end_r[3]) begin
       low_mid_r <= (2 * PART_W + ALPHA_W)'(low_r) + {mid_r, PART_W'(0)};

@@ -35,21 +35,22 @@ module jsh_fft_corr_writer
   localparam int BASE_W = AXI_ADDR_W - RECORD_BYTES_LOG2;
   localparam logic [1:0] RESP_OKAY = 2'b00;
 
-  logic                        held_r;
-  result_record_t              record_r;
-  logic                        aw_valid_r;
-  logic                        address_taken_r;
-  logic           [BEAT_W-1:0] beat_r;
-  logic           [ OUT_W-1:0] outstanding_r;
-  logic                        error_r;
-  logic                        last_sent_r;
-  logic                        done_r;
-  logic                        aw_fire;
-  logic                        w_fire;
-  logic                        final_beat;
-  logic                        b_error;
-  logic                        discard;
-  logic           [BASE_W-1:0] record_base;
+  logic                                    held_r;
+  logic [RECORD_WORDS-1:0][AXI_DATA_W-1:0] words_r;
+  logic                                    record_last_r;
+  logic                                    aw_valid_r;
+  logic                                    address_taken_r;
+  logic [      BEAT_W-1:0]                 beat_r;
+  logic [       OUT_W-1:0]                 outstanding_r;
+  logic                                    error_r;
+  logic                                    last_sent_r;
+  logic                                    done_r;
+  logic                                    aw_fire;
+  logic                                    w_fire;
+  logic                                    final_beat;
+  logic                                    b_error;
+  logic                                    discard;
+  logic [      BASE_W-1:0]                 record_base;
 
   assign aw_fire = o_aw_valid && i_aw_ready;
   assign w_fire = o_w_valid && i_w_ready;
@@ -98,7 +99,7 @@ module jsh_fft_corr_writer
         error_r <= 1'b1;
       end
 
-      if (w_fire && final_beat && record_r.search_last) begin
+      if (w_fire && final_beat && record_last_r) begin
         last_sent_r <= 1'b1;
       end
 
@@ -106,23 +107,26 @@ module jsh_fft_corr_writer
     end
   end
 
+  // Record and its 64-byte aligned address, formed when the record is taken
+  logic unused_base;
+  logic [BASE_W-1:0] record_base_r;
+
+  assign unused_base = ^i_result_base[RECORD_BYTES_LOG2-1:0];
+  assign record_base = i_result_base[AXI_ADDR_W-1:RECORD_BYTES_LOG2] + BASE_W'(i_record.slot);
+
   always_ff @(posedge i_clk) begin
     if (i_record_valid && !held_r) begin
-      record_r <= i_record;
+      words_r <= i_record.words;
+      record_last_r <= i_record.search_last;
+      record_base_r <= record_base;
     end
   end
 
-  // Record address, 64-byte aligned
-  logic unused_base;
-  assign unused_base = ^i_result_base[RECORD_BYTES_LOG2-1:0];
-
-  assign record_base = i_result_base[AXI_ADDR_W-1:RECORD_BYTES_LOG2] + BASE_W'(record_r.slot);
-
   assign o_aw_valid = i_rst_n && aw_valid_r;
-  assign o_aw.addr = {record_base, RECORD_BYTES_LOG2'(0)};
+  assign o_aw.addr = {record_base_r, RECORD_BYTES_LOG2'(0)};
   assign o_aw.len = AXI_LEN_W'(RECORD_WORDS - 1);
   assign o_w_valid = i_rst_n && address_taken_r;
-  assign o_w_data = record_r.words[beat_r];
+  assign o_w_data = words_r[beat_r];
   assign o_w_last = final_beat;
   assign o_record_gone = (w_fire && final_beat) || discard;
   assign o_done = done_r;
