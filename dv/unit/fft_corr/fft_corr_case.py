@@ -2,16 +2,21 @@
 """Cases for the FFT correlator testbench and checks of its result table.
 
 `gen NAME DIR` writes DIR/NAME.case for the testbench and DIR/NAME.json with
-the scenario truth and the expected records from a floating-point model of the
-correlator (the Acquisition chapter's rules, with exact transforms in place of
-the fixed-point ones). `check NAME DIR` compares the testbench dump with them.
+the scenario truth, the expected records of a floating-point model of the
+correlator (the Acquisition chapter's rules with exact transforms), and the
+bit-exact records of an integer model of the chapter on top of the FFT's own
+bit-exact model. `check NAME DIR` compares the testbench dump with them.
 """
 
 import json
 import math
+import pathlib
 import sys
 
 import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent / "fft"))
+from fft_model import FftModel, bitrev  # noqa: E402
 
 N = 1024
 CELLS = 2 * N
@@ -158,6 +163,74 @@ def expected_slot(rows, alpha):
     return entries, margins
 
 
+# Integer model of the chapter's arithmetic
+
+def round_shift(value, shift):
+    return (value + (1 << (shift - 1))) >> shift
+
+
+def clamp(value, bits):
+    return max(-(1 << (bits - 1)), min((1 << (bits - 1)) - 1, value))
+
+
+def half_away(value):
+    return int(math.copysign(math.floor(abs(value) + 0.5), value))
+
+
+PHASE = []
+for k in range(N):
+    angle = math.pi * (k if k < N // 2 else k - N) / N
+    PHASE.append((clamp(half_away(32768 * math.cos(angle)), 16), clamp(half_away(32768 * math.sin(angle)), 16)))
+
+FORWARD = FftModel(False, strict=True)
+INVERSE = FftModel(True, strict=True)
+CODE_FRAME = [(16384 if CHIPS[(n * 511) // N] == 0 else -16384, 0) for n in range(N)]
+CODE_BINS = [None] * N
+for position, value in enumerate(FORWARD.run(CODE_FRAME)):
+    CODE_BINS[bitrev(position)] = value
+
+
+def exact_row(source, blocks, shift):
+    acc = [0] * CELLS
+    for b in range(blocks):
+        frame = [(128 * int(source[0][b * N + m]), 128 * int(source[1][b * N + m])) for m in range(N)]
+        products = []
+        phased = []
+        for position, (xr, xi) in enumerate(FORWARD.run(frame)):
+            k = bitrev(position)
+            cr, ci = CODE_BINS[(k - shift) % N]
+            pr = clamp(round_shift(xr * cr + xi * ci, 6), 15)
+            pi = clamp(round_shift(xi * cr - xr * ci, 6), 15)
+            hc, hs = PHASE[k]
+            products.append((pr, pi))
+            phased.append((clamp(round_shift(pr * hc - pi * hs, 15), 16), clamp(round_shift(pr * hs + pi * hc, 15), 16)))
+        for n, (even, odd) in enumerate(zip(INVERSE.run(products), INVERSE.run(phased))):
+            for cell, (re, im) in ((2 * n, even), (2 * n + 1, odd)):
+                acc[cell] = min(acc[cell] + re * re + im * im, (1 << 32) - 1) if b else re * re + im * im
+    return acc
+
+
+def exact_record(plain, turned, blocks, spec, slot):
+    use = max(1, min(spec["nc"], blocks))
+    entries = []
+    for r in range(2 * spec["half_rows"] + 1):
+        d = spec["centre"] + r - spec["half_rows"]
+        acc = exact_row(turned if d & 1 else plain, use, d >> 1)
+        total = sum(acc)
+        maxima = [c for c in range(CELLS) if acc[c] > acc[c - 1] and acc[c] >= acc[(c + 1) % CELLS]]
+        for cell in sorted(maxima, key=lambda c: (-acc[c], c))[:4]:
+            if acc[cell] << 19 > spec["alpha"] * total:
+                entries = merge(entries, dict(cell=cell, d=d, power=acc[cell], row_sum=total))
+    words = [0] * 8
+    for e in range(4):
+        if e < len(entries):
+            entry = entries[e]
+            words[2 * e] = entry["power"] | entry["cell"] << 32 | 1 << 47 | (entry["d"] & 0xFFFF) << 48
+            words[2 * e + 1] = entry["row_sum"]
+        words[2 * e + 1] |= len(entries) << 48 | slot << 56
+    return words
+
+
 def gen(name, folder):
     spec = CASES[name]
     rng = np.random.default_rng(spec["seed"])
@@ -178,7 +251,8 @@ def gen(name, folder):
         entries, margins = expected_slot(rows, spec["alpha"])
         truth = [dict(cell=int(round(2 * delay)) % CELLS, d=int(round(doppler / 500.0)))
                  for delay, doppler, _ in signals]
-        expect["slots"].append(dict(slot=slot, entries=entries, truth=truth,
+        exact = None if name == "budget" else exact_record(plain, turned, blocks, spec, slot)
+        expect["slots"].append(dict(slot=slot, entries=entries, truth=truth, exact=exact,
                                     ambiguous=any(abs(m - 1) < CFAR_TOL for m in margins)))
     with open(f"{folder}/{name}.case", "w", encoding="ascii") as out:
         out.write("\n".join(lines) + "\n")
@@ -240,6 +314,10 @@ def check(name, folder):
         if None in record:
             failures.append(f"slot {s}: record incomplete")
             continue
+        if slot["exact"] is not None:
+            for w in range(8):
+                if record[w] != slot["exact"][w]:
+                    failures.append(f"slot {s} word {w}: {record[w]:016x}, bit-exact model {slot['exact'][w]:016x}")
         count = field(record[1], 50, 48)
         got = []
         for e in range(4):
