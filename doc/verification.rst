@@ -39,6 +39,9 @@ Loop processor      Pull-in from 250 Hz and 400 Hz with data and meander on, PLL
                     35 and 45 dB-Hz against the thermal-noise formula
 Measurement, host   Records of every type, record FIFO drops, ring wrap, TIC generation,
                     interrupts and the register slave
+Acquisition front   Snapshot layout, every abort cause and refusal, resets, and tone searches
+                    at 8, 16.368 and 40 MS/s whose blocks match a NumPy model exactly, alone
+                    and together with the FFT correlator
 ==================  ===========================================================================
 
 Top-level tracking tests
