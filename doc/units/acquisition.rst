@@ -136,9 +136,9 @@ the number of samples taken into the buffer by the current or last capture.
 
 Software must not write the snapshot's memory while a search reads it back.
 An op 3 while no capture is waiting or running is refused with NOT_ACTIVE.
-The op is judged one cycle before it takes effect, so an op 3 that meets the
-last write response of a capture is answered OKAY and leaves the capture
-complete.
+The op takes effect one cycle after it is judged. An op 3 taken in the cycle
+after the capture's last write response is answered OKAY and leaves the
+capture complete, and one taken earlier aborts it.
 
 Search
 ------
