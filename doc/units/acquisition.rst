@@ -69,12 +69,12 @@ Capture
 
 A capture is started by writing ``ACQ_CMD`` with op 1 after the capture
 registers. It takes M milliseconds (1 to 20, the length field of
-``ACQ_CAP_CFG``) of the band named there, that is L = M x ``ACQ_CAP_KHZ`` samples,
-starting at sample index S = ``ACQ_CAP_START``. ``ACQ_CAP_KHZ`` is the band
-rate in kHz as the acquisition front sees it. It is a register of its own so
-that a capture never depends on the scheduler's admission registers, and
-software normally writes the same value as ``BAND_KHZx``. Every register is
-read when the command is accepted, so later writes only affect the next
+``ACQ_CAP_CFG``) of the band named there, that is L = M x ``ACQ_CAP_KHZ``
+samples, starting at sample index S = ``ACQ_CAP_START``. ``ACQ_CAP_KHZ`` is
+the band rate in kHz as the acquisition front sees it. It is a register of its
+own so that a capture never depends on the scheduler's admission registers,
+and software normally writes the same value as ``BAND_KHZx``. Every register
+is read when the command is accepted, so later writes only affect the next
 command.
 
 The snapshot of samples S to S + L - 1 is written to system memory from the
@@ -98,8 +98,8 @@ buffer absorbs a write stall of 102 us at 40 MS/s and 204 us at 20 MS/s.
 A command is refused (SLVERR, ``REFUSAL``, ``IRQ_CMD_REFUSED``) with the
 first of these that applies:
 
-* BAD_ARG when M is 0 or above 20, ``ACQ_CAP_KHZ`` is below
-  8,000 or above 40,000, or the band does not exist in the build,
+* BAD_ARG when M is 0 or above 20, ``ACQ_CAP_KHZ`` is below 8,000 or above
+  40,000, or the band does not exist in the build,
 * START_LATE when S is below the band's sample index (``IN_INDEX``), that is
   when sample S has already left the input FIFO,
 * BUSY while a capture is waiting, running or draining, or a search runs.
@@ -119,20 +119,20 @@ Cause       Event
 5           ``ACQ_CMD`` op 3 (capture abort) from software
 ==========  =========================================================================
 
-When several causes meet in one cycle the lowest number is recorded. Note
-that the generation steps one cycle after the tap delivers the sample that
-follows a gap, and the front looks at both in the same cycle, so an overrun
-inside a running capture always reports cause 2. The start sample is judged
-against ``IN_INDEX`` in the cycle the command is taken, and a sample S that
-leaves the FIFO in that cycle is still captured. At an
-abort the capture state becomes aborted with its cause, ``IRQ_ACQ_ERROR`` is
-raised, and no new sample or burst address is taken. Bursts whose addresses
-were accepted are still sent with their data from the buffer, and the capture
-is draining (``ACQ_STATUS`` bit 2) until every one of them has its response.
-A capture completes when its last burst has an OKAY response, and then the
-capture state becomes complete and ``IRQ_ACQ_DONE`` is raised. Only a
-complete capture is a snapshot that a search accepts. ``ACQ_CAP_COUNT`` gives
-the number of samples taken into the buffer by the current or last capture.
+When several causes meet in one cycle the lowest number is recorded. Note that
+the generation steps one cycle after the tap delivers the sample that follows
+a gap, and the front looks at both in the same cycle, so an overrun inside a
+running capture always reports cause 2. The start sample is judged against
+``IN_INDEX`` in the cycle the command is taken, and a sample S that leaves the
+FIFO in that cycle is still captured. At an abort the capture state becomes
+aborted with its cause, ``IRQ_ACQ_ERROR`` is raised, and no new sample or
+burst address is taken. Bursts whose addresses were accepted are still sent
+with their data from the buffer, and the capture is draining (``ACQ_STATUS``
+bit 2) until every one of them has its response. A capture completes when its
+last burst has an OKAY response, and then the capture state becomes complete
+and ``IRQ_ACQ_DONE`` is raised. Only a complete capture is a snapshot that a
+search accepts. ``ACQ_CAP_COUNT`` gives the number of samples taken into the
+buffer by the current or last capture.
 
 Software must not write the snapshot's memory while a search reads it back.
 An op 3 while no capture is waiting or running is refused with NOT_ACTIVE.
@@ -166,13 +166,13 @@ the search is accepted. A later write of the slot table, which the NCO bank
 allows while no channel is active, changes only the next search.
 
 The slots of ``ACQ_SLOT_MASK`` are processed in increasing slot index. For
-each slot the front reads the snapshot back, mixes, resamples and writes
-1,024 x M baseband samples into a buffer half, then offers the
-slot to the correlator as ``acq_slot_t`` (slot index, half, number of 1 ms
-blocks equal to M, and ``last`` on the highest slot of the mask).
-The search ends when the correlator reports ``o_done`` or ``o_error`` and the
-front holds no slot in progress. The search state then becomes done or
-aborted and ``IRQ_ACQ_DONE`` or ``IRQ_ACQ_ERROR`` is raised.
+each slot the front reads the snapshot back, mixes, resamples and writes 1,024
+x M baseband samples into a buffer half, then offers the slot to the
+correlator as ``acq_slot_t`` (slot index, half, number of 1 ms blocks equal to
+M, and ``last`` on the highest slot of the mask). The search ends when the
+correlator reports ``o_done`` or ``o_error`` and the front holds no slot in
+progress. The search state then becomes done or aborted and ``IRQ_ACQ_DONE``
+or ``IRQ_ACQ_ERROR`` is raised.
 
 A read response on ID 3 that is not OKAY does not stop the search, because the
 correlator has no abort. The beat is used as it arrived, the front records
