@@ -13,10 +13,10 @@ module jsh_acq_bb_ram
     input logic i_rst_n,
 
     // Resampler writes
-    input logic                 i_wr_valid,
-    input logic                 i_wr_half,
-    input logic [BB_ADDR_W-1:0] i_wr_index,
-    input bb_sample_t           i_wr_sample,
+    input logic                       i_wr_valid,
+    input logic                       i_wr_half,
+    input logic       [BB_ADDR_W-1:0] i_wr_index,
+    input bb_sample_t                 i_wr_sample,
 
     // Block reads
     input  logic        i_req_valid,
@@ -40,7 +40,8 @@ module jsh_acq_bb_ram
   localparam int HALF_POINT = FFT_N / 2;
 
   // Place of a sample: the half that holds it and the word inside
-  function automatic logic [WORD_ADDR_W:0] place(input logic half, input logic [BB_ADDR_W-1:0] index);
+  function automatic logic [WORD_ADDR_W:0] place(input logic half,
+                                                 input logic [BB_ADDR_W-1:0] index);
     logic [BB_ADDR_W-1:0] local_index;
     logic upper;
     upper = half || (int'(index) >= ACQ_HALF_SAMPLES);
@@ -78,10 +79,10 @@ module jsh_acq_bb_ram
   end
 
   // Request queue
-  logic        head_valid;
-  acq_bb_req_t head;
-  logic        head_pop;
-  logic [1:0]  queue_count;
+  logic              head_valid;
+  acq_bb_req_t       head;
+  logic              head_pop;
+  logic        [1:0] queue_count;
 
   jsh_sync_fifo #(
       .DEPTH  (2),
@@ -100,13 +101,13 @@ module jsh_acq_bb_ram
   );
 
   // Block reader
-  logic                     active_r;
-  logic        [   K_W-1:0] k_r;
-  acq_bb_req_t              cur_r;
-  logic                     block_end;
-  logic                     rd_ram;
-  logic [WORD_ADDR_W-1:0]   rd_addr;
-  logic [  WORD_ADDR_W:0]   rd_place;
+  logic                          active_r;
+  logic        [        K_W-1:0] k_r;
+  acq_bb_req_t                   cur_r;
+  logic                          block_end;
+  logic                          rd_ram;
+  logic        [WORD_ADDR_W-1:0] rd_addr;
+  logic        [  WORD_ADDR_W:0] rd_place;
 
   assign block_end = active_r && (k_r == '1);
   assign head_pop = head_valid && (!active_r || block_end);
@@ -139,7 +140,7 @@ module jsh_acq_bb_ram
     // Gated with the reset itself, since the registers behind the enables
     // only clear at the first edge in reset
     assign write = i_rst_n && wr_en_r && (wr_ram_r == 1'(ram));
-    assign read = i_rst_n && active_r && (rd_ram == 1'(ram));
+    assign read  = i_rst_n && active_r && (rd_ram == 1'(ram));
 
     jsh_ram_sp #(
         .DEPTH(WORDS),
@@ -170,10 +171,10 @@ module jsh_acq_bb_ram
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid_r <= 1'b0;
-      s1_last_r <= 1'b0;
+      s1_last_r  <= 1'b0;
     end else begin
       s1_valid_r <= active_r;
-      s1_last_r <= block_end;
+      s1_last_r  <= block_end;
     end
   end
 
@@ -229,10 +230,10 @@ module jsh_acq_bb_ram
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s2_valid_r <= 1'b0;
-      s2_last_r <= 1'b0;
+      s2_last_r  <= 1'b0;
     end else begin
       s2_valid_r <= s1_valid_r;
-      s2_last_r <= s1_valid_r && s1_last_r;
+      s2_last_r  <= s1_valid_r && s1_last_r;
     end
   end
 
@@ -258,10 +259,10 @@ module jsh_acq_bb_ram
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s3_valid_r <= 1'b0;
-      s3_last_r <= 1'b0;
+      s3_last_r  <= 1'b0;
     end else begin
       s3_valid_r <= s2_valid_r;
-      s3_last_r <= s2_valid_r && s2_last_r;
+      s3_last_r  <= s2_valid_r && s2_last_r;
     end
   end
 
@@ -277,7 +278,8 @@ module jsh_acq_bb_ram
   end
 
   // Stage 4: sum, round and clamp
-  function automatic logic signed [BB_W-1:0] round_clamp(input logic signed [ROT_PRODUCT_W:0] value);
+  function automatic logic signed [BB_W-1:0] round_clamp(
+      input logic signed [ROT_PRODUCT_W:0] value);
     logic signed [ROT_PRODUCT_W:0] rounded;
     rounded = (value + (ROT_PRODUCT_W + 1)'(ROT_HALF)) >>> ROT_SHIFT;
     if (rounded > (ROT_PRODUCT_W + 1)'(BB_MAX)) begin
@@ -294,16 +296,20 @@ module jsh_acq_bb_ram
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      out_valid_r <= 1'b0;
-      out_last_r <= 1'b0;
+      out_valid_r  <= 1'b0;
+      out_last_r   <= 1'b0;
       out_sample_r <= '0;
     end else begin
       out_valid_r <= s3_valid_r;
-      out_last_r <= s3_valid_r && s3_last_r;
+      out_last_r  <= s3_valid_r && s3_last_r;
       if (s3_valid_r) begin
         if (s3_rotate_r) begin
-          out_sample_r.i <= round_clamp((ROT_PRODUCT_W + 1)'(s3_ic_r) + (ROT_PRODUCT_W + 1)'(s3_qs_r));
-          out_sample_r.q <= round_clamp((ROT_PRODUCT_W + 1)'(s3_qc_r) - (ROT_PRODUCT_W + 1)'(s3_is_r));
+          out_sample_r.i <= round_clamp(
+              (ROT_PRODUCT_W + 1)'(s3_ic_r) + (ROT_PRODUCT_W + 1)'(s3_qs_r)
+          );
+          out_sample_r.q <= round_clamp(
+              (ROT_PRODUCT_W + 1)'(s3_qc_r) - (ROT_PRODUCT_W + 1)'(s3_is_r)
+          );
         end else begin
           out_sample_r <= s3_sample_r;
         end

@@ -22,15 +22,15 @@ module jsh_acq_capture
     input logic    [NUM_BANDS-1:0][GEN_W-1:0] i_timebase_gen,
 
     // Write source
-    output logic                  o_aw_valid,
-    output axi_req_t              o_aw,
-    input  logic                  i_aw_ready,
-    output logic                  o_w_valid,
-    output logic [AXI_DATA_W-1:0] o_w_data,
-    output logic                  o_w_last,
-    input  logic                  i_w_ready,
-    input  logic                  i_b_valid,
-    input  logic [           1:0] i_b_resp,
+    output logic                      o_aw_valid,
+    output axi_req_t                  o_aw,
+    input  logic                      i_aw_ready,
+    output logic                      o_w_valid,
+    output logic     [AXI_DATA_W-1:0] o_w_data,
+    output logic                      o_w_last,
+    input  logic                      i_w_ready,
+    input  logic                      i_b_valid,
+    input  logic     [           1:0] i_b_resp,
 
     // Status
     output cap_state_e                  o_state,
@@ -58,21 +58,21 @@ module jsh_acq_capture
   } take_e;
 
   // Command
-  logic                    [    BAND_W-1:0] band_r;
-  logic                    [ CAP_LEN_W-1:0] len_r;
-  sidx_t                                    next_index_r;
-  logic                    [AXI_ADDR_W-1:0] addr_r;
-  logic                    [     GEN_W-1:0] gen_r;
-  logic                    [    BEAT_W-1:0] total_beats_r;
+  logic    [    BAND_W-1:0] band_r;
+  logic    [ CAP_LEN_W-1:0] len_r;
+  sidx_t                    next_index_r;
+  logic    [AXI_ADDR_W-1:0] addr_r;
+  logic    [     GEN_W-1:0] gen_r;
+  logic    [    BEAT_W-1:0] total_beats_r;
 
   // Tap of the selected band, registered. The generation steps one cycle
   // after the tap of a sample that follows a gap, so we compare the live
   // generation against the registered tap and both events land in one cycle.
-  logic                                     tap_valid_r;
-  sample_t                                  tap_sample_r;
-  sidx_t                                    tap_index_r;
-  logic                    [    BAND_W-1:0] tap_band;
-  logic                    [     GEN_W-1:0] live_gen;
+  logic                     tap_valid_r;
+  sample_t                  tap_sample_r;
+  sidx_t                    tap_index_r;
+  logic    [    BAND_W-1:0] tap_band;
+  logic    [     GEN_W-1:0] live_gen;
 
   assign tap_band = i_start ? i_cmd.band : band_r;
 
@@ -98,47 +98,47 @@ module jsh_acq_capture
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tap_valid_r <= 1'b0;
+      tap_valid_r  <= 1'b0;
       tap_sample_r <= '0;
-      tap_index_r <= '0;
+      tap_index_r  <= '0;
     end else begin
       tap_valid_r <= 1'b0;
       for (int band = 0; band < NUM_BANDS; band++) begin
         if (tap_band == BAND_W'(band)) begin
-          tap_valid_r <= i_tap_valid[band];
+          tap_valid_r  <= i_tap_valid[band];
           tap_sample_r <= i_tap_sample[band];
-          tap_index_r <= i_tap_index[band];
+          tap_index_r  <= i_tap_index[band];
         end
       end
     end
   end
 
   // Sample taking
-  take_e                                    take_r;
-  logic                    [ CAP_LEN_W-1:0] taken_r;
-  logic                    [AXI_DATA_W-1:0] beat_r;
-  logic                    [    FILL_W-1:0] fill_r;
-  logic                                     aborted_r;
-  cap_cause_e                               cause_r;
-  cap_state_e                               state_r;
+  take_e                       take_r;
+  logic       [ CAP_LEN_W-1:0] taken_r;
+  logic       [AXI_DATA_W-1:0] beat_r;
+  logic       [    FILL_W-1:0] fill_r;
+  logic                        aborted_r;
+  cap_cause_e                  cause_r;
+  cap_state_e                  state_r;
 
-  logic                                     sample_in_range;
-  logic                                     sample_hit;
-  logic                                     sample_gap;
-  logic                                     sample_last;
-  logic                                     beat_done;
-  logic                    [AXI_DATA_W-1:0] beat_nxt;
-  logic                                     buffer_push;
-  logic                                     buffer_ready;
-  logic                                     taking;
+  logic                        sample_in_range;
+  logic                        sample_hit;
+  logic                        sample_gap;
+  logic                        sample_last;
+  logic                        beat_done;
+  logic       [AXI_DATA_W-1:0] beat_nxt;
+  logic                        buffer_push;
+  logic                        buffer_ready;
+  logic                        taking;
 
   // Events that abort
-  logic                                     full_event;
-  logic                                     gap_event;
-  logic                                     timebase_event;
-  logic                                     error_event;
-  cap_cause_e                               abort_cause;
-  logic                                     abort_now;
+  logic                        full_event;
+  logic                        gap_event;
+  logic                        timebase_event;
+  logic                        error_event;
+  cap_cause_e                  abort_cause;
+  logic                        abort_now;
 
   assign taking = (take_r == TAKE_WAIT) || (take_r == TAKE_RUN);
   assign sample_in_range = tap_valid_r && (tap_index_r >= next_index_r);
@@ -179,7 +179,7 @@ module jsh_acq_capture
     end
   end
 
-  assign abort_now = (abort_cause != CAUSE_NONE);
+  assign abort_now   = (abort_cause != CAUSE_NONE);
   assign buffer_push = beat_done && buffer_ready && !abort_now;
 
   always_ff @(posedge i_clk) begin
@@ -273,7 +273,10 @@ module jsh_acq_capture
       end
       if (aw_want) begin
         aw_valid_r <= 1'b1;
-        aw_r <= '{addr: addr_r + AXI_ADDR_W'({announced_r, 3'b000}), len: AXI_LEN_W'(burst_beats - 1'b1)};
+        aw_r <= '{
+            addr: addr_r + AXI_ADDR_W'({announced_r, 3'b000}),
+            len: AXI_LEN_W'(burst_beats - 1'b1)
+        };
         announced_r <= announced_r + burst_beats;
       end else if (aw_fire) begin
         aw_valid_r <= 1'b0;

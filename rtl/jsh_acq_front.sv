@@ -24,25 +24,25 @@ module jsh_acq_front
     input slot_cfg_t [NUM_BANDS-1:0]            i_slot_cfg,
 
     // Capture write source
-    output logic                  o_aw_valid,
-    output axi_req_t              o_aw,
-    input  logic                  i_aw_ready,
-    output logic                  o_w_valid,
-    output logic [AXI_DATA_W-1:0] o_w_data,
-    output logic                  o_w_last,
-    input  logic                  i_w_ready,
-    input  logic                  i_b_valid,
-    input  logic [           1:0] i_b_resp,
+    output logic                      o_aw_valid,
+    output axi_req_t                  o_aw,
+    input  logic                      i_aw_ready,
+    output logic                      o_w_valid,
+    output logic     [AXI_DATA_W-1:0] o_w_data,
+    output logic                      o_w_last,
+    input  logic                      i_w_ready,
+    input  logic                      i_b_valid,
+    input  logic     [           1:0] i_b_resp,
 
     // Readback
-    output logic                  o_ar_valid,
-    output axi_req_t              o_ar,
-    input  logic                  i_ar_ready,
-    input  logic                  i_r_valid,
-    input  logic [AXI_DATA_W-1:0] i_r_data,
-    input  logic                  i_r_last,
-    input  logic [           1:0] i_r_resp,
-    output logic                  o_r_ready,
+    output logic                      o_ar_valid,
+    output axi_req_t                  o_ar,
+    input  logic                      i_ar_ready,
+    input  logic                      i_r_valid,
+    input  logic     [AXI_DATA_W-1:0] i_r_data,
+    input  logic                      i_r_last,
+    input  logic     [           1:0] i_r_resp,
+    output logic                      o_r_ready,
 
     // Correlator
     output logic            o_corr_start,
@@ -72,20 +72,20 @@ module jsh_acq_front
   } phase_e;
 
   // Registers
-  logic            cap_start;
-  cap_cmd_t        cap_cmd;
-  logic            cap_abort;
-  logic            srch_start;
-  acq_search_cfg_t srch_cfg;
-  acq_front_cfg_t  front_cfg;
-  cap_state_e      cap_state;
-  logic            cap_draining;
-  logic            cap_waiting;
-  cap_cause_e      cap_cause;
-  logic [REG_DATA_W-1:0] cap_count;
-  srch_state_e     srch_state_r;
-  srch_cause_e     srch_cause_r;
-  logic            srch_draining;
+  logic                             cap_start;
+  cap_cmd_t                         cap_cmd;
+  logic                             cap_abort;
+  logic                             srch_start;
+  acq_search_cfg_t                  srch_cfg;
+  acq_front_cfg_t                   front_cfg;
+  cap_state_e                       cap_state;
+  logic                             cap_draining;
+  logic                             cap_waiting;
+  cap_cause_e                       cap_cause;
+  logic            [REG_DATA_W-1:0] cap_count;
+  srch_state_e                      srch_state_r;
+  srch_cause_e                      srch_cause_r;
+  logic                             srch_draining;
 
   jsh_acq_regs u_regs (
       .i_clk          (i_clk),
@@ -142,30 +142,30 @@ module jsh_acq_front
   );
 
   // Slot pipeline
-  logic                                rb_valid;
-  logic                                rb_first;
-  sample_t     [ACQ_LANES-1:0]         rb_samples;
-  logic        [ACQ_LANES-1:0]         rb_mask;
-  logic                                rb_read_error;
-  logic                                mix_valid;
-  logic                                mix_first;
-  mix_sample_t [ACQ_LANES-1:0]         mixed;
-  logic                                rs_valid;
-  logic        [BB_ADDR_W-1:0]         rs_index;
-  bb_sample_t                          rs_sample;
+  logic                                     rb_valid;
+  logic                                     rb_first;
+  sample_t     [ ACQ_LANES-1:0]             rb_samples;
+  logic        [ ACQ_LANES-1:0]             rb_mask;
+  logic                                     rb_read_error;
+  logic                                     mix_valid;
+  logic                                     mix_first;
+  mix_sample_t [ ACQ_LANES-1:0]             mixed;
+  logic                                     rs_valid;
+  logic        [ BB_ADDR_W-1:0]             rs_index;
+  bb_sample_t                               rs_sample;
 
   // Slot words, latched at the search start
   phase_e                                   phase_r;
-  logic      [FREQ_W-1:0]                   walk_word_r;
-  logic      [FREQ_W-1:0]                   spacing_r;
-  logic signed [SLOT_NUM_W:0]               walk_count_r;
-  logic signed [SLOT_NUM_W:0]               first_slot_r;
-  logic      [SLOT_IDX_W-1:0]               table_index_r;
-  logic      [NUM_SLOTS-1:0][FREQ_W-1:0]    word_table_r;
+  logic        [    FREQ_W-1:0]             walk_word_r;
+  logic        [    FREQ_W-1:0]             spacing_r;
+  logic signed [  SLOT_NUM_W:0]             walk_count_r;
+  logic signed [  SLOT_NUM_W:0]             first_slot_r;
+  logic        [SLOT_IDX_W-1:0]             table_index_r;
+  logic        [ NUM_SLOTS-1:0][FREQ_W-1:0] word_table_r;
   slot_cfg_t                                band_slots;
 
   // The chip rate of the slot table is for tracking only
-  logic unused_chip_rate;
+  logic                                     unused_chip_rate;
   assign unused_chip_rate = ^band_slots.chip_rate;
 
   always_comb begin
@@ -305,7 +305,12 @@ module jsh_acq_front
       end
       if (fill_start) begin
         fill_active_r <= 1'b1;
-        fill_r <= '{slot: next_slot, half: next_half_r, num_blocks: front_cfg.ms, last: next_last};
+        fill_r <= '{
+            slot: next_slot,
+            half: next_half_r,
+            num_blocks: front_cfg.ms,
+            last: next_last
+        };
         remaining_r[next_slot] <= 1'b0;
         next_half_r <= split && !next_half_r;
         slot_word_r <= next_word;

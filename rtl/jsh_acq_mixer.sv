@@ -9,15 +9,15 @@ module jsh_acq_mixer
 
     input logic [FREQ_W-1:0] i_word,
 
-    input logic                          i_valid,
-    input logic                          i_first,
-    input sample_t [ACQ_LANES-1:0]       i_samples,
-    input logic    [ACQ_LANES-1:0]       i_mask,
+    input logic                    i_valid,
+    input logic                    i_first,
+    input sample_t [ACQ_LANES-1:0] i_samples,
+    input logic    [ACQ_LANES-1:0] i_mask,
 
-    output logic                            o_valid,
-    output logic                            o_first,
-    output mix_sample_t [ACQ_LANES-1:0]     o_mixed,
-    output logic                            o_busy
+    output logic                        o_valid,
+    output logic                        o_first,
+    output mix_sample_t [ACQ_LANES-1:0] o_mixed,
+    output logic                        o_busy
 );
 
   localparam int INDEX_W = 8;
@@ -33,7 +33,7 @@ module jsh_acq_mixer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       offset_r <= '0;
-      step_r <= '0;
+      step_r   <= '0;
     end else begin
       offset_r[0] <= '0;
       offset_r[1] <= i_word;

@@ -17,22 +17,22 @@ module jsh_acq_readback
     input logic [ CAP_LEN_W-1:0] i_len,
 
     // Read port
-    output logic                  o_ar_valid,
-    output axi_req_t              o_ar,
-    input  logic                  i_ar_ready,
-    input  logic                  i_r_valid,
-    input  logic [AXI_DATA_W-1:0] i_r_data,
-    input  logic                  i_r_last,
-    input  logic [           1:0] i_r_resp,
-    output logic                  o_r_ready,
+    output logic                      o_ar_valid,
+    output axi_req_t                  o_ar,
+    input  logic                      i_ar_ready,
+    input  logic                      i_r_valid,
+    input  logic     [AXI_DATA_W-1:0] i_r_data,
+    input  logic                      i_r_last,
+    input  logic     [           1:0] i_r_resp,
+    output logic                      o_r_ready,
 
     // Groups
-    output logic                          o_valid,
-    output logic                          o_first,
-    output sample_t [ACQ_LANES-1:0]       o_samples,
-    output logic    [ACQ_LANES-1:0]       o_mask,
-    output logic                          o_idle,
-    output logic                          o_read_error
+    output logic                    o_valid,
+    output logic                    o_first,
+    output sample_t [ACQ_LANES-1:0] o_samples,
+    output logic    [ACQ_LANES-1:0] o_mask,
+    output logic                    o_idle,
+    output logic                    o_read_error
 );
 
   localparam int BUFFER_BEATS = 128;
@@ -92,7 +92,10 @@ module jsh_acq_readback
       requested_r <= '0;
     end else if (ar_want) begin
       ar_valid_r <= 1'b1;
-      ar_r <= '{addr: addr_r + AXI_ADDR_W'({requested_r, 3'b000}), len: AXI_LEN_W'(burst_beats - 1'b1)};
+      ar_r <= '{
+          addr: addr_r + AXI_ADDR_W'({requested_r, 3'b000}),
+          len: AXI_LEN_W'(burst_beats - 1'b1)
+      };
       requested_r <= requested_r + burst_beats;
     end else if (ar_fire) begin
       ar_valid_r <= 1'b0;
@@ -159,11 +162,11 @@ module jsh_acq_readback
     end
   end
 
-  logic                          valid_r;
-  logic                          first_out_r;
-  sample_t [ACQ_LANES-1:0]       samples_r;
-  logic    [ACQ_LANES-1:0]       mask_r;
-  logic                          error_r;
+  logic                    valid_r;
+  logic                    first_out_r;
+  sample_t [ACQ_LANES-1:0] samples_r;
+  logic    [ACQ_LANES-1:0] mask_r;
+  logic                    error_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

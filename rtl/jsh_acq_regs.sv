@@ -17,14 +17,14 @@ module jsh_acq_regs
     input sidx_t [NUM_BANDS-1:0] i_sample_index,
 
     // Status of the capture and the search
-    input cap_state_e              i_cap_state,
-    input logic                    i_cap_draining,
-    input logic                    i_cap_waiting,
-    input cap_cause_e              i_cap_cause,
-    input logic       [REG_DATA_W-1:0] i_cap_count,
-    input srch_state_e             i_srch_state,
-    input srch_cause_e             i_srch_cause,
-    input logic                    i_srch_draining,
+    input cap_state_e                   i_cap_state,
+    input logic                         i_cap_draining,
+    input logic                         i_cap_waiting,
+    input cap_cause_e                   i_cap_cause,
+    input logic        [REG_DATA_W-1:0] i_cap_count,
+    input srch_state_e                  i_srch_state,
+    input srch_cause_e                  i_srch_cause,
+    input logic                         i_srch_draining,
 
     // Commands
     output logic            o_cap_start,
@@ -64,43 +64,43 @@ module jsh_acq_regs
   end
 
   // Register contents
-  logic      [        BAND_W-1:0] cap_band_r;
-  logic      [      ACQ_MS_W-1:0] cap_ms_r;
-  logic      [     CAP_KHZ_W-1:0] cap_khz_r;
-  sidx_t                          cap_sample_r;
-  logic      [    AXI_ADDR_W-1:0] cap_addr_r;
-  logic      [     NUM_SLOTS-1:0] slot_mask_r;
-  logic      [         ROW_W-1:0] doppler_centre_r;
-  logic      [         ROW_W-1:0] half_rows_r;
-  logic      [      ACQ_MS_W-1:0] nc_r;
-  logic      [       ALPHA_W-1:0] cfar_r;
-  logic      [    AXI_ADDR_W-1:0] result_r;
-  logic      [        FREQ_W-1:0] rate_r;
-  logic      [       SHIFT_W-1:0] shift_r;
-  logic      [     CAP_LEN_W-1:0] cap_len_r;
+  logic  [     BAND_W-1:0] cap_band_r;
+  logic  [   ACQ_MS_W-1:0] cap_ms_r;
+  logic  [  CAP_KHZ_W-1:0] cap_khz_r;
+  sidx_t                   cap_sample_r;
+  logic  [ AXI_ADDR_W-1:0] cap_addr_r;
+  logic  [  NUM_SLOTS-1:0] slot_mask_r;
+  logic  [      ROW_W-1:0] doppler_centre_r;
+  logic  [      ROW_W-1:0] half_rows_r;
+  logic  [   ACQ_MS_W-1:0] nc_r;
+  logic  [    ALPHA_W-1:0] cfar_r;
+  logic  [ AXI_ADDR_W-1:0] result_r;
+  logic  [     FREQ_W-1:0] rate_r;
+  logic  [    SHIFT_W-1:0] shift_r;
+  logic  [  CAP_LEN_W-1:0] cap_len_r;
 
   // Snapshot of the last accepted capture
-  logic      [        BAND_W-1:0] snap_band_r;
-  logic      [      ACQ_MS_W-1:0] snap_ms_r;
-  logic      [     CAP_LEN_W-1:0] snap_len_r;
-  logic      [    AXI_ADDR_W-1:0] snap_addr_r;
+  logic  [     BAND_W-1:0] snap_band_r;
+  logic  [   ACQ_MS_W-1:0] snap_ms_r;
+  logic  [  CAP_LEN_W-1:0] snap_len_r;
+  logic  [ AXI_ADDR_W-1:0] snap_addr_r;
 
   // Request decode
-  logic                           accept;
-  logic                           write;
-  logic      [   WINDOW_BITS-1:0] offset;
-  logic      [    REG_DATA_W-1:0] wdata;
-  logic                           rsp_valid_r;
-  logic      [    REG_DATA_W-1:0] rsp_rdata_r;
-  logic                           rsp_error_r;
-  logic                           rsp_refused_r;
-  logic      [    REG_DATA_W-1:0] read_data;
-  logic                           read_error;
+  logic                    accept;
+  logic                    write;
+  logic  [WINDOW_BITS-1:0] offset;
+  logic  [ REG_DATA_W-1:0] wdata;
+  logic                    rsp_valid_r;
+  logic  [ REG_DATA_W-1:0] rsp_rdata_r;
+  logic                    rsp_error_r;
+  logic                    rsp_refused_r;
+  logic  [ REG_DATA_W-1:0] read_data;
+  logic                    read_error;
 
   assign accept = i_reg_req.valid && !rsp_valid_r && live_r;
-  assign write = accept && i_reg_req.write;
+  assign write  = accept && i_reg_req.write;
   assign offset = i_reg_req.addr[WINDOW_BITS-1:0];
-  assign wdata = i_reg_req.wdata;
+  assign wdata  = i_reg_req.wdata;
 
   // Length in samples, registered ahead of any command
   always_ff @(posedge i_clk) begin
@@ -112,16 +112,16 @@ module jsh_acq_regs
   end
 
   // Command checks
-  logic        cmd_write;
-  logic [ 1:0] op;
-  logic        cap_bad;
-  logic        cap_late;
-  logic        cap_busy;
-  logic        srch_bad;
-  logic        srch_busy;
-  logic        abort_idle;
-  cmd_result_e result;
-  sidx_t       band_index;
+  logic              cmd_write;
+  logic        [1:0] op;
+  logic              cap_bad;
+  logic              cap_late;
+  logic              cap_busy;
+  logic              srch_bad;
+  logic              srch_busy;
+  logic              abort_idle;
+  cmd_result_e       result;
+  sidx_t             band_index;
 
   assign cmd_write = write && (offset == REG_ACQ_CMD[WINDOW_BITS-1:0]);
   assign op = wdata[1:0];
@@ -198,10 +198,10 @@ module jsh_acq_regs
       cap_abort_r  <= cmd_write && (op == OP_ABORT) && (result == CMD_OK);
       srch_start_r <= cmd_write && (op == OP_SEARCH) && (result == CMD_OK);
       if (cmd_write && (op == OP_CAPTURE) && (result == CMD_OK)) begin
-        cap_cmd_r <= '{band: cap_band_r, len: cap_len_r, start: cap_sample_r, addr: cap_addr_r};
+        cap_cmd_r   <= '{band: cap_band_r, len: cap_len_r, start: cap_sample_r, addr: cap_addr_r};
         snap_band_r <= cap_band_r;
-        snap_ms_r <= cap_ms_r;
-        snap_len_r <= cap_len_r;
+        snap_ms_r   <= cap_ms_r;
+        snap_len_r  <= cap_len_r;
         snap_addr_r <= cap_addr_r;
       end
       if (cmd_write && (op == OP_SEARCH) && (result == CMD_OK)) begin
@@ -256,8 +256,10 @@ module jsh_acq_regs
         end
         REG_ACQ_CAP_KHZ[WINDOW_BITS-1:0]: cap_khz_r <= wdata[CAP_KHZ_W-1:0];
         REG_ACQ_CAP_START_LO[WINDOW_BITS-1:0]: cap_sample_r[31:0] <= wdata;
-        REG_ACQ_CAP_START_HI[WINDOW_BITS-1:0]: cap_sample_r[SAMPLE_IDX_W-1:32] <= wdata[SAMPLE_IDX_W-33:0];
-        REG_ACQ_CAP_ADDR_LO[WINDOW_BITS-1:0]: cap_addr_r[31:0] <= {wdata[31:ALIGN_BITS], ALIGN_BITS'(0)};
+        REG_ACQ_CAP_START_HI[WINDOW_BITS-1:0]:
+        cap_sample_r[SAMPLE_IDX_W-1:32] <= wdata[SAMPLE_IDX_W-33:0];
+        REG_ACQ_CAP_ADDR_LO[WINDOW_BITS-1:0]:
+        cap_addr_r[31:0] <= {wdata[31:ALIGN_BITS], ALIGN_BITS'(0)};
         REG_ACQ_CAP_ADDR_HI[WINDOW_BITS-1:0]: cap_addr_r[AXI_ADDR_W-1:32] <= wdata[AXI_ADDR_W-33:0];
         REG_ACQ_SLOT_MASK[WINDOW_BITS-1:0]: slot_mask_r <= wdata[NUM_SLOTS-1:0];
         REG_ACQ_DOPPLER[WINDOW_BITS-1:0]: begin
@@ -266,7 +268,8 @@ module jsh_acq_regs
         end
         REG_ACQ_NC[WINDOW_BITS-1:0]: nc_r <= wdata[ACQ_MS_W-1:0];
         REG_ACQ_CFAR[WINDOW_BITS-1:0]: cfar_r <= wdata[ALPHA_W-1:0];
-        REG_ACQ_RESULT_LO[WINDOW_BITS-1:0]: result_r[31:0] <= {wdata[31:ALIGN_BITS], ALIGN_BITS'(0)};
+        REG_ACQ_RESULT_LO[WINDOW_BITS-1:0]:
+        result_r[31:0] <= {wdata[31:ALIGN_BITS], ALIGN_BITS'(0)};
         REG_ACQ_RESULT_HI[WINDOW_BITS-1:0]: result_r[AXI_ADDR_W-1:32] <= wdata[AXI_ADDR_W-33:0];
         REG_ACQ_RATE[WINDOW_BITS-1:0]: rate_r <= wdata;
         REG_ACQ_SHIFT[WINDOW_BITS-1:0]: shift_r <= wdata[SHIFT_W-1:0];
@@ -296,7 +299,8 @@ module jsh_acq_regs
       REG_ACQ_CAP_CFG[WINDOW_BITS-1:0]: read_data = REG_DATA_W'({cap_ms_r, 7'b0, cap_band_r});
       REG_ACQ_CAP_KHZ[WINDOW_BITS-1:0]: read_data = REG_DATA_W'(cap_khz_r);
       REG_ACQ_CAP_START_LO[WINDOW_BITS-1:0]: read_data = cap_sample_r[31:0];
-      REG_ACQ_CAP_START_HI[WINDOW_BITS-1:0]: read_data = REG_DATA_W'(cap_sample_r[SAMPLE_IDX_W-1:32]);
+      REG_ACQ_CAP_START_HI[WINDOW_BITS-1:0]:
+      read_data = REG_DATA_W'(cap_sample_r[SAMPLE_IDX_W-1:32]);
       REG_ACQ_CAP_ADDR_LO[WINDOW_BITS-1:0]: read_data = cap_addr_r[31:0];
       REG_ACQ_CAP_ADDR_HI[WINDOW_BITS-1:0]: read_data = REG_DATA_W'(cap_addr_r[AXI_ADDR_W-1:32]);
       REG_ACQ_CAP_COUNT[WINDOW_BITS-1:0]: read_data = i_cap_count;
@@ -315,13 +319,13 @@ module jsh_acq_regs
   // Response one cycle after the request is taken
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rsp_valid_r <= 1'b0;
-      rsp_rdata_r <= '0;
-      rsp_error_r <= 1'b0;
+      rsp_valid_r   <= 1'b0;
+      rsp_rdata_r   <= '0;
+      rsp_error_r   <= 1'b0;
       rsp_refused_r <= 1'b0;
     end else begin
-      rsp_valid_r <= accept;
-      rsp_error_r <= accept && read_error;
+      rsp_valid_r   <= accept;
+      rsp_error_r   <= accept && read_error;
       rsp_refused_r <= cmd_write && (result != CMD_OK);
       if (accept && !read_error && !i_reg_req.write) begin
         rsp_rdata_r <= read_data;
@@ -349,7 +353,9 @@ module jsh_acq_regs
   assert property (@(posedge i_clk) !live_r |-> !accept);
 
   a_one_command :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({cap_go_r, cap_abort_r, srch_start_r}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {cap_go_r, cap_abort_r, srch_start_r}
+  ));
 
   a_refusal_is_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_refused_r |-> !rsp_error_r);

@@ -17,15 +17,15 @@ module jsh_acq_resampler
     input logic [  SHIFT_W-1:0] i_shift,
     input logic [BB_ADDR_W-1:0] i_count,
 
-    input logic                            i_valid,
-    input logic                            i_first,
-    input mix_sample_t [ACQ_LANES-1:0]     i_mixed,
+    input logic                        i_valid,
+    input logic                        i_first,
+    input mix_sample_t [ACQ_LANES-1:0] i_mixed,
 
-    output logic                 o_valid,
-    output logic [BB_ADDR_W-1:0] o_index,
-    output bb_sample_t           o_sample,
-    output logic                 o_done,
-    output logic                 o_busy
+    output logic                       o_valid,
+    output logic       [BB_ADDR_W-1:0] o_index,
+    output bb_sample_t                 o_sample,
+    output logic                       o_done,
+    output logic                       o_busy
 );
 
   localparam int LANE_INDEX_W = $clog2(ACQ_LANES);
@@ -47,7 +47,7 @@ module jsh_acq_resampler
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       offset_r <= '0;
-      step_r <= '0;
+      step_r   <= '0;
     end else begin
       offset_r[0] <= '0;
       offset_r[1] <= TIME_W'(i_rate);
@@ -118,7 +118,7 @@ module jsh_acq_resampler
     for (int lane = 1; lane < ACQ_LANES; lane++) begin
       lane_step[lane] = (s1_whole_r[lane] != s1_whole_r[lane-1]);
     end
-    any_step = |lane_step;
+    any_step  = |lane_step;
     step_lane = '0;
     for (int lane = ACQ_LANES - 1; lane >= 0; lane--) begin
       if (lane_step[lane]) begin
@@ -150,11 +150,11 @@ module jsh_acq_resampler
     if (!i_rst_n) begin
       s2_valid_r <= 1'b0;
       s2_first_r <= 1'b0;
-      s2_step_r <= 1'b0;
+      s2_step_r  <= 1'b0;
     end else begin
       s2_valid_r <= s1_valid_r;
       s2_first_r <= s1_first_r;
-      s2_step_r <= s1_valid_r && any_step;
+      s2_step_r  <= s1_valid_r && any_step;
     end
   end
 
@@ -186,11 +186,11 @@ module jsh_acq_resampler
     if (!i_rst_n) begin
       s3_valid_r <= 1'b0;
       s3_first_r <= 1'b0;
-      s3_step_r <= 1'b0;
+      s3_step_r  <= 1'b0;
     end else begin
       s3_valid_r <= s2_valid_r;
       s3_first_r <= s2_first_r;
-      s3_step_r <= s2_valid_r && s2_step_r;
+      s3_step_r  <= s2_valid_r && s2_step_r;
     end
   end
 
@@ -252,11 +252,11 @@ module jsh_acq_resampler
     if (!i_rst_n) begin
       s4_valid_r <= 1'b0;
       s4_first_r <= 1'b0;
-      s4_step_r <= 1'b0;
+      s4_step_r  <= 1'b0;
     end else begin
       s4_valid_r <= s3_valid_r;
       s4_first_r <= s3_first_r;
-      s4_step_r <= s3_valid_r && s3_step_r;
+      s4_step_r  <= s3_valid_r && s3_step_r;
     end
   end
 
@@ -300,8 +300,8 @@ module jsh_acq_resampler
           if (s4_step_r && (s4_done_acc_r == 2'(acc))) begin
             acc_i_r[acc] <= s4_sum_i_r[acc];
             acc_q_r[acc] <= s4_sum_q_r[acc];
-            s5_out_i_r <= held_i[acc] + s4_early_i_r;
-            s5_out_q_r <= held_q[acc] + s4_early_q_r;
+            s5_out_i_r   <= held_i[acc] + s4_early_i_r;
+            s5_out_q_r   <= held_q[acc] + s4_early_q_r;
           end else begin
             acc_i_r[acc] <= held_i[acc] + s4_sum_i_r[acc];
             acc_q_r[acc] <= held_q[acc] + s4_sum_q_r[acc];
@@ -385,7 +385,9 @@ module jsh_acq_resampler
   // Assertions
 `ifndef SYNTHESIS
   a_one_step_per_group :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_valid_r && !s1_first_r |-> $onehot0(lane_step));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_valid_r && !s1_first_r |-> $onehot0(
+      lane_step
+  ));
 
   a_rate_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (i_rate <= 32'h4000_0000));
