@@ -17,7 +17,7 @@ CORR := rtl/jsh_fft_corr_pkg.sv rtl/jsh_fft_corr_code.sv rtl/jsh_fft_corr_phase_
 	rtl/jsh_fft_corr_acc.sv rtl/jsh_fft_corr_peak.sv rtl/jsh_fft_corr_merge.sv rtl/jsh_fft_corr_writer.sv \
 	rtl/jsh_fft_corr.sv rtl/jsh_fft_twiddle_rom.sv rtl/jsh_fft_bf.sv rtl/jsh_fft_twiddle.sv rtl/jsh_fft.sv
 
-.PHONY: capture aborts refusals resets search_errors integration budget search_8 search_16 search_40 search_long response small
+.PHONY: capture aborts refusals resets search_errors integration budget search_8 search_16 search_40 search_long search_max response small
 
 capture aborts refusals resets search_errors:
 	cd $(ROOT) && $(call sim_run,$(SRC) +TEST=$@,tb_acq_front,$(SEED))
@@ -43,6 +43,8 @@ search_40:
 	$(MAKE) tone KHZ=40000 MS=1 MASK=0080 NAME=$@
 search_long:
 	$(MAKE) tone KHZ=8000 MS=11 MASK=0002 NAME=$@
+search_max:
+	$(MAKE) tone KHZ=40000 MS=20 MASK=1000 NAME=$@
 
 tone:
 	mkdir -p $(WORK)

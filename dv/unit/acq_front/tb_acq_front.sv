@@ -4,7 +4,7 @@ module tb_acq_front;
   import jsh_acq_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 400000;
-  localparam int SAMPLES_MAX = 200000;
+  localparam int SAMPLES_MAX = 800000;
   localparam logic [AXI_ADDR_W-1:0] SNAP_ADDR = 40'h01_0000_0000;
   localparam logic [AXI_ADDR_W-1:0] SNAP_ADDR_B = 40'h02_0000_0080;
   localparam logic [1:0] RESP_OKAY = 2'b00;
