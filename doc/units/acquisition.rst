@@ -938,6 +938,7 @@ Target                Checks
 ``search_16``         16.368 MS/s, 1 ms, slots 2 and 3
 ``search_40``         40 MS/s, 1 ms, slot 7
 ``search_long``       8 MS/s, 11 ms in the whole RAM, slot 1
+``search_max``        40 MS/s, 20 ms (800,000 samples) in the whole RAM, slot 12
 ``integration``       Front and FFT correlator together: a search of slots 0 and 13 over a 2 ms
                       snapshot ends done with one result record per slot
 ``budget``            The same for 14 slots at 5 kHz over a 10 ms snapshot at 20 MS/s, which
@@ -960,7 +961,7 @@ at 20 MS/s thus takes about 0.15 ms per slot. The full search of the
 ``budget`` target took 3,062,993 cycles (9.20 ms at 333 MHz) from the search
 command to its end (``make -C dv/unit/acq_front budget``).
 
-Not covered by these tests: snapshots longer than 11 ms, rates other than the
-three above, an ADC reset seen through a real sample input (the tests step
+Not covered by these tests: snapshots between 2 and 10 ms and between 11 and
+20 ms, rates other than the three above, an ADC reset seen through a real sample input (the tests step
 the generation directly), and the front inside the top-level testbench, which
 has no acquisition test yet.
