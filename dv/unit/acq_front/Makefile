@@ -33,6 +33,7 @@ budget:
 
 small:
 	cd $(ROOT) && $(call sim_run,-DJSH_SMALL $(SRC) +TEST=refusals,tb_acq_front,$(SEED))
+	cd $(ROOT) && $(call sim_run,-DJSH_SMALL $(SRC) +TEST=capture,tb_acq_front,$(SEED))
 
 # Tone searches: rate in kHz, length in ms, slot mask
 search_8:
@@ -40,16 +41,18 @@ search_8:
 search_16:
 	$(MAKE) tone KHZ=16368 MS=1 MASK=000c NAME=$@
 search_40:
-	$(MAKE) tone KHZ=40000 MS=1 MASK=0080 NAME=$@
+	$(MAKE) tone KHZ=40000 MS=1 MASK=0080 FIRST=3 NAME=$@
 search_long:
 	$(MAKE) tone KHZ=8000 MS=11 MASK=0002 NAME=$@
 search_max:
-	$(MAKE) tone KHZ=40000 MS=20 MASK=1000 NAME=$@
+	$(MAKE) tone KHZ=40000 MS=20 MASK=1000 FIRST=0 NAME=$@
+
+FIRST ?= -7
 
 tone:
 	mkdir -p $(WORK)
 	cd $(ROOT) && python3 $(HERE)/acq_check.py stimulus --khz $(KHZ) --ms $(MS) --mask $(MASK) \
-	  --out $(WORK)/$(NAME) > $(WORK)/$(NAME).args
+	  --first $(FIRST) --out $(WORK)/$(NAME) > $(WORK)/$(NAME).args
 	cd $(ROOT) && $(call sim_run,$(SRC) +TEST=search +STIM=$(WORK)/$(NAME).stim \
 	  +OUT=$(WORK)/$(NAME).out $$(cat $(WORK)/$(NAME).args),tb_acq_front,$(SEED))
 	cd $(ROOT) && python3 $(HERE)/acq_check.py check --out $(WORK)/$(NAME)

@@ -41,11 +41,11 @@ def rotation_table():
     return round_away(127 * np.sin(np.pi * np.arange(513) / 1024))
 
 
-def slot_word(slot_index, khz):
+def slot_word(slot_index, khz, first=FIRST_SLOT):
     fs = khz * 1e3
     base = round(BASE_HZ / fs * 2**32) % 2**32
     spacing = round(SPACING_HZ / fs * 2**32) % 2**32
-    return base, spacing, (base + (FIRST_SLOT + slot_index) * spacing) % 2**32
+    return base, spacing, (base + (first + slot_index) * spacing) % 2**32
 
 
 def accumulate(codes, word, rate, count):
@@ -99,7 +99,7 @@ def stimulus(args):
     length = khz * ms
     mask = int(args.mask, 16)
     slots = [s for s in range(14) if mask >> s & 1]
-    base, spacing, word = slot_word(slots[0], khz)
+    base, spacing, word = slot_word(slots[0], khz, args.first)
     tone = (word / 2**32) * fs + TONE_OFFSET_HZ
     m = np.arange(length)
     signal = TONE_AMPLITUDE * np.exp(2j * np.pi * tone * m / fs + 0.3j)
@@ -112,10 +112,12 @@ def stimulus(args):
     shift = max(0, round(math.log2(np.sqrt(np.mean(acc_i.astype(np.float64)**2)) / OUTPUT_RMS)))
     with open(args.out + ".stim", "w") as handle:
         handle.write("\n".join(f"{c:02x}" for c in codes) + "\n")
-    params = dict(khz=khz, ms=ms, mask=mask, rate=rate, shift=shift, base=base, spacing=spacing, slots=slots)
+    params = dict(khz=khz, ms=ms, mask=mask, rate=rate, shift=shift, base=base, spacing=spacing, slots=slots,
+                  first=args.first)
     with open(args.out + ".json", "w") as handle:
         json.dump(params, handle)
-    print(f"+KHZ={khz} +MS={ms} +MASK={mask:x} +RATE={rate:x} +SHIFT={shift} +BASE={base:x} +SPACING={spacing:x}")
+    print(f"+KHZ={khz} +MS={ms} +MASK={mask:x} +RATE={rate:x} +SHIFT={shift} +BASE={base:x} +SPACING={spacing:x} "
+          f"+FIRST={args.first & 0x1F:x}")
 
 
 def check(args):
@@ -132,7 +134,7 @@ def check(args):
     failures = 0
     compared = 0
     for slot in params["slots"]:
-        _, _, word = slot_word(slot, params["khz"])
+        _, _, word = slot_word(slot, params["khz"], params["first"])
         acc_i, acc_q = accumulate(codes, word, params["rate"], BLOCK * ms)
         out_i, out_q = shift_round(acc_i, params["shift"]), shift_round(acc_q, params["shift"])
         for block in range(ms):
@@ -179,6 +181,7 @@ def main():
     make.add_argument("--khz", type=int, required=True)
     make.add_argument("--ms", type=int, required=True)
     make.add_argument("--mask", required=True)
+    make.add_argument("--first", type=int, default=FIRST_SLOT)
     make.add_argument("--out", required=True)
     test = sub.add_parser("check")
     test.add_argument("--out", required=True)

@@ -24,7 +24,19 @@ task automatic test_capture();
     check(value == 32'(length), "sample count");
     check(snapshot_matches(start, length, addr), "snapshot layout in memory");
   end
-  check(done_irqs == 2 && error_irqs == 0, "one done interrupt per capture");
+  // The other band of the large build, whose codes the testbench inverts
+  if (NUM_BANDS > 1) begin
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    start = next_index + 300;
+    setup_capture(1, 8000, start, SNAP_ADDR, 1'b1);
+    command(1, CMD_OK);
+    wait_capture_end(400000);
+    check(u_dut.cap_state == CAP_COMPLETE, "capture of band 1 complete");
+    check(snapshot_matches(start, 8000, SNAP_ADDR, 1'b1), "snapshot of band 1");
+  end
+  check(done_irqs == 1 + NUM_BANDS && error_irqs == 0,
+        $sformatf("one done interrupt per capture, %0d done and %0d error", done_irqs, error_irqs));
   check(max_burst_beats == 16, "full bursts of 16 beats");
 endtask
 
@@ -256,6 +268,7 @@ task automatic test_search();
   int shift;
   int base;
   int spacing;
+  logic [SLOT_NUM_W-1:0] first;
   int handle;
   int out_handle;
   int count = 0;
@@ -269,6 +282,7 @@ task automatic test_search();
   void'($value$plusargs("SHIFT=%d", shift));
   void'($value$plusargs("BASE=%h", base));
   void'($value$plusargs("SPACING=%h", spacing));
+  if (!$value$plusargs("FIRST=%h", first)) first = 5'h19;
   handle = $fopen(stim_file, "r");
   check(handle != 0, "stimulus file opens");
   while (count < SAMPLES_MAX && $fscanf(handle, "%h", value) == 1) begin
@@ -277,7 +291,7 @@ task automatic test_search();
   end
   $fclose(handle);
   check(count == ms * khz, $sformatf("stimulus holds %0d samples", count));
-  slot_cfg[0] = '{base: base, spacing: spacing, first_slot: -5'sd7, chip_rate: '0};
+  slot_cfg[0] = '{base: base, spacing: spacing, first_slot: first, chip_rate: '0};
   tap_gap = 1;
   tap_enable = 1'b1;
   start = sidx_t'(SAMPLES_MAX);

@@ -457,22 +457,27 @@ module tb_acq_front;
         if (next_index == drop_at) begin
           next_index += sidx_t'(drop_count);
         end
-        tap_valid[0] <= 1'b1;
-        tap_index[0] <= next_index;
-        tap_sample[0] <= stimulus[int'(next_index % sidx_t'(SAMPLES_MAX))];
+        // Every band taps the same indices, band 1 with its codes inverted
+        for (int band = 0; band < NUM_BANDS; band++) begin
+          tap_valid[band] <= 1'b1;
+          tap_index[band] <= next_index;
+          tap_sample[band] <= stimulus[int'(next_index % sidx_t'(SAMPLES_MAX))] ^ {SAMPLE_W{band[0]}};
+        end
         next_index++;
       end
     end
   end
 
   always_comb begin
-    sample_index = '0;
-    sample_index[0] = next_index;
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      sample_index[band] = next_index;
+    end
   end
 
   // Capture helpers
-  task automatic setup_capture(input int ms, input int khz, input sidx_t start, input logic [AXI_ADDR_W-1:0] addr);
-    reg_write(REG_ACQ_CAP_CFG, 32'(ms) << 8);
+  task automatic setup_capture(input int ms, input int khz, input sidx_t start, input logic [AXI_ADDR_W-1:0] addr,
+                               input bit band = 1'b0);
+    reg_write(REG_ACQ_CAP_CFG, (32'(ms) << 8) | 32'(band));
     reg_write(REG_ACQ_CAP_KHZ, 32'(khz));
     reg_write(REG_ACQ_CAP_START_LO, start[31:0]);
     reg_write(REG_ACQ_CAP_START_HI, 32'(start[47:32]));
@@ -488,9 +493,12 @@ module tb_acq_front;
       if (waited % 1000 == 0) progress();
     end
     check(waited < limit, "capture ended in time");
+    // Let the interrupt pulse of the last edge be counted
+    repeat (2) @(posedge clk);
   endtask
 
-  function automatic bit snapshot_matches(input sidx_t start, input int length, input logic [AXI_ADDR_W-1:0] addr);
+  function automatic bit snapshot_matches(input sidx_t start, input int length, input logic [AXI_ADDR_W-1:0] addr,
+                                          input bit band = 1'b0);
     for (int beat = 0; beat < (length + 7) / 8; beat++) begin
       logic [AXI_ADDR_W-1:0] beat_addr;
       logic [63:0] word;
@@ -500,7 +508,8 @@ module tb_acq_front;
       expected = '0;
       for (int j = 0; j < 8; j++) begin
         if (8 * beat + j < length) begin
-          expected[8*j+:8] = stimulus[int'((start + sidx_t'(8 * beat + j)) % sidx_t'(SAMPLES_MAX))];
+          expected[8*j+:8] = stimulus[int'((start + sidx_t'(8 * beat + j)) % sidx_t'(SAMPLES_MAX))] ^
+              {8{band}};
         end
       end
       if (word !== expected) begin
