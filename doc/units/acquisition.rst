@@ -919,8 +919,10 @@ target is one line of the test list:
 Target                Checks
 ====================  =========================================================================
 ``capture``           Two captures of 8,000 and 8,003 samples, the second with heavy write
-                      backpressure: every byte in memory, the zeroed tail of the last beat,
-                      16-beat bursts, ``ACQ_CAP_COUNT``, status and ``IRQ_ACQ_DONE``
+                      backpressure, and on the large build a third of band 1 while band 0
+                      taps other codes: every byte in memory, the zeroed tail of the last
+                      beat, 16-beat bursts, ``ACQ_CAP_COUNT``, status and ``IRQ_ACQ_DONE``
+                      (``small`` runs it on the small build too)
 ``aborts``            Each abort cause 1 to 5 in a running capture (a write stall, an index
                       jump, a generation step, an SLVERR burst, op 3) and cause 3 while
                       waiting: status, draining, one ``IRQ_ACQ_ERROR``, search refused, and a
@@ -936,9 +938,10 @@ Target                Checks
                       offers no more slots and ends with cause 1
 ``search_8``          8 MS/s, 2 ms, slots 0, 5 and 13 through both halves in turn
 ``search_16``         16.368 MS/s, 1 ms, slots 2 and 3
-``search_40``         40 MS/s, 1 ms, slot 7
+``search_40``         40 MS/s, 1 ms, slot 7, first slot number +3
 ``search_long``       8 MS/s, 11 ms in the whole RAM, slot 1
-``search_max``        40 MS/s, 20 ms (800,000 samples) in the whole RAM, slot 12
+``search_max``        40 MS/s, 20 ms (800,000 samples) in the whole RAM, slot 12, first slot
+                      number 0
 ``integration``       Front and FFT correlator together: a search of slots 0 and 13 over a 2 ms
                       snapshot ends done with one result record per slot
 ``budget``            The same for 14 slots at 5 kHz over a 10 ms snapshot at 20 MS/s, which
