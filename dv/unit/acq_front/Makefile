@@ -17,7 +17,7 @@ CORR := rtl/jsh_fft_corr_pkg.sv rtl/jsh_fft_corr_code.sv rtl/jsh_fft_corr_phase_
 	rtl/jsh_fft_corr_acc.sv rtl/jsh_fft_corr_peak.sv rtl/jsh_fft_corr_merge.sv rtl/jsh_fft_corr_writer.sv \
 	rtl/jsh_fft_corr.sv rtl/jsh_fft_twiddle_rom.sv rtl/jsh_fft_bf.sv rtl/jsh_fft_twiddle.sv rtl/jsh_fft.sv
 
-.PHONY: capture aborts refusals resets search_errors integration budget search_8 search_16 search_40 search_long search_max response small
+.PHONY: capture aborts refusals resets search_errors integration budget search_8 search_16 search_40 search_long search_max search_fast response small
 
 capture aborts refusals resets search_errors:
 	cd $(ROOT) && $(call sim_run,$(SRC) +TEST=$@,tb_acq_front,$(SEED))
@@ -46,13 +46,18 @@ search_long:
 	$(MAKE) tone KHZ=8000 MS=11 MASK=0002 NAME=$@
 search_max:
 	$(MAKE) tone KHZ=40000 MS=20 MASK=1000 FIRST=0 NAME=$@
+# A rate word twice too large: each slot ends halfway through the snapshot and the
+# readback drops the reads still in flight before the next slot
+search_fast:
+	$(MAKE) tone KHZ=16368 MS=1 MASK=0003 RATE_SCALE=2 NAME=$@
 
 FIRST ?= -7
+RATE_SCALE ?= 1
 
 tone:
 	mkdir -p $(WORK)
 	cd $(ROOT) && python3 $(HERE)/acq_check.py stimulus --khz $(KHZ) --ms $(MS) --mask $(MASK) \
-	  --first $(FIRST) --out $(WORK)/$(NAME) > $(WORK)/$(NAME).args
+	  --first $(FIRST) --rate-scale $(RATE_SCALE) --out $(WORK)/$(NAME) > $(WORK)/$(NAME).args
 	cd $(ROOT) && $(call sim_run,$(SRC) +TEST=search +STIM=$(WORK)/$(NAME).stim \
 	  +OUT=$(WORK)/$(NAME).out $$(cat $(WORK)/$(NAME).args),tb_acq_front,$(SEED))
 	cd $(ROOT) && python3 $(HERE)/acq_check.py check --out $(WORK)/$(NAME)

@@ -107,13 +107,13 @@ def stimulus(args):
     code_i = np.clip(np.floor(signal.real / 2), -8, 7).astype(np.int64)
     code_q = np.clip(np.floor(signal.imag / 2), -8, 7).astype(np.int64)
     codes = ((code_q & 0xF) << 4) | (code_i & 0xF)
-    rate = round(2**32 * 1024e3 / fs)
+    rate = round(2**32 * 1024e3 / fs * args.rate_scale)
     acc_i, _ = accumulate(codes, word, rate, BLOCK * ms)
     shift = max(0, round(math.log2(np.sqrt(np.mean(acc_i.astype(np.float64)**2)) / OUTPUT_RMS)))
     with open(args.out + ".stim", "w") as handle:
         handle.write("\n".join(f"{c:02x}" for c in codes) + "\n")
     params = dict(khz=khz, ms=ms, mask=mask, rate=rate, shift=shift, base=base, spacing=spacing, slots=slots,
-                  first=args.first)
+                  first=args.first, rate_scale=args.rate_scale)
     with open(args.out + ".json", "w") as handle:
         json.dump(params, handle)
     print(f"+KHZ={khz} +MS={ms} +MASK={mask:x} +RATE={rate:x} +SHIFT={shift} +BASE={base:x} +SPACING={spacing:x} "
@@ -152,9 +152,13 @@ def check(args):
                     print(f"FAIL: slot {slot} block {block} rotate {rotated}: {wrong.size} samples differ, "
                           f"first k={k} got ({samples[k, 0]}, {samples[k, 1]}) expected ({ref_i[k]}, {ref_q[k]})")
                     failures += 1
-    # The tone sits 3 kHz above the first slot, so every plain 1 ms block peaks in bin 3
+    # The tone sits 3 kHz above the first slot, so every plain 1 ms block peaks in bin 3.
+    # A rate word off the sample rate moves the tone off a bin, and only the exact check runs.
     slot = params["slots"][0]
-    for block in range(ms):
+    tone_blocks = ms if params.get("rate_scale", 1.0) == 1.0 else 0
+    if tone_blocks == 0:
+        print(f"tone check not run: rate word scaled by {params['rate_scale']}")
+    for block in range(tone_blocks):
         samples = np.array(got.get((slot, 0, block), []), dtype=np.int64).reshape(-1, 2)
         if samples.shape[0] != BLOCK:
             continue
@@ -182,6 +186,7 @@ def main():
     make.add_argument("--ms", type=int, required=True)
     make.add_argument("--mask", required=True)
     make.add_argument("--first", type=int, default=FIRST_SLOT)
+    make.add_argument("--rate-scale", type=float, default=1.0)
     make.add_argument("--out", required=True)
     test = sub.add_parser("check")
     test.add_argument("--out", required=True)
