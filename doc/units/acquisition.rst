@@ -942,6 +942,9 @@ Target                Checks
 ``search_long``       8 MS/s, 11 ms in the whole RAM, slot 1
 ``search_max``        40 MS/s, 20 ms (800,000 samples) in the whole RAM, slot 12, first slot
                       number 0
+``search_fast``       16.368 MS/s, 1 ms, slots 0 and 1 with ``ACQ_RATE`` twice the right value:
+                      each slot ends halfway through the snapshot, the reads still in flight
+                      are dropped, and the next slot starts clean (exact check only)
 ``integration``       Front and FFT correlator together: a search of slots 0 and 13 over a 2 ms
                       snapshot ends done with one result record per slot
 ``budget``            The same for 14 slots at 5 kHz over a 10 ms snapshot at 20 MS/s, which
