@@ -554,6 +554,8 @@ module tb_acq_front;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "capture";
     if (!$value$plusargs("STIM=%s", stim_file)) stim_file = "";
     if (!$value$plusargs("OUT=%s", out_file)) out_file = "";
+    void'($value$plusargs("READ_LATENCY_MIN=%d", read_latency_min));
+    void'($value$plusargs("READ_LATENCY_MAX=%d", read_latency_max));
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
