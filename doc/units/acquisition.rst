@@ -185,7 +185,8 @@ Mixing
 
 The readback reads the ceil(L/8) beats of the snapshot in bursts of 16 beats
 (the last one shorter) on ID 3 and keeps up to 128 beats outstanding or
-buffered, so a memory latency of up to about 250 cycles costs no throughput.
+buffered. It takes a beat every two cycles, so a read latency of up to about
+250 cycles costs little throughput.
 The mixer and resampler take four samples per cycle. A beat is used as
 delivered, also when its response is not OKAY.
 
@@ -938,6 +939,8 @@ Target                Checks
                       offers no more slots and ends with cause 1
 ``search_8``          8 MS/s, 2 ms, slots 0, 5 and 13 through both halves in turn
 ``search_16``         16.368 MS/s, 1 ms, slots 2 and 3
+``search_16_late``    The same with read data 200 to 250 cycles after the address
+``search_16_later``   The same with read data 400 to 450 cycles after the address
 ``search_40``         40 MS/s, 1 ms, slot 7, first slot number +3
 ``search_long``       8 MS/s, 11 ms in the whole RAM, slot 1
 ``search_max``        40 MS/s, 20 ms (800,000 samples) in the whole RAM, slot 12, first slot
@@ -960,10 +963,13 @@ above any other bin (the runs give 37 to 44 dB). The testbench checks the
 slot order, halves, block counts and ``last``, the latency of 6 cycles from
 an idle stream, ``o_bb_last`` and that queued blocks stream without a gap.
 
-With that memory model a slot of 16,000 samples took 4,112 to 4,143 cycles
-from one offer to the next (``search_8``), against 4,000 at four samples per
-cycle, and 16,368 samples took 4,197 cycles (``search_16``). A 10 ms snapshot
-at 20 MS/s thus takes about 0.15 ms per slot. The full search of the
+The time from one slot offer to the next is the resampling time of a slot.
+It was 4,112 to 4,143 cycles for 16,000 samples (``search_8``), against 4,000
+at four samples per cycle. For 16,368 samples it was 4,197 cycles with reads
+answered after 40 to 120 cycles (``search_16``), 4,626 cycles after 200 to 250
+(``search_16_late``) and 7,819 cycles after 400 to 450 (``search_16_later``),
+where the 128 beats in flight limit the rate. A 10 ms snapshot at 20 MS/s thus
+takes about 0.15 ms per slot with a fast memory. The full search of the
 ``budget`` target took 3,062,993 cycles (9.20 ms at 333 MHz) from the search
 command to its end (``make -C dv/unit/acq_front budget``).
 
