@@ -373,7 +373,7 @@ Offset      Name                   Acc   Fields
 0x28        ``ACQ_DOPPLER``        RW    [7:0] Doppler centre, signed, units 500 Hz; [15:8] half-width in 500 Hz rows (10 to 80), reset 0x0000_0A00 (0 Hz, 5 kHz)
 0x2C        ``ACQ_NC``             RW    [4:0] noncoherent length in 1 ms blocks (1 to the snapshot length), reset 1
 0x30        ``ACQ_CFAR``           RW    [15:0] CFAR factor alpha, units 2^-8
-0x34        ``ACQ_RESULT_LO``      RW    Result table address [31:0]; bits 6:0 read 0 (128-byte aligned)
+0x34        ``ACQ_RESULT_LO``      RW    Result table address [31:0]; bits 5:0 read 0 (64-byte aligned)
 0x38        ``ACQ_RESULT_HI``      RW    [7:0] result table address [39:32]
 0x3C        ``ACQ_RATE``           RW    Resampler rate R, output samples per input sample x 2^32, reset 0x0D1B7176 (20 MS/s)
 0x40        ``ACQ_SHIFT``          RW    [4:0] resampler output shift, reset 14
