@@ -50,6 +50,7 @@ module jsh_acq_regs
   localparam logic [FREQ_W-1:0] RATE_MAX = 32'h4000_0000;
   localparam logic [SHIFT_W-1:0] SHIFT_RESET = 5'd14;
   localparam int ALIGN_BITS = 7;
+  localparam int RECORD_ALIGN_BITS = 6;
   localparam int WINDOW_BITS = 10;
 
   // Ports open one cycle after reset
@@ -269,7 +270,7 @@ module jsh_acq_regs
         REG_ACQ_NC[WINDOW_BITS-1:0]: nc_r <= wdata[ACQ_MS_W-1:0];
         REG_ACQ_CFAR[WINDOW_BITS-1:0]: cfar_r <= wdata[ALPHA_W-1:0];
         REG_ACQ_RESULT_LO[WINDOW_BITS-1:0]:
-        result_r[31:0] <= {wdata[31:ALIGN_BITS], ALIGN_BITS'(0)};
+        result_r[31:0] <= {wdata[31:RECORD_ALIGN_BITS], RECORD_ALIGN_BITS'(0)};
         REG_ACQ_RESULT_HI[WINDOW_BITS-1:0]: result_r[AXI_ADDR_W-1:32] <= wdata[AXI_ADDR_W-33:0];
         REG_ACQ_RATE[WINDOW_BITS-1:0]: rate_r <= wdata;
         REG_ACQ_SHIFT[WINDOW_BITS-1:0]: shift_r <= wdata[SHIFT_W-1:0];
