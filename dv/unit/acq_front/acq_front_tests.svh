@@ -171,6 +171,12 @@ task automatic test_refusals();
     check(value[6:0] == '0, "snapshot address bits 6:0 read 0");
     reg_read(REG_ACQ_SHIFT, value);
     check(value == 32'd14, "shift reset value");
+    reg_write(REG_ACQ_RESULT_LO, '1);
+    reg_read(REG_ACQ_RESULT_LO, value);
+    check(value == 32'hFFFF_FFC0, "result address bits 5:0 read 0");
+    reg_write(REG_ACQ_CAP_ADDR_LO, '1);
+    reg_read(REG_ACQ_CAP_ADDR_LO, value);
+    check(value == 32'hFFFF_FF80, "snapshot address bits 6:0 read 0");
   end
 endtask
 
