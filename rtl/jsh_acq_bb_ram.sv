@@ -345,6 +345,20 @@ module jsh_acq_bb_ram
 
   a_stream_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_last |-> o_valid);
+
+  // Every block is exactly 1,024 samples, ended by o_last
+  int streamed;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      streamed <= 0;
+    end else if (o_valid) begin
+      streamed <= o_last ? 0 : streamed + 1;
+    end
+  end
+
+  a_block_samples :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> (o_last == (streamed == FFT_N - 1)));
 `endif
 
 endmodule
