@@ -174,11 +174,15 @@ module jsh_acq_regs
     endcase
   end
 
-  // Command pulses and latched values
+  // Command pulses and latched values. Only the pulses depend on the checks in
+  // the cycle a command is taken. The values are copied one cycle later, when
+  // no register can have changed yet, to keep the wide enables off the path
+  // of the sample-index comparison. A search starts one cycle after its
+  // values are copied.
   logic            cap_go_r;
   logic            cap_abort_r;
+  logic            srch_go_r;
   logic            srch_start_r;
-  cap_cmd_t        cap_cmd_r;
   acq_search_cfg_t srch_cfg_r;
   acq_front_cfg_t  front_cfg_r;
 
@@ -186,26 +190,32 @@ module jsh_acq_regs
     if (!i_rst_n) begin
       cap_go_r <= 1'b0;
       cap_abort_r <= 1'b0;
+      srch_go_r <= 1'b0;
       srch_start_r <= 1'b0;
-      cap_cmd_r <= '0;
-      srch_cfg_r <= '0;
+    end else begin
+      cap_go_r <= cmd_write && (op == OP_CAPTURE) && (result == CMD_OK);
+      cap_abort_r <= cmd_write && (op == OP_ABORT) && (result == CMD_OK);
+      srch_go_r <= cmd_write && (op == OP_SEARCH) && (result == CMD_OK);
+      srch_start_r <= srch_go_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      srch_cfg_r  <= '0;
       front_cfg_r <= '0;
       snap_band_r <= '0;
-      snap_ms_r <= '0;
-      snap_len_r <= '0;
+      snap_ms_r   <= '0;
+      snap_len_r  <= '0;
       snap_addr_r <= '0;
     end else begin
-      cap_go_r     <= cmd_write && (op == OP_CAPTURE) && (result == CMD_OK);
-      cap_abort_r  <= cmd_write && (op == OP_ABORT) && (result == CMD_OK);
-      srch_start_r <= cmd_write && (op == OP_SEARCH) && (result == CMD_OK);
-      if (cmd_write && (op == OP_CAPTURE) && (result == CMD_OK)) begin
-        cap_cmd_r   <= '{band: cap_band_r, len: cap_len_r, start: cap_sample_r, addr: cap_addr_r};
+      if (cap_go_r) begin
         snap_band_r <= cap_band_r;
         snap_ms_r   <= cap_ms_r;
         snap_len_r  <= cap_len_r;
         snap_addr_r <= cap_addr_r;
       end
-      if (cmd_write && (op == OP_SEARCH) && (result == CMD_OK)) begin
+      if (srch_go_r) begin
         srch_cfg_r <= '{
             slot_mask: slot_mask_r,
             doppler_centre: doppler_centre_r,
@@ -227,7 +237,7 @@ module jsh_acq_regs
   end
 
   assign o_cap_start = cap_go_r;
-  assign o_cap_cmd = cap_cmd_r;
+  assign o_cap_cmd = '{band: cap_band_r, len: cap_len_r, start: cap_sample_r, addr: cap_addr_r};
   assign o_cap_abort = cap_abort_r;
   assign o_srch_start = srch_start_r;
   assign o_srch_cfg = srch_cfg_r;
@@ -357,6 +367,10 @@ module jsh_acq_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {cap_go_r, cap_abort_r, srch_start_r}
   ));
+
+  // The copies of the values rely on no write in the cycle after a command
+  a_no_write_after_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (cap_go_r || srch_go_r) |-> !write);
 
   a_refusal_is_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_refused_r |-> !rsp_error_r);
