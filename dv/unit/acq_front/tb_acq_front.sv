@@ -408,8 +408,8 @@ module tb_acq_front;
   task automatic command(input int op, input cmd_result_e expected);
     reg_rsp_t rsp;
     reg_access(1'b1, REG_ACQ_CMD, 32'(op), rsp);
-    // The command takes effect on the next edge
-    @(posedge clk);
+    // A capture takes effect on the next edge and a search one edge later
+    repeat (2) @(posedge clk);
     #1;
     if (expected == CMD_OK) begin
       check(!rsp.refused && !rsp.error, $sformatf("op %0d accepted", op));
