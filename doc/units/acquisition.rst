@@ -323,11 +323,13 @@ Timing
 Every stage of the front holds at most two 32-bit additions or one multiply of
 up to 13 x 10 bits. Unit synthesis of ``jsh_acq_front`` (``make synth-large
 TOP=jsh_acq_front SYNTH_SDC=syn/unit.sdc``) meets 3.0 ns at the slow corner
-with 100 ps to spare, in 31,207 cells of which 4,704 are registers. The
-longest register path is the capture's comparison of the tap index into its
-beat count. The layout estimate is tightest on the reset gating of the valid
-outputs, which meets with 4 ps against the unit constraint of 40% of the
-period on each side of a port.
+with 74 ps to spare, in 31,750 cells of which 4,608 are registers. The
+longest register path is the capture's comparison of the tap index into the
+count of its buffer. The layout estimate is tightest on the reset gating of
+the valid outputs, which meets with 46 ps against the unit constraint of 40%
+of the period on each side of a port. The register window copies the values
+of an accepted command one cycle after its checks, so the comparison of the
+start sample with the sample index drives only the command pulses.
 
 Resets
 ------
