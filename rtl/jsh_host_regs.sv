@@ -78,6 +78,8 @@ module jsh_host_regs
       result.unit = RU_MEAS;
     end else if (addr < WIN_ACQ) begin
       result.unit = RU_MTM;
+    end else if (addr >= WIN_ACQ && addr < WIN_CAL) begin
+      result.unit = RU_ACQ;
     end else if (addr >= WIN_CHAN && addr < CHAN_END) begin
       result.unit = RU_SCHED;
     end else begin
