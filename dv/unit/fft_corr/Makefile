@@ -16,11 +16,16 @@ RTL := $(ROOT)/rtl/jsh_pkg.sv $(ROOT)/rtl/jsh_acq_pkg.sv $(ROOT)/rtl/jsh_fft_cor
 MACRO_MODELS := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/sim_macros.f))
 SOURCES := $(RTL) $(MACRO_MODELS) tb_fft_corr.sv
 
-CASES := found noise_free between two reset cfar_pass cfar_fail layout error budget
+CASES := found noise_free between two reset random_start cfar_pass cfar_fail layout error budget
 PLUSARGS_error := +error_burst=1
 # Core reset during the second slot, after the first record is written
 PLUSARGS_reset := +reset_at=70000
 PLUSARGS_layout := +ready=60 +latency=40
+# Every flop and memory of the correlator, its FFTs included, starts from a random
+# two-state value
+RANDOM_MODULES := jsh_fft_corr jsh_fft_corr_code jsh_fft_corr_mul jsh_fft_corr_acc jsh_fft_corr_peak \
+	jsh_fft_corr_merge jsh_fft_corr_writer jsh_sync_fifo
+PLUSARGS_random_start := $(call sim_random_start,$(SEED),$(RANDOM_MODULES))
 # The front needs about 0.15 ms to resample the first slot
 PLUSARGS_budget := +first_slot=50000
 

@@ -62,6 +62,8 @@ CASES = {
     "reset": dict(half_rows=10, centre=0, nc=3, alpha=2560, noise=6.0, seed=3,
                   slots=[(0, 3, [(400.0, 2750.0, 30.0), (900.5, -2000.0, 15.0)]),
                          (13, 3, [(100.0, 500.0, 30.0), (103.0, -3000.0, 20.0)])]),
+    "random_start": dict(half_rows=10, centre=3, nc=2, alpha=2560, noise=6.0, seed=9,
+                         slots=[(11, 2, [(321.5, 3500.0, 24.0)]), (12, 2, [(5.0, 1000.0, 24.0)])]),
     "cfar_pass": dict(half_rows=10, centre=-2, nc=1, alpha=256, noise=20.0, seed=4,
                       slots=[(6, 1, []), (7, 1, [(512.0, -1000.0, 8.0)])]),
     "cfar_fail": dict(half_rows=10, centre=-2, nc=1, alpha=60000, noise=20.0, seed=4,
