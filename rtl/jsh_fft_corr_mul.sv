@@ -198,6 +198,19 @@ module jsh_fft_corr_mul
   assign o_idle = !(valid1_r || valid2_r || valid3_r || valid4_r || valid5_r || valid6_r);
 
 `ifndef SYNTHESIS
+  // Blocks read the code RAM only once a whole code frame has been written
+  logic code_written_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      code_written_r <= 1'b0;
+    end else if (code_write && last1_r) begin
+      code_written_r <= 1'b1;
+    end
+  end
+
+  a_code_before_blocks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) block_read |-> code_written_r);
   a_input_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_valid));
 
