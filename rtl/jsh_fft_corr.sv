@@ -199,7 +199,14 @@ module jsh_fft_corr
   end
 
   always_ff @(posedge i_clk) begin
-    if (slot_take) begin
+    if (!i_rst_n) begin
+      half_r <= 1'b0;
+      slot_r <= '0;
+      search_last_r <= 1'b0;
+      block_last_r <= '0;
+      row_last_r <= '0;
+      doppler_r <= '0;
+    end else if (slot_take) begin
       half_r <= i_slot.half;
       slot_r <= i_slot.slot;
       search_last_r <= i_slot.last;
