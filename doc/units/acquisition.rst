@@ -501,11 +501,13 @@ period apart.
 Errors
 ~~~~~~
 
-Any write response other than OKAY ends the search. From that cycle on the
-correlator issues no new block request and no new record burst. It finishes
-the data of the bursts whose address was accepted, waits for their
+Any write response other than OKAY ends the search. From the next cycle on the
+correlator issues no new block request and no new record burst, although a
+request or burst address already presented is held until it is taken. It
+finishes the data of the bursts whose address was accepted, waits for their
 responses, takes and discards the blocks already requested, releases every
-slot it had taken, and lets its pipeline run empty. It then pulses
+slot it had taken, and lets its pipeline run empty. Records of rows that
+finish meanwhile are dropped. It then pulses
 ``o_error`` and drops ``o_busy``, without ``o_done``. Records written before
 the error stay in memory, and the rest of the table is not touched.
 
