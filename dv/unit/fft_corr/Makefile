@@ -29,7 +29,19 @@ PLUSARGS_random_start := $(call sim_random_start,$(SEED),$(RANDOM_MODULES))
 # The front needs about 0.15 ms to resample the first slot
 PLUSARGS_budget := +first_slot=50000
 
-.PHONY: $(CASES) lint
+.PHONY: $(CASES) lint verilator
+
+# The same testbench built by Verilator, which the coverage runs will use
+VWORK := $(OUT)/verilator
+verilator:
+	mkdir -p $(VWORK)
+	python3 fft_corr_case.py gen found $(VWORK)
+	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
+	  --top-module tb_fft_corr -Mdir $(VWORK)/obj -j 2 $(SOURCES) > $(VWORK)/build.log 2>&1 \
+	  || { tail -20 $(VWORK)/build.log; echo "FAIL verilator: build"; exit 1; }
+	$(VWORK)/obj/Vtb_fft_corr +case=$(VWORK)/found.case +dump=$(VWORK)/found.dump +verilator+seed+1 \
+	  || { echo "FAIL verilator: simulation ended with an error"; exit 1; }
+	python3 fft_corr_case.py check found $(VWORK)
 
 # Lint of the correlator with the FFT, and the synthesis check for latches, loops and bad nets
 lint:
