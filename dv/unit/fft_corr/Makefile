@@ -16,11 +16,13 @@ RTL := $(ROOT)/rtl/jsh_pkg.sv $(ROOT)/rtl/jsh_acq_pkg.sv $(ROOT)/rtl/jsh_fft_cor
 MACRO_MODELS := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/sim_macros.f))
 SOURCES := $(RTL) $(MACRO_MODELS) tb_fft_corr.sv
 
-CASES := found noise_free between two apart edges reset random_start cfar_pass cfar_fail layout error budget
+CASES := found noise_free between two apart edges stall reset random_start cfar_pass cfar_fail layout error budget
 PLUSARGS_error := +error_burst=1
 # Core reset during the second slot, after the first record is written
 PLUSARGS_reset := +reset_at=70000
 PLUSARGS_layout := +ready=60 +latency=40
+# The first record address waits 20,000 cycles while one-row slots keep coming
+PLUSARGS_stall := +aw_stall=20000
 # Every flop and memory of the correlator, its FFTs included, starts from a random
 # two-state value
 RANDOM_MODULES := jsh_fft_corr jsh_fft_corr_code jsh_fft_corr_mul jsh_fft_corr_acc jsh_fft_corr_peak \

@@ -64,6 +64,8 @@ CASES = {
                          (6, 2, [(400.0, 0.0, 30.0), (400.5, 2000.0, 24.0)])]),
     "edges": dict(half_rows=80, centre=-128, nc=0, alpha=2560, noise=6.0, seed=11, base=0xFF_FFFF_FC00,
                   slots=[(0, 1, [(1000.25, -30000.0, 24.0)]), (13, 1, [(3.0, -60000.0, 24.0)])]),
+    "stall": dict(half_rows=0, centre=2, nc=1, alpha=2560, noise=6.0, seed=12,
+                  slots=[(s, 1, [(100.0 * s + 7.0, 1000.0, 24.0)]) for s in range(1, 7)]),
     "reset": dict(half_rows=10, centre=0, nc=3, alpha=2560, noise=6.0, seed=3,
                   slots=[(0, 3, [(400.0, 2750.0, 30.0), (900.5, -2000.0, 15.0)]),
                          (13, 3, [(100.0, 500.0, 30.0), (103.0, -3000.0, 20.0)])]),

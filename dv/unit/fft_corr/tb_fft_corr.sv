@@ -31,6 +31,8 @@ module tb_fft_corr;
   int resample_cycles = 200;
   int first_slot_cycles = 200;
   longint reset_at = 0;
+  int aw_stall = 0;
+  bit stall_started = 1'b0;
   int request_latency = 6;
   longint watchdog_cycles = 0;
   string case_file;
@@ -284,7 +286,16 @@ module tb_fft_corr;
           end
         end
       end
-      aw_ready <= coin();
+      // Address stall from the first burst on, then ready as usual
+      if (aw_valid && !stall_started) begin
+        stall_started = 1'b1;
+      end
+      if (stall_started && aw_stall > 0) begin
+        aw_ready <= 1'b0;
+        aw_stall--;
+      end else begin
+        aw_ready <= coin();
+      end
       w_ready <= coin();
 
       b_valid <= 1'b0;
@@ -332,6 +343,7 @@ module tb_fft_corr;
     void'($value$plusargs("latency=%d", request_latency));
     void'($value$plusargs("first_slot=%d", first_slot_cycles));
     void'($value$plusargs("reset_at=%d", reset_at));
+    void'($value$plusargs("aw_stall=%d", aw_stall));
     load_case(case_file);
 
     total_blocks = 0;
@@ -339,7 +351,7 @@ module tb_fft_corr;
       automatic int blocks = (slot_blocks[s] < nc_blocks) ? slot_blocks[s] : nc_blocks;
       total_blocks += ((blocks == 0) ? 1 : blocks) * (2 * half_rows + 1);
     end
-    watchdog_cycles = longint'(total_blocks) * 1200 + 20000;
+    watchdog_cycles = longint'(total_blocks) * 1200 + 20000 + aw_stall + first_slot_cycles;
 
     cfg.slot_mask = '0;
     foreach (slot_index[s]) cfg.slot_mask[slot_index[s]] = 1'b1;
