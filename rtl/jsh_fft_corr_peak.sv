@@ -124,7 +124,15 @@ module jsh_fft_corr_peak
   peak_t [ACQ_PEAKS-1:0] final_r;
   logic  [ACQ_PEAKS-1:0] final_valid_r;
 
+  // Entry e - 1 seen from entry e, with the candidate above entry 0
+  logic  [ACQ_PEAKS-1:0] above_beaten;
+  logic  [ACQ_PEAKS-1:0] above_valid;
+  peak_t [ACQ_PEAKS-1:0] above_top;
+
   assign live_valid = end_r[3] ? '0 : top_valid_r;
+  assign above_beaten = {beaten[ACQ_PEAKS-2:0], 1'b0};
+  assign above_valid = {live_valid[ACQ_PEAKS-2:0], 1'b1};
+  assign above_top = {top_r[ACQ_PEAKS-2:0], cand_r};
 
   always_comb begin
     for (int e = 0; e < ACQ_PEAKS; e++) begin
@@ -139,7 +147,7 @@ module jsh_fft_corr_peak
     end else if (cand_valid_r) begin
       for (int e = 0; e < ACQ_PEAKS; e++) begin
         if (beaten[e]) begin
-          top_valid_r[e] <= (e == 0) ? 1'b1 : (live_valid[e-1] || !beaten[e-1]);
+          top_valid_r[e] <= above_valid[e] || !above_beaten[e];
         end else begin
           top_valid_r[e] <= live_valid[e];
         end
@@ -153,7 +161,7 @@ module jsh_fft_corr_peak
     if (cand_valid_r) begin
       for (int e = 0; e < ACQ_PEAKS; e++) begin
         if (beaten[e]) begin
-          top_r[e] <= (e == 0 || !beaten[e-1]) ? cand_r : top_r[e-1];
+          top_r[e] <= above_beaten[e] ? above_top[e] : cand_r;
         end
       end
     end
