@@ -63,31 +63,20 @@ module jsh_fft_corr_mul
     end
   end
 
-  // Stage 1: input register
-  logic                      last1_r;
-  cplx_t                     x1_r;
-  logic       [FFT_LOG2-1:0] index1_r;
-  frame_tag_t                tag1_r;
-
-  always_ff @(posedge i_clk) begin
-    x1_r <= i_sample;
-    index1_r <= i_index;
-    last1_r <= i_last;
-    tag1_r <= i_tag;
-  end
-
-  // Code RAM and phase table
+  // Code RAM and phase table, read straight from the FFT output registers so
+  // that their words can be registered before the products
   logic                         code_write;
+  logic                         block_fetch;
   logic        [  FFT_LOG2-1:0] shift;
   logic        [  FFT_LOG2-1:0] code_addr;
   cplx_t                        code;
   logic signed [FFT_DATA_W-1:0] phase_cos;
   logic signed [FFT_DATA_W-1:0] phase_sin;
 
-  assign code_write = valid1_r && tag1_r.code;
-  assign block_read = valid1_r && !tag1_r.code;
-  assign shift = FFT_LOG2'(tag1_r.doppler >>> 1);
-  assign code_addr = index1_r - shift;
+  assign code_write = i_valid && i_tag.code;
+  assign block_fetch = i_valid && !i_tag.code;
+  assign shift = FFT_LOG2'(i_tag.doppler >>> 1);
+  assign code_addr = i_index - shift;
 
   jsh_ram_1r1w #(
       .DEPTH(FFT_N),
@@ -95,32 +84,52 @@ module jsh_fft_corr_mul
   ) u_code_ram (
       .i_clk  (i_clk),
       .i_we   (code_write),
-      .i_waddr(index1_r),
-      .i_wdata(x1_r),
-      .i_re   (block_read),
+      .i_waddr(i_index),
+      .i_wdata(i_sample),
+      .i_re   (block_fetch),
       .i_raddr(code_addr),
       .o_rdata(code)
   );
 
   jsh_fft_corr_phase_rom u_phase (
       .i_clk  (i_clk),
-      .i_en   (block_read),
-      .i_index(index1_r),
+      .i_en   (block_fetch),
+      .i_index(i_index),
       .o_cos  (phase_cos),
       .o_sin  (phase_sin)
   );
 
-  // Stage 2: code products
-  logic       last2_r;
-  cplx_t      x2_r;
-  frame_tag_t tag2_r;
+  // Stage 1: input register
+  logic       last1_r;
+  cplx_t      x1_r;
+  frame_tag_t tag1_r;
+
+  assign block_read = valid1_r && !tag1_r.code;
+
+  always_ff @(posedge i_clk) begin
+    x1_r <= i_sample;
+    last1_r <= i_last;
+    tag1_r <= i_tag;
+  end
+
+  // Stage 2: code and phase words registered
+  logic                         last2_r;
+  cplx_t                        x2_r;
+  cplx_t                        code2_r;
+  logic signed [FFT_DATA_W-1:0] cos2_r;
+  logic signed [FFT_DATA_W-1:0] sin2_r;
+  frame_tag_t                   tag2_r;
 
   always_ff @(posedge i_clk) begin
     x2_r <= x1_r;
+    code2_r <= code;
+    cos2_r <= phase_cos;
+    sin2_r <= phase_sin;
     last2_r <= last1_r;
     tag2_r <= tag1_r;
   end
 
+  // Stage 3: code products
   logic last3_r;
   full_t re_re3_r;
   full_t im_im3_r;
@@ -131,17 +140,17 @@ module jsh_fft_corr_mul
   frame_tag_t tag3_r;
 
   always_ff @(posedge i_clk) begin
-    re_re3_r <= x2_r.re * code.re;
-    im_im3_r <= x2_r.im * code.im;
-    im_re3_r <= x2_r.im * code.re;
-    re_im3_r <= x2_r.re * code.im;
-    cos3_r   <= phase_cos;
-    sin3_r   <= phase_sin;
+    re_re3_r <= x2_r.re * code2_r.re;
+    im_im3_r <= x2_r.im * code2_r.im;
+    im_re3_r <= x2_r.im * code2_r.re;
+    re_im3_r <= x2_r.re * code2_r.im;
+    cos3_r   <= cos2_r;
+    sin3_r   <= sin2_r;
     last3_r  <= last2_r;
     tag3_r   <= tag2_r;
   end
 
-  // Stage 3: product sums, rounded and clamped to 15 bits
+  // Stage 4: product sums, rounded and clamped to 15 bits
   logic last4_r;
   cplx_t product4_r;
   logic signed [FFT_DATA_W-1:0] cos4_r;
@@ -157,7 +166,7 @@ module jsh_fft_corr_mul
     tag4_r <= tag3_r;
   end
 
-  // Stage 4: phase products
+  // Stage 5: phase products
   logic last5_r;
   cplx_t product5_r;
   full_t re_cos5_r;
@@ -176,7 +185,7 @@ module jsh_fft_corr_mul
     tag5_r <= tag4_r;
   end
 
-  // Stage 5: phased sums, rounded and clamped to 16 bits
+  // Stage 6: phased sums, rounded and clamped to 16 bits
   logic last6_r;
   cplx_t product6_r;
   cplx_t phased6_r;
@@ -204,13 +213,13 @@ module jsh_fft_corr_mul
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       code_written_r <= 1'b0;
-    end else if (code_write && last1_r) begin
+    end else if (code_write && i_last) begin
       code_written_r <= 1'b1;
     end
   end
 
   a_code_before_blocks :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) block_read |-> code_written_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) block_fetch |-> code_written_r);
   a_input_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_valid));
 

@@ -25,10 +25,12 @@ module jsh_fft_corr_peak
     output logic                      o_idle
 );
 
-  localparam int END_STEPS = 6;
-  localparam int PART_W = 16;
+  localparam int END_STEPS = 7;
+  localparam int PART_W = 8;
+  localparam int PARTS = 6;
   localparam int PAIR_SUM_W = POWER_W + 1;
-  localparam int HIGH_PART_W = ROW_SUM_W - 2 * PART_W;
+  localparam int PART_PRODUCT_W = PART_W + ALPHA_W;
+  localparam int PAIR_PRODUCT_W = 2 * PART_W + ALPHA_W;
 
   // Row-end pulse train, one bit per cycle after the last pair
   logic [END_STEPS:1] end_r;
@@ -196,38 +198,45 @@ module jsh_fft_corr_peak
     end
   end
 
-  // CFAR threshold alpha x S in three 16-bit partial products. Alpha is
-  // registered first, so the products start from a flop.
+  // CFAR threshold alpha x S from six 16 x 8 partial products, summed in three
+  // stages. Alpha is registered first, so the products start from a flop.
   logic [ALPHA_W-1:0] alpha_r;
 
   always_ff @(posedge i_clk) begin
     alpha_r <= i_alpha;
   end
 
-  logic [PART_W+ALPHA_W-1:0] low_r;
-  logic [PART_W+ALPHA_W-1:0] mid_r;
-  logic [HIGH_PART_W+ALPHA_W-1:0] high_r;
-  logic [2*PART_W+ALPHA_W-1:0] low_mid_r;
-  logic [HIGH_PART_W+ALPHA_W-1:0] high2_r;
+  logic [PARTS*PART_W-1:0] sum_wide;
+  logic [PARTS-1:0][PART_PRODUCT_W-1:0] part_r;
+  logic [PARTS/2-1:0][PAIR_PRODUCT_W-1:0] pair_product_r;
+  logic [PAIR_PRODUCT_W+2*PART_W-1:0] low_r;
+  logic [PAIR_PRODUCT_W-1:0] high_r;
   logic [THRESHOLD_W-1:0] threshold_r;
   logic [ROW_SUM_W-1:0] final_sum_r;
   logic [ACQ_PEAKS-1:0] pass_r;
 
+  assign sum_wide = (PARTS * PART_W)'(row_sum_r);
+
   always_ff @(posedge i_clk) begin
     if (end_r[2]) begin
       final_sum_r <= row_sum_r;
-      low_r <= row_sum_r[PART_W-1:0] * alpha_r;
-      mid_r <= row_sum_r[2*PART_W-1:PART_W] * alpha_r;
-      high_r <= row_sum_r[ROW_SUM_W-1:2*PART_W] * alpha_r;
+      for (int part = 0; part < PARTS; part++) begin
+        part_r[part] <= sum_wide[part*PART_W+:PART_W] * alpha_r;
+      end
     end
     if (end_r[3]) begin
-      low_mid_r <= (2 * PART_W + ALPHA_W)'(low_r) + {mid_r, PART_W'(0)};
-      high2_r   <= high_r;
+      for (int pair = 0; pair < PARTS / 2; pair++) begin
+        pair_product_r[pair] <= PAIR_PRODUCT_W'(part_r[2*pair]) + {part_r[2*pair+1], PART_W'(0)};
+      end
     end
     if (end_r[4]) begin
-      threshold_r <= THRESHOLD_W'(low_mid_r) + {high2_r, (2 * PART_W)'(0)};
+      low_r  <= (PAIR_PRODUCT_W + 2 * PART_W)'(pair_product_r[0]) + {pair_product_r[1], (2 * PART_W)'(0)};
+      high_r <= pair_product_r[2];
     end
     if (end_r[5]) begin
+      threshold_r <= THRESHOLD_W'(low_r) + THRESHOLD_W'({high_r, (4 * PART_W)'(0)});
+    end
+    if (end_r[6]) begin
       for (int e = 0; e < ACQ_PEAKS; e++) begin
         pass_r[e] <= final_valid_r[e] && (THRESHOLD_W'({final_r[e].power, CFAR_SHIFT'(0)}) > threshold_r);
       end
@@ -245,7 +254,7 @@ module jsh_fft_corr_peak
   end
 
   always_ff @(posedge i_clk) begin
-    if (end_r[6]) begin
+    if (end_r[7]) begin
       o_row.peaks <= final_r;
       o_row.count <= pass_count;
       o_row.row_sum <= final_sum_r;
@@ -260,7 +269,7 @@ module jsh_fft_corr_peak
     if (!i_rst_n) begin
       o_row_valid <= 1'b0;
     end else begin
-      o_row_valid <= end_r[6];
+      o_row_valid <= end_r[7];
     end
   end
 
@@ -278,7 +287,7 @@ module jsh_fft_corr_peak
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (end_r != '0) |-> !(i_valid && i_last));
   a_passing_prefix :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      end_r[6] |-> (pass_r == 4'b0000) || (pass_r == 4'b0001) || (pass_r == 4'b0011) ||
+      end_r[7] |-> (pass_r == 4'b0000) || (pass_r == 4'b0001) || (pass_r == 4'b0011) ||
       (pass_r == 4'b0111) || (pass_r == 4'b1111));
 `endif
 
