@@ -528,7 +528,7 @@ blocks of a slot arrive back to back. Between slots the input waits for the
 release, the next take and its first block, which is three cycles plus the
 front's request latency and, if the front is late, its resampling time. At
 the end come the latency of one forward and one inverse FFT (2 x 1,050
-cycles), 14 cycles of multiply and accumulation, 10 of peak logic and merge,
+cycles), 14 cycles of multiply and accumulation, about 20 of peak logic and merge,
 and the last record write with its response. The search of 14 slots at 21
 rows of 10 blocks is therefore 3,010,560 cycles (9.04 ms at 333 MHz) of
 blocks plus the first slot's resampling time and these gaps.
@@ -545,11 +545,13 @@ Module                     Work
 ``jsh_fft_corr_code``      The code frame, from a 9-bit code register stepped by a phase
                            accumulator that adds 511 per sample
 ``jsh_fft_corr_mul``       Code RAM (1,024 x 32 bits), phase table and the two complex
-                           multiplies, six registered stages
+                           multiplies, six registered stages. The RAM and the table are
+                           read from the forward FFT's output registers, so their words
+                           are registered before the first product.
 ``jsh_fft_corr_acc``       Squares, powers and the accumulator RAM (1,024 x 64 bits, both
                            cells of a lag in one word), four stages
-``jsh_fft_corr_peak``      Local maxima, row top four, row sum and the CFAR threshold in
-                           three 16 x 16 partial products
+``jsh_fft_corr_peak``      Local maxima, row top four, row sum and the CFAR threshold from
+                           six 16 x 8 partial products summed in three stages
 ``jsh_fft_corr_merge``     Slot list, merge procedure and the record
 ``jsh_fft_corr_writer``    One record buffer, the burst and its responses, done and error
 =========================  =================================================================
@@ -564,11 +566,11 @@ candidate goes into an empty list.
 
 Unit synthesis of ``jsh_fft_corr`` with its three FFTs (``make synth-large
 TOP=jsh_fft_corr SYNTH_SDC=syn/unit.sdc``) meets 3.0 ns at the slow corner
-with 162 ps to spare, in 74,269 cells of which 13,006 are registers. The
-longest register path is the code RAM read into the first product. The layout
-estimate is tightest on the reset gating of the ready and valid outputs,
-which meets with under 1 ps against the unit constraint of 40% of the period
-on each side of a port.
+with 98 ps to spare, in 75,063 cells of which 13,194 are registers. The
+longest register paths are single 16 x 16 products from a register. The
+layout estimate is tightest on the reset gating of the ready and valid
+outputs, which meets with 2 ps against the unit constraint of 40% of the
+period on each side of a port.
 
 Tests
 ~~~~~
@@ -582,7 +584,7 @@ power, and the signals of each case must be found in their cell and row.
 ==============================  =========================================================
 Figure                          Result
 ==============================  =========================================================
-14 slots, 21 rows of 10 blocks  3,062,818 cycles (9.20 ms at 333 MHz) from the start to
+14 slots, 21 rows of 10 blocks  3,062,819 cycles (9.20 ms at 333 MHz) from the start to
                                 ``o_done``, with the first slot offered after 50,000
                                 cycles (``make -C dv/unit/fft_corr budget``). The blocks
                                 alone are 3,010,560 cycles.
