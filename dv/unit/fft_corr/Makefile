@@ -16,15 +16,34 @@ RTL := $(ROOT)/rtl/jsh_pkg.sv $(ROOT)/rtl/jsh_acq_pkg.sv $(ROOT)/rtl/jsh_fft_cor
 MACRO_MODELS := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/sim_macros.f))
 SOURCES := $(RTL) $(MACRO_MODELS) tb_fft_corr.sv
 
-CASES := found noise_free between two reset cfar_pass cfar_fail layout error budget
+CASES := found noise_free between two apart edges stall reset random_start cfar_pass cfar_fail layout error budget
 PLUSARGS_error := +error_burst=1
 # Core reset during the second slot, after the first record is written
 PLUSARGS_reset := +reset_at=70000
 PLUSARGS_layout := +ready=60 +latency=40
+# The first record address waits 20,000 cycles while one-row slots keep coming
+PLUSARGS_stall := +aw_stall=20000
+# Every flop and memory of the correlator, its FFTs included, starts from a random
+# two-state value
+RANDOM_MODULES := jsh_fft_corr jsh_fft_corr_code jsh_fft_corr_mul jsh_fft_corr_acc jsh_fft_corr_peak \
+	jsh_fft_corr_merge jsh_fft_corr_writer jsh_sync_fifo
+PLUSARGS_random_start := $(call sim_random_start,$(SEED),$(RANDOM_MODULES))
 # The front needs about 0.15 ms to resample the first slot
 PLUSARGS_budget := +first_slot=50000
 
-.PHONY: $(CASES) lint
+.PHONY: $(CASES) lint verilator
+
+# The same testbench built by Verilator, which the coverage runs will use
+VWORK := $(OUT)/verilator
+verilator:
+	mkdir -p $(VWORK)
+	python3 fft_corr_case.py gen found $(VWORK)
+	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
+	  --top-module tb_fft_corr -Mdir $(VWORK)/obj -j 2 $(SOURCES) > $(VWORK)/build.log 2>&1 \
+	  || { tail -20 $(VWORK)/build.log; echo "FAIL verilator: build"; exit 1; }
+	$(VWORK)/obj/Vtb_fft_corr +case=$(VWORK)/found.case +dump=$(VWORK)/found.dump +verilator+seed+1 \
+	  || { echo "FAIL verilator: simulation ended with an error"; exit 1; }
+	python3 fft_corr_case.py check found $(VWORK)
 
 # Lint of the correlator with the FFT, and the synthesis check for latches, loops and bad nets
 lint:
