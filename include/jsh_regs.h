@@ -224,6 +224,48 @@
 #define JSH_REC_STATUS_BRESP_MASK   0x0000000Cu
 #define JSH_TIC_CTRL_ENABLE         0x00000001u
 
+/* Calibration window: command, then one block per band */
+#define JSH_REG_CAL_CMD            0x0000u
+#define JSH_CAL_BAND_STRIDE        0x0040u
+#define JSH_REG_CAL_CHANNELS       0x0040u
+#define JSH_REG_CAL_CURVE_C1       0x0044u
+#define JSH_REG_CAL_CURVE_C3       0x0048u
+#define JSH_REG_CAL_LATENCY        0x004Cu
+#define JSH_REG_CAL_TIMEOUT        0x0050u
+#define JSH_REG_CAL_STATUS         0x0054u
+#define JSH_REG_CAL_S0_LO          0x0058u
+#define JSH_REG_CAL_S0_HI          0x005Cu
+#define JSH_REG_CAL_S1_LO          0x0060u
+#define JSH_REG_CAL_S1_HI          0x0064u
+#define JSH_REG_CAL_COMMIT_TIC     0x0068u
+#define JSH_REG_CAL_BATCH_BLOCK_LO 0x006Cu
+#define JSH_REG_CAL_BATCH_BLOCK_HI 0x0070u
+#define JSH_REG_CAL_END_LO         0x0074u
+#define JSH_REG_CAL_END_HI         0x0078u
+#define JSH_CAL_ADDR(band, reg)     (JSH_WIN_CAL + (band) * JSH_CAL_BAND_STRIDE + (reg))
+
+#define JSH_CAL_CMD_OP_SHIFT           0
+#define JSH_CAL_CMD_OP_MASK            0x00000003u
+#define JSH_CAL_CMD_BAND_SHIFT         4
+#define JSH_CAL_CMD_BAND_MASK          0x00000010u
+#define JSH_CAL_CHANNELS_BASE_SHIFT    0
+#define JSH_CAL_CHANNELS_BASE_MASK     0x0000003Fu
+#define JSH_CAL_CHANNELS_COUNT_SHIFT   8
+#define JSH_CAL_CHANNELS_COUNT_MASK    0x00000F00u
+#define JSH_CAL_CHANNELS_HALF_SPACING_SHIFT 16
+#define JSH_CAL_CHANNELS_HALF_SPACING_MASK  0xFFFF0000u
+#define JSH_CAL_LATENCY_MASK           0x000000FFu
+#define JSH_CAL_STATUS_PHASE_SHIFT     0
+#define JSH_CAL_STATUS_PHASE_MASK      0x00000007u
+#define JSH_CAL_STATUS_S1_SEEN_SHIFT   3
+#define JSH_CAL_STATUS_S1_SEEN_MASK    0x00000008u
+#define JSH_CAL_STATUS_OUTCOME_SHIFT   4
+#define JSH_CAL_STATUS_OUTCOME_MASK    0x000000F0u
+#define JSH_CAL_STATUS_BATCH_SHIFT     8
+#define JSH_CAL_STATUS_BATCH_MASK      0x00000F00u
+#define JSH_CAL_STATUS_SOLVED_SHIFT    16
+#define JSH_CAL_STATUS_SOLVED_MASK     0x3FFF0000u
+
 /* Channel window, one block per channel */
 #define JSH_CHAN_STRIDE      0x0020u
 #define JSH_REG_CH_STATE     0x0000u

@@ -354,6 +354,34 @@ package jsh_pkg;
     logic [FREQ_W-1:0] chip_rate;
   } slot_cfg_t;
 
+  // Calibration sequencer commands to the scheduler: a start with its own
+  // staged fields, or a stop at a block with its reason
+  typedef struct packed {
+    cmd_op_e op;
+    ch_t ch;
+    ch_cfg_t cfg;
+    block_t block;
+    logic [CHIP_IDX_W-1:0] chip;
+    logic [PHASE_W-1:0] code_frac;
+    logic [PHASE_W-1:0] carr_frac;
+    stop_reason_e reason;
+  } cal_cmd_t;
+
+  // Calibration admission query: every masked channel idle, count admitted
+  typedef struct packed {
+    logic [BAND_W-1:0] band;
+    logic [CH_W-1:0] count;
+    logic [MAX_CHANNELS-1:0] mask;
+  } cal_query_t;
+
+  // Calibration commit to the NCO bank: staged and committed in one cycle
+  typedef struct packed {
+    logic [BAND_W-1:0] band;
+    logic [TIC_NUM_W-1:0] tic;
+    logic [NUM_SLOTS-1:0][BIAS_W-1:0] code_bias;
+    logic [NUM_SLOTS-1:0][BIAS_W-1:0] carr_bias;
+  } cal_commit_t;
+
   // Bias lookup by the measurement unit
   typedef struct packed {
     logic [BAND_W-1:0] band;
@@ -552,6 +580,25 @@ package jsh_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_TIC_BASE_HI = 16'h0048;
   localparam logic [REG_ADDR_W-1:0] REG_TIC_COUNT = 16'h004C;
   localparam logic [REG_ADDR_W-1:0] REG_TIC_CTRL = 16'h0050;
+
+  // Calibration window: command, then one block per band at CAL_BAND_STRIDE
+  localparam logic [REG_ADDR_W-1:0] REG_CAL_CMD = 16'h0000;
+  localparam logic [REG_ADDR_W-1:0] CAL_BAND_STRIDE = 16'h0040;
+  localparam logic [REG_ADDR_W-1:0] REG_CAL_CHANNELS = 16'h0040;
+  localparam logic [REG_ADDR_W-1:0] REG_CAL_CURVE_C1 = 16'h0044;
+  localparam logic [REG_ADDR_W-1:0] REG_CAL_CURVE_C3 = 16'h0048;
+  localparam logic [REG_ADDR_W-1:0] REG_CAL_LATENCY = 16'h004C;
+  localparam logic [REG_ADDR_W-1:0] REG_CAL_TIMEOUT = 16'h0050;
+  localparam logic [REG_ADDR_W-1:0] REG_CAL_STATUS = 16'h0054;
+  localparam logic [REG_ADDR_W-1:0] REG_CAL_S0_LO = 16'h0058;
+  localparam logic [REG_ADDR_W-1:0] REG_CAL_S0_HI = 16'h005C;
+  localparam logic [REG_ADDR_W-1:0] REG_CAL_S1_LO = 16'h0060;
+  localparam logic [REG_ADDR_W-1:0] REG_CAL_S1_HI = 16'h0064;
+  localparam logic [REG_ADDR_W-1:0] REG_CAL_COMMIT_TIC = 16'h0068;
+  localparam logic [REG_ADDR_W-1:0] REG_CAL_BATCH_BLOCK_LO = 16'h006C;
+  localparam logic [REG_ADDR_W-1:0] REG_CAL_BATCH_BLOCK_HI = 16'h0070;
+  localparam logic [REG_ADDR_W-1:0] REG_CAL_END_LO = 16'h0074;
+  localparam logic [REG_ADDR_W-1:0] REG_CAL_END_HI = 16'h0078;
 
   // Channel status window, per channel at WIN_CHAN + ch * CHAN_STRIDE
   localparam logic [REG_ADDR_W-1:0] CHAN_STRIDE = 16'h0020;
