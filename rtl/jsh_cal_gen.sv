@@ -1,0 +1,233 @@
+// Calibration test signal generator of one band
+//
+// On every valid ADC cycle of a run the generator steps one code NCO and one
+// carrier phase per slot, and the DAC registers take the sum of the 14 slot
+// carriers, each times the code chip and its Hadamard sign for the epoch. A run
+// starts when the synchronized enable is seen high after having been seen low,
+// and a marker goes out with the first and the last sample. The configuration
+// words come from core flops that only change while the generator is off.
+module jsh_cal_gen
+  import jsh_pkg::*;
+  import jsh_cal_tables_pkg::*;
+(
+    // ADC side
+    input  logic                    i_adc_clk,
+    input  logic                    i_adc_rst_n,
+    input  logic                    i_adc_valid,
+    output logic signed [DAC_W-1:0] o_dac_i,
+    output logic signed [DAC_W-1:0] o_dac_q,
+    output logic                    o_marker,
+
+    // Core side
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  logic                                 i_enable,
+    input  logic        [NUM_SLOTS-1:0][FREQ_W-1:0] i_carr_words,
+    input  logic        [   FREQ_W-1:0]          i_chip_rate,
+    input  logic                                 i_first_odd,
+    output logic                                 o_running
+);
+
+  localparam logic [CHIP_IDX_W-1:0] LAST_CHIP = CHIP_IDX_W'(CODE_LEN - 1);
+  localparam logic [LFSR_W-1:0] LFSR_START = '1;
+  localparam int COLUMN_W = 4;
+  localparam int TERM_W = CAL_SINE_W + 1;
+
+  // Generator state of the next sample
+  typedef struct packed {
+    logic [NUM_SLOTS-1:0][PHASE_W-1:0] phase;
+    logic [PHASE_W-1:0] code_frac;
+    logic [CHIP_IDX_W-1:0] chip;
+    logic [LFSR_W-1:0] lfsr;
+    logic [COLUMN_W-1:0] epoch;
+  } gen_state_t;
+
+  // Enable into the ADC domain, running level back
+  logic enable_adc;
+  logic armed_r;
+  logic running_r;
+  logic last_r;
+  gen_state_t state_r;
+  gen_state_t current;
+  gen_state_t stepped;
+
+  jsh_sync #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_enable_sync (
+      .i_clk  (i_adc_clk),
+      .i_rst_n(i_adc_rst_n),
+      .i_data (i_enable),
+      .o_data (enable_adc)
+  );
+
+  // The level reads running for the first cycles after a core reset, so a new
+  // run is never accepted before the generator has answered the dropped enable.
+  jsh_sync #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b1)
+  ) u_running_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_data (running_r),
+      .o_data (o_running)
+  );
+
+  // Sample 0 of a run
+  gen_state_t initial_state;
+
+  always_comb begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      initial_state.phase[slot] = NEWMAN_PHASE[slot];
+    end
+    initial_state.code_frac = '0;
+    initial_state.chip = '0;
+    initial_state.lfsr = LFSR_START;
+    initial_state.epoch = '0;
+  end
+
+  assign current = running_r ? state_r : initial_state;
+
+  // Step to the next sample
+  logic code_carry;
+  logic [PHASE_W-1:0] code_frac_next;
+
+  assign {code_carry, code_frac_next} = {1'b0, current.code_frac} + {1'b0, i_chip_rate};
+
+  always_comb begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      stepped.phase[slot] = current.phase[slot] + i_carr_words[slot];
+    end
+    stepped.code_frac = code_frac_next;
+    stepped.chip = current.chip;
+    stepped.lfsr = current.lfsr;
+    stepped.epoch = current.epoch;
+    if (code_carry) begin
+      stepped.chip = (current.chip == LAST_CHIP) ? '0 : current.chip + 1'b1;
+      stepped.lfsr = {current.lfsr[LFSR_W-2:0], current.lfsr[4] ^ current.lfsr[8]};
+      if (current.chip == LAST_CHIP) begin
+        stepped.epoch = current.epoch + 1'b1;
+      end
+    end
+  end
+
+  // Slot terms of the current sample
+  logic [COLUMN_W-1:0] column;
+  logic signed [CAL_SINE_W-1:0] rom_cos[NUM_SLOTS];
+  logic signed [CAL_SINE_W-1:0] rom_sin[NUM_SLOTS];
+  logic [NUM_SLOTS-1:0] negative;
+  logic signed [DAC_W-1:0] sum_i;
+  logic signed [DAC_W-1:0] sum_q;
+
+  assign column = current.epoch - 1'b1;
+
+  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot
+    localparam logic [COLUMN_W-1:0] ROW = COLUMN_W'(slot + 1);
+    localparam logic SLOT_ODD = 1'(slot);
+
+    jsh_cal_sine_rom u_rom (
+        .i_index(current.phase[slot][PHASE_W-1-:CAL_SINE_INDEX_W]),
+        .o_cos  (rom_cos[slot]),
+        .o_sin  (rom_sin[slot])
+    );
+
+    // Hadamard sign, slot parity sign and the chip, all as one negation
+    assign negative[slot] = (^(ROW & column)) ^ ((i_first_odd ^ SLOT_ODD) & current.epoch[0]) ^
+        current.lfsr[6];
+  end
+
+  always_comb begin
+    sum_i = '0;
+    sum_q = '0;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      logic signed [TERM_W-1:0] term_i;
+      logic signed [TERM_W-1:0] term_q;
+      term_i = negative[slot] ? -TERM_W'(rom_cos[slot]) : TERM_W'(rom_cos[slot]);
+      term_q = negative[slot] ? -TERM_W'(rom_sin[slot]) : TERM_W'(rom_sin[slot]);
+      sum_i = sum_i + DAC_W'(term_i);
+      sum_q = sum_q + DAC_W'(term_q);
+    end
+  end
+
+  // Run control and DAC registers, moving on valid ADC cycles only
+  always_ff @(posedge i_adc_clk) begin
+    if (!i_adc_rst_n) begin
+      armed_r <= 1'b0;
+      running_r <= 1'b0;
+      last_r <= 1'b0;
+      o_dac_i <= '0;
+      o_dac_q <= '0;
+      o_marker <= 1'b0;
+    end else begin
+      if (!enable_adc) begin
+        armed_r <= 1'b1;
+      end
+
+      if (i_adc_valid) begin
+        if (!running_r) begin
+          if (enable_adc && armed_r) begin
+            armed_r <= 1'b0;
+            running_r <= 1'b1;
+            last_r <= 1'b0;
+            o_dac_i <= sum_i;
+            o_dac_q <= sum_q;
+            o_marker <= 1'b1;
+          end
+        end else if (last_r) begin
+          running_r <= 1'b0;
+          last_r <= 1'b0;
+          o_dac_i <= '0;
+          o_dac_q <= '0;
+          o_marker <= 1'b0;
+        end else begin
+          last_r <= !enable_adc;
+          o_dac_i <= sum_i;
+          o_dac_q <= sum_q;
+          o_marker <= !enable_adc;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_adc_clk) begin
+    if (i_adc_valid && (running_r || (enable_adc && armed_r))) begin
+      state_r <= stepped;
+    end
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  property p_idle_quiet;
+    @(posedge i_adc_clk) disable iff (!i_adc_rst_n) !running_r |-> o_dac_i == '0 && o_dac_q == '0 && !o_marker;
+  endproperty
+  a_idle_quiet :
+  assert property (p_idle_quiet);
+
+  property p_start_armed;
+    @(posedge i_adc_clk) disable iff (!i_adc_rst_n) $rose(running_r) |-> $past(armed_r && enable_adc);
+  endproperty
+  a_start_armed :
+  assert property (p_start_armed);
+
+  // The configuration crosses without synchronizers, so it must hold still
+  // while a run is possible
+  property p_config_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) i_enable || o_running |-> $stable(
+        i_carr_words
+    ) && $stable(
+        i_chip_rate
+    ) && $stable(
+        i_first_odd
+    );
+  endproperty
+  a_config_stable :
+  assert property (p_config_stable);
+
+  property p_output_range;
+    @(posedge i_adc_clk) disable iff (!i_adc_rst_n) o_dac_i <= 504 && o_dac_i >= -504 && o_dac_q <= 504 && o_dac_q >= -504;
+  endproperty
+  a_output_range :
+  assert property (p_output_range);
+`endif
+
+endmodule

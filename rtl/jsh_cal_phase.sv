@@ -1,0 +1,206 @@
+// Generator code and carrier phase at a channel start sample
+//
+// Given the generator sample K of a batch start, we form K x R for the code and
+// K x w(i) for the 14 carriers in one multiplier pipeline, one product a cycle.
+// The code product gives the chip index (X mod 511, by folding the 9-bit digits
+// of X since 2^9 = 1 modulo 511), the code fraction and the epoch modulo 16,
+// and each carrier product plus its Newman phase gives a start fraction.
+module jsh_cal_phase
+  import jsh_pkg::*;
+  import jsh_cal_tables_pkg::*;
+#(
+    parameter int K_W = 24
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic                                 i_start,
+    input logic        [               K_W-1:0] i_k,
+    input logic        [            FREQ_W-1:0] i_chip_rate,
+    input logic        [NUM_SLOTS-1:0][FREQ_W-1:0] i_carr_words,
+
+    output logic                                   o_done,
+    output logic       [        CHIP_IDX_W-1:0]    o_chip,
+    output logic       [           PHASE_W-1:0]    o_code_frac,
+    output logic       [                   3:0]    o_epoch0,
+    output logic       [NUM_SLOTS-1:0][PHASE_W-1:0] o_carr_frac
+);
+
+  localparam int HALF_W = 16;
+  localparam int K_HIGH_W = K_W - HALF_W;
+  localparam int PRODUCT_W = K_W + FREQ_W;
+  localparam int ITEMS = NUM_SLOTS + 1;
+  localparam int ITEM_W = $clog2(ITEMS + 1);
+  localparam int DIGIT_W = CHIP_IDX_W;
+  localparam int SUM_W = DIGIT_W + 2;
+  localparam logic [SUM_W-1:0] MODULUS = SUM_W'(CODE_LEN);
+  localparam logic [SUM_W-1:0] TWICE_MODULUS = SUM_W'(2 * CODE_LEN);
+  localparam int STAGES = 5;
+
+  // Item 0 is the code product, item i + 1 the carrier of slot index i
+  logic issuing_r;
+  logic [ITEM_W-1:0] issue_item_r;
+  logic [K_W-1:0] k_r;
+  logic [FREQ_W-1:0] operand;
+
+  always_comb begin
+    operand = i_chip_rate;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (int'(issue_item_r) == slot + 1) begin
+        operand = i_carr_words[slot];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issuing_r <= 1'b0;
+      issue_item_r <= '0;
+      k_r <= '0;
+    end else if (i_start) begin
+      issuing_r <= 1'b1;
+      issue_item_r <= '0;
+      k_r <= i_k;
+    end else if (issuing_r) begin
+      issue_item_r <= issue_item_r + 1'b1;
+      if (int'(issue_item_r) == ITEMS - 1) begin
+        issuing_r <= 1'b0;
+      end
+    end
+  end
+
+  // Multiplier pipeline
+  logic [STAGES-1:0] valid_r;
+  logic [ITEM_W-1:0] item_r[STAGES];
+  logic [FREQ_W-1:0] operand_r;
+  logic [K_W-1:0] k_stage_r;
+  logic [2*HALF_W-1:0] low_low_r;
+  logic [2*HALF_W-1:0] low_high_r;
+  logic [K_HIGH_W+HALF_W-1:0] high_low_r;
+  logic [K_HIGH_W+HALF_W-1:0] high_high_r;
+  logic [2*HALF_W:0] middle_r;
+  logic [2*HALF_W-1:0] low_r;
+  logic [K_HIGH_W+HALF_W-1:0] high_r;
+  logic [PRODUCT_W-1:0] partial_r;
+  logic [K_HIGH_W+HALF_W-1:0] high2_r;
+  logic [PRODUCT_W-1:0] product_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[STAGES-2:0], issuing_r};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    item_r[0] <= issue_item_r;
+    for (int stage = 1; stage < STAGES; stage++) begin
+      item_r[stage] <= item_r[stage-1];
+    end
+
+    // Operands, then four partial products
+    operand_r <= operand;
+    k_stage_r <= k_r;
+    low_low_r <= k_stage_r[HALF_W-1:0] * operand_r[HALF_W-1:0];
+    low_high_r <= k_stage_r[HALF_W-1:0] * operand_r[FREQ_W-1:HALF_W];
+    high_low_r <= k_stage_r[K_W-1:HALF_W] * operand_r[HALF_W-1:0];
+    high_high_r <= k_stage_r[K_W-1:HALF_W] * operand_r[FREQ_W-1:HALF_W];
+
+    // Middle sum
+    middle_r <= (2 * HALF_W + 1)'(low_high_r) + (2 * HALF_W + 1)'(high_low_r);
+    low_r <= low_low_r;
+    high_r <= high_high_r;
+
+    // Low and middle, then the high product
+    partial_r <= PRODUCT_W'(low_r) + (PRODUCT_W'(middle_r) << HALF_W);
+    high2_r <= high_r;
+    product_r <= partial_r + (PRODUCT_W'(high2_r) << (2 * HALF_W));
+  end
+
+  // Results
+  logic product_valid;
+  logic [ITEM_W-1:0] product_item;
+  logic [K_W-1:0] chips;
+  logic [SUM_W-1:0] digit_sum_r;
+  logic [3:0] chips_low_r;
+  logic fold_valid_r;
+  logic [CHIP_IDX_W-1:0] remainder;
+
+  assign product_valid = valid_r[STAGES-1];
+  assign product_item = item_r[STAGES-1];
+  assign chips = product_r[PRODUCT_W-1:FREQ_W];
+
+  // Fold the chip count to the code period
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fold_valid_r <= 1'b0;
+    end else begin
+      fold_valid_r <= product_valid && product_item == '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (product_valid && product_item == '0) begin
+      digit_sum_r <= SUM_W'(chips[K_W-1:2*DIGIT_W]) + SUM_W'(chips[2*DIGIT_W-1:DIGIT_W]) +
+          SUM_W'(chips[DIGIT_W-1:0]);
+      chips_low_r <= chips[3:0];
+      o_code_frac <= product_r[PHASE_W-1:0];
+    end
+  end
+
+  always_comb begin
+    if (digit_sum_r >= TWICE_MODULUS) begin
+      remainder = CHIP_IDX_W'(digit_sum_r - TWICE_MODULUS);
+    end else if (digit_sum_r >= MODULUS) begin
+      remainder = CHIP_IDX_W'(digit_sum_r - MODULUS);
+    end else begin
+      remainder = CHIP_IDX_W'(digit_sum_r);
+    end
+  end
+
+  // The epoch count is (X - X mod 511) / 511, and 511 is -1 modulo 16
+  always_ff @(posedge i_clk) begin
+    if (fold_valid_r) begin
+      o_chip <= remainder;
+      o_epoch0 <= remainder[3:0] - chips_low_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (product_valid && int'(product_item) == slot + 1) begin
+        o_carr_frac[slot] <= NEWMAN_PHASE[slot] + product_r[PHASE_W-1:0];
+      end
+    end
+  end
+
+  // The last carrier leaves the pipeline after the code fold
+  logic done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_r <= 1'b0;
+    end else begin
+      done_r <= product_valid && int'(product_item) == ITEMS - 1;
+    end
+  end
+
+  assign o_done = done_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  property p_no_restart;
+    @(posedge i_clk) disable iff (!i_rst_n) i_start |-> !issuing_r && valid_r == '0;
+  endproperty
+  a_no_restart :
+  assert property (p_no_restart);
+
+  property p_chip_in_code;
+    @(posedge i_clk) disable iff (!i_rst_n) o_done |-> int'(o_chip) < CODE_LEN;
+  endproperty
+  a_chip_in_code :
+  assert property (p_chip_in_code);
+`endif
+
+endmodule
