@@ -45,6 +45,17 @@ module jsh_lane_sched
     input logic i_released_valid,
     input ch_t  i_released_ch,
 
+    // Calibration sequencer: commands, and the admission and idle query
+    input  logic        i_cal_cmd_valid,
+    input  cal_cmd_t    i_cal_cmd,
+    output logic        o_cal_cmd_done,
+    output cmd_result_e o_cal_cmd_result,
+    input  logic        i_cal_query_valid,
+    input  cal_query_t  i_cal_query,
+    output logic        o_cal_query_done,
+    output logic        o_cal_query_idle,
+    output logic        o_cal_query_admit,
+
     output logic o_band_active[NUM_BD],
     output logic o_slot_in_use[NUM_BD][NUM_SLOTS],
     output logic o_profile_in_use[NUM_PROFILES],
@@ -169,6 +180,7 @@ module jsh_lane_sched
   logic cmd_stop_valid;
   ch_t cmd_stop_ch;
   block_t cmd_stop_block;
+  stop_reason_e cmd_stop_reason;
   logic cmd_pend_clear_valid;
   logic cmd_hold_valid;
   ch_t cmd_hold_ch;
@@ -250,6 +262,7 @@ module jsh_lane_sched
       .i_stop_cmd_valid  (cmd_stop_valid),
       .i_stop_cmd_ch     (cmd_stop_ch),
       .i_stop_cmd_block  (cmd_stop_block),
+      .i_stop_cmd_reason (cmd_stop_reason),
       .i_pend_clear_valid(cmd_pend_clear_valid),
       .i_hold_valid      (cmd_hold_valid),
       .i_hold_ch         (cmd_hold_ch),
@@ -610,6 +623,7 @@ module jsh_lane_sched
       .o_stop_valid      (cmd_stop_valid),
       .o_stop_ch         (cmd_stop_ch),
       .o_stop_block      (cmd_stop_block),
+      .o_stop_reason     (cmd_stop_reason),
       .o_pend_clear_valid(cmd_pend_clear_valid),
       .o_hold_valid      (cmd_hold_valid),
       .o_hold_ch         (cmd_hold_ch),
@@ -626,9 +640,32 @@ module jsh_lane_sched
       .i_wreq_ready      (i_wreq_ready),
       .i_wrsp_valid      (i_wrsp_valid),
       .i_wrsp            (i_wrsp),
+      .i_cal_cmd_valid   (i_cal_cmd_valid),
+      .i_cal_cmd         (i_cal_cmd),
+      .o_cal_cmd_done    (o_cal_cmd_done),
+      .o_cal_cmd_result  (o_cal_cmd_result),
+      .i_query_valid     (i_cal_query_valid),
+      .i_query_band      (i_cal_query.band),
+      .i_query_count     (i_cal_query.count),
+      .o_query_done      (o_cal_query_done),
+      .o_query_admit     (o_cal_query_admit),
       .o_update_delay    (o_update_delay),
       .o_irq_cmd_refused (o_irq_cmd_refused)
   );
+
+  // Every channel of the query idle; a channel past the build never is
+  always_comb begin
+    o_cal_query_idle = 1'b1;
+    for (int channel = 0; channel < MAX_CHANNELS; channel++) begin
+      if (i_cal_query.mask[channel]) begin
+        if (channel >= NUM_CH) begin
+          o_cal_query_idle = 1'b0;
+        end else if (ch_state[channel] != CH_IDLE) begin
+          o_cal_query_idle = 1'b0;
+        end
+      end
+    end
+  end
 
   // Assertions
 `ifndef SYNTHESIS

@@ -28,6 +28,13 @@ module jsh_sched_admit
     input logic [REG_DATA_W-1:0] i_new_value,
     input logic                  i_commit,
 
+    // Calibration query of count channels more of a band, held until answered
+    input  logic                  i_query_valid,
+    input  logic [    BAND_W-1:0] i_query_band,
+    input  logic [      CH_W-1:0] i_query_count,
+    output logic                  o_query_done,
+    output logic                  o_query_admit,
+
     output logic                  o_over,
     output logic [REG_DATA_W-1:0] o_load_khz,
     output logic [REG_DATA_W-1:0] o_band_khz[NUM_BD],
@@ -195,6 +202,56 @@ module jsh_sched_admit
       end
     end
   end
+
+  // Calibration query: ten times the load plus count times ten times the
+  // band rate, against the lane budget, over five steps
+  localparam int QUERY_STEPS = 5;
+
+  logic [QUERY_STEPS-1:0] query_step_r;
+  (* keep *) logic [RATE_GROUPS-1:0][COUNT_W-1:0] query_count_r;
+  logic [TEN_W-1:0] query_rate_r;
+  logic [PART_W-1:0] query_low_r;
+  logic [PART_W-1:0] query_high_r;
+  logic [ADM_W-1:0] query_product_r;
+  logic [ADM_W-1:0] query_sum_r;
+  logic query_admit_r;
+  logic [TEN_W-1:0] query_band_rate;
+
+  always_comb begin
+    query_band_rate = '0;
+    for (int band = 0; band < NUM_BD; band++) begin
+      if (int'(i_query_band) == band) begin
+        query_band_rate = TEN_W'(ten_rate_r[band]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      query_step_r <= '0;
+    end else if (query_step_r[QUERY_STEPS-1]) begin
+      query_step_r <= '0;
+    end else if (query_step_r != '0) begin
+      query_step_r <= query_step_r << 1;
+    end else if (i_query_valid) begin
+      query_step_r <= QUERY_STEPS'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_query_valid && query_step_r == '0) begin
+      query_count_r <= {RATE_GROUPS{COUNT_W'(i_query_count)}};
+      query_rate_r <= query_band_rate;
+    end
+    query_low_r <= part_times_rate(query_count_r, 1'b0, query_rate_r);
+    query_high_r <= part_times_rate(query_count_r, 1'b1, query_rate_r);
+    query_product_r <= ADM_W'(query_low_r) + (ADM_W'(query_high_r) << COUNT_SPLIT);
+    query_sum_r <= ten_load_r + query_product_r;
+    query_admit_r <= query_sum_r <= limit_r;
+  end
+
+  assign o_query_done = query_step_r[QUERY_STEPS-1];
+  assign o_query_admit = query_admit_r;
 
   assign o_over = ten_candidate_r > candidate_limit_r;
   assign o_load_khz = (|load_r[ADM_W-1:32]) ? '1 : load_r[31:0];

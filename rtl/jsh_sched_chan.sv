@@ -53,6 +53,7 @@ module jsh_sched_chan
     input logic    i_stop_cmd_valid,
     input ch_t     i_stop_cmd_ch,
     input block_t  i_stop_cmd_block,
+    input stop_reason_e i_stop_cmd_reason,
     input logic    i_pend_clear_valid,
     input logic    i_hold_valid,
     input ch_t     i_hold_ch,
@@ -105,6 +106,8 @@ module jsh_sched_chan
   logic [NUM_CH-1:0] stop_valid_nxt;
   block_t stop_block_r[NUM_CH];
   block_t stop_block_nxt[NUM_CH];
+  stop_reason_e stop_cmd_reason_r[NUM_CH];
+  stop_reason_e stop_cmd_reason_nxt[NUM_CH];
   logic [NUM_CH-1:0] pend_valid_r;
   logic [NUM_CH-1:0] pend_valid_nxt;
   logic [NUM_CH-1:0] pend_stop_r;
@@ -188,7 +191,7 @@ module jsh_sched_chan
       end else if (lost_stop_r[channel]) begin
         o_stop_reason[channel] = STOP_LOST;
       end else begin
-        o_stop_reason[channel] = STOP_HOST;
+        o_stop_reason[channel] = stop_cmd_reason_r[channel];
       end
     end
   end
@@ -231,6 +234,7 @@ module jsh_sched_chan
       err_reason_nxt[channel] = err_reason_r[channel];
       stop_valid_nxt[channel] = stop_valid_r[channel];
       stop_block_nxt[channel] = stop_block_r[channel];
+      stop_cmd_reason_nxt[channel] = stop_cmd_reason_r[channel];
       pend_valid_nxt[channel] = pend_valid_r[channel];
       pend_stop_nxt[channel] = pend_stop_r[channel];
       pend_apply_nxt[channel] = pend_apply_r[channel];
@@ -298,6 +302,7 @@ module jsh_sched_chan
         stale_nxt[channel] = 1'b1;
         stop_valid_nxt[channel] = 1'b1;
         stop_block_nxt[channel] = i_stop_cmd_block;
+        stop_cmd_reason_nxt[channel] = i_stop_cmd_reason;
       end
       if (i_pend_clear_valid && i_hold_ch == ch_t'(channel)) begin
         stale_nxt[channel] = 1'b1;
@@ -349,6 +354,7 @@ module jsh_sched_chan
         last_reason_r[channel] <= STOP_NONE;
         err_reason_r[channel] <= STOP_NONE;
         stop_block_r[channel] <= '0;
+        stop_cmd_reason_r[channel] <= STOP_HOST;
         pend_apply_r[channel] <= '0;
         pend_words_r[channel] <= '0;
         gate_block_r[channel] <= '0;
@@ -370,6 +376,7 @@ module jsh_sched_chan
         last_reason_r[channel] <= last_reason_nxt[channel];
         err_reason_r[channel] <= err_reason_nxt[channel];
         stop_block_r[channel] <= stop_block_nxt[channel];
+        stop_cmd_reason_r[channel] <= stop_cmd_reason_nxt[channel];
         pend_apply_r[channel] <= pend_apply_nxt[channel];
         pend_words_r[channel] <= pend_words_nxt[channel];
         gate_block_r[channel] <= gate_block_nxt[channel];

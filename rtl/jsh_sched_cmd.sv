@@ -46,6 +46,7 @@ module jsh_sched_cmd
     output logic    o_stop_valid,
     output ch_t     o_stop_ch,
     output block_t  o_stop_block,
+    output stop_reason_e o_stop_reason,
     output logic    o_pend_clear_valid,
     output logic    o_hold_valid,
     output ch_t     o_hold_ch,
@@ -67,6 +68,19 @@ module jsh_sched_cmd
     /* verilator lint_off UNUSEDSIGNAL */
     input  word_rsp_t i_wrsp,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // Calibration sequencer commands, held until answered
+    input  logic        i_cal_cmd_valid,
+    input  cal_cmd_t    i_cal_cmd,
+    output logic        o_cal_cmd_done,
+    output cmd_result_e o_cal_cmd_result,
+
+    // Calibration admission query, held until answered
+    input  logic              i_query_valid,
+    input  logic [BAND_W-1:0] i_query_band,
+    input  logic [  CH_W-1:0] i_query_count,
+    output logic              o_query_done,
+    output logic              o_query_admit,
 
     output logic [UPDATE_DELAY_W-1:0] o_update_delay,
     output logic                      o_irq_cmd_refused
@@ -103,6 +117,8 @@ module jsh_sched_cmd
   state_e state_r;
   logic busy_r;
   logic accept_req;
+  logic accept_cal;
+  logic src_cal_r;
   reg_rsp_t rsp_r;
   logic [REG_DATA_W-1:0] result_r;
 
@@ -159,7 +175,8 @@ module jsh_sched_cmd
 
   // Held request accepted once; the unit answers one pulse later at the
   // earliest and samples a new request only after that pulse.
-  assign accept_req = i_reg_req.valid && !busy_r && state_r == S_IDLE;
+  assign accept_cal = i_cal_cmd_valid && !busy_r && state_r == S_IDLE;
+  assign accept_req = i_reg_req.valid && !busy_r && state_r == S_IDLE && !accept_cal;
 
   // Channel row of the command. We take it by a loop over the channels instead
   // of by index, so that no read passes the end of the channel arrays, and a
@@ -271,10 +288,28 @@ module jsh_sched_cmd
       .o_update_delay    (o_update_delay)
   );
 
+  // Fields of the command under judgement: the staging registers, or the
+  // sequencer's own copy, which it holds until the answer
+  ch_cfg_t cmd_cfg;
+  block_t cmd_block;
+  logic [FREQ_W-1:0] cmd_doppler;
+  logic [FREQ_W-1:0] cmd_code_corr;
+  logic [CHIP_IDX_W-1:0] cmd_chip;
+  logic [PHASE_W-1:0] cmd_code_frac;
+  logic [PHASE_W-1:0] cmd_carr_frac;
+
+  assign cmd_cfg = src_cal_r ? i_cal_cmd.cfg : staged_cfg;
+  assign cmd_block = src_cal_r ? i_cal_cmd.block : staged_block;
+  assign cmd_doppler = src_cal_r ? '0 : staged_doppler;
+  assign cmd_code_corr = src_cal_r ? '0 : staged_code_corr;
+  assign cmd_chip = src_cal_r ? i_cal_cmd.chip : staged_chip;
+  assign cmd_code_frac = src_cal_r ? i_cal_cmd.code_frac : staged_code_frac;
+  assign cmd_carr_frac = src_cal_r ? i_cal_cmd.carr_frac : staged_carr_frac;
+
   // Code register state for the staged chip index
   jsh_code_state_rom u_code_state_rom (
       .i_clk   (i_clk),
-      .i_chip  (staged_chip),
+      .i_chip  (cmd_chip),
       .o_lfsr_p(rom_lfsr_p),
       .o_lfsr_n(rom_lfsr_n)
   );
@@ -300,6 +335,11 @@ module jsh_sched_cmd
       .i_reg_band  (reg_band_r),
       .i_new_value (new_value_r),
       .i_commit    (rate_commit),
+      .i_query_valid(i_query_valid),
+      .i_query_band(i_query_band),
+      .i_query_count(i_query_count),
+      .o_query_done(o_query_done),
+      .o_query_admit(o_query_admit),
       .o_over      (over),
       .o_load_khz  (load_khz),
       .o_band_khz  (band_khz),
@@ -314,6 +354,7 @@ module jsh_sched_cmd
     if (!i_rst_n) begin
       state_r <= S_IDLE;
       busy_r <= 1'b0;
+      src_cal_r <= 1'b0;
       rsp_r <= '0;
       result_r <= '0;
       kind_r <= K_BAD_OP;
@@ -352,7 +393,19 @@ module jsh_sched_cmd
 
       case (state_r)
         S_IDLE: begin
+          if (accept_cal) begin
+            src_cal_r <= 1'b1;
+            state_r <= S_CAPTURE;
+            op_r <= i_cal_cmd.op;
+            cmd_ch_r <= i_cal_cmd.ch;
+            case (i_cal_cmd.op)
+              OP_START: kind_r <= K_START;
+              OP_STOP:  kind_r <= K_STOP;
+              default:  kind_r <= K_BAD_OP;
+            endcase
+          end
           if (accept_req) begin
+            src_cal_r <= 1'b0;
             busy_r <= 1'b1;
             if (!i_reg_req.write) begin
               rsp_r.valid <= 1'b1;
@@ -417,7 +470,7 @@ module jsh_sched_cmd
           if (int'(cmd_ch_r) >= NUM_CH) begin
             band_r <= '0;
           end else if (kind_r == K_START) begin
-            band_r <= staged_cfg.band;
+            band_r <= cmd_cfg.band;
           end else begin
             band_r <= cmd_row_band;
           end
@@ -431,12 +484,12 @@ module jsh_sched_cmd
         S_ADM_A: begin
           state_r <= S_ADM_B;
           writer_r <= band_writer;
-          late_sum_r <= {1'b0, staged_block} + {1'b0, guard_blocks};
+          late_sum_r <= {1'b0, cmd_block} + {1'b0, guard_blocks};
           case (kind_r)
             K_START:
-            bad_arg_r <= ch_bad_r || int'(staged_cfg.band) >= NUM_BD ||
-                int'(staged_cfg.slot) > MAX_SLOT || staged_cfg.mode > MODE_CAL ||
-                int'(staged_chip) > MAX_CHIP;
+            bad_arg_r <= ch_bad_r || int'(cmd_cfg.band) >= NUM_BD ||
+                int'(cmd_cfg.slot) > MAX_SLOT || cmd_cfg.mode > MODE_CAL ||
+                int'(cmd_chip) > MAX_CHIP;
             K_STOP: bad_arg_r <= ch_bad_r;
             K_UPDATE:
             bad_arg_r <= ch_bad_r || (ch_state_r == CH_ACTIVE && ch_mode_r == MODE_CLOSED);
@@ -448,7 +501,7 @@ module jsh_sched_cmd
         S_ADM_B: begin
           state_r <= S_ADM_C;
           start_late_r <= late_sum_r < {1'b0, writer_r};
-          block_late_r <= staged_block < writer_r;
+          block_late_r <= cmd_block < writer_r;
           pend_settled_r <= pend_valid_r && pend_apply_r < writer_r;
         end
 
@@ -492,11 +545,13 @@ module jsh_sched_cmd
             refused_write_r <= code != CMD_OK;
           end else begin
             refused_write_r <= 1'b0;
-            result_r <= '0;
-            result_r[3:0] <= code;
-            result_r[7:4] <= op_r;
-            result_r[13:8] <= cmd_ch_r;
-            result_r[23:16] <= (code == CMD_OK && kind_r == K_START) ? ch_gen_r + 1'b1 : ch_gen_r;
+            if (!src_cal_r) begin
+              result_r <= '0;
+              result_r[3:0] <= code;
+              result_r[7:4] <= op_r;
+              result_r[13:8] <= cmd_ch_r;
+              result_r[23:16] <= (code == CMD_OK && kind_r == K_START) ? ch_gen_r + 1'b1 : ch_gen_r;
+            end
             if (code == CMD_OK && (kind_r == K_START || kind_r == K_UPDATE)) begin
               state_r <= S_WREQ;
             end else begin
@@ -541,13 +596,13 @@ module jsh_sched_cmd
 
         S_RESPOND: begin
           state_r <= S_IDLE;
-          rsp_r.valid <= 1'b1;
+          rsp_r.valid <= !src_cal_r;
           o_hold_valid <= 1'b0;
           if (kind_r == K_BAND || kind_r == K_CORE) begin
             rsp_r.refused <= refused_write_r;
             rsp_r.rdata   <= refused_write_r ? 32'(result_code_r) : '0;
           end else begin
-            o_irq_cmd_refused <= result_code_r != CMD_OK;
+            o_irq_cmd_refused <= result_code_r != CMD_OK && !src_cal_r;
           end
         end
 
@@ -565,14 +620,19 @@ module jsh_sched_cmd
   assign o_accept_valid = deciding && kind_r == K_START && !bad_arg_r &&
       !over && !start_late_r && ch_state_r == CH_IDLE;
   assign o_accept_ch = ch_r;
-  assign o_accept_cfg = staged_cfg;
+  assign o_accept_cfg = cmd_cfg;
   assign o_accept_gen = ch_gen_r + 1'b1;
-  assign o_accept_block = staged_block;
+  assign o_accept_block = cmd_block;
 
   assign o_stop_valid = deciding && kind_r == K_STOP && !bad_arg_r &&
       !block_late_r && ch_state_r == CH_ACTIVE;
   assign o_stop_ch = ch_r;
-  assign o_stop_block = staged_block;
+  assign o_stop_block = cmd_block;
+  assign o_stop_reason = src_cal_r ? i_cal_cmd.reason : STOP_HOST;
+
+  // A sequencer command is answered in its response step, without a register response
+  assign o_cal_cmd_done = state_r == S_RESPOND && src_cal_r;
+  assign o_cal_cmd_result = result_code_r;
 
   // A host update clears the pending one when it is judged; the new words
   // land later, and the hold keeps the channel off the lanes meanwhile.
@@ -587,10 +647,10 @@ module jsh_sched_cmd
     o_wreq.upd.ch = ch_r;
     o_wreq.upd.gen = (kind_r == K_START) ? new_gen_r : ch_gen_r;
     o_wreq.upd.band = band_r;
-    o_wreq.upd.slot = (kind_r == K_START) ? staged_cfg.slot : cmd_row_slot;
-    o_wreq.upd.doppler = staged_doppler;
-    o_wreq.upd.code_corr = staged_code_corr;
-    o_wreq.upd.apply_block = staged_block;
+    o_wreq.upd.slot = (kind_r == K_START) ? cmd_cfg.slot : cmd_row_slot;
+    o_wreq.upd.doppler = cmd_doppler;
+    o_wreq.upd.code_corr = cmd_code_corr;
+    o_wreq.upd.apply_block = cmd_block;
     o_wreq.upd.stop = 1'b0;
   end
 
@@ -601,35 +661,35 @@ module jsh_sched_cmd
     o_start_ctx_valid = state_r == S_CTX;
     o_start_ctx_ch = ch_r;
     o_start_ctx = '0;
-    o_start_ctx.cfg = staged_cfg;
+    o_start_ctx.cfg = cmd_cfg;
     o_start_ctx.gen = new_gen_r;
     o_start_ctx.nco.carr_cycles = '0;
-    o_start_ctx.nco.carr_frac = staged_carr_frac;
+    o_start_ctx.nco.carr_frac = cmd_carr_frac;
     o_start_ctx.nco.epoch = '0;
-    o_start_ctx.nco.chip = staged_chip;
-    o_start_ctx.nco.code_frac = staged_code_frac;
+    o_start_ctx.nco.chip = cmd_chip;
+    o_start_ctx.nco.code_frac = cmd_code_frac;
     o_start_ctx.nco.lfsr_p = rom_lfsr_p;
     o_start_ctx.nco.lfsr_n = rom_lfsr_n;
     o_start_ctx.words = words_r;
     o_start_ctx.acc = '0;
 
-    start_payload.doppler = staged_doppler;
-    start_payload.code_corr = staged_code_corr;
+    start_payload.doppler = cmd_doppler;
+    start_payload.code_corr = cmd_code_corr;
     start_payload.words = words_r;
-    start_payload.half_spacing = staged_cfg.half_spacing;
+    start_payload.half_spacing = cmd_cfg.half_spacing;
 
     o_start_ev_valid = state_r == S_EVENT;
     o_start_ev = '0;
     o_start_ev.kind = EV_START;
     o_start_ev.ch = ch_r;
     o_start_ev.gen = new_gen_r;
-    o_start_ev.band = staged_cfg.band;
-    o_start_ev.slot = staged_cfg.slot;
-    o_start_ev.mode = staged_cfg.mode;
-    o_start_ev.profile = staged_cfg.profile;
+    o_start_ev.band = cmd_cfg.band;
+    o_start_ev.slot = cmd_cfg.slot;
+    o_start_ev.mode = cmd_cfg.mode;
+    o_start_ev.profile = cmd_cfg.profile;
     o_start_ev.reason = STOP_NONE;
-    o_start_ev.sample = {staged_block, BLOCK_SHIFT'(0)};
-    o_start_ev.apply_block = staged_block;
+    o_start_ev.sample = {cmd_block, BLOCK_SHIFT'(0)};
+    o_start_ev.apply_block = cmd_block;
     o_start_ev.payload = PAYLOAD_W'(start_payload);
   end
 
@@ -657,8 +717,16 @@ module jsh_sched_cmd
   a_one_command_action :
   assert property (p_one_command_action);
 
+  property p_cal_cmd_held;
+    @(posedge i_clk) disable iff (!i_rst_n) src_cal_r && state_r != S_IDLE |-> i_cal_cmd_valid && $stable(
+        i_cal_cmd
+    );
+  endproperty
+  a_cal_cmd_held :
+  assert property (p_cal_cmd_held);
+
   property p_start_chip_in_range;
-    @(posedge i_clk) disable iff (!i_rst_n) o_accept_valid |-> int'(staged_chip) <= MAX_CHIP;
+    @(posedge i_clk) disable iff (!i_rst_n) o_accept_valid |-> int'(cmd_chip) <= MAX_CHIP;
   endproperty
   a_start_chip_in_range :
   assert property (p_start_chip_in_range);
