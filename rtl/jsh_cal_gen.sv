@@ -51,9 +51,11 @@ module jsh_cal_gen
   gen_state_t current;
   gen_state_t stepped;
 
+  // The synchronizer reads high in and after an ADC reset, so only an enable
+  // that is really low arms the next run and a held enable never restarts one.
   jsh_sync #(
       .WIDTH      (1),
-      .RESET_VALUE(1'b0)
+      .RESET_VALUE(1'b1)
   ) u_enable_sync (
       .i_clk  (i_adc_clk),
       .i_rst_n(i_adc_rst_n),

@@ -1,0 +1,38 @@
+# Calibration unit tests: make gen, make seq and make seq_small
+
+ROOT := $(abspath ../../..)
+BUILD_DIR ?= $(ROOT)/build
+WORK := $(BUILD_DIR)/unit/cal
+SEEDS ?= 1 2
+HERE := dv/unit/cal
+
+include $(ROOT)/tools/tools.mk
+
+GEN_SRC := rtl/jsh_pkg.sv rtl/jsh_cal_tables_pkg.sv rtl/jsh_cal_sine_rom.sv rtl/common/jsh_sync.sv \
+  rtl/jsh_cal_gen.sv $(HERE)/tb_cal_gen.sv
+SEQ_SRC := rtl/jsh_pkg.sv rtl/jsh_cal_tables_pkg.sv rtl/jsh_cal_phase.sv rtl/jsh_cal_port_owner.sv \
+  rtl/jsh_cal_run.sv rtl/jsh_cal_seq.sv $(HERE)/tb_cal_seq.sv
+
+.PHONY: all gen seq seq_small
+
+all: gen seq seq_small
+
+gen:
+	mkdir -p $(WORK)
+	cd $(ROOT) && for seed in $(SEEDS); do \
+	  echo "seed $$seed"; \
+	  $(call sim_run,$(GEN_SRC) +log=$(WORK)/gen_$$seed.log,tb_cal_gen,$$seed) || exit 1; \
+	  python3 $(HERE)/gen_check.py $(WORK)/gen_$$seed.log || exit 1; \
+	done
+
+seq:
+	cd $(ROOT) && for seed in $(SEEDS); do \
+	  echo "seed $$seed"; \
+	  $(call sim_run,$(SEQ_SRC),tb_cal_seq,$$seed) || exit 1; \
+	done
+
+seq_small:
+	cd $(ROOT) && for seed in $(SEEDS); do \
+	  echo "seed $$seed"; \
+	  $(call sim_run,-DJSH_SMALL $(SEQ_SRC),tb_cal_seq,$$seed) || exit 1; \
+	done

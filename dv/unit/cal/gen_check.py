@@ -1,0 +1,190 @@
+#!/usr/bin/env python3
+"""Checks the DAC samples logged by tb_cal_gen against the test signal of the
+bias calibration chapter, computed here with NumPy."""
+
+import argparse
+import sys
+
+import numpy as np
+
+SLOTS = 14
+CODE_LEN = 511
+AMPLITUDE = 36
+TABLE = 256
+EXPECTED_RUNS = 6
+START_WINDOW = 6
+STOP_WINDOW = 6
+
+
+def code_chips():
+    """Chip values x(c) = 1 - 2 r[6] of the register stepped from all ones."""
+    register = 0x1FF
+    chips = np.empty(CODE_LEN, dtype=np.int64)
+    for chip in range(CODE_LEN):
+        chips[chip] = 1 - 2 * ((register >> 6) & 1)
+        feedback = ((register >> 4) ^ (register >> 8)) & 1
+        register = ((register << 1) & 0x1FF) | feedback
+    return chips
+
+
+def round_half_away(values):
+    return np.sign(values) * np.floor(np.abs(values) + 0.5)
+
+
+def tables():
+    angles = 2.0 * np.pi * (np.arange(TABLE) + 0.5) / TABLE
+    cos_table = round_half_away(AMPLITUDE * np.cos(angles)).astype(np.int64)
+    sin_table = round_half_away(AMPLITUDE * np.sin(angles)).astype(np.int64)
+    newman = np.array([((i * i) % (2 * SLOTS) * 2**32 + SLOTS) // (2 * SLOTS) % 2**32
+                       for i in range(SLOTS)], dtype=np.int64)
+    return cos_table, sin_table, newman
+
+
+CHIPS = code_chips()
+COS, SIN, NEWMAN = tables()
+
+
+def hadamard(row, column):
+    return 1 - 2 * (bin(row & column).count("1") & 1)
+
+
+def model(config, count):
+    """I and Q of samples 0 to count - 1 of a run."""
+    rate, first_odd, words = config
+    k = np.arange(count, dtype=np.int64)
+    position = k * rate
+    chips_passed = position >> 32
+    chip = chips_passed % CODE_LEN
+    epoch = chips_passed // CODE_LEN
+    code = CHIPS[chip]
+    total_i = np.zeros(count, dtype=np.int64)
+    total_q = np.zeros(count, dtype=np.int64)
+    for slot in range(SLOTS):
+        parity = (first_odd + slot) & 1
+        sign = np.array([hadamard(slot + 1, (e - 1) % 16) * (-1 if (parity and e & 1) else 1)
+                         for e in epoch], dtype=np.int64)
+        phase = (NEWMAN[slot] + k * words[slot]) % 2**32
+        index = phase >> 24
+        total_i += sign * code * COS[index]
+        total_q += sign * code * SIN[index]
+    return total_i, total_q
+
+
+def parse(path):
+    events = []
+    with open(path, encoding="ascii") as handle:
+        for number, line in enumerate(handle, 1):
+            fields = line.split()
+            if not fields:
+                continue
+            if fields[0] == "S" and len(fields) == 4:
+                events.append(("S", int(fields[1]), int(fields[2]), int(fields[3])))
+            elif fields[0] == "C" and len(fields) == 3 + SLOTS:
+                values = [int(field) for field in fields[1:]]
+                events.append(("C", (values[0], values[1], values[2:])))
+            elif fields[0] == "E" and len(fields) == 2:
+                events.append(("E", int(fields[1])))
+            elif fields[0] == "R" and len(fields) == 1:
+                events.append(("R",))
+            else:
+                raise ValueError(f"{path}:{number}: cannot read '{line.strip()}'")
+    return events
+
+
+def check(events):
+    errors = []
+    config = None
+    enable = 0
+    blocked = False
+    low_since_reset = True
+    since_enable = None
+    since_disable = None
+    runs = []
+    samples = None
+    for event in events:
+        kind = event[0]
+        if kind == "C":
+            config = event[1]
+        elif kind == "E":
+            # A start may follow a rising enable by a few samples, even when the
+            # enable has fallen again meanwhile. After an ADC reset only an
+            # enable that has been low first may start a run.
+            enable = event[1]
+            if enable:
+                since_enable = 0
+                since_disable = None
+                blocked = blocked and not low_since_reset
+            else:
+                since_disable = 0
+                low_since_reset = True
+        elif kind == "R":
+            low_since_reset = False
+            if samples is not None:
+                runs.append((True, config, samples))
+                samples = None
+            blocked = True
+        else:
+            _, value_i, value_q, flag = event
+            if since_enable is not None:
+                since_enable += 1
+            if since_disable is not None:
+                since_disable += 1
+            if samples is None:
+                if flag:
+                    if blocked or since_enable is None:
+                        errors.append("a run started without a fresh enable")
+                    elif since_enable > START_WINDOW:
+                        errors.append(f"run started {since_enable} samples after the enable")
+                    samples = [(value_i, value_q)]
+                    since_enable = None
+                elif (value_i, value_q) != (0, 0):
+                    errors.append(f"DAC {value_i}, {value_q} outside a run")
+                elif enable and not blocked and since_enable is not None and \
+                        since_enable > START_WINDOW:
+                    errors.append("no run started after the enable")
+                    since_enable = None
+            else:
+                samples.append((value_i, value_q))
+                if flag:
+                    if enable or since_disable is None or since_disable > STOP_WINDOW:
+                        errors.append("last marker not right after the enable fell")
+                    runs.append((False, config, samples))
+                    samples = None
+                elif since_disable is not None and since_disable > STOP_WINDOW:
+                    errors.append("run goes on after the enable fell")
+                    runs.append((False, config, samples))
+                    samples = None
+    total = 0
+    for index, (_, run_config, run_samples) in enumerate(runs, 1):
+        got = np.array(run_samples, dtype=np.int64)
+        want_i, want_q = model(run_config, len(run_samples))
+        bad = np.nonzero((got[:, 0] != want_i) | (got[:, 1] != want_q))[0]
+        total += len(run_samples)
+        if len(bad):
+            first = bad[0]
+            errors.append(f"run {index}: {len(bad)} of {len(run_samples)} samples differ, first at "
+                          f"sample {first}: DAC {got[first][0]}, {got[first][1]}, model "
+                          f"{want_i[first]}, {want_q[first]}")
+        if len(run_samples) < 2:
+            errors.append(f"run {index} shorter than two samples")
+    if sum(1 for cut, _, _ in runs if cut) != 1:
+        errors.append("the ADC reset did not cut exactly one run")
+    if len(runs) != EXPECTED_RUNS:
+        errors.append(f"{len(runs)} runs seen, {EXPECTED_RUNS} expected")
+    return errors, len(runs), total
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("log")
+    args = parser.parse_args()
+    errors, runs, total = check(parse(args.log))
+    for error in errors[:20]:
+        print("error:", error)
+    print(f"{runs} runs, {total} DAC samples compared with the model")
+    print("PASS" if not errors else f"FAIL: {len(errors)} errors")
+    return 0 if not errors else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

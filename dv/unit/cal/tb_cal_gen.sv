@@ -1,0 +1,170 @@
+// Calibration generator testbench: random runs, stops and ADC resets, with every
+// DAC sample written to a log that gen_check.py compares with its own model
+`timescale 1ns / 1ps
+module tb_cal_gen;
+  import jsh_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 400000;
+
+  logic adc_clk = 1'b0;
+  logic adc_rst_n = 1'b0;
+  logic adc_valid = 1'b0;
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic enable = 1'b0;
+  logic [NUM_SLOTS-1:0][FREQ_W-1:0] words;
+  logic [FREQ_W-1:0] chip_rate;
+  logic first_odd;
+  logic signed [DAC_W-1:0] dac_i;
+  logic signed [DAC_W-1:0] dac_q;
+  logic marker;
+  logic running;
+
+  always #12.5 adc_clk = !adc_clk;
+  always #1.5 clk = !clk;
+
+  jsh_cal_gen dut (
+      .i_adc_clk   (adc_clk),
+      .i_adc_rst_n (adc_rst_n),
+      .i_adc_valid (adc_valid),
+      .o_dac_i     (dac_i),
+      .o_dac_q     (dac_q),
+      .o_marker    (marker),
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_enable    (enable),
+      .i_carr_words(words),
+      .i_chip_rate (chip_rate),
+      .i_first_odd (first_odd),
+      .o_running   (running)
+  );
+
+  int log_file;
+  int errors = 0;
+  int adc_cycles = 0;
+  int valid_percent = 100;
+  string log_path;
+
+  function automatic void fail(input string text);
+    errors++;
+    $display("FAIL: %s", text);
+  endfunction
+
+  // Every valid edge, the DAC sample that the ADC takes with it
+  always @(posedge adc_clk) begin
+    adc_cycles++;
+    if (adc_rst_n && adc_valid) begin
+      $fdisplay(log_file, "S %0d %0d %0d", dac_i, dac_q, marker);
+    end
+    if (adc_cycles > WATCHDOG_CYCLES) begin
+      fail("cycle watchdog");
+      $finish;
+    end
+  end
+
+  always @(negedge adc_clk) begin
+    adc_valid <= ($urandom_range(99) < valid_percent);
+  end
+
+  task automatic adc_wait(input int cycles);
+    repeat (cycles) @(posedge adc_clk);
+  endtask
+
+  task automatic configure(input logic [FREQ_W-1:0] rate);
+    logic [FREQ_W-1:0] base;
+    logic [FREQ_W-1:0] spacing;
+    logic signed [SLOT_NUM_W-1:0] first;
+    base = $urandom;
+    spacing = $urandom;
+    first = SLOT_NUM_W'($urandom_range(31));
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      words[slot] = base + FREQ_W'((32'(first) + slot) * spacing);
+    end
+    chip_rate = rate;
+    first_odd = first[0];
+    $fwrite(log_file, "C %0d %0d", chip_rate, first_odd);
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      $fwrite(log_file, " %0d", words[slot]);
+    end
+    $fdisplay(log_file, "");
+  endtask
+
+  // A run of about the given length, stopped by dropping the enable
+  task automatic run(input int samples);
+    @(posedge clk);
+    enable = 1'b1;
+    $fdisplay(log_file, "E 1");
+    adc_wait(samples);
+    @(posedge clk);
+    enable = 1'b0;
+    $fdisplay(log_file, "E 0");
+    adc_wait(20);
+    if (running) fail("generator still running 20 ADC cycles after the enable fell");
+  endtask
+
+  initial begin
+    if (!$value$plusargs("log=%s", log_path)) log_path = "cal_gen.log";
+    log_file = $fopen(log_path, "w");
+    words = '0;
+    chip_rate = '0;
+    first_odd = 1'b0;
+    repeat (4) @(posedge adc_clk);
+    rst_n = 1'b1;
+    adc_rst_n = 1'b1;
+    adc_wait(10);
+    if (running) fail("running without an enable");
+
+    // Fast code: many epochs, every column of the signs twice
+    configure(32'hF000_0000 + $urandom_range(32'h0FFF_FFFF));
+    run(16000);
+
+    // Typical chip rate with gaps in the valid strobe
+    valid_percent = 70;
+    configure(32'(64'd511000 * 64'd4294967296 / 64'd20000000) + $urandom_range(1000));
+    run(3000);
+    valid_percent = 100;
+
+    // Shortest runs
+    configure($urandom);
+    run(1);
+    run(2);
+
+    // ADC reset in a run: stops at once, and the held enable starts nothing
+    configure($urandom);
+    @(posedge clk);
+    enable = 1'b1;
+    $fdisplay(log_file, "E 1");
+    adc_wait(700);
+    @(negedge adc_clk);
+    adc_rst_n = 1'b0;
+    $fdisplay(log_file, "R");
+    adc_wait(3);
+    @(negedge adc_clk);
+    adc_rst_n = 1'b1;
+    adc_wait(200);
+    if (running) fail("restarted after an ADC reset with the enable still high");
+    @(posedge clk);
+    enable = 1'b0;
+    $fdisplay(log_file, "E 0");
+    adc_wait(10);
+
+    // A run after the reset starts from sample 0
+    run(900);
+
+    // Core reset alone: the running level reads high for its first cycles
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    @(posedge clk);
+    if (!running) fail("running level low in the first cycle after a core reset");
+    repeat (4) @(posedge clk);
+    if (running) fail("running level high after the core reset settled");
+
+    $fclose(log_file);
+    if (errors == 0) $display("simulation done");
+    else $display("FAIL: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
