@@ -21,6 +21,12 @@ module jsh_bias_table
     input logic [TIC_NUM_W-1:0] i_commit_tic,
     input logic [TIC_NUM_W-1:0] i_tic_count,
 
+    // A commit with the load set takes these values into the staged table and
+    // the committed bank in one cycle
+    input logic                                 i_load,
+    input logic [NUM_SLOTS-1:0][BIAS_W-1:0] i_load_code,
+    input logic [NUM_SLOTS-1:0][BIAS_W-1:0] i_load_carr,
+
     output logic                 o_pending,
     output logic                 o_busy,
     output logic [TIC_NUM_W-1:0] o_newest_tic,
@@ -71,6 +77,11 @@ module jsh_bias_table
         stage_code_r[slot] <= '0;
         stage_carr_r[slot] <= '0;
       end
+    end else if (i_commit && i_load) begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        stage_code_r[slot] <= i_load_code[slot];
+        stage_carr_r[slot] <= i_load_carr[slot];
+      end
     end else if (i_stage_write) begin
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         if (int'(i_stage_slot) == slot) begin
@@ -107,8 +118,8 @@ module jsh_bias_table
       busy_until_r <= {1'b0, i_commit_tic} + 1'b1;
       bank_tic_r[!newest_r] <= i_commit_tic;
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-        bank_code_r[!newest_r][slot] <= stage_code_r[slot];
-        bank_carr_r[!newest_r][slot] <= stage_carr_r[slot];
+        bank_code_r[!newest_r][slot] <= i_load ? i_load_code[slot] : stage_code_r[slot];
+        bank_carr_r[!newest_r][slot] <= i_load ? i_load_carr[slot] : stage_carr_r[slot];
       end
     end else if (pending_r && !still_pending) begin
       pending_r <= 1'b0;
@@ -145,7 +156,7 @@ module jsh_bias_table
   else $error("bias commit accepted while busy or late");
 
   property p_stage_not_pending;
-    @(posedge i_clk) disable iff (!i_rst_n) i_stage_write |-> !pending_r;
+    @(posedge i_clk) disable iff (!i_rst_n) i_stage_write |-> !pending_r && !i_commit;
   endproperty
   a_stage_not_pending :
   assert property (p_stage_not_pending)

@@ -36,6 +36,12 @@ module jsh_nco_bank
     input logic [NUM_BANDS-1:0][TIC_NUM_W-1:0] i_tic_count,
     input logic [NUM_BANDS-1:0]                i_tic_enabled,
 
+    // Calibration commit, held until answered in the next cycle
+    input  logic        i_cal_commit_valid,
+    input  cal_commit_t i_cal_commit,
+    output logic        o_cal_commit_done,
+    output cmd_result_e o_cal_commit_result,
+
     // Slot tables for the acquisition front and the calibration units
     output slot_cfg_t [NUM_BANDS-1:0] o_slot_cfg,
 
@@ -137,6 +143,14 @@ module jsh_nco_bank
   logic signed [BIAS_W-1:0] bias_newest_code[NUM_BANDS];
   logic signed [BIAS_W-1:0] bias_newest_carr[NUM_BANDS];
   bias_rsp_t bias_lookup[NUM_BANDS];
+
+  // Calibration commit, taken in a cycle without a host access
+  logic cal_take;
+  logic cal_busy;
+  logic cal_late;
+  logic cal_ok;
+  logic cal_done_r;
+  cmd_result_e cal_result_r;
 
   // Word pipeline input
   logic prio_loop_r;
@@ -284,11 +298,38 @@ module jsh_nco_bank
     end
   end
 
+  // Calibration commit checks, as for a host commit
+  always_comb begin
+    cal_busy = bias_busy[band_index(i_cal_commit.band)];
+    cal_late = !i_tic_enabled[band_index(i_cal_commit.band)] ||
+        (i_cal_commit.tic < i_tic_count[band_index(i_cal_commit.band)]);
+  end
+
+  assign cal_take = i_cal_commit_valid && !take && !cal_done_r && int'(i_cal_commit.band) < NUM_BANDS;
+  assign cal_ok = cal_take && !cal_busy && !cal_late;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cal_done_r <= 1'b0;
+      cal_result_r <= CMD_OK;
+    end else begin
+      cal_done_r <= cal_take;
+      if (cal_take) begin
+        cal_result_r <= cal_busy ? CMD_BUSY : cal_late ? CMD_COMMIT_LATE : CMD_OK;
+      end
+    end
+  end
+
+  assign o_cal_commit_done = cal_done_r;
+  assign o_cal_commit_result = cal_result_r;
+
   // Bias tables and lookup
   for (genvar band = 0; band < NUM_BANDS; band++) begin : g_bias
     logic band_selected;
+    logic cal_selected;
 
     assign band_selected = write_ok && (int'(req_band) == band);
+    assign cal_selected = cal_ok && (int'(i_cal_commit.band) == band);
 
     jsh_bias_table u_table (
         .i_clk          (i_clk),
@@ -297,9 +338,12 @@ module jsh_nco_bank
         .i_stage_carrier(is_stage_carr),
         .i_stage_slot   (req_slot),
         .i_stage_value  (i_reg_req.wdata[BIAS_W-1:0]),
-        .i_commit       (band_selected && is_commit),
-        .i_commit_tic   (i_reg_req.wdata),
+        .i_commit       ((band_selected && is_commit) || cal_selected),
+        .i_commit_tic   (cal_selected ? i_cal_commit.tic : i_reg_req.wdata),
         .i_tic_count    (i_tic_count[band]),
+        .i_load         (cal_selected),
+        .i_load_code    (i_cal_commit.code_bias),
+        .i_load_carr    (i_cal_commit.carr_bias),
         .o_pending      (bias_pending[band]),
         .o_busy         (bias_busy[band]),
         .o_newest_tic   (bias_newest_tic[band]),
@@ -389,6 +433,22 @@ module jsh_nco_bank
   a_sreq_stable :
   assert property (p_sreq_stable)
   else $error("scheduler word request changed before it was taken");
+
+  property p_cal_commit_held;
+    @(posedge i_clk) disable iff (!i_rst_n) cal_take |=> i_cal_commit_valid && $stable(
+        i_cal_commit
+    );
+  endproperty
+  a_cal_commit_held :
+  assert property (p_cal_commit_held)
+  else $error("calibration commit dropped before its answer");
+
+  property p_cal_commit_alone;
+    @(posedge i_clk) disable iff (!i_rst_n) cal_take |-> !take;
+  endproperty
+  a_cal_commit_alone :
+  assert property (p_cal_commit_alone)
+  else $error("calibration commit taken with a host access");
 
   property p_lupd_stable;
     @(posedge i_clk) disable iff (!i_rst_n) i_lupd_valid && !o_lupd_ready |=> i_lupd_valid && $stable(

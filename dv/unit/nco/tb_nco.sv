@@ -48,6 +48,10 @@ module tb_nco;
       .i_slot_in_use       (slot_in_use),
       .i_tic_count         (tic_count),
       .i_tic_enabled       (tic_enabled),
+      .i_cal_commit_valid  (1'b0),
+      .i_cal_commit        ('0),
+      .o_cal_commit_done   (),
+      .o_cal_commit_result (),
       .o_slot_cfg          (),
       .o_irq_bias_committed(irq_committed)
   );
