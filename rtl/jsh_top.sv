@@ -78,10 +78,11 @@ module jsh_top
   logic [NUM_BANDS-1:0][7:0] timebase_gen;
   logic [NUM_BANDS-1:0] input_lost;
   logic [NUM_BANDS-1:0] timebase_irq;
-  // The reset level, the snapshot tap and the marker are read only by the
-  // acquisition front and the calibration sequencer, which are not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_BANDS-1:0] adc_in_reset;
+  logic [NUM_BANDS-1:0] marker_valid;
+  sidx_t [NUM_BANDS-1:0] marker_index;
+  // The snapshot tap is read only by the acquisition front, which is not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_BANDS-1:0][NUM_LANES-1:0] ring_rd_valid;
   logic [NUM_BANDS-1:0][NUM_LANES-1:0][$clog2(RING_WORDS)-1:0] ring_rd_addr;
   logic [NUM_BANDS-1:0][NUM_LANES-1:0] ring_rd_ready;
@@ -90,9 +91,31 @@ module jsh_top
   logic [NUM_BANDS-1:0] tap_valid;
   sample_t [NUM_BANDS-1:0] tap_sample;
   sidx_t [NUM_BANDS-1:0] tap_index;
-  logic [NUM_BANDS-1:0] marker_valid;
-  sidx_t [NUM_BANDS-1:0] marker_index;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Calibration
+  logic [NUM_BANDS-1:0] cal_marker;
+  logic [NUM_BANDS-1:0] gen_enable;
+  logic [NUM_BANDS-1:0][NUM_SLOTS-1:0][FREQ_W-1:0] gen_words;
+  logic [NUM_BANDS-1:0][FREQ_W-1:0] gen_chip_rate;
+  logic [NUM_BANDS-1:0] gen_first_odd;
+  logic [NUM_BANDS-1:0] gen_running;
+  logic cal_cmd_valid;
+  cal_cmd_t cal_cmd;
+  logic cal_cmd_done;
+  cmd_result_e cal_cmd_result;
+  logic cal_query_valid;
+  cal_query_t cal_query;
+  logic cal_query_done;
+  logic cal_query_idle;
+  logic cal_query_admit;
+  logic cal_commit_valid;
+  cal_commit_t cal_commit;
+  logic cal_commit_done;
+  cmd_result_e cal_commit_result;
+  logic cal_stop_valid;
+  logic cal_irq_done;
+  logic cal_irq_abort;
 
   // Scheduler and lanes
   logic [NUM_LANES-1:0] disp_valid;
@@ -135,10 +158,7 @@ module jsh_top
   bias_req_t bias_req;
   bias_rsp_t bias_rsp;
   logic nco_irq_committed;
-  // The slot tables are read by the acquisition and calibration units once they are wired
-  /* verilator lint_off UNUSEDSIGNAL */
   slot_cfg_t [NUM_BANDS-1:0] slot_cfg;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Measurement
   tic_next_t [NUM_BANDS-1:0] tic_next;
@@ -208,6 +228,8 @@ module jsh_top
     irq_set[IRQ_REC_AXI_ERROR] = meas_irq_axi_error;
     irq_set[IRQ_REC_THRESHOLD] = meas_irq_threshold;
     irq_set[IRQ_BIAS_COMMITTED] = nco_irq_committed;
+    irq_set[IRQ_CAL_DONE] = cal_irq_done;
+    irq_set[IRQ_CAL_ABORT] = cal_irq_abort;
     if (NUM_BANDS > 1) begin
       irq_set[IRQ_TIMEBASE_B1] = timebase_irq[NUM_BANDS-1];
     end
@@ -223,7 +245,7 @@ module jsh_top
         .i_adc_valid    (i_adc_valid[band]),
         .i_adc_i        (i_adc_i[band]),
         .i_adc_q        (i_adc_q[band]),
-        .i_cal_marker   (1'b0),
+        .i_cal_marker   (cal_marker[band]),
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
         .i_reg_req      (reg_req[RU_INPUT0+band]),
@@ -246,9 +268,22 @@ module jsh_top
         .o_marker_index (marker_index[band])
     );
 
-    // The calibration generator drives the DAC once it is built
-    assign o_dac_i[band] = '0;
-    assign o_dac_q[band] = '0;
+    // Calibration generator
+    jsh_cal_gen u_cal_gen (
+        .i_adc_clk   (i_adc_clk[band]),
+        .i_adc_rst_n (i_adc_rst_n[band]),
+        .i_adc_valid (i_adc_valid[band]),
+        .o_dac_i     (o_dac_i[band]),
+        .o_dac_q     (o_dac_q[band]),
+        .o_marker    (cal_marker[band]),
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_enable    (gen_enable[band]),
+        .i_carr_words(gen_words[band]),
+        .i_chip_rate (gen_chip_rate[band]),
+        .i_first_odd (gen_first_odd[band]),
+        .o_running   (gen_running[band])
+    );
   end
 
   // The host answers SLVERR for band 1 on the small build, so its request is never read
@@ -261,7 +296,7 @@ module jsh_top
   end
 
   // Windows of units not yet wired answer SLVERR in the host decode
-  for (genvar unit = int'(RU_MTM); unit <= int'(RU_CAL); unit++) begin : g_reg_unwired
+  for (genvar unit = int'(RU_MTM); unit <= int'(RU_ACQ); unit++) begin : g_reg_unwired
     /* verilator lint_off UNUSEDSIGNAL */
     reg_req_t unused_req;
     /* verilator lint_on UNUSEDSIGNAL */
@@ -327,6 +362,15 @@ module jsh_top
       .i_wrsp           (wrsp),
       .i_released_valid (released_valid),
       .i_released_ch    (released_ch),
+      .i_cal_cmd_valid  (cal_cmd_valid),
+      .i_cal_cmd        (cal_cmd),
+      .o_cal_cmd_done   (cal_cmd_done),
+      .o_cal_cmd_result (cal_cmd_result),
+      .i_cal_query_valid(cal_query_valid),
+      .i_cal_query      (cal_query),
+      .o_cal_query_done (cal_query_done),
+      .o_cal_query_idle (cal_query_idle),
+      .o_cal_query_admit(cal_query_admit),
       .o_band_active    (sched_band_active),
       .o_slot_in_use    (sched_slot_in_use),
       .o_profile_in_use (sched_profile_in_use),
@@ -409,32 +453,87 @@ module jsh_top
       .i_slot_in_use       (slot_in_use),
       .i_tic_count         (tic_count),
       .i_tic_enabled       (tic_enabled),
+      .i_cal_commit_valid  (cal_commit_valid),
+      .i_cal_commit        (cal_commit),
+      .o_cal_commit_done   (cal_commit_done),
+      .o_cal_commit_result (cal_commit_result),
       .o_slot_cfg          (slot_cfg),
       .o_irq_bias_committed(nco_irq_committed)
   );
 
-  // Loop processor
-  // Symbol sync and calibration are tied off until the meander unit and the
-  // calibration sequencer are built.
-  sidx_t              cal_start  [NUM_BANDS];
-  sidx_t              cal_end    [NUM_BANDS];
-  logic        [ 3:0] cal_epoch0 [NUM_BANDS];
-  logic signed [31:0] cal_c1     [NUM_BANDS];
-  logic signed [31:0] cal_c3     [NUM_BANDS];
-  // Calibration results go to the sequencer once it is built
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Calibration sequencer
+  logic [NUM_BANDS-1:0] cal_active_bits;
+  sidx_t              cal_start   [NUM_BANDS];
+  sidx_t              cal_end     [NUM_BANDS];
+  logic        [ 3:0] cal_epoch0  [NUM_BANDS];
+  logic [NUM_BANDS-1:0] cal_first_odd;
+  logic signed [31:0] cal_c1      [NUM_BANDS];
+  logic signed [31:0] cal_c3      [NUM_BANDS];
   logic               cal_valid;
   cal_result_t        cal_result;
-  /* verilator lint_on UNUSEDSIGNAL */
+  block_t             cal_writer_block[NUM_BANDS];
+  sidx_t              cal_sample_index[NUM_BANDS];
+  sidx_t              cal_marker_index[NUM_BANDS];
 
-  for (genvar band = 0; band < NUM_BANDS; band++) begin : g_cal_tie
-    assign cal_start[band] = '0;
-    assign cal_end[band] = '0;
-    assign cal_epoch0[band] = '0;
-    assign cal_c1[band] = '0;
-    assign cal_c3[band] = '0;
+  for (genvar band = 0; band < NUM_BANDS; band++) begin : g_cal_band
+    assign cal_writer_block[band] = writer_block[band];
+    assign cal_sample_index[band] = sample_index[band];
+    assign cal_marker_index[band] = marker_index[band];
   end
 
+  // Stops leave the scheduler on the event source 0 of the merge
+  assign cal_stop_valid = src_valid[0] && src_ready[0] && src_event[0].kind == EV_STOP;
+
+  jsh_cal_seq u_cal_seq (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_reg_req      (reg_req[RU_CAL]),
+      .o_reg_rsp      (reg_rsp[RU_CAL]),
+      .i_slot_cfg     (slot_cfg),
+      .i_writer_block (cal_writer_block),
+      .i_sample_index (cal_sample_index),
+      .i_marker_valid (marker_valid),
+      .i_marker_index (cal_marker_index),
+      .i_input_lost   (input_lost),
+      .i_adc_in_reset (adc_in_reset),
+      .i_tic_count    (tic_count),
+      .i_tic_enabled  (tic_enabled),
+      .i_stop_valid   (cal_stop_valid),
+      .i_stop_ch      (src_event[0].ch),
+      .i_stop_reason  (src_event[0].reason),
+      .o_cmd_valid    (cal_cmd_valid),
+      .o_cmd          (cal_cmd),
+      .i_cmd_done     (cal_cmd_done),
+      .i_cmd_result   (cal_cmd_result),
+      .o_query_valid  (cal_query_valid),
+      .o_query        (cal_query),
+      .i_query_done   (cal_query_done),
+      .i_query_idle   (cal_query_idle),
+      .i_query_admit  (cal_query_admit),
+      .o_commit_valid (cal_commit_valid),
+      .o_commit       (cal_commit),
+      .i_commit_done  (cal_commit_done),
+      .i_commit_result(cal_commit_result),
+      .i_result_valid (cal_valid),
+      .i_result       (cal_result),
+      .o_cal_active   (cal_active_bits),
+      .o_cal_start    (cal_start),
+      .o_cal_end      (cal_end),
+      .o_cal_epoch0   (cal_epoch0),
+      .o_cal_first_odd(cal_first_odd),
+      .o_cal_c1       (cal_c1),
+      .o_cal_c3       (cal_c3),
+      .o_gen_enable   (gen_enable),
+      .o_gen_words    (gen_words),
+      .o_gen_chip_rate(gen_chip_rate),
+      .o_gen_first_odd(gen_first_odd),
+      .i_gen_running  (gen_running),
+      .o_irq_done     (cal_irq_done),
+      .o_irq_abort    (cal_irq_abort)
+  );
+
+  // Loop processor
+  // Symbol sync is tied off until the meander unit is built
   jsh_loop_proc u_loop_proc (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -452,11 +551,11 @@ module jsh_top
       .i_profile_in_use(profile_in_use),
       .i_sym_valid     (1'b0),
       .i_sym           ('0),
-      .i_cal_active    ('0),
+      .i_cal_active    (cal_active_bits),
       .i_cal_start     (cal_start),
       .i_cal_end       (cal_end),
       .i_cal_epoch0    (cal_epoch0),
-      .i_cal_first_odd ('0),
+      .i_cal_first_odd (cal_first_odd),
       .i_cal_c1        (cal_c1),
       .i_cal_c3        (cal_c3),
       .o_cal_valid     (cal_valid),
