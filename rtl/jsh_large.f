@@ -39,5 +39,12 @@ rtl/jsh_rec_writer.sv
 rtl/jsh_rec_former.sv
 rtl/jsh_meas.sv
 rtl/jsh_axi_master.sv
+rtl/jsh_cal_tables_pkg.sv
+rtl/jsh_cal_sine_rom.sv
+rtl/jsh_cal_gen.sv
+rtl/jsh_cal_phase.sv
+rtl/jsh_cal_port_owner.sv
+rtl/jsh_cal_run.sv
+rtl/jsh_cal_seq.sv
 rtl/jsh_host_regs.sv
 rtl/jsh_top.sv
