@@ -463,8 +463,6 @@ module jsh_cal_run
             state_r <= R_PHASE;
             phase_step_r <= '0;
             batch_block_r <= s0_r[SAMPLE_IDX_W-1:BLOCK_SHIFT] + BLOCK_W'(2);
-            batch_size_r <= next_size;
-            batch_slots_r <= slot_range(batch_first_r, next_size);
             timer_r <= '0;
           end
         end
@@ -478,6 +476,8 @@ module jsh_cal_run
             case (phase_step_r)
               2'd0: begin
                 k_diff_r <= {batch_block_r, BLOCK_SHIFT'(0)} - s0_r;
+                batch_size_r <= next_size;
+                batch_slots_r <= slot_range(batch_first_r, next_size);
                 phase_step_r <= 2'd1;
               end
               2'd1: begin

@@ -1,0 +1,851 @@
+// Calibration sequencer testbench: the sequencer against models of the
+// scheduler, the loop processor, the NCO bank and the generators, with the
+// start arithmetic, the sequence, the refusals, every abort and the batches
+// checked against values worked out here from the bias calibration chapter
+`timescale 1ns / 1ps
+module tb_cal_seq;
+  import jsh_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 3000000;
+  localparam int CAL_OUT_DONE = 1;
+  localparam int CAL_OUT_HOST = 2;
+  localparam int CAL_OUT_CHANNEL = 3;
+  localparam int CAL_OUT_ADC_RESET = 4;
+  localparam int CAL_OUT_INPUT_LOST = 5;
+  localparam int CAL_OUT_TIMEOUT = 6;
+  localparam int CAL_OUT_START = 7;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1.5 clk = !clk;
+
+  // Sequencer ports
+  reg_req_t reg_req;
+  reg_rsp_t reg_rsp;
+  slot_cfg_t [NUM_BANDS-1:0] slot_cfg;
+  block_t writer_block[NUM_BANDS];
+  sidx_t sample_index[NUM_BANDS];
+  logic [NUM_BANDS-1:0] marker_valid;
+  sidx_t marker_index[NUM_BANDS];
+  logic [NUM_BANDS-1:0] input_lost;
+  logic [NUM_BANDS-1:0] adc_in_reset;
+  logic [NUM_BANDS-1:0][TIC_NUM_W-1:0] tic_count;
+  logic [NUM_BANDS-1:0] tic_enabled;
+  logic stop_valid;
+  ch_t stop_ch;
+  stop_reason_e stop_reason;
+  logic cmd_valid;
+  cal_cmd_t cmd;
+  logic cmd_done;
+  cmd_result_e cmd_result;
+  logic query_valid;
+  cal_query_t query;
+  logic query_done;
+  logic query_idle;
+  logic query_admit;
+  logic commit_valid;
+  cal_commit_t commit;
+  logic commit_done;
+  cmd_result_e commit_result;
+  logic result_valid;
+  cal_result_t result;
+  logic [NUM_BANDS-1:0] cal_active;
+  sidx_t cal_start[NUM_BANDS];
+  sidx_t cal_end[NUM_BANDS];
+  logic [3:0] cal_epoch0[NUM_BANDS];
+  logic [NUM_BANDS-1:0] cal_first_odd;
+  logic signed [31:0] cal_c1[NUM_BANDS];
+  logic signed [31:0] cal_c3[NUM_BANDS];
+  logic [NUM_BANDS-1:0] gen_enable;
+  logic [NUM_BANDS-1:0][NUM_SLOTS-1:0][FREQ_W-1:0] gen_words;
+  logic [NUM_BANDS-1:0][FREQ_W-1:0] gen_chip_rate;
+  logic [NUM_BANDS-1:0] gen_first_odd;
+  logic [NUM_BANDS-1:0] gen_running;
+  logic irq_done;
+  logic irq_abort;
+
+  jsh_cal_seq dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_reg_req      (reg_req),
+      .o_reg_rsp      (reg_rsp),
+      .i_slot_cfg     (slot_cfg),
+      .i_writer_block (writer_block),
+      .i_sample_index (sample_index),
+      .i_marker_valid (marker_valid),
+      .i_marker_index (marker_index),
+      .i_input_lost   (input_lost),
+      .i_adc_in_reset (adc_in_reset),
+      .i_tic_count    (tic_count),
+      .i_tic_enabled  (tic_enabled),
+      .i_stop_valid   (stop_valid),
+      .i_stop_ch      (stop_ch),
+      .i_stop_reason  (stop_reason),
+      .o_cmd_valid    (cmd_valid),
+      .o_cmd          (cmd),
+      .i_cmd_done     (cmd_done),
+      .i_cmd_result   (cmd_result),
+      .o_query_valid  (query_valid),
+      .o_query        (query),
+      .i_query_done   (query_done),
+      .i_query_idle   (query_idle),
+      .i_query_admit  (query_admit),
+      .o_commit_valid (commit_valid),
+      .o_commit       (commit),
+      .i_commit_done  (commit_done),
+      .i_commit_result(commit_result),
+      .i_result_valid (result_valid),
+      .i_result       (result),
+      .o_cal_active   (cal_active),
+      .o_cal_start    (cal_start),
+      .o_cal_end      (cal_end),
+      .o_cal_epoch0   (cal_epoch0),
+      .o_cal_first_odd(cal_first_odd),
+      .o_cal_c1       (cal_c1),
+      .o_cal_c3       (cal_c3),
+      .o_gen_enable   (gen_enable),
+      .o_gen_words    (gen_words),
+      .o_gen_chip_rate(gen_chip_rate),
+      .o_gen_first_odd(gen_first_odd),
+      .i_gen_running  (gen_running),
+      .o_irq_done     (irq_done),
+      .o_irq_abort    (irq_abort)
+  );
+
+  int errors = 0;
+  longint cycle = 0;
+
+  function automatic void fail(input string text);
+    errors++;
+    $display("FAIL: t=%0d %s", cycle, text);
+  endfunction
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG_CYCLES) begin
+      fail("cycle watchdog");
+      $finish;
+    end
+  end
+
+  // Expected values from the chapter
+  function automatic logic [31:0] newman(input int slot);
+    longint unsigned numerator;
+    numerator = longint'((slot * slot) % 28) * (64'd1 << 32) + 64'd14;
+    return 32'(numerator / 64'd28);
+  endfunction
+
+  function automatic logic [31:0] carrier_word(input slot_cfg_t table_cfg, input int slot);
+    return table_cfg.base + 32'((32'(signed'(table_cfg.first_slot)) + slot) * table_cfg.spacing);
+  endfunction
+
+  typedef struct {
+    logic [CHIP_IDX_W-1:0] chip;
+    logic [31:0] code_frac;
+    logic [3:0] epoch0;
+    logic [31:0] carr_frac[NUM_SLOTS];
+  } start_state_t;
+
+  function automatic start_state_t start_state(input slot_cfg_t table_cfg, input sidx_t s0,
+                                               input block_t block, input int latency);
+    start_state_t state;
+    longint unsigned k;
+    longint unsigned position;
+    longint unsigned chips;
+    k = longint'({block, 8'd0}) - longint'(s0) - longint'(latency);
+    position = k * longint'(table_cfg.chip_rate);
+    chips = position >> 32;
+    state.chip = CHIP_IDX_W'(chips % 511);
+    state.code_frac = position[31:0];
+    state.epoch0 = 4'((chips / 511) % 16);
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      state.carr_frac[slot] = newman(slot) + 32'(k * longint'(carrier_word(table_cfg, slot)));
+    end
+    return state;
+  endfunction
+
+  // Register access, one thread at a time
+  semaphore reg_lock = new(1);
+
+  task automatic reg_access(input logic write, input logic [REG_ADDR_W-1:0] addr,
+                            input logic [REG_DATA_W-1:0] wdata, output reg_rsp_t rsp);
+    reg_lock.get(1);
+    @(negedge clk);
+    reg_req.valid = 1'b1;
+    reg_req.write = write;
+    reg_req.addr = addr;
+    reg_req.wdata = wdata;
+    do @(posedge clk); while (!reg_rsp.valid);
+    rsp = reg_rsp;
+    @(negedge clk);
+    reg_req = '0;
+    reg_lock.put(1);
+  endtask
+
+  function automatic logic [REG_ADDR_W-1:0] band_reg(input int band, input logic [REG_ADDR_W-1:0] reg_offset);
+    return WIN_CAL + REG_ADDR_W'(band) * CAL_BAND_STRIDE + reg_offset;
+  endfunction
+
+  task automatic write_reg(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] data,
+                           input cmd_result_e expect_code);
+    reg_rsp_t rsp;
+    reg_access(1'b1, addr, data, rsp);
+    if (expect_code == CMD_OK && (rsp.refused || rsp.error)) begin
+      fail($sformatf("write of %h refused with %0d", addr, rsp.rdata[3:0]));
+    end
+    if (expect_code != CMD_OK && !(rsp.refused && rsp.rdata[3:0] == expect_code)) begin
+      fail($sformatf("write of %h: refused %0b code %0d, expected code %0d", addr, rsp.refused,
+                     rsp.rdata[3:0], expect_code));
+    end
+  endtask
+
+  task automatic read_reg(input logic [REG_ADDR_W-1:0] addr, output logic [31:0] data);
+    reg_rsp_t rsp;
+    reg_access(1'b0, addr, '0, rsp);
+    if (rsp.error) fail($sformatf("read of %h answered with an error", addr));
+    data = rsp.rdata;
+  endtask
+
+  task automatic expect_error(input logic [REG_ADDR_W-1:0] addr);
+    reg_rsp_t rsp;
+    reg_access(1'b0, addr, '0, rsp);
+    if (!rsp.error || rsp.rdata != '0) fail($sformatf("read of %h not answered with an error", addr));
+  endtask
+
+  task automatic start_run(input int band, input cmd_result_e expect_code);
+    write_reg(WIN_CAL + REG_CAL_CMD, 32'(1 | (band << 4)), expect_code);
+  endtask
+
+  task automatic abort_run(input int band);
+    write_reg(WIN_CAL + REG_CAL_CMD, 32'(2 | (band << 4)), CMD_OK);
+  endtask
+
+  // Scheduler model
+  ch_state_e ch_state[MAX_CHANNELS];
+  ch_cfg_t ch_cfg[MAX_CHANNELS];
+  block_t ch_block[MAX_CHANNELS];
+  cal_cmd_t ch_start_cmd[MAX_CHANNELS];
+  int ch_generation[MAX_CHANNELS];
+  int refuse_start_ch = -1;
+  logic admit_answer = 1'b1;
+  int starts_seen[NUM_BANDS];
+  int stops_seen[NUM_BANDS];
+  stop_reason_e last_stop_reason[MAX_CHANNELS];
+  int release_delay = 30;
+
+  initial begin
+    for (int channel = 0; channel < MAX_CHANNELS; channel++) begin
+      ch_state[channel] = CH_IDLE;
+      last_stop_reason[channel] = STOP_NONE;
+      ch_generation[channel] = 0;
+    end
+  end
+
+  task automatic emit_stop(input int channel, input stop_reason_e reason);
+    @(negedge clk);
+    stop_valid = 1'b1;
+    stop_ch = ch_t'(channel);
+    stop_reason = reason;
+    @(negedge clk);
+    stop_valid = 1'b0;
+  endtask
+
+  task automatic release_later(input int channel);
+    fork
+      begin
+        repeat (release_delay) @(posedge clk);
+        ch_state[channel] = CH_IDLE;
+      end
+    join_none
+  endtask
+
+  initial begin
+    cmd_done = 1'b0;
+    cmd_result = CMD_OK;
+    stop_valid = 1'b0;
+    stop_ch = '0;
+    stop_reason = STOP_NONE;
+    forever begin
+      @(posedge clk);
+      if (rst_n && cmd_valid) begin
+        cal_cmd_t taken;
+        cmd_result_e code;
+        int channel;
+        logic reset_seen;
+        taken = cmd;
+        channel = int'(taken.ch);
+        reset_seen = 1'b0;
+        repeat ($urandom_range(3, 12)) begin
+          @(posedge clk);
+          reset_seen |= !rst_n;
+          if (!reset_seen && (cmd != taken || !cmd_valid)) fail("scheduler command changed before its answer");
+        end
+        // The scheduler is reset with the sequencer and forgets the command
+        if (reset_seen) continue;
+        code = CMD_OK;
+        if (taken.op == OP_START) begin
+          if (channel == refuse_start_ch) code = CMD_CONFIG_REJECTED;
+          else if (ch_state[channel] != CH_IDLE) code = CMD_BUSY;
+          else begin
+            ch_state[channel] = CH_ACTIVE;
+            ch_cfg[channel] = taken.cfg;
+            ch_block[channel] = taken.block;
+            ch_start_cmd[channel] = taken;
+            ch_generation[channel]++;
+            starts_seen[taken.cfg.band]++;
+          end
+        end else if (taken.op == OP_STOP) begin
+          if (ch_state[channel] != CH_ACTIVE) code = CMD_NOT_ACTIVE;
+          else begin
+            ch_state[channel] = CH_DRAINING;
+            last_stop_reason[channel] = taken.reason;
+            stops_seen[ch_cfg[channel].band]++;
+            fork
+              begin
+                automatic int stopped = channel;
+                automatic stop_reason_e why = taken.reason;
+                emit_stop(stopped, why);
+                release_later(stopped);
+              end
+            join_none
+          end
+        end else begin
+          code = CMD_BAD_ARG;
+        end
+        @(negedge clk);
+        cmd_done = 1'b1;
+        cmd_result = code;
+        @(negedge clk);
+        cmd_done = 1'b0;
+      end
+    end
+  end
+
+  // Query model: five cycles, idle from the channel states
+  initial begin
+    query_done = 1'b0;
+    query_idle = 1'b0;
+    query_admit = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (rst_n && query_valid) begin
+        repeat (4) @(posedge clk);
+        if (!rst_n || !query_valid) continue;
+        @(negedge clk);
+        query_idle = 1'b1;
+        for (int channel = 0; channel < MAX_CHANNELS; channel++) begin
+          if (query.mask[channel] && (channel >= NUM_CHANNELS || ch_state[channel] != CH_IDLE)) begin
+            query_idle = 1'b0;
+          end
+        end
+        query_admit = admit_answer;
+        query_done = 1'b1;
+        @(negedge clk);
+        query_done = 1'b0;
+      end
+    end
+  end
+
+  // NCO commit model
+  int commit_busy_left = 0;
+  cal_commit_t last_commit[NUM_BANDS];
+  int commits_seen[NUM_BANDS];
+
+  initial begin
+    commit_done = 1'b0;
+    commit_result = CMD_OK;
+    forever begin
+      @(posedge clk);
+      if (rst_n && commit_valid && !commit_done) begin
+        @(negedge clk);
+        commit_done = 1'b1;
+        if (commit_busy_left > 0) begin
+          commit_busy_left--;
+          commit_result = CMD_BUSY;
+        end else if (!tic_enabled[commit.band] || commit.tic < tic_count[commit.band]) begin
+          commit_result = CMD_COMMIT_LATE;
+        end else begin
+          commit_result = CMD_OK;
+          last_commit[commit.band] = commit;
+          commits_seen[commit.band]++;
+        end
+        @(negedge clk);
+        commit_done = 1'b0;
+      end
+    end
+  end
+
+  // Loop model: a result for every calibration start, some time later
+  logic signed [BIAS_W-1:0] tau_given[NUM_BANDS][NUM_SLOTS];
+  logic signed [BIAS_W-1:0] theta_given[NUM_BANDS][NUM_SLOTS];
+  int results_auto = 1;
+  int result_delay = 200;
+
+  initial begin
+    result_valid = 1'b0;
+    result = '0;
+    forever begin
+      @(posedge clk);
+      if (rst_n && cmd_done && cmd_result == CMD_OK && cmd.op == OP_START && results_auto != 0) begin
+        fork
+          begin
+            automatic cal_cmd_t started = cmd;
+            automatic int generation = ch_generation[cmd.ch];
+            repeat (result_delay + $urandom_range(50)) @(posedge clk);
+            if (ch_state[started.ch] == CH_ACTIVE && ch_generation[started.ch] == generation) begin
+              automatic cal_result_t answer;
+              answer.ch = started.ch;
+              answer.slot = started.cfg.slot;
+              answer.band = started.cfg.band;
+              answer.code_bias = $urandom;
+              if ($urandom_range(9) == 0) answer.code_bias = -16'sd32768;
+              answer.carr_bias = $urandom;
+              tau_given[started.cfg.band][started.cfg.slot] = answer.code_bias;
+              theta_given[started.cfg.band][started.cfg.slot] = answer.carr_bias;
+              @(negedge clk);
+              while (result_valid) @(negedge clk);
+              result_valid = 1'b1;
+              result = answer;
+              @(negedge clk);
+              result_valid = 1'b0;
+            end
+          end
+        join_none
+      end
+    end
+  end
+
+  // Generator model: running follows the enable after a few cycles, and the
+  // markers come through the input path later still
+  int marker_delay = 40;
+  sidx_t s0_given[NUM_BANDS];
+  sidx_t s1_given[NUM_BANDS];
+  logic drop_s1[NUM_BANDS];
+
+  for (genvar band = 0; band < NUM_BANDS; band++) begin : g_gen_model
+    initial begin
+      gen_running[band] = 1'b0;
+      marker_valid[band] = 1'b0;
+      marker_index[band] = '0;
+      forever begin
+        @(posedge clk);
+        if (gen_enable[band] && !gen_running[band]) begin
+          repeat (10) @(posedge clk);
+          gen_running[band] = 1'b1;
+          fork
+            begin
+              repeat (marker_delay) @(posedge clk);
+              s0_given[band] = sample_index[band];
+              @(negedge clk);
+              marker_valid[band] = 1'b1;
+              marker_index[band] = s0_given[band];
+              @(negedge clk);
+              marker_valid[band] = 1'b0;
+            end
+          join_none
+        end
+        if (!gen_enable[band] && gen_running[band]) begin
+          repeat (10) @(posedge clk);
+          gen_running[band] = 1'b0;
+          if (!drop_s1[band]) begin
+            repeat (20) @(posedge clk);
+            s1_given[band] = sample_index[band];
+            @(negedge clk);
+            marker_valid[band] = 1'b1;
+            marker_index[band] = s1_given[band];
+            @(negedge clk);
+            marker_valid[band] = 1'b0;
+          end
+        end
+      end
+    end
+
+    // The sample index runs at one sample in eight cycles
+    initial begin
+      sample_index[band] = 48'd1_000_000 + 48'(band * 777) + 48'($urandom_range(255));
+      forever begin
+        repeat (8) @(posedge clk);
+        sample_index[band]++;
+        writer_block[band] = block_of(sample_index[band] - 48'd3);
+      end
+    end
+  end
+
+  // Interrupt counts
+  int irq_done_count = 0;
+  int irq_abort_count = 0;
+  int band_done_count[NUM_BANDS];
+
+  initial begin
+    for (int band = 0; band < NUM_BANDS; band++) band_done_count[band] = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && irq_done) irq_done_count++;
+    if (rst_n && irq_abort) irq_abort_count++;
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      if (rst_n && dut.run_irq_done[band]) band_done_count[band]++;
+    end
+  end
+
+  // Slot tables and settings of a run
+  int latency[NUM_BANDS];
+
+  task automatic set_band(input int band, input int base, input int count, input int lat);
+    slot_cfg[band].base = $urandom;
+    slot_cfg[band].spacing = $urandom;
+    slot_cfg[band].first_slot = SLOT_NUM_W'($urandom_range(31));
+    slot_cfg[band].chip_rate = 32'($urandom_range(32'h0400_0000, 32'h2000_0000));
+    latency[band] = lat;
+    write_reg(band_reg(band, REG_CAL_CHANNELS), 32'(base | (count << 8) | (3277 << 16)), CMD_OK);
+    write_reg(band_reg(band, REG_CAL_LATENCY), 32'(lat), CMD_OK);
+  endtask
+
+  task automatic wait_phase(input int band, input int phase, input int limit);
+    logic [31:0] status;
+    for (int attempt = 0; attempt < limit; attempt++) begin
+      read_reg(band_reg(band, REG_CAL_STATUS), status);
+      if (int'(status[2:0]) == phase) return;
+      repeat (20) @(posedge clk);
+    end
+    fail($sformatf("band %0d never reached phase %0d", band, phase));
+  endtask
+
+  task automatic expect_outcome(input int band, input int outcome);
+    logic [31:0] status;
+    read_reg(band_reg(band, REG_CAL_STATUS), status);
+    if (int'(status[7:4]) != outcome) begin
+      fail($sformatf("band %0d outcome %0d, expected %0d", band, status[7:4], outcome));
+    end
+    if (status[2:0] != 3'd0) fail($sformatf("band %0d not idle after its run", band));
+    if (gen_enable[band]) fail($sformatf("band %0d generator enabled after its run", band));
+  endtask
+
+  // Check every start of a batch against the chapter's arithmetic
+  task automatic check_starts(input int band, input int base, input int first_slot,
+                              input int size, input block_t block);
+    start_state_t state;
+    logic [31:0] block_lo;
+    state = start_state(slot_cfg[band], s0_given[band], block, latency[band]);
+    for (int member = 0; member < size; member++) begin
+      automatic int channel = base + member;
+      automatic cal_cmd_t taken = ch_start_cmd[channel];
+      automatic int slot = first_slot + member;
+      if (int'(taken.cfg.slot) != slot) fail($sformatf("channel %0d slot %0d, expected %0d", channel, taken.cfg.slot, slot));
+      if (taken.cfg.mode != MODE_CAL || taken.cfg.band != BAND_W'(band) || taken.cfg.profile != 0 ||
+          taken.cfg.half_spacing != 16'd3277) begin
+        fail($sformatf("channel %0d configuration", channel));
+      end
+      if (taken.block != block) fail($sformatf("channel %0d start block %0d, expected %0d", channel, taken.block, block));
+      if (taken.chip != state.chip || taken.code_frac != state.code_frac) begin
+        fail($sformatf("channel %0d code %0d/%h, expected %0d/%h", channel, taken.chip,
+                       taken.code_frac, state.chip, state.code_frac));
+      end
+      if (taken.carr_frac != state.carr_frac[slot]) begin
+        fail($sformatf("channel %0d carrier %h, expected %h", channel, taken.carr_frac,
+                       state.carr_frac[slot]));
+      end
+    end
+    if (cal_epoch0[band] != state.epoch0) begin
+      fail($sformatf("band %0d epoch0 %0d, expected %0d", band, cal_epoch0[band], state.epoch0));
+    end
+    read_reg(band_reg(band, REG_CAL_BATCH_BLOCK_LO), block_lo);
+    if (block_lo != block[31:0]) fail("CAL_BATCH_BLOCK differs from the start block");
+  endtask
+
+  // The commit holds every slot's negated offset and its phase
+  task automatic check_commit(input int band, input logic [31:0] tic_before);
+    cal_commit_t seen;
+    logic [31:0] commit_tic;
+    seen = last_commit[band];
+    if (seen.tic != tic_before + 1) fail($sformatf("commit TIC %0d, expected %0d", seen.tic, tic_before + 1));
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      automatic logic signed [BIAS_W-1:0] want = (tau_given[band][slot] == -16'sd32768) ?
+          16'sd32767 : -tau_given[band][slot];
+      if ($signed(seen.code_bias[slot]) != want) fail($sformatf("slot %0d code bias %0d, expected %0d", slot, $signed(seen.code_bias[slot]), want));
+      if ($signed(seen.carr_bias[slot]) != theta_given[band][slot]) fail($sformatf("slot %0d carrier bias", slot));
+    end
+    read_reg(band_reg(band, REG_CAL_COMMIT_TIC), commit_tic);
+    if (commit_tic != seen.tic) fail("CAL_COMMIT_TIC differs from the commit");
+  endtask
+
+  task automatic check_interval(input int band, input logic s1_expected);
+    logic [31:0] low;
+    if (cal_start[band] != s0_given[band]) fail($sformatf("band %0d interval start %0d, S0 %0d", band, cal_start[band], s0_given[band]));
+    if (s1_expected && cal_end[band] != s1_given[band] + 48'(latency[band]) + 1) begin
+      fail($sformatf("band %0d interval end %0d, expected S1 + L + 1 = %0d", band, cal_end[band],
+                     s1_given[band] + 48'(latency[band]) + 1));
+    end
+    if (cal_active[band]) fail("interval still active after the run");
+    read_reg(band_reg(band, REG_CAL_S0_LO), low);
+    if (low != s0_given[band][31:0]) fail("CAL_S0_LO");
+    if (s1_expected) begin
+      read_reg(band_reg(band, REG_CAL_S1_LO), low);
+      if (low != s1_given[band][31:0]) fail("CAL_S1_LO");
+    end
+    read_reg(band_reg(band, REG_CAL_END_LO), low);
+    if (low != cal_end[band][31:0]) fail("CAL_END_LO");
+  endtask
+
+  // Stops of the last run of a band carry this reason
+  task automatic check_stop_reasons(input int base, input int count, input stop_reason_e reason);
+    for (int channel = base; channel < base + count; channel++) begin
+      if (ch_state[channel] == CH_ACTIVE) fail($sformatf("channel %0d left active", channel));
+      if (last_stop_reason[channel] != reason) begin
+        fail($sformatf("channel %0d stop reason %0d, expected %0d", channel, last_stop_reason[channel], reason));
+      end
+    end
+  endtask
+
+  // A whole run of one band
+  task automatic full_run(input int band, input int base, input int count);
+    logic [31:0] tic_before;
+    int first_slot;
+    int batch;
+    int done_before;
+    done_before = band_done_count[band];
+    starts_seen[band] = 0;
+    set_band(band, base, count, $urandom_range(255));
+    start_run(band, CMD_OK);
+    wait_phase(band, 2, 2000);
+    first_slot = 0;
+    batch = 0;
+    while (first_slot < NUM_SLOTS) begin
+      automatic int size = (NUM_SLOTS - first_slot < count) ? NUM_SLOTS - first_slot : count;
+      automatic block_t block;
+      automatic block_t writer_seen = writer_block[band];
+      while (starts_seen[band] < first_slot + size) @(posedge clk);
+      if (batch == 0) block = block_of(s0_given[band]) + 2;
+      else block = ch_start_cmd[base].block;
+      if (batch != 0 && (block < writer_seen + 2 - 1 || block > writer_seen + 2 + 1)) begin
+        fail($sformatf("batch %0d block %0d not W + 2 near %0d", batch, block, writer_seen));
+      end
+      tic_before = tic_count[band];
+      check_starts(band, base, first_slot, size, block);
+      first_slot += size;
+      batch++;
+    end
+    while (band_done_count[band] == done_before) @(posedge clk);
+    check_commit(band, tic_count[band]);
+    check_stop_reasons(base, count, STOP_CAL_DONE);
+    expect_outcome(band, CAL_OUT_DONE);
+    check_interval(band, 1'b1);
+  endtask
+
+  // An abort, with the channels stopped for it and no commit
+  task automatic expect_abort(input int band, input int base, input int count, input int outcome,
+                              input int commits_before);
+    int wait_cycles;
+    wait_cycles = 0;
+    while (dut.run_busy[band] && wait_cycles < 200000) begin
+      @(posedge clk);
+      wait_cycles++;
+    end
+    if (dut.run_busy[band]) fail("run never ended after an abort");
+    expect_outcome(band, outcome);
+    if (commits_seen[band] != commits_before) fail("an aborted run committed");
+    for (int channel = base; channel < base + count; channel++) begin
+      if (ch_state[channel] == CH_ACTIVE) fail($sformatf("channel %0d left active by the abort", channel));
+    end
+  endtask
+
+  task automatic wait_idle_channels();
+    repeat (release_delay + 40) @(posedge clk);
+  endtask
+
+  int base_of[NUM_BANDS];
+
+  initial begin
+    logic [31:0] value;
+    int abort_before;
+    int commits_before;
+    reg_req = '0;
+    input_lost = '0;
+    adc_in_reset = '0;
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      tic_count[band] = 32'd40;
+      tic_enabled[band] = 1'b1;
+      drop_s1[band] = 1'b0;
+      starts_seen[band] = 0;
+      stops_seen[band] = 0;
+      commits_seen[band] = 0;
+      base_of[band] = (NUM_BANDS > 1) ? 14 + band * 16 : 0;
+    end
+    slot_cfg = '0;
+    repeat (5) @(posedge clk);
+
+    // A request waiting as the reset ends is answered only once the port opens
+    @(negedge clk);
+    reg_req.valid = 1'b1;
+    reg_req.write = 1'b0;
+    reg_req.addr = band_reg(0, REG_CAL_TIMEOUT);
+    rst_n = 1'b1;
+    @(posedge clk);
+    if (reg_rsp.valid) fail("register answer in the first cycle after reset");
+    do @(posedge clk); while (!reg_rsp.valid);
+    if (reg_rsp.rdata != 32'd8325000) fail("CAL_TIMEOUT reset value");
+    @(negedge clk);
+    reg_req = '0;
+
+    // Reset values and holes
+    read_reg(band_reg(0, REG_CAL_CHANNELS), value);
+    if (value != 32'h0CCD_0E00) fail($sformatf("CAL_CHANNELS reset value %h", value));
+    read_reg(band_reg(0, REG_CAL_CURVE_C1), value);
+    if ($signed(value) != -62259) fail("CAL_CURVE_C1 reset value");
+    read_reg(band_reg(0, REG_CAL_STATUS), value);
+    if (value != '0) fail("CAL_STATUS reset value");
+    read_reg(WIN_CAL + REG_CAL_CMD, value);
+    if (value != '0) fail("CAL_CMD read");
+    expect_error(WIN_CAL + 16'h0004);
+    expect_error(band_reg(0, 16'h007C));
+    expect_error(band_reg(NUM_BANDS, REG_CAL_CHANNELS));
+    expect_error(band_reg(0, REG_CAL_CHANNELS) + 16'h0002);
+
+    // Refusals, each leaving the generator off
+    set_band(0, base_of[0], 0, 5);
+    start_run(0, CMD_BAD_ARG);
+    set_band(0, base_of[0], 15, 5);
+    start_run(0, CMD_BAD_ARG);
+    set_band(0, NUM_CHANNELS - 13, 14, 5);
+    start_run(0, CMD_BAD_ARG);
+    write_reg(WIN_CAL + REG_CAL_CMD, 32'h3, CMD_BAD_ARG);
+    if (NUM_BANDS == 1) write_reg(WIN_CAL + REG_CAL_CMD, 32'h11, CMD_BAD_ARG);
+    set_band(0, base_of[0], 14, 5);
+    admit_answer = 1'b0;
+    start_run(0, CMD_CONFIG_REJECTED);
+    admit_answer = 1'b1;
+    ch_state[base_of[0] + 3] = CH_DRAINING;
+    start_run(0, CMD_BUSY);
+    ch_state[base_of[0] + 3] = CH_IDLE;
+    tic_enabled[0] = 1'b0;
+    start_run(0, CMD_COMMIT_LATE);
+    tic_enabled[0] = 1'b1;
+    repeat (20) @(posedge clk);
+    if (gen_enable != '0) fail("generator enabled by a refused start");
+    if (irq_abort_count != 0 || irq_done_count != 0) fail("interrupt from a refused start");
+
+    // One whole run, then both bands at once on the large build
+    full_run(0, base_of[0], 14);
+    if (NUM_BANDS > 1) begin
+      fork
+        full_run(0, base_of[0], 14);
+        full_run(1, base_of[1], 14);
+      join
+    end
+
+    // Batches of five: 5, 5 and 4 slots, with a busy commit on the way
+    commit_busy_left = 3;
+    full_run(0, base_of[0], 5);
+    if (commit_busy_left != 0) fail("busy commit answers not used up");
+
+    // Write lock during a run, and the host abort. Results now come late, so
+    // every abort below lands before the commit.
+    result_delay = 6000;
+    set_band(0, base_of[0], 14, 9);
+    abort_before = irq_abort_count;
+    commits_before = commits_seen[0];
+    start_run(0, CMD_OK);
+    write_reg(band_reg(0, REG_CAL_LATENCY), 32'd3, CMD_WRITE_LOCKED);
+    write_reg(band_reg(0, REG_CAL_CURVE_C3), 32'd3, CMD_WRITE_LOCKED);
+    start_run(0, CMD_BUSY);
+    wait_phase(0, 2, 2000);
+    repeat (500) @(posedge clk);
+    abort_run(0);
+    expect_abort(0, base_of[0], 14, CAL_OUT_HOST, commits_before);
+    check_stop_reasons(base_of[0], 14, STOP_CAL_ABORT);
+    if (irq_abort_count != abort_before + 1) fail("no abort interrupt");
+    wait_idle_channels();
+
+    // A reserved channel stopped by the host
+    commits_before = commits_seen[0];
+    start_run(0, CMD_OK);
+    wait_phase(0, 2, 2000);
+    repeat (800) @(posedge clk);
+    ch_state[base_of[0] + 2] = CH_DRAINING;
+    emit_stop(base_of[0] + 2, STOP_HOST);
+    release_later(base_of[0] + 2);
+    expect_abort(0, base_of[0], 14, CAL_OUT_CHANNEL, commits_before);
+    wait_idle_channels();
+
+    // A channel stop with INPUT_LOST alone is no cause, the input-lost pulse is
+    commits_before = commits_seen[0];
+    start_run(0, CMD_OK);
+    wait_phase(0, 2, 2000);
+    repeat (800) @(posedge clk);
+    ch_state[base_of[0] + 1] = CH_DRAINING;
+    emit_stop(base_of[0] + 1, STOP_INPUT_LOST);
+    release_later(base_of[0] + 1);
+    @(negedge clk);
+    input_lost[0] = 1'b1;
+    @(negedge clk);
+    input_lost[0] = 1'b0;
+    expect_abort(0, base_of[0], 14, CAL_OUT_INPUT_LOST, commits_before);
+    wait_idle_channels();
+
+    // An ADC reset, with the input-lost pulse first and no S1
+    commits_before = commits_seen[0];
+    drop_s1[0] = 1'b1;
+    start_run(0, CMD_OK);
+    wait_phase(0, 2, 2000);
+    repeat (300) @(posedge clk);
+    @(negedge clk);
+    input_lost[0] = 1'b1;
+    @(negedge clk);
+    input_lost[0] = 1'b0;
+    repeat (3) @(negedge clk);
+    adc_in_reset[0] = 1'b1;
+    repeat (20) @(negedge clk);
+    adc_in_reset[0] = 1'b0;
+    expect_abort(0, base_of[0], 14, CAL_OUT_ADC_RESET, commits_before);
+    read_reg(band_reg(0, REG_CAL_STATUS), value);
+    if (value[3]) fail("S1 seen although it was dropped");
+    if (cal_end[0] <= s0_given[0] || cal_end[0] > sample_index[0] + 48'd9 + 48'd1) begin
+      fail("interval end without S1 not taken from the sample index");
+    end
+    drop_s1[0] = 1'b0;
+    wait_idle_channels();
+
+    // The scheduler refuses a start
+    commits_before = commits_seen[0];
+    refuse_start_ch = base_of[0] + 4;
+    start_run(0, CMD_OK);
+    expect_abort(0, base_of[0], 14, CAL_OUT_START, commits_before);
+    refuse_start_ch = -1;
+    for (int channel = base_of[0]; channel < base_of[0] + 4; channel++) begin
+      if (last_stop_reason[channel] != STOP_CAL_ABORT) fail("started channel not stopped after a refused start");
+    end
+    wait_idle_channels();
+
+    // Timeout: no results come
+    commits_before = commits_seen[0];
+    results_auto = 0;
+    write_reg(band_reg(0, REG_CAL_TIMEOUT), 32'd20000, CMD_OK);
+    start_run(0, CMD_OK);
+    expect_abort(0, base_of[0], 14, CAL_OUT_TIMEOUT, commits_before);
+    results_auto = 1;
+    write_reg(band_reg(0, REG_CAL_TIMEOUT), 32'd8325000, CMD_OK);
+    wait_idle_channels();
+
+    // Core reset in a run: everything back to reset values, generators off
+    start_run(0, CMD_OK);
+    wait_phase(0, 2, 2000);
+    repeat (100) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    if (gen_enable != '0) fail("generator enabled after a core reset");
+    read_reg(band_reg(0, REG_CAL_STATUS), value);
+    if (value != '0) fail("CAL_STATUS not reset by the core reset");
+    read_reg(band_reg(0, REG_CAL_LATENCY), value);
+    if (value != '0) fail("CAL_LATENCY not reset by the core reset");
+
+    repeat (50) @(posedge clk);
+    if (errors == 0) $display("PASS: calibration sequencer, %0d runs done, %0d aborted",
+                              irq_done_count, irq_abort_count);
+    else $display("FAIL: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
