@@ -132,6 +132,7 @@ module jsh_cal_run
   logic first_odd_r;
   logic [FREQ_W-1:0] word_acc_r;
   logic [SLOT_W-1:0] config_index_r;
+  sidx_t start_index_r;
   logic enable_r;
 
   // Markers and interval
@@ -247,7 +248,7 @@ module jsh_cal_run
     else if (channel_stopped) cause = OUT_CHANNEL;
     else if (i_adc_in_reset) cause = OUT_ADC_RESET;
     else if (lost_pending_r && lost_settle_r == '0) cause = OUT_INPUT_LOST;
-    else if (timer_r >= timeout_r && state_r != R_CONFIG) cause = OUT_TIMEOUT;
+    else if (timer_r >= timeout_r) cause = OUT_TIMEOUT;
     else if (state_r == R_PHASE && phase_step_r == 2'd2 && |k_full_r[SAMPLE_IDX_W-1:K_W]) begin
       cause = OUT_TIMEOUT;
     end else if (state_r == R_START && i_cmd_done && i_cmd_result != CMD_OK) cause = OUT_START;
@@ -318,6 +319,7 @@ module jsh_cal_run
       first_odd_r <= 1'b0;
       word_acc_r <= '0;
       config_index_r <= '0;
+      start_index_r <= '0;
       enable_r <= 1'b0;
       s0_valid_r <= 1'b0;
       s0_r <= '0;
@@ -421,6 +423,8 @@ module jsh_cal_run
             word_acc_r <= i_slot_cfg.base +
                 FREQ_W'($signed(i_slot_cfg.first_slot) * $signed(i_slot_cfg.spacing));
             config_index_r <= '0;
+            start_index_r <= i_sample_index;
+            timer_r <= '0;
             s0_valid_r <= 1'b0;
             s1_valid_r <= 1'b0;
             end_r <= OPEN_END;
@@ -435,7 +439,11 @@ module jsh_cal_run
           end
         end
 
-        // Carrier words one slot a cycle, then the enable
+        // Carrier words one slot a cycle, then the enable. The input FIFO holds
+        // its write side for some ADC cycles after a reset and drops samples
+        // there without counting them, so we enable only once samples have
+        // reached the core since the run was accepted, or S0 could be lost
+        // unseen.
         R_CONFIG: begin
           if (int'(config_index_r) < NUM_SLOTS) begin
             for (int slot = 0; slot < NUM_SLOTS; slot++) begin
@@ -448,7 +456,7 @@ module jsh_cal_run
           end else if (aborting_r) begin
             state_r <= R_STOP;
             member_r <= '0;
-          end else begin
+          end else if (i_sample_index != start_index_r) begin
             enable_r <= 1'b1;
             timer_r <= '0;
             state_r <= R_WAIT_S0;
