@@ -15,7 +15,7 @@ SEQ_SRC := rtl/jsh_pkg.sv rtl/jsh_cal_tables_pkg.sv rtl/jsh_cal_phase.sv rtl/jsh
 
 .PHONY: all gen seq seq_small
 
-all: gen seq seq_small
+all: gen seq seq_small top top_large
 
 gen:
 	mkdir -p $(WORK)
@@ -36,3 +36,12 @@ seq_small:
 	  echo "seed $$seed"; \
 	  $(call sim_run,-DJSH_SMALL $(SEQ_SRC),tb_cal_seq,$$seed) || exit 1; \
 	done
+
+# Calibration through the whole design, DAC looped back into the ADC
+.PHONY: top top_large
+
+top:
+	cd $(ROOT) && $(call sim_run,-DJSH_SMALL -f rtl/sim_macros.f -f rtl/jsh_small.f $(HERE)/tb_cal_top.sv,tb_cal_top,1)
+
+top_large:
+	cd $(ROOT) && $(call sim_run,-f rtl/sim_macros.f -f rtl/jsh_large.f $(HERE)/tb_cal_top.sv,tb_cal_top,1)
