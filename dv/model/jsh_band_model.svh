@@ -6,8 +6,11 @@ class jsh_bias_table;
   bit [BIAS_W-1:0] carr_bias[NUM_SLOTS];
 endclass
 
+typedef class jsh_cal_run;
+
 class jsh_band_model;
   int band;
+  jsh_cal_run cal;
 
   // Canonical samples as {q code, i code}, indexed by band sample index
   byte unsigned samples[$];
@@ -38,6 +41,7 @@ class jsh_band_model;
   function new(int band);
     jsh_bias_table reset_table;
     this.band = band;
+    cal = new(band);
     foreach (ratio[i]) begin
       ratio[i] = 0;
       staged_code_bias[i] = 0;

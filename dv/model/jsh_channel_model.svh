@@ -57,6 +57,7 @@ class jsh_channel_model;
   bit error_pending = 0;
   int error_reason = STOP_NONE;
   longint unsigned host_sample;
+  int host_reason = STOP_HOST;
   longint unsigned lost_sample;
   longint unsigned error_sample;
 
@@ -64,6 +65,13 @@ class jsh_channel_model;
   jsh_loop_regs loop_regs;
   jsh_loop_channel loop;
   int profile;
+
+  // Calibration window of a calibration run, coasting of a tracking run
+  jsh_cal_window cal_window;
+  longint unsigned last_dump_sample;
+  bit coasted_dump = 0;
+  // Samples from here on wait until the stop that the sequencer chose is known
+  longint unsigned hold_sample = '1;
   int update_delay = 2;
 
   // NCO and code state before next_sample
@@ -155,6 +163,9 @@ class jsh_channel_model;
     stop_pending = 0;
     start_sample = block * BLOCK_SAMPLES;
     next_sample = start_sample;
+    last_dump_sample = start_sample;
+    hold_sample = '1;
+    cal_window = null;
     carr = {32'b0, carr_frac};
     this.code_frac = code_frac;
     this.chip = chip;
@@ -187,9 +198,10 @@ class jsh_channel_model;
     longint unsigned sample;
     sample = block * BLOCK_SAMPLES;
     case (reason)
-      STOP_HOST: begin
+      STOP_HOST, STOP_CAL_DONE, STOP_CAL_ABORT: begin
         host_sample  = (sample < start_sample) ? start_sample : sample;
         host_pending = 1;
+        host_reason  = reason;
       end
       STOP_LOST: begin
         if (!lost_pending || sample < lost_sample) lost_sample = sample;
@@ -210,7 +222,7 @@ class jsh_channel_model;
     stop_sample  = '1;
     if (host_pending) begin
       stop_sample = host_sample;
-      stop_reason = STOP_HOST;
+      stop_reason = host_reason;
     end
     if (lost_pending && lost_sample <= stop_sample) begin
       stop_sample = lost_sample;
@@ -255,7 +267,7 @@ class jsh_channel_model;
     jsh_record record = new();
     dumps++;
     if (!dump_records) return;
-    record.add(jsh_header(REC_DUMP, ch, REC_DUMP_WORDS, {3'b0, band}, band_model.tbgen),
+    record.add(jsh_header(REC_DUMP, ch, REC_DUMP_WORDS, {2'b0, coasted_dump, band}, band_model.tbgen),
                JSH_HEADER_MASK);
     record.add({epoch, 16'b0, gen, 8'b0}, 64'hFFFF_FFFF_0000_FF00);
     record.add({16'b0, 48'(sample)}, 64'h0000_FFFF_FFFF_FFFF);
@@ -322,6 +334,10 @@ class jsh_channel_model;
     longint unsigned apply_block;
     bit [31:0] new_carr;
     bit [31:0] new_code;
+    if (mode == MODE_CAL) begin
+      close_window(sample);
+      return;
+    end
     stop = loop.dump(
         acc_value(
             acc_e_i
@@ -351,7 +367,8 @@ class jsh_channel_model;
             acc_h_i
         ),
         acc_value(
-            acc_h_q)
+            acc_h_q),
+        coasted_dump
     );
     if (mode != MODE_CLOSED) return;
     apply_block = (sample >> BLOCK_SHIFT) + 1 + update_delay;
@@ -360,6 +377,19 @@ class jsh_channel_model;
                                    32'(loop.code_corr));
     update_at(apply_block, new_carr, new_code);
     if (stop) stop_at(apply_block, STOP_LOST);
+  endfunction
+
+  // Calibration dumps go into the window, and the run holds once the window has closed
+  function void close_window(longint unsigned sample);
+    if (cal_window == null) return;
+    if (cal_window.dump(
+            longint'(epoch), sample, band_model.first_slot[0], acc_value(acc_e_i), acc_value(acc_e_q),
+            acc_value(acc_p_i), acc_value(acc_p_q), acc_value(acc_l_i), acc_value(acc_l_q),
+            band_model.cal.c1, band_model.cal.c3
+        )) begin
+      band_model.cal.take_result(cal_window);
+      hold_sample = ((sample >> BLOCK_SHIFT) + 1) * BLOCK_SAMPLES;
+    end
   endfunction
 
   // Run the channel over every sample below limit that it owns
@@ -383,6 +413,7 @@ class jsh_channel_model;
     if (!running) return;
     end_sample = limit;
     if (stop_pending && stop_sample < end_sample) end_sample = stop_sample;
+    if (!stop_pending && hold_sample < end_sample) end_sample = hold_sample;
     if (end_sample > band_model.count()) end_sample = band_model.count();
     h = {half_spacing, 16'b0};
 
@@ -444,6 +475,8 @@ class jsh_channel_model;
       next_sample++;
 
       if (wrapped) begin
+        coasted_dump = (mode != MODE_CAL) && band_model.cal.coasts(last_dump_sample, next_sample);
+        last_dump_sample = next_sample;
         emit_dump(next_sample);
         close_epoch(next_sample);
         clear_acc();
@@ -457,6 +490,7 @@ class jsh_channel_model;
       running = 0;
       stop_pending = 0;
       host_pending = 0;
+      host_reason = STOP_HOST;
       lost_pending = 0;
       error_pending = 0;
     end

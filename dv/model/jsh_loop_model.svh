@@ -156,6 +156,7 @@ class jsh_loop_channel;
   int coh_len;
   longint sum_e_i, sum_e_q, sum_p_i, sum_p_q, sum_l_i, sum_l_q, sum_n_i, sum_n_q;
   int count;
+  bit window_coasted;
   bit prev_valid;
   int theta_prev;
   longint f_acc;
@@ -202,6 +203,7 @@ class jsh_loop_channel;
   function void clear_sums();
     {sum_e_i, sum_e_q, sum_p_i, sum_p_q, sum_l_i, sum_l_q, sum_n_i, sum_n_q} = '0;
     count = 0;
+    window_coasted = 0;
   endfunction
 
   function bit [31:0] gain(jsh_gain_e which);
@@ -210,7 +212,7 @@ class jsh_loop_channel;
 
   // One dump with its accumulators; returns 1 when the update carries the stop flag
   function bit dump(longint e_i, longint e_q, longint p_i, longint p_q, longint l_i, longint l_q,
-                    longint n_i, longint n_q, longint h_i, longint h_q);
+                    longint n_i, longint n_q, longint h_i, longint h_q, bit coasted = 0);
     int theta_p;
     int theta_h;
     int theta_s;
@@ -242,8 +244,16 @@ class jsh_loop_channel;
     sum_n_i += n_i;
     sum_n_q += n_q;
     count++;
+    if (coasted) window_coasted = 1;
     if (count < coh_len) return state == TRK_LOST;
     nw = count;
+
+    // A coasted window only drops its sums and the previous angle
+    if (window_coasted) begin
+      clear_sums();
+      prev_valid = 0;
+      return state == TRK_LOST;
+    end
 
     // Discriminators
     jsh_loop_math::vector(sum_p_i, sum_p_q, theta_p, m_p);

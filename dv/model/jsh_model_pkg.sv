@@ -6,7 +6,9 @@ package jsh_model_pkg;
   `include "jsh_model_math.svh"
   `include "jsh_record.svh"
   `include "jsh_loop_model.svh"
+  `include "jsh_cal_math.svh"
   `include "jsh_band_model.svh"
+  `include "jsh_cal_run.svh"
   `include "jsh_channel_model.svh"
   `include "jsh_ref_model.svh"
 

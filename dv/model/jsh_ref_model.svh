@@ -135,6 +135,8 @@ class jsh_ref_model;
           default: ;
         endcase
       end
+    end else if (addr >= WIN_CAL && addr < WIN_CHAN) begin
+      cal_write(addr, data);
     end else if (addr >= WIN_MEAS && addr < WIN_MTM) begin
       offset = addr - WIN_MEAS;
       if (offset == REG_MEAS_CTRL) begin
@@ -224,6 +226,71 @@ class jsh_ref_model;
     channel.start(1'(band), slot, mode, int'(cmd_snapshot[0][9:8]), cmd_snapshot[0][31:16], block,
                   cmd_snapshot[3], cmd_snapshot[4], carr_word, code_word,
                   int'(cmd_snapshot[5][8:0]), cmd_snapshot[6], cmd_snapshot[7]);
+  endfunction
+
+  // Calibration window writes that were accepted
+  function void cal_write(bit [15:0] addr, bit [31:0] data);
+    int band;
+    int offset;
+    if (addr == jsh_cal_regs::cmd) begin
+      band = int'(data[4]);
+      if (band < NUM_BANDS && data[1:0] == 2'd1) bands[band].cal.request(bands[band]);
+      return;
+    end
+    offset = int'(addr - WIN_CAL) - 'h40;
+    if (offset < 0) return;
+    band = offset / 'h40;
+    if (band < NUM_BANDS) bands[band].cal.reg_write(offset % 'h40, data);
+  endfunction
+
+  // Markers as the testbench saw them at the ADC; the first of a run starts its first batch
+  function void cal_marker(int band, longint unsigned index, bit last);
+    jsh_cal_run run = bands[band].cal;
+    if (last) begin
+      run.on_last_marker(index);
+      return;
+    end
+    run.on_first_marker(index);
+    if (run.running) cal_start_batch(band);
+  endfunction
+
+  // Batch starts at the block of the newest planned batch
+  function void cal_start_batch(int band);
+    jsh_cal_run run = bands[band].cal;
+    jsh_cal_start start = run.starts[$];
+    jsh_channel_model channel;
+    int slot;
+    for (int m = 0; m < run.batch_size; m++) begin
+      slot = run.batch_first + m;
+      channel = channels[run.base+m];
+      if (channel.running) begin
+        channel.run_to(channel.band_model.count());
+        if (channel.running)
+          jsh_check::fail($sformatf("calibration start on channel %0d, which the model still runs",
+                                    run.base + m));
+      end
+      channel.band_model = bands[band];
+      channel.start(1'(band), slot, MODE_CAL, 0, run.half_spacing, start.block, 0, 0,
+                    bands[band].slot_carrier(slot), jsh_math::code_word(
+                    bands[band].chip_rate, bands[band].ratio[slot], 0, 0), start.chip,
+                    start.code_frac, start.carr_frac[slot]);
+      channel.cal_window = run.windows[slot];
+    end
+  endfunction
+
+  // A later batch at the block that the sequencer chose
+  function void cal_next_batch(int band, longint unsigned block);
+    bands[band].cal.plan_batch(bands[band].cal.batch + 1, block);
+    cal_start_batch(band);
+  endfunction
+
+  // The commit that the sequencer made, with the tables of the model's solve
+  function void cal_commit(int band, longint unsigned tic);
+    jsh_cal_run run = bands[band].cal;
+    bands[band].staged_code_bias = run.code_bias;
+    bands[band].staged_carr_bias = run.carr_bias;
+    bands[band].commit(tic);
+    run.committed = 1;
   endfunction
 
   function void apply_stop(int ch);

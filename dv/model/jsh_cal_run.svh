@@ -1,0 +1,149 @@
+// Calibration runs of one band: registers, batch starts, results and the committed tables
+
+class jsh_cal_interval;
+  longint unsigned s0;
+  longint unsigned finish = '1;
+endclass
+
+class jsh_cal_run;
+  int band;
+
+  // Registers (reset values of the interface specification)
+  int base = 0;
+  int count = 14;
+  bit [15:0] half_spacing = 16'd3277;
+  bit [31:0] c1 = -32'sd62259;
+  bit [31:0] c3 = 0;
+  int latency = 0;
+
+  // Run in progress
+  bit requested = 0;
+  bit running = 0;
+  longint unsigned s0;
+  bit s1_known = 0;
+  longint unsigned s1;
+  int batch = 0;
+  int batch_first;
+  int batch_size;
+  bit [31:0] chip_rate;
+  bit [31:0] carr_words[NUM_SLOTS];
+  bit first_odd;
+  bit solved[NUM_SLOTS];
+  bit [BIAS_W-1:0] code_bias[NUM_SLOTS];
+  bit [BIAS_W-1:0] carr_bias[NUM_SLOTS];
+  jsh_cal_window windows[NUM_SLOTS];
+  longint unsigned last_close;
+  bit committed = 0;
+  int runs = 0;
+  jsh_cal_start starts[$];
+
+  // Intervals handed to the loop processor, oldest first
+  jsh_cal_interval intervals[$];
+
+  function new(int band);
+    this.band = band;
+  endfunction
+
+  function void reg_write(int offset, bit [31:0] data);
+    case (offset)
+      'h00: begin
+        base = int'(data[5:0]);
+        count = int'(data[11:8]);
+        half_spacing = data[31:16];
+      end
+      'h04: c1 = data;
+      'h08: c3 = data;
+      'h0C: latency = int'(data[7:0]);
+      default: ;
+    endcase
+  endfunction
+
+  // An accepted CAL_CMD start; the slot table is copied as the generator will use it
+  function void request(jsh_band_model band_model);
+    requested = 1;
+    running = 0;
+    committed = 0;
+    s1_known = 0;
+    batch = 0;
+    chip_rate = band_model.chip_rate;
+    first_odd = band_model.first_slot[0];
+    foreach (carr_words[i]) carr_words[i] = band_model.slot_carrier(i);
+    foreach (solved[i]) begin
+      solved[i] = 0;
+      windows[i] = null;
+    end
+    runs++;
+  endfunction
+
+  function int batches();
+    return (NUM_SLOTS + count - 1) / count;
+  endfunction
+
+  // Starts of one batch at a block, in slot order
+  function void plan_batch(int index, longint unsigned block);
+    jsh_cal_start start;
+    batch = index;
+    batch_first = index * count;
+    batch_size = (NUM_SLOTS - batch_first < count) ? NUM_SLOTS - batch_first : count;
+    start = jsh_cal_math::start_at(block, s0, latency, chip_rate, carr_words);
+    starts.push_back(start);
+    for (int m = 0; m < batch_size; m++)
+      windows[batch_first+m] = new(batch_first + m, start.epoch0);
+  endfunction
+
+  function void on_first_marker(longint unsigned index);
+    jsh_cal_interval interval = new();
+    s0 = index;
+    interval.s0 = index;
+    intervals.push_back(interval);
+    if (!requested) return;
+    running = 1;
+    plan_batch(0, (index >> BLOCK_SHIFT) + 2);
+  endfunction
+
+  function void on_last_marker(longint unsigned index);
+    s1 = index;
+    s1_known = 1;
+    if (intervals.size() > 0) intervals[$].finish = index + longint'(latency) + 1;
+  endfunction
+
+  // End of an interval whose S1 was not seen, as the design reports it
+  function void set_finish(longint unsigned finish);
+    if (intervals.size() > 0) intervals[$].finish = finish;
+  endfunction
+
+  // Whether a tracking dump at sample whose epoch began at prev is coasted
+  function bit coasts(longint unsigned prev, longint unsigned sample);
+    for (int k = intervals.size() - 1; k >= 0; k--) begin
+      if (intervals[k].s0 < sample) return prev < intervals[k].finish;
+    end
+    return 0;
+  endfunction
+
+  // A closed window; the table keeps the negated offset and the phase as it is
+  function void take_result(jsh_cal_window window);
+    longint negated;
+    negated = -longint'(window.tau);
+    if (negated > 32767) negated = 32767;
+    code_bias[window.slot] = 16'(negated);
+    carr_bias[window.slot] = 16'(window.theta);
+    solved[window.slot] = 1;
+    last_close = window.close_sample;
+  endfunction
+
+  function bit all_solved();
+    foreach (solved[i]) if (!solved[i]) return 0;
+    return 1;
+  endfunction
+
+  function bit batch_solved();
+    for (int m = 0; m < batch_size; m++) if (!solved[batch_first+m]) return 0;
+    return 1;
+  endfunction
+
+  function bit [15:0] solved_mask();
+    bit [15:0] mask = 0;
+    foreach (solved[i]) mask[i] = solved[i];
+    return mask;
+  endfunction
+endclass
