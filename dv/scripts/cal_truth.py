@@ -2,16 +2,20 @@
 """Front-end delays, filter taps and discriminator curve of one band for a calibration test."""
 
 import argparse
+
 import numpy as np
 
 CODE_CHIPS = 511
 NUM_SLOTS = 14
 FIRST_SLOT = -7
 AMPLITUDE = 36
+WINDOW_EPOCHS = 16
 MAX_DELAY_NS = 20.0
-FIT_DELAYS_NS = np.linspace(-25.0, 25.0, 21)
-FIT_MS = 2.0
+FIT_DELAYS_NS = np.linspace(-25.0, 25.0, 11)
+EXPECT_DRAWS = 4
 RF_SPACING = (0.5625e6, 0.4375e6)
+# Quantizer step against the sigma of its input, as the testbench's ADC driver has it
+STEPS = {1: 1.0, 2: 1.0, 3: 0.5, 4: 0.28}
 
 
 def word(per_sample, scale=32):
@@ -36,21 +40,15 @@ def round_away(x):
     return np.sign(x) * np.floor(np.abs(x) + 0.5)
 
 
-def carrier_table():
-    j = np.arange(256)
-    angle = 2.0 * np.pi * (j + 0.5) / 256.0
-    return round_away(AMPLITUDE * np.cos(angle)) + 1j * round_away(AMPLITUDE * np.sin(angle))
-
-
-def slot_words(band, rate):
-    spacing = RF_SPACING[band]
-    base = word(spacing / 2.0 / rate)
-    step = word(spacing / rate)
-    return [(base + (FIRST_SLOT + i) * step) % (1 << 32) for i in range(NUM_SLOTS)]
-
-
 def newman(i):
     return int(np.floor((1 << 32) * ((i * i) % 28) / 28.0 + 0.5)) % (1 << 32)
+
+
+def hadamard_sign(i, first_odd, epoch):
+    column = (epoch + 15) % 16
+    odd = np.array([bin(int(c) & (i + 1)).count("1") & 1 for c in column])
+    odd ^= ((first_odd ^ (i & 1)) & (epoch & 1)).astype(odd.dtype)
+    return 1 - 2 * odd
 
 
 def delay_taps(delay_samples, half_length):
@@ -61,43 +59,78 @@ def delay_taps(delay_samples, half_length):
 
 
 class Band:
-    def __init__(self, band, rate, half_spacing, half_length):
-        self.rate = rate
-        self.chip_word = word(CODE_CHIPS * 1.0e3 / rate)
-        self.words = slot_words(band, rate)
-        self.half_length = half_length
-        self.half_spacing = half_spacing << 16
-        self.code = ranging_code()
-        self.table = carrier_table()
-        count = int(round(FIT_MS * 1.0e-3 * rate))
-        k = np.arange(count, dtype=np.int64)
+    """The generator's slots over one 16-epoch window, the loopback and the correlators."""
+
+    def __init__(self, args):
+        self.rate = args.rate
+        self.width = args.width
+        self.half_length = args.half_length
+        self.chip_word = word(CODE_CHIPS * 1.0e3 / args.rate)
+        spacing = RF_SPACING[args.band]
+        base = word(spacing / 2.0 / args.rate)
+        step = word(spacing / args.rate)
+        self.words = [(base + (FIRST_SLOT + i) * step) % (1 << 32) for i in range(NUM_SLOTS)]
+        self.first_odd = FIRST_SLOT & 1
+        code = ranging_code()
+        j = np.arange(256)
+        angle = 2.0 * np.pi * (j + 0.5) / 256.0
+        table = round_away(AMPLITUDE * np.cos(angle)) + 1j * round_away(AMPLITUDE * np.sin(angle))
+
+        # Generator samples of epochs 1 to 16, with room for the filters at both ends
+        epoch_length = CODE_CHIPS * 2.0 ** 32 / self.chip_word
+        first = int(np.ceil(epoch_length)) - self.half_length
+        last = int(np.ceil((WINDOW_EPOCHS + 1) * epoch_length)) + self.half_length
+        k = np.arange(first, last, dtype=np.int64)
         position = k * self.chip_word
         fraction = position & 0xFFFFFFFF
-        chip = (position >> 32) % CODE_CHIPS
-        self.prompt = self.code[chip]
-        early = np.where(fraction + self.half_spacing >= 1 << 32, (chip + 1) % CODE_CHIPS, chip)
-        late = np.where(fraction < self.half_spacing, (chip - 1) % CODE_CHIPS, chip)
-        self.early = self.code[early]
-        self.late = self.code[late]
-        self.k = k
+        chips = position >> 32
+        chip = chips % CODE_CHIPS
+        epoch = chips // CODE_CHIPS
+        half = args.half_spacing << 16
+        self.prompt = code[chip]
+        self.early = code[np.where(fraction + half >= 1 << 32, (chip + 1) % CODE_CHIPS, chip)]
+        self.late = code[np.where(fraction < half, (chip - 1) % CODE_CHIPS, chip)]
+        self.inner = (epoch >= 1) & (epoch <= WINDOW_EPOCHS)
+        self.inner[:2 * self.half_length] = False
+        self.inner[-2 * self.half_length:] = False
+        self.parts = []
+        self.wipes = []
+        for i in range(NUM_SLOTS):
+            phase = (newman(i) + k * self.words[i]) & 0xFFFFFFFF
+            sign = hadamard_sign(i, self.first_odd, epoch)
+            self.parts.append(sign * self.prompt * table[phase >> 24])
+            self.wipes.append(sign * np.exp(-2j * np.pi * phase / 2.0 ** 32))
 
-    def slot_signal(self, i):
-        phase = (newman(i) + self.k * self.words[i]) & 0xFFFFFFFF
-        wipe = np.exp(-2j * np.pi * phase / 2.0 ** 32)
-        return self.prompt * self.table[phase >> 24], wipe
+        self.gain = np.sqrt(2.0 * 10.0 ** (args.cn0 / 10.0) / args.rate) / AMPLITUDE
+        amplitude = self.gain * AMPLITUDE
+        self.step = STEPS[self.width] * np.sqrt(1.0 + NUM_SLOTS * amplitude ** 2 / 2.0)
 
-    def sums(self, i, delay_ns):
-        signal, wipe = self.slot_signal(i)
-        taps = delay_taps(delay_ns * 1.0e-9 * self.rate, self.half_length)
-        delayed = np.convolve(signal, taps, mode="same") * wipe
-        inner = slice(4 * self.half_length, len(delayed) - 4 * self.half_length)
-        e = np.sum((delayed * self.early)[inner])
-        p = np.sum((delayed * self.prompt)[inner])
-        l = np.sum((delayed * self.late)[inner])
+    def quantize(self, x):
+        top = 1 << (self.width - 1)
+        level = np.clip(np.floor(x / self.step), -top, top - 1)
+        return 2 * level + 1
+
+    def received(self, delays_ns, rng, slots=range(NUM_SLOTS), noisy=True):
+        """ADC values of the window with each slot through its own delay filter."""
+        signal = np.zeros(len(self.prompt), dtype=complex)
+        for i in slots:
+            taps = delay_taps(delays_ns[i] * 1.0e-9 * self.rate, self.half_length)
+            signal += np.convolve(self.parts[i], taps, mode="same")
+        signal *= self.gain
+        if not noisy:
+            return signal
+        noise = rng.standard_normal((2, len(signal)))
+        return self.quantize(signal.real + noise[0]) + 1j * self.quantize(signal.imag + noise[1])
+
+    def sums(self, samples, i):
+        wiped = (samples * self.wipes[i])[self.inner]
+        e = np.sum(wiped * self.early[self.inner])
+        p = np.sum(wiped * self.prompt[self.inner])
+        l = np.sum(wiped * self.late[self.inner])
         return e, p, l
 
-    def ratio(self, i, delay_ns):
-        e, _, l = self.sums(i, delay_ns)
+    def ratio(self, samples, i):
+        e, _, l = self.sums(samples, i)
         return (abs(e) - abs(l)) / (abs(e) + abs(l))
 
     def chips(self, delay_ns):
@@ -112,25 +145,29 @@ def main():
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--band", type=int, default=0, choices=(0, 1))
     parser.add_argument("--rate", type=float, default=20.0e6)
+    parser.add_argument("--width", type=int, default=2, choices=(1, 2, 3, 4))
+    parser.add_argument("--cn0", type=float, default=80.0, help="C/N0 of every slot, dB-Hz")
     parser.add_argument("--half-spacing", type=int, default=3277,
                         help="half correlator spacing, units 2^-16 chip")
     parser.add_argument("--half-length", type=int, default=8,
                         help="taps of the delay filters on each side of the centre")
     parser.add_argument("--per-slot-curve", action="store_true",
-                        help="also print the curve that each slot alone would need")
+                        help="also print the slope that each slot alone has through a linear ADC")
     parser.add_argument("-o", "--output", required=True)
     args = parser.parse_args()
 
     rng = np.random.default_rng([args.seed, args.band])
     delays = rng.uniform(0.0, MAX_DELAY_NS, NUM_SLOTS)
-    band = Band(args.band, args.rate, args.half_spacing, args.half_length)
+    band = Band(args)
 
-    # One curve for the band, fitted over every slot
+    # One curve for the band: every slot at a common delay, through the ADC with noise
+    fit_rng = np.random.default_rng([args.seed, args.band, 1])
     ratios = []
     targets = []
-    for i in range(NUM_SLOTS):
-        for delay in FIT_DELAYS_NS:
-            ratios.append(band.ratio(i, delay))
+    for delay in FIT_DELAYS_NS:
+        samples = band.received(np.full(NUM_SLOTS, delay), fit_rng)
+        for i in range(NUM_SLOTS):
+            ratios.append(band.ratio(samples, i))
             targets.append(band.chips(delay))
     ratios = np.array(ratios)
     targets = np.array(targets)
@@ -140,35 +177,47 @@ def main():
     c1 = int(round(curve[0] * 65536.0))
     c3 = int(round(curve[1] * 65536.0))
 
+    # The test's own delays over a few noise seeds: the residual the test should see, and its
+    # spread from one noise draw to the next
+    estimates = np.zeros((EXPECT_DRAWS, NUM_SLOTS))
+    for draw in range(EXPECT_DRAWS):
+        samples = band.received(delays, np.random.default_rng([args.seed, args.band, 2 + draw]))
+        for i in range(NUM_SLOTS):
+            r = band.ratio(samples, i)
+            estimates[draw, i] = (curve[0] * r + curve[1] * r ** 3) / band.chips(1.0)
+    expected = estimates.mean(axis=0) - delays
+    spread = estimates.std(axis=0, ddof=1)
+    worst = np.max(np.abs(expected))
     lines = []
     for i in range(NUM_SLOTS):
         taps = delay_taps(delays[i] * 1.0e-9 * args.rate, args.half_length)
         code_chips = band.chips(delays[i])
         carrier = -band.slot_hz(i) * delays[i] * 1.0e-9
         carrier -= np.floor(carrier + 0.5)
-        r = band.ratio(i, delays[i])
-        predicted = (curve[0] * r + curve[1] * r ** 3) / band.chips(1.0)
-        _, prompt, _ = band.sums(i, delays[i])
-        prompt_phase = np.angle(prompt) / (2.0 * np.pi)
+        predicted = delays[i] + expected[i]
         lines.append(f"slot {i} {delays[i]:.6f} {code_chips * 65536.0:.3f} "
-                     f"{carrier * 65536.0:.3f} {predicted:.6f} {prompt_phase * 65536.0:.3f} "
+                     f"{carrier * 65536.0:.3f} {expected[i]:.6f} {spread[i]:.6f} "
                      + " ".join(f"{t:.9e}" for t in taps))
         if args.per_slot_curve:
-            own = [band.ratio(i, d) for d in FIT_DELAYS_NS]
+            own = []
+            for delay in FIT_DELAYS_NS:
+                clean = band.received(np.full(NUM_SLOTS, delay), None, slots=[i], noisy=False)
+                own.append(band.ratio(clean, i))
             slope = np.polyfit(own, band.chips(FIT_DELAYS_NS), 3)
-            print(f"slot {i}: {band.slot_hz(i) / 1e6:7.3f} MHz, own c1 {slope[2]:.4f}, "
-                  f"one-curve estimate {predicted:.3f} ns for {delays[i]:.3f} ns")
+            print(f"slot {i}: {band.slot_hz(i) / 1e6:7.3f} MHz, linear-ADC c1 alone "
+                  f"{slope[2]:.4f}, estimate {predicted:.3f} ns for {delays[i]:.3f} ns")
 
-    print(f"band {args.band} at {args.rate / 1e6:g} MS/s: c1 {c1} c3 {c3} "
+    print(f"band {args.band} at {args.rate / 1e6:g} MS/s, {args.width} bits: c1 {c1} c3 {c3} "
           f"({curve[0]:.4f}, {curve[1]:.1f}), fit error {fit_error_ns:.3f} ns, "
-          f"worst noise-free slot error "
-          f"{max(abs(float(l.split()[5]) - d) for l, d in zip(lines, delays)):.3f} ns")
+          f"worst expected residual {worst:.3f} ns, largest spread {np.max(spread):.3f} ns")
 
     with open(args.output, "w", encoding="ascii") as out:
         out.write(f"# cal_truth.py --seed {args.seed} --band {args.band} --rate {args.rate:g} "
-                  f"--half-spacing {args.half_spacing} --half-length {args.half_length}\n")
-        out.write("# slot index delay_ns code_truth carrier_truth predicted_ns prompt_phase "
-                  "taps; truth in 2^-16 chip and 2^-16 cycle\n")
+                  f"--width {args.width} --cn0 {args.cn0:g} --half-spacing {args.half_spacing} "
+                  f"--half-length {args.half_length}\n")
+        out.write("# slot index delay_ns code_truth carrier_truth expected_residual_ns spread_ns "
+                  "taps; truths in 2^-16 chip and 2^-16 cycle\n")
+        out.write(f"front {args.rate:.1f} {args.width} {args.cn0:.2f}\n")
         out.write(f"curve {c1} {c3} {fit_error_ns:.6f}\n")
         out.write(f"taps {2 * args.half_length + 1}\n")
         for line in lines:
