@@ -45,6 +45,7 @@ class jsh_adc_driver;
       3: step = 0.5;
       default: step = 0.28;
     endcase
+    step = step * cfg.quantizer_scale;
   endfunction
 
   // Truth at a future sample, in closed form
@@ -133,6 +134,13 @@ class jsh_adc_driver;
         code_phase[k] -= 511.0;
         epochs[k]++;
       end
+    end
+
+    if (cfg.loopback != null) begin
+      if (vif.valid === 1'b1 && driven > 0)
+        cfg.loopback.observe(driven - 1 - cfg.loopback.index_offset, int'($signed(vif.dac_i)),
+                             int'($signed(vif.dac_q)));
+      cfg.loopback.add(driven - cfg.loopback.index_offset, x_i, x_q);
     end
 
     raw_i = encode(quantize(x_i));

@@ -1,5 +1,7 @@
 // Run configuration that a test fills in before the environment starts
 
+typedef class jsh_cal_loopback;
+
 class jsh_band_cfg;
   bit used = 0;
   real rate_hz = 20.0e6;
@@ -9,6 +11,9 @@ class jsh_band_cfg;
   bit junk_high_bits = 0;
   // Satellites of the scenario synthesized into this band's samples
   bit synthesize = 1;
+  // Calibration loopback, and the quantizer step against the noise sigma that it needs
+  jsh_cal_loopback loopback;
+  real quantizer_scale = 1.0;
 endclass
 
 class jsh_channel_plan;

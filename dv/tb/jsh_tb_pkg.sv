@@ -7,6 +7,7 @@ package jsh_tb_pkg;
   `include "jsh_scenario.svh"
   `include "jsh_frontend.svh"
   `include "jsh_adc_agent.svh"
+  `include "jsh_cal_frontend.svh"
   `include "jsh_axil_master.svh"
   `include "jsh_axi_mem.svh"
   `include "jsh_ring_reader.svh"
@@ -16,5 +17,7 @@ package jsh_tb_pkg;
   `include "tests/jsh_test.svh"
   `include "tests/jsh_tracking_tests.svh"
   `include "tests/jsh_error_tests.svh"
+  `include "tests/jsh_cal_base.svh"
+  `include "tests/jsh_cal_tests.svh"
   `include "tests/jsh_test_list.svh"
 endpackage

@@ -1,0 +1,34 @@
+# Calibration tests: make -C dv/tb -f tests/cal.mk cal TEST=name BUILD=small|large SEED=n [RATE=hz WIDTH=n]
+# The truth script writes each band's delays, filter taps and discriminator curve first, for
+# the rate and ADC width that the test uses.
+
+include Makefile
+
+RATE ?= 20e6
+WIDTH ?= 2
+CAL_DIR = $(WORK)/cal_$(BUILD)_$(SEED)_$(RATE)_$(WIDTH)
+CAL_BANDS_small := 0
+CAL_BANDS_large := 0 1
+CAL_TRUTHS = $(foreach band,$(CAL_BANDS_$(BUILD)),+CAL_TRUTH$(band)=$(CAL_DIR)/truth$(band).txt)
+
+.PHONY: cal
+
+cal:
+	mkdir -p $(CAL_DIR)
+	for band in $(CAL_BANDS_$(BUILD)); do \
+	  python3 $(ROOT)/dv/scripts/cal_truth.py --seed $(SEED) --band $$band --rate $(RATE) --width $(WIDTH) \
+	    -o $(CAL_DIR)/truth$$band.txt || exit 1; \
+	done
+	cd $(ROOT) && $(call sim_run,$(SRC) +TEST=$(TEST) +SEED=$(SEED) $(CAL_TRUTHS) $(PLUSARGS),tb,$(SEED))
+
+# The model alone on the loopback's samples: make -C dv/tb -f tests/cal.mk cal_model [RATE=hz WIDTH=n]
+CAL_MODEL_SRC := +define+JSH_SMALL rtl/jsh_pkg.sv -f dv/model/model.f +incdir+dv/tb \
+  dv/tb/jsh_tb_if.sv dv/tb/jsh_tb_pkg.sv dv/tb/jsh_cal_model_check.sv
+
+.PHONY: cal_model
+
+cal_model:
+	mkdir -p $(CAL_DIR)
+	python3 $(ROOT)/dv/scripts/cal_truth.py --seed $(SEED) --band 0 --rate $(RATE) --width $(WIDTH) \
+	  -o $(CAL_DIR)/truth0.txt
+	cd $(ROOT) && $(call sim_run,$(CAL_MODEL_SRC) +CAL_TRUTH0=$(CAL_DIR)/truth0.txt +RATE=$(RATE) +WIDTH=$(WIDTH) +SEED=$(SEED),jsh_cal_model_check,$(SEED))

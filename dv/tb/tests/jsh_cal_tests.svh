@@ -1,0 +1,553 @@
+// Calibration tests at the top level
+
+// One run on every band of the build, records and tables against the model, residuals
+// against the truth
+class jsh_test_cal_run extends jsh_cal_test;
+  int width;
+  real rate_hz;
+  bit judge;
+
+  function new(string name = "cal_run", int width = 2, real rate_hz = 20.0e6, bit judge = 1);
+    super.new(name);
+    this.width = width;
+    this.rate_hz = rate_hz;
+    this.judge = judge;
+  endfunction
+
+  function void setup();
+    use_bands(NUM_BANDS, rate_hz, width);
+  endfunction
+
+  task scenario_body();
+    bit [NUM_BANDS-1:0] bands = '1;
+    start_all();
+    foreach (cfg.bands[b]) cal_configure(b);
+    foreach (cfg.bands[b]) cal_start(b);
+    wait_runs(bands, 19.0);
+    run_ms(0.3);
+    pause_polling();
+    settle_model();
+    foreach (cfg.bands[b]) begin
+      check_end(b, CAL_OUTCOME_DONE);
+      check_tables(b, judge);
+    end
+    report();
+  endtask
+endclass
+
+// Tracking channels of the band next to a run: every dump that overlaps the interval coasts,
+// and the channels keep running
+class jsh_test_cal_tracking extends jsh_test_cal_run;
+  longint unsigned last_coasted[NUM_CHANNELS];
+  int coasted[NUM_CHANNELS];
+
+  function new(string name = "cal_tracking");
+    super.new(name, 2, 20.0e6, 0);
+    foreach (coasted[c]) begin
+      coasted[c] = 0;
+      last_coasted[c] = 0;
+    end
+  endfunction
+
+  function void setup();
+    super.setup();
+    cfg.scenario_path = (NUM_BANDS == 2) ? case_file("all_large.scn") : case_file("all_small.scn");
+    plan_channels(10);
+    foreach (cfg.plans[p]) if (p % 2 == 0) cfg.plans[p].mode = MODE_CLOSED;
+    foreach (base[b]) base[b] = 20 + 14 * b;
+  endfunction
+
+  function void inspect(jsh_record record);
+    int ch;
+    if (record.rtype() != REC_DUMP || !record.words[0][40+REC_FLAG_COASTED]) return;
+    ch = record.channel();
+    if (ch >= NUM_CHANNELS) return;
+    coasted[ch]++;
+    if (record.words[2][47:0] > last_coasted[ch]) last_coasted[ch] = record.words[2][47:0];
+  endfunction
+
+  task scenario_body();
+    bit [31:0] state;
+    longint unsigned finish;
+    super.scenario_body();
+    start_cal_polling();
+    run_ms(0.5);
+    pause_polling();
+    foreach (cfg.plans[p]) begin
+      env.bus.read_ok(chan_reg(cfg.plans[p].ch, REG_CH_STATE), state);
+      if (state[1:0] != CH_ACTIVE)
+        jsh_check::fail($sformatf("tracking channel %0d not active after the run", cfg.plans[p].ch));
+      finish = loopback[cfg.plans[p].band].s1_seen[$] + latency[cfg.plans[p].band] + 1;
+      $display("channel %0d: %0d coasted dumps, last at %0d, interval end %0d", cfg.plans[p].ch,
+               coasted[cfg.plans[p].ch], last_coasted[cfg.plans[p].ch], finish);
+      if (coasted[cfg.plans[p].ch] < 15)
+        jsh_check::fail($sformatf("channel %0d coasted %0d dumps", cfg.plans[p].ch,
+                                  coasted[cfg.plans[p].ch]));
+      if (last_coasted[cfg.plans[p].ch] <= finish)
+        jsh_check::fail($sformatf("channel %0d: no coasted dump ends after the interval",
+                                  cfg.plans[p].ch));
+    end
+  endtask
+endclass
+
+// Two runs on band 0, the second committing over the first
+class jsh_test_cal_second_run extends jsh_cal_test;
+  function new(string name = "cal_second_run");
+    super.new(name);
+    cfg.signal_ms = 40.0;
+    cfg.watchdog_cycles = 22_000_000;
+  endfunction
+
+  function void setup();
+    use_bands(1, 20.0e6, 2);
+  endfunction
+
+  task scenario_body();
+    bit [31:0] first_tic;
+    bit [31:0] second_tic;
+    start_all();
+    cal_configure(0);
+    cal_start(0);
+    wait_runs(1, 19.0);
+    check_end(0, CAL_OUTCOME_DONE);
+    env.bus.read_ok(jsh_cal_regs::commit_tic(0), first_tic);
+    clear_irq(IRQ_CAL_DONE);
+    cal_start(0);
+    wait_runs(1, 19.0);
+    run_ms(0.3);
+    pause_polling();
+    settle_model();
+    check_end(0, CAL_OUTCOME_DONE);
+    env.bus.read_ok(jsh_cal_regs::commit_tic(0), second_tic);
+    if (second_tic <= first_tic)
+      jsh_check::fail($sformatf("second commit at TIC %0d, first at %0d", second_tic, first_tic));
+    check_tables(0);
+    report();
+  endtask
+endclass
+
+// A host commit pending at the run's commit: the run retries until the bank takes it
+class jsh_test_cal_commit_busy extends jsh_cal_test;
+  function new(string name = "cal_commit_busy");
+    super.new(name);
+  endfunction
+
+  function void setup();
+    use_bands(1, 20.0e6, 2);
+  endfunction
+
+  task scenario_body();
+    longint unsigned tic;
+    bit [31:0] value;
+    start_all();
+    cal_configure(0);
+    cal_start(0);
+    // The window ends about 17 ms after S0; a host commit two TICs ahead is pending then
+    run_ms(16.9);
+    tic_count(0, tic);
+    env.bus.write_ok(env.nco_reg(0, REG_NCO_COMMIT), 32'(tic + 2));
+    wait_runs(1, 3.0);
+    run_ms(0.3);
+    pause_polling();
+    settle_model();
+    check_end(0, CAL_OUTCOME_DONE);
+    env.bus.read_ok(jsh_cal_regs::commit_tic(0), value);
+    $display("host commit at TIC %0d, calibration commit at TIC %0d", tic + 2, value);
+    if (longint'(value) < tic + 3)
+      jsh_check::fail($sformatf("calibration committed at TIC %0d while TIC %0d was pending",
+                                value, tic + 2));
+    check_tables(0, 0);
+    report();
+  endtask
+endclass
+
+// Aborted runs leave the tables, stop the generator and end with CAL_ABORT
+virtual class jsh_cal_abort_test extends jsh_cal_test;
+  function new(string name);
+    super.new(name);
+    modelled = 0;
+  endfunction
+
+  function void setup();
+    use_bands(1, 20.0e6, 2);
+  endfunction
+
+  // Run started on band 0 with host tables in place and no records
+  task begin_run(int timeout_cycles = 0);
+    start_all();
+    env.bus.write_ok(WIN_MEAS + REG_MEAS_CTRL, 0);
+    preload_tables(0);
+    cal_configure(0, timeout_cycles);
+    clear_irq(IRQ_BIAS_COMMITTED);
+    cal_start(0);
+  endtask
+
+  // Until the band's reserved channels run
+  task wait_channels();
+    bit [31:0] state;
+    for (int k = 0; k < 400; k++) begin
+      env.bus.read_ok(chan_reg(base[0] + count - 1, REG_CH_STATE), state);
+      if (state[1:0] == CH_ACTIVE) return;
+      #(2us);
+    end
+    jsh_check::fail("reserved channels never started");
+  endtask
+
+  task end_abort(int outcome, bit s1_expected = 1);
+    wait_runs(1, 19.0);
+    check_end(0, outcome, s1_expected);
+    check_tables_unchanged(0);
+    expect_irq(IRQ_BIAS_COMMITTED, 0, "aborted run");
+    check_quiet(0, 200.0);
+    report();
+  endtask
+endclass
+
+class jsh_test_cal_abort_channel extends jsh_cal_abort_test;
+  function new(string name = "cal_abort_channel");
+    super.new(name);
+  endfunction
+
+  task scenario_body();
+    longint unsigned block;
+    begin_run();
+    wait_channels();
+    run_ms(2.0);
+    env.writer_block(0, block);
+    stop_at(base[0] + 3, block + 2);
+    end_abort(CAL_ABORT_CHANNEL);
+    check_abort_stops(0, base[0] + 3);
+  endtask
+endclass
+
+class jsh_test_cal_abort_timeout extends jsh_cal_abort_test;
+  function new(string name = "cal_abort_timeout");
+    super.new(name);
+  endfunction
+
+  task scenario_body();
+    // 5 ms of core cycles, far short of the window
+    begin_run(1_665_000);
+    wait_channels();
+    end_abort(CAL_ABORT_TIMEOUT);
+    check_abort_stops(0);
+  endtask
+endclass
+
+// The band's TIC turned off in mid-run, so every commit is refused COMMIT_LATE until the
+// timeout
+class jsh_test_cal_commit_late extends jsh_cal_abort_test;
+  function new(string name = "cal_commit_late");
+    super.new(name);
+  endfunction
+
+  task scenario_body();
+    // 18 ms of core cycles: the window fits, the retries then run out
+    begin_run(5_994_000);
+    wait_channels();
+    run_ms(10.0);
+    env.bus.write_ok(env.tic_reg(0, REG_TIC_CTRL), 0);
+    end_abort(CAL_ABORT_TIMEOUT);
+    check_abort_stops(0);
+  endtask
+endclass
+
+class jsh_test_cal_abort_adc_reset extends jsh_cal_abort_test;
+  function new(string name = "cal_abort_adc_reset");
+    super.new(name);
+  endfunction
+
+  task scenario_body();
+    longint unsigned index;
+    longint unsigned flushed;
+    bit [31:0] status;
+    begin_run();
+    wait_channels();
+    run_ms(3.0);
+
+    @(posedge env.adc_vif[0].clk);
+    env.adc_vif[0].rst_n <= 0;
+    loopback[0].adc_reset();
+    env.adc[0].enable = 0;
+    repeat (40) @(posedge env.adc_vif[0].clk);
+    if (env.adc_vif[0].dac_i !== '0 || env.adc_vif[0].dac_q !== '0)
+      jsh_check::fail("DAC not at 0 in the ADC reset");
+    @(posedge env.adc_vif[0].clk);
+    env.adc_vif[0].rst_n <= 1;
+    // A sample offered in the first cycle after the reset must not be taken
+    @(negedge env.adc_vif[0].clk);
+    env.adc_vif[0].valid  = 1;
+    env.adc_vif[0].data_i = 4'($urandom());
+    env.adc_vif[0].data_q = 4'($urandom());
+    @(negedge env.adc_vif[0].clk);
+    env.adc_vif[0].valid = 0;
+    #(3us);
+
+    index_now(0, index);
+    flushed = env.monitor[0].count - index;
+    if (flushed > 16) jsh_check::fail($sformatf("%0d samples lost across the reset", flushed));
+    repeat (flushed) void'(env.model.bands[0].samples.pop_back());
+    env.monitor[0].count = index;
+    loopback[0].index_offset += longint'(flushed);
+    env.bus.read_ok(env.input_reg(0, REG_IN_STATUS), status);
+    env.model.bands[0].tbgen = status[15:8];
+    env.adc[0].enable = 1;
+
+    end_abort(CAL_ABORT_ADC_RESET, 0);
+    expect_reg(jsh_cal_regs::status(0), 0, "S1 seen after an ADC reset", 32'h8);
+    for (int m = 0; m < count; m++) wait_idle(base[0] + m);
+  endtask
+endclass
+
+// The ADC side overruns at the start of the run, so samples and likely the first marker are
+// dropped
+class jsh_test_cal_abort_overrun extends jsh_cal_abort_test;
+  function new(string name = "cal_abort_overrun");
+    super.new(name);
+  endfunction
+
+  task scenario_body();
+    real half_period;
+    bit [31:0] status;
+    start_all();
+    env.bus.write_ok(WIN_MEAS + REG_MEAS_CTRL, 0);
+    preload_tables(0);
+    cal_configure(0);
+    half_period = env.adc_vif[0].half_period;
+    env.adc_vif[0].half_period = 0.4;
+    cal_start(0);
+    #(4us);
+    env.adc_vif[0].half_period = half_period;
+    #(5us);
+    env.bus.read_ok(env.input_reg(0, REG_IN_STATUS), status);
+    if (status[0] != 1) jsh_check::fail("no overrun at the start of the run");
+    env.model.bands[0].tbgen = status[15:8];
+    expect_overrun[0] = 1;
+    expect_dropped[0] = -1;
+    end_abort(CAL_ABORT_INPUT_LOST);
+    for (int m = 0; m < count; m++) wait_idle(base[0] + m);
+  endtask
+endclass
+
+// Starts that are refused, locks while a run is in progress, and a host abort
+class jsh_test_cal_refused extends jsh_cal_abort_test;
+  function new(string name = "cal_refused");
+    super.new(name);
+  endfunction
+
+  task expect_off(string what);
+    if (loopback[0].started) jsh_check::fail($sformatf("%s: the generator started", what));
+  endtask
+
+  task scenario_body();
+    longint unsigned block;
+    start_all();
+    env.bus.write_ok(WIN_MEAS + REG_MEAS_CTRL, 0);
+    preload_tables(0);
+
+    // Arguments
+    count = 0;
+    cal_configure(0);
+    cal_start(0, CMD_BAD_ARG);
+    count = 14;
+    base[0] = NUM_CHANNELS - 13;
+    cal_configure(0);
+    cal_start(0, CMD_BAD_ARG);
+    base[0] = 0;
+    expect_write_refused(jsh_cal_regs::cmd, 32'h3, CMD_BAD_ARG, "CAL_CMD op 3");
+    if (NUM_BANDS == 1) expect_write_refused(jsh_cal_regs::cmd, 32'h11, CMD_BAD_ARG, "band 1");
+    expect_off("bad arguments");
+
+    // Admission: one channel and 14 reserved ones at a band rate just too high for them
+    env.writer_block(0, block);
+    start_plain(NUM_CHANNELS - 1, 0, 0, block + 4);
+    env.bus.write_ok(sched_reg(REG_BAND_KHZ0), 32'(9 * NUM_LANES * 333000 / 150 + 1000));
+    cal_configure(0);
+    cal_start(0, CMD_CONFIG_REJECTED);
+    expect_off("admission");
+    env.bus.write_ok(sched_reg(REG_BAND_KHZ0), 20000);
+
+    // A reserved channel that is not idle
+    count = 7;
+    base[0] = NUM_CHANNELS - 7;
+    cal_configure(0);
+    cal_start(0, CMD_BUSY);
+    expect_off("busy channel");
+    env.writer_block(0, block);
+    stop_at(NUM_CHANNELS - 1, block + 2);
+    wait_idle(NUM_CHANNELS - 1);
+
+    // TIC off
+    base[0] = 0;
+    count = 14;
+    cal_configure(0);
+    env.bus.write_ok(env.tic_reg(0, REG_TIC_CTRL), 0);
+    cal_start(0, CMD_COMMIT_LATE);
+    expect_off("TIC off");
+    env.enable_tic(0);
+
+    // A run in progress locks its registers and refuses a second start
+    clear_irq(IRQ_CAL_ABORT);
+    cal_start(0);
+    wait_channels();
+    expect_write_refused(jsh_cal_regs::channels(0), 32'h0CCD_0E00, CMD_WRITE_LOCKED, "CAL_CHANNELS");
+    expect_write_refused(jsh_cal_regs::curve_c1(0), 32'h1, CMD_WRITE_LOCKED, "CAL_CURVE_C1");
+    expect_write_refused(jsh_cal_regs::curve_c3(0), 32'h1, CMD_WRITE_LOCKED, "CAL_CURVE_C3");
+    expect_write_refused(jsh_cal_regs::latency(0), 32'h1, CMD_WRITE_LOCKED, "CAL_LATENCY");
+    expect_write_refused(jsh_cal_regs::timeout(0), 32'h1, CMD_WRITE_LOCKED, "CAL_TIMEOUT");
+    expect_write_refused(jsh_cal_regs::cmd, 32'h1, CMD_BUSY, "second start");
+
+    // Host abort
+    run_ms(1.0);
+    env.bus.write_ok(jsh_cal_regs::cmd, 32'h2);
+    end_abort(CAL_ABORT_HOST);
+    check_abort_stops(0);
+    env.bus.write_ok(jsh_cal_regs::cmd, 32'h2);
+    expect_irq(IRQ_CMD_REFUSED, 0, "abort without a run");
+  endtask
+endclass
+
+// A core reset in mid-run: the generator stops within three ADC cycles, the window answers a
+// read at once after the reset with its reset values, and a new run starts
+class jsh_test_cal_core_reset extends jsh_cal_abort_test;
+  function new(string name = "cal_core_reset");
+    super.new(name);
+  endfunction
+
+  task scenario_body();
+    jsh_ref_model discard;
+    bit [31:0] value;
+    bit [1:0] resp;
+    int cycles;
+    start_all();
+    env.bus.write_ok(WIN_MEAS + REG_MEAS_CTRL, 0);
+    cal_configure(0);
+    cal_start(0);
+    wait_channels();
+    run_ms(2.0);
+    pause_polling();
+
+    discard = new();
+    foreach (env.monitor[b]) env.monitor[b].model = discard;
+    @(posedge env.core_vif.clk);
+    env.core_vif.rst_n <= 0;
+    cycles = 0;
+    while (loopback[0].running && cycles < 20) begin
+      @(posedge env.adc_vif[0].clk);
+      cycles++;
+    end
+    $display("generator stopped %0d ADC cycles after the core reset", cycles);
+    if (cycles > 4) jsh_check::fail($sformatf("generator ran %0d ADC cycles into the core reset",
+                                              cycles));
+    repeat (30) @(posedge env.core_vif.clk);
+    foreach (env.adc[b]) env.adc[b].enable = 0;
+    #(200ns);
+
+    @(posedge env.core_vif.clk);
+    env.core_vif.rst_n <= 1;
+    env.bus.read(jsh_cal_regs::status(0), value, resp);
+    if (resp != 2'b00 || value != 0)
+      jsh_check::fail($sformatf("first CAL_STATUS read after the reset gave 0x%08h, response %0d",
+                                value, resp));
+    #(2000ns);
+
+    env.model = new();
+    env.scoreboard = new(env.model);
+    env.bus.model = env.model;
+    foreach (env.monitor[b]) begin
+      env.monitor[b].model = env.model;
+      env.monitor[b].count = 0;
+    end
+    record_check.restart();
+    env.starts = 0;
+    expect_reg(jsh_cal_regs::channels(0), {16'd3277, 4'b0, 4'd14, 8'd0}, "CAL_CHANNELS");
+    expect_reg(jsh_cal_regs::curve_c1(0), -32'sd62259, "CAL_CURVE_C1");
+    expect_reg(jsh_cal_regs::curve_c3(0), 0, "CAL_CURVE_C3");
+    expect_reg(jsh_cal_regs::latency(0), 0, "CAL_LATENCY");
+    expect_reg(jsh_cal_regs::timeout(0), 8_325_000, "CAL_TIMEOUT");
+    expect_reg(jsh_cal_regs::commit_tic(0), 0, "CAL_COMMIT_TIC");
+    check_reset_values(0);
+    if (loopback[0].running) jsh_check::fail("generator running after the core reset");
+
+    env.configure();
+    foreach (env.adc[b]) begin
+      loopback[b].index_offset = longint'(env.adc[b].driven);
+      env.adc[b].enable = cfg.bands[b].used;
+    end
+    #(20us);
+    start_all();
+    env.bus.write_ok(WIN_MEAS + REG_MEAS_CTRL, 0);
+    cal_configure(0);
+    clear_irq(IRQ_CAL_ABORT);
+    cal_start(0);
+    wait_channels();
+    env.bus.write_ok(jsh_cal_regs::cmd, 32'h2);
+    end_abort(CAL_ABORT_HOST);
+  endtask
+endclass
+
+function automatic jsh_test jsh_make_cal_test(string name);
+  case (name)
+    "cal_run": begin
+      jsh_test_cal_run test = new();
+      return test;
+    end
+    "cal_exact": begin
+      jsh_test_cal_run test = new("cal_exact", 2, 20.0e6, 0);
+      return test;
+    end
+    "cal_width1": begin
+      jsh_test_cal_run test = new("cal_width1", 1);
+      return test;
+    end
+    "cal_width3": begin
+      jsh_test_cal_run test = new("cal_width3", 3);
+      return test;
+    end
+    "cal_width4": begin
+      jsh_test_cal_run test = new("cal_width4", 4);
+      return test;
+    end
+    "cal_tracking": begin
+      jsh_test_cal_tracking test = new();
+      return test;
+    end
+    "cal_second_run": begin
+      jsh_test_cal_second_run test = new();
+      return test;
+    end
+    "cal_commit_busy": begin
+      jsh_test_cal_commit_busy test = new();
+      return test;
+    end
+    "cal_commit_late": begin
+      jsh_test_cal_commit_late test = new();
+      return test;
+    end
+    "cal_abort_channel": begin
+      jsh_test_cal_abort_channel test = new();
+      return test;
+    end
+    "cal_abort_timeout": begin
+      jsh_test_cal_abort_timeout test = new();
+      return test;
+    end
+    "cal_abort_adc_reset": begin
+      jsh_test_cal_abort_adc_reset test = new();
+      return test;
+    end
+    "cal_abort_overrun": begin
+      jsh_test_cal_abort_overrun test = new();
+      return test;
+    end
+    "cal_refused": begin
+      jsh_test_cal_refused test = new();
+      return test;
+    end
+    "cal_core_reset": begin
+      jsh_test_cal_core_reset test = new();
+      return test;
+    end
+    default: return null;
+  endcase
+endfunction
