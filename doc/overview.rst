@@ -40,12 +40,14 @@ Loop processor              ``jsh_loop_proc``        Discriminators, loop filter
 Measurement                 ``jsh_meas``             TICs, records, record FIFO and ring writer
 Host interface              ``jsh_host_regs``        AXI4-Lite registers and interrupts
 AXI master                  ``jsh_axi_master``       Write arbitration and readback reads
+Calibration generator       ``jsh_cal_gen``          Test signal on the DAC outputs, one per band
+Calibration sequencer       ``jsh_cal_seq``          Calibration runs, bias table commits
 ==========================  =======================  ================================================
 
-The meander and time-mark unit, the acquisition front, the FFT correlator and
-the bias calibration generator and sequencer are specified but not built yet.
-Until they are, their register windows answer SLVERR, the chain runs from the
-loop processor straight into the measurement unit, and the DAC outputs are 0.
+The meander and time-mark unit, the acquisition front and the FFT correlator
+are specified but not built yet. Until they are, their register windows answer
+SLVERR and the chain runs from the loop processor straight into the
+measurement unit.
 
 Time base
 ---------
