@@ -16,12 +16,10 @@ Meander and time-mark unit                      Not built yet. The loop processo
                                                 string-epoch records and the symbol FIFO do not exist
 Acquisition front and FFT correlator            Not built yet. Their window answers SLVERR, and the capture
                                                 and readback ports of the AXI master are idle
-Calibration generator and sequencer             Not built yet. The DAC outputs are 0, and the loop
-                                                processor's calibration solve is reachable from its own
-                                                testbench only
-Small-build calibration at 40 MS/s              By the Bias calibration chapter it runs in batches and needs
-                                                about 35 ms of signal, more than the 20 ms a top-level test
-                                                may cover
+Small-build calibration at 40 MS/s              It runs in two batches of seven, and the second batch waits
+                                                for a window that begins a Hadamard period, so the run needs
+                                                about 49 ms of signal, more than the 20 ms a top-level test
+                                                may cover, and a ``CAL_TIMEOUT`` above the 25 ms reset value
 Coverage target                                 Joins CI once every unit is built. The testbenches build in
                                                 Verilator, but no line or branch figure has been taken
 Place and route (``make pnr``)                  Not written yet, so there is no layout, hold timing, fast
@@ -76,6 +74,23 @@ Back-to-back register requests in Verilator     The sample input testbench lost 
                                                 held valid into a new request under Verilator but not in
                                                 the simulator. The host never does this, and the cause is
                                                 not settled
+Calibration residual with a 2-bit ADC          The testbench's ``cal_run`` (20 MS/s, 0 to 20 ns per-slot
+                                                delays, 80 dB-Hz) measured 5.74 ns on the small build and
+                                                5.83 ns on the large build against the 1 ns requirement. Its
+                                                truth predicts 5.44 ns for the method itself: third-order
+                                                products of the 14 slots in the ADC bend each slot's
+                                                discriminator differently, and one cubic curve per band
+                                                fits them to 5.1 ns only. The DAC samples and the records
+                                                match the model. Other widths not yet measured
+Late calibration markers                        A run ends 256 cycles after the generator's running level
+                                                falls, and a marker that reaches the core later is ignored.
+                                                If that was S0, the run hands no interval to the loop
+                                                processor. It needs the input FIFO to stall that long
+                                                (by reasoning, not seen)
+Calibration start right after a core reset      The generator's running level reads high for the first two
+                                                core cycles after a core reset only. A run judged within a
+                                                few ADC cycles of the reset could meet a generator that has
+                                                not yet seen its enable drop (by reasoning, not seen)
 Equivalence after the last changes              The synthesized netlists of both builds were proved equal to
                                                 an earlier version of the RTL. The runs have not been
                                                 repeated since
