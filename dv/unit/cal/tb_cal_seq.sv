@@ -733,9 +733,14 @@ module tb_cal_seq;
       join
     end
 
-    // Batches of five: 5, 5 and 4 slots, with a busy commit on the way
+    // Batches of five: 5, 5 and 4 slots, with a busy commit on the way. The
+    // stop events take long to leave the chain here, so a batch that started
+    // before its channels are idle again would be refused with BUSY.
     commit_busy_left = 3;
+    release_delay = 400;
     full_run(0, base_of[0], 5);
+    wait_idle_channels();
+    release_delay = 30;
     if (commit_busy_left != 0) fail("busy commit answers not used up");
 
     // Write lock during a run, and the host abort. Results now come late, so
