@@ -142,8 +142,10 @@ Some error cases cannot be reached at the top level within these rules:
 Calibration and acquisition
 ---------------------------
 
-These units are not built yet. Their tests are planned as follows and are not
-in the test list:
+The calibration generator and sequencer have their own tests in the test list
+(``cal_gen``, ``cal_seq``, ``cal_seq_small``, ``cal_top_small`` and
+``cal_top_large``, described in the bias calibration chapter). The acquisition
+units are not built yet. The top-level tests of both are planned as follows:
 
 * calibration next to 20 tracking L1 channels: tracking channels stay active,
   every dump whose integration overlaps the interval is coasted and flagged,
