@@ -185,6 +185,10 @@ module tb_host_regs;
       unit = int'(RU_MEAS);
       return ROUTE_UNIT;
     end
+    if (a >= 'h2800 && a < 'h2C00) begin
+      unit = int'(RU_CAL);
+      return ROUTE_UNIT;
+    end
     if (a >= 'h4000 && a < 'h4000 + NUM_CHANNELS * 'h20) begin
       unit = int'(RU_SCHED);
       return ROUTE_UNIT;
