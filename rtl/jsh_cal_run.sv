@@ -129,6 +129,9 @@ module jsh_cal_run
   logic [NUM_SLOTS-1:0][FREQ_W-1:0] words_r;
   logic [FREQ_W-1:0] chip_rate_r;
   logic [FREQ_W-1:0] spacing_r;
+  logic [FREQ_W-1:0] base_word_r;
+  logic signed [SLOT_NUM_W-1:0] first_slot_r;
+  logic primed_r;
   logic first_odd_r;
   logic [FREQ_W-1:0] word_acc_r;
   logic [SLOT_W-1:0] config_index_r;
@@ -316,6 +319,9 @@ module jsh_cal_run
       words_r <= '0;
       chip_rate_r <= '0;
       spacing_r <= '0;
+      base_word_r <= '0;
+      first_slot_r <= '0;
+      primed_r <= 1'b0;
       first_odd_r <= 1'b0;
       word_acc_r <= '0;
       config_index_r <= '0;
@@ -420,8 +426,9 @@ module jsh_cal_run
             chip_rate_r <= i_slot_cfg.chip_rate;
             spacing_r <= i_slot_cfg.spacing;
             first_odd_r <= i_slot_cfg.first_slot[0];
-            word_acc_r <= i_slot_cfg.base +
-                FREQ_W'($signed(i_slot_cfg.first_slot) * $signed(i_slot_cfg.spacing));
+            base_word_r <= i_slot_cfg.base;
+            first_slot_r <= i_slot_cfg.first_slot;
+            primed_r <= 1'b0;
             config_index_r <= '0;
             start_index_r <= i_sample_index;
             timer_r <= '0;
@@ -445,7 +452,10 @@ module jsh_cal_run
         // reached the core since the run was accepted, or S0 could be lost
         // unseen.
         R_CONFIG: begin
-          if (int'(config_index_r) < NUM_SLOTS) begin
+          if (!primed_r) begin
+            word_acc_r <= base_word_r + FREQ_W'($signed(first_slot_r) * $signed(spacing_r));
+            primed_r <= 1'b1;
+          end else if (int'(config_index_r) < NUM_SLOTS) begin
             for (int slot = 0; slot < NUM_SLOTS; slot++) begin
               if (int'(config_index_r) == slot) begin
                 words_r[slot] <= word_acc_r;
