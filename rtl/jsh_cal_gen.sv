@@ -19,13 +19,13 @@ module jsh_cal_gen
     output logic                    o_marker,
 
     // Core side
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
-    input  logic                                 i_enable,
-    input  logic        [NUM_SLOTS-1:0][FREQ_W-1:0] i_carr_words,
-    input  logic        [   FREQ_W-1:0]          i_chip_rate,
-    input  logic                                 i_first_odd,
-    output logic                                 o_running
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  logic                             i_enable,
+    input  logic [NUM_SLOTS-1:0][FREQ_W-1:0] i_carr_words,
+    input  logic [   FREQ_W-1:0]             i_chip_rate,
+    input  logic                             i_first_odd,
+    output logic                             o_running
 );
 
   localparam logic [CHIP_IDX_W-1:0] LAST_CHIP = CHIP_IDX_W'(CODE_LEN - 1);
@@ -146,8 +146,8 @@ module jsh_cal_gen
       logic signed [TERM_W-1:0] term_q;
       term_i = negative[slot] ? -TERM_W'(rom_cos[slot]) : TERM_W'(rom_cos[slot]);
       term_q = negative[slot] ? -TERM_W'(rom_sin[slot]) : TERM_W'(rom_sin[slot]);
-      sum_i = sum_i + DAC_W'(term_i);
-      sum_q = sum_q + DAC_W'(term_q);
+      sum_i  = sum_i + DAC_W'(term_i);
+      sum_q  = sum_q + DAC_W'(term_q);
     end
   end
 
@@ -182,9 +182,9 @@ module jsh_cal_gen
           o_dac_q <= '0;
           o_marker <= 1'b0;
         end else begin
-          last_r <= !enable_adc;
-          o_dac_i <= sum_i;
-          o_dac_q <= sum_q;
+          last_r   <= !enable_adc;
+          o_dac_i  <= sum_i;
+          o_dac_q  <= sum_q;
           o_marker <= !enable_adc;
         end
       end
@@ -206,7 +206,11 @@ module jsh_cal_gen
   assert property (p_idle_quiet);
 
   property p_start_armed;
-    @(posedge i_adc_clk) disable iff (!i_adc_rst_n) $rose(running_r) |-> $past(armed_r && enable_adc);
+    @(posedge i_adc_clk) disable iff (!i_adc_rst_n) $rose(
+        running_r
+    ) |-> $past(
+        armed_r && enable_adc
+    );
   endproperty
   a_start_armed :
   assert property (p_start_armed);

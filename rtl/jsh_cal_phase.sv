@@ -14,16 +14,16 @@ module jsh_cal_phase
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                                 i_start,
-    input logic        [               K_W-1:0] i_k,
-    input logic        [            FREQ_W-1:0] i_chip_rate,
-    input logic        [NUM_SLOTS-1:0][FREQ_W-1:0] i_carr_words,
+    input logic                             i_start,
+    input logic [      K_W-1:0]             i_k,
+    input logic [   FREQ_W-1:0]             i_chip_rate,
+    input logic [NUM_SLOTS-1:0][FREQ_W-1:0] i_carr_words,
 
-    output logic                                   o_done,
-    output logic       [        CHIP_IDX_W-1:0]    o_chip,
-    output logic       [           PHASE_W-1:0]    o_code_frac,
-    output logic       [                   3:0]    o_epoch0,
-    output logic       [NUM_SLOTS-1:0][PHASE_W-1:0] o_carr_frac
+    output logic                               o_done,
+    output logic [CHIP_IDX_W-1:0]              o_chip,
+    output logic [   PHASE_W-1:0]              o_code_frac,
+    output logic [           3:0]              o_epoch0,
+    output logic [ NUM_SLOTS-1:0][PHASE_W-1:0] o_carr_frac
 );
 
   localparam int HALF_W = 16;
@@ -162,7 +162,7 @@ module jsh_cal_phase
   // The epoch count is (X - X mod 511) / 511, and 511 is -1 modulo 16
   always_ff @(posedge i_clk) begin
     if (fold_valid_r) begin
-      o_chip <= remainder;
+      o_chip   <= remainder;
       o_epoch0 <= remainder[3:0] - chips_low_r;
     end
   end

@@ -32,7 +32,9 @@ module jsh_cal_port_owner #(
   // Assertions
 `ifndef SYNTHESIS
   property p_one_owner;
-    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(owner_r);
+    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        owner_r
+    );
   endproperty
   a_one_owner :
   assert property (p_one_owner);

@@ -16,14 +16,14 @@ module jsh_cal_run
     input logic i_rst_n,
 
     // Run commands and settings of the band
-    input logic                      i_start,
-    input logic                      i_abort,
-    input logic [          CH_W-1:0] i_base,
-    input logic [               3:0] i_count,
-    input logic [HALF_SPACING_W-1:0] i_half_spacing,
-    input logic [               7:0] i_latency,
-    input logic [              31:0] i_timeout,
-    input slot_cfg_t                 i_slot_cfg,
+    input logic                           i_start,
+    input logic                           i_abort,
+    input logic      [          CH_W-1:0] i_base,
+    input logic      [               3:0] i_count,
+    input logic      [HALF_SPACING_W-1:0] i_half_spacing,
+    input logic      [               7:0] i_latency,
+    input logic      [              31:0] i_timeout,
+    input slot_cfg_t                      i_slot_cfg,
 
     // Band state
     input block_t                 i_writer_block,
@@ -58,31 +58,31 @@ module jsh_cal_run
     input  cmd_result_e i_commit_result,
 
     // Generator
-    output logic                                o_gen_enable,
-    output logic [NUM_SLOTS-1:0][FREQ_W-1:0]    o_carr_words,
-    output logic [   FREQ_W-1:0]                o_chip_rate,
-    output logic                                o_first_odd,
-    input  logic                                i_gen_running,
+    output logic                             o_gen_enable,
+    output logic [NUM_SLOTS-1:0][FREQ_W-1:0] o_carr_words,
+    output logic [   FREQ_W-1:0]             o_chip_rate,
+    output logic                             o_first_odd,
+    input  logic                             i_gen_running,
 
     // Loop processor
     output logic        o_cal_active,
     output sidx_t       o_cal_start,
     output sidx_t       o_cal_end,
-    output logic [ 3:0] o_epoch0,
+    output logic  [3:0] o_epoch0,
 
     // Status
-    output logic                 o_busy,
-    output logic [          2:0] o_phase,
-    output logic [          3:0] o_outcome,
-    output logic                 o_s1_seen,
-    output logic [          3:0] o_batch,
-    output logic [NUM_SLOTS-1:0] o_solved,
-    output sidx_t                o_s0,
-    output sidx_t                o_s1,
-    output logic [TIC_NUM_W-1:0] o_commit_tic,
-    output block_t               o_batch_block,
-    output logic                 o_irq_done,
-    output logic                 o_irq_abort
+    output logic                   o_busy,
+    output logic   [          2:0] o_phase,
+    output logic   [          3:0] o_outcome,
+    output logic                   o_s1_seen,
+    output logic   [          3:0] o_batch,
+    output logic   [NUM_SLOTS-1:0] o_solved,
+    output sidx_t                  o_s0,
+    output sidx_t                  o_s1,
+    output logic   [TIC_NUM_W-1:0] o_commit_tic,
+    output block_t                 o_batch_block,
+    output logic                   o_irq_done,
+    output logic                   o_irq_abort
 );
 
   localparam int K_W = 24;
@@ -226,7 +226,7 @@ module jsh_cal_run
   assign result_slot_expected = (SLOT_W + 1)'(batch_first_r) + (SLOT_W + 1)'(result_offset);
 
   always_comb begin
-    stop_member_valid = 1'b0;
+    stop_member_valid   = 1'b0;
     result_member_valid = 1'b0;
     for (int member = 0; member < NUM_SLOTS; member++) begin
       if (int'(stop_offset) == member && started_r[member]) begin
@@ -296,7 +296,7 @@ module jsh_cal_run
   logic [3:0] next_size;
 
   assign slots_left = (SLOT_W + 1)'(NUM_SLOTS) - (SLOT_W + 1)'(batch_first_r);
-  assign next_size = ((SLOT_W + 1)'(count_r) < slots_left) ? count_r : slots_left[3:0];
+  assign next_size  = ((SLOT_W + 1)'(count_r) < slots_left) ? count_r : slots_left[3:0];
 
   function automatic logic [NUM_SLOTS-1:0] slot_range(input logic [SLOT_W-1:0] first,
                                                       input logic [3:0] size);
@@ -376,14 +376,14 @@ module jsh_cal_run
       end
       if (abortable && i_input_lost && !lost_pending_r) begin
         lost_pending_r <= 1'b1;
-        lost_settle_r <= 4'(LOST_SETTLE - 1);
+        lost_settle_r  <= 4'(LOST_SETTLE - 1);
       end else if (lost_pending_r && lost_settle_r != '0) begin
         lost_settle_r <= lost_settle_r - 1'b1;
       end
 
       if (abortable && cause != '0) begin
         aborting_r <= 1'b1;
-        outcome_r <= cause;
+        outcome_r  <= cause;
       end
 
       // Markers: the first after the enable is S0 and the next S1
@@ -454,7 +454,7 @@ module jsh_cal_run
         R_CONFIG: begin
           if (!primed_r) begin
             word_acc_r <= base_word_r + FREQ_W'($signed(first_slot_r) * $signed(spacing_r));
-            primed_r <= 1'b1;
+            primed_r   <= 1'b1;
           end else if (int'(config_index_r) < NUM_SLOTS) begin
             for (int slot = 0; slot < NUM_SLOTS; slot++) begin
               if (int'(config_index_r) == slot) begin
@@ -464,18 +464,18 @@ module jsh_cal_run
             word_acc_r <= word_acc_r + spacing_r;
             config_index_r <= config_index_r + 1'b1;
           end else if (aborting_r) begin
-            state_r <= R_STOP;
+            state_r  <= R_STOP;
             member_r <= '0;
           end else if (i_sample_index != start_index_r) begin
             enable_r <= 1'b1;
-            timer_r <= '0;
-            state_r <= R_WAIT_S0;
+            timer_r  <= '0;
+            state_r  <= R_WAIT_S0;
           end
         end
 
         R_WAIT_S0: begin
           if (aborting_r) begin
-            state_r <= R_STOP;
+            state_r  <= R_STOP;
             member_r <= '0;
           end else if (s0_valid_r) begin
             state_r <= R_PHASE;
@@ -488,7 +488,7 @@ module jsh_cal_run
         // K = 256 B - S0 - CAL_LATENCY, then the phase pipeline
         R_PHASE: begin
           if (aborting_r) begin
-            state_r <= R_STOP;
+            state_r  <= R_STOP;
             member_r <= '0;
           end else begin
             case (phase_step_r)
@@ -505,13 +505,13 @@ module jsh_cal_run
               2'd2: begin
                 if (!(|k_full_r[SAMPLE_IDX_W-1:K_W])) begin
                   phase_start_r <= 1'b1;
-                  phase_step_r <= 2'd3;
+                  phase_step_r  <= 2'd3;
                 end
               end
               default: begin
                 if (phase_done) begin
                   epoch0_r <= phase_epoch0;
-                  state_r <= R_START;
+                  state_r  <= R_START;
                   member_r <= '0;
                 end
               end
@@ -523,11 +523,11 @@ module jsh_cal_run
         R_START: begin
           if (!cmd_pending_r) begin
             if (aborting_r) begin
-              state_r <= R_STOP;
+              state_r  <= R_STOP;
               member_r <= '0;
             end else if (member_r < batch_size_r) begin
               cmd_pending_r <= 1'b1;
-              cmd_block_r <= batch_block_r;
+              cmd_block_r   <= batch_block_r;
             end else begin
               state_r <= R_SOLVE;
             end
@@ -543,14 +543,14 @@ module jsh_cal_run
 
         R_SOLVE: begin
           if (aborting_r) begin
-            state_r <= R_STOP;
+            state_r  <= R_STOP;
             member_r <= '0;
           end else if ((solved_r & batch_slots_r) == batch_slots_r) begin
             if (int'(batch_first_r) + int'(batch_size_r) >= NUM_SLOTS) begin
               state_r <= R_COMMIT;
               commit_req_tic_r <= tic_count_r + 1'b1;
             end else begin
-              state_r <= R_BATCH_STOP;
+              state_r  <= R_BATCH_STOP;
               member_r <= '0;
             end
           end
@@ -567,7 +567,7 @@ module jsh_cal_run
               settle_r <= '0;
             end else if (member_started(started_r, member_r)) begin
               cmd_pending_r <= 1'b1;
-              cmd_block_r <= writer_r + 1'b1;
+              cmd_block_r   <= writer_r + 1'b1;
             end else begin
               member_r <= member_r + 1'b1;
             end
@@ -578,7 +578,7 @@ module jsh_cal_run
 
         R_BETWEEN: begin
           if (aborting_r && !query_pending_r) begin
-            state_r <= R_STOP;
+            state_r  <= R_STOP;
             member_r <= '0;
           end else if (settle_r != '0) begin
             settle_r <= settle_r - 1'b1;
@@ -609,7 +609,7 @@ module jsh_cal_run
               state_r <= R_STOP;
               member_r <= '0;
             end else if (aborting_r) begin
-              state_r <= R_STOP;
+              state_r  <= R_STOP;
               member_r <= '0;
             end else begin
               commit_req_tic_r <= tic_count_r + 1'b1;
@@ -621,12 +621,12 @@ module jsh_cal_run
         R_STOP: begin
           if (!cmd_pending_r) begin
             if (member_r >= count_r) begin
-              state_r <= R_GEN_OFF;
-              enable_r <= 1'b0;
+              state_r   <= R_GEN_OFF;
+              enable_r  <= 1'b0;
               s1_wait_r <= '0;
             end else if (member_started(started_r, member_r)) begin
               cmd_pending_r <= 1'b1;
-              cmd_block_r <= writer_r + 1'b1;
+              cmd_block_r   <= writer_r + 1'b1;
             end else begin
               member_r <= member_r + 1'b1;
             end
@@ -639,14 +639,14 @@ module jsh_cal_run
           if (i_gen_running) begin
             s1_wait_r <= '0;
           end else if (s1_valid_r || s1_wait_r == 9'(S1_WAIT - 1)) begin
-            state_r <= R_IDLE;
-            active_r <= 1'b0;
+            state_r   <= R_IDLE;
+            active_r  <= 1'b0;
             started_r <= '0;
             if (s0_valid_r && !s1_valid_r) begin
               end_r <= i_sample_index + SAMPLE_IDX_W'(latency_r) + 1'b1;
             end
             if (committed_r) begin
-              outcome_r <= OUT_DONE;
+              outcome_r  <= OUT_DONE;
               irq_done_r <= 1'b1;
             end else begin
               irq_abort_r <= 1'b1;
@@ -691,7 +691,7 @@ module jsh_cal_run
 
   always_comb begin
     o_query_valid = query_pending_r;
-    o_query.band = BAND_ID;
+    o_query.band  = BAND_ID;
     o_query.count = CH_W'(count_r);
     for (int channel = 0; channel < MAX_CHANNELS; channel++) begin
       o_query.mask[channel] = channel >= int'(base_r) && channel < int'(base_r) + int'(count_r);

@@ -47,22 +47,22 @@ module jsh_cal_seq
     input  cmd_result_e i_commit_result,
 
     // Loop processor
-    input  logic                            i_result_valid,
-    input  cal_result_t                     i_result,
-    output logic        [    NUM_BANDS-1:0] o_cal_active,
-    output sidx_t                           o_cal_start    [NUM_BANDS],
-    output sidx_t                           o_cal_end      [NUM_BANDS],
-    output logic        [              3:0] o_cal_epoch0   [NUM_BANDS],
-    output logic        [    NUM_BANDS-1:0] o_cal_first_odd,
-    output logic signed [             31:0] o_cal_c1       [NUM_BANDS],
-    output logic signed [             31:0] o_cal_c3       [NUM_BANDS],
+    input  logic                        i_result_valid,
+    input  cal_result_t                 i_result,
+    output logic        [NUM_BANDS-1:0] o_cal_active,
+    output sidx_t                       o_cal_start    [NUM_BANDS],
+    output sidx_t                       o_cal_end      [NUM_BANDS],
+    output logic        [          3:0] o_cal_epoch0   [NUM_BANDS],
+    output logic        [NUM_BANDS-1:0] o_cal_first_odd,
+    output logic signed [         31:0] o_cal_c1       [NUM_BANDS],
+    output logic signed [         31:0] o_cal_c3       [NUM_BANDS],
 
     // Generators
-    output logic [NUM_BANDS-1:0]                              o_gen_enable,
-    output logic [NUM_BANDS-1:0][NUM_SLOTS-1:0][FREQ_W-1:0]   o_gen_words,
-    output logic [NUM_BANDS-1:0][   FREQ_W-1:0]               o_gen_chip_rate,
-    output logic [NUM_BANDS-1:0]                              o_gen_first_odd,
-    input  logic [NUM_BANDS-1:0]                              i_gen_running,
+    output logic [NUM_BANDS-1:0]                            o_gen_enable,
+    output logic [NUM_BANDS-1:0][NUM_SLOTS-1:0][FREQ_W-1:0] o_gen_words,
+    output logic [NUM_BANDS-1:0][   FREQ_W-1:0]             o_gen_chip_rate,
+    output logic [NUM_BANDS-1:0]                            o_gen_first_odd,
+    input  logic [NUM_BANDS-1:0]                            i_gen_running,
 
     output logic o_irq_done,
     output logic o_irq_abort
@@ -232,8 +232,8 @@ module jsh_cal_seq
 
   always_comb begin
     read_data = '0;
-    read_hit = 1'b0;
-    writable = 1'b0;
+    read_hit  = 1'b0;
+    writable  = 1'b0;
     band_busy = 1'b0;
     if (is_cmd) begin
       read_hit = 1'b1;
@@ -241,27 +241,27 @@ module jsh_cal_seq
     for (int band = 0; band < NUM_BANDS; band++) begin
       if (band_ok && int'(req_band) == band && aligned) begin
         band_busy = run_busy[band];
-        read_hit = 1'b1;
+        read_hit  = 1'b1;
         case (REG_ADDR_W'(reg_offset) + REG_CAL_CHANNELS)
           REG_CAL_CHANNELS: begin
             read_data = {half_r[band], 4'b0, count_r[band], 2'b0, base_r[band]};
-            writable = 1'b1;
+            writable  = 1'b1;
           end
           REG_CAL_CURVE_C1: begin
             read_data = c1_r[band];
-            writable = 1'b1;
+            writable  = 1'b1;
           end
           REG_CAL_CURVE_C3: begin
             read_data = c3_r[band];
-            writable = 1'b1;
+            writable  = 1'b1;
           end
           REG_CAL_LATENCY: begin
             read_data = 32'(latency_r[band]);
-            writable = 1'b1;
+            writable  = 1'b1;
           end
           REG_CAL_TIMEOUT: begin
             read_data = timeout_r[band];
-            writable = 1'b1;
+            writable  = 1'b1;
           end
           REG_CAL_STATUS: begin
             read_data[2:0] = run_phase[band];
@@ -284,7 +284,7 @@ module jsh_cal_seq
       end
     end
     if (!reg_in_window) begin
-      read_hit = 1'b0;
+      read_hit  = 1'b0;
       read_data = '0;
     end
   end
@@ -325,11 +325,11 @@ module jsh_cal_seq
   assign cmd_band_ok = int'(cmd_band) < NUM_BANDS;
 
   always_comb begin
-    cmd_base = '0;
+    cmd_base  = '0;
     cmd_count = '0;
     for (int band = 0; band < NUM_BANDS; band++) begin
       if (int'(cmd_band) == band) begin
-        cmd_base = base_r[band];
+        cmd_base  = base_r[band];
         cmd_count = count_r[band];
       end
     end
@@ -360,10 +360,10 @@ module jsh_cal_seq
 
   // Query of the judge
   always_comb begin
-    query_request[JUDGE] = judge_r == J_QUERY;
-    query_of[JUDGE].band = judge_band_r;
+    query_request[JUDGE]  = judge_r == J_QUERY;
+    query_of[JUDGE].band  = judge_band_r;
     query_of[JUDGE].count = '0;
-    query_of[JUDGE].mask = '0;
+    query_of[JUDGE].mask  = '0;
     for (int band = 0; band < NUM_BANDS; band++) begin
       if (int'(judge_band_r) == band) begin
         query_of[JUDGE].count = CH_W'(count_r[band]);
@@ -399,12 +399,12 @@ module jsh_cal_seq
       end
     end else begin
       rsp_valid_r <= 1'b0;
-      run_start <= '0;
-      run_abort <= '0;
+      run_start   <= '0;
+      run_abort   <= '0;
 
       if (take) begin
-        rsp_rdata_r <= '0;
-        rsp_error_r <= 1'b0;
+        rsp_rdata_r   <= '0;
+        rsp_error_r   <= 1'b0;
         rsp_refused_r <= 1'b0;
         if (!read_hit) begin
           rsp_valid_r <= 1'b1;
@@ -424,14 +424,14 @@ module jsh_cal_seq
               end
             end
           end else begin
-            rsp_valid_r <= 1'b1;
+            rsp_valid_r   <= 1'b1;
             rsp_refused_r <= 1'b1;
-            rsp_rdata_r <= 32'(CMD_BAD_ARG);
+            rsp_rdata_r   <= 32'(CMD_BAD_ARG);
           end
         end else if (writable && band_busy) begin
-          rsp_valid_r <= 1'b1;
+          rsp_valid_r   <= 1'b1;
           rsp_refused_r <= 1'b1;
-          rsp_rdata_r <= 32'(CMD_WRITE_LOCKED);
+          rsp_rdata_r   <= 32'(CMD_WRITE_LOCKED);
         end else begin
           rsp_valid_r <= 1'b1;
           for (int band = 0; band < NUM_BANDS; band++) begin
@@ -482,9 +482,9 @@ module jsh_cal_seq
     end
   end
 
-  assign o_reg_rsp.valid = rsp_valid_r;
-  assign o_reg_rsp.rdata = rsp_rdata_r;
-  assign o_reg_rsp.error = rsp_error_r;
+  assign o_reg_rsp.valid   = rsp_valid_r;
+  assign o_reg_rsp.rdata   = rsp_rdata_r;
+  assign o_reg_rsp.error   = rsp_error_r;
   assign o_reg_rsp.refused = rsp_refused_r;
 
   // Run controllers
@@ -494,7 +494,7 @@ module jsh_cal_seq
     logic adc_in_reset;
 
     assign marker_valid = i_marker_valid[band];
-    assign input_lost = i_input_lost[band];
+    assign input_lost   = i_input_lost[band];
     assign adc_in_reset = i_adc_in_reset[band];
 
     jsh_cal_run #(
@@ -580,7 +580,9 @@ module jsh_cal_seq
   assert property (p_rsp_has_request);
 
   property p_no_request_after_reset;
-    @(posedge i_clk) $rose(i_rst_n) |-> !o_cmd_valid && !o_query_valid && !o_commit_valid;
+    @(posedge i_clk) $rose(
+        i_rst_n
+    ) |-> !o_cmd_valid && !o_query_valid && !o_commit_valid;
   endproperty
   a_no_request_after_reset :
   assert property (p_no_request_after_reset);

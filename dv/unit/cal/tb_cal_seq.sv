@@ -173,7 +173,7 @@ module tb_cal_seq;
     @(negedge clk);
     reg_req.valid = 1'b1;
     reg_req.write = write;
-    reg_req.addr = addr;
+    reg_req.addr  = addr;
     reg_req.wdata = wdata;
     do @(posedge clk); while (!reg_rsp.valid);
     rsp = reg_rsp;
@@ -182,7 +182,8 @@ module tb_cal_seq;
     reg_lock.put(1);
   endtask
 
-  function automatic logic [REG_ADDR_W-1:0] band_reg(input int band, input logic [REG_ADDR_W-1:0] reg_offset);
+  function automatic logic [REG_ADDR_W-1:0] band_reg(input int band,
+                                                     input logic [REG_ADDR_W-1:0] reg_offset);
     return WIN_CAL + REG_ADDR_W'(band) * CAL_BAND_STRIDE + reg_offset;
   endfunction
 
@@ -194,8 +195,13 @@ module tb_cal_seq;
       fail($sformatf("write of %h refused with %0d", addr, rsp.rdata[3:0]));
     end
     if (expect_code != CMD_OK && !(rsp.refused && rsp.rdata[3:0] == expect_code)) begin
-      fail($sformatf("write of %h: refused %0b code %0d, expected code %0d", addr, rsp.refused,
-                     rsp.rdata[3:0], expect_code));
+      fail($sformatf(
+           "write of %h: refused %0b code %0d, expected code %0d",
+           addr,
+           rsp.refused,
+           rsp.rdata[3:0],
+           expect_code
+           ));
     end
   endtask
 
@@ -209,7 +215,8 @@ module tb_cal_seq;
   task automatic expect_error(input logic [REG_ADDR_W-1:0] addr);
     reg_rsp_t rsp;
     reg_access(1'b0, addr, '0, rsp);
-    if (!rsp.error || rsp.rdata != '0) fail($sformatf("read of %h not answered with an error", addr));
+    if (!rsp.error || rsp.rdata != '0)
+      fail($sformatf("read of %h not answered with an error", addr));
   endtask
 
   task automatic start_run(input int band, input cmd_result_e expect_code);
@@ -275,10 +282,13 @@ module tb_cal_seq;
         taken = cmd;
         channel = int'(taken.ch);
         reset_seen = 1'b0;
-        repeat ($urandom_range(3, 12)) begin
+        repeat ($urandom_range(
+            3, 12
+        )) begin
           @(posedge clk);
           reset_seen |= !rst_n;
-          if (!reset_seen && (cmd != taken || !cmd_valid)) fail("scheduler command changed before its answer");
+          if (!reset_seen && (cmd != taken || !cmd_valid))
+            fail("scheduler command changed before its answer");
         end
         // The scheduler is reset with the sequencer and forgets the command
         if (reset_seen) continue;
@@ -313,7 +323,7 @@ module tb_cal_seq;
           code = CMD_BAD_ARG;
         end
         @(negedge clk);
-        cmd_done = 1'b1;
+        cmd_done   = 1'b1;
         cmd_result = code;
         @(negedge clk);
         cmd_done = 1'b0;
@@ -323,8 +333,8 @@ module tb_cal_seq;
 
   // Query model: five cycles, idle from the channel states
   initial begin
-    query_done = 1'b0;
-    query_idle = 1'b0;
+    query_done  = 1'b0;
+    query_idle  = 1'b0;
     query_admit = 1'b0;
     forever begin
       @(posedge clk);
@@ -339,7 +349,7 @@ module tb_cal_seq;
           end
         end
         query_admit = admit_answer;
-        query_done = 1'b1;
+        query_done  = 1'b1;
         @(negedge clk);
         query_done = 1'b0;
       end
@@ -352,7 +362,7 @@ module tb_cal_seq;
   int commits_seen[NUM_BANDS];
 
   initial begin
-    commit_done = 1'b0;
+    commit_done   = 1'b0;
     commit_result = CMD_OK;
     forever begin
       @(posedge clk);
@@ -424,7 +434,7 @@ module tb_cal_seq;
 
   for (genvar band = 0; band < NUM_BANDS; band++) begin : g_gen_model
     initial begin
-      gen_running[band] = 1'b0;
+      gen_running[band]  = 1'b0;
       marker_valid[band] = 1'b0;
       marker_index[band] = '0;
       forever begin
@@ -522,8 +532,8 @@ module tb_cal_seq;
   endtask
 
   // Check every start of a batch against the chapter's arithmetic
-  task automatic check_starts(input int band, input int base, input int first_slot,
-                              input int size, input block_t block);
+  task automatic check_starts(input int band, input int base, input int first_slot, input int size,
+                              input block_t block);
     start_state_t state;
     logic [31:0] block_lo;
     state = start_state(slot_cfg[band], s0_given[band], block, latency[band]);
@@ -531,19 +541,28 @@ module tb_cal_seq;
       automatic int channel = base + member;
       automatic cal_cmd_t taken = ch_start_cmd[channel];
       automatic int slot = first_slot + member;
-      if (int'(taken.cfg.slot) != slot) fail($sformatf("channel %0d slot %0d, expected %0d", channel, taken.cfg.slot, slot));
+      if (int'(taken.cfg.slot) != slot)
+        fail($sformatf("channel %0d slot %0d, expected %0d", channel, taken.cfg.slot, slot));
       if (taken.cfg.mode != MODE_CAL || taken.cfg.band != BAND_W'(band) || taken.cfg.profile != 0 ||
           taken.cfg.half_spacing != 16'd3277) begin
         fail($sformatf("channel %0d configuration", channel));
       end
-      if (taken.block != block) fail($sformatf("channel %0d start block %0d, expected %0d", channel, taken.block, block));
+      if (taken.block != block)
+        fail($sformatf("channel %0d start block %0d, expected %0d", channel, taken.block, block));
       if (taken.chip != state.chip || taken.code_frac != state.code_frac) begin
-        fail($sformatf("channel %0d code %0d/%h, expected %0d/%h", channel, taken.chip,
-                       taken.code_frac, state.chip, state.code_frac));
+        fail($sformatf(
+             "channel %0d code %0d/%h, expected %0d/%h",
+             channel,
+             taken.chip,
+             taken.code_frac,
+             state.chip,
+             state.code_frac
+             ));
       end
       if (taken.carr_frac != state.carr_frac[slot]) begin
-        fail($sformatf("channel %0d carrier %h, expected %h", channel, taken.carr_frac,
-                       state.carr_frac[slot]));
+        fail($sformatf(
+             "channel %0d carrier %h, expected %h", channel, taken.carr_frac, state.carr_frac[slot]
+             ));
       end
     end
     if (cal_epoch0[band] != state.epoch0) begin
@@ -558,12 +577,17 @@ module tb_cal_seq;
     cal_commit_t seen;
     logic [31:0] commit_tic;
     seen = last_commit[band];
-    if (seen.tic != tic_before + 1) fail($sformatf("commit TIC %0d, expected %0d", seen.tic, tic_before + 1));
+    if (seen.tic != tic_before + 1)
+      fail($sformatf("commit TIC %0d, expected %0d", seen.tic, tic_before + 1));
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      automatic logic signed [BIAS_W-1:0] want = (tau_given[band][slot] == -16'sd32768) ?
-          16'sd32767 : -tau_given[band][slot];
-      if ($signed(seen.code_bias[slot]) != want) fail($sformatf("slot %0d code bias %0d, expected %0d", slot, $signed(seen.code_bias[slot]), want));
-      if ($signed(seen.carr_bias[slot]) != theta_given[band][slot]) fail($sformatf("slot %0d carrier bias", slot));
+      automatic
+      logic signed [BIAS_W-1:0]
+      want = (tau_given[band][slot] == -16'sd32768) ? 16'sd32767 : -tau_given[band][slot];
+      if ($signed(seen.code_bias[slot]) != want)
+        fail($sformatf(
+             "slot %0d code bias %0d, expected %0d", slot, $signed(seen.code_bias[slot]), want));
+      if ($signed(seen.carr_bias[slot]) != theta_given[band][slot])
+        fail($sformatf("slot %0d carrier bias", slot));
     end
     read_reg(band_reg(band, REG_CAL_COMMIT_TIC), commit_tic);
     if (commit_tic != seen.tic) fail("CAL_COMMIT_TIC differs from the commit");
@@ -571,10 +595,15 @@ module tb_cal_seq;
 
   task automatic check_interval(input int band, input logic s1_expected);
     logic [31:0] low;
-    if (cal_start[band] != s0_given[band]) fail($sformatf("band %0d interval start %0d, S0 %0d", band, cal_start[band], s0_given[band]));
+    if (cal_start[band] != s0_given[band])
+      fail($sformatf("band %0d interval start %0d, S0 %0d", band, cal_start[band], s0_given[band]));
     if (s1_expected && cal_end[band] != s1_given[band] + 48'(latency[band]) + 1) begin
-      fail($sformatf("band %0d interval end %0d, expected S1 + L + 1 = %0d", band, cal_end[band],
-                     s1_given[band] + 48'(latency[band]) + 1));
+      fail($sformatf(
+           "band %0d interval end %0d, expected S1 + L + 1 = %0d",
+           band,
+           cal_end[band],
+           s1_given[band] + 48'(latency[band]) + 1
+           ));
     end
     if (cal_active[band]) fail("interval still active after the run");
     read_reg(band_reg(band, REG_CAL_S0_LO), low);
@@ -592,7 +621,9 @@ module tb_cal_seq;
     for (int channel = base; channel < base + count; channel++) begin
       if (ch_state[channel] == CH_ACTIVE) fail($sformatf("channel %0d left active", channel));
       if (last_stop_reason[channel] != reason) begin
-        fail($sformatf("channel %0d stop reason %0d, expected %0d", channel, last_stop_reason[channel], reason));
+        fail($sformatf(
+             "channel %0d stop reason %0d, expected %0d", channel, last_stop_reason[channel], reason
+             ));
       end
     end
   endtask
@@ -645,7 +676,8 @@ module tb_cal_seq;
     expect_outcome(band, outcome);
     if (commits_seen[band] != commits_before) fail("an aborted run committed");
     for (int channel = base; channel < base + count; channel++) begin
-      if (ch_state[channel] == CH_ACTIVE) fail($sformatf("channel %0d left active by the abort", channel));
+      if (ch_state[channel] == CH_ACTIVE)
+        fail($sformatf("channel %0d left active by the abort", channel));
     end
   endtask
 
@@ -714,9 +746,9 @@ module tb_cal_seq;
     admit_answer = 1'b0;
     start_run(0, CMD_CONFIG_REJECTED);
     admit_answer = 1'b1;
-    ch_state[base_of[0] + 3] = CH_DRAINING;
+    ch_state[base_of[0]+3] = CH_DRAINING;
     start_run(0, CMD_BUSY);
-    ch_state[base_of[0] + 3] = CH_IDLE;
+    ch_state[base_of[0]+3] = CH_IDLE;
     tic_enabled[0] = 1'b0;
     start_run(0, CMD_COMMIT_LATE);
     tic_enabled[0] = 1'b1;
@@ -747,7 +779,7 @@ module tb_cal_seq;
     // every abort below lands before the commit.
     result_delay = 6000;
     set_band(0, base_of[0], 14, 9);
-    abort_before = irq_abort_count;
+    abort_before   = irq_abort_count;
     commits_before = commits_seen[0];
     start_run(0, CMD_OK);
     write_reg(band_reg(0, REG_CAL_LATENCY), 32'd3, CMD_WRITE_LOCKED);
@@ -766,7 +798,7 @@ module tb_cal_seq;
     start_run(0, CMD_OK);
     wait_phase(0, 2, 2000);
     repeat (800) @(posedge clk);
-    ch_state[base_of[0] + 2] = CH_DRAINING;
+    ch_state[base_of[0]+2] = CH_DRAINING;
     emit_stop(base_of[0] + 2, STOP_HOST);
     release_later(base_of[0] + 2);
     expect_abort(0, base_of[0], 14, CAL_OUT_CHANNEL, commits_before);
@@ -777,7 +809,7 @@ module tb_cal_seq;
     start_run(0, CMD_OK);
     wait_phase(0, 2, 2000);
     repeat (800) @(posedge clk);
-    ch_state[base_of[0] + 1] = CH_DRAINING;
+    ch_state[base_of[0]+1] = CH_DRAINING;
     emit_stop(base_of[0] + 1, STOP_INPUT_LOST);
     release_later(base_of[0] + 1);
     @(negedge clk);
@@ -811,19 +843,20 @@ module tb_cal_seq;
     wait_idle_channels();
 
     // The scheduler refuses a start
-    commits_before = commits_seen[0];
+    commits_before  = commits_seen[0];
     refuse_start_ch = base_of[0] + 4;
     start_run(0, CMD_OK);
     expect_abort(0, base_of[0], 14, CAL_OUT_START, commits_before);
     refuse_start_ch = -1;
     for (int channel = base_of[0]; channel < base_of[0] + 4; channel++) begin
-      if (last_stop_reason[channel] != STOP_CAL_ABORT) fail("started channel not stopped after a refused start");
+      if (last_stop_reason[channel] != STOP_CAL_ABORT)
+        fail("started channel not stopped after a refused start");
     end
     wait_idle_channels();
 
     // Timeout: no results come
     commits_before = commits_seen[0];
-    results_auto = 0;
+    results_auto   = 0;
     write_reg(band_reg(0, REG_CAL_TIMEOUT), 32'd20000, CMD_OK);
     start_run(0, CMD_OK);
     expect_abort(0, base_of[0], 14, CAL_OUT_TIMEOUT, commits_before);
@@ -847,8 +880,10 @@ module tb_cal_seq;
     if (value != '0) fail("CAL_LATENCY not reset by the core reset");
 
     repeat (50) @(posedge clk);
-    if (errors == 0) $display("PASS: calibration sequencer, %0d runs done, %0d aborted",
-                              irq_done_count, irq_abort_count);
+    if (errors == 0)
+      $display(
+          "PASS: calibration sequencer, %0d runs done, %0d aborted", irq_done_count, irq_abort_count
+      );
     else $display("FAIL: %0d errors", errors);
     $finish;
   end

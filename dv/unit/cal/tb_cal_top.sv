@@ -133,10 +133,10 @@ module tb_cal_top;
   // Register access
   task automatic reg_write(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] data);
     @(negedge clk);
-    awaddr = addr;
+    awaddr  = addr;
     awvalid = 1'b1;
-    wdata = data;
-    wvalid = 1'b1;
+    wdata   = data;
+    wvalid  = 1'b1;
     fork
       begin
         do @(posedge clk); while (!awready);
@@ -155,7 +155,7 @@ module tb_cal_top;
 
   task automatic reg_read(input logic [REG_ADDR_W-1:0] addr, output logic [31:0] data);
     @(negedge clk);
-    araddr = addr;
+    araddr  = addr;
     arvalid = 1'b1;
     do @(posedge clk); while (!arready);
     @(negedge clk);
@@ -260,8 +260,10 @@ module tb_cal_top;
     worst_carrier = 0;
     for (int band = 0; band < NUM_BANDS; band++) begin
       reg_read(WIN_CAL + 16'(band) * CAL_BAND_STRIDE + REG_CAL_STATUS, status);
-      if (status[7:4] != 4'd1) fail($sformatf("band %0d run ended with outcome %0d", band, status[7:4]));
-      if (status[29:16] != 14'h3FFF) fail($sformatf("band %0d solved mask %h", band, status[29:16]));
+      if (status[7:4] != 4'd1)
+        fail($sformatf("band %0d run ended with outcome %0d", band, status[7:4]));
+      if (status[29:16] != 14'h3FFF)
+        fail($sformatf("band %0d solved mask %h", band, status[29:16]));
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         automatic int signed code_expected;
         automatic int signed carrier_expected;
@@ -274,13 +276,17 @@ module tb_cal_top;
         slot_word = base_word[band] + 32'((slot - 7) * spacing_word[band]);
         code_expected = -int'((longint'(chip_word) * EXTRA_DELAY + 32768) >>> 16);
         carrier_expected = int'($signed(16'((-longint'(slot_word) * EXTRA_DELAY + 32768) >>> 16)));
-        reg_read(WIN_NCO + 16'(band) * NCO_BAND_STRIDE + REG_NCO_CODE_BIAS_ACT0 + 16'(4 * slot), value);
+        reg_read(WIN_NCO + 16'(band) * NCO_BAND_STRIDE + REG_NCO_CODE_BIAS_ACT0 + 16'(4 * slot),
+                 value);
         code_error = $signed(value[15:0]) - code_expected;
-        reg_read(WIN_NCO + 16'(band) * NCO_BAND_STRIDE + REG_NCO_CARR_BIAS_ACT0 + 16'(4 * slot), value);
+        reg_read(WIN_NCO + 16'(band) * NCO_BAND_STRIDE + REG_NCO_CARR_BIAS_ACT0 + 16'(4 * slot),
+                 value);
         carrier_error = int'($signed(16'(value[15:0] - 16'(carrier_expected))));
-        $display("band %0d slot %2d code bias error %5d (2^-16 chip, %.3f ns), carrier bias error %5d (2^-16 cycle)",
-                 band, slot, code_error, real'(code_error) / 65536.0 / 0.511e6 * 1.0e9, carrier_error);
-        if (code_error > worst_code || -code_error > worst_code) worst_code = (code_error < 0) ? -code_error : code_error;
+        $display(
+            "band %0d slot %2d code bias error %5d (2^-16 chip, %.3f ns), carrier bias error %5d (2^-16 cycle)",
+            band, slot, code_error, real'(code_error) / 65536.0 / 0.511e6 * 1.0e9, carrier_error);
+        if (code_error > worst_code || -code_error > worst_code)
+          worst_code = (code_error < 0) ? -code_error : code_error;
         if (carrier_error > worst_carrier || -carrier_error > worst_carrier) begin
           worst_carrier = (carrier_error < 0) ? -carrier_error : carrier_error;
         end
