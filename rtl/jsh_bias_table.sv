@@ -23,7 +23,7 @@ module jsh_bias_table
 
     // A commit with the load set takes these values into the staged table and
     // the committed bank in one cycle
-    input logic                                 i_load,
+    input logic                             i_load,
     input logic [NUM_SLOTS-1:0][BIAS_W-1:0] i_load_code,
     input logic [NUM_SLOTS-1:0][BIAS_W-1:0] i_load_carr,
 

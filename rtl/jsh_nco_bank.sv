@@ -310,7 +310,7 @@ module jsh_nco_bank
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cal_done_r <= 1'b0;
+      cal_done_r   <= 1'b0;
       cal_result_r <= CMD_OK;
     end else begin
       cal_done_r <= cal_take;
@@ -320,7 +320,7 @@ module jsh_nco_bank
     end
   end
 
-  assign o_cal_commit_done = cal_done_r;
+  assign o_cal_commit_done   = cal_done_r;
   assign o_cal_commit_result = cal_result_r;
 
   // Bias tables and lookup
@@ -329,7 +329,7 @@ module jsh_nco_bank
     logic cal_selected;
 
     assign band_selected = write_ok && (int'(req_band) == band);
-    assign cal_selected = cal_ok && (int'(i_cal_commit.band) == band);
+    assign cal_selected  = cal_ok && (int'(i_cal_commit.band) == band);
 
     jsh_bias_table u_table (
         .i_clk          (i_clk),

@@ -29,11 +29,11 @@ module jsh_sched_admit
     input logic                  i_commit,
 
     // Calibration query of count channels more of a band, held until answered
-    input  logic                  i_query_valid,
-    input  logic [    BAND_W-1:0] i_query_band,
-    input  logic [      CH_W-1:0] i_query_count,
-    output logic                  o_query_done,
-    output logic                  o_query_admit,
+    input  logic              i_query_valid,
+    input  logic [BAND_W-1:0] i_query_band,
+    input  logic [  CH_W-1:0] i_query_count,
+    output logic              o_query_done,
+    output logic              o_query_admit,
 
     output logic                  o_over,
     output logic [REG_DATA_W-1:0] o_load_khz,
@@ -241,7 +241,7 @@ module jsh_sched_admit
   always_ff @(posedge i_clk) begin
     if (i_query_valid && query_step_r == '0) begin
       query_count_r <= {RATE_GROUPS{COUNT_W'(i_query_count)}};
-      query_rate_r <= query_band_rate;
+      query_rate_r  <= query_band_rate;
     end
     query_low_r <= part_times_rate(query_count_r, 1'b0, query_rate_r);
     query_high_r <= part_times_rate(query_count_r, 1'b1, query_rate_r);

@@ -53,10 +53,12 @@ module jsh_sched_chan
     input logic    i_stop_cmd_valid,
     input ch_t     i_stop_cmd_ch,
     input block_t  i_stop_cmd_block,
-    input stop_reason_e i_stop_cmd_reason,
     input logic    i_pend_clear_valid,
     input logic    i_hold_valid,
     input ch_t     i_hold_ch,
+
+    // Reason of a stop command
+    input stop_reason_e i_stop_cmd_reason,
 
     // Channel state
     output ch_state_e                 o_state      [NUM_CH],

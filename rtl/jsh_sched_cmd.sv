@@ -46,7 +46,6 @@ module jsh_sched_cmd
     output logic    o_stop_valid,
     output ch_t     o_stop_ch,
     output block_t  o_stop_block,
-    output stop_reason_e o_stop_reason,
     output logic    o_pend_clear_valid,
     output logic    o_hold_valid,
     output ch_t     o_hold_ch,
@@ -58,6 +57,9 @@ module jsh_sched_cmd
     output event_t  o_start_ev,
     input  logic    i_start_ev_taken,
     input  logic    i_start_ev_done,
+
+    // Reason of an accepted stop
+    output stop_reason_e o_stop_reason,
 
     // NCO bank
     output logic      o_wreq_valid,
@@ -321,29 +323,29 @@ module jsh_sched_cmd
       .NUM_LN(NUM_LN),
       .NUM_BD(NUM_BD)
   ) u_admit (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_band_count(i_band_count),
-      .i_capture   (state_r == S_CAPTURE),
-      .i_adm_a     (state_r == S_ADM_A),
-      .i_adm_b     (state_r == S_ADM_B),
-      .i_adm_c     (state_r == S_ADM_C),
-      .i_is_start  (kind_r == K_START),
-      .i_is_band   (kind_r == K_BAND),
-      .i_is_core   (kind_r == K_CORE),
-      .i_band      (band_r),
-      .i_reg_band  (reg_band_r),
-      .i_new_value (new_value_r),
-      .i_commit    (rate_commit),
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_band_count (i_band_count),
+      .i_capture    (state_r == S_CAPTURE),
+      .i_adm_a      (state_r == S_ADM_A),
+      .i_adm_b      (state_r == S_ADM_B),
+      .i_adm_c      (state_r == S_ADM_C),
+      .i_is_start   (kind_r == K_START),
+      .i_is_band    (kind_r == K_BAND),
+      .i_is_core    (kind_r == K_CORE),
+      .i_band       (band_r),
+      .i_reg_band   (reg_band_r),
+      .i_new_value  (new_value_r),
+      .i_commit     (rate_commit),
       .i_query_valid(i_query_valid),
-      .i_query_band(i_query_band),
+      .i_query_band (i_query_band),
       .i_query_count(i_query_count),
-      .o_query_done(o_query_done),
+      .o_query_done (o_query_done),
       .o_query_admit(o_query_admit),
-      .o_over      (over),
-      .o_load_khz  (load_khz),
-      .o_band_khz  (band_khz),
-      .o_core_khz  (core_khz)
+      .o_over       (over),
+      .o_load_khz   (load_khz),
+      .o_band_khz   (band_khz),
+      .o_core_khz   (core_khz)
   );
 
   // Judgement steps

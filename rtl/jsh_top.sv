@@ -462,18 +462,18 @@ module jsh_top
   );
 
   // Calibration sequencer
-  logic [NUM_BANDS-1:0] cal_active_bits;
-  sidx_t              cal_start   [NUM_BANDS];
-  sidx_t              cal_end     [NUM_BANDS];
-  logic        [ 3:0] cal_epoch0  [NUM_BANDS];
-  logic [NUM_BANDS-1:0] cal_first_odd;
-  logic signed [31:0] cal_c1      [NUM_BANDS];
-  logic signed [31:0] cal_c3      [NUM_BANDS];
-  logic               cal_valid;
-  cal_result_t        cal_result;
-  block_t             cal_writer_block[NUM_BANDS];
-  sidx_t              cal_sample_index[NUM_BANDS];
-  sidx_t              cal_marker_index[NUM_BANDS];
+  logic        [NUM_BANDS-1:0] cal_active_bits;
+  sidx_t                       cal_start       [NUM_BANDS];
+  sidx_t                       cal_end         [NUM_BANDS];
+  logic        [          3:0] cal_epoch0      [NUM_BANDS];
+  logic        [NUM_BANDS-1:0] cal_first_odd;
+  logic signed [         31:0] cal_c1          [NUM_BANDS];
+  logic signed [         31:0] cal_c3          [NUM_BANDS];
+  logic                        cal_valid;
+  cal_result_t                 cal_result;
+  block_t                      cal_writer_block[NUM_BANDS];
+  sidx_t                       cal_sample_index[NUM_BANDS];
+  sidx_t                       cal_marker_index[NUM_BANDS];
 
   for (genvar band = 0; band < NUM_BANDS; band++) begin : g_cal_band
     assign cal_writer_block[band] = writer_block[band];

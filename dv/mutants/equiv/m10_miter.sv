@@ -2,21 +2,21 @@
 module m10_miter
   import jsh_pkg::*;
 (
-    input logic                        i_clk,
-    input logic                        i_rst_n,
-    input logic                        i_stage_write,
-    input logic                        i_stage_carrier,
-    input slot_idx_t                   i_stage_slot,
-    input logic signed [   BIAS_W-1:0] i_stage_value,
-    input logic                        i_commit,
-    input logic        [TIC_NUM_W-1:0] i_commit_tic,
-    input logic        [TIC_NUM_W-1:0] i_tic_count,
-    input logic                        i_load,
-    input logic [NUM_SLOTS-1:0][BIAS_W-1:0] i_load_code,
-    input logic [NUM_SLOTS-1:0][BIAS_W-1:0] i_load_carr,
-    input slot_idx_t                   i_read_slot,
-    input slot_idx_t                   i_lookup_slot,
-    input logic        [TIC_NUM_W-1:0] i_lookup_tic
+    input logic                                    i_clk,
+    input logic                                    i_rst_n,
+    input logic                                    i_stage_write,
+    input logic                                    i_stage_carrier,
+    input slot_idx_t                               i_stage_slot,
+    input logic signed [   BIAS_W-1:0]             i_stage_value,
+    input logic                                    i_commit,
+    input logic        [TIC_NUM_W-1:0]             i_commit_tic,
+    input logic        [TIC_NUM_W-1:0]             i_tic_count,
+    input logic                                    i_load,
+    input logic        [NUM_SLOTS-1:0][BIAS_W-1:0] i_load_code,
+    input logic        [NUM_SLOTS-1:0][BIAS_W-1:0] i_load_carr,
+    input slot_idx_t                               i_read_slot,
+    input slot_idx_t                               i_lookup_slot,
+    input logic        [TIC_NUM_W-1:0]             i_lookup_tic
 );
 
   typedef struct packed {
