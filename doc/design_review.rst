@@ -99,7 +99,10 @@ its current result is given in the verification plan.
      - Each slot carries a per-epoch Hadamard sign times (-1)^(slot x
        epoch), removed by the loop processor, so every cross term cancels
        over the window (Bias calibration, Test signal).
-     - Not yet covered (calibration not built)
+     - ``cal_top_small`` and ``cal_top_large``: 14 slots at once through the
+       design with one sample of extra delay, worst code error 1.02 and
+       1.19 ns at 4 bits. The testbench's ``cal_run`` with random delays is
+       listed in the known issues (DR-8)
    * - DR-8
      - Medium
      - The 14 equal slots add to a pulse every 1.78 us with an 11.5 dB crest
@@ -108,7 +111,9 @@ its current result is given in the verification plan.
      - Slot start phases from a low-crest-factor table. The residual is
        measured against ADC width, because the signs do not cancel
        third-order products.
-     - Not yet covered (calibration not built)
+     - ``cal_run`` of the testbench at 2 bits and 20 MS/s: 5.74 ns (small
+       build) and 5.83 ns (large build), a known issue. Other widths not yet
+       run
    * - DR-9
      - High
      - The sequencer starts the generator and then its channels fail
@@ -120,7 +125,9 @@ its current result is given in the verification plan.
        the generator off. Tables are committed only when every slot is
        solved, and the small build calibrates in batches (Bias calibration,
        Sequence).
-     - Not yet covered (calibration not built)
+     - ``cal_seq`` and ``cal_seq_small``: refusal by admission, every abort
+       cause with the generator off and no commit, batches of five. The
+       small build at 40 MS/s in batches is not run at the top level
    * - DR-10
      - High
      - An ADC reset or FIFO overrun on L2 loses samples while the sample
