@@ -258,6 +258,11 @@ again after new checks were added, and five of them are now killed:
   annotation bit-exactly. M21 shows on a C/N0 period whose prompt and noise
   powers are equal, and M23 through the CORDIC magnitude of the late arm.
 
+The calibration rows M32 to M34 were drawn when its unit tests first passed,
+and all three are killed: M34 (generator) by ``cal_gen``, M33 (sequencer) by
+``cal_seq``, and M32, which let a batch start without waiting for its channels
+to be idle, by ``cal_seq`` once its batched run made the releases slow.
+
 M10 is waived as equivalent. It resets the bias table's newest-bank pointer to
 1, which only swaps two banks that both hold zeros with TIC 0, and sby proves
 on the table and its mutated copy that every output agrees after a reset
