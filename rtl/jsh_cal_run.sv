@@ -434,7 +434,6 @@ module jsh_cal_run
             timer_r <= '0;
             s0_valid_r <= 1'b0;
             s1_valid_r <= 1'b0;
-            end_r <= OPEN_END;
             batch_r <= '0;
             batch_first_r <= '0;
             started_r <= '0;
