@@ -37,6 +37,7 @@ Correlator lane             ``jsh_corr_lane``        NCOs, code generator, wipe-
 Event FIFO                  ``jsh_event_merge``      Merge of scheduler and lane events
 Slot NCO bank               ``jsh_nco_bank``         Slot tables, words, code aiding, bias tables
 Loop processor              ``jsh_loop_proc``        Discriminators, loop filters, locks, C/N0
+Meander and time mark       ``jsh_meander``          Symbol sync, symbols, time mark, string epochs
 Measurement                 ``jsh_meas``             TICs, records, record FIFO and ring writer
 Host interface              ``jsh_host_regs``        AXI4-Lite registers and interrupts
 AXI master                  ``jsh_axi_master``       Write arbitration and readback reads
@@ -44,10 +45,8 @@ Calibration generator       ``jsh_cal_gen``          Test signal on the DAC outp
 Calibration sequencer       ``jsh_cal_seq``          Calibration runs, bias table commits
 ==========================  =======================  ================================================
 
-The meander and time-mark unit, the acquisition front and the FFT correlator
-are specified but not built yet. Until they are, their register windows answer
-SLVERR and the chain runs from the loop processor straight into the
-measurement unit.
+The acquisition front and the FFT correlator are specified but not built yet.
+Until they are, their register windows answer SLVERR.
 
 Time base
 ---------

@@ -581,6 +581,15 @@ package jsh_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_TIC_COUNT = 16'h004C;
   localparam logic [REG_ADDR_W-1:0] REG_TIC_CTRL = 16'h0050;
 
+  // Meander window
+  localparam logic [REG_ADDR_W-1:0] REG_MTM_SYNC = 16'h0000;
+  localparam logic [REG_ADDR_W-1:0] REG_MTM_PATTERN = 16'h0004;
+  localparam logic [REG_ADDR_W-1:0] REG_MTM_MARK = 16'h0008;
+  localparam logic [REG_ADDR_W-1:0] REG_MTM_COH = 16'h000C;
+  localparam logic [REG_ADDR_W-1:0] REG_MTM_FIFO = 16'h0010;
+  localparam logic [REG_ADDR_W-1:0] REG_MTM_FIFO_STATUS = 16'h0014;
+  localparam logic [REG_ADDR_W-1:0] MTM_CH_STRIDE = 16'h0004;
+  localparam logic [REG_ADDR_W-1:0] REG_MTM_CH0 = 16'h0100;
   // Calibration window: command, then one block per band at CAL_BAND_STRIDE
   localparam logic [REG_ADDR_W-1:0] REG_CAL_CMD = 16'h0000;
   localparam logic [REG_ADDR_W-1:0] CAL_BAND_STRIDE = 16'h0040;

@@ -185,6 +185,10 @@ module tb_host_regs;
       unit = int'(RU_MEAS);
       return ROUTE_UNIT;
     end
+    if (a >= 'h2000 && a < 'h2400) begin
+      unit = int'(RU_MTM);
+      return ROUTE_UNIT;
+    end
     if (a >= 'h2800 && a < 'h2C00) begin
       unit = int'(RU_CAL);
       return ROUTE_UNIT;
