@@ -44,7 +44,6 @@ module jsh_host_regs
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [REG_ADDR_W-1:0] INPUT_END = REG_ADDR_W'(int'(WIN_INPUT) + 2 * int'(INPUT_BAND_STRIDE));
   localparam logic [REG_ADDR_W-1:0] NCO_END = REG_ADDR_W'(int'(WIN_NCO) + 2 * int'(NCO_BAND_STRIDE));
-  localparam logic [REG_ADDR_W-1:0] CAL_END = REG_ADDR_W'(int'(WIN_CAL) + 16'h0400);
   localparam logic [REG_ADDR_W-1:0] CHAN_END = REG_ADDR_W'(int'(WIN_CHAN) + NUM_CHANNELS * int'(CHAN_STRIDE));
 
   typedef struct packed {
@@ -79,7 +78,7 @@ module jsh_host_regs
       result.unit = RU_MEAS;
     end else if (addr < WIN_ACQ) begin
       result.unit = RU_MTM;
-    end else if (addr >= WIN_CAL && addr < CAL_END) begin
+    end else if (addr >= WIN_CAL && addr < WIN_CAL + 16'h0400) begin
       result.unit = RU_CAL;
     end else if (addr >= WIN_CHAN && addr < CHAN_END) begin
       result.unit = RU_SCHED;
