@@ -1,13 +1,21 @@
-// Owner of a shared request port, held from the grant until the answer
+// Shared request port: the owner holds it from the grant until the answer
 module jsh_cal_port_owner #(
-    parameter int REQUESTERS = 2
+    parameter int  REQUESTERS = 2,
+    parameter type T          = logic
 ) (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic                  i_live,
-    input  logic [REQUESTERS-1:0] i_request,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_live,
+
+    // Requesters, each holding its request until it is answered
+    input logic [REQUESTERS-1:0] i_request,
+    input T                      i_data   [REQUESTERS],
+
+    // Shared port
+    output logic                  o_valid,
+    output T                      o_data,
     input  logic                  i_done,
-    output logic [REQUESTERS-1:0] o_owner
+    output logic [REQUESTERS-1:0] o_done_to
 );
 
   logic [REQUESTERS-1:0] owner_r;
@@ -27,7 +35,18 @@ module jsh_cal_port_owner #(
     end
   end
 
-  assign o_owner = owner_r;
+  always_comb begin
+    o_valid = 1'b0;
+    o_data  = '0;
+    for (int requester = 0; requester < REQUESTERS; requester++) begin
+      if (owner_r[requester]) begin
+        o_valid = i_request[requester];
+        o_data  = i_data[requester];
+      end
+    end
+  end
+
+  assign o_done_to = i_done ? owner_r : '0;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -40,7 +59,7 @@ module jsh_cal_port_owner #(
   assert property (p_one_owner);
 
   property p_done_owned;
-    @(posedge i_clk) disable iff (!i_rst_n) i_done |-> (owner_r & i_request) != '0;
+    @(posedge i_clk) disable iff (!i_rst_n) i_done |-> o_valid;
   endproperty
   a_done_owned :
   assert property (p_done_owned);

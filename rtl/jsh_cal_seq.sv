@@ -127,83 +127,51 @@ module jsh_cal_seq
     end
   end
 
-  // Command port
-  logic [NUM_BANDS-1:0] cmd_owner;
-
+  // Command, query and commit ports
   jsh_cal_port_owner #(
-      .REQUESTERS(NUM_BANDS)
-  ) u_cmd_owner (
+      .REQUESTERS(NUM_BANDS),
+      .T         (cal_cmd_t)
+  ) u_cmd_port (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_live   (live_r),
       .i_request(cmd_request),
+      .i_data   (cmd_of),
+      .o_valid  (o_cmd_valid),
+      .o_data   (o_cmd),
       .i_done   (i_cmd_done),
-      .o_owner  (cmd_owner)
+      .o_done_to(cmd_done_to)
   );
 
-  always_comb begin
-    o_cmd_valid = 1'b0;
-    o_cmd = '0;
-    for (int band = 0; band < NUM_BANDS; band++) begin
-      if (cmd_owner[band]) begin
-        o_cmd_valid = cmd_request[band];
-        o_cmd = cmd_of[band];
-      end
-    end
-    cmd_done_to = i_cmd_done ? cmd_owner : '0;
-  end
-
-  // Query port
-  logic [REQUESTERS-1:0] query_owner;
-
   jsh_cal_port_owner #(
-      .REQUESTERS(REQUESTERS)
-  ) u_query_owner (
+      .REQUESTERS(REQUESTERS),
+      .T         (cal_query_t)
+  ) u_query_port (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_live   (live_r),
       .i_request(query_request),
+      .i_data   (query_of),
+      .o_valid  (o_query_valid),
+      .o_data   (o_query),
       .i_done   (i_query_done),
-      .o_owner  (query_owner)
+      .o_done_to(query_done_to)
   );
 
-  always_comb begin
-    o_query_valid = 1'b0;
-    o_query = '0;
-    for (int requester = 0; requester < REQUESTERS; requester++) begin
-      if (query_owner[requester]) begin
-        o_query_valid = query_request[requester];
-        o_query = query_of[requester];
-      end
-    end
-    query_done_to = i_query_done ? query_owner : '0;
-  end
-
-  // Commit port
-  logic [NUM_BANDS-1:0] commit_owner;
-
   jsh_cal_port_owner #(
-      .REQUESTERS(NUM_BANDS)
-  ) u_commit_owner (
+      .REQUESTERS(NUM_BANDS),
+      .T         (cal_commit_t)
+  ) u_commit_port (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_live   (live_r),
       .i_request(commit_request),
+      .i_data   (commit_of),
+      .o_valid  (o_commit_valid),
+      .o_data   (o_commit),
       .i_done   (i_commit_done),
-      .o_owner  (commit_owner)
+      .o_done_to(commit_done_to)
   );
-
-  always_comb begin
-    o_commit_valid = 1'b0;
-    o_commit = '0;
-    for (int band = 0; band < NUM_BANDS; band++) begin
-      if (commit_owner[band]) begin
-        o_commit_valid = commit_request[band];
-        o_commit = commit_of[band];
-      end
-    end
-    commit_done_to = i_commit_done ? commit_owner : '0;
-  end
 
   // Register decode
   logic reg_in_window;
