@@ -41,11 +41,12 @@ Meander and time mark       ``jsh_meander``          Symbol sync, symbols, time 
 Measurement                 ``jsh_meas``             TICs, records, record FIFO and ring writer
 Host interface              ``jsh_host_regs``        AXI4-Lite registers and interrupts
 AXI master                  ``jsh_axi_master``       Write arbitration and readback reads
+Calibration generator       ``jsh_cal_gen``          Test signal on the DAC outputs, one per band
+Calibration sequencer       ``jsh_cal_seq``          Calibration runs, bias table commits
 ==========================  =======================  ================================================
 
-The acquisition front, the FFT correlator and the bias calibration generator
-and sequencer are specified but not built yet. Until they are, their register
-windows answer SLVERR and the DAC outputs are 0.
+The acquisition front and the FFT correlator are specified but not built yet.
+Until they are, their register windows answer SLVERR.
 
 Time base
 ---------

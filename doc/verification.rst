@@ -145,8 +145,10 @@ Some error cases cannot be reached at the top level within these rules:
 Calibration and acquisition
 ---------------------------
 
-These units are not built yet. Their tests are planned as follows and are not
-in the test list:
+The calibration generator and sequencer have their own tests in the test list
+(``cal_gen``, ``cal_seq``, ``cal_seq_small``, ``cal_top_small`` and
+``cal_top_large``, described in the bias calibration chapter). The acquisition
+units are not built yet. The top-level tests of both are planned as follows:
 
 * calibration next to 20 tracking L1 channels: tracking channels stay active,
   every dump whose integration overlaps the interval is coasted and flagged,
@@ -258,6 +260,11 @@ again after new checks were added, and five of them are now killed:
   processor against the reference model and compares every update and
   annotation bit-exactly. M21 shows on a C/N0 period whose prompt and noise
   powers are equal, and M23 through the CORDIC magnitude of the late arm.
+
+The calibration rows M40 to M42 were drawn when its unit tests first passed,
+and all three are killed: M42 (generator) by ``cal_gen``, M41 (sequencer) by
+``cal_seq``, and M40, which let a batch start without waiting for its channels
+to be idle, by ``cal_seq`` once its batched run made the releases slow.
 
 M10 is waived as equivalent. It resets the bias table's newest-bank pointer to
 1, which only swaps two banks that both hold zeros with TIC 0, and sby proves

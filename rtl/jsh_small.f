@@ -65,5 +65,12 @@ rtl/jsh_fft_twiddle_rom.sv
 rtl/jsh_fft_bf.sv
 rtl/jsh_fft_twiddle.sv
 rtl/jsh_fft.sv
+rtl/jsh_cal_tables_pkg.sv
+rtl/jsh_cal_sine_rom.sv
+rtl/jsh_cal_gen.sv
+rtl/jsh_cal_phase.sv
+rtl/jsh_cal_port_owner.sv
+rtl/jsh_cal_run.sv
+rtl/jsh_cal_seq.sv
 rtl/jsh_host_regs.sv
 rtl/jsh_top.sv
