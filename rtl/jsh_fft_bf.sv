@@ -113,7 +113,7 @@ module jsh_fft_bf #(
 
     assign pair = slot_r[0];
     assign ptr = slot_r[ADDR_W:1];
-    assign pair_access = run && pair;
+    assign pair_access = i_rst_n && run && pair;
 
     jsh_ram_1r1w #(
         .DEPTH(DEPTH),

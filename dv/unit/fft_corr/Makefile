@@ -26,7 +26,7 @@ PLUSARGS_stall := +aw_stall=20000
 # Every flop and memory of the correlator, its FFTs included, starts from a random
 # two-state value
 RANDOM_MODULES := jsh_fft_corr jsh_fft_corr_code jsh_fft_corr_mul jsh_fft_corr_acc jsh_fft_corr_peak \
-	jsh_fft_corr_merge jsh_fft_corr_writer jsh_sync_fifo
+	jsh_fft_corr_merge jsh_fft_corr_writer jsh_sync_fifo jsh_fft jsh_fft_bf jsh_fft_twiddle
 PLUSARGS_random_start := $(call sim_random_start,$(SEED),$(RANDOM_MODULES))
 # The front needs about 0.15 ms to resample the first slot
 PLUSARGS_budget := +first_slot=50000
