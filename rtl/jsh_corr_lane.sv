@@ -129,12 +129,10 @@ module jsh_corr_lane
   tic_next_t start_tic;
 
   // Datapath outputs
-  // The code registers of the current state are not part of a latch.
-  /* verilator lint_off UNUSEDSIGNAL */
   nco_state_t nco_cur;
-  /* verilator lint_on UNUSEDSIGNAL */
-  nco_state_t nco_nxt;
   logic dp_wrap;
+  logic nco_save_r;
+  logic nco_save_slot_r;
   logic end_valid;
   logic end_bad;
   logic [BLOCK_SHIFT-1:0] end_offset;
@@ -294,6 +292,19 @@ module jsh_corr_lane
     end
   end
 
+  // The NCO state goes back to the context in the cycle after the last sample,
+  // once the carrier cycle count has taken its last carry. No sample issues in
+  // that cycle, and a block start loads the datapath only at its end.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      nco_save_r <= 1'b0;
+      nco_save_slot_r <= 1'b0;
+    end else begin
+      nco_save_r <= issue && issue_last;
+      nco_save_slot_r <= run_slot_r;
+    end
+  end
+
   jsh_lane_dp u_dp (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
@@ -311,7 +322,6 @@ module jsh_corr_lane
       .i_latch             (issue_latch),
       .i_slot              (run_slot_r),
       .o_nco_cur           (nco_cur),
-      .o_nco_nxt           (nco_nxt),
       .o_wrap              (dp_wrap),
       .o_end_valid         (end_valid),
       .o_end_bad           (end_bad),
@@ -518,8 +528,8 @@ module jsh_corr_lane
       slot_latch_r[run_slot_r].tic <= slot_tic_num_r[run_slot_r];
     end
 
-    if (issue && issue_last) begin
-      slot_ctx_r[run_slot_r].nco <= nco_nxt;
+    if (nco_save_r) begin
+      slot_ctx_r[nco_save_slot_r].nco <= nco_cur;
     end
 
     if (block_end) begin

@@ -2,9 +2,11 @@
 //
 // The NCO registers step once per issued sample and hold the state of the block
 // that is running; they are loaded from the context at each block start. The
-// wiped and despread sample then flows through three more stages into the E, P,
-// L, N and H accumulators, which take their seed from the context on the first
-// sample of a block and report the dump and final values on the last stage.
+// carrier cycle count takes the carry of the fraction one sample late, so the
+// exact state is the registers plus that pending step. The wiped and despread
+// sample then flows through three more stages into the E, P, L, N and H
+// accumulators, which take their seed from the context on the first sample of
+// a block and report the dump and final values on the last stage.
 module jsh_lane_dp
   import jsh_pkg::*;
 (
@@ -28,9 +30,8 @@ module jsh_lane_dp
     input logic                      i_latch,
     input logic                      i_slot,
 
-    // NCO state before and after the issued sample
+    // NCO state ahead of the issued sample
     output nco_state_t o_nco_cur,
-    output nco_state_t o_nco_nxt,
     output logic       o_wrap,
 
     // Accumulator stage
@@ -75,6 +76,7 @@ module jsh_lane_dp
 
   // NCO registers
   logic [PHASE_W-1:0] carr_cycles_r;
+  logic [1:0] carr_step_r;
   logic [PHASE_W-1:0] carr_frac_r;
   logic [PHASE_W-1:0] code_frac_r;
   logic [CHIP_IDX_W-1:0] chip_r;
@@ -85,7 +87,9 @@ module jsh_lane_dp
   logic [FREQ_W-1:0] code_word_r;
   logic [PHASE_W-1:0] half_r;
 
-  logic [2*PHASE_W-1:0] carr_phase_nxt;
+  logic [PHASE_W-1:0] carr_cycles;
+  logic [PHASE_W:0] carr_frac_sum;
+  logic [1:0] carr_step;
   logic [PHASE_W-1:0] code_frac_nxt;
   logic code_carry;
   logic [PHASE_W:0] early_sum;
@@ -132,7 +136,11 @@ module jsh_lane_dp
   corr_acc_t acc_nxt;
 
   // NCO step
-  assign carr_phase_nxt = {carr_cycles_r, carr_frac_r} + {{PHASE_W{carr_word_r[FREQ_W-1]}}, carr_word_r};
+  // The pending step is the carry out of the fraction less the sign of the
+  // word, so it lies in -1 to +1.
+  assign carr_cycles = carr_cycles_r + {{(PHASE_W - 2) {carr_step_r[1]}}, carr_step_r};
+  assign carr_frac_sum = {1'b0, carr_frac_r} + {1'b0, carr_word_r};
+  assign carr_step = {1'b0, carr_frac_sum[PHASE_W]} - {1'b0, carr_word_r[FREQ_W-1]};
   assign {code_carry, code_frac_nxt} = {1'b0, code_frac_r} + {1'b0, code_word_r};
   assign early_sum = {1'b0, code_frac_r} + {1'b0, half_r};
   assign early_next = early_sum[PHASE_W];
@@ -146,21 +154,13 @@ module jsh_lane_dp
   assign lfsr_n_step = {lfsr_n_r[LFSR_W-2:0], lfsr_n_r[3] ^ lfsr_n_r[8]};
 
   always_comb begin
-    o_nco_cur.carr_cycles = carr_cycles_r;
+    o_nco_cur.carr_cycles = carr_cycles;
     o_nco_cur.carr_frac = carr_frac_r;
     o_nco_cur.epoch = epoch_r;
     o_nco_cur.chip = chip_r;
     o_nco_cur.code_frac = code_frac_r;
     o_nco_cur.lfsr_p = lfsr_p_r;
     o_nco_cur.lfsr_n = lfsr_n_r;
-
-    o_nco_nxt.carr_cycles = carr_phase_nxt[2*PHASE_W-1:PHASE_W];
-    o_nco_nxt.carr_frac = carr_phase_nxt[PHASE_W-1:0];
-    o_nco_nxt.code_frac = code_frac_nxt;
-    o_nco_nxt.chip = code_carry ? chip_step : chip_r;
-    o_nco_nxt.epoch = step_wrap ? epoch_step : epoch_r;
-    o_nco_nxt.lfsr_p = code_carry ? lfsr_p_step : lfsr_p_r;
-    o_nco_nxt.lfsr_n = code_carry ? lfsr_n_step : lfsr_n_r;
   end
 
   assign o_wrap = step_wrap;
@@ -168,6 +168,7 @@ module jsh_lane_dp
   always_ff @(posedge i_clk) begin
     if (i_start) begin
       carr_cycles_r <= i_start_nco.carr_cycles;
+      carr_step_r <= '0;
       carr_frac_r <= i_start_nco.carr_frac;
       code_frac_r <= i_start_nco.code_frac;
       chip_r <= i_start_nco.chip;
@@ -179,13 +180,18 @@ module jsh_lane_dp
       half_r <= {i_start_half_spacing, {(PHASE_W - HALF_SPACING_W) {1'b0}}};
       seed_r <= i_start_acc;
     end else if (i_issue) begin
-      carr_cycles_r <= o_nco_nxt.carr_cycles;
-      carr_frac_r <= o_nco_nxt.carr_frac;
-      code_frac_r <= o_nco_nxt.code_frac;
-      chip_r <= o_nco_nxt.chip;
-      epoch_r <= o_nco_nxt.epoch;
-      lfsr_p_r <= o_nco_nxt.lfsr_p;
-      lfsr_n_r <= o_nco_nxt.lfsr_n;
+      carr_cycles_r <= carr_cycles;
+      carr_step_r   <= carr_step;
+      carr_frac_r   <= carr_frac_sum[PHASE_W-1:0];
+      code_frac_r   <= code_frac_nxt;
+      if (code_carry) begin
+        chip_r   <= chip_step;
+        lfsr_p_r <= lfsr_p_step;
+        lfsr_n_r <= lfsr_n_step;
+      end
+      if (step_wrap) begin
+        epoch_r <= epoch_step;
+      end
     end
   end
 

@@ -1,9 +1,9 @@
 // Word pipeline of the slot NCO bank
 //
 // One request enters per cycle with the slot table values it needs and leaves
-// six cycles later with its carrier and code words. The Doppler times ratio
-// product is built from four 16 x 16 partial products over three stages, so this
-// is the only wide multiplier of the bank and every request shares it.
+// seven cycles later with its carrier and code words. The Doppler times ratio
+// product is built from eight 16 x 8 pieces over five stages. This is the only
+// wide multiplier of the bank, and every request shares it.
 module jsh_nco_words
   import jsh_pkg::*;
 (
@@ -29,11 +29,12 @@ module jsh_nco_words
 );
 
   localparam int HALF_W = 16;
-  localparam int PART_W = 2 * HALF_W + 1;
+  localparam int BYTE_W = 8;
+  localparam int PIECE_W = HALF_W + BYTE_W;
+  localparam int PART_W = 2 * HALF_W;
   localparam int MID_W = PART_W + 1;
-  localparam int PRODUCT_W = FREQ_W + RATIO_W;
-  localparam int AIDING_W = PRODUCT_W - RATIO_SHIFT;
-  localparam int STAGES = 6;
+  localparam int LOW_W = PART_W + HALF_W + 1;
+  localparam int STAGES = 7;
 
   // Fields that ride along unchanged
   typedef struct packed {
@@ -45,7 +46,8 @@ module jsh_nco_words
     logic stop;
   } pass_t;
 
-  typedef logic signed [PART_W-1:0] part_t;
+  typedef logic [PIECE_W-1:0] piece_t;
+  typedef logic [PART_W-1:0] part_t;
 
   logic [STAGES-1:0] valid_r;
   pass_t pass_r[STAGES];
@@ -57,51 +59,52 @@ module jsh_nco_words
   logic [FREQ_W-1:0] s0_chip_rate_r;
   logic [FREQ_W-1:0] s0_code_corr_r;
   logic [RATIO_W-1:0] s0_ratio_r;
+  logic [FREQ_W-1:0] s0_mul_doppler_r[2];
+  logic [RATIO_W-1:0] s0_mul_ratio_r[2];
 
   // Stage 1
-  part_t s1_low_low_r;
-  part_t s1_low_high_r;
-  part_t s1_high_low_r;
-  logic [FREQ_W-1:0] s1_high_high_r;
-  logic [HALF_W-1:0] s1_ratio_high_r;
+  piece_t s1_piece_r[2][2][2];
   logic [FREQ_W-1:0] s1_slot_term_r;
   logic [FREQ_W-1:0] s1_carr_sum_r;
   logic [FREQ_W-1:0] s1_code_sum_r;
+  logic [RATIO_W-1:0] s1_ratio_r;
   logic signed [FREQ_W-1:0] slot_num_ext;
-  logic signed [HALF_W:0] doppler_low;
-  logic signed [HALF_W-1:0] doppler_high;
-  logic [HALF_W-1:0] doppler_high_bits;
-  logic signed [HALF_W:0] ratio_low;
-  logic signed [HALF_W:0] ratio_high;
-  logic [HALF_W-1:0] ratio_high_bits;
 
   // Stage 2
-  part_t s2_low_low_r;
-  logic signed [MID_W-1:0] s2_mid_r;
-  logic [FREQ_W-1:0] s2_high_high_r;
-  logic [HALF_W-1:0] high_fix;
+  part_t s2_part_r[2][2];
+  logic [RATIO_W-1:0] s2_fix_r;
   logic [FREQ_W-1:0] s2_carr_word_r;
   logic [FREQ_W-1:0] s2_code_sum_r;
 
   // Stage 3
-  // The low words of these sums only carry into the bits that are kept.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [PRODUCT_W-1:0] partial;
-  logic [FREQ_W-1:0] upper;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [FREQ_W-1:0] s3_partial_upper_r;
-  logic [FREQ_W-1:0] s3_high_high_r;
+  part_t s3_low_low_r;
+  logic [MID_W-1:0] s3_mid_r;
+  logic [FREQ_W-1:0] s3_high_r;
   logic [FREQ_W-1:0] s3_carr_word_r;
   logic [FREQ_W-1:0] s3_code_sum_r;
 
   // Stage 4
-  logic signed [AIDING_W-1:0] s4_aiding_r;
+  // The low half of this sum only carries into the bits that are kept.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [LOW_W-1:0] low_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [HALF_W:0] s4_low_upper_r;
+  logic [FREQ_W-1:0] s4_high_r;
   logic [FREQ_W-1:0] s4_carr_word_r;
   logic [FREQ_W-1:0] s4_code_sum_r;
 
   // Stage 5
+  // Bits below RATIO_SHIFT are dropped by the shift.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [FREQ_W-1:0] upper;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [FREQ_W-1:0] s5_aiding_r;
   logic [FREQ_W-1:0] s5_carr_word_r;
-  logic [FREQ_W-1:0] s5_code_word_r;
+  logic [FREQ_W-1:0] s5_code_sum_r;
+
+  // Stage 6
+  logic [FREQ_W-1:0] s6_carr_word_r;
+  logic [FREQ_W-1:0] s6_code_word_r;
 
   // Valid and pass-through
   always_ff @(posedge i_clk) begin
@@ -129,6 +132,8 @@ module jsh_nco_words
   end
 
   // Stage 0: operands
+  // The multiplier takes its own copies of D and the ratio, one per half of
+  // the other operand, so each bit drives about 16 gates instead of 32.
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
       s0_base_r <= i_base;
@@ -137,77 +142,90 @@ module jsh_nco_words
       s0_chip_rate_r <= i_chip_rate;
       s0_code_corr_r <= i_code_corr;
       s0_ratio_r <= i_ratio;
+      for (int half = 0; half < 2; half++) begin
+        s0_mul_doppler_r[half] <= i_doppler;
+        s0_mul_ratio_r[half]   <= i_ratio;
+      end
     end
   end
 
-  // Stage 1: partial products, slot term, first sums
+  // Stage 1: sixteen by eight bit pieces, slot term, first sums
+  // D is taken as unsigned here. Stage 2 takes 2^32 x ratio off again for a
+  // negative D, which gives the same product bits [63:32].
   assign slot_num_ext = FREQ_W'(s0_slot_num_r);
-  assign doppler_low = {1'b0, pass_r[0].doppler[HALF_W-1:0]};
-  assign doppler_high = pass_r[0].doppler[FREQ_W-1:HALF_W];
-  assign doppler_high_bits = pass_r[0].doppler[FREQ_W-1:HALF_W];
-  assign ratio_low = {1'b0, s0_ratio_r[HALF_W-1:0]};
-  assign ratio_high = {1'b0, s0_ratio_r[RATIO_W-1:HALF_W]};
-  assign ratio_high_bits = s0_ratio_r[RATIO_W-1:HALF_W];
-
-  // The high Doppler half is multiplied as unsigned, because its sign bit would
-  // otherwise fan out over every row of the signed product. Stage 2 takes
-  // 2^16 x ratio_high off again for a negative Doppler, which gives the same
-  // low 32 bits.
 
   always_ff @(posedge i_clk) begin
     if (valid_r[0]) begin
-      s1_low_low_r <= doppler_low * ratio_low;
-      s1_low_high_r <= doppler_low * ratio_high;
-      s1_high_low_r <= doppler_high * ratio_low;
-      s1_high_high_r <= FREQ_W'(doppler_high_bits * ratio_high_bits);
-      s1_ratio_high_r <= ratio_high_bits;
+      for (int d_half = 0; d_half < 2; d_half++) begin
+        for (int r_half = 0; r_half < 2; r_half++) begin
+          for (int part = 0; part < 2; part++) begin
+            s1_piece_r[d_half][r_half][part] <=
+                s0_mul_doppler_r[r_half][d_half*HALF_W+:HALF_W] *
+                s0_mul_ratio_r[d_half][r_half*HALF_W+part*BYTE_W+:BYTE_W];
+          end
+        end
+      end
+      s1_ratio_r <= s0_ratio_r;
       s1_slot_term_r <= slot_num_ext * $signed(s0_spacing_r);
       s1_carr_sum_r <= s0_base_r + pass_r[0].doppler;
       s1_code_sum_r <= s0_chip_rate_r + s0_code_corr_r;
     end
   end
 
-  // Stage 2: carrier word, middle partial products, sign of the high product
-  assign high_fix = pass_r[1].doppler[FREQ_W-1] ? s1_ratio_high_r : '0;
-
+  // Stage 2: carrier word, 16 x 16 partial products, sign correction
   always_ff @(posedge i_clk) begin
     if (valid_r[1]) begin
-      s2_low_low_r <= s1_low_low_r;
-      s2_mid_r <= MID_W'(s1_low_high_r) + MID_W'(s1_high_low_r);
-      s2_high_high_r <= s1_high_high_r - {high_fix, HALF_W'(0)};
+      for (int d_half = 0; d_half < 2; d_half++) begin
+        for (int r_half = 0; r_half < 2; r_half++) begin
+          s2_part_r[d_half][r_half] <= PART_W'(s1_piece_r[d_half][r_half][0]) +
+              {s1_piece_r[d_half][r_half][1], BYTE_W'(0)};
+        end
+      end
+      s2_fix_r <= pass_r[1].doppler[FREQ_W-1] ? s1_ratio_r : '0;
       s2_carr_word_r <= s1_carr_sum_r + s1_slot_term_r;
       s2_code_sum_r <= s1_code_sum_r;
     end
   end
 
-  // Stage 3: low 64 bits of the low and middle products
-  assign partial = PRODUCT_W'(s2_low_low_r) + (PRODUCT_W'(s2_mid_r) <<< HALF_W);
-
+  // Stage 3: middle sum, corrected high product
   always_ff @(posedge i_clk) begin
     if (valid_r[2]) begin
-      s3_partial_upper_r <= partial[PRODUCT_W-1:FREQ_W];
-      s3_high_high_r <= s2_high_high_r;
+      s3_low_low_r <= s2_part_r[0][0];
+      s3_mid_r <= MID_W'(s2_part_r[0][1]) + MID_W'(s2_part_r[1][0]);
+      s3_high_r <= s2_part_r[1][1] - s2_fix_r;
       s3_carr_word_r <= s2_carr_word_r;
       s3_code_sum_r <= s2_code_sum_r;
     end
   end
 
-  // Stage 4: upper half of the product
-  assign upper = s3_partial_upper_r + s3_high_high_r;
+  // Stage 4: carry of the low product into bit 32
+  assign low_sum = LOW_W'(s3_low_low_r) + {s3_mid_r, HALF_W'(0)};
 
   always_ff @(posedge i_clk) begin
     if (valid_r[3]) begin
-      s4_aiding_r <= upper[FREQ_W-1:RATIO_SHIFT-FREQ_W];
+      s4_low_upper_r <= low_sum[LOW_W-1:PART_W];
+      s4_high_r <= s3_high_r;
       s4_carr_word_r <= s3_carr_word_r;
       s4_code_sum_r <= s3_code_sum_r;
     end
   end
 
-  // Stage 5: code word
+  // Stage 5: bits [63:32] of the product, [63:40] kept
+  assign upper = s4_high_r + FREQ_W'(s4_low_upper_r);
+
   always_ff @(posedge i_clk) begin
     if (valid_r[4]) begin
+      s5_aiding_r <= FREQ_W'($signed(upper[FREQ_W-1:RATIO_SHIFT-FREQ_W]));
       s5_carr_word_r <= s4_carr_word_r;
-      s5_code_word_r <= s4_code_sum_r + FREQ_W'(s4_aiding_r);
+      s5_code_sum_r <= s4_code_sum_r;
+    end
+  end
+
+  // Stage 6: code word
+  always_ff @(posedge i_clk) begin
+    if (valid_r[5]) begin
+      s6_carr_word_r <= s5_carr_word_r;
+      s6_code_word_r <= s5_code_sum_r + s5_aiding_r;
     end
   end
 
@@ -217,8 +235,8 @@ module jsh_nco_words
     o_rsp.src = pass_r[STAGES-1].src;
     o_rsp.ch = pass_r[STAGES-1].ch;
     o_rsp.gen = pass_r[STAGES-1].gen;
-    o_rsp.words.carr_word = s5_carr_word_r;
-    o_rsp.words.code_word = s5_code_word_r;
+    o_rsp.words.carr_word = s6_carr_word_r;
+    o_rsp.words.code_word = s6_code_word_r;
     o_rsp.doppler = pass_r[STAGES-1].doppler;
     o_rsp.apply_block = pass_r[STAGES-1].apply_block;
     o_rsp.stop = pass_r[STAGES-1].stop;
