@@ -13,7 +13,7 @@ NCO window in the interface specification.
 Module                  Contents
 ======================  ========================================================
 ``jsh_nco_bank``        Register window, slot tables, request arbitration
-``jsh_nco_words``       Six-stage word pipeline with the shared multiplier
+``jsh_nco_words``       Seven-stage word pipeline with the shared multiplier
 ``jsh_bias_table``      Staged and committed bias tables of one band
 ======================  ========================================================
 
@@ -46,29 +46,35 @@ Words
 -----
 
 A request takes the slot table values of its band and slot as it enters the
-pipeline and leaves six cycles later. One request enters per cycle. When both
+pipeline and leaves seven cycles later. One request enters per cycle. When both
 sources wait, they are served in turn, so neither waits more than one cycle
 for the other. The pipeline keeps order, so responses come in request order
 for each source. A response carries ``src``, ``ch``, ``gen``, ``doppler``,
 ``apply_block`` and ``stop`` of its request unchanged, and its source is
 ``WSRC_LOOP`` for a loop update.
 
-The product D x ratio is signed by unsigned and exact in 64 bits. D is split
-into a signed high half and an unsigned low half, the ratio into two unsigned
-halves, and the four 16 x 16 partial products are summed over three stages.
-Only bits [63:40] of the product are kept, sign-extended to 32 bits, which is
-the arithmetic shift of the formula.
+The product D x ratio is signed by unsigned and exact in 64 bits. We multiply
+D as an unsigned word and subtract 2^32 x ratio for a negative D, which leaves
+bits [63:32] of the signed product. Both words are split into 16-bit halves and
+the ratio halves again into bytes, so stage 1 forms eight 16 x 8 pieces. Each
+half of D and of the ratio is registered twice in stage 0, once for each half
+of the other operand, so that every operand bit drives about 16 gates. Only
+bits [63:40] of the product are kept, sign-extended to 32 bits, which is the
+arithmetic shift of the formula.
 
 =====  ======================================================================
 Stage  Work
 =====  ======================================================================
-0      Operands: D, C, base, spacing, slot number, chip rate, ratio
-1      Four partial products, slot number x spacing (6 x 32 bits),
+0      Operands: D, C, base, spacing, slot number, chip rate, ratio, and the
+       multiplier's own copies of D and the ratio
+1      Eight 16 x 8 pieces, slot number x spacing (6 x 32 bits),
        base + D, chip rate + C
-2      Carrier word, sum of the two middle partial products
-3      Low and middle products added, bits [63:32] kept
-4      High product added, bits [63:40] kept
-5      Code word: chip rate + C + sign-extended bits [63:40]
+2      Carrier word, pieces joined into four 16 x 16 partial products,
+       ratio taken for the sign correction when D is negative
+3      Sum of the two middle products, high product less the correction
+4      Carry of the low and middle products into bit 32
+5      Bits [63:32] of the product, [63:40] kept
+6      Code word: chip rate + C + sign-extended bits [63:40]
 =====  ======================================================================
 
 The slot number is ``NCO_FIRST_SLOT`` (5-bit signed) plus the slot index. For
