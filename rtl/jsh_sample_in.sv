@@ -3,8 +3,9 @@
 // The ADC side pushes raw codes into an async FIFO, or counts the sample when
 // the FIFO is full and sends the count along with the next sample. The core
 // side advances the band's sample index by that count, formats the codes, and
-// feeds the AGC, the acquisition tap and the ring. Overruns and ADC resets
-// step the time-base generation and tell the scheduler to stop the band.
+// feeds the AGC, the acquisition tap and the ring. Every overrun and ADC reset
+// tells the scheduler to stop the band, and the first of a run of them steps
+// the time-base generation.
 module jsh_sample_in
   import jsh_pkg::*;
 #(
@@ -62,6 +63,8 @@ module jsh_sample_in
   localparam logic [AGC_W-1:0] AGC_WINDOW_MIN = 32'd256;
   localparam logic [1:0] WIDTH_M1_RESET = 2'd1;
   localparam logic [REG_ADDR_W-1:0] WINDOW_BASE = REG_ADDR_W'(int'(WIN_INPUT) + BAND * int'(INPUT_BAND_STRIDE));
+  localparam int CLEAN_W = $clog2(RING_SAMPLES + 1);
+  localparam logic [CLEAN_W-1:0] CLEAN_FULL = CLEAN_W'(RING_SAMPLES);
 
   typedef struct packed {
     logic [DROP_W-1:0] dropped;
@@ -108,7 +111,11 @@ module jsh_sample_in
   code_t                                 code_q;
 
   logic      [     GEN_W-1:0]            gen_r;
+  logic      [   CLEAN_W-1:0]            clean_run_r;
+  logic                                  time_break;
+  logic                                  break_start;
   logic                                  lost_r;
+  logic                                  gen_step_r;
   logic                                  overrun_r;
   logic      [   TOTAL_W-1:0]            total_dropped_r;
   logic      [     TOTAL_W:0]            total_sum;
@@ -291,17 +298,31 @@ module jsh_sample_in
   assign o_marker_index = b_index_r;
 
   // Time base
+  // The generation steps only when a report or reset finds a whole ring of
+  // samples delivered since the last one. A long overrun reports on nearly
+  // every sample, and stepping on each would wrap the 8-bit value while records
+  // of the old time base are still on their way.
   assign total_sum = {1'b0, total_dropped_r} + (TOTAL_W + 1)'(b_dropped_r);
+  assign time_break = b_gap_r || adc_reset_seen;
+  assign break_start = time_break && (clean_run_r == CLEAN_FULL);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       gen_r <= '0;
+      clean_run_r <= CLEAN_FULL;
       lost_r <= 1'b0;
+      gen_step_r <= 1'b0;
       overrun_r <= 1'b0;
       total_dropped_r <= '0;
     end else begin
-      gen_r  <= gen_r + GEN_W'(b_gap_r) + GEN_W'(adc_reset_seen);
-      lost_r <= b_gap_r || adc_reset_seen;
+      gen_r <= gen_r + GEN_W'(break_start);
+      lost_r <= time_break;
+      gen_step_r <= break_start;
+      if (time_break) begin
+        clean_run_r <= '0;
+      end else if (b_valid_r && clean_run_r != CLEAN_FULL) begin
+        clean_run_r <= clean_run_r + 1'b1;
+      end
       if (b_gap_r) begin
         overrun_r <= 1'b1;
         total_dropped_r <= total_sum[TOTAL_W] ? '1 : total_sum[TOTAL_W-1:0];
@@ -313,7 +334,7 @@ module jsh_sample_in
 
   assign o_timebase_gen = gen_r;
   assign o_input_lost   = lost_r;
-  assign o_timebase_irq = lost_r;
+  assign o_timebase_irq = gen_step_r;
 
   // AGC
   jsh_agc #(
@@ -441,11 +462,12 @@ module jsh_sample_in
       BLOCK_SAMPLES
   )));
 
-  // Every overrun or ADC reset steps the generation
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (b_gap_r || adc_reset_seen) |=> (gen_r != $past(
+  // Every overrun or ADC reset stops the band, and only a break steps the generation
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) time_break |=> o_input_lost);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) break_start |=> gen_r == $past(
       gen_r
-  )) && o_input_lost);
+  ) + 1'b1);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !break_start |=> $stable(gen_r));
 
   // One response per accepted request, never in reset or the cycle after
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_valid_r |-> $past(reg_accept));

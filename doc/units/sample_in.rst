@@ -128,11 +128,22 @@ Time base
 A sample that arrives with a nonzero drop count is an overrun event. It sets
 the sticky overrun flag and adds the count to ``IN_DROPPED`` (saturating).
 An ADC reset is seen on the core side as the start of a FIFO flush, which
-happens for a reset of any length. Each event adds one to the time-base
-generation and gives one-cycle pulses on ``o_input_lost`` and
-``o_timebase_irq``. Both pulses come out at least one cycle before W first
-moves past the dropped samples, so the scheduler stops the band's channels
-before a lane can be given a block that holds a dropped sample.
+happens for a reset of any length. Each event gives a one-cycle pulse on
+``o_input_lost``, which comes out at least one cycle before W first moves past
+the dropped samples, so the scheduler stops the band's channels before a lane
+can be given a block that holds a dropped sample.
+
+The generation counts breaks, not events. A run counter ``clean_run_r`` counts
+the samples delivered since the last event and stops at ``RING_SAMPLES``. An
+event that finds the counter full starts a break. It adds one to the
+generation and pulses ``o_timebase_irq`` in the same cycle as
+``o_input_lost``. Every event clears the counter. The counter is full after a
+core reset, so the first event after it always steps. In a long overrun nearly
+every sample that gets through carries a report. Stepping on each of them, as
+we did at first, wrapped the 8-bit generation after 256 reports, so two
+breaks could show one value while records of the first were still on their
+way to the host. Now a value can only come back after 256 breaks, which lie
+at least 2^20 samples apart.
 
 ``o_adc_in_reset`` and ``IN_STATUS`` bit 1 show the ADC reset level itself,
 synchronized into the core clock, and not the flush that follows a core
@@ -163,7 +174,8 @@ cleared, so neither reset shows up as an overrun.
   samples uncounted until the FIFO is released after the handshake.
 * ADC reset alone: the FIFO is flushed and the samples in it are lost. The
   index goes on by one from the last sample delivered, a partly filled word
-  stays in the buffer, and the generation steps once.
+  stays in the buffer, and the generation steps once if the reset starts a
+  break.
 * No port takes a transfer in reset or in the cycle after. The ring ports and
   the register port open in the second cycle after a core reset, and the FIFO
   write side stays held for several ADC cycles after an ADC reset.
@@ -186,10 +198,12 @@ Target           Checks
 ``format``       Every width, encoding (3 included) and raw code against the reference
 ``regs``         Reset values, unmapped offsets, other window, clamps, read-only writes
 ``ratio``        Four ADC rates from 8 to 40 MS/s: stream, ring contents, no overrun
-``overrun``      ADC at 500 MHz: index gaps equal the drops, ``IN_DROPPED``, generation,
-                 INPUT_LOST count, sticky flag and its clear, dropped positions keep old data
-``adc_reset``    Three ADC resets in traffic: one generation step and INPUT_LOST each,
-                 no index jump, the sample offered right after a reset is never taken
+``overrun``      ADC at 500 MHz: index gaps equal the drops, ``IN_DROPPED``, INPUT_LOST
+                 count, sticky flag and its clear, dropped positions keep old data. Three
+                 overruns, the second after a ring of clean samples: two generation steps
+``adc_reset``    Three ADC resets in traffic: INPUT_LOST each, one generation step (the
+                 later resets come within a ring of samples), no index jump, the sample
+                 offered right after a reset is never taken
 ``core_reset``   Core reset in traffic: index from 0, registers reset, no INPUT_LOST,
                  lane and register requests waiting in the first cycle after reset
 ``lanes``        Four lanes at full rate: at least one word per frame, latency 2

@@ -213,6 +213,9 @@ module tb;
 
   longint lost_pulses = 0;
   longint gen_steps = 0;
+  longint break_count = 0;
+  longint clean_taps = RING_SAMPLES;
+  longint clean_before = RING_SAMPLES;
   longint last_index = 0;
   block_t last_block = '0;
   logic [GEN_W-1:0] last_gen = '0;
@@ -233,12 +236,22 @@ module tb;
           fail($sformatf("marker index %0d with tap index %0d", marker_index, tap_index));
       end
       if (marker_valid && !tap_valid) fail("marker without a tapped sample");
-      if (timebase_irq != input_lost) fail("time-base interrupt differs from INPUT_LOST");
-      if (input_lost) lost_pulses++;
+      if (timebase_irq != (timebase_gen != last_gen))
+        fail("time-base interrupt differs from a generation step");
       if (timebase_gen != last_gen) begin
         if (!input_lost) fail("generation moved without INPUT_LOST");
         gen_steps += longint'(GEN_W'(timebase_gen - last_gen));
       end
+
+      // A report or ADC reset is a break when a whole ring of samples came
+      // before it, counted up to the cycle ahead of the event
+      if (input_lost) begin
+        lost_pulses++;
+        if (clean_before >= RING_SAMPLES) break_count++;
+        clean_taps = 0;
+      end
+      clean_before = clean_taps;
+      if (tap_valid && clean_taps < RING_SAMPLES) clean_taps++;
       if (longint'(sample_index) < last_index) fail("sample index moved back");
       if (writer_block < last_block) fail("writer block moved back");
       if (writer_block > block_of(sample_index)) fail("writer block ahead of the sample index");
@@ -249,6 +262,8 @@ module tb;
       last_index = 0;
       last_block = '0;
       last_gen = '0;
+      clean_taps = RING_SAMPLES;
+      clean_before = RING_SAMPLES;
     end
   end
 
@@ -590,15 +605,15 @@ module tb;
     if (lost_pulses != gap_events + adc_resets)
       fail($sformatf("%0d INPUT_LOST pulses for %0d gaps and %0d ADC resets", lost_pulses,
                      gap_events, adc_resets));
-    if (gen_steps != gap_events + adc_resets)
-      fail($sformatf("generation stepped %0d times for %0d events", gen_steps,
-                     gap_events + adc_resets));
-    if (status[15:8] != 8'(gap_events + adc_resets)) fail("IN_STATUS generation field");
+    if (gen_steps != break_count)
+      fail($sformatf("generation stepped %0d times for %0d breaks", gen_steps, break_count));
+    if (break_count == 0 && gap_events + adc_resets > 0) fail("no event started a break");
+    if (status[15:8] != 8'(break_count)) fail("IN_STATUS generation field");
     if (status[0] != (gap_events > 0)) fail("sticky overrun flag");
     if (longint'(dropped) != gap_samples)
       fail($sformatf("IN_DROPPED %0d, index gaps add to %0d", dropped, gap_samples));
-    $display("  %0d taps, %0d gaps of %0d samples, %0d ADC reset segments, %0d ring words checked (%0d samples), %0d skipped",
-             tap_index_log.size(), gap_events, gap_samples, segments_after_adc_reset,
+    $display("  %0d taps, %0d gaps of %0d samples, %0d ADC reset segments, %0d breaks, %0d ring words checked (%0d samples), %0d skipped",
+             tap_index_log.size(), gap_events, gap_samples, segments_after_adc_reset, break_count,
              lane_checked_words, lane_checked_samples, lane_skipped_words);
   endtask
 
@@ -733,16 +748,28 @@ module tb;
     $display("  ADC clock at 500 MHz");
     adc_period = 2000;
     wait_taps(6000);
+
+    // A second overrun after a whole ring of clean samples is a new break, and a
+    // third one a little later belongs to it
+    adc_period = 25_000;
+    wait_taps(RING_SAMPLES + 300);
+    adc_period = 2000;
+    wait_taps(100);
+    adc_period = 25_000;
+    wait_taps(600);
+    adc_period = 2000;
+    wait_taps(100);
     adc_period = 25_000;
     wait_taps(1500);
     drain();
     check_stream();
     check_time_base(0);
     if (gap_events == 0) fail("the FIFO never overran");
+    if (break_count != 2) fail($sformatf("%0d breaks in three overruns, expected 2", break_count));
     reg_write(REG_IN_STATUS[7:0], 32'h1);
     reg_read(REG_IN_STATUS[7:0], status);
     if (status[0]) fail("overrun flag survived its clear");
-    if (status[15:8] != 8'(gap_events)) fail("generation changed by the clear");
+    if (status[15:8] != 8'(break_count)) fail("generation changed by the clear");
   endtask
 
   task automatic run_adc_reset();
