@@ -433,6 +433,11 @@ module jsh_meas
   a_response_once :
   assert property (p_response_once);
 
+  // Valid drops for a cycle after each response, or a held request looks new
+  a_request_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_reg_rsp.valid && i_reg_req.valid |=> !i_reg_req.valid);
+
   property p_size_commit_alone;
     @(posedge i_clk) disable iff (!i_rst_n) size_write_r |-> !req_new;
   endproperty

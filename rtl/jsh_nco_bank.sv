@@ -374,6 +374,11 @@ module jsh_nco_bank
   assert property (p_rsp_pulse)
   else $error("NCO register response longer than one cycle");
 
+  // Valid drops for a cycle after each response, or a held request looks new
+  a_request_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_reg_rsp.valid && i_reg_req.valid |=> !i_reg_req.valid);
+
   property p_one_grant;
     @(posedge i_clk) disable iff (!i_rst_n) !(grant_sched && grant_loop);
   endproperty

@@ -473,6 +473,9 @@ module jsh_sample_in
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_valid_r |-> $past(reg_accept));
   assert property (@(posedge i_clk) !core_live_r |-> !reg_accept && !fifo_rd_ready);
 
+  // Valid drops for a cycle after each response, or a held request looks new
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_valid_r && i_reg_req.valid |=> !i_reg_req.valid);
+
   // Pops never outrun the ring queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     4'(queue_level) + reserved <= 4'(QUEUE_DEPTH));

@@ -641,6 +641,11 @@ module jsh_sched_cmd
   a_rsp_has_request :
   assert property (p_rsp_has_request);
 
+  // Valid drops for a cycle after each response, or a held request looks new
+  a_request_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_reg_rsp.valid && i_reg_req.valid |=> !i_reg_req.valid);
+
   property p_wreq_held;
     @(posedge i_clk) disable iff (!i_rst_n) o_wreq_valid && !i_wreq_ready |=> o_wreq_valid && $stable(
         o_wreq

@@ -842,6 +842,10 @@ module tb;
     rd_valid[0] <= 1'b0;
     lanes_enable = 1'b1;
 
+    // The lane read may be taken in the very cycle of the register response,
+    // and the bus wants valid low for a cycle before the next request
+    @(posedge clk);
+
     set_format(4, 1);
     reg_expect(REG_IN_STATUS[7:0], 32'h0, "IN_STATUS after core reset");
     wait_taps(1500);
