@@ -119,12 +119,26 @@ below is judged against W at the moment the command is executed.
 When the input FIFO is full, the ADC side drops the sample and counts it. The
 count (16 bits, saturating) travels with the next sample that enters the
 FIFO, and the core advances the sample index by exactly that count before the
-sample is written. The band then sets its sticky overrun flag, increments its
-time-base generation, raises ``IRQ_TIMEBASE_Bb`` and stops every running
-channel of the band with status ``INPUT_LOST``. Ring positions of the dropped
-samples keep their old contents, and a channel must not be started on a block
-that contains them. A saturated count leaves the index short, which the
-overrun flag reports.
+sample is written. The band then sets its sticky overrun flag and stops every
+running channel of the band with status ``INPUT_LOST``. Ring positions of the
+dropped samples keep their old contents, and a channel must not be started on
+a block that contains them. A saturated count leaves the index short, which
+the overrun flag reports.
+
+The time-base generation of a band (8 bits, 0 after a core reset) counts
+breaks of its time base. A drop report or an ADC reset starts a break when the
+band has delivered at least ``RING_SAMPLES`` (4,096) samples since the
+previous report or ADC reset, or since the core reset. A break increments the
+generation and raises ``IRQ_TIMEBASE_Bb``. A report or ADC reset that does
+not start a break belongs to the break already under way. It still stops the
+band's channels, but it leaves the generation alone. A long overrun reports
+on nearly every sample that gets through, so stepping on each report would
+wrap the 8-bit value within a few microseconds, while records of the old time
+base can still be in the chip or unread in the ring. With the rule, two
+generation values that are 256 apart lie at least 2^20 samples apart (26 ms at
+40 MS/s). For example, an overrun of 500 reports followed after 1,000 clean
+samples by another overrun steps the generation once, and a third overrun
+after a further 5,000 clean samples steps it again.
 
 Registers
 ---------
@@ -462,11 +476,12 @@ calibration generators are held off. The AXI ports present no valid and accept
 no transfer while ``i_rst_n`` is low and in the cycle after.
 
 An ADC reset of band b alone flushes that band's FIFO and turns its generator
-off. The core then stops the band's running channels with INPUT_LOST, aborts
-a calibration of the band, increments the band's time-base generation and
-raises ``IRQ_TIMEBASE_Bb``. The sample index continues without a jump,
-because samples lost during the reset cannot be counted. The ADC side
-accepts no sample while its reset is low and in the cycle after.
+off. The core then stops the band's running channels with INPUT_LOST and
+aborts a calibration of the band. When the reset starts a break of the band's
+time base, it also increments the time-base generation and raises
+``IRQ_TIMEBASE_Bb``. The sample index continues without a jump, because
+samples lost during the reset cannot be counted. The ADC side accepts no
+sample while its reset is low and in the cycle after.
 
 Requests that meet
 ------------------
