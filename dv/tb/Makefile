@@ -18,7 +18,7 @@ DEFINES_large :=
 SRC = $(DEFINES_$(BUILD)) -f rtl/jsh_$(BUILD).f -f rtl/sim_macros.f -f dv/tb/tb.f
 MODEL_SRC := rtl/jsh_pkg.sv -f dv/model/model.f dv/model/jsh_model_selftest.sv
 
-.PHONY: run model_selftest verilate
+.PHONY: run model_selftest verilate verilate_run
 
 run:
 	cd $(ROOT) && $(call sim_run,$(SRC) +TEST=$(TEST) +SEED=$(SEED) $(PLUSARGS),tb,$(SEED))
@@ -32,3 +32,7 @@ verilate:
 	cd $(ROOT) && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	  --timescale 1ns/1ps $(VERILATOR_FLAGS) $(SRC) --top-module tb \
 	  --Mdir $(WORK)/$(BUILD) -o tb_$(BUILD)
+
+# One test in the second simulator
+verilate_run: verilate
+	cd $(ROOT) && $(WORK)/$(BUILD)/tb_$(BUILD) +TEST=$(TEST) +SEED=$(SEED) $(PLUSARGS)

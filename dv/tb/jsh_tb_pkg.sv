@@ -16,5 +16,7 @@ package jsh_tb_pkg;
   `include "tests/jsh_test.svh"
   `include "tests/jsh_tracking_tests.svh"
   `include "tests/jsh_error_tests.svh"
+  `include "tests/jsh_bus_tests.svh"
+  `include "tests/jsh_time_base_tests.svh"
   `include "tests/jsh_test_list.svh"
 endpackage

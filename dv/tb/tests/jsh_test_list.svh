@@ -92,6 +92,14 @@ function automatic jsh_test jsh_make_test(string name);
       jsh_test_err_record_path test = new(name, 1);
       return test;
     end
+    "reg_back_to_back": begin
+      jsh_test_reg_back_to_back test = new();
+      return test;
+    end
+    "err_overrun_long": begin
+      jsh_test_err_overrun_long test = new();
+      return test;
+    end
     default: return null;
   endcase
   return front_end;
