@@ -1,6 +1,6 @@
 // Pipelined vectoring CORDIC of the loop processor
 //
-// One operation enters per cycle and leaves LATENCY cycles later with its tag.
+// One operation enters per cycle and leaves 19 cycles later with its tag.
 // Circular mode gives the angle (2^-16 cycle) and the magnitude times the CORDIC
 // gain, linear mode gives y / x in 2^-16. Each of the 16 iteration stages holds
 // one add on each of x, y and z.
@@ -51,36 +51,61 @@ module jsh_cordic #(
   (* keep *)logic        [COPIES-1:0] y_negative_r[STAGES+1];
 
   // Input and half-turn pre-rotation
+  logic                     in_valid_r;
+  logic                     in_linear_r;
+  logic signed [  IN_W-1:0] in_x_r;
+  logic signed [  IN_W-1:0] in_y_r;
+  logic        [ TAG_W-1:0] in_tag_r;
   logic signed [  XY_W-1:0] x_in;
   logic signed [  XY_W-1:0] y_in;
   logic                     turn_in;
   logic signed [  XY_W-1:0] y_first;
 
-  always_comb begin
-    if (i_linear) begin
-      x_in = XY_W'(i_x);
-      y_in = XY_W'(i_y);
+  // The operands are registered before the pre-rotation, because the callers
+  // select them with muxes of their own and the negation of y behind those
+  // muxes was the latest path of the loop processor.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_valid_r <= 1'b0;
     end else begin
-      x_in = XY_W'(i_x) <<< 2;
-      y_in = XY_W'(i_y) <<< 2;
+      in_valid_r <= i_valid;
     end
   end
 
-  assign turn_in = !i_linear && x_in < 0;
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      in_linear_r <= i_linear;
+      in_x_r <= i_x;
+      in_y_r <= i_y;
+      in_tag_r <= i_tag;
+    end
+  end
+
+  always_comb begin
+    if (in_linear_r) begin
+      x_in = XY_W'(in_x_r);
+      y_in = XY_W'(in_y_r);
+    end else begin
+      x_in = XY_W'(in_x_r) <<< 2;
+      y_in = XY_W'(in_y_r) <<< 2;
+    end
+  end
+
+  assign turn_in = !in_linear_r && x_in < 0;
   assign y_first = turn_in ? -y_in : y_in;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r[0] <= 1'b0;
     end else begin
-      valid_r[0] <= i_valid;
+      valid_r[0] <= in_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      linear_r[0] <= i_linear;
-      tag_r[0] <= i_tag;
+    if (in_valid_r) begin
+      linear_r[0] <= in_linear_r;
+      tag_r[0] <= in_tag_r;
       y_r[0] <= y_first;
       y_negative_r[0] <= {COPIES{y_first[XY_W-1]}};
       if (turn_in) begin
