@@ -85,11 +85,15 @@ module jsh_rec_writer
     return (sum >= {1'b0, size}) ? PTR_W'(sum - {1'b0, size}) : PTR_W'(sum);
   endfunction
 
+  // Both candidates are formed side by side, so the sign of the difference
+  // only drives the select and not a second add behind the first.
   function automatic logic [PTR_W-1:0] ring_distance(
       input logic [PTR_W-1:0] to, input logic [PTR_W-1:0] from, input logic [PTR_W-1:0] size);
-    logic [PTR_W:0] diff;
+    logic [  PTR_W:0] diff;
+    logic [PTR_W-1:0] wrapped;
     diff = {1'b0, to} - {1'b0, from};
-    return diff[PTR_W] ? PTR_W'(diff + {1'b0, size}) : PTR_W'(diff);
+    wrapped = to + size - from;
+    return diff[PTR_W] ? wrapped : PTR_W'(diff);
   endfunction
 
   // Word FIFO and record lengths
