@@ -140,8 +140,8 @@ module jsh_rec_former
   bias_rsp_t          bias_r;
   logic        [32:0] carr_low_r;
   logic        [31:0] carr_high;
+  logic        [31:0] carr_high_r     [2];
   logic signed [33:0] code_frac_r;
-  logic        [31:0] carr_bias_high;
   logic        [63:0] carr_corrected;
   logic        [ 8:0] chip_corrected;
   logic        [22:0] epoch_corrected;
@@ -149,9 +149,9 @@ module jsh_rec_former
 
   assign o_bias_req = '{band: ev_band, slot: ev_r.ev.slot, tic: latch.tic};
   // The bias sits in bits 31:16 of the 64-bit phase, so the high word only
-  // sees its sign
-  assign carr_bias_high = {32{bias_r.carr_bias[BIAS_W-1]}};
-  assign carr_high = latch.carr_cycles - carr_bias_high - 32'(carr_low_r[32]);
+  // sees its sign. Both high words, without and with the borrow of the low
+  // word, are formed in F_BIAS, and the borrow only selects between them.
+  assign carr_high = carr_high_r[carr_low_r[32]];
   assign carr_corrected = {carr_high, carr_low_r[31:0]};
 
   // A borrow below chip 0 or a carry past chip 510 moves into the epoch
@@ -323,6 +323,7 @@ module jsh_rec_former
       tic_band_r <= '0;
       bias_r <= '0;
       carr_low_r <= '0;
+      carr_high_r <= '{default: '0};
       code_frac_r <= '0;
       rtype_r <= '0;
       rch_r <= '0;
@@ -353,6 +354,8 @@ module jsh_rec_former
         F_BIAS: begin
           bias_r <= i_bias_rsp;
           carr_low_r <= {1'b0, latch.carr_frac} - {1'b0, i_bias_rsp.carr_bias, 16'd0};
+          carr_high_r[0] <= latch.carr_cycles + 32'(i_bias_rsp.carr_bias[BIAS_W-1]);
+          carr_high_r[1] <= latch.carr_cycles + 32'(i_bias_rsp.carr_bias[BIAS_W-1]) - 1'b1;
           code_frac_r <= $signed(
               {2'b00, latch.code_frac}
           ) - 34'($signed(
