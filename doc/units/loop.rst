@@ -145,18 +145,43 @@ PLL (two-quadrant Costas). ``phi = theta_P`` when
 ``-2^14 <= theta_P < 2^14``, otherwise ``phi = wrap_16(theta_P + 2^15)``.
 phi lies in [-2^14, 2^14) and is insensitive to the data sign.
 
-FLL before symbol sync (four-quadrant, between the two half-epoch prompts).
-``ef = wrap_16(theta_S - theta_H)``, in 2^-16 cycle per half epoch (about
-0.0305 Hz per unit, pull-in range plus or minus 1 kHz). ``ef = 0`` when the
-dump's H is (0, 0), which happens for the first, partial epoch.
+FLL, half-epoch form (four-quadrant, between the two half-epoch prompts of
+the dump). ``eh = wrap_16(theta_S - theta_H)``, in 2^-16 cycle per half epoch
+(about 0.0305 Hz per unit, range plus or minus 1 kHz). ``eh = 0`` when the
+dump's H is (0, 0), which happens for the first, partial epoch. No data edge
+falls inside an epoch, so eh never sees one.
 
-FLL after symbol sync (cross times sign of dot, between consecutive windows).
+FLL, window form (cross times sign of dot, between consecutive windows).
 ``dtheta = fold(wrap_16(theta_P - theta_prev))`` with the fold of the PLL rule,
 which is the angle of the cross product taken in the half plane of the dot
-product, and ``ef = (dtheta x NORM[Nw]) >>> 16`` with
-``NORM[n] = round(2^15 / n)``. This puts ef in the same units as before sync.
-``ef = 0`` when the previous-window angle is invalid. In both cases
-``theta_prev`` is then set to ``theta_P`` and made valid.
+product, and ``ew = (dtheta x NORM[Nw]) >>> 16`` with
+``NORM[n] = round(2^15 / n)``. This puts ew in the same units as eh.
+``ew = 0`` when the previous-window angle is invalid. A data or meander edge
+between the two windows adds half a cycle, which the fold removes, but the form
+aliases beyond a quarter cycle per window (plus or minus 250 Hz at 1 ms).
+
+The loop filter takes ``ef`` and the frequency metric takes ``em``, chosen by
+symbol sync and by the frequency lock of the state before this window:
+
+======================================  ======  ======
+Case                                    ef      em
+======================================  ======  ======
+After symbol sync                       ew      ew
+Before symbol sync, frequency lock      ew      eh
+Before symbol sync, no frequency lock   eh      eh
+======================================  ======  ======
+
+Then ``theta_prev`` is set to ``theta_P`` and made valid.
+
+We switch the filter on frequency lock because the half-epoch form is noisy.
+Each half holds half the energy and the two halves are only half an epoch
+apart, so at 39 dB-Hz eh has about 180 Hz rms per window against 60 Hz for ew.
+Once frequency lock is set the residual sits well inside the 250 Hz range of
+the window form (the reset thresholds are 62.5 Hz to set and 125 Hz to clear).
+The metric keeps the half-epoch form before sync, so it still sees the whole
+plus or minus 1 kHz. A Costas lock 500 Hz off, where ew reads 0, therefore
+clears frequency lock and hands the filter back to eh. For the same reason the
+unlock threshold of ``FLOCK`` must stay below 8192 (250 Hz).
 
 DLL (normalized early minus late envelope).
 ``r = linear(M_E + M_L, M_E - M_L)`` in 2^-16. For a triangle correlation and
@@ -212,7 +237,7 @@ At a window close (not coasted):
   thresholding cos 2 phi, the ratio of the narrow-band difference and power.
   Phase lock is set when ``pm' >> 4`` is below ``PLOCK[15:0]``, cleared when it
   is above ``PLOCK[31:16]``, and held otherwise.
-* Frequency metric ``fm' = fm + (((ef << 4) - fm) >>> 4)`` (20 bits, signed).
+* Frequency metric ``fm' = fm + (((em << 4) - fm) >>> 4)`` (20 bits, signed).
   Frequency lock is set when ``|fm' >>> 4|`` is below ``FLOCK[15:0]``, cleared
   when it is above ``FLOCK[31:16]``, and held otherwise.
 * Code lock is set when the filtered C/N0 (below) is at or above
@@ -227,8 +252,9 @@ The phase metric averages over 16 windows in pull-in and 64 in PLL. At
 alone, so the unlock threshold of 6656 is only some 3300 above the tracking
 level. A 16-window average can reach it from noise alone, and did once in 32
 minutes of simulated lock at 35 dB-Hz and 20 Hz. Every false unlock turns the pull-in
-FLL back on, whose half-epoch discriminator at that C/N0 adds several hertz of
-frequency noise and can hold the loop out of PLL for hundreds of milliseconds. The 64-window average in PLL halves
+FLL back on. Frequency lock flickers at that C/N0, and whenever it is clear the
+half-epoch form adds several hertz of frequency noise, which can hold the loop
+out of PLL for hundreds of milliseconds. The 64-window average in PLL halves
 the spread of the metric. Pull-in keeps the short average, because a loop that
 already tracks should leave the noisy FLL quickly. A real loss of lock then
 takes about 100 windows to leave PLL (0.1 s at 1 ms, 1 s at 10 ms).
@@ -469,7 +495,8 @@ for that channel, and read 0 for a channel that has never started.
 Worked example
 --------------
 
-A closed-loop channel in pull-in with one-dump windows, profile gains
+A closed-loop channel in pull-in with one-dump windows and no frequency lock,
+profile gains
 ``PLL_PROP = 0x0008_1661``, ``PLL_FREQ = 0x0010_4C80``, ``PULL_FREQ =
 0x000C_9C40``, ``DLL_PROP = 0x0008_0508`` (others 0), ``F = -123456 x 2^16``,
 ``R = Ci = 0``, gets a dump with P = (12000, 5000), E = (9000, 3500),
@@ -477,7 +504,8 @@ L = (8000, 3300), H = (6100, 2400) and N = (900, -1300).
 
 * theta_P = 4118, so phi = 4118. M_P = 21408, M_E = 15903, M_L = 14252,
   M_N = 2605.
-* S = (5900, 2600), theta_S = 4329, theta_H = 3910, ef = 419.
+* S = (5900, 2600), theta_S = 4329, theta_H = 3910, eh = 419, so
+  ef = em = 419.
 * r = linear(30155, 1651) = 3586 (the exact ratio is 3588.8).
 * term(phi, PLL_PROP) = 23592022, term(phi, PLL_FREQ) = 315027,
   term(ef, PULL_FREQ) = 1047500, F' = -8089449889, so D = -123076.
