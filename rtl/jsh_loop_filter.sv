@@ -262,6 +262,11 @@ module jsh_loop_filter
     end
   end
 
+  // Half-epoch discriminator, 0 for the first and partial epoch
+  logic signed [15:0] half_ef;
+
+  assign half_ef = (i_dump.h_i == '0 && i_dump.h_q == '0) ? 16'sd0 : 16'(i_theta_s - i_theta_h);
+
   // Discriminators and adder
   always_ff @(posedge i_clk) begin
     if (i_calc) begin
@@ -275,14 +280,16 @@ module jsh_loop_filter
 
       if (int'(i_step) == T_EF) begin
         if (i_state.synced) begin
-          ef_r    <= i_state.prev_valid ? norm_r : 16'sd0;
-          nw_ef_r <= i_state.prev_valid ? 20'(norm_r) * $signed({1'b0, i_nw}) : 20'sd0;
-        end else if (i_dump.h_i == '0 && i_dump.h_q == '0) begin
-          ef_r    <= 16'sd0;
-          nw_ef_r <= 20'sd0;
+          ef_r <= i_state.prev_valid ? norm_r : 16'sd0;
         end else begin
-          ef_r    <= i_theta_s - i_theta_h;
-          nw_ef_r <= 20'(16'(i_theta_s - i_theta_h)) * $signed({1'b0, i_nw});
+          ef_r <= half_ef;
+        end
+
+        // The window-to-window form drives the filter once the frequency is locked
+        if (i_state.synced || i_state.freq_lock) begin
+          nw_ef_r <= i_state.prev_valid ? 20'(norm_r) * $signed({1'b0, i_nw}) : 20'sd0;
+        end else begin
+          nw_ef_r <= 20'(half_ef) * $signed({1'b0, i_nw});
         end
       end
 
