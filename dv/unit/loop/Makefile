@@ -6,6 +6,10 @@ WORK := $(BUILD_DIR)/unit/loop
 SEEDS ?= 1 2
 JITTER_SEEDS ?= 3 4 5 6 7 8 9 10 11 12 13 14 15 16
 JITTER_SECONDS ?= 30
+PULLIN_CN0 ?= 39 35
+PULLIN_SEEDS ?= 1
+PULLIN_TRIALS ?= 1000
+PULLIN_SWEEP_SEEDS ?= 2 3 4 5 6 7 8 9 10 11
 HERE := dv/unit/loop
 
 include $(ROOT)/tools/tools.mk
@@ -19,10 +23,10 @@ SRC := -f rtl/sim_macros.f $(RTL) $(HERE)/tb_loop.sv
 TESTS := +test=smoke +test=pullin
 
 .PHONY: all lint loop loop_small loop_cal loop_cal_small loop_cn0 loop_jitter loop_jitter_short \
-  loop_jitter_seeds \
+  loop_jitter_seeds loop_pullin loop_pullin_sweep \
   verilator_large verilator_small
 
-all: lint loop loop_small loop_cal loop_cal_small loop_jitter loop_jitter_short loop_cn0
+all: lint loop loop_small loop_cal loop_cal_small loop_jitter loop_jitter_short loop_cn0 loop_pullin
 
 MACRO_MODELS := $(shell cat $(ROOT)/rtl/sim_macros.f)
 
@@ -76,6 +80,26 @@ loop_jitter:
 	cd $(ROOT) && for seed in $(SEEDS); do \
 	  $(call sim_run,$(SRC) +test=jitter +seconds=$(JITTER_SECONDS),tb,$$seed) || exit 1; \
 	done
+
+# Pull-in from acquisition results, PULLIN_TRIALS per seed and C/N0. The trial
+# lines stay in the logs, and the summary runs over all seeds of one C/N0.
+loop_pullin:
+	mkdir -p $(WORK)
+	cd $(ROOT) && failed=0; for cn0 in $(PULLIN_CN0); do \
+	  for seed in $(PULLIN_SEEDS); do \
+	    log=$(WORK)/pullin_$${cn0}_$$seed.log; \
+	    $(call sim_run,$(SRC) +test=pullin_acq +trials=$(PULLIN_TRIALS) +cn0=$$cn0,tb,$$seed) \
+	      > $$log 2>&1 || failed=1; \
+	    grep -v '^TRIAL.*PLL after' $$log; \
+	  done; \
+	  for seed in $(PULLIN_SEEDS); do grep -h '^TRIAL' $(WORK)/pullin_$${cn0}_$$seed.log; done | \
+	    sed -n -e 's/.*PLL after \([0-9]*\) ms.*/\1/p' -e 's/.*no lock in.*/-1/p' | sort -n | \
+	    awk -v cn0=$$cn0 -f $(HERE)/pullin_summary.awk || failed=1; \
+	done; [ $$failed -eq 0 ]
+
+# The same over more seeds, outside CI
+loop_pullin_sweep:
+	$(MAKE) loop_pullin PULLIN_SEEDS="$(PULLIN_SWEEP_SEEDS)"
 
 # The same testbench in Verilator, which later measures coverage
 VERILATOR_TESTS := smoke pullin cal

@@ -514,6 +514,170 @@ module tb;
     stop_channel();
   endtask
 
+  // Pull-in from acquisition results. A trial locks when it enters PLL and stays there for
+  // PULLIN_HOLD_MS, and its lock time is that entry.
+  localparam int PULLIN_LIMIT_MS = 3000;
+  localparam int PULLIN_HOLD_MS = 1000;
+
+  real pullin_cn0 = 39.0;
+  real pullin_pll_bn = 15.0;
+  real pullin_fll_bn = 10.0;
+  real pullin_dll_bn = 1.0;
+
+  task automatic pullin_trial(input int trial, input real freq_error, input real code_error,
+                              output int lock_ms);
+    int  entry_ms;
+    int  pll_run;
+    int  k;
+    real final_error;
+    real doppler_sum;
+    int  entries;
+    int  freq_lock_ms;
+    data_bits.delete();
+    new_scenario(pullin_cn0, freq_error, code_error);
+    start_channel(1500.0, 2'd0);
+    lock_ms = -1;
+    entry_ms = -1;
+    pll_run = 0;
+    doppler_sum = 0.0;
+    entries = 0;
+    freq_lock_ms = -1;
+    for (k = 0; k < PULLIN_LIMIT_MS + PULLIN_HOLD_MS && lock_ms < 0; k++) begin
+      run_epoch();
+      if (freq_lock_ms < 0 && last_ann.freq_lock) freq_lock_ms = k;
+      if (last_ann.state == TRK_PLL) begin
+        if (pll_run == 0) begin
+          entry_ms = k;
+          entries++;
+          doppler_sum = 0.0;
+        end
+        pll_run++;
+        doppler_sum += word_to_hz(last_upd.doppler);
+      end else begin
+        pll_run = 0;
+      end
+      if (pll_run == PULLIN_HOLD_MS && entry_ms < PULLIN_LIMIT_MS) lock_ms = entry_ms;
+    end
+
+    // A lock on a false frequency or off the code peak is no lock. The frequency is the mean
+    // word over the hold, because the last word carries the proportional term.
+    final_error = (lock_ms >= 0) ? true_freq - doppler_sum / PULLIN_HOLD_MS :
+        true_freq - word_to_hz(last_upd.doppler);
+    if (lock_ms >= 0 && (final_error > 5.0 || final_error < -5.0 || code_error_mid > 0.1 ||
+                         code_error_mid < -0.1)) begin
+      $display("TRIAL %0d false lock: frequency error %0.2f Hz, code error %0.3f chip", trial,
+               final_error, code_error_mid);
+      lock_ms = -1;
+    end
+    $display(
+        "TRIAL %0d start %0.1f Hz %0.3f chip: %s %0d ms, frequency error %0.2f Hz, frequency lock at %0d ms, %0d PLL entries",
+        trial, freq_error, code_error, (lock_ms >= 0) ? "PLL after" : "no lock in",
+        (lock_ms >= 0) ? lock_ms : k, final_error, freq_lock_ms, entries);
+    stop_channel();
+  endtask
+
+  // Wilson score interval at 95%
+  task automatic rate_interval(input int locked, input int trials, output real low,
+                               output real high);
+    real p;
+    real z;
+    real centre;
+    real half;
+    p = 1.0 * locked / trials;
+    z = 1.96;
+    centre = (p + z * z / (2.0 * trials)) / (1.0 + z * z / trials);
+    half = z * $sqrt(p * (1.0 - p) / trials + z * z / (4.0 * trials * trials)) /
+        (1.0 + z * z / trials);
+    low = (centre - half > 0.0) ? centre - half : 0.0;
+    high = (centre + half < 1.0) ? centre + half : 1.0;
+  endtask
+
+  task automatic test_pull_in_acq(input int trials);
+    int lock_ms;
+    int times[$];
+    int failed;
+    real freq_error;
+    real code_error;
+    real low;
+    real high;
+    int median;
+    set_profile(0, pullin_pll_bn, pullin_fll_bn, pullin_dll_bn);
+    failed = 0;
+    for (int n = 0; n < trials; n++) begin
+      // The four corners first, then uniform errors with alternating signs
+      if (n < 4) begin
+        freq_error = (n % 2 == 0) ? 250.0 : -250.0;
+        code_error = (n < 2) ? 0.5 : -0.5;
+      end else begin
+        freq_error = $urandom_range(25000) / 100.0;
+        code_error = $urandom_range(5000) / 10000.0;
+        if (n % 2 != 0) freq_error = -freq_error;
+        if ((n / 2) % 2 != 0) code_error = -code_error;
+      end
+      pullin_trial(n, freq_error, code_error, lock_ms);
+      if (lock_ms >= 0) times.push_back(lock_ms);
+      else failed++;
+    end
+    times.sort();
+    median = (times.size() > 0) ? times[times.size()/2] : -1;
+    rate_interval(times.size(), trials, low, high);
+    $display(
+        "PULLIN_ACQ %0.0f dB-Hz, PLL %0.0f Hz, FLL %0.0f Hz, DLL %0.1f Hz: %0d of %0d locked (95%% interval %0.4f to %0.4f), PLL after median %0d ms, worst %0d ms",
+        pullin_cn0, pullin_pll_bn, pullin_fll_bn, pullin_dll_bn, times.size(), trials, low, high,
+        median, (times.size() > 0) ? times[$] : -1);
+    if (failed != 0) fail($sformatf("%0d of %0d trials did not lock", failed, trials));
+  endtask
+
+  // With frequency lock the FLL works across windows before symbol sync. A data or meander edge
+  // between two windows must not move the frequency, so we compare the Doppler steps at edges
+  // with the rest while an FLL assist acts in PLL.
+  task automatic test_data_edges();
+    real step;
+    real edge_sum;
+    real other_sum;
+    int  edge_count;
+    int  other_count;
+    real previous;
+    real edge_mean;
+    real other_mean;
+    int  unlocked;
+    set_profile(0, 15.0, 10.0, 1.0);
+    reg_write(WIN_LOOP + 16'h14, coef(4.0 * 10.0 * 0.001 * 2000.0 * 2.0 ** 32 / FS));
+    new_scenario(45.0, 2.0, 0.0);
+    start_channel(1500.0, 2'd0);
+    for (int k = 0; k < 1000; k++) run_epoch();
+    if (last_ann.state != TRK_PLL || !last_ann.freq_lock) fail("no lock before the edge check");
+
+    edge_sum = 0.0;
+    other_sum = 0.0;
+    edge_count = 0;
+    other_count = 0;
+    unlocked = 0;
+    previous = word_to_hz(last_upd.doppler);
+    for (int k = 0; k < 2000; k++) begin
+      run_epoch();
+      step = word_to_hz(last_upd.doppler) - previous;
+      previous = word_to_hz(last_upd.doppler);
+      if (last_ann.state != TRK_PLL || !last_ann.freq_lock) unlocked++;
+      if (data_sign(epoch_count - 1) != data_sign(epoch_count - 2)) begin
+        edge_sum += step;
+        edge_count++;
+      end else begin
+        other_sum += step;
+        other_count++;
+      end
+    end
+    edge_mean  = edge_sum / edge_count;
+    other_mean = other_sum / other_count;
+    $display("EDGES %0d data edges, mean Doppler step %0.3f Hz at edges, %0.3f Hz elsewhere",
+             edge_count, edge_mean, other_mean);
+    if (unlocked != 0) fail($sformatf("%0d dumps without phase or frequency lock", unlocked));
+    if (edge_count < 50) fail("too few data edges");
+    if (edge_mean > 1.0 || edge_mean < -1.0) fail("data edges move the frequency");
+    reg_write(WIN_LOOP + 16'h14, 32'd0);
+    stop_channel();
+  endtask
+
   // The reference is the C/N0 of the prompt the testbench generated: the truth less the
   // loss from its own code and carrier errors, which the estimator sees and cannot remove
   task automatic test_cn0();
@@ -964,6 +1128,7 @@ module tb;
   string test_name;
   int seconds;
   int seed;
+  int trials;
 
   initial begin
     reg_req = '0;
@@ -1004,6 +1169,16 @@ module tb;
         cycle_limit = 4000000;
         test_pull_in(250.0);
         test_pull_in(400.0);
+        test_data_edges();
+      end
+      "pullin_acq": begin
+        if (!$value$plusargs("trials=%d", trials)) trials = 100;
+        void'($value$plusargs("cn0=%f", pullin_cn0));
+        void'($value$plusargs("pll_bn=%f", pullin_pll_bn));
+        void'($value$plusargs("fll_bn=%f", pullin_fll_bn));
+        void'($value$plusargs("dll_bn=%f", pullin_dll_bn));
+        cycle_limit = 64'(trials) * (PULLIN_LIMIT_MS + PULLIN_HOLD_MS + 10) * CYCLES_PER_EPOCH;
+        test_pull_in_acq(trials);
       end
       "cn0": begin
         cycle_limit = 8000000;
