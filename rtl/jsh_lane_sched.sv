@@ -80,8 +80,8 @@ module jsh_lane_sched
   block_t guard_limit_r[NUM_BD];
 
   // Channel selection
-  logic [CH_IDX_W-1:0] pick_pointer_r;
-  logic [CH_IDX_W-1:0] stop_pointer_r;
+  logic [NUM_CH-1:0] pick_mask_r;
+  logic [NUM_CH-1:0] stop_mask_r;
   logic [NUM_CH-1:0] pick_onehot;
   logic [NUM_CH-1:0] pick_select;
   logic [CH_IDX_W-1:0] pick_index;
@@ -93,7 +93,6 @@ module jsh_lane_sched
   nco_words_t pick_words;
   logic [NUM_CH-1:0] stop_select;
   logic [NUM_CH-1:0] stop_onehot;
-  logic [CH_IDX_W-1:0] stop_index;
   logic stop_found;
   logic stop_fire;
 
@@ -191,24 +190,27 @@ module jsh_lane_sched
     return index;
   endfunction
 
-  // Round-robin: the lowest request at or above the pointer, else the lowest.
-  // The lowest set bit is isolated as v & -v, which synthesis builds as a fast
-  // carry chain. A search loop over 48 channels gave a ripple of some 40 gates
-  // and the latest path of the scheduler.
+  // Round-robin: the lowest request above the last one taken, else the lowest.
+  // The mask holds the channels above the last one taken. The requests go
+  // twice into one word, masked below, and v & -v isolates the lowest set bit,
+  // which synthesis builds as a fast carry chain. A search loop over 48
+  // channels gave a ripple of some 40 gates and the latest path of the
+  // scheduler.
   function automatic logic [NUM_CH-1:0] round_robin(input logic [NUM_CH-1:0] request,
-                                                    input logic [CH_IDX_W-1:0] pointer);
-    logic [NUM_CH-1:0] upper;
-    logic [NUM_CH-1:0] pool;
-    for (int channel = 0; channel < NUM_CH; channel++) begin
-      upper[channel] = request[channel] && channel >= int'(pointer);
-    end
-    pool = (|upper) ? upper : request;
-    return pool & (~pool + 1'b1);
+                                                    input logic [NUM_CH-1:0] mask);
+    logic [2*NUM_CH-1:0] doubled;
+    logic [2*NUM_CH-1:0] lowest;
+    doubled = {request, request & mask};
+    lowest  = doubled & (~doubled + 1'b1);
+    return lowest[NUM_CH-1:0] | lowest[2*NUM_CH-1:NUM_CH];
   endfunction
 
-  function automatic logic [CH_IDX_W-1:0] next_pointer(input logic [CH_IDX_W-1:0] index);
-    return (int'(index) == NUM_CH - 1) ? '0 : index + 1'b1;
+  // Channels above a one-hot channel: none for the last one, so the next
+  // search starts again from channel 0
+  function automatic logic [NUM_CH-1:0] above(input logic [NUM_CH-1:0] onehot);
+    return ~((onehot << 1) - 1'b1);
   endfunction
+
 
 
   // Writer block and lag guard limit per band
@@ -304,14 +306,13 @@ module jsh_lane_sched
   // Picks
   always_comb begin
     pick_found  = |eligible;
-    pick_select = round_robin(eligible, pick_pointer_r);
+    pick_select = round_robin(eligible, pick_mask_r);
     pick_index  = onehot_index(pick_select);
     pick_valid  = pick_found && lane_found;
     pick_onehot = pick_valid ? pick_select : '0;
 
     stop_found  = |stop_due;
-    stop_select = round_robin(stop_due, stop_pointer_r);
-    stop_index  = onehot_index(stop_select);
+    stop_select = round_robin(stop_due, stop_mask_r);
   end
 
   assign stop_onehot = stop_fire ? stop_select : '0;
@@ -350,7 +351,11 @@ module jsh_lane_sched
   end
 
   // Event slot: start events first, then stops
-  assign ev_free = !ev_valid_r || i_ev_ready;
+  // A new event waits for the slot to be empty rather than taking it in the
+  // cycle the old one leaves. The ready of the event chain is gated by the
+  // reset port, whose input delay left that path within 10 ps of the clock,
+  // and events are rare enough that the idle cycle costs nothing.
+  assign ev_free = !ev_valid_r;
   assign start_ev_load = start_ev_valid && ev_free;
   assign stop_fire = stop_found && ev_free && !start_ev_valid;
   assign start_ev_done = ev_valid_r && i_ev_ready && ev_r.kind == EV_START;
@@ -443,8 +448,8 @@ module jsh_lane_sched
       wb_r <= '0;
       wrsp_valid_r <= 1'b0;
       wrsp_r <= '0;
-      pick_pointer_r <= '0;
-      stop_pointer_r <= '0;
+      pick_mask_r <= '1;
+      stop_mask_r <= '1;
     end else begin
       wb_valid_r <= wb_grant_valid;
       if (wb_grant_valid) begin
@@ -456,10 +461,10 @@ module jsh_lane_sched
         wrsp_r <= i_wrsp;
       end
       if (pick_valid) begin
-        pick_pointer_r <= next_pointer(pick_index);
+        pick_mask_r <= above(pick_select);
       end
       if (stop_fire) begin
-        stop_pointer_r <= next_pointer(stop_index);
+        stop_mask_r <= above(stop_select);
       end
     end
   end
