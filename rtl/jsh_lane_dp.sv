@@ -88,6 +88,8 @@ module jsh_lane_dp
   logic [PHASE_W-1:0] half_r;
 
   logic [PHASE_W-1:0] carr_cycles;
+  logic [PHASE_W-1:0] carr_cycles_up;
+  logic [PHASE_W-1:0] carr_cycles_down;
   logic [PHASE_W:0] carr_frac_sum;
   logic [1:0] carr_step;
   logic [PHASE_W-1:0] code_frac_nxt;
@@ -137,8 +139,18 @@ module jsh_lane_dp
 
   // NCO step
   // The pending step is the carry out of the fraction less the sign of the
-  // word, so it lies in -1 to +1.
-  assign carr_cycles = carr_cycles_r + {{(PHASE_W - 2) {carr_step_r[1]}}, carr_step_r};
+  // word, so it lies in -1 to +1. The count one up and one down is formed
+  // from the register alone, and the step only selects.
+  assign carr_cycles_up   = carr_cycles_r + 1'b1;
+  assign carr_cycles_down = carr_cycles_r - 1'b1;
+
+  always_comb begin
+    unique case (carr_step_r)
+      2'b01:   carr_cycles = carr_cycles_up;
+      2'b11:   carr_cycles = carr_cycles_down;
+      default: carr_cycles = carr_cycles_r;
+    endcase
+  end
   assign carr_frac_sum = {1'b0, carr_frac_r} + {1'b0, carr_word_r};
   assign carr_step = {1'b0, carr_frac_sum[PHASE_W]} - {1'b0, carr_word_r[FREQ_W-1]};
   assign {code_carry, code_frac_nxt} = {1'b0, code_frac_r} + {1'b0, code_word_r};
