@@ -82,6 +82,8 @@ module jsh_lane_sched
   // Channel selection
   logic [NUM_CH-1:0] pick_mask_r;
   logic [NUM_CH-1:0] stop_mask_r;
+  logic [NUM_CH-1:0] pick_above;
+  logic [NUM_CH-1:0] stop_above;
   logic [NUM_CH-1:0] pick_onehot;
   logic [NUM_CH-1:0] pick_select;
   logic [CH_IDX_W-1:0] pick_index;
@@ -193,25 +195,30 @@ module jsh_lane_sched
   // Round-robin: the lowest request above the last one taken, else the lowest.
   // The mask holds the channels above the last one taken. The requests go
   // twice into one word, masked below, and v & -v isolates the lowest set bit,
-  // which synthesis builds as a fast carry chain. A search loop over 48
-  // channels gave a ripple of some 40 gates and the latest path of the
-  // scheduler.
-  function automatic logic [NUM_CH-1:0] round_robin(input logic [NUM_CH-1:0] request,
-                                                    input logic [NUM_CH-1:0] mask);
+  // which synthesis builds as a fast carry chain. The same negation gives the
+  // next mask, since v ^ -v holds the bits above the lowest set bit. A search
+  // loop over 48 channels gave a ripple of some 40 gates and the latest path
+  // of the scheduler.
+  typedef struct packed {
+    logic [NUM_CH-1:0] select;
+    logic [NUM_CH-1:0] above;
+  } pick_t;
+
+  function automatic pick_t round_robin(input logic [NUM_CH-1:0] request,
+                                        input logic [NUM_CH-1:0] mask);
     logic [2*NUM_CH-1:0] doubled;
+    logic [2*NUM_CH-1:0] negated;
     logic [2*NUM_CH-1:0] lowest;
+    logic [2*NUM_CH-1:0] higher;
+    pick_t result;
     doubled = {request, request & mask};
-    lowest  = doubled & (~doubled + 1'b1);
-    return lowest[NUM_CH-1:0] | lowest[2*NUM_CH-1:NUM_CH];
+    negated = ~doubled + 1'b1;
+    lowest = doubled & negated;
+    higher = doubled ^ negated;
+    result.select = lowest[NUM_CH-1:0] | lowest[2*NUM_CH-1:NUM_CH];
+    result.above = (|(request & mask)) ? higher[NUM_CH-1:0] : higher[2*NUM_CH-1:NUM_CH];
+    return result;
   endfunction
-
-  // Channels above a one-hot channel: none for the last one, so the next
-  // search starts again from channel 0
-  function automatic logic [NUM_CH-1:0] above(input logic [NUM_CH-1:0] onehot);
-    return ~((onehot << 1) - 1'b1);
-  endfunction
-
-
 
   // Writer block and lag guard limit per band
   always_ff @(posedge i_clk) begin
@@ -305,14 +312,14 @@ module jsh_lane_sched
 
   // Picks
   always_comb begin
-    pick_found  = |eligible;
-    pick_select = round_robin(eligible, pick_mask_r);
-    pick_index  = onehot_index(pick_select);
-    pick_valid  = pick_found && lane_found;
+    pick_found = |eligible;
+    {pick_select, pick_above} = round_robin(eligible, pick_mask_r);
+    pick_index = onehot_index(pick_select);
+    pick_valid = pick_found && lane_found;
     pick_onehot = pick_valid ? pick_select : '0;
 
-    stop_found  = |stop_due;
-    stop_select = round_robin(stop_due, stop_mask_r);
+    stop_found = |stop_due;
+    {stop_select, stop_above} = round_robin(stop_due, stop_mask_r);
   end
 
   assign stop_onehot = stop_fire ? stop_select : '0;
@@ -461,10 +468,10 @@ module jsh_lane_sched
         wrsp_r <= i_wrsp;
       end
       if (pick_valid) begin
-        pick_mask_r <= above(pick_select);
+        pick_mask_r <= pick_above;
       end
       if (stop_fire) begin
-        stop_mask_r <= above(stop_select);
+        stop_mask_r <= stop_above;
       end
     end
   end
