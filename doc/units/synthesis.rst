@@ -77,71 +77,81 @@ synthesis. It is checked after layout at the fast corner.
 Results
 -------
 
-.. list-table:: Both builds at the slow corner (``make synth-large`` and ``make synth-small``)
+.. list-table:: Both builds at the slow corner (``make synth-large SYNTH_THREADS=2`` and ``make synth-small SYNTH_THREADS=2``)
    :header-rows: 1
 
    * - Figure
      - Large
      - Small
    * - Cells (macros included)
-     - 267,858
-     - 122,471
+     - 269,620
+     - 124,210
    * - Registers
-     - 60,406
-     - 28,333
+     - 61,005
+     - 28,773
    * - Area (um²)
-     - 49,409
-     - 26,738
+     - 49,698
+     - 26,983
    * - Setup slack by the layout estimate (ps)
-     - +11
-     - +98
+     - +2
+     - +27
    * - Worst path slack, ``core_clk`` (ps)
-     - −22.3
-     - +99.8
+     - +38.4
+     - +17.9
    * - Worst path slack, ``adc_clk0`` (ps)
-     - +14,154
-     - +14,060
+     - +14,113
+     - +14,190
    * - Worst path slack, ``adc_clk1`` (ps)
-     - +14,114
+     - +14,165
      - (no band 1)
    * - Failing endpoints, total negative slack (ps)
-     - 1, −22.3
      - 0, 0
-   * - Run time with 8 threads (s)
-     - 26
-     - 14
+     - 0, 0
+   * - Run time with 2 threads (s)
+     - 59
+     - 21
 
-The small build passes ``make synth-small``. The large build fails
-``make synth-large`` on one endpoint, listed below, although the layout
-estimate meets the clock. The ADC domains hold little more than the write side
-of the sample FIFO and its drop counter, and have more than half of their
-period to spare.
+Both builds pass ``make synth-large`` and ``make synth-small``. The ADC
+domains hold little more than the write side of the sample FIFO and its drop
+counter, and have more than half of their period to spare.
 
 Note that the path timing moves by up to about 100 ps from one run to the next
 whenever the RTL changes, because synthesis rebuilds its adders for the
 estimate. A path with little to spare can therefore turn up as failing after
-an unrelated edit. The carrier phase add of the lane datapath
-(``u_dp.carr_frac_r`` into ``u_dp.carr_cycles_r``) is the latest path of both
-builds by the layout estimate and has failed by up to 54 ps in one of those
-runs.
+an unrelated edit. For example, the CORDIC stages of the small build, whose
+RTL did not change between the two runs, came out at +138.3 ps and then at
++17.9 ps after edits of the scheduler and the lane.
 
-Failing paths
--------------
+Paths near the clock
+--------------------
+
+These paths came within about 100 ps of the clock in the last run, or in one
+of the runs just before it with the same logic.
 
 .. list-table::
    :header-rows: 1
 
    * - Endpoint
-     - Slack (ps)
+     - Slack, large / small (ps)
      - RTL
-   * - ``u_nco_bank.u_words.s1_high_low_r[31]``
-     - −22.3
-     - ``jsh_nco_words.sv``, high Doppler half times low ratio half
+   * - ``u_lane_sched.p_writer_r``
+     - +38.4 / (one band)
+     - ``jsh_lane_sched.sv``, the pick's band selects the writer block
+   * - ``u_cordic.y_r``, ``y_negative_r``, ``x_r`` of the iteration stages
+     - +56.3 (+48.3 two runs earlier) / +17.9
+     - ``jsh_cordic.sv``, one 38-bit add per stage
+   * - ``u_lane_sched.u_chan.last_reason_r``
+     - above +270 (+57.1 two runs earlier) / above +240
+     - ``jsh_sched_chan.sv``, stop reason behind the channel state
 
-The first stage of the word pipeline forms four 16 x 16 partial products of
-the Doppler word and the slot ratio in one cycle. Registering the two operand
-halves once more before the multiply would close it, at one cycle more of
-word latency.
+The CORDIC stages are the hardest of these. The sign of each y decides the
+direction of the next stage, so the add cannot take its carry a stage later
+the way the lane's carrier phase does. Closing them for good needs a
+redundant-digit CORDIC or two stages per iteration, which would lengthen
+every loop window by 16 cycles per CORDIC pass. We have not done that. The
+scheduler paths run from the command hold through the eligibility of every
+channel into the pick. The pick itself is now short (below), and what is
+left is the select of the picked channel's fields.
 
 Paths closed in the RTL
 -----------------------
@@ -237,6 +247,86 @@ Word pipeline (``s1_high_high_r``)
   same low 32 bits. The unit tests ``nco_bank`` and ``nco_bank_small`` compare
   every word bit-exactly over the full Doppler range.
 
+Second round
+~~~~~~~~~~~~
+
+The runs of this round started from ``make synth-large SYNTH_THREADS=2`` at
+-5.7 ps (six endpoints of the CORDIC input) with the RTL of the results
+above it, and from earlier runs of nearly the same RTL at -22.3 ps (word
+pipeline) and -54 ps (lane carrier add). Each row below was fixed in the RTL
+and measured again with the same two targets. A register that is not among
+the 200 worst endpoints is given as better than the last one listed (+270 ps
+large, +240 ps small).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Before, large / small (ps)
+     - Change
+     - Now, large / small (ps)
+   * - ``jsh_nco_words`` ``s1_high_low_r``
+     - -22.3 and +9.1 / +210
+     - Eight 16 x 8 pieces over one more stage, own operand copies
+     - above +270 / +228
+   * - ``jsh_lane_dp`` ``carr_cycles_r``, ``jsh_corr_lane`` ``slot_ctx_r``
+     - -54 (earlier run), +118 / +275
+     - Cycle count takes the fraction's carry a sample late, context saved
+       a cycle after the last sample, count up and down formed from the
+       register
+     - above +270 / above +240 (+8.1 small, before the up and down counts)
+   * - ``jsh_cordic`` ``y_r[0]``, input stage
+     - -5.7 / +53.9
+     - Operands registered ahead of the pre-rotation
+     - above +270 / +142.6
+   * - ``jsh_lane_sched`` ``p_apply_r``, ``p_block_r``, pick masks
+     - +38.3 / above +256
+     - Round robin by v & -v on a doubled request word, next mask from the
+       same negation
+     - +38.4 (``p_writer_r``) / above +240
+   * - ``jsh_lane_sched`` ``stop_lag_writer_r``
+     - +8.6 / above +240
+     - Event slot waits until empty, off the reset-gated ready of the chain
+     - above +270 / above +240
+   * - ``jsh_rec_writer`` ``fill_words_r``
+     - +96.2 / +101.8
+     - Both ring distances formed side by side
+     - +160.5 / +135.7
+   * - ``jsh_rec_former`` ``words_r``, corrected carrier
+     - +86.2 / +99.8
+     - Both high words formed in ``F_BIAS``, the borrow selects
+     - above +270 / above +240
+
+Word pipeline (``s1_*``)
+  D is now multiplied as an unsigned word in eight 16 x 8 pieces, with
+  2^32 x ratio taken off for a negative D in stage 3, and each half of D and
+  of the ratio has its own registered copy. The response comes seven cycles
+  after the request instead of six. ``nco_bank``, ``nco_bank_small`` and the
+  top-level tests compare every word bit-exactly.
+
+Lane carrier phase (``carr_cycles_r``)
+  The 64-bit add of word and phase was the latest path of the lane. The
+  fraction now keeps its carry, less the word's sign, in ``carr_step_r``, and
+  the cycle count adds it with the next sample. The TIC latch and the context
+  take the exact count, and the context now takes the NCO state in the cycle
+  after the last sample. The lane chapter gives the detail, and the lane,
+  top-level and model tests are unchanged and pass.
+
+CORDIC input (``y_r[0]``)
+  The loop filter and the calibration solve select the CORDIC operands with
+  muxes of their own, and the pre-rotation negated y right behind them. The
+  operands are now registered first, so the CORDIC takes 19 cycles and
+  ``CORDIC_USE`` is 20. The loop tests and the loop model comparison pass.
+
+Scheduler picks (``p_*``, ``stop_lag_*``)
+  The round robin searched 48 channels with a loop, a ripple of about 40
+  gates. It now isolates the lowest request at or above the mask as v & -v
+  on a doubled word, and the same negation gives the next mask. The stop
+  path also ran from the reset port, whose input delay is 40% of the period,
+  through the reset-gated ready of the event FIFO. The event slot now takes
+  a new event only once it is empty, which costs one idle cycle between
+  start and stop events.
+
 Equivalence
 -----------
 
@@ -282,5 +372,6 @@ without either exception. The check was shown to fail on a copy of the
      - 6
 
 The times include synthesis. The two whole-build runs have not been repeated
-since the scheduler, CORDIC and word pipeline changes. Equivalence of the routed netlists belongs to
+since the scheduler, CORDIC and word pipeline changes, nor since the second
+round above. Equivalence of the routed netlists belongs to
 ``make pnr``.
