@@ -34,13 +34,12 @@ Targets not met
 ==============================================  ==============================================================
 Item                                            Reason
 ==============================================  ==============================================================
-Core clock, large build                         ``make synth-large`` misses 333 MHz by 22.3 ps on one endpoint
-                                                of the NCO word pipeline (path timing). The layout estimate
-                                                meets it with 11 ps. Best figure over the attempts: +136 ps
-                                                on an earlier version of the RTL. Run-to-run variation is
-                                                about 100 ps, so the lane carrier add can also fail
-Core clock, small build                         Passes with +99.8 ps in the latest run, but failed by up to
-                                                72 ps in earlier runs of nearly the same RTL
+Core clock, margin of both builds               ``make synth-large`` and ``make synth-small`` pass with
+                                                +38.4 ps and +17.9 ps (path timing) and +2 ps and +27 ps
+                                                (layout estimate). Runs move by about 100 ps, and the
+                                                CORDIC iteration stages (one 38-bit add each) and the
+                                                scheduler's pick-to-field select keep coming within
+                                                100 ps, so either build can fail after an unrelated edit
 ==============================================  ==============================================================
 
 Failing tests and weaknesses
@@ -69,13 +68,24 @@ Admission right after a release                 The admitted load trails the cha
                                                 be refused with CONFIG_REJECTED. It errs only towards refusing
 Scheduler proof depth                           The three block-order properties are checked to depth 25
                                                 only (``make formal``); two others are proved unbounded
-Time-base generation in a long overrun          The 8-bit generation steps once per drop report and wraps
-                                                in a long overrun, so two breaks can show one value
+Time-base generation within a break            The generation steps once per break, and a report that
+                                                comes within 4,096 samples of the last one keeps it. A
+                                                channel that the host starts inside a break therefore
+                                                shares its generation with records after a later report
+                                                of the same break. Every report still stops it with
+                                                INPUT_LOST, which its status record shows. A value comes
+                                                back only after 256 breaks (at least 2^20 samples), so a
+                                                record left unread in the ring for longer could alias
 Register bus has no timeout                     A unit that never answers would hang the AXI4-Lite slave
-Back-to-back register requests in Verilator     The sample input testbench lost every second request when it
-                                                held valid into a new request under Verilator but not in
-                                                the simulator. The host never does this, and the cause is
-                                                not settled
+Back-to-back register requests in Verilator     Not reproduced. A copy of the sample input testbench that
+                                                holds valid from one request into the next, driven with
+                                                blocking and with nonblocking assignments, answers every
+                                                request in both simulators, and ``reg_back_to_back``
+                                                passes in both. No race was found in the units' request
+                                                handling. They rely on the idle cycle after each response,
+                                                which the register slave always leaves and every unit now
+                                                asserts. The run that lost requests is not on record, so
+                                                the testbench change behind it is not known
 Equivalence after the last changes              The synthesized netlists of both builds were proved equal to
                                                 an earlier version of the RTL. The runs have not been
                                                 repeated since
