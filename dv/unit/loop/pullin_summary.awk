@@ -25,7 +25,9 @@ END {
 
   if (locked > 0) {
     median = times[int(locked / 2) + 1]
-    p95 = times[int(0.95 * (locked - 1)) + 1]
+    rank = int(0.95 * locked)
+    if (rank < 0.95 * locked) rank++
+    p95 = times[rank]
     worst = times[locked]
   } else {
     median = p95 = worst = -1

@@ -622,7 +622,7 @@ module tb;
     median = (times.size() > 0) ? times[times.size()/2] : -1;
     rate_interval(times.size(), trials, low, high);
     $display(
-        "PULLIN_ACQ %0.0f dB-Hz, PLL %0.0f Hz, FLL %0.0f Hz, DLL %0.1f Hz: %0d of %0d locked (95%% interval %0.4f to %0.4f), PLL after median %0d ms, worst %0d ms",
+        "PULLIN_ACQ %0.0f dB-Hz, PLL %0.1f Hz, FLL %0.1f Hz, DLL %0.1f Hz: %0d of %0d locked (95%% interval %0.4f to %0.4f), PLL after median %0d ms, worst %0d ms",
         pullin_cn0, pullin_pll_bn, pullin_fll_bn, pullin_dll_bn, times.size(), trials, low, high,
         median, (times.size() > 0) ? times[$] : -1);
     if (failed != 0) fail($sformatf("%0d of %0d trials did not lock", failed, trials));
