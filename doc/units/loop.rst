@@ -551,6 +551,41 @@ length, so the deviations above become about 0.054 and 0.048 at 8 s, and a
 single 8 s case at 35 dB-Hz and 20 Hz exceeds 1.15 with a probability of about
 7 %. The 1.161 of seed 1 is 1.7 standard deviations above the mean.
 
+Pull-in from acquisition
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A channel started from an acquisition result can be up to 250 Hz and half a
+chip off at 39 dB-Hz, the detection point of the acquisition. The pull-in test
+starts a channel at the four corners (plus or minus 250 Hz with plus or minus
+0.5 chip) and then at carrier errors drawn uniformly up to 250 Hz and code
+errors up to 0.5 chip, with alternating signs. Data and meander are on, and
+the profile is a second-order 15 Hz PLL, a 10 Hz pull-in FLL and a 1 Hz DLL at
+20 MS/s. A trial locks when the channel enters PLL within 3 s and stays there
+for 1 s, with the mean Doppler of that second within 5 Hz of the truth and the
+code within 0.1 chip at its end. The lock time is the entry into PLL, and the
+range is the 95 % Wilson score interval of the lock rate.
+
+=========  ======  ======  ============  ======  ===============  =======  ======================================
+C/N0       Trials  Locked  95 % range    Median  95th percentile  Worst    Measured by
+=========  ======  ======  ============  ======  ===============  =======  ======================================
+39 dB-Hz   1000    1000    0.9962 to 1   139 ms  261 ms           510 ms   ``loop_pullin`` (seed 1)
+39 dB-Hz   10000   10000   0.9996 to 1   140 ms  254 ms           454 ms   ``loop_pullin_sweep`` (seeds 2 to 11)
+35 dB-Hz   1000    1000    0.9962 to 1   339 ms  788 ms           1368 ms  ``loop_pullin`` (seed 1)
+35 dB-Hz   10000   10000   0.9996 to 1   330 ms  804 ms           2221 ms  ``loop_pullin_sweep`` (seeds 2 to 11)
+=========  ======  ======  ============  ======  ===============  =======  ======================================
+
+Both targets are in ``make -C dv/unit/loop``, and only ``loop_pullin`` runs in
+CI. In the seed 1 runs frequency lock came after 19 to 83 ms (median 40 ms),
+so most of the pull-in runs on the window form. ``PULLIN_CN0`` picks other C/N0
+values, and at 30 dB-Hz only 2 of 100 trials locked (``PULLIN_CN0=30
+PULLIN_TRIALS=100``). The Known issues chapter has the reasons.
+
+The same testbench also runs 2 s in PLL at 45 dB-Hz with a 10 Hz FLL assist
+(``loop``, test ``pullin``) and compares the Doppler steps after a data or
+meander edge between two windows with the other steps. The mean step at edges
+must stay within 1 Hz, and with the window form it was 0.062 Hz and -0.101 Hz
+on seeds 1 and 2.
+
 The C/N0 test runs 2 s at 30 to 50 dB-Hz and compares the mean report from
 0.5 s on with the C/N0 left in the prompt (the truth less the loss from the
 testbench's own code and carrier errors). Run once per seed 1 to 16 with
