@@ -55,9 +55,25 @@ Item                                            Reason
 C/N0 at 30 dB-Hz                                Mean error -0.34 dB with 0.35 dB spread against the C/N0
                                                 left in the prompt, so some seeds fall just outside 1 dB
                                                 (seed 7 reads -1.01 dB). ``loop_cn0`` runs seeds 1 and 2
-Pull-in at 35 dB-Hz                             The half-epoch FLL is noisy, so pull-in takes up to 2.5 s
-                                                and frequency lock flickers. At 30 dB-Hz with a 10 Hz
-                                                pull-in FLL the loop does not lock
+Pull-in at 30 dB-Hz                             From acquisition errors (up to 250 Hz and 0.5 chip) 2 of 100
+                                                trials locked within 3 s (``make -C dv/unit/loop loop_pullin
+                                                PULLIN_CN0=30 PULLIN_TRIALS=100``). Before symbol sync the
+                                                windows are 1 ms, at which the phase metric rarely falls
+                                                below the lock threshold at 30 dB-Hz, and a 10 Hz FLL is too
+                                                wide there. Pull-in across a switch to longer windows is not
+                                                tested
+Frequency lock on noise at low C/N0             The frequency metric averages about 16 half-epoch readings,
+                                                and at 30 dB-Hz it set frequency lock within 92 ms in every
+                                                trial of the run above, whatever the error. The filter then
+                                                takes the window form, which aliases beyond 250 Hz. At 35
+                                                and 39 dB-Hz no trial of ``loop_pullin_sweep`` failed
+Frequency lock flickers at 35 dB-Hz             The metric keeps the half-epoch form before symbol sync. In
+                                                ``loop_jitter`` about 6 % of the dumps in PLL at 35 dB-Hz lack
+                                                frequency lock, and an FLL assist in PLL takes the noisy
+                                                half-epoch form on those dumps
+Pull-in tested with one profile                 ``loop_pullin`` uses a 15 Hz PLL, a 10 Hz FLL and a 1 Hz DLL
+                                                at 20 MS/s. Other bandwidths, third-order loops and other
+                                                sample rates are not measured
 C/N0 above about 55 dB-Hz                       By reasoning, the noise arm picks up code cross-correlation
                                                 and the estimate reads low. Not measured
 C/N0, code lock and LOST within 20 ms           The C/N0 period is at least 50 ms, so a top-level test of
