@@ -219,6 +219,11 @@ module jsh_mtm_regs
   a_response_to_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_reg_rsp.valid |-> i_reg_req.valid);
 
+  // Valid drops for a cycle after each response, or a held request looks new
+  a_request_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_reg_rsp.valid && i_reg_req.valid |=> !i_reg_req.valid);
+
   a_no_refused_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_reg_rsp.valid && o_reg_rsp.refused |-> i_reg_req.write);

@@ -76,6 +76,8 @@ class jsh_test_reg_back_to_back extends jsh_error_test;
                           {11'h0, 21'(~pattern)}, OKAY, "PLL_PROP of profile 3"));
     list.push_back(access(WIN_LOOP + REG_LOOP_LOST_MS, pattern + 32'h300, {16'h0, 16'(pattern + 32'h300)},
                           OKAY, "LOST_MS"));
+    list.push_back(access(WIN_MTM + REG_MTM_PATTERN, ~pattern, {2'b0, 30'(~pattern)}, OKAY,
+                          "MTM_PATTERN"));
     list.push_back(access(16'h0600, pattern, 0, SLVERR, "hole between the input and NCO windows"));
   endfunction
 
@@ -93,6 +95,8 @@ class jsh_test_reg_back_to_back extends jsh_error_test;
                           "CH_STATE past the last channel"));
     list.push_back(access(WIN_LOOP + REG_LOOP_CH0, 0, 0, OKAY, "LOOP_CH_STATE of channel 0"));
     list.push_back(access(WIN_MEAS + REG_REC_DROPPED, 0, 0, OKAY, "REC_DROPPED"));
+    list.push_back(access(WIN_MTM + REG_MTM_FIFO_STATUS, 0, 0, OKAY, "MTM_FIFO_STATUS"));
+    list.push_back(access(WIN_MTM + REG_MTM_CH0, 0, 0, OKAY, "MTM_CH of channel 0"));
     list.push_back(access(16'h0300, 0, 0, SLVERR, "hole in the host window"));
     for (int b = 0; b < NUM_BANDS; b++) begin
       list.push_back(access(env.input_reg(b, REG_IN_STATUS), 0, 0, OKAY, "IN_STATUS"));
