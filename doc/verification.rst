@@ -111,6 +111,15 @@ Test                          Stimulus and checks
                               INPUT_LOST, its generation increments with ``IRQ_TIMEBASE_Bb``, the index goes on
                               without a jump, a sample offered in the first cycle after the reset is not taken,
                               and the other band runs on bit-exact.
+``err_overrun_long``          An overrun of more than 400 drop reports, a second one well within a ring of
+                              samples after it and a third after more than a ring of clean samples. The
+                              generation steps once for the first two and once for the third, and
+                              ``IRQ_TIMEBASE_Bb`` rises on each step only. New channels afterwards are
+                              bit-exact.
+``reg_back_to_back``          AXI4-Lite writes and reads to a register of every unit window, the holes and a
+                              missing band, with each valid held from one request into the next, alone and
+                              with writes and reads waiting together. Every response and read value matches
+                              the register fields. It also runs in Verilator (``reg_back_to_back_verilator``).
 ``err_reset_core``            A core reset in mid-traffic with a record write waiting for ``AWREADY``. No AXI
                               valid or ready while the reset is low and in the cycle after, a register access in
                               that first cycle completes once allowed, every register reads its reset value, and
