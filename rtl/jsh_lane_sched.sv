@@ -194,11 +194,15 @@ module jsh_lane_sched
 
   // Round-robin: the lowest request above the last one taken, else the lowest.
   // The mask holds the channels above the last one taken. The requests go
-  // twice into one word, masked below, and v & -v isolates the lowest set bit,
-  // which synthesis builds as a fast carry chain. The same negation gives the
-  // next mask, since v ^ -v holds the bits above the lowest set bit. A search
-  // loop over 48 channels gave a ripple of some 40 gates and the latest path
-  // of the scheduler.
+  // twice into one word, masked below, and the lowest set bit of that word is
+  // the pick. The bits above it give the next mask. We find it in groups of
+  // eight with a look-ahead over the groups, because a search over the whole
+  // word, as a loop or as v & -v, came out as a ripple of some 40 gates and
+  // the latest path of the scheduler.
+  localparam int RR_GROUP = 8;
+  localparam int RR_GROUPS = (2 * NUM_CH + RR_GROUP - 1) / RR_GROUP;
+  localparam int RR_W = RR_GROUPS * RR_GROUP;
+
   typedef struct packed {
     logic [NUM_CH-1:0] select;
     logic [NUM_CH-1:0] above;
@@ -206,17 +210,34 @@ module jsh_lane_sched
 
   function automatic pick_t round_robin(input logic [NUM_CH-1:0] request,
                                         input logic [NUM_CH-1:0] mask);
-    logic [2*NUM_CH-1:0] doubled;
-    logic [2*NUM_CH-1:0] negated;
-    logic [2*NUM_CH-1:0] lowest;
-    logic [2*NUM_CH-1:0] higher;
+    logic [RR_W-1:0] doubled;
+    logic [RR_GROUPS-1:0] group_any;
+    logic [RR_GROUPS-1:0] group_below;
+    // Padding above twice the channel count never holds a request.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [RR_W-1:0] lowest;
+    logic [RR_W-1:0] higher;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic seen;
     pick_t result;
-    doubled = {request, request & mask};
-    negated = ~doubled + 1'b1;
-    lowest = doubled & negated;
-    higher = doubled ^ negated;
+    doubled = RR_W'({request, request & mask});
+    for (int group = 0; group < RR_GROUPS; group++) begin
+      group_any[group] = |doubled[group*RR_GROUP+:RR_GROUP];
+    end
+    group_below[0] = 1'b0;
+    for (int group = 1; group < RR_GROUPS; group++) begin
+      group_below[group] = group_below[group-1] || group_any[group-1];
+    end
+    for (int group = 0; group < RR_GROUPS; group++) begin
+      seen = 1'b0;
+      for (int position = group * RR_GROUP; position < (group + 1) * RR_GROUP; position++) begin
+        lowest[position] = doubled[position] && !seen && !group_below[group];
+        higher[position] = seen || group_below[group];
+        seen = seen || doubled[position];
+      end
+    end
     result.select = lowest[NUM_CH-1:0] | lowest[2*NUM_CH-1:NUM_CH];
-    result.above = (|(request & mask)) ? higher[NUM_CH-1:0] : higher[2*NUM_CH-1:NUM_CH];
+    result.above  = (|(request & mask)) ? higher[NUM_CH-1:0] : higher[2*NUM_CH-1:NUM_CH];
     return result;
   endfunction
 
