@@ -533,10 +533,10 @@ PLL, 1 ms, squaring loss included) over seeds 1 to 64 of
 =========  =========  ==========  =========  ========
 C/N0       Bandwidth  Mean ratio  Std. dev.  Largest
 =========  =========  ==========  =========  ========
-35 dB-Hz   10 Hz      1.059       0.028      1.125
-35 dB-Hz   20 Hz      1.078       0.025      1.142
-45 dB-Hz   10 Hz      1.016       0.026      1.081
-45 dB-Hz   20 Hz      1.028       0.023      1.090
+35 dB-Hz   10 Hz      1.060       0.028      1.123
+35 dB-Hz   20 Hz      1.080       0.025      1.144
+45 dB-Hz   10 Hz      1.020       0.023      1.063
+45 dB-Hz   20 Hz      1.029       0.019      1.090
 =========  =========  ==========  =========  ========
 
 The ratio sits above 1 for two reasons that are not rounding. The loop updates
