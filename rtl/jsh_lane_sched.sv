@@ -89,10 +89,10 @@ module jsh_lane_sched
   logic [CH_IDX_W-1:0] pick_index;
   logic pick_found;
   logic pick_valid;
-  block_t pick_block;
-  logic [BAND_W-1:0] pick_band;
-  logic pick_apply;
-  nco_words_t pick_words;
+  block_t p_block;
+  logic [BAND_W-1:0] p_band;
+  logic p_apply;
+  nco_words_t p_words;
   logic [NUM_CH-1:0] stop_select;
   logic [NUM_CH-1:0] stop_onehot;
   logic stop_found;
@@ -108,11 +108,9 @@ module jsh_lane_sched
 
   // Dispatch pipeline: pick, RAM read, context out
   logic p_valid_r;
-  ch_t p_ch_r;
+  ch_t p_ch;
   logic [LN_IDX_W-1:0] p_lane_r;
-  block_t p_block_r;
-  logic p_apply_r;
-  nco_words_t p_words_r;
+  logic [NUM_CH-1:0] p_onehot_r;
   logic r_valid_r;
   ch_t r_ch_r;
   logic [LN_IDX_W-1:0] r_lane_r;
@@ -151,8 +149,7 @@ module jsh_lane_sched
   // Lag samples
   logic dispatch_lag_valid_r;
   block_t dispatch_lag_r;
-  block_t p_writer_r;
-  block_t pick_writer;
+  block_t r_writer_r;
   logic stop_lag_pending_r;
   block_t stop_lag_block_r;
   block_t stop_lag_writer_r;
@@ -345,33 +342,35 @@ module jsh_lane_sched
 
   assign stop_onehot = stop_fire ? stop_select : '0;
 
-  // The picked channel's fields are taken through its one-hot select rather
-  // than by index, so that no read can pass the end of the channel arrays.
+  // The picked channel and its fields are taken in the cycle after the pick,
+  // through its registered one-hot select, so that no read can pass the end
+  // of the channel arrays. Pick and field select in one cycle missed the
+  // clock. The fields cannot move in between: a channel is eligible only when
+  // nothing changed it in the cycle before, and not while an NCO response for
+  // it arrives.
+  assign p_ch = ch_t'(onehot_index(p_onehot_r));
+
   always_comb begin
-    pick_block = '0;
-    pick_band  = '0;
-    pick_apply = 1'b0;
-    pick_words = '0;
+    p_block = '0;
+    p_band  = '0;
+    p_apply = 1'b0;
+    p_words = '0;
     for (int channel = 0; channel < NUM_CH; channel++) begin
-      if (pick_onehot[channel]) begin
-        pick_block = ch_next_block[channel];
-        pick_band  = ch_cfg[channel].band;
-        pick_apply = ch_pend_due[channel];
-        pick_words = ch_pend_words[channel];
+      if (p_onehot_r[channel]) begin
+        p_block = ch_next_block[channel];
+        p_band  = ch_cfg[channel].band;
+        p_apply = ch_pend_due[channel];
+        p_words = ch_pend_words[channel];
       end
     end
   end
 
-  // Writer block of the picked and of the stopped channel's band. We take it
-  // from the input, which writer_r holds one cycle later, so that each lag
-  // subtract starts from a register instead of behind a band select.
+  // Writer block of the stopped channel's band. We take it from the input,
+  // which writer_r holds one cycle later, so that the lag subtract starts from
+  // a register instead of behind a band select.
   always_comb begin
-    pick_writer = '0;
     stop_writer = '0;
     for (int band = 0; band < NUM_BD; band++) begin
-      if (NUM_BD == 1 || int'(pick_band) == band) begin
-        pick_writer = i_writer_block[band];
-      end
       if (NUM_BD == 1 || int'(stop_event.band) == band) begin
         stop_writer = i_writer_block[band];
       end
@@ -521,7 +520,7 @@ module jsh_lane_sched
       .i_waddr(ram_waddr),
       .i_wdata(ram_wdata),
       .i_re   (p_valid_r && i_rst_n),
-      .i_raddr(CH_IDX_W'(p_ch_r)),
+      .i_raddr(CH_IDX_W'(p_ch)),
       .o_rdata(ram_rdata)
   );
 
@@ -529,18 +528,15 @@ module jsh_lane_sched
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       p_valid_r <= 1'b0;
-      p_ch_r <= '0;
       p_lane_r <= '0;
-      p_block_r <= '0;
-      p_writer_r <= '0;
-      p_apply_r <= 1'b0;
-      p_words_r <= '0;
+      p_onehot_r <= '0;
       r_valid_r <= 1'b0;
       r_ch_r <= '0;
       r_lane_r <= '0;
       r_block_r <= '0;
       r_apply_r <= 1'b0;
       r_words_r <= '0;
+      r_writer_r <= '0;
       dispatch_lag_valid_r <= 1'b0;
       dispatch_lag_r <= '0;
       for (int lane = 0; lane < NUM_LN; lane++) begin
@@ -550,23 +546,24 @@ module jsh_lane_sched
     end else begin
       p_valid_r <= pick_valid;
       if (pick_valid) begin
-        p_ch_r <= ch_t'(pick_index);
         p_lane_r <= pick_lane;
-        p_block_r <= pick_block;
-        p_writer_r <= pick_writer;
-        p_apply_r <= pick_apply;
-        p_words_r <= pick_words;
+      end
+      p_onehot_r <= pick_onehot;
+
+      // writer_r holds the writer block of the pick cycle here
+      r_valid_r  <= p_valid_r;
+      if (p_valid_r) begin
+        r_ch_r <= p_ch;
+        r_lane_r <= p_lane_r;
+        r_block_r <= p_block;
+        r_apply_r <= p_apply;
+        r_words_r <= p_words;
+        r_writer_r <= writer_r[(NUM_BD>1)?p_band : 1'b0];
       end
 
-      r_valid_r <= p_valid_r;
-      dispatch_lag_valid_r <= p_valid_r;
-      if (p_valid_r) begin
-        r_ch_r <= p_ch_r;
-        r_lane_r <= p_lane_r;
-        r_block_r <= p_block_r;
-        r_apply_r <= p_apply_r;
-        r_words_r <= p_words_r;
-        dispatch_lag_r <= p_writer_r - p_block_r;
+      dispatch_lag_valid_r <= r_valid_r;
+      if (r_valid_r) begin
+        dispatch_lag_r <= r_writer_r - r_block_r;
       end
 
       for (int lane = 0; lane < NUM_LN; lane++) begin
@@ -666,6 +663,33 @@ module jsh_lane_sched
 
   // Assertions
 `ifndef SYNTHESIS
+  // The picked channel's fields do not move between the pick and their select
+  block_t chk_pick_block;
+  logic chk_pick_apply;
+  nco_words_t chk_pick_words;
+
+  always_comb begin
+    chk_pick_block = '0;
+    chk_pick_apply = 1'b0;
+    chk_pick_words = '0;
+    for (int channel = 0; channel < NUM_CH; channel++) begin
+      if (pick_onehot[channel]) begin
+        chk_pick_block = ch_next_block[channel];
+        chk_pick_apply = ch_pend_due[channel];
+        chk_pick_words = ch_pend_words[channel];
+      end
+    end
+  end
+
+  a_pick_fields_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_valid_r |-> p_block == $past(
+      chk_pick_block
+  ) && p_apply == $past(
+      chk_pick_apply
+  ) && p_words == $past(
+      chk_pick_words
+  ));
+
   // Offers are held; the copies are kept by hand because $stable on a
   // generate-local net misbehaved in one of our simulators
   for (genvar lane = 0; lane < NUM_LN; lane++) begin : g_lane_checks

@@ -129,6 +129,7 @@ module jsh_sched_chan
   // Decoded causes
   logic [NUM_CH-1:0] ready_base;
   logic [NUM_CH-1:0] hold_mask;
+  logic [NUM_CH-1:0] wrsp_now;
   logic [NUM_CH-1:0] band_lost;
   logic [NUM_CH-1:0] lag_trip;
   logic [NUM_CH-1:0] wb_hit;
@@ -173,10 +174,14 @@ module jsh_sched_chan
   always_comb begin
     for (int channel = 0; channel < NUM_CH; channel++) begin
       hold_mask[channel] = i_hold_valid && i_hold_ch == ch_t'(channel);
+      wrsp_now[channel] = i_wrsp_valid && i_wrsp.ch == ch_t'(channel);
       band_lost[channel] = i_input_lost[(NUM_BD>1)?cfg_r[channel].band : 1'b0];
       ready_base[channel] = state_r[channel] == CH_ACTIVE && !init_r[channel] &&
           !on_lane_r[channel] && !stale_r[channel];
-      o_eligible[channel] = ready_base[channel] && !hold_mask[channel] && !err_r[channel] &&
+      // A pick is dispatched with the fields of the next cycle, which an NCO
+      // response for the channel arriving now would change
+      o_eligible[channel] = ready_base[channel] && !hold_mask[channel] && !wrsp_now[channel] &&
+          !err_r[channel] &&
           below_writer_r[channel] && !lagging_r[channel] && !gate_closed_r[channel] &&
           !host_stop_r[channel] && !lost_stop_r[channel];
       o_stop_due[channel] = ready_base[channel] &&
