@@ -35,11 +35,12 @@ Targets not met
 Item                                            Reason
 ==============================================  ==============================================================
 Core clock, margin of both builds               ``make synth-large`` and ``make synth-small`` pass with
-                                                +38.4 ps and +17.9 ps (path timing) and +2 ps and +27 ps
-                                                (layout estimate). Runs move by about 100 ps, and the
-                                                CORDIC iteration stages (one 38-bit add each) and the
-                                                scheduler's pick-to-field select keep coming within
-                                                100 ps, so either build can fail after an unrelated edit
+                                                +23.9 ps and +128.0 ps (path timing) and +4 ps and +38 ps
+                                                (layout estimate), meander unit included. Runs move by
+                                                about 100 ps, and the CORDIC iteration stages (one 38-bit
+                                                add each) keep coming within 100 ps, so a build can fail
+                                                after an unrelated edit. The acquisition front, the FFT
+                                                and the calibration units are not yet in these runs
 ==============================================  ==============================================================
 
 Failing tests and weaknesses

@@ -77,43 +77,46 @@ synthesis. It is checked after layout at the fast corner.
 Results
 -------
 
-.. list-table:: Both builds at the slow corner (``make synth-large SYNTH_THREADS=2`` and ``make synth-small SYNTH_THREADS=2``)
+.. list-table:: Both builds at the slow corner, meander unit included (``make synth-large SYNTH_THREADS=2`` and ``make synth-small SYNTH_THREADS=2``)
    :header-rows: 1
 
    * - Figure
      - Large
      - Small
    * - Cells (macros included)
-     - 269,620
-     - 124,210
+     - 289,500
+     - 136,906
    * - Registers
-     - 61,005
-     - 28,773
+     - 66,247
+     - 31,839
    * - Area (um²)
-     - 49,698
-     - 26,983
+     - 54,867
+     - 31,041
    * - Setup slack by the layout estimate (ps)
-     - +2
-     - +27
+     - +4
+     - +38
    * - Worst path slack, ``core_clk`` (ps)
-     - +38.4
-     - +17.9
+     - +23.9
+     - +128.0
    * - Worst path slack, ``adc_clk0`` (ps)
-     - +14,113
-     - +14,190
+     - +14,325
+     - +14,133
    * - Worst path slack, ``adc_clk1`` (ps)
-     - +14,165
+     - +14,439
      - (no band 1)
    * - Failing endpoints, total negative slack (ps)
      - 0, 0
      - 0, 0
    * - Run time with 2 threads (s)
-     - 59
-     - 21
+     - 128
+     - 50
 
-Both builds pass ``make synth-large`` and ``make synth-small``. The ADC
-domains hold little more than the write side of the sample FIFO and its drop
-counter, and have more than half of their period to spare.
+Both builds pass ``make synth-large`` and ``make synth-small`` with the
+meander and time-mark unit merged. The FFT is in the file lists but not yet
+instantiated, and the acquisition front and the calibration units are not
+built, so their logic is not in these figures. The ADC domains hold little
+more than the write side of the sample FIFO and its drop counter, and have
+more than half of their period to spare.
 
 Note that the path timing moves by up to about 100 ps from one run to the next
 whenever the RTL changes, because synthesis rebuilds its adders for the
@@ -134,24 +137,17 @@ of the runs just before it with the same logic.
    * - Endpoint
      - Slack, large / small (ps)
      - RTL
-   * - ``u_lane_sched.p_writer_r``
-     - +38.4 / (one band)
-     - ``jsh_lane_sched.sv``, the pick's band selects the writer block
    * - ``u_cordic.y_r``, ``y_negative_r``, ``x_r`` of the iteration stages
-     - +56.3 (+48.3 two runs earlier) / +17.9
+     - +23.9 / above +128 (+17.9 and +56.3 in earlier runs)
      - ``jsh_cordic.sv``, one 38-bit add per stage
-   * - ``u_lane_sched.u_chan.last_reason_r``
-     - above +270 (+57.1 two runs earlier) / above +240
-     - ``jsh_sched_chan.sv``, stop reason behind the channel state
 
-The CORDIC stages are the hardest of these. The sign of each y decides the
-direction of the next stage, so the add cannot take its carry a stage later
-the way the lane's carrier phase does. Closing them for good needs a
-redundant-digit CORDIC or two stages per iteration, which would lengthen
-every loop window by 16 cycles per CORDIC pass. We have not done that. The
-scheduler paths run from the command hold through the eligibility of every
-channel into the pick. The pick itself is now short (below), and what is
-left is the select of the picked channel's fields.
+The sign of each y decides the direction of the next stage, so the add cannot
+take its carry a stage later the way the lane's carrier phase does. A carry
+select on the high half of each add was tried and gave the same figure
+(+64.9 ps against +64.4 ps), so it was taken out again. Closing these stages
+for good needs a redundant-digit CORDIC or two stages per iteration, which
+would lengthen every loop window by 16 cycles per CORDIC pass. We have not
+done that.
 
 Paths closed in the RTL
 -----------------------
@@ -254,9 +250,9 @@ The runs of this round started from ``make synth-large SYNTH_THREADS=2`` at
 -5.7 ps (six endpoints of the CORDIC input) with the RTL of the results
 above it, and from earlier runs of nearly the same RTL at -22.3 ps (word
 pipeline) and -54 ps (lane carrier add). Each row below was fixed in the RTL
-and measured again with the same two targets. A register that is not among
-the 200 worst endpoints is given as better than the last one listed (+270 ps
-large, +240 ps small).
+and measured again with the same two targets. The last column is the run of
+the results above. A register that is not among the 200 worst endpoints is
+given as better than the last one listed (+274 ps large, +324 ps small).
 
 .. list-table::
    :header-rows: 1
@@ -268,34 +264,34 @@ large, +240 ps small).
    * - ``jsh_nco_words`` ``s1_high_low_r``
      - -22.3 and +9.1 / +210
      - Eight 16 x 8 pieces over one more stage, own operand copies
-     - above +270 / +228
+     - above +274 / +272.3
    * - ``jsh_lane_dp`` ``carr_cycles_r``, ``jsh_corr_lane`` ``slot_ctx_r``
      - -54 (earlier run), +118 / +275
      - Cycle count takes the fraction's carry a sample late, context saved
        a cycle after the last sample, count up and down formed from the
        register
-     - above +270 / above +240 (+8.1 small, before the up and down counts)
+     - above +274 / above +324 (+8.1 small, before the up and down counts)
    * - ``jsh_cordic`` ``y_r[0]``, input stage
      - -5.7 / +53.9
      - Operands registered ahead of the pre-rotation
-     - above +270 / +142.6
-   * - ``jsh_lane_sched`` ``p_apply_r``, ``p_block_r``, pick masks
-     - +38.3 / above +256
-     - Round robin by v & -v on a doubled request word, next mask from the
-       same negation
-     - +38.4 (``p_writer_r``) / above +240
+     - +220.9 / +260.1
+   * - ``jsh_lane_sched`` ``p_apply_r``, ``p_block_r``, ``p_writer_r``
+     - +38.3, then -53.4 and -56.1 with the meander merged / above +240
+     - Round robin in groups of eight with a look-ahead over the groups,
+       fields selected a cycle after the pick
+     - above +274 / above +324
    * - ``jsh_lane_sched`` ``stop_lag_writer_r``
      - +8.6 / above +240
      - Event slot waits until empty, off the reset-gated ready of the chain
-     - above +270 / above +240
+     - +135.8 / above +324
    * - ``jsh_rec_writer`` ``fill_words_r``
      - +96.2 / +101.8
      - Both ring distances formed side by side
-     - +160.5 / +135.7
+     - +179.1 / +156.2
    * - ``jsh_rec_former`` ``words_r``, corrected carrier
      - +86.2 / +99.8
      - Both high words formed in ``F_BIAS``, the borrow selects
-     - above +270 / above +240
+     - above +274 / above +324
 
 Word pipeline (``s1_*``)
   D is now multiplied as an unsigned word in eight 16 x 8 pieces, with
@@ -320,12 +316,20 @@ CORDIC input (``y_r[0]``)
 
 Scheduler picks (``p_*``, ``stop_lag_*``)
   The round robin searched 48 channels with a loop, a ripple of about 40
-  gates. It now isolates the lowest request at or above the mask as v & -v
-  on a doubled word, and the same negation gives the next mask. The stop
-  path also ran from the reset port, whose input delay is 40% of the period,
-  through the reset-gated ready of the event FIFO. The event slot now takes
-  a new event only once it is empty, which costs one idle cycle between
-  start and stop events.
+  gates, and the picked channel's fields were selected behind it in the
+  same cycle. Synthesis builds the 48-way field select as a chain as well,
+  so pick and select together stayed near the clock however the pick was
+  written (a v & -v form came out at -53.4 ps). The pick now looks for the
+  lowest request in groups of eight with a look-ahead over the groups and
+  registers its one-hot select, and the fields, the channel number and the
+  writer block are taken in the next cycle. A channel is eligible only when
+  nothing changed it in the cycle before and no NCO response for it arrives
+  in the pick cycle, so its fields are the same in both cycles, which
+  ``a_pick_fields_stable`` asserts. ``MAX_LAG`` follows one cycle later. The
+  stop path also ran from the reset port, whose input delay is 40% of the
+  period, through the reset-gated ready of the event FIFO. The event slot
+  now takes a new event only once it is empty, which costs one idle cycle
+  between start and stop events.
 
 Equivalence
 -----------
