@@ -350,19 +350,30 @@ module jsh_lane_sched
   // it arrives.
   assign p_ch = ch_t'(onehot_index(p_onehot_r));
 
-  always_comb begin
-    p_block = '0;
-    p_band  = '0;
-    p_apply = 1'b0;
-    p_words = '0;
+  typedef struct packed {
+    block_t block;
+    logic [BAND_W-1:0] band;
+    logic apply;
+    nco_words_t words;
+  } fields_t;
+
+  function automatic fields_t picked_fields(input logic [NUM_CH-1:0] onehot);
+    fields_t fields;
+    fields = '0;
     for (int channel = 0; channel < NUM_CH; channel++) begin
-      if (p_onehot_r[channel]) begin
-        p_block = ch_next_block[channel];
-        p_band  = ch_cfg[channel].band;
-        p_apply = ch_pend_due[channel];
-        p_words = ch_pend_words[channel];
+      if (onehot[channel]) begin
+        fields.block = ch_next_block[channel];
+        fields.band  = ch_cfg[channel].band;
+        fields.apply = ch_pend_due[channel];
+        fields.words = ch_pend_words[channel];
       end
     end
+    return fields;
+  endfunction
+
+  // always_comb, not assign, so that the reads inside the function count
+  always_comb begin
+    {p_block, p_band, p_apply, p_words} = picked_fields(p_onehot_r);
   end
 
   // Writer block of the stopped channel's band. We take it from the input,
@@ -664,30 +675,16 @@ module jsh_lane_sched
   // Assertions
 `ifndef SYNTHESIS
   // The picked channel's fields do not move between the pick and their select
-  block_t chk_pick_block;
-  logic chk_pick_apply;
-  nco_words_t chk_pick_words;
+  fields_t chk_pick_fields;
 
   always_comb begin
-    chk_pick_block = '0;
-    chk_pick_apply = 1'b0;
-    chk_pick_words = '0;
-    for (int channel = 0; channel < NUM_CH; channel++) begin
-      if (pick_onehot[channel]) begin
-        chk_pick_block = ch_next_block[channel];
-        chk_pick_apply = ch_pend_due[channel];
-        chk_pick_words = ch_pend_words[channel];
-      end
-    end
+    chk_pick_fields = picked_fields(pick_onehot);
   end
 
   a_pick_fields_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_valid_r |-> p_block == $past(
-      chk_pick_block
-  ) && p_apply == $past(
-      chk_pick_apply
-  ) && p_words == $past(
-      chk_pick_words
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      p_valid_r |-> {p_block, p_band, p_apply, p_words} == $past(
+      chk_pick_fields
   ));
 
   // Offers are held; the copies are kept by hand because $stable on a
