@@ -55,9 +55,9 @@ The bus is ``reg_req_t`` and ``reg_rsp_t`` of the package, one pair per unit.
   SLVERR, and ``rdata[3:0]`` is the result code of the refusal.
 
 The measurement unit, for example, answers in the cycle after the request
-first appears and then ignores it until ``valid`` drops. The loop and
-scheduler windows do the same, while the sample input and the NCO bank take a
-request whenever no response of theirs is showing. Both kinds rely on the low
+first appears and then ignores it until ``valid`` drops. The loop, scheduler
+and meander windows do the same, while the sample input and the NCO bank take
+a request whenever no response of theirs is showing. Both kinds rely on the low
 cycle. Without it the first kind never answers the next request and the
 second takes a request that is held on twice. Every unit asserts the low cycle
 (``a_request_gap``), and the register slave never leaves it out, also when the
