@@ -32,13 +32,13 @@ Targets not met
 ==============================================  ==============================================================
 Item                                            Reason
 ==============================================  ==============================================================
-Core clock, large build                         ``make synth-large`` misses 333 MHz by 22.3 ps on one endpoint
-                                                of the NCO word pipeline (path timing). The layout estimate
-                                                meets it with 11 ps. Best figure over the attempts: +136 ps
-                                                on an earlier version of the RTL. Run-to-run variation is
-                                                about 100 ps, so the lane carrier add can also fail
-Core clock, small build                         Passes with +99.8 ps in the latest run, but failed by up to
-                                                72 ps in earlier runs of nearly the same RTL
+Core clock, margin of both builds               ``make synth-large`` and ``make synth-small`` pass with
+                                                +23.9 ps and +128.0 ps (path timing) and +4 ps and +38 ps
+                                                (layout estimate), meander unit included. Runs move by
+                                                about 100 ps, and the CORDIC iteration stages (one 38-bit
+                                                add each) keep coming within 100 ps, so a build can fail
+                                                after an unrelated edit. The acquisition front, the FFT
+                                                and the calibration units are not yet in these runs
 ==============================================  ==============================================================
 
 Failing tests and weaknesses
@@ -54,9 +54,25 @@ Item                                            Reason
 C/N0 at 30 dB-Hz                                Mean error -0.34 dB with 0.35 dB spread against the C/N0
                                                 left in the prompt, so some seeds fall just outside 1 dB
                                                 (seed 7 reads -1.01 dB). ``loop_cn0`` runs seeds 1 and 2
-Pull-in at 35 dB-Hz                             The half-epoch FLL is noisy, so pull-in takes up to 2.5 s
-                                                and frequency lock flickers. At 30 dB-Hz with a 10 Hz
-                                                pull-in FLL the loop does not lock
+Pull-in at 30 dB-Hz                             From acquisition errors (up to 250 Hz and 0.5 chip) 2 of 100
+                                                trials locked within 3 s (``make -C dv/unit/loop loop_pullin
+                                                PULLIN_CN0=30 PULLIN_TRIALS=100``). Before symbol sync the
+                                                windows are 1 ms, at which the phase metric rarely falls
+                                                below the lock threshold at 30 dB-Hz, and a 10 Hz FLL is too
+                                                wide there. Pull-in across a switch to longer windows is not
+                                                tested
+Frequency lock on noise at low C/N0             The frequency metric averages about 16 half-epoch readings,
+                                                and at 30 dB-Hz it set frequency lock within 92 ms in every
+                                                trial of the run above, whatever the error. The filter then
+                                                takes the window form, which aliases beyond 250 Hz. At 35
+                                                and 39 dB-Hz no trial of ``loop_pullin_sweep`` failed
+Frequency lock flickers at 35 dB-Hz             The metric keeps the half-epoch form before symbol sync. In
+                                                ``loop_jitter`` about 6 % of the dumps in PLL at 35 dB-Hz lack
+                                                frequency lock, and an FLL assist in PLL takes the noisy
+                                                half-epoch form on those dumps
+Pull-in tested with one profile                 ``loop_pullin`` uses a 15 Hz PLL, a 10 Hz FLL and a 1 Hz DLL
+                                                at 20 MS/s. Other bandwidths, third-order loops and other
+                                                sample rates are not measured
 C/N0 above about 55 dB-Hz                       By reasoning, the noise arm picks up code cross-correlation
                                                 and the estimate reads low. Not measured
 C/N0, code lock and LOST within 20 ms           The C/N0 period is at least 50 ms, so a top-level test of
@@ -67,13 +83,24 @@ Admission right after a release                 The admitted load trails the cha
                                                 be refused with CONFIG_REJECTED. It errs only towards refusing
 Scheduler proof depth                           The three block-order properties are checked to depth 25
                                                 only (``make formal``); two others are proved unbounded
-Time-base generation in a long overrun          The 8-bit generation steps once per drop report and wraps
-                                                in a long overrun, so two breaks can show one value
+Time-base generation within a break            The generation steps once per break, and a report that
+                                                comes within 4,096 samples of the last one keeps it. A
+                                                channel that the host starts inside a break therefore
+                                                shares its generation with records after a later report
+                                                of the same break. Every report still stops it with
+                                                INPUT_LOST, which its status record shows. A value comes
+                                                back only after 256 breaks (at least 2^20 samples), so a
+                                                record left unread in the ring for longer could alias
 Register bus has no timeout                     A unit that never answers would hang the AXI4-Lite slave
-Back-to-back register requests in Verilator     The sample input testbench lost every second request when it
-                                                held valid into a new request under Verilator but not in
-                                                the simulator. The host never does this, and the cause is
-                                                not settled
+Back-to-back register requests in Verilator     Not reproduced. A copy of the sample input testbench that
+                                                holds valid from one request into the next, driven with
+                                                blocking and with nonblocking assignments, answers every
+                                                request in both simulators, and ``reg_back_to_back``
+                                                passes in both. No race was found in the units' request
+                                                handling. They rely on the idle cycle after each response,
+                                                which the register slave always leaves and every unit now
+                                                asserts. The run that lost requests is not on record, so
+                                                the testbench change behind it is not known
 Calibration residual with a 2-bit ADC          The testbench's ``cal_run`` (20 MS/s, 0 to 20 ns per-slot
                                                 delays, 80 dB-Hz) measured 5.74 ns on the small build and
                                                 5.83 ns on the large build against the 1 ns requirement. Its

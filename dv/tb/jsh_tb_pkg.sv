@@ -19,5 +19,7 @@ package jsh_tb_pkg;
   `include "tests/jsh_error_tests.svh"
   `include "tests/jsh_cal_base.svh"
   `include "tests/jsh_cal_tests.svh"
+  `include "tests/jsh_bus_tests.svh"
+  `include "tests/jsh_time_base_tests.svh"
   `include "tests/jsh_test_list.svh"
 endpackage
