@@ -356,64 +356,6 @@ Offset              Name                   Acc   Fields
 while the writer or that band's TIC is enabled. Enabling a TIC whose base sample
 lies in a block below W is refused with START_LATE.
 
-Offset          Name                    Acc   Fields
-==============  ======================  ====  ==============================================================
-0x000           ``CAL_CMD``             WO    [1:0] op (1 start, 2 abort), [4] band
-0x040 + 0x40 b  ``CAL_CHANNELS``        RW    [5:0] ``CAL_BASE``, first reserved channel; [11:8]
-                                              ``CAL_COUNT``, channels per batch, 1 to 14; [31:16] half
-                                              spacing, units 2^-16 chip. Reset: 0, 14, 3277 (0.1 chip)
-0x044 + 0x40 b  ``CAL_CURVE_C1``        RW    c1, signed, units 2^-16 chip, reset -62259
-0x048 + 0x40 b  ``CAL_CURVE_C3``        RW    c3, signed, units 2^-16 chip, reset 0
-0x04C + 0x40 b  ``CAL_LATENCY``         RW    [7:0] loopback delay in samples
-0x050 + 0x40 b  ``CAL_TIMEOUT``         RW    Timeout in core cycles, reset 8325000 (25 ms at 333 MHz)
-0x054 + 0x40 b  ``CAL_STATUS``          RO    [2:0] phase, [3] S1 seen, [7:4] outcome of the last run,
-                                              [11:8] batch, [13:12] reserved, [29:16] slots solved
-0x058 + 0x40 b  ``CAL_S0_LO``           RO    S0 [31:0]
-0x05C + 0x40 b  ``CAL_S0_HI``           RO    S0 [47:32]
-0x060 + 0x40 b  ``CAL_S1_LO``           RO    S1 [31:0]
-0x064 + 0x40 b  ``CAL_S1_HI``           RO    S1 [47:32]
-0x068 + 0x40 b  ``CAL_COMMIT_TIC``      RO    T of the last accepted commit
-0x06C + 0x40 b  ``CAL_BATCH_BLOCK_LO``  RO    Start block of the running or last batch [31:0]
-0x070 + 0x40 b  ``CAL_BATCH_BLOCK_HI``  RO    Start block [39:32]
-0x074 + 0x40 b  ``CAL_END_LO``          RO    End of the calibration interval [31:0]
-0x078 + 0x40 b  ``CAL_END_HI``          RO    End [47:32]
-==============  ======================  ====  ==============================================================
-
-The phase in ``CAL_STATUS`` is 0 idle, 1 waiting for S0, 2 batch running
-(channels started or starting), 3 between batches, 4 committing and 5
-stopping (channels, generator and S1). The outcome is 0 before the first run,
-1 done, and otherwise the code of the abort cause (Bias calibration,
-Aborts): 2 host, 3 channel, 4 ADC reset, 5 input lost, 6 timeout, 7 start. The solved mask has one bit per
-slot index and is cleared when a run starts. S0, S1, the commit TIC, the batch
-block and the end keep their values until the next run sets them.
-
-A write of ``CAL_CMD`` answers once it is judged. A start is checked in this
-order and refused with the first code that applies:
-
-==================  ===================================================================
-Code                Refused when
-==================  ===================================================================
-BAD_ARG             Band past the build, ``CAL_COUNT`` of 0 or above 14,
-                    ``CAL_BASE`` + ``CAL_COUNT`` above the channels of the build, or
-                    reserved channels that overlap those of the other band while it runs
-CONFIG_REJECTED     10 x (L + ``CAL_COUNT`` x ``BAND_KHZ``) > 9 x NUM_LANES x
-                    ``CORE_KHZ``, with L the admitted load of the scheduler
-BUSY                A run of the band is in progress, its generator does not yet read
-                    off, or a reserved channel is not idle
-COMMIT_LATE         The band's TIC is not enabled
-==================  ===================================================================
-
-An abort of a band without a run is accepted and does nothing, an op other
-than 1 or 2 is refused with BAD_ARG, and a read of ``CAL_CMD`` returns 0. ``CAL_CHANNELS``, the curve registers,
-``CAL_LATENCY`` and ``CAL_TIMEOUT`` of a band are write-locked
-(WRITE_LOCKED) while a run of the band is in progress.
-
-A run ends with ``IRQ_CAL_DONE`` when it has committed its tables, or with
-``IRQ_CAL_ABORT`` when it was aborted, in both cases once its channels are
-stopped, its generator reads off and the interval end is known. The sequence,
-the start arithmetic and the abort causes are given in the bias calibration
-chapter.
-=======
 Meander window (0x2000)
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -477,7 +419,65 @@ Calibration window (0x2800)
 0x040 + 0x40 x band. Accesses to a band past the build, to holes and to
 unaligned addresses answer SLVERR with read data 0.
 
-==============  ======================  ====  =======================================================
+==============  ======================  ====  ==============================================================
+Offset          Name                    Acc   Fields
+==============  ======================  ====  ==============================================================
+0x000           ``CAL_CMD``             WO    [1:0] op (1 start, 2 abort), [4] band
+0x040 + 0x40 b  ``CAL_CHANNELS``        RW    [5:0] ``CAL_BASE``, first reserved channel; [11:8]
+                                              ``CAL_COUNT``, channels per batch, 1 to 14; [31:16] half
+                                              spacing, units 2^-16 chip. Reset: 0, 14, 3277 (0.1 chip)
+0x044 + 0x40 b  ``CAL_CURVE_C1``        RW    c1, signed, units 2^-16 chip, reset -62259
+0x048 + 0x40 b  ``CAL_CURVE_C3``        RW    c3, signed, units 2^-16 chip, reset 0
+0x04C + 0x40 b  ``CAL_LATENCY``         RW    [7:0] loopback delay in samples
+0x050 + 0x40 b  ``CAL_TIMEOUT``         RW    Timeout in core cycles, reset 8325000 (25 ms at 333 MHz)
+0x054 + 0x40 b  ``CAL_STATUS``          RO    [2:0] phase, [3] S1 seen, [7:4] outcome of the last run,
+                                              [11:8] batch, [13:12] reserved, [29:16] slots solved
+0x058 + 0x40 b  ``CAL_S0_LO``           RO    S0 [31:0]
+0x05C + 0x40 b  ``CAL_S0_HI``           RO    S0 [47:32]
+0x060 + 0x40 b  ``CAL_S1_LO``           RO    S1 [31:0]
+0x064 + 0x40 b  ``CAL_S1_HI``           RO    S1 [47:32]
+0x068 + 0x40 b  ``CAL_COMMIT_TIC``      RO    T of the last accepted commit
+0x06C + 0x40 b  ``CAL_BATCH_BLOCK_LO``  RO    Start block of the running or last batch [31:0]
+0x070 + 0x40 b  ``CAL_BATCH_BLOCK_HI``  RO    Start block [39:32]
+0x074 + 0x40 b  ``CAL_END_LO``          RO    End of the calibration interval [31:0]
+0x078 + 0x40 b  ``CAL_END_HI``          RO    End [47:32]
+==============  ======================  ====  ==============================================================
+
+The phase in ``CAL_STATUS`` is 0 idle, 1 waiting for S0, 2 batch running
+(channels started or starting), 3 between batches, 4 committing and 5
+stopping (channels, generator and S1). The outcome is 0 before the first run,
+1 done, and otherwise the code of the abort cause (Bias calibration,
+Aborts): 2 host, 3 channel, 4 ADC reset, 5 input lost, 6 timeout, 7 start. The solved mask has one bit per
+slot index and is cleared when a run starts. S0, S1, the commit TIC, the batch
+block and the end keep their values until the next run sets them.
+
+A write of ``CAL_CMD`` answers once it is judged. A start is checked in this
+order and refused with the first code that applies:
+
+==================  ===================================================================
+Code                Refused when
+==================  ===================================================================
+BAD_ARG             Band past the build, ``CAL_COUNT`` of 0 or above 14,
+                    ``CAL_BASE`` + ``CAL_COUNT`` above the channels of the build, or
+                    reserved channels that overlap those of the other band while it runs
+CONFIG_REJECTED     10 x (L + ``CAL_COUNT`` x ``BAND_KHZ``) > 9 x NUM_LANES x
+                    ``CORE_KHZ``, with L the admitted load of the scheduler
+BUSY                A run of the band is in progress, its generator does not yet read
+                    off, or a reserved channel is not idle
+COMMIT_LATE         The band's TIC is not enabled
+==================  ===================================================================
+
+An abort of a band without a run is accepted and does nothing, an op other
+than 1 or 2 is refused with BAD_ARG, and a read of ``CAL_CMD`` returns 0. ``CAL_CHANNELS``, the curve registers,
+``CAL_LATENCY`` and ``CAL_TIMEOUT`` of a band are write-locked
+(WRITE_LOCKED) while a run of the band is in progress.
+
+A run ends with ``IRQ_CAL_DONE`` when it has committed its tables, or with
+``IRQ_CAL_ABORT`` when it was aborted, in both cases once its channels are
+stopped, its generator reads off and the interval end is known. The sequence,
+the start arithmetic and the abort causes are given in the bias calibration
+chapter.
+
 Channel window (0x4000 + 0x20 x channel)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -158,6 +158,8 @@ class jsh_loop_channel;
   int count;
   bit window_coasted;
   bit prev_valid;
+  // Symbol sync comes from the meander unit; the tracking model has none yet
+  bit symbol_sync;
   int theta_prev;
   longint f_acc;
   longint r_acc;
@@ -184,6 +186,7 @@ class jsh_loop_channel;
     state = (mode == MODE_CAL) ? TRK_CAL : TRK_PULL_IN;
     {phase_lock, freq_lock, code_lock} = '0;
     coh_len = 1;
+    symbol_sync = 0;
     clear_sums();
     prev_valid = 0;
     theta_prev = 0;
@@ -198,6 +201,11 @@ class jsh_loop_channel;
     cn0_valid = 0;
     period_open = 0;
     lost_count = 0;
+  endfunction
+
+  // NORM[n] = round(2^15 / n)
+  static function int norm(int n);
+    return (2 * (1 << 15) + n) / (2 * n);
   endfunction
 
   function void clear_sums();
@@ -224,6 +232,10 @@ class jsh_loop_channel;
     longint m_unused;
     int phi;
     int ef;
+    int em;
+    int eh;
+    int ew;
+    int dtheta;
     int r;
     int nw;
     longint r_next;
@@ -262,11 +274,29 @@ class jsh_loop_channel;
     jsh_loop_math::vector(sum_n_i, sum_n_q, theta_unused, m_n);
     phi = jsh_loop_math::fold(theta_p);
     if (h_i == 0 && h_q == 0) begin
-      ef = 0;
+      eh = 0;
     end else begin
       jsh_loop_math::vector(h_i, h_q, theta_h, m_unused);
       jsh_loop_math::vector(p_i - h_i, p_q - h_q, theta_s, m_unused);
-      ef = int'(jsh_loop_math::wrap(theta_s - theta_h, 16));
+      eh = int'(jsh_loop_math::wrap(theta_s - theta_h, 16));
+    end
+    if (prev_valid) begin
+      dtheta = jsh_loop_math::fold(int'(jsh_loop_math::wrap(theta_p - theta_prev, 16)));
+      ew = int'((longint'(dtheta) * longint'(norm(nw))) >>> 16);
+    end else begin
+      ew = 0;
+    end
+
+    // Filter and metric inputs by symbol sync and the frequency lock before this window
+    if (symbol_sync) begin
+      ef = ew;
+      em = ew;
+    end else if (freq_lock) begin
+      ef = ew;
+      em = eh;
+    end else begin
+      ef = eh;
+      em = eh;
     end
     theta_prev = theta_p;
     prev_valid = 1;
@@ -315,7 +345,7 @@ class jsh_loop_channel;
 
       // The thresholds are cast to signed before the compare. An unsigned operand would make
       // the whole expression unsigned and turn the shift of a negative metric into a logical one.
-      fm = jsh_loop_math::wrap(fm + ((ef * 16 - fm) >>> 4), 20);
+      fm = jsh_loop_math::wrap(fm + ((em * 16 - fm) >>> 4), 20);
       fm_level = fm >>> 4;
       if (fm_level < 0) fm_level = -fm_level;
       if (fm_level < longint'(regs.flock[15:0])) freq_lock = 1;
