@@ -1,45 +1,44 @@
 // Calibration arithmetic: test signal, start phases, window signs and the solve
 
 class jsh_cal_regs;
-  static bit [15:0] cmd = WIN_CAL + 16'h000;
-  static bit [15:0] band_stride = 16'h040;
+  static bit [15:0] cmd = WIN_CAL + REG_CAL_CMD;
 
-  static function bit [15:0] band_reg(int band, int offset);
-    return WIN_CAL + 16'h040 + 16'(band) * band_stride + 16'(offset);
+  static function bit [15:0] band_reg(int band, bit [15:0] offset);
+    return WIN_CAL + 16'(band) * CAL_BAND_STRIDE + offset;
   endfunction
 
   static function bit [15:0] channels(int band);
-    return band_reg(band, 'h00);
+    return band_reg(band, REG_CAL_CHANNELS);
   endfunction
   static function bit [15:0] curve_c1(int band);
-    return band_reg(band, 'h04);
+    return band_reg(band, REG_CAL_CURVE_C1);
   endfunction
   static function bit [15:0] curve_c3(int band);
-    return band_reg(band, 'h08);
+    return band_reg(band, REG_CAL_CURVE_C3);
   endfunction
   static function bit [15:0] latency(int band);
-    return band_reg(band, 'h0C);
+    return band_reg(band, REG_CAL_LATENCY);
   endfunction
   static function bit [15:0] timeout(int band);
-    return band_reg(band, 'h10);
+    return band_reg(band, REG_CAL_TIMEOUT);
   endfunction
   static function bit [15:0] status(int band);
-    return band_reg(band, 'h14);
+    return band_reg(band, REG_CAL_STATUS);
   endfunction
   static function bit [15:0] s0_lo(int band);
-    return band_reg(band, 'h18);
+    return band_reg(band, REG_CAL_S0_LO);
   endfunction
   static function bit [15:0] s1_lo(int band);
-    return band_reg(band, 'h20);
+    return band_reg(band, REG_CAL_S1_LO);
   endfunction
   static function bit [15:0] commit_tic(int band);
-    return band_reg(band, 'h28);
+    return band_reg(band, REG_CAL_COMMIT_TIC);
   endfunction
   static function bit [15:0] batch_block_lo(int band);
-    return band_reg(band, 'h2C);
+    return band_reg(band, REG_CAL_BATCH_BLOCK_LO);
   endfunction
   static function bit [15:0] end_lo(int band);
-    return band_reg(band, 'h34);
+    return band_reg(band, REG_CAL_END_LO);
   endfunction
 endclass
 

@@ -237,10 +237,10 @@ class jsh_ref_model;
       if (band < NUM_BANDS && data[1:0] == 2'd1) bands[band].cal.request(bands[band]);
       return;
     end
-    offset = int'(addr - WIN_CAL) - 'h40;
+    offset = int'(addr - WIN_CAL) - int'(REG_CAL_CHANNELS);
     if (offset < 0) return;
-    band = offset / 'h40;
-    if (band < NUM_BANDS) bands[band].cal.reg_write(offset % 'h40, data);
+    band = offset / int'(CAL_BAND_STRIDE);
+    if (band < NUM_BANDS) bands[band].cal.reg_write(offset % int'(CAL_BAND_STRIDE), data);
   endfunction
 
   // Markers as the testbench saw them at the ADC; the first of a run starts its first batch

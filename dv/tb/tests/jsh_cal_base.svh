@@ -60,10 +60,6 @@ virtual class jsh_cal_test extends jsh_error_test;
     end
   endfunction
 
-  function bit [15:0] cal_reg(int band, int offset);
-    return jsh_cal_regs::band_reg(band, offset);
-  endfunction
-
   task read64(bit [15:0] addr, output longint unsigned value);
     bit [31:0] low;
     bit [31:0] high;
@@ -120,6 +116,7 @@ virtual class jsh_cal_test extends jsh_error_test;
     bit [31:0] value;
     longint unsigned block;
     longint unsigned lowest;
+    longint unsigned highest;
     bit stopped;
 
     if (!run.running) return;
@@ -139,10 +136,13 @@ virtual class jsh_cal_test extends jsh_error_test;
       if (state[1:0] == CH_ACTIVE || state[15:8] != channel.gen) continue;
       read64(chan_reg(run.base + m, REG_CH_BLOCK_LO), block);
       block = block & ((longint'(1) << BLOCK_W) - 1);
+      // After the closing dump, and at most one block past the writer now
       lowest = (channel.cal_window.close_sample >> BLOCK_SHIFT) + 1;
-      if (block < lowest || block > lowest + 64)
+      env.writer_block(band, highest);
+      highest++;
+      if (block < lowest || block > highest)
         jsh_check::fail($sformatf("calibration channel %0d stopped at block %0d, outside %0d to %0d",
-                                  run.base + m, block, lowest, lowest + 64));
+                                  run.base + m, block, lowest, highest));
       if (state[7:4] != STOP_CAL_DONE)
         jsh_check::fail($sformatf("calibration channel %0d stopped with reason %0d", run.base + m,
                                   state[7:4]));
@@ -275,8 +275,9 @@ virtual class jsh_cal_test extends jsh_error_test;
     end
   endtask
 
-  // Committed and staged tables against the model's solve, then against the truth
-  task check_tables(int band, bit against_truth = 1);
+  // Committed and staged tables against the model's solve, then against the truth, where the
+  // residual limits apply only when judged
+  task check_tables(int band, bit judge = 1);
     jsh_cal_run run = env.model.bands[band].cal;
     bit [31:0] code;
     bit [31:0] carr;
@@ -303,7 +304,6 @@ virtual class jsh_cal_test extends jsh_error_test;
                               "band %0d slot %0d staged code bias", band, i));
       jsh_check::expect_equal(staged_carr[15:0], run.carr_bias[i], $sformatf(
                               "band %0d slot %0d staged carrier bias", band, i));
-      if (!against_truth) continue;
 
       // The table holds minus the delay in 2^-16 chip and the phase that the delay turns
       code_ns = -(real'($signed(code[15:0])) + truth[band].code_truth[i]) / 65536.0 * ns_per_chip;
@@ -320,10 +320,10 @@ virtual class jsh_cal_test extends jsh_error_test;
       if ((carr_cycles < 0 ? -carr_cycles : carr_cycles) > worst_cycles[band])
         worst_cycles[band] = (carr_cycles < 0) ? -carr_cycles : carr_cycles;
     end
-    if (!against_truth) return;
     $display("band %0d worst code residual %.3f ns, worst carrier residual %.5f cycle (curve fit %.3f ns)",
              band, worst_ns[band], worst_cycles[band], truth[band].fit_error_ns);
     // Limits: 1 ns on every slot, and the loop processor chapter's 0.002 cycle at 80 dB-Hz
+    if (!judge) return;
     if (worst_ns[band] > 1.0)
       jsh_check::fail($sformatf("band %0d code residual %.3f ns exceeds 1 ns", band, worst_ns[band]));
     if (worst_cycles[band] > 0.002)
@@ -345,6 +345,7 @@ virtual class jsh_cal_test extends jsh_error_test;
       #(20us);
       tic_count(band, tic);
     end while (tic <= longint'(env.model.bands[band].tables[$].first_tic) + 1);
+    clear_irq(IRQ_BIAS_COMMITTED);
   endtask
 
   task check_tables_unchanged(int band);

@@ -6,6 +6,8 @@ class jsh_test_cal_run extends jsh_cal_test;
   int width;
   real rate_hz;
   bit judge;
+  real max_ms = 19.0;
+  int timeout_cycles = 0;
 
   function new(string name = "cal_run", int width = 2, real rate_hz = 20.0e6, bit judge = 1);
     super.new(name);
@@ -21,9 +23,9 @@ class jsh_test_cal_run extends jsh_cal_test;
   task scenario_body();
     bit [NUM_BANDS-1:0] bands = '1;
     start_all();
-    foreach (cfg.bands[b]) cal_configure(b);
+    foreach (cfg.bands[b]) cal_configure(b, timeout_cycles);
     foreach (cfg.bands[b]) cal_start(b);
-    wait_runs(bands, 19.0);
+    wait_runs(bands, max_ms);
     run_ms(0.3);
     pause_polling();
     settle_model();
@@ -32,6 +34,26 @@ class jsh_test_cal_run extends jsh_cal_test;
       check_tables(b, judge);
     end
     report();
+  endtask
+endclass
+
+// The small build at 40 MS/s in two batches of 7, which needs far more than 20 ms of signal
+class jsh_test_cal_batch extends jsh_test_cal_run;
+  function new(string name = "cal_batch40");
+    super.new(name, 2, 40.0e6, 1);
+    count = 7;
+    max_ms = 70.0;
+    // 80 ms of core cycles
+    timeout_cycles = 26_640_000;
+    cfg.signal_ms = 75.0;
+    cfg.watchdog_cycles = 40_000_000;
+  endfunction
+
+  task scenario_body();
+    super.scenario_body();
+    $display("batched run: S0 %0d, S1 %0d, %.2f ms of signal from S0 to S1",
+             loopback[0].s0_seen[$], loopback[0].s1_seen[$],
+             real'(loopback[0].s1_seen[$] - loopback[0].s0_seen[$]) / rate_hz * 1.0e3);
   endtask
 endclass
 
@@ -142,20 +164,21 @@ class jsh_test_cal_commit_busy extends jsh_cal_test;
     start_all();
     cal_configure(0);
     cal_start(0);
-    // The window ends about 17 ms after S0; a host commit two TICs ahead is pending then
+    // The window ends about 17 ms after S0; a host commit of the next TIC is pending then
+    // until two TICs later
     run_ms(16.9);
     tic_count(0, tic);
-    env.bus.write_ok(env.nco_reg(0, REG_NCO_COMMIT), 32'(tic + 2));
+    env.bus.write_ok(env.nco_reg(0, REG_NCO_COMMIT), 32'(tic + 1));
     wait_runs(1, 3.0);
     run_ms(0.3);
     pause_polling();
     settle_model();
     check_end(0, CAL_OUTCOME_DONE);
     env.bus.read_ok(jsh_cal_regs::commit_tic(0), value);
-    $display("host commit at TIC %0d, calibration commit at TIC %0d", tic + 2, value);
+    $display("host commit at TIC %0d, calibration commit at TIC %0d", tic + 1, value);
     if (longint'(value) < tic + 3)
       jsh_check::fail($sformatf("calibration committed at TIC %0d while TIC %0d was pending",
-                                value, tic + 2));
+                                value, tic + 1));
     check_tables(0, 0);
     report();
   endtask
@@ -172,13 +195,19 @@ virtual class jsh_cal_abort_test extends jsh_cal_test;
     use_bands(1, 20.0e6, 2);
   endfunction
 
+  // No record is formed while the writer is off, TIC records included, so the model expects
+  // none. The model does not run the reserved channels in these tests.
+  task records_off();
+    env.bus.write_ok(WIN_MEAS + REG_MEAS_CTRL, 0);
+    foreach (cfg.bands[b]) env.model.bands[b].tic_enable = 0;
+  endtask
+
   // Run started on band 0 with host tables in place and no records
   task begin_run(int timeout_cycles = 0);
     start_all();
-    env.bus.write_ok(WIN_MEAS + REG_MEAS_CTRL, 0);
+    records_off();
     preload_tables(0);
     cal_configure(0, timeout_cycles);
-    clear_irq(IRQ_BIAS_COMMITTED);
     cal_start(0);
   endtask
 
@@ -210,9 +239,12 @@ class jsh_test_cal_abort_channel extends jsh_cal_abort_test;
 
   task scenario_body();
     longint unsigned block;
+    bit [31:0] state;
     begin_run();
     wait_channels();
     run_ms(2.0);
+    env.bus.read_ok(chan_reg(base[0] + 3, REG_CH_STATE), state);
+    env.model.channels[base[0] + 3].gen = state[15:8];
     env.writer_block(0, block);
     stop_at(base[0] + 3, block + 2);
     end_abort(CAL_ABORT_CHANNEL);
@@ -310,7 +342,7 @@ class jsh_test_cal_abort_overrun extends jsh_cal_abort_test;
     real half_period;
     bit [31:0] status;
     start_all();
-    env.bus.write_ok(WIN_MEAS + REG_MEAS_CTRL, 0);
+    records_off();
     preload_tables(0);
     cal_configure(0);
     half_period = env.adc_vif[0].half_period;
@@ -324,7 +356,8 @@ class jsh_test_cal_abort_overrun extends jsh_cal_abort_test;
     env.model.bands[0].tbgen = status[15:8];
     expect_overrun[0] = 1;
     expect_dropped[0] = -1;
-    end_abort(CAL_ABORT_INPUT_LOST);
+    // The run may end before the generator has started, so no S1 is required
+    end_abort(CAL_ABORT_INPUT_LOST, 0);
     for (int m = 0; m < count; m++) wait_idle(base[0] + m);
   endtask
 endclass
@@ -342,7 +375,7 @@ class jsh_test_cal_refused extends jsh_cal_abort_test;
   task scenario_body();
     longint unsigned block;
     start_all();
-    env.bus.write_ok(WIN_MEAS + REG_MEAS_CTRL, 0);
+    records_off();
     preload_tables(0);
 
     // Arguments
@@ -385,6 +418,7 @@ class jsh_test_cal_refused extends jsh_cal_abort_test;
     cal_start(0, CMD_COMMIT_LATE);
     expect_off("TIC off");
     env.enable_tic(0);
+    records_off();
 
     // A run in progress locks its registers and refuses a second start
     clear_irq(IRQ_CAL_ABORT);
@@ -395,7 +429,9 @@ class jsh_test_cal_refused extends jsh_cal_abort_test;
     expect_write_refused(jsh_cal_regs::curve_c3(0), 32'h1, CMD_WRITE_LOCKED, "CAL_CURVE_C3");
     expect_write_refused(jsh_cal_regs::latency(0), 32'h1, CMD_WRITE_LOCKED, "CAL_LATENCY");
     expect_write_refused(jsh_cal_regs::timeout(0), 32'h1, CMD_WRITE_LOCKED, "CAL_TIMEOUT");
-    expect_write_refused(jsh_cal_regs::cmd, 32'h1, CMD_BUSY, "second start");
+    // Admission comes first and counts the run's own channels
+    expect_write_refused(jsh_cal_regs::cmd, 32'h1, (20 * count * 20000 > 9 * NUM_LANES * 333000) ?
+                         CMD_CONFIG_REJECTED : CMD_BUSY, "second start");
 
     // Host abort
     run_ms(1.0);
@@ -420,7 +456,7 @@ class jsh_test_cal_core_reset extends jsh_cal_abort_test;
     bit [1:0] resp;
     int cycles;
     start_all();
-    env.bus.write_ok(WIN_MEAS + REG_MEAS_CTRL, 0);
+    records_off();
     cal_configure(0);
     cal_start(0);
     wait_channels();
@@ -432,11 +468,15 @@ class jsh_test_cal_core_reset extends jsh_cal_abort_test;
     @(posedge env.core_vif.clk);
     env.core_vif.rst_n <= 0;
     cycles = 0;
-    while (loopback[0].running && cycles < 20) begin
+    // ADC edges that still find a sample on the DAC: two for the enable synchronizer, one
+    // for the last sample and one more for its return to 0, counted from the first edge
+    cycles = 0;
+    forever begin
       @(posedge env.adc_vif[0].clk);
-      cycles++;
+      if (env.adc_vif[0].dac_i === '0 && env.adc_vif[0].dac_q === '0) break;
+      if (++cycles >= 20) break;
     end
-    $display("generator stopped %0d ADC cycles after the core reset", cycles);
+    $display("generator output a sample at %0d ADC edges after the core reset", cycles);
     if (cycles > 4) jsh_check::fail($sformatf("generator ran %0d ADC cycles into the core reset",
                                               cycles));
     repeat (30) @(posedge env.core_vif.clk);
@@ -476,7 +516,7 @@ class jsh_test_cal_core_reset extends jsh_cal_abort_test;
     end
     #(20us);
     start_all();
-    env.bus.write_ok(WIN_MEAS + REG_MEAS_CTRL, 0);
+    records_off();
     cal_configure(0);
     clear_irq(IRQ_CAL_ABORT);
     cal_start(0);
@@ -506,6 +546,10 @@ function automatic jsh_test jsh_make_cal_test(string name);
     end
     "cal_width4": begin
       jsh_test_cal_run test = new("cal_width4", 4);
+      return test;
+    end
+    "cal_batch40": begin
+      jsh_test_cal_batch test = new();
       return test;
     end
     "cal_tracking": begin
