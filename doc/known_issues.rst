@@ -79,4 +79,35 @@ Back-to-back register requests in Verilator     The sample input testbench lost 
 Equivalence after the last changes              The synthesized netlists of both builds were proved equal to
                                                 an earlier version of the RTL. The runs have not been
                                                 repeated since
+``top_cal_run_small``, ``top_cal_run_large``    Use case 3 is missed: the worst code residual at 2 bits is
+                                                5.7 ns on the small build and 5.8 ns on the large build
+                                                against 1 ns. The tables match the model bit for bit, and
+                                                the truth script predicts the same residuals. The
+                                                early-minus-late slope of the DAC's sampled code depends on
+                                                the slot's frequency (c1 from -0.79 at the edge slots to
+                                                -1.10 at the centre at 20 MS/s, through a linear ADC), so
+                                                one curve per band cannot fit every slot, and a coarse ADC
+                                                adds third-order products that carry other slots' delays
+Calibration at 1, 3 and 4 bits                  The same at 1, 3 and 4 bits: 23.1 ns, 3.0 ns and 2.6 ns
+                                                (``top_cal_width1_small``, ``top_cal_width3_small``,
+                                                ``top_cal_width4_small``)
+Calibration carrier bias                        0.012 cycle worst at 2 bits and 0.006 cycle at 4 bits
+                                                against the 0.002 cycle that the loop processor chapter
+                                                sets for its own testbench. The Bias calibration chapter
+                                                gives no carrier limit. The truth script predicts the same
+                                                figures from the ADC's third-order products
+``top_cal_batch40_small``                       The batched run at 40 MS/s needs 49.0 ms of signal from S0
+                                                to S1, more than a top-level test may cover. Its residuals
+                                                are 1.4 ns and 0.012 cycle
+``top_cal_second_run_small``                    Two runs need 37 ms of signal, more than a top-level test
+                                                may cover. It passes
+``top_cal_core_reset_small``                    In a core reset the DAC holds its sample for three edges
+                                                with ``i_adc_valid`` high, instead of moving on to its last
+                                                sample, and is 0 from the fourth
+Lost calibration marker                         An overrun that begins before the generator starts aborts
+                                                the run before S0, so the test of cause INPUT_LOST cannot
+                                                aim at the marker sample itself. A lost S1 after a commit is
+                                                not tested
+Calibration aborts on the large build           The abort and refusal tests run on the small build only, so
+                                                an abort of one band while the other band runs is not tested
 ==============================================  ==============================================================

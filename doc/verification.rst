@@ -139,21 +139,97 @@ Some error cases cannot be reached at the top level within these rules:
   provoked at an admitted load. The lane testbench covers it
   (``lane_abandon``).
 
-Calibration and acquisition
----------------------------
+Calibration tests
+-----------------
 
-These units are not built yet. Their tests are planned as follows and are not
-in the test list:
+The calibration tests loop the DAC outputs of each band back into the band's
+ADC inputs through a front-end model (``jsh_cal_loopback``). It checks every
+DAC sample against the test signal of the Bias calibration chapter, takes S0
+and S1 from the first and last sample of each run, and puts DAC sample k into
+ADC sample S0 + ``CAL_LATENCY`` + k. Each slot passes its own fractional-delay
+filter, a 17-tap windowed sinc that keeps the band within +-fs/2, with a
+delay drawn from 0 to 20 ns. One filter on the sum could not give the slots
+separate delays, because the code spectra of neighbouring slots overlap, so
+the model splits the DAC sample into its slots by the formulas of the
+chapter, which the check above has just confirmed. Complex noise sets the
+C/N0 of every slot (80 dB-Hz), and the sum is quantized to the band's width
+and encoding with a step scaled to the total power, as an AGC would set it.
+The loopback latency is drawn per seed from 9 to 40 samples.
 
-* calibration next to 20 tracking L1 channels: tracking channels stay active,
-  every dump whose integration overlaps the interval is coasted and flagged,
-  and records match the model,
-* random delays of 0 to 20 ns at 80 dB-Hz, 20 MS/s and 0.1 chip, residual at
-  most 1 ns on every slot of both bands within 20 ms of signal, repeated at 1,
-  2, 3 and 4 ADC bits,
-* each abort cause (admission, reserved channel stop, ADC reset, lost marker,
-  timeout) with the generator off and the tables unchanged, and the small
-  build's batched run at 40 MS/s,
+The truth script ``dv/scripts/cal_truth.py`` draws the delays from the seed,
+writes the filter taps, and fits the band's c1 and c3 as software would: all
+14 slots at a common delay from -25 to +25 ns, through the same loopback, ADC
+and noise. It then runs the test's own delays over four noise draws and
+writes the residual the test should see and its spread. The make target runs
+it before the simulator, for example::
+
+  make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=large SEED=1
+  make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=small WIDTH=4
+
+The model starts the reserved channels at the block and with the phases and
+words that the sequencer must compute from S0, removes the signs, sums and
+solves each window, and predicts both tables and every dump, measurement and
+status record of the calibration channels. It takes from the design only what
+the chapter leaves to timing: the stop block of each reserved channel (which
+must lie after its window's closing dump and at most one block past the
+writer), the start block of a later batch and the TIC of the commit. The
+model applies the commit before it runs any channel past that TIC's sample.
+Dumps of tracking channels whose epoch overlaps [S0, S1 + ``CAL_LATENCY`` +
+1) are coasted in the model and compared with their flag.
+
+========================  ==================================================================================
+Test                      Stimulus and checks
+========================  ==================================================================================
+``cal_exact``             One run on every band of the build at 20 MS/s and 2 bits. Every DAC sample, S0,
+                          S1 and the interval end, every record of the calibration channels and both
+                          tables (staged and committed) against the model. The residuals are printed.
+``cal_run``               The same run with the residuals judged: code bias within 1 ns of the truth on
+                          every slot, carrier bias within 0.002 cycle (the limit of the loop processor
+                          chapter, as the Bias calibration chapter gives none).
+``cal_width1``,           ``cal_run`` on the small build at 1, 3 and 4 bits, the curve fitted for that
+``cal_width3``,           width.
+``cal_width4``
+``cal_tracking``          Ten tracking channels (five closed loop) on both bands of the large build next
+                          to a run on each band. Every record bit-exact with the model, the channels still
+                          active after the run, and at least 15 coasted dumps per channel with one that
+                          ends after the interval.
+``cal_commit_busy``       A host commit pending when the run commits. The run retries until the bank takes
+                          it and commits two TICs after the host's, and the records and tables are bit-exact.
+``cal_second_run``        Two runs on one band, the second committing over the first with a later TIC.
+``cal_batch40``           The small build at 40 MS/s with ``CAL_COUNT`` = 7, two batches, the second one's
+                          block from ``CAL_BATCH_BLOCK``, records and tables bit-exact, residuals judged.
+``cal_abort_channel``     A host stop of one reserved channel in mid-run: outcome CHANNEL,
+                          ``IRQ_CAL_ABORT``, host tables unchanged (staged and committed), no commit
+                          pending, the other reserved channels stopped with reason 6, S1 seen, and the
+                          generator silent afterwards.
+``cal_abort_timeout``     ``CAL_TIMEOUT`` of 5 ms: outcome TIMEOUT with the same checks.
+``cal_commit_late``       The band's TIC turned off after 10 ms, so every commit is refused COMMIT_LATE until
+                          an 18 ms timeout: outcome TIMEOUT with the same checks.
+``cal_abort_adc_reset``   An ADC reset in mid-run: DAC at 0 during the reset, a sample offered in the first
+                          cycle after it is not taken, outcome ADC_RESET with S1 not seen, tables unchanged.
+``cal_abort_overrun``     The ADC clock runs faster than the core clock as the run starts: outcome
+                          INPUT_LOST, tables unchanged, the generator silent afterwards.
+``cal_refused``           Starts refused with BAD_ARG (count 0, channels past the build, op 3, band 1 on the
+                          small build), CONFIG_REJECTED, BUSY (a reserved channel active) and COMMIT_LATE
+                          (TIC off), each with ``REFUSAL``, ``IRQ_CMD_REFUSED`` and the generator off. During
+                          a run the band's registers are write-locked and a second start is refused. A host
+                          abort then ends the run with outcome HOST, and an abort without a run is accepted.
+``cal_core_reset``        A core reset in mid-run: the DAC keeps moving until the generator stops within
+                          four ADC edges, a read of ``CAL_STATUS`` offered in the first cycle after the reset
+                          returns 0, every calibration register reads its reset value, and a new run starts.
+========================  ==================================================================================
+
+``make -C dv/tb -f tests/cal.mk cal_model`` runs the model alone on the
+loopback's samples and compares each slot's residual with the truth script's
+expected one within five times the pooled spread, which checks the model's
+fixed-point solve against the script's floating point.
+
+Acquisition
+-----------
+
+This unit is not built yet. Its tests are planned as follows and are not in
+the test list:
+
 * a capture with a write stall longer than the buffer absorbs, with an ADC
   reset and with dropped samples, each aborted with its cause, and a search of
   the aborted snapshot refused,
@@ -161,10 +237,6 @@ in the test list:
   chip away in the same slot, both in the top four,
 * Pd and false alarms of the FFT correlator against the noncentral chi-square
   curve, and the FFT and IFFT orders against a floating-point transform.
-
-The small build's batched calibration at 40 MS/s needs about 35 ms of signal,
-more than a top-level test may cover. Its test can check only the first batch
-and the start of the second.
 
 Invariants
 ----------
@@ -267,3 +339,30 @@ and their results are not part of the count above.
 It passes, since the metric step of the frequency lock takes the metric and
 its target as signed values. Coverage and the formal proof of the scheduler
 with the ring are not in the test list yet.
+
+The calibration tests ran against the wired design on seed 1. The DAC check,
+both tables and every record of ``cal_exact`` agree with the model bit for bit
+on both builds, and so do those of ``cal_run``, the width tests,
+``cal_batch40``, ``cal_second_run`` and ``cal_tracking``. The aborts, the
+refusals and the busy commit pass, and ``cal_core_reset`` fails on the DAC
+during the reset (Known issues). Use case 3 is missed, because the residual
+that the model and the truth script predict for the chapter's solve exceeds
+1 ns:
+
+=========================  ==============  ================  =============================================================
+Build and front end        Worst code      Worst carrier     Measured by
+                           residual (ns)   residual (cycle)
+=========================  ==============  ================  =============================================================
+Large, 20 MS/s, 2 bits     5.8             0.013             ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=large``
+Small, 20 MS/s, 2 bits     5.7             0.012             ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=small``
+Small, 20 MS/s, 1 bit      23.1            0.042             the same with ``TEST=cal_width1 WIDTH=1``
+Small, 20 MS/s, 3 bits     3.0             0.010             the same with ``TEST=cal_width3 WIDTH=3``
+Small, 20 MS/s, 4 bits     2.6             0.006             the same with ``TEST=cal_width4 WIDTH=4``
+Small, 40 MS/s, 2 bits     1.4             0.012             the same with ``TEST=cal_batch40 RATE=40e6``
+=========================  ==============  ================  =============================================================
+
+The batched run at 40 MS/s needed 49.0 ms of signal from S0 to S1. With a
+linear ADC and every slot at one delay, the truth script gives c1 from -0.79
+on the edge slots to -1.10 on the centre slots at 20 MS/s
+(``dv/scripts/cal_truth.py --per-slot-curve``), so one curve per band leaves
+up to 2.6 ns before any quantization.

@@ -180,11 +180,14 @@ def main():
     # The test's own delays over a few noise seeds: the residual the test should see, and its
     # spread from one noise draw to the next
     estimates = np.zeros((EXPECT_DRAWS, NUM_SLOTS))
+    phases = np.zeros((EXPECT_DRAWS, NUM_SLOTS))
     for draw in range(EXPECT_DRAWS):
         samples = band.received(delays, np.random.default_rng([args.seed, args.band, 2 + draw]))
         for i in range(NUM_SLOTS):
-            r = band.ratio(samples, i)
+            e, p, l = band.sums(samples, i)
+            r = (abs(e) - abs(l)) / (abs(e) + abs(l))
             estimates[draw, i] = (curve[0] * r + curve[1] * r ** 3) / band.chips(1.0)
+            phases[draw, i] = np.angle(p) / (2.0 * np.pi)
     expected = estimates.mean(axis=0) - delays
     spread = estimates.std(axis=0, ddof=1)
     worst = np.max(np.abs(expected))
@@ -194,9 +197,11 @@ def main():
         code_chips = band.chips(delays[i])
         carrier = -band.slot_hz(i) * delays[i] * 1.0e-9
         carrier -= np.floor(carrier + 0.5)
-        predicted = delays[i] + expected[i]
+        carrier_error = phases[:, i] - carrier
+        carrier_error = np.mean(carrier_error - np.floor(carrier_error + 0.5))
         lines.append(f"slot {i} {delays[i]:.6f} {code_chips * 65536.0:.3f} "
                      f"{carrier * 65536.0:.3f} {expected[i]:.6f} {spread[i]:.6f} "
+                     f"{carrier_error:.6f} "
                      + " ".join(f"{t:.9e}" for t in taps))
         if args.per_slot_curve:
             own = []
@@ -216,7 +221,8 @@ def main():
                   f"--width {args.width} --cn0 {args.cn0:g} --half-spacing {args.half_spacing} "
                   f"--half-length {args.half_length}\n")
         out.write("# slot index delay_ns code_truth carrier_truth expected_residual_ns spread_ns "
-                  "taps; truths in 2^-16 chip and 2^-16 cycle\n")
+                  "expected_carrier_residual taps; truths in 2^-16 chip and 2^-16 cycle, the "
+                  "carrier residual in cycles\n")
         out.write(f"front {args.rate:.1f} {args.width} {args.cn0:.2f}\n")
         out.write(f"curve {c1} {c3} {fit_error_ns:.6f}\n")
         out.write(f"taps {2 * args.half_length + 1}\n")

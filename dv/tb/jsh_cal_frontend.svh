@@ -13,6 +13,7 @@ class jsh_cal_truth;
   real carr_truth[NUM_SLOTS];
   real expected_ns[NUM_SLOTS];
   real spread_ns[NUM_SLOTS];
+  real expected_cycles[NUM_SLOTS];
   real taps[NUM_SLOTS][$];
 
   function bit load(string path);
@@ -41,9 +42,10 @@ class jsh_cal_truth;
         half_length = (tap_count - 1) / 2;
       end else if (key == "slot") begin
         count = $fscanf(file, "%d", slot);
-        count += $fscanf(file, "%f %f %f %f %f", delay_ns[slot], code_truth[slot],
-                         carr_truth[slot], expected_ns[slot], spread_ns[slot]);
-        if (count != 6) break;
+        count += $fscanf(file, "%f %f %f %f %f %f", delay_ns[slot], code_truth[slot],
+                         carr_truth[slot], expected_ns[slot], spread_ns[slot],
+                         expected_cycles[slot]);
+        if (count != 7) break;
         taps[slot].delete();
         repeat (tap_count) begin
           void'($fscanf(file, "%f", value));

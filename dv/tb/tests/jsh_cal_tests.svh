@@ -8,6 +8,8 @@ class jsh_test_cal_run extends jsh_cal_test;
   bit judge;
   real max_ms = 19.0;
   int timeout_cycles = 0;
+  // Signal between the tracking starts and the calibration start
+  real lead_ms = 0.0;
 
   function new(string name = "cal_run", int width = 2, real rate_hz = 20.0e6, bit judge = 1);
     super.new(name);
@@ -23,6 +25,7 @@ class jsh_test_cal_run extends jsh_cal_test;
   task scenario_body();
     bit [NUM_BANDS-1:0] bands = '1;
     start_all();
+    if (lead_ms > 0.0) run_ms(lead_ms);
     foreach (cfg.bands[b]) cal_configure(b, timeout_cycles);
     foreach (cfg.bands[b]) cal_start(b);
     wait_runs(bands, max_ms);
@@ -60,15 +63,14 @@ endclass
 // Tracking channels of the band next to a run: every dump that overlaps the interval coasts,
 // and the channels keep running
 class jsh_test_cal_tracking extends jsh_test_cal_run;
-  longint unsigned last_coasted[NUM_CHANNELS];
-  int coasted[NUM_CHANNELS];
+  // Dumps of each channel as they reached memory: epoch sample and coasted flag
+  longint unsigned dump_sample[NUM_CHANNELS][$];
+  bit dump_coasted[NUM_CHANNELS][$];
 
   function new(string name = "cal_tracking");
     super.new(name, 2, 20.0e6, 0);
-    foreach (coasted[c]) begin
-      coasted[c] = 0;
-      last_coasted[c] = 0;
-    end
+    lead_ms = 1.0;
+    max_ms = 18.0;
   endfunction
 
   function void setup();
@@ -81,34 +83,95 @@ class jsh_test_cal_tracking extends jsh_test_cal_run;
 
   function void inspect(jsh_record record);
     int ch;
-    if (record.rtype() != REC_DUMP || !record.words[0][40+REC_FLAG_COASTED]) return;
+    if (record.rtype() != REC_DUMP) return;
     ch = record.channel();
     if (ch >= NUM_CHANNELS) return;
-    coasted[ch]++;
-    if (record.words[2][47:0] > last_coasted[ch]) last_coasted[ch] = record.words[2][47:0];
+    dump_sample[ch].push_back(record.words[2][47:0]);
+    dump_coasted[ch].push_back(record.words[0][40+REC_FLAG_COASTED]);
+  endfunction
+
+  // Dumps of a channel whose epoch ends past the interval
+  function int past_interval(int ch, longint unsigned finish);
+    int count = 0;
+    foreach (dump_sample[ch][k]) if (dump_sample[ch][k] > finish) count++;
+    return count;
   endfunction
 
   task scenario_body();
     bit [31:0] state;
     longint unsigned finish;
+    longint unsigned limit;
+    longint unsigned s0;
+    int coasted;
+    int plain;
+    int returned;
+    int ch;
+    bit waiting;
     super.scenario_body();
+
+    // Signal until every channel has a dump past the interval end and one has two
     start_cal_polling();
-    run_ms(0.5);
+    limit = env.monitor[0].count + longint'(1.4e-3 * rate_hz);
+    do begin
+      run_ms(0.1);
+      waiting = 1;
+      foreach (cfg.plans[p]) begin
+        ch = cfg.plans[p].ch;
+        finish = loopback[cfg.plans[p].band].s1_seen[$] + latency[cfg.plans[p].band] + 1;
+        if (past_interval(ch, finish) > 1) waiting = 0;
+      end
+      foreach (cfg.plans[p]) begin
+        ch = cfg.plans[p].ch;
+        finish = loopback[cfg.plans[p].band].s1_seen[$] + latency[cfg.plans[p].band] + 1;
+        if (past_interval(ch, finish) == 0) waiting = 1;
+      end
+    end while (waiting && env.monitor[0].count < limit);
     pause_polling();
+
+    returned = 0;
     foreach (cfg.plans[p]) begin
-      env.bus.read_ok(chan_reg(cfg.plans[p].ch, REG_CH_STATE), state);
+      ch = cfg.plans[p].ch;
+      env.bus.read_ok(chan_reg(ch, REG_CH_STATE), state);
       if (state[1:0] != CH_ACTIVE)
-        jsh_check::fail($sformatf("tracking channel %0d not active after the run", cfg.plans[p].ch));
+        jsh_check::fail($sformatf("tracking channel %0d not active after the run", ch));
+      s0 = loopback[cfg.plans[p].band].s0_seen[$];
       finish = loopback[cfg.plans[p].band].s1_seen[$] + latency[cfg.plans[p].band] + 1;
-      $display("channel %0d: %0d coasted dumps, last at %0d, interval end %0d", cfg.plans[p].ch,
-               coasted[cfg.plans[p].ch], last_coasted[cfg.plans[p].ch], finish);
-      if (coasted[cfg.plans[p].ch] < 15)
-        jsh_check::fail($sformatf("channel %0d coasted %0d dumps", cfg.plans[p].ch,
-                                  coasted[cfg.plans[p].ch]));
-      if (last_coasted[cfg.plans[p].ch] <= finish)
-        jsh_check::fail($sformatf("channel %0d: no coasted dump ends after the interval",
-                                  cfg.plans[p].ch));
+      coasted = 0;
+      plain = 0;
+      foreach (dump_coasted[ch][k]) begin
+        coasted += dump_coasted[ch][k];
+        if (dump_sample[ch][k] <= s0 && !dump_coasted[ch][k]) plain++;
+      end
+      $display("channel %0d: %0d of %0d dumps coasted, %0d plain before S0, interval end %0d", ch,
+               coasted, dump_sample[ch].size(), plain, finish);
+      if (coasted < 15) jsh_check::fail($sformatf("channel %0d coasted only %0d dumps", ch, coasted));
+      if (plain == 0) jsh_check::fail($sformatf("channel %0d has no plain dump before S0", ch));
+      if (past_interval(ch, finish) == 0) begin
+        jsh_check::fail($sformatf("channel %0d: no dump past the interval end", ch));
+        continue;
+      end
+
+      // The first dump that ends past the interval began inside it, and the next one is plain
+      foreach (dump_sample[ch][k]) begin
+        if (dump_sample[ch][k] <= finish) continue;
+        $display("channel %0d: first dump past the end at %0d, epoch began at %0d, coasted %0d",
+                 ch, dump_sample[ch][k], (k > 0) ? dump_sample[ch][k-1] : 0, dump_coasted[ch][k]);
+        if (k == 0 || dump_sample[ch][k-1] >= finish || !dump_coasted[ch][k])
+          jsh_check::fail($sformatf(
+                          "channel %0d: the first dump past the interval is not a coasted one that began inside it",
+                          ch));
+        if (k + 1 < dump_sample[ch].size()) begin
+          returned++;
+          if (dump_coasted[ch][k+1])
+            jsh_check::fail($sformatf("channel %0d: dump at %0d coasted after the interval", ch,
+                                      dump_sample[ch][k+1]));
+        end
+        break;
+      end
     end
+    // Within 20 ms of signal only some channels reach their second dump past the end
+    $display("%0d channels showed a plain dump after the interval", returned);
+    if (returned == 0) jsh_check::fail("no channel showed a plain dump after the interval");
   endtask
 endclass
 
@@ -143,7 +206,7 @@ class jsh_test_cal_second_run extends jsh_cal_test;
     env.bus.read_ok(jsh_cal_regs::commit_tic(0), second_tic);
     if (second_tic <= first_tic)
       jsh_check::fail($sformatf("second commit at TIC %0d, first at %0d", second_tic, first_tic));
-    check_tables(0);
+    check_tables(0, 0);
     report();
   endtask
 endclass
