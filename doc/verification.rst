@@ -224,6 +224,10 @@ loopback's samples and compares each slot's residual with the truth script's
 expected one within five times the pooled spread, which checks the model's
 fixed-point solve against the script's floating point.
 
+The generator and the sequencer also have unit tests in the test list
+(``cal_gen``, ``cal_seq``, ``cal_seq_small``, ``cal_top_small`` and
+``cal_top_large``), which the Bias calibration chapter describes.
+
 Acquisition
 -----------
 
