@@ -228,6 +228,40 @@ The generator and the sequencer also have unit tests in the test list
 (``cal_gen``, ``cal_seq``, ``cal_seq_small``, ``cal_top_small`` and
 ``cal_top_large``), which the Bias calibration chapter describes.
 
+Use case 4
+----------
+
+``dv/unit/mtm_uc4`` drives the meander unit (``jsh_meander``) through its
+ports with 1 ms dumps of two channels at each of 25, 30, 35, 40 and 45 dB-Hz
+for six strings (12 s), with the reset settings. Each channel has random data,
+a random symbol phase and string position, a random Costas polarity and a
+phase jitter of 0.1 rad rms. The dumps come from a dump-level signal model
+(prompt with the string structure and Gaussian noise at the C/N0), not from
+the sample-level reference model, which would need 240 million samples per
+channel for 12 s. A meander model written from the Meander and time mark
+chapter (``jsh_mtm_model``) judges every event as the unit takes it, and every
+forwarded event with its annotation and every switch must match it bit for
+bit. The output takes events with 80% readiness. Every string epoch that the
+unit reports must be the first sample of a string, and every channel must
+lock a string. The symbol FIFO is not read.
+
+``make -C dv/unit/mtm_uc4 uc4_seeds`` runs seeds 1 to 8. Over the 80
+channel runs the unit reported 456 string epochs, all true, and found every
+one of the 296 string starts that followed a string lock. No false epoch
+occurred in about 90,000 symbols, so the false-epoch rate per symbol is below
+3.3e-5 with 95% confidence. Sync came by epoch 1,678 at 25 dB-Hz and by epoch
+639 at 30 dB-Hz.
+
+=======  ===============  =============  ==================================
+C/N0     String epochs    False epochs   String starts found after lock
+=======  ===============  =============  ==================================
+25       89               0              57 of 57
+30       91               0              59 of 59
+35       92               0              60 of 60
+40       94               0              62 of 62
+45       90               0              58 of 58
+=======  ===============  =============  ==================================
+
 Acquisition
 -----------
 

@@ -11,5 +11,6 @@ package jsh_model_pkg;
   `include "jsh_cal_run.svh"
   `include "jsh_channel_model.svh"
   `include "jsh_ref_model.svh"
+  `include "jsh_mtm_model.svh"
 
 endpackage
