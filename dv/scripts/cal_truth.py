@@ -191,6 +191,12 @@ def main():
     expected = estimates.mean(axis=0) - delays
     spread = estimates.std(axis=0, ddof=1)
     worst = np.max(np.abs(expected))
+
+    # For comparison only: a curve of each slot's own, from the same fit data
+    own_ratios = ratios.reshape(len(FIT_DELAYS_NS), NUM_SLOTS)
+    own_curves = [np.linalg.lstsq(np.stack([own_ratios[:, i], own_ratios[:, i] ** 3], axis=1),
+                                  band.chips(FIT_DELAYS_NS), rcond=None)[0]
+                  for i in range(NUM_SLOTS)]
     lines = []
     for i in range(NUM_SLOTS):
         taps = delay_taps(delays[i] * 1.0e-9 * args.rate, args.half_length)
@@ -204,13 +210,19 @@ def main():
                      f"{carrier_error:.6f} "
                      + " ".join(f"{t:.9e}" for t in taps))
         if args.per_slot_curve:
+            r = np.mean([band.ratio(band.received(
+                delays, np.random.default_rng([args.seed, args.band, 2 + draw])), i)
+                for draw in range(EXPECT_DRAWS)])
+            own_ns = (own_curves[i][0] * r + own_curves[i][1] * r ** 3) / band.chips(1.0)
+            print(f"slot {i}: residual {expected[i]:+.3f} ns with the band's curve, "
+                  f"{own_ns - delays[i]:+.3f} ns with a curve of its own")
             own = []
             for delay in FIT_DELAYS_NS:
                 clean = band.received(np.full(NUM_SLOTS, delay), None, slots=[i], noisy=False)
                 own.append(band.ratio(clean, i))
             slope = np.polyfit(own, band.chips(FIT_DELAYS_NS), 3)
             print(f"slot {i}: {band.slot_hz(i) / 1e6:7.3f} MHz, linear-ADC c1 alone "
-                  f"{slope[2]:.4f}, estimate {predicted:.3f} ns for {delays[i]:.3f} ns")
+                  f"{slope[2]:.4f}")
 
     print(f"band {args.band} at {args.rate / 1e6:g} MS/s, {args.width} bits: c1 {c1} c3 {c3} "
           f"({curve[0]:.4f}, {curve[1]:.1f}), fit error {fit_error_ns:.3f} ns, "
