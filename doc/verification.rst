@@ -403,4 +403,6 @@ The batched run at 40 MS/s needed 49.0 ms of signal from S0 to S1. With a
 linear ADC and every slot at one delay, the truth script gives c1 from -0.79
 on the edge slots to -1.10 on the centre slots at 20 MS/s
 (``dv/scripts/cal_truth.py --per-slot-curve``), so one curve per band leaves
-up to 2.6 ns before any quantization.
+up to 2.6 ns before any quantization. With a curve of each slot's own, fitted
+on the same data, the script expects 3.7 ns at 2 bits and 0.9 ns at 4 bits on
+seed 1, so the third-order products of a coarse ADC would remain.
