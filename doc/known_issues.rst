@@ -123,6 +123,7 @@ Lost calibration marker                         An overrun that begins before th
                                                 the run before S0, so the test of cause INPUT_LOST cannot
                                                 aim at the marker sample itself. A lost S1 after a commit is
                                                 not tested
-Calibration aborts on the large build           The abort and refusal tests run on the small build only, so
-                                                an abort of one band while the other band runs is not tested
+Calibration aborts on the large build           Only the abort by a channel stop runs with two bands
+                                                (``cal_abort_band``). The other abort causes and the
+                                                refusals run on the small build only
 ==============================================  ==============================================================

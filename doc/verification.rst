@@ -202,6 +202,11 @@ Test                      Stimulus and checks
                           ``IRQ_CAL_ABORT``, host tables unchanged (staged and committed), no commit
                           pending, the other reserved channels stopped with reason 6, S1 seen, and the
                           generator silent afterwards.
+``cal_abort_band``        The same host stop on band 0 while band 1 runs on (large build), with the model
+                          running the calibration channels of both bands. The aborted channels' records
+                          match up to the stop blocks of reason 6 (which must lie past the index the model
+                          had reached and at most one block past the writer), and band 1 commits
+                          bit-exact tables.
 ``cal_abort_timeout``     ``CAL_TIMEOUT`` of 5 ms: outcome TIMEOUT with the same checks.
 ``cal_commit_late``       The band's TIC turned off after 10 ms, so every commit is refused COMMIT_LATE until
                           an 18 ms timeout: outcome TIMEOUT with the same checks.

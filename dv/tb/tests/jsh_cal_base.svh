@@ -243,7 +243,7 @@ virtual class jsh_cal_test extends jsh_error_test;
   endtask
 
   // Outcome, interrupts, markers and interval end of a finished run
-  task check_end(int band, int outcome_want, bit s1_expected = 1);
+  task check_end(int band, int outcome_want, bit s1_expected = 1, bit check_irq = 1);
     int phase;
     int outcome;
     bit [31:0] irq;
@@ -252,8 +252,8 @@ virtual class jsh_cal_test extends jsh_error_test;
     if (outcome != outcome_want)
       jsh_check::fail($sformatf("band %0d outcome %0d, expected %0d", band, outcome, outcome_want));
     irq_status(irq);
-    if (irq[IRQ_CAL_DONE] != (outcome_want == CAL_OUTCOME_DONE) ||
-        irq[IRQ_CAL_ABORT] != (outcome_want != CAL_OUTCOME_DONE))
+    if (check_irq && irq[IRQ_CAL_DONE] != (outcome_want == CAL_OUTCOME_DONE) ||
+        check_irq && irq[IRQ_CAL_ABORT] != (outcome_want != CAL_OUTCOME_DONE))
       jsh_check::fail($sformatf("band %0d run ended with CAL_DONE %0d and CAL_ABORT %0d", band,
                                 irq[IRQ_CAL_DONE], irq[IRQ_CAL_ABORT]));
     if (loopback[band].running)

@@ -589,6 +589,86 @@ class jsh_test_cal_core_reset extends jsh_cal_abort_test;
   endtask
 endclass
 
+// A host stop of one reserved channel of band 0 while band 1 runs on, with every record of
+// both bands against the model: the aborted channels' records up to the blocks the design chose
+class jsh_test_cal_abort_band extends jsh_cal_test;
+  function new(string name = "cal_abort_band");
+    super.new(name);
+  endfunction
+
+  function void setup();
+    use_bands(NUM_BANDS, 20.0e6, 2);
+  endfunction
+
+  task scenario_body();
+    longint unsigned index_before;
+    longint unsigned block;
+    longint unsigned highest;
+    bit [31:0] state;
+    bit [31:0] irq;
+    int phase;
+    int outcome;
+    int ch;
+
+    start_all();
+    preload_tables(0);
+    foreach (cfg.bands[b]) cal_configure(b);
+    foreach (cfg.bands[b]) cal_start(b);
+    for (int k = 0; k < 400; k++) begin
+      env.bus.read_ok(chan_reg(base[0] + count - 1, REG_CH_STATE), state);
+      if (state[1:0] == CH_ACTIVE) break;
+      #(2us);
+    end
+    run_ms(2.0);
+
+    // The model stays behind the abort's stop blocks while the polling waits
+    pause_polling();
+    index_before = env.model.bands[0].index_seen;
+    env.writer_block(0, block);
+    stop_at(base[0] + 3, block + 2);
+    do begin
+      #(5us);
+      cal_status(0, phase, outcome);
+    end while (phase != 0);
+    env.writer_block(0, highest);
+    for (int m = 0; m < count; m++) begin
+      ch = base[0] + m;
+      wait_idle(ch);
+      if (m == 3) continue;
+      env.bus.read_ok(chan_reg(ch, REG_CH_STATE), state);
+      if (state[7:4] != STOP_CAL_ABORT)
+        jsh_check::fail($sformatf("channel %0d stop reason %0d, expected calibration abort", ch,
+                                  state[7:4]));
+      read64(chan_reg(ch, REG_CH_BLOCK_LO), block);
+      block = block & ((longint'(1) << BLOCK_W) - 1);
+      if (block <= index_before / BLOCK_SAMPLES || block > highest + 1)
+        jsh_check::fail($sformatf("channel %0d stopped at block %0d, outside %0d to %0d", ch, block,
+                                  index_before / BLOCK_SAMPLES + 1, highest + 1));
+      env.model.channels[ch].stop_at(block, STOP_CAL_ABORT);
+    end
+    check_end(0, CAL_ABORT_CHANNEL, 1, NUM_BANDS == 1);
+    check_tables_unchanged(0);
+    start_cal_polling();
+
+    if (NUM_BANDS > 1) begin
+      wait_runs(2'b10, 19.0);
+      run_ms(0.3);
+      pause_polling();
+      settle_model();
+      check_end(1, CAL_OUTCOME_DONE, 1, 0);
+      check_tables(1, 0);
+      irq_status(irq);
+      if (!irq[IRQ_CAL_DONE] || !irq[IRQ_CAL_ABORT])
+        jsh_check::fail($sformatf("IRQ_STATUS 0x%08h lacks CAL_DONE or CAL_ABORT", irq));
+    end else begin
+      run_ms(0.5);
+      pause_polling();
+      settle_model();
+    end
+    report();
+  endtask
+endclass
+
 function automatic jsh_test jsh_make_cal_test(string name);
   case (name)
     "cal_run": begin
@@ -629,6 +709,10 @@ function automatic jsh_test jsh_make_cal_test(string name);
     end
     "cal_commit_late": begin
       jsh_test_cal_commit_late test = new();
+      return test;
+    end
+    "cal_abort_band": begin
+      jsh_test_cal_abort_band test = new();
       return test;
     end
     "cal_abort_channel": begin
