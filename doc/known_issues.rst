@@ -122,7 +122,9 @@ Calibration carrier bias                        0.012 cycle worst at 2 bits and 
 Lost calibration marker                         An overrun that begins before the generator starts aborts
                                                 the run before S0, so the test of cause INPUT_LOST cannot
                                                 aim at the marker sample itself. A lost S1 after a commit is
-                                                not tested
+                                                not tested: in a probe the generator gave its last sample 19
+                                                samples before the commit showed in ``CAL_COMMIT_TIC``, so
+                                                an overrun or ADC reset started from the ports comes too late
 Calibration aborts on the large build           Only the abort by a channel stop runs with two bands
                                                 (``cal_abort_band``). The other abort causes and the
                                                 refusals run on the small build only
