@@ -180,32 +180,49 @@ def main():
     # The test's own delays over a few noise seeds: the residual the test should see, and its
     # spread from one noise draw to the next
     estimates = np.zeros((EXPECT_DRAWS, NUM_SLOTS))
+    phases = np.zeros((EXPECT_DRAWS, NUM_SLOTS))
     for draw in range(EXPECT_DRAWS):
         samples = band.received(delays, np.random.default_rng([args.seed, args.band, 2 + draw]))
         for i in range(NUM_SLOTS):
-            r = band.ratio(samples, i)
+            e, p, l = band.sums(samples, i)
+            r = (abs(e) - abs(l)) / (abs(e) + abs(l))
             estimates[draw, i] = (curve[0] * r + curve[1] * r ** 3) / band.chips(1.0)
+            phases[draw, i] = np.angle(p) / (2.0 * np.pi)
     expected = estimates.mean(axis=0) - delays
     spread = estimates.std(axis=0, ddof=1)
     worst = np.max(np.abs(expected))
+
+    # For comparison only: a curve of each slot's own, from the same fit data
+    own_ratios = ratios.reshape(len(FIT_DELAYS_NS), NUM_SLOTS)
+    own_curves = [np.linalg.lstsq(np.stack([own_ratios[:, i], own_ratios[:, i] ** 3], axis=1),
+                                  band.chips(FIT_DELAYS_NS), rcond=None)[0]
+                  for i in range(NUM_SLOTS)]
     lines = []
     for i in range(NUM_SLOTS):
         taps = delay_taps(delays[i] * 1.0e-9 * args.rate, args.half_length)
         code_chips = band.chips(delays[i])
         carrier = -band.slot_hz(i) * delays[i] * 1.0e-9
         carrier -= np.floor(carrier + 0.5)
-        predicted = delays[i] + expected[i]
+        carrier_error = phases[:, i] - carrier
+        carrier_error = np.mean(carrier_error - np.floor(carrier_error + 0.5))
         lines.append(f"slot {i} {delays[i]:.6f} {code_chips * 65536.0:.3f} "
                      f"{carrier * 65536.0:.3f} {expected[i]:.6f} {spread[i]:.6f} "
+                     f"{carrier_error:.6f} "
                      + " ".join(f"{t:.9e}" for t in taps))
         if args.per_slot_curve:
+            r = np.mean([band.ratio(band.received(
+                delays, np.random.default_rng([args.seed, args.band, 2 + draw])), i)
+                for draw in range(EXPECT_DRAWS)])
+            own_ns = (own_curves[i][0] * r + own_curves[i][1] * r ** 3) / band.chips(1.0)
+            print(f"slot {i}: residual {expected[i]:+.3f} ns with the band's curve, "
+                  f"{own_ns - delays[i]:+.3f} ns with a curve of its own")
             own = []
             for delay in FIT_DELAYS_NS:
                 clean = band.received(np.full(NUM_SLOTS, delay), None, slots=[i], noisy=False)
                 own.append(band.ratio(clean, i))
             slope = np.polyfit(own, band.chips(FIT_DELAYS_NS), 3)
             print(f"slot {i}: {band.slot_hz(i) / 1e6:7.3f} MHz, linear-ADC c1 alone "
-                  f"{slope[2]:.4f}, estimate {predicted:.3f} ns for {delays[i]:.3f} ns")
+                  f"{slope[2]:.4f}")
 
     print(f"band {args.band} at {args.rate / 1e6:g} MS/s, {args.width} bits: c1 {c1} c3 {c3} "
           f"({curve[0]:.4f}, {curve[1]:.1f}), fit error {fit_error_ns:.3f} ns, "
@@ -216,7 +233,8 @@ def main():
                   f"--width {args.width} --cn0 {args.cn0:g} --half-spacing {args.half_spacing} "
                   f"--half-length {args.half_length}\n")
         out.write("# slot index delay_ns code_truth carrier_truth expected_residual_ns spread_ns "
-                  "taps; truths in 2^-16 chip and 2^-16 cycle\n")
+                  "expected_carrier_residual taps; truths in 2^-16 chip and 2^-16 cycle, the "
+                  "carrier residual in cycles\n")
         out.write(f"front {args.rate:.1f} {args.width} {args.cn0:.2f}\n")
         out.write(f"curve {c1} {c3} {fit_error_ns:.6f}\n")
         out.write(f"taps {2 * args.half_length + 1}\n")

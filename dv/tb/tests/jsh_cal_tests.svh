@@ -6,6 +6,10 @@ class jsh_test_cal_run extends jsh_cal_test;
   int width;
   real rate_hz;
   bit judge;
+  real max_ms = 19.0;
+  int timeout_cycles = 0;
+  // Signal between the tracking starts and the calibration start
+  real lead_ms = 0.0;
 
   function new(string name = "cal_run", int width = 2, real rate_hz = 20.0e6, bit judge = 1);
     super.new(name);
@@ -21,9 +25,10 @@ class jsh_test_cal_run extends jsh_cal_test;
   task scenario_body();
     bit [NUM_BANDS-1:0] bands = '1;
     start_all();
-    foreach (cfg.bands[b]) cal_configure(b);
+    if (lead_ms > 0.0) run_ms(lead_ms);
+    foreach (cfg.bands[b]) cal_configure(b, timeout_cycles);
     foreach (cfg.bands[b]) cal_start(b);
-    wait_runs(bands, 19.0);
+    wait_runs(bands, max_ms);
     run_ms(0.3);
     pause_polling();
     settle_model();
@@ -35,18 +40,37 @@ class jsh_test_cal_run extends jsh_cal_test;
   endtask
 endclass
 
+// The small build at 40 MS/s in two batches of 7, which needs far more than 20 ms of signal
+class jsh_test_cal_batch extends jsh_test_cal_run;
+  function new(string name = "cal_batch40");
+    super.new(name, 2, 40.0e6, 1);
+    count = 7;
+    max_ms = 70.0;
+    // 80 ms of core cycles
+    timeout_cycles = 26_640_000;
+    cfg.signal_ms = 75.0;
+    cfg.watchdog_cycles = 40_000_000;
+  endfunction
+
+  task scenario_body();
+    super.scenario_body();
+    $display("batched run: S0 %0d, S1 %0d, %.2f ms of signal from S0 to S1",
+             loopback[0].s0_seen[$], loopback[0].s1_seen[$],
+             real'(loopback[0].s1_seen[$] - loopback[0].s0_seen[$]) / rate_hz * 1.0e3);
+  endtask
+endclass
+
 // Tracking channels of the band next to a run: every dump that overlaps the interval coasts,
 // and the channels keep running
 class jsh_test_cal_tracking extends jsh_test_cal_run;
-  longint unsigned last_coasted[NUM_CHANNELS];
-  int coasted[NUM_CHANNELS];
+  // Dumps of each channel as they reached memory: epoch sample and coasted flag
+  longint unsigned dump_sample[NUM_CHANNELS][$];
+  bit dump_coasted[NUM_CHANNELS][$];
 
   function new(string name = "cal_tracking");
     super.new(name, 2, 20.0e6, 0);
-    foreach (coasted[c]) begin
-      coasted[c] = 0;
-      last_coasted[c] = 0;
-    end
+    lead_ms = 1.0;
+    max_ms = 18.0;
   endfunction
 
   function void setup();
@@ -59,34 +83,95 @@ class jsh_test_cal_tracking extends jsh_test_cal_run;
 
   function void inspect(jsh_record record);
     int ch;
-    if (record.rtype() != REC_DUMP || !record.words[0][40+REC_FLAG_COASTED]) return;
+    if (record.rtype() != REC_DUMP) return;
     ch = record.channel();
     if (ch >= NUM_CHANNELS) return;
-    coasted[ch]++;
-    if (record.words[2][47:0] > last_coasted[ch]) last_coasted[ch] = record.words[2][47:0];
+    dump_sample[ch].push_back(record.words[2][47:0]);
+    dump_coasted[ch].push_back(record.words[0][40+REC_FLAG_COASTED]);
+  endfunction
+
+  // Dumps of a channel whose epoch ends past the interval
+  function int past_interval(int ch, longint unsigned finish);
+    int count = 0;
+    foreach (dump_sample[ch][k]) if (dump_sample[ch][k] > finish) count++;
+    return count;
   endfunction
 
   task scenario_body();
     bit [31:0] state;
     longint unsigned finish;
+    longint unsigned limit;
+    longint unsigned s0;
+    int coasted;
+    int plain;
+    int returned;
+    int ch;
+    bit waiting;
     super.scenario_body();
+
+    // Signal until every channel has a dump past the interval end and one has two
     start_cal_polling();
-    run_ms(0.5);
+    limit = env.monitor[0].count + longint'(1.4e-3 * rate_hz);
+    do begin
+      run_ms(0.1);
+      waiting = 1;
+      foreach (cfg.plans[p]) begin
+        ch = cfg.plans[p].ch;
+        finish = loopback[cfg.plans[p].band].s1_seen[$] + latency[cfg.plans[p].band] + 1;
+        if (past_interval(ch, finish) > 1) waiting = 0;
+      end
+      foreach (cfg.plans[p]) begin
+        ch = cfg.plans[p].ch;
+        finish = loopback[cfg.plans[p].band].s1_seen[$] + latency[cfg.plans[p].band] + 1;
+        if (past_interval(ch, finish) == 0) waiting = 1;
+      end
+    end while (waiting && env.monitor[0].count < limit);
     pause_polling();
+
+    returned = 0;
     foreach (cfg.plans[p]) begin
-      env.bus.read_ok(chan_reg(cfg.plans[p].ch, REG_CH_STATE), state);
+      ch = cfg.plans[p].ch;
+      env.bus.read_ok(chan_reg(ch, REG_CH_STATE), state);
       if (state[1:0] != CH_ACTIVE)
-        jsh_check::fail($sformatf("tracking channel %0d not active after the run", cfg.plans[p].ch));
+        jsh_check::fail($sformatf("tracking channel %0d not active after the run", ch));
+      s0 = loopback[cfg.plans[p].band].s0_seen[$];
       finish = loopback[cfg.plans[p].band].s1_seen[$] + latency[cfg.plans[p].band] + 1;
-      $display("channel %0d: %0d coasted dumps, last at %0d, interval end %0d", cfg.plans[p].ch,
-               coasted[cfg.plans[p].ch], last_coasted[cfg.plans[p].ch], finish);
-      if (coasted[cfg.plans[p].ch] < 15)
-        jsh_check::fail($sformatf("channel %0d coasted %0d dumps", cfg.plans[p].ch,
-                                  coasted[cfg.plans[p].ch]));
-      if (last_coasted[cfg.plans[p].ch] <= finish)
-        jsh_check::fail($sformatf("channel %0d: no coasted dump ends after the interval",
-                                  cfg.plans[p].ch));
+      coasted = 0;
+      plain = 0;
+      foreach (dump_coasted[ch][k]) begin
+        coasted += dump_coasted[ch][k];
+        if (dump_sample[ch][k] <= s0 && !dump_coasted[ch][k]) plain++;
+      end
+      $display("channel %0d: %0d of %0d dumps coasted, %0d plain before S0, interval end %0d", ch,
+               coasted, dump_sample[ch].size(), plain, finish);
+      if (coasted < 15) jsh_check::fail($sformatf("channel %0d coasted only %0d dumps", ch, coasted));
+      if (plain == 0) jsh_check::fail($sformatf("channel %0d has no plain dump before S0", ch));
+      if (past_interval(ch, finish) == 0) begin
+        jsh_check::fail($sformatf("channel %0d: no dump past the interval end", ch));
+        continue;
+      end
+
+      // The first dump that ends past the interval began inside it, and the next one is plain
+      foreach (dump_sample[ch][k]) begin
+        if (dump_sample[ch][k] <= finish) continue;
+        $display("channel %0d: first dump past the end at %0d, epoch began at %0d, coasted %0d",
+                 ch, dump_sample[ch][k], (k > 0) ? dump_sample[ch][k-1] : 0, dump_coasted[ch][k]);
+        if (k == 0 || dump_sample[ch][k-1] >= finish || !dump_coasted[ch][k])
+          jsh_check::fail($sformatf(
+                          "channel %0d: the first dump past the interval is not a coasted one that began inside it",
+                          ch));
+        if (k + 1 < dump_sample[ch].size()) begin
+          returned++;
+          if (dump_coasted[ch][k+1])
+            jsh_check::fail($sformatf("channel %0d: dump at %0d coasted after the interval", ch,
+                                      dump_sample[ch][k+1]));
+        end
+        break;
+      end
     end
+    // Within 20 ms of signal only some channels reach their second dump past the end
+    $display("%0d channels showed a plain dump after the interval", returned);
+    if (returned == 0) jsh_check::fail("no channel showed a plain dump after the interval");
   endtask
 endclass
 
@@ -121,7 +206,7 @@ class jsh_test_cal_second_run extends jsh_cal_test;
     env.bus.read_ok(jsh_cal_regs::commit_tic(0), second_tic);
     if (second_tic <= first_tic)
       jsh_check::fail($sformatf("second commit at TIC %0d, first at %0d", second_tic, first_tic));
-    check_tables(0);
+    check_tables(0, 0);
     report();
   endtask
 endclass
@@ -142,20 +227,21 @@ class jsh_test_cal_commit_busy extends jsh_cal_test;
     start_all();
     cal_configure(0);
     cal_start(0);
-    // The window ends about 17 ms after S0; a host commit two TICs ahead is pending then
+    // The window ends about 17 ms after S0; a host commit of the next TIC is pending then
+    // until two TICs later
     run_ms(16.9);
     tic_count(0, tic);
-    env.bus.write_ok(env.nco_reg(0, REG_NCO_COMMIT), 32'(tic + 2));
+    env.bus.write_ok(env.nco_reg(0, REG_NCO_COMMIT), 32'(tic + 1));
     wait_runs(1, 3.0);
     run_ms(0.3);
     pause_polling();
     settle_model();
     check_end(0, CAL_OUTCOME_DONE);
     env.bus.read_ok(jsh_cal_regs::commit_tic(0), value);
-    $display("host commit at TIC %0d, calibration commit at TIC %0d", tic + 2, value);
+    $display("host commit at TIC %0d, calibration commit at TIC %0d", tic + 1, value);
     if (longint'(value) < tic + 3)
       jsh_check::fail($sformatf("calibration committed at TIC %0d while TIC %0d was pending",
-                                value, tic + 2));
+                                value, tic + 1));
     check_tables(0, 0);
     report();
   endtask
@@ -172,13 +258,19 @@ virtual class jsh_cal_abort_test extends jsh_cal_test;
     use_bands(1, 20.0e6, 2);
   endfunction
 
+  // No record is formed while the writer is off, TIC records included, so the model expects
+  // none. The model does not run the reserved channels in these tests.
+  task records_off();
+    env.bus.write_ok(WIN_MEAS + REG_MEAS_CTRL, 0);
+    foreach (cfg.bands[b]) env.model.bands[b].tic_enable = 0;
+  endtask
+
   // Run started on band 0 with host tables in place and no records
   task begin_run(int timeout_cycles = 0);
     start_all();
-    env.bus.write_ok(WIN_MEAS + REG_MEAS_CTRL, 0);
+    records_off();
     preload_tables(0);
     cal_configure(0, timeout_cycles);
-    clear_irq(IRQ_BIAS_COMMITTED);
     cal_start(0);
   endtask
 
@@ -210,9 +302,12 @@ class jsh_test_cal_abort_channel extends jsh_cal_abort_test;
 
   task scenario_body();
     longint unsigned block;
+    bit [31:0] state;
     begin_run();
     wait_channels();
     run_ms(2.0);
+    env.bus.read_ok(chan_reg(base[0] + 3, REG_CH_STATE), state);
+    env.model.channels[base[0] + 3].gen = state[15:8];
     env.writer_block(0, block);
     stop_at(base[0] + 3, block + 2);
     end_abort(CAL_ABORT_CHANNEL);
@@ -310,7 +405,7 @@ class jsh_test_cal_abort_overrun extends jsh_cal_abort_test;
     real half_period;
     bit [31:0] status;
     start_all();
-    env.bus.write_ok(WIN_MEAS + REG_MEAS_CTRL, 0);
+    records_off();
     preload_tables(0);
     cal_configure(0);
     half_period = env.adc_vif[0].half_period;
@@ -324,7 +419,8 @@ class jsh_test_cal_abort_overrun extends jsh_cal_abort_test;
     env.model.bands[0].tbgen = status[15:8];
     expect_overrun[0] = 1;
     expect_dropped[0] = -1;
-    end_abort(CAL_ABORT_INPUT_LOST);
+    // The run may end before the generator has started, so no S1 is required
+    end_abort(CAL_ABORT_INPUT_LOST, 0);
     for (int m = 0; m < count; m++) wait_idle(base[0] + m);
   endtask
 endclass
@@ -342,7 +438,7 @@ class jsh_test_cal_refused extends jsh_cal_abort_test;
   task scenario_body();
     longint unsigned block;
     start_all();
-    env.bus.write_ok(WIN_MEAS + REG_MEAS_CTRL, 0);
+    records_off();
     preload_tables(0);
 
     // Arguments
@@ -385,6 +481,7 @@ class jsh_test_cal_refused extends jsh_cal_abort_test;
     cal_start(0, CMD_COMMIT_LATE);
     expect_off("TIC off");
     env.enable_tic(0);
+    records_off();
 
     // A run in progress locks its registers and refuses a second start
     clear_irq(IRQ_CAL_ABORT);
@@ -395,7 +492,9 @@ class jsh_test_cal_refused extends jsh_cal_abort_test;
     expect_write_refused(jsh_cal_regs::curve_c3(0), 32'h1, CMD_WRITE_LOCKED, "CAL_CURVE_C3");
     expect_write_refused(jsh_cal_regs::latency(0), 32'h1, CMD_WRITE_LOCKED, "CAL_LATENCY");
     expect_write_refused(jsh_cal_regs::timeout(0), 32'h1, CMD_WRITE_LOCKED, "CAL_TIMEOUT");
-    expect_write_refused(jsh_cal_regs::cmd, 32'h1, CMD_BUSY, "second start");
+    // Admission comes first and counts the run's own channels
+    expect_write_refused(jsh_cal_regs::cmd, 32'h1, (20 * count * 20000 > 9 * NUM_LANES * 333000) ?
+                         CMD_CONFIG_REJECTED : CMD_BUSY, "second start");
 
     // Host abort
     run_ms(1.0);
@@ -420,7 +519,7 @@ class jsh_test_cal_core_reset extends jsh_cal_abort_test;
     bit [1:0] resp;
     int cycles;
     start_all();
-    env.bus.write_ok(WIN_MEAS + REG_MEAS_CTRL, 0);
+    records_off();
     cal_configure(0);
     cal_start(0);
     wait_channels();
@@ -432,11 +531,15 @@ class jsh_test_cal_core_reset extends jsh_cal_abort_test;
     @(posedge env.core_vif.clk);
     env.core_vif.rst_n <= 0;
     cycles = 0;
-    while (loopback[0].running && cycles < 20) begin
+    // ADC edges that still find a sample on the DAC: two for the enable synchronizer, one
+    // for the last sample and one more for its return to 0, counted from the first edge
+    cycles = 0;
+    forever begin
       @(posedge env.adc_vif[0].clk);
-      cycles++;
+      if (env.adc_vif[0].dac_i === '0 && env.adc_vif[0].dac_q === '0) break;
+      if (++cycles >= 20) break;
     end
-    $display("generator stopped %0d ADC cycles after the core reset", cycles);
+    $display("generator output a sample at %0d ADC edges after the core reset", cycles);
     if (cycles > 4) jsh_check::fail($sformatf("generator ran %0d ADC cycles into the core reset",
                                               cycles));
     repeat (30) @(posedge env.core_vif.clk);
@@ -476,13 +579,93 @@ class jsh_test_cal_core_reset extends jsh_cal_abort_test;
     end
     #(20us);
     start_all();
-    env.bus.write_ok(WIN_MEAS + REG_MEAS_CTRL, 0);
+    records_off();
     cal_configure(0);
     clear_irq(IRQ_CAL_ABORT);
     cal_start(0);
     wait_channels();
     env.bus.write_ok(jsh_cal_regs::cmd, 32'h2);
     end_abort(CAL_ABORT_HOST);
+  endtask
+endclass
+
+// A host stop of one reserved channel of band 0 while band 1 runs on, with every record of
+// both bands against the model: the aborted channels' records up to the blocks the design chose
+class jsh_test_cal_abort_band extends jsh_cal_test;
+  function new(string name = "cal_abort_band");
+    super.new(name);
+  endfunction
+
+  function void setup();
+    use_bands(NUM_BANDS, 20.0e6, 2);
+  endfunction
+
+  task scenario_body();
+    longint unsigned index_before;
+    longint unsigned block;
+    longint unsigned highest;
+    bit [31:0] state;
+    bit [31:0] irq;
+    int phase;
+    int outcome;
+    int ch;
+
+    start_all();
+    preload_tables(0);
+    foreach (cfg.bands[b]) cal_configure(b);
+    foreach (cfg.bands[b]) cal_start(b);
+    for (int k = 0; k < 400; k++) begin
+      env.bus.read_ok(chan_reg(base[0] + count - 1, REG_CH_STATE), state);
+      if (state[1:0] == CH_ACTIVE) break;
+      #(2us);
+    end
+    run_ms(2.0);
+
+    // The model stays behind the abort's stop blocks while the polling waits
+    pause_polling();
+    index_before = env.model.bands[0].index_seen;
+    env.writer_block(0, block);
+    stop_at(base[0] + 3, block + 2);
+    do begin
+      #(5us);
+      cal_status(0, phase, outcome);
+    end while (phase != 0);
+    env.writer_block(0, highest);
+    for (int m = 0; m < count; m++) begin
+      ch = base[0] + m;
+      wait_idle(ch);
+      if (m == 3) continue;
+      env.bus.read_ok(chan_reg(ch, REG_CH_STATE), state);
+      if (state[7:4] != STOP_CAL_ABORT)
+        jsh_check::fail($sformatf("channel %0d stop reason %0d, expected calibration abort", ch,
+                                  state[7:4]));
+      read64(chan_reg(ch, REG_CH_BLOCK_LO), block);
+      block = block & ((longint'(1) << BLOCK_W) - 1);
+      if (block <= index_before / BLOCK_SAMPLES || block > highest + 1)
+        jsh_check::fail($sformatf("channel %0d stopped at block %0d, outside %0d to %0d", ch, block,
+                                  index_before / BLOCK_SAMPLES + 1, highest + 1));
+      env.model.channels[ch].stop_at(block, STOP_CAL_ABORT);
+    end
+    check_end(0, CAL_ABORT_CHANNEL, 1, NUM_BANDS == 1);
+    check_tables_unchanged(0);
+    start_cal_polling();
+
+    if (NUM_BANDS > 1) begin
+      wait_runs(2'b10, 19.0);
+      run_ms(0.3);
+      pause_polling();
+      settle_model();
+      check_end(1, CAL_OUTCOME_DONE, 1, 0);
+      check_tables(1, 0);
+      irq_status(irq);
+      if (!irq[IRQ_CAL_DONE] || !irq[IRQ_CAL_ABORT])
+        jsh_check::fail($sformatf("IRQ_STATUS 0x%08h lacks CAL_DONE or CAL_ABORT", irq));
+    end else begin
+      run_ms(0.5);
+      pause_polling();
+      settle_model();
+    end
+    report();
   endtask
 endclass
 
@@ -508,6 +691,10 @@ function automatic jsh_test jsh_make_cal_test(string name);
       jsh_test_cal_run test = new("cal_width4", 4);
       return test;
     end
+    "cal_batch40": begin
+      jsh_test_cal_batch test = new();
+      return test;
+    end
     "cal_tracking": begin
       jsh_test_cal_tracking test = new();
       return test;
@@ -522,6 +709,10 @@ function automatic jsh_test jsh_make_cal_test(string name);
     end
     "cal_commit_late": begin
       jsh_test_cal_commit_late test = new();
+      return test;
+    end
+    "cal_abort_band": begin
+      jsh_test_cal_abort_band test = new();
       return test;
     end
     "cal_abort_channel": begin
