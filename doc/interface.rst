@@ -119,12 +119,26 @@ below is judged against W at the moment the command is executed.
 When the input FIFO is full, the ADC side drops the sample and counts it. The
 count (16 bits, saturating) travels with the next sample that enters the
 FIFO, and the core advances the sample index by exactly that count before the
-sample is written. The band then sets its sticky overrun flag, increments its
-time-base generation, raises ``IRQ_TIMEBASE_Bb`` and stops every running
-channel of the band with status ``INPUT_LOST``. Ring positions of the dropped
-samples keep their old contents, and a channel must not be started on a block
-that contains them. A saturated count leaves the index short, which the
-overrun flag reports.
+sample is written. The band then sets its sticky overrun flag and stops every
+running channel of the band with status ``INPUT_LOST``. Ring positions of the
+dropped samples keep their old contents, and a channel must not be started on
+a block that contains them. A saturated count leaves the index short, which
+the overrun flag reports.
+
+The time-base generation of a band (8 bits, 0 after a core reset) counts
+breaks of its time base. A drop report or an ADC reset starts a break when the
+band has delivered at least ``RING_SAMPLES`` (4,096) samples since the
+previous report or ADC reset, or since the core reset. A break increments the
+generation and raises ``IRQ_TIMEBASE_Bb``. A report or ADC reset that does
+not start a break belongs to the break already under way. It still stops the
+band's channels, but it leaves the generation alone. A long overrun reports
+on nearly every sample that gets through, so stepping on each report would
+wrap the 8-bit value within a few microseconds, while records of the old time
+base can still be in the chip or unread in the ring. With the rule, two
+generation values that are 256 apart lie at least 2^20 samples apart (26 ms at
+40 MS/s). For example, an overrun of 500 reports followed after 1,000 clean
+samples by another overrun steps the generation once, and a third overrun
+after a further 5,000 clean samples steps it again.
 
 Registers
 ---------
@@ -165,8 +179,8 @@ Bit  Name                    Set when
 7    ``SYMBOL_OVERFLOW``     The symbol FIFO overflows
 8    ``ACQ_DONE``            A search or capture completes
 9    ``ACQ_ERROR``           A capture or search is aborted
-10   ``CAL_DONE``            A calibration run commits its tables
-11   ``CAL_ABORT``           A calibration run is aborted
+10   ``CAL_DONE``            A calibration run that committed its tables ends
+11   ``CAL_ABORT``           A calibration run that was aborted ends
 12   ``BIAS_COMMITTED``      A bias table commit takes effect at its TIC
 ===  ======================  ===================================================
 
@@ -361,11 +375,108 @@ The first four registers are write-locked while any channel runs in the unit.
 The meander and time mark chapter defines the fields, the FIFO entry and the
 rules.
 
-Acquisition and calibration windows
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Acquisition window (0x2400)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The windows at 0x2400 (acquisition) and 0x2800 (calibration) are reserved for
-those units. Until they are built, accesses to them return SLVERR.
+The window runs from 0x2400 to 0x27FF. Offsets not in the table answer
+SLVERR. Writes to read-only registers are ignored and answered OKAY. The
+capture and search rules, their refusals and the status codes are in the
+Acquisition chapter.
+
+==========  =====================  ====  ==========================================================================
+Offset      Name                   Acc   Fields
+==========  =====================  ====  ==========================================================================
+0x00        ``ACQ_CMD``            WO    [1:0] op (1 capture, 2 search, 3 capture abort); op 0 does nothing
+0x04        ``ACQ_STATUS``         RO    [1:0] capture state, [2] capture draining, [3] capture waiting, [6:4] capture abort cause, [9:8] search state, [13:12] search cause, [14] search draining
+0x08        ``ACQ_CAP_CFG``        RW    [0] band, [12:8] length in ms (1 to 20), reset 0x0000_0100 (band 0, 1 ms)
+0x0C        ``ACQ_CAP_KHZ``        RW    [15:0] band sample rate, kHz (8000 to 40000), reset 20000
+0x10        ``ACQ_CAP_START_LO``   RW    Start sample S [31:0]
+0x14        ``ACQ_CAP_START_HI``   RW    [15:0] start sample S [47:32]
+0x18        ``ACQ_CAP_ADDR_LO``    RW    Snapshot address [31:0]; bits 6:0 read 0 (128-byte aligned)
+0x1C        ``ACQ_CAP_ADDR_HI``    RW    [7:0] snapshot address [39:32]
+0x20        ``ACQ_CAP_COUNT``      RO    Samples taken into the capture buffer by the current or last capture
+0x24        ``ACQ_SLOT_MASK``      RW    [13:0] slot indices to search
+0x28        ``ACQ_DOPPLER``        RW    [7:0] Doppler centre, signed, units 500 Hz; [15:8] half-width in 500 Hz rows (10 to 80), reset 0x0000_0A00 (0 Hz, 5 kHz)
+0x2C        ``ACQ_NC``             RW    [4:0] noncoherent length in 1 ms blocks (1 to the snapshot length), reset 1
+0x30        ``ACQ_CFAR``           RW    [15:0] CFAR factor alpha, units 2^-8
+0x34        ``ACQ_RESULT_LO``      RW    Result table address [31:0]; bits 5:0 read 0 (64-byte aligned)
+0x38        ``ACQ_RESULT_HI``      RW    [7:0] result table address [39:32]
+0x3C        ``ACQ_RATE``           RW    Resampler rate R, output samples per input sample x 2^32, reset 0x0D1B7176 (20 MS/s)
+0x40        ``ACQ_SHIFT``          RW    [4:0] resampler output shift, reset 14
+==========  =====================  ====  ==========================================================================
+
+A write of ``ACQ_CMD`` that is refused follows the rule for refused register
+writes above, with the result codes of the command table (BAD_ARG, START_LATE,
+BUSY, NOT_ACTIVE). An accepted ``ACQ_CMD`` write answers OKAY. The other
+registers never refuse a write, and every value is checked when a command
+reads it.
+
+
+Calibration window (0x2800)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``CAL_CMD`` is shared by the bands, and each band has a block of registers at
+0x040 + 0x40 x band. Accesses to a band past the build, to holes and to
+unaligned addresses answer SLVERR with read data 0.
+
+==============  ======================  ====  ==============================================================
+Offset          Name                    Acc   Fields
+==============  ======================  ====  ==============================================================
+0x000           ``CAL_CMD``             WO    [1:0] op (1 start, 2 abort), [4] band
+0x040 + 0x40 b  ``CAL_CHANNELS``        RW    [5:0] ``CAL_BASE``, first reserved channel; [11:8]
+                                              ``CAL_COUNT``, channels per batch, 1 to 14; [31:16] half
+                                              spacing, units 2^-16 chip. Reset: 0, 14, 3277 (0.1 chip)
+0x044 + 0x40 b  ``CAL_CURVE_C1``        RW    c1, signed, units 2^-16 chip, reset -62259
+0x048 + 0x40 b  ``CAL_CURVE_C3``        RW    c3, signed, units 2^-16 chip, reset 0
+0x04C + 0x40 b  ``CAL_LATENCY``         RW    [7:0] loopback delay in samples
+0x050 + 0x40 b  ``CAL_TIMEOUT``         RW    Timeout in core cycles, reset 8325000 (25 ms at 333 MHz)
+0x054 + 0x40 b  ``CAL_STATUS``          RO    [2:0] phase, [3] S1 seen, [7:4] outcome of the last run,
+                                              [11:8] batch, [13:12] reserved, [29:16] slots solved
+0x058 + 0x40 b  ``CAL_S0_LO``           RO    S0 [31:0]
+0x05C + 0x40 b  ``CAL_S0_HI``           RO    S0 [47:32]
+0x060 + 0x40 b  ``CAL_S1_LO``           RO    S1 [31:0]
+0x064 + 0x40 b  ``CAL_S1_HI``           RO    S1 [47:32]
+0x068 + 0x40 b  ``CAL_COMMIT_TIC``      RO    T of the last accepted commit
+0x06C + 0x40 b  ``CAL_BATCH_BLOCK_LO``  RO    Start block of the running or last batch [31:0]
+0x070 + 0x40 b  ``CAL_BATCH_BLOCK_HI``  RO    Start block [39:32]
+0x074 + 0x40 b  ``CAL_END_LO``          RO    End of the calibration interval [31:0]
+0x078 + 0x40 b  ``CAL_END_HI``          RO    End [47:32]
+==============  ======================  ====  ==============================================================
+
+The phase in ``CAL_STATUS`` is 0 idle, 1 waiting for S0, 2 batch running
+(channels started or starting), 3 between batches, 4 committing and 5
+stopping (channels, generator and S1). The outcome is 0 before the first run,
+1 done, and otherwise the code of the abort cause (Bias calibration,
+Aborts): 2 host, 3 channel, 4 ADC reset, 5 input lost, 6 timeout, 7 start. The solved mask has one bit per
+slot index and is cleared when a run starts. S0, S1, the commit TIC, the batch
+block and the end keep their values until the next run sets them.
+
+A write of ``CAL_CMD`` answers once it is judged. A start is checked in this
+order and refused with the first code that applies:
+
+==================  ===================================================================
+Code                Refused when
+==================  ===================================================================
+BAD_ARG             Band past the build, ``CAL_COUNT`` of 0 or above 14,
+                    ``CAL_BASE`` + ``CAL_COUNT`` above the channels of the build, or
+                    reserved channels that overlap those of the other band while it runs
+CONFIG_REJECTED     10 x (L + ``CAL_COUNT`` x ``BAND_KHZ``) > 9 x NUM_LANES x
+                    ``CORE_KHZ``, with L the admitted load of the scheduler
+BUSY                A run of the band is in progress, its generator does not yet read
+                    off, or a reserved channel is not idle
+COMMIT_LATE         The band's TIC is not enabled
+==================  ===================================================================
+
+An abort of a band without a run is accepted and does nothing, an op other
+than 1 or 2 is refused with BAD_ARG, and a read of ``CAL_CMD`` returns 0. ``CAL_CHANNELS``, the curve registers,
+``CAL_LATENCY`` and ``CAL_TIMEOUT`` of a band are write-locked
+(WRITE_LOCKED) while a run of the band is in progress.
+
+A run ends with ``IRQ_CAL_DONE`` when it has committed its tables, or with
+``IRQ_CAL_ABORT`` when it was aborted, in both cases once its channels are
+stopped, its generator reads off and the interval end is known. The sequence,
+the start arithmetic and the abort causes are given in the bias calibration
+chapter.
 
 Channel window (0x4000 + 0x20 x channel)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -486,11 +597,12 @@ calibration generators are held off. The AXI ports present no valid and accept
 no transfer while ``i_rst_n`` is low and in the cycle after.
 
 An ADC reset of band b alone flushes that band's FIFO and turns its generator
-off. The core then stops the band's running channels with INPUT_LOST, aborts
-a calibration of the band, increments the band's time-base generation and
-raises ``IRQ_TIMEBASE_Bb``. The sample index continues without a jump,
-because samples lost during the reset cannot be counted. The ADC side
-accepts no sample while its reset is low and in the cycle after.
+off. The core then stops the band's running channels with INPUT_LOST and
+aborts a calibration of the band. When the reset starts a break of the band's
+time base, it also increments the time-base generation and raises
+``IRQ_TIMEBASE_Bb``. The sample index continues without a jump, because
+samples lost during the reset cannot be counted. The ADC side accepts no
+sample while its reset is low and in the cycle after.
 
 Requests that meet
 ------------------
@@ -501,6 +613,10 @@ Requests that meet
   command is judged on the state before the write-back.
 * A host stop and a LOST stop of one channel: the earlier stop block wins, and
   on a tie the reason is LOST.
+* A command of the calibration sequencer and a host ``CMD`` waiting for the
+  scheduler in the same cycle: the sequencer's command is judged first.
+* A calibration commit and a host access to the NCO window in the same cycle:
+  the host access is taken, and the commit waits a cycle.
 * A write of one to an interrupt status bit in the cycle it is set leaves it set.
 * Records of different channels reach the ring in a free order.
 * Responses of different AXI IDs may return in any order.

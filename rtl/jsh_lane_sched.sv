@@ -45,6 +45,17 @@ module jsh_lane_sched
     input logic i_released_valid,
     input ch_t  i_released_ch,
 
+    // Calibration sequencer: commands, and the admission and idle query
+    input  logic        i_cal_cmd_valid,
+    input  cal_cmd_t    i_cal_cmd,
+    output logic        o_cal_cmd_done,
+    output cmd_result_e o_cal_cmd_result,
+    input  logic        i_cal_query_valid,
+    input  cal_query_t  i_cal_query,
+    output logic        o_cal_query_done,
+    output logic        o_cal_query_idle,
+    output logic        o_cal_query_admit,
+
     output logic o_band_active[NUM_BD],
     output logic o_slot_in_use[NUM_BD][NUM_SLOTS],
     output logic o_profile_in_use[NUM_PROFILES],
@@ -80,19 +91,21 @@ module jsh_lane_sched
   block_t guard_limit_r[NUM_BD];
 
   // Channel selection
-  logic [CH_IDX_W-1:0] pick_pointer_r;
-  logic [CH_IDX_W-1:0] stop_pointer_r;
+  logic [NUM_CH-1:0] pick_mask_r;
+  logic [NUM_CH-1:0] stop_mask_r;
+  logic [NUM_CH-1:0] pick_above;
+  logic [NUM_CH-1:0] stop_above;
   logic [NUM_CH-1:0] pick_onehot;
+  logic [NUM_CH-1:0] pick_select;
   logic [CH_IDX_W-1:0] pick_index;
   logic pick_found;
   logic pick_valid;
-  block_t pick_block;
-  logic [BAND_W-1:0] pick_band;
-  logic pick_apply;
-  nco_words_t pick_words;
+  block_t p_block;
+  logic [BAND_W-1:0] p_band;
+  logic p_apply;
+  nco_words_t p_words;
   logic [NUM_CH-1:0] stop_select;
   logic [NUM_CH-1:0] stop_onehot;
-  logic [CH_IDX_W-1:0] stop_index;
   logic stop_found;
   logic stop_fire;
 
@@ -106,11 +119,9 @@ module jsh_lane_sched
 
   // Dispatch pipeline: pick, RAM read, context out
   logic p_valid_r;
-  ch_t p_ch_r;
+  ch_t p_ch;
   logic [LN_IDX_W-1:0] p_lane_r;
-  block_t p_block_r;
-  logic p_apply_r;
-  nco_words_t p_words_r;
+  logic [NUM_CH-1:0] p_onehot_r;
   logic r_valid_r;
   ch_t r_ch_r;
   logic [LN_IDX_W-1:0] r_lane_r;
@@ -149,8 +160,7 @@ module jsh_lane_sched
   // Lag samples
   logic dispatch_lag_valid_r;
   block_t dispatch_lag_r;
-  block_t p_writer_r;
-  block_t pick_writer;
+  block_t r_writer_r;
   logic stop_lag_pending_r;
   block_t stop_lag_block_r;
   block_t stop_lag_writer_r;
@@ -169,6 +179,7 @@ module jsh_lane_sched
   logic cmd_stop_valid;
   ch_t cmd_stop_ch;
   block_t cmd_stop_block;
+  stop_reason_e cmd_stop_reason;
   logic cmd_pend_clear_valid;
   logic cmd_hold_valid;
   ch_t cmd_hold_ch;
@@ -181,29 +192,63 @@ module jsh_lane_sched
   logic start_ev_valid;
   event_t start_ev;
 
-  function automatic logic [CH_IDX_W-1:0] lowest_index(input logic [NUM_CH-1:0] vector);
+  function automatic logic [CH_IDX_W-1:0] onehot_index(input logic [NUM_CH-1:0] onehot);
     logic [CH_IDX_W-1:0] index;
     index = '0;
-    for (int channel = NUM_CH - 1; channel >= 0; channel--) begin
-      if (vector[channel]) index = CH_IDX_W'(unsigned'(channel));
+    for (int channel = 0; channel < NUM_CH; channel++) begin
+      if (onehot[channel]) index = index | CH_IDX_W'(unsigned'(channel));
     end
     return index;
   endfunction
 
-  // Round-robin: the lowest request at or above the pointer, else the lowest
-  function automatic logic [CH_IDX_W-1:0] round_robin(input logic [NUM_CH-1:0] request,
-                                                      input logic [CH_IDX_W-1:0] pointer);
-    logic [NUM_CH-1:0] upper;
-    for (int channel = 0; channel < NUM_CH; channel++) begin
-      upper[channel] = request[channel] && channel >= int'(pointer);
+  // Round-robin: the lowest request above the last one taken, else the lowest.
+  // The mask holds the channels above the last one taken. The requests go
+  // twice into one word, masked below, and the lowest set bit of that word is
+  // the pick. The bits above it give the next mask. We find it in groups of
+  // eight with a look-ahead over the groups, because a search over the whole
+  // word, as a loop or as v & -v, came out as a ripple of some 40 gates and
+  // the latest path of the scheduler.
+  localparam int RR_GROUP = 8;
+  localparam int RR_GROUPS = (2 * NUM_CH + RR_GROUP - 1) / RR_GROUP;
+  localparam int RR_W = RR_GROUPS * RR_GROUP;
+
+  typedef struct packed {
+    logic [NUM_CH-1:0] select;
+    logic [NUM_CH-1:0] above;
+  } pick_t;
+
+  function automatic pick_t round_robin(input logic [NUM_CH-1:0] request,
+                                        input logic [NUM_CH-1:0] mask);
+    logic [RR_W-1:0] doubled;
+    logic [RR_GROUPS-1:0] group_any;
+    logic [RR_GROUPS-1:0] group_below;
+    // Padding above twice the channel count never holds a request.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [RR_W-1:0] lowest;
+    logic [RR_W-1:0] higher;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic seen;
+    pick_t result;
+    doubled = RR_W'({request, request & mask});
+    for (int group = 0; group < RR_GROUPS; group++) begin
+      group_any[group] = |doubled[group*RR_GROUP+:RR_GROUP];
     end
-    return (|upper) ? lowest_index(upper) : lowest_index(request);
+    group_below[0] = 1'b0;
+    for (int group = 1; group < RR_GROUPS; group++) begin
+      group_below[group] = group_below[group-1] || group_any[group-1];
+    end
+    for (int group = 0; group < RR_GROUPS; group++) begin
+      seen = 1'b0;
+      for (int position = group * RR_GROUP; position < (group + 1) * RR_GROUP; position++) begin
+        lowest[position] = doubled[position] && !seen && !group_below[group];
+        higher[position] = seen || group_below[group];
+        seen = seen || doubled[position];
+      end
+    end
+    result.select = lowest[NUM_CH-1:0] | lowest[2*NUM_CH-1:NUM_CH];
+    result.above  = (|(request & mask)) ? higher[NUM_CH-1:0] : higher[2*NUM_CH-1:NUM_CH];
+    return result;
   endfunction
-
-  function automatic logic [CH_IDX_W-1:0] next_pointer(input logic [CH_IDX_W-1:0] index);
-    return (int'(index) == NUM_CH - 1) ? '0 : index + 1'b1;
-  endfunction
-
 
   // Writer block and lag guard limit per band
   always_ff @(posedge i_clk) begin
@@ -250,6 +295,7 @@ module jsh_lane_sched
       .i_stop_cmd_valid  (cmd_stop_valid),
       .i_stop_cmd_ch     (cmd_stop_ch),
       .i_stop_cmd_block  (cmd_stop_block),
+      .i_stop_cmd_reason (cmd_stop_reason),
       .i_pend_clear_valid(cmd_pend_clear_valid),
       .i_hold_valid      (cmd_hold_valid),
       .i_hold_ch         (cmd_hold_ch),
@@ -297,51 +343,58 @@ module jsh_lane_sched
 
   // Picks
   always_comb begin
-    pick_found  = |eligible;
-    pick_index  = round_robin(eligible, pick_pointer_r);
-    pick_valid  = pick_found && lane_found;
-    pick_onehot = '0;
-    if (pick_valid) begin
-      pick_onehot[pick_index] = 1'b1;
-    end
+    pick_found = |eligible;
+    {pick_select, pick_above} = round_robin(eligible, pick_mask_r);
+    pick_index = onehot_index(pick_select);
+    pick_valid = pick_found && lane_found;
+    pick_onehot = pick_valid ? pick_select : '0;
 
-    stop_found  = |stop_due;
-    stop_index  = round_robin(stop_due, stop_pointer_r);
-    stop_select = '0;
-    if (stop_found) begin
-      stop_select[stop_index] = 1'b1;
-    end
+    stop_found = |stop_due;
+    {stop_select, stop_above} = round_robin(stop_due, stop_mask_r);
   end
 
   assign stop_onehot = stop_fire ? stop_select : '0;
 
-  // The picked channel's fields are taken through its one-hot select rather
-  // than by index, so that no read can pass the end of the channel arrays.
-  always_comb begin
-    pick_block = '0;
-    pick_band  = '0;
-    pick_apply = 1'b0;
-    pick_words = '0;
+  // The picked channel and its fields are taken in the cycle after the pick,
+  // through its registered one-hot select, so that no read can pass the end
+  // of the channel arrays. Pick and field select in one cycle missed the
+  // clock. The fields cannot move in between: a channel is eligible only when
+  // nothing changed it in the cycle before, and not while an NCO response for
+  // it arrives.
+  assign p_ch = ch_t'(onehot_index(p_onehot_r));
+
+  typedef struct packed {
+    block_t block;
+    logic [BAND_W-1:0] band;
+    logic apply;
+    nco_words_t words;
+  } fields_t;
+
+  function automatic fields_t picked_fields(input logic [NUM_CH-1:0] onehot);
+    fields_t fields;
+    fields = '0;
     for (int channel = 0; channel < NUM_CH; channel++) begin
-      if (pick_onehot[channel]) begin
-        pick_block = ch_next_block[channel];
-        pick_band  = ch_cfg[channel].band;
-        pick_apply = ch_pend_due[channel];
-        pick_words = ch_pend_words[channel];
+      if (onehot[channel]) begin
+        fields.block = ch_next_block[channel];
+        fields.band  = ch_cfg[channel].band;
+        fields.apply = ch_pend_due[channel];
+        fields.words = ch_pend_words[channel];
       end
     end
+    return fields;
+  endfunction
+
+  // always_comb, not assign, so that the reads inside the function count
+  always_comb begin
+    {p_block, p_band, p_apply, p_words} = picked_fields(p_onehot_r);
   end
 
-  // Writer block of the picked and of the stopped channel's band. We take it
-  // from the input, which writer_r holds one cycle later, so that each lag
-  // subtract starts from a register instead of behind a band select.
+  // Writer block of the stopped channel's band. We take it from the input,
+  // which writer_r holds one cycle later, so that the lag subtract starts from
+  // a register instead of behind a band select.
   always_comb begin
-    pick_writer = '0;
     stop_writer = '0;
     for (int band = 0; band < NUM_BD; band++) begin
-      if (NUM_BD == 1 || int'(pick_band) == band) begin
-        pick_writer = i_writer_block[band];
-      end
       if (NUM_BD == 1 || int'(stop_event.band) == band) begin
         stop_writer = i_writer_block[band];
       end
@@ -349,7 +402,11 @@ module jsh_lane_sched
   end
 
   // Event slot: start events first, then stops
-  assign ev_free = !ev_valid_r || i_ev_ready;
+  // A new event waits for the slot to be empty rather than taking it in the
+  // cycle the old one leaves. The ready of the event chain is gated by the
+  // reset port, whose input delay left that path within 10 ps of the clock,
+  // and events are rare enough that the idle cycle costs nothing.
+  assign ev_free = !ev_valid_r;
   assign start_ev_load = start_ev_valid && ev_free;
   assign stop_fire = stop_found && ev_free && !start_ev_valid;
   assign start_ev_done = ev_valid_r && i_ev_ready && ev_r.kind == EV_START;
@@ -442,8 +499,8 @@ module jsh_lane_sched
       wb_r <= '0;
       wrsp_valid_r <= 1'b0;
       wrsp_r <= '0;
-      pick_pointer_r <= '0;
-      stop_pointer_r <= '0;
+      pick_mask_r <= '1;
+      stop_mask_r <= '1;
     end else begin
       wb_valid_r <= wb_grant_valid;
       if (wb_grant_valid) begin
@@ -455,10 +512,10 @@ module jsh_lane_sched
         wrsp_r <= i_wrsp;
       end
       if (pick_valid) begin
-        pick_pointer_r <= next_pointer(pick_index);
+        pick_mask_r <= pick_above;
       end
       if (stop_fire) begin
-        stop_pointer_r <= next_pointer(stop_index);
+        stop_mask_r <= stop_above;
       end
     end
   end
@@ -487,7 +544,7 @@ module jsh_lane_sched
       .i_waddr(ram_waddr),
       .i_wdata(ram_wdata),
       .i_re   (p_valid_r && i_rst_n),
-      .i_raddr(CH_IDX_W'(p_ch_r)),
+      .i_raddr(CH_IDX_W'(p_ch)),
       .o_rdata(ram_rdata)
   );
 
@@ -495,18 +552,15 @@ module jsh_lane_sched
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       p_valid_r <= 1'b0;
-      p_ch_r <= '0;
       p_lane_r <= '0;
-      p_block_r <= '0;
-      p_writer_r <= '0;
-      p_apply_r <= 1'b0;
-      p_words_r <= '0;
+      p_onehot_r <= '0;
       r_valid_r <= 1'b0;
       r_ch_r <= '0;
       r_lane_r <= '0;
       r_block_r <= '0;
       r_apply_r <= 1'b0;
       r_words_r <= '0;
+      r_writer_r <= '0;
       dispatch_lag_valid_r <= 1'b0;
       dispatch_lag_r <= '0;
       for (int lane = 0; lane < NUM_LN; lane++) begin
@@ -516,23 +570,24 @@ module jsh_lane_sched
     end else begin
       p_valid_r <= pick_valid;
       if (pick_valid) begin
-        p_ch_r <= ch_t'(pick_index);
         p_lane_r <= pick_lane;
-        p_block_r <= pick_block;
-        p_writer_r <= pick_writer;
-        p_apply_r <= pick_apply;
-        p_words_r <= pick_words;
+      end
+      p_onehot_r <= pick_onehot;
+
+      // writer_r holds the writer block of the pick cycle here
+      r_valid_r  <= p_valid_r;
+      if (p_valid_r) begin
+        r_ch_r <= p_ch;
+        r_lane_r <= p_lane_r;
+        r_block_r <= p_block;
+        r_apply_r <= p_apply;
+        r_words_r <= p_words;
+        r_writer_r <= writer_r[(NUM_BD>1)?p_band : 1'b0];
       end
 
-      r_valid_r <= p_valid_r;
-      dispatch_lag_valid_r <= p_valid_r;
-      if (p_valid_r) begin
-        r_ch_r <= p_ch_r;
-        r_lane_r <= p_lane_r;
-        r_block_r <= p_block_r;
-        r_apply_r <= p_apply_r;
-        r_words_r <= p_words_r;
-        dispatch_lag_r <= p_writer_r - p_block_r;
+      dispatch_lag_valid_r <= r_valid_r;
+      if (r_valid_r) begin
+        dispatch_lag_r <= r_writer_r - r_block_r;
       end
 
       for (int lane = 0; lane < NUM_LN; lane++) begin
@@ -610,6 +665,7 @@ module jsh_lane_sched
       .o_stop_valid      (cmd_stop_valid),
       .o_stop_ch         (cmd_stop_ch),
       .o_stop_block      (cmd_stop_block),
+      .o_stop_reason     (cmd_stop_reason),
       .o_pend_clear_valid(cmd_pend_clear_valid),
       .o_hold_valid      (cmd_hold_valid),
       .o_hold_ch         (cmd_hold_ch),
@@ -626,12 +682,48 @@ module jsh_lane_sched
       .i_wreq_ready      (i_wreq_ready),
       .i_wrsp_valid      (i_wrsp_valid),
       .i_wrsp            (i_wrsp),
+      .i_cal_cmd_valid   (i_cal_cmd_valid),
+      .i_cal_cmd         (i_cal_cmd),
+      .o_cal_cmd_done    (o_cal_cmd_done),
+      .o_cal_cmd_result  (o_cal_cmd_result),
+      .i_query_valid     (i_cal_query_valid),
+      .i_query_band      (i_cal_query.band),
+      .i_query_count     (i_cal_query.count),
+      .o_query_done      (o_cal_query_done),
+      .o_query_admit     (o_cal_query_admit),
       .o_update_delay    (o_update_delay),
       .o_irq_cmd_refused (o_irq_cmd_refused)
   );
 
+  // Every channel of the query idle; a channel past the build never is
+  always_comb begin
+    o_cal_query_idle = 1'b1;
+    for (int channel = 0; channel < MAX_CHANNELS; channel++) begin
+      if (i_cal_query.mask[channel]) begin
+        if (channel >= NUM_CH) begin
+          o_cal_query_idle = 1'b0;
+        end else if (ch_state[channel] != CH_IDLE) begin
+          o_cal_query_idle = 1'b0;
+        end
+      end
+    end
+  end
+
   // Assertions
 `ifndef SYNTHESIS
+  // The picked channel's fields do not move between the pick and their select
+  fields_t chk_pick_fields;
+
+  always_comb begin
+    chk_pick_fields = picked_fields(pick_onehot);
+  end
+
+  a_pick_fields_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      p_valid_r |-> {p_block, p_band, p_apply, p_words} == $past(
+      chk_pick_fields
+  ));
+
   // Offers are held; the copies are kept by hand because $stable on a
   // generate-local net misbehaved in one of our simulators
   for (genvar lane = 0; lane < NUM_LN; lane++) begin : g_lane_checks

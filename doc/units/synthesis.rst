@@ -77,71 +77,77 @@ synthesis. It is checked after layout at the fast corner.
 Results
 -------
 
-.. list-table:: Both builds at the slow corner (``make synth-large`` and ``make synth-small``)
+.. list-table:: Both builds at the slow corner, meander unit included (``make synth-large SYNTH_THREADS=2`` and ``make synth-small SYNTH_THREADS=2``)
    :header-rows: 1
 
    * - Figure
      - Large
      - Small
    * - Cells (macros included)
-     - 267,858
-     - 122,471
+     - 289,500
+     - 136,906
    * - Registers
-     - 60,406
-     - 28,333
+     - 66,247
+     - 31,839
    * - Area (um²)
-     - 49,409
-     - 26,738
+     - 54,867
+     - 31,041
    * - Setup slack by the layout estimate (ps)
-     - +11
-     - +98
+     - +4
+     - +38
    * - Worst path slack, ``core_clk`` (ps)
-     - −22.3
-     - +99.8
+     - +23.9
+     - +128.0
    * - Worst path slack, ``adc_clk0`` (ps)
-     - +14,154
-     - +14,060
+     - +14,325
+     - +14,133
    * - Worst path slack, ``adc_clk1`` (ps)
-     - +14,114
+     - +14,439
      - (no band 1)
    * - Failing endpoints, total negative slack (ps)
-     - 1, −22.3
      - 0, 0
-   * - Run time with 8 threads (s)
-     - 26
-     - 14
+     - 0, 0
+   * - Run time with 2 threads (s)
+     - 128
+     - 50
 
-The small build passes ``make synth-small``. The large build fails
-``make synth-large`` on one endpoint, listed below, although the layout
-estimate meets the clock. The ADC domains hold little more than the write side
-of the sample FIFO and its drop counter, and have more than half of their
-period to spare.
+Both builds pass ``make synth-large`` and ``make synth-small`` with the
+meander and time-mark unit merged. The FFT is in the file lists but not yet
+instantiated, and the acquisition front and the calibration units are not
+built, so their logic is not in these figures. The ADC domains hold little
+more than the write side of the sample FIFO and its drop counter, and have
+more than half of their period to spare.
 
 Note that the path timing moves by up to about 100 ps from one run to the next
 whenever the RTL changes, because synthesis rebuilds its adders for the
 estimate. A path with little to spare can therefore turn up as failing after
-an unrelated edit. The carrier phase add of the lane datapath
-(``u_dp.carr_frac_r`` into ``u_dp.carr_cycles_r``) is the latest path of both
-builds by the layout estimate and has failed by up to 54 ps in one of those
-runs.
+an unrelated edit. For example, the CORDIC stages of the small build, whose
+RTL did not change between the two runs, came out at +138.3 ps and then at
++17.9 ps after edits of the scheduler and the lane.
 
-Failing paths
--------------
+Paths near the clock
+--------------------
+
+These paths came within about 100 ps of the clock in the last run, or in one
+of the runs just before it with the same logic.
 
 .. list-table::
    :header-rows: 1
 
    * - Endpoint
-     - Slack (ps)
+     - Slack, large / small (ps)
      - RTL
-   * - ``u_nco_bank.u_words.s1_high_low_r[31]``
-     - −22.3
-     - ``jsh_nco_words.sv``, high Doppler half times low ratio half
+   * - ``u_cordic.y_r``, ``y_negative_r``, ``x_r`` of the iteration stages
+     - +23.9 / above +128 (+17.9 and +56.3 in earlier runs)
+     - ``jsh_cordic.sv``, one 38-bit add per stage
 
-The first stage of the word pipeline forms four 16 x 16 partial products of
-the Doppler word and the slot ratio in one cycle. Registering the two operand
-halves once more before the multiply would close it, at one cycle more of
-word latency.
+The sign of each y decides the direction of the next stage, so the add cannot
+take its carry a stage later the way the lane's carrier phase does. A carry
+select on the high half of each add was tried and gave the same figure
+(+64.9 ps against +64.4 ps), so it was taken out again. Closing these stages
+for good needs a redundant-digit CORDIC or two stages per iteration, which
+would lengthen every loop window by 16 cycles per CORDIC pass. We have not
+done that.
 
 Paths closed in the RTL
 -----------------------
@@ -237,6 +243,94 @@ Word pipeline (``s1_high_high_r``)
   same low 32 bits. The unit tests ``nco_bank`` and ``nco_bank_small`` compare
   every word bit-exactly over the full Doppler range.
 
+Second round
+~~~~~~~~~~~~
+
+The runs of this round started from ``make synth-large SYNTH_THREADS=2`` at
+-5.7 ps (six endpoints of the CORDIC input) with the RTL of the results
+above it, and from earlier runs of nearly the same RTL at -22.3 ps (word
+pipeline) and -54 ps (lane carrier add). Each row below was fixed in the RTL
+and measured again with the same two targets. The last column is the run of
+the results above. A register that is not among the 200 worst endpoints is
+given as better than the last one listed (+274 ps large, +324 ps small).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Before, large / small (ps)
+     - Change
+     - Now, large / small (ps)
+   * - ``jsh_nco_words`` ``s1_high_low_r``
+     - -22.3 and +9.1 / +210
+     - Eight 16 x 8 pieces over one more stage, own operand copies
+     - above +274 / +272.3
+   * - ``jsh_lane_dp`` ``carr_cycles_r``, ``jsh_corr_lane`` ``slot_ctx_r``
+     - -54 (earlier run), +118 / +275
+     - Cycle count takes the fraction's carry a sample late, context saved
+       a cycle after the last sample, count up and down formed from the
+       register
+     - above +274 / above +324 (+8.1 small, before the up and down counts)
+   * - ``jsh_cordic`` ``y_r[0]``, input stage
+     - -5.7 / +53.9
+     - Operands registered ahead of the pre-rotation
+     - +220.9 / +260.1
+   * - ``jsh_lane_sched`` ``p_apply_r``, ``p_block_r``, ``p_writer_r``
+     - +38.3, then -53.4 and -56.1 with the meander merged / above +240
+     - Round robin in groups of eight with a look-ahead over the groups,
+       fields selected a cycle after the pick
+     - above +274 / above +324
+   * - ``jsh_lane_sched`` ``stop_lag_writer_r``
+     - +8.6 / above +240
+     - Event slot waits until empty, off the reset-gated ready of the chain
+     - +135.8 / above +324
+   * - ``jsh_rec_writer`` ``fill_words_r``
+     - +96.2 / +101.8
+     - Both ring distances formed side by side
+     - +179.1 / +156.2
+   * - ``jsh_rec_former`` ``words_r``, corrected carrier
+     - +86.2 / +99.8
+     - Both high words formed in ``F_BIAS``, the borrow selects
+     - above +274 / above +324
+
+Word pipeline (``s1_*``)
+  D is now multiplied as an unsigned word in eight 16 x 8 pieces, with
+  2^32 x ratio taken off for a negative D in stage 3, and each half of D and
+  of the ratio has its own registered copy. The response comes seven cycles
+  after the request instead of six. ``nco_bank``, ``nco_bank_small`` and the
+  top-level tests compare every word bit-exactly.
+
+Lane carrier phase (``carr_cycles_r``)
+  The 64-bit add of word and phase was the latest path of the lane. The
+  fraction now keeps its carry, less the word's sign, in ``carr_step_r``, and
+  the cycle count adds it with the next sample. The TIC latch and the context
+  take the exact count, and the context now takes the NCO state in the cycle
+  after the last sample. The lane chapter gives the detail, and the lane,
+  top-level and model tests are unchanged and pass.
+
+CORDIC input (``y_r[0]``)
+  The loop filter and the calibration solve select the CORDIC operands with
+  muxes of their own, and the pre-rotation negated y right behind them. The
+  operands are now registered first, so the CORDIC takes 19 cycles and
+  ``CORDIC_USE`` is 20. The loop tests and the loop model comparison pass.
+
+Scheduler picks (``p_*``, ``stop_lag_*``)
+  The round robin searched 48 channels with a loop, a ripple of about 40
+  gates, and the picked channel's fields were selected behind it in the
+  same cycle. Synthesis builds the 48-way field select as a chain as well,
+  so pick and select together stayed near the clock however the pick was
+  written (a v & -v form came out at -53.4 ps). The pick now looks for the
+  lowest request in groups of eight with a look-ahead over the groups and
+  registers its one-hot select, and the fields, the channel number and the
+  writer block are taken in the next cycle. A channel is eligible only when
+  nothing changed it in the cycle before and no NCO response for it arrives
+  in the pick cycle, so its fields are the same in both cycles, which
+  ``a_pick_fields_stable`` asserts. ``MAX_LAG`` follows one cycle later. The
+  stop path also ran from the reset port, whose input delay is 40% of the
+  period, through the reset-gated ready of the event FIFO. The event slot
+  now takes a new event only once it is empty, which costs one idle cycle
+  between start and stop events.
+
 Equivalence
 -----------
 
@@ -282,5 +376,6 @@ without either exception. The check was shown to fail on a copy of the
      - 6
 
 The times include synthesis. The two whole-build runs have not been repeated
-since the scheduler, CORDIC and word pipeline changes. Equivalence of the routed netlists belongs to
+since the scheduler, CORDIC and word pipeline changes, nor since the second
+round above. Equivalence of the routed netlists belongs to
 ``make pnr``.

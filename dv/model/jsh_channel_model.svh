@@ -57,6 +57,7 @@ class jsh_channel_model;
   bit error_pending = 0;
   int error_reason = STOP_NONE;
   longint unsigned host_sample;
+  int host_reason = STOP_HOST;
   longint unsigned lost_sample;
   longint unsigned error_sample;
 
@@ -64,6 +65,13 @@ class jsh_channel_model;
   jsh_loop_regs loop_regs;
   jsh_loop_channel loop;
   int profile;
+
+  // Calibration window of a calibration run, coasting of a tracking run
+  jsh_cal_window cal_window;
+  longint unsigned last_dump_sample;
+  bit coasted_dump = 0;
+  // Samples from here on wait until the stop that the sequencer chose is known
+  longint unsigned hold_sample = '1;
   int update_delay = 2;
 
   // NCO and code state before next_sample
@@ -84,6 +92,7 @@ class jsh_channel_model;
 
   // Meander unit shared by all channels, when the model has one
   jsh_mtm_model mtm;
+  int mtm_switches = 0;
   int mtm_string_epochs = 0;
 
   // Record switches in force, and the expected records of the channel
@@ -159,6 +168,9 @@ class jsh_channel_model;
     stop_pending = 0;
     start_sample = block * BLOCK_SAMPLES;
     next_sample = start_sample;
+    last_dump_sample = start_sample;
+    hold_sample = '1;
+    cal_window = null;
     carr = {32'b0, carr_frac};
     this.code_frac = code_frac;
     this.chip = chip;
@@ -182,7 +194,7 @@ class jsh_channel_model;
     history.segments.push_back(segment);
     runs[int'(gen)] = history;
     if (status_records) emit_status(1, 0, start_sample);
-    if (mtm != null) mtm.channel_start(ch, gen, mode, profile);
+    if (mtm != null) void'(mtm.take(meander_event(EV_START)));
   endfunction
 
   // Host, LOST and error stops are kept apart. The earliest wins, and on a tie an error
@@ -192,9 +204,10 @@ class jsh_channel_model;
     longint unsigned sample;
     sample = block * BLOCK_SAMPLES;
     case (reason)
-      STOP_HOST: begin
+      STOP_HOST, STOP_CAL_DONE, STOP_CAL_ABORT: begin
         host_sample  = (sample < start_sample) ? start_sample : sample;
         host_pending = 1;
+        host_reason  = reason;
       end
       STOP_LOST: begin
         if (!lost_pending || sample < lost_sample) lost_sample = sample;
@@ -215,7 +228,7 @@ class jsh_channel_model;
     stop_sample  = '1;
     if (host_pending) begin
       stop_sample = host_sample;
-      stop_reason = STOP_HOST;
+      stop_reason = host_reason;
     end
     if (lost_pending && lost_sample <= stop_sample) begin
       stop_sample = lost_sample;
@@ -260,7 +273,7 @@ class jsh_channel_model;
     jsh_record record = new();
     dumps++;
     if (!dump_records) return;
-    record.add(jsh_header(REC_DUMP, ch, REC_DUMP_WORDS, {3'b0, band}, band_model.tbgen),
+    record.add(jsh_header(REC_DUMP, ch, REC_DUMP_WORDS, {2'b0, coasted_dump, band}, band_model.tbgen),
                JSH_HEADER_MASK);
     record.add({epoch, 16'b0, gen, 8'b0}, 64'hFFFF_FFFF_0000_FF00);
     record.add({16'b0, 48'(sample)}, 64'h0000_FFFF_FFFF_FFFF);
@@ -332,16 +345,41 @@ class jsh_channel_model;
     expected.push_back(record);
   endfunction
 
+  // Chain event of this channel as the meander unit takes it
+  function chain_event_t meander_event(ev_kind_e kind);
+    chain_event_t cev;
+    cev = '0;
+    cev.ev.kind = kind;
+    cev.ev.ch = CH_W'(ch);
+    cev.ev.gen = gen;
+    cev.ev.band = band;
+    cev.ev.mode = ch_mode_e'(mode);
+    cev.ev.profile = PROFILE_W'(profile);
+    cev.ev.epoch = epoch;
+    return cev;
+  endfunction
+
   // The meander unit sees the dump after the loop; its switch reaches the loop a few
   // epochs ahead, and an accepted mark gives a string epoch record after the dump record
   function void meander_dump(longint unsigned sample);
-    mtm_ann_t ann;
-    bit switch_valid;
-    sym_switch_t switch_out;
-    ann = mtm.channel_dump(ch, gen, profile, epoch, acc_value(acc_p_i), acc_value(acc_p_q),
-                           loop.state == TRK_LOST, 1'b0, switch_valid, switch_out);
-    if (switch_valid) loop.take_switch(switch_out);
-    if (ann.string_epoch) emit_string(sample, ann.polarity, ann.string_lock);
+    chain_event_t cev;
+    corr_acc_t acc;
+    jsh_mtm_outcome outcome;
+    cev = meander_event(EV_DUMP);
+    cev.ev.sample = SAMPLE_IDX_W'(sample);
+    acc = '0;
+    acc.p_i = ACC_W'(acc_p_i);
+    acc.p_q = ACC_W'(acc_p_q);
+    cev.ev.payload = acc;
+    cev.loop.state = trk_state_e'(loop.state);
+    cev.loop.coasted = coasted_dump;
+    outcome = mtm.take(cev);
+    if (outcome.switched) begin
+      mtm_switches++;
+      loop.take_switch(outcome.switch_out);
+    end
+    if (outcome.cev.mtm.string_epoch)
+      emit_string(sample, outcome.cev.mtm.polarity, outcome.cev.mtm.string_lock);
   endfunction
 
   // The loop sees every dump; a closed-loop channel gets one update from each
@@ -350,6 +388,10 @@ class jsh_channel_model;
     longint unsigned apply_block;
     bit [31:0] new_carr;
     bit [31:0] new_code;
+    if (mode == MODE_CAL) begin
+      close_window(sample);
+      return;
+    end
     loop.dump_epoch = epoch;
     stop = loop.dump(
         acc_value(
@@ -380,7 +422,8 @@ class jsh_channel_model;
             acc_h_i
         ),
         acc_value(
-            acc_h_q)
+            acc_h_q),
+        coasted_dump
     );
     if (mtm != null) meander_dump(sample);
     if (mode != MODE_CLOSED) return;
@@ -390,6 +433,19 @@ class jsh_channel_model;
                                    32'(loop.code_corr));
     update_at(apply_block, new_carr, new_code);
     if (stop) stop_at(apply_block, STOP_LOST);
+  endfunction
+
+  // Calibration dumps go into the window, and the run holds once the window has closed
+  function void close_window(longint unsigned sample);
+    if (cal_window == null) return;
+    if (cal_window.dump(
+            longint'(epoch), sample, band_model.first_slot[0], acc_value(acc_e_i), acc_value(acc_e_q),
+            acc_value(acc_p_i), acc_value(acc_p_q), acc_value(acc_l_i), acc_value(acc_l_q),
+            band_model.cal.c1, band_model.cal.c3
+        )) begin
+      band_model.cal.take_result(cal_window);
+      hold_sample = ((sample >> BLOCK_SHIFT) + 1) * BLOCK_SAMPLES;
+    end
   endfunction
 
   // Run the channel over every sample below limit that it owns
@@ -413,6 +469,7 @@ class jsh_channel_model;
     if (!running) return;
     end_sample = limit;
     if (stop_pending && stop_sample < end_sample) end_sample = stop_sample;
+    if (!stop_pending && hold_sample < end_sample) end_sample = hold_sample;
     if (end_sample > band_model.count()) end_sample = band_model.count();
     h = {half_spacing, 16'b0};
 
@@ -474,6 +531,8 @@ class jsh_channel_model;
       next_sample++;
 
       if (wrapped) begin
+        coasted_dump = (mode != MODE_CAL) && band_model.cal.coasts(last_dump_sample, next_sample);
+        last_dump_sample = next_sample;
         emit_dump(next_sample);
         close_epoch(next_sample);
         clear_acc();
@@ -484,10 +543,11 @@ class jsh_channel_model;
       if (status_records) emit_status(0, stop_reason, stop_sample);
       history.stop_sample = stop_sample;
       history.stopped = 1;
-      if (mtm != null) mtm.channel_stop(ch, gen);
+      if (mtm != null) void'(mtm.take(meander_event(EV_STOP)));
       running = 0;
       stop_pending = 0;
       host_pending = 0;
+      host_reason = STOP_HOST;
       lost_pending = 0;
       error_pending = 0;
     end

@@ -110,9 +110,10 @@ class jsh_test_meander_switch extends jsh_test;
   // After the drain every FIFO entry the model offered must be there, in order
   task check_after_finish();
     bit [31:0] value;
+    bit [31:0] entry;
     int read_count;
+    int sent;
     int switched;
-    jsh_mtm_entry entry;
     read_count = 0;
     forever begin
       env.bus.read_ok(WIN_MTM + REG_MTM_FIFO, value);
@@ -123,16 +124,20 @@ class jsh_test_meander_switch extends jsh_test;
         continue;
       end
       entry = env.model.mtm.fifo.pop_front();
-      jsh_check::expect_equal(value, entry.word, $sformatf("FIFO entry %0d", read_count));
+      jsh_check::expect_equal(value, entry, $sformatf("FIFO entry %0d", read_count));
     end
     jsh_check::expect_equal(env.model.mtm.fifo.size(), 0, "FIFO entries left in the model");
     for (int c = 0; c < NUM_CHANNELS; c++)
       expect_read_zero(REG_MTM_CH0 + 16'(4 * c), $sformatf("MTM_CH%0d after the stop", c));
 
+    sent = 0;
     switched = 0;
-    foreach (cfg.plans[p]) switched += env.model.channels[cfg.plans[p].ch].loop.switches_applied;
-    $display("%s: %0d switches sent, %0d applied by the loop, %0d FIFO entries", name,
-             env.model.mtm.switches, switched, read_count);
+    foreach (cfg.plans[p]) begin
+      sent += env.model.channels[cfg.plans[p].ch].mtm_switches;
+      switched += env.model.channels[cfg.plans[p].ch].loop.switches_applied;
+    end
+    $display("%s: %0d switches sent, %0d applied by the loop, %0d FIFO entries", name, sent,
+             switched, read_count);
     if (switched == 0) jsh_check::fail("no channel reached symbol sync and its switch");
     if (read_count < min_entries)
       jsh_check::fail($sformatf("%0d FIFO entries, at least %0d expected", read_count, min_entries));

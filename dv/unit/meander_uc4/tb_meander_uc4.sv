@@ -90,6 +90,8 @@ module automatic tb_meander_uc4;
   uc4_run current[int];
 
   chain_event_t drive_queue[$];
+  int entry_events[$];
+  int events_in = 0;
   chain_event_t expect_queue[$];
   bit expect_switch[$];
   sym_switch_t expect_switch_value[$];
@@ -124,7 +126,7 @@ module automatic tb_meander_uc4;
     bit refused;
     bit want_error;
     bit want_refused;
-    model.reg_write(offset, data, want_error, want_refused);
+    jsh_mtm_window::write(model, offset, data, want_error, want_refused);
     reg_access(1, WIN_MTM + offset, data, rdata, error, refused);
     jsh_check::expect_equal({error, refused}, {want_error, want_refused}, $sformatf(
                             "response to the write of 0x%08h at 0x%03h", data, offset));
@@ -146,16 +148,17 @@ module automatic tb_meander_uc4;
     bit error;
     bit refused;
     int seen_before;
-    jsh_mtm_entry entry;
+    bit [31:0] entry;
+    int entry_event;
     forever begin
       seen_before = events_out;
       reg_access(0, WIN_MTM + REG_MTM_FIFO, 0, rdata, error, refused);
       jsh_check::expect_equal(error, 0, "MTM_FIFO read error");
       if (rdata == 0) begin
-        if (model.fifo.size() > 0 && model.fifo[0].event_number <= seen_before)
+        if (model.fifo.size() > 0 && entry_events[0] <= seen_before)
           jsh_check::fail($sformatf(
                           "MTM_FIFO read 0 while the entry 0x%08h of a forwarded event is waiting",
-                          model.fifo[0].word));
+                          model.fifo[0]));
         return;
       end
       if (model.fifo.size() == 0) begin
@@ -163,24 +166,28 @@ module automatic tb_meander_uc4;
         return;
       end
       entry = model.fifo.pop_front();
+      entry_event = entry_events.pop_front();
       entries_read++;
-      jsh_check::expect_equal(rdata, entry.word, $sformatf("FIFO entry %0d", entries_read));
-      if (entry.event_number > events_out + 1)
+      jsh_check::expect_equal(rdata, entry, $sformatf("FIFO entry %0d", entries_read));
+      if (entry_event > events_out + 1)
         jsh_check::fail($sformatf("FIFO entry 0x%08h came before its event", rdata));
     end
   endtask
 
   // Event queueing, with the model's verdict
   function void queue_event(chain_event_t in_event);
-    chain_event_t out_event;
-    bit switch_valid;
-    sym_switch_t switch_out;
+    jsh_mtm_outcome outcome;
+    int level;
     drive_queue.push_back(in_event);
-    if (!model.event_in(in_event, out_event, switch_valid, switch_out)) return;
-    expect_queue.push_back(out_event);
-    expect_switch.push_back(switch_valid);
-    expect_switch_value.push_back(switch_out);
-    if (in_event.ev.kind == EV_DUMP) judge_dump(in_event, out_event, switch_valid, switch_out);
+    level = model.fifo.size();
+    outcome = model.take(in_event);
+    if (!outcome.forwarded) return;
+    events_in++;
+    if (model.fifo.size() > level) entry_events.push_back(events_in);
+    expect_queue.push_back(outcome.cev);
+    expect_switch.push_back(outcome.switched);
+    expect_switch_value.push_back(outcome.switch_out);
+    if (in_event.ev.kind == EV_DUMP) judge_dump(in_event, outcome);
   endfunction
 
   function chain_event_t base_event(jsh_channel_model channel, ev_kind_e kind);
@@ -240,10 +247,11 @@ module automatic tb_meander_uc4;
   endfunction
 
   // Truth checks of one dump of the model
-  function void judge_dump(chain_event_t in_event, chain_event_t out_event, bit switch_valid,
-                           sym_switch_t switch_out);
+  function void judge_dump(chain_event_t in_event, jsh_mtm_outcome outcome);
+    chain_event_t out_event = outcome.cev;
+    bit switch_valid = outcome.switched;
+    sym_switch_t switch_out = outcome.switch_out;
     uc4_run run;
-    jsh_mtm_channel state;
     longint k;
     longint truth_epochs[$];
     longint good_epochs[$];
@@ -263,7 +271,6 @@ module automatic tb_meander_uc4;
       run.lost = 1;
       return;
     end
-    state = model.channels[run.ch];
     k = longint'(32'(in_event.ev.epoch - epoch_base));
     run.last_epoch = k;
 
@@ -276,7 +283,7 @@ module automatic tb_meander_uc4;
     end
 
     if (out_event.mtm.string_epoch) begin
-      run.sat.string_epochs(model.settings.tolerance, model.settings.pattern, truth_epochs,
+      run.sat.string_epochs(model.settings.mark[4:0], model.settings.pattern[29:0], truth_epochs,
                             good_epochs);
       found_true = 0;
       foreach (good_epochs[n]) if (good_epochs[n] - run.offset == k) found_true = 1;
@@ -291,8 +298,8 @@ module automatic tb_meander_uc4;
       end
     end
 
-    if (state.symbol_valid) begin
-      entry = state.symbol_entry;
+    if (outcome.entry_valid) begin
+      entry = outcome.entry;
       i = run.sat.symbol_of_epoch(run.offset + k - 10);
       if (entry[27]) begin
         run.symbols_locked++;
@@ -315,7 +322,7 @@ module automatic tb_meander_uc4;
     longint k;
     bit found;
     if (run.sync_epoch < 0 || run.passive) return;
-    run.sat.string_epochs(model.settings.tolerance, model.settings.pattern, truth_epochs,
+    run.sat.string_epochs(model.settings.mark[4:0], model.settings.pattern[29:0], truth_epochs,
                           good_epochs);
     foreach (good_epochs[n]) begin
       k = good_epochs[n] - run.offset;
@@ -510,8 +517,8 @@ module automatic tb_meander_uc4;
 
   task automatic check_status();
     foreach (channels[c])
-      reg_read_checked(REG_MTM_CH0 + 16'(4 * c), model.channel_status(c), $sformatf("MTM_CH%0d", c));
-    reg_read_checked(REG_MTM_FIFO_STATUS, {15'b0, model.overflow, 7'b0, 9'(model.fifo.size())},
+      reg_read_checked(REG_MTM_CH0 + 16'(4 * c), jsh_mtm_window::channel(model, c), $sformatf("MTM_CH%0d", c));
+    reg_read_checked(REG_MTM_FIFO_STATUS, jsh_mtm_window::fifo_status(model),
                      "MTM_FIFO_STATUS");
   endtask
 
@@ -572,6 +579,8 @@ module automatic tb_meander_uc4;
     expect_switch_value.delete();
     head_offered = 0;
     model = new();
+    entry_events.delete();
+    events_in = events_out;
     overflow_pulses = 0;
     ce = '0;
     ce.ev.kind = EV_START;
@@ -671,16 +680,16 @@ module automatic tb_meander_uc4;
     repeat (2) @(posedge i_clk);
 
     // Settings before any channel runs
-    reg_read_checked(REG_MTM_SYNC, model.settings.sync_word(), "MTM_SYNC");
-    reg_read_checked(REG_MTM_PATTERN, {2'b0, model.settings.pattern}, "MTM_PATTERN");
-    reg_read_checked(REG_MTM_MARK, model.settings.mark_word(), "MTM_MARK");
+    reg_read_checked(REG_MTM_SYNC, model.settings.sync, "MTM_SYNC");
+    reg_read_checked(REG_MTM_PATTERN, model.settings.pattern, "MTM_PATTERN");
+    reg_read_checked(REG_MTM_MARK, model.settings.mark, "MTM_MARK");
     if (tolerance >= 0) reg_write_checked(REG_MTM_MARK, {20'b0, 4'd2, 3'b0, 5'(tolerance)});
     if ($value$plusargs("MARK_WORD=%h", word)) reg_write_checked(REG_MTM_MARK, word);
     if ($value$plusargs("SYNC_WORD=%h", word)) reg_write_checked(REG_MTM_SYNC, word);
     if ($value$plusargs("COH_WORD=%h", word)) reg_write_checked(REG_MTM_COH, word);
-    reg_read_checked(REG_MTM_SYNC, model.settings.sync_word(), "MTM_SYNC");
-    reg_read_checked(REG_MTM_MARK, model.settings.mark_word(), "MTM_MARK");
-    reg_read_checked(REG_MTM_COH, {16'b0, model.settings.coh}, "MTM_COH");
+    reg_read_checked(REG_MTM_SYNC, model.settings.sync, "MTM_SYNC");
+    reg_read_checked(REG_MTM_MARK, model.settings.mark, "MTM_MARK");
+    reg_read_checked(REG_MTM_COH, model.settings.coh, "MTM_COH");
 
     foreach (truth.sats[k]) start_channel(truth.sats[k], channel_of(k), 0, 0, 0, 0, 0);
 
@@ -693,8 +702,8 @@ module automatic tb_meander_uc4;
     repeat (50) @(posedge i_clk);
     if (no_poll) begin
       check_status();
-      jsh_check::expect_equal(overflow_pulses, model.dropped, "overflow interrupt pulses");
-      if (model.dropped == 0) jsh_check::fail("the FIFO never overflowed");
+      jsh_check::expect_equal(overflow_pulses, model.dropped_entries, "overflow interrupt pulses");
+      if (model.dropped_entries == 0) jsh_check::fail("the FIFO never overflowed");
     end
     drain_fifo();
     check_status();
@@ -704,16 +713,16 @@ module automatic tb_meander_uc4;
     end
 
     // The settings are locked while a channel runs
-    reg_write_checked(REG_MTM_SYNC, model.settings.sync_word());
+    reg_write_checked(REG_MTM_SYNC, model.settings.sync);
 
     foreach (current[ch]) close_run(current[ch]);
     stop_all();
     repeat (50) @(posedge i_clk);
     drain_fifo();
     check_status();
-    reg_write_checked(REG_MTM_SYNC, model.settings.sync_word());
-    if (!no_poll) jsh_check::expect_equal(model.dropped, 0, "entries the model dropped");
-    jsh_check::expect_equal(overflow_pulses, model.dropped, "overflow interrupt pulses");
+    reg_write_checked(REG_MTM_SYNC, model.settings.sync);
+    if (!no_poll) jsh_check::expect_equal(model.dropped_entries, 0, "entries the model dropped");
+    jsh_check::expect_equal(overflow_pulses, model.dropped_entries, "overflow interrupt pulses");
 
     if ($test$plusargs("RESET_PROBE")) reset_probe();
     report();

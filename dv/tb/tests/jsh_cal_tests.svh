@@ -1,0 +1,744 @@
+// Calibration tests at the top level
+
+// One run on every band of the build, records and tables against the model, residuals
+// against the truth
+class jsh_test_cal_run extends jsh_cal_test;
+  int width;
+  real rate_hz;
+  bit judge;
+  real max_ms = 19.0;
+  int timeout_cycles = 0;
+  // Signal between the tracking starts and the calibration start
+  real lead_ms = 0.0;
+
+  function new(string name = "cal_run", int width = 2, real rate_hz = 20.0e6, bit judge = 1);
+    super.new(name);
+    this.width = width;
+    this.rate_hz = rate_hz;
+    this.judge = judge;
+  endfunction
+
+  function void setup();
+    use_bands(NUM_BANDS, rate_hz, width);
+  endfunction
+
+  task scenario_body();
+    bit [NUM_BANDS-1:0] bands = '1;
+    start_all();
+    if (lead_ms > 0.0) run_ms(lead_ms);
+    foreach (cfg.bands[b]) cal_configure(b, timeout_cycles);
+    foreach (cfg.bands[b]) cal_start(b);
+    wait_runs(bands, max_ms);
+    run_ms(0.3);
+    pause_polling();
+    settle_model();
+    foreach (cfg.bands[b]) begin
+      check_end(b, CAL_OUTCOME_DONE);
+      check_tables(b, judge);
+    end
+    report();
+  endtask
+endclass
+
+// The small build at 40 MS/s in two batches of 7, which needs far more than 20 ms of signal
+class jsh_test_cal_batch extends jsh_test_cal_run;
+  function new(string name = "cal_batch40");
+    super.new(name, 2, 40.0e6, 1);
+    count = 7;
+    max_ms = 70.0;
+    // 80 ms of core cycles
+    timeout_cycles = 26_640_000;
+    cfg.signal_ms = 75.0;
+    cfg.watchdog_cycles = 40_000_000;
+  endfunction
+
+  task scenario_body();
+    super.scenario_body();
+    $display("batched run: S0 %0d, S1 %0d, %.2f ms of signal from S0 to S1",
+             loopback[0].s0_seen[$], loopback[0].s1_seen[$],
+             real'(loopback[0].s1_seen[$] - loopback[0].s0_seen[$]) / rate_hz * 1.0e3);
+  endtask
+endclass
+
+// Tracking channels of the band next to a run: every dump that overlaps the interval coasts,
+// and the channels keep running
+class jsh_test_cal_tracking extends jsh_test_cal_run;
+  // Dumps of each channel as they reached memory: epoch sample and coasted flag
+  longint unsigned dump_sample[NUM_CHANNELS][$];
+  bit dump_coasted[NUM_CHANNELS][$];
+
+  function new(string name = "cal_tracking");
+    super.new(name, 2, 20.0e6, 0);
+    lead_ms = 1.0;
+    max_ms = 18.0;
+  endfunction
+
+  function void setup();
+    super.setup();
+    cfg.scenario_path = (NUM_BANDS == 2) ? case_file("all_large.scn") : case_file("all_small.scn");
+    plan_channels(10);
+    foreach (cfg.plans[p]) if (p % 2 == 0) cfg.plans[p].mode = MODE_CLOSED;
+    foreach (base[b]) base[b] = 20 + 14 * b;
+  endfunction
+
+  function void inspect(jsh_record record);
+    int ch;
+    if (record.rtype() != REC_DUMP) return;
+    ch = record.channel();
+    if (ch >= NUM_CHANNELS) return;
+    dump_sample[ch].push_back(record.words[2][47:0]);
+    dump_coasted[ch].push_back(record.words[0][40+REC_FLAG_COASTED]);
+  endfunction
+
+  // Dumps of a channel whose epoch ends past the interval
+  function int past_interval(int ch, longint unsigned finish);
+    int count = 0;
+    foreach (dump_sample[ch][k]) if (dump_sample[ch][k] > finish) count++;
+    return count;
+  endfunction
+
+  task scenario_body();
+    bit [31:0] state;
+    longint unsigned finish;
+    longint unsigned limit;
+    longint unsigned s0;
+    int coasted;
+    int plain;
+    int returned;
+    int ch;
+    bit waiting;
+    super.scenario_body();
+
+    // Signal until every channel has a dump past the interval end and one has two
+    start_cal_polling();
+    limit = env.monitor[0].count + longint'(1.4e-3 * rate_hz);
+    do begin
+      run_ms(0.1);
+      waiting = 1;
+      foreach (cfg.plans[p]) begin
+        ch = cfg.plans[p].ch;
+        finish = loopback[cfg.plans[p].band].s1_seen[$] + latency[cfg.plans[p].band] + 1;
+        if (past_interval(ch, finish) > 1) waiting = 0;
+      end
+      foreach (cfg.plans[p]) begin
+        ch = cfg.plans[p].ch;
+        finish = loopback[cfg.plans[p].band].s1_seen[$] + latency[cfg.plans[p].band] + 1;
+        if (past_interval(ch, finish) == 0) waiting = 1;
+      end
+    end while (waiting && env.monitor[0].count < limit);
+    pause_polling();
+
+    returned = 0;
+    foreach (cfg.plans[p]) begin
+      ch = cfg.plans[p].ch;
+      env.bus.read_ok(chan_reg(ch, REG_CH_STATE), state);
+      if (state[1:0] != CH_ACTIVE)
+        jsh_check::fail($sformatf("tracking channel %0d not active after the run", ch));
+      s0 = loopback[cfg.plans[p].band].s0_seen[$];
+      finish = loopback[cfg.plans[p].band].s1_seen[$] + latency[cfg.plans[p].band] + 1;
+      coasted = 0;
+      plain = 0;
+      foreach (dump_coasted[ch][k]) begin
+        coasted += dump_coasted[ch][k];
+        if (dump_sample[ch][k] <= s0 && !dump_coasted[ch][k]) plain++;
+      end
+      $display("channel %0d: %0d of %0d dumps coasted, %0d plain before S0, interval end %0d", ch,
+               coasted, dump_sample[ch].size(), plain, finish);
+      if (coasted < 15) jsh_check::fail($sformatf("channel %0d coasted only %0d dumps", ch, coasted));
+      if (plain == 0) jsh_check::fail($sformatf("channel %0d has no plain dump before S0", ch));
+      if (past_interval(ch, finish) == 0) begin
+        jsh_check::fail($sformatf("channel %0d: no dump past the interval end", ch));
+        continue;
+      end
+
+      // The first dump that ends past the interval began inside it, and the next one is plain
+      foreach (dump_sample[ch][k]) begin
+        if (dump_sample[ch][k] <= finish) continue;
+        $display("channel %0d: first dump past the end at %0d, epoch began at %0d, coasted %0d",
+                 ch, dump_sample[ch][k], (k > 0) ? dump_sample[ch][k-1] : 0, dump_coasted[ch][k]);
+        if (k == 0 || dump_sample[ch][k-1] >= finish || !dump_coasted[ch][k])
+          jsh_check::fail($sformatf(
+                          "channel %0d: the first dump past the interval is not a coasted one that began inside it",
+                          ch));
+        if (k + 1 < dump_sample[ch].size()) begin
+          returned++;
+          if (dump_coasted[ch][k+1])
+            jsh_check::fail($sformatf("channel %0d: dump at %0d coasted after the interval", ch,
+                                      dump_sample[ch][k+1]));
+        end
+        break;
+      end
+    end
+    // Within 20 ms of signal only some channels reach their second dump past the end
+    $display("%0d channels showed a plain dump after the interval", returned);
+    if (returned == 0) jsh_check::fail("no channel showed a plain dump after the interval");
+  endtask
+endclass
+
+// Two runs on band 0, the second committing over the first
+class jsh_test_cal_second_run extends jsh_cal_test;
+  function new(string name = "cal_second_run");
+    super.new(name);
+    cfg.signal_ms = 40.0;
+    cfg.watchdog_cycles = 22_000_000;
+  endfunction
+
+  function void setup();
+    use_bands(1, 20.0e6, 2);
+  endfunction
+
+  task scenario_body();
+    bit [31:0] first_tic;
+    bit [31:0] second_tic;
+    start_all();
+    cal_configure(0);
+    cal_start(0);
+    wait_runs(1, 19.0);
+    check_end(0, CAL_OUTCOME_DONE);
+    env.bus.read_ok(jsh_cal_regs::commit_tic(0), first_tic);
+    clear_irq(IRQ_CAL_DONE);
+    cal_start(0);
+    wait_runs(1, 19.0);
+    run_ms(0.3);
+    pause_polling();
+    settle_model();
+    check_end(0, CAL_OUTCOME_DONE);
+    env.bus.read_ok(jsh_cal_regs::commit_tic(0), second_tic);
+    if (second_tic <= first_tic)
+      jsh_check::fail($sformatf("second commit at TIC %0d, first at %0d", second_tic, first_tic));
+    check_tables(0, 0);
+    report();
+  endtask
+endclass
+
+// A host commit pending at the run's commit: the run retries until the bank takes it
+class jsh_test_cal_commit_busy extends jsh_cal_test;
+  function new(string name = "cal_commit_busy");
+    super.new(name);
+  endfunction
+
+  function void setup();
+    use_bands(1, 20.0e6, 2);
+  endfunction
+
+  task scenario_body();
+    longint unsigned tic;
+    bit [31:0] value;
+    start_all();
+    cal_configure(0);
+    cal_start(0);
+    // The window ends about 17 ms after S0; a host commit of the next TIC is pending then
+    // until two TICs later
+    run_ms(16.9);
+    tic_count(0, tic);
+    env.bus.write_ok(env.nco_reg(0, REG_NCO_COMMIT), 32'(tic + 1));
+    wait_runs(1, 3.0);
+    run_ms(0.3);
+    pause_polling();
+    settle_model();
+    check_end(0, CAL_OUTCOME_DONE);
+    env.bus.read_ok(jsh_cal_regs::commit_tic(0), value);
+    $display("host commit at TIC %0d, calibration commit at TIC %0d", tic + 1, value);
+    if (longint'(value) < tic + 3)
+      jsh_check::fail($sformatf("calibration committed at TIC %0d while TIC %0d was pending",
+                                value, tic + 1));
+    check_tables(0, 0);
+    report();
+  endtask
+endclass
+
+// Aborted runs leave the tables, stop the generator and end with CAL_ABORT
+virtual class jsh_cal_abort_test extends jsh_cal_test;
+  function new(string name);
+    super.new(name);
+    modelled = 0;
+  endfunction
+
+  function void setup();
+    use_bands(1, 20.0e6, 2);
+  endfunction
+
+  // No record is formed while the writer is off, TIC records included, so the model expects
+  // none. The model does not run the reserved channels in these tests.
+  task records_off();
+    env.bus.write_ok(WIN_MEAS + REG_MEAS_CTRL, 0);
+    foreach (cfg.bands[b]) env.model.bands[b].tic_enable = 0;
+  endtask
+
+  // Run started on band 0 with host tables in place and no records
+  task begin_run(int timeout_cycles = 0);
+    start_all();
+    records_off();
+    preload_tables(0);
+    cal_configure(0, timeout_cycles);
+    cal_start(0);
+  endtask
+
+  // Until the band's reserved channels run
+  task wait_channels();
+    bit [31:0] state;
+    for (int k = 0; k < 400; k++) begin
+      env.bus.read_ok(chan_reg(base[0] + count - 1, REG_CH_STATE), state);
+      if (state[1:0] == CH_ACTIVE) return;
+      #(2us);
+    end
+    jsh_check::fail("reserved channels never started");
+  endtask
+
+  task end_abort(int outcome, bit s1_expected = 1);
+    wait_runs(1, 19.0);
+    check_end(0, outcome, s1_expected);
+    check_tables_unchanged(0);
+    expect_irq(IRQ_BIAS_COMMITTED, 0, "aborted run");
+    check_quiet(0, 200.0);
+    report();
+  endtask
+endclass
+
+class jsh_test_cal_abort_channel extends jsh_cal_abort_test;
+  function new(string name = "cal_abort_channel");
+    super.new(name);
+  endfunction
+
+  task scenario_body();
+    longint unsigned block;
+    bit [31:0] state;
+    begin_run();
+    wait_channels();
+    run_ms(2.0);
+    env.bus.read_ok(chan_reg(base[0] + 3, REG_CH_STATE), state);
+    env.model.channels[base[0] + 3].gen = state[15:8];
+    env.writer_block(0, block);
+    stop_at(base[0] + 3, block + 2);
+    end_abort(CAL_ABORT_CHANNEL);
+    check_abort_stops(0, base[0] + 3);
+  endtask
+endclass
+
+class jsh_test_cal_abort_timeout extends jsh_cal_abort_test;
+  function new(string name = "cal_abort_timeout");
+    super.new(name);
+  endfunction
+
+  task scenario_body();
+    // 5 ms of core cycles, far short of the window
+    begin_run(1_665_000);
+    wait_channels();
+    end_abort(CAL_ABORT_TIMEOUT);
+    check_abort_stops(0);
+  endtask
+endclass
+
+// The band's TIC turned off in mid-run, so every commit is refused COMMIT_LATE until the
+// timeout
+class jsh_test_cal_commit_late extends jsh_cal_abort_test;
+  function new(string name = "cal_commit_late");
+    super.new(name);
+  endfunction
+
+  task scenario_body();
+    // 18 ms of core cycles: the window fits, the retries then run out
+    begin_run(5_994_000);
+    wait_channels();
+    run_ms(10.0);
+    env.bus.write_ok(env.tic_reg(0, REG_TIC_CTRL), 0);
+    end_abort(CAL_ABORT_TIMEOUT);
+    check_abort_stops(0);
+  endtask
+endclass
+
+class jsh_test_cal_abort_adc_reset extends jsh_cal_abort_test;
+  function new(string name = "cal_abort_adc_reset");
+    super.new(name);
+  endfunction
+
+  task scenario_body();
+    longint unsigned index;
+    longint unsigned flushed;
+    bit [31:0] status;
+    begin_run();
+    wait_channels();
+    run_ms(3.0);
+
+    @(posedge env.adc_vif[0].clk);
+    env.adc_vif[0].rst_n <= 0;
+    loopback[0].adc_reset();
+    env.adc[0].enable = 0;
+    repeat (40) @(posedge env.adc_vif[0].clk);
+    if (env.adc_vif[0].dac_i !== '0 || env.adc_vif[0].dac_q !== '0)
+      jsh_check::fail("DAC not at 0 in the ADC reset");
+    @(posedge env.adc_vif[0].clk);
+    env.adc_vif[0].rst_n <= 1;
+    // A sample offered in the first cycle after the reset must not be taken
+    @(negedge env.adc_vif[0].clk);
+    env.adc_vif[0].valid  = 1;
+    env.adc_vif[0].data_i = 4'($urandom());
+    env.adc_vif[0].data_q = 4'($urandom());
+    @(negedge env.adc_vif[0].clk);
+    env.adc_vif[0].valid = 0;
+    #(3us);
+
+    index_now(0, index);
+    flushed = env.monitor[0].count - index;
+    if (flushed > 16) jsh_check::fail($sformatf("%0d samples lost across the reset", flushed));
+    repeat (flushed) void'(env.model.bands[0].samples.pop_back());
+    env.monitor[0].count = index;
+    loopback[0].index_offset += longint'(flushed);
+    env.bus.read_ok(env.input_reg(0, REG_IN_STATUS), status);
+    env.model.bands[0].tbgen = status[15:8];
+    env.adc[0].enable = 1;
+
+    end_abort(CAL_ABORT_ADC_RESET, 0);
+    expect_reg(jsh_cal_regs::status(0), 0, "S1 seen after an ADC reset", 32'h8);
+    for (int m = 0; m < count; m++) wait_idle(base[0] + m);
+  endtask
+endclass
+
+// The ADC side overruns at the start of the run, so samples and likely the first marker are
+// dropped
+class jsh_test_cal_abort_overrun extends jsh_cal_abort_test;
+  function new(string name = "cal_abort_overrun");
+    super.new(name);
+  endfunction
+
+  task scenario_body();
+    real half_period;
+    bit [31:0] status;
+    start_all();
+    records_off();
+    preload_tables(0);
+    cal_configure(0);
+    half_period = env.adc_vif[0].half_period;
+    env.adc_vif[0].half_period = 0.4;
+    cal_start(0);
+    #(4us);
+    env.adc_vif[0].half_period = half_period;
+    #(5us);
+    env.bus.read_ok(env.input_reg(0, REG_IN_STATUS), status);
+    if (status[0] != 1) jsh_check::fail("no overrun at the start of the run");
+    env.model.bands[0].tbgen = status[15:8];
+    expect_overrun[0] = 1;
+    expect_dropped[0] = -1;
+    // The run may end before the generator has started, so no S1 is required
+    end_abort(CAL_ABORT_INPUT_LOST, 0);
+    for (int m = 0; m < count; m++) wait_idle(base[0] + m);
+  endtask
+endclass
+
+// Starts that are refused, locks while a run is in progress, and a host abort
+class jsh_test_cal_refused extends jsh_cal_abort_test;
+  function new(string name = "cal_refused");
+    super.new(name);
+  endfunction
+
+  task expect_off(string what);
+    if (loopback[0].started) jsh_check::fail($sformatf("%s: the generator started", what));
+  endtask
+
+  task scenario_body();
+    longint unsigned block;
+    start_all();
+    records_off();
+    preload_tables(0);
+
+    // Arguments
+    count = 0;
+    cal_configure(0);
+    cal_start(0, CMD_BAD_ARG);
+    count = 14;
+    base[0] = NUM_CHANNELS - 13;
+    cal_configure(0);
+    cal_start(0, CMD_BAD_ARG);
+    base[0] = 0;
+    expect_write_refused(jsh_cal_regs::cmd, 32'h3, CMD_BAD_ARG, "CAL_CMD op 3");
+    if (NUM_BANDS == 1) expect_write_refused(jsh_cal_regs::cmd, 32'h11, CMD_BAD_ARG, "band 1");
+    expect_off("bad arguments");
+
+    // Admission: one channel and 14 reserved ones at a band rate just too high for them
+    env.writer_block(0, block);
+    start_plain(NUM_CHANNELS - 1, 0, 0, block + 4);
+    env.bus.write_ok(sched_reg(REG_BAND_KHZ0), 32'(9 * NUM_LANES * 333000 / 150 + 1000));
+    cal_configure(0);
+    cal_start(0, CMD_CONFIG_REJECTED);
+    expect_off("admission");
+    env.bus.write_ok(sched_reg(REG_BAND_KHZ0), 20000);
+
+    // A reserved channel that is not idle
+    count = 7;
+    base[0] = NUM_CHANNELS - 7;
+    cal_configure(0);
+    cal_start(0, CMD_BUSY);
+    expect_off("busy channel");
+    env.writer_block(0, block);
+    stop_at(NUM_CHANNELS - 1, block + 2);
+    wait_idle(NUM_CHANNELS - 1);
+
+    // TIC off
+    base[0] = 0;
+    count = 14;
+    cal_configure(0);
+    env.bus.write_ok(env.tic_reg(0, REG_TIC_CTRL), 0);
+    cal_start(0, CMD_COMMIT_LATE);
+    expect_off("TIC off");
+    env.enable_tic(0);
+    records_off();
+
+    // A run in progress locks its registers and refuses a second start
+    clear_irq(IRQ_CAL_ABORT);
+    cal_start(0);
+    wait_channels();
+    expect_write_refused(jsh_cal_regs::channels(0), 32'h0CCD_0E00, CMD_WRITE_LOCKED, "CAL_CHANNELS");
+    expect_write_refused(jsh_cal_regs::curve_c1(0), 32'h1, CMD_WRITE_LOCKED, "CAL_CURVE_C1");
+    expect_write_refused(jsh_cal_regs::curve_c3(0), 32'h1, CMD_WRITE_LOCKED, "CAL_CURVE_C3");
+    expect_write_refused(jsh_cal_regs::latency(0), 32'h1, CMD_WRITE_LOCKED, "CAL_LATENCY");
+    expect_write_refused(jsh_cal_regs::timeout(0), 32'h1, CMD_WRITE_LOCKED, "CAL_TIMEOUT");
+    // Admission comes first and counts the run's own channels
+    expect_write_refused(jsh_cal_regs::cmd, 32'h1, (20 * count * 20000 > 9 * NUM_LANES * 333000) ?
+                         CMD_CONFIG_REJECTED : CMD_BUSY, "second start");
+
+    // Host abort
+    run_ms(1.0);
+    env.bus.write_ok(jsh_cal_regs::cmd, 32'h2);
+    end_abort(CAL_ABORT_HOST);
+    check_abort_stops(0);
+    env.bus.write_ok(jsh_cal_regs::cmd, 32'h2);
+    expect_irq(IRQ_CMD_REFUSED, 0, "abort without a run");
+  endtask
+endclass
+
+// A core reset in mid-run: the generator stops within three ADC cycles, the window answers a
+// read at once after the reset with its reset values, and a new run starts
+class jsh_test_cal_core_reset extends jsh_cal_abort_test;
+  function new(string name = "cal_core_reset");
+    super.new(name);
+  endfunction
+
+  task scenario_body();
+    jsh_ref_model discard;
+    bit [31:0] value;
+    bit [1:0] resp;
+    int cycles;
+    start_all();
+    records_off();
+    cal_configure(0);
+    cal_start(0);
+    wait_channels();
+    run_ms(2.0);
+    pause_polling();
+
+    discard = new();
+    foreach (env.monitor[b]) env.monitor[b].model = discard;
+    @(posedge env.core_vif.clk);
+    env.core_vif.rst_n <= 0;
+    cycles = 0;
+    // ADC edges that still find a sample on the DAC: two for the enable synchronizer, one
+    // for the last sample and one more for its return to 0, counted from the first edge
+    cycles = 0;
+    forever begin
+      @(posedge env.adc_vif[0].clk);
+      if (env.adc_vif[0].dac_i === '0 && env.adc_vif[0].dac_q === '0) break;
+      if (++cycles >= 20) break;
+    end
+    $display("generator output a sample at %0d ADC edges after the core reset", cycles);
+    if (cycles > 4) jsh_check::fail($sformatf("generator ran %0d ADC cycles into the core reset",
+                                              cycles));
+    repeat (30) @(posedge env.core_vif.clk);
+    foreach (env.adc[b]) env.adc[b].enable = 0;
+    #(200ns);
+
+    @(posedge env.core_vif.clk);
+    env.core_vif.rst_n <= 1;
+    env.bus.read(jsh_cal_regs::status(0), value, resp);
+    if (resp != 2'b00 || value != 0)
+      jsh_check::fail($sformatf("first CAL_STATUS read after the reset gave 0x%08h, response %0d",
+                                value, resp));
+    #(2000ns);
+
+    env.model = new();
+    env.scoreboard = new(env.model);
+    env.bus.model = env.model;
+    foreach (env.monitor[b]) begin
+      env.monitor[b].model = env.model;
+      env.monitor[b].count = 0;
+    end
+    record_check.restart();
+    env.starts = 0;
+    expect_reg(jsh_cal_regs::channels(0), {16'd3277, 4'b0, 4'd14, 8'd0}, "CAL_CHANNELS");
+    expect_reg(jsh_cal_regs::curve_c1(0), -32'sd62259, "CAL_CURVE_C1");
+    expect_reg(jsh_cal_regs::curve_c3(0), 0, "CAL_CURVE_C3");
+    expect_reg(jsh_cal_regs::latency(0), 0, "CAL_LATENCY");
+    expect_reg(jsh_cal_regs::timeout(0), 8_325_000, "CAL_TIMEOUT");
+    expect_reg(jsh_cal_regs::commit_tic(0), 0, "CAL_COMMIT_TIC");
+    check_reset_values(0);
+    if (loopback[0].running) jsh_check::fail("generator running after the core reset");
+
+    env.configure();
+    foreach (env.adc[b]) begin
+      loopback[b].index_offset = longint'(env.adc[b].driven);
+      env.adc[b].enable = cfg.bands[b].used;
+    end
+    #(20us);
+    start_all();
+    records_off();
+    cal_configure(0);
+    clear_irq(IRQ_CAL_ABORT);
+    cal_start(0);
+    wait_channels();
+    env.bus.write_ok(jsh_cal_regs::cmd, 32'h2);
+    end_abort(CAL_ABORT_HOST);
+  endtask
+endclass
+
+// A host stop of one reserved channel of band 0 while band 1 runs on, with every record of
+// both bands against the model: the aborted channels' records up to the blocks the design chose
+class jsh_test_cal_abort_band extends jsh_cal_test;
+  function new(string name = "cal_abort_band");
+    super.new(name);
+  endfunction
+
+  function void setup();
+    use_bands(NUM_BANDS, 20.0e6, 2);
+  endfunction
+
+  task scenario_body();
+    longint unsigned index_before;
+    longint unsigned block;
+    longint unsigned highest;
+    bit [31:0] state;
+    bit [31:0] irq;
+    int phase;
+    int outcome;
+    int ch;
+
+    start_all();
+    preload_tables(0);
+    foreach (cfg.bands[b]) cal_configure(b);
+    foreach (cfg.bands[b]) cal_start(b);
+    for (int k = 0; k < 400; k++) begin
+      env.bus.read_ok(chan_reg(base[0] + count - 1, REG_CH_STATE), state);
+      if (state[1:0] == CH_ACTIVE) break;
+      #(2us);
+    end
+    run_ms(2.0);
+
+    // The model stays behind the abort's stop blocks while the polling waits
+    pause_polling();
+    index_before = env.model.bands[0].index_seen;
+    env.writer_block(0, block);
+    stop_at(base[0] + 3, block + 2);
+    do begin
+      #(5us);
+      cal_status(0, phase, outcome);
+    end while (phase != 0);
+    env.writer_block(0, highest);
+    for (int m = 0; m < count; m++) begin
+      ch = base[0] + m;
+      wait_idle(ch);
+      if (m == 3) continue;
+      env.bus.read_ok(chan_reg(ch, REG_CH_STATE), state);
+      if (state[7:4] != STOP_CAL_ABORT)
+        jsh_check::fail($sformatf("channel %0d stop reason %0d, expected calibration abort", ch,
+                                  state[7:4]));
+      read64(chan_reg(ch, REG_CH_BLOCK_LO), block);
+      block = block & ((longint'(1) << BLOCK_W) - 1);
+      if (block <= index_before / BLOCK_SAMPLES || block > highest + 1)
+        jsh_check::fail($sformatf("channel %0d stopped at block %0d, outside %0d to %0d", ch, block,
+                                  index_before / BLOCK_SAMPLES + 1, highest + 1));
+      env.model.channels[ch].stop_at(block, STOP_CAL_ABORT);
+    end
+    check_end(0, CAL_ABORT_CHANNEL, 1, NUM_BANDS == 1);
+    check_tables_unchanged(0);
+    start_cal_polling();
+
+    if (NUM_BANDS > 1) begin
+      wait_runs(2'b10, 19.0);
+      run_ms(0.3);
+      pause_polling();
+      settle_model();
+      check_end(1, CAL_OUTCOME_DONE, 1, 0);
+      check_tables(1, 0);
+      irq_status(irq);
+      if (!irq[IRQ_CAL_DONE] || !irq[IRQ_CAL_ABORT])
+        jsh_check::fail($sformatf("IRQ_STATUS 0x%08h lacks CAL_DONE or CAL_ABORT", irq));
+    end else begin
+      run_ms(0.5);
+      pause_polling();
+      settle_model();
+    end
+    report();
+  endtask
+endclass
+
+function automatic jsh_test jsh_make_cal_test(string name);
+  case (name)
+    "cal_run": begin
+      jsh_test_cal_run test = new();
+      return test;
+    end
+    "cal_exact": begin
+      jsh_test_cal_run test = new("cal_exact", 2, 20.0e6, 0);
+      return test;
+    end
+    "cal_width1": begin
+      jsh_test_cal_run test = new("cal_width1", 1);
+      return test;
+    end
+    "cal_width3": begin
+      jsh_test_cal_run test = new("cal_width3", 3);
+      return test;
+    end
+    "cal_width4": begin
+      jsh_test_cal_run test = new("cal_width4", 4);
+      return test;
+    end
+    "cal_batch40": begin
+      jsh_test_cal_batch test = new();
+      return test;
+    end
+    "cal_tracking": begin
+      jsh_test_cal_tracking test = new();
+      return test;
+    end
+    "cal_second_run": begin
+      jsh_test_cal_second_run test = new();
+      return test;
+    end
+    "cal_commit_busy": begin
+      jsh_test_cal_commit_busy test = new();
+      return test;
+    end
+    "cal_commit_late": begin
+      jsh_test_cal_commit_late test = new();
+      return test;
+    end
+    "cal_abort_band": begin
+      jsh_test_cal_abort_band test = new();
+      return test;
+    end
+    "cal_abort_channel": begin
+      jsh_test_cal_abort_channel test = new();
+      return test;
+    end
+    "cal_abort_timeout": begin
+      jsh_test_cal_abort_timeout test = new();
+      return test;
+    end
+    "cal_abort_adc_reset": begin
+      jsh_test_cal_abort_adc_reset test = new();
+      return test;
+    end
+    "cal_abort_overrun": begin
+      jsh_test_cal_abort_overrun test = new();
+      return test;
+    end
+    "cal_refused": begin
+      jsh_test_cal_refused test = new();
+      return test;
+    end
+    "cal_core_reset": begin
+      jsh_test_cal_core_reset test = new();
+      return test;
+    end
+    default: return null;
+  endcase
+endfunction
