@@ -166,7 +166,10 @@ noise, and the model's channel and loop classes turn the samples into dumps
 and loop annotations. The channels run open loop on the truth's NCO words, so
 no closed PLL is involved. The unit's model judges every output bit for bit,
 and the truth judges the symbol phase and every string epoch. A mark is
-expected once its first symbol follows the sync dump.
+expected once its first symbol follows the sync dump. Unlike
+``dv/unit/mtm_uc4`` (Use case 4, below), which makes its dumps from a
+dump-level signal model, this testbench also reads the symbol FIFO and runs
+the corner cases.
 
 The figures are 60 seeds of 10 s with the reset settings
 (``make -C dv/unit/meander_uc4 -j2 sweep``). Bounds are one-sided 95%
