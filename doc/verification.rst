@@ -179,17 +179,19 @@ Clopper-Pearson limits, and a tracked string is 2 s after sync.
 C/N0    Sync within (ms)  Expected   Found  False  Miss rate  False epochs per        Symbol errors
                                                               tracked string          in string lock
 ======  ================  =========  =====  =====  =========  ======================  ===================
-25      598 to 5,469      260        260    0      <= 0.012   0 of 260, <= 0.012      342 of 33,646
-30      283 to 798        274        274    0      <= 0.011   0 of 285, <= 0.011      0 of 37,349
-35      201 to 345        285        285    0      <= 0.011   0 of 292, <= 0.011      0 of 38,172
-40      201 to 302        283        283    0      <= 0.011   0 of 293, <= 0.011      0 of 38,845
+25      731 to 4,756      256        256    0      <= 0.012   0 of 259, <= 0.012      340 of 32,846
+30      281 to 728        274        274    0      <= 0.011   0 of 285, <= 0.011      0 of 37,349
+35      201 to 369        285        285    0      <= 0.011   0 of 292, <= 0.011      0 of 38,172
+40      201 to 302        282        282    0      <= 0.011   0 of 293, <= 0.011      0 of 38,645
 45      201 to 331        277        277    0      <= 0.011   0 of 292, <= 0.011      0 of 38,514
 ======  ================  =========  =====  =====  =========  ======================  ===================
 
-Over all five C/N0 values that is 1,379 of 1,379 string epochs with no false
+Over all five C/N0 values that is 1,374 of 1,374 string epochs with no false
 one, a miss rate of at most 0.0022 and at most 0.0021 false epochs per
-tracked string. Every run at 25 dB-Hz found at least three string epochs.
-Every channel found the true symbol phase. CI runs seeds 1 to 4
+tracked string. Every channel found the true symbol phase. A run holds five
+string boundaries, but at 25 dB-Hz sync can take most of a string, so 57 of
+the 60 runs there judged three or more marks and the slowest (sync at 4.8 s)
+judged two. CI runs seeds 1 to 4
 (``meander_uc4``), and the testbench's README lists the corner cases that CI
 also runs (a data transition on every meander edge, a flipped mark symbol at
 tolerance 3 and 0, inverted prompts, a restart in mid-string, misses in lock,
