@@ -189,7 +189,7 @@ C/N0    Sync within (ms)  Expected   Found  False  Miss rate  False epochs per  
 Over all five C/N0 values that is 1,374 of 1,374 string epochs with no false
 one, a miss rate of at most 0.0022 and at most 0.0021 false epochs per
 tracked string. Every channel found the true symbol phase. A run holds five
-string boundaries, but at 25 dB-Hz sync can take most of a string, so 57 of
+string boundaries, but at 25 dB-Hz sync can take most of a string, so 59 of
 the 60 runs there judged three or more marks and the slowest (sync at 4.8 s)
 judged two. CI runs seeds 1 to 4
 (``meander_uc4``), and the testbench's README lists the corner cases that CI
