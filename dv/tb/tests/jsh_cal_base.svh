@@ -310,7 +310,7 @@ virtual class jsh_cal_test extends jsh_error_test;
       carr_cycles = (real'($signed(carr[15:0])) - truth[band].carr_truth[i]) / 65536.0;
       carr_cycles -= $floor(carr_cycles + 0.5);
       line = $sformatf(
-          "band %0d slot %2d: delay %6.3f ns, solved %7.3f ns, residual %+6.3f ns (expected %+6.3f), carrier residual %+8.5f cycle (expected %+8.5f)",
+          "band %0d slot %2d: delay %6.3f ns, solved %7.3f ns, residual %6.3f ns (expected %6.3f), carrier residual %8.5f cycle (expected %8.5f)",
           band, i, truth[band].delay_ns[i],
           -real'($signed(code[15:0])) / 65536.0 * ns_per_chip, code_ns,
           truth[band].expected_ns[i], carr_cycles, truth[band].expected_cycles[i]);
