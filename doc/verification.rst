@@ -42,6 +42,9 @@ Measurement, host   Records of every type, record FIFO drops, ring wrap, TIC gen
 Acquisition front   Snapshot layout, every abort cause and refusal, resets, and tone searches
                     at 8, 16.368 and 40 MS/s whose blocks match a NumPy model exactly, alone
                     and together with the FFT correlator
+Meander, string     Every annotation, switch, FIFO entry and register answer against the
+time                chapter model on sample-level dumps of 25 to 45 dB-Hz, and the symbol
+                    phase and every string epoch against the truth (String time, below)
 ==================  ===========================================================================
 
 Top-level tracking tests
@@ -150,6 +153,63 @@ Some error cases cannot be reached at the top level within these rules:
 * A lane that abandons a block because the writer overtook it cannot be
   provoked at an admitted load. The lane testbench covers it
   (``lane_abandon``).
+
+String time
+-----------
+
+Use case 4 is judged in a unit testbench of the meander unit
+(``dv/unit/meander_uc4``), because a string lasts 2 s and a top-level test
+covers at most 20 ms. The truth has 50 bit/s random data with the meander and
+a time mark at the end of every string, one satellite per C/N0 at a random
+string position. The testbench samples it at 8 MS/s with 2 bits in Gaussian
+noise, and the model's channel and loop classes turn the samples into dumps
+and loop annotations. The channels run open loop on the truth's NCO words, so
+no closed PLL is involved. The unit's model judges every output bit for bit,
+and the truth judges the symbol phase and every string epoch. A mark is
+expected once its first symbol follows the sync dump. Unlike
+``dv/unit/mtm_uc4`` (Use case 4, below), which makes its dumps from a
+dump-level signal model, this testbench also reads the symbol FIFO and runs
+the corner cases.
+
+The figures are 60 seeds of 10 s with the reset settings
+(``make -C dv/unit/meander_uc4 -j2 sweep``). Bounds are one-sided 95%
+Clopper-Pearson limits, and a tracked string is 2 s after sync.
+
+======  ================  =========  =====  =====  =========  ======================  ===================
+C/N0    Sync within (ms)  Expected   Found  False  Miss rate  False epochs per        Symbol errors
+                                                              tracked string          in string lock
+======  ================  =========  =====  =====  =========  ======================  ===================
+25      731 to 4,756      256        256    0      <= 0.012   0 of 259, <= 0.012      340 of 32,846
+30      281 to 728        274        274    0      <= 0.011   0 of 285, <= 0.011      0 of 37,349
+35      201 to 369        285        285    0      <= 0.011   0 of 292, <= 0.011      0 of 38,172
+40      201 to 302        282        282    0      <= 0.011   0 of 293, <= 0.011      0 of 38,645
+45      201 to 331        277        277    0      <= 0.011   0 of 292, <= 0.011      0 of 38,514
+======  ================  =========  =====  =====  =========  ======================  ===================
+
+Over all five C/N0 values that is 1,374 of 1,374 string epochs with no false
+one, a miss rate of at most 0.0022 and at most 0.0021 false epochs per
+tracked string. Every channel found the true symbol phase. A run holds five
+string boundaries, but at 25 dB-Hz sync can take most of a string, so 59 of
+the 60 runs there judged three or more marks and the slowest (sync at 4.8 s)
+judged two. CI runs seeds 1 to 4
+(``meander_uc4``), and the testbench's README lists the corner cases that CI
+also runs (a data transition on every meander edge, a flipped mark symbol at
+tolerance 3 and 0, inverted prompts, a restart in mid-string, misses in lock,
+coasted, LOST and calibration dumps, FIFO overflow, epochs at 2^32, a core
+reset in traffic).
+
+At the top level 20 ms of signal reaches symbol sync only with a low minimum
+count. ``meander_switch`` (minimum 8, margin 1, 5 ms after sync) and
+``meander_sync_min`` (minimum 1, 10 ms after sync) show that the switch
+reaches the loop processor, that the loop's longer windows and every record
+and NCO update after them match the model, and that the FIFO entries read
+through AXI-Lite match. ``meander_window`` checks the register window through
+AXI-Lite. Only the unit testbenches show the time mark, string epochs and
+string lock, polarity, pairing and data bits, misses in lock, FIFO overflow,
+coasted, LOST and calibration dumps, restarts and the sync decision at the
+reset settings. The model forms string epoch records at the top level, but no
+top-level test can reach a mark, so the record's layout is checked only by
+``meander_string_record`` on the record former.
 
 Calibration tests
 -----------------

@@ -21,5 +21,6 @@ package jsh_tb_pkg;
   `include "tests/jsh_cal_tests.svh"
   `include "tests/jsh_bus_tests.svh"
   `include "tests/jsh_time_base_tests.svh"
+  `include "tests/jsh_meander_tests.svh"
   `include "tests/jsh_test_list.svh"
 endpackage
