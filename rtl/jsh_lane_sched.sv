@@ -82,6 +82,8 @@ module jsh_lane_sched
   // Channel selection
   logic [NUM_CH-1:0] pick_mask_r;
   logic [NUM_CH-1:0] stop_mask_r;
+  logic [NUM_CH-1:0] stop_select_r;
+  logic [NUM_CH-1:0] stop_above_r;
   logic [NUM_CH-1:0] pick_above;
   logic [NUM_CH-1:0] stop_above;
   logic [NUM_CH-1:0] pick_onehot;
@@ -336,11 +338,13 @@ module jsh_lane_sched
     pick_valid = pick_found && lane_found;
     pick_onehot = pick_valid ? pick_select : '0;
 
-    stop_found = |stop_due;
+    // A stop is chosen a cycle ahead and fires only if its channel is still
+    // due, so that the choice and the stop event's fields are not in one cycle
+    stop_found = |(stop_select_r & stop_due);
     {stop_select, stop_above} = round_robin(stop_due, stop_mask_r);
   end
 
-  assign stop_onehot = stop_fire ? stop_select : '0;
+  assign stop_onehot = stop_fire ? stop_select_r : '0;
 
   // The picked channel and its fields are taken in the cycle after the pick,
   // through its registered one-hot select, so that no read can pass the end
@@ -404,7 +408,7 @@ module jsh_lane_sched
     stop_event = '0;
     stop_event.kind = EV_STOP;
     for (int channel = 0; channel < NUM_CH; channel++) begin
-      if (stop_select[channel]) begin
+      if (stop_select_r[channel]) begin
         stop_reason = ch_stop_reason[channel];
         stop_block = ch_next_block[channel];
         stop_event.ch = ch_t'(channel);
@@ -488,6 +492,8 @@ module jsh_lane_sched
       wrsp_r <= '0;
       pick_mask_r <= '1;
       stop_mask_r <= '1;
+      stop_select_r <= '0;
+      stop_above_r <= '0;
     end else begin
       wb_valid_r <= wb_grant_valid;
       if (wb_grant_valid) begin
@@ -501,8 +507,10 @@ module jsh_lane_sched
       if (pick_valid) begin
         pick_mask_r <= pick_above;
       end
+      stop_select_r <= stop_select;
+      stop_above_r  <= stop_above;
       if (stop_fire) begin
-        stop_mask_r <= stop_above;
+        stop_mask_r <= stop_above_r;
       end
     end
   end
