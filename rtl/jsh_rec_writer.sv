@@ -167,10 +167,12 @@ module jsh_rec_writer
   // Free words keeping one word unused. The count is a cycle old, so we
   // admit at most every other cycle.
   logic [                 PTR_W:0] free_diff;
+  logic [               PTR_W-1:0] free_wrapped;
   logic [               PTR_W-1:0] free_words;
 
   assign free_diff = {1'b0, i_rd} - {1'b0, admit_ptr_r} - 1'b1;
-  assign free_words = free_diff[PTR_W] ? PTR_W'(free_diff + {1'b0, i_size}) : PTR_W'(free_diff);
+  assign free_wrapped = i_rd + i_size - admit_ptr_r - 1'b1;
+  assign free_words = free_diff[PTR_W] ? free_wrapped : PTR_W'(free_diff);
 
   assign admit = (state_r == WS_RUN) && len_valid && !admit_hold_r && inflight_ready && (i_size != '0)
                  && (free_r >= PTR_W'(len_head));
