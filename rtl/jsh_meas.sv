@@ -84,6 +84,7 @@ module jsh_meas
 
   // Request decode, offset in the low bits of the 1 KB aligned window
   logic                     req_busy_r;
+  reg_req_t                 req_q_r;
   logic                     req_new;
   logic        [       9:0] offset;
   logic                     band_reg;
@@ -101,9 +102,20 @@ module jsh_meas
   logic                     size_write_r;
   logic        [      24:6] size_value_r;
 
-  assign req_new = i_reg_req.valid && !req_busy_r;
-  assign offset = i_reg_req.addr[9:0];
-  assign wdata = i_reg_req.wdata;
+  // The request is registered before it is decoded. Decode, range and lock
+  // checks and the register write behind the bus request came within 10 ps
+  // of the clock, and the bus lets a unit answer later than the next cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_q_r <= '0;
+    end else begin
+      req_q_r <= i_reg_req;
+    end
+  end
+
+  assign req_new = req_q_r.valid && !req_busy_r;
+  assign offset = req_q_r.addr[9:0];
+  assign wdata = req_q_r.wdata;
   assign band_reg = (offset >= 10'(REG_TIC_PERIOD)) && (offset < 10'(int'(REG_TIC_PERIOD) + 2 * int'(MEAS_BAND_STRIDE)));
   assign reg_band = offset[5];
   assign band_offset = 5'(offset - 10'(REG_TIC_PERIOD));
@@ -146,17 +158,17 @@ module jsh_meas
         case (band_offset)
           5'(REG_TIC_PERIOD - REG_TIC_PERIOD): begin
             rdata = sel_period;
-            if (i_reg_req.write && wdata < TIC_PERIOD_MIN) begin
+            if (req_q_r.write && wdata < TIC_PERIOD_MIN) begin
               rsp_refused = 1'b1;
               refuse_code = CMD_BAD_ARG;
-            end else if (i_reg_req.write && sel_enable) begin
+            end else if (req_q_r.write && sel_enable) begin
               rsp_refused = 1'b1;
               refuse_code = CMD_WRITE_LOCKED;
             end
           end
           5'(REG_TIC_BASE_LO - REG_TIC_PERIOD), 5'(REG_TIC_BASE_HI - REG_TIC_PERIOD): begin
             rdata = band_offset[3] ? 32'(sel_base[SAMPLE_IDX_W-1:32]) : sel_base[31:0];
-            if (i_reg_req.write && sel_enable) begin
+            if (req_q_r.write && sel_enable) begin
               rsp_refused = 1'b1;
               refuse_code = CMD_WRITE_LOCKED;
             end
@@ -164,7 +176,7 @@ module jsh_meas
           5'(REG_TIC_COUNT - REG_TIC_PERIOD): rdata = sel_count;
           5'(REG_TIC_CTRL - REG_TIC_PERIOD): begin
             rdata = 32'(sel_enable);
-            if (i_reg_req.write && wdata[0] && !sel_enable) begin
+            if (req_q_r.write && wdata[0] && !sel_enable) begin
               if (sel_period < TIC_PERIOD_MIN) begin
                 rsp_refused = 1'b1;
                 refuse_code = CMD_BAD_ARG;
@@ -182,17 +194,17 @@ module jsh_meas
         10'(REG_MEAS_CTRL): rdata = 32'(ctrl_r);
         10'(REG_RING_BASE_LO), 10'(REG_RING_BASE_HI): begin
           rdata = (offset == 10'(REG_RING_BASE_LO)) ? {ring_base_r[31:6], 6'd0} : 32'(ring_base_r[AXI_ADDR_W-1:32]);
-          if (i_reg_req.write && ring_locked) begin
+          if (req_q_r.write && ring_locked) begin
             rsp_refused = 1'b1;
             refuse_code = CMD_WRITE_LOCKED;
           end
         end
         10'(REG_RING_SIZE): begin
           rdata = {7'd0, ring_size_r, 6'd0};
-          if (i_reg_req.write && wdata > RING_SIZE_MAX) begin
+          if (req_q_r.write && wdata > RING_SIZE_MAX) begin
             rsp_refused = 1'b1;
             refuse_code = CMD_BAD_ARG;
-          end else if (i_reg_req.write && ring_locked) begin
+          end else if (req_q_r.write && ring_locked) begin
             rsp_refused = 1'b1;
             refuse_code = CMD_WRITE_LOCKED;
           end
@@ -200,7 +212,7 @@ module jsh_meas
         10'(REG_RING_WR): rdata = {7'd0, ring_wr, 3'b000};
         10'(REG_RING_RD): begin
           rdata = {7'd0, ring_rd_r, 3'b000};
-          if (i_reg_req.write && wdata[31:3] >= 29'(ring_size_words)) begin
+          if (req_q_r.write && wdata[31:3] >= 29'(ring_size_words)) begin
             rsp_refused = 1'b1;
             refuse_code = CMD_BAD_ARG;
           end
@@ -216,7 +228,7 @@ module jsh_meas
   // Register writes and the response
   logic do_write;
 
-  assign do_write = req_new && i_reg_req.write && !rsp_error && !rsp_refused;
+  assign do_write = req_new && req_q_r.write && !rsp_error && !rsp_refused;
   assign clear_stop = do_write && !band_reg && (offset == 10'(REG_REC_STATUS)) && wdata[0];
 
   // A ring size write takes effect one cycle after the request, together with
@@ -242,13 +254,13 @@ module jsh_meas
     end else begin
       if (req_new) begin
         req_busy_r <= 1'b1;
-      end else if (!i_reg_req.valid) begin
+      end else if (!req_q_r.valid) begin
         req_busy_r <= 1'b0;
       end
       rsp_r.valid   <= req_new;
-      rsp_r.rdata   <= rsp_refused ? 32'(refuse_code) : (i_reg_req.write ? '0 : rdata);
+      rsp_r.rdata   <= rsp_refused ? 32'(refuse_code) : (req_q_r.write ? '0 : rdata);
       rsp_r.error   <= rsp_error;
-      rsp_r.refused <= rsp_refused && i_reg_req.write;
+      rsp_r.refused <= rsp_refused && req_q_r.write;
       tic_start_r   <= '0;
       size_write_r  <= do_write && !band_reg && (offset == 10'(REG_RING_SIZE));
       size_value_r  <= wdata[24:6];
@@ -421,7 +433,7 @@ module jsh_meas
 
   // Unused address bits
   logic unused_addr;
-  assign unused_addr = ^i_reg_req.addr[REG_ADDR_W-1:10];
+  assign unused_addr = ^req_q_r.addr[REG_ADDR_W-1:10];
 
   // Assertions
 `ifndef SYNTHESIS

@@ -54,8 +54,8 @@ The bus is ``reg_req_t`` and ``reg_rsp_t`` of the package, one pair per unit.
 * ``error`` answers SLVERR with read data 0. ``refused`` (writes only) answers
   SLVERR, and ``rdata[3:0]`` is the result code of the refusal.
 
-The measurement unit, for example, answers in the cycle after the request
-first appears and then ignores it until ``valid`` drops. The loop, scheduler
+The measurement unit, for example, registers the request, answers two cycles
+after it first appears and then ignores it until ``valid`` drops. The loop, scheduler
 and meander windows do the same, while the sample input and the NCO bank take
 a request whenever no response of theirs is showing. Both kinds rely on the low
 cycle. Without it the first kind never answers the next request and the

@@ -136,8 +136,11 @@ Registers
 ---------
 
 The window is at 0x1C00. Offsets, fields and lock rules are those of the
-interface chapter. Write checks are made in this order, and a refused write
-answers with the result code in ``rdata[3:0]``.
+interface chapter. The window registers each request before it decodes it,
+because decode, checks and write in the cycle the request arrives came too
+close to the clock, so it answers two cycles after the request appears. Write
+checks are made in this order, and a refused write answers with the result
+code in ``rdata[3:0]``.
 
 ==================  ===============  ============================================================
 Register            Result           Rule
