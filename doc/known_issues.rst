@@ -35,7 +35,7 @@ Targets not met
 Item                                            Reason
 ==============================================  ==============================================================
 Core clock, margin of both builds               ``make synth-large`` and ``make synth-small`` pass with
-                                                +23.9 ps and +128.0 ps (path timing) and +4 ps and +38 ps
+                                                +87.7 ps and +64.5 ps (path timing) and +16 ps and +5 ps
                                                 (layout estimate), meander unit included. Runs move by
                                                 about 100 ps, and the CORDIC iteration stages (one 38-bit
                                                 add each) keep coming within 100 ps, so a build can fail

@@ -84,32 +84,32 @@ Results
      - Large
      - Small
    * - Cells (macros included)
-     - 289,500
-     - 136,906
+     - 296,538
+     - 136,820
    * - Registers
-     - 66,247
-     - 31,839
+     - 66,402
+     - 31,908
    * - Area (um²)
-     - 54,867
-     - 31,041
+     - 55,198
+     - 31,084
    * - Setup slack by the layout estimate (ps)
-     - +4
-     - +38
+     - +16
+     - +5
    * - Worst path slack, ``core_clk`` (ps)
-     - +23.9
-     - +128.0
+     - +87.7
+     - +64.5
    * - Worst path slack, ``adc_clk0`` (ps)
-     - +14,325
-     - +14,133
+     - +14,378
+     - +14,018
    * - Worst path slack, ``adc_clk1`` (ps)
-     - +14,439
+     - +14,497
      - (no band 1)
    * - Failing endpoints, total negative slack (ps)
      - 0, 0
      - 0, 0
    * - Run time with 2 threads (s)
-     - 128
-     - 50
+     - 58
+     - 32
 
 Both builds pass ``make synth-large`` and ``make synth-small`` with the
 meander and time-mark unit merged. The FFT is in the file lists but not yet
@@ -138,7 +138,7 @@ of the runs just before it with the same logic.
      - Slack, large / small (ps)
      - RTL
    * - ``u_cordic.y_r``, ``y_negative_r``, ``x_r`` of the iteration stages
-     - +23.9 / above +128 (+17.9 and +56.3 in earlier runs)
+     - +87.7 / +64.5 (+23.9 and +17.9 in earlier runs)
      - ``jsh_cordic.sv``, one 38-bit add per stage
 
 The sign of each y decides the direction of the next stage, so the add cannot
@@ -252,7 +252,7 @@ above it, and from earlier runs of nearly the same RTL at -22.3 ps (word
 pipeline) and -54 ps (lane carrier add). Each row below was fixed in the RTL
 and measured again with the same two targets. The last column is the run of
 the results above. A register that is not among the 200 worst endpoints is
-given as better than the last one listed (+274 ps large, +324 ps small).
+given as better than the last one listed (+254 ps large, +281 ps small).
 
 .. list-table::
    :header-rows: 1
@@ -264,34 +264,44 @@ given as better than the last one listed (+274 ps large, +324 ps small).
    * - ``jsh_nco_words`` ``s1_high_low_r``
      - -22.3 and +9.1 / +210
      - Eight 16 x 8 pieces over one more stage, own operand copies
-     - above +274 / +272.3
+     - +183.4 / +264.7
    * - ``jsh_lane_dp`` ``carr_cycles_r``, ``jsh_corr_lane`` ``slot_ctx_r``
      - -54 (earlier run), +118 / +275
      - Cycle count takes the fraction's carry a sample late, context saved
        a cycle after the last sample, count up and down formed from the
        register
-     - above +274 / above +324 (+8.1 small, before the up and down counts)
+     - above +254 / above +281 (+8.1 small, before the up and down counts)
    * - ``jsh_cordic`` ``y_r[0]``, input stage
      - -5.7 / +53.9
      - Operands registered ahead of the pre-rotation
-     - +220.9 / +260.1
+     - above +254 / +233.2
    * - ``jsh_lane_sched`` ``p_apply_r``, ``p_block_r``, ``p_writer_r``
      - +38.3, then -53.4 and -56.1 with the meander merged / above +240
      - Round robin in groups of eight with a look-ahead over the groups,
        fields selected a cycle after the pick
-     - above +274 / above +324
-   * - ``jsh_lane_sched`` ``stop_lag_writer_r``
-     - +8.6 / above +240
-     - Event slot waits until empty, off the reset-gated ready of the chain
-     - +135.8 / above +324
+     - above +254 / above +281
+   * - ``jsh_lane_sched`` ``stop_lag_writer_r``, ``jsh_sched_chan``
+       ``last_reason_r``
+     - +8.6, then -86.4 and -23.2 / above +240
+     - Event slot waits until empty, off the reset-gated ready of the chain,
+       stop chosen a cycle ahead of its event
+     - above +254 / above +281
    * - ``jsh_rec_writer`` ``fill_words_r``
      - +96.2 / +101.8
      - Both ring distances formed side by side
-     - +179.1 / +156.2
+     - +140.3 / +171.9
+   * - ``jsh_rec_writer`` ``free_r``
+     - +73.2 / above +240
+     - Both free counts formed side by side
+     - +149.6 / +232.4
    * - ``jsh_rec_former`` ``words_r``, corrected carrier
      - +86.2 / +99.8
      - Both high words formed in ``F_BIAS``, the borrow selects
-     - above +274 / above +324
+     - above +254 / above +281
+   * - ``jsh_meas`` ``tic_period_r``, ``ring_base_r``
+     - above +311 / +9.4
+     - Register request registered before it is decoded
+     - above +254 / above +281
 
 Word pipeline (``s1_*``)
   D is now multiplied as an unsigned word in eight 16 x 8 pieces, with
@@ -329,7 +339,14 @@ Scheduler picks (``p_*``, ``stop_lag_*``)
   stop path also ran from the reset port, whose input delay is 40% of the
   period, through the reset-gated ready of the event FIFO. The event slot
   now takes a new event only once it is empty, which costs one idle cycle
-  between start and stop events.
+  between start and stop events. A stop is likewise chosen a cycle ahead,
+  and it fires only if its channel is still due.
+
+Measurement registers (``tic_period_r``)
+  The window decoded the request, checked ranges and locks and wrote the
+  register in the cycle the request arrived from the register slave. It now
+  registers the request first and answers two cycles after it appears,
+  which the register bus allows.
 
 Equivalence
 -----------
