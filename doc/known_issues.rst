@@ -87,7 +87,4 @@ Back-to-back register requests in Verilator     Not reproduced. A copy of the sa
                                                 which the register slave always leaves and every unit now
                                                 asserts. The run that lost requests is not on record, so
                                                 the testbench change behind it is not known
-Equivalence after the last changes              The synthesized netlists of both builds were proved equal to
-                                                an earlier version of the RTL. The runs have not been
-                                                repeated since
 ==============================================  ==============================================================

@@ -375,14 +375,14 @@ without either exception. The check was shown to fail on a copy of the
      - Netlist
      - Result
      - Time (s)
-   * - ``make synth-equiv-small``
-     - small build, 121,260 cells, RTL before the timing changes
+   * - ``make synth-equiv-small SYNTH_THREADS=2``
+     - small build, 136,820 cells, the RTL of the results above
      - equal
-     - 128
-   * - ``make synth-equiv-large``
-     - large build, 261,160 cells, RTL before the timing changes
+     - 173
+   * - ``make synth-equiv-large SYNTH_THREADS=2``
+     - large build, 296,538 cells, the RTL of the results above
      - equal
-     - 235
+     - 225
    * - ``make synth-equiv``
      - ``jsh_tic_gen``, 1,126 cells
      - equal
@@ -392,7 +392,6 @@ without either exception. The check was shown to fail on a copy of the
      - equal
      - 6
 
-The times include synthesis. The two whole-build runs have not been repeated
-since the scheduler, CORDIC and word pipeline changes, nor since the second
-round above. Equivalence of the routed netlists belongs to
-``make pnr``.
+The times include synthesis. The ``jsh_cordic`` run was made on the CORDIC
+before its input registers were added and has not been repeated. Equivalence
+of the routed netlists belongs to ``make pnr``.
