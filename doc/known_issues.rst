@@ -16,12 +16,10 @@ Meander and time-mark unit                      Not built yet. The loop processo
                                                 string-epoch records and the symbol FIFO do not exist
 Acquisition front and FFT correlator            Not built yet. Their window answers SLVERR, and the capture
                                                 and readback ports of the AXI master are idle
-Calibration generator and sequencer             Not built yet. The DAC outputs are 0, and the loop
-                                                processor's calibration solve is reachable from its own
-                                                testbench only
-Small-build calibration at 40 MS/s              By the Bias calibration chapter it runs in batches and needs
-                                                about 35 ms of signal, more than the 20 ms a top-level test
-                                                may cover
+Small-build calibration at 40 MS/s              It runs in two batches of seven, and the second batch waits
+                                                for a window that begins a Hadamard period, so the run needs
+                                                about 49 ms of signal, more than the 20 ms a top-level test
+                                                may cover, and a ``CAL_TIMEOUT`` above the 25 ms reset value
 Coverage target                                 Joins CI once every unit is built. The testbenches build in
                                                 Verilator, but no line or branch figure has been taken
 Place and route (``make pnr``)                  Not written yet, so there is no layout, hold timing, fast
@@ -56,9 +54,25 @@ Item                                            Reason
 C/N0 at 30 dB-Hz                                Mean error -0.34 dB with 0.35 dB spread against the C/N0
                                                 left in the prompt, so some seeds fall just outside 1 dB
                                                 (seed 7 reads -1.01 dB). ``loop_cn0`` runs seeds 1 and 2
-Pull-in at 35 dB-Hz                             The half-epoch FLL is noisy, so pull-in takes up to 2.5 s
-                                                and frequency lock flickers. At 30 dB-Hz with a 10 Hz
-                                                pull-in FLL the loop does not lock
+Pull-in at 30 dB-Hz                             From acquisition errors (up to 250 Hz and 0.5 chip) 2 of 100
+                                                trials locked within 3 s (``make -C dv/unit/loop loop_pullin
+                                                PULLIN_CN0=30 PULLIN_TRIALS=100``). Before symbol sync the
+                                                windows are 1 ms, at which the phase metric rarely falls
+                                                below the lock threshold at 30 dB-Hz, and a 10 Hz FLL is too
+                                                wide there. Pull-in across a switch to longer windows is not
+                                                tested
+Frequency lock on noise at low C/N0             The frequency metric averages about 16 half-epoch readings,
+                                                and at 30 dB-Hz it set frequency lock within 92 ms in every
+                                                trial of the run above, whatever the error. The filter then
+                                                takes the window form, which aliases beyond 250 Hz. At 35
+                                                and 39 dB-Hz no trial of ``loop_pullin_sweep`` failed
+Frequency lock flickers at 35 dB-Hz             The metric keeps the half-epoch form before symbol sync. In
+                                                ``loop_jitter`` about 6 % of the dumps in PLL at 35 dB-Hz lack
+                                                frequency lock, and an FLL assist in PLL takes the noisy
+                                                half-epoch form on those dumps
+Pull-in tested with one profile                 ``loop_pullin`` uses a 15 Hz PLL, a 10 Hz FLL and a 1 Hz DLL
+                                                at 20 MS/s. Other bandwidths, third-order loops and other
+                                                sample rates are not measured
 C/N0 above about 55 dB-Hz                       By reasoning, the noise arm picks up code cross-correlation
                                                 and the estimate reads low. Not measured
 C/N0, code lock and LOST within 20 ms           The C/N0 period is at least 50 ms, so a top-level test of
@@ -87,4 +101,59 @@ Back-to-back register requests in Verilator     Not reproduced. A copy of the sa
                                                 which the register slave always leaves and every unit now
                                                 asserts. The run that lost requests is not on record, so
                                                 the testbench change behind it is not known
+Calibration residual with a 2-bit ADC          The testbench's ``cal_run`` (20 MS/s, 0 to 20 ns per-slot
+                                                delays, 80 dB-Hz) measured 5.74 ns on the small build and
+                                                5.83 ns on the large build against the 1 ns requirement. Its
+                                                truth predicts 5.44 ns for the method itself: third-order
+                                                products of the 14 slots in the ADC bend each slot's
+                                                discriminator differently, and one cubic curve per band
+                                                fits them to 5.1 ns only. The DAC samples and the records
+                                                match the model. Other widths not yet measured
+Late calibration markers                        A run ends 256 cycles after the generator's running level
+                                                falls, and a marker that reaches the core later is ignored.
+                                                If that was S0, the run hands no interval to the loop
+                                                processor. It needs the input FIFO to stall that long
+                                                (by reasoning, not seen)
+Calibration start right after a core reset      The generator's running level reads high for the first two
+                                                core cycles after a core reset only. A run judged within a
+                                                few ADC cycles of the reset could meet a generator that has
+                                                not yet seen its enable drop (by reasoning, not seen)
+Equivalence after the last changes              The synthesized netlists of both builds were proved equal to
+                                                the RTL with the meander unit, before the acquisition front,
+                                                the FFT correlator and the calibration units were merged.
+                                                The runs have not been repeated since
+``top_cal_run_small``, ``top_cal_run_large``    Use case 3 is missed: the worst code residual at 2 bits is
+                                                5.7 ns on the small build and 5.8 ns on the large build
+                                                against 1 ns. The tables match the model bit for bit, and
+                                                the truth script predicts the same residuals. The
+                                                early-minus-late slope of the DAC's sampled code depends on
+                                                the slot's frequency (c1 from -0.79 at the edge slots to
+                                                -1.10 at the centre at 20 MS/s, through a linear ADC), so
+                                                one curve per band cannot fit every slot, and a coarse ADC
+                                                adds third-order products that carry other slots' delays
+Calibration at 1, 3 and 4 bits                  The same at 1, 3 and 4 bits: 23.1 ns, 3.0 ns and 2.6 ns
+                                                (``top_cal_width1_small``, ``top_cal_width3_small``,
+                                                ``top_cal_width4_small``)
+Calibration carrier bias                        0.012 cycle worst at 2 bits and 0.006 cycle at 4 bits
+                                                against the 0.002 cycle that the loop processor chapter
+                                                sets for its own testbench. The Bias calibration chapter
+                                                gives no carrier limit. The truth script predicts the same
+                                                figures from the ADC's third-order products
+``top_cal_batch40_small``                       The batched run at 40 MS/s needs 49.0 ms of signal from S0
+                                                to S1, more than a top-level test may cover. Its residuals
+                                                are 1.4 ns and 0.012 cycle
+``top_cal_second_run_small``                    Two runs need 37 ms of signal, more than a top-level test
+                                                may cover. It passes
+``top_cal_core_reset_small``                    In a core reset the DAC holds its sample for three edges
+                                                with ``i_adc_valid`` high, instead of moving on to its last
+                                                sample, and is 0 from the fourth
+Lost calibration marker                         An overrun that begins before the generator starts aborts
+                                                the run before S0, so the test of cause INPUT_LOST cannot
+                                                aim at the marker sample itself. A lost S1 after a commit is
+                                                not tested: in a probe the generator gave its last sample 19
+                                                samples before the commit showed in ``CAL_COMMIT_TIC``, so
+                                                an overrun or ADC reset started from the ports comes too late
+Calibration aborts on the large build           Only the abort by a channel stop runs with two bands
+                                                (``cal_abort_band``). The other abort causes and the
+                                                refusals run on the small build only
 ==============================================  ==============================================================

@@ -3,6 +3,8 @@ rtl/jsh_loop_tables_pkg.sv
 rtl/jsh_loop_pkg.sv
 rtl/jsh_acq_pkg.sv
 rtl/jsh_mtm_pkg.sv
+rtl/jsh_acq_tables_pkg.sv
+rtl/jsh_fft_corr_pkg.sv
 rtl/common/jsh_sync.sv
 rtl/common/jsh_reset_handshake.sv
 rtl/common/jsh_async_fifo.sv
@@ -43,10 +45,32 @@ rtl/jsh_tic_gen.sv
 rtl/jsh_rec_writer.sv
 rtl/jsh_rec_former.sv
 rtl/jsh_meas.sv
+rtl/jsh_acq_regs.sv
+rtl/jsh_acq_capture.sv
+rtl/jsh_acq_readback.sv
+rtl/jsh_acq_mixer.sv
+rtl/jsh_acq_resampler.sv
+rtl/jsh_acq_bb_ram.sv
+rtl/jsh_acq_front.sv
+rtl/jsh_fft_corr_code.sv
+rtl/jsh_fft_corr_phase_rom.sv
+rtl/jsh_fft_corr_mul.sv
+rtl/jsh_fft_corr_acc.sv
+rtl/jsh_fft_corr_peak.sv
+rtl/jsh_fft_corr_merge.sv
+rtl/jsh_fft_corr_writer.sv
+rtl/jsh_fft_corr.sv
 rtl/jsh_axi_master.sv
 rtl/jsh_fft_twiddle_rom.sv
 rtl/jsh_fft_bf.sv
 rtl/jsh_fft_twiddle.sv
 rtl/jsh_fft.sv
+rtl/jsh_cal_tables_pkg.sv
+rtl/jsh_cal_sine_rom.sv
+rtl/jsh_cal_gen.sv
+rtl/jsh_cal_phase.sv
+rtl/jsh_cal_port_owner.sv
+rtl/jsh_cal_run.sv
+rtl/jsh_cal_seq.sv
 rtl/jsh_host_regs.sv
 rtl/jsh_top.sv

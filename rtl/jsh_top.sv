@@ -1,6 +1,7 @@
 // Jinsha-GNSS baseband top level
 module jsh_top
   import jsh_pkg::*;
+  import jsh_acq_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -78,10 +79,9 @@ module jsh_top
   logic [NUM_BANDS-1:0][7:0] timebase_gen;
   logic [NUM_BANDS-1:0] input_lost;
   logic [NUM_BANDS-1:0] timebase_irq;
-  // The reset level, the snapshot tap and the marker are read only by the
-  // acquisition front and the calibration sequencer, which are not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_BANDS-1:0] adc_in_reset;
+  logic [NUM_BANDS-1:0] marker_valid;
+  sidx_t [NUM_BANDS-1:0] marker_index;
   logic [NUM_BANDS-1:0][NUM_LANES-1:0] ring_rd_valid;
   logic [NUM_BANDS-1:0][NUM_LANES-1:0][$clog2(RING_WORDS)-1:0] ring_rd_addr;
   logic [NUM_BANDS-1:0][NUM_LANES-1:0] ring_rd_ready;
@@ -90,9 +90,30 @@ module jsh_top
   logic [NUM_BANDS-1:0] tap_valid;
   sample_t [NUM_BANDS-1:0] tap_sample;
   sidx_t [NUM_BANDS-1:0] tap_index;
-  logic [NUM_BANDS-1:0] marker_valid;
-  sidx_t [NUM_BANDS-1:0] marker_index;
-  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Calibration
+  logic [NUM_BANDS-1:0] cal_marker;
+  logic [NUM_BANDS-1:0] gen_enable;
+  logic [NUM_BANDS-1:0][NUM_SLOTS-1:0][FREQ_W-1:0] gen_words;
+  logic [NUM_BANDS-1:0][FREQ_W-1:0] gen_chip_rate;
+  logic [NUM_BANDS-1:0] gen_first_odd;
+  logic [NUM_BANDS-1:0] gen_running;
+  logic cal_cmd_valid;
+  cal_cmd_t cal_cmd;
+  logic cal_cmd_done;
+  cmd_result_e cal_cmd_result;
+  logic cal_query_valid;
+  cal_query_t cal_query;
+  logic cal_query_done;
+  logic cal_query_idle;
+  logic cal_query_admit;
+  logic cal_commit_valid;
+  cal_commit_t cal_commit;
+  logic cal_commit_done;
+  cmd_result_e cal_commit_result;
+  logic cal_stop_valid;
+  logic cal_irq_done;
+  logic cal_irq_abort;
 
   // Scheduler and lanes
   logic [NUM_LANES-1:0] disp_valid;
@@ -141,10 +162,7 @@ module jsh_top
   bias_req_t bias_req;
   bias_rsp_t bias_rsp;
   logic nco_irq_committed;
-  // The slot tables are read by the acquisition and calibration units once they are wired
-  /* verilator lint_off UNUSEDSIGNAL */
   slot_cfg_t [NUM_BANDS-1:0] slot_cfg;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Measurement
   tic_next_t [NUM_BANDS-1:0] tic_next;
@@ -166,8 +184,6 @@ module jsh_top
   logic [NUM_WR_SOURCES-1:0] src_w_ready;
   logic [NUM_WR_SOURCES-1:0] src_b_valid;
   logic [NUM_WR_SOURCES-1:0][1:0] src_b_resp;
-  // Readback port of the acquisition front, which is not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   logic rd_ar_valid;
   axi_req_t rd_ar;
   logic rd_ar_ready;
@@ -175,7 +191,25 @@ module jsh_top
   logic [AXI_DATA_W-1:0] rd_r_data;
   logic rd_r_last;
   logic [1:0] rd_r_resp;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic rd_r_ready;
+
+  // Acquisition
+  logic acq_irq_done;
+  logic acq_irq_error;
+  logic corr_start;
+  acq_search_cfg_t corr_cfg;
+  logic corr_done;
+  logic corr_error;
+  logic slot_valid;
+  acq_slot_t offered_slot;
+  logic slot_ready;
+  logic slot_release;
+  logic bb_req_valid;
+  acq_bb_req_t bb_req;
+  logic bb_req_ready;
+  logic bb_valid;
+  bb_sample_t bb_sample;
+  logic bb_last;
 
   // Host interface
   jsh_host_regs u_host_regs (
@@ -215,6 +249,10 @@ module jsh_top
     irq_set[IRQ_REC_THRESHOLD] = meas_irq_threshold;
     irq_set[IRQ_SYMBOL_OVERFLOW] = mtm_irq_overflow;
     irq_set[IRQ_BIAS_COMMITTED] = nco_irq_committed;
+    irq_set[IRQ_ACQ_DONE] = acq_irq_done;
+    irq_set[IRQ_ACQ_ERROR] = acq_irq_error;
+    irq_set[IRQ_CAL_DONE] = cal_irq_done;
+    irq_set[IRQ_CAL_ABORT] = cal_irq_abort;
     if (NUM_BANDS > 1) begin
       irq_set[IRQ_TIMEBASE_B1] = timebase_irq[NUM_BANDS-1];
     end
@@ -230,7 +268,7 @@ module jsh_top
         .i_adc_valid    (i_adc_valid[band]),
         .i_adc_i        (i_adc_i[band]),
         .i_adc_q        (i_adc_q[band]),
-        .i_cal_marker   (1'b0),
+        .i_cal_marker   (cal_marker[band]),
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
         .i_reg_req      (reg_req[RU_INPUT0+band]),
@@ -253,9 +291,22 @@ module jsh_top
         .o_marker_index (marker_index[band])
     );
 
-    // The calibration generator drives the DAC once it is built
-    assign o_dac_i[band] = '0;
-    assign o_dac_q[band] = '0;
+    // Calibration generator
+    jsh_cal_gen u_cal_gen (
+        .i_adc_clk   (i_adc_clk[band]),
+        .i_adc_rst_n (i_adc_rst_n[band]),
+        .i_adc_valid (i_adc_valid[band]),
+        .o_dac_i     (o_dac_i[band]),
+        .o_dac_q     (o_dac_q[band]),
+        .o_marker    (cal_marker[band]),
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_enable    (gen_enable[band]),
+        .i_carr_words(gen_words[band]),
+        .i_chip_rate (gen_chip_rate[band]),
+        .i_first_odd (gen_first_odd[band]),
+        .o_running   (gen_running[band])
+    );
   end
 
   // The host answers SLVERR for band 1 on the small build, so its request is never read
@@ -265,15 +316,6 @@ module jsh_top
     /* verilator lint_on UNUSEDSIGNAL */
     assign unused_req = reg_req[RU_INPUT1];
     assign reg_rsp[RU_INPUT1] = '0;
-  end
-
-  // Windows of units not yet wired answer SLVERR in the host decode
-  for (genvar unit = int'(RU_ACQ); unit <= int'(RU_CAL); unit++) begin : g_reg_unwired
-    /* verilator lint_off UNUSEDSIGNAL */
-    reg_req_t unused_req;
-    /* verilator lint_on UNUSEDSIGNAL */
-    assign unused_req = reg_req[unit];
-    assign reg_rsp[unit] = '0;
   end
 
   // Lane scheduler
@@ -334,6 +376,15 @@ module jsh_top
       .i_wrsp           (wrsp),
       .i_released_valid (released_valid),
       .i_released_ch    (released_ch),
+      .i_cal_cmd_valid  (cal_cmd_valid),
+      .i_cal_cmd        (cal_cmd),
+      .o_cal_cmd_done   (cal_cmd_done),
+      .o_cal_cmd_result (cal_cmd_result),
+      .i_cal_query_valid(cal_query_valid),
+      .i_cal_query      (cal_query),
+      .o_cal_query_done (cal_query_done),
+      .o_cal_query_idle (cal_query_idle),
+      .o_cal_query_admit(cal_query_admit),
       .o_band_active    (sched_band_active),
       .o_slot_in_use    (sched_slot_in_use),
       .o_profile_in_use (sched_profile_in_use),
@@ -416,31 +467,86 @@ module jsh_top
       .i_slot_in_use       (slot_in_use),
       .i_tic_count         (tic_count),
       .i_tic_enabled       (tic_enabled),
+      .i_cal_commit_valid  (cal_commit_valid),
+      .i_cal_commit        (cal_commit),
+      .o_cal_commit_done   (cal_commit_done),
+      .o_cal_commit_result (cal_commit_result),
       .o_slot_cfg          (slot_cfg),
       .o_irq_bias_committed(nco_irq_committed)
   );
 
-  // Loop processor
-  // Calibration is tied off until the calibration sequencer is built
-  sidx_t              cal_start  [NUM_BANDS];
-  sidx_t              cal_end    [NUM_BANDS];
-  logic        [ 3:0] cal_epoch0 [NUM_BANDS];
-  logic signed [31:0] cal_c1     [NUM_BANDS];
-  logic signed [31:0] cal_c3     [NUM_BANDS];
-  // Calibration results go to the sequencer once it is built
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic               cal_valid;
-  cal_result_t        cal_result;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Calibration sequencer
+  logic        [NUM_BANDS-1:0] cal_active_bits;
+  sidx_t                       cal_start       [NUM_BANDS];
+  sidx_t                       cal_end         [NUM_BANDS];
+  logic        [          3:0] cal_epoch0      [NUM_BANDS];
+  logic        [NUM_BANDS-1:0] cal_first_odd;
+  logic signed [         31:0] cal_c1          [NUM_BANDS];
+  logic signed [         31:0] cal_c3          [NUM_BANDS];
+  logic                        cal_valid;
+  cal_result_t                 cal_result;
+  block_t                      cal_writer_block[NUM_BANDS];
+  sidx_t                       cal_sample_index[NUM_BANDS];
+  sidx_t                       cal_marker_index[NUM_BANDS];
 
-  for (genvar band = 0; band < NUM_BANDS; band++) begin : g_cal_tie
-    assign cal_start[band] = '0;
-    assign cal_end[band] = '0;
-    assign cal_epoch0[band] = '0;
-    assign cal_c1[band] = '0;
-    assign cal_c3[band] = '0;
+  for (genvar band = 0; band < NUM_BANDS; band++) begin : g_cal_band
+    assign cal_writer_block[band] = writer_block[band];
+    assign cal_sample_index[band] = sample_index[band];
+    assign cal_marker_index[band] = marker_index[band];
   end
 
+  // Stops leave the scheduler on the event source 0 of the merge
+  assign cal_stop_valid = src_valid[0] && src_ready[0] && src_event[0].kind == EV_STOP;
+
+  jsh_cal_seq u_cal_seq (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_reg_req      (reg_req[RU_CAL]),
+      .o_reg_rsp      (reg_rsp[RU_CAL]),
+      .i_slot_cfg     (slot_cfg),
+      .i_writer_block (cal_writer_block),
+      .i_sample_index (cal_sample_index),
+      .i_marker_valid (marker_valid),
+      .i_marker_index (cal_marker_index),
+      .i_input_lost   (input_lost),
+      .i_adc_in_reset (adc_in_reset),
+      .i_tic_count    (tic_count),
+      .i_tic_enabled  (tic_enabled),
+      .i_stop_valid   (cal_stop_valid),
+      .i_stop_ch      (src_event[0].ch),
+      .i_stop_reason  (src_event[0].reason),
+      .o_cmd_valid    (cal_cmd_valid),
+      .o_cmd          (cal_cmd),
+      .i_cmd_done     (cal_cmd_done),
+      .i_cmd_result   (cal_cmd_result),
+      .o_query_valid  (cal_query_valid),
+      .o_query        (cal_query),
+      .i_query_done   (cal_query_done),
+      .i_query_idle   (cal_query_idle),
+      .i_query_admit  (cal_query_admit),
+      .o_commit_valid (cal_commit_valid),
+      .o_commit       (cal_commit),
+      .i_commit_done  (cal_commit_done),
+      .i_commit_result(cal_commit_result),
+      .i_result_valid (cal_valid),
+      .i_result       (cal_result),
+      .o_cal_active   (cal_active_bits),
+      .o_cal_start    (cal_start),
+      .o_cal_end      (cal_end),
+      .o_cal_epoch0   (cal_epoch0),
+      .o_cal_first_odd(cal_first_odd),
+      .o_cal_c1       (cal_c1),
+      .o_cal_c3       (cal_c3),
+      .o_gen_enable   (gen_enable),
+      .o_gen_words    (gen_words),
+      .o_gen_chip_rate(gen_chip_rate),
+      .o_gen_first_odd(gen_first_odd),
+      .i_gen_running  (gen_running),
+      .o_irq_done     (cal_irq_done),
+      .o_irq_abort    (cal_irq_abort)
+  );
+
+  // Loop processor
   jsh_loop_proc u_loop_proc (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -458,11 +564,11 @@ module jsh_top
       .i_profile_in_use(profile_in_use),
       .i_sym_valid     (sym_valid),
       .i_sym           (sym),
-      .i_cal_active    ('0),
+      .i_cal_active    (cal_active_bits),
       .i_cal_start     (cal_start),
       .i_cal_end       (cal_end),
       .i_cal_epoch0    (cal_epoch0),
-      .i_cal_first_odd ('0),
+      .i_cal_first_odd (cal_first_odd),
       .i_cal_c1        (cal_c1),
       .i_cal_c3        (cal_c3),
       .o_cal_valid     (cal_valid),
@@ -518,19 +624,87 @@ module jsh_top
       .o_irq_rec_threshold(meas_irq_threshold)
   );
 
-  // Capture, result and readback ports stay idle until acquisition is built
-  assign src_aw_valid[WR_SRC_CAPTURE] = 1'b0;
-  assign src_aw[WR_SRC_CAPTURE] = '0;
-  assign src_w_valid[WR_SRC_CAPTURE] = 1'b0;
-  assign src_w_data[WR_SRC_CAPTURE] = '0;
-  assign src_w_last[WR_SRC_CAPTURE] = 1'b0;
-  assign src_aw_valid[WR_SRC_RESULT] = 1'b0;
-  assign src_aw[WR_SRC_RESULT] = '0;
-  assign src_w_valid[WR_SRC_RESULT] = 1'b0;
-  assign src_w_data[WR_SRC_RESULT] = '0;
-  assign src_w_last[WR_SRC_RESULT] = 1'b0;
-  assign rd_ar_valid = 1'b0;
-  assign rd_ar = '0;
+  // Acquisition front
+  jsh_acq_front u_acq_front (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_reg_req     (reg_req[RU_ACQ]),
+      .o_reg_rsp     (reg_rsp[RU_ACQ]),
+      .i_tap_valid   (tap_valid),
+      .i_tap_sample  (tap_sample),
+      .i_tap_index   (tap_index),
+      .i_sample_index(sample_index),
+      .i_timebase_gen(timebase_gen),
+      .i_slot_cfg    (slot_cfg),
+      .o_aw_valid    (src_aw_valid[WR_SRC_CAPTURE]),
+      .o_aw          (src_aw[WR_SRC_CAPTURE]),
+      .i_aw_ready    (src_aw_ready[WR_SRC_CAPTURE]),
+      .o_w_valid     (src_w_valid[WR_SRC_CAPTURE]),
+      .o_w_data      (src_w_data[WR_SRC_CAPTURE]),
+      .o_w_last      (src_w_last[WR_SRC_CAPTURE]),
+      .i_w_ready     (src_w_ready[WR_SRC_CAPTURE]),
+      .i_b_valid     (src_b_valid[WR_SRC_CAPTURE]),
+      .i_b_resp      (src_b_resp[WR_SRC_CAPTURE]),
+      .o_ar_valid    (rd_ar_valid),
+      .o_ar          (rd_ar),
+      .i_ar_ready    (rd_ar_ready),
+      .i_r_valid     (rd_r_valid),
+      .i_r_data      (rd_r_data),
+      .i_r_last      (rd_r_last),
+      .i_r_resp      (rd_r_resp),
+      .o_r_ready     (rd_r_ready),
+      .o_corr_start  (corr_start),
+      .o_corr_cfg    (corr_cfg),
+      .i_corr_done   (corr_done),
+      .i_corr_error  (corr_error),
+      .o_slot_valid  (slot_valid),
+      .o_slot        (offered_slot),
+      .i_slot_ready  (slot_ready),
+      .i_slot_release(slot_release),
+      .i_bb_req_valid(bb_req_valid),
+      .i_bb_req      (bb_req),
+      .o_bb_req_ready(bb_req_ready),
+      .o_bb_valid    (bb_valid),
+      .o_bb_sample   (bb_sample),
+      .o_bb_last     (bb_last),
+      .o_irq_done    (acq_irq_done),
+      .o_irq_error   (acq_irq_error)
+  );
+
+  // FFT correlator
+  // The busy level is for debug visibility in simulation only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic corr_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  jsh_fft_corr u_fft_corr (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_start       (corr_start),
+      .i_cfg         (corr_cfg),
+      .o_busy        (corr_busy),
+      .o_done        (corr_done),
+      .o_error       (corr_error),
+      .i_slot_valid  (slot_valid),
+      .i_slot        (offered_slot),
+      .o_slot_ready  (slot_ready),
+      .o_slot_release(slot_release),
+      .o_bb_req_valid(bb_req_valid),
+      .o_bb_req      (bb_req),
+      .i_bb_req_ready(bb_req_ready),
+      .i_bb_valid    (bb_valid),
+      .i_bb_sample   (bb_sample),
+      .i_bb_last     (bb_last),
+      .o_aw_valid    (src_aw_valid[WR_SRC_RESULT]),
+      .o_aw          (src_aw[WR_SRC_RESULT]),
+      .i_aw_ready    (src_aw_ready[WR_SRC_RESULT]),
+      .o_w_valid     (src_w_valid[WR_SRC_RESULT]),
+      .o_w_data      (src_w_data[WR_SRC_RESULT]),
+      .o_w_last      (src_w_last[WR_SRC_RESULT]),
+      .i_w_ready     (src_w_ready[WR_SRC_RESULT]),
+      .i_b_valid     (src_b_valid[WR_SRC_RESULT]),
+      .i_b_resp      (src_b_resp[WR_SRC_RESULT])
+  );
 
   // AXI4 master
   jsh_axi_master u_axi_master (
@@ -552,7 +726,7 @@ module jsh_top
       .o_r_data     (rd_r_data),
       .o_r_last     (rd_r_last),
       .o_r_resp     (rd_r_resp),
-      .i_r_ready    (1'b1),
+      .i_r_ready    (rd_r_ready),
       .o_axi_awid   (o_axi_awid),
       .o_axi_awaddr (o_axi_awaddr),
       .o_axi_awlen  (o_axi_awlen),

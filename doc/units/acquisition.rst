@@ -8,42 +8,342 @@ The FFT correlator (``jsh_fft_corr``) searches each slot over code phase and
 Doppler and writes the four strongest peaks per slot to a result table in
 system memory.
 
-Neither unit is built yet. This chapter fixes the rules for a snapshot that
-lost samples and for the merge of peaks, which their design and tests must
-meet. Register offsets in the acquisition window are assigned when the units
-are built.
+The registers of both units are in the acquisition window of the interface
+specification.
+
+Front modules
+-------------
+
+The front is split into these modules:
+
+========================  ==========================================================
+Module                    Contents
+========================  ==========================================================
+``jsh_acq_front``         Search sequencing, slot words, buffer halves, wiring
+``jsh_acq_regs``          Register window, command checks, status, interrupts
+``jsh_acq_capture``       Tap to capture buffer, write bursts on ID 0, aborts
+``jsh_acq_readback``      Read bursts on ID 3, read buffer, groups of four samples
+``jsh_acq_mixer``         Phase accumulator, sine table, complex mix
+``jsh_acq_resampler``     Rate accumulator, tap table, four output accumulators
+``jsh_acq_bb_ram``        Baseband RAM, block reads, half-bin rotation
+========================  ==========================================================
+
+The tables of the mixer, the resampler and the rotation are in
+``jsh_acq_tables_pkg``, which ``rtl/gen/gen_acq_tables.py`` writes. The
+acquisition types shared with the correlator are in ``jsh_acq_pkg``.
+
+==========================  ====  ========================  ==============================================
+Port                        Dir   Type                      Meaning
+==========================  ====  ========================  ==============================================
+``i_reg_req``               in    ``reg_req_t``             Acquisition window access
+``o_reg_rsp``               out   ``reg_rsp_t``             One response pulse per access
+``i_tap_valid[b]``          in    NUM_BANDS                 Snapshot tap of band b (``o_tap_*`` of the
+``i_tap_sample[b]``         in    ``sample_t``              sample input)
+``i_tap_index[b]``          in    ``sidx_t``
+``i_sample_index[b]``       in    ``sidx_t``                Next sample index of band b
+``i_timebase_gen[b]``       in    8                         Time-base generation of band b
+``i_slot_cfg[b]``           in    ``slot_cfg_t``            Slot table of band b from the NCO bank
+``o_aw_*``, ``o_w_*``,      both                            Capture write source (``WR_SRC_CAPTURE``)
+``i_b_*``
+``o_ar_*``, ``i_r_*``,      both                            Readback read port, ID 3
+``o_r_ready``
+``o_corr_start``            out   1                         Search start pulse to the correlator
+``o_corr_cfg``              out   ``acq_search_cfg_t``      Search parameters, held for the whole search
+``i_corr_done``             in    1                         Correlator finished (``o_done``)
+``i_corr_error``            in    1                         Correlator stopped on a write error
+``o_slot_valid``, ``o_slot``  out ``acq_slot_t``            Resampled slot offered to the correlator
+``i_slot_ready``            in    1                         Slot taken
+``i_slot_release``          in    1                         Half of the slot taken last is free
+``i_bb_req_valid``,         in    ``acq_bb_req_t``          Block read request
+``i_bb_req``
+``o_bb_req_ready``          out   1                         Request taken
+``o_bb_valid``,             out   ``bb_sample_t``           Block stream, 1,024 samples per request
+``o_bb_sample``,
+``o_bb_last``
+``o_irq_done``              out   1                         ``IRQ_ACQ_DONE`` pulse
+``o_irq_error``             out   1                         ``IRQ_ACQ_ERROR`` pulse
+==========================  ====  ========================  ==============================================
 
 Capture
 -------
 
-A capture starts at a given band sample index and writes consecutive samples
-as 8-bit values in 16-beat bursts on AXI ID 0. Between the sample stream and
-the AXI master sits a capture buffer of 512 words of 64 bits (4,096 samples).
-It absorbs a write stall (no ``AWREADY`` or ``WREADY``) of up to 102 us at
-40 MS/s and 204 us at 20 MS/s. A longer stall loses samples.
+A capture is started by writing ``ACQ_CMD`` with op 1 after the capture
+registers. It takes M milliseconds (1 to 20, the length field of
+``ACQ_CAP_CFG``) of the band named there, that is L = M x ``ACQ_CAP_KHZ``
+samples, starting at sample index S = ``ACQ_CAP_START``. ``ACQ_CAP_KHZ`` is
+the band rate in kHz as the acquisition front sees it. It is a register of its
+own so that a capture never depends on the scheduler's admission registers,
+and software normally writes the same value as ``BAND_KHZx``. Every register
+is read when the command is accepted, so later writes only affect the next
+command.
 
-A snapshot is complete only when every sample from the first to the last was
-written without a gap. The capture is aborted, with its cause in
-``ACQ_STATUS`` and ``IRQ_ACQ_ERROR`` raised, when any of these happens between
-its first and last sample:
+The snapshot of samples S to S + L - 1 is written to system memory from the
+128-byte aligned address A = ``ACQ_CAP_ADDR``. Sample S + m sits in byte
+A + m, with the canonical 4-bit I code in bits 3:0 and the Q code in bits 7:4
+(the ring's layout). In each 64-bit beat, sample 8k + j is in bits
+[8j+7:8j] of the beat written to A + 8k. When L is not a multiple of 8, the
+bytes of the last beat past the snapshot are written as 0. The writes are
+INCR bursts of 16 beats at A + 128j, and the last burst is shortened to the
+beats that are left, so a snapshot takes ceil(L/8) beats and no burst crosses
+4 KB. For example a 10 ms capture at 16,368 kHz is 163,680 samples in 20,460
+beats (1,278 full bursts and one of 12 beats).
 
-* the capture buffer is full when a sample arrives,
-* the band's input FIFO drops samples (the sample index jumps),
-* the band's time-base generation changes, which covers an ADC reset,
-* a write response on ID 0 is not OKAY.
+The tap of the band's sample input delivers every formatted sample with its
+index. The capture waits for the first tapped sample with index at least S,
+packs samples eight to a beat and pushes each beat into a capture buffer of
+512 beats (4,096 samples). A burst address is issued once its beats are all
+in the buffer, so a burst that has been accepted never waits for samples. The
+buffer absorbs a write stall of 102 us at 40 MS/s and 204 us at 20 MS/s.
 
-After an abort the unit finishes the bursts whose addresses were already
-accepted, as AXI requires, and issues no new ones. A capture that has not
-started yet when its start sample is already written is refused with
-START_LATE.
+A command is refused (SLVERR, ``REFUSAL``, ``IRQ_CMD_REFUSED``) with the
+first of these that applies:
+
+* BAD_ARG when M is 0 or above 20, ``ACQ_CAP_KHZ`` is below 8,000 or above
+  40,000, or the band does not exist in the build,
+* START_LATE when S is below the band's sample index (``IN_INDEX``), that is
+  when sample S has already left the input FIFO,
+* BUSY while a capture is waiting, running or draining, or a search runs.
+
+A capture is aborted with a cause when any of these happens after it is
+accepted and before its last sample is in the buffer:
+
+==========  =========================================================================
+Cause       Event
+==========  =========================================================================
+1           A beat is completed while the buffer holds 512 beats
+2           Samples were dropped: the first tapped sample at or after S is not S, or a
+            later tapped sample does not follow the previous one
+3           The band's time-base generation differs from its value at the command
+            (an overrun or an ADC reset), also while the capture is still waiting
+4           A write response on ID 0 is not OKAY, also after the last sample
+5           ``ACQ_CMD`` op 3 (capture abort) from software
+==========  =========================================================================
+
+When several causes meet in one cycle the lowest number is recorded. Note that
+the generation steps one cycle after the tap delivers the sample that follows
+a gap, and the front looks at both in the same cycle, so an overrun inside a
+running capture always reports cause 2. The start sample is judged against
+``IN_INDEX`` in the cycle the command is taken, and a sample S that leaves the
+FIFO in that cycle is still captured. At an abort the capture state becomes
+aborted with its cause, ``IRQ_ACQ_ERROR`` is raised, and no new sample or
+burst address is taken. Bursts whose addresses were accepted are still sent
+with their data from the buffer, and the capture is draining (``ACQ_STATUS``
+bit 2) until every one of them has its response. A capture completes when its
+last burst has an OKAY response, and then the capture state becomes complete
+and ``IRQ_ACQ_DONE`` is raised. Only a complete capture is a snapshot that a
+search accepts. ``ACQ_CAP_COUNT`` gives the number of samples taken into the
+buffer by the current or last capture.
+
+Software must not write the snapshot's memory while a search reads it back.
+An op 3 while no capture is waiting or running is refused with NOT_ACTIVE.
+The op takes effect one cycle after it is judged. An op 3 taken in the cycle
+after the capture's last write response is answered OKAY and leaves the
+capture complete, and one taken earlier aborts it.
 
 Search
 ------
 
-A search of a snapshot that is not complete (aborted, still running or never
-captured since reset) is refused with BAD_ARG, and ``REFUSAL`` records it. The
-search reads the snapshot back on AXI ID 3 and processes the slots of its slot
-mask one at a time.
+A search is started by ``ACQ_CMD`` op 2. It is refused with the first of these
+that applies:
+
+* BAD_ARG when the last capture is not complete (never captured since reset,
+  waiting, running or aborted), ``ACQ_SLOT_MASK`` is 0, the half-width is
+  below 10 or above 80 rows, ``ACQ_NC`` is 0 or above the snapshot length in
+  ms, or ``ACQ_RATE`` is below 2^24 or above 2^30,
+* BUSY while a search runs or drains.
+
+A capture and a search never run at once. A capture command during a search
+is refused with BUSY, because the front reads the snapshot back through the
+same memory and the capture would overwrite it. A search command during a
+capture is refused with BAD_ARG, since the capture has made the snapshot
+incomplete.
+
+At the start the front latches the search registers into ``acq_search_cfg_t``
+for the correlator and the slot words of the snapshot's band. The slot word of
+slot index i is W_i = ``NCO_BASE`` + (``NCO_FIRST_SLOT`` + i) x
+``NCO_SPACING`` modulo 2^32, from the NCO bank's slot table at the moment
+the search is accepted. A later write of the slot table, which the NCO bank
+allows while no channel is active, changes only the next search.
+
+The slots of ``ACQ_SLOT_MASK`` are processed in increasing slot index. For
+each slot the front reads the snapshot back, mixes, resamples and writes 1,024
+x M baseband samples into a buffer half, then offers the slot to the
+correlator as ``acq_slot_t`` (slot index, half, number of 1 ms blocks equal to
+M, and ``last`` on the highest slot of the mask). The search ends when the
+correlator reports ``o_done`` or ``o_error`` and the front holds no slot in
+progress. The search state then becomes done or aborted and ``IRQ_ACQ_DONE``
+or ``IRQ_ACQ_ERROR`` is raised.
+
+A read response on ID 3 that is not OKAY does not stop the search, because the
+correlator has no abort. The beat is used as it arrived, the front records
+the error, and the search ends as aborted with cause 2 when the correlator is
+done. A correlator error (cause 1) stops the offer of further slots, and the
+front finishes the slot it is resampling before the search ends.
+
+Mixing
+------
+
+The readback reads the ceil(L/8) beats of the snapshot in bursts of 16 beats
+(the last one shorter) on ID 3 and keeps up to 128 beats outstanding or
+buffered. It takes a beat every two cycles, so a read latency of up to about
+250 cycles costs little throughput.
+The mixer and resampler take four samples per cycle. A beat is used as
+delivered, also when its response is not OKAY.
+
+For slot index i with slot word W = W_i, snapshot sample m (0 <= m < L) with
+canonical codes c_I and c_Q has the values v_I = 2c_I + 1 and v_Q = 2c_Q + 1.
+Its phase is phi_m = m x W modulo 2^32, so the phase origin is the first
+sample of the snapshot, and its table index is p = floor(phi_m / 2^24). The
+mixed sample is x_m = v x (C - jS):
+
+.. code-block:: text
+
+   C = ACQ_MIX_COS[p] = round(127 cos(2 pi (p + 0.5) / 256))
+   S = ACQ_MIX_SIN[p] = round(127 sin(2 pi (p + 0.5) / 256))
+   x_I = v_I C + v_Q S
+   x_Q = v_Q C - v_I S
+
+Both parts fit in 13 bits. Samples past the snapshot (m >= L) are x_m = 0.
+For example W = 2^30 (a quarter cycle per sample) gives p = 0, 64, 128 and 192
+for m = 0 to 3.
+
+Resampling
+----------
+
+The resampler is a polyphase FIR whose phase comes from a rate accumulator.
+``ACQ_RATE`` holds R, the number of output samples per input sample times
+2^32, which software sets to R = round(2^32 x 1,024,000 / f_s) with f_s in Hz.
+For example R is 0x20C49BA6 at 8 MS/s, 0x10040100 at 16.368 MS/s, 0x0D1B7176 at
+20 MS/s (the reset value) and 0x068DB8BB at 40 MS/s. Input sample m sits at
+output time u_m = m x R / 2^32, whose integer part is U_m and whose fraction in
+units of 2^-32 is F_m. Output n collects every input within two output
+samples of it:
+
+.. code-block:: text
+
+   acc_n = sum over m >= 0 with n - 2 <= U_m <= n + 1 of
+           ACQ_TAPS[64 (U_m - n + 2) + floor(F_m / 2^26)] x x_m
+
+The sum is exact and is formed for I and Q alike. Output n therefore sits at
+the time of input n x 2^32 / R, and output 0 lines up with sample S. The first
+two outputs and the last ones include zeros from outside the snapshot. With
+s = ``ACQ_SHIFT`` the baseband sample is
+
+.. code-block:: text
+
+   y_n = clamp(floor((acc_n + 2^(s-1)) / 2^s), -127, 127)     (s >= 1)
+   y_n = clamp(acc_n, -127, 127)                               (s = 0)
+
+and outputs n = 0 to N - 1 with N = 1,024 x M are written.
+
+The 256 taps sample a Hann-windowed sinc four output samples long, at the
+middle of each of 64 phases per output sample:
+
+.. code-block:: text
+
+   ACQ_TAPS[j] = round(511 k((j - 127.5) / 64))
+   k(d) = sinc(d) (0.5 + 0.5 cos(pi d / 2))   for |d| < 2
+
+No table value lies on a half, so the rounding rule does not matter. The tap
+sum of an output grows with the number of inputs per output, which is why the
+shift is a register. At 20 MS/s with 2-bit samples ``ACQ_SHIFT`` = 14 is a
+good setting, and one more step is needed for every factor of four in rate.
+
+The response of the filter at 20 MS/s, relative to 0 Hz, is given below
+(``make -C dv/unit/acq_front response``). A component at f aliases to f - 1,024
+kHz. The edge of the code main lobe at 511 kHz therefore lands on the other
+edge, and the first code sidelobes (768 kHz and up) come back at -21 dB or
+less, on top of their own -13 dB.
+
+=========  =========
+Frequency  Response
+=========  =========
+128 kHz    -0.2 dB
+256 kHz    -1.0 dB
+384 kHz    -2.8 dB
+511 kHz    -6.1 dB
+640 kHz    -11.7 dB
+768 kHz    -20.8 dB
+1,024 kHz  -44.3 dB
+1,280 kHz  -53.1 dB
+=========  =========
+
+The rate accumulator steps by at most R x 4 per cycle, and R at most 2^30
+keeps that below one output, so at most one output completes per cycle.
+
+Baseband buffer
+---------------
+
+The baseband RAM holds 20,480 samples of 8-bit I (low byte) and Q (high byte)
+in two single-port halves of 10,240 samples. Half h holds samples 10,240h to
+10,240h + 10,239, and block b of a half is its samples 1,024b to 1,024b +
+1,023. A snapshot of up to 10 ms uses both halves in turn: slot k of the mask
+goes to half k modulo 2, and while the correlator searches one half the next
+slot is resampled into the other. A longer snapshot uses the whole RAM as half
+0 with blocks 0 to 19, and the next slot is resampled only after the
+correlator has released it.
+
+A half is free at the start of a search. The front starts resampling a slot
+into a half when the half is free, offers the slot (``o_slot_valid``) once all
+its N samples are written, and treats the half as held by the correlator from
+the handshake until ``i_slot_release``. A release frees the half of the slot
+taken last. The correlator must release a slot before it takes the next one.
+
+Block reads
+-----------
+
+A request names a half, a block and whether to rotate. The request queue holds
+two requests besides the one being streamed, and ``o_bb_req_ready`` is high
+while it has room. When the stream is idle, the first sample of a request
+accepted in cycle t appears in cycle t + 6. A queued request starts in the
+cycle after the previous request's last sample, so requests that are queued in
+time stream back to back with no gap. Each request gives exactly 1,024
+consecutive cycles of ``o_bb_valid``, sample k = 0 to 1,023 of the block in
+order, with ``o_bb_last`` on the last. The stream cannot be stalled. Reads of
+a half that is being written are not allowed (assertion).
+
+With ``rotate`` set, sample k is turned by -500 Hz, with the phase origin at
+the first sample of each block, so the angle is pi k / 1,024. The table holds
+ACQ_ROT_SIN[j] = round(127 sin(pi j / 1,024)) for j = 0 to 512, and
+
+.. code-block:: text
+
+   S_k = ACQ_ROT_SIN[k]              C_k = ACQ_ROT_SIN[512 - k]     (k <= 512)
+   S_k = ACQ_ROT_SIN[1024 - k]       C_k = -ACQ_ROT_SIN[k - 512]    (k > 512)
+   z_I = clamp(floor((y_I C_k + y_Q S_k + 64) / 128), -127, 127)
+   z_Q = clamp(floor((y_Q C_k - y_I S_k + 64) / 128), -127, 127)
+
+Without ``rotate`` the stored sample is returned unchanged. A phase origin per
+block is enough because the correlator accumulates power per block, where a
+constant phase drops out.
+
+Timing
+------
+
+Every stage of the front holds at most two 32-bit additions or one multiply of
+up to 13 x 10 bits. Unit synthesis of ``jsh_acq_front`` (``make synth-large
+TOP=jsh_acq_front SYNTH_SDC=syn/unit.sdc``) meets 3.0 ns at the slow corner
+with 74 ps to spare, in 31,750 cells of which 4,608 are registers. The
+longest register path is the capture's comparison of the tap index into the
+count of its buffer. The layout estimate is tightest on the reset gating of
+the valid outputs, which meets with 46 ps against the unit constraint of 40%
+of the period on each side of a port. The register window copies the values
+of an accepted command one cycle after its checks, so the comparison of the
+start sample with the sample index drives only the command pulses.
+
+Resets
+------
+
+A core reset alone resets the whole front: registers, status, the capture, the
+search and both buffers. After it no snapshot is complete, so a search is
+refused with BAD_ARG until a new capture completes. Bursts that were in flight
+at the reset are forgotten, and the memory side must be reset with the core.
+No port of the front takes a transfer while ``i_rst_n`` is low or in the cycle
+after.
+
+An ADC reset of the capture band aborts a waiting or running capture with
+cause 3, because it steps the time-base generation. A search is not affected
+by an ADC reset, since it reads only the snapshot in memory.
 
 FFT pipeline
 ------------
@@ -311,6 +611,285 @@ Doppler are distinct signals. Sidelobes of a strong signal more than 1 kHz
 away can still take a place, because the Doppler response of a 1 ms block has
 its first sidelobe at -13 dB.
 
+FFT correlator
+--------------
+
+The correlator runs one forward FFT and two inverse FFTs (``jsh_fft``) as a
+single streaming pipeline. It first transforms the local code once per search
+and keeps its spectrum. Every 1 ms block of a slot then goes through the
+forward FFT, is multiplied by the code spectrum shifted to the row's Doppler,
+and comes back through both inverse FFTs in parallel, the second one with a
+half-sample phase ramp. This gives 2,048 code cells per ms. The squared
+magnitudes are summed over the blocks of a row in a 2,048-cell accumulator,
+and during the last block of a row the peak logic picks the row's candidates.
+Nothing waits on a block, so the FFTs take one block after the other without
+a gap as long as the front delivers them.
+
+Rows and blocks
+~~~~~~~~~~~~~~~
+
+A slot is searched in rows r = 0 to 2 x ``half_rows``. Row r has the Doppler
+number d = ``doppler_centre`` + r - ``half_rows`` and covers d x 500 Hz. For an
+odd d the row reads rotated blocks (the front removes 500 Hz) and for an even
+d unrotated ones. Either way the code spectrum is shifted by s = floor(d / 2)
+bins of 1 kHz, which is d shifted right by one with its sign kept.
+
+Each row reads the blocks 0 to B - 1 of the slot's buffer half, where B is
+``nc_blocks``, or the slot's ``num_blocks`` if that is smaller. A value of 0
+counts as 1. Rows go in order of r and blocks in order within a row, and the
+slots in the order the front offers them.
+
+For example, with ``doppler_centre`` = -3 and ``half_rows`` = 10, row 0 has
+d = -13 (-6.5 kHz), reads rotated blocks and uses s = -7, and row 13 has d = 0
+with unrotated blocks and s = 0.
+
+Arithmetic
+~~~~~~~~~~
+
+All FFTs run with ``DATA_W`` = 16 and ``SCALE`` = 10'h3FF, so every radix-2
+stage halves with rounding and no FFT can overflow. The forward FFT is
+``INVERSE`` = 0 and the two inverse FFTs are ``INVERSE`` = 1. Their own
+arithmetic is given in the FFT section. Rounding below means adding half an
+LSB of the result and shifting right arithmetically (round half up), and
+saturation clamps to -32,768 and 32,767.
+
+=======================  ======================================================================
+Step                     Rule
+=======================  ======================================================================
+Code samples             Sample n (0 to 1,023) takes chip floor(n x 511 / 1,024) of the ranging
+                         code as the lanes generate it (Tracking datapath chapter). Chip bit 0
+                         enters as re = +16,384 and bit 1 as re = -16,384, with im = 0.
+Code spectrum            The forward FFT of the code samples, C[k], stored in natural order k
+Block samples            Sample m of a block enters as re = 128 x i, im = 128 x q
+Block spectrum           The forward FFT output X[k], taken in its bit-reversed order with its
+                         index k
+Shifted code             C'[k] = C[(k - s) mod 1,024]
+Product                  P = X x conj(C'): P.re = X.re C'.re + X.im C'.im and
+                         P.im = X.im C'.re - X.re C'.im, each sum exact (33 bits), rounded by 6
+                         bits and clamped to -16,384 and 16,383
+Half-sample phase        H[k] = (Hc, Hs) for k' = k (k < 512) or k - 1,024 (k >= 512), with
+                         Hc = round(32,768 cos(pi k' / 1,024)) and
+                         Hs = round(32,768 sin(pi k' / 1,024)), rounded half away from zero and
+                         saturated (k = 0 gives Hc = 32,767, k = 511 gives Hs = 32,767 and
+                         k = 512 gives Hs = -32,768)
+Phased product           Q = P x H: Q.re = P.re Hc - P.im Hs and Q.im = P.re Hs + P.im Hc, each
+                         sum exact, rounded by 15 bits and saturated to 16 bits
+Inverse transforms       P into the first inverse FFT and Q into the second, both in the
+                         bit-reversed order in which they were formed
+Correlation              The inverse outputs at natural index n give cell 2n (first FFT) and
+                         cell 2n + 1 (second FFT)
+Cell power               p = re^2 + im^2 of the inverse output, exact, 32 bits unsigned
+Accumulation             A = p for the first block of a row, then A = min(A + p, 2^32 - 1)
+Row sum                  S = sum of the 2,048 final A of the row, exact, 43 bits unsigned
+=======================  ======================================================================
+
+Every FFT input stays inside the FFT's overflow contract (a modulus of at
+most 32,750). Block samples reach 23,170 at most and code samples 16,384, and
+P is clamped to 15 bits, so P and Q stay below 23,200. We round P by 6 bits,
+which leaves white noise of 32 LSB rms per component in the 8-bit block at
+about 1,450 rms in P and 45 rms at the inverse output, well above the FFT's
+rounding error of about 1. A noise-free block of amplitude 127 gives P up to
+11,500. A strong narrowband interferer can saturate P. A cell can reach a
+power of about 5.4 x 10^8 per block, so the accumulator can saturate after
+eight blocks of a very strong signal. The peak then sits on a plateau and is
+reported at the plateau's lowest cell.
+
+Cell 2n is the correlation at a lag of n samples and cell 2n + 1 at n + 1/2
+samples. A block whose code is delayed by t samples against the local code
+(sample m carries chip floor((m - t) x 511 / 1,024)) peaks in cell 2t, and a
+block with a carrier of f Hz after the front's mixing peaks in the row with
+d x 500 Hz nearest to f. Cell c is a code delay of c x 511 / 2,048 chips.
+
+Peak detection
+~~~~~~~~~~~~~~
+
+The peak logic sees the final A of a row as it streams out of the last block,
+two cells per cycle, and works on it without reading the accumulator again.
+
+=======================  ======================================================================
+Rule                     Definition
+=======================  ======================================================================
+Local maximum            Cell i, when A[i] > A[i - 1] and A[i] >= A[i + 1], indices modulo
+                         2,048. On a plateau the lowest cell of the plateau is the maximum, and
+                         a row with all cells equal has none.
+Row order                By A, larger first. Of two equal A the lower cell comes first.
+Row top four             The first four local maxima of the row in row order
+CFAR                     A cell passes when A x 2^19 > ``cfar_alpha`` x S, compared as exact
+                         integers. With ``cfar_alpha`` in units of 2^-8 this is
+                         2,048 x A > alpha x S.
+Row candidates           The top-four entries that pass CFAR, in row order
+=======================  ======================================================================
+
+Because every cell of a row has the same threshold, the candidates are always
+a leading part of the row top four, from none to all four.
+
+Merge procedure
+~~~~~~~~~~~~~~~
+
+Candidates are merged into the slot's list one at a time, rows in order of r
+and the candidates of a row in row order. The list starts empty for every
+slot and holds at most four entries, ordered by power, larger first. A
+candidate c and an entry e are near when the code distance
+min((c - e) mod 2,048, (e - c) mod 2,048) is at most 4 and their rows differ
+by at most 2. Each candidate is merged as follows:
+
+1. If any near entry has a power of at least that of c, c is dropped.
+2. Otherwise every near entry is removed and c is inserted after the last
+   entry whose power is at least that of c.
+3. If the list now holds five entries, the last one is dropped.
+
+For example, a signal midway between rows 4 and 5 gives candidates (cell 600,
+row 4, power 900) and (cell 601, row 5, power 1,000). The second is near the
+first and stronger, so it replaces it. A second signal at cell 1,400 in row
+5 is far in code and keeps its own place.
+
+Result table
+------------
+
+Each slot of the mask gets a record of eight 64-bit words (64 bytes) at
+``result_base`` + 64 x slot, where slot is the slot index of
+``acq_slot_t``. Bits [5:0] of ``result_base`` are taken as zero. A record is
+written as one 8-beat INCR burst on AXI ID 2 once the last row of its slot is
+merged, so records arrive in the order of the slots, and records of slots
+outside the mask are not written.
+
+Entry e (0 to 3) of the slot's list fills words 2e and 2e + 1:
+
+======  =======  ==========================================================================
+Word    Bits     Field
+======  =======  ==========================================================================
+2e      31:0     Power A of the entry's cell
+2e      42:32    Code cell (0 to 2,047)
+2e      47       Valid, 1 for e below the count
+2e      63:48    Doppler number d of the entry's row, signed (500 Hz units)
+2e + 1  42:0     Row sum S of the entry's row
+2e + 1  50:48    Count of valid entries in the record (0 to 4)
+2e + 1  59:56    Slot index
+======  =======  ==========================================================================
+
+All other bits are 0. An entry at or past the count has word 2e and the row
+sum at zero, while its count and slot index are filled in like the others.
+
+Search control
+--------------
+
+=====================  ======================================================================
+Port                   Behaviour
+=====================  ======================================================================
+``i_start``            Starts a search when ``o_busy`` is low, and is ignored otherwise.
+                       ``i_cfg`` must hold from the start until ``o_done`` or ``o_error``.
+``o_busy``             High from the cycle after ``i_start`` to the cycle of ``o_done`` or
+                       ``o_error``, both included
+``o_done``             One-cycle pulse in the cycle after the write response of the record
+                       of the slot marked last
+``o_error``            One-cycle pulse that ends a search after an error response (below)
+``o_slot_ready``       High from the end of the code frame while no slot is held, the slot
+                       marked last has not been taken, no error has been seen and fewer than
+                       two taken slots still wait for their record to be sent
+``o_slot_release``     One-cycle pulse in the cycle after ``i_bb_last`` of the last block a
+                       slot reads. A slot is held from its take to its release, so the
+                       release always frees the half of the slot taken last.
+``o_bb_req_valid``     At most two requests are outstanding, counted from the request cycle
+                       to the ``i_bb_last`` of their block. Requests hold while not ready.
+Result writes          At most two record bursts are outstanding. A burst's address is
+                       presented before its data, and the data beats follow without a gap
+                       when ``i_w_ready`` is high.
+=====================  ======================================================================
+
+The first block request is issued only after the 1,024 code samples have
+entered the forward FFT, which happens in the 1,024 cycles after the start.
+The front needs far longer than that to resample the first slot.
+
+Blocks stream in with no backpressure, so every stage behind the input
+accepts one sample per cycle and has a fixed latency, and a block that
+arrives while a later stage is still busy with the block before is never a
+hazard. The accumulator is read and written at the same address one block
+period apart.
+
+Errors
+~~~~~~
+
+Any write response other than OKAY ends the search. From the next cycle on the
+correlator issues no new block request and no new record burst, although a
+request or burst address already presented is held until it is taken. It
+finishes the data of the bursts whose address was accepted, waits for their
+responses, takes and discards the blocks already requested, releases every
+slot it had taken, and lets its pipeline run empty. Records of rows that
+finish meanwhile are dropped. It then pulses
+``o_error`` and drops ``o_busy``, without ``o_done``. Records written before
+the error stay in memory, and the rest of the table is not touched.
+
+Cycle budget
+~~~~~~~~~~~~
+
+Once its first slot is ready, a search costs 1,024 cycles for every block
+read, as long as the front answers a request within a block time, so that the
+blocks of a slot arrive back to back. Between slots the input waits for the
+release, the next take and its first block, which is three cycles plus the
+front's request latency and, if the front is late, its resampling time. At
+the end come the latency of one forward and one inverse FFT (2 x 1,050
+cycles), 14 cycles of multiply and accumulation, about 20 of peak logic and merge,
+and the last record write with its response. The search of 14 slots at 21
+rows of 10 blocks is therefore 3,010,560 cycles (9.04 ms at 333 MHz) of
+blocks plus the first slot's resampling time and these gaps.
+
+Structure
+~~~~~~~~~
+
+=========================  =================================================================
+Module                     Work
+=========================  =================================================================
+``jsh_fft_corr``           Search control, slot hand-over and block requests, the input
+                           register in front of the forward FFT, the three FFTs and the frame
+                           tags that travel beside them (three tag FIFOs of four entries)
+``jsh_fft_corr_code``      The code frame, from a 9-bit code register stepped by a phase
+                           accumulator that adds 511 per sample
+``jsh_fft_corr_mul``       Code RAM (1,024 x 32 bits), phase table and the two complex
+                           multiplies, six registered stages. The RAM and the table are
+                           read from the forward FFT's output registers, so their words
+                           are registered before the first product.
+``jsh_fft_corr_acc``       Squares, powers and the accumulator RAM (1,024 x 64 bits, both
+                           cells of a lag in one word), four stages
+``jsh_fft_corr_peak``      Local maxima, row top four, row sum and the CFAR threshold from
+                           six 16 x 8 partial products summed in three stages
+``jsh_fft_corr_merge``     Slot list, merge procedure and the record
+``jsh_fft_corr_writer``    One record buffer, the burst and its responses, done and error
+=========================  =================================================================
+
+The phase table is generated by ``rtl/gen/gen_fft_corr_phase.py``. A frame
+tag carries the row's Doppler number, whether the block is the first or last
+of its row and of its slot, and the slot, so no stage counts blocks on its
+own. The peak logic works while the next row's blocks already stream. When
+rows of one block follow each other without a gap, the finished top four is
+copied out in the cycle the next row's first candidate arrives, and that
+candidate goes into an empty list.
+
+Unit synthesis of ``jsh_fft_corr`` with its three FFTs (``make synth-large
+TOP=jsh_fft_corr SYNTH_SDC=syn/unit.sdc``) meets 3.0 ns at the slow corner
+with 98 ps to spare, in 75,063 cells of which 13,194 are registers. The
+longest register paths are single 16 x 16 products from a register. The
+layout estimate is tightest on the reset gating of the ready and valid
+outputs, which meets with 2 ps against the unit constraint of 40% of the
+period on each side of a port.
+
+Tests
+~~~~~
+
+The unit testbench in ``dv/unit/fft_corr`` drives the correlator with its
+FFTs through its ports. Its README describes the harness and the case file.
+Every record is compared bit for bit with an integer model of this section
+built on the FFT's own model, and with a floating-point model within 4% of
+power, and the signals of each case must be found in their cell and row.
+
+==============================  =========================================================
+Figure                          Result
+==============================  =========================================================
+14 slots, 21 rows of 10 blocks  3,062,819 cycles (9.20 ms at 333 MHz) from the start to
+                                ``o_done``, with the first slot offered after 50,000
+                                cycles (``make -C dv/unit/fft_corr budget``). The blocks
+                                alone are 3,010,560 cycles.
+==============================  =========================================================
+
 Status
 ------
 
@@ -319,8 +898,88 @@ Status
 ==================  ==========================================================
 Field               Meaning
 ==================  ==========================================================
-capture state       0 idle, 1 running, 2 complete, 3 aborted
-abort cause         1 buffer full, 2 samples dropped, 3 time base changed,
-                    4 write error
+capture state       0 idle, 1 waiting or running, 2 complete, 3 aborted
+capture draining    Bursts of an aborted capture still wait for responses
+capture waiting     The capture waits for sample S
+abort cause         The capture abort causes above, 0 when none
 search state        0 idle, 1 running, 2 done, 3 aborted
+search cause        1 result write error, 2 readback read error, 0 when none
+search draining     The search has ended its offers and finishes its slot
 ==================  ==========================================================
+
+A new capture command sets the capture fields and leaves the search fields
+alone, and a new search command does the reverse. ``IRQ_ACQ_DONE`` is raised
+when a capture completes and when a search is done, and ``IRQ_ACQ_ERROR`` when
+a capture is aborted and when a search ends aborted. Note that an aborted
+capture raises its interrupt at the abort, before it has drained.
+
+Verification
+------------
+
+``dv/unit/acq_front`` tests the front with the AXI master and a memory model
+that accepts write data ahead of its address, delays write responses by 1 to
+30 cycles and returns read data 40 to 120 cycles after the address, with
+random ready on every channel. The testbench also plays the correlator. Each
+target is one line of the test list:
+
+====================  =========================================================================
+Target                Checks
+====================  =========================================================================
+``capture``           Two captures of 8,000 and 8,003 samples, the second with heavy write
+                      backpressure, and on the large build a third of band 1 while band 0
+                      taps other codes: every byte in memory, the zeroed tail of the last
+                      beat, 16-beat bursts, ``ACQ_CAP_COUNT``, status and ``IRQ_ACQ_DONE``
+                      (``small`` runs it on the small build too)
+``aborts``            Each abort cause 1 to 5 in a running capture (a write stall, an index
+                      jump, a generation step, an SLVERR burst, op 3) and cause 3 while
+                      waiting: status, draining, one ``IRQ_ACQ_ERROR``, search refused, and a
+                      complete capture afterwards
+``refusals``          Every refusal rule of both commands and op 3, with its code, plus holes,
+                      read-only writes, address alignment and reset values (``small`` runs it
+                      on the small build, with the missing band)
+``resets``            Core reset in a capture with a register read waiting in the first cycle
+                      after it, and core reset in a search: status, quiet ports, search
+                      refused, and a new capture that completes
+``search_errors``     A read error on ID 3 ends the search aborted with cause 2, and a
+                      correlator error after the first slot drains the slot in progress,
+                      offers no more slots and ends with cause 1
+``search_8``          8 MS/s, 2 ms, slots 0, 5 and 13 through both halves in turn
+``search_16``         16.368 MS/s, 1 ms, slots 2 and 3
+``search_16_late``    The same with read data 200 to 250 cycles after the address
+``search_16_later``   The same with read data 400 to 450 cycles after the address
+``search_40``         40 MS/s, 1 ms, slot 7, first slot number +3
+``search_long``       8 MS/s, 11 ms in the whole RAM, slot 1
+``search_max``        40 MS/s, 20 ms (800,000 samples) in the whole RAM, slot 12, first slot
+                      number 0
+``search_fast``       16.368 MS/s, 1 ms, slots 0 and 1 with ``ACQ_RATE`` twice the right value:
+                      each slot ends halfway through the snapshot, the reads still in flight
+                      are dropped, and the next slot starts clean (exact check only)
+``integration``       Front and FFT correlator together: a search of slots 0 and 13 over a 2 ms
+                      snapshot ends done with one result record per slot
+``budget``            The same for 14 slots at 5 kHz over a 10 ms snapshot at 20 MS/s, which
+                      must end within 4,995,000 cycles (15 ms at 333 MHz)
+====================  =========================================================================
+
+The search targets capture a tone 3 kHz above the first slot of the mask
+with noise, in 4-bit codes, search it, and read every block of every slot
+plain and rotated. ``acq_check.py`` recomputes the mixing, resampling and
+rotation of this chapter with NumPy, and every sample must match exactly. It
+also requires the tone to peak in bin 3 of every plain block at least 10 dB
+above any other bin (the runs give 37 to 44 dB). The testbench checks the
+slot order, halves, block counts and ``last``, the latency of 6 cycles from
+an idle stream, ``o_bb_last`` and that queued blocks stream without a gap.
+
+The time from one slot offer to the next is the resampling time of a slot.
+It was 4,112 to 4,143 cycles for 16,000 samples (``search_8``), against 4,000
+at four samples per cycle. For 16,368 samples it was 4,197 cycles with reads
+answered after 40 to 120 cycles (``search_16``), 4,626 cycles after 200 to 250
+(``search_16_late``) and 7,819 cycles after 400 to 450 (``search_16_later``),
+where the 128 beats in flight limit the rate. A 10 ms snapshot at 20 MS/s thus
+takes about 0.15 ms per slot with a fast memory. The full search of the
+``budget`` target took 3,062,993 cycles (9.20 ms at 333 MHz) from the search
+command to its end (``make -C dv/unit/acq_front budget``).
+
+Not covered by these tests: snapshots between 2 and 10 ms and between 11 and
+20 ms, rates other than the three above, an ADC reset seen through a real sample input (the tests step
+the generation directly), and the front inside the top-level testbench, which
+has no acquisition test yet.

@@ -100,7 +100,7 @@ function automatic jsh_test jsh_make_test(string name);
       jsh_test_err_overrun_long test = new();
       return test;
     end
-    default: return null;
+    default: return jsh_make_cal_test(name);
   endcase
   return front_end;
 endfunction
