@@ -360,6 +360,11 @@ module jsh_acq_regs
   a_rsp_after_accept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_valid_r |-> $past(accept));
 
+  // Valid drops for a cycle after each response, or a held request looks new
+  a_request_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_reg_rsp.valid && i_reg_req.valid |=> !i_reg_req.valid);
+
   a_no_accept_after_reset :
   assert property (@(posedge i_clk) !live_r |-> !accept);
 

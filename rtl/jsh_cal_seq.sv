@@ -547,6 +547,11 @@ module jsh_cal_seq
   a_rsp_has_request :
   assert property (p_rsp_has_request);
 
+  // Valid drops for a cycle after each response, or a held request looks new
+  a_request_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_reg_rsp.valid && i_reg_req.valid |=> !i_reg_req.valid);
+
   property p_no_request_after_reset;
     @(posedge i_clk) $rose(
         i_rst_n

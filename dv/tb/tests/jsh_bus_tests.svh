@@ -78,6 +78,12 @@ class jsh_test_reg_back_to_back extends jsh_error_test;
                           OKAY, "LOST_MS"));
     list.push_back(access(WIN_MTM + REG_MTM_PATTERN, ~pattern, {2'b0, 30'(~pattern)}, OKAY,
                           "MTM_PATTERN"));
+    list.push_back(access(WIN_ACQ + REG_ACQ_SLOT_MASK, ~pattern, {18'h0, 14'(~pattern)}, OKAY,
+                          "ACQ_SLOT_MASK"));
+    for (int b = 0; b < NUM_BANDS; b++) begin
+      list.push_back(access(WIN_CAL + REG_CAL_LATENCY + 16'(64 * b), pattern + 32'(b),
+                            {24'h0, 8'(pattern + 32'(b))}, OKAY, "CAL_LATENCY"));
+    end
     list.push_back(access(16'h0600, pattern, 0, SLVERR, "hole between the input and NCO windows"));
   endfunction
 
@@ -97,6 +103,8 @@ class jsh_test_reg_back_to_back extends jsh_error_test;
     list.push_back(access(WIN_MEAS + REG_REC_DROPPED, 0, 0, OKAY, "REC_DROPPED"));
     list.push_back(access(WIN_MTM + REG_MTM_FIFO_STATUS, 0, 0, OKAY, "MTM_FIFO_STATUS"));
     list.push_back(access(WIN_MTM + REG_MTM_CH0, 0, 0, OKAY, "MTM_CH of channel 0"));
+    list.push_back(access(WIN_ACQ + REG_ACQ_STATUS, 0, 0, OKAY, "ACQ_STATUS"));
+    list.push_back(access(WIN_CAL + REG_CAL_STATUS, 0, 0, OKAY, "CAL_STATUS of band 0"));
     list.push_back(access(16'h0300, 0, 0, SLVERR, "hole in the host window"));
     for (int b = 0; b < NUM_BANDS; b++) begin
       list.push_back(access(env.input_reg(b, REG_IN_STATUS), 0, 0, OKAY, "IN_STATUS"));
