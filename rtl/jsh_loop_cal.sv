@@ -137,6 +137,9 @@ module jsh_loop_cal
   logic [28:0] r3_prod_r;
   logic signed [21:0] r3_r;
   logic signed [SOLVE_W-1:0] acc_r;
+  logic signed [SOLVE_W-1:0] term_r;
+  logic term_valid_r;
+  logic term_first_r;
   logic valid_r;
   cal_result_t result_r;
 
@@ -246,17 +249,34 @@ module jsh_loop_cal
   end
 
   // Curve sum, in 2^-46 chip
+  // Each signed term is registered before it is added, because the sign of
+  // the curve coefficient and the 64-bit add in one cycle missed the clock
+  // once the calibration sequencer drove the coefficients. The sum is still
+  // complete before T_CAL_END.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      term_valid_r <= 1'b0;
+    end else begin
+      term_valid_r <= i_mul_valid && (i_mul_tag == MT_C1_LO || i_mul_tag == MT_C1_HI ||
+          i_mul_tag == MT_C3_LO || i_mul_tag == MT_C3_HI);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_mul_valid) begin
+      term_first_r <= i_mul_tag == MT_C1_LO;
       case (i_mul_tag)
-        MT_C1_LO: acc_r <= TAU_ROUND + term(i_mul_p, 10, c1_negative);
-        MT_C1_HI: acc_r <= acc_r + term(i_mul_p, 26, c1_negative);
+        MT_C1_LO: term_r <= term(i_mul_p, 10, c1_negative);
+        MT_C1_HI: term_r <= term(i_mul_p, 26, c1_negative);
         MT_R2:    r2_r <= i_mul_p[25:10];
         MT_R3:    r3_prod_r <= i_mul_p[28:0];
-        MT_C3_LO: acc_r <= acc_r + term(i_mul_p, 0, c3_negative);
-        MT_C3_HI: acc_r <= acc_r + term(i_mul_p, 16, c3_negative);
+        MT_C3_LO: term_r <= term(i_mul_p, 0, c3_negative);
+        MT_C3_HI: term_r <= term(i_mul_p, 16, c3_negative);
         default:  ;
       endcase
+    end
+    if (term_valid_r) begin
+      acc_r <= (term_first_r ? TAU_ROUND : acc_r) + term_r;
     end
   end
 
