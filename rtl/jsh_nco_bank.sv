@@ -150,6 +150,8 @@ module jsh_nco_bank
   logic cal_late;
   logic cal_ok;
   logic cal_done_r;
+  logic cal_seen_r;
+  cal_commit_t cal_req_r;
   cmd_result_e cal_result_r;
 
   // Word pipeline input
@@ -299,14 +301,33 @@ module jsh_nco_bank
   end
 
   // Calibration commit checks, as for a host commit
-  always_comb begin
-    cal_busy = bias_busy[band_index(i_cal_commit.band)];
-    cal_late = !i_tic_enabled[band_index(i_cal_commit.band)] ||
-        (i_cal_commit.tic < i_tic_count[band_index(i_cal_commit.band)]);
+  // The request is registered first and judged in the next cycle. It stays
+  // valid until done, and the sequencer's port select in front of the TIC
+  // compare missed the clock.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cal_seen_r <= 1'b0;
+    end else if (cal_take) begin
+      cal_seen_r <= 1'b0;
+    end else if (i_cal_commit_valid && !cal_done_r) begin
+      cal_seen_r <= 1'b1;
+    end
   end
 
-  assign cal_take = i_cal_commit_valid && !take && !cal_done_r && int'(i_cal_commit.band) < NUM_BANDS;
-  assign cal_ok = cal_take && !cal_busy && !cal_late;
+  always_ff @(posedge i_clk) begin
+    if (i_cal_commit_valid && !cal_seen_r) begin
+      cal_req_r <= i_cal_commit;
+    end
+  end
+
+  always_comb begin
+    cal_busy = bias_busy[band_index(cal_req_r.band)];
+    cal_late = !i_tic_enabled[band_index(cal_req_r.band)] ||
+        (cal_req_r.tic < i_tic_count[band_index(cal_req_r.band)]);
+  end
+
+  assign cal_take = cal_seen_r && !take && !cal_done_r && int'(cal_req_r.band) < NUM_BANDS;
+  assign cal_ok   = cal_take && !cal_busy && !cal_late;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -329,7 +350,7 @@ module jsh_nco_bank
     logic cal_selected;
 
     assign band_selected = write_ok && (int'(req_band) == band);
-    assign cal_selected  = cal_ok && (int'(i_cal_commit.band) == band);
+    assign cal_selected  = cal_ok && (int'(cal_req_r.band) == band);
 
     jsh_bias_table u_table (
         .i_clk          (i_clk),
@@ -339,11 +360,11 @@ module jsh_nco_bank
         .i_stage_slot   (req_slot),
         .i_stage_value  (i_reg_req.wdata[BIAS_W-1:0]),
         .i_commit       ((band_selected && is_commit) || cal_selected),
-        .i_commit_tic   (cal_selected ? i_cal_commit.tic : i_reg_req.wdata),
+        .i_commit_tic   (cal_selected ? cal_req_r.tic : i_reg_req.wdata),
         .i_tic_count    (i_tic_count[band]),
         .i_load         (cal_selected),
-        .i_load_code    (i_cal_commit.code_bias),
-        .i_load_carr    (i_cal_commit.carr_bias),
+        .i_load_code    (cal_req_r.code_bias),
+        .i_load_carr    (cal_req_r.carr_bias),
         .o_pending      (bias_pending[band]),
         .o_busy         (bias_busy[band]),
         .o_newest_tic   (bias_newest_tic[band]),
