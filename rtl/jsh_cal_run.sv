@@ -132,6 +132,8 @@ module jsh_cal_run
   logic [FREQ_W-1:0] base_word_r;
   logic signed [SLOT_NUM_W-1:0] first_slot_r;
   logic primed_r;
+  logic term_ready_r;
+  logic [FREQ_W-1:0] slot_term_r;
   logic first_odd_r;
   logic [FREQ_W-1:0] word_acc_r;
   logic [SLOT_W-1:0] config_index_r;
@@ -308,6 +310,12 @@ module jsh_cal_run
   endfunction
 
   // Run sequence
+  // Slot number times spacing, a cycle ahead of the first carrier word. The
+  // multiply and the add in one cycle missed the clock.
+  always_ff @(posedge i_clk) begin
+    slot_term_r <= FREQ_W'($signed(first_slot_r) * $signed(spacing_r));
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= R_IDLE;
@@ -322,6 +330,7 @@ module jsh_cal_run
       base_word_r <= '0;
       first_slot_r <= '0;
       primed_r <= 1'b0;
+      term_ready_r <= 1'b0;
       first_odd_r <= 1'b0;
       word_acc_r <= '0;
       config_index_r <= '0;
@@ -429,6 +438,7 @@ module jsh_cal_run
             base_word_r <= i_slot_cfg.base;
             first_slot_r <= i_slot_cfg.first_slot;
             primed_r <= 1'b0;
+            term_ready_r <= 1'b0;
             config_index_r <= '0;
             start_index_r <= i_sample_index;
             timer_r <= '0;
@@ -451,8 +461,10 @@ module jsh_cal_run
         // reached the core since the run was accepted, or S0 could be lost
         // unseen.
         R_CONFIG: begin
-          if (!primed_r) begin
-            word_acc_r <= base_word_r + FREQ_W'($signed(first_slot_r) * $signed(spacing_r));
+          if (!term_ready_r) begin
+            term_ready_r <= 1'b1;
+          end else if (!primed_r) begin
+            word_acc_r <= base_word_r + slot_term_r;
             primed_r   <= 1'b1;
           end else if (int'(config_index_r) < NUM_SLOTS) begin
             for (int slot = 0; slot < NUM_SLOTS; slot++) begin
