@@ -32,13 +32,13 @@ Targets not met
 ==============================================  ==============================================================
 Item                                            Reason
 ==============================================  ==============================================================
-Core clock, margin of both builds               ``make synth-large`` and ``make synth-small`` pass with
-                                                +87.7 ps and +64.5 ps (path timing) and +16 ps and +5 ps
-                                                (layout estimate), meander unit included. Runs move by
-                                                about 100 ps, and the CORDIC iteration stages (one 38-bit
-                                                add each) keep coming within 100 ps, so a build can fail
-                                                after an unrelated edit. The acquisition front, the FFT
-                                                and the calibration units are not yet in these runs
+Core clock, large build                         ``make synth-large`` of the whole design misses 333 MHz by
+                                                131.1 ps (path timing, 13 endpoints) in the phase unit of
+                                                the calibration run, and the calibration solve's term
+                                                register misses by 3.2 ps. The layout estimate meets it
+                                                with 10 ps. Best figure over three rounds of fixes. The
+                                                small build passes with +23.1 ps. Runs move by about 100
+                                                ps, and the CORDIC stages also keep coming within 100 ps
 ==============================================  ==============================================================
 
 Failing tests and weaknesses

@@ -77,6 +77,68 @@ synthesis. It is checked after layout at the fast corner.
 Results
 -------
 
+Whole design
+~~~~~~~~~~~~
+
+With the acquisition front, the FFT correlator and the calibration units
+merged, the small build passes and the large build misses the clock in the
+path timing. Three rounds of RTL fixes were made on paths of the new units,
+each measured with ``make synth-large SYNTH_THREADS=2`` and ``make
+synth-small SYNTH_THREADS=2``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Large: path, estimate (ps)
+     - Small: path, estimate (ps)
+     - Worst endpoints
+   * - As merged
+     - -306.4, +6
+     - -208.2, +4
+     - Bias table commit behind the calibration commit port, calibration
+       solve sum, calibration run carrier word
+   * - Solve term registered
+     - -168.8, +9
+     - -70.2
+     - Calibration run carrier word (``word_acc_r``)
+   * - Commit registered in the NCO bank, slot term a cycle ahead
+     - -131.1, +10
+     - +23.1, +43
+     - ``u_cal_seq.g_run[1].u_run.u_phase.o_carr_frac`` (-131.1), calibration
+       solve ``term_r`` (-3.2), 13 endpoints, total -1,576 ps
+
+.. list-table:: Whole design, last run
+   :header-rows: 1
+
+   * - Figure
+     - Large
+     - Small
+   * - Cells (macros included)
+     - 445,539
+     - 270,457
+   * - Registers
+     - 92,389
+     - 54,313
+   * - Area (um²)
+     - 107,123
+     - 80,267
+   * - Worst path slack, ``core_clk`` (ps)
+     - -131.1
+     - +23.1
+   * - Setup slack by the layout estimate (ps)
+     - +10
+     - +43
+
+The remaining misses are in the phase unit of the calibration run and in the
+term register of the calibration solve, whose coefficient sign now comes from
+the loop processor's state. Both need the same treatment as the paths above
+and were left after the third run for lack of time. The figures further down
+are those of the tracking path with the meander unit, before the last merge.
+
+Tracking path and meander unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
 .. list-table:: Both builds at the slow corner, meander unit included (``make synth-large SYNTH_THREADS=2`` and ``make synth-small SYNTH_THREADS=2``)
    :header-rows: 1
 
@@ -111,10 +173,9 @@ Results
      - 58
      - 32
 
-Both builds pass ``make synth-large`` and ``make synth-small`` with the
-meander and time-mark unit merged. The FFT is in the file lists but not yet
-instantiated, and the acquisition front and the calibration units are not
-built, so their logic is not in these figures. The ADC domains hold little
+Both builds passed ``make synth-large`` and ``make synth-small`` with the
+meander and time-mark unit merged, before the acquisition front, the FFT
+correlator and the calibration units were merged. The ADC domains hold little
 more than the write side of the sample FIFO and its drop counter, and have
 more than half of their period to spare.
 
