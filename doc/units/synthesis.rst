@@ -437,11 +437,11 @@ without either exception. The check was shown to fail on a copy of the
      - Result
      - Time (s)
    * - ``make synth-equiv-small SYNTH_THREADS=2``
-     - small build, 136,820 cells, the RTL of the results above
+     - small build, 136,820 cells, tracking path and meander unit
      - equal
      - 173
    * - ``make synth-equiv-large SYNTH_THREADS=2``
-     - large build, 296,538 cells, the RTL of the results above
+     - large build, 296,538 cells, tracking path and meander unit
      - equal
      - 225
    * - ``make synth-equiv``
@@ -453,6 +453,8 @@ without either exception. The check was shown to fail on a copy of the
      - equal
      - 6
 
-The times include synthesis. The ``jsh_cordic`` run was made on the CORDIC
-before its input registers were added and has not been repeated. Equivalence
+The times include synthesis. The whole-build runs were made before the
+acquisition front, the FFT correlator and the calibration units were merged,
+and have not been repeated on the whole design. The ``jsh_cordic`` run was
+made on the CORDIC before its input registers were added. Equivalence
 of the routed netlists belongs to ``make pnr``.
