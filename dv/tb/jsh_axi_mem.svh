@@ -5,6 +5,8 @@ class jsh_axi_burst;
   bit [AXI_ADDR_W-1:0] addr;
   int beats;
   bit [1:0] resp;
+  // Cycle from which a read burst may return data
+  longint unsigned due;
 endclass
 
 class jsh_axi_mem;
@@ -19,6 +21,14 @@ class jsh_axi_mem;
   bit [AXI_ADDR_W-1:0] error_low = '1;
   bit [AXI_ADDR_W-1:0] error_high = '0;
   bit [1:0] error_resp = 2'b10;
+  // Every write burst of this ID gets the error response (-1 for none)
+  int error_id = -1;
+  // Cycles from an accepted read address to its first data beat, and gaps between beats
+  int r_latency = 0;
+  int r_valid_pct = 100;
+  // Holds AWREADY and WREADY low while set, for stalls of an exact length
+  bit write_hold = 0;
+  longint unsigned cycle = 0;
 
   jsh_axi_burst aw_queue[$];
   jsh_axi_burst ar_queue[$];
@@ -111,7 +121,7 @@ class jsh_axi_mem;
         burst.id = vif.awid;
         burst.addr = vif.awaddr;
         burst.beats = int'(vif.awlen) + 1;
-        burst.resp = 2'b00;
+        burst.resp = (error_id == int'(vif.awid)) ? error_resp : 2'b00;
         aw_queue.push_back(burst);
         if (bursts_by_id.exists(int'(burst.id))) bursts_by_id[int'(burst.id)]++;
         else bursts_by_id[int'(burst.id)] = 1;
@@ -141,11 +151,12 @@ class jsh_axi_mem;
           end
         end
       end
-      vif.awready <= chance(aw_ready_pct);
+      vif.awready <= chance(aw_ready_pct) && !write_hold;
       // Data may wait for its address, so ready only once one is known
       vif.wready <= chance(
           w_ready_pct
-      ) && (current_write != null || aw_queue.size() > 0 || (vif.awvalid === 1'b1 && vif.awready));
+      ) && (current_write != null || aw_queue.size() > 0 || (vif.awvalid === 1'b1 && vif.awready))
+          && !write_hold;
     end
   endtask
 
@@ -176,15 +187,18 @@ class jsh_axi_mem;
     jsh_axi_burst burst;
     forever begin
       @(posedge vif.clk);
+      cycle++;
       if (vif.arvalid === 1'b1 && vif.arready) begin
         burst = new();
         burst.id = vif.arid;
         burst.addr = vif.araddr;
         burst.beats = int'(vif.arlen) + 1;
+        burst.due = cycle + longint'(r_latency);
         ar_queue.push_back(burst);
       end
       vif.arready <= chance(ar_ready_pct) && ar_queue.size() < 4;
-      if (ar_queue.size() > 0 && !(vif.rvalid && vif.rready !== 1'b1)) begin
+      if (ar_queue.size() > 0 && ar_queue[0].due <= cycle && chance(r_valid_pct) &&
+          !(vif.rvalid && vif.rready !== 1'b1)) begin
         burst = ar_queue[0];
         vif.rvalid <= 1;
         vif.rid <= burst.id;
