@@ -1,0 +1,97 @@
+#!/usr/bin/env python3
+"""Detection theory of the FFT search: threshold, false alarms and Pd against C/N0."""
+
+import argparse
+
+import numpy as np
+from scipy.stats import chi2, ncx2
+
+CELLS_PER_ROW = 2048
+BLOCK_S = 1.0e-3
+
+
+def cell_threshold(alpha, blocks):
+    """Cell power over the noise variance of one component at the CFAR threshold.
+
+    A cell passes when 2,048 times its power exceeds alpha times the row sum, so
+    against a row of noise it passes above alpha times the mean cell power, which
+    is 2K noise variances for K blocks. The row sum is taken as exact.
+    """
+    return alpha * 2.0 * blocks
+
+
+def alpha_for(pfa_cell, blocks):
+    return chi2.isf(pfa_cell, 2 * blocks) / (2.0 * blocks)
+
+
+def pfa_cell(alpha, blocks):
+    return chi2.sf(cell_threshold(alpha, blocks), 2 * blocks)
+
+
+def noncentrality(cn0_dbhz, blocks, loss_db=0.0):
+    return 2.0 * blocks * 10.0 ** ((cn0_dbhz - loss_db) / 10.0) * BLOCK_S
+
+
+def pd(cn0_dbhz, alpha, blocks, loss_db=0.0):
+    return ncx2.sf(cell_threshold(alpha, blocks), 2 * blocks,
+                   noncentrality(cn0_dbhz, blocks, loss_db))
+
+
+def placement_losses(samples, rng):
+    """Power loss of a signal placed uniformly in code and Doppler, at its nearest cell.
+
+    Cells are half a sample of 1,024 per ms apart (0.2495 chip), rows 500 Hz apart.
+    """
+    chip_per_cell = 511.0 / CELLS_PER_ROW
+    code = rng.uniform(0.0, 0.5, samples) * chip_per_cell
+    freq = rng.uniform(0.0, 250.0, samples)
+    code_gain = (1.0 - code) ** 2
+    freq_gain = np.sinc(freq * BLOCK_S) ** 2
+    return -10.0 * np.log10(code_gain * freq_gain)
+
+
+def pd_placed(cn0_dbhz, alpha, blocks, losses):
+    return float(np.mean(pd(cn0_dbhz, alpha, blocks, losses)))
+
+
+def cn0_at(target, curve, low=20.0, high=60.0):
+    """C/N0 where a rising Pd curve reaches the target, by bisection."""
+    for _ in range(60):
+        mid = 0.5 * (low + high)
+        if curve(mid) < target:
+            low = mid
+        else:
+            high = mid
+    return 0.5 * (low + high)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--blocks", type=int, default=10, help="noncoherent blocks K")
+    parser.add_argument("--rows", type=int, default=21)
+    parser.add_argument("--pfa-slot", type=float, default=1.0e-3)
+    parser.add_argument("--alpha", type=float, help="CFAR factor; default from --pfa-slot")
+    parser.add_argument("--cn0", type=float, nargs="*",
+                        default=[33, 34, 35, 36, 37, 38, 39, 40, 41])
+    args = parser.parse_args()
+
+    cells = CELLS_PER_ROW * args.rows
+    alpha = args.alpha if args.alpha else alpha_for(args.pfa_slot / cells, args.blocks)
+    per_cell = pfa_cell(alpha, args.blocks)
+    losses = placement_losses(20000, np.random.default_rng(1))
+
+    print(f"blocks {args.blocks}, rows {args.rows}, cells per slot search {cells}")
+    print(f"alpha {alpha:.4f}, threshold {cell_threshold(alpha, args.blocks):.3f} noise variances")
+    print(f"false alarms per cell {per_cell:.3e}, per slot search at most {per_cell * cells:.3e}")
+    print(f"placement loss: mean {np.mean(losses):.2f} dB, worst {np.max(losses):.2f} dB")
+    print("cn0_dbhz  pd_centre  pd_placed")
+    for cn0 in args.cn0:
+        print(f"{cn0:8.2f}  {pd(cn0, alpha, args.blocks):9.4f}  "
+              f"{pd_placed(cn0, alpha, args.blocks, losses):9.4f}")
+    centre = cn0_at(0.9, lambda c: pd(c, alpha, args.blocks))
+    placed = cn0_at(0.9, lambda c: pd_placed(c, alpha, args.blocks, losses))
+    print(f"pd 0.9 at {centre:.2f} dB-Hz on the cell centre, {placed:.2f} dB-Hz placed at random")
+
+
+if __name__ == "__main__":
+    main()
