@@ -9,5 +9,7 @@ package jsh_model_pkg;
   `include "jsh_band_model.svh"
   `include "jsh_channel_model.svh"
   `include "jsh_ref_model.svh"
+  `include "jsh_acq_fft.svh"
+  `include "jsh_acq_corr.svh"
 
 endpackage
