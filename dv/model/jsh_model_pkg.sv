@@ -11,5 +11,7 @@ package jsh_model_pkg;
   `include "jsh_ref_model.svh"
   `include "jsh_acq_fft.svh"
   `include "jsh_acq_corr.svh"
+  `include "jsh_acq_front.svh"
+  `include "jsh_acq_model.svh"
 
 endpackage

@@ -1,4 +1,4 @@
-# FFT correlator: make model_check, detect_short, detect
+# FFT correlator: make model_check, chain, detect_short, detect
 
 ROOT := $(abspath ../../..)
 BUILD_DIR ?= $(ROOT)/build
@@ -13,7 +13,7 @@ include $(ROOT)/tools/tools.mk
 SIM_FLAGS += --timescale 1ns/1ps
 MODEL_SRC := rtl/jsh_pkg.sv -f dv/model/model.f +incdir+$(HERE)
 
-.PHONY: trials model_check detect_short detect
+.PHONY: trials model_check chain detect_short detect
 
 trials:
 	mkdir -p $(WORK)
@@ -23,6 +23,19 @@ trials:
 model_check: trials
 	cd $(ROOT) && $(call sim_run,$(MODEL_SRC) $(HERE)/tb_acq_model.sv \
 	  +TRIALS_DIR=$(WORK)/trials +TRIALS=$(TRIALS),tb_acq_model,1)
+
+# Front model against the NumPy front, and a search against the truth, at three rates
+CHAIN_CASES := 8000000:0x02666666:13 16368000:0xFF0A3D71:14 40000000:0x00A3D70A:15
+
+chain:
+	for case in $(CHAIN_CASES); do \
+	  set -- $$(echo $$case | tr ':' ' '); \
+	  echo "rate $$1, slot word $$2, shift $$3"; \
+	  (cd $(SCRIPTS) && python3 acq_front.py --rate-hz $$1 --slot-word $$2 --shift $$3 --seed $$3 \
+	    -o $(WORK)/chain_$$1) || exit 1; \
+	  (cd $(ROOT) && $(call sim_run,$(MODEL_SRC) $(HERE)/tb_acq_chain.sv \
+	    +CHAIN_DIR=$(WORK)/chain_$$1,tb_acq_chain,1)) || exit 1; \
+	done
 
 # Detection statistics of the fixed-point arithmetic (NumPy, checked by model_check)
 detect_short:
