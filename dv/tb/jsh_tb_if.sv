@@ -3,6 +3,7 @@
 interface jsh_core_if;
   logic clk;
   logic rst_n;
+  logic irq;
   longint unsigned cycles = 0;
 
   initial begin

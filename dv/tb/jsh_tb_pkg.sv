@@ -13,8 +13,10 @@ package jsh_tb_pkg;
   `include "jsh_loop_bus.svh"
   `include "jsh_scoreboard.svh"
   `include "jsh_env.svh"
+  `include "jsh_acq_agent.svh"
   `include "tests/jsh_test.svh"
   `include "tests/jsh_tracking_tests.svh"
   `include "tests/jsh_error_tests.svh"
+  `include "tests/jsh_acq_tests.svh"
   `include "tests/jsh_test_list.svh"
 endpackage

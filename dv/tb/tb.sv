@@ -26,6 +26,8 @@ module tb;
 
   virtual jsh_adc_if adc_handles[NUM_BANDS];
 
+  assign core.irq = irq;
+
   for (genvar b = 0; b < NUM_BANDS; b++) begin : g_band
     assign adc_clk[b] = adc[b].clk;
     assign adc_rst_n[b] = adc[b].rst_n;

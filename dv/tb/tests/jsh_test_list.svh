@@ -92,7 +92,7 @@ function automatic jsh_test jsh_make_test(string name);
       jsh_test_err_record_path test = new(name, 1);
       return test;
     end
-    default: return null;
+    default: return jsh_make_acq_test(name);
   endcase
   return front_end;
 endfunction
