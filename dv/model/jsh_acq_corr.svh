@@ -60,6 +60,12 @@ class jsh_acq_corr;
     return v;
   endfunction
 
+  static function longint clamp15(longint v);
+    if (v > 16383) return 16383;
+    if (v < -16384) return -16384;
+    return v;
+  endfunction
+
   static function longint round_away(real x);
     if (x >= 0.0) return longint'($floor(x + 0.5));
     return -longint'($floor(-x + 0.5));
@@ -89,9 +95,8 @@ class jsh_acq_corr;
     for (int k = 0; k < N; k++) begin
       k_signed = (k < N / 2) ? k : k - N;
       angle = 3.14159265358979323846 * real'(k_signed) / real'(N);
-      half_c[k] = round_away(32768.0 * $cos(angle));
-      if (half_c[k] > 32767) half_c[k] = 32767;
-      half_s[k] = round_away(32768.0 * $sin(angle));
+      half_c[k] = saturate(round_away(32768.0 * $cos(angle)));
+      half_s[k] = saturate(round_away(32768.0 * $sin(angle)));
     end
     ready = 1;
   endfunction
@@ -133,8 +138,8 @@ class jsh_acq_corr;
       j  = ((k - shift) % N + N) % N;
       cr = code_re[j];
       ci = code_im[j];
-      pr[k] = saturate((xr[k] * cr + xi[k] * ci + 16) >>> 5);
-      pi[k] = saturate((xi[k] * cr - xr[k] * ci + 16) >>> 5);
+      pr[k] = clamp15((xr[k] * cr + xi[k] * ci + 32) >>> 6);
+      pi[k] = clamp15((xi[k] * cr - xr[k] * ci + 32) >>> 6);
       qr[k] = saturate((pr[k] * half_c[k] - pi[k] * half_s[k] + (1 << 14)) >>> 15);
       qi[k] = saturate((pr[k] * half_s[k] + pi[k] * half_c[k] + (1 << 14)) >>> 15);
     end

@@ -145,8 +145,8 @@ def code_spectrum():
 
 
 K_SIGNED = np.where(np.arange(N) < N // 2, np.arange(N), np.arange(N) - N)
-HALF_C = np.minimum(round_away(32768.0 * np.cos(np.pi * K_SIGNED / N)), 32767)
-HALF_S = round_away(32768.0 * np.sin(np.pi * K_SIGNED / N))
+HALF_C = saturate(round_away(32768.0 * np.cos(np.pi * K_SIGNED / N)))
+HALF_S = saturate(round_away(32768.0 * np.sin(np.pi * K_SIGNED / N)))
 CODE_RE, CODE_IM = code_spectrum()
 
 
@@ -174,8 +174,8 @@ def accumulate(i_blocks, q_blocks, i_rotated, q_rotated, doppler_centre, half_ro
         shift = d >> 1
         c_re = np.roll(CODE_RE, shift)
         c_im = np.roll(CODE_IM, shift)
-        p_re[r] = saturate((x_re * c_re + x_im * c_im + 16) >> 5)
-        p_im[r] = saturate((x_im * c_re - x_re * c_im + 16) >> 5)
+        p_re[r] = np.clip((x_re * c_re + x_im * c_im + 32) >> 6, -16384, 16383)
+        p_im[r] = np.clip((x_im * c_re - x_re * c_im + 32) >> 6, -16384, 16383)
     q_re = saturate((p_re * HALF_C - p_im * HALF_S + (1 << 14)) >> 15)
     q_im = saturate((p_re * HALF_S + p_im * HALF_C + (1 << 14)) >> 15)
 
