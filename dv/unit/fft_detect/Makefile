@@ -1,4 +1,4 @@
-# FFT correlator: make model_check, chain, detect_short, detect
+# FFT correlator: make model_check, chain, rtl, rtl_error, rtl_stats, detect_short, detect
 
 ROOT := $(abspath ../../..)
 BUILD_DIR ?= $(ROOT)/build
@@ -13,7 +13,7 @@ include $(ROOT)/tools/tools.mk
 SIM_FLAGS += --timescale 1ns/1ps
 MODEL_SRC := rtl/jsh_pkg.sv -f dv/model/model.f +incdir+$(HERE)
 
-.PHONY: trials model_check chain detect_short detect
+.PHONY: trials model_check chain rtl rtl_error rtl_stats detect_short detect
 
 trials:
 	mkdir -p $(WORK)
@@ -35,6 +35,30 @@ chain:
 	    -o $(WORK)/chain_$$1) || exit 1; \
 	  (cd $(ROOT) && $(call sim_run,$(MODEL_SRC) $(HERE)/tb_acq_chain.sv \
 	    +CHAIN_DIR=$(WORK)/chain_$$1,tb_acq_chain,1)) || exit 1; \
+	done
+
+# The design on the trials, every record word against the model and the model against NumPy
+RTL_SRC := +define+JSH_SMALL -f rtl/jsh_small.f -f rtl/sim_macros.f -f dv/model/model.f +incdir+$(HERE)
+
+rtl: trials
+	cd $(ROOT) && $(call sim_run,$(RTL_SRC) $(HERE)/tb_fft_corr.sv \
+	  +TRIALS_DIR=$(WORK)/trials +TRIALS=$(TRIALS),tb_fft_corr,1)
+
+# An error response on the record of the third slot ends the search
+rtl_error: trials
+	cd $(ROOT) && $(call sim_run,$(RTL_SRC) $(HERE)/tb_fft_corr.sv \
+	  +TRIALS_DIR=$(WORK)/trials +TRIALS=6 +ERROR_SLOT=2,tb_fft_corr,2)
+
+# The first 39 dB-Hz and noise-only trials of the detect run, in searches of 14 slots
+STATS_SEARCHES ?= 4
+
+rtl_stats:
+	mkdir -p $(WORK)
+	cd $(SCRIPTS) && python3 acq_detect.py --seed 1 --export $(WORK)/stats_trials \
+	  --export-count $$(( 14 * $(STATS_SEARCHES) )) --export-stats
+	cd $(ROOT) && for search in $$(seq 0 $$(( $(STATS_SEARCHES) - 1 ))); do \
+	  $(call sim_run,$(RTL_SRC) $(HERE)/tb_fft_corr.sv +TRIALS_DIR=$(WORK)/stats_trials \
+	    +TRIALS=14 +FIRST=$$(( 14 * search )),tb_fft_corr,3) || exit 1; \
 	done
 
 # Detection statistics of the fixed-point arithmetic (NumPy, checked by model_check)
