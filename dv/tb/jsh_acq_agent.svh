@@ -190,15 +190,19 @@ class jsh_acq_agent;
     real distance;
     bit found;
     int slot;
+    longint unsigned driven_at_start;
+    // The driver counts samples from its own start, the design from its last core reset and
+    // without the samples an ADC reset flushed
+    driven_at_start = start + env.adc[band].driven - env.monitor[band].count;
     foreach (env.scenario.sats[k]) begin
       sat = env.scenario.sats[k];
       slot = sat.slot + 7;
       if (sat.band != band || !slot_mask[slot] || sat.cn0_dbhz < truth_cn0) continue;
-      doppler = env.adc[band].doppler_at(sat, start);
+      doppler = env.adc[band].doppler_at(sat, driven_at_start);
       if (doppler < (doppler_centre - half_rows) * 500.0 - 250.0 ||
           doppler > (doppler_centre + half_rows) * 500.0 + 250.0)
         continue;
-      truth_cell = -2.0 * env.adc[band].code_at(sat, start) * 1024.0 / 511.0;
+      truth_cell = -2.0 * env.adc[band].code_at(sat, driven_at_start) * 1024.0 / 511.0;
       truth_cell = truth_cell - 2048.0 * $floor(truth_cell / 2048.0);
       found = 0;
       for (int e = 0; e < model.lists[slot].size(); e++) begin
