@@ -10,11 +10,16 @@ import numpy as np
 from scipy.stats import beta, chi2
 
 import acq_fixed
+import acq_front
 import acq_signal
 import acq_theory
 
 NOISE_LSB = 32.0
 HALF_BIN_HZ = 500.0
+# Whole chain: 2-bit samples at 20 MS/s, a slot about 100 kHz up, the front's resampling
+CHAIN_RATE_HZ = 20.0e6
+CHAIN_SLOT_WORD = 0x0147_AE14
+CHAIN_SHIFT = 14
 
 
 def quantize(z, scale):
@@ -26,7 +31,7 @@ def quantize(z, scale):
 class Trial:
     """One slot search of K blocks with zero or one satellite."""
 
-    def __init__(self, seed, cn0, blocks, half_rows, doppler_hz, others=()):
+    def __init__(self, seed, cn0, blocks, half_rows, doppler_hz, others=(), chain=False):
         rng = np.random.default_rng(seed)
         self.seed = seed
         self.blocks = blocks
@@ -43,12 +48,26 @@ class Trial:
                 epoch_in_symbol=int(rng.integers(0, 10))))
         if sats:
             self.sat = sats[0]
+        if chain:
+            self.from_adc(rng, sats, blocks)
+            return
         z, gain = acq_signal.baseband(rng, sats, blocks)
         t = np.arange(z.size) / acq_signal.BB_RATE
         scale = NOISE_LSB / gain
         self.i, self.q = (a.reshape(blocks, acq_fixed.N) for a in quantize(z, scale))
         rotated = z * np.exp(-2j * np.pi * HALF_BIN_HZ * t)
         self.i_rot, self.q_rot = (a.reshape(blocks, acq_fixed.N) for a in quantize(rotated, scale))
+
+    def from_adc(self, rng, sats, blocks):
+        """Blocks from 2-bit ADC samples through the front's mixing, resampling and rotation."""
+        slot_if = CHAIN_SLOT_WORD * CHAIN_RATE_HZ / 2.0 ** 32
+        codes_i, codes_q = acq_front.snapshot(rng, sats, CHAIN_RATE_HZ, blocks, [slot_if] * len(sats))
+        y_i, y_q = acq_front.resample(codes_i, codes_q, CHAIN_SLOT_WORD, blocks,
+                                      acq_front.rate_word(CHAIN_RATE_HZ), CHAIN_SHIFT)
+        z_i, z_q = acq_front.rotate(y_i, y_q)
+        shape = (blocks, acq_fixed.N)
+        self.i, self.q = y_i.reshape(shape), y_q.reshape(shape)
+        self.i_rot, self.q_rot = z_i.reshape(shape), z_q.reshape(shape)
 
     def truth_cell(self):
         """Cell of the code delay at the first block sample, in half samples."""
@@ -81,9 +100,17 @@ class Trial:
         return hit, false
 
 
+def signal_seed(seed, point, trial):
+    return seed * 7919 + 100000 * (point + 1) + trial
+
+
+def noise_seed(seed, trial):
+    return seed * 7919 + trial
+
+
 def run_trial(job):
-    seed, cn0, blocks, half_rows, doppler_hz, alpha, levels = job
-    trial = Trial(seed, cn0, blocks, half_rows, doppler_hz)
+    seed, cn0, blocks, half_rows, doppler_hz, alpha, levels, chain = job
+    trial = Trial(seed, cn0, blocks, half_rows, doppler_hz, chain=chain)
     _, _, entries, ratio, wraps = trial.run(alpha)
     hit, false = trial.found(entries)
     exceed = [int(np.count_nonzero(ratio > level)) for level in levels]
@@ -124,6 +151,12 @@ def main():
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--export", metavar="FOLDER", help="write trials for the testbench")
     parser.add_argument("--export-count", type=int, default=4)
+    parser.add_argument("--export-stats", action="store_true",
+                        help="export the first trials of the statistics run at 39 dB-Hz and "
+                             "noise alone, alternately, instead of the mixed set")
+    parser.add_argument("--chain", action="store_true",
+                        help="blocks from 2-bit samples at 20 MS/s through the front's arithmetic "
+                             "instead of an ideal lowpass")
     parser.add_argument("--verdict", action="store_true",
                         help="end with PASS or FAIL against the use-case figures")
     args = parser.parse_args()
@@ -135,7 +168,8 @@ def main():
         args.alpha = int(np.ceil(exact * 256.0))
     alpha = args.alpha / 256.0
     print(f"alpha {args.alpha}/256 = {alpha:.4f}, {args.blocks} blocks, {rows} rows, "
-          f"{cells} cells per slot search, seed {args.seed}")
+          f"{cells} cells per slot search, seed {args.seed}, "
+          f"{'2-bit samples through the front' if args.chain else 'ideal lowpass baseband'}")
 
     if args.export:
         os.makedirs(args.export, exist_ok=True)
@@ -143,8 +177,13 @@ def main():
         kinds = ((39.0, ()), (None, ()), (60.0, ()), (50.0, (41.0,)))
         for k in range(args.export_count):
             cn0, others = kinds[k % len(kinds)]
-            trial = Trial(args.seed * 1000003 + k, cn0, args.blocks, args.half_rows,
-                          args.doppler_hz, others)
+            seed = args.seed * 1000003 + k
+            if args.export_stats:
+                cn0, others = (39.0, ()) if k % 2 == 0 else (None, ())
+                seed = (signal_seed(args.seed, args.cn0.index(39.0), k // 2) if k % 2 == 0
+                        else noise_seed(args.seed, k // 2))
+            trial = Trial(seed, cn0, args.blocks, args.half_rows, args.doppler_hz, others,
+                          args.chain)
             export(trial, args.alpha, args.export, k)
             truth = "noise only" if cn0 is None else (
                 f"cn0 {cn0} cell {trial.truth_cell():.2f} doppler {trial.sat.doppler_hz:.1f} Hz")
@@ -155,11 +194,11 @@ def main():
     jobs = []
     for c, cn0 in enumerate(args.cn0):
         for t in range(args.trials):
-            jobs.append((args.seed * 7919 + 100000 * (c + 1) + t, cn0, args.blocks,
-                         args.half_rows, args.doppler_hz, args.alpha, levels))
+            jobs.append((signal_seed(args.seed, c, t), cn0, args.blocks,
+                         args.half_rows, args.doppler_hz, args.alpha, levels, args.chain))
     for t in range(args.noise_trials):
-        jobs.append((args.seed * 7919 + t, None, args.blocks, args.half_rows,
-                     args.doppler_hz, args.alpha, levels))
+        jobs.append((noise_seed(args.seed, t), None, args.blocks, args.half_rows,
+                     args.doppler_hz, args.alpha, levels, args.chain))
     with multiprocessing.Pool(args.jobs) as pool:
         results = pool.map(run_trial, jobs, chunksize=4)
 
@@ -210,8 +249,10 @@ def main():
     if noise:
         alarms = sum(1 for r in noise if r[3])
         low, high = interval(alarms, len(noise))
+        upper = beta.ppf(0.95, alarms + 1, len(noise) - alarms) if alarms < len(noise) else 1.0
         print(f"noise-only slot searches {len(noise)}, with a reported peak {alarms}, "
-              f"rate {alarms / len(noise):.2e}, 95% interval [{low:.2e}, {high:.2e}]")
+              f"rate {alarms / len(noise):.2e}, 95% interval [{low:.2e}, {high:.2e}], "
+              f"one-sided 95% upper bound {upper:.2e}")
         print(f"largest CFAR ratio 2048 A / S over all searches {max(r[6] for r in noise):.3f}")
         if alarms / len(noise) > args.pfa_slot:
             failures.append(f"false alarms {alarms} in {len(noise)} slot searches")

@@ -1,4 +1,5 @@
-# FFT correlator: make model_check, chain, rtl, rtl_error, rtl_stats, detect_short, detect
+# FFT correlator: make model_check, chain, rtl, rtl_error, rtl_stats, detect_short, detect,
+# detect_chain, detect_nominal
 
 ROOT := $(abspath ../../..)
 BUILD_DIR ?= $(ROOT)/build
@@ -13,7 +14,8 @@ include $(ROOT)/tools/tools.mk
 SIM_FLAGS += --timescale 1ns/1ps
 MODEL_SRC := rtl/jsh_pkg.sv -f dv/model/model.f +incdir+$(HERE)
 
-.PHONY: trials model_check chain rtl rtl_error rtl_stats detect_short detect
+.PHONY: trials model_check chain rtl rtl_error rtl_stats detect_short detect detect_chain \
+  detect_nominal
 
 trials:
 	mkdir -p $(WORK)
@@ -54,18 +56,28 @@ STATS_SEARCHES ?= 4
 
 rtl_stats:
 	mkdir -p $(WORK)
-	cd $(SCRIPTS) && python3 acq_detect.py --seed 1 --export $(WORK)/stats_trials \
+	cd $(SCRIPTS) && python3 acq_detect.py --seed 1 --pfa-slot 1e-4 --export $(WORK)/stats_trials \
 	  --export-count $$(( 14 * $(STATS_SEARCHES) )) --export-stats
 	cd $(ROOT) && for search in $$(seq 0 $$(( $(STATS_SEARCHES) - 1 ))); do \
 	  $(call sim_run,$(RTL_SRC) $(HERE)/tb_fft_corr.sv +TRIALS_DIR=$(WORK)/stats_trials \
-	    +TRIALS=14 +FIRST=$$(( 14 * search )),tb_fft_corr,3) || exit 1; \
+	    +TRIALS=14 +FIRST=$$(( 14 * search )) +ALPHA=1042,tb_fft_corr,3) || exit 1; \
 	done
 
-# Detection statistics of the fixed-point arithmetic (NumPy, checked by model_check)
+# Detection statistics of the fixed-point arithmetic (NumPy, checked by model_check and the rtl
+# targets). The threshold is set for 1e-4 false alarms per slot search, so that the requirement of
+# at most 1e-3 can be shown with confidence; detect_nominal sets it for 1e-3 itself.
 detect_short:
-	cd $(SCRIPTS) && python3 acq_detect.py --seed 2 --cn0 36 37 38 39 --trials 60 --noise-trials 60 \
-	  --jobs $(JOBS) --verdict
+	cd $(SCRIPTS) && python3 acq_detect.py --seed 2 --pfa-slot 1e-4 --cn0 36 37 38 39 --trials 60 \
+	  --noise-trials 60 --jobs $(JOBS) --verdict
 
 detect:
-	cd $(SCRIPTS) && python3 acq_detect.py --seed 1 --trials 400 --noise-trials 3000 \
+	cd $(SCRIPTS) && python3 acq_detect.py --seed 1 --pfa-slot 1e-4 --trials 400 --noise-trials 3000 \
 	  --jobs $(JOBS) --verdict
+
+detect_chain:
+	cd $(SCRIPTS) && python3 acq_detect.py --seed 1 --pfa-slot 1e-4 --chain --trials 300 \
+	  --noise-trials 2000 --jobs $(JOBS) --verdict
+
+detect_nominal:
+	cd $(SCRIPTS) && python3 acq_detect.py --seed 1 --trials 400 --noise-trials 3000 --jobs $(JOBS) \
+	  --verdict

@@ -248,11 +248,13 @@ module tb_fft_corr;
     longint unsigned started;
     jsh_acq_trial trial;
     int first;
+    int alpha;
 
     if (!$value$plusargs("TRIALS_DIR=%s", folder)) folder = "build/unit/fft_detect/trials";
     if (!$value$plusargs("TRIALS=%d", count)) count = 4;
     void'($value$plusargs("ERROR_SLOT=%d", error_slot));
     if (!$value$plusargs("FIRST=%d", first)) first = 0;
+    if (!$value$plusargs("ALPHA=%d", alpha)) alpha = 966;
     slots = count;
     for (int t = 0; t < count; t++) begin
       trial = new();
@@ -266,7 +268,7 @@ module tb_fft_corr;
     i_cfg.doppler_centre = 0;
     i_cfg.half_rows = 10;
     i_cfg.nc_blocks = BLOCKS;
-    i_cfg.cfar_alpha = 966;
+    i_cfg.cfar_alpha = ALPHA_W'(alpha);
     i_cfg.result_base = RESULT_BASE;
     repeat (10) @(posedge clk);
     rst_n <= 1'b1;
@@ -289,7 +291,7 @@ module tb_fft_corr;
 
     corr = new();
     corr.nc_blocks = BLOCKS;
-    corr.alpha = 966;
+    corr.alpha = alpha;
     for (int t = 0; t < count; t++) begin
       corr.search(trials[t].blocks, BLOCKS, list);
       jsh_acq_corr::record(list, 0, numpy_words);
