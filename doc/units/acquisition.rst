@@ -8,9 +8,8 @@ The FFT correlator (``jsh_fft_corr``) searches each slot over code phase and
 Doppler and writes the four strongest peaks per slot to a result table in
 system memory.
 
-The front is built, and the correlator is not yet. The rules for the merge of
-peaks below bind its design and tests. The registers of both units are in the
-acquisition window of the interface specification.
+The registers of both units are in the acquisition window of the interface
+specification.
 
 Front modules
 -------------
@@ -69,8 +68,8 @@ Capture
 -------
 
 A capture is started by writing ``ACQ_CMD`` with op 1 after the capture
-registers. It takes ``ACQ_CAP_MS`` (1 to 20) milliseconds of band
-``ACQ_CAP_BAND``, that is L = ``ACQ_CAP_MS`` x ``ACQ_CAP_KHZ`` samples,
+registers. It takes M milliseconds (1 to 20, the length field of
+``ACQ_CAP_CFG``) of the band named there, that is L = M x ``ACQ_CAP_KHZ`` samples,
 starting at sample index S = ``ACQ_CAP_START``. ``ACQ_CAP_KHZ`` is the band
 rate in kHz as the acquisition front sees it. It is a register of its own so
 that a capture never depends on the scheduler's admission registers, and
@@ -99,7 +98,7 @@ buffer absorbs a write stall of 102 us at 40 MS/s and 204 us at 20 MS/s.
 A command is refused (SLVERR, ``REFUSAL``, ``IRQ_CMD_REFUSED``) with the
 first of these that applies:
 
-* BAD_ARG when ``ACQ_CAP_MS`` is 0 or above 20, ``ACQ_CAP_KHZ`` is below
+* BAD_ARG when M is 0 or above 20, ``ACQ_CAP_KHZ`` is below
   8,000 or above 40,000, or the band does not exist in the build,
 * START_LATE when S is below the band's sample index (``IN_INDEX``), that is
   when sample S has already left the input FIFO,
@@ -120,7 +119,12 @@ Cause       Event
 5           ``ACQ_CMD`` op 3 (capture abort) from software
 ==========  =========================================================================
 
-When several causes meet in one cycle the lowest number is recorded. At an
+When several causes meet in one cycle the lowest number is recorded. Note
+that the generation steps one cycle after the tap delivers the sample that
+follows a gap, and the front looks at both in the same cycle, so an overrun
+inside a running capture always reports cause 2. The start sample is judged
+against ``IN_INDEX`` in the cycle the command is taken, and a sample S that
+leaves the FIFO in that cycle is still captured. At an
 abort the capture state becomes aborted with its cause, ``IRQ_ACQ_ERROR`` is
 raised, and no new sample or burst address is taken. Bursts whose addresses
 were accepted are still sent with their data from the buffer, and the capture
@@ -132,6 +136,9 @@ the number of samples taken into the buffer by the current or last capture.
 
 Software must not write the snapshot's memory while a search reads it back.
 An op 3 while no capture is waiting or running is refused with NOT_ACTIVE.
+The op takes effect one cycle after it is judged. An op 3 taken in the cycle
+after the capture's last write response is answered OKAY and leaves the
+capture complete, and one taken earlier aborts it.
 
 Search
 ------
@@ -160,9 +167,9 @@ allows while no channel is active, changes only the next search.
 
 The slots of ``ACQ_SLOT_MASK`` are processed in increasing slot index. For
 each slot the front reads the snapshot back, mixes, resamples and writes
-1,024 x ``ACQ_CAP_MS`` baseband samples into a buffer half, then offers the
+1,024 x M baseband samples into a buffer half, then offers the
 slot to the correlator as ``acq_slot_t`` (slot index, half, number of 1 ms
-blocks equal to ``ACQ_CAP_MS``, and ``last`` on the highest slot of the mask).
+blocks equal to M, and ``last`` on the highest slot of the mask).
 The search ends when the correlator reports ``o_done`` or ``o_error`` and the
 front holds no slot in progress. The search state then becomes done or
 aborted and ``IRQ_ACQ_DONE`` or ``IRQ_ACQ_ERROR`` is raised.
@@ -226,7 +233,7 @@ s = ``ACQ_SHIFT`` the baseband sample is
    y_n = clamp(floor((acc_n + 2^(s-1)) / 2^s), -127, 127)     (s >= 1)
    y_n = clamp(acc_n, -127, 127)                               (s = 0)
 
-and outputs n = 0 to N - 1 with N = 1,024 x ``ACQ_CAP_MS`` are written.
+and outputs n = 0 to N - 1 with N = 1,024 x M are written.
 
 The 256 taps sample a Hann-windowed sinc four output samples long, at the
 middle of each of 64 phases per output sample:
@@ -308,6 +315,18 @@ ACQ_ROT_SIN[j] = round(127 sin(pi j / 1,024)) for j = 0 to 512, and
 Without ``rotate`` the stored sample is returned unchanged. A phase origin per
 block is enough because the correlator accumulates power per block, where a
 constant phase drops out.
+
+Timing
+------
+
+Every stage of the front holds at most two 32-bit additions or one multiply of
+up to 13 x 10 bits. Unit synthesis of ``jsh_acq_front`` (``make synth-large
+TOP=jsh_acq_front SYNTH_SDC=syn/unit.sdc``) meets 3.0 ns at the slow corner
+with 100 ps to spare, in 31,207 cells of which 4,704 are registers. The
+longest register path is the capture's comparison of the tap index into its
+beat count. The layout estimate is tightest on the reset gating of the valid
+outputs, which meets with 4 ps against the unit constraint of 40% of the
+period on each side of a port.
 
 Resets
 ------
@@ -667,7 +686,10 @@ P is clamped to 15 bits, so P and Q stay below 23,200. We round P by 6 bits,
 which leaves white noise of 32 LSB rms per component in the 8-bit block at
 about 1,450 rms in P and 45 rms at the inverse output, well above the FFT's
 rounding error of about 1. A noise-free block of amplitude 127 gives P up to
-11,500. A strong narrowband interferer can saturate P.
+11,500. A strong narrowband interferer can saturate P. A cell can reach a
+power of about 5.4 x 10^8 per block, so the accumulator can saturate after
+eight blocks of a very strong signal. The peak then sits on a plateau and is
+reported at the plateau's lowest cell.
 
 Cell 2n is the correlation at a lag of n samples and cell 2n + 1 at n + 1/2
 samples. A block whose code is delayed by t samples against the local code
@@ -806,6 +828,61 @@ and the last record write with its response. The search of 14 slots at 21
 rows of 10 blocks is therefore 3,010,560 cycles (9.04 ms at 333 MHz) of
 blocks plus the first slot's resampling time and these gaps.
 
+Structure
+~~~~~~~~~
+
+=========================  =================================================================
+Module                     Work
+=========================  =================================================================
+``jsh_fft_corr``           Search control, slot hand-over and block requests, the input
+                           register in front of the forward FFT, the three FFTs and the frame
+                           tags that travel beside them (three tag FIFOs of four entries)
+``jsh_fft_corr_code``      The code frame, from a 9-bit code register stepped by a phase
+                           accumulator that adds 511 per sample
+``jsh_fft_corr_mul``       Code RAM (1,024 x 32 bits), phase table and the two complex
+                           multiplies, six registered stages
+``jsh_fft_corr_acc``       Squares, powers and the accumulator RAM (1,024 x 64 bits, both
+                           cells of a lag in one word), four stages
+``jsh_fft_corr_peak``      Local maxima, row top four, row sum and the CFAR threshold in
+                           three 16 x 16 partial products
+``jsh_fft_corr_merge``     Slot list, merge procedure and the record
+``jsh_fft_corr_writer``    One record buffer, the burst and its responses, done and error
+=========================  =================================================================
+
+The phase table is generated by ``rtl/gen/gen_fft_corr_phase.py``. A frame
+tag carries the row's Doppler number, whether the block is the first or last
+of its row and of its slot, and the slot, so no stage counts blocks on its
+own. The peak logic works while the next row's blocks already stream. When
+rows of one block follow each other without a gap, the finished top four is
+copied out in the cycle the next row's first candidate arrives, and that
+candidate goes into an empty list.
+
+Unit synthesis of ``jsh_fft_corr`` with its three FFTs (``make synth-large
+TOP=jsh_fft_corr SYNTH_SDC=syn/unit.sdc``) meets 3.0 ns at the slow corner
+with 162 ps to spare, in 74,269 cells of which 13,006 are registers. The
+longest register path is the code RAM read into the first product. The layout
+estimate is tightest on the reset gating of the ready and valid outputs,
+which meets with under 1 ps against the unit constraint of 40% of the period
+on each side of a port.
+
+Tests
+~~~~~
+
+The unit testbench in ``dv/unit/fft_corr`` drives the correlator with its
+FFTs through its ports. Its README describes the harness and the case file.
+Every record is compared bit for bit with an integer model of this section
+built on the FFT's own model, and with a floating-point model within 4% of
+power, and the signals of each case must be found in their cell and row.
+
+==============================  =========================================================
+Figure                          Result
+==============================  =========================================================
+14 slots, 21 rows of 10 blocks  3,062,818 cycles (9.20 ms at 333 MHz) from the start to
+                                ``o_done``, with the first slot offered after 50,000
+                                cycles (``make -C dv/unit/fft_corr budget``). The blocks
+                                alone are 3,010,560 cycles.
+==============================  =========================================================
+
 Status
 ------
 
@@ -828,3 +905,62 @@ alone, and a new search command does the reverse. ``IRQ_ACQ_DONE`` is raised
 when a capture completes and when a search is done, and ``IRQ_ACQ_ERROR`` when
 a capture is aborted and when a search ends aborted. Note that an aborted
 capture raises its interrupt at the abort, before it has drained.
+
+Verification
+------------
+
+``dv/unit/acq_front`` tests the front with the AXI master and a memory model
+that accepts write data ahead of its address, delays write responses by 1 to
+30 cycles and returns read data 40 to 120 cycles after the address, with
+random ready on every channel. The testbench also plays the correlator. Each
+target is one line of the test list:
+
+====================  =========================================================================
+Target                Checks
+====================  =========================================================================
+``capture``           Two captures of 8,000 and 8,003 samples, the second with heavy write
+                      backpressure: every byte in memory, the zeroed tail of the last beat,
+                      16-beat bursts, ``ACQ_CAP_COUNT``, status and ``IRQ_ACQ_DONE``
+``aborts``            Each abort cause 1 to 5 in a running capture (a write stall, an index
+                      jump, a generation step, an SLVERR burst, op 3) and cause 3 while
+                      waiting: status, draining, one ``IRQ_ACQ_ERROR``, search refused, and a
+                      complete capture afterwards
+``refusals``          Every refusal rule of both commands and op 3, with its code, plus holes,
+                      read-only writes, address alignment and reset values (``small`` runs it
+                      on the small build, with the missing band)
+``resets``            Core reset in a capture with a register read waiting in the first cycle
+                      after it, and core reset in a search: status, quiet ports, search
+                      refused, and a new capture that completes
+``search_errors``     A read error on ID 3 ends the search aborted with cause 2, and a
+                      correlator error after the first slot drains the slot in progress,
+                      offers no more slots and ends with cause 1
+``search_8``          8 MS/s, 2 ms, slots 0, 5 and 13 through both halves in turn
+``search_16``         16.368 MS/s, 1 ms, slots 2 and 3
+``search_40``         40 MS/s, 1 ms, slot 7
+``search_long``       8 MS/s, 11 ms in the whole RAM, slot 1
+``integration``       Front and FFT correlator together: a search of slots 0 and 13 over a 2 ms
+                      snapshot ends done with one result record per slot
+``budget``            The same for 14 slots at 5 kHz over a 10 ms snapshot at 20 MS/s, which
+                      must end within 4,995,000 cycles (15 ms at 333 MHz)
+====================  =========================================================================
+
+The search targets capture a tone 3 kHz above the first slot of the mask
+with noise, in 4-bit codes, search it, and read every block of every slot
+plain and rotated. ``acq_check.py`` recomputes the mixing, resampling and
+rotation of this chapter with NumPy, and every sample must match exactly. It
+also requires the tone to peak in bin 3 of every plain block at least 10 dB
+above any other bin (the runs give 37 to 44 dB). The testbench checks the
+slot order, halves, block counts and ``last``, the latency of 6 cycles from
+an idle stream, ``o_bb_last`` and that queued blocks stream without a gap.
+
+With that memory model a slot of 16,000 samples took 4,112 to 4,143 cycles
+from one offer to the next (``search_8``), against 4,000 at four samples per
+cycle, and 16,368 samples took 4,197 cycles (``search_16``). A 10 ms snapshot
+at 20 MS/s thus takes about 0.15 ms per slot. The full search of the
+``budget`` target took 3,062,993 cycles (9.20 ms at 333 MHz) from the search
+command to its end (``make -C dv/unit/acq_front budget``).
+
+Not covered by these tests: snapshots longer than 11 ms, rates other than the
+three above, an ADC reset seen through a real sample input (the tests step
+the generation directly), and the front inside the top-level testbench, which
+has no acquisition test yet.
