@@ -177,13 +177,11 @@ class jsh_test_acq_abort extends jsh_acq_test;
         causes = '{4};
       end
       "overrun": begin
-        // The chapter does not order the index jump against the generation step, so either
-        // cause is accepted
         half_period = env.adc_vif[0].half_period;
         env.adc_vif[0].half_period = 1.0;
         #(2us);
         env.adc_vif[0].half_period = half_period;
-        causes = '{2, 3};
+        causes = '{2};
       end
       "adc_reset": begin
         adc_reset_with_offers();
