@@ -144,7 +144,10 @@ def main():
     parser.add_argument("--half-rows", type=int, default=10)
     parser.add_argument("--doppler-hz", type=float, default=5000.0)
     parser.add_argument("--alpha", type=int, help="CFAR factor in units of 2^-8")
-    parser.add_argument("--pfa-slot", type=float, default=1.0e-3)
+    parser.add_argument("--pfa-slot", type=float, default=1.0e-3,
+                        help="false alarms per slot search that set the threshold")
+    parser.add_argument("--require-pfa", type=float, default=1.0e-3,
+                        help="false alarms per slot search that the verdict allows")
     parser.add_argument("--cn0", type=float, nargs="*", default=[35.0, 36.0, 37.0, 38.0, 39.0])
     parser.add_argument("--trials", type=int, default=200, help="signal trials per C/N0")
     parser.add_argument("--noise-trials", type=int, default=200)
@@ -254,7 +257,7 @@ def main():
               f"rate {alarms / len(noise):.2e}, 95% interval [{low:.2e}, {high:.2e}], "
               f"one-sided 95% upper bound {upper:.2e}")
         print(f"largest CFAR ratio 2048 A / S over all searches {max(r[6] for r in noise):.3f}")
-        if alarms / len(noise) > args.pfa_slot:
+        if alarms / len(noise) > args.require_pfa:
             failures.append(f"false alarms {alarms} in {len(noise)} slot searches")
         total = len(noise) * cells
         print("per-cell exceedance of 2048 A / S against the chi-square tail, "
