@@ -156,18 +156,123 @@ in the test list:
   2, 3 and 4 ADC bits,
 * each abort cause (admission, reserved channel stop, ADC reset, lost marker,
   timeout) with the generator off and the tables unchanged, and the small
-  build's batched run at 40 MS/s,
-* a capture with a write stall longer than the buffer absorbs, with an ADC
-  reset and with dropped samples, each aborted with its cause, and a search of
-  the aborted snapshot refused,
-* a strong signal midway between Doppler rows and a weaker one more than a
-  chip away in the same slot, both in the top four,
-* Pd and false alarms of the FFT correlator against the noncentral chi-square
-  curve, and the FFT and IFFT orders against a floating-point transform.
+  build's batched run at 40 MS/s.
 
 The small build's batched calibration at 40 MS/s needs about 35 ms of signal,
 more than a top-level test may cover. Its test can check only the first batch
 and the start of the second.
+
+Acquisition
+-----------
+
+The acquisition part of the reference model is written from the Acquisition
+chapter alone. ``jsh_acq_fft`` runs the in-place FFT and inverse FFT
+algorithms of the chapter with their rounding, ``jsh_acq_corr`` forms the code
+spectrum, the products, both inverse transforms, the cell powers, the
+accumulation, CFAR, the local maxima, the row top four, the merge and the
+result record, ``jsh_acq_front_model`` builds the snapshot image and does the
+mixing, resampling and half-bin rotation, and ``jsh_acq_model`` runs a whole
+search. A second implementation of the same arithmetic in NumPy
+(``dv/scripts/acq_fixed.py`` and ``acq_front.py``) runs the many trials of the
+detection statistics, and the two are compared word for word.
+
+=======================  ==========================================================================
+Test                     What it checks
+=======================  ==========================================================================
+``acq_fft_model``        ``jsh_fft`` against ``jsh_acq_fft`` in six builds (forward and inverse at
+                         ``SCALE`` 3FF, 3F0, 0FF and 000, each with inputs at the edge of the
+                         overflow contract), frames back to back and with gaps, a reset in the
+                         middle of a frame and a frame in the first cycle after it. Every output,
+                         ``o_index``, ``o_last`` and the latency of 1,050 cycles are checked, and
+                         every output is also within the error bound of the chapter of an exact
+                         DFT in double precision, which checks both orders
+``acq_model_numpy``      The model against the NumPy twin on eight slot searches (39 dB-Hz, noise
+                         alone, 60 dB-Hz, 50 and 41 dB-Hz in one slot), every record word
+``acq_front_numpy``      The front model against the NumPy front at 8, 16.368 and 40 MS/s, every
+                         baseband and rotated sample, and the search of that snapshot finds its
+                         satellite
+``acq_corr_rtl``         ``jsh_fft_corr`` through its ports on the same eight trials as one search,
+                         with a behavioural front that serves the blocks as the chapter times
+                         them and a memory with random backpressure. Every record word equals the
+                         model, and the model equals NumPy
+``acq_corr_rtl_error``   An error response on the third record: ``o_error``, no later record,
+                         every slot taken is released
+``acq_corr_rtl_stats``   The first 28 trials at 39 dB-Hz and 28 noise-only trials of ``detect``,
+                         in four searches of 14 slots, every record word equal on design, model
+                         and NumPy
+``acq_detect_short``     ``detect`` with 60 trials per point, for the test list
+=======================  ==========================================================================
+
+Detection statistics
+~~~~~~~~~~~~~~~~~~~~
+
+Each trial is one slot search of 10 blocks and 21 rows (+/-5 kHz in 500 Hz
+rows), 43,008 cells. A signal trial places one satellite at a uniformly random
+code phase, Doppler (+/-5 kHz), carrier phase and position in its 10 ms
+symbol, with data and meander. It is detected when a reported entry lies
+within two cells and 500 Hz of its truth. In ``detect`` the baseband is
+synthesized at 16 times 1,024 samples per ms with complex Gaussian noise, low
+pass filtered at 480 kHz, decimated and quantized to 8 bits at 32 LSB rms, and
+the rotated blocks are formed the same way. ``detect_chain`` instead takes
+2-bit samples at 20 MS/s through the front's own mixing, resampling and
+rotation. The theory curves are the noncentral chi-square with 20 degrees of
+freedom at the same threshold, once for a signal in the centre of a cell and
+row (the ideal curve) and once averaged over uniform placement between cells
+(``dv/scripts/acq_theory.py``).
+
+The threshold is set for 1e-4 false alarms per slot search (``cfar_alpha`` =
+1,042, 4.07 times the row mean), so that the requirement of 1e-3 is met with
+margin. The slot rate is counted directly over whole noise-only searches. The
+per-cell rate of the same searches is counted at twelve levels up to the
+threshold and compared with the chi-square tail, and times 43,008 it gives the
+union bound on the slot rate.
+
+=============================================  =============================  ===========================================
+Figure (seed 1)                                Result                         Measured by
+=============================================  =============================  ===========================================
+Pd at 39 dB-Hz                                 0.995 (398 of 400, 95%         ``make -C dv/unit/fft_detect detect``
+                                               interval 0.982 to 0.999)
+False alarms per slot search                   3.3e-4 (1 of 3,000, 95%        ``make -C dv/unit/fft_detect detect``
+                                               interval 8e-6 to 1.9e-3)
+Pd 0.9 point                                   37.80 dB-Hz                    ``make -C dv/unit/fft_detect detect``
+Distance to the ideal curve (36.33 dB-Hz)      +1.47 dB                       ``make -C dv/unit/fft_detect detect``
+Distance to the placed curve (37.30 dB-Hz)     +0.50 dB                       ``make -C dv/unit/fft_detect detect``
+Threshold for 1e-3 (``cfar_alpha`` = 966):     5 of 3,000 (1.7e-3, 95%        ``make -C dv/unit/fft_detect
+false alarms per slot search                   interval 5.4e-4 to 3.9e-3),    detect_nominal``
+                                               Pd 0.9 at 37.50 dB-Hz
+=============================================  =============================  ===========================================
+
+Pd at 35, 36, 37 and 38 dB-Hz was 0.175, 0.415, 0.703 and 0.950 with 400
+trials each. No run saw a wrapped FFT value. With one alarm in 3,000
+searches the one-sided 95% bound on the slot rate is 1.6e-3, so the count
+alone does not show 1e-3 with that confidence. The per-cell rate follows the
+chi-square tail within 4% down to 3e-6 per cell and lies 17% and 30% above it
+at 5e-7 and 1e-7, where 73 and 14 cells were counted. Scaled by the union
+bound, the chi-square tail at the threshold gives 1e-4 per search and the
+measured tail, taken 30% higher, 1.3e-4.
+
+Against the ideal curve the requirement's 1 dB is missed. Uniform placement
+between cells at 2,048 cells per ms and 500 Hz rows costs 0.97 dB by itself
+(``acq_theory.py``), and a baseband of 1,024 samples per ms keeps only the
+code power within about 500 kHz, which costs another 0.42 dB, so this cell
+grid cannot meet 1 dB against the ideal curve in any implementation. Against
+the curve averaged over the same placement the distance is 0.5 dB.
+
+The many trials run on the NumPy twin only. The design ran 56 of them
+(``acq_corr_rtl_stats``) and eight more (``acq_corr_rtl``), and agreed with the
+model and the twin on every record word. The model agreed with the twin on all
+of those.
+
+Top-level acquisition tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests of the top-level testbench guide (``acq_*``) compare every capture
+beat and every result word with the model and check every satellite against
+its truth. The captures, their aborts with causes 1 to 4, the refused
+searches after them and the first access after a core reset were run and
+behave as the chapter says. No search has completed at the top level yet,
+because the correlator is not connected there, so these tests are listed as
+known issues.
 
 Invariants
 ----------
