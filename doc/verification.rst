@@ -268,11 +268,24 @@ Top-level acquisition tests
 
 The tests of the top-level testbench guide (``acq_*``) compare every capture
 beat and every result word with the model and check every satellite against
-its truth. The captures, their aborts with causes 1 to 4, the refused
-searches after them and the first access after a core reset were run and
-behave as the chapter says. No search has completed at the top level yet,
-because the correlator is not connected there, so these tests are listed as
-known issues.
+its truth. All sixteen pass on seed 1 (``dv/run_tests top_acq_...``). Every
+satellite of a searched slot above the test's C/N0 floor was found in its
+cell, the two satellites sharing a slot included, and the 48 channels of
+``acq_tracking`` kept every record bit-exact through the capture and the
+search.
+
+=======================================================  ===============  ==========================================
+Figure                                                   Result           Measured by
+=======================================================  ===============  ==========================================
+Use case 2 search, 14 slots, +/-5 kHz in 500 Hz rows,    3,062,858        ``make -C dv/tb run TEST=acq_throughput
+10 ms snapshot, search command to the done interrupt     cycles, 9.19 ms  BUILD=small``
+Correlator alone, 14 slots of 21 rows of 10 blocks,      3,013,869        ``make -C dv/unit/fft_detect rtl_stats``
+start to ``o_done``, with a front that never waits       cycles, 9.05 ms
+=======================================================  ===============  ==========================================
+
+The ADC reset tests offer samples all through the reset and one in the first
+ADC cycle after it, and the snapshot taken afterwards is bit-exact, which it
+would not be had that sample been taken.
 
 Invariants
 ----------

@@ -181,6 +181,8 @@ class jsh_test_acq_abort extends jsh_acq_test;
         env.adc_vif[0].half_period = 1.0;
         #(2us);
         env.adc_vif[0].half_period = half_period;
+        // Let the backlog of the burst drain, so the generation read below is final
+        #(20us);
         causes = '{2};
       end
       "adc_reset": begin
