@@ -284,8 +284,9 @@ start to ``o_done``, with a front that never waits       cycles, 9.05 ms
 =======================================================  ===============  ==========================================
 
 The ADC reset tests offer samples all through the reset and one in the first
-ADC cycle after it, and the snapshot taken afterwards is bit-exact, which it
-would not be had that sample been taken.
+ADC cycle after it. The sample index afterwards must lie at most 16 samples
+below the count of samples driven before the reset, and never above it, and
+the snapshot taken afterwards is bit-exact.
 
 Invariants
 ----------
