@@ -268,7 +268,7 @@ Top-level acquisition tests
 
 The tests of the top-level testbench guide (``acq_*``) compare every capture
 beat and every result word with the model and check every satellite against
-its truth. All sixteen pass on seed 1 (``dv/run_tests top_acq_...``). Every
+its truth. All eighteen pass on seed 1 (``dv/run_tests top_acq_...``). Every
 satellite of a searched slot above the test's C/N0 floor was found in its
 cell, the two satellites sharing a slot included, and the 48 channels of
 ``acq_tracking`` kept every record bit-exact through the capture and the
@@ -277,8 +277,9 @@ search.
 =======================================================  ===============  ==========================================
 Figure                                                   Result           Measured by
 =======================================================  ===============  ==========================================
-Use case 2 search, 14 slots, +/-5 kHz in 500 Hz rows,    3,062,858        ``make -C dv/tb run TEST=acq_throughput
-10 ms snapshot, search command to the done interrupt     cycles, 9.19 ms  BUILD=small``
+Use case 2 search, 14 slots, +/-5 kHz in 500 Hz rows,    3,098,511        ``make -C dv/tb run TEST=acq_throughput
+10 ms snapshot, search command to the done interrupt,    cycles, 9.30 ms  BUILD=small``
+reads 200 cycles late with a beat in 90% of cycles
 Correlator alone, 14 slots of 21 rows of 10 blocks,      3,013,869        ``make -C dv/unit/fft_detect rtl_stats``
 start to ``o_done``, with a front that never waits       cycles, 9.05 ms
 =======================================================  ===============  ==========================================

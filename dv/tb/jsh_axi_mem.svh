@@ -26,6 +26,10 @@ class jsh_axi_mem;
   // Cycles from an accepted read address to its first data beat, and gaps between beats
   int r_latency = 0;
   int r_valid_pct = 100;
+  // Reads that touch this window get the error response, with the data as stored
+  bit [AXI_ADDR_W-1:0] read_error_low = '1;
+  bit [AXI_ADDR_W-1:0] read_error_high = '0;
+  int read_errors = 0;
   // Holds AWREADY and WREADY low while set, for stalls of an exact length
   bit write_hold = 0;
   longint unsigned cycle = 0;
@@ -203,7 +207,12 @@ class jsh_axi_mem;
         vif.rvalid <= 1;
         vif.rid <= burst.id;
         vif.rdata <= read_word(burst.addr);
-        vif.rresp <= 2'b00;
+        if (burst.addr >= read_error_low && burst.addr <= read_error_high) begin
+          vif.rresp <= 2'b10;
+          read_errors++;
+        end else begin
+          vif.rresp <= 2'b00;
+        end
         vif.rlast <= (burst.beats == 1);
         burst.addr += 8;
         burst.beats--;

@@ -8,6 +8,9 @@ virtual class jsh_acq_test extends jsh_error_test;
   int half_rows = 10;
   real truth_cn0 = 45.0;
   bit [NUM_SLOTS-1:0] slot_mask = '0;
+  // Readback memory: cycles to the first beat and percent of cycles with a beat
+  int read_latency = 0;
+  int read_valid_pct = 100;
 
   function new(string name);
     super.new(name);
@@ -79,6 +82,8 @@ virtual class jsh_acq_test extends jsh_error_test;
 
   task scenario_body();
     acq = new(env);
+    env.mem.r_latency = read_latency;
+    env.mem.r_valid_pct = read_valid_pct;
     acq_body();
     acq.release_memory();
   endtask
@@ -122,6 +127,8 @@ class jsh_test_acq_throughput extends jsh_test_acq_search;
   function new(string name = "acq_throughput");
     super.new(name, "acq_full.scn", 20.0e6, 10, 10, 966, 39.0);
     cfg.watchdog_cycles = 20_000_000;
+    read_latency = 200;
+    read_valid_pct = 90;
   endfunction
 
   function void setup();
@@ -235,6 +242,83 @@ class jsh_test_acq_abort extends jsh_acq_test;
     env.bus.read_ok(env.input_reg(0, REG_IN_STATUS), status);
     env.model.bands[0].tbgen = status[15:8];
     env.adc[0].enable = 1;
+  endtask
+endclass
+
+// Error responses during a search: on the readback the beats are used as they came and the search
+// ends aborted with cause 2, on a result write it ends at once with cause 1
+class jsh_test_acq_search_error extends jsh_acq_test;
+  bit on_result;
+
+  function new(string name, bit on_result);
+    super.new(name);
+    this.on_result = on_result;
+  endfunction
+
+  function void setup();
+    slot_mask = occupied_slots();
+  endfunction
+
+  task acq_body();
+    bit [3:0] code;
+    int state;
+    int cause;
+    int first_slot;
+    int error_slot;
+    bit [AXI_ADDR_W-1:0] addr;
+
+    capture_ok(2);
+    acq.slot_mask = slot_mask;
+    acq.nc_blocks = nc_blocks;
+    acq.alpha = alpha;
+    acq.truth_cn0 = truth_cn0;
+    first_slot = -1;
+    error_slot = -1;
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      if (!slot_mask[i]) continue;
+      if (first_slot < 0) first_slot = i;
+      else if (error_slot < 0) error_slot = i;
+    end
+    if (on_result) begin
+      env.mem.error_id = int'(AXI_ID_ACQ_RESULT);
+      env.mem.error_resp = 2'b10;
+    end else begin
+      env.mem.read_error_low = acq.snapshot_addr + 40'h800;
+      env.mem.read_error_high = acq.snapshot_addr + 40'h8FF;
+    end
+    acq.start_search(code);
+    if (code != CMD_OK) jsh_check::fail($sformatf("search refused with %0d", code));
+    acq.wait_search(state, cause);
+    env.mem.error_id = -1;
+    env.mem.read_error_low = '1;
+    env.mem.read_error_high = '0;
+    $display("search ended in state %0d with cause %0d, %0d read errors given", state, cause,
+             env.mem.read_errors);
+    expect_irq(IRQ_ACQ_ERROR, 1, "search error");
+    if (state != 3 || cause != (on_result ? 1 : 2))
+      jsh_check::fail($sformatf("search ended in state %0d with cause %0d", state, cause));
+
+    if (!on_result) begin
+      // Every slot read the error beats as they came, so every record still matches
+      if (env.mem.read_errors == 0) jsh_check::fail("no read error was given");
+      acq.check_results();
+      acq.check_truth();
+    end else begin
+      // The first record's burst got the error, and no later record was sent. The memory
+      // keeps the data of a burst it answers with an error.
+      acq.run_model();
+      if (!env.mem.bursts_by_id.exists(int'(AXI_ID_ACQ_RESULT)) ||
+          env.mem.bursts_by_id[int'(AXI_ID_ACQ_RESULT)] != 1)
+        jsh_check::fail("not exactly one result burst before the search ended");
+      for (int w = 0; w < 8; w++) begin
+        jsh_check::expect_equal(env.mem.read_word(acq.result_addr + 64 * first_slot + 8 * w),
+                                acq.model.records[first_slot][w],
+                                $sformatf("errored record of slot %0d word %0d", first_slot, w));
+        addr = acq.result_addr + 64 * error_slot + 8 * w;
+        if (env.mem.words.exists(addr[AXI_ADDR_W-1:3]))
+          jsh_check::fail($sformatf("record of slot %0d written after the error", error_slot));
+      end
+    end
   endtask
 endclass
 
@@ -374,8 +458,20 @@ function automatic jsh_test jsh_make_acq_test(string name);
     "acq_20ms": search = new(name, "acq_antipodal.scn", 20.0e6, 20, 20, 700, 39.0);
     "acq_rate_8": search = new(name, "acq_slots.scn", 8.0e6, 2, 2, 2644, 45.0);
     "acq_rate_16368": search = new(name, "acq_slots.scn", 16.368e6, 2, 2, 2644, 45.0);
-    "acq_rate_40": search = new(name, "acq_slots.scn", 40.0e6, 2, 2, 2644, 45.0);
+    "acq_rate_40": begin
+      search = new(name, "acq_slots.scn", 40.0e6, 2, 2, 2644, 45.0);
+      search.read_latency = 250;
+      search.read_valid_pct = 80;
+    end
     "acq_wide": search = new(name, "acq_wide.scn", 20.0e6, 2, 2, 2917, 45.0, 80);
+    "acq_read_error": begin
+      jsh_test_acq_search_error test = new(name, 0);
+      return test;
+    end
+    "acq_result_error": begin
+      jsh_test_acq_search_error test = new(name, 1);
+      return test;
+    end
     "acq_antipodal": begin
       jsh_test_acq_antipodal test = new();
       return test;
