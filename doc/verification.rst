@@ -240,6 +240,13 @@ Distance to the placed curve (37.30 dB-Hz)     +0.50 dB                       ``
 Threshold for 1e-3 (``cfar_alpha`` = 966):     5 of 3,000 (1.7e-3, 95%        ``make -C dv/unit/fft_detect
 false alarms per slot search                   interval 5.4e-4 to 3.9e-3),    detect_nominal``
                                                Pd 0.9 at 37.50 dB-Hz
+Whole chain from 2-bit samples: Pd at 39 dB-Hz 0.983 (295 of 300, 95%         ``make -C dv/unit/fft_detect
+                                               interval 0.962 to 0.995)       detect_chain``
+Whole chain: false alarms per slot search      0 of 2,000 (one-sided 95%      ``make -C dv/unit/fft_detect
+                                               bound 1.5e-3)                  detect_chain``
+Whole chain: Pd 0.9 point                      38.42 dB-Hz, +2.09 dB from     ``make -C dv/unit/fft_detect
+                                               the ideal curve, +1.12 dB      detect_chain``
+                                               from the placed one
 =============================================  =============================  ===========================================
 
 Pd at 35, 36, 37 and 38 dB-Hz was 0.175, 0.415, 0.703 and 0.950 with 400
@@ -256,7 +263,10 @@ between cells at 2,048 cells per ms and 500 Hz rows costs 0.97 dB by itself
 (``acq_theory.py``), and a baseband of 1,024 samples per ms keeps only the
 code power within about 500 kHz, which costs another 0.42 dB, so this cell
 grid cannot meet 1 dB against the ideal curve in any implementation. Against
-the curve averaged over the same placement the distance is 0.5 dB.
+the curve averaged over the same placement the distance is 0.5 dB. Through
+the whole chain the 2-bit samples (about 0.55 dB for a 2-bit quantizer) and
+the gentler slope of the resampler add another 0.6 dB, so that Pd at 39 dB-Hz
+is 0.983 and the Pd 0.9 point lies 1.1 dB from the placed curve.
 
 The many trials run on the NumPy twin only. The design ran 56 of them
 (``acq_corr_rtl_stats``) and eight more (``acq_corr_rtl``), and agreed with the
