@@ -69,12 +69,12 @@ Capture
 
 A capture is started by writing ``ACQ_CMD`` with op 1 after the capture
 registers. It takes M milliseconds (1 to 20, the length field of
-``ACQ_CAP_CFG``) of the band named there, that is L = M x ``ACQ_CAP_KHZ`` samples,
-starting at sample index S = ``ACQ_CAP_START``. ``ACQ_CAP_KHZ`` is the band
-rate in kHz as the acquisition front sees it. It is a register of its own so
-that a capture never depends on the scheduler's admission registers, and
-software normally writes the same value as ``BAND_KHZx``. Every register is
-read when the command is accepted, so later writes only affect the next
+``ACQ_CAP_CFG``) of the band named there, that is L = M x ``ACQ_CAP_KHZ``
+samples, starting at sample index S = ``ACQ_CAP_START``. ``ACQ_CAP_KHZ`` is
+the band rate in kHz as the acquisition front sees it. It is a register of its
+own so that a capture never depends on the scheduler's admission registers,
+and software normally writes the same value as ``BAND_KHZx``. Every register
+is read when the command is accepted, so later writes only affect the next
 command.
 
 The snapshot of samples S to S + L - 1 is written to system memory from the
@@ -98,8 +98,8 @@ buffer absorbs a write stall of 102 us at 40 MS/s and 204 us at 20 MS/s.
 A command is refused (SLVERR, ``REFUSAL``, ``IRQ_CMD_REFUSED``) with the
 first of these that applies:
 
-* BAD_ARG when M is 0 or above 20, ``ACQ_CAP_KHZ`` is below
-  8,000 or above 40,000, or the band does not exist in the build,
+* BAD_ARG when M is 0 or above 20, ``ACQ_CAP_KHZ`` is below 8,000 or above
+  40,000, or the band does not exist in the build,
 * START_LATE when S is below the band's sample index (``IN_INDEX``), that is
   when sample S has already left the input FIFO,
 * BUSY while a capture is waiting, running or draining, or a search runs.
@@ -119,20 +119,20 @@ Cause       Event
 5           ``ACQ_CMD`` op 3 (capture abort) from software
 ==========  =========================================================================
 
-When several causes meet in one cycle the lowest number is recorded. Note
-that the generation steps one cycle after the tap delivers the sample that
-follows a gap, and the front looks at both in the same cycle, so an overrun
-inside a running capture always reports cause 2. The start sample is judged
-against ``IN_INDEX`` in the cycle the command is taken, and a sample S that
-leaves the FIFO in that cycle is still captured. At an
-abort the capture state becomes aborted with its cause, ``IRQ_ACQ_ERROR`` is
-raised, and no new sample or burst address is taken. Bursts whose addresses
-were accepted are still sent with their data from the buffer, and the capture
-is draining (``ACQ_STATUS`` bit 2) until every one of them has its response.
-A capture completes when its last burst has an OKAY response, and then the
-capture state becomes complete and ``IRQ_ACQ_DONE`` is raised. Only a
-complete capture is a snapshot that a search accepts. ``ACQ_CAP_COUNT`` gives
-the number of samples taken into the buffer by the current or last capture.
+When several causes meet in one cycle the lowest number is recorded. Note that
+the generation steps one cycle after the tap delivers the sample that follows
+a gap, and the front looks at both in the same cycle, so an overrun inside a
+running capture always reports cause 2. The start sample is judged against
+``IN_INDEX`` in the cycle the command is taken, and a sample S that leaves the
+FIFO in that cycle is still captured. At an abort the capture state becomes
+aborted with its cause, ``IRQ_ACQ_ERROR`` is raised, and no new sample or
+burst address is taken. Bursts whose addresses were accepted are still sent
+with their data from the buffer, and the capture is draining (``ACQ_STATUS``
+bit 2) until every one of them has its response. A capture completes when its
+last burst has an OKAY response, and then the capture state becomes complete
+and ``IRQ_ACQ_DONE`` is raised. Only a complete capture is a snapshot that a
+search accepts. ``ACQ_CAP_COUNT`` gives the number of samples taken into the
+buffer by the current or last capture.
 
 Software must not write the snapshot's memory while a search reads it back.
 An op 3 while no capture is waiting or running is refused with NOT_ACTIVE.
@@ -166,13 +166,13 @@ the search is accepted. A later write of the slot table, which the NCO bank
 allows while no channel is active, changes only the next search.
 
 The slots of ``ACQ_SLOT_MASK`` are processed in increasing slot index. For
-each slot the front reads the snapshot back, mixes, resamples and writes
-1,024 x M baseband samples into a buffer half, then offers the
-slot to the correlator as ``acq_slot_t`` (slot index, half, number of 1 ms
-blocks equal to M, and ``last`` on the highest slot of the mask).
-The search ends when the correlator reports ``o_done`` or ``o_error`` and the
-front holds no slot in progress. The search state then becomes done or
-aborted and ``IRQ_ACQ_DONE`` or ``IRQ_ACQ_ERROR`` is raised.
+each slot the front reads the snapshot back, mixes, resamples and writes 1,024
+x M baseband samples into a buffer half, then offers the slot to the
+correlator as ``acq_slot_t`` (slot index, half, number of 1 ms blocks equal to
+M, and ``last`` on the highest slot of the mask). The search ends when the
+correlator reports ``o_done`` or ``o_error`` and the front holds no slot in
+progress. The search state then becomes done or aborted and ``IRQ_ACQ_DONE``
+or ``IRQ_ACQ_ERROR`` is raised.
 
 A read response on ID 3 that is not OKAY does not stop the search, because the
 correlator has no abort. The beat is used as it arrived, the front records
@@ -185,7 +185,8 @@ Mixing
 
 The readback reads the ceil(L/8) beats of the snapshot in bursts of 16 beats
 (the last one shorter) on ID 3 and keeps up to 128 beats outstanding or
-buffered, so a memory latency of up to about 250 cycles costs no throughput.
+buffered. It takes a beat every two cycles, so a read latency of up to about
+250 cycles costs little throughput.
 The mixer and resampler take four samples per cycle. A beat is used as
 delivered, also when its response is not OKAY.
 
@@ -322,11 +323,13 @@ Timing
 Every stage of the front holds at most two 32-bit additions or one multiply of
 up to 13 x 10 bits. Unit synthesis of ``jsh_acq_front`` (``make synth-large
 TOP=jsh_acq_front SYNTH_SDC=syn/unit.sdc``) meets 3.0 ns at the slow corner
-with 100 ps to spare, in 31,207 cells of which 4,704 are registers. The
-longest register path is the capture's comparison of the tap index into its
-beat count. The layout estimate is tightest on the reset gating of the valid
-outputs, which meets with 4 ps against the unit constraint of 40% of the
-period on each side of a port.
+with 74 ps to spare, in 31,750 cells of which 4,608 are registers. The
+longest register path is the capture's comparison of the tap index into the
+count of its buffer. The layout estimate is tightest on the reset gating of
+the valid outputs, which meets with 46 ps against the unit constraint of 40%
+of the period on each side of a port. The register window copies the values
+of an accepted command one cycle after its checks, so the comparison of the
+start sample with the sample index drives only the command pulses.
 
 Resets
 ------
@@ -921,8 +924,10 @@ target is one line of the test list:
 Target                Checks
 ====================  =========================================================================
 ``capture``           Two captures of 8,000 and 8,003 samples, the second with heavy write
-                      backpressure: every byte in memory, the zeroed tail of the last beat,
-                      16-beat bursts, ``ACQ_CAP_COUNT``, status and ``IRQ_ACQ_DONE``
+                      backpressure, and on the large build a third of band 1 while band 0
+                      taps other codes: every byte in memory, the zeroed tail of the last
+                      beat, 16-beat bursts, ``ACQ_CAP_COUNT``, status and ``IRQ_ACQ_DONE``
+                      (``small`` runs it on the small build too)
 ``aborts``            Each abort cause 1 to 5 in a running capture (a write stall, an index
                       jump, a generation step, an SLVERR burst, op 3) and cause 3 while
                       waiting: status, draining, one ``IRQ_ACQ_ERROR``, search refused, and a
@@ -938,8 +943,15 @@ Target                Checks
                       offers no more slots and ends with cause 1
 ``search_8``          8 MS/s, 2 ms, slots 0, 5 and 13 through both halves in turn
 ``search_16``         16.368 MS/s, 1 ms, slots 2 and 3
-``search_40``         40 MS/s, 1 ms, slot 7
+``search_16_late``    The same with read data 200 to 250 cycles after the address
+``search_16_later``   The same with read data 400 to 450 cycles after the address
+``search_40``         40 MS/s, 1 ms, slot 7, first slot number +3
 ``search_long``       8 MS/s, 11 ms in the whole RAM, slot 1
+``search_max``        40 MS/s, 20 ms (800,000 samples) in the whole RAM, slot 12, first slot
+                      number 0
+``search_fast``       16.368 MS/s, 1 ms, slots 0 and 1 with ``ACQ_RATE`` twice the right value:
+                      each slot ends halfway through the snapshot, the reads still in flight
+                      are dropped, and the next slot starts clean (exact check only)
 ``integration``       Front and FFT correlator together: a search of slots 0 and 13 over a 2 ms
                       snapshot ends done with one result record per slot
 ``budget``            The same for 14 slots at 5 kHz over a 10 ms snapshot at 20 MS/s, which
@@ -955,14 +967,17 @@ above any other bin (the runs give 37 to 44 dB). The testbench checks the
 slot order, halves, block counts and ``last``, the latency of 6 cycles from
 an idle stream, ``o_bb_last`` and that queued blocks stream without a gap.
 
-With that memory model a slot of 16,000 samples took 4,112 to 4,143 cycles
-from one offer to the next (``search_8``), against 4,000 at four samples per
-cycle, and 16,368 samples took 4,197 cycles (``search_16``). A 10 ms snapshot
-at 20 MS/s thus takes about 0.15 ms per slot. The full search of the
+The time from one slot offer to the next is the resampling time of a slot.
+It was 4,112 to 4,143 cycles for 16,000 samples (``search_8``), against 4,000
+at four samples per cycle. For 16,368 samples it was 4,197 cycles with reads
+answered after 40 to 120 cycles (``search_16``), 4,626 cycles after 200 to 250
+(``search_16_late``) and 7,819 cycles after 400 to 450 (``search_16_later``),
+where the 128 beats in flight limit the rate. A 10 ms snapshot at 20 MS/s thus
+takes about 0.15 ms per slot with a fast memory. The full search of the
 ``budget`` target took 3,062,993 cycles (9.20 ms at 333 MHz) from the search
 command to its end (``make -C dv/unit/acq_front budget``).
 
-Not covered by these tests: snapshots longer than 11 ms, rates other than the
-three above, an ADC reset seen through a real sample input (the tests step
+Not covered by these tests: snapshots between 2 and 10 ms and between 11 and
+20 ms, rates other than the three above, an ADC reset seen through a real sample input (the tests step
 the generation directly), and the front inside the top-level testbench, which
 has no acquisition test yet.
