@@ -287,7 +287,7 @@ search.
 =======================================================  ===============  ==========================================
 Figure                                                   Result           Measured by
 =======================================================  ===============  ==========================================
-Use case 2 search, 14 slots, +/-5 kHz in 500 Hz rows,    3,098,511        ``make -C dv/tb run TEST=acq_throughput
+Use case 2 search, 14 slots, +/-5 kHz in 500 Hz rows,    3,098,438        ``make -C dv/tb run TEST=acq_throughput
 10 ms snapshot, search command to the done interrupt,    cycles, 9.30 ms  BUILD=small``
 reads 200 cycles late with a beat in 90% of cycles
 Correlator alone, 14 slots of 21 rows of 10 blocks,      3,013,869        ``make -C dv/unit/fft_detect rtl_stats``

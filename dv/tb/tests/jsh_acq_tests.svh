@@ -8,9 +8,12 @@ virtual class jsh_acq_test extends jsh_error_test;
   int half_rows = 10;
   real truth_cn0 = 45.0;
   bit [NUM_SLOTS-1:0] slot_mask = '0;
-  // Readback memory: cycles to the first beat and percent of cycles with a beat
-  int read_latency = 0;
-  int read_valid_pct = 100;
+  // Readback memory: cycles to the first beat and percent of cycles with a beat; -1 draws
+  // them from the seed
+  int read_latency = -1;
+  int read_valid_pct = -1;
+  // Write backpressure drawn from the seed unless a test sets it
+  bit random_writes = 1;
 
   function new(string name);
     super.new(name);
@@ -31,7 +34,7 @@ virtual class jsh_acq_test extends jsh_error_test;
     bit [3:0] code;
     int state;
     int cause;
-    acq.start_capture(ms, code);
+    acq.start_capture(ms, code, real'($urandom_range(20, 300)));
     if (code != CMD_OK) jsh_check::fail($sformatf("capture refused with %0d", code));
     acq.wait_capture(state, cause, ms * 1000 + 2000);
     if (state != 2 || cause != 0)
@@ -82,8 +85,17 @@ virtual class jsh_acq_test extends jsh_error_test;
 
   task scenario_body();
     acq = new(env);
+    if (read_latency < 0) read_latency = $urandom_range(0, 250);
+    if (read_valid_pct < 0) read_valid_pct = $urandom_range(60, 100);
     env.mem.r_latency = read_latency;
     env.mem.r_valid_pct = read_valid_pct;
+    if (random_writes) begin
+      env.mem.aw_ready_pct = $urandom_range(50, 100);
+      env.mem.w_ready_pct = $urandom_range(70, 100);
+      env.mem.b_delay_max = $urandom_range(0, 40);
+    end
+    $display("readback %0d cycles late with beats in %0d%% of cycles; AWREADY %0d%%, WREADY %0d%%",
+             read_latency, read_valid_pct, env.mem.aw_ready_pct, env.mem.w_ready_pct);
     acq_body();
     acq.release_memory();
   endtask
@@ -129,6 +141,7 @@ class jsh_test_acq_throughput extends jsh_test_acq_search;
     cfg.watchdog_cycles = 20_000_000;
     read_latency = 200;
     read_valid_pct = 90;
+    random_writes = 0;
   endfunction
 
   function void setup();
