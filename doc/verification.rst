@@ -200,6 +200,8 @@ Test                     What it checks
 ``acq_corr_rtl_stats``   The first 28 trials at 39 dB-Hz and 28 noise-only trials of ``detect``,
                          in four searches of 14 slots, every record word equal on design, model
                          and NumPy
+``acq_corr_rtl_chain``   The same for the first 14 trials at 39 dB-Hz and 14 noise-only trials of
+                         ``detect_chain``
 ``acq_detect_short``     ``detect`` with 60 trials per point, for the test list
 =======================  ==========================================================================
 
@@ -268,8 +270,9 @@ the whole chain the 2-bit samples (about 0.55 dB for a 2-bit quantizer) and
 the gentler slope of the resampler add another 0.6 dB, so that Pd at 39 dB-Hz
 is 0.983 and the Pd 0.9 point lies 1.1 dB from the placed curve.
 
-The many trials run on the NumPy twin only. The design ran 56 of them
-(``acq_corr_rtl_stats``) and eight more (``acq_corr_rtl``), and agreed with the
+The many trials run on the NumPy twin only. The design ran 56 trials of
+``detect`` (``acq_corr_rtl_stats``), 28 of ``detect_chain``
+(``acq_corr_rtl_chain``) and eight more (``acq_corr_rtl``), and agreed with the
 model and the twin on every record word. The model agreed with the twin on all
 of those.
 

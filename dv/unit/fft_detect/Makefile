@@ -1,5 +1,5 @@
-# FFT correlator: make model_check, chain, rtl, rtl_error, rtl_stats, detect_short, detect,
-# detect_chain, detect_nominal
+# FFT correlator: make model_check, chain, rtl, rtl_error, rtl_stats, rtl_stats_chain, detect_short,
+# detect, detect_chain, detect_nominal
 
 ROOT := $(abspath ../../..)
 BUILD_DIR ?= $(ROOT)/build
@@ -14,8 +14,8 @@ include $(ROOT)/tools/tools.mk
 SIM_FLAGS += --timescale 1ns/1ps
 MODEL_SRC := rtl/jsh_pkg.sv -f dv/model/model.f +incdir+$(HERE)
 
-.PHONY: trials model_check chain rtl rtl_error rtl_stats detect_short detect detect_chain \
-  detect_nominal
+.PHONY: trials model_check chain rtl rtl_error rtl_stats rtl_stats_chain detect_short detect \
+  detect_chain detect_nominal
 
 trials:
 	mkdir -p $(WORK)
@@ -61,6 +61,16 @@ rtl_stats:
 	cd $(ROOT) && for search in $$(seq 0 $$(( $(STATS_SEARCHES) - 1 ))); do \
 	  $(call sim_run,$(RTL_SRC) $(HERE)/tb_fft_corr.sv +TRIALS_DIR=$(WORK)/stats_trials \
 	    +TRIALS=14 +FIRST=$$(( 14 * search )) +ALPHA=1042,tb_fft_corr,3) || exit 1; \
+	done
+
+# The same for the first trials of detect_chain, from 2-bit samples through the front arithmetic
+rtl_stats_chain:
+	mkdir -p $(WORK)
+	cd $(SCRIPTS) && python3 acq_detect.py --seed 1 --pfa-slot 1e-4 --chain \
+	  --export $(WORK)/chain_trials --export-count 28 --export-stats
+	cd $(ROOT) && for search in 0 1; do \
+	  $(call sim_run,$(RTL_SRC) $(HERE)/tb_fft_corr.sv +TRIALS_DIR=$(WORK)/chain_trials \
+	    +TRIALS=14 +FIRST=$$(( 14 * search )) +ALPHA=1042,tb_fft_corr,4) || exit 1; \
 	done
 
 # Detection statistics of the fixed-point arithmetic (NumPy, checked by model_check and the rtl
