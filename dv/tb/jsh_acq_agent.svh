@@ -188,6 +188,7 @@ class jsh_acq_agent;
     real truth_cell;
     real doppler;
     real distance;
+    real offset_hz;
     bit found;
     int slot;
     longint unsigned driven_at_start;
@@ -208,7 +209,8 @@ class jsh_acq_agent;
       for (int e = 0; e < model.lists[slot].size(); e++) begin
         distance = real'(model.lists[slot][e].code_cell) - truth_cell;
         distance = distance - 2048.0 * $floor((distance + 1024.0) / 2048.0);
-        if ($abs(distance) <= 2.0 && $abs(model.lists[slot][e].doppler * 500.0 - doppler) <= 500.0)
+        offset_hz = model.lists[slot][e].doppler * 500.0 - doppler;
+        if (distance <= 2.0 && distance >= -2.0 && offset_hz <= 500.0 && offset_hz >= -500.0)
           found = 1;
       end
       $display("satellite %0d slot %0d at %.1f dB-Hz: cell %.2f, %.1f Hz, %s", sat.id, sat.slot,
