@@ -281,7 +281,9 @@ Top-level acquisition tests
 
 The tests of the top-level testbench guide (``acq_*``) compare every capture
 beat and every result word with the model and check every satellite against
-its truth. All eighteen pass on seed 1 (``dv/run_tests top_acq_...``). Every
+its truth. All eighteen pass on seed 1 (``dv/run_tests top_acq_...``), eight
+of them also passed on seed 2 or 3 by hand, and ``acq_slots`` passed in the
+Verilator build of the testbench (``make -C dv/tb verilate``). Every
 satellite of a searched slot above the test's C/N0 floor was found in its
 cell, the two satellites sharing a slot included, and the 48 channels of
 ``acq_tracking`` kept every record bit-exact through the capture and the
