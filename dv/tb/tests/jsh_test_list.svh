@@ -112,7 +112,11 @@ function automatic jsh_test jsh_make_test(string name);
       jsh_test_meander_switch test = new(name, 32'h0000_0001, 32'h0000_000A, 1);
       return test;
     end
-    default: return jsh_make_cal_test(name);
+    default: begin
+      jsh_test test = jsh_make_cal_test(name);
+      if (test == null) test = jsh_make_acq_test(name);
+      return test;
+    end
   endcase
   return front_end;
 endfunction
