@@ -42,7 +42,8 @@ mutants:
 
 # Formal: the scheduler with the ring, at small sizes
 formal:
-	cd formal/sched_ring && sby -f sched_ring.sby
+	mkdir -p $(BUILD_DIR)/formal
+	cd formal/sched_ring && sby -f --prefix $(BUILD_DIR)/formal/sched_ring sched_ring.sby
 
 versions:
 	@$(TOOL_VERSIONS)

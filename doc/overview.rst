@@ -43,10 +43,15 @@ Host interface              ``jsh_host_regs``        AXI4-Lite registers and int
 AXI master                  ``jsh_axi_master``       Write arbitration and readback reads
 Calibration generator       ``jsh_cal_gen``          Test signal on the DAC outputs, one per band
 Calibration sequencer       ``jsh_cal_seq``          Calibration runs, bias table commits
+Acquisition front           ``jsh_acq_front``        Snapshot capture, readback, mixing, resampling
+FFT correlator              ``jsh_fft_corr``         Code and Doppler search, CFAR, top four peaks
+FFT                         ``jsh_fft``              1,024-point SDF FFT, three in the correlator
 ==========================  =======================  ================================================
 
-The acquisition front and the FFT correlator are specified but not built yet.
-Until they are, their register windows answer SLVERR.
+Acquisition runs beside tracking and shares only the sample input tap, the slot
+tables and the AXI master with it. A capture writes a snapshot of one band to
+system memory, and a search reads it back slot by slot, so a search never
+holds up a lane.
 
 Time base
 ---------
