@@ -4,7 +4,9 @@ Design review
 The architecture was reviewed before design work by reviewers who had no part
 in it, working concrete cases through it. Each row below is a fault they could
 show, with the fix now in the specification and the test or run that covers
-it. Rows DR-13 to DR-18 come from a second pass over the same material. A
+it. Rows DR-13 to DR-18 come from a second pass over the same material, and
+rows from DR-19 on are faults that showed up while the units were built and
+tested, each with the case that showed it. A
 top-level test named here runs in the test list on the small build and, where
 it matters, the large one (entries ending in ``_small`` and ``_large``), and
 its current result is given in the verification plan.
@@ -78,8 +80,12 @@ its current result is given in the verification plan.
        works between the two halves of one epoch. After symbol sync the
        data-insensitive form is used across windows.
      - ``loop_large`` and ``loop_small`` (pull-in from 250 Hz and 400 Hz
-       with data and meander on), ``loop_jitter``. Not covered at the top
-       level, where the meander unit is not built.
+       with data and meander on, and the Doppler step at data edges),
+       ``loop_pullin``, ``loop_jitter``. The switch to the window form after
+       symbol sync is checked bit-exactly in ``meander_uc4`` and at the top
+       level in ``top_meander_switch``. Before symbol sync the filter now also
+       takes the window form once frequency lock is set (Loop processor,
+       Discriminators), which this review has not covered.
    * - DR-6
      - High
      - Calibration runs while 20 L1 channels track at 35 to 45 dB-Hz. The 14
@@ -89,7 +95,9 @@ its current result is given in the verification plan.
      - The calibration interval is stamped in samples, and tracking channels
        of the band coast through it with flagged records (Bias calibration,
        Tracking channels during a run).
-     - Not yet covered (calibration not built)
+     - ``top_cal_tracking_large``: every dump whose integration overlaps
+       the interval is coasted and flagged, bit-exact with the model,
+       including the first dump after the generator stops.
    * - DR-7
      - High
      - With one code phase for all slots, slots an even number apart turn
@@ -111,9 +119,9 @@ its current result is given in the verification plan.
      - Slot start phases from a low-crest-factor table. The residual is
        measured against ADC width, because the signs do not cancel
        third-order products.
-     - ``cal_run`` of the testbench at 2 bits and 20 MS/s: 5.74 ns (small
-       build) and 5.83 ns (large build), a known issue. Other widths not yet
-       run
+     - ``top_cal_run_small``, ``top_cal_run_large`` and
+       ``top_cal_width1_small``, ``top_cal_width3_small``,
+       ``top_cal_width4_small``. Every width misses 1 ns (Known issues)
    * - DR-9
      - High
      - The sequencer starts the generator and then its channels fail
@@ -126,8 +134,12 @@ its current result is given in the verification plan.
        solved, and the small build calibrates in batches (Bias calibration,
        Sequence).
      - ``cal_seq`` and ``cal_seq_small``: refusal by admission, every abort
-       cause with the generator off and no commit, batches of five. The
-       small build at 40 MS/s in batches is not run at the top level
+       cause with the generator off and no commit, batches of five. At the
+       top level ``top_cal_refused_small``, ``top_cal_abort_channel_small``,
+       ``top_cal_abort_band_small`` and ``_large``,
+       ``top_cal_abort_adc_reset_small``, ``top_cal_abort_overrun_small``,
+       ``top_cal_abort_timeout_small`` and ``top_cal_batch40_small``, the
+       last a known issue for its length
    * - DR-10
      - High
      - An ADC reset or FIFO overrun on L2 loses samples while the sample
@@ -139,7 +151,8 @@ its current result is given in the verification plan.
        increments with an interrupt on overrun or ADC reset, and the TIC
        record carries both band indices from one core cycle (Interface
        specification, Sample input and time base, Resets).
-     - ``err_fifo_overrun``, ``err_reset_adc``
+     - ``err_fifo_overrun``, ``err_reset_adc``, ``err_overrun_long`` (the
+       generation now steps once per break, so a long overrun cannot wrap it)
    * - DR-11
      - High
      - A signal 0.25 chip off a cell of a 1,024-cell search and 250 Hz off a
@@ -149,7 +162,10 @@ its current result is given in the verification plan.
      - Two IFFT pipelines, one fed with a half-sample linear phase, give
        2,048 code cells per ms in the same search time. The worst cell loses
        2.1 dB.
-     - Not yet covered (acquisition not built)
+     - ``fft_corr_found`` (a delay that lands in an odd cell), ``acq_corr_rtl_stats``,
+       ``acq_detect_short`` and ``make -C dv/unit/fft_detect detect``. Pd is
+       0.995 at 39 dB-Hz, but the Pd 0.9 point sits 1.47 dB from the ideal
+       curve, a known issue
    * - DR-12
      - Medium
      - A radix-2^2 SDF FFT outputs in bit-reversed order, so a plain second
@@ -157,7 +173,8 @@ its current result is given in the verification plan.
        needs natural order.
      - The FFT is decimation in frequency (natural in, bit-reversed out) and
        the IFFTs are decimation in time (bit-reversed in, natural out).
-     - Not yet covered (acquisition not built)
+     - ``fft_random``, ``fft_gaps`` and ``acq_fft_model``, both orders against
+       NumPy and an exact DFT
    * - DR-13
      - High
      - The calibration solve scales the early-minus-late ratio by
@@ -169,7 +186,8 @@ its current result is given in the verification plan.
        software fits for the sample rate, spacing and front end. The fit
        error (0.02 ns in this case) is in the budget (Bias calibration, Code
        offset solve).
-     - Not yet covered (calibration not built)
+     - ``loop_cal``, ``top_cal_run_small`` and ``top_cal_run_large``. One
+       curve per band does not fit every slot of the band (Known issues)
    * - DR-14
      - High
      - A tracking channel's dump whose epoch sample lies after the generator
@@ -181,7 +199,8 @@ its current result is given in the verification plan.
        whose integration overlaps S0 to S1 plus the loopback latency is
        coasted and flagged (Bias calibration, Markers and Tracking channels
        during a run).
-     - Not yet covered (calibration not built)
+     - ``top_cal_tracking_large``, ``top_cal_exact_small`` and
+       ``top_cal_exact_large`` (S0, S1 and the interval end)
    * - DR-15
      - Medium
      - One strong satellite midway between Doppler rows fills all four peaks
@@ -190,7 +209,7 @@ its current result is given in the verification plan.
      - Candidates within one chip and 1 kHz of a stronger peak are merged
        into it (Acquisition, Peak merge). Sidelobes more than 1 kHz away can
        still take a place.
-     - Not yet covered (acquisition not built)
+     - ``fft_corr_between``, ``fft_corr_apart``, ``top_acq_antipodal_small``
    * - DR-16
      - High
      - A snapshot that lost samples (a memory stall at 40 MS/s, an ADC reset
@@ -200,9 +219,9 @@ its current result is given in the verification plan.
        overflow, dropped samples, a time-base change or a write error, a
        search of an incomplete snapshot is refused, and the buffer absorbs a
        stall of 102 us at 40 MS/s (Acquisition, Capture and Search).
-     - Not yet covered (acquisition not built). ``err_fifo_overrun`` and
-       ``err_reset_adc`` check the time-base change that the capture relies
-       on.
+     - ``top_acq_abort_stall_small``, ``top_acq_abort_overrun_small``,
+       ``top_acq_abort_adc_reset_small``, ``top_acq_abort_write_error_small``
+       and ``acq_front_aborts``, each followed by a refused search
    * - DR-17
      - Medium
      - Calibration needs 21 ms of signal (the reserved channels start after
@@ -213,7 +232,9 @@ its current result is given in the verification plan.
        at most 17 ms after S0, and the noise rises from 0.25 to about 0.28 ns
        rms (Bias calibration, Test signal and Sequence). The small build's
        batched run at 40 MS/s still needs about 35 ms.
-     - Not yet covered (calibration not built)
+     - ``top_cal_exact_small`` and ``top_cal_run_small`` complete within 20 ms.
+       The small build's batched run needs 49.0 ms (``top_cal_batch40_small``,
+       a known issue)
    * - DR-18
      - High
      - A bias commit accepted after the writer passed its TIC mixes two
@@ -226,3 +247,62 @@ its current result is given in the verification plan.
        records look up their table by TIC number, so an accepted commit or
        update can still be applied exactly.
      - ``err_bias_commit``, ``err_update_late``
+   * - DR-19
+     - Medium
+     - A requester that holds valid from one register request into the next
+       can make a unit answer a request twice or never, depending on the
+       order in which the simulator evaluates the two sides.
+     - The register slave leaves an idle cycle after every response, and
+       every unit that answers the register bus asserts it (Host interface).
+     - ``reg_back_to_back_small``, ``reg_back_to_back_large`` and
+       ``reg_back_to_back_verilator``, 81 back-to-back requests in both
+       simulators
+   * - DR-20
+     - Medium
+     - A capture accepted while a search reads the snapshot back overwrites
+       the samples being searched.
+     - A capture is refused with BUSY while a search runs (Acquisition,
+       Capture).
+     - ``acq_front_refusals``
+   * - DR-21
+     - High
+     - A read error on the readback ID stops the front, and the correlator
+       waits for its next slot forever.
+     - The front still offers every slot of the mask, and the search ends
+       aborted with its cause (Acquisition, Search).
+     - ``acq_front_search_errors``, ``top_acq_read_error_small``
+   * - DR-22
+     - Medium
+     - From a random start state, RAM enables of the FFT delay lines and the
+       baseband RAM fire with out-of-range addresses in the first cycles of
+       reset.
+     - RAM enables are gated with the reset.
+     - ``err_random_init_small``, ``err_random_init_large``,
+       ``fft_corr_random_start``
+   * - DR-23
+     - High
+     - An ADC reset with the generator enable still high restarts the test
+       signal, and a marker sent in the first samples after an ADC reset is
+       dropped by the input FIFO, so S0 is never seen.
+     - An ADC reset turns the generator off until a new run, and a run
+       enables the generator only once the band's sample index has moved
+       (Bias calibration, Enable, stop and resets).
+     - ``cal_gen``, ``top_cal_abort_adc_reset_small``
+   * - DR-24
+     - Medium
+     - The 8-bit time-base generation steps on every drop report, so a long
+       overrun wraps it and two breaks can show one value.
+     - The generation steps once per break, a drop report or ADC reset after
+       4,096 clean samples (Interface specification, Sample input and time
+       base).
+     - ``err_overrun_long_small``, ``err_overrun_long_large``
+   * - DR-25
+     - Medium
+     - A channel started from an acquisition result (up to 250 Hz and half a
+       chip off at 39 dB-Hz) pulls in on the half-epoch FLL, which has about
+       180 Hz of noise per 1 ms window there. Pull-in took up to 2.2 s, and
+       at 35 dB-Hz a quarter of the trials did not lock in 3 s.
+     - Before symbol sync the filter takes the window form once frequency
+       lock is set, and the metric keeps the half-epoch form so that the
+       +-1 kHz range stays (Loop processor, Discriminators).
+     - ``loop_pullin``
