@@ -416,15 +416,15 @@ False alarms per slot search                   3.3e-4 (1 of 3,000, 95%        ``
 Pd 0.9 point                                   37.80 dB-Hz                    ``make -C dv/unit/fft_detect detect``
 Distance to the ideal curve (36.33 dB-Hz)      +1.47 dB                       ``make -C dv/unit/fft_detect detect``
 Distance to the placed curve (37.30 dB-Hz)     +0.50 dB                       ``make -C dv/unit/fft_detect detect``
-Threshold for 1e-3 (``cfar_alpha`` = 966):     5 of 3,000 (1.7e-3, 95%        ``make -C dv/unit/fft_detect
-false alarms per slot search                   interval 5.4e-4 to 3.9e-3),    detect_nominal``
+Threshold for 1e-3 (``cfar_alpha`` = 966):     5 of 3,000 (1.7e-3, 95%        ``make -C dv/unit/fft_detect detect_nominal``
+false alarms per slot search                   interval 5.4e-4 to 3.9e-3),
                                                Pd 0.9 at 37.50 dB-Hz
-Whole chain from 2-bit samples: Pd at 39 dB-Hz 0.983 (295 of 300, 95%         ``make -C dv/unit/fft_detect
-                                               interval 0.962 to 0.995)       detect_chain``
-Whole chain: false alarms per slot search      0 of 2,000 (one-sided 95%      ``make -C dv/unit/fft_detect
-                                               bound 1.5e-3)                  detect_chain``
-Whole chain: Pd 0.9 point                      38.42 dB-Hz, +2.09 dB from     ``make -C dv/unit/fft_detect
-                                               the ideal curve, +1.12 dB      detect_chain``
+Whole chain from 2 bits, Pd at 39 dB-Hz        0.983 (295 of 300, 95%         ``make -C dv/unit/fft_detect detect_chain``
+                                               interval 0.962 to 0.995)
+Whole chain: false alarms per slot search      0 of 2,000 (one-sided 95%      ``make -C dv/unit/fft_detect detect_chain``
+                                               bound 1.5e-3)
+Whole chain: Pd 0.9 point                      38.42 dB-Hz, +2.09 dB from     ``make -C dv/unit/fft_detect detect_chain``
+                                               the ideal curve, +1.12 dB
                                                from the placed one
 =============================================  =============================  ===========================================
 
@@ -469,8 +469,8 @@ search.
 =======================================================  ===============  ==========================================
 Figure                                                   Result           Measured by
 =======================================================  ===============  ==========================================
-Use case 2 search, 14 slots, +/-5 kHz in 500 Hz rows,    3,098,438        ``make -C dv/tb run TEST=acq_throughput
-10 ms snapshot, search command to the done interrupt,    cycles, 9.30 ms  BUILD=small``
+Use case 2 search, 14 slots, +/-5 kHz in 500 Hz rows,    3,098,438        ``make -C dv/tb run TEST=acq_throughput BUILD=small``
+10 ms snapshot, search command to the done interrupt,    cycles, 9.30 ms
 reads 200 cycles late with a beat in 90% of cycles
 Correlator alone, 14 slots of 21 rows of 10 blocks,      3,013,869        ``make -C dv/unit/fft_detect rtl_stats``
 start to ``o_done``, with a front that never waits       cycles, 9.05 ms

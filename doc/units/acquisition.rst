@@ -51,7 +51,8 @@ Port                        Dir   Type                      Meaning
 ``o_corr_cfg``              out   ``acq_search_cfg_t``      Search parameters, held for the whole search
 ``i_corr_done``             in    1                         Correlator finished (``o_done``)
 ``i_corr_error``            in    1                         Correlator stopped on a write error
-``o_slot_valid``, ``o_slot``  out ``acq_slot_t``            Resampled slot offered to the correlator
+``o_slot_valid``,            out   ``acq_slot_t``            Resampled slot offered to the correlator
+``o_slot``
 ``i_slot_ready``            in    1                         Slot taken
 ``i_slot_release``          in    1                         Half of the slot taken last is free
 ``i_bb_req_valid``,         in    ``acq_bb_req_t``          Block read request
