@@ -193,8 +193,8 @@ last. The mark is found
 * with polarity 0 when ``e <= TOL``,
 * otherwise with polarity 1 when ``30 - e <= TOL``,
 
-where TOL is ``MTM_MARK[4:0]``. A TOL of 15 or more finds a mark with
-polarity 0 on every symbol. The reset pattern 0x3E37_5096 is the GLONASS time
+where TOL is ``MTM_MARK[4:0]``. A TOL of 15 or more finds a mark on every
+symbol, with polarity 1 whenever more than TOL symbols mismatch. The reset pattern 0x3E37_5096 is the GLONASS time
 mark 111110001101110101000010010110 in transmission order.
 
 Polarity 0 means that a transmitted 1 gives a negative in-phase sum. The
