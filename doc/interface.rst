@@ -585,7 +585,9 @@ layout is ``event_t`` in the package.
   apply block and payload are zero.
 
 Events of one channel enter the chain in sample order. On a tie a dump comes
-before a latch at the same sample.
+before a latch at the same sample. Every stage of the chain is on the core
+reset, so no event moves while it is low, and a stage's ready may read high in
+reset.
 
 Resets
 ------
