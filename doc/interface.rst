@@ -415,33 +415,35 @@ reads it.
 Calibration window (0x2800)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``CAL_CMD`` is shared by the bands, and each band has a block of registers at
-0x040 + 0x40 x band. Accesses to a band past the build, to holes and to
-unaligned addresses answer SLVERR with read data 0.
+``CAL_CMD`` is shared by the bands. Each band has a block of registers at
+0x040 + 0x40 x band and a block of discriminator curves at 0x100 + 0x80 x
+band, with one c1 and one c3 for each slot index i (0 to 13). Accesses to a
+band past the build, to holes and to unaligned addresses answer SLVERR with
+read data 0. For example, ``CAL_CURVE_C3[5]`` of band 1 is at 0x1D4.
 
-==============  ======================  ====  ==============================================================
-Offset          Name                    Acc   Fields
-==============  ======================  ====  ==============================================================
-0x000           ``CAL_CMD``             WO    [1:0] op (1 start, 2 abort), [4] band
-0x040 + 0x40 b  ``CAL_CHANNELS``        RW    [5:0] ``CAL_BASE``, first reserved channel; [11:8]
-                                              ``CAL_COUNT``, channels per batch, 1 to 14; [31:16] half
-                                              spacing, units 2^-16 chip. Reset: 0, 14, 3277 (0.1 chip)
-0x044 + 0x40 b  ``CAL_CURVE_C1``        RW    c1, signed, units 2^-16 chip, reset -62259
-0x048 + 0x40 b  ``CAL_CURVE_C3``        RW    c3, signed, units 2^-16 chip, reset 0
-0x04C + 0x40 b  ``CAL_LATENCY``         RW    [7:0] loopback delay in samples
-0x050 + 0x40 b  ``CAL_TIMEOUT``         RW    Timeout in core cycles, reset 8325000 (25 ms at 333 MHz)
-0x054 + 0x40 b  ``CAL_STATUS``          RO    [2:0] phase, [3] S1 seen, [7:4] outcome of the last run,
-                                              [11:8] batch, [13:12] reserved, [29:16] slots solved
-0x058 + 0x40 b  ``CAL_S0_LO``           RO    S0 [31:0]
-0x05C + 0x40 b  ``CAL_S0_HI``           RO    S0 [47:32]
-0x060 + 0x40 b  ``CAL_S1_LO``           RO    S1 [31:0]
-0x064 + 0x40 b  ``CAL_S1_HI``           RO    S1 [47:32]
-0x068 + 0x40 b  ``CAL_COMMIT_TIC``      RO    T of the last accepted commit
-0x06C + 0x40 b  ``CAL_BATCH_BLOCK_LO``  RO    Start block of the running or last batch [31:0]
-0x070 + 0x40 b  ``CAL_BATCH_BLOCK_HI``  RO    Start block [39:32]
-0x074 + 0x40 b  ``CAL_END_LO``          RO    End of the calibration interval [31:0]
-0x078 + 0x40 b  ``CAL_END_HI``          RO    End [47:32]
-==============  ======================  ====  ==============================================================
+====================  ======================  ====  ==============================================================
+Offset                Name                    Acc   Fields
+====================  ======================  ====  ==============================================================
+0x000                 ``CAL_CMD``             WO    [1:0] op (1 start, 2 abort), [4] band
+0x040 + 0x40 b        ``CAL_CHANNELS``        RW    [5:0] ``CAL_BASE``, first reserved channel; [11:8]
+                                                    ``CAL_COUNT``, channels per batch, 1 to 14; [31:16] half
+                                                    spacing, units 2^-16 chip. Reset: 0, 14, 3277 (0.1 chip)
+0x04C + 0x40 b        ``CAL_LATENCY``         RW    [7:0] loopback delay in samples
+0x050 + 0x40 b        ``CAL_TIMEOUT``         RW    Timeout in core cycles, reset 8325000 (25 ms at 333 MHz)
+0x054 + 0x40 b        ``CAL_STATUS``          RO    [2:0] phase, [3] S1 seen, [7:4] outcome of the last run,
+                                                    [11:8] batch, [13:12] reserved, [29:16] slots solved
+0x058 + 0x40 b        ``CAL_S0_LO``           RO    S0 [31:0]
+0x05C + 0x40 b        ``CAL_S0_HI``           RO    S0 [47:32]
+0x060 + 0x40 b        ``CAL_S1_LO``           RO    S1 [31:0]
+0x064 + 0x40 b        ``CAL_S1_HI``           RO    S1 [47:32]
+0x068 + 0x40 b        ``CAL_COMMIT_TIC``      RO    T of the last accepted commit
+0x06C + 0x40 b        ``CAL_BATCH_BLOCK_LO``  RO    Start block of the running or last batch [31:0]
+0x070 + 0x40 b        ``CAL_BATCH_BLOCK_HI``  RO    Start block [39:32]
+0x074 + 0x40 b        ``CAL_END_LO``          RO    End of the calibration interval [31:0]
+0x078 + 0x40 b        ``CAL_END_HI``          RO    End [47:32]
+0x100 + 0x80 b + 4 i  ``CAL_CURVE_C1[i]``     RW    c1 of slot index i, signed, units 2^-16 chip, reset -62259
+0x140 + 0x80 b + 4 i  ``CAL_CURVE_C3[i]``     RW    c3 of slot index i, signed, units 2^-16 chip, reset 0
+====================  ======================  ====  ==============================================================
 
 The phase in ``CAL_STATUS`` is 0 idle, 1 waiting for S0, 2 batch running
 (channels started or starting), 3 between batches, 4 committing and 5

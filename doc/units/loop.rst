@@ -324,14 +324,16 @@ Port                      Width             Meaning
                                             ``CAL_LATENCY`` shift). Read at the start event.
 ``i_cal_first_odd[b]``    1                 The slot number of slot index 0 is odd (bit 0 of
                                             ``NCO_FIRST_SLOT``). Read at every dump.
-``i_cal_c1[b]``           32, signed        c1 of the band, 2^-16 chip. Read during the solve.
-``i_cal_c3[b]``           32, signed        c3 of the band, 2^-16 chip. Read during the solve.
+``i_cal_c1[b][i]``        32, signed        c1 of slot index i of the band, 2^-16 chip. Read during the
+                                            solve of a channel with that slot index.
+``i_cal_c3[b][i]``        32, signed        c3 of slot index i of the band, 2^-16 chip. Read during the
+                                            solve of a channel with that slot index.
 ``o_cal_valid``           1                 One-cycle strobe of a result, no handshake
 ``o_cal_result``          ``cal_result_t``  Channel, slot index, band, code offset, carrier phase
 ========================  ================  ==========================================================
 
 The sequencer must hold ``i_cal_epoch0`` from before it starts a batch of
-channels until their start events have left the unit, and the curve until the
+channels until their start events have left the unit, and the curves until the
 last result of the batch.
 
 Window
@@ -380,7 +382,9 @@ tracking steps:
    (16 bits, r^2 in 2^-22) and ``r3 = (a x r2) >> 8`` with the sign of q
    (22 bits, r^3 in 2^-30).
 5. ``T = 2^29 + c1 x q x 2^10 + c3 x r3``, exact in 64 bits (units 2^-46
-   chip), and ``tau = T >>> 30`` saturated to 16 bits signed.
+   chip), and ``tau = T >>> 30`` saturated to 16 bits signed. c1 and c3 are
+   ``i_cal_c1[b][i]`` and ``i_cal_c3[b][i]`` for the band b and slot index i of
+   the closing channel.
 
 The products go through the shared multiplier as 22 x 16-bit passes, with c1
 and c3 split into the two halves of their magnitude and the sign applied in
