@@ -260,8 +260,6 @@
 #define JSH_REG_CAL_CMD            0x0000u
 #define JSH_CAL_BAND_STRIDE        0x0040u
 #define JSH_REG_CAL_CHANNELS       0x0040u
-#define JSH_REG_CAL_CURVE_C1       0x0044u
-#define JSH_REG_CAL_CURVE_C3       0x0048u
 #define JSH_REG_CAL_LATENCY        0x004Cu
 #define JSH_REG_CAL_TIMEOUT        0x0050u
 #define JSH_REG_CAL_STATUS         0x0054u
@@ -275,6 +273,14 @@
 #define JSH_REG_CAL_END_LO         0x0074u
 #define JSH_REG_CAL_END_HI         0x0078u
 #define JSH_CAL_ADDR(band, reg)     (JSH_WIN_CAL + (band) * JSH_CAL_BAND_STRIDE + (reg))
+
+/* Calibration curves: one block per band, one word per slot index */
+#define JSH_CAL_CURVE_BAND_STRIDE  0x0080u
+#define JSH_CAL_CURVE_SLOT_STRIDE  0x0004u
+#define JSH_REG_CAL_CURVE_C1       0x0100u
+#define JSH_REG_CAL_CURVE_C3       0x0140u
+#define JSH_CAL_CURVE_ADDR(band, reg, slot) \
+  (JSH_WIN_CAL + (band) * JSH_CAL_CURVE_BAND_STRIDE + (reg) + (slot) * JSH_CAL_CURVE_SLOT_STRIDE)
 
 #define JSH_CAL_CMD_OP_SHIFT           0
 #define JSH_CAL_CMD_OP_MASK            0x00000003u

@@ -54,8 +54,8 @@ module jsh_cal_seq
     output sidx_t                       o_cal_end      [NUM_BANDS],
     output logic        [          3:0] o_cal_epoch0   [NUM_BANDS],
     output logic        [NUM_BANDS-1:0] o_cal_first_odd,
-    output logic signed [         31:0] o_cal_c1       [NUM_BANDS],
-    output logic signed [         31:0] o_cal_c3       [NUM_BANDS],
+    output cal_coef_t                   o_cal_c1       [NUM_BANDS][NUM_SLOTS],
+    output cal_coef_t                   o_cal_c3       [NUM_BANDS][NUM_SLOTS],
 
     // Generators
     output logic [NUM_BANDS-1:0]                            o_gen_enable,
@@ -75,7 +75,10 @@ module jsh_cal_seq
   localparam int JUDGE = NUM_BANDS;
   localparam logic [CH_W-1:0] COUNT_RESET = CH_W'(NUM_SLOTS);
   localparam logic [HALF_SPACING_W-1:0] HALF_SPACING_RESET = 16'd3277;
-  localparam logic [31:0] C1_RESET = -32'sd62259;
+  localparam cal_coef_t C1_RESET = -32'sd62259;
+  localparam int CURVE_BAND_LSB = $clog2(CAL_CURVE_BAND_STRIDE);
+  localparam int CURVE_KIND_BIT = $clog2(REG_CAL_CURVE_C3 - REG_CAL_CURVE_C1);
+  localparam int CURVE_SLOT_LSB = $clog2(CAL_CURVE_SLOT_STRIDE);
   localparam logic [31:0] TIMEOUT_RESET = 32'd8325000;
   localparam logic [1:0] OP_CAL_START = 2'd1;
   localparam logic [1:0] OP_CAL_ABORT = 2'd2;
@@ -84,8 +87,8 @@ module jsh_cal_seq
   logic [CH_W-1:0] base_r[NUM_BANDS];
   logic [3:0] count_r[NUM_BANDS];
   logic [HALF_SPACING_W-1:0] half_r[NUM_BANDS];
-  logic [31:0] c1_r[NUM_BANDS];
-  logic [31:0] c3_r[NUM_BANDS];
+  cal_coef_t c1_r[NUM_BANDS][NUM_SLOTS];
+  cal_coef_t c3_r[NUM_BANDS][NUM_SLOTS];
   logic [7:0] latency_r[NUM_BANDS];
   logic [31:0] timeout_r[NUM_BANDS];
 
@@ -192,6 +195,21 @@ module jsh_cal_seq
   assign band_ok = block_index >= 4'd1 && int'(block_index) <= NUM_BANDS;
   assign req_band = BAND_W'(block_index - 4'd1);
 
+  // Curve decode
+  logic curve_area;
+  logic curve_ok;
+  logic [BAND_W-1:0] curve_band;
+  logic curve_is_c3;
+  slot_idx_t curve_slot;
+
+  assign curve_area = offset[OFFSET_W-1:CURVE_BAND_LSB+1] ==
+      REG_CAL_CURVE_C1[OFFSET_W-1:CURVE_BAND_LSB+1];
+  assign curve_band = BAND_W'(offset[CURVE_BAND_LSB]);
+  assign curve_is_c3 = offset[CURVE_KIND_BIT];
+  assign curve_slot = offset[CURVE_SLOT_LSB+:SLOT_IDX_W];
+  assign curve_ok = curve_area && aligned && int'(offset[CURVE_BAND_LSB]) < NUM_BANDS &&
+      int'(curve_slot) < NUM_SLOTS;
+
   // Band rows by loop, so that a band past the build reads zero
   logic [REG_DATA_W-1:0] read_data;
   logic read_hit;
@@ -213,14 +231,6 @@ module jsh_cal_seq
         case (REG_ADDR_W'(reg_offset) + REG_CAL_CHANNELS)
           REG_CAL_CHANNELS: begin
             read_data = {half_r[band], 4'b0, count_r[band], 2'b0, base_r[band]};
-            writable  = 1'b1;
-          end
-          REG_CAL_CURVE_C1: begin
-            read_data = c1_r[band];
-            writable  = 1'b1;
-          end
-          REG_CAL_CURVE_C3: begin
-            read_data = c3_r[band];
             writable  = 1'b1;
           end
           REG_CAL_LATENCY: begin
@@ -249,6 +259,16 @@ module jsh_cal_seq
           REG_CAL_END_HI: read_data = 32'(o_cal_end[band][SAMPLE_IDX_W-1:32]);
           default: read_hit = 1'b0;
         endcase
+      end
+      if (curve_ok && int'(curve_band) == band) begin
+        band_busy = run_busy[band];
+        read_hit  = 1'b1;
+        writable  = 1'b1;
+        for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+          if (int'(curve_slot) == slot) begin
+            read_data = curve_is_c3 ? c3_r[band][slot] : c1_r[band][slot];
+          end
+        end
       end
     end
     if (!reg_in_window) begin
@@ -357,11 +377,13 @@ module jsh_cal_seq
       run_start <= '0;
       run_abort <= '0;
       for (int band = 0; band < NUM_BANDS; band++) begin
-        base_r[band] <= '0;
+        base_r[band]  <= '0;
         count_r[band] <= 4'(COUNT_RESET);
-        half_r[band] <= HALF_SPACING_RESET;
-        c1_r[band] <= C1_RESET;
-        c3_r[band] <= '0;
+        half_r[band]  <= HALF_SPACING_RESET;
+        for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+          c1_r[band][slot] <= C1_RESET;
+          c3_r[band][slot] <= '0;
+        end
         latency_r[band] <= '0;
         timeout_r[band] <= TIMEOUT_RESET;
       end
@@ -403,19 +425,26 @@ module jsh_cal_seq
         end else begin
           rsp_valid_r <= 1'b1;
           for (int band = 0; band < NUM_BANDS; band++) begin
-            if (writable && int'(req_band) == band) begin
+            if (writable && band_ok && int'(req_band) == band) begin
               case (REG_ADDR_W'(reg_offset) + REG_CAL_CHANNELS)
                 REG_CAL_CHANNELS: begin
                   base_r[band]  <= i_reg_req.wdata[CH_W-1:0];
                   count_r[band] <= i_reg_req.wdata[11:8];
                   half_r[band]  <= i_reg_req.wdata[31:16];
                 end
-                REG_CAL_CURVE_C1: c1_r[band] <= i_reg_req.wdata;
-                REG_CAL_CURVE_C3: c3_r[band] <= i_reg_req.wdata;
                 REG_CAL_LATENCY: latency_r[band] <= i_reg_req.wdata[7:0];
                 REG_CAL_TIMEOUT: timeout_r[band] <= i_reg_req.wdata;
                 default: ;
               endcase
+            end
+            for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+              if (curve_ok && int'(curve_band) == band && int'(curve_slot) == slot) begin
+                if (curve_is_c3) begin
+                  c3_r[band][slot] <= i_reg_req.wdata;
+                end else begin
+                  c1_r[band][slot] <= i_reg_req.wdata;
+                end
+              end
             end
           end
         end

@@ -5,7 +5,7 @@
 // window end the loop processor steps through the solve: the CORDIC gives the
 // prompt angle and the E and L magnitudes, its linear mode the ratio
 // r = (E - L) / (E + L), and four passes of the shared multiplier evaluate
-// tau = c1 r + c3 r^3 for the band's curve.
+// tau = c1 r + c3 r^3 for the curve of the channel's band and slot.
 module jsh_loop_cal
   import jsh_pkg::*;
   import jsh_loop_pkg::*;
@@ -20,8 +20,8 @@ module jsh_loop_cal
     input  logic        [  EPOCH_W-1:0] i_epoch,
     input  ch_t                         i_ch,
     input  logic        [NUM_BANDS-1:0] i_first_odd,
-    input  logic signed [         31:0] i_c1           [NUM_BANDS],
-    input  logic signed [         31:0] i_c3           [NUM_BANDS],
+    input  cal_coef_t                   i_c1           [NUM_BANDS][NUM_SLOTS],
+    input  cal_coef_t                   i_c3           [NUM_BANDS][NUM_SLOTS],
     input  logic                        i_calc,
     input  logic        [   STEP_W-1:0] i_step,
     input  logic signed [         15:0] i_theta_p,
@@ -57,19 +57,35 @@ module jsh_loop_cal
   // Inputs of the channel's band, selected by compare so that the one-band
   // build never indexes past its arrays
   logic first_odd;
-  logic signed [31:0] c1;
-  logic signed [31:0] c3;
+  cal_coef_t c1_select;
+  cal_coef_t c3_select;
 
   always_comb begin
     first_odd = i_first_odd[0];
-    c1 = i_c1[0];
-    c3 = i_c3[0];
-    for (int b = 1; b < NUM_BANDS; b++) begin
+    c1_select = i_c1[0][0];
+    c3_select = i_c3[0][0];
+    for (int b = 0; b < NUM_BANDS; b++) begin
       if (BAND_W'(b) == i_state.band) begin
         first_odd = i_first_odd[b];
-        c1 = i_c1[b];
-        c3 = i_c3[b];
+        for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+          if (SLOT_IDX_W'(slot) == i_state.slot) begin
+            c1_select = i_c1[b][slot];
+            c3_select = i_c3[b][slot];
+          end
+        end
       end
+    end
+  end
+
+  // Curve of the slot, taken at the first solve step so that the wide select
+  // stays off the multiplier path
+  cal_coef_t c1_r;
+  cal_coef_t c3_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_calc && i_step == '0) begin
+      c1_r <= c1_select;
+      c3_r <= c3_select;
     end
   end
 
@@ -114,16 +130,16 @@ module jsh_loop_cal
     end
   end
 
-  // Curve of the band
+  // Curve magnitudes
   logic c1_negative;
   logic c3_negative;
   logic [31:0] c1_mag;
   logic [31:0] c3_mag;
 
-  assign c1_negative = c1[31];
-  assign c3_negative = c3[31];
-  assign c1_mag = c1_negative ? 32'(-c1) : 32'(c1);
-  assign c3_mag = c3_negative ? 32'(-c3) : 32'(c3);
+  assign c1_negative = c1_r[CAL_COEF_W-1];
+  assign c3_negative = c3_r[CAL_COEF_W-1];
+  assign c1_mag = c1_negative ? 32'(-c1_r) : 32'(c1_r);
+  assign c3_mag = c3_negative ? 32'(-c3_r) : 32'(c3_r);
 
   // Solve registers
   logic [MAG_W:0] sum_r;
@@ -323,6 +339,10 @@ module jsh_loop_cal
 `ifndef SYNTHESIS
   a_one_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cal_valid |=> !o_cal_valid);
+
+  a_curve_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_calc && i_step == '0 |-> int'(i_state.slot) < NUM_SLOTS);
 
   // The linear CORDIC saturates below 2 in magnitude, which keeps r^2 in 26 bits
   a_ratio_range :

@@ -31,8 +31,8 @@ module jsh_loop_proc
     input  sidx_t                           i_cal_end       [NUM_BANDS],
     input  logic         [             3:0] i_cal_epoch0    [NUM_BANDS],
     input  logic         [   NUM_BANDS-1:0] i_cal_first_odd,
-    input  logic signed  [            31:0] i_cal_c1        [NUM_BANDS],
-    input  logic signed  [            31:0] i_cal_c3        [NUM_BANDS],
+    input  cal_coef_t                       i_cal_c1        [NUM_BANDS][NUM_SLOTS],
+    input  cal_coef_t                       i_cal_c3        [NUM_BANDS][NUM_SLOTS],
     output logic                            o_cal_valid,
     output cal_result_t                     o_cal_result
 );

@@ -294,6 +294,10 @@ package jsh_pkg;
     logic signed [BIAS_W-1:0] carr_bias;
   } cal_result_t;
 
+  // Discriminator curve coefficient of one slot, 2^-16 chip
+  localparam int CAL_COEF_W = 32;
+  typedef logic signed [CAL_COEF_W-1:0] cal_coef_t;
+
   // Meander and time-mark additions
   typedef struct packed {
     logic symbol_sync;
@@ -594,8 +598,6 @@ package jsh_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_CAL_CMD = 16'h0000;
   localparam logic [REG_ADDR_W-1:0] CAL_BAND_STRIDE = 16'h0040;
   localparam logic [REG_ADDR_W-1:0] REG_CAL_CHANNELS = 16'h0040;
-  localparam logic [REG_ADDR_W-1:0] REG_CAL_CURVE_C1 = 16'h0044;
-  localparam logic [REG_ADDR_W-1:0] REG_CAL_CURVE_C3 = 16'h0048;
   localparam logic [REG_ADDR_W-1:0] REG_CAL_LATENCY = 16'h004C;
   localparam logic [REG_ADDR_W-1:0] REG_CAL_TIMEOUT = 16'h0050;
   localparam logic [REG_ADDR_W-1:0] REG_CAL_STATUS = 16'h0054;
@@ -608,6 +610,11 @@ package jsh_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_CAL_BATCH_BLOCK_HI = 16'h0070;
   localparam logic [REG_ADDR_W-1:0] REG_CAL_END_LO = 16'h0074;
   localparam logic [REG_ADDR_W-1:0] REG_CAL_END_HI = 16'h0078;
+  // Curves: one block per band at CAL_CURVE_BAND_STRIDE, one word per slot index
+  localparam logic [REG_ADDR_W-1:0] CAL_CURVE_BAND_STRIDE = 16'h0080;
+  localparam logic [REG_ADDR_W-1:0] CAL_CURVE_SLOT_STRIDE = 16'h0004;
+  localparam logic [REG_ADDR_W-1:0] REG_CAL_CURVE_C1 = 16'h0100;
+  localparam logic [REG_ADDR_W-1:0] REG_CAL_CURVE_C3 = 16'h0140;
 
   // Channel status window, per channel at WIN_CHAN + ch * CHAN_STRIDE
   localparam logic [REG_ADDR_W-1:0] CHAN_STRIDE = 16'h0020;

@@ -481,8 +481,8 @@ module jsh_top
   sidx_t                       cal_end         [NUM_BANDS];
   logic        [          3:0] cal_epoch0      [NUM_BANDS];
   logic        [NUM_BANDS-1:0] cal_first_odd;
-  logic signed [         31:0] cal_c1          [NUM_BANDS];
-  logic signed [         31:0] cal_c3          [NUM_BANDS];
+  cal_coef_t                   cal_c1          [NUM_BANDS] [NUM_SLOTS];
+  cal_coef_t                   cal_c3          [NUM_BANDS] [NUM_SLOTS];
   logic                        cal_valid;
   cal_result_t                 cal_result;
   block_t                      cal_writer_block[NUM_BANDS];

@@ -54,8 +54,8 @@ module tb_cal_seq;
   sidx_t cal_end[NUM_BANDS];
   logic [3:0] cal_epoch0[NUM_BANDS];
   logic [NUM_BANDS-1:0] cal_first_odd;
-  logic signed [31:0] cal_c1[NUM_BANDS];
-  logic signed [31:0] cal_c3[NUM_BANDS];
+  cal_coef_t cal_c1[NUM_BANDS][NUM_SLOTS];
+  cal_coef_t cal_c3[NUM_BANDS][NUM_SLOTS];
   logic [NUM_BANDS-1:0] gen_enable;
   logic [NUM_BANDS-1:0][NUM_SLOTS-1:0][FREQ_W-1:0] gen_words;
   logic [NUM_BANDS-1:0][FREQ_W-1:0] gen_chip_rate;
@@ -185,6 +185,18 @@ module tb_cal_seq;
   function automatic logic [REG_ADDR_W-1:0] band_reg(input int band,
                                                      input logic [REG_ADDR_W-1:0] reg_offset);
     return WIN_CAL + REG_ADDR_W'(band) * CAL_BAND_STRIDE + reg_offset;
+  endfunction
+
+  // Curve words at 0x100 + 0x80 band + 4 slot (c1) and 0x40 above (c3)
+  function automatic logic [REG_ADDR_W-1:0] curve_reg(input int band, input logic c3,
+                                                      input int slot);
+    return WIN_CAL + REG_ADDR_W'(16'h0100 + 16'h0080 * band + (c3 ? 16'h0040 : 16'h0000) +
+                                 4 * slot);
+  endfunction
+
+  // Distinct test values per band, slot and coefficient
+  function automatic logic [31:0] curve_value(input int band, input logic c3, input int slot);
+    return c3 ? 32'h1357_0000 + 32'(band * 977 + slot * 31) : 32'hFFFE_0000 - 32'(band * 4099 + slot * 257);
   endfunction
 
   task automatic write_reg(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] data,
@@ -722,8 +734,14 @@ module tb_cal_seq;
     // Reset values and holes
     read_reg(band_reg(0, REG_CAL_CHANNELS), value);
     if (value != 32'h0CCD_0E00) fail($sformatf("CAL_CHANNELS reset value %h", value));
-    read_reg(band_reg(0, REG_CAL_CURVE_C1), value);
-    if ($signed(value) != -62259) fail("CAL_CURVE_C1 reset value");
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        read_reg(curve_reg(band, 1'b0, slot), value);
+        if ($signed(value) != -62259) fail($sformatf("CAL_CURVE_C1[%0d] reset value", slot));
+        read_reg(curve_reg(band, 1'b1, slot), value);
+        if (value != '0) fail($sformatf("CAL_CURVE_C3[%0d] reset value", slot));
+      end
+    end
     read_reg(band_reg(0, REG_CAL_STATUS), value);
     if (value != '0) fail("CAL_STATUS reset value");
     read_reg(WIN_CAL + REG_CAL_CMD, value);
@@ -732,6 +750,38 @@ module tb_cal_seq;
     expect_error(band_reg(0, 16'h007C));
     expect_error(band_reg(NUM_BANDS, REG_CAL_CHANNELS));
     expect_error(band_reg(0, REG_CAL_CHANNELS) + 16'h0002);
+    expect_error(band_reg(0, 16'h0044));
+    expect_error(band_reg(0, 16'h0048));
+    expect_error(curve_reg(0, 1'b0, 14));
+    expect_error(curve_reg(0, 1'b1, 15));
+    expect_error(curve_reg(NUM_BANDS, 1'b0, 0));
+    expect_error(curve_reg(0, 1'b1, 3) + 16'h0001);
+
+    // Every curve word is its own register and drives its own port
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        write_reg(curve_reg(band, 1'b0, slot), curve_value(band, 1'b0, slot), CMD_OK);
+        write_reg(curve_reg(band, 1'b1, slot), curve_value(band, 1'b1, slot), CMD_OK);
+      end
+    end
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        read_reg(curve_reg(band, 1'b0, slot), value);
+        if (value != curve_value(band, 1'b0, slot) || cal_c1[band][slot] != $signed(value))
+          fail($sformatf("CAL_CURVE_C1[%0d] of band %0d reads %h, port %h", slot, band, value,
+                         cal_c1[band][slot]));
+        read_reg(curve_reg(band, 1'b1, slot), value);
+        if (value != curve_value(band, 1'b1, slot) || cal_c3[band][slot] != $signed(value))
+          fail($sformatf("CAL_CURVE_C3[%0d] of band %0d reads %h, port %h", slot, band, value,
+                         cal_c3[band][slot]));
+      end
+    end
+    read_reg(band_reg(0, REG_CAL_CHANNELS), value);
+    if (value != 32'h0CCD_0E00) fail("CAL_CHANNELS changed by the curve writes");
+    if (NUM_BANDS > 1) begin
+      read_reg(band_reg(1, REG_CAL_CHANNELS), value);
+      if (value != 32'h0CCD_0E00) fail("CAL_CHANNELS of band 1 changed by the curve writes");
+    end
 
     // Refusals, each leaving the generator off
     set_band(0, base_of[0], 0, 5);
@@ -783,7 +833,13 @@ module tb_cal_seq;
     commits_before = commits_seen[0];
     start_run(0, CMD_OK);
     write_reg(band_reg(0, REG_CAL_LATENCY), 32'd3, CMD_WRITE_LOCKED);
-    write_reg(band_reg(0, REG_CAL_CURVE_C3), 32'd3, CMD_WRITE_LOCKED);
+    write_reg(curve_reg(0, 1'b1, 13), 32'd3, CMD_WRITE_LOCKED);
+    write_reg(curve_reg(0, 1'b0, 5), 32'd3, CMD_WRITE_LOCKED);
+    read_reg(curve_reg(0, 1'b0, 5), value);
+    if (value != curve_value(0, 1'b0, 5)) fail("locked CAL_CURVE_C1 write changed the register");
+    if (NUM_BANDS > 1) begin
+      write_reg(curve_reg(1, 1'b0, 5), curve_value(1, 1'b0, 5), CMD_OK);
+    end
     start_run(0, CMD_BUSY);
     wait_phase(0, 2, 2000);
     repeat (500) @(posedge clk);

@@ -38,8 +38,8 @@ module tb;
   sidx_t cal_end[NUM_BANDS];
   logic [3:0] cal_epoch0[NUM_BANDS];
   logic [NUM_BANDS-1:0] cal_first_odd;
-  logic signed [31:0] cal_c1[NUM_BANDS];
-  logic signed [31:0] cal_c3[NUM_BANDS];
+  cal_coef_t cal_c1[NUM_BANDS][NUM_SLOTS];
+  cal_coef_t cal_c3[NUM_BANDS][NUM_SLOTS];
   logic cal_valid;
   cal_result_t cal_result;
 
@@ -920,8 +920,8 @@ module tb;
   endfunction
 
   // One run: start every channel, send dumps until every window has closed, check the solves
-  task automatic cal_case(input string name, input real cn0, input logic noisy, input real c1[2],
-                          input real c3[2]);
+  task automatic cal_case(input string name, input real cn0, input logic noisy,
+                          input real c1[2][CAL_SLOTS], input real c3[2][CAL_SLOTS]);
     int epoch0[NUM_BANDS];
     int first_k[NUM_BANDS];
     int last_k;
@@ -956,8 +956,10 @@ module tb;
       cal_first_slot[band] = (band == 0) ? -7 : -6 + 2 * $urandom_range(1);
       cal_epoch0[band] <= 4'(epoch0[band]);
       cal_first_odd[band] <= (cal_first_slot[band] % 2 != 0);
-      cal_c1[band] <= 32'($rtoi(c1[band] * 65536.0 + ((c1[band] < 0.0) ? -0.5 : 0.5)));
-      cal_c3[band] <= 32'($rtoi(c3[band] * 65536.0 + ((c3[band] < 0.0) ? -0.5 : 0.5)));
+      for (int slot = 0; slot < CAL_SLOTS; slot++) begin
+        cal_c1[band][slot] <= coefficient(c1[band][slot]);
+        cal_c3[band][slot] <= coefficient(c3[band][slot]);
+      end
       // First dump whose closed epoch g = epoch0 + k - 1 sits in column 0
       first_k[band] = 2;
       while ((epoch0[band] + first_k[band] - 2) % 16 != 0) first_k[band]++;
@@ -1053,7 +1055,8 @@ module tb;
       magnitude_e = $sqrt(cal_sum[ch][0] ** 2 + cal_sum[ch][1] ** 2);
       magnitude_l = $sqrt(cal_sum[ch][4] ** 2 + cal_sum[ch][5] ** 2);
       ratio = (magnitude_e - magnitude_l) / (magnitude_e + magnitude_l);
-      expect_chip = c1[ch/CAL_SLOTS] * ratio + c3[ch/CAL_SLOTS] * ratio ** 3;
+      expect_chip = c1[ch/CAL_SLOTS][ch%CAL_SLOTS] * ratio +
+          c3[ch/CAL_SLOTS][ch%CAL_SLOTS] * ratio ** 3;
       code = int'($signed(cal_results[ch].code_bias));
       carrier = int'($signed(cal_results[ch].carr_bias));
       got_chip = code / 65536.0;
@@ -1076,7 +1079,8 @@ module tb;
              "channel %0d carrier phase %0d, truth %0.5f cycle", ch, carrier, cal_phase[ch]));
       end
       // Against the delay itself, only where the curve is the ideal triangle's
-      if (c3[ch/CAL_SLOTS] == 0.0 && c1[ch/CAL_SLOTS] == -(2.0 - CAL_SPACING) / 2.0) begin
+      if (c3[ch/CAL_SLOTS][ch%CAL_SLOTS] == 0.0 &&
+          c1[ch/CAL_SLOTS][ch%CAL_SLOTS] == -(2.0 - CAL_SPACING) / 2.0) begin
         truth_error_ns = got_chip * CHIP_NS - cal_delay[ch];
         sum_sq_ns += truth_error_ns ** 2;
         ideal_count++;
@@ -1111,18 +1115,45 @@ module tb;
     end
   endtask
 
+  function automatic cal_coef_t coefficient(input real value);
+    return CAL_COEF_W'($rtoi(value * 65536.0 + ((value < 0.0) ? -0.5 : 0.5)));
+  endfunction
+
   task automatic test_cal();
-    real ideal[2] = '{-(2.0 - CAL_SPACING) / 2.0, -(2.0 - CAL_SPACING) / 2.0};
-    real none[2] = '{0.0, 0.0};
-    real given_c1[2] = '{-1.048, -1.048};
-    real given_c3[2] = '{256.0, 256.0};
-    real mixed_c1[2] = '{-(2.0 - CAL_SPACING) / 2.0, -1.048};
-    real mixed_c3[2] = '{0.0, 256.0};
-    cal_case("ideal curve, noise free", 80.0, 1'b0, ideal, none);
-    cal_case("ideal curve, 80 dB-Hz", 80.0, 1'b1, ideal, none);
+    real ideal_c1[2][CAL_SLOTS];
+    real ideal_c3[2][CAL_SLOTS];
+    real given_c1[2][CAL_SLOTS];
+    real given_c3[2][CAL_SLOTS];
+    real slot_c1[2][CAL_SLOTS];
+    real slot_c3[2][CAL_SLOTS];
+    real from_centre;
+
+    for (int band = 0; band < 2; band++) begin
+      for (int slot = 0; slot < CAL_SLOTS; slot++) begin
+        ideal_c1[band][slot] = -(2.0 - CAL_SPACING) / 2.0;
+        ideal_c3[band][slot] = 0.0;
+        given_c1[band][slot] = -1.048;
+        given_c3[band][slot] = 256.0;
+
+        // Slopes from -1.10 in the centre to -0.79 at the edges, every slot its own,
+        // and an ideal slot every fourth one for the check against the delay
+        from_centre = (slot > 6) ? (slot - 6.5) / 6.5 : (6.5 - slot) / 6.5;
+        if ((slot + band) % 4 == 0) begin
+          slot_c1[band][slot] = -(2.0 - CAL_SPACING) / 2.0;
+          slot_c3[band][slot] = 0.0;
+        end else begin
+          slot_c1[band][slot] = -1.10 + 0.31 * from_centre + 0.013 * band + 0.002 * slot;
+          slot_c3[band][slot] = 64.0 + 40.0 * slot - 96.0 * band;
+        end
+      end
+    end
+
+    cal_case("ideal curve, noise free", 80.0, 1'b0, ideal_c1, ideal_c3);
+    cal_case("ideal curve, 80 dB-Hz", 80.0, 1'b1, ideal_c1, ideal_c3);
     cal_case("fitted curve, noise free", 80.0, 1'b0, given_c1, given_c3);
     cal_case("fitted curve, 80 dB-Hz", 80.0, 1'b1, given_c1, given_c3);
-    cal_case("ideal and fitted per band, 80 dB-Hz", 80.0, 1'b1, mixed_c1, mixed_c3);
+    cal_case("a curve per slot, noise free", 80.0, 1'b0, slot_c1, slot_c3);
+    cal_case("a curve per slot, 80 dB-Hz", 80.0, 1'b1, slot_c1, slot_c3);
   endtask
 
   string test_name;
@@ -1143,8 +1174,10 @@ module tb;
       cal_start[b]  = '0;
       cal_end[b]    = '0;
       cal_epoch0[b] = '0;
-      cal_c1[b]     = '0;
-      cal_c3[b]     = '0;
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        cal_c1[b][slot] = '0;
+        cal_c3[b][slot] = '0;
+      end
     end
     gen = '0;
     coasted_seen = 0;

@@ -40,8 +40,8 @@ module tb_loop_model;
   sidx_t cal_end[NUM_BANDS];
   logic [3:0] cal_epoch0[NUM_BANDS];
   logic [NUM_BANDS-1:0] cal_first_odd;
-  logic signed [31:0] cal_c1[NUM_BANDS];
-  logic signed [31:0] cal_c3[NUM_BANDS];
+  cal_coef_t cal_c1[NUM_BANDS][NUM_SLOTS];
+  cal_coef_t cal_c3[NUM_BANDS][NUM_SLOTS];
   logic cal_valid;
   cal_result_t cal_result;
 
@@ -470,8 +470,10 @@ module tb_loop_model;
       cal_start[band]  = '0;
       cal_end[band]    = '0;
       cal_epoch0[band] = '0;
-      cal_c1[band]     = '0;
-      cal_c3[band]     = '0;
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        cal_c1[band][slot] = '0;
+        cal_c3[band][slot] = '0;
+      end
     end
     model_regs = new();
     foreach (running[ch]) running[ch] = 1'b0;
