@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Front-end delays, filter taps and discriminator curve of one band for a calibration test."""
+"""Front-end delays, filter taps and per-slot discriminator curves of one band for a calibration test."""
 
 import argparse
 
@@ -160,43 +160,49 @@ def main():
     delays = rng.uniform(0.0, MAX_DELAY_NS, NUM_SLOTS)
     band = Band(args)
 
-    # One curve for the band: every slot at a common delay, through the ADC with noise
+    # Fit data: every slot at a common delay, through the ADC with noise
     fit_rng = np.random.default_rng([args.seed, args.band, 1])
-    ratios = []
-    targets = []
-    for delay in FIT_DELAYS_NS:
+    ratios = np.zeros((len(FIT_DELAYS_NS), NUM_SLOTS))
+    for row, delay in enumerate(FIT_DELAYS_NS):
         samples = band.received(np.full(NUM_SLOTS, delay), fit_rng)
         for i in range(NUM_SLOTS):
-            ratios.append(band.ratio(samples, i))
-            targets.append(band.chips(delay))
-    ratios = np.array(ratios)
-    targets = np.array(targets)
-    design = np.stack([ratios, ratios ** 3], axis=1)
-    curve, *_ = np.linalg.lstsq(design, targets, rcond=None)
-    fit_error_ns = np.max(np.abs(design @ curve - targets)) / band.chips(1.0)
-    c1 = int(round(curve[0] * 65536.0))
-    c3 = int(round(curve[1] * 65536.0))
+            ratios[row, i] = band.ratio(samples, i)
+    targets = band.chips(FIT_DELAYS_NS)
+
+    # A curve of each slot's own, in the register units
+    c1 = np.zeros(NUM_SLOTS, dtype=np.int64)
+    c3 = np.zeros(NUM_SLOTS, dtype=np.int64)
+    fit_error_ns = np.zeros(NUM_SLOTS)
+    for i in range(NUM_SLOTS):
+        design = np.stack([ratios[:, i], ratios[:, i] ** 3], axis=1)
+        curve, *_ = np.linalg.lstsq(design, targets, rcond=None)
+        c1[i] = int(round(curve[0] * 65536.0))
+        c3[i] = int(round(curve[1] * 65536.0))
+        fitted = (c1[i] * ratios[:, i] + c3[i] * ratios[:, i] ** 3) / 65536.0
+        fit_error_ns[i] = np.max(np.abs(fitted - targets)) / band.chips(1.0)
+
+    # One curve for the whole band, for comparison only
+    design = np.stack([ratios.ravel(), ratios.ravel() ** 3], axis=1)
+    band_curve, *_ = np.linalg.lstsq(design, np.repeat(targets, NUM_SLOTS), rcond=None)
 
     # The test's own delays over a few noise seeds: the residual the test should see, and its
     # spread from one noise draw to the next
     estimates = np.zeros((EXPECT_DRAWS, NUM_SLOTS))
+    band_estimates = np.zeros((EXPECT_DRAWS, NUM_SLOTS))
     phases = np.zeros((EXPECT_DRAWS, NUM_SLOTS))
     for draw in range(EXPECT_DRAWS):
         samples = band.received(delays, np.random.default_rng([args.seed, args.band, 2 + draw]))
         for i in range(NUM_SLOTS):
             e, p, l = band.sums(samples, i)
             r = (abs(e) - abs(l)) / (abs(e) + abs(l))
-            estimates[draw, i] = (curve[0] * r + curve[1] * r ** 3) / band.chips(1.0)
+            estimates[draw, i] = (c1[i] * r + c3[i] * r ** 3) / 65536.0 / band.chips(1.0)
+            band_estimates[draw, i] = (band_curve[0] * r + band_curve[1] * r ** 3) / band.chips(1.0)
             phases[draw, i] = np.angle(p) / (2.0 * np.pi)
     expected = estimates.mean(axis=0) - delays
     spread = estimates.std(axis=0, ddof=1)
     worst = np.max(np.abs(expected))
+    band_worst = np.max(np.abs(band_estimates.mean(axis=0) - delays))
 
-    # For comparison only: a curve of each slot's own, from the same fit data
-    own_ratios = ratios.reshape(len(FIT_DELAYS_NS), NUM_SLOTS)
-    own_curves = [np.linalg.lstsq(np.stack([own_ratios[:, i], own_ratios[:, i] ** 3], axis=1),
-                                  band.chips(FIT_DELAYS_NS), rcond=None)[0]
-                  for i in range(NUM_SLOTS)]
     lines = []
     for i in range(NUM_SLOTS):
         taps = delay_taps(delays[i] * 1.0e-9 * args.rate, args.half_length)
@@ -209,24 +215,21 @@ def main():
                      f"{carrier * 65536.0:.3f} {expected[i]:.6f} {spread[i]:.6f} "
                      f"{carrier_error:.6f} "
                      + " ".join(f"{t:.9e}" for t in taps))
+        print(f"slot {i:2d} at {band.slot_hz(i) / 1e6:+7.3f} MHz: c1 {c1[i]} c3 {c3[i]} "
+              f"({c1[i] / 65536.0:.4f}, {c3[i] / 65536.0:.1f}), fit error {fit_error_ns[i]:.3f} ns, "
+              f"expected residual {expected[i]:+.3f} ns, spread {spread[i]:.3f} ns, "
+              f"carrier {carrier_error:+.5f} cycle")
         if args.per_slot_curve:
-            r = np.mean([band.ratio(band.received(
-                delays, np.random.default_rng([args.seed, args.band, 2 + draw])), i)
-                for draw in range(EXPECT_DRAWS)])
-            own_ns = (own_curves[i][0] * r + own_curves[i][1] * r ** 3) / band.chips(1.0)
-            print(f"slot {i}: residual {expected[i]:+.3f} ns with the band's curve, "
-                  f"{own_ns - delays[i]:+.3f} ns with a curve of its own")
             own = []
             for delay in FIT_DELAYS_NS:
                 clean = band.received(np.full(NUM_SLOTS, delay), None, slots=[i], noisy=False)
                 own.append(band.ratio(clean, i))
-            slope = np.polyfit(own, band.chips(FIT_DELAYS_NS), 3)
-            print(f"slot {i}: {band.slot_hz(i) / 1e6:7.3f} MHz, linear-ADC c1 alone "
-                  f"{slope[2]:.4f}")
+            slope = np.polyfit(own, targets, 3)
+            print(f"slot {i:2d}: linear-ADC c1 alone {slope[2]:.4f}")
 
-    print(f"band {args.band} at {args.rate / 1e6:g} MS/s, {args.width} bits: c1 {c1} c3 {c3} "
-          f"({curve[0]:.4f}, {curve[1]:.1f}), fit error {fit_error_ns:.3f} ns, "
-          f"worst expected residual {worst:.3f} ns, largest spread {np.max(spread):.3f} ns")
+    print(f"band {args.band} at {args.rate / 1e6:g} MS/s, {args.width} bits: worst fit error "
+          f"{np.max(fit_error_ns):.3f} ns, worst expected residual {worst:.3f} ns "
+          f"({band_worst:.3f} ns with one curve for the band), largest spread {np.max(spread):.3f} ns")
 
     with open(args.output, "w", encoding="ascii") as out:
         out.write(f"# cal_truth.py --seed {args.seed} --band {args.band} --rate {args.rate:g} "
@@ -236,7 +239,8 @@ def main():
                   "expected_carrier_residual taps; truths in 2^-16 chip and 2^-16 cycle, the "
                   "carrier residual in cycles\n")
         out.write(f"front {args.rate:.1f} {args.width} {args.cn0:.2f}\n")
-        out.write(f"curve {c1} {c3} {fit_error_ns:.6f}\n")
+        for i in range(NUM_SLOTS):
+            out.write(f"curve {i} {c1[i]} {c3[i]} {fit_error_ns[i]:.6f}\n")
         out.write(f"taps {2 * args.half_length + 1}\n")
         for line in lines:
             out.write(line + "\n")
