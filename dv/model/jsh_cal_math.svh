@@ -3,6 +3,14 @@
 class jsh_cal_regs;
   static bit [15:0] cmd = WIN_CAL + REG_CAL_CMD;
 
+  // Per-slot curves, one block of 0x80 per band
+  localparam bit [15:0] CURVE_C1 = 16'h0100;
+  localparam bit [15:0] CURVE_C3 = 16'h0140;
+  localparam bit [15:0] CURVE_STRIDE = 16'h0080;
+  // Offsets of the per-band curves that the per-slot ones replaced
+  localparam bit [15:0] REMOVED_C1 = 16'h0044;
+  localparam bit [15:0] REMOVED_C3 = 16'h0048;
+
   static function bit [15:0] band_reg(int band, bit [15:0] offset);
     return WIN_CAL + 16'(band) * CAL_BAND_STRIDE + offset;
   endfunction
@@ -10,11 +18,17 @@ class jsh_cal_regs;
   static function bit [15:0] channels(int band);
     return band_reg(band, REG_CAL_CHANNELS);
   endfunction
-  static function bit [15:0] curve_c1(int band);
-    return band_reg(band, REG_CAL_CURVE_C1);
+  static function bit [15:0] curve_c1(int band, int slot);
+    return WIN_CAL + CURVE_C1 + 16'(band) * CURVE_STRIDE + 16'(4 * slot);
   endfunction
-  static function bit [15:0] curve_c3(int band);
-    return band_reg(band, REG_CAL_CURVE_C3);
+  static function bit [15:0] curve_c3(int band, int slot);
+    return WIN_CAL + CURVE_C3 + 16'(band) * CURVE_STRIDE + 16'(4 * slot);
+  endfunction
+  static function bit [15:0] removed_c1(int band);
+    return band_reg(band, REMOVED_C1);
+  endfunction
+  static function bit [15:0] removed_c3(int band);
+    return band_reg(band, REMOVED_C3);
   endfunction
   static function bit [15:0] latency(int band);
     return band_reg(band, REG_CAL_LATENCY);

@@ -12,8 +12,8 @@ class jsh_cal_run;
   int base = 0;
   int count = 14;
   bit [15:0] half_spacing = 16'd3277;
-  bit [31:0] c1 = -32'sd62259;
-  bit [31:0] c3 = 0;
+  bit [31:0] c1[NUM_SLOTS];
+  bit [31:0] c3[NUM_SLOTS];
   int latency = 0;
 
   // Run in progress
@@ -42,6 +42,10 @@ class jsh_cal_run;
 
   function new(int band);
     this.band = band;
+    foreach (c1[i]) begin
+      c1[i] = -32'sd62259;
+      c3[i] = 0;
+    end
   endfunction
 
   function void reg_write(int offset, bit [31:0] data);
@@ -51,11 +55,15 @@ class jsh_cal_run;
         count = int'(data[11:8]);
         half_spacing = data[31:16];
       end
-      'h04: c1 = data;
-      'h08: c3 = data;
       'h0C: latency = int'(data[7:0]);
       default: ;
     endcase
+  endfunction
+
+  // Offset within the band's curve block
+  function void curve_write(int offset, bit [31:0] data);
+    if (offset < 4 * NUM_SLOTS) c1[offset/4] = data;
+    else if (offset >= 'h40 && offset < 'h40 + 4 * NUM_SLOTS) c3[(offset-'h40)/4] = data;
   endfunction
 
   // An accepted CAL_CMD start; the slot table is copied as the generator will use it

@@ -385,7 +385,7 @@ class jsh_channel_model;
     if (cal_window.dump(
             longint'(epoch), sample, band_model.first_slot[0], acc_value(acc_e_i), acc_value(acc_e_q),
             acc_value(acc_p_i), acc_value(acc_p_q), acc_value(acc_l_i), acc_value(acc_l_q),
-            band_model.cal.c1, band_model.cal.c3
+            band_model.cal.c1[cal_window.slot], band_model.cal.c3[cal_window.slot]
         )) begin
       band_model.cal.take_result(cal_window);
       hold_sample = ((sample >> BLOCK_SHIFT) + 1) * BLOCK_SAMPLES;

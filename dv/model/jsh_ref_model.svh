@@ -237,6 +237,13 @@ class jsh_ref_model;
       if (band < NUM_BANDS && data[1:0] == 2'd1) bands[band].cal.request(bands[band]);
       return;
     end
+    offset = int'(addr - WIN_CAL) - int'(jsh_cal_regs::CURVE_C1);
+    if (offset >= 0) begin
+      band = offset / int'(jsh_cal_regs::CURVE_STRIDE);
+      if (band < NUM_BANDS)
+        bands[band].cal.curve_write(offset % int'(jsh_cal_regs::CURVE_STRIDE), data);
+      return;
+    end
     offset = int'(addr - WIN_CAL) - int'(REG_CAL_CHANNELS);
     if (offset < 0) return;
     band = offset / int'(CAL_BAND_STRIDE);

@@ -4,9 +4,10 @@ class jsh_cal_truth;
   real rate_hz;
   int width;
   real cn0_dbhz;
-  int c1;
-  int c3;
-  real fit_error_ns;
+  int c1[NUM_SLOTS];
+  int c3[NUM_SLOTS];
+  real fit_error_ns[NUM_SLOTS];
+  bit has_curve[NUM_SLOTS];
   int half_length = 0;
   real delay_ns[NUM_SLOTS];
   real code_truth[NUM_SLOTS];
@@ -15,6 +16,12 @@ class jsh_cal_truth;
   real spread_ns[NUM_SLOTS];
   real expected_cycles[NUM_SLOTS];
   real taps[NUM_SLOTS][$];
+
+  function real worst_fit_ns();
+    real worst = 0.0;
+    foreach (fit_error_ns[i]) if (fit_error_ns[i] > worst) worst = fit_error_ns[i];
+    return worst;
+  endfunction
 
   function bit load(string path);
     int file;
@@ -36,7 +43,11 @@ class jsh_cal_truth;
       end else if (key == "front") begin
         count = $fscanf(file, "%f %d %f", rate_hz, width, cn0_dbhz);
       end else if (key == "curve") begin
-        count = $fscanf(file, "%d %d %f", c1, c3, fit_error_ns);
+        count = $fscanf(file, "%d", slot);
+        if (count != 1 || slot < 0 || slot >= NUM_SLOTS) break;
+        count += $fscanf(file, "%d %d %f", c1[slot], c3[slot], fit_error_ns[slot]);
+        if (count != 4) break;
+        has_curve[slot] = 1;
       end else if (key == "taps") begin
         count = $fscanf(file, "%d", tap_count);
         half_length = (tap_count - 1) / 2;
@@ -57,6 +68,12 @@ class jsh_cal_truth;
       end
     end
     $fclose(file);
+    foreach (has_curve[i]) begin
+      if (!has_curve[i]) begin
+        jsh_check::fail($sformatf("calibration truth %s lacks the curve of slot %0d", path, i));
+        return 0;
+      end
+    end
     foreach (taps[i]) begin
       if (taps[i].size() != 2 * half_length + 1 || half_length == 0) begin
         jsh_check::fail($sformatf("calibration truth %s lacks the taps of slot %0d", path, i));

@@ -78,8 +78,10 @@ module jsh_cal_model_check;
       write(WIN_NCO + REG_NCO_RATIO0 + 16'(4 * i), jsh_frontend::word(
             511.0e3 / jsh_frontend::slot_rf(0, i - 7), 40));
     write(jsh_cal_regs::channels(0), {16'd3277, 4'b0, 4'd14, 8'd0});
-    write(jsh_cal_regs::curve_c1(0), 32'(truth.c1));
-    write(jsh_cal_regs::curve_c3(0), 32'(truth.c3));
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      write(jsh_cal_regs::curve_c1(0, i), 32'(truth.c1[i]));
+      write(jsh_cal_regs::curve_c3(0, i), 32'(truth.c3[i]));
+    end
     write(jsh_cal_regs::latency(0), 32'(latency));
     write(jsh_cal_regs::cmd, 32'h1);
     foreach (words[i]) words[i] = model.bands[0].slot_carrier(i);
