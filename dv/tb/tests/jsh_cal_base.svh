@@ -71,8 +71,10 @@ virtual class jsh_cal_test extends jsh_error_test;
   task cal_configure(int band, int timeout_cycles = 0);
     env.bus.write_ok(jsh_cal_regs::channels(band), {half_spacing, 4'b0, 4'(count), 2'b0, 6'(base[band])
                      });
-    env.bus.write_ok(jsh_cal_regs::curve_c1(band), 32'(truth[band].c1));
-    env.bus.write_ok(jsh_cal_regs::curve_c3(band), 32'(truth[band].c3));
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      env.bus.write_ok(jsh_cal_regs::curve_c1(band, i), 32'(truth[band].c1[i]));
+      env.bus.write_ok(jsh_cal_regs::curve_c3(band, i), 32'(truth[band].c3[i]));
+    end
     env.bus.write_ok(jsh_cal_regs::latency(band), 32'(latency[band]));
     if (timeout_cycles > 0) env.bus.write_ok(jsh_cal_regs::timeout(band), 32'(timeout_cycles));
   endtask
@@ -320,14 +322,14 @@ virtual class jsh_cal_test extends jsh_error_test;
       if ((carr_cycles < 0 ? -carr_cycles : carr_cycles) > worst_cycles[band])
         worst_cycles[band] = (carr_cycles < 0) ? -carr_cycles : carr_cycles;
     end
-    $display("band %0d worst code residual %.3f ns, worst carrier residual %.5f cycle (curve fit %.3f ns)",
-             band, worst_ns[band], worst_cycles[band], truth[band].fit_error_ns);
-    // Limits: 1 ns on every slot, and the loop processor chapter's 0.002 cycle at 80 dB-Hz
+    $display("band %0d worst code residual %.3f ns, worst carrier residual %.5f cycle (worst curve fit %.3f ns)",
+             band, worst_ns[band], worst_cycles[band], truth[band].worst_fit_ns());
+    // Limits of the bias calibration chapter, on every slot
     if (!judge) return;
     if (worst_ns[band] > 1.0)
       jsh_check::fail($sformatf("band %0d code residual %.3f ns exceeds 1 ns", band, worst_ns[band]));
-    if (worst_cycles[band] > 0.002)
-      jsh_check::fail($sformatf("band %0d carrier residual %.5f cycle exceeds 0.002 cycle", band,
+    if (worst_cycles[band] > 0.01)
+      jsh_check::fail($sformatf("band %0d carrier residual %.5f cycle exceeds 0.01 cycle", band,
                                 worst_cycles[band]));
   endtask
 

@@ -488,8 +488,8 @@ class jsh_test_cal_refused extends jsh_cal_abort_test;
     cal_start(0);
     wait_channels();
     expect_write_refused(jsh_cal_regs::channels(0), 32'h0CCD_0E00, CMD_WRITE_LOCKED, "CAL_CHANNELS");
-    expect_write_refused(jsh_cal_regs::curve_c1(0), 32'h1, CMD_WRITE_LOCKED, "CAL_CURVE_C1");
-    expect_write_refused(jsh_cal_regs::curve_c3(0), 32'h1, CMD_WRITE_LOCKED, "CAL_CURVE_C3");
+    expect_write_refused(jsh_cal_regs::curve_c1(0, 0), 32'h1, CMD_WRITE_LOCKED, "CAL_CURVE_C1[0]");
+    expect_write_refused(jsh_cal_regs::curve_c3(0, 13), 32'h1, CMD_WRITE_LOCKED, "CAL_CURVE_C3[13]");
     expect_write_refused(jsh_cal_regs::latency(0), 32'h1, CMD_WRITE_LOCKED, "CAL_LATENCY");
     expect_write_refused(jsh_cal_regs::timeout(0), 32'h1, CMD_WRITE_LOCKED, "CAL_TIMEOUT");
     // Admission comes first and counts the run's own channels
@@ -564,8 +564,10 @@ class jsh_test_cal_core_reset extends jsh_cal_abort_test;
     record_check.restart();
     env.starts = 0;
     expect_reg(jsh_cal_regs::channels(0), {16'd3277, 4'b0, 4'd14, 8'd0}, "CAL_CHANNELS");
-    expect_reg(jsh_cal_regs::curve_c1(0), -32'sd62259, "CAL_CURVE_C1");
-    expect_reg(jsh_cal_regs::curve_c3(0), 0, "CAL_CURVE_C3");
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      expect_reg(jsh_cal_regs::curve_c1(0, i), -32'sd62259, $sformatf("CAL_CURVE_C1[%0d]", i));
+      expect_reg(jsh_cal_regs::curve_c3(0, i), 0, $sformatf("CAL_CURVE_C3[%0d]", i));
+    end
     expect_reg(jsh_cal_regs::latency(0), 0, "CAL_LATENCY");
     expect_reg(jsh_cal_regs::timeout(0), 8_325_000, "CAL_TIMEOUT");
     expect_reg(jsh_cal_regs::commit_tic(0), 0, "CAL_COMMIT_TIC");
@@ -586,6 +588,101 @@ class jsh_test_cal_core_reset extends jsh_cal_abort_test;
     wait_channels();
     env.bus.write_ok(jsh_cal_regs::cmd, 32'h2);
     end_abort(CAL_ABORT_HOST);
+  endtask
+endclass
+
+// Per-slot curve registers: reset values, every register its own, the removed per-band
+// offsets and the holes around the curves, and the write lock of a run
+class jsh_test_cal_regs extends jsh_cal_abort_test;
+  bit [31:0] written[NUM_BANDS][2][NUM_SLOTS];
+
+  function new(string name = "cal_regs");
+    super.new(name);
+  endfunction
+
+  function bit [15:0] curve(int band, int order, int slot);
+    return (order == 0) ? jsh_cal_regs::curve_c1(band, slot) : jsh_cal_regs::curve_c3(band, slot);
+  endfunction
+
+  function string curve_name(int band, int order, int slot);
+    return $sformatf("band %0d CAL_CURVE_C%0d[%0d]", band, (order == 0) ? 1 : 3, slot);
+  endfunction
+
+  // Distinct values, with both ends of the signed range on slots 0 and 13
+  task write_all(int round);
+    foreach (written[b, order, i]) begin
+      if (i == 0) written[b][order][i] = (round == 0) ? 32'h8000_0000 : 32'h7FFF_FFFF;
+      else if (i == NUM_SLOTS - 1) written[b][order][i] = (round == 0) ? 32'h7FFF_FFFF : 32'h8000_0000;
+      else written[b][order][i] = {8'(b), 8'(order), 8'(i), 8'(round)} ^ $urandom();
+      env.bus.write_ok(curve(b, order, i), written[b][order][i]);
+    end
+  endtask
+
+  task read_all(string when);
+    foreach (written[b, order, i])
+      expect_reg(curve(b, order, i), written[b][order][i], $sformatf("%s %s", curve_name(b, order, i), when));
+  endtask
+
+  task scenario_body();
+    bit [15:0] block;
+    start_all();
+    records_off();
+
+    // Reset values
+    foreach (written[b, order, i]) begin
+      written[b][order][i] = (order == 0) ? -32'sd62259 : 0;
+      expect_reg(curve(b, order, i), written[b][order][i], $sformatf("%s at reset", curve_name(b, order, i)));
+    end
+
+    // Every register holds its own value
+    write_all(0);
+    read_all("after the first writes");
+    write_all(1);
+    read_all("after the second writes");
+
+    // Removed per-band curves, holes, a band past the build and an unaligned address
+    for (int b = 0; b < 2; b++) begin
+      expect_slverr(jsh_cal_regs::removed_c1(b), $sformatf("band %0d removed CAL_CURVE_C1", b));
+      expect_slverr(jsh_cal_regs::removed_c3(b), $sformatf("band %0d removed CAL_CURVE_C3", b));
+      block = WIN_CAL + jsh_cal_regs::CURVE_C1 + 16'(b) * jsh_cal_regs::CURVE_STRIDE;
+      expect_slverr(block + 16'h038, $sformatf("band %0d hole after the C1 curves", b));
+      expect_slverr(block + 16'h03C, $sformatf("band %0d hole before the C3 curves", b));
+      expect_slverr(block + 16'h078, $sformatf("band %0d hole after the C3 curves", b));
+      expect_slverr(block + 16'h07C, $sformatf("band %0d end of the curve block", b));
+      if (b >= NUM_BANDS) begin
+        expect_slverr(jsh_cal_regs::curve_c1(b, 0), "CAL_CURVE_C1[0] of a band past the build");
+        expect_slverr(jsh_cal_regs::curve_c3(b, 13), "CAL_CURVE_C3[13] of a band past the build");
+      end
+    end
+    expect_slverr(WIN_CAL + 16'h0200, "hole after the curve blocks");
+    expect_slverr(jsh_cal_regs::curve_c1(0, 5) + 16'd2, "unaligned CAL_CURVE_C1[5]");
+    read_all("after the refused accesses");
+
+    // A run of band 0 locks its own curves and leaves the other band's open
+    cal_configure(0);
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      written[0][0][i] = truth[0].c1[i];
+      written[0][1][i] = truth[0].c3[i];
+    end
+    cal_start(0);
+    wait_channels();
+    foreach (written[b, order, i]) begin
+      if (b == 0) begin
+        expect_write_refused(curve(b, order, i), ~written[b][order][i], CMD_WRITE_LOCKED,
+                             curve_name(b, order, i));
+      end else begin
+        written[b][order][i] = $urandom();
+        env.bus.write_ok(curve(b, order, i), written[b][order][i]);
+      end
+    end
+    read_all("during the run");
+    env.bus.write_ok(jsh_cal_regs::cmd, 32'h2);
+    end_abort(CAL_ABORT_HOST);
+    check_abort_stops(0);
+
+    // Open again once the run has ended
+    write_all(2);
+    read_all("after the run");
   endtask
 endclass
 
@@ -733,6 +830,10 @@ function automatic jsh_test jsh_make_cal_test(string name);
     end
     "cal_refused": begin
       jsh_test_cal_refused test = new();
+      return test;
+    end
+    "cal_regs": begin
+      jsh_test_cal_regs test = new();
       return test;
     end
     "cal_core_reset": begin
