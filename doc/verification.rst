@@ -169,10 +169,12 @@ and encoding with a step scaled to the total power, as an AGC would set it.
 The loopback latency is drawn per seed from 9 to 40 samples.
 
 The truth script ``dv/scripts/cal_truth.py`` draws the delays from the seed,
-writes the filter taps, and fits the band's c1 and c3 as software would: all
-14 slots at a common delay from -25 to +25 ns, through the same loopback, ADC
-and noise. It then runs the test's own delays over four noise draws and
-writes the residual the test should see and its spread. The make target runs
+writes the filter taps, and fits c1 and c3 of every slot as software would.
+All 14 slots sweep a common delay from -25 to +25 ns through the same
+loopback, ADC and noise, and each slot gets the least-squares cubic through
+its own ratios, rounded to the register units. It then runs the test's own
+delays over four noise draws with those coefficients and writes the residual
+the test should see and its spread. The make target runs
 it before the simulator, for example::
 
   make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=large SEED=1
@@ -195,12 +197,17 @@ Test                      Stimulus and checks
 ``cal_exact``             One run on every band of the build at 20 MS/s and 2 bits. Every DAC sample, S0,
                           S1 and the interval end, every record of the calibration channels and both
                           tables (staged and committed) against the model. The residuals are printed.
-``cal_run``               The same run with the residuals judged: code bias within 1 ns of the truth on
-                          every slot, carrier bias within 0.002 cycle (the limit of the loop processor
-                          chapter, as the Bias calibration chapter gives none).
-``cal_width1``,           ``cal_run`` on the small build at 1, 3 and 4 bits, the curve fitted for that
+``cal_run``               The same run with the residuals judged: code bias within 1 ns of the truth and
+                          carrier bias within 0.01 cycle on every slot (Bias calibration, Budget).
+``cal_width1``,           ``cal_run`` at 1, 3 and 4 bits on both builds, the curves fitted for that
 ``cal_width3``,           width.
 ``cal_width4``
+``cal_regs``              The per-slot curve registers of every band: reset values, two rounds of
+                          distinct values (both ends of the signed range included) read back, SLVERR with
+                          read data 0 at the removed per-band offsets 0x044 and 0x048, at the holes of the
+                          curve block, past the last band and at an unaligned address, every curve of a
+                          running band refused WRITE_LOCKED and kept while the other band's stay
+                          writable, and open again after a host abort.
 ``cal_tracking``          Ten tracking channels (five closed loop) on both bands of the large build next
                           to a run on each band. Every record bit-exact with the model, the channels still
                           active after the run, and at least 15 coasted dumps per channel with one that

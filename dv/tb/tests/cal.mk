@@ -1,5 +1,5 @@
 # Calibration tests: make -C dv/tb -f tests/cal.mk cal TEST=name BUILD=small|large SEED=n [RATE=hz WIDTH=n]
-# The truth script writes each band's delays, filter taps and discriminator curve first, for
+# The truth script writes each band's delays, filter taps and per-slot curves first, for
 # the rate and ADC width that the test uses.
 
 include Makefile
