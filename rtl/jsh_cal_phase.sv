@@ -84,6 +84,7 @@ module jsh_cal_phase
   logic [PRODUCT_W-1:0] partial_r;
   logic [K_HIGH_W+HALF_W-1:0] high2_r;
   logic [PRODUCT_W-1:0] product_r;
+  logic [PHASE_W-1:0] newman_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -116,6 +117,17 @@ module jsh_cal_phase
     partial_r <= PRODUCT_W'(low_r) + (PRODUCT_W'(middle_r) << HALF_W);
     high2_r <= high_r;
     product_r <= partial_r + (PRODUCT_W'(high2_r) << (2 * HALF_W));
+  end
+
+  // Newman phase of the item in the last stage, picked one stage early so that
+  // the slot decode stays off the carrier add
+  always_ff @(posedge i_clk) begin
+    newman_r <= '0;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (int'(item_r[STAGES-2]) == slot + 1) begin
+        newman_r <= NEWMAN_PHASE[slot];
+      end
+    end
   end
 
   // Results
@@ -170,7 +182,7 @@ module jsh_cal_phase
   always_ff @(posedge i_clk) begin
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       if (product_valid && int'(product_item) == slot + 1) begin
-        o_carr_frac[slot] <= NEWMAN_PHASE[slot] + product_r[PHASE_W-1:0];
+        o_carr_frac[slot] <= newman_r + product_r[PHASE_W-1:0];
       end
     end
   end

@@ -130,7 +130,7 @@ module jsh_cal_run
   logic [FREQ_W-1:0] chip_rate_r;
   logic [FREQ_W-1:0] spacing_r;
   logic [FREQ_W-1:0] base_word_r;
-  logic signed [SLOT_NUM_W-1:0] first_slot_r;
+  logic [FREQ_W-1:0] first_offset_r;
   logic primed_r;
   logic first_odd_r;
   logic [FREQ_W-1:0] word_acc_r;
@@ -320,7 +320,7 @@ module jsh_cal_run
       chip_rate_r <= '0;
       spacing_r <= '0;
       base_word_r <= '0;
-      first_slot_r <= '0;
+      first_offset_r <= '0;
       primed_r <= 1'b0;
       first_odd_r <= 1'b0;
       word_acc_r <= '0;
@@ -427,7 +427,7 @@ module jsh_cal_run
             spacing_r <= i_slot_cfg.spacing;
             first_odd_r <= i_slot_cfg.first_slot[0];
             base_word_r <= i_slot_cfg.base;
-            first_slot_r <= i_slot_cfg.first_slot;
+            first_offset_r <= FREQ_W'($signed(i_slot_cfg.first_slot) * $signed(i_slot_cfg.spacing));
             primed_r <= 1'b0;
             config_index_r <= '0;
             start_index_r <= i_sample_index;
@@ -452,7 +452,7 @@ module jsh_cal_run
         // unseen.
         R_CONFIG: begin
           if (!primed_r) begin
-            word_acc_r <= base_word_r + FREQ_W'($signed(first_slot_r) * $signed(spacing_r));
+            word_acc_r <= base_word_r + first_offset_r;
             primed_r   <= 1'b1;
           end else if (int'(config_index_r) < NUM_SLOTS) begin
             for (int slot = 0; slot < NUM_SLOTS; slot++) begin

@@ -164,12 +164,13 @@ module jsh_loop_cal
   assign ratio_mag = (i_ratio < 0) ? 18'(-i_ratio) : 18'(i_ratio);
   assign tau = TAU_W'(acc_r >>> TAU_SHIFT);
 
-  // Signed product term of a curve coefficient
+  // Product term of a curve coefficient, inverted for a negative coefficient.
+  // The carry that completes the negation goes into the curve sum.
   function automatic logic signed [SOLVE_W-1:0] term(input logic signed [ACC48_W-1:0] product,
                                                      input int shift, input logic flip);
     logic signed [SOLVE_W-1:0] value;
     value = SOLVE_W'(product) <<< shift;
-    return (value ^ {SOLVE_W{flip}}) + SOLVE_W'(flip);
+    return value ^ {SOLVE_W{flip}};
   endfunction
 
   // CORDIC issue
@@ -261,18 +262,54 @@ module jsh_loop_cal
     end
   end
 
-  // Curve sum, in 2^-46 chip
+  // Curve terms, one cycle ahead of the sum. The 64-bit sum does not fit in
+  // one cycle behind the tag decode, and the last term still lands one step
+  // before T_CAL_END.
+  logic term_valid_r;
+  logic term_first_r;
+  logic term_carry_r;
+  logic signed [SOLVE_W-1:0] term_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      term_valid_r <= 1'b0;
+    end else begin
+      term_valid_r <= i_mul_valid && (i_mul_tag == MT_C1_LO || i_mul_tag == MT_C1_HI ||
+          i_mul_tag == MT_C3_LO || i_mul_tag == MT_C3_HI);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_mul_valid) begin
+      term_first_r <= i_mul_tag == MT_C1_LO;
       case (i_mul_tag)
-        MT_C1_LO: acc_r <= TAU_ROUND + term(i_mul_p, 10, c1_negative);
-        MT_C1_HI: acc_r <= acc_r + term(i_mul_p, 26, c1_negative);
-        MT_R2:    r2_r <= i_mul_p[25:10];
-        MT_R3:    r3_prod_r <= i_mul_p[28:0];
-        MT_C3_LO: acc_r <= acc_r + term(i_mul_p, 0, c3_negative);
-        MT_C3_HI: acc_r <= acc_r + term(i_mul_p, 16, c3_negative);
-        default:  ;
+        MT_C1_LO: begin
+          term_r       <= term(i_mul_p, 10, c1_negative);
+          term_carry_r <= c1_negative;
+        end
+        MT_C1_HI: begin
+          term_r       <= term(i_mul_p, 26, c1_negative);
+          term_carry_r <= c1_negative;
+        end
+        MT_R2:   r2_r <= i_mul_p[25:10];
+        MT_R3:   r3_prod_r <= i_mul_p[28:0];
+        MT_C3_LO: begin
+          term_r       <= term(i_mul_p, 0, c3_negative);
+          term_carry_r <= c3_negative;
+        end
+        MT_C3_HI: begin
+          term_r       <= term(i_mul_p, 16, c3_negative);
+          term_carry_r <= c3_negative;
+        end
+        default: ;
       endcase
+    end
+  end
+
+  // Curve sum, in 2^-46 chip
+  always_ff @(posedge i_clk) begin
+    if (term_valid_r) begin
+      acc_r <= (term_first_r ? TAU_ROUND : acc_r) + term_r + SOLVE_W'(term_carry_r);
     end
   end
 
@@ -339,6 +376,11 @@ module jsh_loop_cal
 `ifndef SYNTHESIS
   a_one_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cal_valid |=> !o_cal_valid);
+
+  // The last curve term is summed before the result is taken
+  a_sum_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_calc && int'(i_step) == T_CAL_END |-> !term_valid_r);
 
   a_curve_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
