@@ -265,43 +265,37 @@ module jsh_loop_cal
   // Curve terms, one cycle ahead of the sum. The 64-bit sum does not fit in
   // one cycle behind the tag decode, and the last term still lands one step
   // before T_CAL_END.
+  logic term_tag;
+  logic term_flip;
   logic term_valid_r;
   logic term_first_r;
   logic term_carry_r;
   logic signed [SOLVE_W-1:0] term_r;
 
+  assign term_tag = i_mul_tag == MT_C1_LO || i_mul_tag == MT_C1_HI ||
+      i_mul_tag == MT_C3_LO || i_mul_tag == MT_C3_HI;
+  assign term_flip = (i_mul_tag == MT_C3_LO || i_mul_tag == MT_C3_HI) ? c3_negative : c1_negative;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       term_valid_r <= 1'b0;
     end else begin
-      term_valid_r <= i_mul_valid && (i_mul_tag == MT_C1_LO || i_mul_tag == MT_C1_HI ||
-          i_mul_tag == MT_C3_LO || i_mul_tag == MT_C3_HI);
+      term_valid_r <= i_mul_valid && term_tag;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_mul_valid) begin
       term_first_r <= i_mul_tag == MT_C1_LO;
+      term_carry_r <= term_flip;
       case (i_mul_tag)
-        MT_C1_LO: begin
-          term_r       <= term(i_mul_p, 10, c1_negative);
-          term_carry_r <= c1_negative;
-        end
-        MT_C1_HI: begin
-          term_r       <= term(i_mul_p, 26, c1_negative);
-          term_carry_r <= c1_negative;
-        end
-        MT_R2:   r2_r <= i_mul_p[25:10];
-        MT_R3:   r3_prod_r <= i_mul_p[28:0];
-        MT_C3_LO: begin
-          term_r       <= term(i_mul_p, 0, c3_negative);
-          term_carry_r <= c3_negative;
-        end
-        MT_C3_HI: begin
-          term_r       <= term(i_mul_p, 16, c3_negative);
-          term_carry_r <= c3_negative;
-        end
-        default: ;
+        MT_C1_LO: term_r <= term(i_mul_p, 10, term_flip);
+        MT_C1_HI: term_r <= term(i_mul_p, 26, term_flip);
+        MT_R2:    r2_r <= i_mul_p[25:10];
+        MT_R3:    r3_prod_r <= i_mul_p[28:0];
+        MT_C3_LO: term_r <= term(i_mul_p, 0, term_flip);
+        MT_C3_HI: term_r <= term(i_mul_p, 16, term_flip);
+        default:  ;
       endcase
     end
   end
