@@ -130,13 +130,22 @@ module jsh_cal_run
   logic [FREQ_W-1:0] chip_rate_r;
   logic [FREQ_W-1:0] spacing_r;
   logic [FREQ_W-1:0] base_word_r;
+  logic signed [SLOT_NUM_W-1:0] first_slot_r;
   logic [FREQ_W-1:0] first_offset_r;
+  logic offset_ready_r;
   logic primed_r;
   logic first_odd_r;
   logic [FREQ_W-1:0] word_acc_r;
   logic [SLOT_W-1:0] config_index_r;
   sidx_t start_index_r;
   logic enable_r;
+
+  // Word offset of the first slot, from the settings taken at the accept. The
+  // first step of R_CONFIG waits for it, to keep the multiply out of the
+  // path from the NCO bank.
+  always_ff @(posedge i_clk) begin
+    first_offset_r <= FREQ_W'($signed(first_slot_r) * $signed(spacing_r));
+  end
 
   // Markers and interval
   logic s0_valid_r;
@@ -320,7 +329,8 @@ module jsh_cal_run
       chip_rate_r <= '0;
       spacing_r <= '0;
       base_word_r <= '0;
-      first_offset_r <= '0;
+      first_slot_r <= '0;
+      offset_ready_r <= 1'b0;
       primed_r <= 1'b0;
       first_odd_r <= 1'b0;
       word_acc_r <= '0;
@@ -427,7 +437,8 @@ module jsh_cal_run
             spacing_r <= i_slot_cfg.spacing;
             first_odd_r <= i_slot_cfg.first_slot[0];
             base_word_r <= i_slot_cfg.base;
-            first_offset_r <= FREQ_W'($signed(i_slot_cfg.first_slot) * $signed(i_slot_cfg.spacing));
+            first_slot_r <= i_slot_cfg.first_slot;
+            offset_ready_r <= 1'b0;
             primed_r <= 1'b0;
             config_index_r <= '0;
             start_index_r <= i_sample_index;
@@ -451,7 +462,9 @@ module jsh_cal_run
         // reached the core since the run was accepted, or S0 could be lost
         // unseen.
         R_CONFIG: begin
-          if (!primed_r) begin
+          if (!offset_ready_r) begin
+            offset_ready_r <= 1'b1;
+          end else if (!primed_r) begin
             word_acc_r <= base_word_r + first_offset_r;
             primed_r   <= 1'b1;
           end else if (int'(config_index_r) < NUM_SLOTS) begin
