@@ -436,8 +436,12 @@ slots that cancel only with the right signs and window, noise free and at
 80 dB-Hz. Every code offset must be within 2^-15 chip of the curve evaluated
 on the testbench's own sums, within 1 ns of the delay for the ideal curve, and
 every carrier phase within 4 x 2^-16 cycle (noise free) or 0.002 cycle
-(80 dB-Hz) of the truth. Over both seeds and builds the largest delay error
-was 0.017 ns noise free and 0.55 ns at 80 dB-Hz.
+(80 dB-Hz) of the truth. The curves are the ideal one, one fitted curve on
+every slot, and a curve of each slot's own (slopes from -1.10 in the centre to
+-0.79 at the edges, with every fourth slot on the ideal curve), so that taking
+another slot's or band's coefficients shows as a deviation from the curve.
+Over both seeds and builds the largest curve deviation was 0.59 x 2^-16 chip,
+and the largest delay error 0.017 ns noise free and 0.55 ns at 80 dB-Hz.
 
 Updates and annotations
 -----------------------
