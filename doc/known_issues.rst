@@ -32,13 +32,13 @@ Targets not met
 ==============================================  ==============================================================
 Item                                            Reason
 ==============================================  ==============================================================
-Core clock, margin of both builds               ``make synth-large`` and ``make synth-small`` pass with
-                                                +23.9 ps and +128.0 ps (path timing) and +4 ps and +38 ps
-                                                (layout estimate), meander unit included. Runs move by
-                                                about 100 ps, and the CORDIC iteration stages (one 38-bit
-                                                add each) keep coming within 100 ps, so a build can fail
-                                                after an unrelated edit. The acquisition front, the FFT
-                                                and the calibration units are not yet in these runs
+Core clock, large build                         ``make synth-large`` of the whole design misses 333 MHz by
+                                                131.1 ps (path timing, 13 endpoints) in the phase unit of
+                                                the calibration run, and the calibration solve's term
+                                                register misses by 3.2 ps. The layout estimate meets it
+                                                with 10 ps. Best figure over three rounds of fixes. The
+                                                small build passes with +23.1 ps. Runs move by about 100
+                                                ps, and the CORDIC stages also keep coming within 100 ps
 ==============================================  ==============================================================
 
 Failing tests and weaknesses
@@ -119,8 +119,9 @@ Calibration start right after a core reset      The generator's running level re
                                                 few ADC cycles of the reset could meet a generator that has
                                                 not yet seen its enable drop (by reasoning, not seen)
 Equivalence after the last changes              The synthesized netlists of both builds were proved equal to
-                                                an earlier version of the RTL. The runs have not been
-                                                repeated since
+                                                the RTL with the meander unit, before the acquisition front,
+                                                the FFT correlator and the calibration units were merged.
+                                                The runs have not been repeated since
 ``top_cal_run_small``, ``top_cal_run_large``    Use case 3 is missed: the worst code residual at 2 bits is
                                                 5.7 ns on the small build and 5.8 ns on the large build
                                                 against 1 ns. The tables match the model bit for bit, and

@@ -42,6 +42,9 @@ Measurement, host   Records of every type, record FIFO drops, ring wrap, TIC gen
 Acquisition front   Snapshot layout, every abort cause and refusal, resets, and tone searches
                     at 8, 16.368 and 40 MS/s whose blocks match a NumPy model exactly, alone
                     and together with the FFT correlator
+Meander, string     Every annotation, switch, FIFO entry and register answer against the
+time                chapter model on sample-level dumps of 25 to 45 dB-Hz, and the symbol
+                    phase and every string epoch against the truth (String time, below)
 ==================  ===========================================================================
 
 Top-level tracking tests
@@ -150,6 +153,63 @@ Some error cases cannot be reached at the top level within these rules:
 * A lane that abandons a block because the writer overtook it cannot be
   provoked at an admitted load. The lane testbench covers it
   (``lane_abandon``).
+
+String time
+-----------
+
+Use case 4 is judged in a unit testbench of the meander unit
+(``dv/unit/meander_uc4``), because a string lasts 2 s and a top-level test
+covers at most 20 ms. The truth has 50 bit/s random data with the meander and
+a time mark at the end of every string, one satellite per C/N0 at a random
+string position. The testbench samples it at 8 MS/s with 2 bits in Gaussian
+noise, and the model's channel and loop classes turn the samples into dumps
+and loop annotations. The channels run open loop on the truth's NCO words, so
+no closed PLL is involved. The unit's model judges every output bit for bit,
+and the truth judges the symbol phase and every string epoch. A mark is
+expected once its first symbol follows the sync dump. Unlike
+``dv/unit/mtm_uc4`` (Use case 4, below), which makes its dumps from a
+dump-level signal model, this testbench also reads the symbol FIFO and runs
+the corner cases.
+
+The figures are 60 seeds of 10 s with the reset settings
+(``make -C dv/unit/meander_uc4 -j2 sweep``). Bounds are one-sided 95%
+Clopper-Pearson limits, and a tracked string is 2 s after sync.
+
+======  ================  =========  =====  =====  =========  ======================  ===================
+C/N0    Sync within (ms)  Expected   Found  False  Miss rate  False epochs per        Symbol errors
+                                                              tracked string          in string lock
+======  ================  =========  =====  =====  =========  ======================  ===================
+25      731 to 4,756      256        256    0      <= 0.012   0 of 259, <= 0.012      340 of 32,846
+30      281 to 728        274        274    0      <= 0.011   0 of 285, <= 0.011      0 of 37,349
+35      201 to 369        285        285    0      <= 0.011   0 of 292, <= 0.011      0 of 38,172
+40      201 to 302        282        282    0      <= 0.011   0 of 293, <= 0.011      0 of 38,645
+45      201 to 331        277        277    0      <= 0.011   0 of 292, <= 0.011      0 of 38,514
+======  ================  =========  =====  =====  =========  ======================  ===================
+
+Over all five C/N0 values that is 1,374 of 1,374 string epochs with no false
+one, a miss rate of at most 0.0022 and at most 0.0021 false epochs per
+tracked string. Every channel found the true symbol phase. A run holds five
+string boundaries, but at 25 dB-Hz sync can take most of a string, so 59 of
+the 60 runs there judged three or more marks and the slowest (sync at 4.8 s)
+judged two. CI runs seeds 1 to 4
+(``meander_uc4``), and the testbench's README lists the corner cases that CI
+also runs (a data transition on every meander edge, a flipped mark symbol at
+tolerance 3 and 0, inverted prompts, a restart in mid-string, misses in lock,
+coasted, LOST and calibration dumps, FIFO overflow, epochs at 2^32, a core
+reset in traffic).
+
+At the top level 20 ms of signal reaches symbol sync only with a low minimum
+count. ``meander_switch`` (minimum 8, margin 1, 5 ms after sync) and
+``meander_sync_min`` (minimum 1, 10 ms after sync) show that the switch
+reaches the loop processor, that the loop's longer windows and every record
+and NCO update after them match the model, and that the FIFO entries read
+through AXI-Lite match. ``meander_window`` checks the register window through
+AXI-Lite. Only the unit testbenches show the time mark, string epochs and
+string lock, polarity, pairing and data bits, misses in lock, FIFO overflow,
+coasted, LOST and calibration dumps, restarts and the sync decision at the
+reset settings. The model forms string epoch records at the top level, but no
+top-level test can reach a mark, so the record's layout is checked only by
+``meander_string_record`` on the record former.
 
 Calibration tests
 -----------------
@@ -289,16 +349,144 @@ C/N0     String epochs    False epochs   String starts found after lock
 Acquisition
 -----------
 
-This unit is not built yet. Its tests are planned as follows and are not in
-the test list:
+The acquisition part of the reference model is written from the Acquisition
+chapter alone. ``jsh_acq_fft`` runs the in-place FFT and inverse FFT
+algorithms of the chapter with their rounding, ``jsh_acq_corr`` forms the code
+spectrum, the products, both inverse transforms, the cell powers, the
+accumulation, CFAR, the local maxima, the row top four, the merge and the
+result record, ``jsh_acq_front_model`` builds the snapshot image and does the
+mixing, resampling and half-bin rotation, and ``jsh_acq_model`` runs a whole
+search. A second implementation of the same arithmetic in NumPy
+(``dv/scripts/acq_fixed.py`` and ``acq_front.py``) runs the many trials of the
+detection statistics, and the two are compared word for word.
 
-* a capture with a write stall longer than the buffer absorbs, with an ADC
-  reset and with dropped samples, each aborted with its cause, and a search of
-  the aborted snapshot refused,
-* a strong signal midway between Doppler rows and a weaker one more than a
-  chip away in the same slot, both in the top four,
-* Pd and false alarms of the FFT correlator against the noncentral chi-square
-  curve, and the FFT and IFFT orders against a floating-point transform.
+=======================  ==========================================================================
+Test                     What it checks
+=======================  ==========================================================================
+``acq_fft_model``        ``jsh_fft`` against ``jsh_acq_fft`` in six builds (forward and inverse at
+                         ``SCALE`` 3FF, 3F0, 0FF and 000, each with inputs at the edge of the
+                         overflow contract), frames back to back and with gaps, a reset in the
+                         middle of a frame and a frame in the first cycle after it. Every output,
+                         ``o_index``, ``o_last`` and the latency of 1,050 cycles are checked, and
+                         every output is also within the error bound of the chapter of an exact
+                         DFT in double precision, which checks both orders
+``acq_model_numpy``      The model against the NumPy twin on eight slot searches (39 dB-Hz, noise
+                         alone, 60 dB-Hz, 50 and 41 dB-Hz in one slot), every record word
+``acq_front_numpy``      The front model against the NumPy front at 8, 16.368 and 40 MS/s, every
+                         baseband and rotated sample, and the search of that snapshot finds its
+                         satellite
+``acq_corr_rtl``         ``jsh_fft_corr`` through its ports on the same eight trials as one search,
+                         with a behavioural front that serves the blocks as the chapter times
+                         them and a memory with random backpressure. Every record word equals the
+                         model, and the model equals NumPy
+``acq_corr_rtl_error``   An error response on the third record: ``o_error``, no later record,
+                         every slot taken is released
+``acq_corr_rtl_stats``   The first 28 trials at 39 dB-Hz and 28 noise-only trials of ``detect``,
+                         in four searches of 14 slots, every record word equal on design, model
+                         and NumPy
+``acq_corr_rtl_chain``   The same for the first 14 trials at 39 dB-Hz and 14 noise-only trials of
+                         ``detect_chain``
+``acq_detect_short``     ``detect`` with 60 trials per point, for the test list
+=======================  ==========================================================================
+
+Detection statistics
+~~~~~~~~~~~~~~~~~~~~
+
+Each trial is one slot search of 10 blocks and 21 rows (+/-5 kHz in 500 Hz
+rows), 43,008 cells. A signal trial places one satellite at a uniformly random
+code phase, Doppler (+/-5 kHz), carrier phase and position in its 10 ms
+symbol, with data and meander. It is detected when a reported entry lies
+within two cells and 500 Hz of its truth. In ``detect`` the baseband is
+synthesized at 16 times 1,024 samples per ms with complex Gaussian noise, low
+pass filtered at 480 kHz, decimated and quantized to 8 bits at 32 LSB rms, and
+the rotated blocks are formed the same way. ``detect_chain`` instead takes
+2-bit samples at 20 MS/s through the front's own mixing, resampling and
+rotation. The theory curves are the noncentral chi-square with 20 degrees of
+freedom at the same threshold, once for a signal in the centre of a cell and
+row (the ideal curve) and once averaged over uniform placement between cells
+(``dv/scripts/acq_theory.py``).
+
+The threshold is set for 1e-4 false alarms per slot search (``cfar_alpha`` =
+1,042, 4.07 times the row mean), so that the requirement of 1e-3 is met with
+margin. The slot rate is counted directly over whole noise-only searches. The
+per-cell rate of the same searches is counted at twelve levels up to the
+threshold and compared with the chi-square tail, and times 43,008 it gives the
+union bound on the slot rate.
+
+=============================================  =============================  ===========================================
+Figure (seed 1)                                Result                         Measured by
+=============================================  =============================  ===========================================
+Pd at 39 dB-Hz                                 0.995 (398 of 400, 95%         ``make -C dv/unit/fft_detect detect``
+                                               interval 0.982 to 0.999)
+False alarms per slot search                   3.3e-4 (1 of 3,000, 95%        ``make -C dv/unit/fft_detect detect``
+                                               interval 8e-6 to 1.9e-3)
+Pd 0.9 point                                   37.80 dB-Hz                    ``make -C dv/unit/fft_detect detect``
+Distance to the ideal curve (36.33 dB-Hz)      +1.47 dB                       ``make -C dv/unit/fft_detect detect``
+Distance to the placed curve (37.30 dB-Hz)     +0.50 dB                       ``make -C dv/unit/fft_detect detect``
+Threshold for 1e-3 (``cfar_alpha`` = 966):     5 of 3,000 (1.7e-3, 95%        ``make -C dv/unit/fft_detect
+false alarms per slot search                   interval 5.4e-4 to 3.9e-3),    detect_nominal``
+                                               Pd 0.9 at 37.50 dB-Hz
+Whole chain from 2-bit samples: Pd at 39 dB-Hz 0.983 (295 of 300, 95%         ``make -C dv/unit/fft_detect
+                                               interval 0.962 to 0.995)       detect_chain``
+Whole chain: false alarms per slot search      0 of 2,000 (one-sided 95%      ``make -C dv/unit/fft_detect
+                                               bound 1.5e-3)                  detect_chain``
+Whole chain: Pd 0.9 point                      38.42 dB-Hz, +2.09 dB from     ``make -C dv/unit/fft_detect
+                                               the ideal curve, +1.12 dB      detect_chain``
+                                               from the placed one
+=============================================  =============================  ===========================================
+
+Pd at 35, 36, 37 and 38 dB-Hz was 0.175, 0.415, 0.703 and 0.950 with 400
+trials each. No run saw a wrapped FFT value. With one alarm in 3,000
+searches the one-sided 95% bound on the slot rate is 1.6e-3, so the count
+alone does not show 1e-3 with that confidence. The per-cell rate follows the
+chi-square tail within 4% down to 3e-6 per cell and lies 17% and 30% above it
+at 5e-7 and 1e-7, where 73 and 14 cells were counted. Scaled by the union
+bound, the chi-square tail at the threshold gives 1e-4 per search and the
+measured tail, taken 30% higher, 1.3e-4.
+
+Against the ideal curve the requirement's 1 dB is missed. Uniform placement
+between cells at 2,048 cells per ms and 500 Hz rows costs 0.97 dB by itself
+(``acq_theory.py``), and a baseband of 1,024 samples per ms keeps only the
+code power within about 500 kHz, which costs another 0.42 dB, so this cell
+grid cannot meet 1 dB against the ideal curve in any implementation. Against
+the curve averaged over the same placement the distance is 0.5 dB. Through
+the whole chain the 2-bit samples (about 0.55 dB for a 2-bit quantizer) and
+the gentler slope of the resampler add another 0.6 dB, so that Pd at 39 dB-Hz
+is 0.983 and the Pd 0.9 point lies 1.1 dB from the placed curve.
+
+The many trials run on the NumPy twin only. The design ran 56 trials of
+``detect`` (``acq_corr_rtl_stats``), 28 of ``detect_chain``
+(``acq_corr_rtl_chain``) and eight more (``acq_corr_rtl``), and agreed with the
+model and the twin on every record word. The model agreed with the twin on all
+of those.
+
+Top-level acquisition tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests of the top-level testbench guide (``acq_*``) compare every capture
+beat and every result word with the model and check every satellite against
+its truth. All eighteen pass on seed 1 (``dv/run_tests top_acq_...``), eight
+of them also passed on seed 2 or 3 by hand, and ``acq_slots`` passed in the
+Verilator build of the testbench (``make -C dv/tb verilate``). Every
+satellite of a searched slot above the test's C/N0 floor was found in its
+cell, the two satellites sharing a slot included, and the 48 channels of
+``acq_tracking`` kept every record bit-exact through the capture and the
+search.
+
+=======================================================  ===============  ==========================================
+Figure                                                   Result           Measured by
+=======================================================  ===============  ==========================================
+Use case 2 search, 14 slots, +/-5 kHz in 500 Hz rows,    3,098,438        ``make -C dv/tb run TEST=acq_throughput
+10 ms snapshot, search command to the done interrupt,    cycles, 9.30 ms  BUILD=small``
+reads 200 cycles late with a beat in 90% of cycles
+Correlator alone, 14 slots of 21 rows of 10 blocks,      3,013,869        ``make -C dv/unit/fft_detect rtl_stats``
+start to ``o_done``, with a front that never waits       cycles, 9.05 ms
+=======================================================  ===============  ==========================================
+
+The ADC reset tests offer samples all through the reset and one in the first
+ADC cycle after it. The sample index afterwards must lie at most 16 samples
+below the count of samples driven before the reset, and never above it, and
+the snapshot taken afterwards is bit-exact.
 
 Invariants
 ----------

@@ -77,6 +77,68 @@ synthesis. It is checked after layout at the fast corner.
 Results
 -------
 
+Whole design
+~~~~~~~~~~~~
+
+With the acquisition front, the FFT correlator and the calibration units
+merged, the small build passes and the large build misses the clock in the
+path timing. Three rounds of RTL fixes were made on paths of the new units,
+each measured with ``make synth-large SYNTH_THREADS=2`` and ``make
+synth-small SYNTH_THREADS=2``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Large: path, estimate (ps)
+     - Small: path, estimate (ps)
+     - Worst endpoints
+   * - As merged
+     - -306.4, +6
+     - -208.2, +4
+     - Bias table commit behind the calibration commit port, calibration
+       solve sum, calibration run carrier word
+   * - Solve term registered
+     - -168.8, +9
+     - -70.2
+     - Calibration run carrier word (``word_acc_r``)
+   * - Commit registered in the NCO bank, slot term a cycle ahead
+     - -131.1, +10
+     - +23.1, +43
+     - ``u_cal_seq.g_run[1].u_run.u_phase.o_carr_frac`` (-131.1), calibration
+       solve ``term_r`` (-3.2), 13 endpoints, total -1,576 ps
+
+.. list-table:: Whole design, last run
+   :header-rows: 1
+
+   * - Figure
+     - Large
+     - Small
+   * - Cells (macros included)
+     - 445,539
+     - 270,457
+   * - Registers
+     - 92,389
+     - 54,313
+   * - Area (um²)
+     - 107,123
+     - 80,267
+   * - Worst path slack, ``core_clk`` (ps)
+     - -131.1
+     - +23.1
+   * - Setup slack by the layout estimate (ps)
+     - +10
+     - +43
+
+The remaining misses are in the phase unit of the calibration run and in the
+term register of the calibration solve, whose coefficient sign now comes from
+the loop processor's state. Both need the same treatment as the paths above
+and were left after the third run for lack of time. The figures further down
+are those of the tracking path with the meander unit, before the last merge.
+
+Tracking path and meander unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
 .. list-table:: Both builds at the slow corner, meander unit included (``make synth-large SYNTH_THREADS=2`` and ``make synth-small SYNTH_THREADS=2``)
    :header-rows: 1
 
@@ -84,37 +146,36 @@ Results
      - Large
      - Small
    * - Cells (macros included)
-     - 289,500
-     - 136,906
+     - 296,538
+     - 136,820
    * - Registers
-     - 66,247
-     - 31,839
+     - 66,402
+     - 31,908
    * - Area (um²)
-     - 54,867
-     - 31,041
+     - 55,198
+     - 31,084
    * - Setup slack by the layout estimate (ps)
-     - +4
-     - +38
+     - +16
+     - +5
    * - Worst path slack, ``core_clk`` (ps)
-     - +23.9
-     - +128.0
+     - +87.7
+     - +64.5
    * - Worst path slack, ``adc_clk0`` (ps)
-     - +14,325
-     - +14,133
+     - +14,378
+     - +14,018
    * - Worst path slack, ``adc_clk1`` (ps)
-     - +14,439
+     - +14,497
      - (no band 1)
    * - Failing endpoints, total negative slack (ps)
      - 0, 0
      - 0, 0
    * - Run time with 2 threads (s)
-     - 128
-     - 50
+     - 58
+     - 32
 
-Both builds pass ``make synth-large`` and ``make synth-small`` with the
-meander and time-mark unit merged. The FFT is in the file lists but not yet
-instantiated, and the acquisition front and the calibration units are not
-built, so their logic is not in these figures. The ADC domains hold little
+Both builds passed ``make synth-large`` and ``make synth-small`` with the
+meander and time-mark unit merged, before the acquisition front, the FFT
+correlator and the calibration units were merged. The ADC domains hold little
 more than the write side of the sample FIFO and its drop counter, and have
 more than half of their period to spare.
 
@@ -138,7 +199,7 @@ of the runs just before it with the same logic.
      - Slack, large / small (ps)
      - RTL
    * - ``u_cordic.y_r``, ``y_negative_r``, ``x_r`` of the iteration stages
-     - +23.9 / above +128 (+17.9 and +56.3 in earlier runs)
+     - +87.7 / +64.5 (+23.9 and +17.9 in earlier runs)
      - ``jsh_cordic.sv``, one 38-bit add per stage
 
 The sign of each y decides the direction of the next stage, so the add cannot
@@ -252,7 +313,7 @@ above it, and from earlier runs of nearly the same RTL at -22.3 ps (word
 pipeline) and -54 ps (lane carrier add). Each row below was fixed in the RTL
 and measured again with the same two targets. The last column is the run of
 the results above. A register that is not among the 200 worst endpoints is
-given as better than the last one listed (+274 ps large, +324 ps small).
+given as better than the last one listed (+254 ps large, +281 ps small).
 
 .. list-table::
    :header-rows: 1
@@ -264,34 +325,44 @@ given as better than the last one listed (+274 ps large, +324 ps small).
    * - ``jsh_nco_words`` ``s1_high_low_r``
      - -22.3 and +9.1 / +210
      - Eight 16 x 8 pieces over one more stage, own operand copies
-     - above +274 / +272.3
+     - +183.4 / +264.7
    * - ``jsh_lane_dp`` ``carr_cycles_r``, ``jsh_corr_lane`` ``slot_ctx_r``
      - -54 (earlier run), +118 / +275
      - Cycle count takes the fraction's carry a sample late, context saved
        a cycle after the last sample, count up and down formed from the
        register
-     - above +274 / above +324 (+8.1 small, before the up and down counts)
+     - above +254 / above +281 (+8.1 small, before the up and down counts)
    * - ``jsh_cordic`` ``y_r[0]``, input stage
      - -5.7 / +53.9
      - Operands registered ahead of the pre-rotation
-     - +220.9 / +260.1
+     - above +254 / +233.2
    * - ``jsh_lane_sched`` ``p_apply_r``, ``p_block_r``, ``p_writer_r``
      - +38.3, then -53.4 and -56.1 with the meander merged / above +240
      - Round robin in groups of eight with a look-ahead over the groups,
        fields selected a cycle after the pick
-     - above +274 / above +324
-   * - ``jsh_lane_sched`` ``stop_lag_writer_r``
-     - +8.6 / above +240
-     - Event slot waits until empty, off the reset-gated ready of the chain
-     - +135.8 / above +324
+     - above +254 / above +281
+   * - ``jsh_lane_sched`` ``stop_lag_writer_r``, ``jsh_sched_chan``
+       ``last_reason_r``
+     - +8.6, then -86.4 and -23.2 / above +240
+     - Event slot waits until empty, off the reset-gated ready of the chain,
+       stop chosen a cycle ahead of its event
+     - above +254 / above +281
    * - ``jsh_rec_writer`` ``fill_words_r``
      - +96.2 / +101.8
      - Both ring distances formed side by side
-     - +179.1 / +156.2
+     - +140.3 / +171.9
+   * - ``jsh_rec_writer`` ``free_r``
+     - +73.2 / above +240
+     - Both free counts formed side by side
+     - +149.6 / +232.4
    * - ``jsh_rec_former`` ``words_r``, corrected carrier
      - +86.2 / +99.8
      - Both high words formed in ``F_BIAS``, the borrow selects
-     - above +274 / above +324
+     - above +254 / above +281
+   * - ``jsh_meas`` ``tic_period_r``, ``ring_base_r``
+     - above +311 / +9.4
+     - Register request registered before it is decoded
+     - above +254 / above +281
 
 Word pipeline (``s1_*``)
   D is now multiplied as an unsigned word in eight 16 x 8 pieces, with
@@ -329,7 +400,14 @@ Scheduler picks (``p_*``, ``stop_lag_*``)
   stop path also ran from the reset port, whose input delay is 40% of the
   period, through the reset-gated ready of the event FIFO. The event slot
   now takes a new event only once it is empty, which costs one idle cycle
-  between start and stop events.
+  between start and stop events. A stop is likewise chosen a cycle ahead,
+  and it fires only if its channel is still due.
+
+Measurement registers (``tic_period_r``)
+  The window decoded the request, checked ranges and locks and wrote the
+  register in the cycle the request arrived from the register slave. It now
+  registers the request first and answers two cycles after it appears,
+  which the register bus allows.
 
 Equivalence
 -----------
@@ -358,14 +436,14 @@ without either exception. The check was shown to fail on a copy of the
      - Netlist
      - Result
      - Time (s)
-   * - ``make synth-equiv-small``
-     - small build, 121,260 cells, RTL before the timing changes
+   * - ``make synth-equiv-small SYNTH_THREADS=2``
+     - small build, 136,820 cells, tracking path and meander unit
      - equal
-     - 128
-   * - ``make synth-equiv-large``
-     - large build, 261,160 cells, RTL before the timing changes
+     - 173
+   * - ``make synth-equiv-large SYNTH_THREADS=2``
+     - large build, 296,538 cells, tracking path and meander unit
      - equal
-     - 235
+     - 225
    * - ``make synth-equiv``
      - ``jsh_tic_gen``, 1,126 cells
      - equal
@@ -375,7 +453,8 @@ without either exception. The check was shown to fail on a copy of the
      - equal
      - 6
 
-The times include synthesis. The two whole-build runs have not been repeated
-since the scheduler, CORDIC and word pipeline changes, nor since the second
-round above. Equivalence of the routed netlists belongs to
-``make pnr``.
+The times include synthesis. The whole-build runs were made before the
+acquisition front, the FFT correlator and the calibration units were merged,
+and have not been repeated on the whole design. The ``jsh_cordic`` run was
+made on the CORDIC before its input registers were added. Equivalence
+of the routed netlists belongs to ``make pnr``.

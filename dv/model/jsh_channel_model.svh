@@ -90,6 +90,11 @@ class jsh_channel_model;
   jsh_run_history history;
   jsh_run_history runs[int];
 
+  // Meander unit shared by all channels, when the model has one
+  jsh_mtm_model mtm;
+  int mtm_switches = 0;
+  int mtm_string_epochs = 0;
+
   // Record switches in force, and the expected records of the channel
   bit writer_enabled = 0;
   bit dump_records = 0;
@@ -189,6 +194,7 @@ class jsh_channel_model;
     history.segments.push_back(segment);
     runs[int'(gen)] = history;
     if (status_records) emit_status(1, 0, start_sample);
+    if (mtm != null) void'(mtm.take(meander_event(EV_START)));
   endfunction
 
   // Host, LOST and error stops are kept apart. The earliest wins, and on a tie an error
@@ -328,6 +334,54 @@ class jsh_channel_model;
     expected.push_back(record);
   endfunction
 
+  function void emit_string(longint unsigned sample, bit polarity, bit lock);
+    jsh_record record = new();
+    mtm_string_epochs++;
+    if (!writer_enabled) return;
+    record.add(jsh_header(REC_STRING, ch, REC_STRING_WORDS, {3'b0, band}, band_model.tbgen),
+               JSH_HEADER_MASK);
+    record.add({gen, 6'b0, lock, polarity, 48'(sample)}, 64'hFF03_FFFF_FFFF_FFFF);
+    record.sample = sample;
+    expected.push_back(record);
+  endfunction
+
+  // Chain event of this channel as the meander unit takes it
+  function chain_event_t meander_event(ev_kind_e kind);
+    chain_event_t cev;
+    cev = '0;
+    cev.ev.kind = kind;
+    cev.ev.ch = CH_W'(ch);
+    cev.ev.gen = gen;
+    cev.ev.band = band;
+    cev.ev.mode = ch_mode_e'(mode);
+    cev.ev.profile = PROFILE_W'(profile);
+    cev.ev.epoch = epoch;
+    return cev;
+  endfunction
+
+  // The meander unit sees the dump after the loop; its switch reaches the loop a few
+  // epochs ahead, and an accepted mark gives a string epoch record after the dump record
+  function void meander_dump(longint unsigned sample);
+    chain_event_t cev;
+    corr_acc_t acc;
+    jsh_mtm_outcome outcome;
+    cev = meander_event(EV_DUMP);
+    cev.ev.sample = SAMPLE_IDX_W'(sample);
+    acc = '0;
+    acc.p_i = ACC_W'(acc_p_i);
+    acc.p_q = ACC_W'(acc_p_q);
+    cev.ev.payload = acc;
+    cev.loop.state = trk_state_e'(loop.state);
+    cev.loop.coasted = coasted_dump;
+    outcome = mtm.take(cev);
+    if (outcome.switched) begin
+      mtm_switches++;
+      loop.take_switch(outcome.switch_out);
+    end
+    if (outcome.cev.mtm.string_epoch)
+      emit_string(sample, outcome.cev.mtm.polarity, outcome.cev.mtm.string_lock);
+  endfunction
+
   // The loop sees every dump; a closed-loop channel gets one update from each
   function void close_epoch(longint unsigned sample);
     bit stop;
@@ -338,6 +392,7 @@ class jsh_channel_model;
       close_window(sample);
       return;
     end
+    loop.dump_epoch = epoch;
     stop = loop.dump(
         acc_value(
             acc_e_i
@@ -370,6 +425,7 @@ class jsh_channel_model;
             acc_h_q),
         coasted_dump
     );
+    if (mtm != null) meander_dump(sample);
     if (mode != MODE_CLOSED) return;
     apply_block = (sample >> BLOCK_SHIFT) + 1 + update_delay;
     new_carr = jsh_math::carrier_word(band_model.slot_carrier(slot), 32'(loop.doppler));
@@ -487,6 +543,7 @@ class jsh_channel_model;
       if (status_records) emit_status(0, stop_reason, stop_sample);
       history.stop_sample = stop_sample;
       history.stopped = 1;
+      if (mtm != null) void'(mtm.take(meander_event(EV_STOP)));
       running = 0;
       stop_pending = 0;
       host_pending = 0;

@@ -158,7 +158,7 @@ class jsh_loop_channel;
   int count;
   bit window_coasted;
   bit prev_valid;
-  // Symbol sync comes from the meander unit; the tracking model has none yet
+  // Symbol sync comes from the meander unit's switch
   bit symbol_sync;
   int theta_prev;
   longint f_acc;
@@ -177,6 +177,14 @@ class jsh_loop_channel;
   int period_ms;
   bit period_open;
   int lost_count;
+
+  // The symbol-sync switch in waiting and the epoch of the dump in hand
+  bit switch_pending = 0;
+  bit [31:0] switch_epoch;
+  int switch_coh;
+  bit switch_sync;
+  bit [31:0] dump_epoch = 0;
+  int switches_applied = 0;
 
   function new(jsh_loop_regs regs, int mode, int profile, bit [31:0] doppler0,
                bit [31:0] code_corr0);
@@ -206,6 +214,19 @@ class jsh_loop_channel;
   // NORM[n] = round(2^15 / n)
   static function int norm(int n);
     return (2 * (1 << 15) + n) / (2 * n);
+  endfunction
+
+  function void take_switch(sym_switch_t switch_in);
+    switch_pending = 1;
+    switch_epoch = switch_in.epoch;
+    switch_coh = (switch_in.coh_ms == 0 || switch_in.coh_ms > 10) ? 1 : int'(switch_in.coh_ms);
+    switch_sync = switch_in.sync;
+  endfunction
+
+  // The window at the switch epoch has closed; the next dump starts the new length
+  function void apply_switch();
+    coh_len = switch_coh;
+    symbol_sync = switch_sync;
   endfunction
 
   function void clear_sums();
@@ -245,8 +266,11 @@ class jsh_loop_channel;
     int pm_shift;
     longint pm_level;
     longint fm_level;
+    bit switch_here;
 
     if (mode == MODE_CAL) return 0;
+    if (switch_pending && dump_epoch > switch_epoch) switch_pending = 0;
+    switch_here = switch_pending && dump_epoch == switch_epoch;
     sum_e_i += e_i;
     sum_e_q += e_q;
     sum_p_i += p_i;
@@ -257,13 +281,18 @@ class jsh_loop_channel;
     sum_n_q += n_q;
     count++;
     if (coasted) window_coasted = 1;
-    if (count < coh_len) return state == TRK_LOST;
+    if (count < coh_len && !switch_here) return state == TRK_LOST;
     nw = count;
+    if (switch_here) begin
+      switch_pending = 0;
+      switches_applied++;
+    end
 
     // A coasted window only drops its sums and the previous angle
     if (window_coasted) begin
       clear_sums();
       prev_valid = 0;
+      if (switch_here) apply_switch();
       return state == TRK_LOST;
     end
 
@@ -302,6 +331,7 @@ class jsh_loop_channel;
     prev_valid = 1;
     r = jsh_loop_math::ratio(m_e + m_l, m_e - m_l);
     clear_sums();
+    if (switch_here) apply_switch();
 
     // Filters, with the gains of the state before this window
     if (state == TRK_PLL) begin

@@ -100,7 +100,23 @@ function automatic jsh_test jsh_make_test(string name);
       jsh_test_err_overrun_long test = new();
       return test;
     end
-    default: return jsh_make_cal_test(name);
+    "meander_window": begin
+      jsh_test_meander_window test = new();
+      return test;
+    end
+    "meander_switch": begin
+      jsh_test_meander_switch test = new();
+      return test;
+    end
+    "meander_sync_min": begin
+      jsh_test_meander_switch test = new(name, 32'h0000_0001, 32'h0000_000A, 1);
+      return test;
+    end
+    default: begin
+      jsh_test test = jsh_make_cal_test(name);
+      if (test == null) test = jsh_make_acq_test(name);
+      return test;
+    end
   endcase
   return front_end;
 endfunction

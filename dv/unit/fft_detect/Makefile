@@ -1,0 +1,93 @@
+# FFT correlator: make model_check, chain, rtl, rtl_error, rtl_stats, rtl_stats_chain, detect_short,
+# detect, detect_chain, detect_nominal
+
+ROOT := $(abspath ../../..)
+BUILD_DIR ?= $(ROOT)/build
+WORK := $(BUILD_DIR)/unit/fft_detect
+HERE := dv/unit/fft_detect
+SCRIPTS := $(ROOT)/dv/scripts
+TRIALS ?= 8
+JOBS ?= 2
+
+include $(ROOT)/tools/tools.mk
+
+SIM_FLAGS += --timescale 1ns/1ps
+MODEL_SRC := rtl/jsh_pkg.sv -f dv/model/model.f +incdir+$(HERE)
+
+.PHONY: trials model_check chain rtl rtl_error rtl_stats rtl_stats_chain detect_short detect \
+  detect_chain detect_nominal
+
+trials:
+	mkdir -p $(WORK)
+	cd $(SCRIPTS) && python3 acq_detect.py --seed 5 --export $(WORK)/trials --export-count $(TRIALS)
+
+# Reference model against the NumPy correlator, every record word
+model_check: trials
+	cd $(ROOT) && $(call sim_run,$(MODEL_SRC) $(HERE)/tb_acq_model.sv \
+	  +TRIALS_DIR=$(WORK)/trials +TRIALS=$(TRIALS),tb_acq_model,1)
+
+# Front model against the NumPy front, and a search against the truth, at three rates
+CHAIN_CASES := 8000000:0x02666666:13 16368000:0xFF0A3D71:14 40000000:0x00A3D70A:15
+
+chain:
+	for case in $(CHAIN_CASES); do \
+	  set -- $$(echo $$case | tr ':' ' '); \
+	  echo "rate $$1, slot word $$2, shift $$3"; \
+	  (cd $(SCRIPTS) && python3 acq_front.py --rate-hz $$1 --slot-word $$2 --shift $$3 --seed $$3 \
+	    -o $(WORK)/chain_$$1) || exit 1; \
+	  (cd $(ROOT) && $(call sim_run,$(MODEL_SRC) $(HERE)/tb_acq_chain.sv \
+	    +CHAIN_DIR=$(WORK)/chain_$$1,tb_acq_chain,1)) || exit 1; \
+	done
+
+# The design on the trials, every record word against the model and the model against NumPy
+RTL_SRC := +define+JSH_SMALL -f rtl/jsh_small.f -f rtl/sim_macros.f -f dv/model/model.f +incdir+$(HERE)
+
+rtl: trials
+	cd $(ROOT) && $(call sim_run,$(RTL_SRC) $(HERE)/tb_fft_corr.sv \
+	  +TRIALS_DIR=$(WORK)/trials +TRIALS=$(TRIALS),tb_fft_corr,1)
+
+# An error response on the record of the third slot ends the search
+rtl_error: trials
+	cd $(ROOT) && $(call sim_run,$(RTL_SRC) $(HERE)/tb_fft_corr.sv \
+	  +TRIALS_DIR=$(WORK)/trials +TRIALS=6 +ERROR_SLOT=2,tb_fft_corr,2)
+
+# The first 39 dB-Hz and noise-only trials of the detect run, in searches of 14 slots
+STATS_SEARCHES ?= 4
+
+rtl_stats:
+	mkdir -p $(WORK)
+	cd $(SCRIPTS) && python3 acq_detect.py --seed 1 --pfa-slot 1e-4 --export $(WORK)/stats_trials \
+	  --export-count $$(( 14 * $(STATS_SEARCHES) )) --export-stats
+	cd $(ROOT) && for search in $$(seq 0 $$(( $(STATS_SEARCHES) - 1 ))); do \
+	  $(call sim_run,$(RTL_SRC) $(HERE)/tb_fft_corr.sv +TRIALS_DIR=$(WORK)/stats_trials \
+	    +TRIALS=14 +FIRST=$$(( 14 * search )) +ALPHA=1042,tb_fft_corr,3) || exit 1; \
+	done
+
+# The same for the first trials of detect_chain, from 2-bit samples through the front arithmetic
+rtl_stats_chain:
+	mkdir -p $(WORK)
+	cd $(SCRIPTS) && python3 acq_detect.py --seed 1 --pfa-slot 1e-4 --chain \
+	  --export $(WORK)/chain_trials --export-count 28 --export-stats
+	cd $(ROOT) && for search in 0 1; do \
+	  $(call sim_run,$(RTL_SRC) $(HERE)/tb_fft_corr.sv +TRIALS_DIR=$(WORK)/chain_trials \
+	    +TRIALS=14 +FIRST=$$(( 14 * search )) +ALPHA=1042,tb_fft_corr,4) || exit 1; \
+	done
+
+# Detection statistics of the fixed-point arithmetic (NumPy, checked by model_check and the rtl
+# targets). The threshold is set for 1e-4 false alarms per slot search, so that the requirement of
+# at most 1e-3 can be shown with confidence; detect_nominal sets it for 1e-3 itself.
+detect_short:
+	cd $(SCRIPTS) && python3 acq_detect.py --seed 2 --pfa-slot 1e-4 --cn0 36 37 38 39 --trials 60 \
+	  --noise-trials 60 --jobs $(JOBS) --verdict
+
+detect:
+	cd $(SCRIPTS) && python3 acq_detect.py --seed 1 --pfa-slot 1e-4 --trials 400 --noise-trials 3000 \
+	  --jobs $(JOBS) --verdict
+
+detect_chain:
+	cd $(SCRIPTS) && python3 acq_detect.py --seed 1 --pfa-slot 1e-4 --chain --trials 300 \
+	  --noise-trials 2000 --jobs $(JOBS) --verdict
+
+detect_nominal:
+	cd $(SCRIPTS) && python3 acq_detect.py --seed 1 --trials 400 --noise-trials 3000 --jobs $(JOBS) \
+	  --verdict
