@@ -592,7 +592,8 @@ class jsh_test_cal_core_reset extends jsh_cal_abort_test;
 endclass
 
 // Per-slot curve registers: reset values, every register its own, the removed per-band
-// offsets and the holes around the curves, and the write lock of a run
+// offsets and the holes around the curves, and the write lock of a run. Unaligned
+// addresses are in cal_unaligned.
 class jsh_test_cal_regs extends jsh_cal_abort_test;
   bit [31:0] written[NUM_BANDS][2][NUM_SLOTS];
 
@@ -640,7 +641,7 @@ class jsh_test_cal_regs extends jsh_cal_abort_test;
     write_all(1);
     read_all("after the second writes");
 
-    // Removed per-band curves, holes, a band past the build and an unaligned address
+    // Removed per-band curves, holes and a band past the build
     for (int b = 0; b < 2; b++) begin
       expect_slverr(jsh_cal_regs::removed_c1(b), $sformatf("band %0d removed CAL_CURVE_C1", b));
       expect_slverr(jsh_cal_regs::removed_c3(b), $sformatf("band %0d removed CAL_CURVE_C3", b));
@@ -655,7 +656,6 @@ class jsh_test_cal_regs extends jsh_cal_abort_test;
       end
     end
     expect_slverr(WIN_CAL + 16'h0200, "hole after the curve blocks");
-    expect_slverr(jsh_cal_regs::curve_c1(0, 5) + 16'd2, "unaligned CAL_CURVE_C1[5]");
     read_all("after the refused accesses");
 
     // A run of band 0 locks its own curves and leaves the other band's open
@@ -683,6 +683,27 @@ class jsh_test_cal_regs extends jsh_cal_abort_test;
     // Open again once the run has ended
     write_all(2);
     read_all("after the run");
+  endtask
+endclass
+
+// Unaligned addresses in the calibration window answer SLVERR and leave the register alone
+class jsh_test_cal_unaligned extends jsh_cal_abort_test;
+  function new(string name = "cal_unaligned");
+    super.new(name);
+  endfunction
+
+  task scenario_body();
+    start_all();
+    records_off();
+    env.bus.write_ok(jsh_cal_regs::curve_c1(0, 5), 32'h1234_5678);
+    env.bus.write_ok(jsh_cal_regs::curve_c3(0, 9), 32'h8765_4321);
+    env.bus.write_ok(jsh_cal_regs::latency(0), 32'd17);
+    expect_slverr(jsh_cal_regs::curve_c1(0, 5) + 16'd2, "unaligned CAL_CURVE_C1[5]");
+    expect_slverr(jsh_cal_regs::curve_c3(0, 9) + 16'd1, "unaligned CAL_CURVE_C3[9]");
+    expect_slverr(jsh_cal_regs::latency(0) + 16'd2, "unaligned CAL_LATENCY");
+    expect_reg(jsh_cal_regs::curve_c1(0, 5), 32'h1234_5678, "CAL_CURVE_C1[5]");
+    expect_reg(jsh_cal_regs::curve_c3(0, 9), 32'h8765_4321, "CAL_CURVE_C3[9]");
+    expect_reg(jsh_cal_regs::latency(0), 32'd17, "CAL_LATENCY");
   endtask
 endclass
 
@@ -834,6 +855,10 @@ function automatic jsh_test jsh_make_cal_test(string name);
     end
     "cal_regs": begin
       jsh_test_cal_regs test = new();
+      return test;
+    end
+    "cal_unaligned": begin
+      jsh_test_cal_unaligned test = new();
       return test;
     end
     "cal_core_reset": begin
