@@ -101,14 +101,6 @@ Back-to-back register requests in Verilator     Not reproduced. A copy of the sa
                                                 which the register slave always leaves and every unit now
                                                 asserts. The run that lost requests is not on record, so
                                                 the testbench change behind it is not known
-Calibration residual with a 2-bit ADC          The testbench's ``cal_run`` (20 MS/s, 0 to 20 ns per-slot
-                                                delays, 80 dB-Hz) measured 5.74 ns on the small build and
-                                                5.83 ns on the large build against the 1 ns requirement. Its
-                                                truth predicts 5.44 ns for the method itself: third-order
-                                                products of the 14 slots in the ADC bend each slot's
-                                                discriminator differently, and one cubic curve per band
-                                                fits them to 5.1 ns only. The DAC samples and the records
-                                                match the model. Other widths not yet measured
 Late calibration markers                        A run ends 256 cycles after the generator's running level
                                                 falls, and a marker that reaches the core later is ignored.
                                                 If that was S0, the run hands no interval to the loop
@@ -121,28 +113,38 @@ Calibration start right after a core reset      The generator's running level re
 Equivalence after the last changes              The synthesized netlists of both builds were proved equal to
                                                 an earlier version of the RTL. The runs have not been
                                                 repeated since
-``top_cal_run_small``, ``top_cal_run_large``    Use case 3 is missed: the worst code residual at 2 bits is
-                                                5.7 ns on the small build and 5.8 ns on the large build
-                                                against 1 ns. The tables match the model bit for bit, and
-                                                the truth script predicts the same residuals. The
-                                                early-minus-late slope of the DAC's sampled code depends on
-                                                the slot's frequency (c1 from -0.79 at the edge slots to
-                                                -1.10 at the centre at 20 MS/s, through a linear ADC), so
-                                                one curve per band cannot fit every slot, and a coarse ADC
-                                                adds third-order products that carry other slots' delays
-Calibration at 1, 3 and 4 bits                  The same at 1, 3 and 4 bits: 23.1 ns, 3.0 ns and 2.6 ns
-                                                (``top_cal_width1_small``, ``top_cal_width3_small``,
-                                                ``top_cal_width4_small``)
-Calibration carrier bias                        0.012 cycle worst at 2 bits and 0.006 cycle at 4 bits
-                                                against the 0.002 cycle that the loop processor chapter
-                                                sets for its own testbench. The Bias calibration chapter
-                                                gives no carrier limit. The truth script predicts the same
-                                                figures from the ADC's third-order products
+``top_cal_run_small``, ``top_cal_run_large``    Use case 3 is missed with a curve for every slot. The worst
+                                                code residual at 2 bits is 5.2 ns on the small build and
+                                                5.3 ns (L1) and 5.5 ns (L2) on the large build against 1 ns,
+                                                and the truth script expects 3.7 ns and 5.5 ns. The tables
+                                                match the model bit for bit. Third-order products of the 14
+                                                slots in a coarse ADC carry the other slots' delays, and a
+                                                curve fitted with every slot at one delay cannot remove them
+Calibration at 1, 3 and 4 bits                  The worst code residual is 28.6 ns, 2.1 ns and 1.4 ns on the
+                                                small build (``top_cal_width1_small``,
+                                                ``top_cal_width3_small``, ``top_cal_width4_small``) and
+                                                30.4 ns, 4.2 ns and 1.8 ns on the large build, where L2 is
+                                                the worse band (``top_cal_width1_large``,
+                                                ``top_cal_width3_large``, ``top_cal_width4_large``). Only L1
+                                                at 4 bits on the large build reads below 1 ns (0.85 ns). On
+                                                L2 at 4 bits the truth script expects 1.4 ns with one curve
+                                                for the band and with a curve per slot alike, and 0.24 ns
+                                                with a curve per slot when its quantizer is taken out (a
+                                                probe on a copy of the script)
+Calibration carrier bias                        Worst 0.012 to 0.013 cycle at 2 bits and 0.042 cycle at 1 bit
+                                                against the 0.01 cycle of the Bias calibration chapter, and
+                                                0.0103 cycle on L2 at 3 bits. The truth script predicts the
+                                                same figures from the ADC's third-order products
 ``top_cal_batch40_small``                       The batched run at 40 MS/s needs 49.0 ms of signal from S0
                                                 to S1, more than a top-level test may cover. Its residuals
-                                                are 1.4 ns and 0.012 cycle
+                                                are 1.6 ns and 0.012 cycle with a curve for every slot
 ``top_cal_second_run_small``                    Two runs need 37 ms of signal, more than a top-level test
                                                 may cover. It passes
+``top_cal_unaligned_small``                     The calibration window answers OKAY at an unaligned address
+                                                and reads and writes the register of the aligned address
+                                                (``CAL_CURVE_C1[5]``, ``CAL_CURVE_C3[9]`` and
+                                                ``CAL_LATENCY`` were tried), where the calibration window of
+                                                the interface specification requires SLVERR with read data 0
 ``top_cal_core_reset_small``                    In a core reset the DAC holds its sample for three edges
                                                 with ``i_adc_valid`` high, instead of moving on to its last
                                                 sample, and is 0 from the fourth

@@ -407,31 +407,49 @@ It passes, since the metric step of the frequency lock takes the metric and
 its target as signed values. Coverage and the formal proof of the scheduler
 with the ring are not in the test list yet.
 
-The calibration tests ran against the wired design on seed 1. The DAC check,
-both tables and every record of ``cal_exact`` agree with the model bit for bit
-on both builds, and so do those of ``cal_run``, the width tests,
-``cal_batch40``, ``cal_second_run`` and ``cal_tracking``. The aborts, the
-refusals and the busy commit pass, and ``cal_core_reset`` fails on the DAC
-during the reset (Known issues). Use case 3 is missed, because the residual
-that the model and the truth script predict for the chapter's solve exceeds
-1 ns:
+The calibration tests ran against the wired design with a curve for every
+slot, on seed 1. The DAC check, both tables and every record of ``cal_exact``
+agree with the model bit for bit on both builds, and so do those of
+``cal_run``, the width tests, ``cal_batch40``, ``cal_second_run`` and
+``cal_tracking``. The aborts, the refusals, the busy commit and ``cal_regs``
+pass on the builds they run on. ``cal_core_reset`` fails on the DAC during
+the reset, and ``cal_unaligned`` fails because the calibration window answers
+OKAY at unaligned addresses (Known issues).
 
-=========================  ==============  ================  =============================================================
-Build and front end        Worst code      Worst carrier     Measured by
-                           residual (ns)   residual (cycle)
-=========================  ==============  ================  =============================================================
-Large, 20 MS/s, 2 bits     5.8             0.013             ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=large``
-Small, 20 MS/s, 2 bits     5.7             0.012             ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=small``
-Small, 20 MS/s, 1 bit      23.1            0.042             the same with ``TEST=cal_width1 WIDTH=1``
-Small, 20 MS/s, 3 bits     3.0             0.010             the same with ``TEST=cal_width3 WIDTH=3``
-Small, 20 MS/s, 4 bits     2.6             0.006             the same with ``TEST=cal_width4 WIDTH=4``
-Small, 40 MS/s, 2 bits     1.4             0.012             the same with ``TEST=cal_batch40 RATE=40e6``
-=========================  ==============  ================  =============================================================
+Use case 3 is still missed. The worst code residual is the largest of the 14
+slots of a band, and the truth column is the truth script's mean over four
+noise draws for the same delays and curves:
 
-The batched run at 40 MS/s needed 49.0 ms of signal from S0 to S1. With a
-linear ADC and every slot at one delay, the truth script gives c1 from -0.79
-on the edge slots to -1.10 on the centre slots at 20 MS/s
-(``dv/scripts/cal_truth.py --per-slot-curve``), so one curve per band leaves
-up to 2.6 ns before any quantization. With a curve of each slot's own, fitted
-on the same data, the script expects 3.7 ns at 2 bits and 0.9 ns at 4 bits on
-seed 1, so the third-order products of a coarse ADC would remain.
+======================  =============  =============  ==============  =============  ==================================================================
+Build and front end     L1 code (ns)   L2 code (ns)   Carrier         Truth, L1 /    Measured by
+                                                      (cycle)         L2 (ns)
+======================  =============  =============  ==============  =============  ==================================================================
+Small, 20 MS/s, 1 bit   28.6                          0.042           24.1           ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width1 BUILD=small WIDTH=1``
+Small, 20 MS/s, 2 bits  5.2                           0.012           3.7            ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=small``
+Small, 20 MS/s, 3 bits  2.1                           0.010           1.8            ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width3 BUILD=small WIDTH=3``
+Small, 20 MS/s, 4 bits  1.4                           0.006           0.9            ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=small WIDTH=4``
+Large, 20 MS/s, 1 bit   27.7           30.4           0.042           24.1 / 29.6    ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width1 BUILD=large WIDTH=1``
+Large, 20 MS/s, 2 bits  5.3            5.5            0.013           3.7 / 5.5      ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=large``
+Large, 20 MS/s, 3 bits  1.2            4.2            0.010           1.8 / 4.0      ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width3 BUILD=large WIDTH=3``
+Large, 20 MS/s, 4 bits  0.85           1.8            0.006           0.9 / 1.4      ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=large WIDTH=4``
+Small, 40 MS/s, 2 bits  1.6                           0.012           1.7            ``make -C dv/tb -f tests/cal.mk cal TEST=cal_batch40 BUILD=small RATE=40e6``
+======================  =============  =============  ==============  =============  ==================================================================
+
+The carrier limit of 0.01 cycle is exceeded at 1 and 2 bits and on L2 at
+3 bits (0.0103). Only L1 at 4 bits on the large build meets 1 ns, and the
+same front end on the small build reads 1.4 ns, because the two builds draw
+different noise. One noise draw moves a slot's residual by up to 1.2 ns at
+2 bits and 0.5 to 0.8 ns at 4 bits (the truth script's spread), so a single
+seed cannot show a margin below 1 ns.
+
+The per-slot curves take out the spread of the slope across the band (c1
+from -0.79 on the edge slots to -1.10 on the centre slots through a linear
+ADC at 20 MS/s), and on L1 the truth falls from 2.4 to 0.9 ns at 4 bits. On
+L2 it stays at 1.4 ns. What is left comes from the ADC. Two probes were run
+on copies of the truth script for seed 1 at 4 bits and were not kept. With
+the quantizer taken out, a curve per slot leaves 0.30 ns on L1 and 0.24 ns on
+L2 (one curve per band 2.7 and 1.4 ns). With six noise draws at each fit
+delay instead of one, L2 still reads 1.4 ns, so the noise of the fit is not
+the cause. The third-order products of the 14 slots in the ADC carry the
+other slots' delays, and a sweep with every slot at one delay cannot fit
+them. The batched run at 40 MS/s needed 49.0 ms of signal from S0 to S1.
