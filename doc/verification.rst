@@ -205,9 +205,11 @@ Test                      Stimulus and checks
 ``cal_regs``              The per-slot curve registers of every band: reset values, two rounds of
                           distinct values (both ends of the signed range included) read back, SLVERR with
                           read data 0 at the removed per-band offsets 0x044 and 0x048, at the holes of the
-                          curve block, past the last band and at an unaligned address, every curve of a
-                          running band refused WRITE_LOCKED and kept while the other band's stay
-                          writable, and open again after a host abort.
+                          curve block and past the last band, every curve of a running band refused
+                          WRITE_LOCKED and kept while the other band's stay writable, and open again after
+                          a host abort.
+``cal_unaligned``         SLVERR with read data 0 at unaligned addresses of ``CAL_CURVE_C1[5]``,
+                          ``CAL_CURVE_C3[9]`` and ``CAL_LATENCY``, and the aligned registers unchanged.
 ``cal_tracking``          Ten tracking channels (five closed loop) on both bands of the large build next
                           to a run on each band. Every record bit-exact with the model, the channels still
                           active after the run, and at least 15 coasted dumps per channel with one that
