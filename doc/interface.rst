@@ -418,8 +418,9 @@ Calibration window (0x2800)
 ``CAL_CMD`` is shared by the bands. Each band has a block of registers at
 0x040 + 0x40 x band and a block of discriminator curves at 0x100 + 0x80 x
 band, with one c1 and one c3 for each slot index i (0 to 13). Accesses to a
-band past the build, to holes and to unaligned addresses answer SLVERR with
-read data 0. For example, ``CAL_CURVE_C3[5]`` of band 1 is at 0x1D4.
+band past the build and to holes answer SLVERR with read data 0. As in every
+window, address bits 1:0 are ignored, so an unaligned address reaches the
+aligned register. For example, ``CAL_CURVE_C3[5]`` of band 1 is at 0x1D4.
 
 ====================  ======================  ====  ==============================================================
 Offset                Name                    Acc   Fields

@@ -268,8 +268,8 @@ Test                      Stimulus and checks
                           curve block and past the last band, every curve of a running band refused
                           WRITE_LOCKED and kept while the other band's stay writable, and open again after
                           a host abort.
-``cal_unaligned``         SLVERR with read data 0 at unaligned addresses of ``CAL_CURVE_C1[5]``,
-                          ``CAL_CURVE_C3[9]`` and ``CAL_LATENCY``, and the aligned registers unchanged.
+``cal_unaligned``         Reads and writes at unaligned addresses of ``CAL_CURVE_C1[5]``,
+                          ``CAL_CURVE_C3[9]`` and ``CAL_LATENCY`` reach the aligned registers only.
 ``cal_tracking``          Ten tracking channels (five closed loop) on both bands of the large build next
                           to a run on each band. Every record bit-exact with the model, the channels still
                           active after the run, and at least 15 coasted dumps per channel with one that
@@ -603,8 +603,7 @@ agree with the model bit for bit on both builds, and so do those of
 ``cal_run``, the width tests, ``cal_batch40``, ``cal_second_run`` and
 ``cal_tracking``. The aborts, the refusals, the busy commit and ``cal_regs``
 pass on the builds they run on. ``cal_core_reset`` fails on the DAC during
-the reset, and ``cal_unaligned`` fails because the calibration window answers
-OKAY at unaligned addresses (Known issues).
+the reset (Known issues).
 
 Use case 3 is still missed. The worst code residual is the largest of the 14
 slots of a band, and the truth column is the truth script's mean over four
