@@ -199,11 +199,14 @@ module jsh_fft_corr_peak
   end
 
   // CFAR threshold alpha x S from six 16 x 8 partial products, summed in three
-  // stages. Alpha is registered first, so the products start from a flop.
-  logic [ALPHA_W-1:0] alpha_r;
+  // stages. Alpha is registered first, once per partial product, because a
+  // single copy drives every product and its fanout alone cost 600 ps.
+  logic [PARTS-1:0][ALPHA_W-1:0] alpha_r;
 
   always_ff @(posedge i_clk) begin
-    alpha_r <= i_alpha;
+    for (int part = 0; part < PARTS; part++) begin
+      alpha_r[part] <= i_alpha;
+    end
   end
 
   logic [PARTS*PART_W-1:0] sum_wide;
@@ -221,7 +224,7 @@ module jsh_fft_corr_peak
     if (end_r[2]) begin
       final_sum_r <= row_sum_r;
       for (int part = 0; part < PARTS; part++) begin
-        part_r[part] <= sum_wide[part*PART_W+:PART_W] * alpha_r;
+        part_r[part] <= sum_wide[part*PART_W+:PART_W] * alpha_r[part];
       end
     end
     if (end_r[3]) begin
