@@ -25,11 +25,12 @@ module jsh_fft_corr_peak
     output logic                      o_idle
 );
 
-  localparam int END_STEPS = 7;
+  localparam int END_STEPS = 8;
   localparam int PART_W = 8;
   localparam int PARTS = 6;
   localparam int PAIR_SUM_W = POWER_W + 1;
   localparam int PART_PRODUCT_W = PART_W + ALPHA_W;
+  localparam int BYTE_PRODUCT_W = 2 * PART_W;
   localparam int PAIR_PRODUCT_W = 2 * PART_W + ALPHA_W;
 
   // Row-end pulse train, one bit per cycle after the last pair
@@ -198,18 +199,18 @@ module jsh_fft_corr_peak
     end
   end
 
-  // CFAR threshold alpha x S from six 16 x 8 partial products, summed in three
-  // stages. Alpha is registered first, once per partial product, because a
-  // single copy drives every product and its fanout alone cost 600 ps.
-  logic [PARTS-1:0][ALPHA_W-1:0] alpha_r;
+  // CFAR threshold alpha x S from twelve 8 x 8 byte products, joined into six
+  // 16 x 8 partial products and summed in three more stages. A 16 x 8 product
+  // in one stage missed the clock, because alpha fans out to every product.
+  logic [ALPHA_W-1:0] alpha_r;
 
   always_ff @(posedge i_clk) begin
-    for (int part = 0; part < PARTS; part++) begin
-      alpha_r[part] <= i_alpha;
-    end
+    alpha_r <= i_alpha;
   end
 
   logic [PARTS*PART_W-1:0] sum_wide;
+  logic [PARTS-1:0][BYTE_PRODUCT_W-1:0] byte_low_r;
+  logic [PARTS-1:0][BYTE_PRODUCT_W-1:0] byte_high_r;
   logic [PARTS-1:0][PART_PRODUCT_W-1:0] part_r;
   logic [PARTS/2-1:0][PAIR_PRODUCT_W-1:0] pair_product_r;
   logic [PAIR_PRODUCT_W+2*PART_W-1:0] low_r;
@@ -224,22 +225,28 @@ module jsh_fft_corr_peak
     if (end_r[2]) begin
       final_sum_r <= row_sum_r;
       for (int part = 0; part < PARTS; part++) begin
-        part_r[part] <= sum_wide[part*PART_W+:PART_W] * alpha_r[part];
+        byte_low_r[part]  <= sum_wide[part*PART_W+:PART_W] * alpha_r[PART_W-1:0];
+        byte_high_r[part] <= sum_wide[part*PART_W+:PART_W] * alpha_r[ALPHA_W-1:PART_W];
       end
     end
     if (end_r[3]) begin
+      for (int part = 0; part < PARTS; part++) begin
+        part_r[part] <= PART_PRODUCT_W'(byte_low_r[part]) + {byte_high_r[part], PART_W'(0)};
+      end
+    end
+    if (end_r[4]) begin
       for (int pair = 0; pair < PARTS / 2; pair++) begin
         pair_product_r[pair] <= PAIR_PRODUCT_W'(part_r[2*pair]) + {part_r[2*pair+1], PART_W'(0)};
       end
     end
-    if (end_r[4]) begin
+    if (end_r[5]) begin
       low_r  <= (PAIR_PRODUCT_W + 2 * PART_W)'(pair_product_r[0]) + {pair_product_r[1], (2 * PART_W)'(0)};
       high_r <= pair_product_r[2];
     end
-    if (end_r[5]) begin
+    if (end_r[6]) begin
       threshold_r <= THRESHOLD_W'(low_r) + THRESHOLD_W'({high_r, (4 * PART_W)'(0)});
     end
-    if (end_r[6]) begin
+    if (end_r[7]) begin
       for (int e = 0; e < ACQ_PEAKS; e++) begin
         pass_r[e] <= final_valid_r[e] && (THRESHOLD_W'({final_r[e].power, CFAR_SHIFT'(0)}) > threshold_r);
       end
@@ -257,7 +264,7 @@ module jsh_fft_corr_peak
   end
 
   always_ff @(posedge i_clk) begin
-    if (end_r[7]) begin
+    if (end_r[8]) begin
       o_row.peaks <= final_r;
       o_row.count <= pass_count;
       o_row.row_sum <= final_sum_r;
@@ -272,7 +279,7 @@ module jsh_fft_corr_peak
     if (!i_rst_n) begin
       o_row_valid <= 1'b0;
     end else begin
-      o_row_valid <= end_r[7];
+      o_row_valid <= end_r[8];
     end
   end
 
@@ -290,7 +297,7 @@ module jsh_fft_corr_peak
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (end_r != '0) |-> !(i_valid && i_last));
   a_passing_prefix :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      end_r[7] |-> (pass_r == 4'b0000) || (pass_r == 4'b0001) || (pass_r == 4'b0011) ||
+      end_r[8] |-> (pass_r == 4'b0000) || (pass_r == 4'b0001) || (pass_r == 4'b0011) ||
       (pass_r == 4'b0111) || (pass_r == 4'b1111));
 `endif
 
