@@ -242,7 +242,7 @@ module jsh_acq_resampler
   logic s4_valid_r;
   logic s4_first_r;
   logic s4_step_r;
-  logic [1:0] s4_done_acc_r;
+  logic [ACQ_LANES-1:0] s4_done_hot_r;
   acc_t [ACQ_LANES-1:0] s4_sum_i_r;
   acc_t [ACQ_LANES-1:0] s4_sum_q_r;
   acc_t s4_early_i_r;
@@ -253,16 +253,19 @@ module jsh_acq_resampler
       s4_valid_r <= 1'b0;
       s4_first_r <= 1'b0;
       s4_step_r  <= 1'b0;
+      s4_done_hot_r <= '0;
     end else begin
       s4_valid_r <= s3_valid_r;
       s4_first_r <= s3_first_r;
       s4_step_r  <= s3_valid_r && s3_step_r;
+      for (int acc = 0; acc < ACQ_LANES; acc++) begin
+        s4_done_hot_r[acc] <= s3_valid_r && s3_step_r && (s3_done_acc_r == 2'(acc));
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (s3_valid_r) begin
-      s4_done_acc_r <= s3_done_acc_r;
       s4_sum_i_r <= sum_i;
       s4_sum_q_r <= sum_q;
       s4_early_i_r <= early_i;
@@ -297,7 +300,9 @@ module jsh_acq_resampler
       s5_valid_r <= s4_valid_r && s4_step_r;
       if (s4_valid_r) begin
         for (int acc = 0; acc < ACQ_LANES; acc++) begin
-          if (s4_step_r && (s4_done_acc_r == 2'(acc))) begin
+          // The finished accumulator is decoded a stage early, because its
+          // select fans out to every bit of the output adder
+          if (s4_done_hot_r[acc]) begin
             acc_i_r[acc] <= s4_sum_i_r[acc];
             acc_q_r[acc] <= s4_sum_q_r[acc];
             s5_out_i_r   <= held_i[acc] + s4_early_i_r;
