@@ -580,22 +580,28 @@ again after new checks were added, and five of them are now killed:
   annotation bit-exactly. M21 shows on a C/N0 period whose prompt and noise
   powers are equal, and M23 through the CORDIC magnitude of the late arm.
 
-The calibration rows M40 to M42 were drawn when its unit tests first passed,
-and all three are killed: M42 (generator) by ``cal_gen``, M41 (sequencer) by
-``cal_seq``, and M40, which let a batch start without waiting for its channels
-to be idle, by ``cal_seq`` once its batched run made the releases slow.
+Each new unit drew its share when its own tests first passed: M32 to M34
+(FFT correlator), M35 and M36 (FFT), M37 to M39 (meander and time mark), M40
+to M42 (acquisition front) and M43 to M45 (calibration). The last run of
+``make mutants`` on the whole table killed 42 of its 44 rows. M45 (generator)
+is killed by ``cal_gen``, M44 (sequencer) by ``cal_seq``, and M43, which let a
+batch start without waiting for its channels to be idle, by ``cal_seq`` once
+its batched run made the releases slow.
 
-M10 is waived as equivalent. It resets the bias table's newest-bank pointer to
-1, which only swaps two banks that both hold zeros with TIC 0, and sby proves
-on the table and its mutated copy that every output agrees after a reset
-(``mutant_m10_equiv``). M13 left the table when a change of the RAM wrapper
-removed its line. The scheduler's rows (M26 to M30) and M31 were drawn later,
-and their results are not part of the count above.
+Two rows are waived as equivalent. M10 resets the bias table's newest-bank
+pointer to 1, which only swaps two banks that both hold zeros with TIC 0, and
+sby proves on the table and its mutated copy that every output agrees after a
+reset (``mutant_m10_equiv``). M41 changes the reset value of the resampler's
+output sample register, which is read only with its valid, so its reset value
+never reaches the baseband RAM. A proof of that on the resampler decided the
+valid, index and done outputs but not the sample within 12 minutes, so this
+waiver rests on the reasoning. M13 left the table when a change of the RAM
+wrapper removed its line.
 
 ``loop_model_full`` is the same comparison with the frequency lock included.
 It passes, since the metric step of the frequency lock takes the metric and
-its target as signed values. Coverage and the formal proof of the scheduler
-with the ring are not in the test list yet.
+its target as signed values. The formal proof of the scheduler with the ring
+runs in CI as ``make formal``. Line and branch coverage is not measured yet.
 
 The calibration tests ran against the wired design with a curve for every
 slot, on seed 1. The DAC check, both tables and every record of ``cal_exact``
