@@ -288,7 +288,8 @@ A half is free at the start of a search. The front starts resampling a slot
 into a half when the half is free, offers the slot (``o_slot_valid``) once all
 its N samples are written, and treats the half as held by the correlator from
 the handshake until ``i_slot_release``. A release frees the half of the slot
-taken last. The correlator must release a slot before it takes the next one.
+taken last. The correlator must release a slot before it takes the next one,
+and a release in the cycle of a take frees the slot taken before it.
 
 Block reads
 -----------
