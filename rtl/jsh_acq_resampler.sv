@@ -279,8 +279,10 @@ module jsh_acq_resampler
   acc_t [ACQ_LANES-1:0] held_i;
   acc_t [ACQ_LANES-1:0] held_q;
   logic s5_valid_r;
-  acc_t s5_out_i_r;
-  acc_t s5_out_q_r;
+  acc_t s5_held_i_r;
+  acc_t s5_held_q_r;
+  acc_t s5_early_i_r;
+  acc_t s5_early_q_r;
 
   always_comb begin
     for (int acc = 0; acc < ACQ_LANES; acc++) begin
@@ -294,19 +296,24 @@ module jsh_acq_resampler
       acc_i_r <= '0;
       acc_q_r <= '0;
       s5_valid_r <= 1'b0;
-      s5_out_i_r <= '0;
-      s5_out_q_r <= '0;
+      s5_held_i_r <= '0;
+      s5_held_q_r <= '0;
+      s5_early_i_r <= '0;
+      s5_early_q_r <= '0;
     end else begin
       s5_valid_r <= s4_valid_r && s4_step_r;
       if (s4_valid_r) begin
         for (int acc = 0; acc < ACQ_LANES; acc++) begin
-          // The finished accumulator is decoded a stage early, because its
-          // select fans out to every bit of the output adder
+          // The finished accumulator is decoded a stage early, and its sum
+          // with the early taps is left to stage 6, because the select fans
+          // out to every bit of the output
           if (s4_done_hot_r[acc]) begin
             acc_i_r[acc] <= s4_sum_i_r[acc];
             acc_q_r[acc] <= s4_sum_q_r[acc];
-            s5_out_i_r   <= held_i[acc] + s4_early_i_r;
-            s5_out_q_r   <= held_q[acc] + s4_early_q_r;
+            s5_held_i_r  <= held_i[acc];
+            s5_held_q_r  <= held_q[acc];
+            s5_early_i_r <= s4_early_i_r;
+            s5_early_q_r <= s4_early_q_r;
           end else begin
             acc_i_r[acc] <= held_i[acc] + s4_sum_i_r[acc];
             acc_q_r[acc] <= held_q[acc] + s4_sum_q_r[acc];
@@ -316,7 +323,7 @@ module jsh_acq_resampler
     end
   end
 
-  // Stage 6: rounding offset, stage 7: shift and clamp
+  // Stage 6: output sum with the rounding offset, stage 7: shift and clamp
   logic s6_valid_r;
   acc_t s6_i_r;
   acc_t s6_q_r;
@@ -332,8 +339,8 @@ module jsh_acq_resampler
     end else begin
       s6_valid_r <= s5_valid_r;
       if (s5_valid_r) begin
-        s6_i_r <= s5_out_i_r + half;
-        s6_q_r <= s5_out_q_r + half;
+        s6_i_r <= s5_held_i_r + s5_early_i_r + half;
+        s6_q_r <= s5_held_q_r + s5_early_q_r + half;
       end
     end
   end
