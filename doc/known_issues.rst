@@ -12,18 +12,15 @@ Features not built
 ==============================================  ==============================================================
 Item                                            Reason
 ==============================================  ==============================================================
-Meander and time-mark unit                      Not built yet. The loop processor runs 1 ms windows only, and
-                                                string-epoch records and the symbol FIFO do not exist
-Acquisition front and FFT correlator            Not built yet. Their window answers SLVERR, and the capture
-                                                and readback ports of the AXI master are idle
+Coverage target (``make coverage``)             Not written yet, so CI has no line or branch figure. The
+                                                top-level testbench and most unit testbenches build in
+                                                Verilator, which is where the figures will come from
+Place and route (``make pnr``)                  Not written yet, so there is no layout, hold timing, fast
+                                                corner or equivalence of a routed netlist
 Small-build calibration at 40 MS/s              It runs in two batches of seven, and the second batch waits
                                                 for a window that begins a Hadamard period, so the run needs
                                                 about 49 ms of signal, more than the 20 ms a top-level test
                                                 may cover, and a ``CAL_TIMEOUT`` above the 25 ms reset value
-Coverage target                                 Joins CI once every unit is built. The testbenches build in
-                                                Verilator, but no line or branch figure has been taken
-Place and route (``make pnr``)                  Not written yet, so there is no layout, hold timing, fast
-                                                corner or equivalence of a routed netlist
 ==============================================  ==============================================================
 
 Targets not met
@@ -32,17 +29,47 @@ Targets not met
 ==============================================  ==============================================================
 Item                                            Reason
 ==============================================  ==============================================================
-Core clock, large build                         ``make synth-large`` of the whole design misses 333 MHz by
-                                                131.1 ps (path timing, 13 endpoints) in the phase unit of
-                                                the calibration run, and the calibration solve's term
-                                                register misses by 3.2 ps. The layout estimate meets it
-                                                with 10 ps. Best figure over three rounds of fixes. The
-                                                small build passes with +23.1 ps. Runs move by about 100
-                                                ps, and the CORDIC stages also keep coming within 100 ps
+Core clock, large build                         ``make synth-large`` of the final RTL misses 333 MHz by 56.7
+                                                ps in the path timing (the FFT correlator's complex product,
+                                                then the resampler's rounding stage at -21.4 ps and a bias
+                                                table register at -14.5 ps). The layout estimate meets it
+                                                with 10 ps. After three rounds of fixes on the new units and
+                                                three more on the paths that then failed, the best figure
+                                                was +28.3 ps, on the RTL before the last three fixes. The
+                                                small build passes with +50.9 ps. Runs move by about 100 ps,
+                                                so the paths near the clock keep changing places
+Use case 3, calibration residual                Missed after two attempts. With one discriminator curve per
+                                                band the worst code residual at 20 MS/s and 2 bits was 5.7
+                                                ns (small build) and 5.8 ns (large build). With a curve for
+                                                every slot, the second attempt, it is 5.17 ns and 5.69 ns
+                                                at 2 bits (``top_cal_run_small``, ``top_cal_run_large``)
+                                                and 1.01 ns and 1.87 ns at 4 bits, the best figure
+                                                (``top_cal_width4_small``, ``top_cal_width4_large``), on
+                                                seed 1 of the final RTL. The 3- and 1-bit runs read 2.1 to
+                                                4.2 ns and 24 to 30 ns. The tables match the model bit for
+                                                bit, and the truth script expects the same figures within
+                                                their noise spread of 0.5 to 1.3 ns. Third-order products
+                                                of the 14 slots in the ADC carry the other slots' delays,
+                                                and a curve fitted with every slot at one delay cannot
+                                                remove them. With the quantizer taken out the script
+                                                expects 0.24 to 0.30 ns
+Calibration carrier bias                        Worst 0.0121 to 0.0129 cycle at 2 bits and 0.042 cycle at 1
+                                                bit against the 0.01 cycle of the Bias calibration chapter,
+                                                for the same reason. At 4 bits it is 0.006 cycle
+Detection, Pd 0.9 within 1 dB of the curve      The Pd 0.9 point is 37.80 dB-Hz against 36.33 dB-Hz on the
+                                                ideal noncentral chi-square curve for the same cells and
+                                                threshold (+1.47 dB, ``make -C dv/unit/fft_detect detect``)
+                                                and +2.09 dB through the whole chain from 2-bit samples
+                                                (``detect_chain``). Uniform placement on the 2,048-cell,
+                                                500 Hz grid costs 0.97 dB and the 1,024-per-ms baseband
+                                                0.42 dB by theory, and against the curve averaged over
+                                                placement the point is +0.50 dB. A finer grid would not fit
+                                                the 15 ms search budget, so only the design's one attempt
+                                                was made. ``acq_detect_short`` fails on this figure only
 ==============================================  ==============================================================
 
-Failing tests and weaknesses
-----------------------------
+Failing tests
+-------------
 
 ==============================================  ==============================================================
 Item                                            Reason
@@ -51,6 +78,25 @@ Item                                            Reason
                                                 about 0.05, and seed 1 reads 1.161 at 35 dB-Hz and 20 Hz.
                                                 The 30 s runs of ``loop_jitter`` and ``loop_jitter_seeds``
                                                 pass
+``acq_detect_short``                            Fails on the 1 dB distance to the ideal curve only (above)
+``top_cal_run_small``, ``top_cal_run_large``    Use case 3 (above)
+``top_cal_width1_small``, ``_width3_small``,    Use case 3 at other ADC widths (above)
+``_width4_small`` and the ``_large`` ones
+``top_cal_batch40_small``                       The batched run at 40 MS/s needs 49.0 ms of signal from S0
+                                                to S1, more than a top-level test may cover
+``top_cal_second_run_small``                    Two runs need 37 ms of signal, more than a top-level test
+                                                may cover. It passes
+``top_cal_core_reset_small``                    In a core reset the DAC holds its sample for three edges
+                                                with ``i_adc_valid`` high, instead of moving on to its last
+                                                sample, and is 0 from the fourth
+==============================================  ==============================================================
+
+Weaknesses
+----------
+
+==============================================  ==============================================================
+Item                                            Reason
+==============================================  ==============================================================
 C/N0 at 30 dB-Hz                                Mean error -0.34 dB with 0.35 dB spread against the C/N0
                                                 left in the prompt, so some seeds fall just outside 1 dB
                                                 (seed 7 reads -1.01 dB). ``loop_cn0`` runs seeds 1 and 2
@@ -78,12 +124,45 @@ C/N0 above about 55 dB-Hz                       By reasoning, the noise arm pick
 C/N0, code lock and LOST within 20 ms           The C/N0 period is at least 50 ms, so a top-level test of
                                                 20 ms cannot show them. The loop processor's own testbench
                                                 and its model comparison do
+Time mark within 20 ms                          No top-level test reaches a time mark in 20 ms of signal, so
+                                                string epoch records come only from the unit tests
+                                                (``meander_string_record``, ``meander_uc4``)
+Symbol sync is never checked again              A wrong symbol phase stays until the channel stops or is
+                                                LOST, and the string then never locks (by reasoning; no test
+                                                drives a wrong decision)
+First time mark gives a record with lock 0      Software and any count of false epochs must take only
+                                                records with lock 1. ``meander_mark_flip`` shows both
+Symbol phase at the epoch wrap                  The symbol phase is the epoch count modulo 10 on a 32-bit
+                                                count. After 2^32 ms (49.7 days) of tracking the phase moves
+                                                by 6 ms and string lock is lost until the channel restarts
+                                                (``meander_uc4_epoch_wrap``)
+Symbols before phase lock                       Symbols come from in-phase sums, so before phase lock the
+                                                symbol FIFO fills with meaningless symbols, and no field of
+                                                the entry says so
+Two use-case-4 testbenches                      ``mtm_uc4`` (dump-level signal model) and ``meander_uc4``
+                                                (sample-level reference model, FIFO and corner cases) cover
+                                                much of the same ground
+Meander model independence                      The meander model follows its chapter, but part of the unit's
+                                                event sequencer (no arithmetic) had been read before the model
+                                                was written, so the model is not fully independent there
+Accumulator saturation in the search            A very strong signal saturates the noncoherent accumulator
+                                                after about eight blocks, and the peak is then reported at
+                                                the lowest cell of the plateau
+Narrowband interference in the search           A strong narrowband interferer saturates the product clamp.
+                                                The loss was not measured
+Resampler rate against capture rate             ``ACQ_RATE`` is not checked against ``ACQ_CAP_KHZ``, and a
+                                                wrong rate word shifts the baseband time axis without a flag
+Snapshot memory during a search                 Software writing the snapshot in memory while it is searched
+                                                is not detected
+FFT rounding                                    Every halving rounds half up, which adds about a quarter LSB
+                                                per scaled stage. The error stays within the chapter's bound,
+                                                and a round trip shows it at DC
 Admission right after a release                 The admitted load trails the channel counts by a few cycles,
                                                 so a start judged within five cycles of a release can still
                                                 be refused with CONFIG_REJECTED. It errs only towards refusing
 Scheduler proof depth                           The three block-order properties are checked to depth 25
                                                 only (``make formal``); two others are proved unbounded
-Time-base generation within a break            The generation steps once per break, and a report that
+Time-base generation within a break             The generation steps once per break, and a report that
                                                 comes within 4,096 samples of the last one keeps it. A
                                                 channel that the host starts inside a break therefore
                                                 shares its generation with records after a later report
@@ -92,23 +171,13 @@ Time-base generation within a break            The generation steps once per bre
                                                 back only after 256 breaks (at least 2^20 samples), so a
                                                 record left unread in the ring for longer could alias
 Register bus has no timeout                     A unit that never answers would hang the AXI4-Lite slave
-Back-to-back register requests in Verilator     Not reproduced. A copy of the sample input testbench that
-                                                holds valid from one request into the next, driven with
-                                                blocking and with nonblocking assignments, answers every
-                                                request in both simulators, and ``reg_back_to_back``
-                                                passes in both. No race was found in the units' request
-                                                handling. They rely on the idle cycle after each response,
-                                                which the register slave always leaves and every unit now
-                                                asserts. The run that lost requests is not on record, so
-                                                the testbench change behind it is not known
-Calibration residual with a 2-bit ADC          The testbench's ``cal_run`` (20 MS/s, 0 to 20 ns per-slot
-                                                delays, 80 dB-Hz) measured 5.74 ns on the small build and
-                                                5.83 ns on the large build against the 1 ns requirement. Its
-                                                truth predicts 5.44 ns for the method itself: third-order
-                                                products of the 14 slots in the ADC bend each slot's
-                                                discriminator differently, and one cubic curve per band
-                                                fits them to 5.1 ns only. The DAC samples and the records
-                                                match the model. Other widths not yet measured
+Back-to-back register requests                  The loss of every second request that a sample input
+                                                testbench once saw under Verilator was not reproduced. A
+                                                copy that holds valid from one request into the next,
+                                                driven with blocking and nonblocking assignments, answers
+                                                every request in both simulators, and ``reg_back_to_back``
+                                                passes in both. Every unit now asserts the idle cycle after
+                                                a response that it relies on
 Late calibration markers                        A run ends 256 cycles after the generator's running level
                                                 falls, and a marker that reaches the core later is ignored.
                                                 If that was S0, the run hands no interval to the loop
@@ -118,35 +187,6 @@ Calibration start right after a core reset      The generator's running level re
                                                 core cycles after a core reset only. A run judged within a
                                                 few ADC cycles of the reset could meet a generator that has
                                                 not yet seen its enable drop (by reasoning, not seen)
-Equivalence after the last changes              The synthesized netlists of both builds were proved equal to
-                                                the RTL with the meander unit, before the acquisition front,
-                                                the FFT correlator and the calibration units were merged.
-                                                The runs have not been repeated since
-``top_cal_run_small``, ``top_cal_run_large``    Use case 3 is missed: the worst code residual at 2 bits is
-                                                5.7 ns on the small build and 5.8 ns on the large build
-                                                against 1 ns. The tables match the model bit for bit, and
-                                                the truth script predicts the same residuals. The
-                                                early-minus-late slope of the DAC's sampled code depends on
-                                                the slot's frequency (c1 from -0.79 at the edge slots to
-                                                -1.10 at the centre at 20 MS/s, through a linear ADC), so
-                                                one curve per band cannot fit every slot, and a coarse ADC
-                                                adds third-order products that carry other slots' delays
-Calibration at 1, 3 and 4 bits                  The same at 1, 3 and 4 bits: 23.1 ns, 3.0 ns and 2.6 ns
-                                                (``top_cal_width1_small``, ``top_cal_width3_small``,
-                                                ``top_cal_width4_small``)
-Calibration carrier bias                        0.012 cycle worst at 2 bits and 0.006 cycle at 4 bits
-                                                against the 0.002 cycle that the loop processor chapter
-                                                sets for its own testbench. The Bias calibration chapter
-                                                gives no carrier limit. The truth script predicts the same
-                                                figures from the ADC's third-order products
-``top_cal_batch40_small``                       The batched run at 40 MS/s needs 49.0 ms of signal from S0
-                                                to S1, more than a top-level test may cover. Its residuals
-                                                are 1.4 ns and 0.012 cycle
-``top_cal_second_run_small``                    Two runs need 37 ms of signal, more than a top-level test
-                                                may cover. It passes
-``top_cal_core_reset_small``                    In a core reset the DAC holds its sample for three edges
-                                                with ``i_adc_valid`` high, instead of moving on to its last
-                                                sample, and is 0 from the fourth
 Lost calibration marker                         An overrun that begins before the generator starts aborts
                                                 the run before S0, so the test of cause INPUT_LOST cannot
                                                 aim at the marker sample itself. A lost S1 after a commit is
@@ -156,4 +196,16 @@ Lost calibration marker                         An overrun that begins before th
 Calibration aborts on the large build           Only the abort by a channel stop runs with two bands
                                                 (``cal_abort_band``). The other abort causes and the
                                                 refusals run on the small build only
+Calibration profile                             Calibration channels hold loop profile 0 while they run, so
+                                                that profile cannot be rewritten during a run
+Size of the calibration run module              ``jsh_cal_run`` is about 800 lines with its declarations
+                                                and assertions, past the split guide
+Equivalence after the last changes              The synthesized netlists of both builds were proved equal to
+                                                the RTL with the meander unit, before the acquisition front,
+                                                the FFT correlator and the calibration units were merged.
+                                                The runs have not been repeated since
+Unit equivalence with memory macros             ``make synth-equiv`` of a unit that holds macros ends without
+                                                an answer, because its reference is read without the macro
+                                                libraries. Runs by hand with them proved the meander unit and
+                                                the FFT correlator equal
 ==============================================  ==============================================================

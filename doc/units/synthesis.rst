@@ -107,34 +107,57 @@ synth-small SYNTH_THREADS=2``.
      - +23.1, +43
      - ``u_cal_seq.g_run[1].u_run.u_phase.o_carr_frac`` (-131.1), calibration
        solve ``term_r`` (-3.2), 13 endpoints, total -1,576 ps
+   * - Calibration start phase and first slot word registered, curve per slot
+     - +28.3, +14
+     - -136.7
+     - CFAR threshold product of the FFT correlator (``u_peak.part_r``)
+   * - CFAR product from 8 x 8 byte products over one more stage
+     - not run
+     - -121.7
+     - Resampler output adder behind a select of fanout 66
+       (``u_resampler.s5_out_i_r``), measurement registers (-74.5)
+   * - Resampler select decoded a stage early
+     - -108.5
+     - -9.3
+     - Resampler output adder (large), CORDIC stage 12 and the correlator's
+       product (small)
+   * - Resampler output sum moved to the rounding stage (final RTL)
+     - -56.7, +10
+     - +50.9, +12
+     - Correlator product ``u_mul.re_im3_r`` (-56.7), resampler rounding
+       stage (-21.4), bias table ``busy_until_r`` (-14.5)
 
-.. list-table:: Whole design, last run
+.. list-table:: Whole design, final RTL
    :header-rows: 1
 
    * - Figure
      - Large
      - Small
    * - Cells (macros included)
-     - 445,539
-     - 270,457
+     - 454,310
+     - 274,919
    * - Registers
-     - 92,389
-     - 54,313
+     - 94,356
+     - 55,445
    * - Area (um²)
-     - 107,123
-     - 80,267
+     - 108,288
+     - 80,934
    * - Worst path slack, ``core_clk`` (ps)
-     - -131.1
-     - +23.1
+     - -56.7
+     - +50.9
    * - Setup slack by the layout estimate (ps)
      - +10
-     - +43
+     - +12
 
-The remaining misses are in the phase unit of the calibration run and in the
-term register of the calibration solve, whose coefficient sign now comes from
-the loop processor's state. Both need the same treatment as the paths above
-and were left after the third run for lack of time. The figures further down
-are those of the tracking path with the meander unit, before the last merge.
+The large build still misses the path timing on the final RTL, by 56.7 ps in
+the complex product of the FFT correlator, and the paths that fail move from
+run to run among the correlator's product, the resampler's rounding stage,
+the CORDIC stages and the bias table, all within about 100 ps of the clock.
+The best large-build figure of these runs is +28.3 ps, on the RTL before
+the last three fixes. The small build passes on the final RTL. These runs used
+``make synth-large`` and ``make synth-small`` with two to four threads. The
+figures further down are those of the tracking path with the meander unit,
+before the new units were merged.
 
 Tracking path and meander unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
