@@ -411,6 +411,15 @@ BUSY, NOT_ACTIVE). An accepted ``ACQ_CMD`` write answers OKAY. The other
 registers never refuse a write, and every value is checked when a command
 reads it.
 
+A capture writes the snapshot from ``ACQ_CAP_ADDR`` upwards on AXI ID 0, one
+byte per sample, in 16-beat bursts (Acquisition, Capture). A search writes one
+record of eight 64-bit words per slot of the mask at ``ACQ_RESULT`` + 64 x slot
+index, as one 8-beat burst on AXI ID 2 once the slot is done, and raises
+``IRQ_ACQ_DONE`` after the response of the last one. The record holds the
+slot's four peaks with their code cell, Doppler row, power and the row sum of
+their row (Acquisition, Result table). A capture or search that ends on an
+error raises ``IRQ_ACQ_ERROR`` and gives its cause in ``ACQ_STATUS``.
+
 
 Calibration window (0x2800)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
