@@ -368,7 +368,8 @@ Offset          Name                  Acc   Fields
 0x00C           ``MTM_COH``           RW    [4p+3:4p] coherent length in ms after symbol sync for profile p; reset 0x0000_AAAA
 0x010           ``MTM_FIFO``          RO    Pops the oldest symbol FIFO entry, 0 when empty
 0x014           ``MTM_FIFO_STATUS``   RW    [8:0] level, [16] overflow, sticky, write one to clear
-0x100 + 4 ch    ``MTM_CH``            RO    [0] symbol sync, [1] string lock, [2] polarity, [3] candidate, [7:4] symbol phase
+0x100 + 4 ch    ``MTM_CH``            RO    [0] symbol sync, [1] string lock, [2] polarity, [3] candidate, [7:4] symbol phase,
+                                            [11:8] returns to bit sync, [12] cause of the last return (1 string limit)
 ==============  ====================  ====  ==================================================================
 
 The first four registers are write-locked while any channel runs in the unit.

@@ -42,8 +42,10 @@ Numbers are two's complement unless called unsigned. ``a >>> s`` is an
 arithmetic right shift, ``bitlen(x)`` of an unsigned x is the position of its
 leading one plus one (``bitlen(0) = 0``), and ``sat16(x)`` is
 ``min(x, 65535)``. The epoch k of a dump is its ``epoch`` field (32 bits,
-unsigned), and ``r = k mod 10``. A dump with epoch k carries the sums of
-channel epoch k - 1. P_I and P_Q are the dump's ``p_i`` and ``p_q``.
+unsigned). A dump with epoch k carries the sums of channel epoch k - 1. P_I
+and P_Q are the dump's ``p_i`` and ``p_q``. The residue r of a dump is its
+epoch modulo 10 on the channel's extended epoch count (see Epoch wrap below),
+and equals ``k mod 10`` until the count first wraps.
 
 Per-channel flow
 ----------------
@@ -63,7 +65,9 @@ Stop          Forward with the current annotation, then clear the state
 ============  ===================================================================
 
 A cleared state has every count, sum, flag and shift register at 0, no previous
-prompt, no symbol sync, no candidate, no string lock and polarity 0.
+prompt, no symbol sync, no candidate, no string lock and polarity 0. This
+includes the wrap state (w and t), the unlocked count U, the return count R
+and its cause C below.
 
 A start of a channel in ``MODE_CAL`` makes it running but passive. Its events
 are forwarded with a zero annotation and nothing else happens. Closed-loop and
@@ -73,6 +77,29 @@ A dump whose loop annotation has state LOST clears the state (the channel stays
 running with its generation) and is forwarded with a zero annotation. Since the
 loop processor marks every later dump LOST as well, the channel stays cleared
 until its stop.
+
+Epoch wrap
+~~~~~~~~~~
+
+The epoch field is a 32-bit count that wraps after 2^32 ms (49.7 days), and
+2^32 is not a multiple of 10. Were the residue taken as ``k mod 10``, it would
+jump from 5 to 0 at the wrap and every symbol phase would move by 6 ms. The
+unit therefore counts the wraps of each channel modulo 5 (w, 0 to 4) and keeps
+the top bit t of the last dump's epoch. As the first step of every dump of a
+tracking channel (not passive, not LOST):
+
+1. If ``t = 1`` and ``k[31] = 0``, the epoch has wrapped and
+   ``w = (w + 1) mod 5``.
+2. ``t = k[31]``.
+3. ``r = (k mod 10 + 6 w) mod 10``.
+
+This is the residue of the extended count ``k + 2^32 w`` (2^32 is 6 modulo
+10, and 5 wraps make 30), so the residue steps by one at every dump, wrap
+included. For example a channel at epoch 4,294,967,295 has ``r = 5`` with
+``w = 0``. The next dump has epoch 0, so w becomes 1 and ``r = 6``. The rule
+needs consecutive dumps of a channel less than 2^31 ms apart, which always
+holds. Every use of r below (histogram bin, position in the symbol, switch
+epoch) takes this residue.
 
 Restart in mid-string
 ~~~~~~~~~~~~~~~~~~~~~
@@ -86,20 +113,21 @@ generation too, so the loop processor never applies it to the new run.
 Symbol sync
 -----------
 
-Before sync, every dump of a running channel goes through these steps, in
-order.
+Every dump of a tracking channel goes through these steps after the wrap
+step, in order, whether the channel is in sync or not.
 
 1. Normalize the prompt. With ``m = max(|P_I|, |P_Q|)`` and
    ``sh = max(0, bitlen(m) - 15)``, the normalized prompt is
    ``u = (P_I >>> sh, P_Q >>> sh)``, two 16-bit signed numbers.
 2. If the dump is coasted (``loop.coasted``), the previous prompt becomes
-   invalid and nothing else happens.
+   invalid and steps 3 to 5 are skipped.
 3. If a previous prompt v is valid, the dump is *compared*:
    ``d = u_I v_I + u_Q v_Q`` (exact, 33 bits) and a sign change is counted when
    ``d < 0``. Then ``h[r] = sat16(h[r] + 1)`` for a sign change and
    ``n = sat16(n + 1)`` for every compared dump.
 4. The previous prompt becomes u and is valid.
-5. After a compared dump the decision below is made.
+5. After a compared dump the decision below is made. Before sync it declares
+   sync, and in sync it checks the phase held (Sync check, below).
 
 The dot product of consecutive prompts does not need phase lock, because a
 residual frequency of a few hertz turns the prompt by only a few degrees per
@@ -114,10 +142,10 @@ declared when all three hold:
 * ``h[b] - h2 >= SYNC_MARGIN``
 * ``16 h[b] >= SYNC_RATIO x h2``
 
-The channel is then in sync with phase ``p = b``. The histogram stops and is
-never read again in this run. A symbol edge changes sign three times in four
-with random data (always in mid-bit, and at a bit edge when the bit repeats).
-With the reset values (200, 16, 20) a strong signal therefore syncs after
+The channel is then in sync with phase ``p = b``, and h and n are cleared,
+so the histogram starts again for the sync check. A symbol edge changes sign
+three times in four with random data (always in mid-bit, and at a bit edge
+when the bit repeats). With the reset values (200, 16, 20) a strong signal therefore syncs after
 about 300 ms. At 25 dB-Hz a noise bin also gets a sign change on about one
 compared dump in three and the symbol bin on about 0.58, and sync took 1.7 to
 2.5 s in ``meander_weak``.
@@ -125,7 +153,7 @@ compared dump in three and the symbol bin on about 0.58, and sync took 1.7 to
 Switch to the loop processor
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-At the dump with epoch k that declares sync (with ``r = k mod 10``), the unit
+At the dump with epoch k and residue r that declares sync, the unit
 sends one ``sym_switch_t`` on ``o_sym_valid``/``o_sym``, in the first cycle in
 which the dump is offered downstream:
 
@@ -139,7 +167,7 @@ Field       Value
 ``sync``    1
 ==========  ===================================================================
 
-Es is the first epoch at least two above k with ``Es mod 10 = (p + 9) mod 10``,
+Es is the first epoch at least two above k whose residue is ``(p + 9) mod 10``,
 so the dump with epoch Es closes the last millisecond of a symbol. The loop
 processor closes its window there and, from the next dump on, integrates
 ``coh_ms`` dumps per window. With 1, 2, 5 or 10 every window stays inside one
@@ -147,12 +175,19 @@ symbol. For example with p = 3 and sync declared at k = 1234 (r = 4),
 Es = 1234 + 2 + 6 = 1242, and the loop's 10 ms windows are then the dumps 1243
 to 1252, 1253 to 1262 and so on, each a whole symbol.
 
+Es may lie past the wrap. With p = 8 and sync declared at k = 4,294,967,293
+(r = 3, w = 0), Es = k + 2 + 2 modulo 2^32 = 1. The dump with epoch 1 has
+w = 1 and ``r = 7``, the last millisecond of a symbol. The loop processor
+takes a switch epoch as lying ahead of a dump while ``(Es - k) mod 2^32`` is
+below 2^31, so the switch is kept until that dump.
+
 Symbols
 -------
 
-After the sync dump, every dump has the position ``pos = (r - p) mod 10``
-inside its symbol. Dumps with pos 0 to 9 carry the ten milliseconds of one
-symbol. A coasted dump adds 0 instead of its P_I.
+The symbol steps run at every dump after the sync dump, unless the histogram
+check finds a contradiction at that dump. Every such dump has the position
+``pos = (r - p) mod 10`` inside its symbol. Dumps with pos 0 to 9 carry the
+ten milliseconds of one symbol. A coasted dump adds 0 instead of its P_I.
 
 * pos 0: ``S = P_I`` and the symbol is open.
 * pos 1 to 9: if the symbol is open, ``S = S + P_I`` (32 bits, which never
@@ -162,7 +197,8 @@ symbol. A coasted dump adds 0 instead of its P_I.
 
 Dumps before the first pos 0 after the sync dump make no symbol. The symbol
 index j counts complete symbols from 0 (16 bits, wrapping). The steps below run
-in order at each complete symbol, at the dump with epoch k that completes it.
+in order at each complete symbol, at the dump with epoch k that completes it,
+and the unlocked count of the sync check (String limit, below) comes last.
 
 Pairing and meander wipe-off
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -260,14 +296,104 @@ Bits       Field
 [25]       Data bit valid, the pairing is decided and ``j mod 2 = q``
 [26]       Data bit, ``s_(j-1) XOR pol`` when bit 25 is set, otherwise 0
 [27]       String lock
+[28]       Phase lock, set when every one of the ten dumps of the symbol had
+           ``loop.phase_lock``
 [31]       Entry valid, set in every entry read from the FIFO
 =========  ==========================================================
+
+Symbols are the signs of in-phase sums, so before the carrier loop has phase
+lock they carry no data. Software should discard the entries with bit 28
+clear. The flag is kept per symbol in the channel's state: the dump at
+position 0 sets it to its own ``loop.phase_lock``, and every later dump of the
+open symbol ANDs its own in. A coasted dump takes part like any other.
 
 The FIFO holds 256 entries. An entry offered while it holds 256 is dropped,
 the sticky overflow flag is set and ``IRQ_SYMBOL_OVERFLOW`` is raised. A
 read of ``MTM_FIFO`` in the same cycle does not make room for it. At 48
 channels the FIFO fills in about 53 ms, so software must read it at least that
 often.
+
+Sync check
+----------
+
+A wrong symbol phase must not stay until the channel stops. The unit checks
+the phase held in two ways, and when either fails the channel returns to bit
+sync and starts again from an empty histogram.
+
+Histogram check
+~~~~~~~~~~~~~~~
+
+In sync, steps 1 to 5 of Symbol sync go on at every dump, with h and n
+cleared at the sync dump. After each compared dump the decision is made with
+the same three conditions and the same b and h2. When it holds:
+
+* ``h[p] = h[b]``: the phase held is confirmed, and h and n are cleared.
+* ``h[p] < h[b]``: the histogram contradicts the phase held.
+
+A contradiction is decided before the symbol steps of its dump, and those
+steps are skipped. The dump makes no symbol, no FIFO entry and no string
+epoch, and the channel returns to bit sync (cause 0). With the reset settings
+a strong signal confirms the phase about every 300 ms, and a 25 dB-Hz signal
+about as often as it took to sync. A zero margin lets a single sign change in
+another bin decide, so such settings make a channel return often on a noisy
+signal.
+
+String limit
+~~~~~~~~~~~~
+
+A correct phase locks the string at the second mark it finds, at most about
+430 symbols after sync, and a 25 dB-Hz signal misses a mark now and then. The
+unit therefore allows 5 strings (1,000 symbols) without string lock. The
+unlocked count U is updated at each complete symbol, last, after the FIFO
+entry:
+
+* ``U = 0`` when the string is locked after the steps of this symbol,
+* otherwise ``U = min(U + 1, 1000)``.
+
+When U is 1000 and this symbol accepted no mark, the channel returns to bit
+sync (cause 1). The check is fixed and has no setting. A symbol that accepted
+a mark only delays the return to the next symbol, so the record of that mark
+keeps the sync that found it. U counts again from 0 after a lock is dropped
+for misses, so a phase that loses its string for 5 strings is also given up.
+
+Return to bit sync
+~~~~~~~~~~~~~~~~~~
+
+A return is the last step of its dump. The channel's state is cleared as at a
+start, apart from the following, which are kept:
+
+* the previous prompt, as step 4 left it for this dump,
+* the wrap state w and t,
+* the string epoch count,
+* the return count R, which becomes ``min(R + 1, 15)``, and the cause C of
+  this return (0 histogram, 1 string limit), shown in ``MTM_CH``.
+
+The symbol index j starts again from 0 at the next sync. The dump is
+forwarded with the annotation after the return (no sync, no lock, polarity 0,
+no string epoch), and in the first cycle it is offered downstream the unit
+sends the loop processor a switch back to 1 ms windows:
+
+==========  ===================================================================
+Field       Value
+==========  ===================================================================
+``ch``      The dump's channel
+``gen``     The dump's generation
+``epoch``   ``k + 2``, modulo 2^32
+``coh_ms``  1
+``sync``    0
+==========  ===================================================================
+
+It replaces a sync switch that is still pending in the loop processor. The
+loop closes its window at the dump with epoch k + 2 and runs 1 ms windows from
+there until the next sync sends a new switch.
+
+For example, a channel synced on phase 3 while the signal's symbols start at
+phase 8. Its 10 ms windows straddle the symbol edges and its symbols are
+mostly wrong, while the sign changes of the prompts keep falling in bin 8.
+After about 300 ms at 45 dB-Hz the decision holds with ``b = 8`` and
+``h[3] < h[8]``, and the channel returns to bit sync with cause 0. About 300
+ms later it syncs on phase 8. Had the histogram never decided, the channel
+would have returned with cause 1 at the 1,000th symbol without string lock.
 
 Annotation
 ----------
@@ -320,11 +446,13 @@ Offset          Name                  Acc   Fields
 0x00C           ``MTM_COH``           RW    [4p+3:4p] coherent length in ms after sync for profile p; reset 0x0000_AAAA
 0x010           ``MTM_FIFO``          RO    Pops the oldest entry (layout above), 0 when empty
 0x014           ``MTM_FIFO_STATUS``   RW    [8:0] level, [16] overflow, sticky, write one to clear
-0x100 + 4 ch    ``MTM_CH``            RO    [0] sync, [1] string lock, [2] polarity, [3] candidate, [7:4] p
+0x100 + 4 ch    ``MTM_CH``            RO    [0] sync, [1] string lock, [2] polarity, [3] candidate, [7:4] p,
+                                            [11:8] R returns to bit sync, [12] C cause of the last return
 ==============  ====================  ====  ==================================================================
 
 ``MTM_CH`` shows the state after the last event the unit finished for the
-channel, and reads 0 for a channel that has never started. A write of one to
+channel, and reads 0 for a channel that has never started. R and C are cleared
+by a start, a stop and a LOST dump like the rest of the state. A write of one to
 the overflow flag in the cycle an entry is dropped leaves it set. A read of
 ``MTM_FIFO`` while entries are still on their way into the FIFO's output
 register waits for them, so a read returns 0 only when the level is 0.
@@ -343,7 +471,7 @@ Port                 Dir   Meaning
 ``o_cev_valid``      out   Event to the measurement unit
 ``o_cev``            out   The event with ``mtm_ann_t`` filled in
 ``i_cev_ready``      in    Taken by the measurement unit
-``o_sym_valid``      out   One-cycle strobe of a switch, always accepted
+``o_sym_valid``      out   One-cycle strobe of a switch (sync or return), always accepted
 ``o_sym``            out   The switch (``sym_switch_t``)
 ``o_irq_overflow``   out   Pulse: a symbol FIFO entry was dropped
 ===================  ====  ===================================================
