@@ -4,7 +4,9 @@
 // is read from a RAM, a dump runs a fixed schedule of steps in the sync and
 // symbol modules, and the state is written back before the event leaves with
 // its annotation. A sync decision sends the loop processor its switch and a
-// complete symbol goes to the symbol FIFO in the same cycle.
+// complete symbol goes to the symbol FIFO in the same cycle. A channel whose
+// phase the histogram contradicts, or whose string stays unlocked too long,
+// returns to bit sync and switches the loop back to 1 ms windows.
 module jsh_meander
   import jsh_pkg::*;
   import jsh_mtm_pkg::*;
@@ -158,7 +160,11 @@ module jsh_meander
   logic signed [NORM_W-1:0] sync_prev_q;
   hist_t [NUM_PHASES-1:0] sync_hist;
   hist_t sync_compared;
+  logic [WRAP_W-1:0] sync_wraps;
+  logic sync_epoch_high;
   logic declare;
+  logic confirm;
+  logic contradict;
   phase_idx_t sync_phase;
   logic [EPOCH_W-1:0] switch_epoch;
 
@@ -183,7 +189,11 @@ module jsh_meander
       .o_prev_q      (sync_prev_q),
       .o_hist        (sync_hist),
       .o_compared    (sync_compared),
+      .o_wraps       (sync_wraps),
+      .o_epoch_high  (sync_epoch_high),
       .o_declare     (declare),
+      .o_confirm     (confirm),
+      .o_contradict  (contradict),
       .o_phase       (sync_phase),
       .o_switch_epoch(switch_epoch)
   );
@@ -191,6 +201,7 @@ module jsh_meander
   mtm_state_t sym_state;
   logic symbol_complete;
   logic accepted;
+  logic limit;
   sym_entry_t entry;
 
   jsh_mtm_symbol #(
@@ -203,6 +214,7 @@ module jsh_meander
       .i_prompt_i    (acc.p_i),
       .i_epoch       (ev_r.ev.epoch),
       .i_coasted     (ev_r.loop.coasted),
+      .i_phase_lock  (ev_r.loop.phase_lock),
       .i_residue     (residue),
       .i_state       (st_r),
       .i_cfg         (cfg),
@@ -219,26 +231,52 @@ module jsh_meander
       .o_expect_epoch(sym_state.expect_epoch),
       .o_miss        (sym_state.miss),
       .o_strings     (sym_state.strings),
+      .o_phase_lock  (sym_state.phase_lock),
+      .o_unlocked    (sym_state.unlocked),
+      .o_limit       (limit),
       .o_complete    (symbol_complete),
       .o_accepted    (accepted),
       .o_entry       (entry)
   );
 
   assign sym_state.passive = st_r.passive;
-  assign sym_state.prev_valid = st_r.prev_valid;
-  assign sym_state.prev_i = st_r.prev_i;
-  assign sym_state.prev_q = st_r.prev_q;
-  assign sym_state.hist = st_r.hist;
-  assign sym_state.compared = st_r.compared;
+  assign sym_state.wraps = sync_wraps;
+  assign sym_state.epoch_high = sync_epoch_high;
+  assign sym_state.prev_valid = sync_prev_valid;
+  assign sym_state.prev_i = sync_prev_i;
+  assign sym_state.prev_q = sync_prev_q;
+  assign sym_state.hist = confirm ? '0 : sync_hist;
+  assign sym_state.compared = confirm ? '0 : sync_compared;
   assign sym_state.sync = st_r.sync;
   assign sym_state.phase = st_r.phase;
+  assign sym_state.returns = st_r.returns;
+  assign sym_state.return_cause = st_r.return_cause;
 
   // New state
   logic sync_dump;
+  logic in_sync;
+  logic returning;
   logic passive_start;
+  logic use_symbol;
+  mtm_state_t return_state;
 
   assign sync_dump = tracks && !st_r.sync;
+  assign in_sync = tracks && st_r.sync;
+  assign use_symbol = in_sync && !contradict;
+  assign returning = in_sync && (contradict || limit);
   assign passive_start = ev_r.ev.mode == MODE_CAL;
+
+  always_comb begin
+    return_state = '0;
+    return_state.wraps = sync_wraps;
+    return_state.epoch_high = sync_epoch_high;
+    return_state.prev_valid = sync_prev_valid;
+    return_state.prev_i = sync_prev_i;
+    return_state.prev_q = sync_prev_q;
+    return_state.strings = st_r.strings;
+    return_state.returns = (st_r.returns == '1) ? st_r.returns : st_r.returns + 1'b1;
+    return_state.return_cause = !contradict;
+  end
 
   always_comb begin
     st_new = st_r;
@@ -252,13 +290,17 @@ module jsh_meander
         if (!st_r.passive && ev_r.loop.state == TRK_LOST) begin
           st_new = '0;
         end else if (sync_dump) begin
+          st_new.wraps = sync_wraps;
+          st_new.epoch_high = sync_epoch_high;
           st_new.prev_valid = sync_prev_valid;
           st_new.prev_i = sync_prev_i;
           st_new.prev_q = sync_prev_q;
-          st_new.hist = sync_hist;
-          st_new.compared = sync_compared;
+          st_new.hist = declare ? '0 : sync_hist;
+          st_new.compared = declare ? '0 : sync_compared;
           st_new.sync = declare;
           st_new.phase = declare ? sync_phase : st_r.phase;
+        end else if (returning) begin
+          st_new = return_state;
         end else if (tracks) begin
           st_new = sym_state;
         end
@@ -287,7 +329,7 @@ module jsh_meander
       ann.string_lock = ann_lock;
       ann.polarity = ann_polarity;
       ann.string_epoch_count = ann_strings;
-      ann.string_epoch = tracks && st_r.sync && accepted;
+      ann.string_epoch = use_symbol && accepted;
     end
   end
 
@@ -303,6 +345,8 @@ module jsh_meander
   end
 
   assign status_new = '{
+          return_cause: st_new.return_cause,
+          returns: st_new.returns,
           phase: st_new.sync ? st_new.phase : '0,
           candidate: st_new.candidate,
           polarity: st_new.polarity,
@@ -332,8 +376,8 @@ module jsh_meander
       end
       if (state_r == SQ_WRITE) begin
         out_valid_r <= 1'b1;
-        sym_valid_r <= sync_dump && declare;
-        push_r <= tracks && st_r.sync && symbol_complete;
+        sym_valid_r <= (sync_dump && declare) || returning;
+        push_r <= use_symbol && symbol_complete;
         for (int c = 0; c < NUM_CHANNELS; c++) begin
           if (ev_hot[c]) begin
             if (ev_r.ev.kind == EV_START || ev_r.ev.kind == EV_STOP) begin
@@ -355,8 +399,8 @@ module jsh_meander
           ch: ev_r.ev.ch,
           gen: ev_r.ev.gen,
           epoch: switch_epoch,
-          coh_ms: cfg.coh[ev_r.ev.profile],
-          sync: 1'b1
+          coh_ms: returning ? 4'd1 : cfg.coh[ev_r.ev.profile],
+          sync: !returning
       };
       push_entry_r <= entry;
       push_entry_r.ch <= ev_r.ev.ch;
@@ -416,7 +460,7 @@ module jsh_meander
 
   a_switch_from_dump :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_sym_valid |-> o_cev_valid && o_cev.ev.kind == EV_DUMP && o_cev.mtm.symbol_sync);
+      o_sym_valid |-> o_cev_valid && o_cev.ev.kind == EV_DUMP && o_cev.mtm.symbol_sync == o_sym.sync);
 
   a_string_needs_sync :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

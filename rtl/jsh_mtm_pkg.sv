@@ -14,6 +14,10 @@ package jsh_mtm_pkg;
   localparam int PHASE_IDX_W = 4;
   localparam int COH_W = 4;
   localparam int STRING_EPOCHS = 2000;
+  localparam int WRAP_W = 3;
+  localparam int UNLOCKED_LIMIT = 1000;
+  localparam int UNLOCKED_W = $clog2(UNLOCKED_LIMIT + 1);
+  localparam int RETURN_W = 4;
   localparam int SYM_FIFO_DEPTH = 256;
   localparam int SYM_LEVEL_W = $clog2(SYM_FIFO_DEPTH + 1);
 
@@ -27,6 +31,8 @@ package jsh_mtm_pkg;
   // Channel state, one RAM word per channel
   typedef struct packed {
     logic passive;
+    logic [WRAP_W-1:0] wraps;
+    logic epoch_high;
     logic prev_valid;
     logic signed [NORM_W-1:0] prev_i;
     logic signed [NORM_W-1:0] prev_q;
@@ -47,6 +53,10 @@ package jsh_mtm_pkg;
     logic [EPOCH_W-1:0] expect_epoch;
     logic [MISS_W-1:0] miss;
     logic [EPOCH_W-1:0] strings;
+    logic phase_lock;
+    logic [UNLOCKED_W-1:0] unlocked;
+    logic [RETURN_W-1:0] returns;
+    logic return_cause;
   } mtm_state_t;
 
   // Settings from the register window
@@ -63,7 +73,8 @@ package jsh_mtm_pkg;
   // Symbol FIFO entry, as the host reads it
   typedef struct packed {
     logic valid;
-    logic [2:0] zero_hi;
+    logic [1:0] zero_hi;
+    logic phase_lock;
     logic lock;
     logic bit_value;
     logic bit_valid;
@@ -75,6 +86,8 @@ package jsh_mtm_pkg;
 
   // Per-channel status for MTM_CH
   typedef struct packed {
+    logic return_cause;
+    logic [RETURN_W-1:0] returns;
     phase_idx_t phase;
     logic candidate;
     logic polarity;

@@ -4,8 +4,10 @@
 // summed and the sign of the sum is the symbol. At each complete symbol we
 // count the meander violations of both pairings, shift the symbol into the
 // 30-symbol window, count its mismatches against the time-mark pattern and
-// run the string search and lock rules. The steps follow the sequencer's
-// step counter, from the residue of the sync module on.
+// run the string search and lock rules. A symbol also carries whether every
+// one of its dumps had phase lock, and the count of symbols without string
+// lock tells when to give the phase up. The steps follow the sequencer's step
+// counter, from the residue of the sync module on.
 module jsh_mtm_symbol
   import jsh_pkg::*;
   import jsh_mtm_pkg::*;
@@ -19,6 +21,7 @@ module jsh_mtm_symbol
     input  logic signed [      ACC_W-1:0] i_prompt_i,
     input  logic        [    EPOCH_W-1:0] i_epoch,
     input  logic                          i_coasted,
+    input  logic                          i_phase_lock,
     input  phase_idx_t                    i_residue,
     input  mtm_state_t                    i_state,
     input  mtm_cfg_t                      i_cfg,
@@ -35,6 +38,9 @@ module jsh_mtm_symbol
     output logic        [    EPOCH_W-1:0] o_expect_epoch,
     output logic        [     MISS_W-1:0] o_miss,
     output logic        [    EPOCH_W-1:0] o_strings,
+    output logic                          o_phase_lock,
+    output logic        [ UNLOCKED_W-1:0] o_unlocked,
+    output logic                          o_limit,
     output logic                          o_complete,
     output logic                          o_accepted,
     output sym_entry_t                    o_entry
@@ -75,9 +81,10 @@ module jsh_mtm_symbol
     end
   end
 
-  // Symbol sum
+  // Symbol sum and phase lock
   logic signed [SUM_W-1:0] addend;
   logic signed [SUM_W-1:0] sum_r;
+  logic phase_lock_r;
   logic open_r;
   logic complete_r;
 
@@ -104,11 +111,14 @@ module jsh_mtm_symbol
   always_ff @(posedge i_clk) begin
     if (i_run && i_step == STEP_SUM) begin
       sum_r <= i_state.sum;
+      phase_lock_r <= i_state.phase_lock;
       if (live_r) begin
         if (position_r == '0) begin
           sum_r <= addend;
+          phase_lock_r <= i_phase_lock;
         end else if (i_state.open) begin
           sum_r <= i_state.sum + addend;
+          phase_lock_r <= i_state.phase_lock && i_phase_lock;
         end
       end
     end
@@ -257,6 +267,8 @@ module jsh_mtm_symbol
   end
 
   // Pairing, FIFO entry and counts
+  logic [UNLOCKED_W-1:0] unlocked_r;
+  logic limit_r;
   logic pairing_decided;
   logic pairing;
   sym_entry_t entry_r;
@@ -271,8 +283,11 @@ module jsh_mtm_symbol
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       entry_valid_r <= 1'b0;
+      limit_r <= 1'b0;
     end else if (i_run && (i_step == STEP_POSITION || i_step == STEP_ENTRY)) begin
       entry_valid_r <= i_step == STEP_ENTRY && complete_r;
+      limit_r <= i_step == STEP_ENTRY && complete_r && !lock_r && !accepted_r &&
+          i_state.unlocked >= UNLOCKED_W'(UNLOCKED_LIMIT - 1);
     end
   end
 
@@ -281,6 +296,7 @@ module jsh_mtm_symbol
       entry_r <= '0;
       entry_r.valid <= 1'b1;
       entry_r.lock <= lock_r;
+      entry_r.phase_lock <= phase_lock_r;
       entry_r.symbol <= symbol_r ^ polarity_r;
       entry_r.index <= i_state.index;
       if (pairing_decided && i_state.index[0] == pairing) begin
@@ -290,6 +306,14 @@ module jsh_mtm_symbol
       index_r <= complete_r ? i_state.index + 1'b1 : i_state.index;
       last_symbol_r <= complete_r ? symbol_r : i_state.last_symbol;
       strings_r <= accepted_r ? i_state.strings + 1'b1 : i_state.strings;
+      unlocked_r <= i_state.unlocked;
+      if (complete_r) begin
+        if (lock_r) begin
+          unlocked_r <= '0;
+        end else if (i_state.unlocked != UNLOCKED_W'(UNLOCKED_LIMIT)) begin
+          unlocked_r <= i_state.unlocked + 1'b1;
+        end
+      end
     end
   end
 
@@ -307,6 +331,9 @@ module jsh_mtm_symbol
   assign o_expect_epoch = expect_r;
   assign o_miss = miss_r;
   assign o_strings = strings_r;
+  assign o_phase_lock = phase_lock_r;
+  assign o_unlocked = unlocked_r;
+  assign o_limit = limit_r;
   assign o_complete = entry_valid_r;
   assign o_accepted = accepted_r;
   assign o_entry = entry_r;
@@ -314,8 +341,9 @@ module jsh_mtm_symbol
   // Fields of the state and settings that belong to the sync steps
   logic unused_fields;
   assign unused_fields = ^{i_state.passive, i_state.prev_valid, i_state.prev_i, i_state.prev_q,
-                           i_state.hist, i_state.compared, i_cfg.sync_min, i_cfg.sync_margin,
-                           i_cfg.sync_ratio, i_cfg.coh};
+                           i_state.hist, i_state.compared, i_state.wraps, i_state.epoch_high,
+                           i_state.returns, i_state.return_cause, i_cfg.sync_min,
+                           i_cfg.sync_margin, i_cfg.sync_ratio, i_cfg.coh};
 
   // Assertions
 `ifndef SYNTHESIS

@@ -2,9 +2,11 @@
 //
 // Each dump's prompt is normalized to 16 bits and its dot product with the
 // previous prompt tells a sign change, which is counted in the bin of the
-// epoch modulo 10. After each compared dump the bins are walked one per step
-// for the best and second count, and sync is declared when the minimum count,
-// margin and ratio all hold. The steps follow the sequencer's step counter.
+// epoch modulo 10, taken on the channel's count extended past the 32-bit wrap.
+// After each compared dump the bins are walked one per step for the best and
+// second count. When the minimum count, margin and ratio all hold, a channel
+// out of sync declares sync, and one in sync confirms or contradicts its phase.
+// The steps follow the sequencer's step counter.
 module jsh_mtm_sync
   import jsh_pkg::*;
   import jsh_mtm_pkg::*;
@@ -27,7 +29,11 @@ module jsh_mtm_sync
     output logic signed [    NORM_W-1:0] o_prev_q,
     output hist_t       [NUM_PHASES-1:0] o_hist,
     output hist_t                        o_compared,
+    output logic        [    WRAP_W-1:0] o_wraps,
+    output logic                         o_epoch_high,
     output logic                         o_declare,
+    output logic                         o_confirm,
+    output logic                         o_contradict,
     output phase_idx_t                   o_phase,
     output logic        [   EPOCH_W-1:0] o_switch_epoch
 );
@@ -73,8 +79,11 @@ module jsh_mtm_sync
     end
   end
 
-  // Normalizing shift and residue fold
+  // Normalizing shift, wrap count and residue fold
   logic [ABS_W-1:0] abs_max;
+  logic wrapped;
+  logic [WRAP_W-1:0] wraps_next;
+  logic [WRAP_W-1:0] wraps_r;
   logic [SHIFT_W-1:0] shift;
   logic [SHIFT_W-1:0] shift_r;
   logic [4:0] fold_r;
@@ -90,9 +99,15 @@ module jsh_mtm_sync
     end
   end
 
+  // 2^32 is 1 modulo 5 and even, so each wrap adds one to the residue modulo 5
+  assign wrapped = i_state.epoch_high && !i_epoch[EPOCH_W-1];
+  assign wraps_next = !wrapped ? i_state.wraps : (i_state.wraps == 3'd4) ? '0 :
+      i_state.wraps + 1'b1;
+
   always_ff @(posedge i_clk) begin
     if (i_run && i_step == STEP_SHIFT) begin
       shift_r <= shift;
+      wraps_r <= wraps_next;
       fold_r  <= 5'(digit_sum_r[6:4]) + 5'(digit_sum_r[3:0]);
     end
   end
@@ -100,21 +115,26 @@ module jsh_mtm_sync
   // Normalized prompt and epoch modulo 10
   logic signed [NORM_W-1:0] norm_i_r;
   logic signed [NORM_W-1:0] norm_q_r;
+  logic [4:0] fold;
   logic [2:0] mod5;
   phase_idx_t residue;
   phase_idx_t residue_r;
 
+  assign fold = fold_r + 5'(wraps_r);
+
   always_comb begin
-    if (fold_r >= 5'd20) begin
-      mod5 = 3'(fold_r - 5'd20);
-    end else if (fold_r >= 5'd15) begin
-      mod5 = 3'(fold_r - 5'd15);
-    end else if (fold_r >= 5'd10) begin
-      mod5 = 3'(fold_r - 5'd10);
-    end else if (fold_r >= 5'd5) begin
-      mod5 = 3'(fold_r - 5'd5);
+    if (fold >= 5'd25) begin
+      mod5 = 3'(fold - 5'd25);
+    end else if (fold >= 5'd20) begin
+      mod5 = 3'(fold - 5'd20);
+    end else if (fold >= 5'd15) begin
+      mod5 = 3'(fold - 5'd15);
+    end else if (fold >= 5'd10) begin
+      mod5 = 3'(fold - 5'd10);
+    end else if (fold >= 5'd5) begin
+      mod5 = 3'(fold - 5'd5);
     end else begin
-      mod5 = 3'(fold_r);
+      mod5 = 3'(fold);
     end
   end
 
@@ -136,7 +156,7 @@ module jsh_mtm_sync
   logic compare_r;
   logic compare;
 
-  assign compare = !i_state.sync && !i_coasted && i_state.prev_valid;
+  assign compare = !i_coasted && i_state.prev_valid;
   assign dot = (PROD_W + 1)'(prod_i_r) + (PROD_W + 1)'(prod_q_r);
 
   always_ff @(posedge i_clk) begin
@@ -170,9 +190,10 @@ module jsh_mtm_sync
     end
   end
 
-  // Best and second bin, one bin per step
+  // Best and second bin, one bin per step, and the count of the phase held
   hist_t best_r;
   hist_t second_r;
+  hist_t held_r;
   phase_idx_t best_idx_r;
   hist_t probe;
   phase_idx_t probe_idx;
@@ -187,6 +208,12 @@ module jsh_mtm_sync
       if (PHASE_IDX_W'(b) == probe_idx) begin
         probe = hist_r[b];
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_run && searching && probe_idx == i_state.phase) begin
+      held_r <= probe;
     end
   end
 
@@ -210,8 +237,12 @@ module jsh_mtm_sync
   logic min_ok_r;
   logic margin_ok_r;
   logic ratio_ok_r;
+  logic held_best_r;
   logic [HIST_W+7:0] ratio_rhs;
+  logic holds;
   logic declare_r;
+  logic confirm_r;
+  logic contradict_r;
   logic signed [5:0] edge_gap;
   logic [3:0] edge_gap_r;
   logic [EPOCH_W-1:0] switch_epoch_r;
@@ -224,20 +255,30 @@ module jsh_mtm_sync
       min_ok_r    <= compared_r >= i_cfg.sync_min;
       margin_ok_r <= best_r - second_r >= HIST_W'(i_cfg.sync_margin);
       ratio_ok_r  <= (HIST_W + 8)'({best_r, 4'd0}) >= ratio_rhs;
+      held_best_r <= held_r == best_r;
     end
   end
+
+  assign holds = i_step == STEP_DECIDE && compare_r && min_ok_r && margin_ok_r && ratio_ok_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       declare_r <= 1'b0;
+      confirm_r <= 1'b0;
+      contradict_r <= 1'b0;
     end else if (i_run && (i_step == STEP_ABS || i_step == STEP_DECIDE)) begin
-      declare_r <= i_step == STEP_DECIDE && compare_r && min_ok_r && margin_ok_r && ratio_ok_r;
+      declare_r <= holds && !i_state.sync;
+      confirm_r <= holds && i_state.sync && held_best_r;
+      contradict_r <= holds && i_state.sync && !held_best_r;
     end
   end
 
+  // In sync the only switch is a return to bit sync, two epochs ahead
   always_ff @(posedge i_clk) begin
     if (i_run && i_step == STEP_DECIDE) begin
-      if (edge_gap < 0) begin
+      if (i_state.sync) begin
+        edge_gap_r <= '0;
+      end else if (edge_gap < 0) begin
         edge_gap_r <= 4'(edge_gap + 6'sd10);
       end else if (edge_gap >= 6'sd10) begin
         edge_gap_r <= 4'(edge_gap - 6'sd10);
@@ -257,17 +298,23 @@ module jsh_mtm_sync
   assign o_prev_q = norm_q_r;
   assign o_hist = hist_r;
   assign o_compared = compared_r;
+  assign o_wraps = wraps_r;
+  assign o_epoch_high = i_epoch[EPOCH_W-1];
   assign o_declare = declare_r;
+  assign o_confirm = confirm_r;
+  assign o_contradict = contradict_r;
   assign o_phase = best_idx_r;
   assign o_switch_epoch = switch_epoch_r;
 
   // Fields of the state and settings that belong to the symbol steps
   logic unused_fields;
-  assign unused_fields = ^{i_state.passive, i_state.phase, i_state.open, i_state.sum, i_state.index,
+  assign unused_fields = ^{i_state.passive, i_state.open, i_state.sum, i_state.index,
                            i_state.last_symbol, i_state.viol, i_state.shift, i_state.fill,
                            i_state.polarity, i_state.candidate, i_state.lock,
-                           i_state.expect_epoch, i_state.miss, i_state.strings, i_cfg.pattern,
-                           i_cfg.tolerance, i_cfg.miss_limit, i_cfg.coh};
+                           i_state.expect_epoch, i_state.miss, i_state.strings,
+                           i_state.phase_lock, i_state.unlocked, i_state.returns,
+                           i_state.return_cause, i_cfg.pattern, i_cfg.tolerance,
+                           i_cfg.miss_limit, i_cfg.coh};
 
   // Assertions
 `ifndef SYNTHESIS

@@ -48,6 +48,14 @@ class jsh_mtm_channel;
   int misses;
   bit [EPOCH_W-1:0] epochs;
 
+  // Epoch wrap, phase lock of the open symbol and the sync check
+  int wraps;
+  bit epoch_high;
+  bit phase_lock;
+  int unlocked;
+  int returns;
+  bit return_cause;
+
   function new();
     clear();
   endfunction
@@ -74,6 +82,32 @@ class jsh_mtm_channel;
     expected = 0;
     misses = 0;
     epochs = 0;
+    wraps = 0;
+    epoch_high = 0;
+    phase_lock = 0;
+    unlocked = 0;
+    returns = 0;
+    return_cause = 0;
+  endfunction
+
+  // Back to bit sync: the prompt, wrap state, string count and return count stay
+  function void return_to_bit_sync(bit cause);
+    bit keep_prev_valid = prev_valid;
+    longint keep_prev_i = prev_i;
+    longint keep_prev_q = prev_q;
+    int keep_wraps = wraps;
+    bit keep_epoch_high = epoch_high;
+    bit [EPOCH_W-1:0] keep_epochs = epochs;
+    int keep_returns = returns;
+    clear();
+    prev_valid = keep_prev_valid;
+    prev_i = keep_prev_i;
+    prev_q = keep_prev_q;
+    wraps = keep_wraps;
+    epoch_high = keep_epoch_high;
+    epochs = keep_epochs;
+    returns = (keep_returns < 15) ? keep_returns + 1 : 15;
+    return_cause = cause;
   endfunction
 
   function mtm_ann_t annotation(bit string_epoch);
@@ -125,6 +159,7 @@ class jsh_mtm_model;
     corr_acc_t acc;
     bit string_epoch;
     mtm_ann_t zero;
+    int r;
 
     zero = '0;
     out.cev = cev;
@@ -152,8 +187,18 @@ class jsh_mtm_model;
         end else begin
           acc = corr_acc_t'(cev.ev.payload);
           string_epoch = 0;
-          if (!channel.sync) sync_step(channel, cev, acc, out);
-          else symbol_step(channel, cev, acc, out, string_epoch);
+          if (channel.epoch_high && !cev.ev.epoch[31]) channel.wraps = (channel.wraps + 1) % 5;
+          channel.epoch_high = cev.ev.epoch[31];
+          r = int'((cev.ev.epoch % 10 + 6 * channel.wraps) % 10);
+          if (!channel.sync) begin
+            void'(sync_step(channel, cev, acc, r, out));
+          end else if (sync_step(channel, cev, acc, r, out)) begin
+            return_switch(channel, cev, 0, out);
+          end else begin
+            symbol_step(channel, cev, acc, r, out, string_epoch);
+            if (channel.unlocked == 1000 && out.entry_valid && !string_epoch)
+              return_switch(channel, cev, 1, out);
+          end
           out.cev.mtm = channel.annotation(string_epoch);
         end
       end
@@ -168,8 +213,20 @@ class jsh_mtm_model;
     return out;
   endfunction
 
-  function void sync_step(jsh_mtm_channel channel, chain_event_t cev, corr_acc_t acc,
-                          jsh_mtm_outcome out);
+  function void return_switch(jsh_mtm_channel channel, chain_event_t cev, bit cause,
+                             jsh_mtm_outcome out);
+    channel.return_to_bit_sync(cause);
+    out.switched = 1;
+    out.switch_out.ch = cev.ev.ch;
+    out.switch_out.gen = cev.ev.gen;
+    out.switch_out.epoch = cev.ev.epoch + 32'd2;
+    out.switch_out.coh_ms = 1;
+    out.switch_out.sync = 0;
+  endfunction
+
+  // Histogram steps and the decision: sync out of sync, and in sync 1 for a contradiction
+  function bit sync_step(jsh_mtm_channel channel, chain_event_t cev, corr_acc_t acc, int r,
+                         jsh_mtm_outcome out);
     longint p_i;
     longint p_q;
     longint m;
@@ -177,7 +234,6 @@ class jsh_mtm_model;
     longint u_i;
     longint u_q;
     longint dot;
-    int r;
     int best;
     int second;
     bit [31:0] k;
@@ -192,15 +248,14 @@ class jsh_mtm_model;
     u_q = p_q >>> shift;
     if (cev.loop.coasted) begin
       channel.prev_valid = 0;
-      return;
+      return 0;
     end
     k = cev.ev.epoch;
-    r = int'(k % 10);
     if (!channel.prev_valid) begin
       channel.prev_i = u_i;
       channel.prev_q = u_q;
       channel.prev_valid = 1;
-      return;
+      return 0;
     end
     dot = u_i * channel.prev_i + u_q * channel.prev_q;
     if (dot < 0) channel.hist[r] = sat16(channel.hist[r] + 1);
@@ -215,6 +270,10 @@ class jsh_mtm_model;
     if (channel.compared >= int'(settings.sync[15:0]) &&
         channel.hist[best] - second >= int'(settings.sync[23:16]) &&
         16 * channel.hist[best] >= int'(settings.sync[31:24]) * second) begin
+      if (channel.sync && channel.hist[channel.phase] != channel.hist[best]) return 1;
+      foreach (channel.hist[b]) channel.hist[b] = 0;
+      channel.compared = 0;
+      if (channel.sync) return 0;
       channel.sync = 1;
       channel.phase = best;
       out.switched = 1;
@@ -224,9 +283,10 @@ class jsh_mtm_model;
       out.switch_out.coh_ms = coh_ms(channel.profile);
       out.switch_out.sync = 1;
     end
+    return 0;
   endfunction
 
-  function void symbol_step(jsh_mtm_channel channel, chain_event_t cev, corr_acc_t acc,
+  function void symbol_step(jsh_mtm_channel channel, chain_event_t cev, corr_acc_t acc, int r,
                             jsh_mtm_outcome out, output bit string_epoch);
     bit [31:0] k;
     int position;
@@ -242,13 +302,15 @@ class jsh_mtm_model;
 
     string_epoch = 0;
     k = cev.ev.epoch;
-    position = (int'(k % 10) - channel.phase + 10) % 10;
+    position = (r - channel.phase + 10) % 10;
     p_i = cev.loop.coasted ? 0 : longint'($signed(acc.p_i));
     if (position == 0) begin
       channel.sum = p_i;
       channel.open = 1;
+      channel.phase_lock = cev.loop.phase_lock;
     end else if (channel.open) begin
       channel.sum += p_i;
+      channel.phase_lock &= cev.loop.phase_lock;
     end
     if (position != 9 || !channel.open) return;
     channel.open = 0;
@@ -321,6 +383,7 @@ class jsh_mtm_model;
     out.entry[25] = decided && (int'(channel.index[0]) == pairing);
     out.entry[26] = out.entry[25] ? channel.last_symbol ^ channel.polarity : 1'b0;
     out.entry[27] = channel.lock;
+    out.entry[28] = channel.phase_lock;
     out.entry[31] = 1;
     if (fifo.size() < FIFO_DEPTH) fifo.push_back(out.entry);
     else begin
@@ -331,5 +394,7 @@ class jsh_mtm_model;
     channel.last_symbol = s;
     channel.any_symbol = 1;
     channel.index++;
+    if (channel.lock) channel.unlocked = 0;
+    else if (channel.unlocked < 1000) channel.unlocked++;
   endfunction
 endclass

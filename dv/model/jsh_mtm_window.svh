@@ -38,6 +38,7 @@ class jsh_mtm_window;
 
   static function bit [31:0] channel(jsh_mtm_model model, int ch);
     jsh_mtm_channel state = model.channels[ch];
-    return {24'b0, 4'(state.phase), state.candidate, state.polarity, state.lock, state.sync};
+    return {19'b0, state.return_cause, 4'(state.returns), 4'(state.phase), state.candidate,
+            state.polarity, state.lock, state.sync};
   endfunction
 endclass

@@ -5,6 +5,7 @@ package mtm_model_pkg;
   localparam int PHASES = 10;
   localparam int MARK = 30;
   localparam int FIFO_DEPTH = 256;
+  localparam int STRING_LIMIT = 1000;
 
   typedef struct {
     bit passive;
@@ -28,6 +29,12 @@ package mtm_model_pkg;
     bit [31:0] expect_epoch;
     int miss;
     bit [31:0] strings;
+    int wraps;
+    bit epoch_high;
+    bit phase_lock;
+    int unlocked;
+    int returns;
+    bit return_cause;
   } channel_t;
 
   typedef struct {
@@ -93,6 +100,12 @@ package mtm_model_pkg;
       empty.expect_epoch = '0;
       empty.miss = 0;
       empty.strings = '0;
+      empty.wraps = 0;
+      empty.epoch_high = 0;
+      empty.phase_lock = 0;
+      empty.unlocked = 0;
+      empty.returns = 0;
+      empty.return_cause = 0;
       chan[c] = empty;
     endfunction
 
@@ -168,29 +181,86 @@ package mtm_model_pkg;
       int pi = int'(acc.p_i);
       int pq = int'(acc.p_q);
       bit [31:0] k = cev.ev.epoch;
-      int r = int'(k % 10);
+      int r;
+      int best;
+      bit holds;
       if (chan[c].passive) return;
       if (cev.loop.state == TRK_LOST) begin
         clear(c);
         return;
       end
+
+      // Epoch wrap
+      if (chan[c].epoch_high && !k[31]) chan[c].wraps = (chan[c].wraps + 1) % 5;
+      chan[c].epoch_high = k[31];
+      r = int'((k % 10 + 6 * chan[c].wraps) % 10);
+
+      histogram_steps(cev, pi, pq, r, holds, best);
       if (!chan[c].sync) begin
-        sync_steps(cev, pi, pq, k, r, res);
-      end else begin
-        symbol_steps(cev, pi, k, r, res);
+        if (holds) begin
+          int gap = ((best + 7 - r) % 10 + 10) % 10;
+          chan[c].sync  = 1;
+          chan[c].phase = best;
+          clear_histogram(c);
+          res.switch_valid = 1;
+          res.switch_value.ch = cev.ev.ch;
+          res.switch_value.gen = cev.ev.gen;
+          res.switch_value.epoch = k + 32'(2 + gap);
+          res.switch_value.coh_ms = 4'(coh[cev.ev.profile]);
+          res.switch_value.sync = 1'b1;
+        end
+        return;
       end
+
+      // Sync check
+      if (holds) begin
+        if (chan[c].hist[chan[c].phase] == chan[c].hist[best]) begin
+          clear_histogram(c);
+        end else begin
+          return_to_bit_sync(cev, 0, res);
+          return;
+        end
+      end
+      if (symbol_steps(cev, pi, k, r, res)) return_to_bit_sync(cev, 1, res);
     endfunction
 
-    function void sync_steps(chain_event_t cev, int pi, int pq, bit [31:0] k, int r,
-                             inout result_t res);
+    function void clear_histogram(int c);
+      foreach (chan[c].hist[b]) chan[c].hist[b] = 0;
+      chan[c].compared = 0;
+    endfunction
+
+    function void return_to_bit_sync(chain_event_t cev, bit cause, inout result_t res);
+      int c = int'(cev.ev.ch);
+      channel_t kept = chan[c];
+      clear(c);
+      chan[c].prev_valid = kept.prev_valid;
+      chan[c].prev_i = kept.prev_i;
+      chan[c].prev_q = kept.prev_q;
+      chan[c].wraps = kept.wraps;
+      chan[c].epoch_high = kept.epoch_high;
+      chan[c].strings = kept.strings;
+      chan[c].returns = (kept.returns < 15) ? kept.returns + 1 : 15;
+      chan[c].return_cause = cause;
+      res.switch_valid = 1;
+      res.switch_value.ch = cev.ev.ch;
+      res.switch_value.gen = cev.ev.gen;
+      res.switch_value.epoch = cev.ev.epoch + 32'd2;
+      res.switch_value.coh_ms = 4'd1;
+      res.switch_value.sync = 1'b0;
+    endfunction
+
+    // Steps 1 to 5 of symbol sync: whether the decision holds, and its best bin
+    function void histogram_steps(chain_event_t cev, int pi, int pq, int r, output bit holds,
+                                  output int best);
       int c = int'(cev.ev.ch);
       longint m = (pi < 0 ? -longint'(pi) : pi);
       longint mq = (pq < 0 ? -longint'(pq) : pq);
       int sh;
       int ui;
       int uq;
-      int best;
       int second;
+      holds = 0;
+      best  = 0;
       if (mq > m) m = mq;
       sh = bitlen(m) - 15;
       if (sh < 0) sh = 0;
@@ -213,26 +283,16 @@ package mtm_model_pkg;
       end
       chan[c].prev_i = ui;
       chan[c].prev_q = uq;
-      best = 0;
       for (int b = 1; b < PHASES; b++) if (chan[c].hist[b] > chan[c].hist[best]) best = b;
       second = 0;
       for (int b = 0; b < PHASES; b++)
       if (b != best && chan[c].hist[b] > second) second = chan[c].hist[b];
-      if (chan[c].compared >= sync_min && chan[c].hist[best] - second >= sync_margin &&
-          16 * chan[c].hist[best] >= sync_ratio * second) begin
-        int gap = ((best + 7 - r) % 10 + 10) % 10;
-        chan[c].sync = 1;
-        chan[c].phase = best;
-        res.switch_valid = 1;
-        res.switch_value.ch = cev.ev.ch;
-        res.switch_value.gen = cev.ev.gen;
-        res.switch_value.epoch = k + 32'(2 + gap);
-        res.switch_value.coh_ms = 4'(coh[cev.ev.profile]);
-        res.switch_value.sync = 1'b1;
-      end
+      holds = chan[c].compared >= sync_min && chan[c].hist[best] - second >= sync_margin &&
+          16 * chan[c].hist[best] >= sync_ratio * second;
     endfunction
 
-    function void symbol_steps(chain_event_t cev, int pi, bit [31:0] k, int r, inout result_t res);
+    // Returns 1 when the string limit sends the channel back to bit sync
+    function bit symbol_steps(chain_event_t cev, int pi, bit [31:0] k, int r, inout result_t res);
       int c = int'(cev.ev.ch);
       int pos = ((r - chan[c].phase) % 10 + 10) % 10;
       longint add = cev.loop.coasted ? 0 : pi;
@@ -245,14 +305,16 @@ package mtm_model_pkg;
       int q;
       logic [31:0] entry;
       if (pos == 0) begin
-        chan[c].sum  = add;
+        chan[c].sum = add;
         chan[c].open = 1;
-        return;
+        chan[c].phase_lock = cev.loop.phase_lock;
+        return 0;
       end
-      if (!chan[c].open) return;
+      if (!chan[c].open) return 0;
       chan[c].sum = 32'(chan[c].sum + add);
       chan[c].sum = longint'($signed(32'(chan[c].sum)));
-      if (pos != 9) return;
+      chan[c].phase_lock &= cev.loop.phase_lock;
+      if (pos != 9) return 0;
       chan[c].open = 0;
       s = chan[c].sum < 0;
 
@@ -310,6 +372,7 @@ package mtm_model_pkg;
       q = (chan[c].viol[1] < chan[c].viol[0]) ? 1 : 0;
       entry = '0;
       entry[31] = 1'b1;
+      entry[28] = chan[c].phase_lock;
       entry[27] = chan[c].lock;
       entry[24] = s ^ chan[c].polarity;
       entry[21:16] = 6'(c);
@@ -329,6 +392,11 @@ package mtm_model_pkg;
       end else if (allow_overflow) begin
         fifo_level++;
       end
+
+      // String limit
+      if (chan[c].lock) chan[c].unlocked = 0;
+      else if (chan[c].unlocked < STRING_LIMIT) chan[c].unlocked++;
+      return chan[c].unlocked == STRING_LIMIT && !res.accepted;
     endfunction
 
   endclass

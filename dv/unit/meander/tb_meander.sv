@@ -125,6 +125,10 @@ module tb_meander;
     int generation;
     int profile;
     longint base;
+    bit [31:0] epoch_base;
+    int false_offset;
+    int false_until_ms;
+    bit unlocked_ms[int];
     bit data[int];
   } truth_t;
 
@@ -133,6 +137,11 @@ module tb_meander;
   // Results seen
   int switches_seen[NUM_CHANNELS];
   int switch_phase[NUM_CHANNELS];
+  int returns_seen[NUM_CHANNELS];
+  int first_switch_phase[NUM_CHANNELS];
+  bit [31:0] last_switch_epoch[NUM_CHANNELS];
+  int phase_lock_checked = 0;
+  int phase_lock_clear = 0;
   longint string_samples[NUM_CHANNELS][$];
   bit string_locks[NUM_CHANNELS][$];
   bit string_polarity[NUM_CHANNELS][$];
@@ -146,6 +155,12 @@ module tb_meander;
 
   function automatic int symbol_number(int ch, int ms);
     return (ms + truth[ch].offset) / 10;
+  endfunction
+
+  // Before false_until_ms the signal carries its symbols on a false phase
+  function automatic int sent_symbol_number(int ch, int ms);
+    if (ms < truth[ch].false_until_ms) return (ms + truth[ch].false_offset) / 10;
+    return symbol_number(ch, ms);
   endfunction
 
   function automatic bit data_bit(int ch, int string_number, int bit_index);
@@ -181,7 +196,7 @@ module tb_meander;
     cev.ev.gen = gen_t'(truth[ch].generation);
     cev.ev.profile = 2'(truth[ch].profile);
     cev.ev.mode = MODE_CLOSED;
-    cev.ev.epoch = 32'(truth[ch].epoch);
+    cev.ev.epoch = 32'(truth[ch].epoch) + truth[ch].epoch_base;
     cev.ev.sample = sidx_t'(truth[ch].base + longint'(truth[ch].epoch) * SAMPLES_PER_MS);
     cev.loop.state = TRK_PLL;
     cev.loop.coh_ms = 4'd1;
@@ -192,7 +207,7 @@ module tb_meander;
     chain_event_t cev = make_event(ch, EV_DUMP);
     corr_acc_t acc = '0;
     int ms = truth[ch].epoch - 1;
-    int g = symbol_number(ch, ms);
+    int g = sent_symbol_number(ch, ms);
     bit s = true_symbol(ch, g) ^ flip;
     real value = (s ^ truth[ch].invert) ? -truth[ch].amplitude : truth[ch].amplitude;
     real phase = 0.15 * gauss();
@@ -202,6 +217,7 @@ module tb_meander;
     acc.h_i = acc.p_i >>> 1;
     cev.ev.payload = acc;
     cev.loop.coasted = coasted;
+    cev.loop.phase_lock = !truth[ch].unlocked_ms.exists(ms);
     return cev;
   endfunction
 
@@ -218,7 +234,7 @@ module tb_meander;
     if (res.switch_valid) expect_sym.push_back(res.switch_value);
     if (res.entry_valid) begin
       expect_entry.push_back(res.entry);
-      expect_entry_epoch.push_back(int'(cev.ev.epoch));
+      expect_entry_epoch.push_back(int'(cev.ev.epoch - truth[int'(cev.ev.ch)].epoch_base));
       expect_entry_ch.push_back(int'(cev.ev.ch));
     end
     drive_queue.push_back(cev);
@@ -303,8 +319,14 @@ module tb_meander;
       end else begin
         automatic sym_switch_t want = expect_sym.pop_front();
         if (sym !== want) fail($sformatf("switch %p, expected %p", sym, want));
-        switches_seen[sym.ch]++;
-        switch_phase[sym.ch] = int'((sym.epoch + 1) % 10);
+        if (sym.sync) begin
+          switches_seen[sym.ch]++;
+          switch_phase[sym.ch] = int'((sym.epoch - truth[sym.ch].epoch_base + 1) % 10);
+          if (switches_seen[sym.ch] == 1) first_switch_phase[sym.ch] = switch_phase[sym.ch];
+          last_switch_epoch[sym.ch] = sym.epoch;
+        end else begin
+          returns_seen[sym.ch]++;
+        end
       end
     end
   end
@@ -335,10 +357,18 @@ module tb_meander;
     end
   endtask
 
-  // Once polarity and pairing are settled the entries must match the signal
+  // Phase lock of every entry, then once polarity and pairing are settled the
+  // entries must match the signal
   task automatic check_entry_truth(int ch, int epoch, logic [31:0] entry);
     int g = symbol_number(ch, epoch - 1);
     int position = string_position(ch, g);
+    bit locked = 1'b1;
+    for (int ms = epoch - 10; ms < epoch; ms++) if (truth[ch].unlocked_ms.exists(ms)) locked = 0;
+    phase_lock_checked++;
+    if (!entry[28]) phase_lock_clear++;
+    if (entry[28] !== locked)
+      fail($sformatf("ch %0d symbol %0d phase lock %0b, truth %0b", ch, g, entry[28], locked));
+    if (epoch - 1 < truth[ch].false_until_ms + 10) return;
     if (!entry[27]) return;
     symbols_checked++;
     if (truth[ch].flip_symbol != g && entry[24] !== true_symbol(ch, g) && count_symbol_errors) begin
@@ -398,6 +428,10 @@ module tb_meander;
     truth[ch].epoch = 0;
     truth[ch].profile = ch % NUM_PROFILES;
     truth[ch].base = longint'(ch) * 1000003;
+    truth[ch].epoch_base = '0;
+    truth[ch].false_offset = offset;
+    truth[ch].false_until_ms = 0;
+    truth[ch].unlocked_ms.delete();
     truth[ch].data.delete();
   endtask
 
@@ -482,6 +516,7 @@ module tb_meander;
   task automatic clear_results();
     foreach (switches_seen[c]) begin
       switches_seen[c] = 0;
+      returns_seen[c]  = 0;
       string_samples[c].delete();
       string_locks[c].delete();
       string_polarity[c].delete();
@@ -525,13 +560,17 @@ module tb_meander;
     drain_fifo();
   endtask
 
+  task automatic stop_reader();
+    reader_on = 1'b0;
+    repeat (20) @(posedge clk);
+    drain_fifo();
+  endtask
+
   task automatic run_strings(int chans[$], int ms);
     reader_on = 1'b1;
     run_ms(chans, ms);
     wait_idle();
-    reader_on = 1'b0;
-    repeat (20) @(posedge clk);
-    drain_fifo();
+    stop_reader();
   endtask
 
   task automatic test_meander_edge();
@@ -728,6 +767,138 @@ module tb_meander;
     wait_idle();
   endtask
 
+  // Channel status fields
+  task automatic expect_status(int ch, bit sync, int returns, bit cause);
+    logic [31:0] value;
+    reg_read(REG_MTM_CH0 + 16'(4 * ch), value);
+    if (value[0] !== sync || int'(value[11:8]) != returns || value[12] !== cause)
+      fail($sformatf(
+           "ch %0d MTM_CH %h, expected sync %0b, %0d returns, cause %0b",
+           ch,
+           value,
+           sync,
+           returns,
+           cause
+           ));
+  endtask
+
+  // String epochs after the wrap must come in string lock
+  task automatic check_locked_after(int ch, int wrap_ms);
+    int after = 0;
+    for (int i = 0; i < string_samples[ch].size(); i++) begin
+      if ((string_samples[ch][i] - truth[ch].base) / SAMPLES_PER_MS <= wrap_ms) continue;
+      after++;
+      if (!string_locks[ch][i])
+        fail($sformatf("ch %0d string epoch %0d after the wrap unlocked", ch, i));
+    end
+    if (after == 0) fail($sformatf("ch %0d: no string epoch after the wrap", ch));
+  endtask
+
+  // Epoch fields across 2^32: one channel syncs with its switch epoch past the
+  // wrap, the other holds string lock across it
+  task automatic test_epoch_wrap();
+    int chans[$] = '{0, 1};
+    write_settings(50, 0, 0, 3, 2);
+    setup_channel(0, 3, 20, 4000.0, 600.0);
+    setup_channel(1, 6, 100, 4000.0, 600.0);
+    truth[0].epoch_base = 32'hFFFF_FFC9;
+    truth[1].epoch_base = 32'hFFFF_F060;
+    start_channel(0);
+    start_channel(1);
+    run_strings(chans, 7000);
+    check_strings(0, 3, 1);
+    check_strings(1, 3, 2);
+    if (last_switch_epoch[0] >= truth[0].epoch_base)
+      fail($sformatf("ch 0 switch epoch %0d lies before the wrap", last_switch_epoch[0]));
+    check_locked_after(1, 4000);
+    foreach (chans[i]) begin
+      if (switches_seen[chans[i]] != 1 || returns_seen[chans[i]] != 0)
+        fail($sformatf(
+             "ch %0d: %0d syncs and %0d returns across the wrap",
+             chans[i],
+             switches_seen[chans[i]],
+             returns_seen[chans[i]]
+             ));
+      expect_status(chans[i], 1'b1, 0, 1'b0);
+      stop_channel(chans[i]);
+    end
+    wait_idle();
+  endtask
+
+  // A wrong decision forced by the signal: its first 400 ms carry the symbols
+  // 5 ms off, so the unit syncs there, and the histogram must then give it up
+  task automatic test_false_phase();
+    int chans[$] = '{7};
+    write_settings(100, 16, 20, 3, 2);
+    setup_channel(7, 4, 0, 4000.0, 600.0);
+    truth[7].false_offset   = 9;
+    truth[7].false_until_ms = 400;
+    start_channel(7);
+    reader_on = 1'b1;
+    run_ms(chans, 1500);
+    wait_idle();
+    if (first_switch_phase[7] != (1 - truth[7].false_offset + 10) % 10)
+      fail($sformatf("first sync on phase %0d, not on the false phase", first_switch_phase[7]));
+    if (returns_seen[7] != 1) fail($sformatf("%0d returns to bit sync", returns_seen[7]));
+    expect_status(7, 1'b1, 1, 1'b0);
+    run_ms(chans, 3500);
+    wait_idle();
+    stop_reader();
+    check_strings(7, 2, 1);
+    if (switches_seen[7] != 2 || returns_seen[7] != 1)
+      fail($sformatf("%0d syncs and %0d returns", switches_seen[7], returns_seen[7]));
+    stop_channel(7);
+    wait_idle();
+  endtask
+
+  // No time mark can match an all-ones pattern, so the string never locks and
+  // the unit returns to bit sync after 1,000 symbols
+  task automatic test_string_limit();
+    int chans[$] = '{8};
+    write_settings(100, 16, 20, 3, 2);
+    reg_write(REG_MTM_PATTERN, 32'h3FFF_FFFF);
+    model.pattern = 30'h3FFF_FFFF;
+    setup_channel(8, 2, 50, 4000.0, 600.0);
+    start_channel(8);
+    reader_on = 1'b1;
+    run_ms(chans, 10000);
+    wait_idle();
+    if (returns_seen[8] != 0) fail("return before 1,000 symbols");
+    run_ms(chans, 1000);
+    wait_idle();
+    stop_reader();
+    if (returns_seen[8] != 1 || switches_seen[8] != 2)
+      fail($sformatf("%0d syncs and %0d returns", switches_seen[8], returns_seen[8]));
+    if (switch_phase[8] != true_phase(8)) fail("resync on a wrong phase");
+    if (string_samples[8].size() != 0) fail("string epoch with an all-ones pattern");
+    expect_status(8, 1'b1, 1, 1'b1);
+    stop_channel(8);
+    wait_idle();
+    reg_write(REG_MTM_PATTERN, 32'h3E37_5096);
+    model.pattern = MARK_PATTERN;
+  endtask
+
+  // Phase lock comes at 800 ms and drops for single milliseconds later on
+  task automatic test_phase_lock();
+    int chans[$] = '{9};
+    write_settings(100, 16, 20, 3, 2);
+    setup_channel(9, 7, 60, 4000.0, 600.0);
+    for (int ms = 0; ms < 800; ms++) truth[9].unlocked_ms[ms] = 1'b1;
+    truth[9].unlocked_ms[1503] = 1'b1;
+    truth[9].unlocked_ms[2000] = 1'b1;
+    truth[9].unlocked_ms[2409] = 1'b1;
+    start_channel(9);
+    phase_lock_checked = 0;
+    phase_lock_clear   = 0;
+    run_strings(chans, 4000);
+    check_strings(9, 2, 1);
+    if (phase_lock_checked < 250 || phase_lock_clear < 50)
+      fail($sformatf(
+           "%0d entries, %0d of them without phase lock", phase_lock_checked, phase_lock_clear));
+    stop_channel(9);
+    wait_idle();
+  endtask
+
   // Register window: reset values, field masks and answers outside the map
   task automatic expect_read(input logic [REG_ADDR_W-1:0] offset, input logic [31:0] want);
     logic [31:0] value;
@@ -784,6 +955,9 @@ module tb_meander;
     int chans[$];
     real cn0[4] = '{25.0, 30.0, 35.0, 45.0};
     int sync_ms[NUM_CHANNELS];
+    int signal_ms = 12000;
+    int returns = 0;
+    void'($value$plusargs("WEAK_MS=%d", signal_ms));
     write_settings(200, 16, 20, 3, 2);
     count_symbol_errors = 1'b1;
     for (int c = 0; c < 4; c++) begin
@@ -796,7 +970,7 @@ module tb_meander;
       sync_ms[c] = -1;
     end
     reader_on = 1'b1;
-    for (int ms = 0; ms < 12000; ms += 100) begin
+    for (int ms = 0; ms < signal_ms; ms += 100) begin
       run_ms(chans, 100);
       foreach (chans[i]) if (sync_ms[i] < 0 && switches_seen[i] > 0) sync_ms[i] = ms + 100;
     end
@@ -807,12 +981,17 @@ module tb_meander;
     foreach (chans[i]) begin
       int locked = 0;
       for (int j = 0; j < string_locks[i].size(); j++) locked += string_locks[i][j];
-      $display("weak: %4.1f dB-Hz, sync within %0d ms, %0d string epochs, %0d confirmed", cn0[i],
-               sync_ms[i], string_samples[i].size(), locked);
+      $display(
+          "weak: %4.1f dB-Hz, sync within %0d ms, %0d string epochs, %0d confirmed, %0d returns",
+          cn0[i], sync_ms[i], string_samples[i].size(), locked, returns_seen[i]);
       check_strings(i, 3, 2);
+      returns += returns_seen[i];
       stop_channel(i);
     end
     wait_idle();
+
+    // A true phase held on a clean string is never given up
+    if (returns != 0) fail($sformatf("%0d returns to bit sync", returns));
 
     // Mostly from the 25 dB-Hz channel, where a 10 ms symbol errs with about 0.6%
     $display("weak: %0d symbol errors in %0d symbols under string lock", symbol_errors,
@@ -852,6 +1031,22 @@ module tb_meander;
     if (test_name == "random" || test_name == "all") begin
       clear_results();
       test_random();
+    end
+    if (test_name == "epoch_wrap" || test_name == "all") begin
+      clear_results();
+      test_epoch_wrap();
+    end
+    if (test_name == "false_phase" || test_name == "all") begin
+      clear_results();
+      test_false_phase();
+    end
+    if (test_name == "string_limit" || test_name == "all") begin
+      clear_results();
+      test_string_limit();
+    end
+    if (test_name == "phase_lock" || test_name == "all") begin
+      clear_results();
+      test_phase_lock();
     end
     if (test_name == "weak") begin
       clear_results();
