@@ -85,12 +85,15 @@ module jsh_loop_window
   assign ev_toggle = |(sw_toggle_r & ev_hot);
   assign take_toggle = |(sw_toggle_r & take_hot);
 
-  // Switch of the event
+  // Switch of the event. The switch epoch may lie past the 32-bit wrap, so it
+  // is behind the dump when the difference modulo 2^32 has its top bit set.
   logic sw_match;
+  logic [EPOCH_W-1:0] sw_ahead;
 
   assign sw_match = ev_pending && ev_gen == i_gen;
+  assign sw_ahead = ev_epoch - i_epoch;
   assign o_hit = sw_match && ev_epoch == i_epoch;
-  assign o_drop = sw_match && ev_epoch < i_epoch;
+  assign o_drop = sw_match && sw_ahead[EPOCH_W-1];
   assign o_sync = ev_sync;
 
   always_comb begin

@@ -89,9 +89,10 @@ new coherent length (1 to 10 ms, with 0 or more than 10 taken as 1) and a sync
 flag. A new switch replaces a pending one. At the dump whose ``epoch`` field
 equals Es and whose generation matches, the window closes after that dump is
 added, and from the next dump on the coherent length and the sync flag are the
-switch's. A pending switch whose Es is below the epoch of a dump is dropped
-unused, so the meander unit must name an epoch at least two above the last dump
-it has seen. With Es on a symbol edge and a length of 1, 2, 5 or 10 ms every
+switch's. A pending switch whose Es lies behind the epoch k of a dump, that is
+when ``(Es - k) mod 2^32`` is 2^31 or more, is dropped unused, so the meander
+unit must name an epoch at least two above the last dump it has seen. Taken
+modulo 2^32, a switch epoch past the wrap of the epoch count is kept. With Es on a symbol edge and a length of 1, 2, 5 or 10 ms every
 later window stays inside one symbol.
 
 Coasting in calibration

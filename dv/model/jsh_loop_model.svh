@@ -269,7 +269,7 @@ class jsh_loop_channel;
     bit switch_here;
 
     if (mode == MODE_CAL) return 0;
-    if (switch_pending && dump_epoch > switch_epoch) switch_pending = 0;
+    if (switch_pending && 32'(switch_epoch - dump_epoch) >= 32'h8000_0000) switch_pending = 0;
     switch_here = switch_pending && dump_epoch == switch_epoch;
     sum_e_i += e_i;
     sum_e_q += e_q;

@@ -4,6 +4,7 @@ include $(ROOT)/tools/tools.mk
 
 SEED ?= 1
 TEST ?= all
+PLUSARGS ?=
 BUILD_DIR ?= $(ROOT)/build
 WORK := $(BUILD_DIR)/unit/meander
 SOURCES := $(ROOT)/rtl/jsh_pkg.sv $(ROOT)/rtl/jsh_mtm_pkg.sv $(ROOT)/rtl/common/jsh_sync_fifo.sv \
@@ -27,20 +28,23 @@ lint:
 	@echo PASS
 
 meander:
-	$(call sim_run,$(SOURCES) +TEST=$(TEST) +SEED=$(SEED),tb_meander,$(SEED))
+	$(call sim_run,$(SOURCES) +TEST=$(TEST) +SEED=$(SEED) $(PLUSARGS),tb_meander,$(SEED))
 
 meander_small:
 	$(call sim_run,-DJSH_SMALL $(SOURCES) +TEST=$(TEST) +SEED=$(SEED),tb_meander,$(SEED))
 
 STRING_SOURCES := $(ROOT)/rtl/jsh_pkg.sv $(ROOT)/rtl/jsh_rec_former.sv tb_string_record.sv
 
-.PHONY: string_record string_record_small
+.PHONY: string_record string_record_small switch_wrap
 
 string_record:
 	$(call sim_run,$(STRING_SOURCES),tb_string_record,$(SEED))
 
 string_record_small:
 	$(call sim_run,-DJSH_SMALL $(STRING_SOURCES),tb_string_record,$(SEED))
+
+switch_wrap:
+	$(call sim_run,$(ROOT)/rtl/jsh_pkg.sv $(ROOT)/rtl/jsh_loop_window.sv tb_switch_wrap.sv,tb_switch_wrap,$(SEED))
 
 # The same testbench in Verilator, which later measures coverage
 verilator verilator_small: verilator%:
