@@ -58,7 +58,7 @@ epoch_high:
 	$(call run_seed,$(SEED),7000,--cn0 40 45,epoch_high,+EPOCH_BASE=4294950000)
 
 epoch_wrap:
-	$(call run_seed,$(SEED),7000,--cn0 40 45,epoch_wrap,+EPOCH_BASE=4294963000 +MODEL_ONLY)
+	$(call run_seed,$(SEED),7000,--cn0 40 45,epoch_wrap,+EPOCH_BASE=4294963000)
 
 # Core reset in traffic and accesses in the first cycle after it
 reset:

@@ -62,6 +62,8 @@ module automatic tb_meander_uc4;
     longint found_epochs[$];
     bit lost = 0;
     bit passive = 0;
+    bit held_lock = 0;
+    int locked_after_wrap = 0;
   endclass
 
   // Settings of the test
@@ -273,6 +275,16 @@ module automatic tb_meander_uc4;
     end
     k = longint'(32'(in_event.ev.epoch - epoch_base));
     run.last_epoch = k;
+
+    // Near the top of the epoch range a string lock must hold, wrap or not
+    if (epoch_base != 0) begin
+      if (run.held_lock && !out_event.mtm.string_lock)
+        truth_fail($sformatf("ch %0d: string lock lost at epoch %0d", run.ch, in_event.ev.epoch));
+      run.held_lock = out_event.mtm.string_lock;
+      if (in_event.ev.epoch < epoch_base && out_event.mtm.string_epoch &&
+          out_event.mtm.string_lock)
+        run.locked_after_wrap++;
+    end
 
     if (switch_valid) begin
       run.sync_epoch = k;
@@ -634,6 +646,8 @@ module automatic tb_meander_uc4;
       if (run.sync_epoch < 0) truth_fail($sformatf("ch %0d: no symbol sync", run.ch));
       if (run.marks_expected >= 2 && run.marks_locked == 0)
         truth_fail($sformatf("ch %0d: never in string lock", run.ch));
+      if (test_name == "epoch_wrap" && run.locked_after_wrap == 0)
+        truth_fail($sformatf("ch %0d: no string epoch in lock after the wrap", run.ch));
     end
     $display("%s: events %0d, switches %0d, FIFO entries %0d, string epochs expected %0d found %0d false %0d",
              test_name, events_out, switches_seen, entries_read, expected, found, false_marks);
