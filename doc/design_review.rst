@@ -306,3 +306,33 @@ its current result is given in the verification plan.
        lock is set, and the metric keeps the half-epoch form so that the
        +-1 kHz range stays (Loop processor, Discriminators).
      - ``loop_pullin``
+   * - DR-26
+     - High
+     - A channel tracks across the wrap of the 32-bit epoch count (49.7
+       days). The symbol phase was the epoch modulo 10, and 2^32 is 6 modulo
+       10, so the phase moved by 6 ms and string lock was lost. A switch
+       epoch past the wrap also looked stale to the loop processor, which
+       dropped it.
+     - The meander unit counts the wraps of each channel modulo 5 and takes
+       the residue of the extended count (Meander and time mark, Epoch
+       wrap). The loop processor compares switch epochs modulo 2^32 (Loop
+       processor, Coherent windows).
+     - ``meander_epoch_wrap``, ``meander_uc4_epoch_wrap``,
+       ``meander_switch_wrap``
+   * - DR-27
+     - High
+     - A wrong symbol-sync decision (a false histogram peak or a signal
+       whose phase changed) stayed until the channel stopped, and the
+       string never locked.
+     - In sync the histogram goes on, and a peak outside the phase held, or
+       1,000 symbols without string lock, return the channel to bit sync
+       with a switch back to 1 ms windows and the cause in ``MTM_CH``
+       (Meander and time mark, Sync check).
+     - ``meander_false_phase``, ``meander_string_limit``
+   * - DR-28
+     - Medium
+     - Before phase lock the symbol FIFO fills with symbols of no meaning,
+       and no field of the entry tells them apart.
+     - Bit 28 of the entry is set when every dump of the symbol had phase
+       lock (Meander and time mark, FIFO entry).
+     - ``meander_phase_lock``

@@ -127,18 +127,8 @@ C/N0, code lock and LOST within 20 ms           The C/N0 period is at least 50 m
 Time mark within 20 ms                          No top-level test reaches a time mark in 20 ms of signal, so
                                                 string epoch records come only from the unit tests
                                                 (``meander_string_record``, ``meander_uc4``)
-Symbol sync is never checked again              A wrong symbol phase stays until the channel stops or is
-                                                LOST, and the string then never locks (by reasoning; no test
-                                                drives a wrong decision)
 First time mark gives a record with lock 0      Software and any count of false epochs must take only
                                                 records with lock 1. ``meander_mark_flip`` shows both
-Symbol phase at the epoch wrap                  The symbol phase is the epoch count modulo 10 on a 32-bit
-                                                count. After 2^32 ms (49.7 days) of tracking the phase moves
-                                                by 6 ms and string lock is lost until the channel restarts
-                                                (``meander_uc4_epoch_wrap``)
-Symbols before phase lock                       Symbols come from in-phase sums, so before phase lock the
-                                                symbol FIFO fills with meaningless symbols, and no field of
-                                                the entry says so
 Two use-case-4 testbenches                      ``mtm_uc4`` (dump-level signal model) and ``meander_uc4``
                                                 (sample-level reference model, FIFO and corner cases) cover
                                                 much of the same ground

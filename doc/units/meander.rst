@@ -505,6 +505,17 @@ Test                       What it shows
                            dumps, latches and a stop of the old generation in flight
 ``meander_overflow``       256 entries, dropped entries counted by the interrupt, the
                            sticky flag and its clear, write lock of the settings
+``meander_epoch_wrap``     Epochs across 2^32: a switch epoch past the wrap on the true
+                           phase, and string lock held across the wrap
+``meander_false_phase``    A wrong decision forced by the signal, whose first 400 ms carry
+                           the symbols 5 ms off: sync on the false phase, a return with
+                           cause 0, sync on the true phase and string lock
+``meander_string_limit``   An all-ones pattern that no mark matches: a return with cause 1
+                           at the 1,000th symbol without lock, then sync again
+``meander_phase_lock``     Phase lock off for 800 ms and for single milliseconds later: bit
+                           28 of every entry against the dumps of its symbol
+``meander_switch_wrap``    The loop processor's window logic alone: sync and return switches
+                           past the wrap kept until their epoch, stale ones dropped
 ``meander_random``         12 channels, noise, coasted dumps, a LOST dump, inverted
                            channels and 60% output readiness
 ``meander_all_small``      Every scenario but the weak signals on the small build
@@ -516,13 +527,15 @@ Test                       What it shows
 ``meander_verilator``      The random scenario built and run in Verilator
 =========================  ================================================================
 
-On seed 1 all scenarios but the weak signals together
-(``make -C dv/unit/meander meander TEST=all``) checked 8,416 FIFO entries
-against the model, 1,839 symbols and 862 data bits against the signal, with no false
-string epoch. The signals of these runs lie between about 38 and 47 dB-Hz.
+Every FIFO entry is also checked against the phase lock of the dumps of its
+symbol. On seed 1 all scenarios but the weak signals together
+(``make -C dv/unit/meander meander TEST=all``) checked 11,687 FIFO entries
+against the model, 2,723 symbols and 1,257 data bits against the signal, with
+no false string epoch. The signals of these runs lie between about 38 and 47
+dB-Hz.
 
 ``meander_weak`` runs four channels at 25, 30, 35 and 45 dB-Hz for 12 s with
-the reset settings. The signal model tracks the phase ideally apart from a
+the reset settings, and fails on any return to bit sync. The signal model tracks the phase ideally apart from a
 jitter of 0.15 rad rms, so this is not a closed loop, and the use-case
 testbench remains the judge of the acceptance range. Over seeds 1 to 3 every
 channel found the right symbol phase and only true string epochs (5 or 6 each,
@@ -537,6 +550,21 @@ C/N0    Sync within (ms)     String epochs found
 35      300 to 400           5 or 6
 45      300                  6
 ======  ===================  ===================
+
+The same four channels ran for 120 s on seeds 1 to 3 to look for needless
+returns to bit sync (``make -C dv/unit/meander meander TEST=weak SEED=n
+PLUSARGS=+WEAK_MS=120000``). No channel returned, every channel found 59 or 60
+of its string epochs with none false, and the symbol errors under string lock
+were 69 to 85 in about 46,500 symbols, nearly all at 25 dB-Hz.
+
+Four deliberate test bugs were applied by hand to copies of the unit, one for
+each new rule: no wrap count, no contradiction, no string limit and the phase
+lock bit stuck at 1. Each made its own scenario fail (``meander_epoch_wrap``,
+``meander_false_phase``, ``meander_string_limit`` and
+``meander_phase_lock``). With the wrap count removed from both the unit and
+the model, the truth checks of ``meander_epoch_wrap`` still failed on the lost
+string lock. The old unsigned compare of the loop window failed
+``meander_switch_wrap``.
 
 The three deliberate test bugs of the unit (rows M32, M34 and M35 of the
 mutant table) are all caught, by ``meander_random`` and ``meander_sync_min``.
