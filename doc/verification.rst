@@ -195,8 +195,8 @@ judged two. CI runs seeds 1 to 4
 (``meander_uc4``), and the testbench's README lists the corner cases that CI
 also runs (a data transition on every meander edge, a flipped mark symbol at
 tolerance 3 and 0, inverted prompts, a restart in mid-string, misses in lock,
-coasted, LOST and calibration dumps, FIFO overflow, epochs at 2^32, a core
-reset in traffic).
+coasted, LOST and calibration dumps, FIFO overflow, epochs up to 2^32 and
+across its wrap with string lock held, a core reset in traffic).
 
 At the top level 20 ms of signal reaches symbol sync only with a low minimum
 count. ``meander_switch`` (minimum 8, margin 1, 5 ms after sync) and
@@ -206,8 +206,8 @@ and NCO update after them match the model, and that the FIFO entries read
 through AXI-Lite match. ``meander_window`` checks the register window through
 AXI-Lite. Only the unit testbenches show the time mark, string epochs and
 string lock, polarity, pairing and data bits, misses in lock, FIFO overflow,
-coasted, LOST and calibration dumps, restarts and the sync decision at the
-reset settings. The model forms string epoch records at the top level, but no
+coasted, LOST and calibration dumps, restarts, the sync decision at the
+reset settings, the return to bit sync and the phase lock of FIFO entries. The model forms string epoch records at the top level, but no
 top-level test can reach a mark, so the record's layout is checked only by
 ``meander_string_record`` on the record former.
 
