@@ -566,22 +566,25 @@ the model, the truth checks of ``meander_epoch_wrap`` still failed on the lost
 string lock. The old unsigned compare of the loop window failed
 ``meander_switch_wrap``.
 
-The three deliberate test bugs of the unit (rows M32, M34 and M35 of the
-mutant table) are all caught, by ``meander_random`` and ``meander_sync_min``.
+The three deliberate test bugs of the unit in the mutant table (rows M37 to
+M39) are all caught on this RTL, by ``meander_random`` and
+``meander_sync_min`` (``python3 dv/mutants/mutants.py run M37 M38 M39``).
 
 Synthesis of the unit alone at the slow corner against the unit constraints
 (``make synth-equiv EQUIV_UNIT=jsh_meander`` with the unit's sources) gave
-14,144 cells with 3,232 registers, and the 3.0 ns clock met with 100 ps by the
-layout estimate. An earlier run of nearly the same RTL gave 433 ps. The
-latest path runs from the reset input, which the unit constraints delay by
-40% of the period, into the FIFO level. In the whole builds the unit
-adds about 20,600 cells to the large build and 13,600 to the small one. No
-endpoint of the unit is among the 200 worst of either build, which end at
-+229.6 ps (``make synth-large``) and +233.7 ps (``make synth-small``). In
-those runs the large build met the clock with +70.4 ps, and the small build
-missed it by 77.2 ps on paths of the correlator lane and the loop CORDIC.
+15,382 cells with 3,529 registers, and the 3.0 ns clock met with 513 ps by the
+layout estimate. The latest path runs from the event register into the symbol
+sum. Runs of earlier RTL gave between 100 and 433 ps, the lowest on a path
+from the reset input, which the unit constraints delay by 40% of the period.
 
-The unit's netlist was proved equal to the RTL with the memory macros compared
-at their pins. The equivalence step of
-that target does not give the macro libraries to the reference, so the proof
-was run by hand with them.
+In ``make synth-large`` of this RTL no endpoint of the unit has less than
++150 ps of slack. That run was checked with a copy of the synthesis script
+that also lists every endpoint below +150 ps: 223 endpoints, none of them in
+the unit. The build itself missed the clock by 260.1 ps, on the acquisition
+front's resampler. The small build was not run on this RTL.
+
+An earlier netlist of the unit was proved equal to its RTL with the memory
+macros compared at their pins. The equivalence step of that target does not
+give the macro libraries to the reference, so the proof was run by hand with
+them. On this RTL the step ended inconclusive for that reason (the state RAM's
+macro has no partner), and the proof by hand was not repeated.
