@@ -328,7 +328,8 @@ its current result is given in the verification plan.
        1,000 symbols without string lock, return the channel to bit sync
        with a switch back to 1 ms windows and the cause in ``MTM_CH``
        (Meander and time mark, Sync check).
-     - ``meander_false_phase``, ``meander_string_limit``
+     - ``meander_false_phase``, ``meander_forced_phase``,
+       ``meander_string_limit``
    * - DR-28
      - Medium
      - Before phase lock the symbol FIFO fills with symbols of no meaning,

@@ -510,6 +510,8 @@ Test                       What it shows
 ``meander_false_phase``    A wrong decision forced by the signal, whose first 400 ms carry
                            the symbols 5 ms off: sync on the false phase, a return with
                            cause 0, sync on the true phase and string lock
+``meander_forced_phase``   A wrong phase forced onto the unit's decision on a steady signal:
+                           a return with cause 0, then sync and string lock on the true phase
 ``meander_string_limit``   An all-ones pattern that no mark matches: a return with cause 1
                            at the 1,000th symbol without lock, then sync again
 ``meander_phase_lock``     Phase lock off for 800 ms and for single milliseconds later: bit
@@ -529,8 +531,8 @@ Test                       What it shows
 
 Every FIFO entry is also checked against the phase lock of the dumps of its
 symbol. On seed 1 all scenarios but the weak signals together
-(``make -C dv/unit/meander meander TEST=all``) checked 11,687 FIFO entries
-against the model, 2,723 symbols and 1,257 data bits against the signal, with
+(``make -C dv/unit/meander meander TEST=all``) checked 12,126 FIFO entries
+against the model, 2,842 symbols and 1,316 data bits against the signal, with
 no false string epoch. The signals of these runs lie between about 38 and 47
 dB-Hz.
 
@@ -561,7 +563,8 @@ Four deliberate test bugs were applied by hand to copies of the unit, one for
 each new rule: no wrap count, no contradiction, no string limit and the phase
 lock bit stuck at 1. Each made its own scenario fail (``meander_epoch_wrap``,
 ``meander_false_phase``, ``meander_string_limit`` and
-``meander_phase_lock``). With the wrap count removed from both the unit and
+``meander_phase_lock``), and the missing contradiction also fails
+``meander_forced_phase``. With the wrap count removed from both the unit and
 the model, the truth checks of ``meander_epoch_wrap`` still failed on the lost
 string lock. The old unsigned compare of the loop window failed
 ``meander_switch_wrap``.

@@ -56,6 +56,10 @@ package mtm_model_pkg;
     int miss_limit = 2;
     int coh[NUM_PROFILES] = '{10, 10, 10, 10};
 
+    // Phase that the testbench forces onto the next sync decision, -1 for none.
+    // Only the phase held changes, the switch still follows the best bin.
+    int forced_phase = -1;
+
     bit running[NUM_CHANNELS];
     int gen[NUM_CHANNELS];
     channel_t chan[NUM_CHANNELS];
@@ -200,7 +204,8 @@ package mtm_model_pkg;
         if (holds) begin
           int gap = ((best + 7 - r) % 10 + 10) % 10;
           chan[c].sync  = 1;
-          chan[c].phase = best;
+          chan[c].phase = (forced_phase >= 0) ? forced_phase : best;
+          forced_phase  = -1;
           clear_histogram(c);
           res.switch_valid = 1;
           res.switch_value.ch = cev.ev.ch;

@@ -851,6 +851,41 @@ module tb_meander;
     wait_idle();
   endtask
 
+  // A wrong decision forced onto the unit itself: the phase held at sync is
+  // 5 ms off a signal that never changes, and the histogram must give it up
+  logic [3:0] forced_sync_phase;
+
+  task automatic test_forced_phase();
+    int chans [$] = '{10};
+    int wrong;
+    write_settings(100, 16, 20, 3, 2);
+    setup_channel(10, 3, 40, 4000.0, 600.0);
+    wrong = (true_phase(10) + 5) % 10;
+    model.forced_phase = wrong;
+    forced_sync_phase = 4'(wrong);
+    force dut.sync_phase = forced_sync_phase;
+    start_channel(10);
+    reader_on = 1'b1;
+    while (switches_seen[10] == 0) run_ms(chans, 10);
+    wait_idle();
+    release dut.sync_phase;
+    begin
+      logic [31:0] value;
+      reg_read(REG_MTM_CH0 + 16'(4 * 10), value);
+      if (int'(value[7:4]) != wrong)
+        fail($sformatf("MTM_CH %h does not hold the forced phase", value));
+    end
+    run_ms(chans, 4500);
+    wait_idle();
+    stop_reader();
+    check_strings(10, 2, 1);
+    if (switches_seen[10] != 2 || returns_seen[10] != 1)
+      fail($sformatf("%0d syncs and %0d returns", switches_seen[10], returns_seen[10]));
+    expect_status(10, 1'b1, 1, 1'b0);
+    stop_channel(10);
+    wait_idle();
+  endtask
+
   // No time mark can match an all-ones pattern, so the string never locks and
   // the unit returns to bit sync after 1,000 symbols
   task automatic test_string_limit();
@@ -1039,6 +1074,10 @@ module tb_meander;
     if (test_name == "false_phase" || test_name == "all") begin
       clear_results();
       test_false_phase();
+    end
+    if (test_name == "forced_phase" || test_name == "all") begin
+      clear_results();
+      test_forced_phase();
     end
     if (test_name == "string_limit" || test_name == "all") begin
       clear_results();
