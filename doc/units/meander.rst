@@ -580,11 +580,13 @@ layout estimate. The latest path runs from the event register into the symbol
 sum. Runs of earlier RTL gave between 100 and 433 ps, the lowest on a path
 from the reset input, which the unit constraints delay by 40% of the period.
 
-In ``make synth-large`` of this RTL no endpoint of the unit has less than
-+150 ps of slack. That run was checked with a copy of the synthesis script
-that also lists every endpoint below +150 ps: 223 endpoints, none of them in
-the unit. The build itself missed the clock by 260.1 ps, on the acquisition
-front's resampler. The small build was not run on this RTL.
+In both builds of this RTL no endpoint of the unit has less than +150 ps of
+slack. ``make synth-large`` missed the clock by 260.1 ps on the acquisition
+front's resampler, and its 200 worst endpoints end at +138.8 ps. Both builds
+were then run with a copy of the synthesis script of ``make synth-large`` and
+``make synth-small`` that also lists every endpoint below +150 ps. The large
+build has 223 such endpoints and the small build 279 (worst -11.1 ps, in the
+acquisition front), and none of them is in the unit.
 
 An earlier netlist of the unit was proved equal to its RTL with the memory
 macros compared at their pins. The equivalence step of that target does not
