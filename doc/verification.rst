@@ -186,8 +186,10 @@ C/N0    Sync within (ms)  Expected   Found  False  Miss rate  False epochs per  
 45      201 to 331        277        277    0      <= 0.011   0 of 292, <= 0.011      0 of 38,514
 ======  ================  =========  =====  =====  =========  ======================  ===================
 
-Over all five C/N0 values that is 1,374 of 1,374 string epochs with no false
-one, a miss rate of at most 0.0022 and at most 0.0021 false epochs per
+The sweep was run again on the RTL with the sync check and the epoch wrap
+count, with the same figures and exactly one switch per channel, so no channel
+returned to bit sync. Over all five C/N0 values that is 1,374 of 1,374 string
+epochs with no false one, a miss rate of at most 0.0022 and at most 0.0021 false epochs per
 tracked string. Every channel found the true symbol phase. A run holds five
 string boundaries, but at 25 dB-Hz sync can take most of a string, so 59 of
 the 60 runs there judged three or more marks and the slowest (sync at 4.8 s)
