@@ -11,6 +11,8 @@ class jsh_wsrc_mem;
   bit w_hold = 0;
   int b_delay_min = 0;
   int b_delay_max = 0;
+  // Leave a cycle without a response after each one
+  bit b_gap = 1;
 
   // Error injection: the response this many responses from now is SLVERR (-1 for none), and so
   // is every burst with a beat in the address window, whose beats are not stored
@@ -117,9 +119,8 @@ class jsh_wsrc_mem;
     vif.w_ready <= !w_hold && ($urandom_range(0, 99) < w_ready_pct);
 
     // Responses in order, one cycle each, always taken by the source
-    if (vif.b_valid) begin
-      vif.b_valid <= 1'b0;
-    end else if (response_delay.size() > 0) begin
+    vif.b_valid <= 1'b0;
+    if (response_delay.size() > 0 && !(vif.b_valid && b_gap)) begin
       if (response_delay[0] > 0) begin
         response_delay[0]--;
       end else begin
