@@ -2,6 +2,7 @@
 // drops, the ring writer under stalls and errors, wrap and 4 KB splits
 module tb_meas;
   import jsh_pkg::*;
+  import jsh_unit_tb_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 1500000;
   localparam int SAMPLE_CYCLES = 3;
@@ -16,8 +17,11 @@ module tb_meas;
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
 
-  reg_req_t reg_req = '0;
-  reg_rsp_t reg_rsp;
+  jsh_reg_if reg_bus (.clk(clk));
+  jsh_wsrc_if axi (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
   logic cev_valid = 1'b0;
   chain_event_t cev = '0;
   logic cev_ready;
@@ -30,15 +34,6 @@ module tb_meas;
   logic [NUM_BANDS-1:0] tic_enabled;
   bias_req_t bias_req;
   bias_rsp_t bias_rsp = '0;
-  logic aw_valid;
-  axi_req_t aw;
-  logic aw_ready = 1'b0;
-  logic w_valid;
-  logic [AXI_DATA_W-1:0] w_data;
-  logic w_last;
-  logic w_ready = 1'b0;
-  logic b_valid = 1'b0;
-  logic [1:0] b_resp = '0;
   logic irq_drop;
   logic irq_axi_error;
   logic irq_threshold;
@@ -46,8 +41,8 @@ module tb_meas;
   jsh_meas dut (
       .i_clk              (clk),
       .i_rst_n            (rst_n),
-      .i_reg_req          (reg_req),
-      .o_reg_rsp          (reg_rsp),
+      .i_reg_req          (reg_bus.req),
+      .o_reg_rsp          (reg_bus.rsp),
       .i_cev_valid        (cev_valid),
       .i_cev              (cev),
       .o_cev_ready        (cev_ready),
@@ -60,15 +55,15 @@ module tb_meas;
       .o_tic_enabled      (tic_enabled),
       .o_bias_req         (bias_req),
       .i_bias_rsp         (bias_rsp),
-      .o_aw_valid         (aw_valid),
-      .o_aw               (aw),
-      .i_aw_ready         (aw_ready),
-      .o_w_valid          (w_valid),
-      .o_w_data           (w_data),
-      .o_w_last           (w_last),
-      .i_w_ready          (w_ready),
-      .i_b_valid          (b_valid),
-      .i_b_resp           (b_resp),
+      .o_aw_valid         (axi.aw_valid),
+      .o_aw               (axi.aw),
+      .i_aw_ready         (axi.aw_ready),
+      .o_w_valid          (axi.w_valid),
+      .o_w_data           (axi.w_data),
+      .o_w_last           (axi.w_last),
+      .i_w_ready          (axi.w_ready),
+      .i_b_valid          (axi.b_valid),
+      .i_b_resp           (axi.b_resp),
       .o_irq_rec_drop     (irq_drop),
       .o_irq_rec_axi_error(irq_axi_error),
       .o_irq_rec_threshold(irq_threshold)
@@ -96,57 +91,42 @@ module tb_meas;
   end
 
   // Register bus
-  task automatic reg_access(input logic write, input logic [REG_ADDR_W-1:0] offset,
-                            input logic [31:0] wdata, output logic [31:0] rdata, output logic error,
-                            output logic refused);
-    @(negedge clk);
-    reg_req.valid = 1'b1;
-    reg_req.write = write;
-    reg_req.addr  = WIN_MEAS + offset;
-    reg_req.wdata = wdata;
-    do @(posedge clk); while (!reg_rsp.valid);
-    rdata   = reg_rsp.rdata;
-    error   = reg_rsp.error;
-    refused = reg_rsp.refused;
-    @(negedge clk);
-    reg_req = '0;
-  endtask
+  jsh_reg_driver bus = new(reg_bus, WIN_MEAS);
 
   task automatic reg_write(input logic [REG_ADDR_W-1:0] offset, input logic [31:0] wdata);
-    logic [31:0] rdata;
-    logic error;
-    logic refused;
-    reg_access(1'b1, offset, wdata, rdata, error, refused);
-    if (error || refused)
-      fail(
-          $sformatf(
-          "write %h = %h: error %0b refused %0b code %0d", offset, wdata, error, refused, rdata[3:0]
-          ));
+    reg_rsp_t rsp;
+    bus.write(offset, wdata, rsp);
+    if (rsp.error || rsp.refused)
+      fail($sformatf(
+           "write %h = %h: error %0b refused %0b code %0d",
+           offset,
+           wdata,
+           rsp.error,
+           rsp.refused,
+           rsp.rdata[3:0]
+           ));
   endtask
 
   task automatic reg_write_refused(input logic [REG_ADDR_W-1:0] offset, input logic [31:0] wdata,
                                    input cmd_result_e code);
-    logic [31:0] rdata;
-    logic error;
-    logic refused;
-    reg_access(1'b1, offset, wdata, rdata, error, refused);
-    if (!refused || error || rdata[3:0] != code) begin
+    reg_rsp_t rsp;
+    bus.write(offset, wdata, rsp);
+    if (!rsp.refused || rsp.error || rsp.rdata[3:0] != code) begin
       fail($sformatf(
            "write %h = %h: refused %0b code %0d, expected code %0d",
            offset,
            wdata,
-           refused,
-           rdata[3:0],
+           rsp.refused,
+           rsp.rdata[3:0],
            code
            ));
     end
   endtask
 
   task automatic reg_read(input logic [REG_ADDR_W-1:0] offset, output logic [31:0] rdata);
-    logic error;
-    logic refused;
-    reg_access(1'b0, offset, '0, rdata, error, refused);
-    if (error) fail($sformatf("read %h: error", offset));
+    reg_rsp_t rsp;
+    bus.read(offset, rdata, rsp);
+    if (rsp.error) fail($sformatf("read %h: error", offset));
   endtask
 
   // Time base: one sample every few cycles per band, jumps on request
@@ -533,80 +513,34 @@ module tb_meas;
     end
   end
 
-  // Memory slave: random ready, in-order responses, stalls and errors on request
-  typedef struct {
-    logic [AXI_ADDR_W-1:0] addr;
-    int beats;
-  } burst_t;
-
-  logic [AXI_DATA_W-1:0] memory[logic [AXI_ADDR_W-1:0]];
-  burst_t slave_bursts[$];
-  int slave_beat = 0;
-  int response_delay[$];
-  int ready_bias = 70;
-  bit stall_aw = 1'b0;
-  int error_countdown = -1;
+  // Memory: random ready, in-order responses, stalls and errors on request
+  jsh_wsrc_mem memory = new(axi);
   int bursts_total = 0;
   int bursts_split = 0;
   int burst_beats_max = 0;
-  int multi_record_bursts = 0;
   longint ring_size_now = RING_BYTES;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      aw_ready <= 1'b0;
-      w_ready  <= 1'b0;
-      b_valid  <= 1'b0;
-      slave_bursts.delete();
-      response_delay.delete();
-      slave_beat = 0;
-    end else begin
-      if (aw_valid && aw_ready) begin
-        burst_t burst;
-        longint offset;
-        burst.addr  = aw.addr;
-        burst.beats = int'(aw.len) + 1;
-        slave_bursts.push_back(burst);
-        bursts_total++;
-        if (burst.beats > burst_beats_max) burst_beats_max = burst.beats;
-        offset = longint'(aw.addr) - longint'(RING_BASE);
-        if (int'(aw.addr[11:0]) + burst.beats * 8 > 4096) fail("record burst crosses 4 KB");
-        if (int'(aw.addr[11:0]) + burst.beats * 8 == 4096) bursts_split++;
-        if (burst.beats > 16) fail("record burst longer than 16 beats");
-        if (offset < 0 || offset + burst.beats * 8 > ring_size_now)
-          fail($sformatf("burst at %h outside the ring", aw.addr));
-      end
-      if (w_valid && w_ready) begin
-        if (slave_bursts.size() == 0) begin
-          fail("write data before its address");
-        end else begin
-          memory[slave_bursts[0].addr+AXI_ADDR_W'(slave_beat*8)] = w_data;
-          if (w_last != (slave_beat == slave_bursts[0].beats - 1)) fail("wlast");
-          if (w_last) begin
-            void'(slave_bursts.pop_front());
-            response_delay.push_back($urandom_range(0, 12));
-            slave_beat = 0;
-          end else begin
-            slave_beat++;
-          end
-        end
-      end
-      aw_ready <= !stall_aw && ($urandom_range(0, 99) < ready_bias);
-      w_ready  <= ($urandom_range(0, 99) < ready_bias);
+  initial begin
+    memory.aw_ready_pct = 70;
+    memory.w_ready_pct = 70;
+    memory.b_delay_max = 12;
+    memory.run();
+  end
 
-      if (b_valid) begin
-        b_valid <= 1'b0;
-      end else if (response_delay.size() > 0) begin
-        if (response_delay[0] > 0) begin
-          response_delay[0]--;
-        end else begin
-          void'(response_delay.pop_front());
-          b_valid <= 1'b1;
-          b_resp  <= 2'b00;
-          if (error_countdown == 0) b_resp <= 2'b10;
-          if (error_countdown >= 0) error_countdown--;
-        end
-      end
+  // Bursts against the ring and the 4 KB rule
+  always @(posedge clk) begin
+    if (rst_n && axi.aw_valid && axi.aw_ready) begin
+      int beats;
+      longint offset;
+      beats = int'(axi.aw.len) + 1;
+      bursts_total++;
+      if (beats > burst_beats_max) burst_beats_max = beats;
+      offset = longint'(axi.aw.addr) - longint'(RING_BASE);
+      if (int'(axi.aw.addr[11:0]) + beats * 8 > 4096) fail("record burst crosses 4 KB");
+      if (int'(axi.aw.addr[11:0]) + beats * 8 == 4096) bursts_split++;
+      if (beats > 16) fail("record burst longer than 16 beats");
+      if (offset < 0 || offset + beats * 8 > ring_size_now)
+        fail($sformatf("burst at %h outside the ring", axi.aw.addr));
     end
   end
 
@@ -713,7 +647,7 @@ module tb_meas;
       logic [REC_W-1:0] header;
       int len;
       longint seq;
-      header = memory[RING_BASE+AXI_ADDR_W'(host_rd)];
+      header = memory.read_word(RING_BASE + AXI_ADDR_W'(host_rd));
       len = int'(header[47:44]);
       if (len < 2 || len > 8) begin
         fail($sformatf("record at offset %0d has length %0d", host_rd, len));
@@ -721,7 +655,7 @@ module tb_meas;
         break;
       end
       for (int word = 0; word < len; word++) begin
-        record.push_back(memory[RING_BASE+AXI_ADDR_W'(host_rd)]);
+        record.push_back(memory.read_word(RING_BASE + AXI_ADDR_W'(host_rd)));
         host_rd = (host_rd + 8) % RING_BYTES;
       end
       seq = longint'(header[31:0]);
@@ -814,8 +748,7 @@ module tb_meas;
     logic [31:0] value;
     logic [31:0] ring_wr_before;
     logic [31:0] dropped;
-    logic error;
-    logic refused;
+    reg_rsp_t rsp;
 
     for (int band = 0; band < NUM_BANDS; band++) begin
       jump_request[band] = 0;
@@ -841,10 +774,10 @@ module tb_meas;
     reg_write(REG_TIC_BASE_LO, 32'd10);
     reg_write_refused(REG_TIC_CTRL, 32'd1, CMD_START_LATE);
     reg_write_refused(REG_RING_SIZE, 32'h0100_0040, CMD_BAD_ARG);
-    reg_access(1'b0, 16'h0024, '0, value, error, refused);
-    if (!error) fail("unmapped measurement register did not answer error");
-    reg_access(1'b0, REG_TIC_PERIOD + MEAS_BAND_STRIDE * 16'(NUM_BANDS), '0, value, error, refused);
-    if (!error) fail("TIC register of a missing band did not answer error");
+    bus.read(16'h0024, value, rsp);
+    if (!rsp.error) fail("unmapped measurement register did not answer error");
+    bus.read(REG_TIC_PERIOD + MEAS_BAND_STRIDE * 16'(NUM_BANDS), value, rsp);
+    if (!rsp.error) fail("TIC register of a missing band did not answer error");
 
     // Ring and writer
     reg_write(REG_RING_BASE_LO, RING_BASE[31:0]);
@@ -877,7 +810,7 @@ module tb_meas;
     end
     drain();
     reg_read(REG_REC_DROPPED, dropped);
-    stall_aw = 1'b1;
+    memory.aw_hold = 1'b1;
     wait_cycles(20);
     for (int ch = 0; ch < NUM_CHANNELS; ch++) send_one(ch, int'(EV_LATCH));
     wait_cycles(200);
@@ -885,16 +818,16 @@ module tb_meas;
     if (value != dropped)
       fail($sformatf("TIC burst of %0d channels dropped %0d records", NUM_CHANNELS, value - dropped
            ));
-    stall_aw = 1'b0;
+    memory.aw_hold = 1'b0;
     drain();
 
     // Phase 3: long address stall under heavy traffic drops whole records,
     // and the chain keeps moving
     event_gap = 3;
-    stall_aw  = 1'b1;
+    memory.aw_hold = 1'b1;
     events_on = 1'b1;
     wait_cycles(8000);
-    stall_aw = 1'b0;
+    memory.aw_hold = 1'b0;
     run_with_host(10000);
     drain();
     reg_read(REG_REC_DROPPED, value);
@@ -919,7 +852,7 @@ module tb_meas;
     drain();
 
     // Phase 5: an error response stops the writer stop_cycle software clears it
-    error_countdown = 5;
+    memory.error_countdown = 5;
     event_gap = 15;
     events_on = 1'b1;
     wait (axi_error_irq > 0);
@@ -1036,6 +969,7 @@ module tb_meas;
              ));
       end
     end
+    if (memory.errors != 0) fail($sformatf("%0d write protocol errors at the memory", memory.errors));
     if (bursts_split == 0) fail("no burst ended at a 4 KB boundary");
     if (burst_beats_max < 9) fail("no burst carried more than one record");
     for (int kind = 1; kind <= 5; kind++) begin
