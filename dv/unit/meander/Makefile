@@ -1,6 +1,7 @@
 # Meander and time-mark unit testbench, large and small build
 ROOT := $(abspath ../../..)
 include $(ROOT)/tools/tools.mk
+include $(ROOT)/dv/unit/lib/lib.mk
 
 SEED ?= 1
 TEST ?= all
@@ -9,7 +10,7 @@ WORK := $(BUILD_DIR)/unit/meander
 SOURCES := $(ROOT)/rtl/jsh_pkg.sv $(ROOT)/rtl/jsh_mtm_pkg.sv $(ROOT)/rtl/common/jsh_sync_fifo.sv \
 	$(ROOT)/rtl/common/jsh_ram_1r1w.sv $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/sim_macros.f)) \
 	$(ROOT)/rtl/jsh_mtm_sync.sv $(ROOT)/rtl/jsh_mtm_symbol.sv $(ROOT)/rtl/jsh_mtm_regs.sv \
-	$(ROOT)/rtl/jsh_meander.sv mtm_model.sv tb_meander.sv
+	$(ROOT)/rtl/jsh_meander.sv $(UNIT_LIB) mtm_model.sv tb_meander.sv
 
 .PHONY: lint meander meander_small verilator verilator_small
 

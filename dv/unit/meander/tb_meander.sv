@@ -3,6 +3,7 @@
 module tb_meander;
   import jsh_pkg::*;
   import mtm_model_pkg::*;
+  import jsh_unit_tb_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 20000000;
   localparam int SAMPLES_PER_MS = 20000;
@@ -15,8 +16,7 @@ module tb_meander;
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
 
-  reg_req_t reg_req = '0;
-  reg_rsp_t reg_rsp;
+  jsh_reg_if reg_bus (.clk(clk));
   logic in_valid = 1'b0;
   chain_event_t in_ev = '0;
   logic in_ready;
@@ -30,8 +30,8 @@ module tb_meander;
   jsh_meander dut (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
-      .i_reg_req     (reg_req),
-      .o_reg_rsp     (reg_rsp),
+      .i_reg_req     (reg_bus.req),
+      .o_reg_rsp     (reg_bus.rsp),
       .i_cev_valid   (in_valid),
       .i_cev         (in_ev),
       .o_cev_ready   (in_ready),
@@ -67,40 +67,19 @@ module tb_meander;
   end
 
   // Register bus, shared by the test and the FIFO reader
-  semaphore bus = new(1);
-
-  task automatic reg_access(input logic write, input logic [REG_ADDR_W-1:0] offset,
-                            input logic [31:0] wdata, output logic [31:0] rdata, output logic error,
-                            output logic refused);
-    bus.get(1);
-    @(negedge clk);
-    reg_req.valid = 1'b1;
-    reg_req.write = write;
-    reg_req.addr  = WIN_MTM + offset;
-    reg_req.wdata = wdata;
-    do @(posedge clk); while (!reg_rsp.valid);
-    rdata   = reg_rsp.rdata;
-    error   = reg_rsp.error;
-    refused = reg_rsp.refused;
-    @(negedge clk);
-    reg_req = '0;
-    bus.put(1);
-  endtask
+  jsh_reg_driver bus = new(reg_bus, WIN_MTM);
 
   task automatic reg_write(input logic [REG_ADDR_W-1:0] offset, input logic [31:0] wdata);
-    logic [31:0] rdata;
-    logic error;
-    logic refused;
-    reg_access(1'b1, offset, wdata, rdata, error, refused);
-    if (error || refused)
-      fail($sformatf("write %h = %h: error %0b refused %0b", offset, wdata, error, refused));
+    reg_rsp_t rsp;
+    bus.write(offset, wdata, rsp);
+    if (rsp.error || rsp.refused)
+      fail($sformatf("write %h = %h: error %0b refused %0b", offset, wdata, rsp.error, rsp.refused));
   endtask
 
   task automatic reg_read(input logic [REG_ADDR_W-1:0] offset, output logic [31:0] rdata);
-    logic error;
-    logic refused;
-    reg_access(1'b0, offset, '0, rdata, error, refused);
-    if (error) fail($sformatf("read %h: error", offset));
+    reg_rsp_t rsp;
+    bus.read(offset, rdata, rsp);
+    if (rsp.error) fail($sformatf("read %h: error", offset));
   endtask
 
   // Model and expectations
@@ -650,9 +629,7 @@ module tb_meander;
   task automatic test_overflow();
     int chans[$];
     logic [31:0] value;
-    logic [31:0] rdata;
-    logic error;
-    logic refused;
+    reg_rsp_t rsp;
     int irq_start;
     write_settings(60, 8, 16, 3, 2);
     model.allow_overflow = 1;
@@ -664,8 +641,8 @@ module tb_meander;
     wait_idle();
 
     // A setting is write-locked while channels run
-    reg_access(1'b1, REG_MTM_SYNC, 32'd1, rdata, error, refused);
-    if (!refused || rdata[3:0] != CMD_WRITE_LOCKED) fail("MTM_SYNC write not locked");
+    bus.write(REG_MTM_SYNC, 32'd1, rsp);
+    if (!rsp.refused || rsp.rdata[3:0] != CMD_WRITE_LOCKED) fail("MTM_SYNC write not locked");
 
     irq_start = irq_total;
     run_ms(chans, 600);
@@ -736,18 +713,16 @@ module tb_meander;
   endtask
 
   task automatic expect_error(input logic write, input logic [REG_ADDR_W-1:0] offset);
-    logic [31:0] rdata;
-    logic error;
-    logic refused;
-    reg_access(write, offset, 32'hFFFF_FFFF, rdata, error, refused);
-    if (!error || refused || rdata != 0)
+    reg_rsp_t rsp;
+    bus.access(write, offset, 32'hFFFF_FFFF, rsp);
+    if (!rsp.error || rsp.refused || rsp.rdata != 0)
       fail($sformatf(
            "%s %h: error %0b refused %0b data %h",
            write ? "write" : "read",
            offset,
-           error,
-           refused,
-           rdata
+           rsp.error,
+           rsp.refused,
+           rsp.rdata
            ));
   endtask
 
