@@ -1,6 +1,7 @@
 // Lane scheduler unit testbench
 module tb_sched;
   import jsh_pkg::*;
+  import jsh_unit_tb_pkg::*;
 
   localparam int NUM_CH = NUM_CHANNELS;
   localparam int NUM_LN = NUM_LANES;
@@ -12,8 +13,7 @@ module tb_sched;
   logic rst_n;
 
   // DUT ports
-  reg_req_t reg_req;
-  reg_rsp_t reg_rsp;
+  jsh_reg_if reg_bus (.clk(clk));
   block_t writer_block[NUM_BD];
   logic input_lost[NUM_BD];
   logic disp_valid[NUM_LN];
@@ -42,8 +42,8 @@ module tb_sched;
   jsh_lane_sched dut (
       .i_clk            (clk),
       .i_rst_n          (rst_n),
-      .i_reg_req        (reg_req),
-      .o_reg_rsp        (reg_rsp),
+      .i_reg_req        (reg_bus.req),
+      .o_reg_rsp        (reg_bus.rsp),
       .i_writer_block   (writer_block),
       .i_input_lost     (input_lost),
       .o_disp_valid     (disp_valid),
@@ -541,29 +541,18 @@ module tb_sched;
     end
   end
 
-  // Register access, request held until the response pulse
-  task automatic reg_access(input logic write, input logic [REG_ADDR_W-1:0] addr,
-                            input logic [REG_DATA_W-1:0] wdata, output reg_rsp_t rsp);
-    reg_req.valid <= 1'b1;
-    reg_req.write <= write;
-    reg_req.addr  <= addr;
-    reg_req.wdata <= wdata;
-    do @(posedge clk); while (!reg_rsp.valid);
-    rsp = reg_rsp;
-    reg_req.valid <= 1'b0;
-    @(posedge clk);
-  endtask
+  // Register access from the rising edge, request held until the response pulse
+  jsh_reg_driver bus = new(reg_bus);
 
   task automatic reg_write(input logic [REG_ADDR_W-1:0] addr, input logic [REG_DATA_W-1:0] wdata,
                            output reg_rsp_t rsp);
-    reg_access(1'b1, addr, wdata, rsp);
+    bus.write(addr, wdata, rsp);
   endtask
 
   task automatic reg_read(input logic [REG_ADDR_W-1:0] addr, output logic [REG_DATA_W-1:0] data);
     reg_rsp_t rsp;
-    reg_access(1'b0, addr, '0, rsp);
+    bus.read(addr, data, rsp);
     if (rsp.error) fail($sformatf("read of %h answered with an error", addr));
-    data = rsp.rdata;
   endtask
 
   task automatic expect_write(input logic [REG_ADDR_W-1:0] addr, input logic [REG_DATA_W-1:0] wdata,
@@ -952,11 +941,12 @@ module tb_sched;
 
   always @(posedge clk) begin
     if (watch_ch >= 0) begin
-      if (!watch_cmd_seen && reg_req.valid && reg_req.write && reg_req.addr == WIN_SCHED + REG_CMD)
+      if (!watch_cmd_seen && reg_bus.req.valid && reg_bus.req.write &&
+          reg_bus.req.addr == WIN_SCHED + REG_CMD)
       begin
         watch_cmd_seen  = 1;
         watch_cmd_cycle = cycle;
-      end else if (watch_cmd_seen && !watch_rsp_seen && reg_rsp.valid) begin
+      end else if (watch_cmd_seen && !watch_rsp_seen && reg_bus.rsp.valid) begin
         watch_rsp_seen  = 1;
         watch_rsp_cycle = cycle;
       end
@@ -1191,14 +1181,11 @@ module tb_sched;
     rst_n <= 1'b0;
     wait_cycles(4);
     rst_n <= 1'b1;
-    reg_req.valid <= 1'b1;
-    reg_req.write <= 1'b0;
-    reg_req.addr <= WIN_SCHED + REG_BAND_KHZ0;
-    reg_req.wdata <= '0;
+    reg_bus.req <= '{valid: 1'b1, write: 1'b0, addr: WIN_SCHED + REG_BAND_KHZ0, wdata: '0};
     @(posedge clk);
-    do @(posedge clk); while (!reg_rsp.valid);
-    value = reg_rsp.rdata;
-    reg_req.valid <= 1'b0;
+    do @(posedge clk); while (!reg_bus.rsp.valid);
+    value = reg_bus.rsp.rdata;
+    reg_bus.req.valid <= 1'b0;
     @(posedge clk);
     if (value != 32'd20000) fail($sformatf("BAND_KHZ0 after reset reads %0d", value));
     reg_read(WIN_SCHED + REG_ACTIVE_LO, value);
@@ -1212,8 +1199,8 @@ module tb_sched;
 
   initial begin
     logic [31:0] max_lag;
-    rst_n   = 1'b0;
-    reg_req = '0;
+    rst_n = 1'b0;
+    bus.drive_on_falling = 0;
     for (int band = 0; band < NUM_BD; band++) begin
       writer_block[band] = block_t'(20 + band);
       input_lost[band]   = 1'b0;
