@@ -6,8 +6,9 @@ SEEDS ?= 1 2 3
 HERE := dv/unit/nco
 
 include $(ROOT)/tools/tools.mk
+include $(ROOT)/dv/unit/lib/lib.mk
 
-SRC := rtl/jsh_pkg.sv rtl/jsh_bias_table.sv rtl/jsh_nco_words.sv rtl/jsh_nco_bank.sv $(HERE)/tb_nco.sv
+SRC := rtl/jsh_pkg.sv rtl/jsh_bias_table.sv rtl/jsh_nco_words.sv rtl/jsh_nco_bank.sv $(UNIT_LIB) $(HERE)/tb_nco.sv
 
 .PHONY: all bank bank_small
 

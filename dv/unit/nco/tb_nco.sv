@@ -3,6 +3,7 @@
 
 module tb_nco;
   import jsh_pkg::*;
+  import jsh_unit_tb_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 2_000_000;
   localparam int WORD_LATENCY_MAX = 12;
@@ -11,8 +12,7 @@ module tb_nco;
   logic rst_n = 1'b0;
   always #1.5 clk = !clk;
 
-  reg_req_t reg_req;
-  reg_rsp_t reg_rsp;
+  jsh_reg_if reg_bus (.clk(clk));
   logic sreq_valid;
   word_req_t sreq;
   logic sreq_ready;
@@ -32,8 +32,8 @@ module tb_nco;
   jsh_nco_bank dut (
       .i_clk               (clk),
       .i_rst_n             (rst_n),
-      .i_reg_req           (reg_req),
-      .o_reg_rsp           (reg_rsp),
+      .i_reg_req           (reg_bus.req),
+      .o_reg_rsp           (reg_bus.rsp),
       .i_sreq_valid        (sreq_valid),
       .i_sreq              (sreq),
       .o_sreq_ready        (sreq_ready),
@@ -140,29 +140,17 @@ module tb_nco;
 
   // Register bus
   // Driven and sampled on the falling edge, away from the registers' updates
-  task automatic reg_access(bit write, int band, logic [8:0] offset, logic [31:0] wdata, output reg_rsp_t rsp);
-    int waited = 0;
-    @(negedge clk);
-    reg_req.valid = 1'b1;
-    reg_req.write = write;
-    reg_req.addr = WIN_NCO + REG_ADDR_W'(band) * NCO_BAND_STRIDE + REG_ADDR_W'(offset);
-    reg_req.wdata = wdata;
-    do begin
-      @(negedge clk);
-      waited++;
-      if (waited > 20) begin
-        fail("register access without response");
-        break;
-      end
-    end while (!reg_rsp.valid);
-    rsp = reg_rsp;
-    reg_req.valid = 1'b0;
+  jsh_reg_driver bus = new(reg_bus, WIN_NCO);
+
+  task automatic band_access(bit write, int band, logic [8:0] offset, logic [31:0] wdata, output reg_rsp_t rsp);
+    bus.access(write, REG_ADDR_W'(band) * NCO_BAND_STRIDE + REG_ADDR_W'(offset), wdata, rsp);
+    if (!rsp.valid) fail("register access without response");
     repeat ($urandom_range(2)) @(posedge clk);
   endtask
 
   task automatic reg_write(int band, logic [8:0] offset, logic [31:0] wdata, cmd_result_e expect_code);
     reg_rsp_t rsp;
-    reg_access(1, band, offset, wdata, rsp);
+    band_access(1, band, offset, wdata, rsp);
     if (rsp.error) fail($sformatf("write of band %0d offset %h answered error", band, offset));
     if (expect_code == CMD_OK && rsp.refused) fail($sformatf("write of band %0d offset %h refused with %0d", band, offset, rsp.rdata[3:0]));
     if (expect_code != CMD_OK && (!rsp.refused || rsp.rdata[3:0] != expect_code)) begin
@@ -173,14 +161,14 @@ module tb_nco;
 
   task automatic reg_read_check(int band, logic [8:0] offset, logic [31:0] expect_data);
     reg_rsp_t rsp;
-    reg_access(0, band, offset, 0, rsp);
+    band_access(0, band, offset, 0, rsp);
     if (rsp.error || rsp.refused) fail($sformatf("read of band %0d offset %h answered error", band, offset));
     else if (rsp.rdata !== expect_data) fail($sformatf("read of band %0d offset %h: %h, expected %h", band, offset, rsp.rdata, expect_data));
   endtask
 
   task automatic reg_expect_error(bit write, int band, logic [8:0] offset);
     reg_rsp_t rsp;
-    reg_access(write, band, offset, 32'hDEAD_BEEF, rsp);
+    band_access(write, band, offset, 32'hDEAD_BEEF, rsp);
     if (!rsp.error) fail($sformatf("access of band %0d offset %h not answered with an error", band, offset));
     if (rsp.rdata !== '0) fail($sformatf("error answer of band %0d offset %h carries data %h", band, offset, rsp.rdata));
     if (rsp.refused) fail($sformatf("error answer of band %0d offset %h also refused", band, offset));
@@ -401,7 +389,7 @@ module tb_nco;
 
   task automatic do_reset();
     rst_n <= 1'b0;
-    reg_req <= '0;
+    reg_bus.req <= '0;
     repeat (3) @(posedge clk);
     reset_model();
     rst_n <= 1'b1;
@@ -539,7 +527,8 @@ module tb_nco;
   endtask
 
   initial begin
-    reg_req = '0;
+    bus.sample_on_falling = 1;
+    bus.timeout_cycles = 20;
     sreq = '0;
     lupd = '0;
     bias_req = '0;
@@ -564,7 +553,7 @@ module tb_nco;
     repeat (50) @(posedge clk);
     traffic_on = 0;
     rst_n <= 1'b0;
-    reg_req <= '0;
+    reg_bus.req <= '0;
     repeat (3) @(posedge clk);
     expect_sched.delete();
     expect_loop.delete();
