@@ -3,7 +3,7 @@
 include ../../../tools/tools.mk
 
 SEED ?= 1
-SOURCES := -F sample_in.f
+SOURCES := +incdir+../lib -F sample_in.f
 TESTS := format regs ratio overrun adc_reset core_reset lanes agc
 
 .PHONY: all $(TESTS) $(addsuffix _small,$(TESTS))

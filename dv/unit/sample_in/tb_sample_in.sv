@@ -3,6 +3,7 @@ module tb;
   timeunit 1ps; timeprecision 1ps;
 
   import jsh_pkg::*;
+  import jsh_unit_tb_pkg::*;
 
   localparam int CORE_PERIOD = 3000;
   localparam int ADDR_W = $clog2(RING_WORDS);
@@ -25,8 +26,7 @@ module tb;
   logic     [ADC_W-1:0]                  adc_i;
   logic     [ADC_W-1:0]                  adc_q;
   logic                                  adc_marker;
-  reg_req_t                              reg_req;
-  reg_rsp_t                              reg_rsp;
+  jsh_reg_if reg_bus (.clk(clk));
   logic     [NUM_LANES-1:0]              rd_valid;
   logic     [NUM_LANES-1:0][ADDR_W-1:0]  rd_addr;
   logic     [NUM_LANES-1:0]              rd_ready;
@@ -55,8 +55,8 @@ module tb;
       .i_cal_marker   (adc_marker),
       .i_clk          (clk),
       .i_rst_n        (rst_n),
-      .i_reg_req      (reg_req),
-      .o_reg_rsp      (reg_rsp),
+      .i_reg_req      (reg_bus.req),
+      .o_reg_rsp      (reg_bus.rsp),
       .i_rd_valid     (rd_valid),
       .i_rd_addr      (rd_addr),
       .o_rd_ready     (rd_ready),
@@ -267,29 +267,19 @@ module tb;
     end
   end
 
-  // Register access, one at a time
-  logic reg_busy = 1'b0;
+  // Register access, one at a time, driven from the rising edge. The input window answers
+  // exactly two cycles after the request.
+  jsh_reg_driver bus = new(reg_bus, BASE);
 
   task automatic reg_access(input bit write, input logic [7:0] offset, input logic [31:0] wdata,
                             output logic [31:0] rdata, output bit error);
-    int wait_cycles;
-    while (reg_busy) @(posedge clk);
-    reg_busy = 1'b1;
-    reg_req <= '{valid: 1'b1, write: write, addr: BASE + 16'(offset), wdata: wdata};
-    @(posedge clk);
-    wait_cycles = 0;
-    do begin
-      @(posedge clk);
-      wait_cycles++;
-    end while (!reg_rsp.valid && wait_cycles < 100);
-    if (!reg_rsp.valid) fail($sformatf("no response at offset 0x%02x", offset));
-    else if (wait_cycles != 1) fail($sformatf("response after %0d cycles", wait_cycles + 1));
-    rdata = reg_rsp.rdata;
-    error = reg_rsp.error;
-    if (reg_rsp.refused) fail("input window refused an access");
-    reg_req <= '0;
-    @(posedge clk);
-    reg_busy = 1'b0;
+    reg_rsp_t rsp;
+    bus.access(write, REG_ADDR_W'(offset), wdata, rsp);
+    if (!rsp.valid) fail($sformatf("no response at offset 0x%02x", offset));
+    else if (bus.latency != 2) fail($sformatf("response after %0d cycles", bus.latency));
+    rdata = rsp.rdata;
+    error = rsp.error;
+    if (rsp.refused) fail("input window refused an access");
   endtask
 
   task automatic reg_write(input logic [7:0] offset, input logic [31:0] wdata);
@@ -619,7 +609,8 @@ module tb;
 
   task automatic start_up(input int period);
     adc_period = period;
-    reg_req = '0;
+    bus.drive_on_falling = 0;
+    bus.timeout_cycles = 101;
     rd_valid = '0;
     rd_addr = '0;
     adc_valid = 1'b0;
@@ -688,13 +679,14 @@ module tb;
       reg_access(1'b1, unmapped[k], 32'hFFFF_FFFF, rdata, error);
       if (!error) fail($sformatf("write of unmapped 0x%02x", unmapped[k]));
     end
-    while (reg_busy) @(posedge clk);
-    reg_req <= '{valid: 1'b1, write: 1'b0, addr: WIN_INPUT + INPUT_BAND_STRIDE, wdata: '0};
+    bus.lock.get(1);
+    reg_bus.req <= '{valid: 1'b1, write: 1'b0, addr: WIN_INPUT + INPUT_BAND_STRIDE, wdata: '0};
     @(posedge clk);
     @(posedge clk);
-    if (!reg_rsp.valid || !reg_rsp.error) fail("access to the other band's window");
-    reg_req <= '0;
+    if (!reg_bus.rsp.valid || !reg_bus.rsp.error) fail("access to the other band's window");
+    reg_bus.req <= '0;
     @(posedge clk);
+    bus.lock.put(1);
 
     // Fields, clamps and read-only registers
     reg_write(REG_IN_CTRL[7:0], 32'hFFFF_FFFF);
@@ -823,21 +815,21 @@ module tb;
     rst_n <= 1'b1;
     core_release_time.push_back($time);
     ctrl_applies($time, 2, 0);
-    reg_req <= '{valid: 1'b1, write: 1'b0, addr: BASE + REG_IN_AGC_WINDOW, wdata: '0};
+    bus.lock.get(1);
+    reg_bus.req <= '{valid: 1'b1, write: 1'b0, addr: BASE + REG_IN_AGC_WINDOW, wdata: '0};
     rd_valid[0] <= 1'b1;
     rd_addr[0] <= '0;
-    reg_busy = 1'b1;
     for (int edge_count = 1; edge_count <= 3; edge_count++) begin
       @(posedge clk);
       if (edge_count == 1 && rd_ready[0]) fail("lane read accepted in the first cycle after reset");
-      if (edge_count < 3 && reg_rsp.valid) fail("register answered in or just after reset");
+      if (edge_count < 3 && reg_bus.rsp.valid) fail("register answered in or just after reset");
       if (edge_count == 3) begin
-        if (!reg_rsp.valid) fail("register response missing after reset");
-        else if (reg_rsp.rdata != 32'd65536) fail("AGC window not reset by the core reset");
+        if (!reg_bus.rsp.valid) fail("register response missing after reset");
+        else if (reg_bus.rsp.rdata != 32'd65536) fail("AGC window not reset by the core reset");
       end
     end
-    reg_req <= '0;
-    reg_busy = 1'b0;
+    reg_bus.req <= '0;
+    bus.lock.put(1);
     while (!rd_ready[0]) @(posedge clk);
     rd_valid[0] <= 1'b0;
     lanes_enable = 1'b1;
