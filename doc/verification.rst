@@ -47,6 +47,17 @@ time                chapter model on sample-level dumps of 25 to 45 dB-Hz, and t
                     phase and every string epoch against the truth (String time, below)
 ==================  ===========================================================================
 
+The unit testbenches share a few classes in ``dv/unit/lib``. ``jsh_reg_driver``
+makes requests on the internal register bus through ``jsh_reg_if`` and keeps
+the request low for a cycle after each response, as the units assert. It can
+drive from the falling edge or from the caller's rising edge and sample on
+either edge, so each testbench keeps the bus timing it was written with.
+``jsh_wsrc_mem`` is the memory behind one write source of the AXI master
+(``jsh_wsrc_if``), with random ready, held address or data channels, in-order
+responses after a random delay, and SLVERR on a chosen response or on an
+address window. The measurement, meander, scheduler, NCO bank and sample
+input testbenches use them.
+
 Top-level tracking tests
 ------------------------
 
