@@ -7,6 +7,8 @@ class jsh_reg_driver;
 
   // Drive the request on the falling edge, or at once when the caller is on a rising edge
   bit drive_on_falling = 1;
+  // From the rising edge: wait for one before the request rather than after the response
+  bit edge_first = 0;
   // Sample the response on falling edges and drop the request in that half cycle
   bit sample_on_falling = 0;
   // Give up after this many edges without a response (0 waits for the watchdog)
@@ -27,6 +29,7 @@ class jsh_reg_driver;
               output reg_rsp_t rsp);
     lock.get(1);
     if (drive_on_falling) @(negedge vif.clk);
+    else if (edge_first) @(posedge vif.clk);
     vif.req <= '{valid: 1'b1, write: write, addr: base + offset, wdata: wdata};
 
     latency = 0;
@@ -41,7 +44,7 @@ class jsh_reg_driver;
     // asserts. Dropping it after the sampling edge keeps it valid in the response cycle.
     if (drive_on_falling && !sample_on_falling) @(negedge vif.clk);
     vif.req <= '0;
-    if (!drive_on_falling) @(posedge vif.clk);
+    if (!drive_on_falling && !edge_first) @(posedge vif.clk);
     accesses++;
     lock.put(1);
   endtask
