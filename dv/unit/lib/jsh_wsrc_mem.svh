@@ -25,12 +25,12 @@ class jsh_wsrc_mem;
   int beats = 0;
   int responses = 0;
   int error_responses = 0;
+  // Protocol errors of the source, which the testbench adds to its verdict
   int errors = 0;
 
   typedef struct {
     logic [AXI_ADDR_W-1:0] addr;
     int beats;
-    bit error;
   } burst_t;
 
   burst_t addresses[$];
@@ -87,7 +87,6 @@ class jsh_wsrc_mem;
       burst_t burst;
       burst.addr = vif.aw.addr;
       burst.beats = int'(vif.aw.len) + 1;
-      burst.error = 0;
       addresses.push_back(burst);
       bursts++;
     end
