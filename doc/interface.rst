@@ -288,6 +288,7 @@ Code  Name                  Meaning
 7     COMMIT_LATE           The named TIC sample is already written (bias commit)
 8     BAD_ARG               Channel, band, slot, mode or chip index out of range, or an update of a closed-loop channel
 9     NOT_ACTIVE            Stop or update of a channel that is not active
+10    RATE_MISMATCH         ``ACQ_RATE`` does not match the snapshot's ``ACQ_CAP_KHZ`` (acquisition search)
 ====  ====================  =========================================================================
 
 Checks are made in the order of the table, so a command that fails several
@@ -407,7 +408,7 @@ Offset      Name                   Acc   Fields
 
 A write of ``ACQ_CMD`` that is refused follows the rule for refused register
 writes above, with the result codes of the command table (BAD_ARG, START_LATE,
-BUSY, NOT_ACTIVE). An accepted ``ACQ_CMD`` write answers OKAY. The other
+RATE_MISMATCH, BUSY, NOT_ACTIVE). An accepted ``ACQ_CMD`` write answers OKAY. The other
 registers never refuse a write, and every value is checked when a command
 reads it.
 

@@ -175,6 +175,7 @@
 #define JSH_CMD_COMMIT_LATE     7
 #define JSH_CMD_BAD_ARG         8
 #define JSH_CMD_NOT_ACTIVE      9
+#define JSH_CMD_RATE_MISMATCH   10
 
 /* Loop window */
 #define JSH_LOOP_PROFILE_STRIDE 0x0040u

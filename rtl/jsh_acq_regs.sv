@@ -3,7 +3,9 @@
 // The registers only hold values. A write of ACQ_CMD is judged in the cycle we
 // take it, from the registers and the status of the capture and the search,
 // and an accepted command leaves as a one-cycle pulse with the values latched.
-// A refused command answers with its result code and changes nothing.
+// A refused command answers with its result code and changes nothing. The
+// rate check multiplies ACQ_RATE by the snapshot's kHz over three cycles, so a
+// command waits until that product has caught up with the last write.
 module jsh_acq_regs
   import jsh_pkg::*;
   import jsh_acq_pkg::*;
@@ -52,6 +54,12 @@ module jsh_acq_regs
   localparam int ALIGN_BITS = 7;
   localparam int RECORD_ALIGN_BITS = 6;
   localparam int WINDOW_BITS = 10;
+  localparam int RATE_PRODUCT_W = FREQ_W + CAP_KHZ_W;
+  localparam int RATE_HALF_W = FREQ_W / 2;
+  localparam logic [RATE_PRODUCT_W-1:0] RATE_TARGET = RATE_PRODUCT_W'(1) << 42;
+  localparam logic [RATE_PRODUCT_W-1:0] RATE_TOLERANCE = RATE_PRODUCT_W'(1) << 29;
+  localparam int SETTLE_CYCLES = 4;
+  localparam int SETTLE_W = $clog2(SETTLE_CYCLES + 1);
 
   // Ports open one cycle after reset
   logic live_r;
@@ -84,6 +92,7 @@ module jsh_acq_regs
   logic  [     BAND_W-1:0] snap_band_r;
   logic  [   ACQ_MS_W-1:0] snap_ms_r;
   logic  [  CAP_LEN_W-1:0] snap_len_r;
+  logic  [  CAP_KHZ_W-1:0] snap_khz_r;
   logic  [ AXI_ADDR_W-1:0] snap_addr_r;
 
   // Request decode
@@ -98,10 +107,15 @@ module jsh_acq_regs
   logic  [ REG_DATA_W-1:0] read_data;
   logic                    read_error;
 
-  assign accept = i_reg_req.valid && !rsp_valid_r && live_r;
-  assign write  = accept && i_reg_req.write;
+  logic                    cmd_request;
+  logic                    settled;
+  logic                    rate_mismatch_r;
+
   assign offset = i_reg_req.addr[WINDOW_BITS-1:0];
-  assign wdata  = i_reg_req.wdata;
+  assign cmd_request = i_reg_req.write && (offset == REG_ACQ_CMD[WINDOW_BITS-1:0]);
+  assign accept = i_reg_req.valid && !rsp_valid_r && live_r && (settled || !cmd_request);
+  assign write = accept && i_reg_req.write;
+  assign wdata = i_reg_req.wdata;
 
   // Length in samples, registered ahead of any command
   always_ff @(posedge i_clk) begin
@@ -124,7 +138,7 @@ module jsh_acq_regs
   cmd_result_e       result;
   sidx_t             band_index;
 
-  assign cmd_write = write && (offset == REG_ACQ_CMD[WINDOW_BITS-1:0]);
+  assign cmd_write = write && cmd_request;
   assign op = wdata[1:0];
 
   always_comb begin
@@ -161,6 +175,8 @@ module jsh_acq_regs
       OP_SEARCH: begin
         if (srch_bad) begin
           result = CMD_BAD_ARG;
+        end else if (rate_mismatch_r) begin
+          result = CMD_RATE_MISMATCH;
         end else if (srch_busy) begin
           result = CMD_BUSY;
         end
@@ -207,12 +223,14 @@ module jsh_acq_regs
       snap_band_r <= '0;
       snap_ms_r   <= '0;
       snap_len_r  <= '0;
+      snap_khz_r  <= '0;
       snap_addr_r <= '0;
     end else begin
       if (cap_go_r) begin
         snap_band_r <= cap_band_r;
         snap_ms_r   <= cap_ms_r;
         snap_len_r  <= cap_len_r;
+        snap_khz_r  <= cap_khz_r;
         snap_addr_r <= cap_addr_r;
       end
       if (srch_go_r) begin
@@ -234,6 +252,32 @@ module jsh_acq_regs
         };
       end
     end
+  end
+
+  // Rate check: R x kHz against 2^42 (1,024 kHz x 2^32), as two 16 x 16 products and their sum
+  logic [SETTLE_W-1:0] settle_r;
+  logic [RATE_HALF_W+CAP_KHZ_W-1:0] rate_low_r;
+  logic [RATE_HALF_W+CAP_KHZ_W-1:0] rate_high_r;
+  logic [RATE_PRODUCT_W-1:0] rate_product_r;
+
+  assign settled = (settle_r == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settle_r <= SETTLE_W'(SETTLE_CYCLES);
+    end else if ((write && (offset == REG_ACQ_RATE[WINDOW_BITS-1:0])) || cap_go_r) begin
+      settle_r <= SETTLE_W'(SETTLE_CYCLES);
+    end else if (!settled) begin
+      settle_r <= settle_r - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rate_low_r <= rate_r[RATE_HALF_W-1:0] * snap_khz_r;
+    rate_high_r <= rate_r[FREQ_W-1:RATE_HALF_W] * snap_khz_r;
+    rate_product_r <= RATE_PRODUCT_W'(rate_low_r) + {rate_high_r, RATE_HALF_W'(0)};
+    rate_mismatch_r <= (rate_product_r < RATE_TARGET - RATE_TOLERANCE) ||
+        (rate_product_r > RATE_TARGET + RATE_TOLERANCE);
   end
 
   assign o_cap_start = cap_go_r;
@@ -376,6 +420,10 @@ module jsh_acq_regs
   // The copies of the values rely on no write in the cycle after a command
   a_no_write_after_command :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (cap_go_r || srch_go_r) |-> !write);
+
+  // A command is judged only once the rate product follows the registers
+  a_rate_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_write |-> settled);
 
   a_refusal_is_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_refused_r |-> !rsp_error_r);

@@ -127,7 +127,8 @@ package jsh_pkg;
     CMD_UPDATE_LATE = 4'd6,
     CMD_COMMIT_LATE = 4'd7,
     CMD_BAD_ARG = 4'd8,
-    CMD_NOT_ACTIVE = 4'd9
+    CMD_NOT_ACTIVE = 4'd9,
+    CMD_RATE_MISMATCH = 4'd10
   } cmd_result_e;
 
   typedef enum logic [3:0] {

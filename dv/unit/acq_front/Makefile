@@ -51,10 +51,10 @@ search_long:
 	$(MAKE) tone KHZ=8000 MS=11 MASK=0002 NAME=$@
 search_max:
 	$(MAKE) tone KHZ=40000 MS=20 MASK=1000 FIRST=0 NAME=$@
-# A rate word twice too large: each slot ends halfway through the snapshot and the
-# readback drops the reads still in flight before the next slot
+# A rate word twice too large is refused. With the check forced off, each slot ends halfway
+# through the snapshot and the readback drops the reads still in flight before the next slot.
 search_fast:
-	$(MAKE) tone KHZ=16368 MS=1 MASK=0003 RATE_SCALE=2 NAME=$@
+	$(MAKE) tone KHZ=16368 MS=1 MASK=0003 RATE_SCALE=2 NAME=$@ SIM_ARGS=+FORCE_RATE
 
 FIRST ?= -7
 RATE_SCALE ?= 1

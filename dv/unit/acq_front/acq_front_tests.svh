@@ -153,7 +153,14 @@ task automatic test_refusals();
   command(2, CMD_BAD_ARG);
   reg_write(REG_ACQ_RATE, 32'h4000_0001);
   command(2, CMD_BAD_ARG);
+  // The snapshot is 8,000 kHz, so R x 8,000 must lie within 2^29 of 2^42
   reg_write(REG_ACQ_RATE, 32'h2000_0000);
+  command(2, CMD_RATE_MISMATCH);
+  reg_write(REG_ACQ_RATE, 32'h20C3_9581);
+  command(2, CMD_RATE_MISMATCH);
+  reg_write(REG_ACQ_RATE, 32'h20C5_A1CB);
+  command(2, CMD_RATE_MISMATCH);
+  reg_write(REG_ACQ_RATE, 32'h20C5_A1CA);
   command(2, CMD_OK);
   command(2, CMD_BUSY);
   setup_capture(1, 8000, next_index + 2000, SNAP_ADDR);
@@ -312,6 +319,12 @@ task automatic test_search();
   reg_write(REG_ACQ_RATE, 32'(rate));
   reg_write(REG_ACQ_SHIFT, 32'(shift));
   reg_write(REG_ACQ_NC, 32'd1);
+  // A rate word off the capture rate is refused. The early end of a slot that it would
+  // cause is still run, with the check held off from the testbench.
+  if ($test$plusargs("FORCE_RATE")) begin
+    command(2, CMD_RATE_MISMATCH);
+    force u_dut.u_regs.rate_mismatch_r = 1'b0;
+  end
   out_handle = $fopen(out_file, "w");
   fork
     command(2, CMD_OK);
@@ -356,8 +369,9 @@ task automatic test_resets();
   command(1, CMD_OK);
   wait_capture_end(400000);
   check(u_dut.cap_state == CAP_COMPLETE, "capture after a core reset completes");
-  // Reset in the middle of a search
+  // Reset in the middle of a search, with the rate word of the 8,000 kHz snapshot
   reg_write(REG_ACQ_SLOT_MASK, 32'h3);
+  reg_write(REG_ACQ_RATE, 32'h20C4_9BA6);
   command(2, CMD_OK);
   wait (u_dut.fill_active_r);
   repeat (500) @(posedge clk);
