@@ -2,7 +2,9 @@
 // written to the code RAM at its natural index. Every block spectrum sample X[k]
 // is multiplied by the conjugate of the code spectrum at (k - shift) mod 1,024
 // and then by the half-sample phase H[k], and both products leave together for
-// the two inverse FFTs six cycles after the sample entered.
+// the two inverse FFTs six cycles after the sample entered. A product that
+// leaves the 13-bit range is blanked to zero, so a strong tone drops out of
+// the search instead of spreading its clamp residue over every cell.
 module jsh_fft_corr_mul
   import jsh_pkg::*;
   import jsh_acq_pkg::*;
@@ -24,24 +26,46 @@ module jsh_fft_corr_mul
 );
 
   localparam int SUM_W = 2 * FFT_DATA_W + 1;
-  localparam int PRODUCT_FULL_W = 2 * FFT_DATA_W;
+  localparam int BYTE_W = 8;
+  localparam int PART_W = FFT_DATA_W + BYTE_W + 1;
 
-  typedef logic signed [PRODUCT_FULL_W-1:0] full_t;
   typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [PART_W-1:0] part_t;
 
-  function automatic logic signed [FFT_DATA_W-1:0] round_clamp(sum_t value, int shift, int width);
-    sum_t rounded;
-    sum_t high;
-    sum_t low;
-    rounded = (value + (sum_t'(1) <<< (shift - 1))) >>> shift;
-    high = (sum_t'(1) <<< (width - 1)) - 1;
-    low = -(sum_t'(1) <<< (width - 1));
-    if (rounded > high) begin
-      return FFT_DATA_W'(high);
-    end else if (rounded < low) begin
-      return FFT_DATA_W'(low);
+  // Partial products of a 16 x 16 multiply, split on the second operand's
+  // bytes: the low byte unsigned and the high byte signed
+  typedef struct packed {
+    part_t low;
+    part_t high;
+  } parts_t;
+
+  function automatic parts_t split_product(logic signed [FFT_DATA_W-1:0] a,
+                                           logic signed [FFT_DATA_W-1:0] b);
+    parts_t parts;
+    parts.low  = a * $signed({1'b0, b[BYTE_W-1:0]});
+    parts.high = a * $signed(b[FFT_DATA_W-1:BYTE_W]);
+    return parts;
+  endfunction
+
+  function automatic sum_t join_product(parts_t parts);
+    return sum_t'(parts.low) + (sum_t'(parts.high) <<< BYTE_W);
+  endfunction
+
+  function automatic sum_t round_shift(sum_t value, int shift);
+    return (value + (sum_t'(1) <<< (shift - 1))) >>> shift;
+  endfunction
+
+  function automatic logic fits(sum_t value, int width);
+    return (value >= -(sum_t'(1) <<< (width - 1))) && (value < (sum_t'(1) <<< (width - 1)));
+  endfunction
+
+  function automatic logic signed [FFT_DATA_W-1:0] saturate(sum_t value);
+    if (value > sum_t'(2 ** (FFT_DATA_W - 1) - 1)) begin
+      return FFT_DATA_W'(2 ** (FFT_DATA_W - 1) - 1);
+    end else if (value < -sum_t'(2 ** (FFT_DATA_W - 1))) begin
+      return FFT_DATA_W'(-(2 ** (FFT_DATA_W - 1)));
     end
-    return FFT_DATA_W'(rounded);
+    return FFT_DATA_W'(value);
   endfunction
 
   // Valid bits of stages 1 to 6; stage 2 on carries block samples only
@@ -129,71 +153,83 @@ module jsh_fft_corr_mul
     tag2_r <= tag1_r;
   end
 
-  // Stage 3: code products
+  // Stage 3: code products as byte partial products, which keeps the
+  // multipliers short enough for the code word's fan-out
   logic last3_r;
-  full_t re_re3_r;
-  full_t im_im3_r;
-  full_t im_re3_r;
-  full_t re_im3_r;
+  parts_t re_re3_r;
+  parts_t im_im3_r;
+  parts_t im_re3_r;
+  parts_t re_im3_r;
   logic signed [FFT_DATA_W-1:0] cos3_r;
   logic signed [FFT_DATA_W-1:0] sin3_r;
   frame_tag_t tag3_r;
 
   always_ff @(posedge i_clk) begin
-    re_re3_r <= x2_r.re * code2_r.re;
-    im_im3_r <= x2_r.im * code2_r.im;
-    im_re3_r <= x2_r.im * code2_r.re;
-    re_im3_r <= x2_r.re * code2_r.im;
+    re_re3_r <= split_product(x2_r.re, code2_r.re);
+    im_im3_r <= split_product(x2_r.im, code2_r.im);
+    im_re3_r <= split_product(x2_r.im, code2_r.re);
+    re_im3_r <= split_product(x2_r.re, code2_r.im);
     cos3_r   <= cos2_r;
     sin3_r   <= sin2_r;
     last3_r  <= last2_r;
     tag3_r   <= tag2_r;
   end
 
-  // Stage 4: product sums, rounded and clamped to 15 bits
+  // Stage 4: product sums, rounded, and blanked when either part leaves 13 bits
+  sum_t product_re;
+  sum_t product_im;
+  logic product_fits;
   logic last4_r;
   cplx_t product4_r;
   logic signed [FFT_DATA_W-1:0] cos4_r;
   logic signed [FFT_DATA_W-1:0] sin4_r;
   frame_tag_t tag4_r;
 
+  assign product_re   = round_shift(join_product(re_re3_r) + join_product(im_im3_r), PRODUCT_SHIFT);
+  assign product_im   = round_shift(join_product(im_re3_r) - join_product(re_im3_r), PRODUCT_SHIFT);
+  assign product_fits = fits(product_re, PRODUCT_W) && fits(product_im, PRODUCT_W);
+
   always_ff @(posedge i_clk) begin
-    product4_r.re <= round_clamp(sum_t'(re_re3_r) + sum_t'(im_im3_r), PRODUCT_SHIFT, PRODUCT_W);
-    product4_r.im <= round_clamp(sum_t'(im_re3_r) - sum_t'(re_im3_r), PRODUCT_SHIFT, PRODUCT_W);
+    product4_r.re <= product_fits ? FFT_DATA_W'(product_re) : '0;
+    product4_r.im <= product_fits ? FFT_DATA_W'(product_im) : '0;
     cos4_r <= cos3_r;
     sin4_r <= sin3_r;
     last4_r <= last3_r;
     tag4_r <= tag3_r;
   end
 
-  // Stage 5: phase products
+  // Stage 5: phase products, split like the code products
   logic last5_r;
   cplx_t product5_r;
-  full_t re_cos5_r;
-  full_t im_sin5_r;
-  full_t re_sin5_r;
-  full_t im_cos5_r;
+  parts_t re_cos5_r;
+  parts_t im_sin5_r;
+  parts_t re_sin5_r;
+  parts_t im_cos5_r;
   frame_tag_t tag5_r;
 
   always_ff @(posedge i_clk) begin
-    re_cos5_r <= product4_r.re * cos4_r;
-    im_sin5_r <= product4_r.im * sin4_r;
-    re_sin5_r <= product4_r.re * sin4_r;
-    im_cos5_r <= product4_r.im * cos4_r;
+    re_cos5_r <= split_product(product4_r.re, cos4_r);
+    im_sin5_r <= split_product(product4_r.im, sin4_r);
+    re_sin5_r <= split_product(product4_r.re, sin4_r);
+    im_cos5_r <= split_product(product4_r.im, cos4_r);
     product5_r <= product4_r;
     last5_r <= last4_r;
     tag5_r <= tag4_r;
   end
 
-  // Stage 6: phased sums, rounded and clamped to 16 bits
+  // Stage 6: phased sums, rounded and saturated to 16 bits
   logic last6_r;
   cplx_t product6_r;
   cplx_t phased6_r;
   frame_tag_t tag6_r;
 
   always_ff @(posedge i_clk) begin
-    phased6_r.re <= round_clamp(sum_t'(re_cos5_r) - sum_t'(im_sin5_r), PHASE_SHIFT, FFT_DATA_W);
-    phased6_r.im <= round_clamp(sum_t'(re_sin5_r) + sum_t'(im_cos5_r), PHASE_SHIFT, FFT_DATA_W);
+    phased6_r.re <= saturate(
+        round_shift(join_product(re_cos5_r) - join_product(im_sin5_r), PHASE_SHIFT)
+    );
+    phased6_r.im <= saturate(
+        round_shift(join_product(re_sin5_r) + join_product(im_cos5_r), PHASE_SHIFT)
+    );
     product6_r <= product5_r;
     last6_r <= last5_r;
     tag6_r <= tag5_r;
@@ -224,8 +260,11 @@ module jsh_fft_corr_mul
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_valid));
 
   a_product_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid4_r |-> product4_r.re >= -(16'sd1 <<< (PRODUCT_W - 1)) && product4_r.re < (16'sd1 <<< (PRODUCT_W - 1)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid4_r |-> fits(
+      sum_t'(product4_r.re), PRODUCT_W
+  ) && fits(
+      sum_t'(product4_r.im), PRODUCT_W
+  ));
 `endif
 
 endmodule

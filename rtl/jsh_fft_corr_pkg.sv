@@ -23,9 +23,9 @@ package jsh_fft_corr_pkg;
   localparam logic signed [FFT_DATA_W-1:0] CODE_LEVEL = 16'sd16384;
   localparam int BB_GAIN_SHIFT = 7;
 
-  // Product rounding and saturation
+  // Product rounding and blanking
   localparam int PRODUCT_SHIFT = 6;
-  localparam int PRODUCT_W = 15;
+  localparam int PRODUCT_W = 13;
   localparam int PHASE_SHIFT = 15;
 
   typedef struct packed {

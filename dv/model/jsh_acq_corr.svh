@@ -60,10 +60,9 @@ class jsh_acq_corr;
     return v;
   endfunction
 
-  static function longint clamp15(longint v);
-    if (v > 16383) return 16383;
-    if (v < -16384) return -16384;
-    return v;
+  // A product part outside 13 bits blanks the whole product
+  static function bit product_fits(longint re, longint im);
+    return re >= -4096 && re <= 4095 && im >= -4096 && im <= 4095;
   endfunction
 
   static function longint round_away(real x);
@@ -138,8 +137,12 @@ class jsh_acq_corr;
       j  = ((k - shift) % N + N) % N;
       cr = code_re[j];
       ci = code_im[j];
-      pr[k] = clamp15((xr[k] * cr + xi[k] * ci + 32) >>> 6);
-      pi[k] = clamp15((xi[k] * cr - xr[k] * ci + 32) >>> 6);
+      pr[k] = (xr[k] * cr + xi[k] * ci + 32) >>> 6;
+      pi[k] = (xi[k] * cr - xr[k] * ci + 32) >>> 6;
+      if (!product_fits(pr[k], pi[k])) begin
+        pr[k] = 0;
+        pi[k] = 0;
+      end
       qr[k] = saturate((pr[k] * half_c[k] - pi[k] * half_s[k] + (1 << 14)) >>> 15);
       qi[k] = saturate((pr[k] * half_s[k] + pi[k] * half_c[k] + (1 << 14)) >>> 15);
     end

@@ -120,6 +120,15 @@ class Fft:
         return re, im
 
 
+PRODUCT_LIMIT = 4096
+
+
+def blank(re, im):
+    """Both parts of a product go to zero when either leaves -4,096 to 4,095."""
+    fits = (re >= -PRODUCT_LIMIT) & (re < PRODUCT_LIMIT) & (im >= -PRODUCT_LIMIT) & (im < PRODUCT_LIMIT)
+    return np.where(fits, re, 0), np.where(fits, im, 0)
+
+
 def saturate(v):
     return np.clip(v, -32768, 32767)
 
@@ -174,8 +183,8 @@ def accumulate(i_blocks, q_blocks, i_rotated, q_rotated, doppler_centre, half_ro
         shift = d >> 1
         c_re = np.roll(CODE_RE, shift)
         c_im = np.roll(CODE_IM, shift)
-        p_re[r] = np.clip((x_re * c_re + x_im * c_im + 32) >> 6, -16384, 16383)
-        p_im[r] = np.clip((x_im * c_re - x_re * c_im + 32) >> 6, -16384, 16383)
+        p_re[r], p_im[r] = blank((x_re * c_re + x_im * c_im + 32) >> 6,
+                                 (x_im * c_re - x_re * c_im + 32) >> 6)
     q_re = saturate((p_re * HALF_C - p_im * HALF_S + (1 << 14)) >> 15)
     q_im = saturate((p_re * HALF_S + p_im * HALF_C + (1 << 14)) >> 15)
 

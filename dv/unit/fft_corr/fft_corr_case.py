@@ -50,6 +50,13 @@ def code_at(times):
     return np.where(CHIPS[chip] == 0, 1.0, -1.0)
 
 
+
+
+def amplitude(cn0_dbhz, noise):
+    """Signal amplitude for a C/N0 against complex noise of the given rms per part."""
+    return math.sqrt(10.0 ** (cn0_dbhz / 10.0) * 2.0 * noise * noise / MS_RATE)
+
+
 # Scenarios: signals as (code delay in samples, Doppler in Hz, amplitude)
 CASES = {
     "found": dict(half_rows=10, centre=0, nc=2, alpha=2560, noise=6.0, seed=1,
@@ -80,6 +87,13 @@ CASES = {
                           (12, 4, [])]),
     "noise_free": dict(half_rows=10, centre=-4, nc=1, alpha=2560, noise=0.0, seed=7,
                        slots=[(8, 1, [(777.0, -4000.0, 40.0)]), (10, 1, [(64.5, 1500.0, 40.0)])]),
+    # A 60 dB-Hz satellite in one slot and a 39 dB-Hz one in the next, over 20 blocks
+    "strong": dict(half_rows=4, centre=0, nc=20, alpha=1042, noise=32.0, seed=13,
+                   slots=[(3, 20, [(321.5, 1500.0, amplitude(60.0, 32.0))]),
+                          (4, 20, [(700.0, -1000.0, amplitude(39.0, 32.0))])]),
+    # The largest block: a noise-free code at full scale in both parts, held for 20 blocks
+    "full_scale": dict(half_rows=2, centre=0, nc=20, alpha=2560, noise=0.0, seed=14,
+                       slots=[(5, 20, [(100.0, 0.0, 400.0)])]),
     "budget": dict(half_rows=10, centre=0, nc=10, alpha=3328, noise=20.0, seed=8,
                    slots=[(s, 10, [(37.0 * s + 5.0, 500.0 * (s - 7), 6.0)]) for s in range(SLOTS)]),
     "error": dict(half_rows=10, centre=0, nc=1, alpha=2560, noise=6.0, seed=6, error_burst=1,
@@ -127,6 +141,7 @@ def search_slot(plain, turned, blocks, cfg):
             x = source[0][b * N:(b + 1) * N] + 1j * source[1][b * N:(b + 1) * N]
             spectrum = row_cells(x)
             product = spectrum * np.conj(np.roll(CODE_SPECTRUM, shift)) / 64.0
+            product[(np.abs(product.real) >= 4096) | (np.abs(product.imag) >= 4096)] = 0
             even = np.fft.ifft(product)
             odd = np.fft.ifft(product * HALF_PHASE)
             power = np.empty(CELLS)
@@ -208,8 +223,10 @@ def exact_row(source, blocks, shift):
         for position, (xr, xi) in enumerate(FORWARD.run(frame)):
             k = bitrev(position)
             cr, ci = CODE_BINS[(k - shift) % N]
-            pr = clamp(round_shift(xr * cr + xi * ci, 6), 15)
-            pi = clamp(round_shift(xi * cr - xr * ci, 6), 15)
+            pr = round_shift(xr * cr + xi * ci, 6)
+            pi = round_shift(xi * cr - xr * ci, 6)
+            if not (-4096 <= pr < 4096 and -4096 <= pi < 4096):
+                pr, pi = 0, 0
             hc, hs = PHASE[k]
             products.append((pr, pi))
             phased.append((clamp(round_shift(pr * hc - pi * hs, 15), 16), clamp(round_shift(pr * hs + pi * hc, 15), 16)))
