@@ -31,7 +31,8 @@ def quantize(z, scale):
 class Trial:
     """One slot search of K blocks with zero or one satellite."""
 
-    def __init__(self, seed, cn0, blocks, half_rows, doppler_hz, others=(), chain=False):
+    def __init__(self, seed, cn0, blocks, half_rows, doppler_hz, others=(), chain=False,
+                 centred=False):
         rng = np.random.default_rng(seed)
         self.seed = seed
         self.blocks = blocks
@@ -48,6 +49,12 @@ class Trial:
                 epoch_in_symbol=int(rng.integers(0, 10))))
         if sats:
             self.sat = sats[0]
+        if centred and self.sat is not None:
+            # Code phase on a cell and Doppler on a row
+            cell = int(rng.integers(0, acq_fixed.CELLS))
+            row = int(rng.integers(-int(doppler_hz // HALF_BIN_HZ), int(doppler_hz // HALF_BIN_HZ) + 1))
+            self.sat.code_chips = (-cell * 511.0 / acq_fixed.CELLS) % 511.0
+            self.sat.doppler_hz = row * HALF_BIN_HZ
         if chain:
             self.from_adc(rng, sats, blocks)
             return
@@ -109,8 +116,8 @@ def noise_seed(seed, trial):
 
 
 def run_trial(job):
-    seed, cn0, blocks, half_rows, doppler_hz, alpha, levels, chain = job
-    trial = Trial(seed, cn0, blocks, half_rows, doppler_hz, chain=chain)
+    seed, cn0, blocks, half_rows, doppler_hz, alpha, levels, chain, centred = job
+    trial = Trial(seed, cn0, blocks, half_rows, doppler_hz, chain=chain, centred=centred)
     _, _, entries, ratio, wraps = trial.run(alpha)
     hit, false = trial.found(entries)
     exceed = [int(np.count_nonzero(ratio > level)) for level in levels]
@@ -160,6 +167,9 @@ def main():
     parser.add_argument("--chain", action="store_true",
                         help="blocks from 2-bit samples at 20 MS/s through the front's arithmetic "
                              "instead of an ideal lowpass")
+    parser.add_argument("--placement", choices=("uniform", "centre"), default="uniform",
+                        help="satellites placed uniformly, judged against the curve averaged over "
+                             "placement, or on a cell and row, judged against the curve of a cell")
     parser.add_argument("--verdict", action="store_true",
                         help="end with PASS or FAIL against the use-case figures")
     args = parser.parse_args()
@@ -172,7 +182,8 @@ def main():
     alpha = args.alpha / 256.0
     print(f"alpha {args.alpha}/256 = {alpha:.4f}, {args.blocks} blocks, {rows} rows, "
           f"{cells} cells per slot search, seed {args.seed}, "
-          f"{'2-bit samples through the front' if args.chain else 'ideal lowpass baseband'}")
+          f"{'2-bit samples through the front' if args.chain else 'ideal lowpass baseband'}, "
+          f"{args.placement} placement")
 
     if args.export:
         os.makedirs(args.export, exist_ok=True)
@@ -197,11 +208,12 @@ def main():
     jobs = []
     for c, cn0 in enumerate(args.cn0):
         for t in range(args.trials):
-            jobs.append((signal_seed(args.seed, c, t), cn0, args.blocks,
-                         args.half_rows, args.doppler_hz, args.alpha, levels, args.chain))
+            jobs.append((signal_seed(args.seed, c, t), cn0, args.blocks, args.half_rows,
+                         args.doppler_hz, args.alpha, levels, args.chain,
+                         args.placement == "centre"))
     for t in range(args.noise_trials):
         jobs.append((noise_seed(args.seed, t), None, args.blocks, args.half_rows,
-                     args.doppler_hz, args.alpha, levels, args.chain))
+                     args.doppler_hz, args.alpha, levels, args.chain, False))
     with multiprocessing.Pool(args.jobs) as pool:
         results = pool.map(run_trial, jobs, chunksize=4)
 
@@ -245,8 +257,11 @@ def main():
         print(f"pd 0.9 at {crossing:.2f} dB-Hz measured, {centre:.2f} centre theory "
               f"({crossing - centre:+.2f} dB), {placed:.2f} placed theory "
               f"({crossing - placed:+.2f} dB)")
-        if abs(crossing - centre) > 1.0:
-            failures.append(f"pd 0.9 point {crossing - centre:+.2f} dB from the centre curve")
+        # A placed signal is judged against the curve averaged over the same placement, and a
+        # signal on a cell and row against the curve of a cell
+        judged = placed if args.placement == "uniform" else centre
+        if abs(crossing - judged) > 1.0:
+            failures.append(f"pd 0.9 point {crossing - judged:+.2f} dB from the {args.placement} curve")
 
     noise = [r for r in results if r[0] is None]
     if noise:

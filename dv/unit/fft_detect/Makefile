@@ -1,5 +1,5 @@
 # FFT correlator: make model_check, chain, rtl, rtl_error, rtl_stats, rtl_stats_chain, detect_short,
-# detect, detect_chain, detect_nominal
+# detect, detect_centre, detect_chain, detect_nominal, tone, tone_clipped
 
 ROOT := $(abspath ../../..)
 BUILD_DIR ?= $(ROOT)/build
@@ -8,6 +8,10 @@ HERE := dv/unit/fft_detect
 SCRIPTS := $(ROOT)/dv/scripts
 TRIALS ?= 8
 JOBS ?= 2
+DETECT_TRIALS ?= 400
+DETECT_CN0 ?= 35 36 37 38 39
+TONE_MAX_LOSS ?= 1.0
+NOISE_TRIALS ?= 3000
 
 include $(ROOT)/tools/tools.mk
 
@@ -15,7 +19,7 @@ SIM_FLAGS += --timescale 1ns/1ps
 MODEL_SRC := rtl/jsh_pkg.sv -f dv/model/model.f +incdir+$(HERE)
 
 .PHONY: trials model_check chain rtl rtl_error rtl_stats rtl_stats_chain detect_short detect \
-  detect_chain detect_nominal
+  detect_centre detect_centre_short detect_chain detect_nominal tone tone_clipped
 
 trials:
 	mkdir -p $(WORK)
@@ -76,13 +80,31 @@ rtl_stats_chain:
 # Detection statistics of the fixed-point arithmetic (NumPy, checked by model_check and the rtl
 # targets). The threshold is set for 1e-4 false alarms per slot search, so that the requirement of
 # at most 1e-3 can be shown with confidence; detect_nominal sets it for 1e-3 itself.
+# Uniform placement is judged against the curve averaged over placement, and placement on a cell
+# and row (the centre targets) against the curve of a cell.
 detect_short:
 	cd $(SCRIPTS) && python3 acq_detect.py --seed 2 --pfa-slot 1e-4 --cn0 36 37 38 39 --trials 60 \
 	  --noise-trials 60 --jobs $(JOBS) --verdict
 
 detect:
-	cd $(SCRIPTS) && python3 acq_detect.py --seed 1 --pfa-slot 1e-4 --trials 400 --noise-trials 3000 \
-	  --jobs $(JOBS) --verdict
+	cd $(SCRIPTS) && python3 acq_detect.py --seed 1 --pfa-slot 1e-4 --cn0 $(DETECT_CN0) \
+	  --trials $(DETECT_TRIALS) --noise-trials $(NOISE_TRIALS) --jobs $(JOBS) --verdict
+
+detect_centre_short:
+	cd $(SCRIPTS) && python3 acq_detect.py --seed 2 --pfa-slot 1e-4 --placement centre \
+	  --cn0 35 36 37 38 --trials 60 --noise-trials 60 --jobs $(JOBS) --verdict
+
+detect_centre:
+	cd $(SCRIPTS) && python3 acq_detect.py --seed 3 --pfa-slot 1e-4 --placement centre \
+	  --cn0 $(DETECT_CN0) --trials $(DETECT_TRIALS) --noise-trials $(NOISE_TRIALS) --jobs $(JOBS) --verdict
+
+# Loss and false peaks with a CW tone in the slot, against the loss that the chapter states
+tone:
+	cd $(SCRIPTS) && python3 acq_tone.py --seed 1 --jobs $(JOBS) --max-loss $(TONE_MAX_LOSS)
+
+# Tones that clip the 8-bit baseband at the nominal noise level, reported without a verdict
+tone_clipped:
+	cd $(SCRIPTS) && python3 acq_tone.py --seed 1 --jobs $(JOBS) --levels 10 13
 
 detect_chain:
 	cd $(SCRIPTS) && python3 acq_detect.py --seed 1 --pfa-slot 1e-4 --chain --trials 300 \
