@@ -96,19 +96,49 @@ module jsh_acq_capture
     end
   end
 
+  // The tap index is compared with the next index as it is registered, against
+  // every value the next index can take in the same edge, so that the wide
+  // comparison stays off the abort and buffer logic behind it
+  sidx_t tap_index;
+  sidx_t next_plus_r;
+  logic  advance;
+  logic  tap_at_next_r;
+  logic  tap_at_least_r;
+
+  always_comb begin
+    tap_index = i_tap_index[0];
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      if (tap_band == BAND_W'(band)) begin
+        tap_index = i_tap_index[band];
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tap_valid_r  <= 1'b0;
-      tap_sample_r <= '0;
-      tap_index_r  <= '0;
+      tap_valid_r    <= 1'b0;
+      tap_sample_r   <= '0;
+      tap_index_r    <= '0;
+      tap_at_next_r  <= 1'b1;
+      tap_at_least_r <= 1'b1;
     end else begin
       tap_valid_r <= 1'b0;
       for (int band = 0; band < NUM_BANDS; band++) begin
         if (tap_band == BAND_W'(band)) begin
           tap_valid_r  <= i_tap_valid[band];
           tap_sample_r <= i_tap_sample[band];
-          tap_index_r  <= i_tap_index[band];
         end
+      end
+      tap_index_r <= tap_index;
+      if (i_start) begin
+        tap_at_next_r  <= (tap_index == i_cmd.start);
+        tap_at_least_r <= (tap_index >= i_cmd.start);
+      end else if (advance) begin
+        tap_at_next_r  <= (tap_index == next_plus_r);
+        tap_at_least_r <= (tap_index >= next_plus_r);
+      end else begin
+        tap_at_next_r  <= (tap_index == next_index_r);
+        tap_at_least_r <= (tap_index >= next_index_r);
       end
     end
   end
@@ -141,10 +171,10 @@ module jsh_acq_capture
   logic                        abort_now;
 
   assign taking = (take_r == TAKE_WAIT) || (take_r == TAKE_RUN);
-  assign sample_in_range = tap_valid_r && (tap_index_r >= next_index_r);
-  assign sample_hit = taking && sample_in_range && (tap_index_r == next_index_r);
-  assign sample_gap = taking && sample_in_range && (tap_index_r != next_index_r) ||
-      (take_r == TAKE_RUN) && tap_valid_r && (tap_index_r < next_index_r);
+  assign sample_in_range = tap_valid_r && tap_at_least_r;
+  assign sample_hit = taking && sample_in_range && tap_at_next_r;
+  assign sample_gap = taking && sample_in_range && !tap_at_next_r ||
+      (take_r == TAKE_RUN) && tap_valid_r && !tap_at_least_r;
   assign sample_last = (taken_r == len_r - 1'b1);
   assign beat_done = sample_hit && ((fill_r == '1) || sample_last);
 
@@ -181,6 +211,7 @@ module jsh_acq_capture
 
   assign abort_now   = (abort_cause != CAUSE_NONE);
   assign buffer_push = beat_done && buffer_ready && !abort_now;
+  assign advance     = !i_start && !abort_now && sample_hit;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -191,6 +222,7 @@ module jsh_acq_capture
       band_r <= '0;
       len_r <= '0;
       next_index_r <= '0;
+      next_plus_r <= '0;
       addr_r <= '0;
       gen_r <= '0;
       total_beats_r <= '0;
@@ -202,6 +234,7 @@ module jsh_acq_capture
       band_r <= i_cmd.band;
       len_r <= i_cmd.len;
       next_index_r <= i_cmd.start;
+      next_plus_r <= i_cmd.start + 1'b1;
       addr_r <= i_cmd.addr;
       gen_r <= start_gen;
       total_beats_r <= BEAT_W'((i_cmd.len + CAP_LEN_W'(7)) >> 3);
@@ -210,7 +243,8 @@ module jsh_acq_capture
     end else if (sample_hit) begin
       take_r <= sample_last ? TAKE_DONE : TAKE_RUN;
       taken_r <= taken_r + 1'b1;
-      next_index_r <= next_index_r + 1'b1;
+      next_index_r <= next_plus_r;
+      next_plus_r <= next_plus_r + 1'b1;
       fill_r <= fill_r + 1'b1;
       beat_r <= beat_done ? '0 : beat_nxt;
     end
@@ -405,6 +439,11 @@ module jsh_acq_capture
 
   a_quiet_after_reset :
   assert property (@(posedge i_clk) $rose(i_rst_n) |-> !o_aw_valid && !o_w_valid);
+
+  a_tap_compare :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (tap_at_next_r == (tap_index_r == next_index_r)) &&
+      (tap_at_least_r == (tap_index_r >= next_index_r)));
 `endif
 
 endmodule

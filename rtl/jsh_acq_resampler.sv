@@ -252,7 +252,7 @@ module jsh_acq_resampler
     if (!i_rst_n) begin
       s4_valid_r <= 1'b0;
       s4_first_r <= 1'b0;
-      s4_step_r  <= 1'b0;
+      s4_step_r <= 1'b0;
       s4_done_hot_r <= '0;
     end else begin
       s4_valid_r <= s3_valid_r;
@@ -266,8 +266,8 @@ module jsh_acq_resampler
 
   always_ff @(posedge i_clk) begin
     if (s3_valid_r) begin
-      s4_sum_i_r <= sum_i;
-      s4_sum_q_r <= sum_q;
+      s4_sum_i_r   <= sum_i;
+      s4_sum_q_r   <= sum_q;
       s4_early_i_r <= early_i;
       s4_early_q_r <= early_q;
     end
@@ -327,9 +327,21 @@ module jsh_acq_resampler
   logic s6_valid_r;
   acc_t s6_i_r;
   acc_t s6_q_r;
-  acc_t half;
+  acc_t half_r;
+  logic [SHIFT_W-1:0] shift_r;
 
-  assign half = (i_shift == '0) ? '0 : acc_t'(1) <<< (i_shift - 1'b1);
+  // The shift holds for a whole search, so a local copy and the rounding
+  // offset are registered here to keep the shift decode and its fan-out off
+  // the output sum
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shift_r <= '0;
+      half_r  <= '0;
+    end else begin
+      shift_r <= i_shift;
+      half_r  <= (i_shift == '0) ? '0 : acc_t'(1) <<< (i_shift - 1'b1);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -339,8 +351,8 @@ module jsh_acq_resampler
     end else begin
       s6_valid_r <= s5_valid_r;
       if (s5_valid_r) begin
-        s6_i_r <= s5_held_i_r + s5_early_i_r + half;
-        s6_q_r <= s5_held_q_r + s5_early_q_r + half;
+        s6_i_r <= s5_held_i_r + s5_early_i_r + half_r;
+        s6_q_r <= s5_held_q_r + s5_early_q_r + half_r;
       end
     end
   end
@@ -381,7 +393,7 @@ module jsh_acq_resampler
         if (emitted_r >= EMIT_W'(SKIPPED)) begin
           out_valid_r <= 1'b1;
           out_index_r <= BB_ADDR_W'(position);
-          out_sample_r <= '{q: clamp(s6_q_r >>> i_shift), i: clamp(s6_i_r >>> i_shift)};
+          out_sample_r <= '{q: clamp(s6_q_r >>> shift_r), i: clamp(s6_i_r >>> shift_r)};
           done_r <= (position == EMIT_W'(i_count) - 1'b1);
         end
       end

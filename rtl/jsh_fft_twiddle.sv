@@ -22,7 +22,6 @@ module jsh_fft_twiddle #(
   localparam int POS_W = LOG_D + 2;
   localparam int NR_W = LOG_D + 2;
   localparam int TW_W = 16;
-  localparam int PROD_W = DATA_W + TW_W;
   localparam int ACC_W = DATA_W + TW_W + 1;
   localparam int FRAC = 14;
   localparam logic signed [ACC_W-1:0] HALF = ACC_W'(1 << (FRAC - 1));
@@ -127,8 +126,8 @@ module jsh_fft_twiddle #(
     endcase
   end
 
-  logic signed [TW_W-1:0] c_r;
-  logic signed [TW_W-1:0] s_r;
+  logic signed [  TW_W-1:0] c_r;
+  logic signed [  TW_W-1:0] s_r;
   logic signed [DATA_W-1:0] b_re_r;
   logic signed [DATA_W-1:0] b_im_r;
 
@@ -139,18 +138,60 @@ module jsh_fft_twiddle #(
     b_im_r <= a_im_r;
   end
 
-  // Step 3: four products
-  logic signed [PROD_W-1:0] re_c_r;
-  logic signed [PROD_W-1:0] im_s_r;
-  logic signed [PROD_W-1:0] im_c_r;
-  logic signed [PROD_W-1:0] re_s_r;
+  // Step 3: four products, each as two partial products on the bytes of the
+  // twiddle (low byte unsigned, high byte signed). The step sums join them,
+  // which keeps the twiddle register's fan-out off a full 16 x 16 multiply.
+  localparam int BYTE_W = 8;
+  localparam int PART_W = DATA_W + BYTE_W + 1;
+
+  typedef logic signed [PART_W-1:0] part_t;
+
+  function automatic part_t low_part(input logic signed [DATA_W-1:0] a, input logic [BYTE_W-1:0] b);
+    part_t product;
+    product = a * $signed({1'b0, b});
+    return product;
+  endfunction
+
+  function automatic part_t high_part(input logic signed [DATA_W-1:0] a,
+                                      input logic signed [BYTE_W-1:0] b);
+    part_t product;
+    product = a * b;
+    return product;
+  endfunction
+
+  function automatic logic signed [ACC_W-1:0] join_parts(input part_t low, input part_t high);
+    return ACC_W'(low) + (ACC_W'(high) <<< BYTE_W);
+  endfunction
+
+  part_t re_c_low_r;
+  part_t re_c_high_r;
+  part_t im_s_low_r;
+  part_t im_s_high_r;
+  part_t im_c_low_r;
+  part_t im_c_high_r;
+  part_t re_s_low_r;
+  part_t re_s_high_r;
 
   always_ff @(posedge i_clk) begin
-    re_c_r <= b_re_r * c_r;
-    im_s_r <= b_im_r * s_r;
-    im_c_r <= b_im_r * c_r;
-    re_s_r <= b_re_r * s_r;
+    re_c_low_r  <= low_part(b_re_r, c_r[BYTE_W-1:0]);
+    re_c_high_r <= high_part(b_re_r, c_r[TW_W-1:BYTE_W]);
+    im_s_low_r  <= low_part(b_im_r, s_r[BYTE_W-1:0]);
+    im_s_high_r <= high_part(b_im_r, s_r[TW_W-1:BYTE_W]);
+    im_c_low_r  <= low_part(b_im_r, c_r[BYTE_W-1:0]);
+    im_c_high_r <= high_part(b_im_r, c_r[TW_W-1:BYTE_W]);
+    re_s_low_r  <= low_part(b_re_r, s_r[BYTE_W-1:0]);
+    re_s_high_r <= high_part(b_re_r, s_r[TW_W-1:BYTE_W]);
   end
+
+  logic signed [ACC_W-1:0] re_c;
+  logic signed [ACC_W-1:0] im_s;
+  logic signed [ACC_W-1:0] im_c;
+  logic signed [ACC_W-1:0] re_s;
+
+  assign re_c = join_parts(re_c_low_r, re_c_high_r);
+  assign im_s = join_parts(im_s_low_r, im_s_high_r);
+  assign im_c = join_parts(im_c_low_r, im_c_high_r);
+  assign re_s = join_parts(re_s_low_r, re_s_high_r);
 
   // Step 4: sums, rounding half up, wrap (the fraction bits only round)
   /* verilator lint_off UNUSEDSIGNAL */
@@ -161,11 +202,11 @@ module jsh_fft_twiddle #(
   logic signed [ACC_W-FRAC-1:0] res_im;
 
   if (INVERSE) begin : g_conj
-    assign acc_re = ACC_W'(re_c_r) - ACC_W'(im_s_r) + HALF;
-    assign acc_im = ACC_W'(im_c_r) + ACC_W'(re_s_r) + HALF;
+    assign acc_re = re_c - im_s + HALF;
+    assign acc_im = im_c + re_s + HALF;
   end else begin : g_fwd
-    assign acc_re = ACC_W'(re_c_r) + ACC_W'(im_s_r) + HALF;
-    assign acc_im = ACC_W'(im_c_r) - ACC_W'(re_s_r) + HALF;
+    assign acc_re = re_c + im_s + HALF;
+    assign acc_im = im_c - re_s + HALF;
   end
 
   assign res_re = acc_re[ACC_W-1:FRAC];
