@@ -346,6 +346,34 @@ class jsh_test_acq_antipodal extends jsh_test_acq_search;
   endfunction
 endclass
 
+// A rate word that does not match the snapshot's kHz is refused, and the right one then searches
+class jsh_test_acq_rate_mismatch extends jsh_test_acq_search;
+  function new(string name = "acq_rate_mismatch");
+    super.new(name, "acq_slots.scn", 20.0e6, 2, 2, 2644, 45.0);
+  endfunction
+
+  task expect_rate(bit [31:0] rate, bit [3:0] want, string what);
+    bit [3:0] code;
+    acq.slot_mask = slot_mask;
+    acq.nc_blocks = nc_blocks;
+    acq.rate = rate;
+    acq.start_search(code);
+    if (code != want) jsh_check::fail($sformatf("%s: result %0d, expected %0d", what, code, want));
+    env.bus.write_ok(REG_IRQ_ENABLE, '1);
+  endtask
+
+  task acq_body();
+    bit [31:0] right;
+    right = jsh_acq_agent::rate_word(cfg.bands[0].rate_hz);
+    capture_ok(capture_ms);
+    expect_rate(jsh_acq_agent::rate_word(16.368e6), CMD_RATE_MISMATCH, "rate word of 16.368 MS/s");
+    expect_rate(right + 32'd28000, CMD_RATE_MISMATCH, "rate word 1.3e-4 high");
+    expect_rate(right - 32'd28000, CMD_RATE_MISMATCH, "rate word 1.3e-4 low");
+    expect_irq(IRQ_CMD_REFUSED, 1, "rate refusal");
+    search_ok();
+  endtask
+endclass
+
 // Capture and search while every channel tracks, records still bit-exact
 class jsh_test_acq_tracking extends jsh_acq_test;
   function new(string name = "acq_tracking");
@@ -469,6 +497,7 @@ function automatic jsh_test jsh_make_acq_test(string name);
     "acq_slots": search = new(name, "acq_slots.scn", 20.0e6, 4, 4, 1641, 44.0);
     "acq_1ms": search = new(name, "acq_slots.scn", 20.0e6, 1, 1, 4500, 48.0);
     "acq_20ms": search = new(name, "acq_antipodal.scn", 20.0e6, 20, 20, 700, 39.0);
+    "acq_strong": search = new(name, "acq_strong.scn", 20.0e6, 20, 20, 700, 39.0);
     "acq_rate_8": search = new(name, "acq_slots.scn", 8.0e6, 2, 2, 2644, 45.0);
     "acq_rate_16368": search = new(name, "acq_slots.scn", 16.368e6, 2, 2, 2644, 45.0);
     "acq_rate_40": begin
@@ -483,6 +512,10 @@ function automatic jsh_test jsh_make_acq_test(string name);
     end
     "acq_result_error": begin
       jsh_test_acq_search_error test = new(name, 1);
+      return test;
+    end
+    "acq_rate_mismatch": begin
+      jsh_test_acq_rate_mismatch test = new();
       return test;
     end
     "acq_antipodal": begin
