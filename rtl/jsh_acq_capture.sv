@@ -96,22 +96,34 @@ module jsh_acq_capture
     end
   end
 
-  // The tap index is compared with the next index as it is registered, against
-  // every value the next index can take in the same edge, so that the wide
-  // comparison stays off the abort and buffer logic behind it
-  sidx_t tap_index;
-  sidx_t next_plus_r;
-  logic  advance;
-  logic  tap_at_next_r;
-  logic  tap_at_least_r;
+  // Every band's tap index is compared with the next index as the tap is
+  // registered, against every value the next index can take in the same
+  // edge, and only the results are selected by band. That keeps the wide
+  // comparison off the abort and buffer logic behind it and the band select
+  // off the comparison.
+  sidx_t                 next_plus_r;
+  logic                  advance;
+  logic                  tap_at_next_r;
+  logic                  tap_at_least_r;
+  logic  [NUM_BANDS-1:0] at_next;
+  logic  [NUM_BANDS-1:0] at_least;
 
-  always_comb begin
-    tap_index = i_tap_index[0];
-    for (int band = 0; band < NUM_BANDS; band++) begin
-      if (tap_band == BAND_W'(band)) begin
-        tap_index = i_tap_index[band];
-      end
-    end
+  for (genvar band = 0; band < NUM_BANDS; band++) begin : g_compare
+    logic equal_start;
+    logic equal_plus;
+    logic equal_next;
+    logic least_start;
+    logic least_plus;
+    logic least_next;
+
+    assign equal_start = (i_tap_index[band] == i_cmd.start);
+    assign equal_plus = (i_tap_index[band] == next_plus_r);
+    assign equal_next = (i_tap_index[band] == next_index_r);
+    assign least_start = (i_tap_index[band] >= i_cmd.start);
+    assign least_plus = (i_tap_index[band] >= next_plus_r);
+    assign least_next = (i_tap_index[band] >= next_index_r);
+    assign at_next[band] = i_start ? equal_start : (advance ? equal_plus : equal_next);
+    assign at_least[band] = i_start ? least_start : (advance ? least_plus : least_next);
   end
 
   always_ff @(posedge i_clk) begin
@@ -125,20 +137,12 @@ module jsh_acq_capture
       tap_valid_r <= 1'b0;
       for (int band = 0; band < NUM_BANDS; band++) begin
         if (tap_band == BAND_W'(band)) begin
-          tap_valid_r  <= i_tap_valid[band];
-          tap_sample_r <= i_tap_sample[band];
+          tap_valid_r    <= i_tap_valid[band];
+          tap_sample_r   <= i_tap_sample[band];
+          tap_index_r    <= i_tap_index[band];
+          tap_at_next_r  <= at_next[band];
+          tap_at_least_r <= at_least[band];
         end
-      end
-      tap_index_r <= tap_index;
-      if (i_start) begin
-        tap_at_next_r  <= (tap_index == i_cmd.start);
-        tap_at_least_r <= (tap_index >= i_cmd.start);
-      end else if (advance) begin
-        tap_at_next_r  <= (tap_index == next_plus_r);
-        tap_at_least_r <= (tap_index >= next_plus_r);
-      end else begin
-        tap_at_next_r  <= (tap_index == next_index_r);
-        tap_at_least_r <= (tap_index >= next_index_r);
       end
     end
   end
