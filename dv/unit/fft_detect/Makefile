@@ -92,7 +92,7 @@ detect:
 
 detect_centre_short:
 	cd $(SCRIPTS) && python3 acq_detect.py --seed 2 --pfa-slot 1e-4 --placement centre \
-	  --cn0 35 36 37 38 --trials 60 --noise-trials 60 --jobs $(JOBS) --verdict
+	  --cn0 36 37 38 39 --trials 60 --noise-trials 60 --jobs $(JOBS) --verdict
 
 detect_centre:
 	cd $(SCRIPTS) && python3 acq_detect.py --seed 3 --pfa-slot 1e-4 --placement centre \
