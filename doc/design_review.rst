@@ -163,9 +163,10 @@ its current result is given in the verification plan.
        2,048 code cells per ms in the same search time. The worst cell loses
        2.1 dB.
      - ``fft_corr_found`` (a delay that lands in an odd cell), ``acq_corr_rtl_stats``,
-       ``acq_detect_short`` and ``make -C dv/unit/fft_detect detect``. Pd is
-       0.995 at 39 dB-Hz, but the Pd 0.9 point sits 1.47 dB from the ideal
-       curve, a known issue
+       ``acq_detect_short``, ``acq_detect_centre_short`` and ``make -C
+       dv/unit/fft_detect detect`` and ``detect_centre``. With the satellite
+       on a cell the Pd 0.9 point sits 1.57 dB from the curve of a cell, a
+       known issue
    * - DR-12
      - Medium
      - A radix-2^2 SDF FFT outputs in bit-reversed order, so a plain second
@@ -306,3 +307,32 @@ its current result is given in the verification plan.
        lock is set, and the metric keeps the half-epoch form so that the
        +-1 kHz range stays (Loop processor, Discriminators).
      - ``loop_pullin``
+   * - DR-26
+     - High
+     - The product P was clamped to 15 bits, which allowed an inverse output
+       of 23,170 and a cell power of 5.4 x 10^8 per block. Eight such blocks
+       saturate the 32-bit accumulator, the peak becomes a plateau and is
+       reported at its lowest cell, a wrong code phase.
+     - P is limited to 13 bits by blanking, so a cell power is at most 3.4 x
+       10^7 per block and 20 blocks use 16% of the range, whatever the input
+       (Acquisition, Arithmetic). ``a_no_saturation`` asserts it.
+     - ``fft_corr_strong``, ``fft_corr_full_scale``, ``top_acq_strong_small``
+   * - DR-27
+     - High
+     - A CW tone in a slot drove the clamped product bins to the clamp, and the
+       residue of the clamp came back in every cell in the same pattern every
+       block, so it raised the threshold and could build up into false peaks.
+     - A product that leaves 13 bits is blanked. A tone up to 5 dB above the
+       baseband noise costs at most 1 dB and gives no passing peak at a wrong
+       cell (Acquisition, Narrowband interference). A tone that clips the
+       8-bit baseband is a known issue.
+     - ``acq_tone``
+   * - DR-28
+     - Medium
+     - A search whose ``ACQ_RATE`` belongs to another sample rate than the
+       snapshot's stretches the baseband time axis, so every satellite is
+       reported at a wrong code phase without a flag.
+     - A search is refused with RATE_MISMATCH unless ``ACQ_RATE`` x
+       ``ACQ_CAP_KHZ`` lies within 2^29 of 2^42 (Acquisition, Resampling).
+     - ``top_acq_rate_mismatch_small``, ``acq_front_refusals``,
+       ``acq_front_search_fast``

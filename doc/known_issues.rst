@@ -29,14 +29,20 @@ Targets not met
 ==============================================  ==============================================================
 Item                                            Reason
 ==============================================  ==============================================================
-Core clock, large build                         ``make synth-large`` of the final RTL misses 333 MHz by 56.7
-                                                ps in the path timing (the FFT correlator's complex product,
-                                                then the resampler's rounding stage at -21.4 ps and a bias
-                                                table register at -14.5 ps). The layout estimate meets it
-                                                with 10 ps. After three rounds of fixes on the new units and
+Core clock, large build                         ``make synth-large`` misses 333 MHz by 53.8 ps in the path
+                                                timing, on the loop processor's CORDIC, after the products of
+                                                the FFT correlator and the twiddles were split and the
+                                                resampler's rounding offset registered. Every path of the
+                                                acquisition front and the FFT correlator then has at least
+                                                170 ps of slack. Before those changes the run missed by 56.7
+                                                ps on the correlator's complex product, then the resampler's
+                                                rounding stage at -21.4 ps and a bias table register at
+                                                -14.5 ps, and the layout estimate met it with 10 ps. After three rounds of fixes on the new units and
                                                 three more on the paths that then failed, the best figure
                                                 was +28.3 ps, on the RTL before the last three fixes. The
-                                                small build passes with +50.9 ps. Runs move by about 100 ps,
+                                                small build passes with +2.1 ps, on the calibration
+                                                sequencer, and its acquisition paths keep at least 190 ps.
+                                                Runs move by about 100 ps,
                                                 so the paths near the clock keep changing places
 Use case 3, calibration residual                Missed after two attempts. With one discriminator curve per
                                                 band the worst code residual at 20 MS/s and 2 bits was 5.7
@@ -56,16 +62,26 @@ Use case 3, calibration residual                Missed after two attempts. With 
 Calibration carrier bias                        Worst 0.0121 to 0.0129 cycle at 2 bits and 0.042 cycle at 1
                                                 bit against the 0.01 cycle of the Bias calibration chapter,
                                                 for the same reason. At 4 bits it is 0.006 cycle
-Detection, Pd 0.9 within 1 dB of the curve      The Pd 0.9 point is 37.80 dB-Hz against 36.33 dB-Hz on the
-                                                ideal noncentral chi-square curve for the same cells and
-                                                threshold (+1.47 dB, ``make -C dv/unit/fft_detect detect``)
-                                                and +2.09 dB through the whole chain from 2-bit samples
-                                                (``detect_chain``). Uniform placement on the 2,048-cell,
-                                                500 Hz grid costs 0.97 dB and the 1,024-per-ms baseband
-                                                0.42 dB by theory, and against the curve averaged over
-                                                placement the point is +0.50 dB. A finer grid would not fit
-                                                the 15 ms search budget, so only the design's one attempt
-                                                was made. ``acq_detect_short`` fails on this figure only
+Detection on a cell, Pd 0.9 within 1 dB         With the satellite on a cell and row, the Pd 0.9 point is
+                                                37.89 dB-Hz against 36.33 dB-Hz on the noncentral chi-square
+                                                curve of a cell for the same cells and threshold (+1.57 dB,
+                                                ``make -C dv/unit/fft_detect detect_centre
+                                                DETECT_CN0='36 37 38 39' DETECT_TRIALS=100
+                                                NOISE_TRIALS=60``). By calculation the 480 kHz baseband costs
+                                                0.45 dB, the local code sampled from whole chips 0.41 dB
+                                                and the data transitions about 0.2 dB, and about 0.5 dB is
+                                                not explained. A local code matched to the band-limited
+                                                baseband would recover the 0.41 dB only. This is the first
+                                                attempt, and the second was not made for lack of time.
+                                                ``acq_detect_centre_short`` fails on this figure
+Placed detection curve                          The placed curve of ``acq_theory.py`` takes the sharp
+                                                correlation triangle and lies 0.97 dB from the curve of a
+                                                cell, but the measured Pd 0.9 points on a cell and with
+                                                uniform placement lie 0.32 dB apart. The uniform figure
+                                                against the placed curve (+0.92 dB, ``make -C
+                                                dv/unit/fft_detect detect DETECT_CN0='37 38 39'
+                                                DETECT_TRIALS=120 NOISE_TRIALS=120``) therefore looks
+                                                better than the design is
 ==============================================  ==============================================================
 
 Failing tests
@@ -78,7 +94,7 @@ Item                                            Reason
                                                 about 0.05, and seed 1 reads 1.161 at 35 dB-Hz and 20 Hz.
                                                 The 30 s runs of ``loop_jitter`` and ``loop_jitter_seeds``
                                                 pass
-``acq_detect_short``                            Fails on the 1 dB distance to the ideal curve only (above)
+``acq_detect_centre_short``                     Fails on the 1 dB distance to the curve of a cell (above)
 ``top_cal_run_small``, ``top_cal_run_large``    Use case 3 (above)
 ``top_cal_width1_small``, ``_width3_small``,    Use case 3 at other ADC widths (above)
 ``_width4_small`` and the ``_large`` ones
@@ -145,13 +161,20 @@ Two use-case-4 testbenches                      ``mtm_uc4`` (dump-level signal m
 Meander model independence                      The meander model follows its chapter, but part of the unit's
                                                 event sequencer (no arithmetic) had been read before the model
                                                 was written, so the model is not fully independent there
-Accumulator saturation in the search            A very strong signal saturates the noncoherent accumulator
-                                                after about eight blocks, and the peak is then reported at
-                                                the lowest cell of the plateau
-Narrowband interference in the search           A strong narrowband interferer saturates the product clamp.
-                                                The loss was not measured
-Resampler rate against capture rate             ``ACQ_RATE`` is not checked against ``ACQ_CAP_KHZ``, and a
-                                                wrong rate word shifts the baseband time axis without a flag
+Tones that clip the baseband                    A CW tone more than about 5 dB above the baseband noise clips
+                                                the 8-bit baseband at the ``ACQ_SHIFT`` that suits the noise.
+                                                At +10 dB it cost a 45 dB-Hz satellite 0.6 to 2.2 dB, a 39.5
+                                                dB-Hz satellite was missed in 3 of 32 trials and 2 entries at
+                                                a wrong cell passed CFAR. At +13 dB the loss was 2.6 to 5.1 dB
+                                                and 33 wrong entries passed (``make -C dv/unit/fft_detect
+                                                tone_clipped``). Software must raise ``ACQ_SHIFT`` for such a
+                                                slot, and the front does not flag clipped samples
+Satellites far above 60 dB-Hz in the search     Their strongest bins are blanked from about 59 dB-Hz at the
+                                                nominal baseband level, so they lose power and their
+                                                correlation gains sidelobes. A noise-free code at the full
+                                                8-bit scale (about 72 dB-Hz) was found in its cell with three
+                                                more entries at 4 to 7% of its power that passed CFAR at
+                                                alpha 10 (``fft_corr_full_scale``)
 Snapshot memory during a search                 Software writing the snapshot in memory while it is searched
                                                 is not detected
 FFT rounding                                    Every halving rounds half up, which adds about a quarter LSB

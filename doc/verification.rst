@@ -388,25 +388,33 @@ Test                     What it checks
                          and NumPy
 ``acq_corr_rtl_chain``   The same for the first 14 trials at 39 dB-Hz and 14 noise-only trials of
                          ``detect_chain``
-``acq_detect_short``     ``detect`` with 60 trials per point, for the test list
+``acq_detect_short``     ``detect`` with 60 trials per point, for the test list, and
+                         ``acq_detect_centre_short`` the same of ``detect_centre``
+``acq_tone``             A CW tone 10 dB below, at and 5 dB above the baseband noise, on a bin and
+                         0.1, 0.25 and 0.5 bin off: the loss of a 45 dB-Hz satellite at most 1 dB,
+                         a 39.5 dB-Hz satellite found, and no entry at a wrong cell (Acquisition,
+                         Narrowband interference)
 =======================  ==========================================================================
 
 Detection statistics
 ~~~~~~~~~~~~~~~~~~~~
 
 Each trial is one slot search of 10 blocks and 21 rows (+/-5 kHz in 500 Hz
-rows), 43,008 cells. A signal trial places one satellite at a uniformly random
-code phase, Doppler (+/-5 kHz), carrier phase and position in its 10 ms
-symbol, with data and meander. It is detected when a reported entry lies
-within two cells and 500 Hz of its truth. In ``detect`` the baseband is
-synthesized at 16 times 1,024 samples per ms with complex Gaussian noise, low
-pass filtered at 480 kHz, decimated and quantized to 8 bits at 32 LSB rms, and
-the rotated blocks are formed the same way. ``detect_chain`` instead takes
-2-bit samples at 20 MS/s through the front's own mixing, resampling and
-rotation. The theory curves are the noncentral chi-square with 20 degrees of
-freedom at the same threshold, once for a signal in the centre of a cell and
-row (the ideal curve) and once averaged over uniform placement between cells
-(``dv/scripts/acq_theory.py``).
+rows), 43,008 cells. A signal trial places one satellite at a code phase,
+Doppler (+/-5 kHz), carrier phase and position in its 10 ms symbol, with data
+and meander. ``detect`` draws the code phase and Doppler uniformly, and
+``detect_centre`` puts the code phase on a cell and the Doppler on a row. A
+satellite is detected when a reported entry lies within two cells and 500 Hz
+of its truth. In both the baseband is synthesized at 16 times 1,024 samples
+per ms with complex Gaussian noise, low pass filtered at 480 kHz, decimated and
+quantized to 8 bits at 32 LSB rms, and the rotated blocks are formed the same
+way. ``detect_chain`` instead takes 2-bit samples at 20 MS/s through the
+front's own mixing, resampling and rotation. The theory curves are the
+noncentral chi-square with 20 degrees of freedom at the same threshold, once
+for a signal in the centre of a cell and row (the curve of a cell, or ideal
+curve) and once averaged over uniform placement between cells
+(``dv/scripts/acq_theory.py``). ``detect_centre`` is judged against the curve
+of a cell and ``detect`` against the placed curve, each within 1 dB at Pd 0.9.
 
 The threshold is set for 1e-4 false alarms per slot search (``cfar_alpha`` =
 1,042, 4.07 times the row mean), so that the requirement of 1e-3 is met with
@@ -415,46 +423,54 @@ per-cell rate of the same searches is counted at twelve levels up to the
 threshold and compared with the chi-square tail, and times 43,008 it gives the
 union bound on the slot rate.
 
+The figures below are of the arithmetic with the 13-bit product limit, with
+fewer trials than the targets' defaults because of the time the runs take.
+The runs were ``make -C dv/unit/fft_detect detect_centre DETECT_CN0='36 37 38
+39' DETECT_TRIALS=100 NOISE_TRIALS=60`` and ``make -C dv/unit/fft_detect
+detect DETECT_CN0='37 38 39' DETECT_TRIALS=120 NOISE_TRIALS=120``.
+
 =============================================  =============================  ===========================================
-Figure (seed 1)                                Result                         Measured by
+Figure                                         Result                         Measured by
 =============================================  =============================  ===========================================
-Pd at 39 dB-Hz                                 0.995 (398 of 400, 95%         ``make -C dv/unit/fft_detect detect``
-                                               interval 0.982 to 0.999)
-False alarms per slot search                   3.3e-4 (1 of 3,000, 95%        ``make -C dv/unit/fft_detect detect``
-                                               interval 8e-6 to 1.9e-3)
-Pd 0.9 point                                   37.80 dB-Hz                    ``make -C dv/unit/fft_detect detect``
-Distance to the ideal curve (36.33 dB-Hz)      +1.47 dB                       ``make -C dv/unit/fft_detect detect``
-Distance to the placed curve (37.30 dB-Hz)     +0.50 dB                       ``make -C dv/unit/fft_detect detect``
-Threshold for 1e-3 (``cfar_alpha`` = 966):     5 of 3,000 (1.7e-3, 95%        ``make -C dv/unit/fft_detect detect_nominal``
-false alarms per slot search                   interval 5.4e-4 to 3.9e-3),
-                                               Pd 0.9 at 37.50 dB-Hz
-Whole chain from 2 bits, Pd at 39 dB-Hz        0.983 (295 of 300, 95%         ``make -C dv/unit/fft_detect detect_chain``
-                                               interval 0.962 to 0.995)
-Whole chain: false alarms per slot search      0 of 2,000 (one-sided 95%      ``make -C dv/unit/fft_detect detect_chain``
-                                               bound 1.5e-3)
-Whole chain: Pd 0.9 point                      38.42 dB-Hz, +2.09 dB from     ``make -C dv/unit/fft_detect detect_chain``
-                                               the ideal curve, +1.12 dB
-                                               from the placed one
+On a cell and row: Pd at 36, 37, 38 and        0.42, 0.73, 0.92 and 1.00      ``detect_centre`` as above
+39 dB-Hz                                       (100 trials each)
+On a cell and row: Pd 0.9 point                37.89 dB-Hz, +1.57 dB from     the same
+                                               the curve of a cell
+                                               (36.33 dB-Hz)
+Uniform: Pd at 37, 38 and 39 dB-Hz             0.675, 0.875 and 0.992 (120    ``detect`` as above
+                                               trials each)
+Uniform: Pd 0.9 point                          38.21 dB-Hz, +0.92 dB from     the same
+                                               the placed curve (37.30
+                                               dB-Hz), +1.89 dB from the
+                                               curve of a cell
+False alarms per slot search, these runs       0 of 180                       both runs above
 =============================================  =============================  ===========================================
 
-Pd at 35, 36, 37 and 38 dB-Hz was 0.175, 0.415, 0.703 and 0.950 with 400
-trials each. No run saw a wrapped FFT value. With one alarm in 3,000
-searches the one-sided 95% bound on the slot rate is 1.6e-3, so the count
-alone does not show 1e-3 with that confidence. The per-cell rate follows the
-chi-square tail within 4% down to 3e-6 per cell and lies 17% and 30% above it
-at 5e-7 and 1e-7, where 73 and 14 cells were counted. Scaled by the union
-bound, the chi-square tail at the threshold gives 1e-4 per search and the
-measured tail, taken 30% higher, 1.3e-4.
+The earlier figures of the same targets, measured with the product clamped
+at 15 bits, were Pd 0.995 at 39 dB-Hz (400 trials), 1 false alarm in 3,000
+slot searches, a Pd 0.9 point at 37.80 dB-Hz with uniform placement (+1.47 dB
+from the ideal curve, +0.50 dB from the placed one), 5 false alarms in 3,000
+searches at ``cfar_alpha`` = 966 (``detect_nominal``), and through the whole
+chain Pd 0.983 at 39 dB-Hz, 0 false alarms in 2,000 and a Pd 0.9 point at
+38.42 dB-Hz (``detect_chain``). Those long runs have not been repeated with
+the 13-bit limit. At the nominal level the limit blanks about one bin in a
+hundred of noise alone, and the per-cell tail of the runs above still follows
+the chi-square tail, within 2% down to 7e-5 per cell and within 21% at 1e-5.
+The 180 noise-only searches cannot show 1e-3 per slot search by themselves,
+and the union bound of the tail gives it.
 
-Against the ideal curve the requirement's 1 dB is missed. Uniform placement
-between cells at 2,048 cells per ms and 500 Hz rows costs 0.97 dB by itself
-(``acq_theory.py``), and a baseband of 1,024 samples per ms keeps only the
-code power within about 500 kHz, which costs another 0.42 dB, so this cell
-grid cannot meet 1 dB against the ideal curve in any implementation. Against
-the curve averaged over the same placement the distance is 0.5 dB. Through
-the whole chain the 2-bit samples (about 0.55 dB for a 2-bit quantizer) and
-the gentler slope of the resampler add another 0.6 dB, so that Pd at 39 dB-Hz
-is 0.983 and the Pd 0.9 point lies 1.1 dB from the placed curve.
+Against the curve of a cell the requirement's 1 dB is missed. A baseband of
+1,024 samples per ms keeps only the code power within 480 kHz, which costs
+0.45 dB, and the local code, sampled from whole chips, does not match the
+band-limited code of the baseband, which costs 0.41 dB (both by calculation
+over one code period). The meander and data transitions inside a block cost
+about 0.2 dB of a 10-block sum by the same kind of calculation. The rest,
+about 0.5 dB, is not explained yet. Note that the measured Pd 0.9 points on a
+cell and with uniform placement lie 0.32 dB apart, while the placed curve of
+``acq_theory.py`` lies 0.97 dB from the curve of a cell.
+Its placement loss takes the sharp correlation triangle, whose peak the
+band-limited baseband rounds off, so the comparison with the placed curve
+looks better than the design is (Known issues).
 
 The many trials run on the NumPy twin only. The design ran 56 trials of
 ``detect`` (``acq_corr_rtl_stats``), 28 of ``detect_chain``
@@ -467,9 +483,13 @@ Top-level acquisition tests
 
 The tests of the top-level testbench guide (``acq_*``) compare every capture
 beat and every result word with the model and check every satellite against
-its truth. All eighteen pass on seed 1 (``dv/run_tests top_acq_...``), eight
-of them also passed on seed 2 or 3 by hand, and ``acq_slots`` passed in the
-Verilator build of the testbench (``make -C dv/tb verilate``). Every
+its truth. All twenty pass on seed 1 (``dv/run_tests top_acq_...``) with the
+13-bit product limit and the rate check. Before those changes eight of them
+also passed on seed 2 or 3 by hand, and ``acq_slots`` passed in the Verilator
+build of the testbench (``make -C dv/tb verilate``), which were not repeated.
+``acq_strong`` found the 60 dB-Hz satellite and the 39 dB-Hz one in the next
+slot in their cells, and ``acq_rate_mismatch`` saw every wrong rate word
+refused with RATE_MISMATCH. Every
 satellite of a searched slot above the test's C/N0 floor was found in its
 cell, the two satellites sharing a slot included, and the 48 channels of
 ``acq_tracking`` kept every record bit-exact through the capture and the
@@ -478,7 +498,7 @@ search.
 =======================================================  ===============  ==========================================
 Figure                                                   Result           Measured by
 =======================================================  ===============  ==========================================
-Use case 2 search, 14 slots, +/-5 kHz in 500 Hz rows,    3,098,438        ``make -C dv/tb run TEST=acq_throughput BUILD=small``
+Use case 2 search, 14 slots, +/-5 kHz in 500 Hz rows,    3,098,488        ``make -C dv/tb run TEST=acq_throughput BUILD=small``
 10 ms snapshot, search command to the done interrupt,    cycles, 9.30 ms
 reads 200 cycles late with a beat in 90% of cycles
 Correlator alone, 14 slots of 21 rows of 10 blocks,      3,013,869        ``make -C dv/unit/fft_detect rtl_stats``
