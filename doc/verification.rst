@@ -427,7 +427,11 @@ The figures below are of the arithmetic with the 13-bit product limit, with
 fewer trials than the targets' defaults because of the time the runs take.
 The runs were ``make -C dv/unit/fft_detect detect_centre DETECT_CN0='36 37 38
 39' DETECT_TRIALS=100 NOISE_TRIALS=60`` and ``make -C dv/unit/fft_detect
-detect DETECT_CN0='37 38 39' DETECT_TRIALS=120 NOISE_TRIALS=120``.
+detect DETECT_CN0='37 38 39' DETECT_TRIALS=120 NOISE_TRIALS=120``. The short
+runs of the test list agree: ``acq_detect_short`` (seed 2, 60 trials a
+point) put the uniform Pd 0.9 point at 37.83 dB-Hz, +0.53 dB from the placed
+curve, and passes, and a run of ``detect_centre_short`` at 35 to 38 dB-Hz put
+the point on a cell at 37.77 dB-Hz, +1.44 dB from the curve of a cell.
 
 =============================================  =============================  ===========================================
 Figure                                         Result                         Measured by
