@@ -37,7 +37,8 @@ Core clock, large build                         ``make synth-large`` misses 333 
                                                 170 ps of slack. Before those changes the run missed by 56.7
                                                 ps on the correlator's complex product, then the resampler's
                                                 rounding stage at -21.4 ps and a bias table register at
-                                                -14.5 ps, and the layout estimate met it with 10 ps. After three rounds of fixes on the new units and
+                                                -14.5 ps. The layout estimate meets it with 18 ps. After
+                                                three rounds of fixes on the new units and
                                                 three more on the paths that then failed, the best figure
                                                 was +28.3 ps, on the RTL before the last three fixes. The
                                                 small build passes with +2.1 ps, on the calibration
