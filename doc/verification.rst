@@ -430,8 +430,9 @@ The runs were ``make -C dv/unit/fft_detect detect_centre DETECT_CN0='36 37 38
 detect DETECT_CN0='37 38 39' DETECT_TRIALS=120 NOISE_TRIALS=120``. The short
 runs of the test list agree: ``acq_detect_short`` (seed 2, 60 trials a
 point) put the uniform Pd 0.9 point at 37.83 dB-Hz, +0.53 dB from the placed
-curve, and passes, and a run of ``detect_centre_short`` at 35 to 38 dB-Hz put
-the point on a cell at 37.77 dB-Hz, +1.44 dB from the curve of a cell.
+curve, and passes. ``acq_detect_centre_short`` (seed 2, 60 trials a point)
+put the point on a cell at 37.86 dB-Hz, +1.53 dB from the curve of a cell,
+and fails on that figure only.
 
 =============================================  =============================  ===========================================
 Figure                                         Result                         Measured by
