@@ -957,7 +957,7 @@ power, and the signals of each case must be found in their cell and row.
 ==============================  =========================================================
 Figure                          Result
 ==============================  =========================================================
-14 slots, 21 rows of 10 blocks  3,062,819 cycles (9.20 ms at 333 MHz) from the start to
+14 slots, 21 rows of 10 blocks  3,062,820 cycles (9.20 ms at 333 MHz) from the start to
                                 ``o_done``, with the first slot offered after 50,000
                                 cycles (``make -C dv/unit/fft_corr budget``). The blocks
                                 alone are 3,010,560 cycles.
@@ -1064,13 +1064,13 @@ slot order, halves, block counts and ``last``, the latency of 6 cycles from
 an idle stream, ``o_bb_last`` and that queued blocks stream without a gap.
 
 The time from one slot offer to the next is the resampling time of a slot.
-It was 4,112 to 4,143 cycles for 16,000 samples (``search_8``), against 4,000
+It was 4,112 to 4,144 cycles for 16,000 samples (``search_8``), against 4,000
 at four samples per cycle. For 16,368 samples it was 4,197 cycles with reads
 answered after 40 to 120 cycles (``search_16``), 4,626 cycles after 200 to 250
 (``search_16_late``) and 7,819 cycles after 400 to 450 (``search_16_later``),
 where the 128 beats in flight limit the rate. A 10 ms snapshot at 20 MS/s thus
 takes about 0.15 ms per slot with a fast memory. The full search of the
-``budget`` target took 3,062,993 cycles (9.20 ms at 333 MHz) from the search
+``budget`` target took 3,062,995 cycles (9.20 ms at 333 MHz) from the search
 command to its end (``make -C dv/unit/acq_front budget``).
 
 ``refusals`` also checks the rate rule at 8,000 kHz: 0x20000000 and the two
