@@ -96,18 +96,52 @@ module jsh_acq_capture
     end
   end
 
+  // Every band's tap index is compared with the next index as the tap is
+  // registered, against every value the next index can take in the same
+  // edge, and only the results are selected by band. That keeps the wide
+  // comparison off the abort and buffer logic behind it and the band select
+  // off the comparison.
+  sidx_t                 next_plus_r;
+  logic                  advance;
+  logic                  tap_at_next_r;
+  logic                  tap_at_least_r;
+  logic  [NUM_BANDS-1:0] at_next;
+  logic  [NUM_BANDS-1:0] at_least;
+
+  for (genvar band = 0; band < NUM_BANDS; band++) begin : g_compare
+    logic equal_start;
+    logic equal_plus;
+    logic equal_next;
+    logic least_start;
+    logic least_plus;
+    logic least_next;
+
+    assign equal_start = (i_tap_index[band] == i_cmd.start);
+    assign equal_plus = (i_tap_index[band] == next_plus_r);
+    assign equal_next = (i_tap_index[band] == next_index_r);
+    assign least_start = (i_tap_index[band] >= i_cmd.start);
+    assign least_plus = (i_tap_index[band] >= next_plus_r);
+    assign least_next = (i_tap_index[band] >= next_index_r);
+    assign at_next[band] = i_start ? equal_start : (advance ? equal_plus : equal_next);
+    assign at_least[band] = i_start ? least_start : (advance ? least_plus : least_next);
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tap_valid_r  <= 1'b0;
-      tap_sample_r <= '0;
-      tap_index_r  <= '0;
+      tap_valid_r    <= 1'b0;
+      tap_sample_r   <= '0;
+      tap_index_r    <= '0;
+      tap_at_next_r  <= 1'b1;
+      tap_at_least_r <= 1'b1;
     end else begin
       tap_valid_r <= 1'b0;
       for (int band = 0; band < NUM_BANDS; band++) begin
         if (tap_band == BAND_W'(band)) begin
-          tap_valid_r  <= i_tap_valid[band];
-          tap_sample_r <= i_tap_sample[band];
-          tap_index_r  <= i_tap_index[band];
+          tap_valid_r    <= i_tap_valid[band];
+          tap_sample_r   <= i_tap_sample[band];
+          tap_index_r    <= i_tap_index[band];
+          tap_at_next_r  <= at_next[band];
+          tap_at_least_r <= at_least[band];
         end
       end
     end
@@ -141,10 +175,10 @@ module jsh_acq_capture
   logic                        abort_now;
 
   assign taking = (take_r == TAKE_WAIT) || (take_r == TAKE_RUN);
-  assign sample_in_range = tap_valid_r && (tap_index_r >= next_index_r);
-  assign sample_hit = taking && sample_in_range && (tap_index_r == next_index_r);
-  assign sample_gap = taking && sample_in_range && (tap_index_r != next_index_r) ||
-      (take_r == TAKE_RUN) && tap_valid_r && (tap_index_r < next_index_r);
+  assign sample_in_range = tap_valid_r && tap_at_least_r;
+  assign sample_hit = taking && sample_in_range && tap_at_next_r;
+  assign sample_gap = taking && sample_in_range && !tap_at_next_r ||
+      (take_r == TAKE_RUN) && tap_valid_r && !tap_at_least_r;
   assign sample_last = (taken_r == len_r - 1'b1);
   assign beat_done = sample_hit && ((fill_r == '1) || sample_last);
 
@@ -181,6 +215,7 @@ module jsh_acq_capture
 
   assign abort_now   = (abort_cause != CAUSE_NONE);
   assign buffer_push = beat_done && buffer_ready && !abort_now;
+  assign advance     = !i_start && !abort_now && sample_hit;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -191,6 +226,7 @@ module jsh_acq_capture
       band_r <= '0;
       len_r <= '0;
       next_index_r <= '0;
+      next_plus_r <= '0;
       addr_r <= '0;
       gen_r <= '0;
       total_beats_r <= '0;
@@ -202,6 +238,7 @@ module jsh_acq_capture
       band_r <= i_cmd.band;
       len_r <= i_cmd.len;
       next_index_r <= i_cmd.start;
+      next_plus_r <= i_cmd.start + 1'b1;
       addr_r <= i_cmd.addr;
       gen_r <= start_gen;
       total_beats_r <= BEAT_W'((i_cmd.len + CAP_LEN_W'(7)) >> 3);
@@ -210,7 +247,8 @@ module jsh_acq_capture
     end else if (sample_hit) begin
       take_r <= sample_last ? TAKE_DONE : TAKE_RUN;
       taken_r <= taken_r + 1'b1;
-      next_index_r <= next_index_r + 1'b1;
+      next_index_r <= next_plus_r;
+      next_plus_r <= next_plus_r + 1'b1;
       fill_r <= fill_r + 1'b1;
       beat_r <= beat_done ? '0 : beat_nxt;
     end
@@ -405,6 +443,11 @@ module jsh_acq_capture
 
   a_quiet_after_reset :
   assert property (@(posedge i_clk) $rose(i_rst_n) |-> !o_aw_valid && !o_w_valid);
+
+  a_tap_compare :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (tap_at_next_r == (tap_index_r == next_index_r)) &&
+      (tap_at_least_r == (tap_index_r >= next_index_r)));
 `endif
 
 endmodule
