@@ -1,7 +1,7 @@
 # jsh_fft testbench: make random struct gaps reset roundtrip scales lint verilator
 #
 # Each target draws frames with fft_tb.py (NumPy and the bit-exact model of
-# fft_model.py), runs tb_fft in Poppy, which checks every output bit, the order,
+# fft_model.py), runs tb_fft in the simulator, which checks every output bit, the order,
 # o_last and the latency, then checks the float error against NumPy's FFT.
 
 ROOT := $(abspath ../../..)
