@@ -48,7 +48,9 @@ $(addprefix synth-,$(BUILDS)): synth-%: synth-libraries
 	exit $$status
 
 # Equivalence of one unit's netlist with its RTL. eqcheck wants the netlist in
-# a folder below the one it runs in, so the inputs go to work/ there.
+# a folder below the one it runs in, so the inputs go to work/ there. The
+# reference reads the macro Liberty files too, so that a macro is a box with
+# the pins of the netlist's macro and the check can end with an answer.
 EQUIV_UNIT ?= jsh_tic_gen
 EQUIV_SOURCES ?= rtl/jsh_pkg.sv rtl/jsh_tic_gen.sv
 EQUIV_DIR = $(SYNTH_DIR)/equiv/$(EQUIV_UNIT)
@@ -65,7 +67,7 @@ synth-equiv: synth-libraries
 	  --stat $(EQUIV_DIR)/stat.txt -o $(EQUIV_DIR)/work/net.v $(EQUIV_SOURCES) 2> $(EQUIV_DIR)/synth.log \
 	  || { grep -h '^ERROR' $(EQUIV_DIR)/synth.log; exit 1; }
 	@! grep -h '^\(ERROR\|Warning\): \[SDC-' $(EQUIV_DIR)/synth.log
-	gatesyn ref --top $(EQUIV_UNIT) --findings $(EQUIV_DIR)/findings.txt \
+	gatesyn ref --top $(EQUIV_UNIT) $(addprefix --lib ,$(ADDITIONAL_LIBS)) --findings $(EQUIV_DIR)/findings.txt \
 	  -o $(EQUIV_DIR)/work/ref.v $(EQUIV_SOURCES) 2> $(EQUIV_DIR)/ref.log \
 	  || { grep -h '^ERROR' $(EQUIV_DIR)/ref.log; exit 1; }
 	@if grep -v '^\(wire\|module\|file\|memory\|box\) ' $(EQUIV_DIR)/findings.txt; then \

@@ -5,6 +5,9 @@
 SIM_FLAGS ?=
 sim_run = poppy sim $(SIM_FLAGS) $(1) --top $(2) --seed $(3)
 
+# Simulator flags for a netlist with the cell models: zero delay, no checks
+SIM_GATE_FLAGS := -nospecify
+
 # Synthesis lint: $(call synth_lint,TOP,SOURCES,MACRO_MODELS) refuses latches,
 # combinational loops and undriven or multiply driven nets. The macro models are
 # trusted and not judged.
