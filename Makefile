@@ -12,6 +12,8 @@ MACRO_MODELS := $(shell cat rtl/sim_macros.f)
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/layout.mk
+include syn/layout.mk
 
 export BUILD_DIR := $(abspath $(BUILD_DIR))
 

@@ -1,0 +1,50 @@
+# Sign-off figures of a routed unit, one line each, for check_layout.py
+
+set report [open $::env(REPORTS_DIR)/signoff.txt w]
+
+# Slack at each corner
+foreach corner $::env(CORNERS) {
+  puts $report "setup_slack $corner [format %.1f [worst_slack -max -corner $corner]]"
+  puts $report "hold_slack $corner [format %.1f [worst_slack -min -corner $corner]]"
+}
+foreach clock [all_clocks] {
+  puts $report "clock [get_name $clock] [get_property $clock period]"
+}
+
+# Nets with two or more pins and no wire
+set block [ord::get_db_block]
+set unrouted 0
+set routed 0
+foreach net [$block getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  } else {
+    incr routed
+  }
+}
+puts $report "routed_nets $routed"
+puts $report "unrouted_nets $unrouted"
+
+# Size
+set cells 0
+set macros 0
+foreach instance [$block getInsts] {
+  set master [$instance getMaster]
+  if {[$master isBlock]} {
+    incr macros
+  } elseif {[$master isCore] && ![$master isFiller] && [$master getType] ne "CORE_WELLTAP"} {
+    incr cells
+  }
+}
+set die [$block getDieArea]
+puts $report "cells $cells"
+puts $report "macros $macros"
+puts $report "die_um [ord::dbu_to_microns [$die dx]] [ord::dbu_to_microns [$die dy]]"
+puts $report "cell_area_um2 [format %.1f [expr {[rsz::design_area] * 1e12}]]"
+close $report
