@@ -58,6 +58,7 @@ module jsh_bias_table
   logic committed_once_r;
   logic pending_r;
   logic [TIC_NUM_W:0] busy_until_r;
+  logic busy_fresh_r;
   logic still_pending;
   logic lookup_bank;
 
@@ -103,7 +104,6 @@ module jsh_bias_table
       newest_r <= 1'b0;
       committed_once_r <= 1'b0;
       pending_r <= 1'b0;
-      busy_until_r <= '0;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         bank_tic_r[bank] <= '0;
         for (int slot = 0; slot < NUM_SLOTS; slot++) begin
@@ -115,7 +115,6 @@ module jsh_bias_table
       newest_r <= !newest_r;
       committed_once_r <= 1'b1;
       pending_r <= 1'b1;
-      busy_until_r <= {1'b0, i_commit_tic} + 1'b1;
       bank_tic_r[!newest_r] <= i_commit_tic;
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         bank_code_r[!newest_r][slot] <= i_load ? i_load_code[slot] : stage_code_r[slot];
@@ -126,8 +125,22 @@ module jsh_bias_table
     end
   end
 
+  // Busy until the TIC after the committed one. The bound is formed a cycle
+  // after the commit, from the bank it wrote, to keep the add off the late
+  // commit select. The TIC count moves by one or back to 0 in a cycle, so the
+  // table is busy in that cycle whatever the compare would say.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_fresh_r <= 1'b0;
+      busy_until_r <= '0;
+    end else begin
+      busy_fresh_r <= i_commit;
+      if (busy_fresh_r) busy_until_r <= {1'b0, bank_tic_r[newest_r]} + 1'b1;
+    end
+  end
+
   assign o_pending = pending_r;
-  assign o_busy = committed_once_r && ({1'b0, i_tic_count} <= busy_until_r);
+  assign o_busy = committed_once_r && (busy_fresh_r || ({1'b0, i_tic_count} <= busy_until_r));
   assign o_newest_tic = bank_tic_r[newest_r];
   assign o_committed = pending_r && !still_pending && !i_commit;
 
@@ -154,6 +167,14 @@ module jsh_bias_table
   a_commit_not_busy :
   assert property (p_commit_not_busy)
   else $error("bias commit accepted while busy or late");
+
+  property p_fresh_busy;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        busy_fresh_r |-> {1'b0, i_tic_count} <= {1'b0, bank_tic_r[newest_r]} + 1'b1;
+  endproperty
+  a_fresh_busy :
+  assert property (p_fresh_busy)
+  else $error("TIC count passed a commit in the cycle after it");
 
   property p_stage_not_pending;
     @(posedge i_clk) disable iff (!i_rst_n) i_stage_write |-> !pending_r && !i_commit;
