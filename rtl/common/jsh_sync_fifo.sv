@@ -33,10 +33,29 @@ module jsh_sync_fifo #(
   // Both handshakes are masked by the reset itself, because the registered
   // flags still show the old state in the first cycle of a reset.
   assign push = i_valid && o_ready;
-  assign pop = o_valid && i_ready;
+  assign pop  = o_valid && i_ready;
 
-  // Occupancy
-  assign count_nxt = count_r + COUNT_W'(push) - COUNT_W'(pop);
+  // Occupancy. The sums and compares come from the count alone and the
+  // handshakes only pick one of them, because a push often arrives late.
+  logic [COUNT_W-1:0] count_up;
+  logic [COUNT_W-1:0] count_down;
+  logic ready_nxt;
+
+  assign count_up   = count_r + 1'b1;
+  assign count_down = count_r - 1'b1;
+
+  always_comb begin
+    if (push && !pop) begin
+      count_nxt = count_up;
+      ready_nxt = int'(count_up) < DEPTH;
+    end else if (pop && !push) begin
+      count_nxt = count_down;
+      ready_nxt = int'(count_down) < DEPTH;
+    end else begin
+      count_nxt = count_r;
+      ready_nxt = int'(count_r) < DEPTH;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -44,7 +63,7 @@ module jsh_sync_fifo #(
       ready_r <= 1'b0;
     end else begin
       count_r <= count_nxt;
-      ready_r <= (int'(count_nxt) < DEPTH);
+      ready_r <= ready_nxt;
     end
   end
 
@@ -205,8 +224,16 @@ module jsh_sync_fifo #(
       end
     end
 
+    // The data registers take the pop without the reset mask, to keep the
+    // reset off their enables. They may then move during a reset, but the
+    // head is loaded again in the first cycle after it and the skid register
+    // in the cycle that marks it valid.
+    logic pop_data;
+
+    assign pop_data = out_valid_r && i_ready;
+
     always_ff @(posedge i_clk) begin
-      if (!out_valid_r || pop) begin
+      if (!out_valid_r || pop_data) begin
         out_data_r <= skid_valid_r ? skid_data_r : ram_rdata;
         if (skid_valid_r) begin
           skid_data_r <= ram_rdata;
