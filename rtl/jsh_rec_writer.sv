@@ -85,17 +85,6 @@ module jsh_rec_writer
     return (sum >= {1'b0, size}) ? PTR_W'(sum - {1'b0, size}) : PTR_W'(sum);
   endfunction
 
-  // Both candidates are formed side by side, so the sign of the difference
-  // only drives the select and not a second add behind the first.
-  function automatic logic [PTR_W-1:0] ring_distance(
-      input logic [PTR_W-1:0] to, input logic [PTR_W-1:0] from, input logic [PTR_W-1:0] size);
-    logic [  PTR_W:0] diff;
-    logic [PTR_W-1:0] wrapped;
-    diff = {1'b0, to} - {1'b0, from};
-    wrapped = to + size - from;
-    return diff[PTR_W] ? wrapped : PTR_W'(diff);
-  endfunction
-
   // Word FIFO and record lengths
   logic                       word_ready;
   logic                       word_valid;
@@ -170,8 +159,9 @@ module jsh_rec_writer
   logic [               PTR_W-1:0] free_wrapped;
   logic [               PTR_W-1:0] free_words;
 
-  assign free_diff = {1'b0, i_rd} - {1'b0, admit_ptr_r} - 1'b1;
-  assign free_wrapped = i_rd + i_size - admit_ptr_r - 1'b1;
+  // Minus the pointer minus one is its complement, which saves an add
+  assign free_diff = {1'b0, i_rd} + {1'b1, ~admit_ptr_r};
+  assign free_wrapped = i_rd + i_size + ~admit_ptr_r;
   assign free_words = free_diff[PTR_W] ? free_wrapped : PTR_W'(free_diff);
 
   assign admit = (state_r == WS_RUN) && len_valid && !admit_hold_r && inflight_ready && (i_size != '0)
@@ -329,7 +319,9 @@ module jsh_rec_writer
   logic [ PTR_W-1:0] wr_r;
   logic              advanced_r;
   logic              check_fill_r;
-  logic [ PTR_W-1:0] fill_words_r;
+  logic [   PTR_W:0] fill_diff_r;
+  logic [ PTR_W-1:0] fill_wrapped_r;
+  logic [ PTR_W-1:0] fill_words;
   logic              clear_pending_r;
   logic [       1:0] last_bresp_r;
   logic              irq_error_r;
@@ -355,7 +347,8 @@ module jsh_rec_writer
       outstanding_r <= '0;
       advanced_r <= 1'b0;
       check_fill_r <= 1'b0;
-      fill_words_r <= '0;
+      fill_diff_r <= '0;
+      fill_wrapped_r <= '0;
       clear_pending_r <= 1'b0;
       last_bresp_r <= 2'b00;
       irq_error_r <= 1'b0;
@@ -378,12 +371,14 @@ module jsh_rec_writer
         wr_r <= ring_add(wr_r, PTR_W'(inflight_head), i_size);
       end
 
-      // Threshold check two cycles after the pointer moves
+      // Threshold check two cycles after the pointer moves. Both ring
+      // distances are registered and the sign picks one in the next cycle.
       advanced_r <= retire;
       check_fill_r <= advanced_r;
-      fill_words_r <= ring_distance(wr_r, i_rd, i_size);
+      fill_diff_r <= {1'b0, wr_r} - {1'b0, i_rd};
+      fill_wrapped_r <= wr_r + i_size - i_rd;
       irq_threshold_r <= check_fill_r && (i_threshold_bytes != '0)
-                         && ({fill_words_r, 3'b000} >= (PTR_W + 3)'(i_threshold_bytes));
+                         && ({fill_words, 3'b000} >= (PTR_W + 3)'(i_threshold_bytes));
 
       // Error stop and recovery
       irq_error_r <= 1'b0;
@@ -426,6 +421,7 @@ module jsh_rec_writer
     end
   end
 
+  assign fill_words = fill_diff_r[PTR_W] ? fill_wrapped_r : PTR_W'(fill_diff_r);
   assign o_wr = wr_r;
   assign o_stopped = (state_r != WS_RUN);
   assign o_busy = (fill_r != '0) || (inflight_count != '0) || !quiet;
