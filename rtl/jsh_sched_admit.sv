@@ -213,7 +213,12 @@ module jsh_sched_admit
   logic [PART_W-1:0] query_low_r;
   logic [PART_W-1:0] query_high_r;
   logic [ADM_W-1:0] query_product_r;
-  logic [ADM_W-1:0] query_sum_r;
+  localparam int SUM_SPLIT = ADM_W / 2;
+
+  logic [SUM_SPLIT:0] query_sum_low_r;
+  logic [ADM_W-SUM_SPLIT-1:0] query_load_high_r;
+  logic [ADM_W-SUM_SPLIT-1:0] query_product_high_r;
+  logic [ADM_W-1:0] query_sum;
   logic query_admit_r;
   logic [TEN_W-1:0] query_band_rate;
 
@@ -246,9 +251,17 @@ module jsh_sched_admit
     query_low_r <= part_times_rate(query_count_r, 1'b0, query_rate_r);
     query_high_r <= part_times_rate(query_count_r, 1'b1, query_rate_r);
     query_product_r <= ADM_W'(query_low_r) + (ADM_W'(query_high_r) << COUNT_SPLIT);
-    query_sum_r <= ten_load_r + query_product_r;
-    query_admit_r <= query_sum_r <= limit_r;
+    query_sum_low_r <= {1'b0, ten_load_r[SUM_SPLIT-1:0]} + {1'b0, query_product_r[SUM_SPLIT-1:0]};
+    query_load_high_r <= ten_load_r[ADM_W-1:SUM_SPLIT];
+    query_product_high_r <= query_product_r[ADM_W-1:SUM_SPLIT];
+    query_admit_r <= query_sum <= limit_r;
   end
+
+  // The sum's low half is added a cycle ahead, with its carry
+  assign query_sum = {
+    query_load_high_r + query_product_high_r + (ADM_W - SUM_SPLIT)'(query_sum_low_r[SUM_SPLIT]),
+    query_sum_low_r[SUM_SPLIT-1:0]
+  };
 
   assign o_query_done = query_step_r[QUERY_STEPS-1];
   assign o_query_admit = query_admit_r;
