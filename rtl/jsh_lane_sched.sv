@@ -145,7 +145,7 @@ module jsh_lane_sched
   logic [CH_IDX_W-1:0] ram_waddr;
   ch_ctx_t ram_wdata;
 
-  logic wrsp_valid_r;
+  logic [NUM_CH-1:0] wrsp_hit_r;
   word_rsp_t wrsp_r;
 
   // Events
@@ -281,7 +281,7 @@ module jsh_lane_sched
       .i_wb_valid        (wb_valid_r),
       .i_wb              (wb_r),
       .o_wb_current      (wb_current),
-      .i_wrsp_valid      (wrsp_valid_r),
+      .i_wrsp_hit        (wrsp_hit_r),
       .i_wrsp            (wrsp_r),
       .i_stop            (stop_onehot),
       .i_stop_reason     (stop_reason),
@@ -501,7 +501,7 @@ module jsh_lane_sched
       wb_pointer_r <= '0;
       wb_valid_r <= 1'b0;
       wb_r <= '0;
-      wrsp_valid_r <= 1'b0;
+      wrsp_hit_r <= '0;
       wrsp_r <= '0;
       pick_mask_r <= '1;
       stop_mask_r <= '1;
@@ -513,7 +513,10 @@ module jsh_lane_sched
         wb_r <= wb_selected;
         wb_pointer_r <= (int'(wb_grant) == NUM_LN - 1) ? '0 : wb_grant + 1'b1;
       end
-      wrsp_valid_r <= i_wrsp_valid;
+      // The channel is decoded here, since its compare reaches every channel
+      for (int channel = 0; channel < NUM_CH; channel++) begin
+        wrsp_hit_r[channel] <= i_wrsp_valid && i_wrsp.ch == ch_t'(channel);
+      end
       if (i_wrsp_valid) begin
         wrsp_r <= i_wrsp;
       end

@@ -30,8 +30,9 @@ module jsh_sched_chan
     /* verilator lint_on UNUSEDSIGNAL */
     output logic o_wb_current,
 
-    // Registered word response; the Doppler word is not needed here
-    input logic i_wrsp_valid,
+    // Registered word response, with its channel decoded and qualified by its
+    // valid; the Doppler word is not needed here
+    input logic [NUM_CH-1:0] i_wrsp_hit,
     /* verilator lint_off UNUSEDSIGNAL */
     input word_rsp_t i_wrsp,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -179,7 +180,7 @@ module jsh_sched_chan
   always_comb begin
     for (int channel = 0; channel < NUM_CH; channel++) begin
       hold_mask[channel] = i_hold_valid && i_hold_ch == ch_t'(channel);
-      wrsp_now[channel] = i_wrsp_valid && i_wrsp.ch == ch_t'(channel);
+      wrsp_now[channel] = i_wrsp_hit[channel];
       band_lost[channel] = i_input_lost[(NUM_BD>1)?cfg_r[channel].band : 1'b0];
       ready_base[channel] = state_r[channel] == CH_ACTIVE && !init_r[channel] &&
           !on_lane_r[channel] && !stale_r[channel];
@@ -249,8 +250,7 @@ module jsh_sched_chan
       gate_armed_nxt[channel] = gate_armed_r[channel];
       gate_block_nxt[channel] = gate_block_r[channel];
 
-      wrsp_hit = i_wrsp_valid && i_wrsp.ch == ch_t'(channel) &&
-          state_r[channel] == CH_ACTIVE && i_wrsp.gen == gen_r[channel];
+      wrsp_hit = i_wrsp_hit[channel] && state_r[channel] == CH_ACTIVE && i_wrsp.gen == gen_r[channel];
       wrsp_loop = i_wrsp.src == WSRC_LOOP;
       wrsp_take = wrsp_hit && (wrsp_loop ? cfg_r[channel].mode == MODE_CLOSED :
           (i_wrsp.src != WSRC_START && cfg_r[channel].mode != MODE_CLOSED));
