@@ -143,7 +143,9 @@ module jsh_corr_lane
   logic end_dump;
   logic [EPOCH_W-1:0] end_epoch;
   corr_acc_t end_dump_acc;
-  corr_acc_t end_acc_after;
+  corr_acc_t dp_acc;
+  logic acc_save_r;
+  logic acc_save_slot_r;
 
   // Event queue
   event_t ev_q_r[EV_DEPTH];
@@ -333,7 +335,7 @@ module jsh_corr_lane
       .o_end_dump          (end_dump),
       .o_end_epoch         (end_epoch),
       .o_end_dump_acc      (end_dump_acc),
-      .o_end_acc_after     (end_acc_after)
+      .o_acc               (dp_acc)
   );
 
   // Events of the sample leaving the datapath
@@ -501,6 +503,19 @@ module jsh_corr_lane
     end
   end
 
+  // The accumulators go into the context a cycle after the block ends,
+  // from the datapath's register, so the wide slot select is not behind the
+  // last add. A write-back in that cycle takes them from the datapath, and the
+  // slot cannot be dispatched or started again before the next.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acc_save_r <= 1'b0;
+    end else begin
+      acc_save_r <= block_end;
+    end
+    acc_save_slot_r <= end_slot;
+  end
+
   // Slot data
   always_ff @(posedge i_clk) begin
     if (disp_fire) begin
@@ -532,8 +547,8 @@ module jsh_corr_lane
       slot_ctx_r[nco_save_slot_r].nco <= nco_cur;
     end
 
-    if (block_end) begin
-      slot_ctx_r[end_slot].acc <= end_acc_after;
+    if (acc_save_r) begin
+      slot_ctx_r[acc_save_slot_r].acc <= dp_acc;
     end
 
     if (push_dump) begin
@@ -544,7 +559,10 @@ module jsh_corr_lane
   // Write-back once every event of the block has left
   assign o_wb_valid = slot_valid_r[wb_slot_r] && slot_done_r[wb_slot_r] && (slot_ev_left_r[wb_slot_r] == '0);
   assign wb_fire = o_wb_valid && i_wb_ready;
-  assign wb_ctx = slot_ctx_r[wb_slot_r];
+  always_comb begin
+    wb_ctx = slot_ctx_r[wb_slot_r];
+    if (acc_save_r && acc_save_slot_r == wb_slot_r) wb_ctx.acc = dp_acc;
+  end
 
   always_comb begin
     o_wb.ch = slot_ch_r[wb_slot_r];
@@ -622,6 +640,15 @@ module jsh_corr_lane
   a_no_late_word :
   assert property (p_no_late_word)
   else $error("lane %0d: block used a ring word read after the writer reached it", LANE);
+
+  property p_acc_save_alone;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        acc_save_r |-> !(disp_fire && disp_slot_r == acc_save_slot_r) &&
+        !(start && run_slot_r == acc_save_slot_r);
+  endproperty
+  a_acc_save_alone :
+  assert property (p_acc_save_alone)
+  else $error("lane %0d: slot reused while its accumulators are saved", LANE);
 
   property p_ev_no_overflow;
     @(posedge i_clk) disable iff (!i_rst_n) ev_push |-> (ev_wr_r - ev_rd_r) + ev_ptr_t'(ev_push_count) <= ev_ptr_t'(EV_DEPTH);

@@ -45,7 +45,7 @@ module jsh_lane_dp
     output logic                        o_end_dump,
     output logic      [    EPOCH_W-1:0] o_end_epoch,
     output corr_acc_t                   o_end_dump_acc,
-    output corr_acc_t                   o_end_acc_after
+    output corr_acc_t                   o_acc
 );
 
   localparam logic [CHIP_IDX_W-1:0] LAST_CHIP = CHIP_IDX_W'(CODE_LEN - 1);
@@ -330,7 +330,7 @@ module jsh_lane_dp
   assign o_end_dump = s3_tag_r.wrap;
   assign o_end_epoch = s3_tag_r.epoch;
   assign o_end_dump_acc = acc_sum;
-  assign o_end_acc_after = acc_nxt;
+  assign o_acc = acc_r;
 
   // Assertions
 `ifndef SYNTHESIS
