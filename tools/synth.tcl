@@ -58,7 +58,10 @@ report_results > $reports/results.txt
 report_cell_usage > $reports/cells.txt
 report_estimate -path_count 4 > $reports/estimate.txt
 report_checks -path_count 20 > $reports/worst_paths.txt
-report_checks -path_count 200 -format end > $reports/endpoints.txt
+# Every endpoint within the margin of the clock, however many
+set margin 150
+set endpoint_cap 1000000
+report_checks -path_count $endpoint_cap -slack_max $margin -format end > $reports/endpoints.txt
 
 # Worst setup slack of each clock, from the paths it launches
 proc read_slack {file} {
@@ -91,12 +94,65 @@ foreach clock [get_clocks *] {
   }
 }
 
-# One full path for each failing register, its worst bit
+# Endpoints near the clock by unit. The unit is the instance path of the
+# register with the generate indices taken out, so the lanes and bands of one
+# unit come together.
+set units {}
+proc add_to_unit {register endpoint slack line} {
+  global units unit_worst unit_count unit_pin unit_start unit_registers
+  set path [regsub {\.[^.]*$} $register {}]
+  if {$path eq $register} {
+    set path (top)
+  }
+  set unit [regsub -all {\[[0-9]+\]} $path {[*]}]
+  set from none
+  regexp {, from (\S+)} $line -> from
+  set name [regsub -all {\[[0-9]+\]} [string range $register [string length $path]+1 end] {}]
+  if {[lsearch -exact $units $unit] < 0} {
+    lappend units $unit
+    set unit_count($unit) 0
+    set unit_worst($unit) $slack
+    set unit_pin($unit) $endpoint
+    set unit_start($unit) $from
+    set unit_registers($unit) {}
+  }
+  incr unit_count($unit)
+  if {$slack < $unit_worst($unit)} {
+    set unit_worst($unit) $slack
+    set unit_pin($unit) $endpoint
+    set unit_start($unit) $from
+  }
+  if {[lsearch -exact $unit_registers($unit) $name] < 0} {
+    lappend unit_registers($unit) $name
+  }
+}
+
+proc write_units {file margin} {
+  global units unit_worst unit_count unit_pin unit_start unit_registers
+  set rows {}
+  foreach unit $units {
+    lappend rows [list $unit $unit_worst($unit)]
+  }
+  set handle [open $file w]
+  puts $handle "# Endpoints with less than $margin ps of setup slack, by unit, the worst unit first"
+  puts $handle "# unit, worst slack (ps), endpoints, worst endpoint, its start, then the registers"
+  foreach row [lsort -real -index 1 $rows] {
+    set unit [lindex $row 0]
+    puts $handle "$unit  worst $unit_worst($unit)  endpoints $unit_count($unit)  at $unit_pin($unit)  from $unit_start($unit)"
+    puts $handle "    [join [lsort $unit_registers($unit)] { }]"
+  }
+  close $handle
+}
+
+# One full path for the worst bit of each register within the margin, and
+# for each failing one
 set handle [open $reports/endpoints.txt]
 set endpoints [split [read $handle] "\n"]
 close $handle
 set failing $reports/failing_paths.txt
+set near $reports/near_paths.txt
 close [open $failing w]
+close [open $near w]
 set seen {}
 set listed 0
 set negative 0
@@ -105,22 +161,27 @@ foreach line $endpoints {
     continue
   }
   incr listed
-  if {$slack >= 0} {
-    continue
-  }
-  incr negative
   set register [regsub {(\[[0-9]+\])?(\$[^/]*)?/[^/]+$} $pin {}]
+  add_to_unit $register $pin $slack $line
+  if {$slack < 0} {
+    incr negative
+  }
   if {![dict exists $seen $register]} {
     dict set seen $register 1
-    report_checks -to [get_pins $pin] >> $failing
+    report_checks -to [get_pins $pin] >> $near
+    if {$slack < 0} {
+      report_checks -to [get_pins $pin] >> $failing
+    }
   }
 }
 
-# Only the worst 200 endpoints are listed, so a full list may hide more
-if {$negative == $listed && $listed > 0} {
+# The list stops at the cap, so a full list may hide more
+if {$listed >= $endpoint_cap} {
   set negative "$negative+"
 }
 puts $summary "failing_endpoints $negative"
+puts $summary "endpoints_under_${margin}ps $listed"
+write_units $reports/units.txt $margin
 
 set handle [open $reports/results.txt]
 set results [read $handle]
