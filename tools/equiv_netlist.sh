@@ -29,9 +29,17 @@ if ! gatesyn ref --top "$top" "${macro_libs[@]}" --findings "$folder/findings.tx
   grep -h '^ERROR' "$folder/ref.log"
   exit 1
 fi
-if grep -v '^\(wire\|module\|file\|memory\|box\) ' "$folder/findings.txt"; then
+if grep -v '^\(wire\|module\|file\|memory\|box\|x\) ' "$folder/findings.txt"; then
   echo "equiv_netlist.sh: the reference has findings that the job does not handle"
   exit 1
+fi
+
+# Where the RTL gives x (a constant x or a read past an array's end), an x of
+# the reference may stand for any value, as in the whole-build check
+golden_x=free
+if grep -q '^x ' "$folder/findings.txt"; then
+  grep -h '^x ' "$folder/findings.txt"
+  golden_x=dont_care
 fi
 
 quoted() {
@@ -50,7 +58,7 @@ clock_count=$(echo $clocks | wc -w)
   echo "verilog_design2_top: '$top'"
   echo "liberty_files: $(quoted "$libraries")"
   echo "mode: replace"
-  echo "golden_x: free"
+  echo "golden_x: $golden_x"
   echo "coarse_cells: true"
   echo "clock: $(quoted "$clocks")"
   if [ "$clock_count" -gt 1 ]; then
