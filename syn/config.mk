@@ -1,5 +1,6 @@
 # Layout of one design unit on ASAP7, from its synthesized netlist. The pnr
-# target passes LAYOUT_UNIT, LAYOUT_NETLIST and LAYOUT_UTILIZATION.
+# target passes LAYOUT_UNIT, LAYOUT_NETLIST, LAYOUT_LEF_DIR and
+# LAYOUT_UTILIZATION.
 
 LAYOUT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
@@ -18,11 +19,15 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Macros, every shape that the RAM wrapper can choose
+# Macros, every shape that the RAM wrapper can choose. The pnr target gives
+# copies of their LEFs with the supply rails kept clear of the pins
+# (syn/macro_lef.py).
 LAYOUT_MACROS := $(basename $(notdir $(shell cat $(LAYOUT_ROOT)/rtl/sim_macros.f)))
-export ADDITIONAL_LEFS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+LAYOUT_LEF_DIR ?= $(PLATFORM_DIR)/lef
+export ADDITIONAL_LEFS = $(foreach macro,$(LAYOUT_MACROS),$(LAYOUT_LEF_DIR)/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
+export MACRO_EXTENSION = 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan and placement
