@@ -33,6 +33,7 @@ pnr: $(addprefix pnr-,$(LAYOUT_UNITS))
 # a time, whatever make pnr was given, since some steps write files that no
 # rule names.
 $(addprefix pnr-,$(LAYOUT_UNITS)): pnr-%: synth-libraries
+	@test -n "$(LAYOUT_EXE)" || { echo "pnr: the router is not installed"; exit 1; }
 	rm -rf $(LAYOUT_DIR)/$*
 	mkdir -p $(LAYOUT_DIR)/$*/synth $(LAYOUT_DIR)/$*/flow/results/asap7/jsh_$*/base
 	$(call layout_synth,jsh_$*,$(call layout_defines,$*) -f $(call layout_flist,$*),$(call layout_resets,$*),$(LAYOUT_DIR)/$*/synth)
