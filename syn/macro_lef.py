@@ -7,7 +7,7 @@ import sys
 # The platform's macros run their M4 supply rails to 0.048 um from the left and
 # right edges, inside the end-of-line keep-out of a wire that reaches an M4 pin
 # there, so the router leaves spacing faults at every pin. The rails now start
-# one routing pitch past the M4 obstruction edge, as in fixed memory generators.
+# 0.120 um from each edge, clear of the M4 obstruction's edge at 0.1 um.
 RAIL_MARGIN = 0.120
 
 
