@@ -15,8 +15,6 @@ Item                                            Reason
 Coverage target (``make coverage``)             Not written yet, so CI has no line or branch figure. The
                                                 top-level testbench and most unit testbenches build in
                                                 Verilator, which is where the figures will come from
-Place and route (``make pnr``)                  Not written yet, so there is no layout, hold timing, fast
-                                                corner or equivalence of a routed netlist
 Small-build calibration at 40 MS/s              It runs in two batches of seven, and the second batch waits
                                                 for a window that begins a Hadamard period, so the run needs
                                                 about 49 ms of signal, more than the 20 ms a top-level test
@@ -29,15 +27,33 @@ Targets not met
 ==============================================  ==============================================================
 Item                                            Reason
 ==============================================  ==============================================================
-Core clock, large build                         ``make synth-large`` of the final RTL misses 333 MHz by 56.7
-                                                ps in the path timing (the FFT correlator's complex product,
-                                                then the resampler's rounding stage at -21.4 ps and a bias
-                                                table register at -14.5 ps). The layout estimate meets it
-                                                with 10 ps. After three rounds of fixes on the new units and
-                                                three more on the paths that then failed, the best figure
-                                                was +28.3 ps, on the RTL before the last three fixes. The
-                                                small build passes with +50.9 ps. Runs move by about 100 ps,
-                                                so the paths near the clock keep changing places
+Core clock, both builds                         On the RTL of the 150 ps round, ``make synth-large`` misses
+                                                333 MHz by 181.5 ps in the path timing, in the calibration
+                                                run's slot term (``jsh_cal_run`` ``slot_term_r``, whose RTL
+                                                did not change and which had more than 150 ps in the run
+                                                before), then the FFT correlator's complex product (-45.9 ps)
+                                                and the resampler's rounding stage (-12.7 ps). ``make
+                                                synth-small`` misses by 26.4 ps in the correlator's product.
+                                                The layout estimate meets both (+9 and +13 ps). Runs move by
+                                                100 ps and more on the same RTL, so the paths near the clock
+                                                keep changing places. The best large-build figure was +28.3
+                                                ps, on earlier RTL
+Core clock margin of 150 ps                     Every endpoint should have 150 ps of path slack. After the
+                                                third round of the Synthesis chapter 101 endpoints of the
+                                                large build and 136 of the small one have less (``make
+                                                synth-equiv-large``, ``make synth-equiv-small``). By unit,
+                                                worst slack large / small in ps: ``jsh_cal_run`` -181.5 /
+                                                +123.2, ``jsh_cal_phase`` +58.4 / +149.1, ``jsh_fft_corr_mul``
+                                                -45.9 / -26.4, ``jsh_fft_twiddle`` +36.7 / +46.5,
+                                                ``jsh_acq_resampler`` -12.7 / +135.7, ``jsh_cordic`` +23.4 /
+                                                +34.5, ``jsh_sched_chan`` +122.8 / above 150 (the pick clears
+                                                a due update in the same cycle), ``jsh_rec_writer`` ``free_r``
+                                                +149.99 / above 150 (the free count may not grow older),
+                                                ``jsh_meas`` ``tic_base_r`` and ``ring_base_r`` above 150 /
+                                                +68.0 (the write enable waits for every write check of the
+                                                window). The last three are in the units of this round and
+                                                were not changed further, since a change would have needed new
+                                                layout and equivalence runs
 Use case 3, calibration residual                Missed after two attempts. With one discriminator curve per
                                                 band the worst code residual at 20 MS/s and 2 bits was 5.7
                                                 ns (small build) and 5.8 ns (large build). With a curve for
@@ -200,12 +216,25 @@ Calibration profile                             Calibration channels hold loop p
                                                 that profile cannot be rewritten during a run
 Size of the calibration run module              ``jsh_cal_run`` is about 800 lines with its declarations
                                                 and assertions, past the split guide
-Equivalence after the last changes              The synthesized netlists of both builds were proved equal to
-                                                the RTL with the meander unit, before the acquisition front,
-                                                the FFT correlator and the calibration units were merged.
-                                                The runs have not been repeated since
-Unit equivalence with memory macros             ``make synth-equiv`` of a unit that holds macros ends without
-                                                an answer, because its reference is read without the macro
-                                                libraries. Runs by hand with them proved the meander unit and
-                                                the FFT correlator equal
+Layout by unit                                  ``make pnr`` lays out each instance of ``jsh_top`` on its own,
+                                                with 40% of the period taken for each neighbour at its ports.
+                                                No layout of the whole chip exists, so the paths between
+                                                units, the clock tree across them and the top-level wiring are
+                                                untimed after synthesis. The lane scheduler and the FFT
+                                                correlator are laid out at the small build's sizes only, and
+                                                the correlator is 75,800 cells even then
+Macro LEFs changed for layout                   The flow reads copies of the platform's macro LEFs whose M4
+                                                supply rails start 0.120 um from the macro edges instead of
+                                                0.048 um (``syn/macro_lef.py``), since the router could not
+                                                reach the pins next to the rails without DRC violations (907
+                                                and 722 in two runs of ``jsh_event_merge``). The macros are
+                                                fakes without GDS, so no layout check beyond the router's sees
+                                                them
+Gate-level tracking test                        ``make -C dv/gate track BUILD=small`` passed on the small
+                                                netlist of the main line, before the 150 ps round (3 ms, 11
+                                                records, 0 mismatches, 1,031,806 core cycles as in the RTL
+                                                run), in about 65 minutes on a loaded machine. It has not been
+                                                run on the netlists of the 150 ps round, nor on any large
+                                                netlist, for lack of time. ``reset_x`` passed on both netlists
+                                                of the 150 ps round and on the small one of the main line
 ==============================================  ==============================================================

@@ -40,16 +40,22 @@ reports to ``$(BUILD_DIR)/synth/<build>``, and none of it is committed.
    * - File
      - Contents
    * - ``reports/summary.txt``
-     - Worst setup slack of each clock, failing endpoints, cells, registers,
-       area, total negative slack, run time
+     - Worst setup slack of each clock, failing endpoints, endpoints under
+       150 ps, cells, registers, area, total negative slack, run time
    * - ``reports/estimate_note.txt``
      - Cells, area and slack by the layout estimate
    * - ``reports/failing_paths.txt``
      - The full path to the worst bit of each register that misses setup
+   * - ``reports/near_paths.txt``
+     - The full path to the worst bit of each register with less than 150 ps
+       of setup slack
    * - ``reports/worst_paths.txt``
      - The 20 worst paths in full
    * - ``reports/endpoints.txt``
-     - The 200 worst endpoints, one line each
+     - Every endpoint with less than 150 ps of setup slack, one line each
+   * - ``reports/units.txt``
+     - The same endpoints by unit instance, with generate indices merged (all
+       lanes of ``g_lane[*].u_corr_lane`` on one line), the worst first
    * - ``reports/paths_<clock>.txt``
      - The 5 worst paths launched by each clock
    * - ``reports/cells.txt``
@@ -126,38 +132,56 @@ synth-small SYNTH_THREADS=2``.
      - +50.9, +12
      - Correlator product ``u_mul.re_im3_r`` (-56.7), resampler rounding
        stage (-21.4), bias table ``busy_until_r`` (-14.5)
+   * - 150 ps round (this chapter's third round)
+     - -181.5, +9
+     - -26.4, +13
+     - Calibration run ``slot_term_r`` (-181.5, large), correlator product
+       ``u_mul.re_re3_r`` (-45.9 large, -26.4 small), resampler rounding
+       stage (-12.7, large)
 
-.. list-table:: Whole design, final RTL
+.. list-table:: Whole design, RTL of the 150 ps round (``make synth-equiv-large`` and ``make synth-equiv-small``, two threads)
    :header-rows: 1
 
    * - Figure
      - Large
      - Small
    * - Cells (macros included)
-     - 454,310
-     - 274,919
+     - 452,910
+     - 275,476
    * - Registers
-     - 94,356
-     - 55,445
+     - 94,446
+     - 55,496
    * - Area (um²)
-     - 108,288
-     - 80,934
+     - 108,283
+     - 80,971
    * - Worst path slack, ``core_clk`` (ps)
-     - -56.7
-     - +50.9
+     - -181.5
+     - -26.4
+   * - Endpoints under 150 ps, failing endpoints
+     - 101, 14
+     - 136, 4
    * - Setup slack by the layout estimate (ps)
-     - +10
-     - +12
+     - +9
+     - +13
+   * - Worst path slack, ``adc_clk0`` / ``adc_clk1`` (ps)
+     - +14,077 / +14,136
+     - +14,156
+   * - Run time with 2 threads on a loaded machine (s)
+     - 664
+     - 374
 
-The large build still misses the path timing on the final RTL, by 56.7 ps in
-the complex product of the FFT correlator, and the paths that fail move from
-run to run among the correlator's product, the resampler's rounding stage,
-the CORDIC stages and the bias table, all within about 100 ps of the clock.
-The best large-build figure of these runs is +28.3 ps, on the RTL before
-the last three fixes. The small build passes on the final RTL. These runs used
-``make synth-large`` and ``make synth-small`` with two to four threads. The
-figures further down are those of the tracking path with the meander unit,
-before the new units were merged.
+Both builds miss the path timing on the RTL of the 150 ps round, the large
+one by 181.5 ps in the calibration run's slot term, whose RTL did not change
+and which was above +150 ps in the run before, and the small one by 26.4 ps
+in the complex product of the FFT correlator. The paths that fail move from
+run to run among the calibration run, the correlator's product, the
+resampler's rounding stage and the CORDIC stages. The best large-build
+figure of these runs is +28.3 ps, on the RTL before the last three fixes of
+the second round. These runs used ``make synth-large`` and ``make
+synth-small`` (or the synthesis of ``make synth-equiv-large`` and ``make
+synth-equiv-small``) with two to four threads. The figures further down are
+those of the tracking path with the meander unit, before the new units were
+merged.
 
 Tracking path and meander unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -432,6 +456,363 @@ Measurement registers (``tic_period_r``)
   registers the request first and answers two cycles after it appears,
   which the register bus allows.
 
+Third round, 150 ps margin
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The layout adds wire delay, and the path timing moves by about 100 ps from
+run to run, so we now aim at 150 ps of path slack on every endpoint of both
+builds. ``reports/endpoints.txt`` lists every endpoint under that margin and
+``reports/units.txt`` groups them by unit. The first run of today's RTL
+(``make synth-large SYNTH_THREADS=2`` and ``make synth-small
+SYNTH_THREADS=2``) had 265 endpoints under 150 ps in the large build and 72
+in the small one. The rows below are the registers of the units changed in
+this round. The others are those of the acquisition, calibration and loop
+units, and the Known issues chapter lists what is left of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Before, large / small (ps)
+     - Change
+     - Now, large / small (ps)
+   * - ``jsh_bias_table`` ``busy_until_r``
+     - -14.5 / above +150
+     - Bound formed a cycle after the commit
+     - above +150 / above +150
+   * - ``jsh_sync_fifo`` ``count_r``, ``ready_r`` (capture buffer)
+     - +9.9 / above +150
+     - Sums and compares of the count picked by the handshakes
+     - above +150 / above +150
+   * - ``jsh_sync_fifo`` ``skid_data_r`` (readback buffer), from ``i_rst_n``
+     - +24.1 / above +150
+     - Data registers enabled without the reset mask
+     - above +150 / above +150
+   * - ``jsh_sched_admit`` ``query_sum_r``
+     - +66.3 / +138.8
+     - Low half of the sum added a cycle ahead
+     - above +150 / above +150
+   * - ``jsh_rec_writer`` ``fill_words_r``, ``free_r``
+     - +109.5 / +130.4
+     - Both fill distances registered, free count by complement
+     - +149.99 (``free_r``) / above +150
+   * - ``jsh_corr_lane`` ``slot_ctx_r``
+     - +110.4 / above +150
+     - Accumulators saved a cycle after the block ends
+     - above +150 / above +150
+   * - ``jsh_sched_chan`` ``pend_valid_r``
+     - +121.2 / above +150
+     - Word response channel decoded in ``jsh_lane_sched``
+     - +122.8 (another path) / above +150
+
+Bias table (``busy_until_r``)
+  The calibration commit's TIC check (a 32-bit compare behind the band
+  select of ``cal_req_r``) chose the commit, which drove about 200 loads and
+  the select of the commit TIC, and the bound added one to that TIC behind it.
+  The bound is now formed in the cycle after the commit, from the bank that
+  the commit wrote, and ``o_busy`` is held in that cycle. The TIC count moves
+  by one or back to 0 in a cycle, so the table was busy in that cycle before
+  as well, which ``a_fresh_busy`` asserts.
+
+Sync FIFO (``count_r``, ``ready_r``, ``skid_data_r``)
+  A late push ran through the count's add and subtract and the depth compare.
+  The count plus one, minus one and as it is, and the compare of each, are
+  now formed from the register, and push and pop pick one. The head and skid
+  data registers of the RAM form took the reset-masked pop as enable, so the
+  reset port, with its 40% input delay and its fan-out, reached 64 data bits.
+  They now take the pop without the mask. They may load during a reset, but
+  the head is loaded again in the first cycle after it and the skid register
+  in the cycle that marks it valid, so no data that is read changes.
+
+Admission query (``query_sum_r``)
+  Ten times the load plus the query product was a 48-bit add between
+  registers. The low 24 bits are now added in the same step with their
+  carry, and the high half is added in front of the compare with the lane
+  budget in the next, so the query still ends after five steps.
+
+Record writer (``fill_words_r``, ``free_r``)
+  The fill check took the ring distance (a subtract, an add of three and a
+  select) in one cycle. Both distances are now registered and the sign picks
+  one in the next cycle, in front of the threshold compare, which keeps the
+  check two cycles after the pointer moves. The free count subtracts the
+  admit pointer and one, which is an add of its complement.
+
+Lane context (``slot_ctx_r``)
+  The accumulators of the last sample went into the slot's context in the
+  same cycle, through the 250-bit slot select behind the accumulate add. They
+  are now saved a cycle later from the datapath's register. A write-back in
+  that cycle takes them from the datapath, and the slot cannot be dispatched
+  or started again before then, which ``a_acc_save_alone`` asserts.
+
+Word response (``pend_valid_r``)
+  The channel field of the registered NCO word response was compared with
+  each of the 48 channel numbers in ``jsh_sched_chan``. ``jsh_lane_sched``
+  now registers the decoded one-hot hit, qualified by the valid, next to the
+  response.
+
+The runs after the changes (``make synth-equiv-large SYNTH_THREADS=2`` and
+``make synth-equiv-small SYNTH_THREADS=2``, whose synthesis is that of ``make
+synth``) had 101 endpoints under 150 ps in the large build and 136 in the
+small one. None of the registers above is among them but for two. The
+pending update of ``jsh_sched_chan`` (+122.8 ps) is now reached from the
+hold flag of ``jsh_sched_cmd`` through the channel pick, which clears a due
+update in the cycle of the pick. A fix would move the pick's effect on the
+channel state by a cycle, and we have not tried it. The free count of ``jsh_rec_writer`` reads +149.99 ps, and
+registering it would make it two cycles old, which the admission does not
+allow. Both are listed in the Known issues chapter with the measurement
+registers of ``jsh_meas`` (``tic_base_r``, ``ring_base_r``, +68.0 ps in the
+small build), whose write enable waits for every write check of the window,
+the ring pointer compare among them.
+
+Each change was run with the unit's own tests (``nco_bank``,
+``nco_bank_small``, ``common_sync_fifo``, ``common_random_start``, ``meas``,
+``meas_small``, ``sched_large``, ``sched_small`` and the eight ``lane_*``
+tests) and with ``top_one_channel_small``, ``top_all_channels_small`` and
+``top_all_channels_large``, which compare every dump and record bit-exactly
+with the model.
+
+Layout
+------
+
+Both builds are well past 40,000 cells, the size above which the design is
+laid out in parts, so ``make pnr`` lays it out unit by unit: each
+instance of ``jsh_top`` is synthesized on its own at the large build's sizes
+and taken through the OpenROAD flow scripts for ASAP7, from floorplan to
+routing and GDS. A unit that is itself past 40,000 cells at the large build's
+sizes is laid out at the small build's sizes (``JSH_SMALL``), where it keeps
+every feature with fewer channels. These are the lane scheduler
+(``jsh_lane_sched``) and the FFT correlator (``jsh_fft_corr``), with 19,424
+and 13,436 named cells, nearly all registers, in the large build's netlist,
+which at the design's ratio of about 4.8 cells per register puts each past
+40,000 cells. At the small build's sizes the lane scheduler comes to 33,931
+cells after synthesis, and the FFT correlator to 75,800, still past the
+limit, since its transforms and buffers do not shrink with the channel
+count. The loop processor comes to 40,087 cells at the large build's sizes,
+just past the limit, and was laid out at those sizes all the same. The units
+and their sizes are listed in ``syn/layout.mk``, and the results further down
+say which were run.
+
+``make pnr`` runs every unit, and ``make pnr-<unit>`` one of them (for
+example ``make pnr-host_regs``). Use ``make -j2 pnr`` for two at a time. Each
+unit writes to ``$(BUILD_DIR)/pnr/<unit>``: ``synth/`` with the netlist and
+the stages that the equivalence check uses, ``flow/`` with the flow's
+results, logs and reports, and ``equiv/`` with the proof of the routed
+netlist. Each run takes these steps and stops at the first that fails:
+
+#. Synthesis of the unit against ``syn/layout.sdc``, as for the whole design.
+#. The flow, from the synthesized netlist, with ``syn/config.mk``.
+#. Equivalence of the routed netlist (``6_final.v``) with the unit's RTL.
+#. ``syn/check_layout.py``, which reads the sign-off report and the router's
+   DRC report and prints the figures below.
+
+.. list-table:: Layout settings (``syn/config.mk``)
+   :header-rows: 1
+
+   * - Setting
+     - Value
+   * - Corners
+     - ``WC`` (SS, 0.63 V, 100 C) and ``BC`` (FF, 0.77 V, 25 C), RVT cells
+   * - Macros
+     - Every shape of ``rtl/macros`` as ``ADDITIONAL_LEFS`` and
+       ``ADDITIONAL_LIBS``, with a 2 um halo and their routing blockages
+       grown by two global-routing cells (``MACRO_EXTENSION``). They have no
+       GDS of their own (``GDS_ALLOW_EMPTY``).
+   * - Floorplan
+     - Square core at 40% utilization, 25% for a unit with macros, 2 um
+       margin
+   * - Placement
+     - Density 0.2 above the flow's lower bound
+
+The platform's macro LEFs run their M4 supply rails to 0.048 um from the
+left and right edges, where the M4 signal pins sit. A wire that reaches such
+a pin then lies within the end-of-line keep-out of a rail. The first layouts
+of ``jsh_event_merge`` (seven ``fakeregfile_128x64``) ended with 907 router
+DRC violations at 40% utilization and 722 at 25%, nearly all at the pin
+columns of the macros, against the rails and the macro's obstruction.
+``syn/macro_lef.py`` therefore writes a copy of each macro LEF into the
+unit's build folder with the M4 rails starting 0.120 um from each edge,
+clear of the M4 obstruction's edge at 0.1 um, and the flow reads these
+copies. Pins, sizes,
+obstructions and the Liberty files are unchanged.
+
+The constraints of a unit have the core clock at 3.0 ns on ``i_clk`` and, for
+the sample input and the calibration generator, the ADC clock at 25 ns on
+``i_adc_clk``, asynchronous to each other. Every other input and output has
+its own maximum and minimum delay against the clock of its domain: 40% of
+the period at most, and a hold of 50 ps (core) or 500 ps (ADC). The ADC side
+of a unit is its ADC reset, valid and sample inputs and its DAC outputs.
+
+The resets drive thousands of registers with no buffer until placement
+repairs the net. Up to clock tree synthesis the flow therefore times the data
+pins only (the resets are a false path), and a hook
+(``syn/layout_resets.tcl``) takes the exception off before the clock tree is
+built, so the resets are timed from then on, at both corners.
+
+A unit passes when every net with two or more pins has wires, the router
+reports no DRC violation, and the worst setup and hold slack are not negative
+at either corner, as the hook ``syn/layout_report.tcl`` finds them after the
+final extraction. A missing report or figure fails the unit.
+
+Layout results
+~~~~~~~~~~~~~~
+
+Each row is one ``make pnr-<unit>`` run at two threads, on the RTL of this
+branch. Cells are counted after synthesis and after layout (buffers, hold
+cells and the clock tree included, fill and tap cells not). Every unit in the
+table has every net routed and no router DRC violation, and its routed
+netlist was proved equal to its RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Sizes
+     - Cells, synthesis / layout
+     - Macros
+     - Setup slack WC / BC (ps)
+     - Hold slack WC / BC (ps)
+   * - ``jsh_host_regs``
+     - large
+     - 2,191 / 3,200
+     - 0
+     - +371.9 / +486.6
+     - +25.9 / +27.6
+   * - ``jsh_axi_master``
+     - large
+     - 999 / 1,629
+     - 0
+     - +334.1 / +471.6
+     - 0.0 / 0.0
+   * - ``jsh_cal_gen``
+     - large
+     - 5,790 / 6,976
+     - 0
+     - +1,674.9 / +1,739.9
+     - +49.3 / +7.0
+   * - ``jsh_event_merge``
+     - large
+     - 3,678 / 9,670
+     - 7
+     - +103.9 / +354.8
+     - +63.7 / +16.3
+   * - ``jsh_corr_lane``
+     - large
+     - 21,291 / 27,993
+     - 0
+     - +372.3 / +1,125.0
+     - +45.8 / +27.9
+   * - ``jsh_nco_bank``
+     - large
+     - 26,746 / 32,651
+     - 0
+     - +407.2 / +501.3
+     - +43.2 / +22.7
+   * - ``jsh_cal_seq``
+     - large
+     - 31,226 / 41,534
+     - 0
+     - +327.6 / +1,087.2
+     - +39.6 / +19.5
+   * - ``jsh_sample_in``
+     - large
+     - 8,163 / 9,625
+     - 2
+     - +447.3 / +525.4
+     - +59.3 / +25.4
+   * - ``jsh_meas``
+     - large
+     - 17,082 / 24,184
+     - 4
+     - +245.1 / +420.0
+     - +63.8 / +29.4
+   * - ``jsh_meander``
+     - large
+     - 14,131 / 20,338
+     - 9
+     - +885.0 / +1,362.3
+     - +34.1 / +18.5
+   * - ``jsh_acq_front``
+     - large
+     - 31,148 / 41,045
+     - 11
+     - +122.1 / +369.6
+     - +65.5 / +28.8
+   * - ``jsh_loop_proc``
+     - large
+     - 40,087 / 55,247
+     - 12
+     - +162.5 / +388.7
+     - +29.7 / +25.7
+   * - ``jsh_lane_sched``
+     - small
+     - 33,931 / 53,916
+     - 9
+     - +76.6 / +359.3
+     - +26.5 / +15.7
+   * - ``jsh_fft_corr``
+     - small
+     - 75,800 / 86,052
+     - 34
+     - +297.8 / +433.2
+     - +45.7 / +10.8
+
+The hold slack of ``jsh_axi_master`` rounds to 0.0 ps at both corners. Its
+worst hold path runs straight from an input port to an output port
+(``i_axi_bresp`` to ``o_b_resp``), where the minimum input delay of 50 ps and
+the minimum output delay of -50 ps cancel, so the slack is the wire's own
+delay (0.03 ps). ``jsh_event_merge`` passed on its
+third run, the first with the corrected macro LEFs. The routed netlist of
+``jsh_corr_lane`` was proved with an x of its RTL free to take any value,
+since its reference has a constant x (``x Const`` in the findings), as the RTL
+on the main line already had.
+
+Gate-level tests
+----------------
+
+Two tests run a synthesized netlist of a build in the simulator, with the
+platform's cell models (RVT, zero delay, no timing checks) and the macro
+models of ``rtl/macros``. They need the netlist of ``make synth-<build>``,
+which CI does not make, so they run outside CI:
+
+.. code-block:: text
+
+   make synth-small
+   make -C dv/gate reset_x track BUILD=small
+
+``reset_x`` starts the netlist with every register at x, holds the core reset
+for 120 cycles (the ADC reset for the first 60) and runs 400 more, with every
+input idle. Each of the 11 control outputs (the AXI-Lite and AXI valids and
+readies, and ``o_irq``) must be known from cycle 112, eight cycles before the
+reset ends, to the end, and the test names each one that is not. It also
+reports how many data output bits were unknown in the first cycle, to show
+that the run did start from x, and at the end. ``track`` runs the top-level
+test ``one_channel`` (3 ms of signal, one channel tracked, every dump and
+record compared with the model) on the netlist.
+
+.. list-table:: Gate-level runs
+   :header-rows: 1
+
+   * - Run
+     - Netlist
+     - Result
+   * - ``reset_x BUILD=small``
+     - small, main line before the 150 ps round
+     - pass, 20 data bits unknown at first
+   * - ``reset_x BUILD=small``
+     - small, RTL of the 150 ps round
+     - pass, 20 data bits unknown at first
+   * - ``reset_x BUILD=large``
+     - large, RTL of the 150 ps round
+     - pass, 40 data bits unknown at first
+   * - ``track BUILD=small``
+     - small, main line before the 150 ps round
+     - pass, 11 records, 0 mismatches, 1,031,806 core cycles as in the RTL
+       run, about 65 minutes
+
+In every ``reset_x`` run all 11 control outputs were known from the first
+cycle of the reset on. The tracking test has not been run on the netlists of the 150 ps round or on a
+large netlist (Known issues).
+
 Equivalence
 -----------
 
@@ -475,9 +856,32 @@ without either exception. The check was shown to fail on a copy of the
      - ``jsh_cordic``, 8,972 cells
      - equal
      - 6
+   * - ``make synth-equiv-large SYNTH_THREADS=2``
+     - large build, 452,910 cells, RTL of the 150 ps round
+     - equal
+     - about 1,800 on a loaded machine
+   * - ``make synth-equiv-small SYNTH_THREADS=2``
+     - small build, 275,476 cells, RTL of the 150 ps round
+     - equal
+     - about 1,100 on a loaded machine
+   * - ``make synth-equiv EQUIV_UNIT=jsh_sample_ring`` with ``EQUIV_SOURCES="rtl/jsh_pkg.sv rtl/common/jsh_ram_sp.sv rtl/jsh_sample_ring.sv"``
+     - ``jsh_sample_ring``, two ``fakeram_256x64`` macros
+     - equal
+     - about 60
 
-The times include synthesis. The whole-build runs were made before the
-acquisition front, the FFT correlator and the calibration units were merged,
-and have not been repeated on the whole design. The ``jsh_cordic`` run was
-made on the CORDIC before its input registers were added. Equivalence
-of the routed netlists belongs to ``make pnr``.
+The times include synthesis. The first two whole-build runs were made before
+the acquisition front, the FFT correlator and the calibration units were
+merged, and the two after the ``jsh_cordic`` row on the whole design. The
+``jsh_cordic`` run was made on the CORDIC before its input registers were
+added. The reference of a unit with macros now reads the macro Liberty files,
+so that each macro is a box with the pins of the netlist's macro. Without
+them the reference of ``jsh_sample_ring`` stopped at the missing
+``fakeram_256x64`` module and the check gave no answer.
+
+``make pnr`` proves each routed netlist (``6_final.v``) equal to its unit's
+RTL with ``tools/equiv_netlist.sh``, in the same way as ``make synth-equiv``,
+with the hints of the unit's synthesis. Where the reference reports an x of
+the RTL (``jsh_corr_lane`` has a constant x), an x may stand for any value,
+as in the whole-build check. The proof of ``jsh_corr_lane`` was run with the
+same command once the script accepted that finding, on the routed netlist of
+its ``make pnr-corr_lane`` run.
