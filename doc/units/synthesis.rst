@@ -656,8 +656,11 @@ final extraction. A missing report or figure fails the unit.
 Layout results
 ~~~~~~~~~~~~~~
 
-Each row is one ``make pnr-<unit>`` run at two threads, on the RTL of this
-branch. Cells are counted after synthesis and after layout (buffers, hold
+Each row is one ``make pnr-<unit>`` run at two threads, on the RTL of the
+150 ps round, with the scripts as committed. ``jsh_nco_bank``, which holds
+no macro, was run before the macro LEF copies came in, and ``jsh_host_regs``,
+``jsh_axi_master``, ``jsh_corr_lane`` and ``jsh_cal_gen`` were run again at
+the end and gave the same figures. Cells are counted after synthesis and after layout (buffers, hold
 cells and the clock tree included, fill and tap cells not). Every unit in the
 table has every net routed and no router DRC violation, and its routed
 netlist was proved equal to its RTL.
@@ -882,6 +885,4 @@ them the reference of ``jsh_sample_ring`` stopped at the missing
 RTL with ``tools/equiv_netlist.sh``, in the same way as ``make synth-equiv``,
 with the hints of the unit's synthesis. Where the reference reports an x of
 the RTL (``jsh_corr_lane`` has a constant x), an x may stand for any value,
-as in the whole-build check. The proof of ``jsh_corr_lane`` was run with the
-same command once the script accepted that finding, on the routed netlist of
-its ``make pnr-corr_lane`` run.
+as in the whole-build check.
