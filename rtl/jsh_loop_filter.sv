@@ -84,6 +84,8 @@ module jsh_loop_filter
   logic signed [ACC48_W-1:0] t_dfreq_r;
   logic signed [ACC48_W-1:0] t_dprop_r;
   logic signed [15:0] norm_r;
+  logic [16:0] spread_r;
+  logic spread_valid_r;
   logic signed [ACC48_W-1:0] acc_r;
 
   // Adder operands
@@ -267,6 +269,13 @@ module jsh_loop_filter
 
   assign half_ef = (i_dump.h_i == '0 && i_dump.h_q == '0) ? 16'sd0 : 16'(i_theta_s - i_theta_h);
 
+  // Angle magnitudes for the spread metrics, both 2^14 on average on noise
+  logic [16:0] abs_half_ef;
+  logic [16:0] abs_dtheta2;
+
+  assign abs_half_ef = (half_ef < 0) ? 17'(-$signed({half_ef[15], half_ef})) : 17'(half_ef);
+  assign abs_dtheta2 = (dtheta_r < 0) ? 17'(-$signed({dtheta_r, 1'b0})) : 17'({dtheta_r, 1'b0});
+
   // Discriminators and adder
   always_ff @(posedge i_clk) begin
     if (i_calc) begin
@@ -280,9 +289,13 @@ module jsh_loop_filter
 
       if (int'(i_step) == T_EF) begin
         if (i_state.synced) begin
-          ef_r <= i_state.prev_valid ? norm_r : 16'sd0;
+          ef_r           <= i_state.prev_valid ? norm_r : 16'sd0;
+          spread_r       <= abs_dtheta2;
+          spread_valid_r <= i_state.prev_valid;
         end else begin
-          ef_r <= half_ef;
+          ef_r           <= half_ef;
+          spread_r       <= abs_half_ef;
+          spread_valid_r <= (i_dump.h_i != '0 || i_dump.h_q != '0);
         end
 
         // The window-to-window form drives the filter once the frequency is locked
@@ -314,16 +327,42 @@ module jsh_loop_filter
   assign fm_scaled = 16'(i_state.fm >>> 4);
   assign abs_fm = (fm_scaled < 0) ? 17'(-$signed({fm_scaled[15], fm_scaled})) : 17'(fm_scaled);
 
+  // The long phase average serves 1 ms windows in PLL
+  logic phase_long;
+
+  assign phase_long = (i_state.trk == TRK_PLL) && (i_nw == 4'd1);
+
+  // Spread levels, in 2^-16 cycle
+  logic signal_short;
+  logic signal_long;
+  logic noise_short;
+  logic noise_long;
+
+  assign signal_short = i_state.spread_short[19:3] < 17'(SPREAD_SHORT_LOCK);
+  assign signal_long  = i_state.spread_long[19:3] < 17'(SPREAD_LONG_LOCK);
+  assign noise_short  = i_state.spread_short[19:3] > 17'(SPREAD_SHORT_UNLOCK);
+  assign noise_long   = i_state.spread_long[19:3] > 17'(SPREAD_LONG_UNLOCK);
+
   // State updates
   always_comb begin
     o_state = i_state;
     if (i_calc) begin
       if (int'(i_step) == T_PHI + 1) begin
-        o_state.pm = phase_metric_step(i_state.pm, {abs_phi, 4'b0}, i_state.trk == TRK_PLL);
+        if (phase_long) begin
+          o_state.pm = average_step(i_state.pm, {abs_phi, 4'b0}, PM_SHIFT_PLL_1MS);
+        end else begin
+          o_state.pm = average_step(i_state.pm, {abs_phi, 4'b0}, PM_SHIFT);
+        end
       end
 
       if (int'(i_step) == T_EF + 1) begin
-        o_state.fm         = freq_metric_step(i_state.fm, METRIC_W'(ef_r) <<< 4);
+        o_state.fm = freq_metric_step(i_state.fm, METRIC_W'(ef_r) <<< 4, i_state.freq_lock);
+        if (spread_valid_r) begin
+          o_state.spread_short =
+              average_step(i_state.spread_short, {spread_r, 3'b0}, SPREAD_SHORT_SHIFT);
+          o_state.spread_long =
+              average_step(i_state.spread_long, {spread_r, 3'b0}, SPREAD_LONG_SHIFT);
+        end
         o_state.theta_prev = i_theta_p;
         o_state.prev_valid = 1'b1;
       end
@@ -352,9 +391,9 @@ module jsh_loop_filter
         end else if (i_state.pm[19:4] > i_plock[31:16]) begin
           o_state.phase_lock = 1'b0;
         end
-        if (abs_fm < 17'(i_flock[15:0])) begin
+        if (abs_fm < 17'(i_flock[15:0]) && (signal_short || signal_long)) begin
           o_state.freq_lock = 1'b1;
-        end else if (abs_fm > 17'(i_flock[31:16])) begin
+        end else if (abs_fm > 17'(i_flock[31:16]) || (noise_short && noise_long)) begin
           o_state.freq_lock = 1'b0;
         end
       end

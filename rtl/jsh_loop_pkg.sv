@@ -34,11 +34,26 @@ package jsh_loop_pkg;
   localparam logic [METRIC_W-1:0] PM_INIT = METRIC_W'(1 << 17);
   localparam logic [METRIC_W-1:0] FM_INIT = METRIC_W'((1 << 19) - 1);
 
-  // The phase metric runs four times slower in PLL. With 16 windows, noise alone at
-  // 35 dB-Hz and 1 ms crossed the unlock threshold and the pull-in FLL then lost the carrier.
-  localparam int PM_SHIFT_PULL_IN = 4;
-  localparam int PM_SHIFT_PLL = 6;
-  localparam int FM_SHIFT = 4;
+  // A 16-window phase metric could not tell a 30 dB-Hz lock at 1 ms from noise, and in PLL
+  // the 64-window one left lock there every few seconds. Longer windows keep 64, so that a
+  // real loss of lock at 10 ms still leaves PLL within about a second.
+  localparam int PM_SHIFT = 6;
+  localparam int PM_SHIFT_PLL_1MS = 8;
+  localparam int FM_SHIFT_UNLOCKED = 4;
+  localparam int FM_SHIFT_LOCKED = 8;
+
+  // Frequency lock also needs the mean angle of the frequency discriminator below its
+  // level on noise, 2^14 whatever the signal level, in a short or a long average. The
+  // averaged signed reading alone goes to zero on noise, and it set frequency lock within
+  // 100 ms at 30 dB-Hz. The short average passes from about 35 dB-Hz, the long one
+  // at 30 dB-Hz.
+  localparam logic [METRIC_W-1:0] SPREAD_INIT = METRIC_W'(1 << 17);
+  localparam int SPREAD_SHORT_SHIFT = 5;
+  localparam int SPREAD_LONG_SHIFT = 8;
+  localparam logic [15:0] SPREAD_SHORT_LOCK = 16'd9728;
+  localparam logic [15:0] SPREAD_SHORT_UNLOCK = 16'd12288;
+  localparam logic [15:0] SPREAD_LONG_LOCK = 16'd14336;
+  localparam logic [15:0] SPREAD_LONG_UNLOCK = 16'd15360;
 
   // CORDIC tags
   localparam int CT_W = 3;
@@ -151,6 +166,8 @@ package jsh_loop_pkg;
     logic [FREQ_W-1:0] code_corr;
     logic [METRIC_W-1:0] pm;
     logic signed [METRIC_W-1:0] fm;
+    logic [METRIC_W-1:0] spread_short;
+    logic [METRIC_W-1:0] spread_long;
     logic [CN0_W-1:0] cn0;
     logic cn0_valid;
     logic [3:0] per_nw;
@@ -188,23 +205,24 @@ package jsh_loop_pkg;
     return (value > MAG_W'(16'hFFFF)) ? 16'hFFFF : value[15:0];
   endfunction
 
-  // Low-pass steps of the lock metrics
-  function automatic logic [METRIC_W-1:0] phase_metric_step(
-      input logic [METRIC_W-1:0] metric, input logic [METRIC_W-1:0] target, input logic in_pll);
+  // Low-pass step of an unsigned metric
+  function automatic logic [METRIC_W-1:0] average_step(
+      input logic [METRIC_W-1:0] metric, input logic [METRIC_W-1:0] target, input int shift);
     logic signed [METRIC_W:0] delta;
     delta = $signed({1'b0, target}) - $signed({1'b0, metric});
-    if (in_pll) begin
-      return metric + METRIC_W'(delta >>> PM_SHIFT_PLL);
-    end
-    return metric + METRIC_W'(delta >>> PM_SHIFT_PULL_IN);
+    return metric + METRIC_W'(delta >>> shift);
   endfunction
 
   // Signed, because the frequency metric and its target change sign
   function automatic logic signed [METRIC_W-1:0] freq_metric_step(
-      input logic signed [METRIC_W-1:0] metric, input logic signed [METRIC_W-1:0] target);
+      input logic signed [METRIC_W-1:0] metric, input logic signed [METRIC_W-1:0] target,
+      input logic locked);
     logic signed [METRIC_W:0] delta;
     delta = (METRIC_W + 1)'(target) - (METRIC_W + 1)'(metric);
-    return metric + METRIC_W'(delta >>> FM_SHIFT);
+    if (locked) begin
+      return metric + METRIC_W'(delta >>> FM_SHIFT_LOCKED);
+    end
+    return metric + METRIC_W'(delta >>> FM_SHIFT_UNLOCKED);
   endfunction
 
   // log2 by leading one and table

@@ -586,22 +586,24 @@ module jsh_loop_proc
       send_upd_r <= 1'b0;
       nw_r       <= st_summed.count;
       if (ev_r.kind == EV_START) begin
-        st_r             <= '0;
-        st_r.gen         <= ev_r.gen;
-        st_r.mode        <= ev_r.mode;
-        st_r.profile     <= ev_r.profile;
-        st_r.band        <= ev_r.band;
-        st_r.slot        <= ev_r.slot;
-        st_r.trk         <= (ev_r.mode == MODE_CAL) ? TRK_CAL : TRK_PULL_IN;
-        st_r.coh         <= 4'd1;
-        st_r.f_acc       <= {start_payload.doppler, 16'b0};
-        st_r.c_acc       <= {start_payload.code_corr, 16'b0};
-        st_r.doppler     <= start_payload.doppler;
-        st_r.code_corr   <= start_payload.code_corr;
-        st_r.pm          <= PM_INIT;
-        st_r.fm          <= FM_INIT;
-        st_r.prev_sample <= ev_r.sample;
-        st_r.cal_epoch0  <= cal_epoch0;
+        st_r              <= '0;
+        st_r.gen          <= ev_r.gen;
+        st_r.mode         <= ev_r.mode;
+        st_r.profile      <= ev_r.profile;
+        st_r.band         <= ev_r.band;
+        st_r.slot         <= ev_r.slot;
+        st_r.trk          <= (ev_r.mode == MODE_CAL) ? TRK_CAL : TRK_PULL_IN;
+        st_r.coh          <= 4'd1;
+        st_r.f_acc        <= {start_payload.doppler, 16'b0};
+        st_r.c_acc        <= {start_payload.code_corr, 16'b0};
+        st_r.doppler      <= start_payload.doppler;
+        st_r.code_corr    <= start_payload.code_corr;
+        st_r.pm           <= PM_INIT;
+        st_r.fm           <= FM_INIT;
+        st_r.spread_short <= SPREAD_INIT;
+        st_r.spread_long  <= SPREAD_INIT;
+        st_r.prev_sample  <= ev_r.sample;
+        st_r.cal_epoch0   <= cal_epoch0;
       end else if (ev_r.kind == EV_DUMP && ev_ok) begin
         send_upd_r <= (st_r.mode == MODE_CLOSED);
         if (tracking) begin

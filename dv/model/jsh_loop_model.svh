@@ -9,7 +9,7 @@ class jsh_loop_regs;
   jsh_loop_profile profiles[NUM_PROFILES];
   bit [31:0] cn0_lost = 32'h1E00_1A00;
   bit [31:0] lost_ms = 500;
-  bit [31:0] plock = 32'h1A00_1400;
+  bit [31:0] plock = 32'h1D00_1B00;
   bit [31:0] flock = 32'h1000_0800;
 
   function new();
@@ -168,6 +168,8 @@ class jsh_loop_channel;
   longint code_corr;
   longint pm;
   longint fm;
+  longint spread_short;
+  longint spread_long;
   int cn0;
   bit cn0_valid;
   int period_shift;
@@ -205,6 +207,8 @@ class jsh_loop_channel;
     ci_acc = code_corr <<< 16;
     pm = 1 << 17;
     fm = (1 << 19) - 1;
+    spread_short = 1 << 17;
+    spread_long = 1 << 17;
     cn0 = 0;
     cn0_valid = 0;
     period_open = 0;
@@ -257,6 +261,8 @@ class jsh_loop_channel;
     int eh;
     int ew;
     int dtheta;
+    int spread;
+    bit spread_valid;
     int r;
     int nw;
     longint r_next;
@@ -302,6 +308,7 @@ class jsh_loop_channel;
     jsh_loop_math::vector(sum_l_i, sum_l_q, theta_unused, m_l);
     jsh_loop_math::vector(sum_n_i, sum_n_q, theta_unused, m_n);
     phi = jsh_loop_math::fold(theta_p);
+    dtheta = 0;
     if (h_i == 0 && h_q == 0) begin
       eh = 0;
     end else begin
@@ -316,7 +323,15 @@ class jsh_loop_channel;
       ew = 0;
     end
 
-    // Filter and metric inputs by symbol sync and the frequency lock before this window
+    // Filter and metric inputs by symbol sync and the frequency lock before this window. The
+    // spread metrics take the magnitude of the angle that the frequency metric reads.
+    if (symbol_sync) begin
+      spread = 2 * (dtheta < 0 ? -dtheta : dtheta);
+      spread_valid = prev_valid;
+    end else begin
+      spread = eh < 0 ? -eh : eh;
+      spread_valid = !(h_i == 0 && h_q == 0);
+    end
     if (symbol_sync) begin
       ef = ew;
       em = ew;
@@ -367,7 +382,8 @@ class jsh_loop_channel;
           jsh_loop_math::wrap((ci_acc + jsh_loop_math::term(r, gain(GAIN_DLL_PROP))) >>> 16, 32);
 
       // Lock detectors
-      pm_shift = (state == TRK_PLL) ? 6 : 4;
+      // The long average serves 1 ms windows in PLL
+      pm_shift = (state == TRK_PLL && nw == 1) ? 8 : 6;
       pm = jsh_loop_math::wrap(pm + ((((phi < 0 ? -phi : phi)) * 16 - pm) >>> pm_shift), 20);
       pm_level = pm >>> 4;
       if (pm_level < longint'(regs.plock[15:0])) phase_lock = 1;
@@ -375,11 +391,21 @@ class jsh_loop_channel;
 
       // The thresholds are cast to signed before the compare. An unsigned operand would make
       // the whole expression unsigned and turn the shift of a negative metric into a logical one.
-      fm = jsh_loop_math::wrap(fm + ((em * 16 - fm) >>> 4), 20);
+      // The metric averages longer once locked.
+      fm = jsh_loop_math::wrap(fm + ((em * 16 - fm) >>> (freq_lock ? 8 : 4)), 20);
       fm_level = fm >>> 4;
       if (fm_level < 0) fm_level = -fm_level;
-      if (fm_level < longint'(regs.flock[15:0])) freq_lock = 1;
-      else if (fm_level > longint'(regs.flock[31:16])) freq_lock = 0;
+      if (spread_valid) begin
+        spread_short = spread_short + ((spread * 8 - spread_short) >>> 5);
+        spread_long  = spread_long + ((spread * 8 - spread_long) >>> 8);
+      end
+      if (fm_level < longint'(regs.flock[15:0]) &&
+          ((spread_short >>> 3) < 9728 || (spread_long >>> 3) < 14336)) begin
+        freq_lock = 1;
+      end else if (fm_level > longint'(regs.flock[31:16]) ||
+                   ((spread_short >>> 3) > 12288 && (spread_long >>> 3) > 15360)) begin
+        freq_lock = 0;
+      end
 
       estimate_cn0(nw, m_p, m_n);
 

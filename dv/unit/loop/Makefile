@@ -10,6 +10,13 @@ PULLIN_CN0 ?= 39 35
 PULLIN_SEEDS ?= 1
 PULLIN_TRIALS ?= 1000
 PULLIN_SWEEP_SEEDS ?= 2 3 4 5 6 7 8 9 10 11
+PULLIN_ARGS ?=
+PULLIN_TAG ?= pullin
+FALSE_LOCK_SECONDS ?= 600
+FALSE_LOCK_SEEDS ?= 1 2 3 4
+PROFILE_TRIALS ?= 1000
+PROFILE_CN0 ?= 39 35
+PROFILE_TAG ?= pullin
 HERE := dv/unit/loop
 
 include $(ROOT)/tools/tools.mk
@@ -23,7 +30,8 @@ SRC := -f rtl/sim_macros.f $(RTL) $(HERE)/tb_loop.sv
 TESTS := +test=smoke +test=pullin
 
 .PHONY: all lint loop loop_small loop_cal loop_cal_small loop_cn0 loop_jitter loop_jitter_short \
-  loop_jitter_seeds loop_pullin loop_pullin_sweep \
+  loop_jitter_seeds loop_pullin loop_pullin_sweep loop_pullin_30 loop_pullin_profiles \
+  loop_pullin_profiles_short loop_false_lock loop_false_lock_long \
   verilator_large verilator_small
 
 all: lint loop loop_small loop_cal loop_cal_small loop_jitter loop_jitter_short loop_cn0 loop_pullin
@@ -87,12 +95,12 @@ loop_pullin:
 	mkdir -p $(WORK)
 	cd $(ROOT) && failed=0; for cn0 in $(PULLIN_CN0); do \
 	  for seed in $(PULLIN_SEEDS); do \
-	    log=$(WORK)/pullin_$${cn0}_$$seed.log; \
-	    $(call sim_run,$(SRC) +test=pullin_acq +trials=$(PULLIN_TRIALS) +cn0=$$cn0,tb,$$seed) \
+	    log=$(WORK)/$(PULLIN_TAG)_$${cn0}_$$seed.log; \
+	    $(call sim_run,$(SRC) +test=pullin_acq +trials=$(PULLIN_TRIALS) +cn0=$$cn0 $(PULLIN_ARGS),tb,$$seed) \
 	      > $$log 2>&1 || failed=1; \
 	    grep -v '^TRIAL.*PLL after' $$log; \
 	  done; \
-	  for seed in $(PULLIN_SEEDS); do grep -h '^TRIAL' $(WORK)/pullin_$${cn0}_$$seed.log; done | \
+	  for seed in $(PULLIN_SEEDS); do grep -h '^TRIAL' $(WORK)/$(PULLIN_TAG)_$${cn0}_$$seed.log; done | \
 	    sed -n -e 's/.*PLL after \([0-9]*\) ms.*/\1/p' -e 's/.*no lock in.*/-1/p' | sort -n | \
 	    awk -v cn0=$$cn0 -f $(HERE)/pullin_summary.awk || failed=1; \
 	done; [ $$failed -eq 0 ]
@@ -100,6 +108,33 @@ loop_pullin:
 # The same over more seeds, outside CI
 loop_pullin_sweep:
 	$(MAKE) loop_pullin PULLIN_SEEDS="$(PULLIN_SWEEP_SEEDS)"
+
+# At 30 dB-Hz, with the weak-signal profile of the Loop processor chapter
+loop_pullin_30:
+	$(MAKE) loop_pullin PULLIN_CN0=30 PULLIN_TRIALS=100 PULLIN_TAG=pullin30 \
+	  PULLIN_ARGS="+pll_bn=20 +fll_bn=2 +dll_bn=2 +min_percent=90"
+
+# Other loop orders, FLL bandwidths and sample rates than loop_pullin's
+PROFILES := order3:+order=3,+pll_bn=18 fll5:+fll_bn=5 fs8:+fs_mhz=8 fs40:+fs_mhz=40
+
+loop_pullin_profiles:
+	failed=0; for profile in $(PROFILES); do \
+	  echo "profile $${profile%%:*}"; \
+	  $(MAKE) --no-print-directory loop_pullin PULLIN_CN0="$(PROFILE_CN0)" PULLIN_TRIALS=$(PROFILE_TRIALS) \
+	    PULLIN_TAG=$(PROFILE_TAG)_$${profile%%:*} PULLIN_ARGS="$$(echo $${profile#*:} | tr , ' ')" || failed=1; \
+	done; [ $$failed -eq 0 ]
+
+loop_pullin_profiles_short:
+	$(MAKE) loop_pullin_profiles PROFILE_TRIALS=100 PROFILE_TAG=short
+
+# Noise alone: any frequency lock fails. Four seeds of 1000 s bound the rate below 1e-3 per s.
+loop_false_lock:
+	cd $(ROOT) && $(call sim_run,$(SRC) +test=false_lock +seconds=$(FALSE_LOCK_SECONDS),tb,1)
+
+loop_false_lock_long:
+	cd $(ROOT) && for seed in $(FALSE_LOCK_SEEDS); do \
+	  $(call sim_run,$(SRC) +test=false_lock +seconds=1000,tb,$$seed) || exit 1; \
+	done
 
 # The same testbench in Verilator, which later measures coverage
 VERILATOR_TESTS := smoke pullin cal

@@ -3,8 +3,6 @@ module tb;
   import jsh_pkg::*;
 
   localparam real PI = 3.14159265358979;
-  localparam real FS = 20.0e6;
-  localparam int EPOCH_SAMPLES = 20000;
   localparam int SUBSTEPS = 40;
   localparam real CHIP_RATE = 511.0e3;
   localparam real CARRIER_HZ = 1602.0e6;
@@ -12,6 +10,10 @@ module tb;
   localparam real SIGMA_SAMPLE = 16.0;
   localparam int UPDATE_DELAY = 2;
   localparam int CYCLES_PER_EPOCH = 400;
+
+  // Sample rate, set before the first test
+  real  fs = 20.0e6;
+  int   epoch_samples = 20000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -144,18 +146,25 @@ module tb;
     return {11'b0, 5'(shift), 16'($rtoi(scaled + 0.5))};
   endfunction
 
-  // Profile 0: PLL of bandwidth bn_pll (second order), FLL pull-in bn_fll, DLL bn_dll
+  // PLL of bandwidth bn_pll (second or third order), first-order pull-in FLL bn_fll, DLL bn_dll
   task automatic set_profile(input int profile, input real bn_pll, input real bn_fll,
-                             input real bn_dll);
+                             input real bn_dll, input int order = 2);
     real words_per_hz;
     real w0;
     logic [15:0] base;
-    words_per_hz = 2.0 ** 32 / FS;
-    w0 = bn_pll / 0.53;
+    words_per_hz = 2.0 ** 32 / fs;
     base = 16'(profile * 16'h40) + WIN_LOOP;
-    reg_write(base + 16'h00, coef(1.414 * w0 * words_per_hz));
-    reg_write(base + 16'h04, coef(w0 * w0 * 0.001 * words_per_hz));
-    reg_write(base + 16'h08, 32'd0);
+    if (order == 3) begin
+      w0 = bn_pll / 0.7845;
+      reg_write(base + 16'h00, coef(2.4 * w0 * words_per_hz));
+      reg_write(base + 16'h04, coef(1.1 * w0 * w0 * 0.001 * words_per_hz));
+      reg_write(base + 16'h08, coef(w0 * w0 * w0 * 1.0e-6 * words_per_hz));
+    end else begin
+      w0 = bn_pll / 0.53;
+      reg_write(base + 16'h00, coef(1.414 * w0 * words_per_hz));
+      reg_write(base + 16'h04, coef(w0 * w0 * 0.001 * words_per_hz));
+      reg_write(base + 16'h08, 32'd0);
+    end
     reg_write(base + 16'h0C, coef(4.0 * bn_fll * 0.001 * 2000.0 * words_per_hz));
     reg_write(base + 16'h10, 32'd0);
     reg_write(base + 16'h14, 32'd0);
@@ -203,7 +212,7 @@ module tb;
   endfunction
 
   function automatic real word_to_hz(input logic [31:0] word);
-    return $itor($signed(word)) * FS / 2.0 ** 32;
+    return $itor($signed(word)) * fs / 2.0 ** 32;
   endfunction
 
   function automatic int data_sign(input longint epoch);
@@ -240,17 +249,17 @@ module tb;
     real l_q;
     real sigma_epoch;
 
-    amp = signal_on ? $sqrt(2.0 * SIGMA_SAMPLE * SIGMA_SAMPLE * (10.0 ** (cn0_dbhz / 10.0)) / FS) :
+    amp = signal_on ? $sqrt(2.0 * SIGMA_SAMPLE * SIGMA_SAMPLE * (10.0 ** (cn0_dbhz / 10.0)) / fs) :
         0.0;
-    sub_samples = EPOCH_SAMPLES / (2.0 * SUBSTEPS);
-    dt = sub_samples / FS;
-    t0 = epoch_count * (EPOCH_SAMPLES / FS);
+    sub_samples = epoch_samples / (2.0 * SUBSTEPS);
+    dt = sub_samples / fs;
+    t0 = epoch_count * (epoch_samples / fs);
     sign = data_sign(epoch_count);
     for (int half = 0; half < 2; half++) begin
       sum_i[half] = 0.0;
       sum_q[half] = 0.0;
       for (int k = 0; k < SUBSTEPS; k++) begin
-        sub_start = epoch_count * EPOCH_SAMPLES + longint'((half * SUBSTEPS + k) * sub_samples);
+        sub_start = epoch_count * epoch_samples + longint'((half * SUBSTEPS + k) * sub_samples);
         while (pending_sample.size() > 0 && pending_sample[0] <= sub_start) begin
           rep_freq = pending_freq.pop_front();
           rep_code_corr_hz = pending_corr.pop_front();
@@ -272,9 +281,9 @@ module tb;
         (t0 + 0.001) - rep_code;
     code_error_mid = tau;
     prompt_power_ratio = signal_on ? triangle(tau) ** 2 * (
-        (sum_i[0] + sum_i[1]) ** 2 + (sum_q[0] + sum_q[1]) ** 2) / (amp * EPOCH_SAMPLES) ** 2 : 0.0;
-    sigma_half = SIGMA_SAMPLE * $sqrt(EPOCH_SAMPLES / 2.0);
-    sigma_epoch = SIGMA_SAMPLE * $sqrt(1.0 * EPOCH_SAMPLES);
+        (sum_i[0] + sum_i[1]) ** 2 + (sum_q[0] + sum_q[1]) ** 2) / (amp * epoch_samples) ** 2 : 0.0;
+    sigma_half = SIGMA_SAMPLE * $sqrt(epoch_samples / 2.0);
+    sigma_epoch = SIGMA_SAMPLE * $sqrt(1.0 * epoch_samples);
     for (int half = 0; half < 2; half++) begin
       sum_i[half] = sign * triangle(tau) * sum_i[half] + sigma_half * gauss();
       sum_q[half] = sign * triangle(tau) * sum_q[half] + sigma_half * gauss();
@@ -340,9 +349,9 @@ module tb;
     event_in.ch = 6'd3;
     event_in.gen = gen;
     event_in.mode = ch_mode_e'(mode);
-    event_in.sample = sidx_t'(epoch_count * EPOCH_SAMPLES);
+    event_in.sample = sidx_t'(epoch_count * epoch_samples);
     payload = '0;
-    payload.doppler = 32'($rtoi(doppler_hz * 2.0 ** 32 / FS));
+    payload.doppler = 32'($rtoi(doppler_hz * 2.0 ** 32 / fs));
     event_in.payload = PAYLOAD_W'(payload);
     rep_freq = word_to_hz(payload.doppler);
     rep_code_corr_hz = 0.0;
@@ -355,7 +364,7 @@ module tb;
     longint next_sample;
     make_dump(acc);
     epoch_count++;
-    next_sample = epoch_count * EPOCH_SAMPLES;
+    next_sample = epoch_count * epoch_samples;
     event_in = '0;
     event_in.kind = EV_DUMP;
     event_in.ch = 6'd3;
@@ -369,7 +378,7 @@ module tb;
     if (last_upd.apply_block != event_in.apply_block) fail("apply block not copied");
     pending_sample.push_back(longint'(last_upd.apply_block) * 256);
     pending_freq.push_back(word_to_hz(last_upd.doppler));
-    pending_corr.push_back($itor($signed(last_upd.code_corr)) * FS / 2.0 ** 32);
+    pending_corr.push_back($itor($signed(last_upd.code_corr)) * fs / 2.0 ** 32);
   endtask
 
   task automatic new_scenario(input real cn0, input real freq_error_hz, input real code_error);
@@ -469,7 +478,7 @@ module tb;
     event_in.ch = 6'd3;
     event_in.gen = gen;
     event_in.reason = STOP_HOST;
-    event_in.sample = sidx_t'(epoch_count * EPOCH_SAMPLES);
+    event_in.sample = sidx_t'(epoch_count * epoch_samples);
     send_event(event_in, 1'b0);
   endtask
 
@@ -523,6 +532,8 @@ module tb;
   real pullin_pll_bn = 15.0;
   real pullin_fll_bn = 10.0;
   real pullin_dll_bn = 1.0;
+  int  pullin_order = 2;
+  int  min_percent = 100;
 
   task automatic pullin_trial(input int trial, input real freq_error, input real code_error,
                               output int lock_ms);
@@ -544,6 +555,12 @@ module tb;
     freq_lock_ms = -1;
     for (k = 0; k < PULLIN_LIMIT_MS + PULLIN_HOLD_MS && lock_ms < 0; k++) begin
       run_epoch();
+      if (debug && k % 50 == 0) begin
+        $display(
+            "  k=%0d state=%0d phase=%0d freq=%0d doppler error %0.1f Hz code error %0.3f chip", k,
+            last_ann.state, last_ann.phase_lock, last_ann.freq_lock, true_freq - word_to_hz(
+            last_upd.doppler), code_error_mid);
+      end
       if (freq_lock_ms < 0 && last_ann.freq_lock) freq_lock_ms = k;
       if (last_ann.state == TRK_PLL) begin
         if (pll_run == 0) begin
@@ -576,6 +593,74 @@ module tb;
     stop_channel();
   endtask
 
+  // One-sided 95% upper bound of a Poisson mean after n events
+  function automatic real poisson_upper(input int n);
+    real low;
+    real high;
+    real mid;
+    real term;
+    real sum;
+    low  = 0.0;
+    high = 10.0 * n + 10.0;
+    repeat (60) begin
+      mid  = (low + high) / 2.0;
+      term = $exp(-mid);
+      sum  = term;
+      for (int k = 1; k <= n; k++) begin
+        term = term * mid / k;
+        sum += term;
+      end
+      if (sum > 0.05) low = mid;
+      else high = mid;
+    end
+    return high;
+  endfunction
+
+  // Noise alone. A channel runs closed loop for a minute at a time, with LOST held off so that
+  // the detectors keep running, and every frequency lock it sets is a false one.
+  task automatic test_false_lock(input int seconds);
+    int   freq_sets;
+    int   phase_sets;
+    int   freq_ms;
+    int   phase_ms;
+    int   total_ms;
+    logic freq_before;
+    logic phase_before;
+    reg_write(WIN_LOOP + REG_LOOP_LOST_MS, 32'hFFFF);
+    set_profile(0, 15.0, 10.0, 1.0);
+    freq_sets = 0;
+    phase_sets = 0;
+    freq_ms = 0;
+    phase_ms = 0;
+    total_ms = 0;
+    while (total_ms < seconds * 1000) begin
+      data_bits.delete();
+      new_scenario(30.0, 0.0, 0.0);
+      signal_on = 1'b0;
+      start_channel(1500.0, 2'd0);
+      freq_before  = 1'b0;
+      phase_before = 1'b0;
+      for (int k = 0; k < 60000 && total_ms < seconds * 1000; k++) begin
+        run_epoch();
+        total_ms++;
+        if (last_ann.freq_lock && !freq_before) freq_sets++;
+        if (last_ann.phase_lock && !phase_before) phase_sets++;
+        if (last_ann.freq_lock) freq_ms++;
+        if (last_ann.phase_lock) phase_ms++;
+        freq_before  = last_ann.freq_lock;
+        phase_before = last_ann.phase_lock;
+        if (last_ann.state == TRK_LOST) fail("LOST while the hold-off runs");
+      end
+      stop_channel();
+    end
+    $display(
+        "FALSE_LOCK %0d s of noise: frequency lock set %0d times (%0d ms held, rate below %0.2e per s at 95%%), phase lock set %0d times (%0d ms held)",
+        total_ms / 1000, freq_sets, freq_ms, poisson_upper(freq_sets) * 1000.0 / total_ms,
+        phase_sets, phase_ms);
+    if (freq_sets != 0) fail("frequency lock on noise");
+    reg_write(WIN_LOOP + REG_LOOP_LOST_MS, 32'd500);
+  endtask
+
   // Wilson score interval at 95%
   task automatic rate_interval(input int locked, input int trials, output real low,
                                output real high);
@@ -593,6 +678,8 @@ module tb;
   endtask
 
   task automatic test_pull_in_acq(input int trials);
+    logic [31:0] plock;
+    real assist_bn;
     int lock_ms;
     int times[$];
     int failed;
@@ -601,7 +688,11 @@ module tb;
     real low;
     real high;
     int median;
-    set_profile(0, pullin_pll_bn, pullin_fll_bn, pullin_dll_bn);
+    set_profile(0, pullin_pll_bn, pullin_fll_bn, pullin_dll_bn, pullin_order);
+    if ($value$plusargs("plock=%h", plock)) reg_write(WIN_LOOP + REG_LOOP_PLOCK, plock);
+    if ($value$plusargs("assist_bn=%f", assist_bn)) begin
+      reg_write(WIN_LOOP + 16'h14, coef(4.0 * assist_bn * 0.001 * 2000.0 * 2.0 ** 32 / fs));
+    end
     failed = 0;
     for (int n = 0; n < trials; n++) begin
       // The four corners first, then uniform errors with alternating signs
@@ -622,10 +713,12 @@ module tb;
     median = (times.size() > 0) ? times[times.size()/2] : -1;
     rate_interval(times.size(), trials, low, high);
     $display(
-        "PULLIN_ACQ %0.0f dB-Hz, PLL %0.1f Hz, FLL %0.1f Hz, DLL %0.1f Hz: %0d of %0d locked (95%% interval %0.4f to %0.4f), PLL after median %0d ms, worst %0d ms",
-        pullin_cn0, pullin_pll_bn, pullin_fll_bn, pullin_dll_bn, times.size(), trials, low, high,
-        median, (times.size() > 0) ? times[$] : -1);
-    if (failed != 0) fail($sformatf("%0d of %0d trials did not lock", failed, trials));
+        "PULLIN_ACQ %0.0f dB-Hz, PLL %0.1f Hz order %0d, FLL %0.1f Hz, DLL %0.1f Hz, %0.0f MS/s: %0d of %0d locked (95%% interval %0.4f to %0.4f), PLL after median %0d ms, worst %0d ms",
+        pullin_cn0, pullin_pll_bn, pullin_order, pullin_fll_bn, pullin_dll_bn, fs / 1.0e6,
+        times.size(), trials, low, high, median, (times.size() > 0) ? times[$] : -1);
+    if (100 * (trials - failed) < min_percent * trials) begin
+      fail($sformatf("%0d of %0d trials did not lock", failed, trials));
+    end
   endtask
 
   // With frequency lock the FLL works across windows before symbol sync. A data or meander edge
@@ -642,7 +735,7 @@ module tb;
     real other_mean;
     int  unlocked;
     set_profile(0, 15.0, 10.0, 1.0);
-    reg_write(WIN_LOOP + 16'h14, coef(4.0 * 10.0 * 0.001 * 2000.0 * 2.0 ** 32 / FS));
+    reg_write(WIN_LOOP + 16'h14, coef(4.0 * 10.0 * 0.001 * 2000.0 * 2.0 ** 32 / fs));
     new_scenario(45.0, 2.0, 0.0);
     start_channel(1500.0, 2'd0);
     for (int k = 0; k < 1000; k++) run_epoch();
@@ -753,8 +846,8 @@ module tb;
     coasted_seen = 0;
     @(posedge clk);
     cal_active[0] <= 1'b1;
-    cal_start[0] <= sidx_t'(410 * EPOCH_SAMPLES + 100);
-    cal_end[0] <= sidx_t'(430 * EPOCH_SAMPLES - 100);
+    cal_start[0] <= sidx_t'(410 * epoch_samples + 100);
+    cal_end[0] <= sidx_t'(430 * epoch_samples - 100);
     for (int k = 0; k < 10; k++) run_epoch();
     doppler_before = last_upd.doppler;
     for (int k = 0; k < 20; k++) begin
@@ -802,7 +895,7 @@ module tb;
     logic error;
     logic refused;
     reg_read(WIN_LOOP + REG_LOOP_PLOCK, rdata);
-    if (rdata != 32'h1A00_1400) fail("PLOCK reset value");
+    if (rdata != 32'h1D00_1B00) fail("PLOCK reset value");
     profile_in_use <= 4'b0010;
     reg_access(1'b1, WIN_LOOP + 16'h0040, 32'h1234, rdata, error, refused);
     if (!refused || rdata[3:0] != CMD_WRITE_LOCKED) fail("locked profile write not refused");
@@ -948,8 +1041,8 @@ module tb;
     int code;
     int carrier;
 
-    amp   = $sqrt(2.0 * SIGMA_SAMPLE * SIGMA_SAMPLE * (10.0 ** (cn0 / 10.0)) / FS) * EPOCH_SAMPLES;
-    sigma = noisy ? SIGMA_SAMPLE * $sqrt(1.0 * EPOCH_SAMPLES) : 0.0;
+    amp   = $sqrt(2.0 * SIGMA_SAMPLE * SIGMA_SAMPLE * (10.0 ** (cn0 / 10.0)) / fs) * epoch_samples;
+    sigma = noisy ? SIGMA_SAMPLE * $sqrt(1.0 * epoch_samples) : 0.0;
 
     for (int band = 0; band < NUM_BANDS; band++) begin
       epoch0[band] = $urandom_range(15);
@@ -1017,9 +1110,9 @@ module tb;
         event_in.gen = ch_gen[ch];
         event_in.band = BAND_W'(ch / CAL_SLOTS);
         event_in.slot = slot_idx_t'(ch % CAL_SLOTS);
-        event_in.sample = sidx_t'(1000 + k * EPOCH_SAMPLES);
+        event_in.sample = sidx_t'(1000 + k * epoch_samples);
         event_in.epoch = 32'(k);
-        event_in.apply_block = block_t'((1000 + k * EPOCH_SAMPLES) / 256 + 1 + UPDATE_DELAY);
+        event_in.apply_block = block_t'((1000 + k * epoch_samples) / 256 + 1 + UPDATE_DELAY);
         event_in.payload = acc;
         send_event(event_in, 1'b0);
         if (last_ann.state != TRK_CAL) fail("calibration dump not annotated as calibration");
@@ -1110,7 +1203,7 @@ module tb;
       event_in.ch = ch_t'(ch);
       event_in.gen = ch_gen[ch];
       event_in.reason = STOP_CAL_DONE;
-      event_in.sample = sidx_t'(1000 + (last_k + 3) * EPOCH_SAMPLES);
+      event_in.sample = sidx_t'(1000 + (last_k + 3) * epoch_samples);
       send_event(event_in, 1'b0);
     end
   endtask
@@ -1160,6 +1253,7 @@ module tb;
   int seconds;
   int seed;
   int trials;
+  int fs_mhz;
 
   initial begin
     reg_req = '0;
@@ -1186,6 +1280,10 @@ module tb;
     if (!$value$plusargs("seconds=%d", seconds)) seconds = 8;
     if (!$value$plusargs("stall=%d", stall_percent)) stall_percent = 20;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    if ($value$plusargs("fs_mhz=%d", fs_mhz)) begin
+      fs = fs_mhz * 1.0e6;
+      epoch_samples = fs_mhz * 1000;
+    end
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
@@ -1210,8 +1308,14 @@ module tb;
         void'($value$plusargs("pll_bn=%f", pullin_pll_bn));
         void'($value$plusargs("fll_bn=%f", pullin_fll_bn));
         void'($value$plusargs("dll_bn=%f", pullin_dll_bn));
+        void'($value$plusargs("order=%d", pullin_order));
+        void'($value$plusargs("min_percent=%d", min_percent));
         cycle_limit = 64'(trials) * (PULLIN_LIMIT_MS + PULLIN_HOLD_MS + 10) * CYCLES_PER_EPOCH;
         test_pull_in_acq(trials);
+      end
+      "false_lock": begin
+        cycle_limit = 64'(seconds + 2) * 1000 * CYCLES_PER_EPOCH * 2;
+        test_false_lock(seconds);
       end
       "cn0": begin
         cycle_limit = 8000000;

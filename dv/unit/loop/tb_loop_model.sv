@@ -140,6 +140,8 @@ module tb_loop_model;
   int dumps_checked = 0;
   int updates_checked = 0;
   int pll_seen = 0;
+  int freq_lock_seen = 0;
+  int pll_left = 0;
   int lost_seen = 0;
   int cn0_nonzero = 0;
   int equal_period_ends = 0;
@@ -152,6 +154,7 @@ module tb_loop_model;
     start_payload_t payload;
     nco_update_t update;
     bit stop;
+    bit was_pll;
     ch = int'(event_in.ch);
     forwarded = '0;
     forwarded.ev = event_in;
@@ -184,6 +187,7 @@ module tb_loop_model;
             acc_value(acc.h_i),
             acc_value(acc.h_q)
         };
+        was_pll = (model_channel[ch].state == TRK_PLL);
         stop = model_channel[ch].dump(arms[0], arms[1], arms[2], arms[3], arms[4], arms[5], arms[6],
                                       arms[7], arms[8], arms[9]);
         if (style == STYLE_EQUAL && period_was_open && !model_channel[ch].period_open) begin
@@ -202,6 +206,8 @@ module tb_loop_model;
           upd_expect[ch].push_back(update);
         end
         if (model_channel[ch].state == TRK_PLL) pll_seen++;
+        if (was_pll && model_channel[ch].state == TRK_PULL_IN) pll_left++;
+        if (model_channel[ch].freq_lock) freq_lock_seen++;
         if (model_channel[ch].state == TRK_LOST) lost_seen++;
         if (model_channel[ch].cn0 != 0) cn0_nonzero++;
       end
@@ -274,6 +280,8 @@ module tb_loop_model;
     int profile;
     int bits;
     real amplitude;
+    real noise_ratio;
+    int slip_below;
     real phase;
     real phase_step;
     longint epoch;
@@ -304,7 +312,7 @@ module tb_loop_model;
     acc = '0;
     case (lane.style)
       STYLE_SIGNAL: begin
-        noise = lane.amplitude / 40.0;
+        noise = lane.amplitude * lane.noise_ratio;
         c = lane.amplitude * $cos(2.0 * 3.14159265358979 * lane.phase);
         s = lane.amplitude * $sin(2.0 * 3.14159265358979 * lane.phase);
         acc.p_i = to_acc(c + noise * ($urandom_range(2000) / 1000.0 - 1.0));
@@ -315,9 +323,10 @@ module tb_loop_model;
         acc.l_q = to_acc(0.6 * s + noise * ($urandom_range(2000) / 1000.0 - 1.0));
         acc.n_i = to_acc(noise * ($urandom_range(2000) / 1000.0 - 1.0));
         acc.n_q = to_acc(noise * ($urandom_range(2000) / 1000.0 - 1.0));
-        acc.h_i = to_acc(c / 2.0);
-        acc.h_q = to_acc(s / 2.0);
+        acc.h_i = to_acc(c / 2.0 + noise * ($urandom_range(2000) / 1000.0 - 1.0) / 2.0);
+        acc.h_q = to_acc(s / 2.0 + noise * ($urandom_range(2000) / 1000.0 - 1.0) / 2.0);
         lane.phase += lane.phase_step;
+        if (lane.events_left < lane.slip_below) lane.phase += 0.07;
       end
       STYLE_RANDOM: begin
         acc.e_i = random_acc(lane.bits);
@@ -379,7 +388,25 @@ module tb_loop_model;
     lane.profile = $urandom_range(NUM_PROFILES - 1);
     lane.bits = (lane.style == STYLE_EQUAL) ? $urandom_range(2, 7) : $urandom_range(3, ACC_W);
     lane.amplitude = 2.0 ** ($urandom_range(60, 260) / 10.0);
+    // Noise up to the signal level, so that the spread metrics of the frequency lock move
+    // about their thresholds
+    lane.noise_ratio = (lane.life == 0 && lane_index < 3) ? 1.0 / 40.0 :
+        2.0 ** (-1.0 * $urandom_range(50) / 10.0);
     lane.phase = ($urandom_range(120) - 60.0) / 1000.0;
+    // Some signal lives run long and lose the carrier for their last 700 events, enough for
+    // the slowest phase metric to clear phase lock in PLL. The first life of lane 3 is one.
+    lane.slip_below = 0;
+    if (lane.life == 0 && lane_index == 3) begin
+      lane.style = STYLE_SIGNAL;
+      lane.mode = MODE_CLOSED;
+      lane.noise_ratio = 1.0 / 40.0;
+    end
+    if (lane.style == STYLE_SIGNAL && (lane.life == 0 && lane_index == 3 || $urandom_range(
+            2
+        ) == 0)) begin
+      lane.events_left = 1000;
+      lane.slip_below  = 700;
+    end
     lane.phase_step = ($urandom_range(20) - 10.0) / 100000.0;
     lane.epoch = 0;
     lanes[lane_index] = lane;
@@ -516,9 +543,11 @@ module tb_loop_model;
 
     errors += jsh_check::errors;
     $display(
-        "loop model: %0d dumps and %0d updates checked, %0d dumps in PLL, %0d in LOST, %0d with C/N0, %0d equal-power periods",
-        dumps_checked, updates_checked, pll_seen, lost_seen, cn0_nonzero, equal_period_ends);
-    if (pll_seen == 0 || lost_seen == 0 || cn0_nonzero == 0 || equal_period_ends == 0 || updates_checked < 500) begin
+        "loop model: %0d dumps and %0d updates checked, %0d dumps in PLL, %0d exits from PLL, %0d with frequency lock, %0d in LOST, %0d with C/N0, %0d equal-power periods",
+        dumps_checked, updates_checked, pll_seen, pll_left, freq_lock_seen, lost_seen, cn0_nonzero,
+        equal_period_ends);
+    if (pll_seen == 0 || pll_left == 0 || freq_lock_seen == 0 || lost_seen == 0 || cn0_nonzero == 0 ||
+        equal_period_ends == 0 || updates_checked < 500) begin
       fail("too little exercise");
     end
     if (errors == 0) begin
