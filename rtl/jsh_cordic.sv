@@ -1,9 +1,9 @@
 // Pipelined vectoring CORDIC of the loop processor
 //
-// One operation enters per cycle and leaves 19 cycles later with its tag.
+// One operation enters per cycle and leaves 35 cycles later with its tag.
 // Circular mode gives the angle (2^-16 cycle) and the magnitude times the CORDIC
-// gain, linear mode gives y / x in 2^-16. Each of the 16 iteration stages holds
-// one add on each of x, y and z.
+// gain, linear mode gives y / x in 2^-16. Each of the 16 iterations takes two
+// pipeline stages, the low and then the high half of its adds on x and y.
 module jsh_cordic #(
     parameter  int TAG_W  = 3,
     localparam int IN_W   = 36,
@@ -118,7 +118,9 @@ module jsh_cordic #(
     end
   end
 
-  // Iterations
+  // Iterations, two cycles each. The first cycle adds the low halves of x and y
+  // and z, the second the high halves with the registered carries, because one
+  // 38-bit ripple add after the sign fan-out left under 150 ps of slack.
   for (genvar i = 0; i < STAGES; i++) begin : g_stage
     logic signed [  XY_W-1:0] x_shift;
     logic signed [  XY_W-1:0] y_shift;
@@ -127,41 +129,85 @@ module jsh_cordic #(
     logic        [  XY_W-1:0] x_operand;
     logic        [  XY_W-1:0] y_operand;
     logic        [   Z_W-1:0] z_operand;
-    logic signed [  XY_W-1:0] x_next;
-    logic signed [  XY_W-1:0] y_next;
-    logic signed [   Z_W-1:0] z_next;
+    logic                     x_carry_in;
+    logic        [   LOW_W:0] x_low;
+    logic        [   LOW_W:0] y_low;
+    logic        [HIGH_W-1:0] x_high;
+    logic        [HIGH_W-1:0] y_high;
 
-    assign x_shift   = x_r[i] >>> i;
-    assign y_shift   = y_r[i] >>> i;
-    assign step      = linear_r[i] ? Z_W'(1 << (16 - i)) : CORDIC_ATAN[i];
-    assign negative  = y_negative_r[i];
+    // First cycle
+    logic                     low_valid_r;
+    logic                     low_linear_r;
+    logic        [ TAG_W-1:0] low_tag_r;
+    logic        [   LOW_W:0] x_low_r;
+    logic        [   LOW_W:0] y_low_r;
+    logic        [HIGH_W-1:0] x_high_r;
+    logic        [HIGH_W-1:0] y_high_r;
+    logic        [HIGH_W-1:0] x_high_operand_r;
+    logic        [HIGH_W-1:0] y_high_operand_r;
+    logic signed [   Z_W-1:0] z_next_r;
+
+    assign x_shift = x_r[i] >>> i;
+    assign y_shift = y_r[i] >>> i;
+    assign step = linear_r[i] ? Z_W'(1 << (16 - i)) : CORDIC_ATAN[i];
+    assign negative = y_negative_r[i];
 
     // Add or subtract as a + (b ^ s) + s, so that the low and high halves of
-    // the inverted operand can take different copies of the same sign s
-    assign x_operand = y_shift ^ {{HIGH_W{negative[COPY_X_HIGH]}}, {LOW_W{negative[COPY_X_LOW]}}};
+    // the inverted operand can take different copies of the same sign s. In
+    // linear mode x keeps its value.
+    assign x_operand = linear_r[i] ? '0 :
+        y_shift ^ {{HIGH_W{negative[COPY_X_HIGH]}}, {LOW_W{negative[COPY_X_LOW]}}};
     assign y_operand = x_shift ^ ~{{HIGH_W{negative[COPY_Y_HIGH]}}, {LOW_W{negative[COPY_Y_LOW]}}};
     assign z_operand = step ^ {Z_W{negative[COPY_Z]}};
+    assign x_carry_in = !linear_r[i] && negative[COPY_X_LOW];
 
-    assign x_next    = x_r[i] + x_operand + XY_W'(negative[COPY_X_LOW]);
-    assign y_next    = y_r[i] + y_operand + XY_W'(!negative[COPY_Y_LOW]);
-    assign z_next    = z_r[i] + z_operand + Z_W'(negative[COPY_Z]);
+    assign x_low = {1'b0, x_r[i][LOW_W-1:0]} + {1'b0, x_operand[LOW_W-1:0]} +
+        (LOW_W + 1)'(x_carry_in);
+    assign y_low = {1'b0, y_r[i][LOW_W-1:0]} + {1'b0, y_operand[LOW_W-1:0]} +
+        (LOW_W + 1)'(!negative[COPY_Y_LOW]);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        valid_r[i+1] <= 1'b0;
+        low_valid_r <= 1'b0;
       end else begin
-        valid_r[i+1] <= valid_r[i];
+        low_valid_r <= valid_r[i];
       end
     end
 
     always_ff @(posedge i_clk) begin
       if (valid_r[i]) begin
-        linear_r[i+1] <= linear_r[i];
-        tag_r[i+1] <= tag_r[i];
-        x_r[i+1] <= linear_r[i] ? x_r[i] : x_next;
-        y_r[i+1] <= y_next;
-        z_r[i+1] <= z_next;
-        y_negative_r[i+1] <= {COPIES{y_next[XY_W-1]}};
+        low_linear_r <= linear_r[i];
+        low_tag_r <= tag_r[i];
+        x_low_r <= x_low;
+        y_low_r <= y_low;
+        x_high_r <= x_r[i][XY_W-1:LOW_W];
+        y_high_r <= y_r[i][XY_W-1:LOW_W];
+        x_high_operand_r <= x_operand[XY_W-1:LOW_W];
+        y_high_operand_r <= y_operand[XY_W-1:LOW_W];
+        z_next_r <= z_r[i] + z_operand + Z_W'(negative[COPY_Z]);
+      end
+    end
+
+    // Second cycle
+    assign x_high = x_high_r + x_high_operand_r + HIGH_W'(x_low_r[LOW_W]);
+    assign y_high = y_high_r + y_high_operand_r + HIGH_W'(y_low_r[LOW_W]);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        valid_r[i+1] <= 1'b0;
+      end else begin
+        valid_r[i+1] <= low_valid_r;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (low_valid_r) begin
+        linear_r[i+1] <= low_linear_r;
+        tag_r[i+1] <= low_tag_r;
+        x_r[i+1] <= {x_high, x_low_r[LOW_W-1:0]};
+        y_r[i+1] <= {y_high, y_low_r[LOW_W-1:0]};
+        z_r[i+1] <= z_next_r;
+        y_negative_r[i+1] <= {COPIES{y_high[HIGH_W-1]}};
       end
     end
   end

@@ -306,8 +306,10 @@ module jsh_loop_filter
         end
       end
 
+      // Both magnitudes zero, tested apart, because the zero test of their sum was the
+      // latest path of the filter
       if (int'(i_step) == T_R) begin
-        if (i_mag_e + i_mag_l == '0) begin
+        if (i_mag_e == '0 && i_mag_l == '0) begin
           r_r    <= '0;
           nw_r_r <= '0;
         end else begin

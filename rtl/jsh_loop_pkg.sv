@@ -87,7 +87,7 @@ package jsh_loop_pkg;
 
   // Window schedule, in steps after the first CORDIC issue. A result is usable
   // one cycle after its unit's latency.
-  localparam int CORDIC_USE = 20;
+  localparam int CORDIC_USE = 36;
   localparam int MUL_USE = 5;
   localparam int T_PHI = CORDIC_USE;
   localparam int T_M_PROP = T_PHI + 1;
