@@ -34,7 +34,8 @@ TESTS := +test=smoke +test=pullin
   loop_pullin_profiles_short loop_false_lock loop_false_lock_long \
   verilator_large verilator_small
 
-all: lint loop loop_small loop_cal loop_cal_small loop_jitter loop_jitter_short loop_cn0 loop_pullin
+all: lint loop loop_small loop_cal loop_cal_small loop_jitter loop_jitter_short loop_cn0 loop_pullin \
+  loop_pullin_30 loop_pullin_profiles_short loop_false_lock
 
 MACRO_MODELS := $(shell cat $(ROOT)/rtl/sim_macros.f)
 
@@ -125,7 +126,7 @@ loop_pullin_profiles:
 	done; [ $$failed -eq 0 ]
 
 loop_pullin_profiles_short:
-	$(MAKE) loop_pullin_profiles PROFILE_TRIALS=100 PROFILE_TAG=short
+	$(MAKE) loop_pullin_profiles PROFILE_TRIALS=100 PROFILE_CN0=35 PROFILE_TAG=short
 
 # Noise alone: any frequency lock fails. Four seeds of 1000 s bound the rate below 1e-3 per s.
 loop_false_lock:

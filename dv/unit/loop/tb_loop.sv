@@ -456,8 +456,7 @@ module tb;
       count = 1;
     end
     if (unlocks != 0) fail($sformatf("%0d dumps out of PLL during the measurement", unlocks));
-    // The half-epoch frequency discriminator is too noisy at 35 dB-Hz for a steady frequency lock
-    if (cn0 >= 45.0 && no_freq_lock != 0) begin
+    if (no_freq_lock != 0) begin
       fail($sformatf("%0d dumps without frequency lock during the measurement", no_freq_lock));
     end
     mean = sum / count;
@@ -520,6 +519,29 @@ module tb;
     if (!last_ann.freq_lock) fail("no frequency lock after pull-in");
     if (final_error > 5.0 || final_error < -5.0) fail("frequency not pulled in");
     if (code_error_mid > 0.1 || code_error_mid < -0.1) fail("code not pulled in");
+    stop_channel();
+  endtask
+
+  // A 100 Hz step of the signal's frequency in PLL, which the 15 Hz PLL cannot follow. Phase lock
+  // must clear within a second at 1 ms windows.
+  task automatic test_unlock();
+    real t_now;
+    int  leave_ms;
+    set_profile(0, 15.0, 10.0, 1.0);
+    new_scenario(35.0, 2.0, 0.0);
+    start_channel(1500.0, 2'd0);
+    for (int k = 0; k < 1500; k++) run_epoch();
+    if (last_ann.state != TRK_PLL) fail("no PLL before the frequency step");
+    t_now = epoch_count * (epoch_samples / fs);
+    true_phase0 = true_phase(t_now) - (true_freq + 100.0) * t_now;
+    true_freq += 100.0;
+    leave_ms = -1;
+    for (int k = 0; k < 3000 && leave_ms < 0; k++) begin
+      run_epoch();
+      if (last_ann.state != TRK_PLL) leave_ms = k;
+    end
+    $display("UNLOCK 100 Hz step at 35 dB-Hz: PLL left after %0d ms", leave_ms);
+    if (leave_ms < 0 || leave_ms > 1000) fail("phase lock held over a second after the step");
     stop_channel();
   endtask
 
@@ -1301,6 +1323,7 @@ module tb;
         test_pull_in(250.0);
         test_pull_in(400.0);
         test_data_edges();
+        test_unlock();
       end
       "pullin_acq": begin
         if (!$value$plusargs("trials=%d", trials)) trials = 100;
