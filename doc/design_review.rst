@@ -305,4 +305,19 @@ its current result is given in the verification plan.
      - Before symbol sync the filter takes the window form once frequency
        lock is set, and the metric keeps the half-epoch form so that the
        +-1 kHz range stays (Loop processor, Discriminators).
-     - ``loop_pullin``
+     - ``loop_pullin``, ``loop_pullin_profiles`` (third-order PLL, 5 Hz
+       FLL, 8 and 40 MS/s)
+   * - DR-26
+     - High
+     - At 30 dB-Hz frequency lock was set within 92 ms in every pull-in
+       trial, whatever the error, because the averaged signed reading of the
+       frequency discriminator goes to zero on noise. The filter then took
+       the window form, which aliases beyond 250 Hz, and 2 of 100 trials
+       from acquisition errors locked. The 16-window phase metric could not
+       tell a 30 dB-Hz lock from noise either.
+     - Frequency lock also needs the mean angle of the discriminator below
+       its noise level in a 32- or a 256-window average, and the signed
+       metric averages 256 windows once locked. The phase metric averages
+       64 windows, and 256 in PLL with 1 ms windows (Loop processor, Lock
+       detectors).
+     - ``loop_false_lock``, ``loop_pullin_30``, ``loop_model``

@@ -75,9 +75,10 @@ Failing tests
 Item                                            Reason
 ==============================================  ==============================================================
 ``loop_jitter_short``                           An 8 s run is too short to judge 15%: one case spreads by
-                                                about 0.05, and seed 1 reads 1.161 at 35 dB-Hz and 20 Hz.
-                                                The 30 s runs of ``loop_jitter`` and ``loop_jitter_seeds``
-                                                pass
+                                                about 0.05. Seed 1 read 1.161 at 35 dB-Hz and 20 Hz, and
+                                                since the spread gate of the frequency lock the run passes
+                                                (1.098 at most), only because its pull-in changed. The 30 s
+                                                runs of ``loop_jitter`` and ``loop_jitter_seeds`` pass
 ``acq_detect_short``                            Fails on the 1 dB distance to the ideal curve only (above)
 ``top_cal_run_small``, ``top_cal_run_large``    Use case 3 (above)
 ``top_cal_width1_small``, ``_width3_small``,    Use case 3 at other ADC widths (above)
@@ -97,28 +98,35 @@ Weaknesses
 ==============================================  ==============================================================
 Item                                            Reason
 ==============================================  ==============================================================
-C/N0 at 30 dB-Hz                                Mean error -0.34 dB with 0.35 dB spread against the C/N0
-                                                left in the prompt, so some seeds fall just outside 1 dB
-                                                (seed 7 reads -1.01 dB). ``loop_cn0`` runs seeds 1 and 2
-Pull-in at 30 dB-Hz                             From acquisition errors (up to 250 Hz and 0.5 chip) 2 of 100
-                                                trials locked within 3 s (``make -C dv/unit/loop loop_pullin
-                                                PULLIN_CN0=30 PULLIN_TRIALS=100``). Before symbol sync the
-                                                windows are 1 ms, at which the phase metric rarely falls
-                                                below the lock threshold at 30 dB-Hz, and a 10 Hz FLL is too
-                                                wide there. Pull-in across a switch to longer windows is not
-                                                tested
-Frequency lock on noise at low C/N0             The frequency metric averages about 16 half-epoch readings,
-                                                and at 30 dB-Hz it set frequency lock within 92 ms in every
-                                                trial of the run above, whatever the error. The filter then
-                                                takes the window form, which aliases beyond 250 Hz. At 35
-                                                and 39 dB-Hz no trial of ``loop_pullin_sweep`` failed
-Frequency lock flickers at 35 dB-Hz             The metric keeps the half-epoch form before symbol sync. In
-                                                ``loop_jitter`` about 6 % of the dumps in PLL at 35 dB-Hz lack
-                                                frequency lock, and an FLL assist in PLL takes the noisy
-                                                half-epoch form on those dumps
-Pull-in tested with one profile                 ``loop_pullin`` uses a 15 Hz PLL, a 10 Hz FLL and a 1 Hz DLL
-                                                at 20 MS/s. Other bandwidths, third-order loops and other
-                                                sample rates are not measured
+C/N0 at 30 dB-Hz                                Mean error -0.33 dB with 0.37 dB spread against the C/N0
+                                                left in the prompt over seeds 1 to 16 (worst -0.94 dB), so
+                                                about one seed in 25 would fall outside 1 dB. ``loop_cn0``
+                                                runs seeds 1 and 2
+Phase lock on noise                             With 1 ms windows the phase metric averages 64 windows in
+                                                pull-in, so that a 30 dB-Hz lock can be told from noise, and
+                                                noise alone sets phase lock 116 to 124 times in 1000 s
+                                                (``loop_false_lock_long``). A channel on noise then spends
+                                                about 1.6 % of its time in PLL, without its pull-in FLL,
+                                                until it goes LOST
+Loss of phase lock at 1 ms                      In PLL with 1 ms windows the phase metric averages 256
+                                                windows. After a 100 Hz step at 35 dB-Hz the channel left PLL
+                                                after 410 and 386 ms (``loop``, test ``pullin``, seeds 1 and
+                                                2), where a 64-window metric would take about 100 ms
+Pull-in at 39 dB-Hz, median and worst case      ``loop_pullin`` (seed 1, 1000 trials) gives a median of 142 ms
+                                                and a worst case of 594 ms, against 139 ms and 510 ms before
+                                                the spread gate, while the 95th percentile fell from 261 to
+                                                250 ms. The slowest trials enter PLL three times. A long
+                                                spread average alone gave 150 ms and 391 ms, and a lock
+                                                threshold of 6656 gave 143 ms and 398 ms but 170 of 200 at
+                                                30 dB-Hz, so neither was kept
+Pull-in across a switch to longer windows       Not tested. The pull-in tests run with 1 ms windows, and the
+                                                loop testbench does not model the meander unit that sends
+                                                the switch
+Pull-in at 30 dB-Hz needs its own profile       With the standard profile (15 Hz PLL, 10 Hz FLL, 1 Hz DLL)
+                                                48 of 100 trials locked at 30 dB-Hz (``make -C dv/unit/loop
+                                                loop_pullin PULLIN_CN0=30 PULLIN_TRIALS=100``). The 90 % lock
+                                                rate of ``loop_pullin_30`` holds with a 20 Hz PLL, 2 Hz FLL
+                                                and 2 Hz DLL (95 of 100 on seed 1, 192 of 200 on seed 2)
 C/N0 above about 55 dB-Hz                       By reasoning, the noise arm picks up code cross-correlation
                                                 and the estimate reads low. Not measured
 C/N0, code lock and LOST within 20 ms           The C/N0 period is at least 50 ms, so a top-level test of

@@ -36,7 +36,9 @@ Lane scheduler      Commands and their result codes, admission, dispatch order, 
                     gate and the lag guard, with a formal proof that no sample is lost,
                     repeated or reordered per channel at small sizes
 Loop processor      Pull-in from 250 Hz and 400 Hz with data and meander on, PLL jitter at
-                    35 and 45 dB-Hz against the thermal-noise formula
+                    35 and 45 dB-Hz against the thermal-noise formula, pull-in from
+                    acquisition errors at 30 to 39 dB-Hz and over several profiles, and the
+                    frequency lock on noise alone
 Measurement, host   Records of every type, record FIFO drops, ring wrap, TIC generation,
                     interrupts and the register slave
 Acquisition front   Snapshot layout, every abort cause and refusal, resets, and tone searches
@@ -557,7 +559,7 @@ Status
 Every entry of the test list runs with ``make test``. The unit tests of the
 common library, the sample input, the correlator lane, the lane scheduler, the
 slot NCO bank, the loop processor, the measurement unit and the host interface
-pass. ``loop_jitter_short`` fails and is a listed known issue.
+pass. ``loop_jitter_short`` is a listed known issue and passes on its two seeds.
 
 Every error, limit and reset test above ran against the wired design on seed
 1 (``make test``), and the timing-sensitive ones also on seeds 2 to 4 by hand.
@@ -600,7 +602,10 @@ wrapper removed its line.
 
 ``loop_model_full`` is the same comparison with the frequency lock included.
 It passes, since the metric step of the frequency lock takes the metric and
-its target as signed values. The formal proof of the scheduler with the ring
+its target as signed values. The lanes of both comparisons also run with noise
+up to the signal level, which moves the spread metrics of the frequency lock
+about their thresholds, and some lives lose the carrier in PLL, so that phase
+lock is cleared through the 256-window metric. The formal proof of the scheduler with the ring
 runs in CI as ``make formal``. Line and branch coverage is not measured yet.
 
 The calibration tests ran against the wired design with a curve for every

@@ -19,8 +19,8 @@ whether the event in hand closes, drops or coasts its window. The window steps
 live in three modules that run on the sequencer's step counter:
 ``jsh_loop_filter`` (discriminators, loop filters, phase and frequency lock),
 ``jsh_loop_cn0`` (C/N0, code lock and LOST) and ``jsh_loop_cal`` (calibration
-sums and solve). A closing tracking window takes 52 steps and a calibration
-solve 64, so an event stays well inside its 128-cycle budget.
+sums and solve). A closing tracking window takes 84 steps and a calibration
+solve 96, so an event stays inside its 128-cycle budget.
 
 Notation
 --------
@@ -61,7 +61,8 @@ A start initialises the loop state as follows:
 * ``F = D0 x 2^16``, ``R = 0``, ``Ci = C0 x 2^16``, ``D = D0`` and ``C = C0``,
   where D0 and C0 are the ``doppler`` and ``code_corr`` fields of the start
   payload (``start_payload_t``),
-* the phase metric is ``pm = 2^17`` and the frequency metric ``fm = 2^19 - 1``,
+* the phase metric is ``pm = 2^17``, the frequency metric ``fm = 2^19 - 1``
+  and both spread metrics ``2^17``,
 * C/N0 is 0 and not yet valid, and the C/N0 period and the LOST count are
   cleared.
 
@@ -112,7 +113,11 @@ CORDIC
 ------
 
 One pipelined CORDIC with 16 iterations serves every angle, magnitude and
-ratio. Its x and y paths are 38 bits wide.
+ratio. Its x and y paths are 38 bits wide. Each iteration takes two cycles,
+the low 19 bits of its adds in the first and the high 19 in the second,
+because a 38-bit ripple add after the fan-out of the sign of y left under
+150 ps of slack at 333 MHz. A result is usable 36 cycles after its operands
+are issued.
 
 Circular vectoring of a vector (x, y), each 32 bits:
 
@@ -181,7 +186,9 @@ the window form (the reset thresholds are 62.5 Hz to set and 125 Hz to clear).
 The metric keeps the half-epoch form before sync, so it still sees the whole
 plus or minus 1 kHz. A Costas lock 500 Hz off, where ew reads 0, therefore
 clears frequency lock and hands the filter back to eh. For the same reason the
-unlock threshold of ``FLOCK`` must stay below 8192 (250 Hz).
+unlock threshold of ``FLOCK`` must stay below 8192 (250 Hz). At 30 dB-Hz eh
+reads only about half of the error (some 4100 at 250 Hz), so the reset unlock
+threshold of 4096 sits near the edge of the window form there.
 
 DLL (normalized early minus late envelope).
 ``r = linear(M_E + M_L, M_E - M_L)`` in 2^-16. For a triangle correlation and
@@ -232,32 +239,67 @@ Lock detectors
 At a window close (not coasted):
 
 * Phase metric ``pm' = pm + (((|phi| << 4) - pm) >>> s)`` (20 bits), with
-  s = 4 in pull-in and s = 6 in PLL, taken from the state before this window.
-  This is the narrow-band angle of the prompt sum, and thresholding it is the same as
-  thresholding cos 2 phi, the ratio of the narrow-band difference and power.
+  s = 8 in PLL when ``Nw = 1`` and s = 6 otherwise, the state taken from before
+  this window. This is the narrow-band angle of the prompt sum, and
+  thresholding it is the same as thresholding cos 2 phi, the ratio of the
+  narrow-band difference and power.
   Phase lock is set when ``pm' >> 4`` is below ``PLOCK[15:0]``, cleared when it
   is above ``PLOCK[31:16]``, and held otherwise.
-* Frequency metric ``fm' = fm + (((em << 4) - fm) >>> 4)`` (20 bits, signed).
-  Frequency lock is set when ``|fm' >>> 4|`` is below ``FLOCK[15:0]``, cleared
-  when it is above ``FLOCK[31:16]``, and held otherwise.
+* Frequency metric ``fm' = fm + (((em << 4) - fm) >>> s)`` (20 bits, signed),
+  with s = 4 without frequency lock and s = 8 with it, taken from the state
+  before this window.
+* Spread metrics. The spread reading a is ``|eh|`` before symbol sync and
+  ``2 |dtheta|`` after it (0 to 2^15, in 2^-16 cycle), the magnitude of the
+  angle that the frequency metric reads. When that reading is invalid (H is
+  (0, 0) before sync, or the previous-window angle is invalid after it) both
+  metrics hold. Otherwise ``ss' = ss + (((a << 3) - ss) >>> 5)`` and
+  ``sl' = sl + (((a << 3) - sl) >>> 8)`` (20 bits, unsigned).
+* Frequency lock is set when ``|fm' >>> 4|`` is below ``FLOCK[15:0]`` and
+  either ``ss' >> 3`` is below 9728 or ``sl' >> 3`` is below 14336. It is
+  cleared when ``|fm' >>> 4|`` is above ``FLOCK[31:16]``, or when ``ss' >> 3``
+  is above 12288 and ``sl' >> 3`` above 15360 together, and held otherwise.
 * Code lock is set when the filtered C/N0 (below) is at or above
   ``CN0_LOST[31:16]`` and cleared when it is below, at each C/N0 period end.
 
-Then the state moves from pull-in to PLL when phase lock is set, and from PLL
-back to pull-in when it is cleared.
+A start sets ``pm = 2^17``, ``fm = 2^19 - 1`` and ``ss = sl = 2^17``, which is
+the noise level of each. Then the state moves from pull-in to PLL when phase
+lock is set, and from PLL back to pull-in when it is cleared.
 
-The phase metric averages over 16 windows in pull-in and 64 in PLL. At
-35 dB-Hz with 1 ms windows a tracking loop has a mean ``|phi|`` of about
-0.05 cycle (``pm >> 4`` near 3400), against 0.125 cycle (8192) for noise
-alone, so the unlock threshold of 6656 is only some 3300 above the tracking
-level. A 16-window average can reach it from noise alone, and did once in 32
-minutes of simulated lock at 35 dB-Hz and 20 Hz. Every false unlock turns the pull-in
-FLL back on. Frequency lock flickers at that C/N0, and whenever it is clear the
-half-epoch form adds several hertz of frequency noise, which can hold the loop
-out of PLL for hundreds of milliseconds. The 64-window average in PLL halves
-the spread of the metric. Pull-in keeps the short average, because a loop that
-already tracks should leave the noisy FLL quickly. A real loss of lock then
-takes about 100 windows to leave PLL (0.1 s at 1 ms, 1 s at 10 ms).
+The phase metric averages over 64 windows, and over 256 in PLL while the
+windows are 1 ms. With 1 ms windows a tracking loop has a mean ``|phi|`` of
+about 5850 (in 2^-16 cycle) at 30 dB-Hz, 3700 at 35 dB-Hz and 2500 at
+39 dB-Hz, against 8192 (0.125 cycle) for noise alone. The 64-window average
+spreads by about 380 at 30 dB-Hz and 420 on noise, so the reset lock threshold
+of 6912 sits about three of these from both levels. A 16-window average, which
+pull-in used before, spreads twice as much and could not tell a 30 dB-Hz lock
+from noise. In PLL the 64-window average still crossed the unlock threshold
+of 7424 every few seconds at 30 dB-Hz, and the 256-window one spreads by
+about 190 there. After symbol sync a window carries at least 3 dB more, so the
+64-window average is enough and a real loss of lock leaves PLL within about
+120 windows (1.2 s at 10 ms). At 1 ms a 100 Hz step at 35 dB-Hz left PLL after
+about 400 ms (``loop``, test ``pullin``). Note that phase lock is still set on
+noise alone about once in eight seconds (Closed-loop results), which moves a
+channel on noise into PLL until the metric rises again.
+
+We gate the frequency lock with the spread because the signed metric alone
+cannot see noise. On noise the discriminator angle is uniform, its average goes
+to zero and the lock was set within 92 ms in every trial at 30 dB-Hz, after
+which the filter took the window form and aliased beyond 250 Hz. The mean of
+``|a|`` is 2^14 on noise whatever the signal level and the gains, so fixed
+thresholds serve every profile. Before symbol sync it is about 12200 at
+30 dB-Hz, 7700 at 35 dB-Hz and 4500 at 39 dB-Hz with no frequency error, and
+13500, 10400 and 8600 at 250 Hz. The short metric (32 windows) spreads by about
+1200 on noise, and its threshold sits 5.5 of these below the noise level. It
+passes within about 30 ms at 39 dB-Hz. The long metric (256 windows) spreads by
+about 420 on noise and 390 at 30 dB-Hz, and its threshold sits about five of
+these from both. Alone it took some 55 ms at 39 dB-Hz, which slowed the
+pull-in there. To clear the lock both metrics must read noise, so the slower
+one never drops a lock that the faster one set.
+
+Once locked, the frequency metric averages 256 windows. At 30 dB-Hz the
+16-window average of eh spreads by about 100 Hz, and the lock flickered with
+it, handing the filter back to the noisy half-epoch form each time. A Costas
+lock 500 Hz off still clears the lock, within about 80 windows at high C/N0.
 
 C/N0
 ----
@@ -490,7 +532,7 @@ Offset               Name             Acc   Fields
 0x020 + 0x40 p       ``DLL_FREQ``     RW    Code integrator (second-order DLL)
 0x100                ``CN0_LOST``     RW    [15:0] LOST threshold, [31:16] code-lock threshold, 2^-8 dB-Hz, reset 0x1E00_1A00
 0x104                ``LOST_MS``      RW    [15:0] ms below the LOST threshold before LOST, reset 500
-0x108                ``PLOCK``        RW    [15:0] lock and [31:16] unlock threshold of pm >> 4, reset 0x1A00_1400
+0x108                ``PLOCK``        RW    [15:0] lock and [31:16] unlock threshold of pm >> 4, reset 0x1D00_1B00
 0x10C                ``CAL_BAND``     RW    [0] reserved, no effect
 0x110                ``FLOCK``        RW    [15:0] lock and [31:16] unlock threshold of ``|fm| >> 4``, reset 0x1000_0800
 0x200 + 8 ch         ``CH_STATE``     RO    [1:0] state, [2] phase, [3] frequency, [4] code lock, [5] symbol sync, [11:8] coherent length, [31:16] C/N0
@@ -533,18 +575,18 @@ The loop testbench closes the loop around a signal model with data and meander
 on, 2 Hz and 0.05 chip from the start values. PLL jitter is the standard
 deviation of the true phase error at mid-epoch, folded to half a cycle, over
 30 s that start after one second without leaving PLL. Any dump out of PLL in
-that time fails the run, and so does a dump without frequency lock at
-45 dB-Hz. The table gives the ratio to the thermal-noise formula (second-order
-PLL, 1 ms, squaring loss included) over seeds 1 to 64 of
+that time fails the run, and so does a dump without frequency lock. The table
+gives the ratio to the thermal-noise formula (second-order PLL, 1 ms, squaring
+loss included) over seeds 1 to 64 of
 ``make -C dv/unit/loop loop_jitter_seeds`` with ``JITTER_SEEDS`` set to 1 to 64.
 
 =========  =========  ==========  =========  ========
 C/N0       Bandwidth  Mean ratio  Std. dev.  Largest
 =========  =========  ==========  =========  ========
-35 dB-Hz   10 Hz      1.060       0.028      1.123
-35 dB-Hz   20 Hz      1.080       0.025      1.144
-45 dB-Hz   10 Hz      1.020       0.023      1.063
-45 dB-Hz   20 Hz      1.029       0.019      1.090
+35 dB-Hz   10 Hz      1.058       0.026      1.122
+35 dB-Hz   20 Hz      1.086       0.026      1.149
+45 dB-Hz   10 Hz      1.020       0.029      1.099
+45 dB-Hz   20 Hz      1.029       0.020      1.081
 =========  =========  ==========  =========  ========
 
 The ratio sits above 1 for two reasons that are not rounding. The loop updates
@@ -557,7 +599,8 @@ An 8 s run (``loop_jitter_short``) is too short to judge the 15 % limit at
 35 dB-Hz. The spread of the estimate scales with the inverse square root of its
 length, so the deviations above become about 0.054 and 0.048 at 8 s, and a
 single 8 s case at 35 dB-Hz and 20 Hz exceeds 1.15 with a probability of about
-7 %. The 1.161 of seed 1 is 1.7 standard deviations above the mean.
+7 %. Seeds 1 and 2 read 1.161 at most before the spread gate and 1.098 after
+it, only because the pull-in before the measurement changed.
 
 Pull-in from acquisition
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -567,36 +610,91 @@ chip off at 39 dB-Hz, the detection point of the acquisition. The pull-in test
 starts a channel at the four corners (plus or minus 250 Hz with plus or minus
 0.5 chip) and then at carrier errors drawn uniformly up to 250 Hz and code
 errors up to 0.5 chip, with alternating signs. Data and meander are on, and
-the profile is a second-order 15 Hz PLL, a 10 Hz pull-in FLL and a 1 Hz DLL at
-20 MS/s. A trial locks when the channel enters PLL within 3 s and stays there
-for 1 s, with the mean Doppler of that second within 5 Hz of the truth and the
-code within 0.1 chip at its end. The lock time is the entry into PLL, and the
-range is the 95 % Wilson score interval of the lock rate.
+the standard profile is a second-order 15 Hz PLL, a 10 Hz pull-in FLL and a
+1 Hz DLL at 20 MS/s, with no FLL assist in PLL. A trial locks when the channel
+enters PLL within 3 s and stays there for 1 s, with the mean Doppler of that
+second within 5 Hz of the truth and the code within 0.1 chip at its end. The
+lock time is the entry into PLL, and the range is the 95 % Wilson score
+interval of the lock rate.
 
-=========  ======  ======  ============  ======  ===============  =======  ======================================
-C/N0       Trials  Locked  95 % range    Median  95th percentile  Worst    Measured by
-=========  ======  ======  ============  ======  ===============  =======  ======================================
-39 dB-Hz   1000    1000    0.9962 to 1   139 ms  261 ms           510 ms   ``loop_pullin`` (seed 1)
-39 dB-Hz   10000   10000   0.9996 to 1   140 ms  254 ms           454 ms   ``loop_pullin_sweep`` (seeds 2 to 11)
-35 dB-Hz   1000    1000    0.9962 to 1   339 ms  788 ms           1368 ms  ``loop_pullin`` (seed 1)
-35 dB-Hz   10000   10000   0.9996 to 1   330 ms  804 ms           2221 ms  ``loop_pullin_sweep`` (seeds 2 to 11)
-=========  ======  ======  ============  ======  ===============  =======  ======================================
+=========  ======  ======  ============  =======  ===============  =======  ===========================================
+C/N0       Trials  Locked  95 % range    Median   95th percentile  Worst    Measured by
+=========  ======  ======  ============  =======  ===============  =======  ===========================================
+39 dB-Hz   1000    1000    0.9962 to 1   142 ms   250 ms           594 ms   ``loop_pullin`` (seed 1)
+35 dB-Hz   1000    1000    0.9962 to 1   294 ms   686 ms           1362 ms  ``loop_pullin`` (seed 1)
+30 dB-Hz   100     95      0.888 to      1270 ms  2294 ms          2768 ms  ``loop_pullin_30`` (seed 1)
+                           0.979
+30 dB-Hz   200     192     0.923 to      1218 ms  2463 ms          2965 ms  ``loop_pullin_30`` with ``PULLIN_SEEDS=2``
+                           0.980                                            and ``PULLIN_TRIALS=200``
+=========  ======  ======  ============  =======  ===============  =======  ===========================================
 
-Both targets are in ``make -C dv/unit/loop``, and only ``loop_pullin`` runs in
-CI. In the seed 1 runs frequency lock came after 19 to 83 ms (median 40 ms),
-so most of the pull-in runs on the window form. ``PULLIN_CN0`` picks other C/N0
-values, and at 30 dB-Hz only 2 of 100 trials locked (``PULLIN_CN0=30
-PULLIN_TRIALS=100``). The Known issues chapter has the reasons.
+Before the spread gate of the frequency lock the same runs gave a median of
+139 ms, a 95th percentile of 261 ms and a worst case of 510 ms at 39 dB-Hz,
+and 339 ms, 788 ms and 1368 ms at 35 dB-Hz, also with every trial locked.
+Frequency lock now comes after 27 to 109 ms at 39 dB-Hz (median 46 ms) and
+31 to 240 ms at 35 dB-Hz (median 84 ms).
+
+At 30 dB-Hz the standard profile locked 48 of 100 trials (``loop_pullin`` with
+``PULLIN_CN0=30 PULLIN_TRIALS=100``). The 30 dB-Hz rows use a second-order
+20 Hz PLL, a 2 Hz pull-in FLL and a 2 Hz DLL, chosen by trial on seed 2 with
+200 trials each: with the same FLL and DLL a 12 Hz PLL locked 152, 15 Hz 179,
+20 Hz 192 and 25 Hz 195, and a 20 Hz PLL with a 3 Hz FLL 184. Frequency lock
+came after 122 to 510 ms. Before the spread gate 2 of 100 trials locked at
+30 dB-Hz with the standard profile.
+
+``loop_pullin``, ``loop_pullin_30`` and the short profile sweep run in CI.
+``loop_pullin_sweep`` repeats ``loop_pullin`` on seeds 2 to 11, and
+``PULLIN_CN0``, ``PULLIN_TRIALS`` and ``PULLIN_ARGS`` (for example
+``+pll_bn=20 +fll_bn=2 +dll_bn=2 +order=3 +fs_mhz=40``) pick other cases.
+
+Other profiles
+~~~~~~~~~~~~~~
+
+``loop_pullin_profiles`` runs the same test at 39 and 35 dB-Hz with one change
+each from the standard profile: a third-order 18 Hz PLL (b3 = 2.4, a3 = 1.1,
+w0 = Bn / 0.7845), a 5 Hz FLL, and sample rates of 8 and 40 MS/s.
+``loop_pullin_profiles_short`` runs 100 trials of each at 35 dB-Hz in CI.
+
+=====================  ========  ======  ======  ======  ===============  =======
+Change from standard   C/N0      Trials  Locked  Median  95th percentile  Worst
+=====================  ========  ======  ======  ======  ===============  =======
+Third-order 18 Hz PLL  39 dB-Hz  1000    1000    130 ms  272 ms           791 ms
+Third-order 18 Hz PLL  35 dB-Hz  1000    1000    284 ms  886 ms           1635 ms
+5 Hz FLL               39 dB-Hz  1000    1000    210 ms  289 ms           415 ms
+5 Hz FLL               35 dB-Hz  1000    1000    319 ms  597 ms           1066 ms
+8 MS/s                 39 dB-Hz  1000    1000    137 ms  237 ms           385 ms
+8 MS/s                 35 dB-Hz  1000    1000    284 ms  654 ms           1514 ms
+40 MS/s                39 dB-Hz  1000    1000    138 ms  242 ms           503 ms
+40 MS/s                35 dB-Hz  1000    1000    296 ms  659 ms           1136 ms
+=====================  ========  ======  ======  ======  ===============  =======
+
+Every trial locked, on seed 1. At 39 dB-Hz the pull-in waits on the FLL, so
+the 5 Hz FLL is slower there, while at 35 dB-Hz its lower noise shortens the
+tail. The third-order PLL enters PLL a little sooner at the median and has a
+longer tail at 35 dB-Hz, which these runs do not explain. The sample rate changes only the rounding of the gains and NCO words, and the
+figures stay within the spread of the standard profile.
+
+False lock on noise
+~~~~~~~~~~~~~~~~~~~
+
+``loop_false_lock`` runs a closed-loop channel on noise alone with the
+standard profile for 600 s, restarting it every minute with ``LOST_MS`` at
+its largest, and fails on any frequency lock. ``loop_false_lock_long`` runs
+four seeds of 1000 s. No frequency lock was set in those 4000 s, which bounds
+the rate below 7.5e-4 per second at 95 % confidence. Phase lock was set 116 to
+124 times in each 1000 s and held for 15 to 17 s in all, so a channel on noise
+spends some 1.6 % of its time in PLL until it goes LOST.
 
 The same testbench also runs 2 s in PLL at 45 dB-Hz with a 10 Hz FLL assist
 (``loop``, test ``pullin``) and compares the Doppler steps after a data or
 meander edge between two windows with the other steps. The mean step at edges
 must stay within 1 Hz, and with the window form it was 0.062 Hz and -0.101 Hz
-on seeds 1 and 2.
+on seeds 1 and 2. It then steps the signal's frequency by 100 Hz at 35 dB-Hz,
+which the 15 Hz PLL cannot follow, and phase lock must clear within 1 s.
 
 The C/N0 test runs 2 s at 30 to 50 dB-Hz and compares the mean report from
 0.5 s on with the C/N0 left in the prompt (the truth less the loss from the
 testbench's own code and carrier errors). Run once per seed 1 to 16 with
-``make -C dv/unit/loop loop_cn0``, the mean error was -0.34 dB at 30 dB-Hz
-(standard deviation 0.35 dB, worst -1.01 dB on seed 7) and within 0.05 dB from
-35 dB-Hz up.
+``make -C dv/unit/loop loop_cn0``, the mean error was -0.33 dB at 30 dB-Hz
+(standard deviation 0.37 dB, worst -0.94 dB) and within 0.05 dB from 35 dB-Hz
+up.
