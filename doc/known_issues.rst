@@ -112,13 +112,15 @@ Loss of phase lock at 1 ms                      In PLL with 1 ms windows the pha
                                                 windows. After a 100 Hz step at 35 dB-Hz the channel left PLL
                                                 after 410 and 386 ms (``loop``, test ``pullin``, seeds 1 and
                                                 2), where a 64-window metric would take about 100 ms
-Pull-in at 39 dB-Hz, median and worst case      ``loop_pullin`` (seed 1, 1000 trials) gives a median of 142 ms
-                                                and a worst case of 594 ms, against 139 ms and 510 ms before
-                                                the spread gate, while the 95th percentile fell from 261 to
-                                                250 ms. The slowest trials enter PLL three times. A long
-                                                spread average alone gave 150 ms and 391 ms, and a lock
-                                                threshold of 6656 gave 143 ms and 398 ms but 170 of 200 at
-                                                30 dB-Hz, so neither was kept
+Pull-in at 39 dB-Hz, worst case                 ``loop_pullin`` (seed 1, 1000 trials) gives a worst case of
+                                                594 ms and ``loop_pullin_sweep`` (10,000 trials) 512 ms,
+                                                against 510 ms and 454 ms before the spread gate. The
+                                                medians and 95th percentiles fell on the sweep (137 and
+                                                243 ms against 140 and 254 ms), and on seed 1 the median
+                                                rose from 139 to 142 ms. The slowest trials enter PLL three
+                                                times. A long spread average alone gave 150 ms and 391 ms
+                                                on seed 1, and a lock threshold of 6656 gave 143 ms and
+                                                398 ms but 170 of 200 at 30 dB-Hz, so neither was kept
 Pull-in across a switch to longer windows       Not tested. The pull-in tests run with 1 ms windows, and the
                                                 loop testbench does not model the meander unit that sends
                                                 the switch

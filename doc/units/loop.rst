@@ -621,7 +621,9 @@ interval of the lock rate.
 C/N0       Trials  Locked  95 % range    Median   95th percentile  Worst    Measured by
 =========  ======  ======  ============  =======  ===============  =======  ===========================================
 39 dB-Hz   1000    1000    0.9962 to 1   142 ms   250 ms           594 ms   ``loop_pullin`` (seed 1)
+39 dB-Hz   10000   10000   0.9996 to 1   137 ms   243 ms           512 ms   ``loop_pullin_sweep`` (seeds 2 to 11)
 35 dB-Hz   1000    1000    0.9962 to 1   294 ms   686 ms           1362 ms  ``loop_pullin`` (seed 1)
+35 dB-Hz   10000   10000   0.9996 to 1   297 ms   662 ms           1481 ms  ``loop_pullin_sweep`` (seeds 2 to 11)
 30 dB-Hz   100     95      0.888 to      1270 ms  2294 ms          2768 ms  ``loop_pullin_30`` (seed 1)
                            0.979
 30 dB-Hz   200     192     0.923 to      1218 ms  2463 ms          2965 ms  ``loop_pullin_30`` with ``PULLIN_SEEDS=2``
@@ -629,8 +631,9 @@ C/N0       Trials  Locked  95 % range    Median   95th percentile  Worst    Meas
 =========  ======  ======  ============  =======  ===============  =======  ===========================================
 
 Before the spread gate of the frequency lock the same runs gave a median of
-139 ms, a 95th percentile of 261 ms and a worst case of 510 ms at 39 dB-Hz,
-and 339 ms, 788 ms and 1368 ms at 35 dB-Hz, also with every trial locked.
+139 ms, a 95th percentile of 261 ms and a worst case of 510 ms at 39 dB-Hz
+(140 ms, 254 ms and 454 ms on seeds 2 to 11), and 339 ms, 788 ms and 1368 ms
+at 35 dB-Hz (330 ms, 804 ms and 2221 ms), also with every trial locked.
 Frequency lock now comes after 27 to 109 ms at 39 dB-Hz (median 46 ms) and
 31 to 240 ms at 35 dB-Hz (median 84 ms).
 
