@@ -14,6 +14,11 @@ MAX_DELAY_NS = 20.0
 FIT_DELAYS_NS = np.linspace(-25.0, 25.0, 11)
 EXPECT_DRAWS = 4
 RF_SPACING = (0.5625e6, 0.4375e6)
+# Hadamard row of each slot index: no third-order product a + b - c of three other slots that
+# lands on slot j carries row j
+ROWS = (1, 2, 4, 8, 3, 6, 12, 11, 5, 10, 7, 14, 15, 13)
+# Code phase of each slot index ahead of the common code, in fourteenths of a chip
+OFFSET_ORDER = tuple(range(NUM_SLOTS))
 # Quantizer step against the sigma of its input, as the testbench's ADC driver has it
 STEPS = {1: 1.0, 2: 1.0, 3: 0.5, 4: 0.28}
 
@@ -44,11 +49,15 @@ def newman(i):
     return int(np.floor((1 << 32) * ((i * i) % 28) / 28.0 + 0.5)) % (1 << 32)
 
 
-def hadamard_sign(i, first_odd, epoch):
+def hadamard_sign(row, i, first_odd, epoch):
     column = (epoch + 15) % 16
-    odd = np.array([bin(int(c) & (i + 1)).count("1") & 1 for c in column])
+    odd = np.array([bin(int(c) & row).count("1") & 1 for c in column])
     odd ^= ((first_odd ^ (i & 1)) & (epoch & 1)).astype(odd.dtype)
     return 1 - 2 * odd
+
+
+def code_offset(i):
+    return (OFFSET_ORDER[i] * 2**32 + NUM_SLOTS // 2) // NUM_SLOTS
 
 
 def delay_taps(delay_samples, half_length):
@@ -64,6 +73,7 @@ class Band:
     def __init__(self, args):
         self.rate = args.rate
         self.width = args.width
+        self.linear = args.linear
         self.half_length = args.half_length
         self.chip_word = word(CODE_CHIPS * 1.0e3 / args.rate)
         spacing = RF_SPACING[args.band]
@@ -76,43 +86,51 @@ class Band:
         angle = 2.0 * np.pi * (j + 0.5) / 256.0
         table = round_away(AMPLITUDE * np.cos(angle)) + 1j * round_away(AMPLITUDE * np.sin(angle))
 
-        # Generator samples of epochs 1 to 16, with room for the filters at both ends
+        # Generator samples of epochs 1 to 16 of every slot, with room for the filters at both ends
         epoch_length = CODE_CHIPS * 2.0 ** 32 / self.chip_word
         first = int(np.ceil(epoch_length)) - self.half_length
         last = int(np.ceil((WINDOW_EPOCHS + 1) * epoch_length)) + self.half_length
         k = np.arange(first, last, dtype=np.int64)
-        position = k * self.chip_word
-        fraction = position & 0xFFFFFFFF
-        chips = position >> 32
-        chip = chips % CODE_CHIPS
-        epoch = chips // CODE_CHIPS
         half = args.half_spacing << 16
-        self.prompt = code[chip]
-        self.early = code[np.where(fraction + half >= 1 << 32, (chip + 1) % CODE_CHIPS, chip)]
-        self.late = code[np.where(fraction < half, (chip - 1) % CODE_CHIPS, chip)]
-        self.inner = (epoch >= 1) & (epoch <= WINDOW_EPOCHS)
-        self.inner[:2 * self.half_length] = False
-        self.inner[-2 * self.half_length:] = False
+        self.length = len(k)
         self.parts = []
         self.wipes = []
+        self.replicas = []
+        self.inner = []
         for i in range(NUM_SLOTS):
+            position = k * self.chip_word + (code_offset(i) if args.offsets else 0)
+            fraction = position & 0xFFFFFFFF
+            chips = position >> 32
+            chip = chips % CODE_CHIPS
+            epoch = chips // CODE_CHIPS
+            prompt = code[chip]
+            early = code[np.where(fraction + half >= 1 << 32, (chip + 1) % CODE_CHIPS, chip)]
+            late = code[np.where(fraction < half, (chip - 1) % CODE_CHIPS, chip)]
+            inner = (epoch >= 1) & (epoch <= WINDOW_EPOCHS)
+            inner[:2 * self.half_length] = False
+            inner[-2 * self.half_length:] = False
+            row = ROWS[i] if args.offsets else i + 1
             phase = (newman(i) + k * self.words[i]) & 0xFFFFFFFF
-            sign = hadamard_sign(i, self.first_odd, epoch)
-            self.parts.append(sign * self.prompt * table[phase >> 24])
-            self.wipes.append(sign * np.exp(-2j * np.pi * phase / 2.0 ** 32))
+            sign = hadamard_sign(row, i, self.first_odd, epoch)
+            self.parts.append(sign * prompt * table[phase >> 24])
+            self.wipes.append((sign * np.exp(-2j * np.pi * phase / 2.0 ** 32))[inner])
+            self.replicas.append((early[inner], prompt[inner], late[inner]))
+            self.inner.append(inner)
 
         self.gain = np.sqrt(2.0 * 10.0 ** (args.cn0 / 10.0) / args.rate) / AMPLITUDE
         amplitude = self.gain * AMPLITUDE
         self.step = STEPS[self.width] * np.sqrt(1.0 + NUM_SLOTS * amplitude ** 2 / 2.0)
 
     def quantize(self, x):
+        if self.linear:
+            return x
         top = 1 << (self.width - 1)
         level = np.clip(np.floor(x / self.step), -top, top - 1)
         return 2 * level + 1
 
     def received(self, delays_ns, rng, slots=range(NUM_SLOTS), noisy=True):
         """ADC values of the window with each slot through its own delay filter."""
-        signal = np.zeros(len(self.prompt), dtype=complex)
+        signal = np.zeros(self.length, dtype=complex)
         for i in slots:
             taps = delay_taps(delays_ns[i] * 1.0e-9 * self.rate, self.half_length)
             signal += np.convolve(self.parts[i], taps, mode="same")
@@ -123,11 +141,9 @@ class Band:
         return self.quantize(signal.real + noise[0]) + 1j * self.quantize(signal.imag + noise[1])
 
     def sums(self, samples, i):
-        wiped = (samples * self.wipes[i])[self.inner]
-        e = np.sum(wiped * self.early[self.inner])
-        p = np.sum(wiped * self.prompt[self.inner])
-        l = np.sum(wiped * self.late[self.inner])
-        return e, p, l
+        wiped = samples[self.inner[i]] * self.wipes[i]
+        early, prompt, late = self.replicas[i]
+        return np.sum(wiped * early), np.sum(wiped * prompt), np.sum(wiped * late)
 
     def ratio(self, samples, i):
         e, _, l = self.sums(samples, i)
@@ -151,6 +167,11 @@ def main():
                         help="half correlator spacing, units 2^-16 chip")
     parser.add_argument("--half-length", type=int, default=8,
                         help="taps of the delay filters on each side of the centre")
+    parser.add_argument("--offsets", type=int, default=1, choices=(0, 1),
+                        help="1 for the code phase offsets and Hadamard rows of the generator, "
+                        "0 for every slot at the same phase on row i + 1")
+    parser.add_argument("--linear", action="store_true",
+                        help="leave the quantizer out, for comparison")
     parser.add_argument("--per-slot-curve", action="store_true",
                         help="also print the slope that each slot alone has through a linear ADC")
     parser.add_argument("-o", "--output", required=True)
