@@ -2,7 +2,8 @@
 //
 // On every valid ADC cycle of a run the generator steps one code NCO and one
 // carrier phase per slot, and the DAC registers take the sum of the 14 slot
-// carriers, each times the code chip and its Hadamard sign for the epoch. A run
+// carriers, each times the code chip and its Hadamard sign for the epoch. Every
+// slot runs its code a fixed fraction of a chip ahead of the common NCO. A run
 // starts when the synchronized enable is seen high after having been seen low,
 // and a marker goes out with the first and the last sample. The configuration
 // words come from core flops that only change while the generator is off.
@@ -25,7 +26,8 @@ module jsh_cal_gen
     input  logic [NUM_SLOTS-1:0][FREQ_W-1:0] i_carr_words,
     input  logic [   FREQ_W-1:0]             i_chip_rate,
     input  logic                             i_first_odd,
-    output logic                             o_running
+    output logic                             o_running,
+    output logic                             o_ready
 );
 
   localparam logic [CHIP_IDX_W-1:0] LAST_CHIP = CHIP_IDX_W'(CODE_LEN - 1);
@@ -75,6 +77,23 @@ module jsh_cal_gen
       .o_data (o_running)
   );
 
+  // Ready reads low from a core reset until the generator is idle and has
+  // seen the enable low, so that a run judged right after a core reset never
+  // meets a generator that still holds the old enable.
+  logic ready_adc;
+
+  assign ready_adc = armed_r && !running_r;
+
+  jsh_sync #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_ready_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_data (ready_adc),
+      .o_data (o_ready)
+  );
+
   // Sample 0 of a run
   gen_state_t initial_state;
 
@@ -114,18 +133,29 @@ module jsh_cal_gen
   end
 
   // Slot terms of the current sample
-  logic [COLUMN_W-1:0] column;
   logic signed [CAL_SINE_W-1:0] rom_cos[NUM_SLOTS];
   logic signed [CAL_SINE_W-1:0] rom_sin[NUM_SLOTS];
   logic [NUM_SLOTS-1:0] negative;
   logic signed [DAC_W-1:0] sum_i;
   logic signed [DAC_W-1:0] sum_q;
 
-  assign column = current.epoch - 1'b1;
-
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot
-    localparam logic [COLUMN_W-1:0] ROW = COLUMN_W'(slot + 1);
+    localparam logic [COLUMN_W-1:0] ROW = CAL_ROW[slot];
+    localparam logic [PHASE_W-1:0] OFFSET = CAL_CODE_OFFSET[slot];
     localparam logic SLOT_ODD = 1'(slot);
+
+    // A slot whose offset carries is one chip ahead. The register shifts up, so
+    // bit 5 holds the chip after the one in bit 6, and after chip 510 that is
+    // chip 0 of the next epoch.
+    logic ahead;
+    logic [COLUMN_W-1:0] epoch;
+    logic [COLUMN_W-1:0] column;
+    logic chip_value;
+
+    assign ahead = current.code_frac >= PHASE_W'(33'h1_0000_0000 - 33'(OFFSET)) && OFFSET != '0;
+    assign epoch = current.epoch + COLUMN_W'(ahead && current.chip == LAST_CHIP);
+    assign column = epoch - 1'b1;
+    assign chip_value = ahead ? current.lfsr[5] : current.lfsr[6];
 
     jsh_cal_sine_rom u_rom (
         .i_index(current.phase[slot][PHASE_W-1-:CAL_SINE_INDEX_W]),
@@ -134,8 +164,7 @@ module jsh_cal_gen
     );
 
     // Hadamard sign, slot parity sign and the chip, all as one negation
-    assign negative[slot] = (^(ROW & column)) ^ ((i_first_odd ^ SLOT_ODD) & current.epoch[0]) ^
-        current.lfsr[6];
+    assign negative[slot] = (^(ROW & column)) ^ ((i_first_odd ^ SLOT_ODD) & epoch[0]) ^ chip_value;
   end
 
   always_comb begin
@@ -216,9 +245,11 @@ module jsh_cal_gen
   assert property (p_start_armed);
 
   // The configuration crosses without synchronizers, so it must hold still
-  // while a run is possible
+  // while a run is possible. It has no reset and is unknown before the first run.
   property p_config_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) i_enable || o_running |-> $stable(
+    @(posedge i_clk) disable iff (!i_rst_n) (i_enable || o_running) && !$isunknown(
+        {i_carr_words, i_chip_rate, i_first_odd}
+    ) |-> $stable(
         i_carr_words
     ) && $stable(
         i_chip_rate

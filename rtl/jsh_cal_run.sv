@@ -9,6 +9,7 @@
 // the commit takes the same way out without the commit.
 module jsh_cal_run
   import jsh_pkg::*;
+  import jsh_cal_tables_pkg::*;
 #(
     parameter int BAND = 0
 ) (
@@ -92,6 +93,7 @@ module jsh_cal_run
   localparam int S1_WAIT = 256;
   localparam logic [BAND_W-1:0] BAND_ID = BAND_W'(BAND);
   localparam sidx_t OPEN_END = '1;
+  localparam logic [CHIP_IDX_W-1:0] LAST_CHIP = CHIP_IDX_W'(CODE_LEN - 1);
 
   // Outcome codes of CAL_STATUS
   localparam logic [3:0] OUT_DONE = 4'd1;
@@ -101,6 +103,7 @@ module jsh_cal_run
   localparam logic [3:0] OUT_INPUT_LOST = 4'd5;
   localparam logic [3:0] OUT_TIMEOUT = 4'd6;
   localparam logic [3:0] OUT_START = 4'd7;
+  localparam logic [3:0] OUT_MARKER = 4'd8;
 
   typedef enum logic [3:0] {
     R_IDLE,
@@ -139,6 +142,7 @@ module jsh_cal_run
   logic [SLOT_W-1:0] config_index_r;
   sidx_t start_index_r;
   logic enable_r;
+  logic enabled_r;
 
   // Markers and interval
   logic s0_valid_r;
@@ -173,6 +177,8 @@ module jsh_cal_run
   logic [3:0] phase_epoch0;
   logic [NUM_SLOTS-1:0][PHASE_W-1:0] phase_carr_frac;
   logic [3:0] epoch0_r;
+  logic [CHIP_IDX_W-1:0] start_chip_r;
+  logic [PHASE_W-1:0] start_frac_r;
 
   // Results and commit
   logic [NUM_SLOTS-1:0] solved_r;
@@ -293,6 +299,25 @@ module jsh_cal_run
     end
   end
 
+  // Code phase of the member's slot, ahead of the common code by its offset
+  logic [SLOT_W-1:0] member_slot;
+  logic [PHASE_W-1:0] member_offset;
+  logic member_ahead;
+  logic [PHASE_W-1:0] member_frac;
+
+  assign member_slot = batch_first_r + SLOT_W'(member_r);
+
+  always_comb begin
+    member_offset = '0;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (int'(member_slot) == slot) begin
+        member_offset = CAL_CODE_OFFSET[slot];
+      end
+    end
+  end
+
+  assign {member_ahead, member_frac} = {1'b0, phase_code_frac} + {1'b0, member_offset};
+
   // Batch of the next slots
   logic [SLOT_W:0] slots_left;
   logic [3:0] next_size;
@@ -309,6 +334,23 @@ module jsh_cal_run
     return range;
   endfunction
 
+  // Generator configuration. These flops are left out of the core reset: the
+  // generator keeps stepping with them until it has seen the enable drop, and
+  // zeroed words would freeze its last samples.
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && state_r == R_IDLE && i_start) begin
+      chip_rate_r <= i_slot_cfg.chip_rate;
+      first_odd_r <= i_slot_cfg.first_slot[0];
+    end
+    if (i_rst_n && state_r == R_CONFIG && term_ready_r && primed_r) begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (int'(config_index_r) == slot) begin
+          words_r[slot] <= word_acc_r;
+        end
+      end
+    end
+  end
+
   // Run sequence
   // Slot number times spacing, a cycle ahead of the first carrier word. The
   // multiply and the add in one cycle missed the clock.
@@ -324,18 +366,16 @@ module jsh_cal_run
       half_r <= '0;
       latency_r <= '0;
       timeout_r <= '0;
-      words_r <= '0;
-      chip_rate_r <= '0;
       spacing_r <= '0;
       base_word_r <= '0;
       first_slot_r <= '0;
       primed_r <= 1'b0;
       term_ready_r <= 1'b0;
-      first_odd_r <= 1'b0;
       word_acc_r <= '0;
       config_index_r <= '0;
       start_index_r <= '0;
       enable_r <= 1'b0;
+      enabled_r <= 1'b0;
       s0_valid_r <= 1'b0;
       s0_r <= '0;
       s1_valid_r <= 1'b0;
@@ -359,6 +399,8 @@ module jsh_cal_run
       k_full_r <= '0;
       phase_start_r <= 1'b0;
       epoch0_r <= '0;
+      start_chip_r <= '0;
+      start_frac_r <= '0;
       solved_r <= '0;
       committed_r <= 1'b0;
       tic_count_r <= '0;
@@ -432,9 +474,7 @@ module jsh_cal_run
             half_r <= i_half_spacing;
             latency_r <= i_latency;
             timeout_r <= i_timeout;
-            chip_rate_r <= i_slot_cfg.chip_rate;
             spacing_r <= i_slot_cfg.spacing;
-            first_odd_r <= i_slot_cfg.first_slot[0];
             base_word_r <= i_slot_cfg.base;
             first_slot_r <= i_slot_cfg.first_slot;
             primed_r <= 1'b0;
@@ -442,6 +482,7 @@ module jsh_cal_run
             config_index_r <= '0;
             start_index_r <= i_sample_index;
             timer_r <= '0;
+            enabled_r <= 1'b0;
             s0_valid_r <= 1'b0;
             s1_valid_r <= 1'b0;
             batch_r <= '0;
@@ -467,20 +508,16 @@ module jsh_cal_run
             word_acc_r <= base_word_r + slot_term_r;
             primed_r   <= 1'b1;
           end else if (int'(config_index_r) < NUM_SLOTS) begin
-            for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-              if (int'(config_index_r) == slot) begin
-                words_r[slot] <= word_acc_r;
-              end
-            end
             word_acc_r <= word_acc_r + spacing_r;
             config_index_r <= config_index_r + 1'b1;
           end else if (aborting_r) begin
             state_r  <= R_STOP;
             member_r <= '0;
           end else if (i_sample_index != start_index_r) begin
-            enable_r <= 1'b1;
-            timer_r  <= '0;
-            state_r  <= R_WAIT_S0;
+            enable_r  <= 1'b1;
+            enabled_r <= 1'b1;
+            timer_r   <= '0;
+            state_r   <= R_WAIT_S0;
           end
         end
 
@@ -519,8 +556,13 @@ module jsh_cal_run
                   phase_step_r  <= 2'd3;
                 end
               end
+              // A start in the last chip of an epoch moves one block on, so that
+              // no slot's code offset carries its channel into the next epoch
               default: begin
-                if (phase_done) begin
+                if (phase_done && phase_chip == LAST_CHIP) begin
+                  batch_block_r <= batch_block_r + 1'b1;
+                  phase_step_r  <= '0;
+                end else if (phase_done) begin
                   epoch0_r <= phase_epoch0;
                   state_r  <= R_START;
                   member_r <= '0;
@@ -539,6 +581,8 @@ module jsh_cal_run
             end else if (member_r < batch_size_r) begin
               cmd_pending_r <= 1'b1;
               cmd_block_r   <= batch_block_r;
+              start_chip_r  <= phase_chip + CHIP_IDX_W'(member_ahead);
+              start_frac_r  <= member_frac;
             end else begin
               state_r <= R_SOLVE;
             end
@@ -656,7 +700,14 @@ module jsh_cal_run
             if (s0_valid_r && !s1_valid_r) begin
               end_r <= i_sample_index + SAMPLE_IDX_W'(latency_r) + 1'b1;
             end
-            if (committed_r) begin
+            // A marker still missing at the end of the wait, for example behind a
+            // held input FIFO, ends the run with its own cause, committed or not
+            if (aborting_r) begin
+              irq_abort_r <= 1'b1;
+            end else if (enabled_r && !(s0_valid_r && s1_valid_r)) begin
+              outcome_r   <= OUT_MARKER;
+              irq_abort_r <= 1'b1;
+            end else if (committed_r) begin
               outcome_r  <= OUT_DONE;
               irq_done_r <= 1'b1;
             end else begin
@@ -685,8 +736,8 @@ module jsh_cal_run
       o_cmd.cfg.profile = '0;
       o_cmd.cfg.mode = MODE_CAL;
       o_cmd.cfg.half_spacing = half_r;
-      o_cmd.chip = phase_chip;
-      o_cmd.code_frac = phase_code_frac;
+      o_cmd.chip = start_chip_r;
+      o_cmd.code_frac = start_frac_r;
       o_cmd.carr_frac = '0;
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         if (int'(batch_first_r) + int'(member_r) == slot) begin

@@ -63,6 +63,7 @@ module jsh_cal_seq
     output logic [NUM_BANDS-1:0][   FREQ_W-1:0]             o_gen_chip_rate,
     output logic [NUM_BANDS-1:0]                            o_gen_first_odd,
     input  logic [NUM_BANDS-1:0]                            i_gen_running,
+    input  logic [NUM_BANDS-1:0]                            i_gen_ready,
 
     output logic o_irq_done,
     output logic o_irq_abort
@@ -306,6 +307,7 @@ module jsh_cal_seq
   logic [3:0] cmd_count;
   logic cmd_run_busy;
   logic cmd_gen_running;
+  logic cmd_gen_ready;
   logic cmd_tic_enabled;
 
   assign cmd_op = i_reg_req.wdata[1:0];
@@ -336,11 +338,13 @@ module jsh_cal_seq
   always_comb begin
     cmd_run_busy = 1'b0;
     cmd_gen_running = 1'b0;
+    cmd_gen_ready = 1'b0;
     cmd_tic_enabled = 1'b0;
     for (int band = 0; band < NUM_BANDS; band++) begin
       if (int'(judge_band_r) == band) begin
         cmd_run_busy = run_busy[band];
         cmd_gen_running = i_gen_running[band];
+        cmd_gen_ready = i_gen_ready[band];
         cmd_tic_enabled = i_tic_enabled[band];
       end
     end
@@ -462,8 +466,9 @@ module jsh_cal_seq
           cmd_result_e code;
           code = CMD_OK;
           if (!judge_admit_r) code = CMD_CONFIG_REJECTED;
-          else if (cmd_run_busy || cmd_gen_running || !judge_idle_r) code = CMD_BUSY;
-          else if (!cmd_tic_enabled) code = CMD_COMMIT_LATE;
+          else if (cmd_run_busy || cmd_gen_running || !cmd_gen_ready || !judge_idle_r) begin
+            code = CMD_BUSY;
+          end else if (!cmd_tic_enabled) code = CMD_COMMIT_LATE;
           judge_r <= J_IDLE;
           rsp_valid_r <= 1'b1;
           rsp_refused_r <= code != CMD_OK;

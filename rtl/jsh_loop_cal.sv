@@ -1,7 +1,8 @@
 // Calibration sums and solve of the loop processor
 //
 // A calibration channel removes the generator's Hadamard sign from each dump and
-// sums E, P and L over one 16-epoch window aligned to generator epochs. At the
+// sums E, P and L over its first 16 whole epochs. The signs repeat every 16
+// generator epochs, so any 16 consecutive ones are orthogonal. At the
 // window end the loop processor steps through the solve: the CORDIC gives the
 // prompt angle and the E and L magnitudes, its linear mode the ratio
 // r = (E - L) / (E + L), and four passes of the shared multiplier evaluate
@@ -9,6 +10,7 @@
 module jsh_loop_cal
   import jsh_pkg::*;
   import jsh_loop_pkg::*;
+  import jsh_cal_tables_pkg::*;
 (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
@@ -47,6 +49,7 @@ module jsh_loop_cal
     output cal_result_t                 o_cal_result
 );
 
+  localparam int WINDOW_LAST = 17;
   localparam int SOLVE_W = 64;
   localparam int TAU_SHIFT = 30;
   localparam int TAU_W = SOLVE_W - TAU_SHIFT;
@@ -100,15 +103,23 @@ module jsh_loop_cal
 
   // The dump with epoch field k closes channel epoch k - 1, whose generator
   // epoch g = epoch0 + k - 1 sits in column (g - 1) mod 16. The first dump
-  // (k = 1) covers a partial epoch and never opens the window.
+  // (k = 1) covers a partial epoch, so the window takes dumps 2 to 17.
+  always_comb begin
+    row = CAL_ROW[0];
+    for (int slot = 1; slot < NUM_SLOTS; slot++) begin
+      if (SLOT_IDX_W'(slot) == i_state.slot) begin
+        row = CAL_ROW[slot];
+      end
+    end
+  end
+
   assign column = i_state.cal_epoch0 + i_epoch[3:0] - 4'd2;
-  assign row = 4'(i_state.slot) + 4'd1;
   assign hadamard_negative = ^(row & column);
   assign slot_odd = first_odd ^ i_state.slot[0];
   assign negative = hadamard_negative ^ (slot_odd & !column[0]);
-  assign first = !i_state.cal_open && !i_state.cal_done && i_epoch >= EPOCH_W'(2) && column == 4'd0;
+  assign first = !i_state.cal_open && !i_state.cal_done && i_epoch == EPOCH_W'(2);
   assign take = first || i_state.cal_open;
-  assign o_close = take && column == 4'd15;
+  assign o_close = take && i_epoch == EPOCH_W'(WINDOW_LAST);
 
   // Conditional negation folded into the add as an inverted operand and a carry
   function automatic logic signed [SUM_W-1:0] add_signed(
@@ -125,8 +136,8 @@ module jsh_loop_cal
       o_summed.p_q = add_signed(i_state.p_q, i_dump.p_q, negative);
       o_summed.l_i = add_signed(i_state.l_i, i_dump.l_i, negative);
       o_summed.l_q = add_signed(i_state.l_q, i_dump.l_q, negative);
-      o_summed.cal_open = (column != 4'd15);
-      o_summed.cal_done = (column == 4'd15);
+      o_summed.cal_open = !o_close;
+      o_summed.cal_done = o_close;
     end
   end
 

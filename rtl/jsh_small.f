@@ -1,5 +1,6 @@
 rtl/jsh_pkg.sv
 rtl/jsh_loop_tables_pkg.sv
+rtl/jsh_cal_tables_pkg.sv
 rtl/jsh_loop_pkg.sv
 rtl/jsh_acq_pkg.sv
 rtl/jsh_mtm_pkg.sv
@@ -65,7 +66,6 @@ rtl/jsh_fft_twiddle_rom.sv
 rtl/jsh_fft_bf.sv
 rtl/jsh_fft_twiddle.sv
 rtl/jsh_fft.sv
-rtl/jsh_cal_tables_pkg.sv
 rtl/jsh_cal_sine_rom.sv
 rtl/jsh_cal_gen.sv
 rtl/jsh_cal_phase.sv

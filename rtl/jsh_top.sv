@@ -98,6 +98,7 @@ module jsh_top
   logic [NUM_BANDS-1:0][FREQ_W-1:0] gen_chip_rate;
   logic [NUM_BANDS-1:0] gen_first_odd;
   logic [NUM_BANDS-1:0] gen_running;
+  logic [NUM_BANDS-1:0] gen_ready;
   logic cal_cmd_valid;
   cal_cmd_t cal_cmd;
   logic cal_cmd_done;
@@ -305,7 +306,8 @@ module jsh_top
         .i_carr_words(gen_words[band]),
         .i_chip_rate (gen_chip_rate[band]),
         .i_first_odd (gen_first_odd[band]),
-        .o_running   (gen_running[band])
+        .o_running   (gen_running[band]),
+        .o_ready     (gen_ready[band])
     );
   end
 
@@ -542,6 +544,7 @@ module jsh_top
       .o_gen_chip_rate(gen_chip_rate),
       .o_gen_first_odd(gen_first_odd),
       .i_gen_running  (gen_running),
+      .i_gen_ready    (gen_ready),
       .o_irq_done     (cal_irq_done),
       .o_irq_abort    (cal_irq_abort)
   );

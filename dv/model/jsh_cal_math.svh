@@ -65,7 +65,8 @@ typedef enum int {
   CAL_ABORT_ADC_RESET = 4,
   CAL_ABORT_INPUT_LOST = 5,
   CAL_ABORT_TIMEOUT = 6,
-  CAL_ABORT_START = 7
+  CAL_ABORT_START = 7,
+  CAL_ABORT_MARKER = 8
 } jsh_cal_outcome_e;
 
 // Generator state of one ADC sample
@@ -73,6 +74,8 @@ class jsh_cal_start;
   longint unsigned block;
   int chip;
   bit [31:0] code_frac;
+  int slot_chip[NUM_SLOTS];
+  bit [31:0] slot_frac[NUM_SLOTS];
   int epoch0;
   bit [31:0] carr_frac[NUM_SLOTS];
   bit too_far;
@@ -80,6 +83,7 @@ endclass
 
 class jsh_cal_math;
   localparam int AMPLITUDE = 36;
+  localparam int ROWS[NUM_SLOTS] = '{1, 2, 4, 8, 3, 6, 12, 11, 5, 10, 7, 14, 15, 13};
 
   static bit [31:0] newman[NUM_SLOTS];
   static int cos_table[256];
@@ -100,6 +104,11 @@ class jsh_cal_math;
     ready = 1;
   endfunction
 
+  // Code phase of a slot index ahead of the common code, 2^-32 chip
+  static function longint unsigned offset(int slot_index);
+    return ((longint'(slot_index) << 32) + NUM_SLOTS / 2) / NUM_SLOTS;
+  endfunction
+
   static function int popcount_parity(int value);
     int parity = 0;
     for (int k = 0; k < 8; k++) parity ^= (value >> k) & 1;
@@ -111,7 +120,7 @@ class jsh_cal_math;
     int column;
     int odd;
     column = int'((epoch + 15) % 16);
-    odd = popcount_parity((slot_index + 1) & column);
+    odd = popcount_parity(ROWS[slot_index] & column);
     if ((first_odd ^ slot_index[0]) && epoch[0]) odd ^= 1;
     return odd ? -1 : 1;
   endfunction
@@ -126,7 +135,7 @@ class jsh_cal_math;
     int factor;
     bit [31:0] phase;
     init();
-    position = k * longint'(chip_rate);
+    position = k * longint'(chip_rate) + offset(slot_index);
     chips = position >> 32;
     chip = int'(chips % CODE_LEN);
     factor = sign(slot_index, first_odd, chips / CODE_LEN) * jsh_math::ranging_chip(chip);
@@ -142,15 +151,28 @@ class jsh_cal_math;
     longint unsigned k;
     longint unsigned product;
     longint unsigned chips;
+    longint unsigned position;
     init();
-    start.block = block;
-    k = block * BLOCK_SAMPLES - s0 - longint'(latency);
-    start.too_far = (k >= (longint'(1) << 24));
-    product = k * longint'(chip_rate);
-    chips = product >> 32;
-    start.chip = int'(chips % CODE_LEN);
+
+    // A start in the last chip of an epoch moves to the next block, so that no
+    // slot's offset carries it into the next epoch
+    for (int attempt = 0; attempt < 2; attempt++) begin
+      start.block = block;
+      k = block * BLOCK_SAMPLES - s0 - longint'(latency);
+      start.too_far = (k >= (longint'(1) << 24));
+      product = k * longint'(chip_rate);
+      chips = product >> 32;
+      start.chip = int'(chips % CODE_LEN);
+      if (start.chip != CODE_LEN - 1 || start.too_far) break;
+      block++;
+    end
     start.code_frac = product[31:0];
     start.epoch0 = int'((chips / CODE_LEN) % 16);
+    foreach (start.slot_chip[i]) begin
+      position = longint'(product[31:0]) + offset(i);
+      start.slot_frac[i] = position[31:0];
+      start.slot_chip[i] = start.chip + int'(position >> 32);
+    end
     foreach (start.carr_frac[i]) start.carr_frac[i] = newman[i] + 32'(k * longint'(carr_words[i]));
     return start;
   endfunction
@@ -214,11 +236,8 @@ class jsh_cal_window;
     longint unused;
     if (closed || k < 2) return 0;
     column = int'((longint'(epoch0) + k - 2) % 16);
-    if (!opened) begin
-      if (column != 0) return 0;
-      opened = 1;
-    end
-    odd = jsh_cal_math::popcount_parity((slot + 1) & column);
+    opened = 1;
+    odd = jsh_cal_math::popcount_parity(jsh_cal_math::ROWS[slot] & column);
     if ((first_odd ^ slot[0]) && !column[0]) odd ^= 1;
     s = odd ? -1 : 1;
     sum_e_i += s * e_i;
@@ -228,7 +247,7 @@ class jsh_cal_window;
     sum_l_i += s * l_i;
     sum_l_q += s * l_q;
     taken++;
-    if (column != 15) return 0;
+    if (taken != 16) return 0;
 
     closed = 1;
     close_sample = sample;

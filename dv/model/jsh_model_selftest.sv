@@ -359,14 +359,14 @@ module jsh_model_selftest;
     jsh_check::expect_equal(value_i, 36, "slot 0 at sample 0, I");
     jsh_check::expect_equal(value_q, 0, "slot 0 at sample 0, Q");
 
-    // Windows from G0 = 0 (dumps 2 to 17) and G0 = 14 (dumps 4 to 19)
+    // Windows from G0 = 0 and G0 = 14 both take dumps 2 to 17
     foreach (words[i]) words[i] = 0;
     for (int g0 = 0; g0 < 16; g0 += 14) begin
       window = new(3, g0);
       hits = 0;
       for (int k = 1; k <= 40; k++) begin
         if (window.dump(k, k, 1, 100, 0, 100, 0, 100, 0, -32'sd62259, 0)) begin
-          jsh_check::expect_equal(k, (g0 == 0) ? 17 : 19, $sformatf("closing dump, G0 %0d", g0));
+          jsh_check::expect_equal(k, 17, $sformatf("closing dump, G0 %0d", g0));
           hits++;
         end
       end

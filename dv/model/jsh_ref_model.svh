@@ -284,8 +284,8 @@ class jsh_ref_model;
       channel.band_model = bands[band];
       channel.start(1'(band), slot, MODE_CAL, 0, run.half_spacing, start.block, 0, 0,
                     bands[band].slot_carrier(slot), jsh_math::code_word(
-                    bands[band].chip_rate, bands[band].ratio[slot], 0, 0), start.chip,
-                    start.code_frac, start.carr_frac[slot]);
+                    bands[band].chip_rate, bands[band].ratio[slot], 0, 0), start.slot_chip[slot],
+                    start.slot_frac[slot], start.carr_frac[slot]);
       channel.cal_window = run.windows[slot];
     end
   endfunction

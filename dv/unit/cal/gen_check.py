@@ -14,6 +14,7 @@ TABLE = 256
 EXPECTED_RUNS = 6
 START_WINDOW = 6
 STOP_WINDOW = 6
+ROWS = (1, 2, 4, 8, 3, 6, 12, 11, 5, 10, 7, 14, 15, 13)
 
 
 def code_chips():
@@ -52,16 +53,16 @@ def model(config, count):
     """I and Q of samples 0 to count - 1 of a run."""
     rate, first_odd, words = config
     k = np.arange(count, dtype=np.int64)
-    position = k * rate
-    chips_passed = position >> 32
-    chip = chips_passed % CODE_LEN
-    epoch = chips_passed // CODE_LEN
-    code = CHIPS[chip]
     total_i = np.zeros(count, dtype=np.int64)
     total_q = np.zeros(count, dtype=np.int64)
     for slot in range(SLOTS):
+        offset = (slot * 2**32 + SLOTS // 2) // SLOTS
+        chips_passed = (k * rate + offset) >> 32
+        chip = chips_passed % CODE_LEN
+        epoch = chips_passed // CODE_LEN
+        code = CHIPS[chip]
         parity = (first_odd + slot) & 1
-        sign = np.array([hadamard(slot + 1, (e - 1) % 16) * (-1 if (parity and e & 1) else 1)
+        sign = np.array([hadamard(ROWS[slot], (e - 1) % 16) * (-1 if (parity and e & 1) else 1)
                          for e in epoch], dtype=np.int64)
         phase = (NEWMAN[slot] + k * words[slot]) % 2**32
         index = phase >> 24

@@ -14,6 +14,7 @@ module tb_cal_seq;
   localparam int CAL_OUT_INPUT_LOST = 5;
   localparam int CAL_OUT_TIMEOUT = 6;
   localparam int CAL_OUT_START = 7;
+  localparam int CAL_OUT_MARKER = 8;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -61,6 +62,10 @@ module tb_cal_seq;
   logic [NUM_BANDS-1:0][FREQ_W-1:0] gen_chip_rate;
   logic [NUM_BANDS-1:0] gen_first_odd;
   logic [NUM_BANDS-1:0] gen_running;
+  logic [NUM_BANDS-1:0] gen_ready;
+
+  // The model generator is ready whenever it is idle
+  assign gen_ready = ~gen_running;
   logic irq_done;
   logic irq_abort;
 
@@ -108,6 +113,7 @@ module tb_cal_seq;
       .o_gen_chip_rate(gen_chip_rate),
       .o_gen_first_odd(gen_first_odd),
       .i_gen_running  (gen_running),
+      .i_gen_ready    (gen_ready),
       .o_irq_done     (irq_done),
       .o_irq_abort    (irq_abort)
   );
@@ -139,10 +145,17 @@ module tb_cal_seq;
     return table_cfg.base + 32'((32'(signed'(table_cfg.first_slot)) + slot) * table_cfg.spacing);
   endfunction
 
+  // Code phase offset of slot index i, 2^-32 chip
+  function automatic longint unsigned code_offset(input int slot);
+    return ((longint'(slot) << 32) + 64'd7) / 64'd14;
+  endfunction
+
   typedef struct {
     logic [CHIP_IDX_W-1:0] chip;
     logic [31:0] code_frac;
     logic [3:0] epoch0;
+    logic [CHIP_IDX_W-1:0] slot_chip[NUM_SLOTS];
+    logic [31:0] slot_frac[NUM_SLOTS];
     logic [31:0] carr_frac[NUM_SLOTS];
   } start_state_t;
 
@@ -159,6 +172,9 @@ module tb_cal_seq;
     state.code_frac = position[31:0];
     state.epoch0 = 4'((chips / 511) % 16);
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      position = longint'(state.code_frac) + code_offset(slot);
+      state.slot_frac[slot] = position[31:0];
+      state.slot_chip[slot] = state.chip + CHIP_IDX_W'(position >> 32);
       state.carr_frac[slot] = newman(slot) + 32'(k * longint'(carrier_word(table_cfg, slot)));
     end
     return state;
@@ -549,6 +565,12 @@ module tb_cal_seq;
     start_state_t state;
     logic [31:0] block_lo;
     state = start_state(slot_cfg[band], s0_given[band], block, latency[band]);
+
+    // A start in the last chip of an epoch moves one block on
+    if (state.chip == CHIP_IDX_W'(510)) begin
+      block++;
+      state = start_state(slot_cfg[band], s0_given[band], block, latency[band]);
+    end
     for (int member = 0; member < size; member++) begin
       automatic int channel = base + member;
       automatic cal_cmd_t taken = ch_start_cmd[channel];
@@ -561,14 +583,14 @@ module tb_cal_seq;
       end
       if (taken.block != block)
         fail($sformatf("channel %0d start block %0d, expected %0d", channel, taken.block, block));
-      if (taken.chip != state.chip || taken.code_frac != state.code_frac) begin
+      if (taken.chip != state.slot_chip[slot] || taken.code_frac != state.slot_frac[slot]) begin
         fail($sformatf(
              "channel %0d code %0d/%h, expected %0d/%h",
              channel,
              taken.chip,
              taken.code_frac,
-             state.chip,
-             state.code_frac
+             state.slot_chip[slot],
+             state.slot_frac[slot]
              ));
       end
       if (taken.carr_frac != state.carr_frac[slot]) begin
@@ -660,7 +682,7 @@ module tb_cal_seq;
       while (starts_seen[band] < first_slot + size) @(posedge clk);
       if (batch == 0) block = block_of(s0_given[band]) + 2;
       else block = ch_start_cmd[base].block;
-      if (batch != 0 && (block < writer_seen + 2 - 1 || block > writer_seen + 2 + 1)) begin
+      if (batch != 0 && (block < writer_seen + 2 - 1 || block > writer_seen + 2 + 2)) begin
         fail($sformatf("batch %0d block %0d not W + 2 near %0d", batch, block, writer_seen));
       end
       tic_before = tic_count[band];
@@ -695,6 +717,19 @@ module tb_cal_seq;
 
   task automatic wait_idle_channels();
     repeat (release_delay + 40) @(posedge clk);
+  endtask
+
+  // A run whose S1 was dropped: not seen, and the end taken from the sample index
+  task automatic check_without_s1(input int band);
+    logic [31:0] value;
+    read_reg(band_reg(band, REG_CAL_STATUS), value);
+    if (value[3]) fail("S1 seen although it was dropped");
+    if (cal_end[band] <= s0_given[band] ||
+        cal_end[band] > sample_index[band] + 48'(latency[band]) + 48'd1) begin
+      fail("interval end without S1 not taken from the sample index");
+    end
+    drop_s1[band] = 1'b0;
+    wait_idle_channels();
   endtask
 
   int base_of[NUM_BANDS];
@@ -890,13 +925,7 @@ module tb_cal_seq;
     repeat (20) @(negedge clk);
     adc_in_reset[0] = 1'b0;
     expect_abort(0, base_of[0], 14, CAL_OUT_ADC_RESET, commits_before);
-    read_reg(band_reg(0, REG_CAL_STATUS), value);
-    if (value[3]) fail("S1 seen although it was dropped");
-    if (cal_end[0] <= s0_given[0] || cal_end[0] > sample_index[0] + 48'd9 + 48'd1) begin
-      fail("interval end without S1 not taken from the sample index");
-    end
-    drop_s1[0] = 1'b0;
-    wait_idle_channels();
+    check_without_s1(0);
 
     // The scheduler refuses a start
     commits_before  = commits_seen[0];
@@ -919,6 +948,20 @@ module tb_cal_seq;
     results_auto = 1;
     write_reg(band_reg(0, REG_CAL_TIMEOUT), 32'd8325000, CMD_OK);
     wait_idle_channels();
+
+    // A committed run whose S1 never comes ends with cause MARKER and the
+    // abort interrupt, and its interval ends at the sample index
+    commits_before = commits_seen[0];
+    abort_before = irq_abort_count;
+    drop_s1[0] = 1'b1;
+    start_run(0, CMD_OK);
+    wait_phase(0, 2, 2000);
+    while (dut.run_busy[0]) @(posedge clk);
+    expect_outcome(0, CAL_OUT_MARKER);
+    if (commits_seen[0] != commits_before + 1) fail("run without S1 did not commit");
+    repeat (4) @(posedge clk);
+    if (irq_abort_count != abort_before + 1) fail("run without S1 raised no abort interrupt");
+    check_without_s1(0);
 
     // Core reset in a run: everything back to reset values, generators off
     start_run(0, CMD_OK);

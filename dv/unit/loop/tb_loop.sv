@@ -832,13 +832,15 @@ module tb;
   cal_result_t cal_results[CAL_CHANNELS];
   int cal_result_count[CAL_CHANNELS];
 
-  // Sign of slot index i in generator epoch g: Hadamard row i + 1, column (g - 1) mod 16
+  // Sign of slot index i in generator epoch g: its Hadamard row, column (g - 1) mod 16
+  localparam int CAL_ROWS[14] = '{1, 2, 4, 8, 3, 6, 12, 11, 5, 10, 7, 14, 15, 13};
+
   function automatic int cal_sign(input int band, input int slot, input int g);
     int column;
     int parity;
     int slot_number;
     column = ((g - 1) % 16 + 16) % 16;
-    parity = $countones((slot + 1) & column) % 2;
+    parity = $countones(CAL_ROWS[slot] & column) % 2;
     slot_number = cal_first_slot[band] + slot;
     if ((slot_number % 2 != 0) && (g % 2 != 0)) parity ^= 1;
     return (parity != 0) ? -1 : 1;
@@ -960,9 +962,8 @@ module tb;
         cal_c1[band][slot] <= coefficient(c1[band][slot]);
         cal_c3[band][slot] <= coefficient(c3[band][slot]);
       end
-      // First dump whose closed epoch g = epoch0 + k - 1 sits in column 0
+      // The window takes the first 16 whole epochs, dumps 2 to 17
       first_k[band] = 2;
-      while ((epoch0[band] + first_k[band] - 2) % 16 != 0) first_k[band]++;
     end
     last_k = 0;
     foreach (first_k[band]) if (first_k[band] + 15 > last_k) last_k = first_k[band] + 15;
