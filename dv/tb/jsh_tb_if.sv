@@ -28,6 +28,9 @@ interface jsh_adc_if;
   // Half period in ns, set by the test before the clock starts
   real half_period = 0.0;
 
+  // Holds the read side of the band's input FIFO
+  logic hold_fifo = 1'b0;
+
   initial begin
     clk = 0;
     wait (half_period > 0.0);

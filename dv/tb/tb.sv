@@ -37,6 +37,11 @@ module tb;
     assign adc[b].dac_i = dac_i[b];
     assign adc[b].dac_q = dac_q[b];
     initial adc_handles[b] = adc[b];
+
+    always @(adc[b].hold_fifo) begin
+      if (adc[b].hold_fifo) force dut.g_band[b].u_sample_in.fifo_rd_ready = 1'b0;
+      else release dut.g_band[b].u_sample_in.fifo_rd_ready;
+    end
   end
 
   jsh_top dut (

@@ -591,6 +591,117 @@ class jsh_test_cal_core_reset extends jsh_cal_abort_test;
   endtask
 endclass
 
+// A start written in the first cycle after a core reset, while an ADC reset keeps the
+// generator from seeing its enable drop, is refused with BUSY. Once the ADC reset ends a
+// start is taken and the generator runs.
+class jsh_test_cal_reset_start extends jsh_cal_abort_test;
+  function new(string name = "cal_reset_start");
+    super.new(name);
+  endfunction
+
+  task scenario_body();
+    jsh_ref_model discard;
+    bit [31:0] value;
+    bit [1:0] resp;
+    begin_run();
+    wait_channels();
+    run_ms(1.0);
+    pause_polling();
+
+    discard = new();
+    foreach (env.monitor[b]) env.monitor[b].model = discard;
+    @(posedge env.adc_vif[0].clk);
+    env.adc_vif[0].rst_n <= 0;
+    loopback[0].adc_reset();
+    env.adc[0].enable = 0;
+    repeat (4) @(posedge env.adc_vif[0].clk);
+
+    @(posedge env.core_vif.clk);
+    env.core_vif.rst_n <= 0;
+    repeat (3) @(posedge env.core_vif.clk);
+    env.core_vif.rst_n <= 1;
+    env.bus.write(jsh_cal_regs::cmd, 32'h1, resp);
+    if (resp != 2'b10) jsh_check::fail($sformatf("start after the core reset answered %0d", resp));
+    env.bus.read_ok(REG_REFUSAL, value);
+    if (value[3:0] != 4'(CMD_BUSY))
+      jsh_check::fail($sformatf("start after the core reset refused with code %0d, expected BUSY",
+                                value[3:0]));
+    if (loopback[0].running) jsh_check::fail("generator running in the ADC reset");
+
+    @(posedge env.adc_vif[0].clk);
+    env.adc_vif[0].rst_n <= 1;
+    #(2000ns);
+
+    env.model = new();
+    env.scoreboard = new(env.model);
+    env.bus.model = env.model;
+    foreach (env.monitor[b]) begin
+      env.monitor[b].model = env.model;
+      env.monitor[b].count = 0;
+    end
+    record_check.restart();
+    env.starts = 0;
+    env.configure();
+    foreach (env.adc[b]) begin
+      loopback[b].index_offset = longint'(env.adc[b].driven);
+      env.adc[b].enable = cfg.bands[b].used;
+    end
+    #(20us);
+    start_all();
+    records_off();
+    cal_configure(0);
+    clear_irq(IRQ_CAL_ABORT);
+    cal_start(0);
+    wait_channels();
+    if (!loopback[0].running) jsh_check::fail("generator not running after the accepted start");
+    env.bus.write_ok(jsh_cal_regs::cmd, 32'h2);
+    end_abort(CAL_ABORT_HOST);
+  endtask
+endclass
+
+// The input FIFO is held from the commit until after the run has ended, so S1 reaches the
+// core late. The run must end with cause MARKER and the abort interrupt, with its tables
+// committed and S1 not seen.
+class jsh_test_cal_late_marker extends jsh_cal_abort_test;
+  localparam real HOLD_US = 4.0;
+
+  function new(string name = "cal_late_marker");
+    super.new(name);
+  endfunction
+
+  task scenario_body();
+    int phase;
+    int outcome;
+    bit [31:0] status;
+    bit [31:0] tic;
+    begin_run();
+    wait_channels();
+    run_ms(15.0);
+    do begin
+      #(100ns);
+      cal_status(0, phase, outcome);
+    end while (phase != 0 && phase < 4);
+    if (phase == 0) jsh_check::fail("run ended before the commit was seen");
+    env.adc_vif[0].hold_fifo = 1;
+    #(HOLD_US * 1us);
+    cal_status(0, phase, outcome);
+    if (phase != 0) jsh_check::fail($sformatf("run still in phase %0d with S1 held back", phase));
+    env.adc_vif[0].hold_fifo = 0;
+    #(5us);
+
+    env.bus.read_ok(env.input_reg(0, REG_IN_STATUS), status);
+    env.model.bands[0].tbgen = status[15:8];
+    expect_overrun[0] = status[0];
+    expect_dropped[0] = -1;
+    check_end(0, CAL_ABORT_MARKER, 0);
+    expect_reg(jsh_cal_regs::status(0), 0, "S1 seen although it came late", 32'h8);
+    env.bus.read_ok(jsh_cal_regs::commit_tic(0), tic);
+    if (tic == commit_before[0]) jsh_check::fail("run with a late S1 did not commit");
+    for (int m = 0; m < count; m++) wait_idle(base[0] + m);
+    report();
+  endtask
+endclass
+
 // Per-slot curve registers: reset values, every register its own, the removed per-band
 // offsets and the holes around the curves, and the write lock of a run. Unaligned
 // addresses are in cal_unaligned.
@@ -825,6 +936,14 @@ function automatic jsh_test jsh_make_cal_test(string name);
     end
     "cal_second_run": begin
       jsh_test_cal_second_run test = new();
+      return test;
+    end
+    "cal_reset_start": begin
+      jsh_test_cal_reset_start test = new();
+      return test;
+    end
+    "cal_late_marker": begin
+      jsh_test_cal_late_marker test = new();
       return test;
     end
     "cal_commit_busy": begin
