@@ -152,7 +152,12 @@ module jsh_cal_gen
     logic [COLUMN_W-1:0] column;
     logic chip_value;
 
-    assign ahead = current.code_frac >= PHASE_W'(33'h1_0000_0000 - 33'(OFFSET)) && OFFSET != '0;
+    if (OFFSET == '0) begin : g_on_time
+      assign ahead = 1'b0;
+    end else begin : g_ahead
+      assign ahead = current.code_frac >= PHASE_W'(33'h1_0000_0000 - 33'(OFFSET));
+    end
+
     assign epoch = current.epoch + COLUMN_W'(ahead && current.chip == LAST_CHIP);
     assign column = epoch - 1'b1;
     assign chip_value = ahead ? current.lfsr[5] : current.lfsr[6];

@@ -249,14 +249,42 @@ endclass
 
 // Aborted runs leave the tables, stop the generator and end with CAL_ABORT
 virtual class jsh_cal_abort_test extends jsh_cal_test;
+  // On the large build band 1 calibrates at the same time and must come through the case
+  // on band 0 untouched
+  bit other_live = 0;
+
   function new(string name);
     super.new(name);
     modelled = 0;
   endfunction
 
   function void setup();
-    use_bands(1, 20.0e6, 2);
+    use_bands(NUM_BANDS, 20.0e6, 2);
   endfunction
+
+  task start_other();
+    if (NUM_BANDS < 2) return;
+    cal_configure(1);
+    cal_start(1);
+    other_live = 1;
+  endtask
+
+  // Band 1 ends on a host abort, or done if its run has already committed
+  task end_other();
+    int phase;
+    int outcome;
+    if (!other_live) return;
+    other_live = 0;
+    cal_status(1, phase, outcome);
+    if (phase != 0) begin
+      env.bus.write_ok(jsh_cal_regs::cmd, 32'h12);
+      wait_runs(2'b10, 19.0);
+      cal_status(1, phase, outcome);
+    end
+    if (outcome != CAL_ABORT_HOST && outcome != CAL_OUTCOME_DONE)
+      jsh_check::fail($sformatf("band 1 run ended with outcome %0d beside the band 0 case", outcome));
+    check_end(1, outcome, 1, 0);
+  endtask
 
   // No record is formed while the writer is off, TIC records included, so the model expects
   // none. The model does not run the reserved channels in these tests.
@@ -272,6 +300,7 @@ virtual class jsh_cal_abort_test extends jsh_cal_test;
     preload_tables(0);
     cal_configure(0, timeout_cycles);
     cal_start(0);
+    start_other();
   endtask
 
   // Until the band's reserved channels run
@@ -289,8 +318,9 @@ virtual class jsh_cal_abort_test extends jsh_cal_test;
     wait_runs(1, 19.0);
     check_end(0, outcome, s1_expected);
     check_tables_unchanged(0);
-    expect_irq(IRQ_BIAS_COMMITTED, 0, "aborted run");
+    if (!other_live) expect_irq(IRQ_BIAS_COMMITTED, 0, "aborted run");
     check_quiet(0, 200.0);
+    end_other();
     report();
   endtask
 endclass
@@ -411,6 +441,7 @@ class jsh_test_cal_abort_overrun extends jsh_cal_abort_test;
     half_period = env.adc_vif[0].half_period;
     env.adc_vif[0].half_period = 0.4;
     cal_start(0);
+    start_other();
     #(4us);
     env.adc_vif[0].half_period = half_period;
     #(5us);
@@ -440,6 +471,7 @@ class jsh_test_cal_refused extends jsh_cal_abort_test;
     start_all();
     records_off();
     preload_tables(0);
+    start_other();
 
     // Arguments
     count = 0;
@@ -530,6 +562,7 @@ class jsh_test_cal_core_reset extends jsh_cal_abort_test;
     foreach (env.monitor[b]) env.monitor[b].model = discard;
     @(posedge env.core_vif.clk);
     env.core_vif.rst_n <= 0;
+    other_live = 0;
     cycles = 0;
     // ADC edges that still find a sample on the DAC: two for the enable synchronizer, one
     // for the last sample and one more for its return to 0, counted from the first edge
@@ -618,6 +651,7 @@ class jsh_test_cal_reset_start extends jsh_cal_abort_test;
 
     @(posedge env.core_vif.clk);
     env.core_vif.rst_n <= 0;
+    other_live = 0;
     repeat (3) @(posedge env.core_vif.clk);
     env.core_vif.rst_n <= 1;
     env.bus.write(jsh_cal_regs::cmd, 32'h1, resp);
@@ -698,6 +732,7 @@ class jsh_test_cal_late_marker extends jsh_cal_abort_test;
     env.bus.read_ok(jsh_cal_regs::commit_tic(0), tic);
     if (tic == commit_before[0]) jsh_check::fail("run with a late S1 did not commit");
     for (int m = 0; m < count; m++) wait_idle(base[0] + m);
+    end_other();
     report();
   endtask
 endclass
