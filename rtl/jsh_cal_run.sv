@@ -129,17 +129,9 @@ module jsh_cal_run
   logic [31:0] timeout_r;
 
   // Generator configuration
-  logic [NUM_SLOTS-1:0][FREQ_W-1:0] words_r;
-  logic [FREQ_W-1:0] chip_rate_r;
-  logic [FREQ_W-1:0] spacing_r;
-  logic [FREQ_W-1:0] base_word_r;
-  logic signed [SLOT_NUM_W-1:0] first_slot_r;
-  logic primed_r;
-  logic term_ready_r;
-  logic [FREQ_W-1:0] slot_term_r;
-  logic first_odd_r;
-  logic [FREQ_W-1:0] word_acc_r;
-  logic [SLOT_W-1:0] config_index_r;
+  logic config_ready;
+  logic [NUM_SLOTS-1:0][FREQ_W-1:0] words;
+  logic [FREQ_W-1:0] chip_rate;
   sidx_t start_index_r;
   logic enable_r;
   logic enabled_r;
@@ -182,8 +174,8 @@ module jsh_cal_run
 
   // Results and commit
   logic [NUM_SLOTS-1:0] solved_r;
-  logic [NUM_SLOTS-1:0][BIAS_W-1:0] code_bias_r;
-  logic [NUM_SLOTS-1:0][BIAS_W-1:0] carr_bias_r;
+  logic [NUM_SLOTS-1:0][BIAS_W-1:0] code_bias;
+  logic [NUM_SLOTS-1:0][BIAS_W-1:0] carr_bias;
   logic committed_r;
   logic [TIC_NUM_W-1:0] tic_count_r;
   logic [TIC_NUM_W-1:0] commit_tic_r;
@@ -225,23 +217,14 @@ module jsh_cal_run
 
   logic stop_member_valid;
   logic [CH_W-1:0] stop_offset;
-  logic result_member_valid;
-  logic [CH_W-1:0] result_offset;
-  logic [SLOT_W:0] result_slot_expected;
 
   assign stop_offset = i_stop_ch - base_r;
-  assign result_offset = i_result.ch - base_r;
-  assign result_slot_expected = (SLOT_W + 1)'(batch_first_r) + (SLOT_W + 1)'(result_offset);
 
   always_comb begin
-    stop_member_valid   = 1'b0;
-    result_member_valid = 1'b0;
+    stop_member_valid = 1'b0;
     for (int member = 0; member < NUM_SLOTS; member++) begin
       if (int'(stop_offset) == member && started_r[member]) begin
         stop_member_valid = 1'b1;
-      end
-      if (int'(result_offset) == member && member < int'(batch_size_r)) begin
-        result_member_valid = 1'b1;
       end
     end
   end
@@ -273,8 +256,8 @@ module jsh_cal_run
       .i_rst_n     (i_rst_n),
       .i_start     (phase_start_r),
       .i_k         (k_full_r[K_W-1:0]),
-      .i_chip_rate (chip_rate_r),
-      .i_carr_words(words_r),
+      .i_chip_rate (chip_rate),
+      .i_carr_words(words),
       .o_done      (phase_done),
       .o_chip      (phase_chip),
       .o_code_frac (phase_code_frac),
@@ -282,22 +265,21 @@ module jsh_cal_run
       .o_carr_frac (phase_carr_frac)
   );
 
-  // Result of the running batch
-  logic signed [BIAS_W-1:0] negated_tau;
-
-  assign result_take = i_result_valid && i_result.band == BAND_ID && result_member_valid &&
-      (state_r == R_START || state_r == R_SOLVE) &&
-      result_slot_expected == (SLOT_W + 1)'(i_result.slot);
-  assign negated_tau = (i_result.code_bias == -16'sd32768) ? 16'sd32767 : -i_result.code_bias;
-
-  always_ff @(posedge i_clk) begin
-    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      if (result_take && int'(i_result.slot) == slot) begin
-        code_bias_r[slot] <= negated_tau;
-        carr_bias_r[slot] <= i_result.carr_bias;
-      end
-    end
-  end
+  // Results of the running batch
+  jsh_cal_results #(
+      .BAND(BAND)
+  ) u_results (
+      .i_clk         (i_clk),
+      .i_live        (state_r == R_START || state_r == R_SOLVE),
+      .i_base        (base_r),
+      .i_batch_first (batch_first_r),
+      .i_batch_size  (batch_size_r),
+      .i_result_valid(i_result_valid),
+      .i_result      (i_result),
+      .o_take        (result_take),
+      .o_code_bias   (code_bias),
+      .o_carr_bias   (carr_bias)
+  );
 
   // Code phase of the member's slot, ahead of the common code by its offset
   logic [SLOT_W-1:0] member_slot;
@@ -334,30 +316,20 @@ module jsh_cal_run
     return range;
   endfunction
 
-  // Generator configuration. These flops are left out of the core reset: the
-  // generator keeps stepping with them until it has seen the enable drop, and
-  // zeroed words would freeze its last samples.
-  always_ff @(posedge i_clk) begin
-    if (i_rst_n && state_r == R_IDLE && i_start) begin
-      chip_rate_r <= i_slot_cfg.chip_rate;
-      first_odd_r <= i_slot_cfg.first_slot[0];
-    end
-    if (i_rst_n && state_r == R_CONFIG && term_ready_r && primed_r) begin
-      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-        if (int'(config_index_r) == slot) begin
-          words_r[slot] <= word_acc_r;
-        end
-      end
-    end
-  end
+  // Generator configuration
+  jsh_cal_config u_config (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_load     (state_r == R_IDLE && i_start),
+      .i_step     (state_r == R_CONFIG),
+      .i_slot_cfg (i_slot_cfg),
+      .o_ready    (config_ready),
+      .o_words    (words),
+      .o_chip_rate(chip_rate),
+      .o_first_odd(o_first_odd)
+  );
 
   // Run sequence
-  // Slot number times spacing, a cycle ahead of the first carrier word. The
-  // multiply and the add in one cycle missed the clock.
-  always_ff @(posedge i_clk) begin
-    slot_term_r <= FREQ_W'($signed(first_slot_r) * $signed(spacing_r));
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= R_IDLE;
@@ -366,13 +338,6 @@ module jsh_cal_run
       half_r <= '0;
       latency_r <= '0;
       timeout_r <= '0;
-      spacing_r <= '0;
-      base_word_r <= '0;
-      first_slot_r <= '0;
-      primed_r <= 1'b0;
-      term_ready_r <= 1'b0;
-      word_acc_r <= '0;
-      config_index_r <= '0;
       start_index_r <= '0;
       enable_r <= 1'b0;
       enabled_r <= 1'b0;
@@ -474,12 +439,6 @@ module jsh_cal_run
             half_r <= i_half_spacing;
             latency_r <= i_latency;
             timeout_r <= i_timeout;
-            spacing_r <= i_slot_cfg.spacing;
-            base_word_r <= i_slot_cfg.base;
-            first_slot_r <= i_slot_cfg.first_slot;
-            primed_r <= 1'b0;
-            term_ready_r <= 1'b0;
-            config_index_r <= '0;
             start_index_r <= i_sample_index;
             timer_r <= '0;
             enabled_r <= 1'b0;
@@ -502,18 +461,10 @@ module jsh_cal_run
         // reached the core since the run was accepted, or S0 could be lost
         // unseen.
         R_CONFIG: begin
-          if (!term_ready_r) begin
-            term_ready_r <= 1'b1;
-          end else if (!primed_r) begin
-            word_acc_r <= base_word_r + slot_term_r;
-            primed_r   <= 1'b1;
-          end else if (int'(config_index_r) < NUM_SLOTS) begin
-            word_acc_r <= word_acc_r + spacing_r;
-            config_index_r <= config_index_r + 1'b1;
-          end else if (aborting_r) begin
+          if (config_ready && aborting_r) begin
             state_r  <= R_STOP;
             member_r <= '0;
-          end else if (i_sample_index != start_index_r) begin
+          end else if (config_ready && i_sample_index != start_index_r) begin
             enable_r  <= 1'b1;
             enabled_r <= 1'b1;
             timer_r   <= '0;
@@ -763,14 +714,13 @@ module jsh_cal_run
   assign o_commit_valid = state_r == R_COMMIT;
   assign o_commit.band = BAND_ID;
   assign o_commit.tic = commit_req_tic_r;
-  assign o_commit.code_bias = code_bias_r;
-  assign o_commit.carr_bias = carr_bias_r;
+  assign o_commit.code_bias = code_bias;
+  assign o_commit.carr_bias = carr_bias;
 
   // Outputs
   assign o_gen_enable = enable_r;
-  assign o_carr_words = words_r;
-  assign o_chip_rate = chip_rate_r;
-  assign o_first_odd = first_odd_r;
+  assign o_carr_words = words;
+  assign o_chip_rate = chip_rate;
   assign o_cal_active = active_r;
   assign o_cal_start = s0_r;
   assign o_cal_end = end_r;
@@ -846,9 +796,9 @@ module jsh_cal_run
   // The generator configuration changes only with the enable low
   property p_config_quiet;
     @(posedge i_clk) disable iff (!i_rst_n) enable_r |-> $stable(
-        words_r
+        words
     ) && $stable(
-        chip_rate_r
+        chip_rate
     );
   endproperty
   a_config_quiet :

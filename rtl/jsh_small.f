@@ -70,6 +70,8 @@ rtl/jsh_cal_sine_rom.sv
 rtl/jsh_cal_gen.sv
 rtl/jsh_cal_phase.sv
 rtl/jsh_cal_port_owner.sv
+rtl/jsh_cal_config.sv
+rtl/jsh_cal_results.sv
 rtl/jsh_cal_run.sv
 rtl/jsh_cal_seq.sv
 rtl/jsh_host_regs.sv

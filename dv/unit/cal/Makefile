@@ -11,7 +11,7 @@ include $(ROOT)/tools/tools.mk
 GEN_SRC := rtl/jsh_pkg.sv rtl/jsh_cal_tables_pkg.sv rtl/jsh_cal_sine_rom.sv rtl/common/jsh_sync.sv \
   rtl/jsh_cal_gen.sv $(HERE)/tb_cal_gen.sv
 SEQ_SRC := rtl/jsh_pkg.sv rtl/jsh_cal_tables_pkg.sv rtl/jsh_cal_phase.sv rtl/jsh_cal_port_owner.sv \
-  rtl/jsh_cal_run.sv rtl/jsh_cal_seq.sv $(HERE)/tb_cal_seq.sv
+  rtl/jsh_cal_config.sv rtl/jsh_cal_results.sv rtl/jsh_cal_run.sv rtl/jsh_cal_seq.sv $(HERE)/tb_cal_seq.sv
 
 .PHONY: all gen seq seq_small
 
