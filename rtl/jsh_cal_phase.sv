@@ -27,6 +27,7 @@ module jsh_cal_phase
 );
 
   localparam int HALF_W = 16;
+  localparam int BYTE_W = 8;
   localparam int K_HIGH_W = K_W - HALF_W;
   localparam int PRODUCT_W = K_W + FREQ_W;
   localparam int ITEMS = NUM_SLOTS + 1;
@@ -74,8 +75,8 @@ module jsh_cal_phase
   logic [ITEM_W-1:0] item_r[STAGES];
   logic [FREQ_W-1:0] operand_r;
   logic [K_W-1:0] k_stage_r;
-  logic [2*HALF_W-1:0] low_low_r;
-  logic [2*HALF_W-1:0] low_high_r;
+  logic [HALF_W+BYTE_W-1:0] low_low_r[2];
+  logic [HALF_W+BYTE_W-1:0] low_high_r[2];
   logic [K_HIGH_W+HALF_W-1:0] high_low_r;
   logic [K_HIGH_W+HALF_W-1:0] high_high_r;
   logic [2*HALF_W:0] middle_r;
@@ -100,17 +101,23 @@ module jsh_cal_phase
       item_r[stage] <= item_r[stage-1];
     end
 
-    // Operands, then four partial products
+    // Operands, then the partial products
     operand_r <= operand;
     k_stage_r <= k_r;
-    low_low_r <= k_stage_r[HALF_W-1:0] * operand_r[HALF_W-1:0];
-    low_high_r <= k_stage_r[HALF_W-1:0] * operand_r[FREQ_W-1:HALF_W];
+
+    // The low half of K goes in by bytes, since a 16 x 16 product in one
+    // cycle had no margin left
+    for (int part = 0; part < 2; part++) begin
+      low_low_r[part]  <= k_stage_r[part*BYTE_W+:BYTE_W] * operand_r[HALF_W-1:0];
+      low_high_r[part] <= k_stage_r[part*BYTE_W+:BYTE_W] * operand_r[FREQ_W-1:HALF_W];
+    end
     high_low_r <= k_stage_r[K_W-1:HALF_W] * operand_r[HALF_W-1:0];
     high_high_r <= k_stage_r[K_W-1:HALF_W] * operand_r[FREQ_W-1:HALF_W];
 
     // Middle sum
-    middle_r <= (2 * HALF_W + 1)'(low_high_r) + (2 * HALF_W + 1)'(high_low_r);
-    low_r <= low_low_r;
+    middle_r <= (2 * HALF_W + 1)'(low_high_r[0]) + ((2 * HALF_W + 1)'(low_high_r[1]) << BYTE_W) +
+        (2 * HALF_W + 1)'(high_low_r);
+    low_r <= (2 * HALF_W)'(low_low_r[0]) + ((2 * HALF_W)'(low_low_r[1]) << BYTE_W);
     high_r <= high_high_r;
 
     // Low and middle, then the high product

@@ -171,6 +171,9 @@ module jsh_cal_run
   logic [3:0] epoch0_r;
   logic [CHIP_IDX_W-1:0] start_chip_r;
   logic [PHASE_W-1:0] start_frac_r;
+  logic start_ready_r;
+  logic [PHASE_W-1:0] member_offset_r;
+  logic [CHIP_IDX_W-1:0] next_chip_r;
 
   // Results and commit
   logic [NUM_SLOTS-1:0] solved_r;
@@ -298,7 +301,14 @@ module jsh_cal_run
     end
   end
 
-  assign {member_ahead, member_frac} = {1'b0, phase_code_frac} + {1'b0, member_offset};
+  // The offset is registered a cycle before the start is issued, because the
+  // slot decode and the carry into the chip index missed the clock in one cycle
+  always_ff @(posedge i_clk) begin
+    member_offset_r <= member_offset;
+    next_chip_r <= phase_chip + 1'b1;
+  end
+
+  assign {member_ahead, member_frac} = {1'b0, phase_code_frac} + {1'b0, member_offset_r};
 
   // Batch of the next slots
   logic [SLOT_W:0] slots_left;
@@ -366,6 +376,7 @@ module jsh_cal_run
       epoch0_r <= '0;
       start_chip_r <= '0;
       start_frac_r <= '0;
+      start_ready_r <= 1'b0;
       solved_r <= '0;
       committed_r <= 1'b0;
       tic_count_r <= '0;
@@ -527,12 +538,16 @@ module jsh_cal_run
         R_START: begin
           if (!cmd_pending_r) begin
             if (aborting_r) begin
-              state_r  <= R_STOP;
+              state_r <= R_STOP;
               member_r <= '0;
+              start_ready_r <= 1'b0;
+            end else if (member_r < batch_size_r && !start_ready_r) begin
+              start_ready_r <= 1'b1;
             end else if (member_r < batch_size_r) begin
+              start_ready_r <= 1'b0;
               cmd_pending_r <= 1'b1;
               cmd_block_r   <= batch_block_r;
-              start_chip_r  <= phase_chip + CHIP_IDX_W'(member_ahead);
+              start_chip_r  <= member_ahead ? next_chip_r : phase_chip;
               start_frac_r  <= member_frac;
             end else begin
               state_r <= R_SOLVE;
