@@ -456,6 +456,8 @@ module tb_cal_seq;
   // Generator model: running follows the enable after a few cycles, and the
   // markers come through the input path later still
   int marker_delay = 40;
+  logic s0_forced[NUM_BANDS] = '{default: 1'b0};
+  sidx_t s0_force_index[NUM_BANDS];
   sidx_t s0_given[NUM_BANDS];
   sidx_t s1_given[NUM_BANDS];
   logic drop_s1[NUM_BANDS];
@@ -473,7 +475,7 @@ module tb_cal_seq;
           fork
             begin
               repeat (marker_delay) @(posedge clk);
-              s0_given[band] = sample_index[band];
+              s0_given[band] = s0_forced[band] ? s0_force_index[band] : sample_index[band];
               @(negedge clk);
               marker_valid[band] = 1'b1;
               marker_index[band] = s0_given[band];
@@ -664,13 +666,18 @@ module tb_cal_seq;
 
   // A whole run of one band
   task automatic full_run(input int band, input int base, input int count);
+    set_band(band, base, count, $urandom_range(255));
+    checked_run(band, base, count);
+  endtask
+
+  // A run with the band already set, every start and the end checked
+  task automatic checked_run(input int band, input int base, input int count);
     logic [31:0] tic_before;
     int first_slot;
     int batch;
     int done_before;
     done_before = band_done_count[band];
     starts_seen[band] = 0;
-    set_band(band, base, count, $urandom_range(255));
     start_run(band, CMD_OK);
     wait_phase(band, 2, 2000);
     first_slot = 0;
@@ -858,6 +865,18 @@ module tb_cal_seq;
     full_run(0, base_of[0], 5);
     wait_idle_channels();
     release_delay = 30;
+
+    // At almost one chip a sample and S0 one sample into its block, K = 511 at
+    // the first block B puts the start in chip 510, so the batch starts at B + 1
+    set_band(0, base_of[0], 14, 0);
+    slot_cfg[0].chip_rate = 32'hFFFF_FFFF;
+    s0_force_index[0] = {sample_index[0][47:8] + 40'd2, 8'd1};
+    s0_forced[0] = 1'b1;
+    checked_run(0, base_of[0], 14);
+    s0_forced[0] = 1'b0;
+    if (ch_start_cmd[base_of[0]].block != block_of(s0_force_index[0]) + 3)
+      fail("start in chip 510 not moved to the next block");
+    wait_idle_channels();
     if (commit_busy_left != 0) fail("busy commit answers not used up");
 
     // Write lock during a run, and the host abort. Results now come late, so
