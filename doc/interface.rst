@@ -436,8 +436,9 @@ Offset                Name                    Acc   Fields
 ====================  ======================  ====  ==============================================================
 0x000                 ``CAL_CMD``             WO    [1:0] op (1 start, 2 abort), [4] band
 0x040 + 0x40 b        ``CAL_CHANNELS``        RW    [5:0] ``CAL_BASE``, first reserved channel; [11:8]
-                                                    ``CAL_COUNT``, channels per batch, 1 to 14; [31:16] half
-                                                    spacing, units 2^-16 chip. Reset: 0, 14, 3277 (0.1 chip)
+                                                    ``CAL_COUNT``, channels per batch, 1 to 14; [12] spread,
+                                                    the code phase offsets of the test signal; [31:16] half
+                                                    spacing, units 2^-16 chip. Reset: 0, 14, 0, 3277 (0.1 chip)
 0x04C + 0x40 b        ``CAL_LATENCY``         RW    [7:0] loopback delay in samples
 0x050 + 0x40 b        ``CAL_TIMEOUT``         RW    Timeout in core cycles, reset 8325000 (25 ms at 333 MHz)
 0x054 + 0x40 b        ``CAL_STATUS``          RO    [2:0] phase, [3] S1 seen, [7:4] outcome of the last run,
@@ -459,7 +460,7 @@ The phase in ``CAL_STATUS`` is 0 idle, 1 waiting for S0, 2 batch running
 (channels started or starting), 3 between batches, 4 committing and 5
 stopping (channels, generator and S1). The outcome is 0 before the first run,
 1 done, and otherwise the code of the abort cause (Bias calibration,
-Aborts): 2 host, 3 channel, 4 ADC reset, 5 input lost, 6 timeout, 7 start. The solved mask has one bit per
+Aborts): 2 host, 3 channel, 4 ADC reset, 5 input lost, 6 timeout, 7 start, 8 marker. The solved mask has one bit per
 slot index and is cleared when a run starts. S0, S1, the commit TIC, the batch
 block and the end keep their values until the next run sets them.
 
@@ -475,7 +476,8 @@ BAD_ARG             Band past the build, ``CAL_COUNT`` of 0 or above 14,
 CONFIG_REJECTED     10 x (L + ``CAL_COUNT`` x ``BAND_KHZ``) > 9 x NUM_LANES x
                     ``CORE_KHZ``, with L the admitted load of the scheduler
 BUSY                A run of the band is in progress, its generator does not yet read
-                    off, or a reserved channel is not idle
+                    off or has not yet seen its enable low (for example in the first
+                    cycles after a core reset), or a reserved channel is not idle
 COMMIT_LATE         The band's TIC is not enabled
 ==================  ===================================================================
 

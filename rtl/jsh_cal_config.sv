@@ -2,8 +2,9 @@
 //
 // A start copies the band's slot table, and the carrier words of the 14 slots
 // are then formed one a cycle as base + (first slot + i) x spacing, with the
-// product of the first slot taken a cycle ahead. The words, the chip rate and
-// the slot parity feed the generator on the ADC clock without synchronizers.
+// product of the first slot taken a cycle ahead. The words, the chip rate, the
+// slot parity and the spread of the code phases feed the generator on the ADC
+// clock without synchronizers.
 module jsh_cal_config
   import jsh_pkg::*;
 (
@@ -13,11 +14,13 @@ module jsh_cal_config
     input logic      i_load,
     input logic      i_step,
     input slot_cfg_t i_slot_cfg,
+    input logic      i_spread,
 
     output logic                             o_ready,
     output logic [NUM_SLOTS-1:0][FREQ_W-1:0] o_words,
     output logic [   FREQ_W-1:0]             o_chip_rate,
-    output logic                             o_first_odd
+    output logic                             o_first_odd,
+    output logic                             o_spread
 );
 
   localparam int SLOT_W = SLOT_IDX_W;
@@ -73,6 +76,7 @@ module jsh_cal_config
     if (i_rst_n && i_load) begin
       o_chip_rate <= i_slot_cfg.chip_rate;
       o_first_odd <= i_slot_cfg.first_slot[0];
+      o_spread <= i_spread;
     end
     if (i_rst_n && i_step && term_ready_r && primed_r) begin
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin

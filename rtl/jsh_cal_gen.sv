@@ -3,7 +3,7 @@
 // On every valid ADC cycle of a run the generator steps one code NCO and one
 // carrier phase per slot, and the DAC registers take the sum of the 14 slot
 // carriers, each times the code chip and its Hadamard sign for the epoch. Every
-// slot runs its code a fixed fraction of a chip ahead of the common NCO. A run
+// slot can run its code a fixed fraction of a chip ahead of the common NCO. A run
 // starts when the synchronized enable is seen high after having been seen low,
 // and a marker goes out with the first and the last sample. The configuration
 // words come from core flops that only change while the generator is off.
@@ -26,6 +26,7 @@ module jsh_cal_gen
     input  logic [NUM_SLOTS-1:0][FREQ_W-1:0] i_carr_words,
     input  logic [   FREQ_W-1:0]             i_chip_rate,
     input  logic                             i_first_odd,
+    input  logic                             i_spread,
     output logic                             o_running,
     output logic                             o_ready
 );
@@ -155,7 +156,7 @@ module jsh_cal_gen
     if (OFFSET == '0) begin : g_on_time
       assign ahead = 1'b0;
     end else begin : g_ahead
-      assign ahead = current.code_frac >= PHASE_W'(33'h1_0000_0000 - 33'(OFFSET));
+      assign ahead = i_spread && current.code_frac >= PHASE_W'(33'h1_0000_0000 - 33'(OFFSET));
     end
 
     assign epoch = current.epoch + COLUMN_W'(ahead && current.chip == LAST_CHIP);
@@ -253,13 +254,15 @@ module jsh_cal_gen
   // while a run is possible. It has no reset and is unknown before the first run.
   property p_config_stable;
     @(posedge i_clk) disable iff (!i_rst_n) (i_enable || o_running) && !$isunknown(
-        {i_carr_words, i_chip_rate, i_first_odd}
+        {i_carr_words, i_chip_rate, i_first_odd, i_spread}
     ) |-> $stable(
         i_carr_words
     ) && $stable(
         i_chip_rate
     ) && $stable(
         i_first_odd
+    ) && $stable(
+        i_spread
     );
   endproperty
   a_config_stable :

@@ -22,6 +22,7 @@ module jsh_cal_run
     input logic      [          CH_W-1:0] i_base,
     input logic      [               3:0] i_count,
     input logic      [HALF_SPACING_W-1:0] i_half_spacing,
+    input logic                           i_spread,
     input logic      [               7:0] i_latency,
     input logic      [              31:0] i_timeout,
     input slot_cfg_t                      i_slot_cfg,
@@ -63,6 +64,7 @@ module jsh_cal_run
     output logic [NUM_SLOTS-1:0][FREQ_W-1:0] o_carr_words,
     output logic [   FREQ_W-1:0]             o_chip_rate,
     output logic                             o_first_odd,
+    output logic                             o_spread,
     input  logic                             i_gen_running,
 
     // Loop processor
@@ -295,7 +297,7 @@ module jsh_cal_run
   always_comb begin
     member_offset = '0;
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      if (int'(member_slot) == slot) begin
+      if (int'(member_slot) == slot && o_spread) begin
         member_offset = CAL_CODE_OFFSET[slot];
       end
     end
@@ -333,10 +335,12 @@ module jsh_cal_run
       .i_load     (state_r == R_IDLE && i_start),
       .i_step     (state_r == R_CONFIG),
       .i_slot_cfg (i_slot_cfg),
+      .i_spread   (i_spread),
       .o_ready    (config_ready),
       .o_words    (words),
       .o_chip_rate(chip_rate),
-      .o_first_odd(o_first_odd)
+      .o_first_odd(o_first_odd),
+      .o_spread   (o_spread)
   );
 
   // Run sequence
@@ -521,7 +525,7 @@ module jsh_cal_run
               // A start in the last chip of an epoch moves one block on, so that
               // no slot's code offset carries its channel into the next epoch
               default: begin
-                if (phase_done && phase_chip == LAST_CHIP) begin
+                if (phase_done && phase_chip == LAST_CHIP && o_spread) begin
                   batch_block_r <= batch_block_r + 1'b1;
                   phase_step_r  <= '0;
                 end else if (phase_done) begin

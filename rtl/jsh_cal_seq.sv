@@ -62,6 +62,7 @@ module jsh_cal_seq
     output logic [NUM_BANDS-1:0][NUM_SLOTS-1:0][FREQ_W-1:0] o_gen_words,
     output logic [NUM_BANDS-1:0][   FREQ_W-1:0]             o_gen_chip_rate,
     output logic [NUM_BANDS-1:0]                            o_gen_first_odd,
+    output logic [NUM_BANDS-1:0]                            o_gen_spread,
     input  logic [NUM_BANDS-1:0]                            i_gen_running,
     input  logic [NUM_BANDS-1:0]                            i_gen_ready,
 
@@ -88,6 +89,7 @@ module jsh_cal_seq
   logic [CH_W-1:0] base_r[NUM_BANDS];
   logic [3:0] count_r[NUM_BANDS];
   logic [HALF_SPACING_W-1:0] half_r[NUM_BANDS];
+  logic spread_r[NUM_BANDS];
   cal_coef_t c1_r[NUM_BANDS][NUM_SLOTS];
   cal_coef_t c3_r[NUM_BANDS][NUM_SLOTS];
   logic [7:0] latency_r[NUM_BANDS];
@@ -231,7 +233,7 @@ module jsh_cal_seq
         read_hit  = 1'b1;
         case (REG_ADDR_W'(reg_offset) + REG_CAL_CHANNELS)
           REG_CAL_CHANNELS: begin
-            read_data = {half_r[band], 4'b0, count_r[band], 2'b0, base_r[band]};
+            read_data = {half_r[band], 3'b0, spread_r[band], count_r[band], 2'b0, base_r[band]};
             writable  = 1'b1;
           end
           REG_CAL_LATENCY: begin
@@ -381,9 +383,10 @@ module jsh_cal_seq
       run_start <= '0;
       run_abort <= '0;
       for (int band = 0; band < NUM_BANDS; band++) begin
-        base_r[band]  <= '0;
-        count_r[band] <= 4'(COUNT_RESET);
-        half_r[band]  <= HALF_SPACING_RESET;
+        base_r[band]   <= '0;
+        count_r[band]  <= 4'(COUNT_RESET);
+        half_r[band]   <= HALF_SPACING_RESET;
+        spread_r[band] <= 1'b0;
         for (int slot = 0; slot < NUM_SLOTS; slot++) begin
           c1_r[band][slot] <= C1_RESET;
           c3_r[band][slot] <= '0;
@@ -432,9 +435,10 @@ module jsh_cal_seq
             if (writable && band_ok && int'(req_band) == band) begin
               case (REG_ADDR_W'(reg_offset) + REG_CAL_CHANNELS)
                 REG_CAL_CHANNELS: begin
-                  base_r[band]  <= i_reg_req.wdata[CH_W-1:0];
-                  count_r[band] <= i_reg_req.wdata[11:8];
-                  half_r[band]  <= i_reg_req.wdata[31:16];
+                  base_r[band]   <= i_reg_req.wdata[CH_W-1:0];
+                  count_r[band]  <= i_reg_req.wdata[11:8];
+                  half_r[band]   <= i_reg_req.wdata[31:16];
+                  spread_r[band] <= i_reg_req.wdata[12];
                 end
                 REG_CAL_LATENCY: latency_r[band] <= i_reg_req.wdata[7:0];
                 REG_CAL_TIMEOUT: timeout_r[band] <= i_reg_req.wdata;
@@ -509,6 +513,7 @@ module jsh_cal_seq
         .i_base         (base_r[band]),
         .i_count        (count_r[band]),
         .i_half_spacing (half_r[band]),
+        .i_spread       (spread_r[band]),
         .i_latency      (latency_r[band]),
         .i_timeout      (timeout_r[band]),
         .i_slot_cfg     (i_slot_cfg[band]),
@@ -540,6 +545,7 @@ module jsh_cal_seq
         .o_carr_words   (o_gen_words[band]),
         .o_chip_rate    (o_gen_chip_rate[band]),
         .o_first_odd    (o_gen_first_odd[band]),
+        .o_spread       (o_gen_spread[band]),
         .i_gen_running  (i_gen_running[band]),
         .o_cal_active   (o_cal_active[band]),
         .o_cal_start    (o_cal_start[band]),

@@ -99,6 +99,7 @@ module jsh_top
   logic [NUM_BANDS-1:0] gen_first_odd;
   logic [NUM_BANDS-1:0] gen_running;
   logic [NUM_BANDS-1:0] gen_ready;
+  logic [NUM_BANDS-1:0] gen_spread;
   logic cal_cmd_valid;
   cal_cmd_t cal_cmd;
   logic cal_cmd_done;
@@ -306,6 +307,7 @@ module jsh_top
         .i_carr_words(gen_words[band]),
         .i_chip_rate (gen_chip_rate[band]),
         .i_first_odd (gen_first_odd[band]),
+        .i_spread    (gen_spread[band]),
         .o_running   (gen_running[band]),
         .o_ready     (gen_ready[band])
     );
@@ -543,6 +545,7 @@ module jsh_top
       .o_gen_words    (gen_words),
       .o_gen_chip_rate(gen_chip_rate),
       .o_gen_first_odd(gen_first_odd),
+      .o_gen_spread   (gen_spread),
       .i_gen_running  (gen_running),
       .i_gen_ready    (gen_ready),
       .o_irq_done     (cal_irq_done),

@@ -127,15 +127,15 @@ class jsh_cal_math;
 
   // Contribution of one slot to generator sample k
   static function void slot_sample(int slot_index, bit [31:0] carr_word, bit [31:0] chip_rate,
-                                   bit first_odd, longint unsigned k, output int value_i,
-                                   output int value_q);
+                                   bit first_odd, bit spread, longint unsigned k,
+                                   output int value_i, output int value_q);
     longint unsigned position;
     longint unsigned chips;
     int chip;
     int factor;
     bit [31:0] phase;
     init();
-    position = k * longint'(chip_rate) + offset(slot_index);
+    position = k * longint'(chip_rate) + (spread ? offset(slot_index) : 0);
     chips = position >> 32;
     chip = int'(chips % CODE_LEN);
     factor = sign(slot_index, first_odd, chips / CODE_LEN) * jsh_math::ranging_chip(chip);
@@ -146,7 +146,8 @@ class jsh_cal_math;
 
   // Channel start that carries generator sample 256 B - S0 - latency
   static function jsh_cal_start start_at(longint unsigned block, longint unsigned s0, int latency,
-                                         bit [31:0] chip_rate, bit [31:0] carr_words[NUM_SLOTS]);
+                                         bit [31:0] chip_rate, bit [31:0] carr_words[NUM_SLOTS],
+                                         bit spread);
     jsh_cal_start start = new();
     longint unsigned k;
     longint unsigned product;
@@ -154,8 +155,8 @@ class jsh_cal_math;
     longint unsigned position;
     init();
 
-    // A start in the last chip of an epoch moves to the next block, so that no
-    // slot's offset carries it into the next epoch
+    // With the code phases spread, a start in the last chip of an epoch moves to
+    // the next block, so that no slot's offset carries it into the next epoch
     for (int attempt = 0; attempt < 2; attempt++) begin
       start.block = block;
       k = block * BLOCK_SAMPLES - s0 - longint'(latency);
@@ -163,13 +164,13 @@ class jsh_cal_math;
       product = k * longint'(chip_rate);
       chips = product >> 32;
       start.chip = int'(chips % CODE_LEN);
-      if (start.chip != CODE_LEN - 1 || start.too_far) break;
+      if (!spread || start.chip != CODE_LEN - 1 || start.too_far) break;
       block++;
     end
     start.code_frac = product[31:0];
     start.epoch0 = int'((chips / CODE_LEN) % 16);
     foreach (start.slot_chip[i]) begin
-      position = longint'(product[31:0]) + offset(i);
+      position = longint'(product[31:0]) + (spread ? offset(i) : 0);
       start.slot_frac[i] = position[31:0];
       start.slot_chip[i] = start.chip + int'(position >> 32);
     end

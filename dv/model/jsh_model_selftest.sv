@@ -355,7 +355,7 @@ module jsh_model_selftest;
                             "tau with the fitted curve");
 
     // Sample 0: chip 0, epoch 0, slot index 0 adds COS[0] to I
-    jsh_cal_math::slot_sample(0, 32'h1234_5678, 32'h0688_5A3E, 1, 0, value_i, value_q);
+    jsh_cal_math::slot_sample(0, 32'h1234_5678, 32'h0688_5A3E, 1, 1, 0, value_i, value_q);
     jsh_check::expect_equal(value_i, 36, "slot 0 at sample 0, I");
     jsh_check::expect_equal(value_q, 0, "slot 0 at sample 0, Q");
 
@@ -381,7 +381,7 @@ module jsh_model_selftest;
     end
     // K = 5 x 256 - 700 - 20 = 560 at 20 MS/s
     words[0] = 32'h1234_5678;
-    start = jsh_cal_math::start_at(5, 700, 20, 32'h068A_71DE, words);
+    start = jsh_cal_math::start_at(5, 700, 20, 32'h068A_71DE, words, 1);
     jsh_check::expect_equal(start.chip, 14, "chip of the start");
     jsh_check::expect_equal(start.code_frac, 32'h4ED9_15A0, "code fraction of the start");
     jsh_check::expect_equal(start.epoch0, 0, "G0 of the start");

@@ -97,6 +97,7 @@ class jsh_cal_loopback;
   bit [31:0] carr_words[NUM_SLOTS];
   bit [31:0] chip_rate;
   bit first_odd;
+  bit spread;
 
   // Run seen at the DAC; index_offset takes out samples that an ADC reset flushed
   longint index_offset = 0;
@@ -133,10 +134,12 @@ class jsh_cal_loopback;
     return $sqrt(1.0 + real'(NUM_SLOTS) * amplitude * amplitude / 2.0);
   endfunction
 
-  function void set_slot_table(bit [31:0] words[NUM_SLOTS], bit [31:0] chip_rate, bit first_odd);
+  function void set_slot_table(bit [31:0] words[NUM_SLOTS], bit [31:0] chip_rate, bit first_odd,
+                               bit spread);
     carr_words = words;
     this.chip_rate = chip_rate;
     this.first_odd = first_odd;
+    this.spread = spread;
   endfunction
 
   // The generator stops at once in an ADC reset and gives no last marker
@@ -170,7 +173,7 @@ class jsh_cal_loopback;
     want_q = 0;
     at = int'(k % DEPTH);
     for (int i = 0; i < NUM_SLOTS; i++) begin
-      jsh_cal_math::slot_sample(i, carr_words[i], chip_rate, first_odd, k, slot_i, slot_q);
+      jsh_cal_math::slot_sample(i, carr_words[i], chip_rate, first_odd, spread, k, slot_i, slot_q);
       part_i[at][i] = slot_i;
       part_q[at][i] = slot_q;
       want_i += slot_i;

@@ -77,7 +77,8 @@ module jsh_cal_model_check;
     for (int i = 0; i < NUM_SLOTS; i++)
       write(WIN_NCO + REG_NCO_RATIO0 + 16'(4 * i), jsh_frontend::word(
             511.0e3 / jsh_frontend::slot_rf(0, i - 7), 40));
-    write(jsh_cal_regs::channels(0), {16'd3277, 4'b0, 4'd14, 8'd0});
+    // Code phases spread, as the truth script assumes
+    write(jsh_cal_regs::channels(0), {16'd3277, 3'b0, 1'b1, 4'd14, 8'd0});
     for (int i = 0; i < NUM_SLOTS; i++) begin
       write(jsh_cal_regs::curve_c1(0, i), 32'(truth.c1[i]));
       write(jsh_cal_regs::curve_c3(0, i), 32'(truth.c3[i]));
@@ -85,7 +86,7 @@ module jsh_cal_model_check;
     write(jsh_cal_regs::latency(0), 32'(latency));
     write(jsh_cal_regs::cmd, 32'h1);
     foreach (words[i]) words[i] = model.bands[0].slot_carrier(i);
-    loopback.set_slot_table(words, model.bands[0].chip_rate, model.bands[0].first_slot[0]);
+    loopback.set_slot_table(words, model.bands[0].chip_rate, model.bands[0].first_slot[0], 1'b1);
 
     // The generator's samples at the DAC, back in through the loopback
     s0 = 700 + longint'($urandom_range(4000));
@@ -99,7 +100,8 @@ module jsh_cal_model_check;
         if (k >= 0 && k <= longint'(last_k)) begin
           for (int i = 0; i < NUM_SLOTS; i++) begin
             jsh_cal_math::slot_sample(i, words[i], model.bands[0].chip_rate,
-                                      model.bands[0].first_slot[0], longint'(k), part_i, part_q);
+                                      model.bands[0].first_slot[0], 1'b1, longint'(k), part_i,
+                                      part_q);
             dac_i += part_i;
             dac_q += part_q;
           end

@@ -8,6 +8,8 @@ virtual class jsh_cal_test extends jsh_error_test;
   int count = 14;
   int base[NUM_BANDS];
   bit [15:0] half_spacing = 16'd3277;
+  // Code phases spread, as the truth script assumes
+  bit spread = 1;
   // Feed the markers to the model, so that it runs the calibration channels
   bit modelled = 1;
 
@@ -69,8 +71,8 @@ virtual class jsh_cal_test extends jsh_error_test;
   endtask
 
   task cal_configure(int band, int timeout_cycles = 0);
-    env.bus.write_ok(jsh_cal_regs::channels(band), {half_spacing, 4'b0, 4'(count), 2'b0, 6'(base[band])
-                     });
+    env.bus.write_ok(jsh_cal_regs::channels(band), {half_spacing, 3'b0, spread, 4'(count), 2'b0,
+                                                    6'(base[band])});
     for (int i = 0; i < NUM_SLOTS; i++) begin
       env.bus.write_ok(jsh_cal_regs::curve_c1(band, i), 32'(truth[band].c1[i]));
       env.bus.write_ok(jsh_cal_regs::curve_c3(band, i), 32'(truth[band].c3[i]));
@@ -86,7 +88,7 @@ virtual class jsh_cal_test extends jsh_error_test;
     bit [31:0] words[NUM_SLOTS];
     jsh_band_model band_model = env.model.bands[band];
     foreach (words[i]) words[i] = band_model.slot_carrier(i);
-    loopback[band].set_slot_table(words, band_model.chip_rate, band_model.first_slot[0]);
+    loopback[band].set_slot_table(words, band_model.chip_rate, band_model.first_slot[0], spread);
     loopback[band].model = modelled ? env.model : null;
     env.bus.read_ok(jsh_cal_regs::commit_tic(band), commit_before[band]);
     commit_pending[band] = 0;

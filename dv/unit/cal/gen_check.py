@@ -51,12 +51,12 @@ def hadamard(row, column):
 
 def model(config, count):
     """I and Q of samples 0 to count - 1 of a run."""
-    rate, first_odd, words = config
+    rate, first_odd, spread, words = config
     k = np.arange(count, dtype=np.int64)
     total_i = np.zeros(count, dtype=np.int64)
     total_q = np.zeros(count, dtype=np.int64)
     for slot in range(SLOTS):
-        offset = (slot * 2**32 + SLOTS // 2) // SLOTS
+        offset = (slot * 2**32 + SLOTS // 2) // SLOTS if spread else 0
         chips_passed = (k * rate + offset) >> 32
         chip = chips_passed % CODE_LEN
         epoch = chips_passed // CODE_LEN
@@ -80,9 +80,9 @@ def parse(path):
                 continue
             if fields[0] == "S" and len(fields) == 4:
                 events.append(("S", int(fields[1]), int(fields[2]), int(fields[3])))
-            elif fields[0] == "C" and len(fields) == 3 + SLOTS:
+            elif fields[0] == "C" and len(fields) == 4 + SLOTS:
                 values = [int(field) for field in fields[1:]]
-                events.append(("C", (values[0], values[1], values[2:])))
+                events.append(("C", (values[0], values[1], values[2], values[3:])))
             elif fields[0] == "E" and len(fields) == 2:
                 events.append(("E", int(fields[1])))
             elif fields[0] == "R" and len(fields) == 1:

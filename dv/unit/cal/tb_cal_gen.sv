@@ -15,6 +15,7 @@ module tb_cal_gen;
   logic [NUM_SLOTS-1:0][FREQ_W-1:0] words;
   logic [FREQ_W-1:0] chip_rate;
   logic first_odd;
+  logic spread;
   logic signed [DAC_W-1:0] dac_i;
   logic signed [DAC_W-1:0] dac_q;
   logic marker;
@@ -36,6 +37,7 @@ module tb_cal_gen;
       .i_carr_words(words),
       .i_chip_rate (chip_rate),
       .i_first_odd (first_odd),
+      .i_spread    (spread),
       .o_running   (running)
   );
 
@@ -82,7 +84,8 @@ module tb_cal_gen;
     end
     chip_rate = rate;
     first_odd = first[0];
-    $fwrite(log_file, "C %0d %0d", chip_rate, first_odd);
+    spread = 1'($urandom_range(1));
+    $fwrite(log_file, "C %0d %0d %0d", chip_rate, first_odd, spread);
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       $fwrite(log_file, " %0d", words[slot]);
     end
@@ -108,6 +111,7 @@ module tb_cal_gen;
     words = '0;
     chip_rate = '0;
     first_odd = 1'b0;
+    spread = 1'b0;
     repeat (4) @(posedge adc_clk);
     rst_n = 1'b1;
     adc_rst_n = 1'b1;

@@ -61,6 +61,7 @@ module tb_cal_seq;
   logic [NUM_BANDS-1:0][NUM_SLOTS-1:0][FREQ_W-1:0] gen_words;
   logic [NUM_BANDS-1:0][FREQ_W-1:0] gen_chip_rate;
   logic [NUM_BANDS-1:0] gen_first_odd;
+  logic [NUM_BANDS-1:0] gen_spread;
   logic [NUM_BANDS-1:0] gen_running;
   logic [NUM_BANDS-1:0] gen_ready;
 
@@ -112,6 +113,7 @@ module tb_cal_seq;
       .o_gen_words    (gen_words),
       .o_gen_chip_rate(gen_chip_rate),
       .o_gen_first_odd(gen_first_odd),
+      .o_gen_spread   (gen_spread),
       .i_gen_running  (gen_running),
       .i_gen_ready    (gen_ready),
       .o_irq_done     (irq_done),
@@ -160,7 +162,8 @@ module tb_cal_seq;
   } start_state_t;
 
   function automatic start_state_t start_state(input slot_cfg_t table_cfg, input sidx_t s0,
-                                               input block_t block, input int latency);
+                                               input block_t block, input int latency,
+                                               input logic spread);
     start_state_t state;
     longint unsigned k;
     longint unsigned position;
@@ -172,7 +175,7 @@ module tb_cal_seq;
     state.code_frac = position[31:0];
     state.epoch0 = 4'((chips / 511) % 16);
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      position = longint'(state.code_frac) + code_offset(slot);
+      position = longint'(state.code_frac) + (spread ? code_offset(slot) : 64'd0);
       state.slot_frac[slot] = position[31:0];
       state.slot_chip[slot] = state.chip + CHIP_IDX_W'(position >> 32);
       state.carr_frac[slot] = newman(slot) + 32'(k * longint'(carrier_word(table_cfg, slot)));
@@ -530,14 +533,20 @@ module tb_cal_seq;
 
   // Slot tables and settings of a run
   int latency[NUM_BANDS];
+  logic spread[NUM_BANDS];
 
   task automatic set_band(input int band, input int base, input int count, input int lat);
+    logic [31:0] value;
     slot_cfg[band].base = $urandom;
     slot_cfg[band].spacing = $urandom;
     slot_cfg[band].first_slot = SLOT_NUM_W'($urandom_range(31));
     slot_cfg[band].chip_rate = 32'($urandom_range(32'h0400_0000, 32'h2000_0000));
     latency[band] = lat;
-    write_reg(band_reg(band, REG_CAL_CHANNELS), 32'(base | (count << 8) | (3277 << 16)), CMD_OK);
+    spread[band] = 1'($urandom_range(1));
+    write_reg(band_reg(band, REG_CAL_CHANNELS),
+              32'(base | (count << 8) | (int'(spread[band]) << 12) | (3277 << 16)), CMD_OK);
+    read_reg(band_reg(band, REG_CAL_CHANNELS), value);
+    if (value[12] != spread[band]) fail($sformatf("band %0d CAL_CHANNELS spread bit", band));
     write_reg(band_reg(band, REG_CAL_LATENCY), 32'(lat), CMD_OK);
   endtask
 
@@ -566,13 +575,14 @@ module tb_cal_seq;
                               input block_t block);
     start_state_t state;
     logic [31:0] block_lo;
-    state = start_state(slot_cfg[band], s0_given[band], block, latency[band]);
+    state = start_state(slot_cfg[band], s0_given[band], block, latency[band], spread[band]);
 
-    // A start in the last chip of an epoch moves one block on
-    if (state.chip == CHIP_IDX_W'(510)) begin
+    // With the phases spread, a start in the last chip of an epoch moves one block on
+    if (spread[band] && state.chip == CHIP_IDX_W'(510)) begin
       block++;
-      state = start_state(slot_cfg[band], s0_given[band], block, latency[band]);
+      state = start_state(slot_cfg[band], s0_given[band], block, latency[band], spread[band]);
     end
+    if (gen_spread[band] != spread[band]) fail($sformatf("band %0d generator spread", band));
     for (int member = 0; member < size; member++) begin
       automatic int channel = base + member;
       automatic cal_cmd_t taken = ch_start_cmd[channel];
@@ -869,6 +879,9 @@ module tb_cal_seq;
     // At almost one chip a sample and S0 one sample into its block, K = 511 at
     // the first block B puts the start in chip 510, so the batch starts at B + 1
     set_band(0, base_of[0], 14, 0);
+    spread[0] = 1'b1;
+    write_reg(band_reg(0, REG_CAL_CHANNELS), 32'(base_of[0] | (14 << 8) | (1 << 12) | (3277 << 16)),
+              CMD_OK);
     slot_cfg[0].chip_rate = 32'hFFFF_FFFF;
     s0_force_index[0] = {sample_index[0][47:8] + 40'd2, 8'd1};
     s0_forced[0] = 1'b1;
