@@ -109,7 +109,7 @@ class Band:
             inner = (epoch >= 1) & (epoch <= WINDOW_EPOCHS)
             inner[:2 * self.half_length] = False
             inner[-2 * self.half_length:] = False
-            row = ROWS[i] if args.offsets else i + 1
+            row = i + 1 if args.rows_in_order else ROWS[i]
             phase = (newman(i) + k * self.words[i]) & 0xFFFFFFFF
             sign = hadamard_sign(row, i, self.first_odd, epoch)
             self.parts.append(sign * prompt * table[phase >> 24])
@@ -168,8 +168,10 @@ def main():
     parser.add_argument("--half-length", type=int, default=8,
                         help="taps of the delay filters on each side of the centre")
     parser.add_argument("--offsets", type=int, default=1, choices=(0, 1),
-                        help="1 for the code phase offsets and Hadamard rows of the generator, "
-                        "0 for every slot at the same phase on row i + 1")
+                        help="1 for the code phase offsets of the generator (spread bit set), "
+                        "0 for every slot at the same phase")
+    parser.add_argument("--rows-in-order", action="store_true",
+                        help="row i + 1 for slot index i, the signs of the earlier test signal")
     parser.add_argument("--linear", action="store_true",
                         help="leave the quantizer out, for comparison")
     parser.add_argument("--per-slot-curve", action="store_true",

@@ -32,3 +32,21 @@ cal_model:
 	python3 $(ROOT)/dv/scripts/cal_truth.py --seed $(SEED) --band 0 --rate $(RATE) --width $(WIDTH) \
 	  -o $(CAL_DIR)/truth0.txt
 	cd $(ROOT) && $(call sim_run,$(CAL_MODEL_SRC) +CAL_TRUTH0=$(CAL_DIR)/truth0.txt +RATE=$(RATE) +WIDTH=$(WIDTH) +SEED=$(SEED),jsh_cal_model_check,$(SEED))
+
+# The truth table of the Bias calibration chapter, band 0 at 20 MS/s: make -C dv/tb -f tests/cal.mk cal_truth_table
+TRUTH_SEEDS ?= 1 2 3
+
+.PHONY: cal_truth_table
+
+cal_truth_table:
+	mkdir -p $(WORK)/cal_truth
+	for signal in "--offsets 1" "--offsets 0" "--offsets 0 --rows-in-order"; do \
+	  for width in 1 2 3 4 linear; do \
+	    for seed in $(TRUTH_SEEDS); do \
+	      if [ $$width = linear ]; then args="--width 2 --linear"; else args="--width $$width"; fi; \
+	      python3 $(ROOT)/dv/scripts/cal_truth.py --seed $$seed $$args $$signal \
+	        -o $(WORK)/cal_truth/truth.txt > $(WORK)/cal_truth/out.txt || exit 1; \
+	      tail -n 1 $(WORK)/cal_truth/out.txt | sed "s/^/$$signal, seed $$seed: /"; \
+	    done; \
+	  done; \
+	done
