@@ -96,6 +96,7 @@ module jsh_cal_run
   localparam logic [BAND_W-1:0] BAND_ID = BAND_W'(BAND);
   localparam sidx_t OPEN_END = '1;
   localparam logic [CHIP_IDX_W-1:0] LAST_CHIP = CHIP_IDX_W'(CODE_LEN - 1);
+  localparam int SAMPLE_HALF_W = SAMPLE_IDX_W / 2;
 
   // Outcome codes of CAL_STATUS
   localparam logic [3:0] OUT_DONE = 4'd1;
@@ -161,7 +162,9 @@ module jsh_cal_run
   logic query_pending_r;
 
   // Phase arithmetic
-  logic [1:0] phase_step_r;
+  logic [2:0] phase_step_r;
+  logic k_borrow_r;
+  sidx_t batch_sample;
   sidx_t k_diff_r;
   sidx_t k_full_r;
   logic phase_start_r;
@@ -248,7 +251,7 @@ module jsh_cal_run
     else if (i_adc_in_reset) cause = OUT_ADC_RESET;
     else if (lost_pending_r && lost_settle_r == '0) cause = OUT_INPUT_LOST;
     else if (timer_r >= timeout_r) cause = OUT_TIMEOUT;
-    else if (state_r == R_PHASE && phase_step_r == 2'd2 && |k_full_r[SAMPLE_IDX_W-1:K_W]) begin
+    else if (state_r == R_PHASE && phase_step_r == 3'd3 && |k_full_r[SAMPLE_IDX_W-1:K_W]) begin
       cause = OUT_TIMEOUT;
     end else if (state_r == R_START && i_cmd_done && i_cmd_result != CMD_OK) cause = OUT_START;
   end
@@ -312,6 +315,8 @@ module jsh_cal_run
 
   assign {member_ahead, member_frac} = {1'b0, phase_code_frac} + {1'b0, member_offset_r};
 
+  assign batch_sample = {batch_block_r, BLOCK_SHIFT'(0)};
+
   // Batch of the next slots
   logic [SLOT_W:0] slots_left;
   logic [3:0] next_size;
@@ -374,6 +379,7 @@ module jsh_cal_run
       settle_r <= '0;
       query_pending_r <= 1'b0;
       phase_step_r <= '0;
+      k_borrow_r <= 1'b0;
       k_diff_r <= '0;
       k_full_r <= '0;
       phase_start_r <= 1'b0;
@@ -499,27 +505,36 @@ module jsh_cal_run
           end
         end
 
-        // K = 256 B - S0 - CAL_LATENCY, then the phase pipeline
+        // K = 256 B - S0 - CAL_LATENCY, then the phase pipeline. The
+        // difference is taken in two halves, as one 48-bit subtract had too
+        // little margin.
         R_PHASE: begin
           if (aborting_r) begin
             state_r  <= R_STOP;
             member_r <= '0;
           end else begin
             case (phase_step_r)
-              2'd0: begin
-                k_diff_r <= {batch_block_r, BLOCK_SHIFT'(0)} - s0_r;
+              3'd0: begin
+                {k_borrow_r, k_diff_r[SAMPLE_HALF_W-1:0]} <=
+                    {1'b0, batch_sample[SAMPLE_HALF_W-1:0]} - {1'b0, s0_r[SAMPLE_HALF_W-1:0]};
                 batch_size_r <= next_size;
                 batch_slots_r <= slot_range(batch_first_r, next_size);
-                phase_step_r <= 2'd1;
+                phase_step_r <= 3'd1;
               end
-              2'd1: begin
+              3'd1: begin
+                k_diff_r[SAMPLE_IDX_W-1:SAMPLE_HALF_W] <=
+                    batch_sample[SAMPLE_IDX_W-1:SAMPLE_HALF_W] -
+                    s0_r[SAMPLE_IDX_W-1:SAMPLE_HALF_W] - SAMPLE_HALF_W'(k_borrow_r);
+                phase_step_r <= 3'd2;
+              end
+              3'd2: begin
                 k_full_r <= k_diff_r - SAMPLE_IDX_W'(latency_r);
-                phase_step_r <= 2'd2;
+                phase_step_r <= 3'd3;
               end
-              2'd2: begin
+              3'd3: begin
                 if (!(|k_full_r[SAMPLE_IDX_W-1:K_W])) begin
                   phase_start_r <= 1'b1;
-                  phase_step_r  <= 2'd3;
+                  phase_step_r  <= 3'd4;
                 end
               end
               // A start in the last chip of an epoch moves one block on, so that
