@@ -139,7 +139,10 @@ its current result is given in the verification plan.
        ``top_cal_abort_band_small`` and ``_large``,
        ``top_cal_abort_adc_reset_small``, ``top_cal_abort_overrun_small``,
        ``top_cal_abort_timeout_small`` and ``top_cal_batch40_small``, the
-       last a known issue for its length
+       last a known issue for its length. On the large build the aborts and
+       refusals run with band 1 calibrating beside band 0
+       (``top_cal_refused_large``, ``top_cal_abort_channel_large`` and the
+       other ``top_cal_abort_*_large``)
    * - DR-10
      - High
      - An ADC reset or FIFO overrun on L2 loses samples while the sample
@@ -233,8 +236,9 @@ its current result is given in the verification plan.
        rms (Bias calibration, Test signal and Sequence). The small build's
        batched run at 40 MS/s still needs about 35 ms.
      - ``top_cal_exact_small`` and ``top_cal_run_small`` complete within 20 ms.
-       The small build's batched run needs 49.0 ms (``top_cal_batch40_small``,
-       a known issue)
+       The small build's batched run needs about 35 ms now that a later
+       batch's window opens at its first whole epoch
+       (``top_cal_batch40_small``, a known issue)
    * - DR-18
      - High
      - A bias commit accepted after the writer passed its TIC mixes two
@@ -306,3 +310,47 @@ its current result is given in the verification plan.
        lock is set, and the metric keeps the half-epoch form so that the
        +-1 kHz range stays (Loop processor, Discriminators).
      - ``loop_pullin``
+   * - DR-26
+     - High
+     - Use case 3 with all 14 slots on one code phase: at 1 bit the worst
+       code residual was 24.5 ns (``top_cal_width1_small``). The ADC
+       multiplies each slot by the envelope of the others, which dips at
+       their chip edges, and those edges sat inside every slot's
+       early-minus-late window within the 20 ns delay spread, so each slot
+       was pulled towards the other slots' delays. No sign pattern removes
+       this, because an envelope has no sign.
+     - With the spread bit of ``CAL_CHANNELS`` set, every slot runs its code
+       ahead by i/14 chip, so the other slots' edges stay at least 140 ns
+       from a slot's own, and the Hadamard rows are chosen so that no
+       third-order product of three other slots lands on a slot with its row
+       (Bias calibration, Test signal). The residual at 1 bit fell to 5.9
+       ns, and the target is still missed at every width (Known issues).
+     - ``top_cal_width1_small`` and the other width tests,
+       ``dv/scripts/cal_truth.py --offsets 0`` against ``--offsets 1``
+   * - DR-27
+     - Medium
+     - A core reset in mid-run zeroed the generator's carrier words and chip
+       rate before the generator saw its enable drop, so the DAC held one
+       sample for three ADC edges instead of moving on.
+     - The generator configuration is left out of the core reset (Bias
+       calibration, Enable, stop and resets).
+     - ``top_cal_core_reset_small``
+   * - DR-28
+     - Medium
+     - An ADC reset stops the generator and leaves it waiting for a low
+       enable. A core reset followed at once by a start could raise the
+       enable again before the generator had seen it low, so the run was
+       accepted and no S0 ever came.
+     - A ready level from the generator, low in and after a core reset until
+       the generator is idle and has seen its enable low, makes the start
+       judge answer BUSY (Bias calibration, Enable, stop and resets).
+     - ``top_cal_reset_start_small`` and ``_large``
+   * - DR-29
+     - Medium
+     - With the input FIFO held, S1 (or S0 of a run aborted before it) can
+       reach the core after the sequencer's 256-cycle wait, and the run
+       ended without saying that its interval was incomplete.
+     - A run whose generator was enabled and that ends without both markers
+       ends with cause MARKER and ``IRQ_CAL_ABORT`` (Bias calibration,
+       Stops).
+     - ``cal_seq``, ``top_cal_late_marker_small`` and ``_large``

@@ -17,10 +17,10 @@ Coverage target (``make coverage``)             Not written yet, so CI has no li
                                                 Verilator, which is where the figures will come from
 Place and route (``make pnr``)                  Not written yet, so there is no layout, hold timing, fast
                                                 corner or equivalence of a routed netlist
-Small-build calibration at 40 MS/s              It runs in two batches of seven, and the second batch waits
-                                                for a window that begins a Hadamard period, so the run needs
-                                                about 49 ms of signal, more than the 20 ms a top-level test
-                                                may cover, and a ``CAL_TIMEOUT`` above the 25 ms reset value
+Small-build calibration at 40 MS/s              It runs in two batches of seven. The second batch's window
+                                                opens at its first whole epoch, and the run still needs
+                                                about 35 ms of signal, more than the 20 ms a top-level test
+                                                may cover
 ==============================================  ==============================================================
 
 Targets not met
@@ -38,24 +38,26 @@ Core clock, large build                         ``make synth-large`` of the fina
                                                 was +28.3 ps, on the RTL before the last three fixes. The
                                                 small build passes with +50.9 ps. Runs move by about 100 ps,
                                                 so the paths near the clock keep changing places
-Use case 3, calibration residual                Missed after two attempts. With one discriminator curve per
-                                                band the worst code residual at 20 MS/s and 2 bits was 5.7
-                                                ns (small build) and 5.8 ns (large build). With a curve for
-                                                every slot, the second attempt, it is 5.17 ns and 5.69 ns
-                                                at 2 bits (``top_cal_run_small``, ``top_cal_run_large``)
-                                                and 1.01 ns and 1.87 ns at 4 bits, the best figure
-                                                (``top_cal_width4_small``, ``top_cal_width4_large``), on
-                                                seed 1 of the final RTL. The 3- and 1-bit runs read 2.1 to
-                                                4.2 ns and 24 to 30 ns. The tables match the model bit for
-                                                bit, and the truth script expects the same figures within
-                                                their noise spread of 0.5 to 1.3 ns. Third-order products
-                                                of the 14 slots in the ADC carry the other slots' delays,
-                                                and a curve fitted with every slot at one delay cannot
-                                                remove them. With the quantizer taken out the script
-                                                expects 0.24 to 0.30 ns
-Calibration carrier bias                        Worst 0.0121 to 0.0129 cycle at 2 bits and 0.042 cycle at 1
-                                                bit against the 0.01 cycle of the Bias calibration chapter,
-                                                for the same reason. At 4 bits it is 0.006 cycle
+Use case 3, calibration residual                Missed. The test signal now spreads the slots' code phases
+                                                (the spread bit of ``CAL_CHANNELS``), so that no other slot's
+                                                chip edge falls in a slot's early-minus-late window. A second
+                                                scheme, a code-rate offset per slot, was not tried. On seed 1 at
+                                                20 MS/s the worst code residual is now 5.93 ns at 1 bit
+                                                (``top_cal_width1_small``, was 24.5), 3.45 ns (small) and
+                                                2.94 / 4.71 ns (large, L1 / L2) at 2 bits
+                                                (``top_cal_run_small``, ``top_cal_run_large``, were 5.17
+                                                and 4.63 / 5.69) and 1.06 ns (small) and 1.36 / 1.29 ns
+                                                (large) at 4 bits, the best figure (``top_cal_width4_small``,
+                                                ``top_cal_width4_large``). The tables match the model bit
+                                                for bit. The truth script puts the noise of one draw at 1.1
+                                                to 1.7 ns per slot at 1 and 2 bits, so 1 ns on every slot
+                                                cannot be shown there with 14 slots in 16 ms. With the
+                                                quantizer taken out the spread leaves 0.71 to 0.79 ns,
+                                                against 0.30 to 0.42 ns on one phase, from the sign leak at
+                                                the epoch starts (Bias calibration, Code offset solve)
+Calibration carrier bias                        Worst 0.0115 cycle at 1 bit against the 0.01 cycle of the
+                                                Bias calibration chapter (``top_cal_width1_small``). At 2
+                                                bits it is 0.0042 to 0.0047 cycle and at 4 bits 0.0022
 Detection, Pd 0.9 within 1 dB of the curve      The Pd 0.9 point is 37.80 dB-Hz against 36.33 dB-Hz on the
                                                 ideal noncentral chi-square curve for the same cells and
                                                 threshold (+1.47 dB, ``make -C dv/unit/fft_detect detect``)
@@ -82,13 +84,12 @@ Item                                            Reason
 ``top_cal_run_small``, ``top_cal_run_large``    Use case 3 (above)
 ``top_cal_width1_small``, ``_width3_small``,    Use case 3 at other ADC widths (above)
 ``_width4_small`` and the ``_large`` ones
-``top_cal_batch40_small``                       The batched run at 40 MS/s needs 49.0 ms of signal from S0
-                                                to S1, more than a top-level test may cover
+``top_cal_batch40_small``                       The batched run at 40 MS/s needs about 35 ms of signal from
+                                                S0 to S1, more than a top-level test may cover
 ``top_cal_second_run_small``                    Two runs need 37 ms of signal, more than a top-level test
                                                 may cover. It passes
-``top_cal_core_reset_small``                    In a core reset the DAC holds its sample for three edges
-                                                with ``i_adc_valid`` high, instead of moving on to its last
-                                                sample, and is 0 from the fourth
+``top_cal_run_small_seed2`` and ``_seed3``,     Use case 3 on seeds 2 and 3 (above)
+``top_cal_width4_small_seed2`` and ``_seed3``
 ==============================================  ==============================================================
 
 Weaknesses
@@ -178,28 +179,22 @@ Back-to-back register requests                  The loss of every second request
                                                 every request in both simulators, and ``reg_back_to_back``
                                                 passes in both. Every unit now asserts the idle cycle after
                                                 a response that it relies on
-Late calibration markers                        A run ends 256 cycles after the generator's running level
-                                                falls, and a marker that reaches the core later is ignored.
-                                                If that was S0, the run hands no interval to the loop
-                                                processor. It needs the input FIFO to stall that long
-                                                (by reasoning, not seen)
-Calibration start right after a core reset      The generator's running level reads high for the first two
-                                                core cycles after a core reset only. A run judged within a
-                                                few ADC cycles of the reset could meet a generator that has
-                                                not yet seen its enable drop (by reasoning, not seen)
+Late marker of an earlier run                   A run whose marker is held back ends with cause MARKER, but
+                                                the marker is still in the input FIFO. If a new run of the
+                                                band is enabled before it arrives, it is taken as that
+                                                run's S0 (by reasoning, not seen). It needs the FIFO held
+                                                for longer than the wait, the judge and the configuration
+Start in chip 510                               The move of a batch start to the next block is run only in
+                                                ``cal_seq`` with a forced S0, since at the top level it
+                                                comes once in 511 later batches
 Lost calibration marker                         An overrun that begins before the generator starts aborts
                                                 the run before S0, so the test of cause INPUT_LOST cannot
                                                 aim at the marker sample itself. A lost S1 after a commit is
                                                 not tested: in a probe the generator gave its last sample 19
                                                 samples before the commit showed in ``CAL_COMMIT_TIC``, so
                                                 an overrun or ADC reset started from the ports comes too late
-Calibration aborts on the large build           Only the abort by a channel stop runs with two bands
-                                                (``cal_abort_band``). The other abort causes and the
-                                                refusals run on the small build only
 Calibration profile                             Calibration channels hold loop profile 0 while they run, so
                                                 that profile cannot be rewritten during a run
-Size of the calibration run module              ``jsh_cal_run`` is about 800 lines with its declarations
-                                                and assertions, past the split guide
 Equivalence after the last changes              The synthesized netlists of both builds were proved equal to
                                                 the RTL with the meander unit, before the acquisition front,
                                                 the FFT correlator and the calibration units were merged.

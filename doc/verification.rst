@@ -289,6 +289,9 @@ Test                      Stimulus and checks
                           had reached and at most one block past the writer), and band 1 commits
                           bit-exact tables.
 ``cal_abort_timeout``     ``CAL_TIMEOUT`` of 5 ms: outcome TIMEOUT with the same checks.
+                          On the large build, this and the other abort tests and ``cal_refused``
+                          run band 1 beside band 0, which must end done or on a host abort with its
+                          own S0, S1 and interval end.
 ``cal_commit_late``       The band's TIC turned off after 10 ms, so every commit is refused COMMIT_LATE until
                           an 18 ms timeout: outcome TIMEOUT with the same checks.
 ``cal_abort_adc_reset``   An ADC reset in mid-run: DAC at 0 during the reset, a sample offered in the first
@@ -303,6 +306,11 @@ Test                      Stimulus and checks
 ``cal_core_reset``        A core reset in mid-run: the DAC keeps moving until the generator stops within
                           four ADC edges, a read of ``CAL_STATUS`` offered in the first cycle after the reset
                           returns 0, every calibration register reads its reset value, and a new run starts.
+``cal_reset_start``       An ADC reset in mid-run, then a core reset of three cycles while the ADC reset
+                          holds. A ``CAL_CMD`` start in the first cycle after the core reset is refused with
+                          BUSY, and once the ADC reset ends a start is taken and the generator runs.
+``cal_late_marker``       The input FIFO is held from the commit for 4 us, so S1 reaches the core after the
+                          run has ended: outcome MARKER, ``IRQ_CAL_ABORT``, S1 not seen, tables committed.
 ========================  ==================================================================================
 
 ``make -C dv/tb -f tests/cal.mk cal_model`` runs the model alone on the
@@ -604,47 +612,32 @@ its target as signed values. The formal proof of the scheduler with the ring
 runs in CI as ``make formal``. Line and branch coverage is not measured yet.
 
 The calibration tests ran against the wired design with a curve for every
-slot, on seed 1. The DAC check, both tables and every record of ``cal_exact``
-agree with the model bit for bit on both builds, and so do those of
-``cal_run``, the width tests, ``cal_batch40``, ``cal_second_run`` and
-``cal_tracking``. The aborts, the refusals, the busy commit and ``cal_regs``
-pass on the builds they run on. ``cal_core_reset`` fails on the DAC during
-the reset (Known issues).
+slot and the spread bit set, on seed 1 unless a seed is named. The DAC check,
+both tables and every record of ``cal_exact`` agree with the model bit for bit
+on both builds, and so do those of ``cal_run`` and the width tests. The
+aborts, the refusals, ``cal_reset_start``, ``cal_late_marker`` and
+``cal_core_reset`` pass on the builds they were run on (Known issues lists the
+runs not made).
 
 Use case 3 is still missed. The worst code residual is the largest of the 14
-slots of a band, and the truth column is the truth script's mean over four
-noise draws for the same delays and curves:
+slots of a band:
 
-======================  =============  =============  ==============  =============  ==================================================================
-Build and front end     L1 code (ns)   L2 code (ns)   Carrier         Truth, L1 /    Measured by
-                                                      (cycle)         L2 (ns)
-======================  =============  =============  ==============  =============  ==================================================================
-Small, 20 MS/s, 1 bit   28.6                          0.042           24.1           ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width1 BUILD=small WIDTH=1``
-Small, 20 MS/s, 2 bits  5.2                           0.012           3.7            ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=small``
-Small, 20 MS/s, 3 bits  2.1                           0.010           1.8            ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width3 BUILD=small WIDTH=3``
-Small, 20 MS/s, 4 bits  1.4                           0.006           0.9            ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=small WIDTH=4``
-Large, 20 MS/s, 1 bit   27.7           30.4           0.042           24.1 / 29.6    ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width1 BUILD=large WIDTH=1``
-Large, 20 MS/s, 2 bits  5.3            5.5            0.013           3.7 / 5.5      ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=large``
-Large, 20 MS/s, 3 bits  1.2            4.2            0.010           1.8 / 4.0      ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width3 BUILD=large WIDTH=3``
-Large, 20 MS/s, 4 bits  0.85           1.8            0.006           0.9 / 1.4      ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=large WIDTH=4``
-Small, 40 MS/s, 2 bits  1.6                           0.012           1.7            ``make -C dv/tb -f tests/cal.mk cal TEST=cal_batch40 BUILD=small RATE=40e6``
-======================  =============  =============  ==============  =============  ==================================================================
+======================  =============  =============  ===============  ==================================================================
+Build and front end     L1 code (ns)   L2 code (ns)   Carrier (cycle)  Measured by
+======================  =============  =============  ===============  ==================================================================
+Small, 20 MS/s, 1 bit   5.93                          0.0115           ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width1 BUILD=small WIDTH=1``
+Small, 20 MS/s, 2 bits  3.45                          0.0042           ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=small``
+Small, 20 MS/s, 4 bits  1.06                          0.0022           ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=small WIDTH=4``
+Large, 20 MS/s, 2 bits  2.94           4.71           0.0045 / 0.0047  ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=large``
+Large, 20 MS/s, 4 bits  1.36           1.29           0.0022 / 0.0021  ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=large WIDTH=4``
+======================  =============  =============  ===============  ==================================================================
 
-The carrier limit of 0.01 cycle is exceeded at 1 and 2 bits and on L2 at
-3 bits (0.0103). Only L1 at 4 bits on the large build meets 1 ns, and the
-same front end on the small build reads 1.4 ns, because the two builds draw
-different noise. One noise draw moves a slot's residual by up to 1.2 ns at
-2 bits and 0.5 to 0.8 ns at 4 bits (the truth script's spread), so a single
-seed cannot show a margin below 1 ns.
-
-The per-slot curves take out the spread of the slope across the band (c1
-from -0.79 on the edge slots to -1.10 on the centre slots through a linear
-ADC at 20 MS/s), and on L1 the truth falls from 2.4 to 0.9 ns at 4 bits. On
-L2 it stays at 1.4 ns. What is left comes from the ADC. Two probes were run
-on copies of the truth script for seed 1 at 4 bits and were not kept. With
-the quantizer taken out, a curve per slot leaves 0.30 ns on L1 and 0.24 ns on
-L2 (one curve per band 2.7 and 1.4 ns). With six noise draws at each fit
-delay instead of one, L2 still reads 1.4 ns, so the noise of the fit is not
-the cause. The third-order products of the 14 slots in the ADC carry the
-other slots' delays, and a sweep with every slot at one delay cannot fit
-them. The batched run at 40 MS/s needed 49.0 ms of signal from S0 to S1.
+With every slot on one code phase the same tests read 24.5 ns at 1 bit, 5.17
+ns (small) and 4.63 / 5.69 ns (large) at 2 bits and 1.01 ns (small) and
+1.20 / 1.87 ns (large) at 4 bits, with
+carrier residuals of 0.042 and 0.012 to 0.013 cycle at 1 and 2 bits. The
+spread brings the carrier within 0.01 cycle at 2 bits and the code residual
+down by 1 to 2 ns at 2 bits and by a factor of four at 1 bit. The truth
+script's table in the Bias calibration chapter shows why 1 ns is out of reach
+at 1 and 2 bits (the noise of one draw alone) and why the spread does not
+help at 4 bits (the leak at the epoch starts).

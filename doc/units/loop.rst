@@ -308,7 +308,7 @@ Calibration mode
 ----------------
 
 A calibration channel tracks one slot of the looped-back test signal in open
-loop. We sum one window of 16 dumps aligned to the generator's epochs, after
+loop. We sum one window of the channel's first 16 whole epochs, after
 removing the slot's Hadamard sign from each dump, and then solve the slot's
 code offset and carrier phase. Each start solves once. The dumps before and
 after the window are forwarded and change nothing, and no calibration dump is
@@ -341,25 +341,26 @@ Window
 
 The dump with epoch field k closes channel epoch k - 1, whose generator epoch
 is g = G0 + k - 1. Its column is ``c = (G0 + k - 2) mod 16``, which equals
-``(g - 1) mod 16``, and g is odd exactly when c is even. The window opens at
-the first dump with k >= 2 and c = 0, takes 16 dumps and closes at the dump
-with c = 15. The first dump (k = 1) covers a partial epoch and never opens the
-window.
+``(g - 1) mod 16``, and g is odd exactly when c is even. The window takes the
+dumps with k = 2 to 17. The first dump (k = 1) covers a partial epoch and is
+left out. The signs repeat every 16 generator epochs, so any 16 consecutive
+columns are orthogonal and the window need not begin at column 0.
 
 For example, channels that start 300 samples into generator epoch 0 have
-G0 = 0. The dump with k = 2 closes generator epoch 1 in column 0 and opens the
-window, and the dump with k = 17 closes generator epoch 16 and the window.
-With G0 = 14 the window runs from k = 4 (generator epoch 17) to k = 19.
+G0 = 0. The dump with k = 2 closes generator epoch 1 in column 0, and the
+dump with k = 17 closes generator epoch 16 and the window. With G0 = 14 the
+window runs from generator epoch 15 (column 14) to generator epoch 30.
 
 Sign removal
 ~~~~~~~~~~~~
 
 With slot index i, the sign of a dump is
 
-  ``s = (-1)^(popcount((i + 1) AND c) + (n_odd AND g_odd))``
+  ``s = (-1)^(popcount(ROW[i] AND c) + (n_odd AND g_odd))``
 
-where ``n_odd = i_cal_first_odd XOR i[0]`` is the parity of the slot number
-and ``g_odd = NOT c[0]``. This is the sign s(i, g) of the test signal in the
+where ROW[i] is the Hadamard row of slot index i (bias calibration chapter,
+section Test signal), ``n_odd = i_cal_first_odd XOR i[0]`` is the parity of the
+slot number and ``g_odd = NOT c[0]``. This is the sign s(i, g) of the test signal in the
 bias calibration chapter (section Test signal). Each window dump adds s times
 its E, P and L (I and Q) into the channel's 32-bit E, P and L sums, which start
 at 0. Sixteen dumps of 28 bits never overflow them. N and H are not used.
