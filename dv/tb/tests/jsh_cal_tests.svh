@@ -314,9 +314,18 @@ virtual class jsh_cal_abort_test extends jsh_cal_test;
     jsh_check::fail("reserved channels never started");
   endtask
 
+  // The interrupt bits are shared by the bands, so with band 1 running its own end may set
+  // IRQ_CAL_DONE, and only the abort bit is checked
+  task check_abort_end(int outcome, bit s1_expected);
+    bit [31:0] irq;
+    check_end(0, outcome, s1_expected, !other_live);
+    irq_status(irq);
+    if (!irq[IRQ_CAL_ABORT]) jsh_check::fail("band 0 aborted without IRQ_CAL_ABORT");
+  endtask
+
   task end_abort(int outcome, bit s1_expected = 1);
     wait_runs(1, 19.0);
-    check_end(0, outcome, s1_expected);
+    check_abort_end(outcome, s1_expected);
     check_tables_unchanged(0);
     if (!other_live) expect_irq(IRQ_BIAS_COMMITTED, 0, "aborted run");
     check_quiet(0, 200.0);
@@ -727,7 +736,7 @@ class jsh_test_cal_late_marker extends jsh_cal_abort_test;
     env.model.bands[0].tbgen = status[15:8];
     expect_overrun[0] = status[0];
     expect_dropped[0] = -1;
-    check_end(0, CAL_ABORT_MARKER, 0);
+    check_abort_end(CAL_ABORT_MARKER, 0);
     expect_reg(jsh_cal_regs::status(0), 0, "S1 seen although it came late", 32'h8);
     env.bus.read_ok(jsh_cal_regs::commit_tic(0), tic);
     if (tic == commit_before[0]) jsh_check::fail("run with a late S1 did not commit");
