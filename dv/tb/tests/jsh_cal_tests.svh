@@ -658,6 +658,9 @@ class jsh_test_cal_reset_start extends jsh_cal_abort_test;
     env.adc[0].enable = 0;
     repeat (4) @(posedge env.adc_vif[0].clk);
 
+    // The other band's samples stop too, so that none is dropped in the reset
+    foreach (env.adc[b]) env.adc[b].enable = 0;
+    #(1us);
     @(posedge env.core_vif.clk);
     env.core_vif.rst_n <= 0;
     other_live = 0;
