@@ -645,7 +645,12 @@ class jsh_test_cal_reset_start extends jsh_cal_abort_test;
     jsh_ref_model discard;
     bit [31:0] value;
     bit [1:0] resp;
-    begin_run();
+    // The core reset ends every run, so band 1 does not calibrate here
+    start_all();
+    records_off();
+    preload_tables(0);
+    cal_configure(0);
+    cal_start(0);
     wait_channels();
     run_ms(1.0);
     pause_polling();
