@@ -41,23 +41,28 @@ Core clock, large build                         ``make synth-large`` of the fina
 Use case 3, calibration residual                Missed. The test signal now spreads the slots' code phases
                                                 (the spread bit of ``CAL_CHANNELS``), so that no other slot's
                                                 chip edge falls in a slot's early-minus-late window. A second
-                                                scheme, a code-rate offset per slot, was not tried. On seed 1 at
-                                                20 MS/s the worst code residual is now 5.93 ns at 1 bit
-                                                (``top_cal_width1_small``, was 24.5), 3.45 ns (small) and
-                                                2.94 / 4.71 ns (large, L1 / L2) at 2 bits
-                                                (``top_cal_run_small``, ``top_cal_run_large``, were 5.17
-                                                and 4.63 / 5.69) and 1.06 ns (small) and 1.36 / 1.29 ns
-                                                (large) at 4 bits, the best figure (``top_cal_width4_small``,
-                                                ``top_cal_width4_large``). The tables match the model bit
-                                                for bit. The truth script puts the noise of one draw at 1.1
-                                                to 1.7 ns per slot at 1 and 2 bits, so 1 ns on every slot
-                                                cannot be shown there with 14 slots in 16 ms. With the
-                                                quantizer taken out the spread leaves 0.71 to 0.79 ns,
-                                                against 0.30 to 0.42 ns on one phase, from the sign leak at
-                                                the epoch starts (Bias calibration, Code offset solve)
-Calibration carrier bias                        Worst 0.0115 cycle at 1 bit against the 0.01 cycle of the
-                                                Bias calibration chapter (``top_cal_width1_small``). At 2
-                                                bits it is 0.0042 to 0.0047 cycle and at 4 bits 0.0022
+                                                scheme, a code-rate offset per slot, was not tried. On seed 1
+                                                at 20 MS/s the worst code residual is now 5.93 ns (small) and
+                                                4.34 / 4.47 ns (large) at 1 bit (``top_cal_width1_small``,
+                                                ``top_cal_width1_large``, were 24.5 and 27.7 / 30.4), 3.45 ns
+                                                (small) and 2.94 / 4.71 ns (large, L1 / L2) at 2 bits
+                                                (``top_cal_run_small``, ``top_cal_run_large``, were 5.17 and
+                                                4.63 / 5.69), 2.19 ns at 3 bits (``top_cal_width3_small``, was
+                                                2.51) and 1.06 ns (small) and 1.36 / 1.29 ns (large) at 4
+                                                bits, the best figure, (``top_cal_width4_small``,
+                                                ``top_cal_width4_large``). Seeds 2 and 3 read 4.20 and 3.13 ns
+                                                at 2 bits and 1.42 and 1.37 ns at 4 bits on the small build.
+                                                The tables match the model bit for bit. The truth script puts
+                                                the noise of one draw at 1.1 to 1.7 ns per slot at 1 and 2
+                                                bits, so 1 ns on every slot cannot be shown there with 14
+                                                slots in 16 ms. With the quantizer taken out the spread leaves
+                                                0.71 to 0.79 ns, against 0.30 to 0.42 ns on one phase, from
+                                                the sign leak at the epoch starts (Bias calibration, Code
+                                                offset solve)
+Calibration carrier bias                        Worst 0.0115 cycle (small) and 0.0119 / 0.0113 cycle (large)
+                                                at 1 bit against the 0.01 cycle of the Bias calibration
+                                                chapter (``top_cal_width1_small``, ``top_cal_width1_large``).
+                                                At 2 to 4 bits it is at most 0.0047 cycle
 Detection, Pd 0.9 within 1 dB of the curve      The Pd 0.9 point is 37.80 dB-Hz against 36.33 dB-Hz on the
                                                 ideal noncentral chi-square curve for the same cells and
                                                 threshold (+1.47 dB, ``make -C dv/unit/fft_detect detect``)
@@ -184,6 +189,11 @@ Late marker of an earlier run                   A run whose marker is held back 
                                                 band is enabled before it arrives, it is taken as that
                                                 run's S0 (by reasoning, not seen). It needs the FIFO held
                                                 for longer than the wait, the judge and the configuration
+Calibration runs not made                       Of the acceptance set, 3 bits on the large build and seeds 2
+                                                and 3 at 1 and 3 bits and on the large build were not run
+                                                with the spread signal for lack of time, and only the runs
+                                                made are in the test list. ``top_cal_width3_large`` stays in
+                                                the list from before
 Start in chip 510                               The move of a batch start to the next block is run only in
                                                 ``cal_seq`` with a forced S0, since at the top level it
                                                 comes once in 511 later batches

@@ -627,17 +627,24 @@ Build and front end     L1 code (ns)   L2 code (ns)   Carrier (cycle)  Measured 
 ======================  =============  =============  ===============  ==================================================================
 Small, 20 MS/s, 1 bit   5.93                          0.0115           ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width1 BUILD=small WIDTH=1``
 Small, 20 MS/s, 2 bits  3.45                          0.0042           ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=small``
+Small, 20 MS/s, 3 bits  2.19                          0.0016           ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width3 BUILD=small WIDTH=3``
 Small, 20 MS/s, 4 bits  1.06                          0.0022           ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=small WIDTH=4``
+Small, 2 bits, seed 2   4.20                          0.0047           ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=small SEED=2``
+Small, 4 bits, seed 2   1.42                          0.0023           ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=small WIDTH=4 SEED=2``
+Small, 2 bits, seed 3   3.13                          0.0042           ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=small SEED=3``
+Small, 4 bits, seed 3   1.37                          0.0021           ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=small WIDTH=4 SEED=3``
+Large, 20 MS/s, 1 bit   4.34           4.47           0.0119 / 0.0113  ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width1 BUILD=large WIDTH=1``
 Large, 20 MS/s, 2 bits  2.94           4.71           0.0045 / 0.0047  ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=large``
 Large, 20 MS/s, 4 bits  1.36           1.29           0.0022 / 0.0021  ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=large WIDTH=4``
 ======================  =============  =============  ===============  ==================================================================
 
-With every slot on one code phase the same tests read 24.5 ns at 1 bit, 5.17
-ns (small) and 4.63 / 5.69 ns (large) at 2 bits and 1.01 ns (small) and
-1.20 / 1.87 ns (large) at 4 bits, with
-carrier residuals of 0.042 and 0.012 to 0.013 cycle at 1 and 2 bits. The
-spread brings the carrier within 0.01 cycle at 2 bits and the code residual
-down by 1 to 2 ns at 2 bits and by a factor of four at 1 bit. The truth
-script's table in the Bias calibration chapter shows why 1 ns is out of reach
-at 1 and 2 bits (the noise of one draw alone) and why the spread does not
-help at 4 bits (the leak at the epoch starts).
+With every slot on one code phase the same tests read 24.5 ns (small) and 27.7
+/ 30.4 ns (large) at 1 bit, 5.17 ns (small) and 4.63 / 5.69 ns (large) at 2
+bits, 2.51 ns at 3 bits and 1.01 ns (small) and 1.20 / 1.87 ns (large) at 4
+bits, with carrier residuals of 0.042 and 0.012 to 0.013 cycle at 1 and 2
+bits. The spread brings the carrier within 0.01 cycle at 2 bits and the code
+residual down by 1 to 2 ns at 2 bits and by a factor of four at 1 bit. At 4
+bits the figures of the two signals lie within the noise of one draw. The
+truth script's table in the Bias calibration chapter shows why 1 ns is out of
+reach at 1 and 2 bits (the noise of one draw alone) and what the spread costs
+without a quantizer (the leak at the epoch starts).
