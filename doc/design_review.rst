@@ -236,9 +236,9 @@ its current result is given in the verification plan.
        rms (Bias calibration, Test signal and Sequence). The small build's
        batched run at 40 MS/s still needs about 35 ms.
      - ``top_cal_exact_small`` and ``top_cal_run_small`` complete within 20 ms.
-       The small build's batched run needs about 35 ms now that a later
-       batch's window opens at its first whole epoch
-       (``top_cal_batch40_small``, a known issue)
+       The small build's batched run needs 34.0 ms now that a later batch's
+       window opens at its first whole epoch (``top_cal_batch40_small``, a
+       known issue)
    * - DR-18
      - High
      - A bias commit accepted after the writer passed its TIC mixes two

@@ -18,9 +18,8 @@ Coverage target (``make coverage``)             Not written yet, so CI has no li
 Place and route (``make pnr``)                  Not written yet, so there is no layout, hold timing, fast
                                                 corner or equivalence of a routed netlist
 Small-build calibration at 40 MS/s              It runs in two batches of seven. The second batch's window
-                                                opens at its first whole epoch, and the run still needs
-                                                about 35 ms of signal, more than the 20 ms a top-level test
-                                                may cover
+                                                opens at its first whole epoch, and the run still needs 34.0
+                                                ms of signal, more than the 20 ms a top-level test may cover
 ==============================================  ==============================================================
 
 Targets not met
@@ -89,8 +88,11 @@ Item                                            Reason
 ``top_cal_run_small``, ``top_cal_run_large``    Use case 3 (above)
 ``top_cal_width1_small``, ``_width3_small``,    Use case 3 at other ADC widths (above)
 ``_width4_small`` and the ``_large`` ones
-``top_cal_batch40_small``                       The batched run at 40 MS/s needs about 35 ms of signal from
-                                                S0 to S1, more than a top-level test may cover
+``top_cal_batch40_small``                       The batched run at 40 MS/s needs 34.0 ms of signal from S0 to
+                                                S1, more than a top-level test may cover. With the spread
+                                                signal the model also saw no commit after the second batch,
+                                                so its tables disagree with the design's. This was found in
+                                                the last run and not investigated
 ``top_cal_second_run_small``                    Two runs need 37 ms of signal, more than a top-level test
                                                 may cover. It passes
 ``top_cal_run_small_seed2`` and ``_seed3``,     Use case 3 on seeds 2 and 3 (above)

@@ -617,7 +617,8 @@ both tables and every record of ``cal_exact`` agree with the model bit for bit
 on both builds, and so do those of ``cal_run`` and the width tests. The
 aborts, the refusals, ``cal_reset_start``, ``cal_late_marker`` and
 ``cal_core_reset`` pass on the builds they were run on (Known issues lists the
-runs not made).
+runs not made). ``cal_batch40`` needed 34.0 ms of signal from S0 to S1, and
+its model saw no commit after the second batch (Known issues).
 
 Use case 3 is still missed. The worst code residual is the largest of the 14
 slots of a band:
