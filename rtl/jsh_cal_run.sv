@@ -9,6 +9,7 @@
 // the commit takes the same way out without the commit.
 module jsh_cal_run
   import jsh_pkg::*;
+  import jsh_cal_tables_pkg::*;
 #(
     parameter int BAND = 0
 ) (
@@ -21,6 +22,7 @@ module jsh_cal_run
     input logic      [          CH_W-1:0] i_base,
     input logic      [               3:0] i_count,
     input logic      [HALF_SPACING_W-1:0] i_half_spacing,
+    input logic                           i_spread,
     input logic      [               7:0] i_latency,
     input logic      [              31:0] i_timeout,
     input slot_cfg_t                      i_slot_cfg,
@@ -62,6 +64,7 @@ module jsh_cal_run
     output logic [NUM_SLOTS-1:0][FREQ_W-1:0] o_carr_words,
     output logic [   FREQ_W-1:0]             o_chip_rate,
     output logic                             o_first_odd,
+    output logic                             o_spread,
     input  logic                             i_gen_running,
 
     // Loop processor
@@ -92,6 +95,8 @@ module jsh_cal_run
   localparam int S1_WAIT = 256;
   localparam logic [BAND_W-1:0] BAND_ID = BAND_W'(BAND);
   localparam sidx_t OPEN_END = '1;
+  localparam logic [CHIP_IDX_W-1:0] LAST_CHIP = CHIP_IDX_W'(CODE_LEN - 1);
+  localparam int SAMPLE_HALF_W = SAMPLE_IDX_W / 2;
 
   // Outcome codes of CAL_STATUS
   localparam logic [3:0] OUT_DONE = 4'd1;
@@ -101,6 +106,7 @@ module jsh_cal_run
   localparam logic [3:0] OUT_INPUT_LOST = 4'd5;
   localparam logic [3:0] OUT_TIMEOUT = 4'd6;
   localparam logic [3:0] OUT_START = 4'd7;
+  localparam logic [3:0] OUT_MARKER = 4'd8;
 
   typedef enum logic [3:0] {
     R_IDLE,
@@ -126,19 +132,12 @@ module jsh_cal_run
   logic [31:0] timeout_r;
 
   // Generator configuration
-  logic [NUM_SLOTS-1:0][FREQ_W-1:0] words_r;
-  logic [FREQ_W-1:0] chip_rate_r;
-  logic [FREQ_W-1:0] spacing_r;
-  logic [FREQ_W-1:0] base_word_r;
-  logic signed [SLOT_NUM_W-1:0] first_slot_r;
-  logic primed_r;
-  logic term_ready_r;
-  logic [FREQ_W-1:0] slot_term_r;
-  logic first_odd_r;
-  logic [FREQ_W-1:0] word_acc_r;
-  logic [SLOT_W-1:0] config_index_r;
+  logic config_ready;
+  logic [NUM_SLOTS-1:0][FREQ_W-1:0] words;
+  logic [FREQ_W-1:0] chip_rate;
   sidx_t start_index_r;
   logic enable_r;
+  logic enabled_r;
 
   // Markers and interval
   logic s0_valid_r;
@@ -163,7 +162,9 @@ module jsh_cal_run
   logic query_pending_r;
 
   // Phase arithmetic
-  logic [1:0] phase_step_r;
+  logic [2:0] phase_step_r;
+  logic k_borrow_r;
+  sidx_t batch_sample;
   sidx_t k_diff_r;
   sidx_t k_full_r;
   logic phase_start_r;
@@ -173,11 +174,16 @@ module jsh_cal_run
   logic [3:0] phase_epoch0;
   logic [NUM_SLOTS-1:0][PHASE_W-1:0] phase_carr_frac;
   logic [3:0] epoch0_r;
+  logic [CHIP_IDX_W-1:0] start_chip_r;
+  logic [PHASE_W-1:0] start_frac_r;
+  logic start_ready_r;
+  logic [PHASE_W-1:0] member_offset_r;
+  logic [CHIP_IDX_W-1:0] next_chip_r;
 
   // Results and commit
   logic [NUM_SLOTS-1:0] solved_r;
-  logic [NUM_SLOTS-1:0][BIAS_W-1:0] code_bias_r;
-  logic [NUM_SLOTS-1:0][BIAS_W-1:0] carr_bias_r;
+  logic [NUM_SLOTS-1:0][BIAS_W-1:0] code_bias;
+  logic [NUM_SLOTS-1:0][BIAS_W-1:0] carr_bias;
   logic committed_r;
   logic [TIC_NUM_W-1:0] tic_count_r;
   logic [TIC_NUM_W-1:0] commit_tic_r;
@@ -219,23 +225,14 @@ module jsh_cal_run
 
   logic stop_member_valid;
   logic [CH_W-1:0] stop_offset;
-  logic result_member_valid;
-  logic [CH_W-1:0] result_offset;
-  logic [SLOT_W:0] result_slot_expected;
 
   assign stop_offset = i_stop_ch - base_r;
-  assign result_offset = i_result.ch - base_r;
-  assign result_slot_expected = (SLOT_W + 1)'(batch_first_r) + (SLOT_W + 1)'(result_offset);
 
   always_comb begin
-    stop_member_valid   = 1'b0;
-    result_member_valid = 1'b0;
+    stop_member_valid = 1'b0;
     for (int member = 0; member < NUM_SLOTS; member++) begin
       if (int'(stop_offset) == member && started_r[member]) begin
         stop_member_valid = 1'b1;
-      end
-      if (int'(result_offset) == member && member < int'(batch_size_r)) begin
-        result_member_valid = 1'b1;
       end
     end
   end
@@ -254,7 +251,7 @@ module jsh_cal_run
     else if (i_adc_in_reset) cause = OUT_ADC_RESET;
     else if (lost_pending_r && lost_settle_r == '0) cause = OUT_INPUT_LOST;
     else if (timer_r >= timeout_r) cause = OUT_TIMEOUT;
-    else if (state_r == R_PHASE && phase_step_r == 2'd2 && |k_full_r[SAMPLE_IDX_W-1:K_W]) begin
+    else if (state_r == R_PHASE && phase_step_r == 3'd3 && |k_full_r[SAMPLE_IDX_W-1:K_W]) begin
       cause = OUT_TIMEOUT;
     end else if (state_r == R_START && i_cmd_done && i_cmd_result != CMD_OK) cause = OUT_START;
   end
@@ -267,8 +264,8 @@ module jsh_cal_run
       .i_rst_n     (i_rst_n),
       .i_start     (phase_start_r),
       .i_k         (k_full_r[K_W-1:0]),
-      .i_chip_rate (chip_rate_r),
-      .i_carr_words(words_r),
+      .i_chip_rate (chip_rate),
+      .i_carr_words(words),
       .o_done      (phase_done),
       .o_chip      (phase_chip),
       .o_code_frac (phase_code_frac),
@@ -276,22 +273,49 @@ module jsh_cal_run
       .o_carr_frac (phase_carr_frac)
   );
 
-  // Result of the running batch
-  logic signed [BIAS_W-1:0] negated_tau;
+  // Results of the running batch
+  jsh_cal_results #(
+      .BAND(BAND)
+  ) u_results (
+      .i_clk         (i_clk),
+      .i_live        (state_r == R_START || state_r == R_SOLVE),
+      .i_base        (base_r),
+      .i_batch_first (batch_first_r),
+      .i_batch_size  (batch_size_r),
+      .i_result_valid(i_result_valid),
+      .i_result      (i_result),
+      .o_take        (result_take),
+      .o_code_bias   (code_bias),
+      .o_carr_bias   (carr_bias)
+  );
 
-  assign result_take = i_result_valid && i_result.band == BAND_ID && result_member_valid &&
-      (state_r == R_START || state_r == R_SOLVE) &&
-      result_slot_expected == (SLOT_W + 1)'(i_result.slot);
-  assign negated_tau = (i_result.code_bias == -16'sd32768) ? 16'sd32767 : -i_result.code_bias;
+  // Code phase of the member's slot, ahead of the common code by its offset
+  logic [SLOT_W-1:0] member_slot;
+  logic [PHASE_W-1:0] member_offset;
+  logic member_ahead;
+  logic [PHASE_W-1:0] member_frac;
 
-  always_ff @(posedge i_clk) begin
+  assign member_slot = batch_first_r + SLOT_W'(member_r);
+
+  always_comb begin
+    member_offset = '0;
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      if (result_take && int'(i_result.slot) == slot) begin
-        code_bias_r[slot] <= negated_tau;
-        carr_bias_r[slot] <= i_result.carr_bias;
+      if (int'(member_slot) == slot && o_spread) begin
+        member_offset = CAL_CODE_OFFSET[slot];
       end
     end
   end
+
+  // The offset is registered a cycle before the start is issued, because the
+  // slot decode and the carry into the chip index missed the clock in one cycle
+  always_ff @(posedge i_clk) begin
+    member_offset_r <= member_offset;
+    next_chip_r <= phase_chip + 1'b1;
+  end
+
+  assign {member_ahead, member_frac} = {1'b0, phase_code_frac} + {1'b0, member_offset_r};
+
+  assign batch_sample = {batch_block_r, BLOCK_SHIFT'(0)};
 
   // Batch of the next slots
   logic [SLOT_W:0] slots_left;
@@ -309,13 +333,22 @@ module jsh_cal_run
     return range;
   endfunction
 
-  // Run sequence
-  // Slot number times spacing, a cycle ahead of the first carrier word. The
-  // multiply and the add in one cycle missed the clock.
-  always_ff @(posedge i_clk) begin
-    slot_term_r <= FREQ_W'($signed(first_slot_r) * $signed(spacing_r));
-  end
+  // Generator configuration
+  jsh_cal_config u_config (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_load     (state_r == R_IDLE && i_start),
+      .i_step     (state_r == R_CONFIG),
+      .i_slot_cfg (i_slot_cfg),
+      .i_spread   (i_spread),
+      .o_ready    (config_ready),
+      .o_words    (words),
+      .o_chip_rate(chip_rate),
+      .o_first_odd(o_first_odd),
+      .o_spread   (o_spread)
+  );
 
+  // Run sequence
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= R_IDLE;
@@ -324,18 +357,9 @@ module jsh_cal_run
       half_r <= '0;
       latency_r <= '0;
       timeout_r <= '0;
-      words_r <= '0;
-      chip_rate_r <= '0;
-      spacing_r <= '0;
-      base_word_r <= '0;
-      first_slot_r <= '0;
-      primed_r <= 1'b0;
-      term_ready_r <= 1'b0;
-      first_odd_r <= 1'b0;
-      word_acc_r <= '0;
-      config_index_r <= '0;
       start_index_r <= '0;
       enable_r <= 1'b0;
+      enabled_r <= 1'b0;
       s0_valid_r <= 1'b0;
       s0_r <= '0;
       s1_valid_r <= 1'b0;
@@ -355,10 +379,14 @@ module jsh_cal_run
       settle_r <= '0;
       query_pending_r <= 1'b0;
       phase_step_r <= '0;
+      k_borrow_r <= 1'b0;
       k_diff_r <= '0;
       k_full_r <= '0;
       phase_start_r <= 1'b0;
       epoch0_r <= '0;
+      start_chip_r <= '0;
+      start_frac_r <= '0;
+      start_ready_r <= 1'b0;
       solved_r <= '0;
       committed_r <= 1'b0;
       tic_count_r <= '0;
@@ -432,16 +460,9 @@ module jsh_cal_run
             half_r <= i_half_spacing;
             latency_r <= i_latency;
             timeout_r <= i_timeout;
-            chip_rate_r <= i_slot_cfg.chip_rate;
-            spacing_r <= i_slot_cfg.spacing;
-            first_odd_r <= i_slot_cfg.first_slot[0];
-            base_word_r <= i_slot_cfg.base;
-            first_slot_r <= i_slot_cfg.first_slot;
-            primed_r <= 1'b0;
-            term_ready_r <= 1'b0;
-            config_index_r <= '0;
             start_index_r <= i_sample_index;
             timer_r <= '0;
+            enabled_r <= 1'b0;
             s0_valid_r <= 1'b0;
             s1_valid_r <= 1'b0;
             batch_r <= '0;
@@ -461,26 +482,14 @@ module jsh_cal_run
         // reached the core since the run was accepted, or S0 could be lost
         // unseen.
         R_CONFIG: begin
-          if (!term_ready_r) begin
-            term_ready_r <= 1'b1;
-          end else if (!primed_r) begin
-            word_acc_r <= base_word_r + slot_term_r;
-            primed_r   <= 1'b1;
-          end else if (int'(config_index_r) < NUM_SLOTS) begin
-            for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-              if (int'(config_index_r) == slot) begin
-                words_r[slot] <= word_acc_r;
-              end
-            end
-            word_acc_r <= word_acc_r + spacing_r;
-            config_index_r <= config_index_r + 1'b1;
-          end else if (aborting_r) begin
+          if (config_ready && aborting_r) begin
             state_r  <= R_STOP;
             member_r <= '0;
-          end else if (i_sample_index != start_index_r) begin
-            enable_r <= 1'b1;
-            timer_r  <= '0;
-            state_r  <= R_WAIT_S0;
+          end else if (config_ready && i_sample_index != start_index_r) begin
+            enable_r  <= 1'b1;
+            enabled_r <= 1'b1;
+            timer_r   <= '0;
+            state_r   <= R_WAIT_S0;
           end
         end
 
@@ -496,31 +505,45 @@ module jsh_cal_run
           end
         end
 
-        // K = 256 B - S0 - CAL_LATENCY, then the phase pipeline
+        // K = 256 B - S0 - CAL_LATENCY, then the phase pipeline. The
+        // difference is taken in two halves, as one 48-bit subtract had too
+        // little margin.
         R_PHASE: begin
           if (aborting_r) begin
             state_r  <= R_STOP;
             member_r <= '0;
           end else begin
             case (phase_step_r)
-              2'd0: begin
-                k_diff_r <= {batch_block_r, BLOCK_SHIFT'(0)} - s0_r;
+              3'd0: begin
+                {k_borrow_r, k_diff_r[SAMPLE_HALF_W-1:0]} <=
+                    {1'b0, batch_sample[SAMPLE_HALF_W-1:0]} - {1'b0, s0_r[SAMPLE_HALF_W-1:0]};
                 batch_size_r <= next_size;
                 batch_slots_r <= slot_range(batch_first_r, next_size);
-                phase_step_r <= 2'd1;
+                phase_step_r <= 3'd1;
               end
-              2'd1: begin
+              3'd1: begin
+                k_diff_r[SAMPLE_IDX_W-1:SAMPLE_HALF_W] <=
+                    batch_sample[SAMPLE_IDX_W-1:SAMPLE_HALF_W] -
+                    s0_r[SAMPLE_IDX_W-1:SAMPLE_HALF_W] - SAMPLE_HALF_W'(k_borrow_r);
+                phase_step_r <= 3'd2;
+              end
+              3'd2: begin
                 k_full_r <= k_diff_r - SAMPLE_IDX_W'(latency_r);
-                phase_step_r <= 2'd2;
+                phase_step_r <= 3'd3;
               end
-              2'd2: begin
+              3'd3: begin
                 if (!(|k_full_r[SAMPLE_IDX_W-1:K_W])) begin
                   phase_start_r <= 1'b1;
-                  phase_step_r  <= 2'd3;
+                  phase_step_r  <= 3'd4;
                 end
               end
+              // A start in the last chip of an epoch moves one block on, so that
+              // no slot's code offset carries its channel into the next epoch
               default: begin
-                if (phase_done) begin
+                if (phase_done && phase_chip == LAST_CHIP && o_spread) begin
+                  batch_block_r <= batch_block_r + 1'b1;
+                  phase_step_r  <= '0;
+                end else if (phase_done) begin
                   epoch0_r <= phase_epoch0;
                   state_r  <= R_START;
                   member_r <= '0;
@@ -534,11 +557,17 @@ module jsh_cal_run
         R_START: begin
           if (!cmd_pending_r) begin
             if (aborting_r) begin
-              state_r  <= R_STOP;
+              state_r <= R_STOP;
               member_r <= '0;
+              start_ready_r <= 1'b0;
+            end else if (member_r < batch_size_r && !start_ready_r) begin
+              start_ready_r <= 1'b1;
             end else if (member_r < batch_size_r) begin
+              start_ready_r <= 1'b0;
               cmd_pending_r <= 1'b1;
               cmd_block_r   <= batch_block_r;
+              start_chip_r  <= member_ahead ? next_chip_r : phase_chip;
+              start_frac_r  <= member_frac;
             end else begin
               state_r <= R_SOLVE;
             end
@@ -656,7 +685,14 @@ module jsh_cal_run
             if (s0_valid_r && !s1_valid_r) begin
               end_r <= i_sample_index + SAMPLE_IDX_W'(latency_r) + 1'b1;
             end
-            if (committed_r) begin
+            // A marker still missing at the end of the wait, for example behind a
+            // held input FIFO, ends the run with its own cause, committed or not
+            if (aborting_r) begin
+              irq_abort_r <= 1'b1;
+            end else if (enabled_r && !(s0_valid_r && s1_valid_r)) begin
+              outcome_r   <= OUT_MARKER;
+              irq_abort_r <= 1'b1;
+            end else if (committed_r) begin
               outcome_r  <= OUT_DONE;
               irq_done_r <= 1'b1;
             end else begin
@@ -685,8 +721,8 @@ module jsh_cal_run
       o_cmd.cfg.profile = '0;
       o_cmd.cfg.mode = MODE_CAL;
       o_cmd.cfg.half_spacing = half_r;
-      o_cmd.chip = phase_chip;
-      o_cmd.code_frac = phase_code_frac;
+      o_cmd.chip = start_chip_r;
+      o_cmd.code_frac = start_frac_r;
       o_cmd.carr_frac = '0;
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         if (int'(batch_first_r) + int'(member_r) == slot) begin
@@ -712,14 +748,13 @@ module jsh_cal_run
   assign o_commit_valid = state_r == R_COMMIT;
   assign o_commit.band = BAND_ID;
   assign o_commit.tic = commit_req_tic_r;
-  assign o_commit.code_bias = code_bias_r;
-  assign o_commit.carr_bias = carr_bias_r;
+  assign o_commit.code_bias = code_bias;
+  assign o_commit.carr_bias = carr_bias;
 
   // Outputs
   assign o_gen_enable = enable_r;
-  assign o_carr_words = words_r;
-  assign o_chip_rate = chip_rate_r;
-  assign o_first_odd = first_odd_r;
+  assign o_carr_words = words;
+  assign o_chip_rate = chip_rate;
   assign o_cal_active = active_r;
   assign o_cal_start = s0_r;
   assign o_cal_end = end_r;
@@ -795,9 +830,9 @@ module jsh_cal_run
   // The generator configuration changes only with the enable low
   property p_config_quiet;
     @(posedge i_clk) disable iff (!i_rst_n) enable_r |-> $stable(
-        words_r
+        words
     ) && $stable(
-        chip_rate_r
+        chip_rate
     );
   endproperty
   a_config_quiet :

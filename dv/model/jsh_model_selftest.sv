@@ -355,18 +355,18 @@ module jsh_model_selftest;
                             "tau with the fitted curve");
 
     // Sample 0: chip 0, epoch 0, slot index 0 adds COS[0] to I
-    jsh_cal_math::slot_sample(0, 32'h1234_5678, 32'h0688_5A3E, 1, 0, value_i, value_q);
+    jsh_cal_math::slot_sample(0, 32'h1234_5678, 32'h0688_5A3E, 1, 1, 0, value_i, value_q);
     jsh_check::expect_equal(value_i, 36, "slot 0 at sample 0, I");
     jsh_check::expect_equal(value_q, 0, "slot 0 at sample 0, Q");
 
-    // Windows from G0 = 0 (dumps 2 to 17) and G0 = 14 (dumps 4 to 19)
+    // Windows from G0 = 0 and G0 = 14 both take dumps 2 to 17
     foreach (words[i]) words[i] = 0;
     for (int g0 = 0; g0 < 16; g0 += 14) begin
       window = new(3, g0);
       hits = 0;
       for (int k = 1; k <= 40; k++) begin
         if (window.dump(k, k, 1, 100, 0, 100, 0, 100, 0, -32'sd62259, 0)) begin
-          jsh_check::expect_equal(k, (g0 == 0) ? 17 : 19, $sformatf("closing dump, G0 %0d", g0));
+          jsh_check::expect_equal(k, 17, $sformatf("closing dump, G0 %0d", g0));
           hits++;
         end
       end
@@ -381,7 +381,7 @@ module jsh_model_selftest;
     end
     // K = 5 x 256 - 700 - 20 = 560 at 20 MS/s
     words[0] = 32'h1234_5678;
-    start = jsh_cal_math::start_at(5, 700, 20, 32'h068A_71DE, words);
+    start = jsh_cal_math::start_at(5, 700, 20, 32'h068A_71DE, words, 1);
     jsh_check::expect_equal(start.chip, 14, "chip of the start");
     jsh_check::expect_equal(start.code_frac, 32'h4ED9_15A0, "code fraction of the start");
     jsh_check::expect_equal(start.epoch0, 0, "G0 of the start");

@@ -249,14 +249,42 @@ endclass
 
 // Aborted runs leave the tables, stop the generator and end with CAL_ABORT
 virtual class jsh_cal_abort_test extends jsh_cal_test;
+  // On the large build band 1 calibrates at the same time and must come through the case
+  // on band 0 untouched
+  bit other_live = 0;
+
   function new(string name);
     super.new(name);
     modelled = 0;
   endfunction
 
   function void setup();
-    use_bands(1, 20.0e6, 2);
+    use_bands(NUM_BANDS, 20.0e6, 2);
   endfunction
+
+  task start_other();
+    if (NUM_BANDS < 2) return;
+    cal_configure(1);
+    cal_start(1);
+    other_live = 1;
+  endtask
+
+  // Band 1 ends on a host abort, or done if its run has already committed
+  task end_other();
+    int phase;
+    int outcome;
+    if (!other_live) return;
+    other_live = 0;
+    cal_status(1, phase, outcome);
+    if (phase != 0) begin
+      env.bus.write_ok(jsh_cal_regs::cmd, 32'h12);
+      wait_runs(2'b10, 19.0);
+      cal_status(1, phase, outcome);
+    end
+    if (outcome != CAL_ABORT_HOST && outcome != CAL_OUTCOME_DONE)
+      jsh_check::fail($sformatf("band 1 run ended with outcome %0d beside the band 0 case", outcome));
+    check_end(1, outcome, 1, 0);
+  endtask
 
   // No record is formed while the writer is off, TIC records included, so the model expects
   // none. The model does not run the reserved channels in these tests.
@@ -272,6 +300,7 @@ virtual class jsh_cal_abort_test extends jsh_cal_test;
     preload_tables(0);
     cal_configure(0, timeout_cycles);
     cal_start(0);
+    start_other();
   endtask
 
   // Until the band's reserved channels run
@@ -285,12 +314,22 @@ virtual class jsh_cal_abort_test extends jsh_cal_test;
     jsh_check::fail("reserved channels never started");
   endtask
 
+  // The interrupt bits are shared by the bands, so with band 1 running its own end may set
+  // IRQ_CAL_DONE, and only the abort bit is checked
+  task check_abort_end(int outcome, bit s1_expected);
+    bit [31:0] irq;
+    check_end(0, outcome, s1_expected, !other_live);
+    irq_status(irq);
+    if (!irq[IRQ_CAL_ABORT]) jsh_check::fail("band 0 aborted without IRQ_CAL_ABORT");
+  endtask
+
   task end_abort(int outcome, bit s1_expected = 1);
     wait_runs(1, 19.0);
-    check_end(0, outcome, s1_expected);
+    check_abort_end(outcome, s1_expected);
     check_tables_unchanged(0);
-    expect_irq(IRQ_BIAS_COMMITTED, 0, "aborted run");
+    if (!other_live) expect_irq(IRQ_BIAS_COMMITTED, 0, "aborted run");
     check_quiet(0, 200.0);
+    end_other();
     report();
   endtask
 endclass
@@ -411,6 +450,7 @@ class jsh_test_cal_abort_overrun extends jsh_cal_abort_test;
     half_period = env.adc_vif[0].half_period;
     env.adc_vif[0].half_period = 0.4;
     cal_start(0);
+    start_other();
     #(4us);
     env.adc_vif[0].half_period = half_period;
     #(5us);
@@ -440,6 +480,7 @@ class jsh_test_cal_refused extends jsh_cal_abort_test;
     start_all();
     records_off();
     preload_tables(0);
+    start_other();
 
     // Arguments
     count = 0;
@@ -530,6 +571,7 @@ class jsh_test_cal_core_reset extends jsh_cal_abort_test;
     foreach (env.monitor[b]) env.monitor[b].model = discard;
     @(posedge env.core_vif.clk);
     env.core_vif.rst_n <= 0;
+    other_live = 0;
     cycles = 0;
     // ADC edges that still find a sample on the DAC: two for the enable synchronizer, one
     // for the last sample and one more for its return to 0, counted from the first edge
@@ -588,6 +630,127 @@ class jsh_test_cal_core_reset extends jsh_cal_abort_test;
     wait_channels();
     env.bus.write_ok(jsh_cal_regs::cmd, 32'h2);
     end_abort(CAL_ABORT_HOST);
+  endtask
+endclass
+
+// A start written in the first cycle after a core reset, while an ADC reset keeps the
+// generator from seeing its enable drop, is refused with BUSY. Once the ADC reset ends a
+// start is taken and the generator runs.
+class jsh_test_cal_reset_start extends jsh_cal_abort_test;
+  function new(string name = "cal_reset_start");
+    super.new(name);
+  endfunction
+
+  task scenario_body();
+    jsh_ref_model discard;
+    bit [31:0] value;
+    bit [1:0] resp;
+    // The core reset ends every run, so band 1 does not calibrate here
+    start_all();
+    records_off();
+    preload_tables(0);
+    cal_configure(0);
+    cal_start(0);
+    wait_channels();
+    run_ms(1.0);
+    pause_polling();
+
+    discard = new();
+    foreach (env.monitor[b]) env.monitor[b].model = discard;
+    @(posedge env.adc_vif[0].clk);
+    env.adc_vif[0].rst_n <= 0;
+    loopback[0].adc_reset();
+    env.adc[0].enable = 0;
+    repeat (4) @(posedge env.adc_vif[0].clk);
+
+    // The other band's samples stop too, so that none is dropped in the reset
+    foreach (env.adc[b]) env.adc[b].enable = 0;
+    #(1us);
+    @(posedge env.core_vif.clk);
+    env.core_vif.rst_n <= 0;
+    other_live = 0;
+    repeat (3) @(posedge env.core_vif.clk);
+    env.core_vif.rst_n <= 1;
+    env.bus.write(jsh_cal_regs::cmd, 32'h1, resp);
+    if (resp != 2'b10) jsh_check::fail($sformatf("start after the core reset answered %0d", resp));
+    env.bus.read_ok(REG_REFUSAL, value);
+    if (value[3:0] != 4'(CMD_BUSY))
+      jsh_check::fail($sformatf("start after the core reset refused with code %0d, expected BUSY",
+                                value[3:0]));
+    if (loopback[0].running) jsh_check::fail("generator running in the ADC reset");
+
+    @(posedge env.adc_vif[0].clk);
+    env.adc_vif[0].rst_n <= 1;
+    #(2000ns);
+
+    env.model = new();
+    env.scoreboard = new(env.model);
+    env.bus.model = env.model;
+    foreach (env.monitor[b]) begin
+      env.monitor[b].model = env.model;
+      env.monitor[b].count = 0;
+    end
+    record_check.restart();
+    env.starts = 0;
+    env.configure();
+    foreach (env.adc[b]) begin
+      loopback[b].index_offset = longint'(env.adc[b].driven);
+      env.adc[b].enable = cfg.bands[b].used;
+    end
+    #(20us);
+    start_all();
+    records_off();
+    cal_configure(0);
+    clear_irq(IRQ_CAL_ABORT);
+    cal_start(0);
+    wait_channels();
+    if (!loopback[0].running) jsh_check::fail("generator not running after the accepted start");
+    env.bus.write_ok(jsh_cal_regs::cmd, 32'h2);
+    end_abort(CAL_ABORT_HOST);
+  endtask
+endclass
+
+// The input FIFO is held from the commit until after the run has ended, so S1 reaches the
+// core late. The run must end with cause MARKER and the abort interrupt, with its tables
+// committed and S1 not seen.
+class jsh_test_cal_late_marker extends jsh_cal_abort_test;
+  localparam real HOLD_US = 4.0;
+
+  function new(string name = "cal_late_marker");
+    super.new(name);
+  endfunction
+
+  task scenario_body();
+    int phase;
+    int outcome;
+    bit [31:0] status;
+    bit [31:0] tic;
+    begin_run();
+    wait_channels();
+    run_ms(15.0);
+    do begin
+      #(100ns);
+      cal_status(0, phase, outcome);
+    end while (phase != 0 && phase < 4);
+    if (phase == 0) jsh_check::fail("run ended before the commit was seen");
+    env.adc_vif[0].hold_fifo = 1;
+    #(HOLD_US * 1us);
+    cal_status(0, phase, outcome);
+    if (phase != 0) jsh_check::fail($sformatf("run still in phase %0d with S1 held back", phase));
+    env.adc_vif[0].hold_fifo = 0;
+    #(5us);
+
+    env.bus.read_ok(env.input_reg(0, REG_IN_STATUS), status);
+    env.model.bands[0].tbgen = status[15:8];
+    expect_overrun[0] = status[0];
+    expect_dropped[0] = -1;
+    check_abort_end(CAL_ABORT_MARKER, 0);
+    expect_reg(jsh_cal_regs::status(0), 0, "S1 seen although it came late", 32'h8);
+    env.bus.read_ok(jsh_cal_regs::commit_tic(0), tic);
+    if (tic == commit_before[0]) jsh_check::fail("run with a late S1 did not commit");
+    for (int m = 0; m < count; m++) wait_idle(base[0] + m);
+    end_other();
+    report();
   endtask
 endclass
 
@@ -825,6 +988,14 @@ function automatic jsh_test jsh_make_cal_test(string name);
     end
     "cal_second_run": begin
       jsh_test_cal_second_run test = new();
+      return test;
+    end
+    "cal_reset_start": begin
+      jsh_test_cal_reset_start test = new();
+      return test;
+    end
+    "cal_late_marker": begin
+      jsh_test_cal_late_marker test = new();
       return test;
     end
     "cal_commit_busy": begin

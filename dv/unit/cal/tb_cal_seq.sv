@@ -14,6 +14,7 @@ module tb_cal_seq;
   localparam int CAL_OUT_INPUT_LOST = 5;
   localparam int CAL_OUT_TIMEOUT = 6;
   localparam int CAL_OUT_START = 7;
+  localparam int CAL_OUT_MARKER = 8;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -60,7 +61,12 @@ module tb_cal_seq;
   logic [NUM_BANDS-1:0][NUM_SLOTS-1:0][FREQ_W-1:0] gen_words;
   logic [NUM_BANDS-1:0][FREQ_W-1:0] gen_chip_rate;
   logic [NUM_BANDS-1:0] gen_first_odd;
+  logic [NUM_BANDS-1:0] gen_spread;
   logic [NUM_BANDS-1:0] gen_running;
+  logic [NUM_BANDS-1:0] gen_ready;
+
+  // The model generator is ready whenever it is idle
+  assign gen_ready = ~gen_running;
   logic irq_done;
   logic irq_abort;
 
@@ -107,7 +113,9 @@ module tb_cal_seq;
       .o_gen_words    (gen_words),
       .o_gen_chip_rate(gen_chip_rate),
       .o_gen_first_odd(gen_first_odd),
+      .o_gen_spread   (gen_spread),
       .i_gen_running  (gen_running),
+      .i_gen_ready    (gen_ready),
       .o_irq_done     (irq_done),
       .o_irq_abort    (irq_abort)
   );
@@ -139,15 +147,23 @@ module tb_cal_seq;
     return table_cfg.base + 32'((32'(signed'(table_cfg.first_slot)) + slot) * table_cfg.spacing);
   endfunction
 
+  // Code phase offset of slot index i, 2^-32 chip
+  function automatic longint unsigned code_offset(input int slot);
+    return ((longint'(slot) << 32) + 64'd7) / 64'd14;
+  endfunction
+
   typedef struct {
     logic [CHIP_IDX_W-1:0] chip;
     logic [31:0] code_frac;
     logic [3:0] epoch0;
+    logic [CHIP_IDX_W-1:0] slot_chip[NUM_SLOTS];
+    logic [31:0] slot_frac[NUM_SLOTS];
     logic [31:0] carr_frac[NUM_SLOTS];
   } start_state_t;
 
   function automatic start_state_t start_state(input slot_cfg_t table_cfg, input sidx_t s0,
-                                               input block_t block, input int latency);
+                                               input block_t block, input int latency,
+                                               input logic spread);
     start_state_t state;
     longint unsigned k;
     longint unsigned position;
@@ -159,6 +175,9 @@ module tb_cal_seq;
     state.code_frac = position[31:0];
     state.epoch0 = 4'((chips / 511) % 16);
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      position = longint'(state.code_frac) + (spread ? code_offset(slot) : 64'd0);
+      state.slot_frac[slot] = position[31:0];
+      state.slot_chip[slot] = state.chip + CHIP_IDX_W'(position >> 32);
       state.carr_frac[slot] = newman(slot) + 32'(k * longint'(carrier_word(table_cfg, slot)));
     end
     return state;
@@ -440,6 +459,8 @@ module tb_cal_seq;
   // Generator model: running follows the enable after a few cycles, and the
   // markers come through the input path later still
   int marker_delay = 40;
+  logic s0_forced[NUM_BANDS] = '{default: 1'b0};
+  sidx_t s0_force_index[NUM_BANDS];
   sidx_t s0_given[NUM_BANDS];
   sidx_t s1_given[NUM_BANDS];
   logic drop_s1[NUM_BANDS];
@@ -457,7 +478,7 @@ module tb_cal_seq;
           fork
             begin
               repeat (marker_delay) @(posedge clk);
-              s0_given[band] = sample_index[band];
+              s0_given[band] = s0_forced[band] ? s0_force_index[band] : sample_index[band];
               @(negedge clk);
               marker_valid[band] = 1'b1;
               marker_index[band] = s0_given[band];
@@ -512,14 +533,20 @@ module tb_cal_seq;
 
   // Slot tables and settings of a run
   int latency[NUM_BANDS];
+  logic spread[NUM_BANDS];
 
   task automatic set_band(input int band, input int base, input int count, input int lat);
+    logic [31:0] value;
     slot_cfg[band].base = $urandom;
     slot_cfg[band].spacing = $urandom;
     slot_cfg[band].first_slot = SLOT_NUM_W'($urandom_range(31));
     slot_cfg[band].chip_rate = 32'($urandom_range(32'h0400_0000, 32'h2000_0000));
     latency[band] = lat;
-    write_reg(band_reg(band, REG_CAL_CHANNELS), 32'(base | (count << 8) | (3277 << 16)), CMD_OK);
+    spread[band] = 1'($urandom_range(1));
+    write_reg(band_reg(band, REG_CAL_CHANNELS),
+              32'(base | (count << 8) | (int'(spread[band]) << 12) | (3277 << 16)), CMD_OK);
+    read_reg(band_reg(band, REG_CAL_CHANNELS), value);
+    if (value[12] != spread[band]) fail($sformatf("band %0d CAL_CHANNELS spread bit", band));
     write_reg(band_reg(band, REG_CAL_LATENCY), 32'(lat), CMD_OK);
   endtask
 
@@ -548,7 +575,14 @@ module tb_cal_seq;
                               input block_t block);
     start_state_t state;
     logic [31:0] block_lo;
-    state = start_state(slot_cfg[band], s0_given[band], block, latency[band]);
+    state = start_state(slot_cfg[band], s0_given[band], block, latency[band], spread[band]);
+
+    // With the phases spread, a start in the last chip of an epoch moves one block on
+    if (spread[band] && state.chip == CHIP_IDX_W'(510)) begin
+      block++;
+      state = start_state(slot_cfg[band], s0_given[band], block, latency[band], spread[band]);
+    end
+    if (gen_spread[band] != spread[band]) fail($sformatf("band %0d generator spread", band));
     for (int member = 0; member < size; member++) begin
       automatic int channel = base + member;
       automatic cal_cmd_t taken = ch_start_cmd[channel];
@@ -561,14 +595,14 @@ module tb_cal_seq;
       end
       if (taken.block != block)
         fail($sformatf("channel %0d start block %0d, expected %0d", channel, taken.block, block));
-      if (taken.chip != state.chip || taken.code_frac != state.code_frac) begin
+      if (taken.chip != state.slot_chip[slot] || taken.code_frac != state.slot_frac[slot]) begin
         fail($sformatf(
              "channel %0d code %0d/%h, expected %0d/%h",
              channel,
              taken.chip,
              taken.code_frac,
-             state.chip,
-             state.code_frac
+             state.slot_chip[slot],
+             state.slot_frac[slot]
              ));
       end
       if (taken.carr_frac != state.carr_frac[slot]) begin
@@ -642,13 +676,18 @@ module tb_cal_seq;
 
   // A whole run of one band
   task automatic full_run(input int band, input int base, input int count);
+    set_band(band, base, count, $urandom_range(255));
+    checked_run(band, base, count);
+  endtask
+
+  // A run with the band already set, every start and the end checked
+  task automatic checked_run(input int band, input int base, input int count);
     logic [31:0] tic_before;
     int first_slot;
     int batch;
     int done_before;
     done_before = band_done_count[band];
     starts_seen[band] = 0;
-    set_band(band, base, count, $urandom_range(255));
     start_run(band, CMD_OK);
     wait_phase(band, 2, 2000);
     first_slot = 0;
@@ -660,7 +699,7 @@ module tb_cal_seq;
       while (starts_seen[band] < first_slot + size) @(posedge clk);
       if (batch == 0) block = block_of(s0_given[band]) + 2;
       else block = ch_start_cmd[base].block;
-      if (batch != 0 && (block < writer_seen + 2 - 1 || block > writer_seen + 2 + 1)) begin
+      if (batch != 0 && (block < writer_seen + 2 - 1 || block > writer_seen + 2 + 2)) begin
         fail($sformatf("batch %0d block %0d not W + 2 near %0d", batch, block, writer_seen));
       end
       tic_before = tic_count[band];
@@ -695,6 +734,19 @@ module tb_cal_seq;
 
   task automatic wait_idle_channels();
     repeat (release_delay + 40) @(posedge clk);
+  endtask
+
+  // A run whose S1 was dropped: not seen, and the end taken from the sample index
+  task automatic check_without_s1(input int band);
+    logic [31:0] value;
+    read_reg(band_reg(band, REG_CAL_STATUS), value);
+    if (value[3]) fail("S1 seen although it was dropped");
+    if (cal_end[band] <= s0_given[band] ||
+        cal_end[band] > sample_index[band] + 48'(latency[band]) + 48'd1) begin
+      fail("interval end without S1 not taken from the sample index");
+    end
+    drop_s1[band] = 1'b0;
+    wait_idle_channels();
   endtask
 
   int base_of[NUM_BANDS];
@@ -823,6 +875,21 @@ module tb_cal_seq;
     full_run(0, base_of[0], 5);
     wait_idle_channels();
     release_delay = 30;
+
+    // At almost one chip a sample and S0 one sample into its block, K = 511 at
+    // the first block B puts the start in chip 510, so the batch starts at B + 1
+    set_band(0, base_of[0], 14, 0);
+    spread[0] = 1'b1;
+    write_reg(band_reg(0, REG_CAL_CHANNELS), 32'(base_of[0] | (14 << 8) | (1 << 12) | (3277 << 16)),
+              CMD_OK);
+    slot_cfg[0].chip_rate = 32'hFFFF_FFFF;
+    s0_force_index[0] = {sample_index[0][47:8] + 40'd2, 8'd1};
+    s0_forced[0] = 1'b1;
+    checked_run(0, base_of[0], 14);
+    s0_forced[0] = 1'b0;
+    if (ch_start_cmd[base_of[0]].block != block_of(s0_force_index[0]) + 3)
+      fail("start in chip 510 not moved to the next block");
+    wait_idle_channels();
     if (commit_busy_left != 0) fail("busy commit answers not used up");
 
     // Write lock during a run, and the host abort. Results now come late, so
@@ -890,13 +957,7 @@ module tb_cal_seq;
     repeat (20) @(negedge clk);
     adc_in_reset[0] = 1'b0;
     expect_abort(0, base_of[0], 14, CAL_OUT_ADC_RESET, commits_before);
-    read_reg(band_reg(0, REG_CAL_STATUS), value);
-    if (value[3]) fail("S1 seen although it was dropped");
-    if (cal_end[0] <= s0_given[0] || cal_end[0] > sample_index[0] + 48'd9 + 48'd1) begin
-      fail("interval end without S1 not taken from the sample index");
-    end
-    drop_s1[0] = 1'b0;
-    wait_idle_channels();
+    check_without_s1(0);
 
     // The scheduler refuses a start
     commits_before  = commits_seen[0];
@@ -919,6 +980,20 @@ module tb_cal_seq;
     results_auto = 1;
     write_reg(band_reg(0, REG_CAL_TIMEOUT), 32'd8325000, CMD_OK);
     wait_idle_channels();
+
+    // A committed run whose S1 never comes ends with cause MARKER and the
+    // abort interrupt, and its interval ends at the sample index
+    commits_before = commits_seen[0];
+    abort_before = irq_abort_count;
+    drop_s1[0] = 1'b1;
+    start_run(0, CMD_OK);
+    wait_phase(0, 2, 2000);
+    while (dut.run_busy[0]) @(posedge clk);
+    expect_outcome(0, CAL_OUT_MARKER);
+    if (commits_seen[0] != commits_before + 1) fail("run without S1 did not commit");
+    repeat (4) @(posedge clk);
+    if (irq_abort_count != abort_before + 1) fail("run without S1 raised no abort interrupt");
+    check_without_s1(0);
 
     // Core reset in a run: everything back to reset values, generators off
     start_run(0, CMD_OK);
