@@ -48,6 +48,10 @@ class jsh_adc_driver;
     step = step * cfg.quantizer_scale;
   endfunction
 
+  function real slot_if(int slot);
+    return jsh_frontend::slot_if(band, slot) + cfg.if_offset_hz;
+  endfunction
+
   // Truth at a future sample, in closed form
   function real doppler_at(jsh_sat sat, longint unsigned sample);
     return sat.doppler_hz + sat.rate_hz_s * real'(sample) / cfg.rate_hz;
@@ -67,9 +71,7 @@ class jsh_adc_driver;
     real n;
     n = real'(sample);
     return jsh_frontend::wrap_unit(
-        sat.carrier_cycles + (jsh_frontend::slot_if(
-            band,
-            sat.slot) + sat.doppler_hz) * n /
+        sat.carrier_cycles + (slot_if(sat.slot) + sat.doppler_hz) * n /
                                    cfg.rate_hz + sat.rate_hz_s * n * (n - 1.0) /
                                    (2.0 * cfg.rate_hz * cfg.rate_hz)
     );
@@ -125,7 +127,7 @@ class jsh_adc_driver;
       x_q += value * sin_table[index];
 
       doppler = sats[k].doppler_hz + sats[k].rate_hz_s * t;
-      carr_phase[k] += (jsh_frontend::slot_if(band, sats[k].slot) + doppler) / cfg.rate_hz;
+      carr_phase[k] += (slot_if(sats[k].slot) + doppler) / cfg.rate_hz;
       carr_phase[k] -= $floor(carr_phase[k]);
       code_phase[k] += 511.0e3 / cfg.rate_hz * (1.0 + doppler / jsh_frontend::slot_rf(
           band, sats[k].slot

@@ -38,6 +38,9 @@ class jsh_axi_mem;
   jsh_axi_burst ar_queue[$];
   jsh_axi_burst b_waiting[AXI_ID_W**2][$];
   jsh_axi_burst current_write;
+  bit [63:0] current_data[$];
+  jsh_coverage cov;
+  int aw_stall = 0;
   int current_beat = 0;
   int beats_written = 0;
   int bursts_by_id[int];
@@ -135,6 +138,7 @@ class jsh_axi_mem;
         if (current_write == null && aw_queue.size() > 0) begin
           current_write = aw_queue.pop_front();
           current_beat  = 0;
+          current_data.delete();
         end
         if (current_write == null) begin
           jsh_check::fail("write data without an accepted address");
@@ -143,6 +147,7 @@ class jsh_axi_mem;
               current_write.addr + current_beat * 8 <= error_high)
             current_write.resp = error_resp;
           else write_word(current_write.addr + current_beat * 8, vif.wdata);
+          current_data.push_back(vif.wdata);
           beats_written++;
           current_beat++;
           if (vif.wlast !== (current_beat == current_write.beats))
@@ -150,11 +155,17 @@ class jsh_axi_mem;
                 $sformatf(
                 "WLAST %b on beat %0d of %0d", vif.wlast, current_beat, current_write.beats));
           if (current_beat == current_write.beats) begin
+            if (cov != null)
+              cov.on_write_burst(int'(current_write.id), int'(current_write.resp), current_data);
             b_waiting[current_write.id].push_back(current_write);
             current_write = null;
           end
         end
       end
+      // Stalls of the address handshake over 1,000 cycles
+      if (vif.awvalid === 1'b1 && !vif.awready) aw_stall++;
+      else aw_stall = 0;
+      if (aw_stall == 1000 && cov != null) cov.on_aw_stall();
       vif.awready <= chance(aw_ready_pct) && !write_hold;
       // Data may wait for its address, so ready only once one is known
       vif.wready <= chance(

@@ -3,7 +3,10 @@
 class jsh_axil_master;
   virtual jsh_axil_if vif;
   jsh_ref_model model;
-  semaphore lock;
+  jsh_coverage cov;
+  // Named in std, since the second simulator loses the implicit import of std once a package
+  // class holds a covergroup
+  std::semaphore lock;
   int timeout_cycles = 4000;
   int accesses = 0;
 
@@ -63,6 +66,7 @@ class jsh_axil_master;
     end
     accesses++;
     model.reg_write(addr, data, resp);
+    if (cov != null) cov.on_write(addr, data, resp);
     lock.put();
   endtask
 
@@ -97,6 +101,7 @@ class jsh_axil_master;
     end
     accesses++;
     model.reg_read(addr, data, resp);
+    if (cov != null) cov.on_read(addr, data, resp);
     lock.put();
   endtask
 

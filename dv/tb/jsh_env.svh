@@ -9,6 +9,7 @@ class jsh_env;
 
   jsh_ref_model model;
   jsh_scoreboard scoreboard;
+  jsh_coverage cov;
   jsh_axil_master bus;
   jsh_axi_mem mem;
   jsh_ring_reader ring;
@@ -43,8 +44,13 @@ class jsh_env;
     mem.w_ready_pct = cfg.w_ready_pct;
     mem.b_delay_max = cfg.b_delay_max;
     ring = new(bus, mem);
+    cov = new();
+    bus.cov = cov;
+    mem.cov = cov;
+    ring.cov = cov;
     scenario = new();
     if (cfg.scenario_path != "") scenario.load(cfg.scenario_path);
+    foreach (cfg.sats[k]) scenario.sats.push_back(cfg.sats[k]);
     foreach (adc[b]) begin
       adc[b] = new(adc_vif[b], b, cfg.bands[b]);
       monitor[b] = new(adc_vif[b], b, model);
@@ -61,6 +67,7 @@ class jsh_env;
     end
     bus.idle();
     mem.run();
+    cov.watch(core_vif, axil_vif, adc_vif);
     foreach (adc[b]) begin
       fork
         automatic int band = b;
@@ -108,17 +115,19 @@ class jsh_env;
       rate = cfg.bands[b].rate_hz;
       bus.write_ok(input_reg(b, REG_IN_CTRL), {
                    28'b0, 2'(cfg.bands[b].encoding), 2'(cfg.bands[b].width - 1)});
-      bus.write_ok(nco_reg(b, REG_NCO_BASE), jsh_frontend::word(jsh_frontend::if_base(b) / rate));
+      bus.write_ok(nco_reg(b, REG_NCO_BASE), jsh_frontend::word(
+                   (jsh_frontend::if_base(b) + cfg.bands[b].if_offset_hz) / rate));
       bus.write_ok(nco_reg(b, REG_NCO_SPACING), jsh_frontend::word(
                    jsh_frontend::rf_spacing(b) / rate));
-      bus.write_ok(nco_reg(b, REG_NCO_FIRST_SLOT), 32'h19);
+      bus.write_ok(nco_reg(b, REG_NCO_FIRST_SLOT), 32'(5'(cfg.bands[b].first_slot)));
       bus.write_ok(nco_reg(b, REG_NCO_CHIP_RATE), jsh_frontend::word(511.0e3 / rate));
       for (int i = 0; i < NUM_SLOTS; i++) begin
         bus.write_ok(nco_reg(b, REG_NCO_RATIO0 + 16'(4 * i)), jsh_frontend::word(
-                     511.0e3 / jsh_frontend::slot_rf(b, i - 7), 40));
+                     511.0e3 / jsh_frontend::slot_rf(b, i + cfg.bands[b].first_slot), 40));
       end
       bus.write_ok(WIN_SCHED + REG_BAND_KHZ0 + 16'(4 * b), 32'(int'($ceil(rate / 1000.0))));
     end
+    if (cfg.core_khz != 333000) bus.write_ok(WIN_SCHED + REG_CORE_KHZ, 32'(cfg.core_khz));
 
     mem.words.delete();
     ring.place(cfg.ring_base, cfg.ring_size);
@@ -176,7 +185,8 @@ class jsh_env;
                      bit [31:0] code_corr, int chip, bit [31:0] code_frac, bit [31:0] carr_frac);
     bus.write_ok(
         WIN_SCHED + REG_CMD_CFG, {
-        plan.half_spacing, 2'b0, 2'(plan.mode), 4'b0, 4'(plan.slot_index), 3'b0, 1'(plan.band)});
+        plan.half_spacing, 2'b0, 2'(plan.mode), 2'b0, 2'(plan.profile), 4'(plan.slot_index), 3'b0,
+        1'(plan.band)});
     stage_block(block);
     bus.write_ok(WIN_SCHED + REG_CMD_DOPPLER, doppler);
     bus.write_ok(WIN_SCHED + REG_CMD_CODE_CORR, code_corr);

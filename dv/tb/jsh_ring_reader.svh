@@ -3,6 +3,7 @@
 class jsh_ring_reader;
   jsh_axil_master bus;
   jsh_axi_mem mem;
+  jsh_coverage cov;
   bit [AXI_ADDR_W-1:0] base;
   int size;
   int read_offset = 0;
@@ -25,6 +26,7 @@ class jsh_ring_reader;
     bit [31:0] write_offset;
     int length;
     int offset;
+    bit wrapped;
     jsh_record record;
     taken.delete();
     bus.read_ok(WIN_MEAS + REG_RING_WR, write_offset);
@@ -33,10 +35,12 @@ class jsh_ring_reader;
       return;
     end
     offset = read_offset;
+    if (cov != null) cov.on_ring_fill((int'(write_offset) - read_offset + size) % size);
     while (offset != int'(write_offset)) begin
       record = new();
       record.seen_at = $time;
       record.add(mem.read_word(base + offset));
+      wrapped = 0;
       length = int'(record.words[0][47:44]);
       if (length == 0) begin
         jsh_check::fail($sformatf("record of length 0 at ring offset 0x%0h", offset));
@@ -44,6 +48,7 @@ class jsh_ring_reader;
       end
       for (int k = 1; k < length; k++) begin
         offset = (offset + 8) % size;
+        if (offset == 0) wrapped = 1;
         if (offset == int'(write_offset)) begin
           jsh_check::fail(
               $sformatf(
@@ -54,6 +59,7 @@ class jsh_ring_reader;
       end
       offset = (offset + 8) % size;
       taken.push_back(record);
+      if (cov != null) cov.on_record(record, wrapped);
       records++;
       words += length;
       read_offset = offset;

@@ -1,19 +1,84 @@
-// Run configuration that a test fills in before the environment starts
+// Run configuration that a test fills in or draws before the environment starts
 
 typedef class jsh_cal_loopback;
+typedef class jsh_sat;
+
+// Faults that a random run puts into its traffic
+typedef enum int {
+  FAULT_NONE,
+  FAULT_AW_STALL,
+  FAULT_REC_SLVERR,
+  FAULT_REC_DECERR,
+  FAULT_ADC_RESET
+} jsh_fault_e;
 
 class jsh_band_cfg;
+  int index = 0;
   bit used = 0;
   real rate_hz = 20.0e6;
-  int width = 2;
-  int encoding = 0;
+  rand int rate_khz = 20000;
+  rand int width = 2;
+  rand int encoding = 0;
   // Drive random values on the ADC bits above the band's width
-  bit junk_high_bits = 0;
+  rand bit junk_high_bits = 0;
   // Satellites of the scenario synthesized into this band's samples
   bit synthesize = 1;
   // Calibration loopback, and the quantizer step against the noise sigma that it needs
   jsh_cal_loopback loopback;
   real quantizer_scale = 1.0;
+
+  // Shift of the whole band from the radio plan's IF, and slot number of slot index 0
+  real if_offset_hz = 0.0;
+  rand int if_offset_khz;
+  rand int first_slot = -7;
+  // Doppler of the band's satellites lies within +-doppler_khz
+  rand int doppler_khz;
+
+  constraint c_rate {
+    rate_khz dist {
+      8000 := 2,
+      16368 := 2,
+      40000 := 2,
+      // 16 and 40 samples per chip
+      8176 := 1,
+      20440 := 1,
+      [8001 : 39999] :/ 12
+    };
+  }
+  constraint c_format {
+    width inside {[1 : 4]};
+    encoding inside {[0 : 2]};
+  }
+  constraint c_doppler {doppler_khz inside {5, 10, 20, 40};}
+  constraint c_slots {first_slot inside {[-9 : -5]};}
+  // Every slot carrier with its Doppler stays within 95% of the Nyquist band
+  constraint c_view {
+    solve rate_khz before if_offset_khz;
+    solve doppler_khz before if_offset_khz;
+    if_offset_khz <= rate_khz * 19 / 40 - span_khz - doppler_khz;
+    -if_offset_khz <= rate_khz * 19 / 40 - span_khz - doppler_khz;
+  }
+
+  // Largest slot IF of the radio plan, slots -7 to +6
+  int span_khz = 3657;
+
+  function void pre_randomize();
+    span_khz = (index == 0) ? 3657 : 2844;
+  endfunction
+
+  function void post_randomize();
+    rate_hz = real'(rate_khz) * 1.0e3;
+    if_offset_hz = real'(if_offset_khz) * 1.0e3;
+  endfunction
+
+  // Satellite slots that both the radio plan and the slot indices hold
+  function int lowest_slot();
+    return (first_slot > -7) ? first_slot : -7;
+  endfunction
+
+  function int highest_slot();
+    return (first_slot + NUM_SLOTS - 1 < 6) ? first_slot + NUM_SLOTS - 1 : 6;
+  endfunction
 endclass
 
 class jsh_channel_plan;
@@ -23,27 +88,57 @@ class jsh_channel_plan;
   int rank = -1;
   int band;
   int slot_index;
-  int mode = MODE_OPEN;
-  bit [15:0] half_spacing = 16'h8000;
+  rand int mode = MODE_OPEN;
+  rand int profile = 0;
+  rand bit [15:0] half_spacing = 16'h8000;
   // Start block relative to the writer block seen before the command
-  int start_delay_blocks = 4;
+  rand int start_delay_blocks = 4;
   // Offsets from the truth, to run a channel away from the signal
   real code_offset_chips = 0.0;
   real doppler_offset_hz = 0.0;
+  rand int code_offset_quarters;
+  rand int doppler_offset_tens;
   // Doppler word given at the start
   bit [31:0] doppler_word;
+
+  constraint c_mode {mode dist {MODE_OPEN := 3, MODE_CLOSED := 2};}
+  constraint c_profile {profile inside {[0 : NUM_PROFILES - 1]};}
+  // Correlator spacing of 0.05 to 1 chip, the ends drawn more often
+  constraint c_spacing {
+    half_spacing dist {
+      1638 := 1,
+      32768 := 1,
+      [1639 : 32767] :/ 6
+    };
+  }
+  constraint c_start {start_delay_blocks inside {[2 : 12]};}
+  constraint c_offsets {
+    code_offset_quarters dist {
+      0 := 6,
+      [1 : 40] :/ 1
+    };
+    doppler_offset_tens inside {[-3 : 3]};
+    mode == MODE_OPEN -> doppler_offset_tens == 0;
+  }
+
+  function void post_randomize();
+    code_offset_chips = 0.25 * code_offset_quarters;
+    doppler_offset_hz = 10.0 * doppler_offset_tens;
+  endfunction
 endclass
 
 class jsh_run_cfg;
   string scenario_path = "";
-  jsh_band_cfg bands[NUM_BANDS];
+  rand jsh_band_cfg bands[NUM_BANDS];
   jsh_channel_plan plans[$];
+  // Satellites drawn with the run, used when no scenario file is named
+  jsh_sat sats[$];
 
   // Signal after the first channel starts, and TIC period
   real signal_ms = 2.0;
   real tic_ms = 1.0;
-  bit dump_records = 1;
-  bit status_records = 1;
+  rand bit dump_records = 1;
+  rand bit status_records = 1;
 
   // Record ring
   bit [AXI_ADDR_W-1:0] ring_base = 40'h12_3456_7000;
@@ -51,9 +146,9 @@ class jsh_run_cfg;
   int poll_ns = 4000;
 
   // Memory backpressure in percent of cycles with ready high
-  int aw_ready_pct = 100;
-  int w_ready_pct = 100;
-  int b_delay_max = 0;
+  rand int aw_ready_pct = 100;
+  rand int w_ready_pct = 100;
+  rand int b_delay_max = 0;
 
   // Compare the prompt against the noise arm on channels that sit on a signal
   bit check_signal = 1;
@@ -63,9 +158,114 @@ class jsh_run_cfg;
   // Run against a second model instead of the design, to check the environment itself
   bit loopback = 0;
 
+  // Drawn by random runs only; directed tests keep the reset settings
+  rand bit second_band;
+  rand int core_khz = 333000;
+  rand int tic_us;
+  rand int signal_tenths;
+  rand bit long_run;
+  // Channels against the admission limit: below it, exactly at it, or past it
+  rand int load_choice;
+  rand int load_spread;
+  rand jsh_fault_e fault;
+  rand int refusal_probes;
+  rand int rate_probes;
+  rand int updates;
+  rand bit antipodal;
+  // Symbol sync minimum count and coherent length of each profile after sync
+  rand int sync_minimum = 200;
+  rand int coherent_ms[NUM_PROFILES];
+  rand int profile_scale_pct[NUM_PROFILES];
+  rand int cn0_low;
+  rand int cn0_high;
+
+  // Filled in by post_randomize
+  int admission_limit = 0;
+  int refused_starts = 0;
+
+  constraint c_bands {
+    NUM_BANDS == 1 -> second_band == 0;
+    second_band dist {
+      0 := 1,
+      1 := 2
+    };
+  }
+  constraint c_core {
+    core_khz dist {
+      333000 := 3,
+      [200000 : 332999] :/ 1
+    };
+  }
+  // TIC period of at least 4,352 samples at the slowest rate
+  constraint c_tic {tic_us inside {[550 : 2000]};}
+  constraint c_length {
+    signal_tenths inside {[15 : 40]};
+    long_run dist {
+      0 := 6,
+      1 := 1
+    };
+  }
+  constraint c_load {
+    load_choice dist {
+      0 := 2,
+      1 := 1,
+      2 := 2
+    };
+    load_spread inside {[1 : 4]};
+  }
+  constraint c_records {
+    dump_records dist {
+      1 := 4,
+      0 := 1
+    };
+  }
+  constraint c_memory {
+    aw_ready_pct dist {
+      100 := 2,
+      [20 : 99] :/ 3
+    };
+    w_ready_pct dist {
+      100 := 2,
+      [20 : 99] :/ 3
+    };
+    b_delay_max inside {[0 : 30]};
+  }
+  constraint c_fault {
+    fault dist {
+      FAULT_NONE := 4,
+      FAULT_AW_STALL := 1,
+      FAULT_REC_SLVERR := 1,
+      FAULT_REC_DECERR := 1,
+      FAULT_ADC_RESET := 2
+    };
+  }
+  constraint c_probes {
+    refusal_probes inside {[0 : 8]};
+    rate_probes inside {[0 : 2]};
+    updates inside {[0 : 3]};
+  }
+  constraint c_meander {
+    sync_minimum dist {
+      200 := 2,
+      8 := 1,
+      1 := 2
+    };
+    foreach (coherent_ms[p]) coherent_ms[p] inside {1, 2, 5, 10};
+    foreach (profile_scale_pct[p]) profile_scale_pct[p] inside {[75 : 125]};
+  }
+  constraint c_cn0 {
+    cn0_low inside {[38 : 46]};
+    cn0_high inside {[46 : 52]};
+  }
+
   function new();
-    foreach (bands[b]) bands[b] = new();
+    foreach (bands[b]) begin
+      bands[b] = new();
+      bands[b].index = b;
+    end
     bands[0].used = 1;
+    foreach (coherent_ms[p]) coherent_ms[p] = 10;
+    foreach (profile_scale_pct[p]) profile_scale_pct[p] = 100;
   endfunction
 
   function jsh_channel_plan add_channel(int ch, int sat, int band, int slot_index);
@@ -76,5 +276,117 @@ class jsh_run_cfg;
     plan.slot_index = slot_index;
     plans.push_back(plan);
     return plan;
+  endfunction
+
+  // Admission rule: 10 x (L + rate) <= 9 x NUM_LANES x CORE_KHZ
+  function bit admits(longint load_khz, int rate_khz);
+    return 10 * (load_khz + rate_khz) <= 9 * longint'(NUM_LANES) * core_khz;
+  endfunction
+
+  // Channels, their satellites and the symbols of each, for the drawn parameters
+  function void post_randomize();
+    int count;
+    int band;
+    int used_bands;
+    longint load;
+    jsh_channel_plan plan;
+
+    bands[0].used = 1;
+    if (NUM_BANDS == 2) bands[NUM_BANDS-1].used = second_band;
+    used_bands = second_band ? 2 : 1;
+    tic_ms = real'(tic_us) / 1000.0;
+
+    // The limit counts channels in the order the test starts them, bands alternating
+    admission_limit = 0;
+    load = 0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      band = c % used_bands;
+      if (!admits(load, bands[band].rate_khz)) break;
+      load += bands[band].rate_khz;
+      admission_limit++;
+    end
+    case (load_choice)
+      0: count = admission_limit - load_spread;
+      1: count = admission_limit;
+      default: count = admission_limit + load_spread;
+    endcase
+    if (count > NUM_CHANNELS) count = NUM_CHANNELS;
+    if (count < 1) count = 1;
+    refused_starts = (count > admission_limit) ? count - admission_limit : 0;
+
+    // Short runs, longer ones only with few channels
+    signal_ms = real'(signal_tenths) / 10.0;
+    if (count - refused_starts > 16 && signal_ms > 2.0) signal_ms = 2.0;
+    if (long_run) begin
+      signal_ms = 10.0 + real'(signal_tenths % 5);
+      if (count > 4) count = 4;
+      refused_starts = (count > admission_limit) ? count - admission_limit : 0;
+    end
+
+    plans.delete();
+    for (int c = 0; c < count; c++) begin
+      band = c % used_bands;
+      plan = new();
+      if (!plan.randomize()) jsh_check::fail("channel plan has no solution");
+      plan.band = band;
+      plan.rank = -1;
+      plans.push_back(plan);
+    end
+    spread_channels();
+    draw_satellites();
+  endfunction
+
+  // Distinct channel numbers spread over the build
+  function void spread_channels();
+    int numbers[$];
+    for (int c = 0; c < NUM_CHANNELS; c++) numbers.push_back(c);
+    numbers.shuffle();
+    foreach (plans[p]) plans[p].ch = numbers[p];
+  endfunction
+
+  // One satellite per channel on a free slot, the first two of band 0 on one slot when antipodal
+  function void draw_satellites();
+    int slots[$];
+    int taken;
+    jsh_sat sat;
+    sats.delete();
+    foreach (bands[b]) begin
+      if (!bands[b].used) continue;
+      slots.delete();
+      for (int s = bands[b].lowest_slot(); s <= bands[b].highest_slot(); s++) slots.push_back(s);
+      slots.shuffle();
+      taken = 0;
+      foreach (plans[p]) begin
+        if (plans[p].band != b) continue;
+        sat = new();
+        sat.id = sats.size();
+        sat.band = b;
+        if (b == 0 && taken == 1 && antipodal) sat.slot = sats[sats.size()-1].slot;
+        else sat.slot = slots[taken%slots.size()];
+        taken++;
+        draw_signal(sat, bands[b]);
+        sats.push_back(sat);
+        plans[p].sat = sat.id;
+        plans[p].slot_index = sat.slot - bands[b].first_slot;
+      end
+    end
+  endfunction
+
+  function void draw_signal(jsh_sat sat, jsh_band_cfg band);
+    int bits;
+    int phase;
+    sat.code_chips = real'($urandom_range(0, 510_999)) / 1000.0;
+    sat.doppler_hz = real'($urandom_range(0, 2 * band.doppler_khz * 1000)) - band.doppler_khz * 1000.0;
+    sat.rate_hz_s = real'($urandom_range(0, 100)) - 50.0;
+    sat.cn0_dbhz = real'($urandom_range(cn0_low * 10, cn0_high * 10)) / 10.0;
+    sat.carrier_cycles = real'($urandom_range(0, 999_999)) / 1.0e6;
+    sat.epoch_in_symbol = $urandom_range(0, 9);
+    // Data bits of two symbols with the meander on top, so every data edge meets a meander edge
+    phase = $urandom_range(0, 1);
+    sat.symbols = "";
+    for (int k = 0; k < int'(signal_ms) / 10 + 6; k++) begin
+      if ((k + phase) % 2 == 0) bits = $urandom_range(0, 1);
+      sat.symbols = {sat.symbols, ((bits ^ ((k + phase) % 2)) != 0) ? "1" : "0"};
+    end
   endfunction
 endclass

@@ -3,11 +3,12 @@ package jsh_tb_pkg;
   import jsh_pkg::*;
   import jsh_model_pkg::*;
 
-  `include "jsh_tb_cfg.svh"
   `include "jsh_scenario.svh"
+  `include "jsh_tb_cfg.svh"
   `include "jsh_frontend.svh"
   `include "jsh_adc_agent.svh"
   `include "jsh_cal_frontend.svh"
+  `include "jsh_coverage.svh"
   `include "jsh_axil_master.svh"
   `include "jsh_axi_mem.svh"
   `include "jsh_ring_reader.svh"
@@ -24,5 +25,6 @@ package jsh_tb_pkg;
   `include "tests/jsh_time_base_tests.svh"
   `include "tests/jsh_meander_tests.svh"
   `include "tests/jsh_acq_tests.svh"
+  `include "tests/jsh_random_tests.svh"
   `include "tests/jsh_test_list.svh"
 endpackage

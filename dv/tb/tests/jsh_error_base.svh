@@ -4,7 +4,7 @@ virtual class jsh_error_test extends jsh_test;
   jsh_error_checker record_check;
   jsh_record last_taken[$];
   bit polling_on = 0;
-  semaphore poll_lock;
+  std::semaphore poll_lock;
 
   // What the final checks expect of each band
   bit expect_overrun[NUM_BANDS];

@@ -27,6 +27,10 @@ function automatic jsh_test jsh_make_test(string name);
       jsh_test_random test = new();
       return test;
     end
+    "constrained": begin
+      jsh_test_constrained test = new();
+      return test;
+    end
     "rate_8": front_end = new(name, 8.0e6, 2, 0, 4);
     "rate_16368": front_end = new(name, 16.368e6, 2, 0, 4);
     "rate_40": front_end = new(name, 40.0e6, 2, 0, 4);
