@@ -26,6 +26,10 @@ class jsh_ref_model;
 
   int commands_applied = 0;
 
+  // Blocks kept behind the writer while the design may stop channels on its own, because
+  // such a stop can land on any of the 15 blocks below the writer and the model cannot go back
+  longint unsigned lag_blocks = 0;
+
   function new();
     jsh_math::init();
     loop_regs = new();
@@ -46,9 +50,11 @@ class jsh_ref_model;
   // host update can still replace a pending one at or above the writer block
   function void advance();
     longint unsigned limit;
+    longint unsigned block;
     foreach (channels[c]) begin
       if (!channels[c].running) continue;
-      limit = (channels[c].band_model.index_seen / BLOCK_SAMPLES) * BLOCK_SAMPLES;
+      block = channels[c].band_model.index_seen / BLOCK_SAMPLES;
+      limit = (block > lag_blocks) ? (block - lag_blocks) * BLOCK_SAMPLES : 0;
       channels[c].run_to(limit);
     end
   endfunction

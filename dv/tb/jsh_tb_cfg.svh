@@ -34,16 +34,18 @@ class jsh_band_cfg;
   // Doppler of the band's satellites lies within +-doppler_khz
   rand int doppler_khz;
 
+  // Weights through a pick, since the second simulator's solver mishandles dist
+  rand int rate_pick;
+
   constraint c_rate {
-    rate_khz dist {
-      8000 := 2,
-      16368 := 2,
-      40000 := 2,
-      // 16 and 40 samples per chip
-      8176 := 1,
-      20440 := 1,
-      [8001 : 39999] :/ 12
-    };
+    rate_pick inside {[0 : 19]};
+    rate_pick inside {[0 : 1]} -> rate_khz == 8000;
+    rate_pick inside {[2 : 3]} -> rate_khz == 16368;
+    rate_pick inside {[4 : 5]} -> rate_khz == 40000;
+    // 16 and 40 samples per chip
+    rate_pick == 6 -> rate_khz == 8176;
+    rate_pick == 7 -> rate_khz == 20440;
+    rate_pick >= 8 -> rate_khz inside {[8001 : 39999]};
   }
   constraint c_format {
     width inside {[1 : 4]};
@@ -53,10 +55,9 @@ class jsh_band_cfg;
   constraint c_slots {first_slot inside {[-9 : -5]};}
   // Every slot carrier with its Doppler stays within 95% of the Nyquist band
   constraint c_view {
-    solve rate_khz before if_offset_khz;
-    solve doppler_khz before if_offset_khz;
     if_offset_khz <= rate_khz * 19 / 40 - span_khz - doppler_khz;
-    -if_offset_khz <= rate_khz * 19 / 40 - span_khz - doppler_khz;
+    // Written without a negation, which would let -2^31 through
+    if_offset_khz >= span_khz + doppler_khz - rate_khz * 19 / 40;
   }
 
   // Largest slot IF of the radio plan, slots -7 to +6
@@ -98,25 +99,30 @@ class jsh_channel_plan;
   real doppler_offset_hz = 0.0;
   rand int code_offset_quarters;
   rand int doppler_offset_tens;
+  rand int mode_pick;
+  rand int spacing_pick;
+  rand int offset_pick;
   // Doppler word given at the start
   bit [31:0] doppler_word;
 
-  constraint c_mode {mode dist {MODE_OPEN := 3, MODE_CLOSED := 2};}
+  constraint c_mode {
+    mode_pick inside {[0 : 4]};
+    mode_pick < 3 -> mode == MODE_OPEN;
+    mode_pick >= 3 -> mode == MODE_CLOSED;
+  }
   constraint c_profile {profile inside {[0 : NUM_PROFILES - 1]};}
   // Correlator spacing of 0.05 to 1 chip, the ends drawn more often
   constraint c_spacing {
-    half_spacing dist {
-      1638 := 1,
-      32768 := 1,
-      [1639 : 32767] :/ 6
-    };
+    spacing_pick inside {[0 : 7]};
+    spacing_pick == 0 -> half_spacing == 1638;
+    spacing_pick == 1 -> half_spacing == 32768;
+    spacing_pick >= 2 -> half_spacing inside {[1639 : 32767]};
   }
   constraint c_start {start_delay_blocks inside {[2 : 12]};}
   constraint c_offsets {
-    code_offset_quarters dist {
-      0 := 6,
-      [1 : 40] :/ 1
-    };
+    offset_pick inside {[0 : 6]};
+    offset_pick == 0 -> code_offset_quarters inside {[1 : 40]};
+    offset_pick != 0 -> code_offset_quarters == 0;
     doppler_offset_tens inside {[-3 : 3]};
     mode == MODE_OPEN -> doppler_offset_tens == 0;
   }
@@ -163,17 +169,26 @@ class jsh_run_cfg;
   rand int core_khz = 333000;
   rand int tic_us;
   rand int signal_tenths;
-  rand bit long_run;
+  bit long_run = 0;
   // Channels against the admission limit: below it, exactly at it, or past it
-  rand int load_choice;
+  int load_choice = 0;
+  rand int load_pick;
   rand int load_spread;
-  rand jsh_fault_e fault;
+  jsh_fault_e fault = FAULT_NONE;
+  rand int fault_pick;
+  rand int band_pick;
+  rand int core_pick;
+  rand int length_pick;
+  rand int record_pick;
+  rand int aw_pick;
+  rand int w_pick;
+  rand int sync_pick;
   rand int refusal_probes;
   rand int rate_probes;
   rand int updates;
   rand bit antipodal;
   // Symbol sync minimum count and coherent length of each profile after sync
-  rand int sync_minimum = 200;
+  int sync_minimum = 200;
   rand int coherent_ms[NUM_PROFILES];
   rand int profile_scale_pct[NUM_PROFILES];
   rand int cn0_low;
@@ -183,61 +198,43 @@ class jsh_run_cfg;
   int admission_limit = 0;
   int refused_starts = 0;
 
+  // Weights through picks, since the second simulator's solver mishandles dist
   constraint c_bands {
-    NUM_BANDS == 1 -> second_band == 0;
-    second_band dist {
-      0 := 1,
-      1 := 2
-    };
+    band_pick inside {[0 : 2]};
+    NUM_BANDS == 1 || band_pick == 0 -> second_band == 0;
+    NUM_BANDS == 2 && band_pick != 0 -> second_band == 1;
   }
   constraint c_core {
-    core_khz dist {
-      333000 := 3,
-      [200000 : 332999] :/ 1
-    };
+    core_pick inside {[0 : 3]};
+    core_pick == 0 -> core_khz inside {[200000 : 332999]};
+    core_pick != 0 -> core_khz == 333000;
   }
   // TIC period of at least 4,352 samples at the slowest rate
   constraint c_tic {tic_us inside {[550 : 2000]};}
   constraint c_length {
     signal_tenths inside {[15 : 40]};
-    long_run dist {
-      0 := 6,
-      1 := 1
-    };
+    length_pick inside {[0 : 6]};
   }
   constraint c_load {
-    load_choice dist {
-      0 := 2,
-      1 := 1,
-      2 := 2
-    };
+    load_pick inside {[0 : 4]};
     load_spread inside {[1 : 4]};
   }
   constraint c_records {
-    dump_records dist {
-      1 := 4,
-      0 := 1
-    };
+    record_pick inside {[0 : 4]};
+    record_pick == 0 -> dump_records == 0;
+    record_pick != 0 -> dump_records == 1;
   }
   constraint c_memory {
-    aw_ready_pct dist {
-      100 := 2,
-      [20 : 99] :/ 3
-    };
-    w_ready_pct dist {
-      100 := 2,
-      [20 : 99] :/ 3
-    };
+    aw_pick inside {[0 : 4]};
+    aw_pick < 2 -> aw_ready_pct == 100;
+    aw_pick >= 2 -> aw_ready_pct inside {[20 : 99]};
+    w_pick inside {[0 : 4]};
+    w_pick < 2 -> w_ready_pct == 100;
+    w_pick >= 2 -> w_ready_pct inside {[20 : 99]};
     b_delay_max inside {[0 : 30]};
   }
   constraint c_fault {
-    fault dist {
-      FAULT_NONE := 4,
-      FAULT_AW_STALL := 1,
-      FAULT_REC_SLVERR := 1,
-      FAULT_REC_DECERR := 1,
-      FAULT_ADC_RESET := 2
-    };
+    fault_pick inside {[0 : 8]};
   }
   constraint c_probes {
     refusal_probes inside {[0 : 8]};
@@ -245,11 +242,7 @@ class jsh_run_cfg;
     updates inside {[0 : 3]};
   }
   constraint c_meander {
-    sync_minimum dist {
-      200 := 2,
-      8 := 1,
-      1 := 2
-    };
+    sync_pick inside {[0 : 4]};
     foreach (coherent_ms[p]) coherent_ms[p] inside {1, 2, 5, 10};
     foreach (profile_scale_pct[p]) profile_scale_pct[p] inside {[75 : 125]};
   }
@@ -293,6 +286,16 @@ class jsh_run_cfg;
 
     bands[0].used = 1;
     if (NUM_BANDS == 2) bands[NUM_BANDS-1].used = second_band;
+    case (fault_pick)
+      4: fault = FAULT_AW_STALL;
+      5: fault = FAULT_REC_SLVERR;
+      6: fault = FAULT_REC_DECERR;
+      7, 8: fault = FAULT_ADC_RESET;
+      default: fault = FAULT_NONE;
+    endcase
+    load_choice = (load_pick < 2) ? 0 : (load_pick == 2) ? 1 : 2;
+    sync_minimum = (sync_pick < 2) ? 200 : (sync_pick == 2) ? 8 : 1;
+    long_run = (length_pick == 0);
     used_bands = second_band ? 2 : 1;
     tic_ms = real'(tic_us) / 1000.0;
 

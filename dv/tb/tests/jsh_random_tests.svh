@@ -318,6 +318,8 @@ class jsh_test_constrained extends jsh_error_test;
     bit [7:0] old_gen;
 
     band = cfg.bands[NUM_BANDS-1].used ? $urandom_range(0, NUM_BANDS - 1) : 0;
+    env.model.lag_blocks = 16;
+    run_ms(0.6);
     pause_polling();
     from_sample = env.model.bands[band].index_seen;
     old_gen = env.model.bands[band].tbgen;
@@ -342,10 +344,14 @@ class jsh_test_constrained extends jsh_error_test;
     env.monitor[band].count = index;
 
     adopt_error_stops(band, STOP_INPUT_LOST, from_sample);
+    env.model.lag_blocks = 0;
     env.bus.read_ok(env.input_reg(band, REG_IN_STATUS), status);
     if (status[15:8] == old_gen) jsh_check::fail("time-base generation unchanged by the ADC reset");
     env.model.bands[band].tbgen = status[15:8];
-    record_check.open_tbgen_window(band, from_sample, index + 4 * BLOCK_SAMPLES, old_gen);
+    // The model lagged, so records it forms from here on reach back 16 blocks before the break
+    record_check.open_tbgen_window(band, (from_sample > 17 * BLOCK_SAMPLES) ?
+                                   from_sample - 17 * BLOCK_SAMPLES : 0,
+                                   index + 4 * BLOCK_SAMPLES, old_gen);
     expect_irq(IRQ_TIMEBASE_B0 + band, 1, "ADC reset");
 
     env.adc[band].enable = 1;
