@@ -541,7 +541,10 @@ class jsh_coverage;
       on_meander_channel(int'(addr - WIN_MTM - REG_MTM_CH0) / 4, data);
 
     case (addr)
-      REG_IRQ_STATUS: for (int k = 0; k < NUM_IRQ; k++) if (data[k]) interrupt.sample(k);
+      REG_IRQ_STATUS: begin
+        for (int k = 0; k < NUM_IRQ; k++) if (data[k]) interrupt.sample(k);
+        if (data[IRQ_REC_THRESHOLD]) record_path.sample(4);
+      end
       REG_REFUSAL: on_refusal(data);
       WIN_SCHED + REG_CMD_RESULT: on_result(data);
       WIN_SCHED + REG_LOAD_KHZ: on_load(longint'(data));
