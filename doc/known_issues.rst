@@ -196,6 +196,28 @@ Lost calibration marker                         An overrun that begins before th
 Calibration aborts on the large build           Only the abort by a channel stop runs with two bands
                                                 (``cal_abort_band``). The other abort causes and the
                                                 refusals run on the small build only
+Model ahead of a design stop                    ``err_reset_adc``, ``err_fifo_overrun`` and
+                                                ``err_overrun_long`` let the model run every channel up to the
+                                                writer block before the break. The design may stop a channel
+                                                with INPUT_LOST on any of the 15 blocks below the writer, and
+                                                a stop on a block that the model has already run fails the
+                                                test although the design is right. A ``constrained`` seed hit
+                                                this, so that test keeps the model 16 blocks behind the writer
+                                                around its ADC reset. The three error tests pass on their
+                                                seeds and were left as they are
+Random draws in the second simulator            Verilator's solver takes the first solutions it finds, so a
+                                                ``constrained`` seed there draws a narrower spread than in the
+                                                simulator, and ``dist`` failed outright, which is why the
+                                                configuration classes weight through pick fields
+Cover points out of reach at the top level      A host and a LOST stop on one block, an OVERRUN stop, a
+                                                saturated drop report, a full symbol FIFO and string lock
+                                                cannot be produced from the ports within 20 ms of signal, and
+                                                the merge steps of the correlator cannot be seen there. Their
+                                                bins stay unhit (Verification plan, Cover points)
+Cover point hits from part of the tests         The per-bin hits come from 27 runs of the small build in
+                                                Verilator. The calibration tests, the large build and most
+                                                ``constrained`` seeds were not run there, and no directed test
+                                                hits the exact start and stop edges as the bins judge them
 Calibration profile                             Calibration channels hold loop profile 0 while they run, so
                                                 that profile cannot be rewritten during a run
 Size of the calibration run module              ``jsh_cal_run`` is about 800 lines with its declarations

@@ -59,6 +59,106 @@ These tests compare every dump record and measurement record with the model:
   epoch, 16.368 MS/s (a non-integer number of samples per chip), 8 and 40
   MS/s, and 1-bit and 4-bit samples in every encoding.
 
+Constrained-random runs
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``constrained`` draws its whole run from the seed. The band, channel plan and
+run configuration classes of the testbench hold the random fields and their
+constraints. The solver only sees scalars, and ``post_randomize`` turns the
+drawn numbers into channel plans, satellites and their symbol strings. Each
+used band draws these fields:
+
+=================  ==========================================================================
+Field              Range
+=================  ==========================================================================
+Sample rate        8 to 40 MS/s in 1 kHz steps. 8, 16.368 and 40 MS/s and the rates with a
+                   whole number of samples per chip (8.176 and 20.44 MS/s) are drawn more
+                   often, and all other rates give a non-integer number.
+ADC format         1 to 4 bits in each encoding, with random values on the bits above the
+                   width
+IF                 An offset of the whole band from the radio plan that keeps every slot
+                   carrier and its Doppler within 95% of fs/2
+Slot range         ``NCO_FIRST_SLOT`` from -9 to -5. Satellites sit on slots that both the
+                   radio plan (-7 to +6) and the 14 slot indices hold.
+Doppler            Uniform within +-5, +-10, +-20 or +-40 kHz
+=================  ==========================================================================
+
+The run draws the rest:
+
+=================  ==========================================================================
+Field              Range
+=================  ==========================================================================
+Channel count      Below the admission limit of the drawn rates and core clock by 1 to 4, at
+                   it, or past it by 1 to 4, at most the build's channels. Channels are
+                   numbered at random over the build, and bands alternate.
+Core clock         ``CORE_KHZ`` of 333,000, or 200,000 to 333,000, which moves the limit
+Channel            Open loop or closed loop (3 to 2), profile 0 to 3, half spacing 1,638 to
+                   32,768 (a spacing of 0.05 to 1 chip), start 2 to 12 blocks ahead. One
+                   channel in seven starts 0.25 to 10 chips off its code, and closed loops
+                   start up to 30 Hz off the Doppler.
+Satellites         One per channel on a free slot, C/N0 38 to 52 dB-Hz, random code,
+                   carrier, Doppler rate (+-50 Hz/s) and symbol position. In half of the
+                   runs the first two satellites of band 0 share a slot (antipodal).
+Loop profiles      The PLL gains of each profile at 75% to 125% of the 10 Hz profile
+Meander            Symbol sync minimum count 1, 8 or 200, and a coherent length of 1, 2, 5 or
+                   10 ms for each profile
+TIC                Period 550 to 2,000 us, first TIC 3 to 20 blocks ahead
+Records            Dump and status records each on or off
+Memory             ``AWREADY`` and ``WREADY`` high in 20% to 100% of cycles, write responses
+                   delayed by up to 30 cycles
+Fault              None, both write readies held low for 1,500 to 6,000 cycles, SLVERR or
+                   DECERR on record writes until the writer stops, or an ADC reset of one
+                   band with samples offered through it and in the first cycle after it
+Refusals           Up to eight commands that break a rule, and up to two ``BAND_KHZ`` or
+                   ``CORE_KHZ`` writes that would break the admission rule
+Length             1.5 to 4 ms of signal, 2 ms when more than 16 channels run. One run in
+                   seven lasts 10 to 14 ms with at most four channels.
+=================  ==========================================================================
+
+Every start is judged against the admission rule in the order of the plan, so
+a start past the limit must be refused with CONFIG_REJECTED and ``LOAD_KHZ``
+must equal the sum of the admitted rates after every start. Each refusal
+probe computes its code from the result table in table order, for example a
+start of an active channel gives BUSY, or CONFIG_REJECTED when one more
+channel of its band would break the rule. Every refused command must raise
+``IRQ_CMD_REFUSED``, and every refused register write must answer SLVERR,
+keep its register and name itself in ``REFUSAL``. After an ADC reset the
+band's channels must stop with INPUT_LOST within the allowed blocks, and they
+start again on their satellites. Drops are allowed only in runs whose fault
+can make them, and ``REC_DROPPED`` must then equal the records that the model
+formed and memory lacks. At the end every symbol FIFO entry must match the
+model and ``LOAD_KHZ`` must read 0. Open-loop channels on their satellite at
+44 dB-Hz or more must show at least four times the noise arm's power in the
+prompt.
+
+CI runs seeds 1 to 24 on the small build and 1 to 16 on the large build
+(``top_constrained_small_N`` and ``top_constrained_large_N``). A seed that
+fails stays in the list as a known issue until the fault is fixed. All 40
+passed. Run two at a time on a loaded machine with the test list's commands,
+compile included, they took 3,922 s in all: 2,026 s for the small build (84 s
+a seed) and 1,896 s for the large build (119 s a seed).
+
+Corner cases
+~~~~~~~~~~~~
+
+=======================================  ====================================================
+Corner case                              Tests
+=======================================  ====================================================
+Two antipodal satellites in one slot     ``shared_slot`` (both builds), ``acq_antipodal``,
+                                         and ``constrained`` seeds that draw it
+NCO update on a code epoch               ``update_on_epoch`` (both builds)
+Non-integer samples per chip             ``rate_16368``, ``rate_8``, ``rate_40`` and nearly
+                                         every ``constrained`` seed
+Data transition on a meander edge        ``meander_edge`` and ``meander_uc4_edge`` on the
+                                         meander unit. At the top level every scenario puts
+                                         its data edges on meander edges, so every tracking
+                                         test has them in its dumps.
+Time mark with a flipped symbol          ``meander_mark_flip``, ``meander_uc4_flip`` and
+                                         ``meander_uc4_flip_tol0`` on the meander unit. A
+                                         mark lies 1.7 s into a string and no top-level test
+                                         reaches one.
+=======================================  ====================================================
+
 Error, limit and reset tests
 ----------------------------
 
@@ -493,7 +593,8 @@ the snapshot taken afterwards is bit-exact.
 Invariants
 ----------
 
-The scoreboard checks these in every top-level test:
+The scoreboard checks these in every top-level test, every
+``constrained`` seed included:
 
 * no sample is lost, repeated or reordered per channel, which the bit-exact
   dumps and the phases of the measurement records show,
@@ -503,6 +604,16 @@ The scoreboard checks these in every top-level test:
   ``REC_DROPPED``,
 * no record of a run reaches memory after that run's stop.
 
+A dump sums every sample of its epoch with the code and carrier of that
+sample, so a lost, repeated or reordered sample changes it. For the second
+invariant the scoreboard integrates the start words and every accepted update
+of the run in 64-bit arithmetic. The epoch sample of every dump must be the
+first sample at which the integral reaches the epoch, and the carrier and code
+phases of every measurement record must equal the integral at the TIC sample.
+The TIC sample comes from the band's TIC grid, so a channel that latched on
+any other sample fails the same comparison, and every TIC record must give
+that sample too.
+
 The RTL carries concurrent assertions on its handshakes, FIFOs and
 invariants, and the testbench interfaces assert the AXI rules (requests held
 until taken, INCR bursts of 8-byte beats with all strobes, no burst across
@@ -511,30 +622,226 @@ until taken, INCR bursts of 8-byte beats with all strobes, no burst across
 Cover points
 ------------
 
-Coverage will measure these points once every unit runs at the top level.
+The covergroups of the top-level testbench (``dv/tb/jsh_coverage.svh``) are
+sampled from what the testbench sees at the ports and in memory: register
+writes and reads with their responses, records taken from the ring, write
+bursts and their responses at the memory model, and the reset and valid
+ports. Nothing is sampled inside the design. A block of a command is judged
+against the writer block that the host read last, so the edge bins count a
+command whose staged block had that relation when the host decided it. The
+configuration covergroups are sampled only by ``constrained``. Every cross is
+a plain cross of two coverpoints.
 
-=============================  ============================================================
-Cover point                    Bins
-=============================  ============================================================
-Command result                 Every result code for start, stop and update
-Start block against W          start + 14 = W (accepted), start + 14 < W, start above W
-Stop and apply blocks          Block = W (accepted), block = W - 1 (late)
-Commit against ``TIC_COUNT``   T = ``TIC_COUNT`` (accepted), T = ``TIC_COUNT`` - 1, commit
+The cover points of the plan map to covergroups as follows, and the new ones
+cover the acquisition front, the FFT correlator, calibration and the meander
+unit:
+
+=============================  ============================================================  ==========================================
+Cover point                    Bins                                                          Covergroup
+=============================  ============================================================  ==========================================
+Command result                 Every result code for start, stop and update                  ``start_result``, ``stop_result``,
+                                                                                             ``update_result``
+Start block against W          start + 14 = W (accepted), start + 14 < W, start above W      ``command_block``
+Stop and apply blocks          Block = W (accepted), block = W - 1 (late)                    ``command_block``
+Commit against ``TIC_COUNT``   T = ``TIC_COUNT`` (accepted), T = ``TIC_COUNT`` - 1, commit   ``bias_commit``
                                while pending
-Admission                      Start refused at the limit, accepted one step below, rate
+Admission                      Start refused at the limit, accepted one step below, rate     ``admission``
                                write refused
-Stop meets LOST                Host and LOST stop of one channel on the same block
-Stop near a TIC                TIC sample in the block before, at and after the stop block
-Dump meets latch               Dump and TIC latch on the same sample
-Update on an epoch             Apply block that holds a code epoch start
-Record drop                    FIFO full, writer stopped
-Ring                           Full (write waits), wrap inside a record, threshold reached
-AXI write                      ``AWREADY`` stall over 1,000 cycles, SLVERR, DECERR
-Input FIFO                     Overrun with a count of 1, a count over 1, a saturated count
-Reset in traffic               Core reset, ADC reset of each band, access in the first
+Stop meets LOST                Host and LOST stop of one channel on the same block           ``channel_events``
+Stop near a TIC                TIC sample in the block before, at and after the stop block   ``channel_events``
+Dump meets latch               Dump and TIC latch on the same sample                         ``record`` (``dump_on_tic_sample``)
+Update on an epoch             Apply block that holds a code epoch start                     ``record`` (``epoch_in_update_block``)
+Record drop                    FIFO full, writer stopped                                     ``record_path``
+Ring                           Full (write waits), wrap inside a record, threshold reached   ``record_path``, ``interrupt``
+AXI write                      ``AWREADY`` stall over 1,000 cycles, SLVERR, DECERR           ``axi_write``
+Input FIFO                     Overrun with a count of 1, a count over 1, a saturated count  ``input_fifo``
+Reset in traffic               Core reset, ADC reset of each band, access in the first       ``reset_in_traffic``
                                cycle after each
-Restart                        Start refused with BUSY while draining, then accepted
-=============================  ============================================================
+Restart                        Start refused with BUSY while draining, then accepted         ``channel_events``
+Acquisition front              Capture states, every abort cause, search states and errors   ``acq_status``, ``refusal``
+FFT correlator                 CFAR pass and fail (0 to 4 entries), two entries in one row,  ``acq_result``
+                               neighbouring rows apart in code
+Calibration                    Every phase, every outcome and abort code, batch counts,      ``cal_status``, ``refusal``
+                               S1 seen
+Meander                        Symbol sync, string lock and unlock, polarity, candidate,     ``meander``, ``window_switch``
+                               FIFO entries, FIFO full and overflow, window switch by
+                               coherent length
+Run configuration              Every random field of ``constrained``                         ``band_config``, ``run_config``,
+                                                                                             ``channel_config``
+=============================  ============================================================  ==========================================
+
+The simulator counts no line or branch coverage and Verilator's
+``get_coverage()`` returns 0, so the per-bin hits come from the testbench
+built in Verilator with user coverage (``make -C dv/tb verilate BUILD=small
+VERILATOR_FLAGS=--coverage-user``). Each run writes its per-bin hits to a
+coverage file, and the table sums the hits of 27 runs on the small build, all of which
+passed: seed 1 of every error, limit and reset test of the table above except
+``reg_back_to_back`` and ``err_random_init``, of ``shared_slot``,
+``update_on_epoch``, ``meander_sync_min``, ``acq_slots``,
+``acq_abort_stall``, ``acq_abort_write_error``, ``acq_abort_overrun``,
+``acq_result_error`` and ``acq_read_error``, and ``constrained`` seeds 1 and
+9 to 12. Verilator's solver draws other
+configurations than the simulator's for the same seed, so the configuration
+bins of these runs differ from those of the CI seeds.
+
+======================  ==================================  ========================================================================
+Covergroup              Sampled from                        Coverpoints, bins and hits
+======================  ==================================  ========================================================================
+``acq_result``          Acquisition result bursts (ID 2)    entries: cfar_fail_all 1, one 26, two 0, three 0, four 0.
+                        in memory                           two_in_one_row: seen 0. neighbour_rows_far_in_code: seen 0.
+``acq_status``          ``ACQ_STATUS`` reads                capture: idle 0, running 3035, complete 12, aborted 4. capture_abort:
+                                                            buffer_full 2, samples_dropped 1, generation_step 0, write_error 1,
+                                                            host_abort 0. search: idle 3045, running 0, done 4, aborted 2.
+                                                            search_error: result_write_error 1, readback_error 1. capture_draining:
+                                                            seen 1.
+``admission``           ``CMD_RESULT``, ``LOAD_KHZ`` and    events: start_refused_at_limit 11, start_accepted_one_below 14,
+                        ``REFUSAL`` reads                   rate_write_refused 5, core_write_refused 3.
+``axi_write``           Write bursts and their responses    source: capture 2331, records 1728, results 27. response: okay 4081,
+                        at the memory, ``AWREADY`` stalls   slverr 3, decerr 2. source_response: capture_x_decerr 0, capture_x_okay
+                                                            2330, capture_x_slverr 1, records_x_decerr 2, records_x_okay 1725,
+                                                            records_x_slverr 1, results_x_decerr 0, results_x_okay 26,
+                                                            results_x_slverr 1. stall: aw_over_1000_cycles 2.
+``band_config``         Each used band of a                 rate: rate_8 0, rate_8_to_16 2, rate_16368 0, rate_16_to_20 0,
+                        ``constrained`` run                 rate_20_to_30 0, rate_30_to_40 2, rate_40 1. samples_per_chip:
+                                                            fractional 5, whole 0. adc_width: bits[0] 2, bits[1] 1, bits[2] 2,
+                                                            bits[3] 0. adc_encoding: sign_magnitude 1, twos_complement 1,
+                                                            offset_binary 3. format: bits[0]_x_offset_binary 1,
+                                                            bits[0]_x_sign_magnitude 1, bits[0]_x_twos_complement 0,
+                                                            bits[1]_x_offset_binary 1, bits[1]_x_sign_magnitude 0,
+                                                            bits[1]_x_twos_complement 0, bits[2]_x_offset_binary 1,
+                                                            bits[2]_x_sign_magnitude 0, bits[2]_x_twos_complement 1,
+                                                            bits[3]_x_offset_binary 0, bits[3]_x_sign_magnitude 0,
+                                                            bits[3]_x_twos_complement 0. if_offset: below 3, plan 0, above 0.
+                                                            slot_range: first[0] 0, first[1] 2, first[2] 3, first[3] 0, first[4] 0.
+                                                            doppler_window: khz_5 1, khz_10 1, khz_20 2, khz_40 1. band_index: l1 5,
+                                                            l2 0.
+``bias_commit``         ``NCO_COMMIT`` writes against the   events: at_tic_count 3, one_below 1, while_pending 2, tic_off 1.
+                        last ``TIC_COUNT`` read,
+                        ``REFUSAL``
+``cal_status``          ``CAL_STATUS`` reads                cal_phase: idle 0, waiting_s0 0, batch_running 0, between_batches 0,
+                                                            committing 0, stopping 0. cal_outcome: none 0, done 0, abort_host 0,
+                                                            abort_channel 0, abort_adc_reset 0, abort_input_lost 0, abort_timeout 0,
+                                                            abort_start 0. batch_count: first 0, second 0, later 0. s1: seen 0.
+``channel_config``      Each channel plan of a              loop_mode: closed 40, open 18. loop_profile: profiles[0] 13, profiles[1]
+                        ``constrained`` run                 16, profiles[2] 15, profiles[3] 14. mode_profile: closed_x_profiles[0]
+                                                            9, closed_x_profiles[1] 9, closed_x_profiles[2] 12, closed_x_profiles[3]
+                                                            10, open_x_profiles[0] 4, open_x_profiles[1] 7, open_x_profiles[2] 3,
+                                                            open_x_profiles[3] 4. spacing: chip_0_05 5, below_0_2 9, below_0_6 21,
+                                                            below_1 17, chip_1 6. signal: on_truth 48, code_offset 10.
+``channel_events``      ``CMD_RESULT`` of starts and        events: restart_after_busy 11, stop_tic_block_before 10,
+                        stops, TIC grid from the register   stop_tic_block_at 12, stop_tic_block_after 3,
+                        writes                              host_and_lost_stop_same_block 0.
+``command_block``       Staged block against the writer     start_block: late 2, edge_14_below 0, window 0, ahead 237. stop_block:
+                        block of the last ``IN_INDEX_LO``   one_below 3, at_writer 0, ahead 176. update_block: below 7, at_writer
+                        read, at ``CMD_RESULT``             11, ahead 40. outcome: refused 15, accepted 464. start_outcome:
+                                                            ahead_x_accepted 237, ahead_x_refused 0, edge_14_below_x_accepted 0,
+                                                            edge_14_below_x_refused 0, late_x_accepted 0, late_x_refused 2,
+                                                            window_x_accepted 0, window_x_refused 0. stop_outcome: ahead_x_accepted
+                                                            176, ahead_x_refused 0, at_writer_x_accepted 0, at_writer_x_refused 0,
+                                                            one_below_x_accepted 0, one_below_x_refused 3. update_outcome:
+                                                            ahead_x_accepted 40, ahead_x_refused 0, at_writer_x_accepted 11,
+                                                            at_writer_x_refused 0, below_x_accepted 0, below_x_refused 7.
+``input_fifo``          ``IN_STATUS`` and ``IN_DROPPED``    events: overrun_flag 5, dropped_one 0, dropped_several 4,
+                        reads                               dropped_saturated_report 0, generation_step 22.
+``interrupt``           Set bits of ``IRQ_STATUS`` reads    irq: cmd_refused 50, ch_error_stop 51, timebase_b0 51, timebase_b1 0,
+                                                            rec_drop 7, rec_axi_error 3, rec_threshold 2, symbol_overflow 0,
+                                                            acq_done 0, acq_error 5, cal_done 0, cal_abort 0, bias_committed 2.
+``meander``             ``MTM_CH``, ``MTM_FIFO`` and        events: symbol_sync 19, string_lock 0, string_unlock 0,
+                        ``MTM_FIFO_STATUS`` reads           polarity_inverted 0, candidate 0, fifo_entry 4, fifo_full 0,
+                                                            fifo_overflow 0.
+``record``              Records taken from the ring         record_type: tic 132, measurement 758, dump 628, string_epoch 0, status
+                                                            848. record_band: l1 2366, l2 0. type_band: dump_x_l1 628, dump_x_l2 0,
+                                                            measurement_x_l1 758, measurement_x_l2 0, status_x_l1 848, status_x_l2
+                                                            0, string_epoch_x_l1 0, string_epoch_x_l2 0, tic_x_l1 132, tic_x_l2 0.
+                                                            status_event: start 191, stop_host 153, stop_lost 0, stop_overrun 0,
+                                                            stop_input_lost 32, stop_cal_done 0, stop_cal_abort 0, coasted_dump 0,
+                                                            new_generation 217, dump_on_tic_sample 3, epoch_in_update_block 4.
+``record_path``         ``REC_STATUS``, ``REC_DROPPED``,    events: drop_fifo_full 3, drop_writer_stopped 3, ring_full 5,
+                        ``IRQ_STATUS`` reads, ring fill     wrap_inside_record 6, threshold 0, writer_stopped_slverr 2,
+                        and records across the ring end     writer_stopped_decerr 4.
+``refusal``             ``REFUSAL`` reads, code and window  refusal_code: config_rejected 8, start_late 1, busy 2, write_locked 11,
+                        of the address                      commit_late 2, bad_arg 3, not_active 0. refusal_window: nco 10,
+                                                            scheduler 8, loop 1, measurement 5, meander 0, acquisition 3,
+                                                            calibration 0.
+``reset_in_traffic``    Reset ports, and valids in the      events: core_reset 1, adc_reset_b0 4, adc_reset_b1 0,
+                        first cycle after each reset        register_access_first_cycle 1, sample_offered_first_cycle_b0 4,
+                                                            sample_offered_first_cycle_b1 0.
+``run_config``          Each ``constrained`` run            core_clock: nominal 2, reduced 3. tic_period: below_1ms 1, from_1ms 4.
+                                                            dump_records: off 0, on 5. status_records: off 2, on 3. record_types:
+                                                            off_x_off 0, off_x_on 0, on_x_off 2, on_x_on 3. aw_ready: heavy 2, light
+                                                            3, none 0. w_ready: heavy 3, light 2, none 0. response_delay: none 0,
+                                                            some 5. fault_kind: none 1, aw_stall 0, record_slverr 0, record_decerr
+                                                            1, adc_reset 3. load: below_limit 0, at_limit 0, past_limit 5. sync_min:
+                                                            one 3, eight 2, reset_value 0. length: short 5, long 0.
+``start_result``        ``CMD_RESULT`` read after a start   result: ok 237, config_rejected 11, start_late 2, busy 242, bad_arg 11.
+``stop_result``         ``CMD_RESULT`` read after a stop    result: ok 176, stop_late 6, bad_arg 0, not_active 4.
+``update_result``       ``CMD_RESULT`` read after an        result: ok 51, busy 0, update_late 7, bad_arg 4, not_active 1.
+                        update
+``window_switch``       First ``MTM_CH`` read with symbol   coherent_length: ms_1 13, ms_2 4, ms_5 0, ms_10 2.
+                        sync, coherent length of the
+                        channel's profile
+======================  ==================================  ========================================================================
+
+Array bins are named by their index, so ``bits[0]`` of ``adc_width`` is a
+width of 1 bit. The record path's ``threshold`` bin was wired after this run,
+and ``rec_threshold`` of ``interrupt`` counts the same event. Of the 297 bins,
+185 were hit.
+
+The bins left at 0 and their reasons:
+
+==========================================  ===============================================================
+Bins                                        Reason
+==========================================  ===============================================================
+Configuration bins of ``band_config``,      Only five ``constrained`` seeds ran in Verilator, and its
+``run_config`` and ``channel_config``       solver takes the first solutions it finds, so these runs drew
+                                            few rates, formats, slot ranges and memory settings. The 40 CI
+                                            seeds run in the simulator, which reports no per-bin hits
+Band 1 and L2 bins (``l2``,                 Only the small build was built in Verilator. The large-build
+``timebase_b1``, ``adc_reset_b1``,          tests and seeds need a second build of 24 to 36 minutes, which
+``sample_offered_first_cycle_b1``)          did not fit
+``cal_status``, ``cal_done``,               Only the calibration tests reach them (``cal_exact``,
+``cal_abort``, the calibration window of    ``cal_abort_*``, ``cal_refused``, ``cal_batch40``,
+``refusal``, ``stop_cal_done``,             ``cal_tracking``), and they were not run in Verilator, because
+``stop_cal_abort``, ``coasted_dump``        their make target runs the truth script first
+Capture ``idle``, search ``running``,       No ``ACQ_STATUS`` read of the acquisition tests run here fell
+``acq_done``                                before the first capture or while a search ran, and they wait
+                                            on ``ACQ_STATUS``, not ``IRQ_STATUS``
+Capture aborts ``generation_step`` and      ``acq_abort_adc_reset`` and the host abort (op 3) were not run
+``host_abort``, refusal ``not_active``      in Verilator. The acquisition front's unit tests cover every
+                                            cause and refusal (``acq_front_aborts``,
+                                            ``acq_front_refusals``)
+``acq_result`` entries 2 to 4, two in one   The searches run here had one satellite per slot.
+row, neighbouring rows                      ``acq_antipodal`` and the correlator's unit tests
+                                            (``fft_corr_two``, ``fft_corr_between``) place two
+DECERR on capture and result writes         The acquisition error tests answer SLVERR only
+Start ``edge_14_below`` and ``window``,     Not hit in these runs. ``constrained`` keeps its probes two
+stop ``at_writer``                          blocks clear of the edges so that timing cannot change the
+                                            expected code, and a directed test that stages these edges
+                                            against the index it has just read is missing
+``late_x_accepted``,                        Cannot occur: a late code needs a block below the writer, and
+``one_below_x_accepted``,                   an accepted one a block at or above it, while the bins only
+``below_x_accepted``, ``ahead_x_refused``   take accepted and late results and the writer never moves back
+and the other refused crosses of
+``command_block``
+``stop_result`` BAD_ARG, ``update_result``  Not hit in these runs. ``constrained`` draws a stop past the
+BUSY                                        build in some seeds. No test aims at an update refused with
+                                            BUSY, which needs an update below W that no lane has taken
+``dropped_one``                             Every overrun of the tests drops more than one sample per
+                                            report
+``dropped_saturated_report``                A saturated count needs 65,535 ADC cycles without a core read
+``host_and_lost_stop_same_block``,          LOST needs a C/N0 period of 50 ms, beyond 20 ms of signal, and
+``stop_lost``                               an OVERRUN stop needs a lane that falls behind at an admitted
+``stop_overrun``                            load (Error, limit and reset tests)
+``symbol_overflow``, ``fifo_full``,         The symbol FIFO fills after 256 symbols, 2.56 s for one
+``fifo_overflow``                           channel (``meander_overflow`` on the unit)
+``string_lock``, ``string_unlock``,         Need a time mark, which no top-level test reaches
+``polarity_inverted``, ``candidate``,       (``meander_mark_flip``, ``meander_polarity`` and the
+``string_epoch``                            ``meander_uc4`` tests on the unit)
+``window_switch`` 5 ms                      No channel that reached sync in these runs used a profile
+                                            with 5 ms
+Refusal in the meander window               ``meander_window`` was not run in Verilator
+``record_path`` ``threshold``               Wired after this run (above)
+==========================================  ===============================================================
 
 Mutants
 -------
