@@ -485,6 +485,11 @@ module jsh_acq_front
 
   a_no_capture_during_search :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(cap_start && (phase_r != PHASE_IDLE)));
+
+  // No block of the half being filled is read (formal/acq_pingpong)
+  a_fill_half_unread :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(fill_active_r && u_bb_ram.active_r && (u_bb_ram.cur_r.half == fill_r.half)));
 `endif
 
 endmodule

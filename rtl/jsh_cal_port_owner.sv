@@ -63,6 +63,13 @@ module jsh_cal_port_owner #(
   endproperty
   a_done_owned :
   assert property (p_done_owned);
+
+  // The owner keeps the port until its answer (formal/cal_port_owner)
+  a_owner_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    owner_r != '0 && !i_done |=> owner_r == $past(
+      owner_r
+  ));
 `endif
 
 endmodule

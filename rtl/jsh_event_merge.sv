@@ -143,6 +143,24 @@ module jsh_event_merge
   endproperty
   a_grant_valid :
   assert property (p_grant_valid);
+
+  // Every granted event reaches the head once and in grant order (formal/event_merge)
+  event_t granted[$];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      granted.delete();
+    end else begin
+      if (o_ev_valid && i_ev_ready) void'(granted.pop_front());
+      if (push) granted.push_back(grant_event);
+    end
+  end
+
+  a_merge_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ev_valid && i_ev_ready |-> granted.size() > 0 && o_ev == granted[0]);
+  a_merge_nothing_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) granted.size() == int'(o_level));
 `endif
 
 endmodule

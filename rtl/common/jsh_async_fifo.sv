@@ -200,6 +200,32 @@ module jsh_async_fifo #(
     o_rvalid && !i_rready ##1 !r_hold |-> $stable(
       o_rdata
   ));
+
+  // Each entry carries the number of words written before it since the flush, and the
+  // reader must see them in sequence: nothing lost, repeated or reordered (formal/async_fifo)
+  int unsigned written;
+  int unsigned read;
+  int unsigned entry_number[DEPTH];
+
+  always_ff @(posedge i_wclk) begin
+    if (w_hold) begin
+      written <= 0;
+    end else if (push) begin
+      entry_number[wptr_bin_r[ADDR_W-1:0]] <= written;
+      written <= written + 1;
+    end
+  end
+
+  always_ff @(posedge i_rclk) begin
+    if (r_hold) begin
+      read <= 0;
+    end else if (pop) begin
+      read <= read + 1;
+    end
+  end
+
+  a_read_in_order :
+  assert property (@(posedge i_rclk) disable iff (r_hold) pop |-> entry_number[rptr_bin_r[ADDR_W-1:0]] == read);
 `endif
 
 endmodule
