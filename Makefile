@@ -40,10 +40,21 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 mutants:
 	python3 dv/mutants/mutants.py run
 
-# Formal: the scheduler with the ring, at small sizes
+# Formal: the scheduler with the ring and the blocks of the proof list, at small sizes
+PROOFS := sched_ring async_fifo event_merge cal_port_owner acq_pingpong
+
+# The proofs run side by side, each with its own log, and one that leaves no status fails
 formal:
 	mkdir -p $(BUILD_DIR)/formal
-	cd formal/sched_ring && sby -f --prefix $(BUILD_DIR)/formal/sched_ring sched_ring.sby
+	for proof in $(PROOFS); do \
+	  rm -f $(BUILD_DIR)/formal/$$proof.status; \
+	  (cd formal/$$proof && sby -f --prefix $(BUILD_DIR)/formal/$$proof $$proof.sby \
+	    > $(BUILD_DIR)/formal/$$proof.log 2>&1; echo $$? > $(BUILD_DIR)/formal/$$proof.status) & \
+	done; wait; \
+	failed=0; for proof in $(PROOFS); do \
+	  grep -h 'DONE' $(BUILD_DIR)/formal/$$proof.log; \
+	  [ "$$(cat $(BUILD_DIR)/formal/$$proof.status 2>/dev/null)" = 0 ] || { echo "$$proof: FAIL"; failed=1; }; \
+	done; [ $$failed -eq 0 ]
 
 versions:
 	@$(TOOL_VERSIONS)
