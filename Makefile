@@ -15,7 +15,7 @@ include tools/synth.mk
 
 export BUILD_DIR := $(abspath $(BUILD_DIR))
 
-.PHONY: all lint test elab mutants formal versions $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint test elab mutants formal coverage versions $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
 
@@ -55,6 +55,12 @@ formal:
 	  grep -h 'DONE' $(BUILD_DIR)/formal/$$proof.log; \
 	  [ "$$(cat $(BUILD_DIR)/formal/$$proof.status 2>/dev/null)" = 0 ] || { echo "$$proof: FAIL"; failed=1; }; \
 	done; [ $$failed -eq 0 ]
+
+# Coverage: line and branch coverage of the RTL under Verilator, and the cover points
+COVERAGE_JOBS ?= $(shell nproc)
+
+coverage:
+	python3 dv/coverage/coverage.py --work $(BUILD_DIR)/coverage --jobs $(COVERAGE_JOBS)
 
 versions:
 	@$(TOOL_VERSIONS)

@@ -1,0 +1,657 @@
+#!/usr/bin/env python3
+"""Line, branch and cover-point coverage of the shipped RTL under Verilator."""
+
+import argparse
+import fnmatch
+import os
+import queue
+import re
+import subprocess
+import sys
+import threading
+import time
+from collections import defaultdict
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+HERE = Path(__file__).resolve().parent
+EXCLUSIONS = HERE / "exclusions.txt"
+TARGET = 90.0
+
+VERILATOR = [
+    "verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    "--timescale", "1ns/1ps", "--coverage-line", "--coverage-user",
+    # Unoptimized C++ keeps the top-level builds short, and the runs below are short too
+    "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
+]
+
+TOP_SMALL = ["+define+JSH_SMALL", "-f", "rtl/jsh_small.f", "-f", "rtl/sim_macros.f", "-f", "dv/tb/tb.f"]
+TOP_LARGE = ["-f", "rtl/jsh_large.f", "-f", "rtl/sim_macros.f", "-f", "dv/tb/tb.f"]
+MACROS = ["-f", "rtl/sim_macros.f"]
+LOOP = ["rtl/jsh_pkg.sv", "rtl/jsh_loop_tables_pkg.sv", "rtl/jsh_loop_pkg.sv", "rtl/common/jsh_ram_1r1w.sv",
+        "rtl/jsh_cordic.sv", "rtl/jsh_loop_mul.sv", "rtl/jsh_loop_regs.sv", "rtl/jsh_loop_filter.sv",
+        "rtl/jsh_loop_cn0.sv", "rtl/jsh_loop_cal.sv", "rtl/jsh_loop_units.sv", "rtl/jsh_loop_window.sv",
+        "rtl/jsh_loop_proc.sv"]
+SCHED = ["rtl/jsh_pkg.sv", "rtl/common/jsh_ram_1r1w.sv", "rtl/jsh_code_state_rom.sv", "rtl/jsh_sched_regs.sv",
+         "rtl/jsh_sched_admit.sv", "rtl/jsh_sched_cmd.sv", "rtl/jsh_sched_chan.sv", "rtl/jsh_lane_sched.sv"]
+MEANDER = ["rtl/jsh_pkg.sv", "rtl/jsh_mtm_pkg.sv", "rtl/common/jsh_sync_fifo.sv", "rtl/common/jsh_ram_1r1w.sv",
+           "rtl/jsh_mtm_sync.sv", "rtl/jsh_mtm_symbol.sv", "rtl/jsh_mtm_regs.sv", "rtl/jsh_meander.sv"]
+LIBRARY = ["rtl/jsh_pkg.sv", "rtl/common/jsh_sync_fifo.sv", "rtl/common/jsh_ram_1r1w.sv"]
+ACQ = ["rtl/jsh_pkg.sv", "rtl/jsh_acq_pkg.sv", "rtl/jsh_acq_tables_pkg.sv", "rtl/common/jsh_sync_fifo.sv",
+       "rtl/common/jsh_ram_1r1w.sv", "rtl/common/jsh_ram_sp.sv", "rtl/jsh_acq_regs.sv", "rtl/jsh_acq_capture.sv",
+       "rtl/jsh_acq_readback.sv", "rtl/jsh_acq_mixer.sv", "rtl/jsh_acq_resampler.sv", "rtl/jsh_acq_bb_ram.sv",
+       "rtl/jsh_acq_front.sv", "rtl/jsh_axi_master.sv"]
+CORR = ["rtl/jsh_pkg.sv", "rtl/jsh_acq_pkg.sv", "rtl/jsh_fft_corr_pkg.sv", "rtl/common/jsh_sync_fifo.sv",
+        "rtl/common/jsh_ram_1r1w.sv", "rtl/jsh_fft_corr_code.sv", "rtl/jsh_fft_corr_phase_rom.sv",
+        "rtl/jsh_fft_corr_mul.sv", "rtl/jsh_fft_corr_acc.sv", "rtl/jsh_fft_corr_peak.sv",
+        "rtl/jsh_fft_corr_merge.sv", "rtl/jsh_fft_corr_writer.sv", "rtl/jsh_fft_corr.sv",
+        "rtl/jsh_fft_twiddle_rom.sv", "rtl/jsh_fft_bf.sv", "rtl/jsh_fft_twiddle.sv", "rtl/jsh_fft.sv"]
+SAMPLE_IN = ["rtl/jsh_pkg.sv", "rtl/common/jsh_sync.sv", "rtl/common/jsh_reset_handshake.sv",
+             "rtl/common/jsh_async_fifo.sv", "rtl/common/jsh_ram_sp.sv", "rtl/macros/fakeram_256x64.sv",
+             "rtl/jsh_sample_fmt.sv", "rtl/jsh_agc.sv", "rtl/jsh_sample_ring.sv", "rtl/jsh_sample_in.sv"]
+CAL = ["rtl/jsh_pkg.sv", "rtl/jsh_cal_tables_pkg.sv"]
+
+# Builds: top module and sources, from the repository root
+BUILDS = {
+    "top_small": ("tb", TOP_SMALL),
+    "top_large": ("tb", TOP_LARGE),
+    "sched": ("tb_sched", MACROS + SCHED + ["dv/unit/sched/tb_sched.sv"]),
+    "loop": ("tb", MACROS + LOOP + ["dv/unit/loop/tb_loop.sv"]),
+    "meander": ("tb_meander", MACROS + MEANDER + ["dv/unit/meander/mtm_model.sv", "dv/unit/meander/tb_meander.sv"]),
+    "lane": ("tb_lane", ["rtl/jsh_pkg.sv", "rtl/jsh_sincos_rom.sv", "rtl/jsh_lane_dp.sv", "rtl/jsh_corr_lane.sv",
+                         "dv/unit/lane/lane_ref_pkg.sv", "dv/unit/lane/tb_lane.sv"]),
+    "nco": ("tb_nco", ["rtl/jsh_pkg.sv", "rtl/jsh_bias_table.sv", "rtl/jsh_nco_words.sv", "rtl/jsh_nco_bank.sv",
+                       "dv/unit/nco/tb_nco.sv"]),
+    "meas": ("tb_meas", MACROS + LIBRARY + ["rtl/jsh_tic_gen.sv", "rtl/jsh_rec_writer.sv", "rtl/jsh_rec_former.sv",
+                                            "rtl/jsh_meas.sv", "dv/unit/meas/tb_meas.sv"]),
+    "host_regs": ("tb_host_regs", MACROS + LIBRARY + ["rtl/jsh_host_regs.sv", "dv/unit/host/tb_host_regs.sv"]),
+    "axi_master": ("tb_axi_master", MACROS + LIBRARY + ["rtl/jsh_axi_master.sv", "dv/unit/host/tb_axi_master.sv"]),
+    "sample_in": ("tb", SAMPLE_IN + ["dv/unit/sample_in/tb_sample_in.sv"]),
+    "acq_front": ("tb_acq_front", MACROS + ACQ + ["+incdir+dv/unit/acq_front", "dv/unit/acq_front/tb_acq_front.sv"]),
+    "fft_corr": ("tb_fft_corr", MACROS + CORR + ["dv/unit/fft_corr/tb_fft_corr.sv"]),
+    "cal_seq": ("tb_cal_seq", CAL + ["rtl/jsh_cal_phase.sv", "rtl/jsh_cal_port_owner.sv", "rtl/jsh_cal_run.sv",
+                                     "rtl/jsh_cal_seq.sv", "dv/unit/cal/tb_cal_seq.sv"]),
+    "cal_gen": ("tb_cal_gen", CAL + ["rtl/jsh_cal_sine_rom.sv", "rtl/common/jsh_sync.sv", "rtl/jsh_cal_gen.sv",
+                                     "dv/unit/cal/tb_cal_gen.sv"]),
+    "async_fifo": ("tb_async_fifo", ["rtl/common/jsh_sync.sv", "rtl/common/jsh_reset_handshake.sv",
+                                     "rtl/common/jsh_async_fifo.sv", "dv/unit/common/tb_async_fifo.sv"]),
+    "sync_fifo": ("tb_sync_fifo", MACROS + ["rtl/common/jsh_ram_1r1w.sv", "rtl/common/jsh_sync_fifo.sv",
+                                            "dv/unit/common/sync_fifo_check.sv", "dv/unit/common/tb_sync_fifo.sv"]),
+}
+
+# Runs: name, build, plus arguments, time limit in seconds, and the commands that prepare the inputs
+# and check the outputs where the testbench leaves that to a script
+RUNS = [
+    ("top_random_small", "top_small", ["+TEST=random", "+SEED=7", "+SIGNAL_MS=1"], 900, None, None),
+    ("top_random_large", "top_large", ["+TEST=random", "+SEED=8", "+SIGNAL_MS=1"], 900, None, None),
+    ("sched", "sched", [], 600, None, None),
+    ("loop_smoke", "loop", ["+test=smoke", "+seed=1"], 600, None, None),
+    ("loop_cal", "loop", ["+test=cal", "+seed=1"], 600, None, None),
+    ("meander_random", "meander", ["+TEST=random", "+SEED=2"], 600, None, None),
+    ("lane_edges", "lane", ["+test=edges"], 600, None, None),
+    ("lane_abandon", "lane", ["+test=abandon"], 600, None, None),
+    ("nco", "nco", [], 600, None, None),
+    ("meas", "meas", [], 600, None, None),
+    ("host_regs", "host_regs", [], 300, None, None),
+    ("axi_master", "axi_master", [], 300, None, None),
+    ("sample_in_overrun", "sample_in", ["+TEST=overrun"], 300, None, None),
+    ("sample_in_regs", "sample_in", ["+TEST=regs"], 300, None, None),
+    ("acq_front_capture", "acq_front", ["+TEST=capture"], 600, None, None),
+    ("acq_front_aborts", "acq_front", ["+TEST=aborts"], 600, None, None),
+    ("acq_front_refusals", "acq_front", ["+TEST=refusals"], 600, None, None),
+    ("fft_corr_found", "fft_corr", ["+case={work}/found.case", "+dump={work}/found.dump"], 900,
+     ["python3", "dv/unit/fft_corr/fft_corr_case.py", "gen", "found", "{work}"],
+     ["python3", "dv/unit/fft_corr/fft_corr_case.py", "check", "found", "{work}"]),
+    ("cal_seq", "cal_seq", [], 600, None, None),
+    ("cal_gen", "cal_gen", ["+log={work}/cal_gen.log"], 600, None,
+     ["python3", "dv/unit/cal/gen_check.py", "{work}/cal_gen.log"]),
+    ("async_fifo", "async_fifo", [], 300, None, None),
+    ("sync_fifo", "sync_fifo", [], 300, None, None),
+]
+
+# Units of the report, by file name
+UNITS = [
+    ("Common library", "rtl/common/*"),
+    ("Sample input", "rtl/jsh_sample_*"),
+    ("Sample input", "rtl/jsh_agc.sv"),
+    ("Lane scheduler", "rtl/jsh_lane_sched.sv"),
+    ("Lane scheduler", "rtl/jsh_sched_*"),
+    ("Lane scheduler", "rtl/jsh_code_state_rom.sv"),
+    ("Correlator lane", "rtl/jsh_corr_lane.sv"),
+    ("Correlator lane", "rtl/jsh_lane_dp.sv"),
+    ("Correlator lane", "rtl/jsh_sincos_rom.sv"),
+    ("Slot NCO bank", "rtl/jsh_nco_*"),
+    ("Slot NCO bank", "rtl/jsh_bias_table.sv"),
+    ("Loop processor", "rtl/jsh_loop_*"),
+    ("Loop processor", "rtl/jsh_cordic.sv"),
+    ("Meander and time mark", "rtl/jsh_meander.sv"),
+    ("Meander and time mark", "rtl/jsh_mtm_*"),
+    ("Measurement", "rtl/jsh_meas.sv"),
+    ("Measurement", "rtl/jsh_rec_*"),
+    ("Measurement", "rtl/jsh_tic_gen.sv"),
+    ("Host interface", "rtl/jsh_host_regs.sv"),
+    ("Host interface", "rtl/jsh_axi_master.sv"),
+    ("Acquisition front", "rtl/jsh_acq_*"),
+    ("FFT correlator", "rtl/jsh_fft*"),
+    ("Calibration", "rtl/jsh_cal_*"),
+    ("Top and event chain", "rtl/jsh_top.sv"),
+    ("Top and event chain", "rtl/jsh_event_merge.sv"),
+    ("Packages", "rtl/*_pkg.sv"),
+]
+
+
+def unit_of(path):
+    for unit, pattern in UNITS:
+        if fnmatch.fnmatch(path, pattern):
+            return unit
+    return None
+
+
+def shipped(path):
+    return path.startswith("rtl/") and path.endswith(".sv")
+
+
+# Build and run -----------------------------------------------------------
+
+print_lock = threading.Lock()
+
+
+def say(text):
+    with print_lock:
+        print(text, flush=True)
+
+
+def build(name, work, jobs, reuse=False):
+    top, sources = BUILDS[name]
+    folder = work / name
+    log = work / f"{name}.build.log"
+    if reuse and (folder / "sim").exists():
+        say(f"build {name}: kept from an earlier run")
+        return True
+    command = VERILATOR + ["-j", str(jobs), "--top-module", top, "--Mdir", str(folder), "-o", "sim"] + sources
+    start = time.monotonic()
+    with open(log, "w") as out:
+        try:
+            status = subprocess.run(command, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT).returncode
+        except OSError as error:
+            say(f"build {name}: FAIL ({error})")
+            return False
+    seconds = time.monotonic() - start
+    if status != 0:
+        say(f"build {name}: FAIL (exit {status}, {seconds:.0f} s), see {log}")
+        return False
+    say(f"build {name}: done in {seconds:.0f} s")
+    return True
+
+
+def run(name, build_name, arguments, limit, prepare, check, work):
+    data = work / f"{name}.dat"
+    log = work / f"{name}.log"
+    data.unlink(missing_ok=True)
+    arguments = [argument.format(work=work) for argument in arguments]
+    command = [str(work / build_name / "sim"), f"+verilator+coverage+file+{data}", "+verilator+seed+1"] + arguments
+    start = time.monotonic()
+    with open(log, "w") as out:
+        try:
+            if prepare:
+                prepared = subprocess.run([part.format(work=work) for part in prepare], cwd=ROOT, stdout=out,
+                                          stderr=subprocess.STDOUT, timeout=limit).returncode
+                if prepared != 0:
+                    say(f"run {name}: FAIL (preparation exit {prepared}), see {log}")
+                    return None
+            status = subprocess.run(command, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT, timeout=limit,
+                                    stdin=subprocess.DEVNULL).returncode
+            if check and status == 0:
+                out.flush()
+                status = subprocess.run([part.format(work=work) for part in check], cwd=ROOT, stdout=out,
+                                        stderr=subprocess.STDOUT, timeout=limit).returncode
+        except subprocess.TimeoutExpired:
+            say(f"run {name}: FAIL (time-out after {limit} s)")
+            return None
+        except OSError as error:
+            say(f"run {name}: FAIL ({error})")
+            return None
+    seconds = time.monotonic() - start
+    text = log.read_text(errors="replace")
+    passed = re.search(r"^\s*PASS", text, re.M) and not re.search(r"^\s*FAIL", text, re.M)
+    if status != 0 or not passed:
+        say(f"run {name}: FAIL (exit {status}, {seconds:.0f} s), see {log}")
+        return None
+    if not data.exists():
+        say(f"run {name}: FAIL, no coverage data written")
+        return None
+    say(f"run {name}: pass in {seconds:.0f} s")
+    return data
+
+
+def run_all(work, jobs, selected, reuse):
+    runs = [entry for entry in RUNS if not selected or entry[0] in selected]
+    builds = sorted({entry[1] for entry in runs}, key=lambda name: not name.startswith("top"))
+    results = {}
+    failed = []
+    tasks = queue.PriorityQueue()
+    order = iter(range(1 << 30))
+    lock = threading.Lock()
+    left = [len(builds) + len(runs)]
+
+    # A run goes ahead of every waiting build, so the data of early builds is in while later ones compile
+    def finished_build(name, passed):
+        if not passed:
+            failed.append(f"build {name}")
+        for entry in runs:
+            if entry[1] == name:
+                if passed:
+                    tasks.put((0, next(order), "run", entry))
+                else:
+                    done_one()
+
+    def done_one():
+        with lock:
+            left[0] -= 1
+            if left[0] == 0:
+                for _ in range(jobs):
+                    tasks.put((2, next(order), "stop", None))
+
+    def worker():
+        while True:
+            _, _, kind, item = tasks.get()
+            if kind == "stop":
+                return
+            if kind == "build":
+                # The top-level builds are the longest, so they compile with more jobs
+                passed = build(item, work, max(2, jobs // 2) if item.startswith("top") else 1, reuse)
+                finished_build(item, passed)
+            else:
+                data = run(item[0], *item[1:], work)
+                if data is None:
+                    failed.append(f"run {item[0]}")
+                else:
+                    results[item[0]] = data
+            done_one()
+
+    if not runs:
+        return results, ["no run selected"]
+    for name in builds:
+        tasks.put((1, next(order), "build", name))
+    threads = [threading.Thread(target=worker) for _ in range(jobs)]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+    return results, failed
+
+
+# Coverage data -------------------------------------------------------------
+
+POINT = re.compile(r"^C '(.*)' (\d+)$")
+
+
+class ReadError(Exception):
+    pass
+
+
+def parse_point(text):
+    fields = {}
+    for item in text.split("\x01"):
+        if not item:
+            continue
+        if "\x02" not in item:
+            raise ReadError(f"field without a value: {item!r}")
+        key, value = item.split("\x02", 1)
+        fields[key] = value
+    return fields
+
+
+def normal_path(path):
+    full = Path(path) if os.path.isabs(path) else ROOT / path
+    try:
+        return os.path.relpath(os.path.normpath(full), ROOT)
+    except ValueError:
+        return path
+
+
+def read_data(files):
+    """Points merged over runs and instances: (file, line, column, type, kind) -> hits, lines spanned."""
+    points = defaultdict(lambda: [0, set()])
+    bins = defaultdict(int)
+    users = defaultdict(int)
+    for path in files:
+        with open(path, encoding="utf-8", errors="strict") as data:
+            lines = data.read().splitlines()
+        if not lines or not lines[0].startswith("# SystemC::Coverage"):
+            raise ReadError(f"{path}: not a Verilator coverage file")
+        for number, line in enumerate(lines[1:], 2):
+            match = POINT.match(line)
+            if not match:
+                raise ReadError(f"{path}:{number}: cannot read {line[:80]!r}")
+            fields = parse_point(match.group(1))
+            hits = int(match.group(2))
+            kind = fields.get("t")
+            if kind in ("line", "branch"):
+                try:
+                    file = normal_path(fields["f"])
+                    first = int(fields["l"])
+                    key = (file, first, int(fields["n"]), kind, fields.get("o", ""))
+                except (KeyError, ValueError) as error:
+                    raise ReadError(f"{path}:{number}: point without file, line or column ({error})")
+                entry = points[key]
+                entry[0] += hits
+                entry[1].update(spanned(fields.get("S", str(first))))
+            elif kind == "covergroup":
+                page = fields.get("page", "")
+                if not page.startswith("v_covergroup/") or "h" not in fields:
+                    raise ReadError(f"{path}:{number}: covergroup bin without a name")
+                bins[(page.split("/", 1)[1], fields["h"])] += hits
+            elif kind == "user":
+                users[(normal_path(fields.get("f", "?")), fields.get("h", "?"))] += hits
+            elif kind == "toggle":
+                continue
+            else:
+                raise ReadError(f"{path}:{number}: unknown point type {kind!r}")
+    return points, bins, users
+
+
+def spanned(text):
+    lines = set()
+    for part in text.split(","):
+        if not part:
+            continue
+        if "-" in part:
+            first, last = part.split("-", 1)
+            lines.update(range(int(first), int(last) + 1))
+        else:
+            lines.add(int(part))
+    return lines
+
+
+# Exclusions ----------------------------------------------------------------
+
+
+def read_exclusions():
+    """Each line: file pattern | what | reason. What is '*' for the whole file, 'ifndef SYNTHESIS' for
+    the checker blocks, 'generated table' for the case items of a generated table, or text that the
+    excluded source lines contain."""
+    rules = []
+    for number, line in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
+        if not line.strip() or line.lstrip().startswith("#"):
+            continue
+        parts = [part.strip() for part in line.split(" | ")]
+        if len(parts) != 3 or not all(parts):
+            raise ReadError(f"{EXCLUSIONS.name}:{number}: needs a file, what and a reason")
+        rules.append({"files": parts[0], "what": parts[1], "reason": parts[2], "line": number, "used": 0})
+    return rules
+
+
+def table_lines(text):
+    """Lines between case and endcase of a file that its generator wrote."""
+    lines = set()
+    if not text.startswith("// Generated by"):
+        return lines
+    inside = False
+    for number, line in enumerate(text.splitlines(), 1):
+        stripped = line.strip()
+        if stripped.startswith("case ("):
+            inside = True
+        elif stripped.startswith("endcase"):
+            inside = False
+        elif inside:
+            lines.add(number)
+    return lines
+
+
+def checker_lines(text):
+    """Lines inside `ifndef SYNTHESIS blocks, which synthesis never sees."""
+    lines = set()
+    depth = 0
+    inside = 0
+    for number, line in enumerate(text.splitlines(), 1):
+        stripped = line.strip()
+        if stripped.startswith("`ifdef") or stripped.startswith("`ifndef"):
+            depth += 1
+            if stripped.startswith("`ifndef SYNTHESIS") and not inside:
+                inside = depth
+        elif stripped.startswith("`endif"):
+            if inside == depth:
+                lines.add(number)
+                inside = 0
+            depth -= 1
+        if inside:
+            lines.add(number)
+    return lines
+
+
+class Excluder:
+    def __init__(self, rules):
+        self.rules = rules
+        self.sources = {}
+
+    def source(self, file):
+        if file not in self.sources:
+            path = ROOT / file
+            text = path.read_text(errors="replace") if path.exists() else ""
+            self.sources[file] = (text.splitlines(), checker_lines(text), table_lines(text))
+        return self.sources[file]
+
+    def file_rule(self, file):
+        for rule in self.rules:
+            if rule["what"] == "*" and fnmatch.fnmatch(file, rule["files"]):
+                return rule
+        return None
+
+    def rule_for(self, file, line):
+        text, checkers, tables = self.source(file)
+        for rule in self.rules:
+            if not fnmatch.fnmatch(file, rule["files"]):
+                continue
+            what = rule["what"]
+            if what == "*":
+                return rule
+            if what == "ifndef SYNTHESIS":
+                if line in checkers:
+                    return rule
+            elif what == "generated table":
+                if line in tables:
+                    return rule
+            elif 0 < line <= len(text) and what in text[line - 1]:
+                return rule
+        return None
+
+
+# Report --------------------------------------------------------------------
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def report(points, bins, users, rules, missing_units_ok):
+    excluder = Excluder(rules)
+    lines = defaultdict(lambda: defaultdict(int))
+    branches = defaultdict(lambda: [0, 0])
+    uncovered = defaultdict(list)
+    excluded = defaultdict(lambda: [0, 0])
+    unmapped = set()
+
+    for (file, first, column, kind, comment), (hits, span) in points.items():
+        if not shipped(file):
+            continue
+        rule = excluder.file_rule(file)
+        if rule:
+            rule["used"] += 1
+            continue
+        unit = unit_of(file)
+        if unit is None:
+            unmapped.add(file)
+            continue
+        if kind == "branch":
+            rule = excluder.rule_for(file, first)
+            if rule:
+                rule["used"] += 1
+                excluded[unit][1] += 1
+                continue
+            branches[unit][1] += 1
+            if hits:
+                branches[unit][0] += 1
+            else:
+                uncovered[file].append(f"{first}: branch {comment}")
+        for line in span:
+            rule = excluder.rule_for(file, line)
+            if rule:
+                rule["used"] += 1
+                continue
+            lines[(file, unit)][line] = max(lines[(file, unit)][line], 1 if hits else 0)
+
+    line_totals = defaultdict(lambda: [0, 0])
+    for (file, unit), numbers in lines.items():
+        line_totals[unit][0] += sum(numbers.values())
+        line_totals[unit][1] += len(numbers)
+        for line, hit in sorted(numbers.items()):
+            if not hit:
+                uncovered[file].append(f"{line}: line")
+
+    ok = True
+    units = sorted(set(unit for unit, _ in UNITS), key=[unit for unit, _ in UNITS].index)
+    print()
+    print(f"{'Unit':24} {'Lines':>15} {'':>7} {'Branches':>15} {'':>7}")
+    all_lines = [0, 0]
+    all_branches = [0, 0]
+    below = []
+    for unit in units:
+        line_hit, line_total = line_totals[unit]
+        branch_hit, branch_total = branches[unit]
+        if line_total == 0 and branch_total == 0:
+            # The packages may hold nothing but types and constants
+            if not missing_units_ok and unit != "Packages":
+                print(f"{unit:24} no coverage data")
+                ok = False
+            continue
+        all_lines[0] += line_hit
+        all_lines[1] += line_total
+        all_branches[0] += branch_hit
+        all_branches[1] += branch_total
+        line_figure = percent(line_hit, line_total)
+        branch_figure = percent(branch_hit, branch_total)
+        mark = ""
+        if line_figure < TARGET or branch_figure < TARGET:
+            mark = "  below 90%"
+            below.append(unit)
+        print(f"{unit:24} {line_hit:7}/{line_total:<7} {line_figure:6.1f}% {branch_hit:7}/{branch_total:<7} "
+              f"{branch_figure:6.1f}%{mark}")
+    line_figure = percent(*all_lines)
+    branch_figure = percent(*all_branches)
+    print(f"{'Total':24} {all_lines[0]:7}/{all_lines[1]:<7} {line_figure:6.1f}% {all_branches[0]:7}/"
+          f"{all_branches[1]:<7} {branch_figure:6.1f}%")
+    if unmapped:
+        print("files of no unit: " + ", ".join(sorted(unmapped)))
+        ok = False
+
+    for rule in rules:
+        if not rule["used"]:
+            print(f"exclusion on line {rule['line']} matches nothing: {rule['files']} | {rule['what']}")
+
+    with open(REPORT_DIR / "uncovered.txt", "w") as out:
+        for file in sorted(uncovered):
+            for item in uncovered[file]:
+                out.write(f"{file}:{item}\n")
+
+    ok = cover_points(bins, users, rules) and ok
+
+    print()
+    if line_figure < TARGET or branch_figure < TARGET:
+        print(f"FAIL: total line coverage {line_figure:.1f}% and branch coverage {branch_figure:.1f}%, "
+              f"target {TARGET:.0f}%")
+        return False
+    if below:
+        print("units below 90%: " + ", ".join(below))
+    print(f"uncovered lines and branches in {REPORT_DIR / 'uncovered.txt'}")
+    return ok
+
+
+def declared_covergroups():
+    """Covergroup names declared in the top-level testbench; a declaration that cannot be read fails."""
+    names = set()
+    for path in sorted((ROOT / "dv" / "tb").rglob("*.sv*")):
+        text = path.read_text(errors="replace")
+        for number, line in enumerate(text.splitlines(), 1):
+            code = line.split("//", 1)[0]
+            if re.search(r"\bendgroup\b", code) or not re.search(r"\bcovergroup\b", code):
+                continue
+            match = re.match(r"\s*covergroup\s+(\w+)\b", code)
+            if not match:
+                raise ReadError(f"{path.relative_to(ROOT)}:{number}: cannot read the covergroup declaration")
+            names.add(match.group(1))
+    return names
+
+
+def cover_points(bins, users, rules):
+    ok = True
+    declared = declared_covergroups()
+    print()
+    if not declared and not bins:
+        print("cover points: no covergroup in the testbenches")
+    for group in sorted(declared - {group for group, _ in bins}):
+        print(f"FAIL: covergroup {group} has no bins in the coverage data")
+        ok = False
+    waived = {rule["what"]: rule for rule in rules if rule["files"] == "covergroup"}
+    for (group, name), hits in sorted(bins.items()):
+        status = ""
+        if hits == 0:
+            rule = waived.get(name)
+            if rule:
+                rule["used"] += 1
+                status = f"  not hit: {rule['reason']}"
+            else:
+                status = "  NOT HIT"
+                ok = False
+        print(f"bin {name:56} {hits:9}{status}")
+    for (file, name), hits in sorted(users.items()):
+        print(f"cover {name:54} {hits:9}{'' if hits else '  not hit'}")
+    return ok
+
+
+REPORT_DIR = ROOT / "build"
+
+
+def main():
+    global REPORT_DIR
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--work", default=str(ROOT / "build" / "coverage"))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--report-only", action="store_true", help="read the data of an earlier run")
+    parser.add_argument("--reuse", action="store_true", help="keep the builds of an earlier run")
+    parser.add_argument("runs", nargs="*", help="only these runs (the report then skips missing units)")
+    options = parser.parse_args()
+
+    work = Path(options.work)
+    work.mkdir(parents=True, exist_ok=True)
+    REPORT_DIR = work
+    start = time.monotonic()
+
+    if options.report_only:
+        files = sorted(work.glob("*.dat"))
+        failed = [] if files else ["no coverage data"]
+    else:
+        results, failed = run_all(work, options.jobs, set(options.runs), options.reuse)
+        files = sorted(results.values())
+        print(f"runs done in {time.monotonic() - start:.0f} s on {options.jobs} jobs")
+
+    try:
+        rules = read_exclusions()
+        points, bins, users = read_data(files)
+        ok = report(points, bins, users, rules, bool(options.runs))
+    except (ReadError, OSError, UnicodeDecodeError) as error:
+        print(f"FAIL: {error}")
+        return 1
+
+    if failed:
+        print("FAIL: " + ", ".join(failed))
+        return 1
+    if not ok:
+        print("FAIL")
+        return 1
+    print(f"PASS: coverage in {time.monotonic() - start:.0f} s")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
