@@ -410,6 +410,11 @@ def checker_lines(text):
             depth += 1
             if stripped.startswith("`ifndef SYNTHESIS") and not inside:
                 inside = depth
+        elif stripped.startswith("`else") or stripped.startswith("`elsif"):
+            # The other arm of the block is what synthesis reads
+            if inside == depth:
+                lines.add(number)
+                inside = 0
         elif stripped.startswith("`endif"):
             if inside == depth:
                 lines.add(number)
