@@ -12,9 +12,6 @@ Features not built
 ==============================================  ==============================================================
 Item                                            Reason
 ==============================================  ==============================================================
-Coverage target (``make coverage``)             Not written yet, so CI has no line or branch figure. The
-                                                top-level testbench and most unit testbenches build in
-                                                Verilator, which is where the figures will come from
 Place and route (``make pnr``)                  Not written yet, so there is no layout, hold timing, fast
                                                 corner or equivalence of a routed netlist
 Small-build calibration at 40 MS/s              It runs in two batches of seven, and the second batch waits
@@ -53,6 +50,15 @@ Use case 3, calibration residual                Missed after two attempts. With 
                                                 and a curve fitted with every slot at one delay cannot
                                                 remove them. With the quantizer taken out the script
                                                 expects 0.24 to 0.30 ns
+Coverage target, acquisition front              82.0% of lines and 76.3% of branches with ``make
+                                                coverage``, against 90% (the total is 94.7% and 92.7%).
+                                                The coverage runs of the front's testbench are capture,
+                                                aborts and refusals. A tone search (``search_16``) or a
+                                                top-level acquisition test (``acq_slots``) would reach
+                                                the readback, mixer, resampler and baseband RAM, but the
+                                                tone searches need their stimulus script before the run,
+                                                which the coverage runs do not yet call. A top-level
+                                                search under Verilator was not tried
 Calibration carrier bias                        Worst 0.0121 to 0.0129 cycle at 2 bits and 0.042 cycle at 1
                                                 bit against the 0.01 cycle of the Bias calibration chapter,
                                                 for the same reason. At 4 bits it is 0.006 cycle
@@ -161,7 +167,23 @@ Admission right after a release                 The admitted load trails the cha
                                                 so a start judged within five cycles of a release can still
                                                 be refused with CONFIG_REJECTED. It errs only towards refusing
 Scheduler proof depth                           The three block-order properties are checked to depth 25
-                                                only (``make formal``); two others are proved unbounded
+                                                only (``make formal``), and two others are proved
+                                                unbounded. PDR on the same harness ran for 17 minutes on
+                                                a loaded machine without closing the order properties
+Bounded block proofs                            The async FIFO (48 steps of two free clocks), the event
+                                                merge (15 steps) and the baseband ping-pong (120 steps)
+                                                are checked by bounded model checking only (``make
+                                                formal``). PDR ran for 15 minutes on the FIFO and 10 on
+                                                the merge, on a loaded machine, without closing them. A
+                                                1,024-sample block is longer than the ping-pong bound,
+                                                so the end of a streamed block meeting a new fill is not
+                                                reached by the proof
+Ping-pong proof rests on the correlator         The proof assumes that the correlator releases a slot,
+                                                ends a search or reports an error only after every block
+                                                it asked for has streamed, and is done only after the
+                                                last slot. The front does not check this, and without
+                                                these assumptions the prover shows a fill overlapping a
+                                                block read of the same half
 Time-base generation within a break             The generation steps once per break, and a report that
                                                 comes within 4,096 samples of the last one keeps it. A
                                                 channel that the host starts inside a break therefore

@@ -508,10 +508,201 @@ invariants, and the testbench interfaces assert the AXI rules (requests held
 until taken, INCR bursts of 8-byte beats with all strobes, no burst across
 4 KB, nothing valid or accepted in reset or in the cycle after).
 
+Each property of the proofs below also stands in the RTL as a concurrent
+assertion, so every simulation checks it at the full size of the build:
+
+==========================  ========================  ==================================================
+Module                      Assertion                 What it checks
+==========================  ========================  ==================================================
+``jsh_async_fifo``          ``a_read_in_order``       A shadow number per entry, counted from the last
+                                                      flush, arrives at the read side in sequence
+``jsh_event_merge``         ``a_merge_in_order``      The head event equals the oldest granted event
+                                                      of a shadow queue
+``jsh_event_merge``         ``a_merge_nothing_lost``  The shadow queue holds as many events as the FIFO
+                                                      level says
+``jsh_cal_port_owner``      ``a_one_owner``,          At most one owner, and the owner keeps the port
+                            ``a_owner_kept``          until its answer
+``jsh_acq_front``           ``a_fill_half_unread``    No block of the half being filled is streamed
+``jsh_acq_bb_ram``          ``a_no_collision``        No RAM half is written and read in one cycle
+==========================  ========================  ==================================================
+
+Proofs
+------
+
+``make formal`` runs SymbiYosys on a harness per block in ``formal/``. Each
+harness instantiates the RTL at a small size, drives its inputs freely within
+the rules the block relies on (written as ``assume property``), and states
+each property as one clocked expression. Every harness also has cover
+statements that must be reached, so an over-constrained environment fails
+the target instead of passing it. Yosys reads the RTL with ``SYNTHESIS``
+defined, which leaves the simulation assertions out. A proof counts only when
+sby reports PASS for every task of the folder.
+
+The unbounded proofs use PDR (``abc pdr``). Where PDR did not close, the
+property is checked by bounded model checking (``abc bmc3``) to the depth in
+the table, which means no counterexample exists within that many clock
+steps from reset, and nothing is claimed beyond it.
+
+=================  ======================================  ============================  ==========================
+Harness            Property                                Size                          Method and depth
+=================  ======================================  ============================  ==========================
+``sched_ring``     Blocks of a run dispatched once, in     2 channels, 2 lanes, 1 band   BMC, 25 steps
+                   order and complete in the ring, one
+                   lane per channel, a stop carries the
+                   first block not run
+``sched_ring``     A start only on an idle channel,        as above                      PDR, unbounded
+                   channel numbers inside the build
+``async_fifo``     Every word read is the next one         4 entries of 5 bits, two      BMC, 48 steps of the
+                   written since the last flush (nothing   free clocks, a reset of       global clock
+                   lost, repeated or reordered)            either side at any time
+``event_merge``    Each source's events leave in the       Scheduler and one lane, 4     BMC, 20 steps
+                   order they were taken, and every        entries
+                   accepted event is in the FIFO until it
+                   leaves
+``cal_port_owner`` At most one owner, the owner keeps the  3 requesters                  PDR, unbounded
+                   port until its answer
+``acq_pingpong``   No block of the half being filled is    Small build, the front's      BMC, 120 steps
+                   streamed, and no RAM half is written    slot control and baseband
+                   and read in one cycle                   RAM
+=================  ======================================  ============================  ==========================
+
+The async FIFO harness runs both clocks as free inputs (``multiclock on``),
+so every ratio and phase of the two clocks is covered, and each side's reset
+can rise at any edge of its own clock. The writer sends its own sequence
+number, which resets with the flush, and the reader checks it, so the check
+does not depend on the data. The event merge harness does the same with a
+sequence number per source in the ``epoch`` field.
+
+The ping-pong harness keeps the front's slot control and the whole baseband
+RAM, and replaces the registers, the capture, the readback, the mixer, the
+resampler and the RAM macros by stand-ins (``acq_stubs.sv``) whose outputs
+are free. It assumes what the real blocks guarantee: a search starts only
+while none runs, the resampler writes only the slot being filled and inside
+its length, and the correlator asks only for blocks of the slot it holds,
+takes a slot only after releasing the last one, releases a slot, reports an
+error or ends the search only once every block it asked for has streamed, is
+done only after the last slot of the search, and asks for nothing after an
+error. The rules on taking a slot, on ending a search or reporting an error,
+on done and on requests after an error were added one by one, each after the
+prover showed a trace without it in which a fill and a block read of the same
+half overlap. Two of the traces show what the front relies on. It ends a search on the correlator's
+done or error without waiting for the baseband RAM to finish streaming, and
+it starts a fill in the cycle the search ends if the correlator reports done
+while slots remain, so a correlator that broke these rules would let a fill
+run into the next search.
+
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench of each build and the unit
+testbenches below in Verilator with line and branch coverage
+(``--coverage-line``) and the user cover points (``--coverage-user``), runs
+them side by side, and reads the coverage data of every run
+(``dv/coverage/coverage.py``). A line or branch counts as hit when any run hit
+it in any instance of its module. The report gives lines and branches per
+unit and in total, prints the hits of every covergroup bin, and leaves the
+lines and branches not hit in ``uncovered.txt`` in its work folder. The
+target is 90% of the lines and 90% of the branches of the shipped RTL in
+total. A unit below 90% is marked in the report and listed in Known issues.
+
+The target fails when Verilator is missing, a build fails, a run fails or
+prints no PASS line, a coverage file has a line it cannot read, a testbench
+declares a covergroup that has no bins in the data, a bin is not hit and not
+excluded, or a total is below 90%. A testbench without covergroups is
+reported as such and does not fail the target.
+
+The runs are short, because Verilator with coverage runs the top-level
+testbench far slower than the simulator of ``make test``. In Verilator
+``one_channel`` (3 ms of signal) took 417 s of CPU time, and ``random`` with
+seed 7 took 28 s in the simulator. The units therefore come mostly from their
+own testbenches. The small build's top-level run stops 2 ms after the first
+channel starts (1 ms is too short for ``random`` to weigh a full epoch), and
+the large build runs only the register test, which reaches the second band's
+windows in a few seconds. The C++ is compiled without optimization to keep
+the top-level builds short. A run passes under the same rule as in the test
+list (exit 0, a PASS line and no FAIL line).
+
+==========================  ==========================================================
+Run                         Testbench and arguments
+==========================  ==========================================================
+``top_random_small``        Top level, small build, ``random``, seed 7, 2 ms of signal
+``top_registers_large``     Top level, large build, ``reg_back_to_back``, seed 1
+``sched``                   Lane scheduler, large build
+``loop_smoke``,             Loop processor, ``smoke`` and ``cal``, seed 1
+``loop_cal``
+``meander_random``          Meander and time-mark unit, ``random``, seed 2
+``lane_edges``,             Correlator lane, ``edges`` and ``abandon``
+``lane_abandon``
+``nco``                     Slot NCO bank
+``meas``                    Measurement unit
+``host_regs``,              Register slave and AXI master
+``axi_master``
+``sample_in_overrun``,      Sample input, ``overrun`` and ``regs``
+``sample_in_regs``
+``acq_front_capture``,      Acquisition front, ``capture``, ``aborts`` and ``refusals``
+``acq_front_aborts``,
+``acq_front_refusals``
+``fft_corr_found``          FFT correlator, case ``found``, checked by its script
+``cal_seq``, ``cal_gen``    Calibration sequencer, and generator checked by its script
+``async_fifo``,             Common library FIFOs
+``sync_fifo``
+==========================  ==========================================================
+
+Every exclusion stands in ``dv/coverage/exclusions.txt`` with its reason. It
+excludes the simulation models of the PDK macros, the assertion blocks
+(``ifndef SYNTHESIS``) with the counters that only assertions read, and the
+case items of the generated constant tables (their ``default`` arms
+included), whose words a run reads as the signal decides. The logic around
+each table stays measured, and so does every other ``default`` arm.
+
+The figures below come from ``make coverage`` on eight cores (``--jobs 8``),
+which took 26 minutes of wall time and 28 minutes of CPU time while other
+jobs kept the machine at a load of 20 to 50. The C++ builds of the two
+top-level testbenches took 15 and 16 minutes of that wall time. Three runs of
+that first pass failed and were repeated on the same builds with
+``coverage.py --reuse``: the top-level ``random`` runs stopped after 1 ms,
+which ``random`` refuses as too short, and the generator's samples went to
+the run's own log. The large build's ``random`` run then passed with 2 ms of
+signal but took 530 s of CPU time, so the large build now runs
+``reg_back_to_back`` instead (11 s), and the figures are those of the run
+list above. On an idle machine the longest chain, the small top-level build
+and its 280 s run, should stay within about eight minutes. That was not
+measured.
+
+=======================  ===================  ===================
+Unit                     Lines                Branches
+=======================  ===================  ===================
+Common library           140 of 141, 99.3%    62 of 62, 100%
+Sample input             293 of 298, 98.3%    98 of 100, 98.0%
+Lane scheduler           939 of 977, 96.1%    214 of 236, 90.7%
+Correlator lane          310 of 310, 100%     110 of 110, 100%
+Slot NCO bank            243 of 252, 96.4%    87 of 96, 90.6%
+Loop processor           857 of 882, 97.2%    281 of 298, 94.3%
+Meander and time mark    360 of 388, 92.8%    157 of 166, 94.6%
+Measurement              476 of 497, 95.8%    135 of 146, 92.5%
+Host interface           223 of 223, 100%     82 of 82, 100%
+Acquisition front        696 of 849, 82.0%    171 of 224, 76.3%
+FFT correlator           592 of 606, 97.7%    169 of 176, 96.0%
+Calibration              647 of 678, 95.4%    163 of 170, 95.9%
+Top and event chain      48 of 48, 100%       18 of 18, 100%
+Total                    5,824 of 6,149,      1,747 of 1,884,
+                         94.7%                92.7%
+=======================  ===================  ===================
+
+The acquisition front stays below 90%, because its unit runs in the list
+capture, abort and refuse, and the search path (readback, mixer, resampler
+and the baseband RAM) runs only in the tone searches of its testbench and in
+the top-level acquisition tests. The tone searches need their stimulus
+script before the run, which the coverage runs do not yet call.
+
 Cover points
 ------------
 
-Coverage will measure these points once every unit runs at the top level.
+The top-level testbench samples these points in covergroups. Verilator runs
+them with ``--coverage-user``, and ``make coverage`` prints the hits of every
+bin from its coverage data, because ``get_coverage()`` returns 0 under
+Verilator. A bin that is not hit fails the target unless the exclusion file
+lists it with its reason.
 
 =============================  ============================================================
 Cover point                    Bins
@@ -600,8 +791,9 @@ wrapper removed its line.
 
 ``loop_model_full`` is the same comparison with the frequency lock included.
 It passes, since the metric step of the frequency lock takes the metric and
-its target as signed values. The formal proof of the scheduler with the ring
-runs in CI as ``make formal``. Line and branch coverage is not measured yet.
+its target as signed values. The proofs (Proofs, above) run in CI as ``make
+formal``, and ``make coverage`` measures line and branch coverage (Coverage,
+above).
 
 The calibration tests ran against the wired design with a curve for every
 slot, on seed 1. The DAC check, both tables and every record of ``cal_exact``

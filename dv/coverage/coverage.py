@@ -82,8 +82,8 @@ BUILDS = {
 # Runs: name, build, plus arguments, time limit in seconds, and the commands that prepare the inputs
 # and check the outputs where the testbench leaves that to a script
 RUNS = [
-    ("top_random_small", "top_small", ["+TEST=random", "+SEED=7", "+SIGNAL_MS=1"], 900, None, None),
-    ("top_random_large", "top_large", ["+TEST=random", "+SEED=8", "+SIGNAL_MS=1"], 900, None, None),
+    ("top_random_small", "top_small", ["+TEST=random", "+SEED=7", "+SIGNAL_MS=2"], 900, None, None),
+    ("top_registers_large", "top_large", ["+TEST=reg_back_to_back", "+SEED=1"], 300, None, None),
     ("sched", "sched", [], 600, None, None),
     ("loop_smoke", "loop", ["+test=smoke", "+seed=1"], 600, None, None),
     ("loop_cal", "loop", ["+test=cal", "+seed=1"], 600, None, None),
@@ -103,8 +103,8 @@ RUNS = [
      ["python3", "dv/unit/fft_corr/fft_corr_case.py", "gen", "found", "{work}"],
      ["python3", "dv/unit/fft_corr/fft_corr_case.py", "check", "found", "{work}"]),
     ("cal_seq", "cal_seq", [], 600, None, None),
-    ("cal_gen", "cal_gen", ["+log={work}/cal_gen.log"], 600, None,
-     ["python3", "dv/unit/cal/gen_check.py", "{work}/cal_gen.log"]),
+    ("cal_gen", "cal_gen", ["+log={work}/cal_gen_samples.log"], 600, None,
+     ["python3", "dv/unit/cal/gen_check.py", "{work}/cal_gen_samples.log"]),
     ("async_fifo", "async_fifo", [], 300, None, None),
     ("sync_fifo", "sync_fifo", [], 300, None, None),
 ]
