@@ -17,7 +17,7 @@ include syn/layout.mk
 
 export BUILD_DIR := $(abspath $(BUILD_DIR))
 
-.PHONY: all lint test elab mutants formal versions $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint test elab mutants formal coverage versions $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
 
@@ -42,10 +42,27 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 mutants:
 	python3 dv/mutants/mutants.py run
 
-# Formal: the scheduler with the ring, at small sizes
+# Formal: the scheduler with the ring and the blocks of the proof list, at small sizes
+PROOFS := sched_ring async_fifo event_merge cal_port_owner acq_pingpong
+
+# The proofs run side by side, each with its own log, and one that leaves no status fails
 formal:
 	mkdir -p $(BUILD_DIR)/formal
-	cd formal/sched_ring && sby -f --prefix $(BUILD_DIR)/formal/sched_ring sched_ring.sby
+	for proof in $(PROOFS); do \
+	  rm -f $(BUILD_DIR)/formal/$$proof.status; \
+	  (cd formal/$$proof && sby -f --prefix $(BUILD_DIR)/formal/$$proof $$proof.sby \
+	    > $(BUILD_DIR)/formal/$$proof.log 2>&1; echo $$? > $(BUILD_DIR)/formal/$$proof.status) & \
+	done; wait; \
+	failed=0; for proof in $(PROOFS); do \
+	  grep -h 'DONE' $(BUILD_DIR)/formal/$$proof.log; \
+	  [ "$$(cat $(BUILD_DIR)/formal/$$proof.status 2>/dev/null)" = 0 ] || { echo "$$proof: FAIL"; failed=1; }; \
+	done; [ $$failed -eq 0 ]
+
+# Coverage: line and branch coverage of the RTL under Verilator, and the cover points
+COVERAGE_JOBS ?= $(shell nproc)
+
+coverage:
+	python3 dv/coverage/coverage.py --work $(BUILD_DIR)/coverage --jobs $(COVERAGE_JOBS)
 
 versions:
 	@$(TOOL_VERSIONS)
