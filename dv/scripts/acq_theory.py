@@ -37,15 +37,20 @@ def pd(cn0_dbhz, alpha, blocks, loss_db=0.0):
                    noncentrality(cn0_dbhz, blocks, loss_db))
 
 
-def placement_losses(samples, rng):
+def placement_losses(samples, rng, code_gains=None):
     """Power loss of a signal placed uniformly in code and Doppler, at its nearest cell.
 
     Cells are half a sample of 1,024 per ms apart (0.2495 chip), rows 500 Hz apart.
+    Without code_gains the correlation is the sharp triangle. code_gains maps an offset
+    in samples to the relative power of the band-limited correlation.
     """
     chip_per_cell = 511.0 / CELLS_PER_ROW
-    code = rng.uniform(0.0, 0.5, samples) * chip_per_cell
+    cells = rng.uniform(0.0, 0.5, samples)
     freq = rng.uniform(0.0, 250.0, samples)
-    code_gain = (1.0 - code) ** 2
+    if code_gains is None:
+        code_gain = (1.0 - cells * chip_per_cell) ** 2
+    else:
+        code_gain = code_gains(cells * 0.5)
     freq_gain = np.sinc(freq * BLOCK_S) ** 2
     return -10.0 * np.log10(code_gain * freq_gain)
 

@@ -1,5 +1,5 @@
 # FFT correlator: make model_check, chain, rtl, rtl_error, rtl_stats, rtl_stats_chain, detect_short,
-# detect, detect_centre, detect_chain, detect_nominal, tone, tone_clipped
+# detect, detect_centre, detect_chain, detect_nominal, tone, tone_clipped, losses, tone_limit14
 
 ROOT := $(abspath ../../..)
 BUILD_DIR ?= $(ROOT)/build
@@ -19,7 +19,7 @@ SIM_FLAGS += --timescale 1ns/1ps
 MODEL_SRC := rtl/jsh_pkg.sv -f dv/model/model.f +incdir+$(HERE)
 
 .PHONY: trials model_check chain rtl rtl_error rtl_stats rtl_stats_chain detect_short detect \
-  detect_centre detect_centre_short detect_chain detect_nominal tone tone_clipped
+  detect_centre detect_centre_short detect_chain detect_nominal tone tone_clipped losses tone_limit14
 
 trials:
 	mkdir -p $(WORK)
@@ -102,6 +102,11 @@ detect_centre:
 tone:
 	cd $(SCRIPTS) && python3 acq_tone.py --seed 1 --jobs $(JOBS) --max-loss $(TONE_MAX_LOSS)
 
+# The tone targets with the product blanked past 14 bits instead of 13, against the same loss
+tone_limit14:
+	cd $(SCRIPTS) && python3 acq_tone.py --seed 1 --jobs $(JOBS) --max-loss $(TONE_MAX_LOSS) \
+	  --product-limit 8192
+
 # Tones that clip the 8-bit baseband at the nominal noise level, reported without a verdict
 tone_clipped:
 	cd $(SCRIPTS) && python3 acq_tone.py --seed 1 --jobs $(JOBS) --levels 10 13
@@ -113,3 +118,10 @@ detect_chain:
 detect_nominal:
 	cd $(SCRIPTS) && python3 acq_detect.py --seed 1 --trials 400 --noise-trials 3000 --jobs $(JOBS) \
 	  --verdict
+
+# Losses of a satellite on a cell and row, by calculation and on the fixed-point arithmetic,
+# reported without a verdict
+LOSS_TRIALS ?= 60
+
+losses:
+	cd $(SCRIPTS) && python3 acq_losses.py --trials $(LOSS_TRIALS)
