@@ -66,23 +66,30 @@ Calibration carrier bias                        Worst 0.0121 to 0.0129 cycle at 
 Detection on a cell, Pd 0.9 within 1 dB         With the satellite on a cell and row, the Pd 0.9 point is
                                                 37.89 dB-Hz against 36.33 dB-Hz on the noncentral chi-square
                                                 curve of a cell for the same cells and threshold (+1.57 dB,
-                                                ``make -C dv/unit/fft_detect detect_centre
-                                                DETECT_CN0='36 37 38 39' DETECT_TRIALS=100
-                                                NOISE_TRIALS=60``). By calculation the 480 kHz baseband costs
-                                                0.45 dB, the local code sampled from whole chips 0.41 dB
-                                                and the data transitions about 0.2 dB, and about 0.5 dB is
-                                                not explained. A local code matched to the band-limited
-                                                baseband would recover the 0.41 dB only. This is the first
-                                                attempt, and the second was not made for lack of time.
-                                                ``acq_detect_centre_short`` fails on this figure
+                                                ``make -C dv/unit/fft_detect detect_centre DETECT_CN0='36 37
+                                                38 39' DETECT_TRIALS=100 NOISE_TRIALS=60``). Two attempts were
+                                                made to meet the 1 dB. The first blanked the product past 13
+                                                bits. The second traced the loss, which is now explained
+                                                (Verification plan, Detection statistics): the blanking costs
+                                                0.26 dB and the data transitions 0.38 dB, next to the 0.45 dB
+                                                of the baseband and the 0.39 dB of the local code. Blanking
+                                                past 14 bits would recover the 0.26 dB, but ``acq_tone`` then
+                                                fails, so the limit stays at 13 bits. A local code matched to
+                                                the band-limited baseband would recover at most 0.39 dB and
+                                                was not built. ``acq_detect_centre_short`` fails on this
+                                                figure
 Placed detection curve                          The placed curve of ``acq_theory.py`` takes the sharp
-                                                correlation triangle and lies 0.97 dB from the curve of a
-                                                cell, but the measured Pd 0.9 points on a cell and with
-                                                uniform placement lie 0.32 dB apart. The uniform figure
-                                                against the placed curve (+0.92 dB, ``make -C
-                                                dv/unit/fft_detect detect DETECT_CN0='37 38 39'
-                                                DETECT_TRIALS=120 NOISE_TRIALS=120``) therefore looks
-                                                better than the design is
+                                                correlation triangle, which loses 1.16 dB half a cell from its
+                                                peak where the band-limited correlation loses 0.34 dB. Built
+                                                on the band-limited correlation, the placed curve reaches Pd
+                                                0.9 at 36.79 dB-Hz instead of 37.30 dB-Hz (``make -C
+                                                dv/unit/fft_detect losses``), 0.47 dB from the curve of a
+                                                cell, in line with the 0.32 dB between the measured points.
+                                                Against it the uniform figure is +1.42 dB (``detect``, 120
+                                                trials a point) and +1.04 dB (``acq_detect_short``, 60 trials
+                                                a point), so use case 2 is missed with uniform placement too.
+                                                The verdicts of ``detect`` and ``acq_detect_short`` still use
+                                                the sharp triangle, so they look better than the design is
 ==============================================  ==============================================================
 
 Failing tests

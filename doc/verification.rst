@@ -477,18 +477,51 @@ the chi-square tail, within 2% down to 7e-5 per cell and within 21% at 1e-5.
 The 180 noise-only searches cannot show 1e-3 per slot search by themselves,
 and the union bound of the tail gives it.
 
-Against the curve of a cell the requirement's 1 dB is missed. A baseband of
-1,024 samples per ms keeps only the code power within 480 kHz, which costs
-0.45 dB, and the local code, sampled from whole chips, does not match the
-band-limited code of the baseband, which costs 0.41 dB (both by calculation
-over one code period). The meander and data transitions inside a block cost
-about 0.2 dB of a 10-block sum by the same kind of calculation. The rest,
-about 0.5 dB, is not explained yet. Note that the measured Pd 0.9 points on a
-cell and with uniform placement lie 0.32 dB apart, while the placed curve of
-``acq_theory.py`` lies 0.97 dB from the curve of a cell.
-Its placement loss takes the sharp correlation triangle, whose peak the
-band-limited baseband rounds off, so the comparison with the placed curve
-looks better than the design is (Known issues).
+Against the curve of a cell the requirement's 1 dB is missed. The loss of a
+satellite on a cell and row adds up as below (``make -C dv/unit/fft_detect
+losses``). The first two parts are calculated over one code period in floating
+point. The other two are measured on the fixed-point arithmetic as the mean
+cell power over the noise, in one row at 45 dB-Hz over 10 blocks, 200 trials
+for each variant, with every variant on the same noise (about 0.03 dB of
+spread).
+
+==================================  =======  ===============================================
+Part                                Loss     Cause
+==================================  =======  ===============================================
+Baseband of 1,024 samples per ms    0.45 dB  Code power outside 480 kHz, with the local code
+                                             matched to the band-limited code
+Local code from whole chips         0.39 dB  Mismatch to the band-limited code of the
+                                             baseband
+Product blanked past 13 bits        0.26 dB  Noise alone blanks the bins where the code
+                                             spectrum is strongest, which carry the most
+                                             signal
+Data and meander                    0.38 dB  One symbol boundary inside the 10 blocks
+All, fixed point                    1.47 dB
+==================================  =======  ===============================================
+
+The curve of a cell moved by 1.47 dB reaches Pd 0.9 at 37.80 dB-Hz, and the
+linear interpolation between whole dB-Hz points that ``acq_detect.py`` uses
+reads that curve 0.07 dB late, at 37.87 dB-Hz, against the 37.89 dB-Hz
+measured. The earlier estimate of 0.2 dB for the transitions assumed a flip at
+three boundaries out of four. In these trials the boundary is always the
+meander flip in the middle of a data bit, because every trial starts in the
+first symbol of its bit. A flip at a uniform place in one block of ten costs
+0.30 dB by calculation, close to the 0.38 dB measured.
+
+We tried a blanking limit of 14 bits. It recovers the 0.26 dB, but a tone 5 dB
+above the noise and half a bin off then costs 1.18 dB and one entry at a wrong
+cell passes CFAR, so ``acq_tone`` fails (``make -C dv/unit/fft_detect
+tone_limit14``, 8 trials per point), and the limit stays at 13 bits. A local
+code matched to the band-limited baseband would recover at most the 0.39 dB,
+which leaves the figure near the 1 dB, and it was not built.
+
+The placed curve of ``acq_theory.py`` takes the sharp correlation triangle,
+which loses 1.16 dB half a cell from its peak, where the band-limited
+correlation loses 0.34 dB. With the band-limited correlation the placed curve
+reaches Pd 0.9 at 36.79 dB-Hz, 0.47 dB from the curve of a cell, which agrees
+with the 0.32 dB between the two measured points. The comparison of uniform
+placement with the sharp-triangle curve therefore looks better than the design
+is (Known issues).
 
 The many trials run on the NumPy twin only. The design ran 56 trials of
 ``detect`` (``acq_corr_rtl_stats``), 28 of ``detect_chain``

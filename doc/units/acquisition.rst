@@ -739,7 +739,11 @@ at the same level would leave a residue of the tone in every cell, the same in
 every block, which raises the CFAR threshold like extra noise and adds a
 fixed pattern that builds up over the blocks into false peaks. Noise at the
 nominal level of 32 LSB rms gives P about 1,450 rms per part, so noise alone
-blanks about one bin in a hundred. The strongest bins of a satellite are
+blanks about one bin in a hundred. These are mostly the bins where the code
+spectrum is strongest, and they cost a satellite on a cell about 0.26 dB. A
+limit of 14 bits avoids that loss, but a tone 5 dB above the noise then costs
+more than the 1 dB that ``acq_tone`` allows (Verification plan, Detection
+statistics). The strongest bins of a satellite are
 blanked from about 59 dB-Hz at that level, because the code spectrum peaks at
 3.1 times its mean power. Such a satellite loses some power and keeps its
 cell, although its correlation gains sidelobes (Known issues).
@@ -979,8 +983,9 @@ Uniform in code and Doppler        Placed curve, 37.30         38.21 dB-Hz    +0
 Uniform in code and Doppler        Curve of a cell, 36.33      38.21 dB-Hz    +1.89 dB
 =================================  ==========================  =============  ========
 
-The first row misses the 1 dB of the requirement (Known issues). The last
-row is the distance to the unshifted ideal curve.
+The first row misses the 1 dB of the requirement (Known issues), and the
+Verification plan breaks its loss down. The last row is the distance to the
+unshifted ideal curve.
 
 Status
 ------
