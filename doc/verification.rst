@@ -56,7 +56,9 @@ either edge, so each testbench keeps the bus timing it was written with.
 (``jsh_wsrc_if``), with random ready, held address or data channels, in-order
 responses after a random delay, and SLVERR on a chosen response or on an
 address window. The measurement, meander, scheduler, NCO bank and sample
-input testbenches use them.
+input testbenches use them. The FFT correlator testbench uses the memory and
+the acquisition front testbench the driver, whose own memory is a full AXI4
+model with reads.
 
 Top-level tracking tests
 ------------------------

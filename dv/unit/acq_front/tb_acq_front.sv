@@ -2,6 +2,7 @@
 module tb_acq_front;
   import jsh_pkg::*;
   import jsh_acq_pkg::*;
+  import jsh_unit_tb_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int SAMPLES_MAX = 800000;
@@ -43,8 +44,7 @@ module tb_acq_front;
   endtask
 
   // DUT ports
-  reg_req_t reg_req;
-  reg_rsp_t reg_rsp;
+  jsh_reg_if reg_bus (.clk(clk));
   logic [NUM_BANDS-1:0] tap_valid;
   sample_t [NUM_BANDS-1:0] tap_sample;
   sidx_t [NUM_BANDS-1:0] tap_index;
@@ -88,8 +88,8 @@ module tb_acq_front;
   jsh_acq_front u_dut (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
-      .i_reg_req     (reg_req),
-      .o_reg_rsp     (reg_rsp),
+      .i_reg_req     (reg_bus.req),
+      .o_reg_rsp     (reg_bus.rsp),
       .i_tap_valid   (tap_valid),
       .i_tap_sample  (tap_sample),
       .i_tap_index   (tap_index),
@@ -378,17 +378,11 @@ module tb_acq_front;
   end
 
   // Register bus
+  jsh_reg_driver bus = new(reg_bus, WIN_ACQ);
+
   task automatic reg_access(input bit write, input logic [REG_ADDR_W-1:0] offset, input logic [31:0] data,
                             output reg_rsp_t rsp);
-    @(negedge clk);
-    reg_req = '{valid: 1'b1, write: write, addr: WIN_ACQ + offset, wdata: data};
-    do begin
-      @(posedge clk);
-      #1;
-    end while (!reg_rsp.valid);
-    rsp = reg_rsp;
-    @(negedge clk);
-    reg_req = '0;
+    bus.access(write, offset, data, rsp);
     progress();
   endtask
 
@@ -537,7 +531,7 @@ module tb_acq_front;
   `include "acq_front_tests.svh"
 
   initial begin
-    reg_req = '0;
+    bus.sample_on_falling = 1;
     tap_valid = '0;
     tap_sample = '0;
     tap_index = '0;

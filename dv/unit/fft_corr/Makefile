@@ -1,6 +1,7 @@
 # FFT correlator unit testbench
 ROOT := $(abspath ../../..)
 include $(ROOT)/tools/tools.mk
+include $(ROOT)/dv/unit/lib/lib.mk
 
 SEED ?= 1
 OUT := $(BUILD_DIR)/fft_corr
@@ -14,7 +15,7 @@ RTL := $(ROOT)/rtl/jsh_pkg.sv $(ROOT)/rtl/jsh_acq_pkg.sv $(ROOT)/rtl/jsh_fft_cor
 	$(ROOT)/rtl/jsh_fft_corr_writer.sv $(ROOT)/rtl/jsh_fft_corr.sv \
 	$(ROOT)/rtl/jsh_fft_twiddle_rom.sv $(ROOT)/rtl/jsh_fft_bf.sv $(ROOT)/rtl/jsh_fft_twiddle.sv $(ROOT)/rtl/jsh_fft.sv
 MACRO_MODELS := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/sim_macros.f))
-SOURCES := $(RTL) $(MACRO_MODELS) tb_fft_corr.sv
+SOURCES := $(RTL) $(MACRO_MODELS) $(UNIT_LIB) tb_fft_corr.sv
 
 CASES := found noise_free between two apart edges stall reset random_start cfar_pass cfar_fail layout error budget strong full_scale
 PLUSARGS_error := +error_burst=1

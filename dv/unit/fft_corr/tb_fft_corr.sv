@@ -3,10 +3,9 @@
 module tb_fft_corr;
   import jsh_pkg::*;
   import jsh_acq_pkg::*;
+  import jsh_unit_tb_pkg::*;
 
   localparam int N = FFT_N;
-  localparam logic [1:0] RESP_OKAY = 2'b00;
-  localparam logic [1:0] RESP_SLVERR = 2'b10;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -32,7 +31,6 @@ module tb_fft_corr;
   int first_slot_cycles = 200;
   longint reset_at = 0;
   int aw_stall = 0;
-  bit stall_started = 1'b0;
   int request_latency = 6;
   longint watchdog_cycles = 0;
   string case_file;
@@ -54,15 +52,10 @@ module tb_fft_corr;
   logic bb_valid = 1'b0;
   bb_sample_t bb_sample = '0;
   logic bb_last = 1'b0;
-  logic aw_valid;
-  axi_req_t aw;
-  logic aw_ready = 1'b0;
-  logic w_valid;
-  logic [AXI_DATA_W-1:0] w_data;
-  logic w_last;
-  logic w_ready = 1'b0;
-  logic b_valid = 1'b0;
-  logic [1:0] b_resp = '0;
+  jsh_wsrc_if axi (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   jsh_fft_corr dut (
       .i_clk         (clk),
@@ -82,15 +75,15 @@ module tb_fft_corr;
       .i_bb_valid    (bb_valid),
       .i_bb_sample   (bb_sample),
       .i_bb_last     (bb_last),
-      .o_aw_valid    (aw_valid),
-      .o_aw          (aw),
-      .i_aw_ready    (aw_ready),
-      .o_w_valid     (w_valid),
-      .o_w_data      (w_data),
-      .o_w_last      (w_last),
-      .i_w_ready     (w_ready),
-      .i_b_valid     (b_valid),
-      .i_b_resp      (b_resp)
+      .o_aw_valid    (axi.aw_valid),
+      .o_aw          (axi.aw),
+      .i_aw_ready    (axi.aw_ready),
+      .o_w_valid     (axi.w_valid),
+      .o_w_data      (axi.w_data),
+      .o_w_last      (axi.w_last),
+      .i_w_ready     (axi.w_ready),
+      .i_b_valid     (axi.b_valid),
+      .i_b_resp      (axi.b_resp)
   );
 
   // Case file: a cfg line, then per slot a slot line and its samples
@@ -242,86 +235,50 @@ module tb_fft_corr;
     end
   end
 
-  // Memory model for result writes
-  logic [AXI_DATA_W-1:0] memory[longint];
-  longint burst_addr[$];
-  int burst_beat = 0;
+  // Memory for result writes
+  jsh_wsrc_mem memory = new(axi);
   int bursts = 0;
-  int responses_owed[$];
-  int b_wait = 0;
+  int stall_left = 0;
+  bit stall_started = 1'b0;
 
+  // Record bursts
   always @(posedge clk) begin
-    if (!rst_n) begin
-      aw_ready <= 1'b0;
-      w_ready <= 1'b0;
-      b_valid <= 1'b0;
-      burst_addr.delete();
-      responses_owed.delete();
-      burst_beat = 0;
-      b_wait = 0;
-    end else begin
-      if (aw_valid && aw_ready) begin
-        if (aw.len != 8'd7 || aw.addr[5:0] != '0) begin
-          $error("record burst with len %0d at %h", aw.len, aw.addr);
-          errors++;
-        end
-        burst_addr.push_back(longint'(aw.addr));
+    if (rst_n) begin
+      if (axi.aw_valid && axi.aw_ready && (axi.aw.len != 8'd7 || axi.aw.addr[5:0] != '0)) begin
+        $error("record burst with len %0d at %h", axi.aw.len, axi.aw.addr);
+        errors++;
       end
-      if (w_valid && w_ready) begin
-        if (burst_addr.size() == 0) begin
-          $error("write data before its address");
-          errors++;
-        end else begin
-          memory[burst_addr[0] + 8 * burst_beat] = w_data;
-          if (w_last != (burst_beat == 7)) begin
-            $error("WLAST on beat %0d", burst_beat);
-            errors++;
-          end
-          burst_beat++;
-          if (w_last) begin
-            void'(burst_addr.pop_front());
-            burst_beat = 0;
-            responses_owed.push_back(bursts);
-            bursts++;
-          end
-        end
-      end
-      // Address stall from the first burst on, then ready as usual
-      if (aw_valid && !stall_started) begin
-        stall_started = 1'b1;
-      end
-      if (stall_started && aw_stall > 0) begin
-        aw_ready <= 1'b0;
-        aw_stall--;
-      end else begin
-        aw_ready <= coin();
-      end
-      w_ready <= coin();
+      if (axi.w_valid && axi.w_ready && axi.w_last) bursts++;
+    end
+  end
 
-      b_valid <= 1'b0;
-      if (b_wait > 0) begin
-        b_wait--;
-      end else if (responses_owed.size() > 0) begin
-        b_valid <= 1'b1;
-        b_resp <= (responses_owed[0] == error_burst) ? RESP_SLVERR : RESP_OKAY;
-        void'(responses_owed.pop_front());
-        b_wait = $urandom_range(3);
+  // Address stall from the first address on
+  // The hold is set on the falling edge, so that the memory sees it at the rising edge that
+  // samples the first address.
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (axi.aw_valid && !stall_started) begin
+        stall_started = 1'b1;
+        stall_left = aw_stall;
       end
+      memory.aw_hold = stall_left > 0;
+      if (stall_left > 0) stall_left--;
     end
   end
 
   // Port rules
   a_aw_held :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_valid && !aw_ready |=> aw_valid && $stable(aw));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi.aw_valid && !axi.aw_ready |=> axi.aw_valid && $stable(axi.aw));
   a_w_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      w_valid && !w_ready |=> w_valid && $stable({w_data, w_last}));
+      axi.w_valid && !axi.w_ready |=> axi.w_valid && $stable({axi.w_data, axi.w_last}));
   a_req_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       bb_req_valid && !bb_req_ready |=> bb_req_valid && $stable(bb_req));
   // Nothing is offered or taken while the reset is low
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !slot_ready && !bb_req_valid && !aw_valid && !w_valid);
+  assert property (@(posedge clk) !rst_n |-> !slot_ready && !bb_req_valid && !axi.aw_valid && !axi.w_valid);
   a_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) done |-> busy ##1 !done);
   a_error_pulse :
@@ -345,6 +302,13 @@ module tb_fft_corr;
     void'($value$plusargs("reset_at=%d", reset_at));
     void'($value$plusargs("aw_stall=%d", aw_stall));
     load_case(case_file);
+
+    memory.aw_ready_pct = ready_percent;
+    memory.w_ready_pct = ready_percent;
+    memory.b_gap = 0;
+    memory.b_delay_max = 3;
+    memory.error_countdown = error_burst;
+    memory.run();
 
     total_blocks = 0;
     for (int s = 0; s < num_slots; s++) begin
@@ -407,7 +371,7 @@ module tb_fft_corr;
       $error("%0d slots taken, %0d released", taken, released);
       errors++;
     end
-    if (burst_addr.size() != 0 || responses_owed.size() != 0) begin
+    if (memory.in_flight() != 0) begin
       $error("bursts left open");
       errors++;
     end
@@ -415,11 +379,12 @@ module tb_fft_corr;
     fd = $fopen(dump_file, "w");
     $fdisplay(fd, "end done=%0d error=%0d cycles=%0d taken=%0d released=%0d bursts=%0d requests=%0d", saw_done,
               saw_error, end_cycle - start_cycle, taken, released, bursts, requests_seen);
-    foreach (memory[address]) begin
-      $fdisplay(fd, "word %h %h", address, memory[address]);
+    foreach (memory.words[address]) begin
+      $fdisplay(fd, "word %h %h", longint'(address), memory.read_word(address));
     end
     $fclose(fd);
 
+    errors += memory.errors;
     if (errors != 0) begin
       $display("FAIL %0d testbench errors", errors);
       $fatal(1, "%0d testbench errors", errors);
