@@ -1,335 +1,354 @@
-// Meander and time-mark unit: symbol sync, symbols, pairing, time mark, string lock, FIFO
+// Meander and time-mark unit: symbol sync, symbols, time mark, string epochs and the FIFO
 
-class jsh_mtm_settings;
-  bit [31:0] sync = 32'h1410_00C8;
-  bit [31:0] pattern = 32'h3E37_5096;
-  bit [31:0] mark = 32'h0000_0203;
-  bit [31:0] coh = 32'h0000_AAAA;
-endclass
+typedef struct {
+  bit [31:0] sync;
+  bit [31:0] pattern;
+  bit [31:0] mark;
+  bit [31:0] coh;
+} jsh_mtm_settings;
 
-// What one event makes the unit do
-class jsh_mtm_outcome;
-  bit forwarded = 0;
+// What the unit does with one event it is offered
+typedef struct {
+  bit forwarded;
   chain_event_t cev;
-  bit switched = 0;
+  bit switched;
   sym_switch_t switch_out;
-  bit entry_valid = 0;
+  bit entry_valid;
   bit [31:0] entry;
-endclass
+} jsh_mtm_outcome;
 
 class jsh_mtm_channel;
   bit running = 0;
-  bit passive = 0;
   bit [GEN_W-1:0] gen = 0;
-  int profile = 0;
+  bit passive = 0;
 
-  // Symbol sync
+  // Sync search
+  bit prev_valid;
+  int prev_i;
+  int prev_q;
   int hist[10];
   int compared;
-  bit prev_valid;
-  longint prev_i;
-  longint prev_q;
   bit sync;
   int phase;
 
-  // Symbols, pairing and time mark
+  // Symbols and pairing
   bit open;
   longint sum;
   bit [15:0] index;
-  bit any_symbol;
+  bit have_last;
   bit last_symbol;
   int violations[2];
+
+  // Time mark and string
   bit [29:0] shift;
   int fill;
+  bit polarity;
   bit candidate;
   bit lock;
-  bit polarity;
-  bit [EPOCH_W-1:0] expected;
+  bit [31:0] expected_epoch;
   int misses;
-  bit [EPOCH_W-1:0] epochs;
+  bit [31:0] strings;
 
   function new();
     clear();
   endfunction
 
+  // Everything but running and the generation
   function void clear();
-    foreach (hist[r]) hist[r] = 0;
-    compared = 0;
+    passive = 0;
     prev_valid = 0;
     prev_i = 0;
     prev_q = 0;
+    foreach (hist[h]) hist[h] = 0;
+    compared = 0;
     sync = 0;
     phase = 0;
     open = 0;
     sum = 0;
     index = 0;
-    any_symbol = 0;
+    have_last = 0;
     last_symbol = 0;
     violations = '{0, 0};
     shift = 0;
     fill = 0;
+    polarity = 0;
     candidate = 0;
     lock = 0;
-    polarity = 0;
-    expected = 0;
+    expected_epoch = 0;
     misses = 0;
-    epochs = 0;
+    strings = 0;
   endfunction
 
   function mtm_ann_t annotation(bit string_epoch);
     mtm_ann_t ann;
+    ann = '0;
+    if (passive) return ann;
     ann.symbol_sync = sync;
     ann.string_lock = lock;
     ann.polarity = polarity;
     ann.string_epoch = string_epoch;
-    ann.string_epoch_count = epochs;
+    ann.string_epoch_count = strings;
     return ann;
+  endfunction
+
+  function bit [31:0] status();
+    if (passive) return 0;
+    return {24'b0, 4'(phase), candidate, polarity, lock, sync};
   endfunction
 endclass
 
 class jsh_mtm_model;
-  localparam int FIFO_DEPTH = 256;
-
   jsh_mtm_settings settings;
   jsh_mtm_channel channels[NUM_CHANNELS];
+
+  // Symbol FIFO as software reads it, bit 31 set in every entry
   bit [31:0] fifo[$];
   bit overflow = 0;
   int dropped_entries = 0;
 
   function new();
-    settings = new();
+    settings.sync = 32'h1410_00C8;
+    settings.pattern = 32'h3E37_5096;
+    settings.mark = 32'h0000_0203;
+    settings.coh = 32'h0000_AAAA;
     foreach (channels[c]) channels[c] = new();
   endfunction
 
-  static function int sat16(int value);
-    return (value > 65535) ? 65535 : value;
+  function bit any_running();
+    foreach (channels[c]) if (channels[c].running) return 1;
+    return 0;
   endfunction
 
-  static function int bitlen(longint unsigned value);
-    int length = 0;
-    while (value != 0) begin
-      length++;
-      value >>= 1;
+  static function int bitlen(longint unsigned x);
+    int n = 0;
+    while (x != 0) begin
+      n++;
+      x >>= 1;
     end
-    return length;
+    return n;
   endfunction
 
-  function bit [3:0] coh_ms(int profile);
-    return settings.coh[4*profile+:4];
+  static function int sat16(int x);
+    return (x > 65535) ? 65535 : x;
   endfunction
 
-  // One event from the loop processor, in the order the unit takes them
-  function jsh_mtm_outcome take(chain_event_t cev);
-    jsh_mtm_outcome out = new();
-    jsh_mtm_channel channel;
-    corr_acc_t acc;
-    bit string_epoch;
-    mtm_ann_t zero;
-
-    zero = '0;
-    out.cev = cev;
-    channel = channels[cev.ev.ch];
-    if (cev.ev.kind == EV_START) begin
-      channel.clear();
-      channel.running = 1;
-      channel.gen = cev.ev.gen;
-      channel.passive = (cev.ev.mode == MODE_CAL);
-      channel.profile = int'(cev.ev.profile);
-      out.forwarded = 1;
-      out.cev.mtm = zero;
-      return out;
-    end
-    if (!channel.running || cev.ev.gen != channel.gen) return out;
-    out.forwarded = 1;
-
-    case (cev.ev.kind)
-      EV_DUMP: begin
-        if (channel.passive) begin
-          out.cev.mtm = zero;
-        end else if (cev.loop.state == TRK_LOST) begin
-          channel.clear();
-          out.cev.mtm = zero;
-        end else begin
-          acc = corr_acc_t'(cev.ev.payload);
-          string_epoch = 0;
-          if (!channel.sync) sync_step(channel, cev, acc, out);
-          else symbol_step(channel, cev, acc, out, string_epoch);
-          out.cev.mtm = channel.annotation(string_epoch);
-        end
-      end
-      EV_LATCH: out.cev.mtm = channel.passive ? zero : channel.annotation(0);
-      default: begin
-        out.cev.mtm = channel.passive ? zero : channel.annotation(0);
-        channel.clear();
-        channel.running = 0;
-        channel.passive = 0;
-      end
-    endcase
-    return out;
+  function void normalize(longint p_i, longint p_q, output int u_i, output int u_q);
+    longint unsigned m;
+    int sh;
+    m = (p_i < 0) ? -p_i : p_i;
+    if (((p_q < 0) ? -p_q : p_q) > m) m = (p_q < 0) ? -p_q : p_q;
+    sh = bitlen(m) - 15;
+    if (sh < 0) sh = 0;
+    u_i = int'(p_i >>> sh);
+    u_q = int'(p_q >>> sh);
   endfunction
 
-  function void sync_step(jsh_mtm_channel channel, chain_event_t cev, corr_acc_t acc,
-                          jsh_mtm_outcome out);
-    longint p_i;
-    longint p_q;
-    longint m;
-    int shift;
-    longint u_i;
-    longint u_q;
-    longint dot;
-    int r;
-    int best;
-    int second;
-    bit [31:0] k;
-
-    p_i = longint'($signed(acc.p_i));
-    p_q = longint'($signed(acc.p_q));
-    m = (p_i < 0 ? -p_i : p_i);
-    if ((p_q < 0 ? -p_q : p_q) > m) m = (p_q < 0 ? -p_q : p_q);
-    shift = bitlen(m) - 15;
-    if (shift < 0) shift = 0;
-    u_i = p_i >>> shift;
-    u_q = p_q >>> shift;
-    if (cev.loop.coasted) begin
-      channel.prev_valid = 0;
-      return;
-    end
-    k = cev.ev.epoch;
-    r = int'(k % 10);
-    if (!channel.prev_valid) begin
-      channel.prev_i = u_i;
-      channel.prev_q = u_q;
-      channel.prev_valid = 1;
-      return;
-    end
-    dot = u_i * channel.prev_i + u_q * channel.prev_q;
-    if (dot < 0) channel.hist[r] = sat16(channel.hist[r] + 1);
-    channel.compared = sat16(channel.compared + 1);
-    channel.prev_i = u_i;
-    channel.prev_q = u_q;
-
+  // Best bin, runner-up and the three rules
+  function bit decide(jsh_mtm_channel c, output int best);
+    int second = 0;
     best = 0;
-    for (int b = 1; b < 10; b++) if (channel.hist[b] > channel.hist[best]) best = b;
-    second = 0;
-    for (int b = 0; b < 10; b++) if (b != best && channel.hist[b] > second) second = channel.hist[b];
-    if (channel.compared >= int'(settings.sync[15:0]) &&
-        channel.hist[best] - second >= int'(settings.sync[23:16]) &&
-        16 * channel.hist[best] >= int'(settings.sync[31:24]) * second) begin
-      channel.sync = 1;
-      channel.phase = best;
-      out.switched = 1;
-      out.switch_out.ch = cev.ev.ch;
-      out.switch_out.gen = cev.ev.gen;
-      out.switch_out.epoch = k + 32'(2 + (best + 7 - r + 10) % 10);
-      out.switch_out.coh_ms = coh_ms(channel.profile);
-      out.switch_out.sync = 1;
+    for (int h = 1; h < 10; h++) if (c.hist[h] > c.hist[best]) best = h;
+    for (int h = 0; h < 10; h++) if (h != best && c.hist[h] > second) second = c.hist[h];
+    return c.compared >= int'(settings.sync[15:0]) &&
+        c.hist[best] - second >= int'(settings.sync[23:16]) &&
+        16 * c.hist[best] >= int'(settings.sync[31:24]) * second;
+  endfunction
+
+  function void offer_entry(bit [31:0] entry);
+    if (fifo.size() >= 256) begin
+      overflow = 1;
+      dropped_entries++;
+    end else begin
+      fifo.push_back(entry);
     end
   endfunction
 
-  function void symbol_step(jsh_mtm_channel channel, chain_event_t cev, corr_acc_t acc,
-                            jsh_mtm_outcome out, output bit string_epoch);
-    bit [31:0] k;
-    int position;
-    longint p_i;
-    bit s;
-    bit decided;
-    int pairing;
+  // Time mark and string lock at a complete symbol; returns 1 for an accepted mark
+  function bit judge_mark(jsh_mtm_channel c, bit [31:0] k);
     int errors;
-    int tolerance;
-    int limit;
     bit found;
     bit found_polarity;
-
-    string_epoch = 0;
-    k = cev.ev.epoch;
-    position = (int'(k % 10) - channel.phase + 10) % 10;
-    p_i = cev.loop.coasted ? 0 : longint'($signed(acc.p_i));
-    if (position == 0) begin
-      channel.sum = p_i;
-      channel.open = 1;
-    end else if (channel.open) begin
-      channel.sum += p_i;
-    end
-    if (position != 9 || !channel.open) return;
-    channel.open = 0;
-    s = (channel.sum < 0);
-
-    // Pairing
-    if (channel.any_symbol && s == channel.last_symbol)
-      channel.violations[channel.index[0]] = sat16(channel.violations[channel.index[0]] + 1);
-    decided = (channel.violations[0] != channel.violations[1]);
-    pairing = (channel.violations[0] < channel.violations[1]) ? 0 : 1;
-
-    // Time mark
-    channel.shift = {channel.shift[28:0], s};
-    if (channel.fill < 30) channel.fill++;
+    int limit;
     found = 0;
     found_polarity = 0;
-    tolerance = int'(settings.mark[4:0]);
-    if (channel.fill == 30) begin
-      errors = $countones(channel.shift ^ settings.pattern[29:0]);
-      if (errors <= tolerance) begin
-        found = 1;
-      end else if (30 - errors <= tolerance) begin
+    if (c.fill == 30) begin
+      errors = $countones(c.shift ^ settings.pattern[29:0]);
+      if (errors <= int'(settings.mark[4:0])) found = 1;
+      else if (30 - errors <= int'(settings.mark[4:0])) begin
         found = 1;
         found_polarity = 1;
       end
     end
 
-    // String epoch
-    if (!channel.lock) begin
-      if (found && channel.candidate && k == channel.expected && found_polarity == channel.polarity)
-      begin
-        channel.lock = 1;
-        channel.expected = k + 2000;
-        channel.misses = 0;
-        string_epoch = 1;
-      end else if (found) begin
-        channel.candidate = 1;
-        channel.polarity = found_polarity;
-        channel.expected = k + 2000;
-        channel.misses = 0;
-        string_epoch = 1;
-      end else if (channel.candidate && k == channel.expected) begin
-        channel.candidate = 0;
+    if (c.lock) begin
+      if (k != c.expected_epoch) return 0;
+      if (found && found_polarity == c.polarity) begin
+        c.expected_epoch = k + 2000;
+        c.misses = 0;
+        return 1;
       end
-    end else if (k == channel.expected) begin
-      if (found && found_polarity == channel.polarity) begin
-        channel.expected = k + 2000;
-        channel.misses = 0;
-        string_epoch = 1;
+      limit = (settings.mark[11:8] == 0) ? 1 : int'(settings.mark[11:8]);
+      c.misses++;
+      if (c.misses >= limit) begin
+        c.lock = 0;
+        c.candidate = 0;
+        c.misses = 0;
       end else begin
-        channel.misses++;
-        limit = (settings.mark[11:8] == 0) ? 1 : int'(settings.mark[11:8]);
-        if (channel.misses >= limit) begin
-          channel.lock = 0;
-          channel.candidate = 0;
-          channel.misses = 0;
-        end else begin
-          channel.expected = k + 2000;
-        end
+        c.expected_epoch = k + 2000;
       end
-    end
-    if (string_epoch) channel.epochs++;
-
-    // FIFO entry with the state after the steps above
-    out.entry_valid = 1;
-    out.entry = '0;
-    out.entry[15:0] = channel.index;
-    out.entry[21:16] = 6'(cev.ev.ch);
-    out.entry[24] = s ^ channel.polarity;
-    out.entry[25] = decided && (int'(channel.index[0]) == pairing);
-    out.entry[26] = out.entry[25] ? channel.last_symbol ^ channel.polarity : 1'b0;
-    out.entry[27] = channel.lock;
-    out.entry[31] = 1;
-    if (fifo.size() < FIFO_DEPTH) fifo.push_back(out.entry);
-    else begin
-      overflow = 1;
-      dropped_entries++;
+      return 0;
     end
 
-    channel.last_symbol = s;
-    channel.any_symbol = 1;
-    channel.index++;
+    if (found) begin
+      if (c.candidate && k == c.expected_epoch && found_polarity == c.polarity) c.lock = 1;
+      else begin
+        c.candidate = 1;
+        c.polarity = found_polarity;
+      end
+      c.expected_epoch = k + 2000;
+      c.misses = 0;
+      return 1;
+    end
+    if (c.candidate && k == c.expected_epoch) c.candidate = 0;
+    return 0;
+  endfunction
+
+  // A dump of an active channel
+  function void dump(jsh_mtm_channel c, chain_event_t cev, ref jsh_mtm_outcome outcome);
+    corr_acc_t acc;
+    bit [31:0] k;
+    int r;
+    int pos;
+    longint p_i;
+    longint p_q;
+    int u_i;
+    int u_q;
+    int best;
+    bit symbol;
+    bit bit_valid;
+    bit bit_value;
+    bit accepted;
+    int q;
+
+    acc = cev.ev.payload;
+    p_i = longint'(acc.p_i);
+    p_q = longint'(acc.p_q);
+    k = cev.ev.epoch;
+    r = int'(k % 10);
+
+    // Sync search
+    if (!c.sync) begin
+      normalize(p_i, p_q, u_i, u_q);
+      if (cev.loop.coasted) begin
+        c.prev_valid = 0;
+        return;
+      end
+      if (c.prev_valid) begin
+        if (longint'(u_i) * c.prev_i + longint'(u_q) * c.prev_q < 0) c.hist[r] = sat16(c.hist[r] + 1);
+        c.compared = sat16(c.compared + 1);
+      end
+      c.prev_i = u_i;
+      c.prev_q = u_q;
+      if (!c.prev_valid) begin
+        c.prev_valid = 1;
+        return;
+      end
+      if (!decide(c, best)) return;
+
+      c.sync = 1;
+      c.phase = best;
+      outcome.switched = 1;
+      outcome.switch_out.ch = cev.ev.ch;
+      outcome.switch_out.gen = cev.ev.gen;
+      outcome.switch_out.epoch = k + 2 + 32'((best + 17 - r) % 10);
+      outcome.switch_out.coh_ms = settings.coh[4*cev.ev.profile+:4];
+      outcome.switch_out.sync = 1;
+      return;
+    end
+
+    // Symbol sums
+    pos = (r - c.phase + 10) % 10;
+    if (cev.loop.coasted) p_i = 0;
+    if (pos == 0) begin
+      c.sum = p_i;
+      c.open = 1;
+    end else if (c.open) begin
+      c.sum += p_i;
+    end
+    if (pos != 9 || !c.open) return;
+    c.open = 0;
+    symbol = (c.sum < 0);
+
+    // Pairing
+    if (c.have_last && symbol == c.last_symbol)
+      c.violations[c.index[0]] = sat16(c.violations[c.index[0]] + 1);
+    bit_valid = 0;
+    if (c.violations[0] != c.violations[1]) begin
+      q = (c.violations[0] < c.violations[1]) ? 0 : 1;
+      bit_valid = (int'(c.index[0]) == q);
+    end
+
+    // Time mark
+    c.shift = {c.shift[28:0], symbol};
+    if (c.fill < 30) c.fill++;
+    accepted = judge_mark(c, k);
+    if (accepted) begin
+      c.strings++;
+      outcome.cev.mtm.string_epoch = 1;
+    end
+
+    // FIFO entry
+    bit_value = bit_valid ? (c.last_symbol ^ c.polarity) : 1'b0;
+    outcome.entry_valid = 1;
+    outcome.entry = {1'b1, 3'b0, c.lock, bit_value, bit_valid, symbol ^ c.polarity, 2'b0,
+                     6'(cev.ev.ch), c.index};
+    offer_entry(outcome.entry);
+
+    c.last_symbol = symbol;
+    c.have_last = 1;
+    c.index++;
+  endfunction
+
+  // One event as the unit takes it
+  function jsh_mtm_outcome take(chain_event_t cev);
+    jsh_mtm_outcome outcome;
+    jsh_mtm_channel c;
+    bit string_epoch;
+
+    outcome = '{default: '0};
+    outcome.cev = cev;
+    outcome.cev.mtm = '0;
+    if (int'(cev.ev.ch) >= NUM_CHANNELS) return outcome;
+    c = channels[cev.ev.ch];
+
+    // Stale generations and events of idle channels
+    if (cev.ev.kind == EV_START) begin
+      if (c.running && cev.ev.gen != c.gen) return outcome;
+    end else if (!c.running || cev.ev.gen != c.gen) begin
+      return outcome;
+    end
+    outcome.forwarded = 1;
+
+    case (cev.ev.kind)
+      EV_START: begin
+        c.clear();
+        c.running = 1;
+        c.gen = cev.ev.gen;
+        c.passive = (cev.ev.mode == MODE_CAL);
+      end
+      EV_DUMP: begin
+        if (!c.passive && cev.loop.state == TRK_LOST) c.clear();
+        else if (!c.passive) dump(c, cev, outcome);
+        string_epoch = outcome.cev.mtm.string_epoch;
+        outcome.cev.mtm = c.annotation(string_epoch);
+      end
+      EV_LATCH: outcome.cev.mtm = c.annotation(0);
+      EV_STOP: begin
+        outcome.cev.mtm = c.annotation(0);
+        c.clear();
+        c.running = 0;
+      end
+    endcase
+    return outcome;
   endfunction
 endclass
