@@ -29,7 +29,7 @@ def main():
     for path in sys.argv[1:]:
         with open(path, encoding="ascii", errors="replace") as log:
             lines = log.readlines()
-        if any(line.startswith("PASS uc4") for line in lines) and \
+        if any(line.startswith("PASS ") for line in lines) and \
                 not any(line.startswith("FAIL") for line in lines):
             passed += 1
         else:

@@ -1,21 +1,24 @@
-# Use case 4: string time of the meander unit from sample-level dumps
+# Use case 4: string time of the meander unit from sample-level or dump-level dumps
 ROOT := $(abspath ../../..)
 include $(ROOT)/tools/tools.mk
 
 SEED ?= 1
+BUILD ?= large
 BUILD_DIR ?= $(ROOT)/build
 WORK := $(BUILD_DIR)/unit/meander_uc4
 SIGNAL_MS ?= 10000
 TRUTH_OPTIONS ?=
 PLUSARGS ?=
 
-SOURCES := $(ROOT)/rtl/jsh_pkg.sv $(ROOT)/rtl/jsh_mtm_pkg.sv $(ROOT)/rtl/common/jsh_sync_fifo.sv \
+DEFINES_small := +define+JSH_SMALL
+DEFINES_large :=
+SOURCES := $(DEFINES_$(BUILD)) $(ROOT)/rtl/jsh_pkg.sv $(ROOT)/rtl/jsh_mtm_pkg.sv $(ROOT)/rtl/common/jsh_sync_fifo.sv \
 	$(ROOT)/rtl/common/jsh_ram_1r1w.sv $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/sim_macros.f)) \
 	$(ROOT)/rtl/jsh_mtm_sync.sv $(ROOT)/rtl/jsh_mtm_symbol.sv $(ROOT)/rtl/jsh_mtm_regs.sv \
 	$(ROOT)/rtl/jsh_meander.sv +incdir+$(ROOT)/dv/model $(ROOT)/dv/model/jsh_model_pkg.sv \
 	+incdir+$(CURDIR) tb_meander_uc4.sv
 
-.PHONY: uc4 edge flip flip_tol0 polarity restart misses events overflow epoch_high epoch_wrap tolerance_high sync_first sync_strict miss_zero reset sweep sweep_runs
+.PHONY: uc4 dumps dumps_seeds edge flip flip_tol0 polarity restart misses events overflow epoch_high epoch_wrap tolerance_high sync_first sync_strict miss_zero reset sweep sweep_runs
 
 # One seed: the truth, then the run
 define run_seed
@@ -28,6 +31,15 @@ endef
 
 uc4:
 	$(call run_seed,$(SEED),$(SIGNAL_MS),$(TRUTH_OPTIONS),uc4,$(PLUSARGS))
+
+# Two satellites per C/N0 for six strings from the dump-level signal model, 80% output readiness
+DUMP_CN0 := 25 25 30 30 35 35 40 40 45 45
+
+dumps:
+	$(call run_seed,$(SEED),12000,--cn0 $(DUMP_CN0),dumps,+DUMP_LEVEL +READY_PCT=80 $(PLUSARGS))
+
+dumps_seeds:
+	$(MAKE) --no-print-directory sweep SEEDS="1 2 3 4 5 6 7 8" SWEEP_TARGET=dumps SWEEP_NAME=dumps
 
 edge:
 	$(call run_seed,$(SEED),6000,--cn0 40 45 --alternate,edge,)
@@ -81,16 +93,17 @@ tolerance_high:
 
 # Seed sweep for the rates (make -j2 sweep SEEDS="..."); CI runs four seeds of it
 SEEDS ?= $(shell seq 1 60)
+SWEEP_TARGET ?= uc4
 SWEEP_NAME ?= sweep
 SWEEP_LOGS := $(foreach seed,$(SEEDS),$(WORK)/$(SWEEP_NAME)/seed_$(seed).log)
 
 sweep:
 	rm -rf $(WORK)/$(SWEEP_NAME)
-	$(MAKE) --no-print-directory sweep_runs SEEDS="$(SEEDS)"
+	$(MAKE) --no-print-directory sweep_runs SEEDS="$(SEEDS)" SWEEP_TARGET=$(SWEEP_TARGET)
 	python3 $(ROOT)/dv/scripts/uc4_rates.py $(SWEEP_LOGS)
 
 sweep_runs: $(SWEEP_LOGS)
 
 $(WORK)/$(SWEEP_NAME)/seed_%.log:
 	mkdir -p $(dir $@)
-	$(MAKE) --no-print-directory uc4 SEED=$* > $@.part 2>&1; mv $@.part $@
+	$(MAKE) --no-print-directory $(SWEEP_TARGET) SEED=$* > $@.part 2>&1; mv $@.part $@

@@ -1,4 +1,4 @@
-// Use case 4: string time from sample-level dumps, against the model and the truth
+// Use case 4: string time from sample-level or dump-level dumps, against the model and the truth
 module automatic tb_meander_uc4;
   import jsh_pkg::*;
   import jsh_model_pkg::*;
@@ -62,6 +62,8 @@ module automatic tb_meander_uc4;
     longint found_epochs[$];
     bit lost = 0;
     bit passive = 0;
+    bit had_lock = 0;
+    int lock_drops = 0;
   endclass
 
   // Settings of the test
@@ -77,6 +79,10 @@ module automatic tb_meander_uc4;
   int cal_sat = -1;
   bit no_poll = 0;
   bit model_only = 0;
+  bit dump_level = 0;
+  bit hold_lock = 0;
+  real dump_sigma = 20000.0;
+  real jitter_rad = 0.1;
   bit [31:0] epoch_base = 0;
   bit abort_drive = 0;
   int overflow_pulses = 0;
@@ -298,6 +304,14 @@ module automatic tb_meander_uc4;
       end
     end
 
+    if (out_event.mtm.string_lock) run.had_lock = 1;
+    else if (run.had_lock && !out_event.mtm.string_lock) begin
+      run.had_lock = 0;
+      run.lock_drops++;
+      if (hold_lock)
+        jsh_check::fail($sformatf("ch %0d: string lock dropped at epoch %0d", run.ch, k));
+    end
+
     if (outcome.entry_valid) begin
       entry = outcome.entry;
       i = run.sat.symbol_of_epoch(run.offset + k - 10);
@@ -402,6 +416,45 @@ module automatic tb_meander_uc4;
     end
   endfunction
 
+  // Dump-level source: one dump per satellite and ms straight from the truth symbols
+  function void run_dumps(longint k);
+    jsh_channel_model channel;
+    uc4_run run;
+    chain_event_t ce;
+    corr_acc_t acc;
+    longint p_i;
+    longint p_q;
+    foreach (truth.sats[n]) begin
+      channel = channels[channel_of(n)];
+      run = current[channel_of(n)];
+      truth.prompt(truth.sats[n], run.offset + k - 1, dump_sigma, jitter_rad, p_i, p_q);
+      acc = '0;
+      acc.p_i = ACC_W'(p_i);
+      acc.p_q = ACC_W'(p_q);
+      acc.n_i = ACC_W'(longint'($floor(dump_sigma * truth.gauss() + 0.5)));
+      acc.n_q = ACC_W'(longint'($floor(dump_sigma * truth.gauss() + 0.5)));
+      ce = base_event(channel, EV_DUMP);
+      ce.ev.epoch = EPOCH_W'(k) + epoch_base;
+      ce.ev.sample = SAMPLE_IDX_W'(k * SAMPLES_PER_MS);
+      ce.ev.payload = acc;
+      ce.loop.state = TRK_PLL;
+      ce.loop.phase_lock = 1;
+      ce.loop.freq_lock = 1;
+      ce.loop.code_lock = 1;
+      ce.loop.coh_ms = 4'd1;
+      ce.loop.coasted = ($urandom_range(0, 99) < coast_pct);
+      if (lost_ms >= 0 && channel.ch == channel_of(1) && k >= lost_ms) ce.loop.state = TRK_LOST;
+      queue_event(ce);
+      if (k % 100 == 0) begin
+        ce = base_event(channel, EV_LATCH);
+        ce.ev.sample = SAMPLE_IDX_W'(k * SAMPLES_PER_MS);
+        ce.ev.epoch = EPOCH_W'(k) + epoch_base;
+        ce.loop.state = TRK_PLL;
+        queue_event(ce);
+      end
+    end
+  endfunction
+
   // Stop and restart in mid-string, with events of the old run still in flight
   function void restart(int index, longint unsigned block);
     jsh_channel_model channel = channels[channel_of(index)];
@@ -428,6 +481,11 @@ module automatic tb_meander_uc4;
   task automatic generate_signal();
     longint unsigned upto;
     for (int ms = 0; ms < signal_ms; ms++) begin
+      if (dump_level) begin
+        run_dumps(ms + 1);
+        while (drive_queue.size() > 400) @(posedge i_clk);
+        continue;
+      end
       if (ms == restart_ms) restart(0, longint'(ms) * SAMPLES_PER_MS / BLOCK_SAMPLES);
       for (int n = 0; n < SAMPLES_PER_MS; n++) band.samples.push_back(truth.next_sample());
       upto = longint'(ms + 1) * SAMPLES_PER_MS;
@@ -621,12 +679,12 @@ module automatic tb_meander_uc4;
     foreach (runs[r]) begin
       uc4_run run = runs[r];
       $display(
-          "uc4: seed %0d ch %0d gen %0d cn0 %0.1f sync_ms %0d tracked_ms %0d phase %0d strings_expected %0d found %0d locked %0d false %0d missed %0d symbols %0d symbol_errors %0d bits %0d bit_errors %0d pairing_errors %0d",
+          "uc4: seed %0d ch %0d gen %0d cn0 %0.1f sync_ms %0d tracked_ms %0d phase %0d strings_expected %0d found %0d locked %0d false %0d missed %0d symbols %0d symbol_errors %0d bits %0d bit_errors %0d pairing_errors %0d lock_drops %0d",
           seed, run.ch, run.gen, run.sat.cn0_dbhz, run.sync_epoch,
           (run.sync_epoch < 0) ? 0 : run.last_epoch - run.sync_epoch, run.sat.phase(run.offset),
           run.marks_expected, run.marks_found, run.marks_locked, run.marks_false,
           run.marks_missed, run.symbols_locked, run.symbol_errors, run.bits_checked,
-          run.bit_errors, run.pairing_errors);
+          run.bit_errors, run.pairing_errors, run.lock_drops);
       expected += run.marks_expected;
       found += run.marks_found;
       false_marks += run.marks_false;
@@ -655,6 +713,10 @@ module automatic tb_meander_uc4;
     void'($value$plusargs("CAL_SAT=%d", cal_sat));
     no_poll = $test$plusargs("NO_POLL");
     model_only = $test$plusargs("MODEL_ONLY");
+    dump_level = $test$plusargs("DUMP_LEVEL");
+    hold_lock = $test$plusargs("HOLD_LOCK");
+    void'($value$plusargs("READY_PCT=%d", ready_pct));
+    if (dump_level && restart_ms >= 0) jsh_check::fatal("a restart needs the sample-level source");
     void'($value$plusargs("EPOCH_BASE=%d", epoch_base));
     void'($urandom(seed));
 

@@ -1,4 +1,4 @@
-// String truth of one satellite and the samples of the band
+// String truth of one satellite, the samples of the band and dump-level prompts
 
 class uc4_sat;
   int id;
@@ -126,6 +126,27 @@ class uc4_truth;
     if (value > 1) value = 1;
     if (value < -2) value = -2;
     return value;
+  endfunction
+
+  function real gauss();
+    real u1;
+    real u2;
+    u1 = (real'($urandom()) + 1.0) / 4294967297.0;
+    u2 = real'($urandom()) / 4294967296.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * 3.14159265358979323846 * u2);
+  endfunction
+
+  // Prompt of truth epoch t at the dump level: the symbol at the carrier phase with jitter, in
+  // noise of sigma per component. The amplitude gives the C/N0 over 1 ms.
+  function void prompt(uc4_sat sat, longint t, real sigma, real jitter, output longint p_i,
+                       output longint p_q);
+    real value;
+    real angle;
+    value = sigma * $sqrt(2.0 * (10.0 ** (sat.cn0_dbhz / 10.0)) * 1.0e-3);
+    if (sat.symbol_at(sat.symbol_of_epoch(t)) == 1) value = -value;
+    angle = 2.0 * 3.14159265358979323846 * sat.carrier_cycles + jitter * gauss();
+    p_i = longint'($floor(value * $cos(angle) + sigma * gauss() + 0.5));
+    p_q = longint'($floor(value * $sin(angle) + sigma * gauss() + 0.5));
   endfunction
 
   // One 2-bit complex sample of every satellite in unit-sigma Gaussian noise
