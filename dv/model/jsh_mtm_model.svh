@@ -22,7 +22,11 @@ class jsh_mtm_channel;
   bit [GEN_W-1:0] gen = 0;
   bit passive = 0;
 
-  // Sync search
+  // Epoch wrap
+  int wraps;
+  bit top;
+
+  // Sync search and check
   bit prev_valid;
   int prev_i;
   int prev_q;
@@ -30,10 +34,14 @@ class jsh_mtm_channel;
   int compared;
   bit sync;
   int phase;
+  int unlocked;
+  int returns;
+  bit cause;
 
   // Symbols and pairing
   bit open;
   longint sum;
+  bit symbol_phase_lock;
   bit [15:0] index;
   bit have_last;
   bit last_symbol;
@@ -56,6 +64,8 @@ class jsh_mtm_channel;
   // Everything but running and the generation
   function void clear();
     passive = 0;
+    wraps = 0;
+    top = 0;
     prev_valid = 0;
     prev_i = 0;
     prev_q = 0;
@@ -63,8 +73,12 @@ class jsh_mtm_channel;
     compared = 0;
     sync = 0;
     phase = 0;
+    unlocked = 0;
+    returns = 0;
+    cause = 0;
     open = 0;
     sum = 0;
+    symbol_phase_lock = 0;
     index = 0;
     have_last = 0;
     last_symbol = 0;
@@ -91,9 +105,14 @@ class jsh_mtm_channel;
     return ann;
   endfunction
 
+  function void clear_histogram();
+    foreach (hist[h]) hist[h] = 0;
+    compared = 0;
+  endfunction
+
   function bit [31:0] status();
     if (passive) return 0;
-    return {24'b0, 4'(phase), candidate, polarity, lock, sync};
+    return {19'b0, cause, 4'(returns), 4'(phase), candidate, polarity, lock, sync};
   endfunction
 endclass
 
@@ -213,6 +232,34 @@ class jsh_mtm_model;
     return 0;
   endfunction
 
+  // Cleared as at a start but for the previous prompt, the wrap state, the string count and
+  // the return count, with a switch back to 1 ms windows
+  function void return_to_bit_sync(jsh_mtm_channel c, chain_event_t cev, bit cause,
+                                   ref jsh_mtm_outcome outcome);
+    bit prev_valid = c.prev_valid;
+    int prev_i = c.prev_i;
+    int prev_q = c.prev_q;
+    int wraps = c.wraps;
+    bit top = c.top;
+    bit [31:0] strings = c.strings;
+    int returns = c.returns;
+    c.clear();
+    c.prev_valid = prev_valid;
+    c.prev_i = prev_i;
+    c.prev_q = prev_q;
+    c.wraps = wraps;
+    c.top = top;
+    c.strings = strings;
+    c.returns = (returns < 15) ? returns + 1 : 15;
+    c.cause = cause;
+    outcome.switched = 1;
+    outcome.switch_out.ch = cev.ev.ch;
+    outcome.switch_out.gen = cev.ev.gen;
+    outcome.switch_out.epoch = cev.ev.epoch + 2;
+    outcome.switch_out.coh_ms = 4'd1;
+    outcome.switch_out.sync = 0;
+  endfunction
+
   // A dump of an active channel
   function void dump(jsh_mtm_channel c, chain_event_t cev, ref jsh_mtm_outcome outcome);
     corr_acc_t acc;
@@ -228,52 +275,68 @@ class jsh_mtm_model;
     bit bit_valid;
     bit bit_value;
     bit accepted;
+    bit was_sync;
+    bit compared;
     int q;
 
     acc = cev.ev.payload;
     p_i = longint'(acc.p_i);
     p_q = longint'(acc.p_q);
     k = cev.ev.epoch;
-    r = int'(k % 10);
 
-    // Sync search
-    if (!c.sync) begin
-      normalize(p_i, p_q, u_i, u_q);
-      if (cev.loop.coasted) begin
-        c.prev_valid = 0;
-        return;
-      end
+    // Residue on the extended epoch count, 2^32 being 6 modulo 10
+    if (c.top && !k[31]) c.wraps = (c.wraps + 1) % 5;
+    c.top = k[31];
+    r = (int'(k % 10) + 6 * c.wraps) % 10;
+
+    // Sign changes, before and in sync
+    was_sync = c.sync;
+    normalize(p_i, p_q, u_i, u_q);
+    compared = 0;
+    if (cev.loop.coasted) begin
+      c.prev_valid = 0;
+    end else begin
       if (c.prev_valid) begin
         if (longint'(u_i) * c.prev_i + longint'(u_q) * c.prev_q < 0) c.hist[r] = sat16(c.hist[r] + 1);
         c.compared = sat16(c.compared + 1);
+        compared = 1;
       end
       c.prev_i = u_i;
       c.prev_q = u_q;
-      if (!c.prev_valid) begin
-        c.prev_valid = 1;
-        return;
-      end
-      if (!decide(c, best)) return;
-
-      c.sync = 1;
-      c.phase = best;
-      outcome.switched = 1;
-      outcome.switch_out.ch = cev.ev.ch;
-      outcome.switch_out.gen = cev.ev.gen;
-      outcome.switch_out.epoch = k + 2 + 32'((best + 17 - r) % 10);
-      outcome.switch_out.coh_ms = settings.coh[4*cev.ev.profile+:4];
-      outcome.switch_out.sync = 1;
-      return;
+      c.prev_valid = 1;
     end
 
-    // Symbol sums
+    // Sync decision, or the check of the phase held
+    if (compared && decide(c, best)) begin
+      if (!c.sync) begin
+        c.sync = 1;
+        c.phase = best;
+        c.clear_histogram();
+        outcome.switched = 1;
+        outcome.switch_out.ch = cev.ev.ch;
+        outcome.switch_out.gen = cev.ev.gen;
+        outcome.switch_out.epoch = k + 2 + 32'((best + 17 - r) % 10);
+        outcome.switch_out.coh_ms = settings.coh[4*cev.ev.profile+:4];
+        outcome.switch_out.sync = 1;
+      end else if (c.hist[c.phase] == c.hist[best]) begin
+        c.clear_histogram();
+      end else begin
+        return_to_bit_sync(c, cev, 0, outcome);
+        return;
+      end
+    end
+    if (!was_sync) return;
+
+    // Symbol sums and their phase lock
     pos = (r - c.phase + 10) % 10;
     if (cev.loop.coasted) p_i = 0;
     if (pos == 0) begin
       c.sum = p_i;
       c.open = 1;
+      c.symbol_phase_lock = cev.loop.phase_lock;
     end else if (c.open) begin
       c.sum += p_i;
+      c.symbol_phase_lock &= cev.loop.phase_lock;
     end
     if (pos != 9 || !c.open) return;
     c.open = 0;
@@ -300,13 +363,17 @@ class jsh_mtm_model;
     // FIFO entry
     bit_value = bit_valid ? (c.last_symbol ^ c.polarity) : 1'b0;
     outcome.entry_valid = 1;
-    outcome.entry = {1'b1, 3'b0, c.lock, bit_value, bit_valid, symbol ^ c.polarity, 2'b0,
-                     6'(cev.ev.ch), c.index};
+    outcome.entry = {1'b1, 2'b0, c.symbol_phase_lock, c.lock, bit_value, bit_valid,
+                     symbol ^ c.polarity, 2'b0, 6'(cev.ev.ch), c.index};
     offer_entry(outcome.entry);
 
     c.last_symbol = symbol;
     c.have_last = 1;
     c.index++;
+
+    // String limit, 5 strings without lock
+    c.unlocked = c.lock ? 0 : ((c.unlocked < 1000) ? c.unlocked + 1 : 1000);
+    if (c.unlocked == 1000 && !accepted) return_to_bit_sync(c, cev, 1, outcome);
   endfunction
 
   // One event as the unit takes it

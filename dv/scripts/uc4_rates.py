@@ -9,7 +9,8 @@ from scipy.stats import beta
 
 LINE = re.compile(r"^uc4: seed (\d+) ch \d+ gen \d+ cn0 ([\d.]+) sync_ms (-?\d+) tracked_ms (\d+) "
                   r"phase \d+ strings_expected (\d+) found (\d+) locked (\d+) false (\d+) "
-                  r"missed (\d+) symbols (\d+) symbol_errors (\d+)")
+                  r"missed (\d+) symbols (\d+) symbol_errors (\d+)"
+                  r"(?:.* returns (\d+) false_returns (\d+))?")
 
 
 def upper(failures, trials):
@@ -40,7 +41,7 @@ def main():
             if not match:
                 continue
             seed, cn0, sync_ms, tracked, expected, found, locked, false, missed, symbols, \
-                errors = match.groups()
+                errors, returns, false_returns = match.groups()
             row = rows[float(cn0)]
             seeds.add(int(seed))
             row["runs"] += 1
@@ -52,6 +53,8 @@ def main():
             row["missed"] += int(missed)
             row["symbols"] += int(symbols)
             row["symbol_errors"] += int(errors)
+            row["returns"] += int(returns or 0)
+            row["false_returns"] += int(false_returns or 0)
             if int(sync_ms) >= 0:
                 sync[float(cn0)].append(int(sync_ms))
             else:
@@ -62,7 +65,7 @@ def main():
 
     print(f"{len(seeds)} seeds, {passed} runs passed, {failed} failed")
     print("C/N0  runs  sync ms      strings  found  missed  miss <=  false  strings tracked  "
-          "false per string <=  symbol errors in lock")
+          "false per string <=  symbol errors in lock  returns (false)")
     for cn0 in sorted(rows):
         row = rows[cn0]
         strings_tracked = row["tracked_ms"] // 2000
@@ -72,9 +75,11 @@ def main():
               f"{row['missed']:6d}  {upper(row['missed'], row['expected']):7.4f}  "
               f"{row['false']:5d}  {strings_tracked:15d}  "
               f"{upper(row['false'], strings_tracked):19.4f}  "
-              f"{row['symbol_errors']}/{row['symbols']}")
-    if failed or any(row["no_sync"] or row["false"] or row["missed"] for row in rows.values()):
-        print("FAIL: a run failed, missed a string epoch or found a false one")
+              f"{row['symbol_errors']}/{row['symbols']:<21}  "
+              f"{row['returns']} ({row['false_returns']})")
+    if failed or any(row["no_sync"] or row["false"] or row["missed"] or row["false_returns"]
+                     for row in rows.values()):
+        print("FAIL: a run failed, missed a string epoch, found a false one or left a true phase")
         sys.exit(1)
     print("PASS")
 

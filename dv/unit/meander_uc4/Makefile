@@ -18,7 +18,7 @@ SOURCES := $(DEFINES_$(BUILD)) $(ROOT)/rtl/jsh_pkg.sv $(ROOT)/rtl/jsh_mtm_pkg.sv
 	$(ROOT)/rtl/jsh_meander.sv +incdir+$(ROOT)/dv/model $(ROOT)/dv/model/jsh_model_pkg.sv \
 	+incdir+$(CURDIR) tb_meander_uc4.sv
 
-.PHONY: uc4 dumps dumps_seeds edge flip flip_tol0 polarity restart misses events overflow epoch_high epoch_wrap tolerance_high sync_first sync_strict miss_zero reset sweep sweep_runs
+.PHONY: uc4 dumps dumps_seeds phase_jump string_limit wrap_sync edge flip flip_tol0 polarity restart misses events overflow epoch_high epoch_wrap tolerance_high sync_first sync_strict miss_zero reset sweep sweep_runs
 
 # One seed: the truth, then the run
 define run_seed
@@ -36,7 +36,8 @@ uc4:
 DUMP_CN0 := 25 25 30 30 35 35 40 40 45 45
 
 dumps:
-	$(call run_seed,$(SEED),12000,--cn0 $(DUMP_CN0),dumps,+DUMP_LEVEL +READY_PCT=80 $(PLUSARGS))
+	$(call run_seed,$(SEED),12000,--cn0 $(DUMP_CN0),dumps,+DUMP_LEVEL +READY_PCT=80 \
+	  +PHASE_LOCK_MS=400 +PHASE_LOCK_DROP_PCT=1 $(PLUSARGS))
 
 dumps_seeds:
 	$(MAKE) --no-print-directory sweep SEEDS="1 2 3 4 5 6 7 8" SWEEP_TARGET=dumps SWEEP_NAME=dumps
@@ -65,12 +66,25 @@ events:
 overflow:
 	$(call run_seed,$(SEED),1000,--cn0 45 45 45 45 45,overflow,+NO_POLL)
 
-# Epoch fields near the top of their range, first without and then with the wrap at 2^32
+# Epoch fields near the top of their range, first without the wrap at 2^32, then with it 5 s
+# in, after string lock, and last with it at the sync dump of six channels
 epoch_high:
 	$(call run_seed,$(SEED),7000,--cn0 40 45,epoch_high,+EPOCH_BASE=4294950000)
 
 epoch_wrap:
-	$(call run_seed,$(SEED),7000,--cn0 40 45,epoch_wrap,+EPOCH_BASE=4294963000 +MODEL_ONLY)
+	$(call run_seed,$(SEED),8000,--cn0 40 45,epoch_wrap,+EPOCH_BASE=4294962296 +HOLD_LOCK +LOCK_AT_WRAP)
+
+wrap_sync:
+	$(call run_seed,$(SEED),6000,--cn0 40 40 40 45 45 45,wrap_sync,+DUMP_LEVEL +EPOCH_BASE=4294967093 +HOLD_LOCK)
+
+# Returns to bit sync: the symbol timing moves by 5 ms after a string boundary, so the histogram
+# contradicts the phase held, and flipped marks at tolerance 0 never lock, so the string limit
+# gives up a true phase after 1,000 symbols
+phase_jump:
+	$(call run_seed,$(SEED),8000,--cn0 40 45,phase_jump,+DUMP_LEVEL +JUMP_MS=3000 +RETURNS=1 +RETURN_CAUSE=0)
+
+string_limit:
+	$(call run_seed,$(SEED),12000,--cn0 40 45 --flip-mark,string_limit,+DUMP_LEVEL +TOL=0 +RETURNS=1 +RETURN_CAUSE=1)
 
 # Core reset in traffic and accesses in the first cycle after it
 reset:

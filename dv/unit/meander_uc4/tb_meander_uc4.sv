@@ -64,6 +64,16 @@ module automatic tb_meander_uc4;
     bit passive = 0;
     bit had_lock = 0;
     int lock_drops = 0;
+
+    // Sync intervals in which marks are expected, and returns to bit sync
+    longint track_start = -1;
+    longint track_from[$];
+    longint track_to[$];
+    bit held_true = 0;
+    int returns = 0;
+    int false_returns = 0;
+    int unlocked = 0;
+    bit phase_locks[$];
   endclass
 
   // Settings of the test
@@ -81,6 +91,14 @@ module automatic tb_meander_uc4;
   bit model_only = 0;
   bit dump_level = 0;
   bit hold_lock = 0;
+  bit lock_at_wrap = 0;
+  int returns_expected = 0;
+  int return_cause = -1;
+  int jump_ms = -1;
+  int jump = 5;
+  longint jump_epochs[int];
+  int phase_lock_ms = 0;
+  int phase_lock_drop_pct = 0;
   real dump_sigma = 20000.0;
   real jitter_rad = 0.1;
   bit [31:0] epoch_base = 0;
@@ -265,6 +283,7 @@ module automatic tb_meander_uc4;
     int position;
     bit [31:0] entry;
     bit found_true;
+    bit cause;
     if (!current.exists(int'(in_event.ev.ch))) return;
     run = current[int'(in_event.ev.ch)];
     if (run.gen != in_event.ev.gen || run.lost) return;
@@ -279,13 +298,60 @@ module automatic tb_meander_uc4;
     end
     k = longint'(32'(in_event.ev.epoch - epoch_base));
     run.last_epoch = k;
+    run.phase_locks.push_back(in_event.loop.phase_lock);
+    if (run.phase_locks.size() > 10) void'(run.phase_locks.pop_front());
 
-    if (switch_valid) begin
-      run.sync_epoch = k;
+    if (outcome.entry_valid) begin
+      entry = outcome.entry;
+      if (entry[28] != (run.phase_locks.size() == 10 && !(0 inside {run.phase_locks})))
+        jsh_check::fail($sformatf("ch %0d epoch %0d: entry phase lock %0d against the ten dumps",
+                                  run.ch, k, entry[28]));
+      run.unlocked = entry[27] ? 0 : run.unlocked + 1;
+      i = run.sat.symbol_of_epoch(run.offset + k - 10);
+      if (entry[27]) begin
+        run.symbols_locked++;
+        if (entry[24] != run.sat.symbol_at(i)) run.symbol_errors++;
+        position = (run.sat.symbol_in_string + i - 1) % 200;
+        if (entry[25] && position < 170 && i >= 1) begin
+          run.bits_checked++;
+          if (position % 2 != 0) run.pairing_errors++;
+          else if (entry[26] != run.sat.symbol_at(i - 1)) run.bit_errors++;
+        end
+      end
+    end
+
+    if (switch_valid && switch_out.sync) begin
+      if (run.sync_epoch < 0) run.sync_epoch = k;
       run.switch_epoch = longint'(switch_out.epoch);
-      if ((32'(switch_out.epoch - epoch_base) + 1) % 10 != run.sat.phase(run.offset))
+      run.held_true = held_phase_true(run);
+      run.unlocked = 0;
+      if (run.track_start < 0) run.track_start = k;
+      if (!run.held_true)
         truth_fail($sformatf("ch %0d: switch epoch %0d, truth symbol phase %0d", run.ch,
-                                  switch_out.epoch, run.sat.phase(run.offset)));
+                             switch_out.epoch, run.sat.phase(run.offset)));
+    end
+
+    // A return on a wrong phase or at the string limit ends the interval in which marks are
+    // expected. A return on the true phase is false, and its gap still counts.
+    if (switch_valid && !switch_out.sync) begin
+      cause = model.channels[int'(in_event.ev.ch)].cause;
+      run.returns++;
+      if (return_cause >= 0 && cause != return_cause)
+        jsh_check::fail($sformatf("ch %0d epoch %0d: return with cause %0d", run.ch, k, cause));
+      if (cause && run.unlocked != 1000)
+        jsh_check::fail($sformatf("ch %0d epoch %0d: string limit after %0d unlocked symbols",
+                                  run.ch, k, run.unlocked));
+      if (!cause && run.held_true) begin
+        run.false_returns++;
+        truth_fail($sformatf("ch %0d: return to bit sync at epoch %0d on the true phase", run.ch,
+                             k));
+      end else if (run.track_start >= 0) begin
+        run.track_from.push_back(run.track_start);
+        run.track_to.push_back(k);
+        run.track_start = -1;
+      end
+      run.held_true = 0;
+      run.unlocked = 0;
     end
 
     if (out_event.mtm.string_epoch) begin
@@ -304,6 +370,9 @@ module automatic tb_meander_uc4;
       end
     end
 
+    if (lock_at_wrap && in_event.ev.epoch == 0 && !out_event.mtm.string_lock)
+      jsh_check::fail($sformatf("ch %0d: no string lock at the epoch wrap", run.ch));
+
     if (out_event.mtm.string_lock) run.had_lock = 1;
     else if (run.had_lock && !out_event.mtm.string_lock) begin
       run.had_lock = 0;
@@ -312,35 +381,33 @@ module automatic tb_meander_uc4;
         jsh_check::fail($sformatf("ch %0d: string lock dropped at epoch %0d", run.ch, k));
     end
 
-    if (outcome.entry_valid) begin
-      entry = outcome.entry;
-      i = run.sat.symbol_of_epoch(run.offset + k - 10);
-      if (entry[27]) begin
-        run.symbols_locked++;
-        if (entry[24] != run.sat.symbol_at(i)) run.symbol_errors++;
-        position = (run.sat.symbol_in_string + i - 1) % 200;
-        if (entry[25] && position < 170 && i >= 1) begin
-          run.bits_checked++;
-          if (position % 2 != 0) run.pairing_errors++;
-          else if (entry[26] != run.sat.symbol_at(i - 1)) run.bit_errors++;
-        end
-      end
-    end
   endfunction
 
-  // Expected string epochs of a finished run: every good mark whose symbols all follow the
-  // sync dump
+  function bit held_phase_true(uc4_run run);
+    return (32'(run.switch_epoch - epoch_base) + 1) % 10 == run.sat.phase(run.offset);
+  endfunction
+
+  // Expected string epochs of a finished run: every good mark whose symbols all follow a sync
+  // dump within one sync interval
   function void close_run(uc4_run run);
     longint truth_epochs[$];
     longint good_epochs[$];
     longint k;
     bit found;
-    if (run.sync_epoch < 0 || run.passive) return;
+    bit tracked;
+    if (run.passive) return;
+    if (run.track_start >= 0) begin
+      run.track_from.push_back(run.track_start);
+      run.track_to.push_back(run.last_epoch + 1);
+      run.track_start = -1;
+    end
     run.sat.string_epochs(model.settings.mark[4:0], model.settings.pattern[29:0], truth_epochs,
                           good_epochs);
     foreach (good_epochs[n]) begin
       k = good_epochs[n] - run.offset;
-      if (k - 300 < run.sync_epoch || k > run.last_epoch) continue;
+      tracked = 0;
+      foreach (run.track_from[t]) if (k - 300 >= run.track_from[t] && k < run.track_to[t]) tracked = 1;
+      if (!tracked) continue;
       run.marks_expected++;
       found = 0;
       foreach (run.found_epochs[m]) if (run.found_epochs[m] == k) found = 1;
@@ -426,6 +493,7 @@ module automatic tb_meander_uc4;
     longint p_q;
     foreach (truth.sats[n]) begin
       channel = channels[channel_of(n)];
+      if (jump_epochs.exists(n) && k == jump_epochs[n]) jump_timing(n);
       run = current[channel_of(n)];
       truth.prompt(truth.sats[n], run.offset + k - 1, dump_sigma, jitter_rad, p_i, p_q);
       acc = '0;
@@ -438,7 +506,7 @@ module automatic tb_meander_uc4;
       ce.ev.sample = SAMPLE_IDX_W'(k * SAMPLES_PER_MS);
       ce.ev.payload = acc;
       ce.loop.state = TRK_PLL;
-      ce.loop.phase_lock = 1;
+      ce.loop.phase_lock = k > phase_lock_ms && $urandom_range(0, 99) >= phase_lock_drop_pct;
       ce.loop.freq_lock = 1;
       ce.loop.code_lock = 1;
       ce.loop.coh_ms = 4'd1;
@@ -453,6 +521,39 @@ module automatic tb_meander_uc4;
         queue_event(ce);
       end
     end
+  endfunction
+
+  // The signal's symbol timing moves by jump ms, a string boundary and 100 ms after jump_ms,
+  // so the unit holds a wrong phase until its histogram contradicts it
+  function void plan_jumps();
+    longint all_epochs[$];
+    longint good_epochs[$];
+    foreach (truth.sats[n]) begin
+      truth.sats[n].string_epochs(0, 0, all_epochs, good_epochs);
+      foreach (all_epochs[b]) begin
+        if (all_epochs[b] < jump_ms) continue;
+        jump_epochs[n] = all_epochs[b] + 100;
+        break;
+      end
+    end
+  endfunction
+
+  // The unit's phase is then wrong, so the run goes on as a new one with the moved truth
+  function void jump_timing(int index);
+    uc4_run old = current[channel_of(index)];
+    uc4_run run = new();
+    close_run(old);
+    run.sat = old.sat;
+    run.ch = old.ch;
+    run.gen = old.gen;
+    run.offset = old.offset + jump;
+    run.last_epoch = old.last_epoch;
+    run.switch_epoch = old.switch_epoch;
+    run.held_true = held_phase_true(run);
+    run.had_lock = old.had_lock;
+    run.phase_locks = old.phase_locks;
+    runs.push_back(run);
+    current[run.ch] = run;
   endfunction
 
   // Stop and restart in mid-string, with events of the old run still in flight
@@ -676,15 +777,17 @@ module automatic tb_meander_uc4;
     int expected = 0;
     int found = 0;
     int false_marks = 0;
+    int returns[int];
     foreach (runs[r]) begin
       uc4_run run = runs[r];
+      if (!run.passive && !run.lost) returns[run.ch] = (returns.exists(run.ch) ? returns[run.ch] : 0) + run.returns;
       $display(
-          "uc4: seed %0d ch %0d gen %0d cn0 %0.1f sync_ms %0d tracked_ms %0d phase %0d strings_expected %0d found %0d locked %0d false %0d missed %0d symbols %0d symbol_errors %0d bits %0d bit_errors %0d pairing_errors %0d lock_drops %0d",
+          "uc4: seed %0d ch %0d gen %0d cn0 %0.1f sync_ms %0d tracked_ms %0d phase %0d strings_expected %0d found %0d locked %0d false %0d missed %0d symbols %0d symbol_errors %0d bits %0d bit_errors %0d pairing_errors %0d lock_drops %0d returns %0d false_returns %0d",
           seed, run.ch, run.gen, run.sat.cn0_dbhz, run.sync_epoch,
           (run.sync_epoch < 0) ? 0 : run.last_epoch - run.sync_epoch, run.sat.phase(run.offset),
           run.marks_expected, run.marks_found, run.marks_locked, run.marks_false,
           run.marks_missed, run.symbols_locked, run.symbol_errors, run.bits_checked,
-          run.bit_errors, run.pairing_errors, run.lock_drops);
+          run.bit_errors, run.pairing_errors, run.lock_drops, run.returns, run.false_returns);
       expected += run.marks_expected;
       found += run.marks_found;
       false_marks += run.marks_false;
@@ -693,6 +796,10 @@ module automatic tb_meander_uc4;
       if (run.marks_expected >= 2 && run.marks_locked == 0)
         truth_fail($sformatf("ch %0d: never in string lock", run.ch));
     end
+    foreach (returns[ch])
+      if (returns[ch] != returns_expected)
+        truth_fail($sformatf("ch %0d: %0d returns to bit sync, expected %0d", ch, returns[ch],
+                             returns_expected));
     $display("%s: events %0d, switches %0d, FIFO entries %0d, string epochs expected %0d found %0d false %0d",
              test_name, events_out, switches_seen, entries_read, expected, found, false_marks);
   endfunction
@@ -715,7 +822,15 @@ module automatic tb_meander_uc4;
     model_only = $test$plusargs("MODEL_ONLY");
     dump_level = $test$plusargs("DUMP_LEVEL");
     hold_lock = $test$plusargs("HOLD_LOCK");
+    lock_at_wrap = $test$plusargs("LOCK_AT_WRAP");
     void'($value$plusargs("READY_PCT=%d", ready_pct));
+    void'($value$plusargs("RETURNS=%d", returns_expected));
+    void'($value$plusargs("RETURN_CAUSE=%d", return_cause));
+    void'($value$plusargs("JUMP_MS=%d", jump_ms));
+    void'($value$plusargs("JUMP=%d", jump));
+    void'($value$plusargs("PHASE_LOCK_MS=%d", phase_lock_ms));
+    void'($value$plusargs("PHASE_LOCK_DROP_PCT=%d", phase_lock_drop_pct));
+    if (jump_ms >= 0 && !dump_level) jsh_check::fatal("a timing jump needs the dump-level source");
     if (dump_level && restart_ms >= 0) jsh_check::fatal("a restart needs the sample-level source");
     void'($value$plusargs("EPOCH_BASE=%d", epoch_base));
     void'($urandom(seed));
@@ -754,6 +869,7 @@ module automatic tb_meander_uc4;
     reg_read_checked(REG_MTM_COH, model.settings.coh, "MTM_COH");
 
     foreach (truth.sats[k]) start_channel(truth.sats[k], channel_of(k), 0, 0, 0, 0, 0);
+    if (jump_ms >= 0) plan_jumps();
 
     fork
       generate_signal();
