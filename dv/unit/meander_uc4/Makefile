@@ -69,7 +69,7 @@ overflow:
 # Epoch fields near the top of their range, first without the wrap at 2^32, then with it 5 s
 # in, after string lock, and last with it at the sync dump of six channels
 epoch_high:
-	$(call run_seed,$(SEED),7000,--cn0 40 45,epoch_high,+EPOCH_BASE=4294950000)
+	$(call run_seed,$(SEED),7000,--cn0 40 45,epoch_high,+EPOCH_BASE=4294950000 +HOLD_LOCK)
 
 epoch_wrap:
 	$(call run_seed,$(SEED),8000,--cn0 40 45,epoch_wrap,+EPOCH_BASE=4294962296 +HOLD_LOCK +LOCK_AT_WRAP)

@@ -64,6 +64,7 @@ module automatic tb_meander_uc4;
     bit passive = 0;
     bit had_lock = 0;
     int lock_drops = 0;
+    int locked_after_wrap = 0;
 
     // Sync intervals in which marks are expected, and returns to bit sync
     longint track_start = -1;
@@ -372,6 +373,8 @@ module automatic tb_meander_uc4;
 
     if (lock_at_wrap && in_event.ev.epoch == 0 && !out_event.mtm.string_lock)
       jsh_check::fail($sformatf("ch %0d: no string lock at the epoch wrap", run.ch));
+    if (in_event.ev.epoch < epoch_base && out_event.mtm.string_epoch && out_event.mtm.string_lock)
+      run.locked_after_wrap++;
 
     if (out_event.mtm.string_lock) run.had_lock = 1;
     else if (run.had_lock && !out_event.mtm.string_lock) begin
@@ -795,6 +798,8 @@ module automatic tb_meander_uc4;
       if (run.sync_epoch < 0) truth_fail($sformatf("ch %0d: no symbol sync", run.ch));
       if (run.marks_expected >= 2 && run.marks_locked == 0)
         truth_fail($sformatf("ch %0d: never in string lock", run.ch));
+      if (lock_at_wrap && run.locked_after_wrap == 0)
+        truth_fail($sformatf("ch %0d: no string epoch in lock after the wrap", run.ch));
     end
     foreach (returns[ch])
       if (returns[ch] != returns_expected)
