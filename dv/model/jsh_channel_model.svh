@@ -372,6 +372,7 @@ class jsh_channel_model;
     acc.p_q = ACC_W'(acc_p_q);
     cev.ev.payload = acc;
     cev.loop.state = trk_state_e'(loop.state);
+    cev.loop.phase_lock = loop.phase_lock;
     cev.loop.coasted = coasted_dump;
     outcome = mtm.take(cev);
     if (outcome.switched) begin
