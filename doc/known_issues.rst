@@ -139,12 +139,12 @@ Symbol phase at the epoch wrap                  The symbol phase is the epoch co
 Symbols before phase lock                       Symbols come from in-phase sums, so before phase lock the
                                                 symbol FIFO fills with meaningless symbols, and no field of
                                                 the entry says so
-Two use-case-4 testbenches                      ``mtm_uc4`` (dump-level signal model) and ``meander_uc4``
-                                                (sample-level reference model, FIFO and corner cases) cover
-                                                much of the same ground
-Meander model independence                      The meander model follows its chapter, but part of the unit's
-                                                event sequencer (no arithmetic) had been read before the model
-                                                was written, so the model is not fully independent there
+Meander model independence                      ``jsh_mtm_model`` was written from the chapter, the interface
+                                                and the unit's port list without reading the unit's RTL. The
+                                                points the chapter leaves open were decided by its intent, and
+                                                the String time testbench README lists them. The meander unit
+                                                testbench (``dv/unit/meander``) still runs a separate model of
+                                                its own, which was not rewritten that way
 Accumulator saturation in the search            A very strong signal saturates the noncoherent accumulator
                                                 after about eight blocks, and the peak is then reported at
                                                 the lowest cell of the plateau

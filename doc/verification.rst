@@ -159,44 +159,79 @@ String time
 
 Use case 4 is judged in a unit testbench of the meander unit
 (``dv/unit/meander_uc4``), because a string lasts 2 s and a top-level test
-covers at most 20 ms. The truth has 50 bit/s random data with the meander and
-a time mark at the end of every string, one satellite per C/N0 at a random
-string position. The testbench samples it at 8 MS/s with 2 bits in Gaussian
-noise, and the model's channel and loop classes turn the samples into dumps
-and loop annotations. The channels run open loop on the truth's NCO words, so
-no closed PLL is involved. The unit's model judges every output bit for bit,
-and the truth judges the symbol phase and every string epoch. A mark is
-expected once its first symbol follows the sync dump. Unlike
-``dv/unit/mtm_uc4`` (Use case 4, below), which makes its dumps from a
-dump-level signal model, this testbench also reads the symbol FIFO and runs
-the corner cases.
+covers at most 20 ms. A NumPy script (``dv/scripts/gen_strings.py``) writes the
+truth of each seed: 50 bit/s random data with the meander and a time mark at
+the end of every string, one satellite per C/N0 at a random string position and
+carrier phase near 0 or half a cycle. The testbench turns the truth into 1 ms
+dumps in one of two ways:
 
-The figures are 60 seeds of 10 s with the reset settings
-(``make -C dv/unit/meander_uc4 -j2 sweep``). Bounds are one-sided 95%
+* Sample level (the default). The truth is sampled at 8 MS/s with 2 bits in
+  Gaussian noise, and the model's channel and loop classes turn the samples
+  into dumps and loop annotations. The channels run open loop on the truth's
+  NCO words, so no closed PLL is involved.
+* Dump level (``+DUMP_LEVEL``). Each prompt is the truth symbol at the
+  carrier phase with a jitter of 0.1 rad rms, in Gaussian noise scaled to the
+  C/N0 over 1 ms. It is cheap enough for two satellites per C/N0 and six
+  strings, and it drives the phase-lock flag of the loop annotation on and off.
+
+The chapter model (``jsh_mtm_model``, written from the Meander and time mark
+chapter alone) judges every forwarded event, annotation, switch, symbol FIFO
+entry and register read bit for bit. The truth judges the model: every sync
+switch must name the true symbol phase, every accepted mark must lie on a true
+string boundary with the true polarity, and every mark within tolerance whose
+first symbol follows a sync dump must be accepted. A return to bit sync on the
+true phase is counted as false, and the marks it then misses still count. The
+testbench's README lists the remaining checks.
+
+The figures are 60 seeds of 10 s of the sample-level source with the reset
+settings (``make -C dv/unit/meander_uc4 -j2 sweep``). Bounds are one-sided 95%
 Clopper-Pearson limits, and a tracked string is 2 s after sync.
 
 ======  ================  =========  =====  =====  =========  ======================  ===================
 C/N0    Sync within (ms)  Expected   Found  False  Miss rate  False epochs per        Symbol errors
                                                               tracked string          in string lock
 ======  ================  =========  =====  =====  =========  ======================  ===================
-25      731 to 4,756      256        256    0      <= 0.012   0 of 259, <= 0.012      340 of 32,846
-30      281 to 728        274        274    0      <= 0.011   0 of 285, <= 0.011      0 of 37,349
-35      201 to 369        285        285    0      <= 0.011   0 of 292, <= 0.011      0 of 38,172
-40      201 to 302        282        282    0      <= 0.011   0 of 293, <= 0.011      0 of 38,645
+25      681 to 7,305      238        238    0      <= 0.013   0 of 243, <= 0.013      283 of 29,246
+30      253 to 659        274        274    0      <= 0.011   0 of 286, <= 0.011      1 of 37,349
+35      201 to 361        285        285    0      <= 0.011   0 of 292, <= 0.011      0 of 38,172
+40      201 to 302        283        283    0      <= 0.011   0 of 293, <= 0.011      0 of 38,845
 45      201 to 331        277        277    0      <= 0.011   0 of 292, <= 0.011      0 of 38,514
 ======  ================  =========  =====  =====  =========  ======================  ===================
 
-Over all five C/N0 values that is 1,374 of 1,374 string epochs with no false
-one, a miss rate of at most 0.0022 and at most 0.0021 false epochs per
-tracked string. Every channel found the true symbol phase. A run holds five
-string boundaries, but at 25 dB-Hz sync can take most of a string, so 59 of
-the 60 runs there judged three or more marks and the slowest (sync at 4.8 s)
-judged two. CI runs seeds 1 to 4
-(``meander_uc4``), and the testbench's README lists the corner cases that CI
-also runs (a data transition on every meander edge, a flipped mark symbol at
+Over all five C/N0 values that is 1,357 of 1,357 string epochs with no false
+one, a miss rate of at most 0.0023 and at most 0.0022 false epochs per tracked
+string. Every channel found the true symbol phase. At 25 dB-Hz sync can take
+most of a run (7.3 s on one seed), so a slow channel judges only one or two
+marks.
+
+The dump-level figures are seeds 1 to 8 of 12 s with two satellites per C/N0
+and 80% output readiness (``make -C dv/unit/meander_uc4 dumps_seeds``).
+
+======  ================  =========  =====  =====  ======================  ===================
+C/N0    Sync within (ms)  Expected   Found  False  False epochs per        Symbol errors
+                                                   tracked string          in string lock
+======  ================  =========  =====  =====  ======================  ===================
+25      486 to 3,568      81         81     0      0 of 84                 63 of 11,496
+30      294 to 708        91         91     0      0 of 92                 0 of 13,475
+35      207 to 351        91         91     0      0 of 93                 0 of 13,396
+40      201 to 301        90         90     0      0 of 94                 0 of 13,506
+45      201 to 274        91         91     0      0 of 94                 0 of 13,392
+======  ================  =========  =====  =====  ======================  ===================
+
+That is 444 of 444 string epochs and no false one in 457 tracked strings
+(bounds 0.0067 and 0.0065).
+
+CI runs seeds 1 to 4 of the sweep (``meander_uc4``), seed 1 of the dump-level
+source on the large build and seed 9 on the small one
+(``meander_uc4_dumps``, ``meander_uc4_dumps_small``) and the eight dump-level
+seeds (``meander_uc4_dumps_seeds``). It also runs the corner cases of the
+README: a data transition on every meander edge, a flipped mark symbol at
 tolerance 3 and 0, inverted prompts, a restart in mid-string, misses in lock,
-coasted, LOST and calibration dumps, FIFO overflow, epochs at 2^32, a core
-reset in traffic).
+coasted, LOST and calibration dumps, FIFO overflow, epochs near 2^32 with the
+wrap after string lock (``meander_uc4_epoch_wrap``) and at the sync dump
+(``meander_uc4_wrap_sync``), a 5 ms jump of the symbol timing that the
+histogram check must catch (``meander_uc4_phase_jump``), the string limit
+(``meander_uc4_string_limit``) and a core reset in traffic.
 
 At the top level 20 ms of signal reaches symbol sync only with a low minimum
 count. ``meander_switch`` (minimum 8, margin 1, 5 ms after sync) and
@@ -206,8 +241,8 @@ and NCO update after them match the model, and that the FIFO entries read
 through AXI-Lite match. ``meander_window`` checks the register window through
 AXI-Lite. Only the unit testbenches show the time mark, string epochs and
 string lock, polarity, pairing and data bits, misses in lock, FIFO overflow,
-coasted, LOST and calibration dumps, restarts and the sync decision at the
-reset settings. The model forms string epoch records at the top level, but no
+coasted, LOST and calibration dumps, restarts, the sync decision at the
+reset settings, the return to bit sync and the phase lock of FIFO entries. The model forms string epoch records at the top level, but no
 top-level test can reach a mark, so the record's layout is checked only by
 ``meander_string_record`` on the record former.
 
@@ -313,40 +348,6 @@ fixed-point solve against the script's floating point.
 The generator and the sequencer also have unit tests in the test list
 (``cal_gen``, ``cal_seq``, ``cal_seq_small``, ``cal_top_small`` and
 ``cal_top_large``), which the Bias calibration chapter describes.
-
-Use case 4
-----------
-
-``dv/unit/mtm_uc4`` drives the meander unit (``jsh_meander``) through its
-ports with 1 ms dumps of two channels at each of 25, 30, 35, 40 and 45 dB-Hz
-for six strings (12 s), with the reset settings. Each channel has random data,
-a random symbol phase and string position, a random Costas polarity and a
-phase jitter of 0.1 rad rms. The dumps come from a dump-level signal model
-(prompt with the string structure and Gaussian noise at the C/N0), not from
-the sample-level reference model, which would need 240 million samples per
-channel for 12 s. A meander model written from the Meander and time mark
-chapter (``jsh_mtm_model``) judges every event as the unit takes it, and every
-forwarded event with its annotation and every switch must match it bit for
-bit. The output takes events with 80% readiness. Every string epoch that the
-unit reports must be the first sample of a string, and every channel must
-lock a string. The symbol FIFO is not read.
-
-``make -C dv/unit/mtm_uc4 uc4_seeds`` runs seeds 1 to 8. Over the 80
-channel runs the unit reported 456 string epochs, all true, and found every
-one of the 296 string starts that followed a string lock. No false epoch
-occurred in about 90,000 symbols, so the false-epoch rate per symbol is below
-3.3e-5 with 95% confidence. Sync came by epoch 1,678 at 25 dB-Hz and by epoch
-639 at 30 dB-Hz.
-
-=======  ===============  =============  ==================================
-C/N0     String epochs    False epochs   String starts found after lock
-=======  ===============  =============  ==================================
-25       89               0              57 of 57
-30       91               0              59 of 59
-35       92               0              60 of 60
-40       94               0              62 of 62
-45       90               0              58 of 58
-=======  ===============  =============  ==================================
 
 Acquisition
 -----------
