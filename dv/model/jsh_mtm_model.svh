@@ -182,7 +182,7 @@ class jsh_mtm_model;
     end
   endfunction
 
-  // Time mark and string lock at a complete symbol; returns 1 for an accepted mark
+  // Time mark and string lock at a complete symbol, 1 for an accepted mark
   function bit judge_mark(jsh_mtm_channel c, bit [31:0] k);
     int errors;
     bit found;
