@@ -582,11 +582,8 @@ module automatic tb_meander_uc4;
     queue_event(stop_event);
   endfunction
 
-  // The signal thread seeds itself, so that objects the model or the testbench build before
-  // it starts do not move its noise
   task automatic generate_signal();
     longint unsigned upto;
-    process::self().srandom(seed);
     for (int ms = 0; ms < signal_ms; ms++) begin
       if (dump_level) begin
         run_dumps(ms + 1);
