@@ -207,7 +207,32 @@ marks.
 The dump-level figures are seeds 1 to 8 of 12 s with two satellites per C/N0
 and 80% output readiness (``make -C dv/unit/meander_uc4 dumps_seeds``).
 
-======  ================  =========  =====  =====  ======================  ============
+======  ================  =========  =====  =====  ======================  ===================
+C/N0    Sync within (ms)  Expected   Found  False  False epochs per        Symbol errors
+                                                   tracked string          in string lock
+======  ================  =========  =====  =====  ======================  ===================
+25      606 to 3,222      82         82     0      0 of 85                 63 of 11,696
+30      294 to 678        91         91     0      0 of 92                 0 of 13,475
+35      207 to 351        91         91     0      0 of 93                 0 of 13,396
+40      201 to 301        90         90     0      0 of 94                 0 of 13,506
+45      201 to 274        91         91     0      0 of 94                 0 of 13,392
+======  ================  =========  =====  =====  ======================  ===================
+
+That is 445 of 445 string epochs and no false one in 458 tracked strings
+(bounds 0.0068 and 0.0066), and no channel returned to bit sync.
+
+CI runs seeds 1 to 4 of the sweep (``meander_uc4``), seed 1 of the dump-level
+source on the large build and seed 9 on the small one
+(``meander_uc4_dumps``, ``meander_uc4_dumps_small``) and the eight dump-level
+seeds (``meander_uc4_dumps_seeds``). It also runs the corner cases of the
+README: a data transition on every meander edge, a flipped mark symbol at
+tolerance 3 and 0, inverted prompts, a restart in mid-string, misses in lock,
+coasted, LOST and calibration dumps, FIFO overflow, epochs near 2^32 with the
+wrap after string lock (``meander_uc4_epoch_wrap``) and at the sync dump
+(``meander_uc4_wrap_sync``), a 5 ms jump of the symbol timing that the
+histogram check must catch (``meander_uc4_phase_jump``), the string limit
+(``meander_uc4_string_limit``) and a core reset in traffic.
+
 At the top level 20 ms of signal reaches symbol sync only with a low minimum
 count. ``meander_switch`` (minimum 8, margin 1, 5 ms after sync) and
 ``meander_sync_min`` (minimum 1, 10 ms after sync) show that the switch
