@@ -37,7 +37,7 @@ DUMP_CN0 := 25 25 30 30 35 35 40 40 45 45
 
 dumps:
 	$(call run_seed,$(SEED),12000,--cn0 $(DUMP_CN0),dumps,+DUMP_LEVEL +READY_PCT=80 \
-	  +PHASE_LOCK_MS=400 +PHASE_LOCK_DROP_PCT=1 $(PLUSARGS))
+	  +PHASE_LOCK_MS=400 +PHASE_LOCK_DROP_PCT=1 +MUST_LOCK $(PLUSARGS))
 
 dumps_seeds:
 	$(MAKE) --no-print-directory sweep SEEDS="1 2 3 4 5 6 7 8" SWEEP_TARGET=dumps SWEEP_NAME=dumps

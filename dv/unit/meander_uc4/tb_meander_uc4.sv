@@ -93,6 +93,7 @@ module automatic tb_meander_uc4;
   bit dump_level = 0;
   bit hold_lock = 0;
   bit lock_at_wrap = 0;
+  bit must_lock = 0;
   int returns_expected = 0;
   int return_cause = -1;
   int jump_ms = -1;
@@ -796,7 +797,7 @@ module automatic tb_meander_uc4;
       false_marks += run.marks_false;
       if (run.passive) continue;
       if (run.sync_epoch < 0) truth_fail($sformatf("ch %0d: no symbol sync", run.ch));
-      if (run.marks_expected >= 2 && run.marks_locked == 0)
+      if ((run.marks_expected >= 2 || must_lock) && run.marks_locked == 0)
         truth_fail($sformatf("ch %0d: never in string lock", run.ch));
       if (lock_at_wrap && run.locked_after_wrap == 0)
         truth_fail($sformatf("ch %0d: no string epoch in lock after the wrap", run.ch));
@@ -828,6 +829,7 @@ module automatic tb_meander_uc4;
     dump_level = $test$plusargs("DUMP_LEVEL");
     hold_lock = $test$plusargs("HOLD_LOCK");
     lock_at_wrap = $test$plusargs("LOCK_AT_WRAP");
+    must_lock = $test$plusargs("MUST_LOCK");
     void'($value$plusargs("READY_PCT=%d", ready_pct));
     void'($value$plusargs("RETURNS=%d", returns_expected));
     void'($value$plusargs("RETURN_CAUSE=%d", return_cause));
