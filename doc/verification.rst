@@ -202,7 +202,8 @@ Over all five C/N0 values that is 1,357 of 1,357 string epochs with no false
 one, a miss rate of at most 0.0023 and at most 0.0022 false epochs per tracked
 string. Every channel found the true symbol phase. At 25 dB-Hz sync can take
 most of a run (7.3 s on one seed), so a slow channel judges only one or two
-marks.
+marks. The unit with the sync check and the phase-lock bit gave the same
+result for every channel, so no channel returned to bit sync.
 
 The dump-level figures are seeds 1 to 8 of 12 s with two satellites per C/N0
 and 80% output readiness (``make -C dv/unit/meander_uc4 dumps_seeds``).
