@@ -129,6 +129,12 @@ Time mark within 20 ms                          No top-level test reaches a time
                                                 (``meander_string_record``, ``meander_uc4``)
 First time mark gives a record with lock 0      Software and any count of false epochs must take only
                                                 records with lock 1. ``meander_mark_flip`` shows both
+Return to bit sync on a true phase              By reasoning, at 25 dB-Hz a noise bin of the histogram kept in
+                                                sync can lead the true bin by the margin before the true bin
+                                                confirms the phase. The channel then returns to bit sync and
+                                                misses marks for a few seconds. The String time testbench
+                                                fails on such a return, and none occurred in its sweeps
+                                                (``sweep``, ``dumps_seeds``)
 Meander model independence                      ``jsh_mtm_model`` was written from the chapter, the interface
                                                 and the unit's port list without reading the unit's RTL. The
                                                 points the chapter leaves open were decided by its intent, and
