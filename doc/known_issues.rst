@@ -186,12 +186,18 @@ Time mark within 20 ms                          No top-level test reaches a time
                                                 (``meander_string_record``, ``meander_uc4``)
 First time mark gives a record with lock 0      Software and any count of false epochs must take only
                                                 records with lock 1. ``meander_mark_flip`` shows both
-Two use-case-4 testbenches                      ``mtm_uc4`` (dump-level signal model) and ``meander_uc4``
-                                                (sample-level reference model, FIFO and corner cases) cover
-                                                much of the same ground
-Meander model independence                      The meander model follows its chapter, but part of the unit's
-                                                event sequencer (no arithmetic) had been read before the model
-                                                was written, so the model is not fully independent there
+Return to bit sync on a true phase              By reasoning, at 25 dB-Hz a noise bin of the histogram kept in
+                                                sync can lead the true bin by the margin before the true bin
+                                                confirms the phase. The channel then returns to bit sync and
+                                                misses marks for a few seconds. The String time testbench
+                                                fails on such a return, and none occurred in its sweeps
+                                                (``sweep``, ``dumps_seeds``)
+Meander model independence                      ``jsh_mtm_model`` was written from the chapter, the interface
+                                                and the unit's port list without reading the unit's RTL. The
+                                                points the chapter leaves open were decided by its intent, and
+                                                the String time testbench README lists them. The meander unit
+                                                testbench (``dv/unit/meander``) still runs a separate model of
+                                                its own, which was not rewritten that way
 Tones that clip the baseband                    A CW tone more than about 5 dB above the baseband noise clips
                                                 the 8-bit baseband at the ``ACQ_SHIFT`` that suits the noise.
                                                 At +10 dB it cost a 45 dB-Hz satellite 0.6 to 2.2 dB, a 39.5

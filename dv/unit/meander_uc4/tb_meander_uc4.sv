@@ -1,4 +1,4 @@
-// Use case 4: string time from sample-level dumps, against the model and the truth
+// Use case 4: string time from sample-level or dump-level dumps, against the model and the truth
 module automatic tb_meander_uc4;
   import jsh_pkg::*;
   import jsh_model_pkg::*;
@@ -62,8 +62,19 @@ module automatic tb_meander_uc4;
     longint found_epochs[$];
     bit lost = 0;
     bit passive = 0;
-    bit held_lock = 0;
+    bit had_lock = 0;
+    int lock_drops = 0;
     int locked_after_wrap = 0;
+
+    // Sync intervals in which marks are expected, and returns to bit sync
+    longint track_start = -1;
+    longint track_from[$];
+    longint track_to[$];
+    bit held_true = 0;
+    int returns = 0;
+    int false_returns = 0;
+    int unlocked = 0;
+    bit phase_locks[$];
   endclass
 
   // Settings of the test
@@ -79,6 +90,19 @@ module automatic tb_meander_uc4;
   int cal_sat = -1;
   bit no_poll = 0;
   bit model_only = 0;
+  bit dump_level = 0;
+  bit hold_lock = 0;
+  bit lock_at_wrap = 0;
+  bit must_lock = 0;
+  int returns_expected = 0;
+  int return_cause = -1;
+  int jump_ms = -1;
+  int jump = 5;
+  longint jump_epochs[int];
+  int phase_lock_ms = 0;
+  int phase_lock_drop_pct = 0;
+  real dump_sigma = 20000.0;
+  real jitter_rad = 0.1;
   bit [31:0] epoch_base = 0;
   bit abort_drive = 0;
   int overflow_pulses = 0;
@@ -261,6 +285,7 @@ module automatic tb_meander_uc4;
     int position;
     bit [31:0] entry;
     bit found_true;
+    bit cause;
     if (!current.exists(int'(in_event.ev.ch))) return;
     run = current[int'(in_event.ev.ch)];
     if (run.gen != in_event.ev.gen || run.lost) return;
@@ -275,23 +300,60 @@ module automatic tb_meander_uc4;
     end
     k = longint'(32'(in_event.ev.epoch - epoch_base));
     run.last_epoch = k;
+    run.phase_locks.push_back(in_event.loop.phase_lock);
+    if (run.phase_locks.size() > 10) void'(run.phase_locks.pop_front());
 
-    // Near the top of the epoch range a string lock must hold, wrap or not
-    if (epoch_base != 0) begin
-      if (run.held_lock && !out_event.mtm.string_lock)
-        truth_fail($sformatf("ch %0d: string lock lost at epoch %0d", run.ch, in_event.ev.epoch));
-      run.held_lock = out_event.mtm.string_lock;
-      if (in_event.ev.epoch < epoch_base && out_event.mtm.string_epoch &&
-          out_event.mtm.string_lock)
-        run.locked_after_wrap++;
+    if (outcome.entry_valid) begin
+      entry = outcome.entry;
+      if (entry[28] != (run.phase_locks.size() == 10 && !(0 inside {run.phase_locks})))
+        jsh_check::fail($sformatf("ch %0d epoch %0d: entry phase lock %0d against the ten dumps",
+                                  run.ch, k, entry[28]));
+      run.unlocked = entry[27] ? 0 : run.unlocked + 1;
+      i = run.sat.symbol_of_epoch(run.offset + k - 10);
+      if (entry[27]) begin
+        run.symbols_locked++;
+        if (entry[24] != run.sat.symbol_at(i)) run.symbol_errors++;
+        position = (run.sat.symbol_in_string + i - 1) % 200;
+        if (entry[25] && position < 170 && i >= 1) begin
+          run.bits_checked++;
+          if (position % 2 != 0) run.pairing_errors++;
+          else if (entry[26] != run.sat.symbol_at(i - 1)) run.bit_errors++;
+        end
+      end
     end
 
-    if (switch_valid) begin
-      run.sync_epoch = k;
+    if (switch_valid && switch_out.sync) begin
+      if (run.sync_epoch < 0) run.sync_epoch = k;
       run.switch_epoch = longint'(switch_out.epoch);
-      if ((32'(switch_out.epoch - epoch_base) + 1) % 10 != run.sat.phase(run.offset))
+      run.held_true = held_phase_true(run);
+      run.unlocked = 0;
+      if (run.track_start < 0) run.track_start = k;
+      if (!run.held_true)
         truth_fail($sformatf("ch %0d: switch epoch %0d, truth symbol phase %0d", run.ch,
-                                  switch_out.epoch, run.sat.phase(run.offset)));
+                             switch_out.epoch, run.sat.phase(run.offset)));
+    end
+
+    // A return on a wrong phase or at the string limit ends the interval in which marks are
+    // expected. A return on the true phase is false, and its gap still counts.
+    if (switch_valid && !switch_out.sync) begin
+      cause = model.channels[int'(in_event.ev.ch)].cause;
+      run.returns++;
+      if (return_cause >= 0 && cause != return_cause)
+        jsh_check::fail($sformatf("ch %0d epoch %0d: return with cause %0d", run.ch, k, cause));
+      if (cause && run.unlocked != 1000)
+        jsh_check::fail($sformatf("ch %0d epoch %0d: string limit after %0d unlocked symbols",
+                                  run.ch, k, run.unlocked));
+      if (!cause && run.held_true) begin
+        run.false_returns++;
+        truth_fail($sformatf("ch %0d: return to bit sync at epoch %0d on the true phase", run.ch,
+                             k));
+      end else if (run.track_start >= 0) begin
+        run.track_from.push_back(run.track_start);
+        run.track_to.push_back(k);
+        run.track_start = -1;
+      end
+      run.held_true = 0;
+      run.unlocked = 0;
     end
 
     if (out_event.mtm.string_epoch) begin
@@ -310,35 +372,46 @@ module automatic tb_meander_uc4;
       end
     end
 
-    if (outcome.entry_valid) begin
-      entry = outcome.entry;
-      i = run.sat.symbol_of_epoch(run.offset + k - 10);
-      if (entry[27]) begin
-        run.symbols_locked++;
-        if (entry[24] != run.sat.symbol_at(i)) run.symbol_errors++;
-        position = (run.sat.symbol_in_string + i - 1) % 200;
-        if (entry[25] && position < 170 && i >= 1) begin
-          run.bits_checked++;
-          if (position % 2 != 0) run.pairing_errors++;
-          else if (entry[26] != run.sat.symbol_at(i - 1)) run.bit_errors++;
-        end
-      end
+    if (lock_at_wrap && in_event.ev.epoch == 0 && !out_event.mtm.string_lock)
+      jsh_check::fail($sformatf("ch %0d: no string lock at the epoch wrap", run.ch));
+    if (in_event.ev.epoch < epoch_base && out_event.mtm.string_epoch && out_event.mtm.string_lock)
+      run.locked_after_wrap++;
+
+    if (out_event.mtm.string_lock) run.had_lock = 1;
+    else if (run.had_lock && !out_event.mtm.string_lock) begin
+      run.had_lock = 0;
+      run.lock_drops++;
+      if (hold_lock)
+        jsh_check::fail($sformatf("ch %0d: string lock dropped at epoch %0d", run.ch, k));
     end
+
   endfunction
 
-  // Expected string epochs of a finished run: every good mark whose symbols all follow the
-  // sync dump
+  function bit held_phase_true(uc4_run run);
+    return (32'(run.switch_epoch - epoch_base) + 1) % 10 == run.sat.phase(run.offset);
+  endfunction
+
+  // Expected string epochs of a finished run: every good mark whose symbols all follow a sync
+  // dump within one sync interval
   function void close_run(uc4_run run);
     longint truth_epochs[$];
     longint good_epochs[$];
     longint k;
     bit found;
-    if (run.sync_epoch < 0 || run.passive) return;
+    bit tracked;
+    if (run.passive) return;
+    if (run.track_start >= 0) begin
+      run.track_from.push_back(run.track_start);
+      run.track_to.push_back(run.last_epoch + 1);
+      run.track_start = -1;
+    end
     run.sat.string_epochs(model.settings.mark[4:0], model.settings.pattern[29:0], truth_epochs,
                           good_epochs);
     foreach (good_epochs[n]) begin
       k = good_epochs[n] - run.offset;
-      if (k - 300 < run.sync_epoch || k > run.last_epoch) continue;
+      tracked = 0;
+      foreach (run.track_from[t]) if (k - 300 >= run.track_from[t] && k < run.track_to[t]) tracked = 1;
+      if (!tracked) continue;
       run.marks_expected++;
       found = 0;
       foreach (run.found_epochs[m]) if (run.found_epochs[m] == k) found = 1;
@@ -414,6 +487,79 @@ module automatic tb_meander_uc4;
     end
   endfunction
 
+  // Dump-level source: one dump per satellite and ms straight from the truth symbols
+  function void run_dumps(longint k);
+    jsh_channel_model channel;
+    uc4_run run;
+    chain_event_t ce;
+    corr_acc_t acc;
+    longint p_i;
+    longint p_q;
+    foreach (truth.sats[n]) begin
+      channel = channels[channel_of(n)];
+      if (jump_epochs.exists(n) && k == jump_epochs[n]) jump_timing(n);
+      run = current[channel_of(n)];
+      truth.prompt(truth.sats[n], run.offset + k - 1, dump_sigma, jitter_rad, p_i, p_q);
+      acc = '0;
+      acc.p_i = ACC_W'(p_i);
+      acc.p_q = ACC_W'(p_q);
+      acc.n_i = ACC_W'(longint'($floor(dump_sigma * truth.gauss() + 0.5)));
+      acc.n_q = ACC_W'(longint'($floor(dump_sigma * truth.gauss() + 0.5)));
+      ce = base_event(channel, EV_DUMP);
+      ce.ev.epoch = EPOCH_W'(k) + epoch_base;
+      ce.ev.sample = SAMPLE_IDX_W'(k * SAMPLES_PER_MS);
+      ce.ev.payload = acc;
+      ce.loop.state = TRK_PLL;
+      ce.loop.phase_lock = k > phase_lock_ms && $urandom_range(0, 99) >= phase_lock_drop_pct;
+      ce.loop.freq_lock = 1;
+      ce.loop.code_lock = 1;
+      ce.loop.coh_ms = 4'd1;
+      ce.loop.coasted = ($urandom_range(0, 99) < coast_pct);
+      if (lost_ms >= 0 && channel.ch == channel_of(1) && k >= lost_ms) ce.loop.state = TRK_LOST;
+      queue_event(ce);
+      if (k % 100 == 0) begin
+        ce = base_event(channel, EV_LATCH);
+        ce.ev.sample = SAMPLE_IDX_W'(k * SAMPLES_PER_MS);
+        ce.ev.epoch = EPOCH_W'(k) + epoch_base;
+        ce.loop.state = TRK_PLL;
+        queue_event(ce);
+      end
+    end
+  endfunction
+
+  // The signal's symbol timing moves by jump ms, a string boundary and 100 ms after jump_ms,
+  // so the unit holds a wrong phase until its histogram contradicts it
+  function void plan_jumps();
+    longint all_epochs[$];
+    longint good_epochs[$];
+    foreach (truth.sats[n]) begin
+      truth.sats[n].string_epochs(0, 0, all_epochs, good_epochs);
+      foreach (all_epochs[b]) begin
+        if (all_epochs[b] < jump_ms) continue;
+        jump_epochs[n] = all_epochs[b] + 100;
+        break;
+      end
+    end
+  endfunction
+
+  // The unit's phase is then wrong, so the run goes on as a new one with the moved truth
+  function void jump_timing(int index);
+    uc4_run old = current[channel_of(index)];
+    uc4_run run = new();
+    close_run(old);
+    run.sat = old.sat;
+    run.ch = old.ch;
+    run.gen = old.gen;
+    run.offset = old.offset + jump;
+    run.last_epoch = old.last_epoch;
+    run.switch_epoch = old.switch_epoch;
+    run.held_true = held_phase_true(run);
+    run.had_lock = old.had_lock;
+    run.phase_locks = old.phase_locks;
+    runs.push_back(run);
+    current[run.ch] = run;
+  endfunction
+
   // Stop and restart in mid-string, with events of the old run still in flight
   function void restart(int index, longint unsigned block);
     jsh_channel_model channel = channels[channel_of(index)];
@@ -440,6 +586,11 @@ module automatic tb_meander_uc4;
   task automatic generate_signal();
     longint unsigned upto;
     for (int ms = 0; ms < signal_ms; ms++) begin
+      if (dump_level) begin
+        run_dumps(ms + 1);
+        while (drive_queue.size() > 400) @(posedge i_clk);
+        continue;
+      end
       if (ms == restart_ms) restart(0, longint'(ms) * SAMPLES_PER_MS / BLOCK_SAMPLES);
       for (int n = 0; n < SAMPLES_PER_MS; n++) band.samples.push_back(truth.next_sample());
       upto = longint'(ms + 1) * SAMPLES_PER_MS;
@@ -630,25 +781,31 @@ module automatic tb_meander_uc4;
     int expected = 0;
     int found = 0;
     int false_marks = 0;
+    int returns[int];
     foreach (runs[r]) begin
       uc4_run run = runs[r];
+      if (!run.passive && !run.lost) returns[run.ch] = (returns.exists(run.ch) ? returns[run.ch] : 0) + run.returns;
       $display(
-          "uc4: seed %0d ch %0d gen %0d cn0 %0.1f sync_ms %0d tracked_ms %0d phase %0d strings_expected %0d found %0d locked %0d false %0d missed %0d symbols %0d symbol_errors %0d bits %0d bit_errors %0d pairing_errors %0d",
+          "uc4: seed %0d ch %0d gen %0d cn0 %0.1f sync_ms %0d tracked_ms %0d phase %0d strings_expected %0d found %0d locked %0d false %0d missed %0d symbols %0d symbol_errors %0d bits %0d bit_errors %0d pairing_errors %0d lock_drops %0d returns %0d false_returns %0d",
           seed, run.ch, run.gen, run.sat.cn0_dbhz, run.sync_epoch,
           (run.sync_epoch < 0) ? 0 : run.last_epoch - run.sync_epoch, run.sat.phase(run.offset),
           run.marks_expected, run.marks_found, run.marks_locked, run.marks_false,
           run.marks_missed, run.symbols_locked, run.symbol_errors, run.bits_checked,
-          run.bit_errors, run.pairing_errors);
+          run.bit_errors, run.pairing_errors, run.lock_drops, run.returns, run.false_returns);
       expected += run.marks_expected;
       found += run.marks_found;
       false_marks += run.marks_false;
       if (run.passive) continue;
       if (run.sync_epoch < 0) truth_fail($sformatf("ch %0d: no symbol sync", run.ch));
-      if (run.marks_expected >= 2 && run.marks_locked == 0)
+      if ((run.marks_expected >= 2 || must_lock) && run.marks_locked == 0)
         truth_fail($sformatf("ch %0d: never in string lock", run.ch));
-      if (test_name == "epoch_wrap" && run.locked_after_wrap == 0)
+      if (lock_at_wrap && run.locked_after_wrap == 0)
         truth_fail($sformatf("ch %0d: no string epoch in lock after the wrap", run.ch));
     end
+    foreach (returns[ch])
+      if (returns[ch] != returns_expected)
+        truth_fail($sformatf("ch %0d: %0d returns to bit sync, expected %0d", ch, returns[ch],
+                             returns_expected));
     $display("%s: events %0d, switches %0d, FIFO entries %0d, string epochs expected %0d found %0d false %0d",
              test_name, events_out, switches_seen, entries_read, expected, found, false_marks);
   endfunction
@@ -669,6 +826,19 @@ module automatic tb_meander_uc4;
     void'($value$plusargs("CAL_SAT=%d", cal_sat));
     no_poll = $test$plusargs("NO_POLL");
     model_only = $test$plusargs("MODEL_ONLY");
+    dump_level = $test$plusargs("DUMP_LEVEL");
+    hold_lock = $test$plusargs("HOLD_LOCK");
+    lock_at_wrap = $test$plusargs("LOCK_AT_WRAP");
+    must_lock = $test$plusargs("MUST_LOCK");
+    void'($value$plusargs("READY_PCT=%d", ready_pct));
+    void'($value$plusargs("RETURNS=%d", returns_expected));
+    void'($value$plusargs("RETURN_CAUSE=%d", return_cause));
+    void'($value$plusargs("JUMP_MS=%d", jump_ms));
+    void'($value$plusargs("JUMP=%d", jump));
+    void'($value$plusargs("PHASE_LOCK_MS=%d", phase_lock_ms));
+    void'($value$plusargs("PHASE_LOCK_DROP_PCT=%d", phase_lock_drop_pct));
+    if (jump_ms >= 0 && !dump_level) jsh_check::fatal("a timing jump needs the dump-level source");
+    if (dump_level && restart_ms >= 0) jsh_check::fatal("a restart needs the sample-level source");
     void'($value$plusargs("EPOCH_BASE=%d", epoch_base));
     void'($urandom(seed));
 
@@ -706,6 +876,7 @@ module automatic tb_meander_uc4;
     reg_read_checked(REG_MTM_COH, model.settings.coh, "MTM_COH");
 
     foreach (truth.sats[k]) start_channel(truth.sats[k], channel_of(k), 0, 0, 0, 0, 0);
+    if (jump_ms >= 0) plan_jumps();
 
     fork
       generate_signal();
