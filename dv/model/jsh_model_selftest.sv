@@ -296,20 +296,24 @@ module jsh_model_selftest;
     jsh_loop_regs regs;
     jsh_loop_channel loop;
 
-    // Phase metric of the example prompt (phi = 4118) from pm = 2^17, shift 4 then 6
+    // Phase metric of the example prompt (phi = 4118) from pm = 2^17, shift 6 in pull-in
+    // and 8 in PLL with 1 ms windows
     regs = new();
     loop = new(regs, MODE_CLOSED, 0, 0, 0);
     void'(loop.dump(0, 0, 12000, 5000, 0, 0, 0, 0, 0, 0));
-    jsh_check::expect_equal(loop.pm, 126998, "phase metric after a pull-in window");
+    jsh_check::expect_equal(loop.pm, 130053, "phase metric after a pull-in window");
     loop = new(regs, MODE_CLOSED, 0, 0, 0);
     loop.state = TRK_PLL;
     void'(loop.dump(0, 0, 12000, 5000, 0, 0, 0, 0, 0, 0));
-    jsh_check::expect_equal(loop.pm, 130053, "phase metric after a PLL window");
+    jsh_check::expect_equal(loop.pm, 130817, "phase metric after a PLL window");
 
     // A negative frequency metric locks on its magnitude: ef = 0, fm from -4000 to -3750,
-    // and -3750 >>> 4 = -235 is inside the lock threshold of 2048
+    // and -3750 >>> 4 = -235 is inside the lock threshold of 2048. The spread metrics start
+    // at the noise level, so they are cleared here to let the signed metric decide.
     loop = new(regs, MODE_CLOSED, 0, 0, 0);
     loop.fm = -4000;
+    loop.spread_short = 0;
+    loop.spread_long = 0;
     void'(loop.dump(0, 0, 12000, 5000, 0, 0, 0, 0, 0, 0));
     jsh_check::expect_equal(64'(loop.fm), 64'(-64'sd3750), "frequency metric from -4000");
     jsh_check::expect_equal(loop.freq_lock, 1, "frequency lock of a negative metric");
