@@ -136,25 +136,37 @@ module jsh_fft_corr_mul
     tag1_r <= i_tag;
   end
 
-  // Stage 2: code and phase words registered
-  logic                         last2_r;
-  cplx_t                        x2_r;
-  cplx_t                        code2_r;
+  // Stage 2: code and phase words registered. Each product takes its own copy
+  // of both operands, and keep stops synthesis from joining the copies, because
+  // one register feeding two multipliers was the worst path of the correlator.
+  localparam int RE_RE = 0;
+  localparam int IM_IM = 1;
+  localparam int IM_RE = 2;
+  localparam int RE_IM = 3;
+
+  logic last2_r;
+  (* keep *) logic signed [FFT_DATA_W-1:0] x_op2_r[4];
+  (* keep *) logic signed [FFT_DATA_W-1:0] code_op2_r[4];
   logic signed [FFT_DATA_W-1:0] cos2_r;
   logic signed [FFT_DATA_W-1:0] sin2_r;
-  frame_tag_t                   tag2_r;
+  frame_tag_t tag2_r;
 
   always_ff @(posedge i_clk) begin
-    x2_r <= x1_r;
-    code2_r <= code;
+    x_op2_r[RE_RE] <= x1_r.re;
+    x_op2_r[IM_IM] <= x1_r.im;
+    x_op2_r[IM_RE] <= x1_r.im;
+    x_op2_r[RE_IM] <= x1_r.re;
+    code_op2_r[RE_RE] <= code.re;
+    code_op2_r[IM_IM] <= code.im;
+    code_op2_r[IM_RE] <= code.re;
+    code_op2_r[RE_IM] <= code.im;
     cos2_r <= phase_cos;
     sin2_r <= phase_sin;
     last2_r <= last1_r;
     tag2_r <= tag1_r;
   end
 
-  // Stage 3: code products as byte partial products, which keeps the
-  // multipliers short enough for the code word's fan-out
+  // Stage 3: code products as byte partial products
   logic last3_r;
   parts_t re_re3_r;
   parts_t im_im3_r;
@@ -165,41 +177,50 @@ module jsh_fft_corr_mul
   frame_tag_t tag3_r;
 
   always_ff @(posedge i_clk) begin
-    re_re3_r <= split_product(x2_r.re, code2_r.re);
-    im_im3_r <= split_product(x2_r.im, code2_r.im);
-    im_re3_r <= split_product(x2_r.im, code2_r.re);
-    re_im3_r <= split_product(x2_r.re, code2_r.im);
+    re_re3_r <= split_product(x_op2_r[RE_RE], code_op2_r[RE_RE]);
+    im_im3_r <= split_product(x_op2_r[IM_IM], code_op2_r[IM_IM]);
+    im_re3_r <= split_product(x_op2_r[IM_RE], code_op2_r[IM_RE]);
+    re_im3_r <= split_product(x_op2_r[RE_IM], code_op2_r[RE_IM]);
     cos3_r   <= cos2_r;
     sin3_r   <= sin2_r;
     last3_r  <= last2_r;
     tag3_r   <= tag2_r;
   end
 
-  // Stage 4: product sums, rounded, and blanked when either part leaves 13 bits
+  // Stage 4: product sums, rounded, with the range flag. The blanking of a
+  // product that leaves 13 bits waits for stages 5 and 6, so the flag drives
+  // no select behind the sum. A blanked product gives a phased product of 0.
+  localparam int COS_USE = 0;
+  localparam int SIN_USE = 1;
+
   sum_t product_re;
   sum_t product_im;
-  logic product_fits;
   logic last4_r;
-  cplx_t product4_r;
-  logic signed [FFT_DATA_W-1:0] cos4_r;
-  logic signed [FFT_DATA_W-1:0] sin4_r;
+  logic fits4_r;
+  (* keep *) logic signed [FFT_DATA_W-1:0] re4_r[2];
+  (* keep *) logic signed [FFT_DATA_W-1:0] im4_r[2];
+  (* keep *) logic signed [FFT_DATA_W-1:0] cos4_r[2];
+  (* keep *) logic signed [FFT_DATA_W-1:0] sin4_r[2];
   frame_tag_t tag4_r;
 
-  assign product_re   = round_shift(join_product(re_re3_r) + join_product(im_im3_r), PRODUCT_SHIFT);
-  assign product_im   = round_shift(join_product(im_re3_r) - join_product(re_im3_r), PRODUCT_SHIFT);
-  assign product_fits = fits(product_re, PRODUCT_W) && fits(product_im, PRODUCT_W);
+  assign product_re = round_shift(join_product(re_re3_r) + join_product(im_im3_r), PRODUCT_SHIFT);
+  assign product_im = round_shift(join_product(im_re3_r) - join_product(re_im3_r), PRODUCT_SHIFT);
 
   always_ff @(posedge i_clk) begin
-    product4_r.re <= product_fits ? FFT_DATA_W'(product_re) : '0;
-    product4_r.im <= product_fits ? FFT_DATA_W'(product_im) : '0;
-    cos4_r <= cos3_r;
-    sin4_r <= sin3_r;
+    for (int copy = 0; copy < 2; copy++) begin
+      re4_r[copy]  <= FFT_DATA_W'(product_re);
+      im4_r[copy]  <= FFT_DATA_W'(product_im);
+      cos4_r[copy] <= cos3_r;
+      sin4_r[copy] <= sin3_r;
+    end
+    fits4_r <= fits(product_re, PRODUCT_W) && fits(product_im, PRODUCT_W);
     last4_r <= last3_r;
-    tag4_r <= tag3_r;
+    tag4_r  <= tag3_r;
   end
 
   // Stage 5: phase products, split like the code products
   logic last5_r;
+  logic fits5_r;
   cplx_t product5_r;
   parts_t re_cos5_r;
   parts_t im_sin5_r;
@@ -208,11 +229,13 @@ module jsh_fft_corr_mul
   frame_tag_t tag5_r;
 
   always_ff @(posedge i_clk) begin
-    re_cos5_r <= split_product(product4_r.re, cos4_r);
-    im_sin5_r <= split_product(product4_r.im, sin4_r);
-    re_sin5_r <= split_product(product4_r.re, sin4_r);
-    im_cos5_r <= split_product(product4_r.im, cos4_r);
-    product5_r <= product4_r;
+    re_cos5_r <= split_product(re4_r[COS_USE], cos4_r[0]);
+    im_sin5_r <= split_product(im4_r[SIN_USE], sin4_r[0]);
+    re_sin5_r <= split_product(re4_r[SIN_USE], sin4_r[1]);
+    im_cos5_r <= split_product(im4_r[COS_USE], cos4_r[1]);
+    product5_r.re <= fits4_r ? re4_r[COS_USE] : '0;
+    product5_r.im <= fits4_r ? im4_r[COS_USE] : '0;
+    fits5_r <= fits4_r;
     last5_r <= last4_r;
     tag5_r <= tag4_r;
   end
@@ -224,12 +247,12 @@ module jsh_fft_corr_mul
   frame_tag_t tag6_r;
 
   always_ff @(posedge i_clk) begin
-    phased6_r.re <= saturate(
+    phased6_r.re <= fits5_r ? saturate(
         round_shift(join_product(re_cos5_r) - join_product(im_sin5_r), PHASE_SHIFT)
-    );
-    phased6_r.im <= saturate(
+    ) : '0;
+    phased6_r.im <= fits5_r ? saturate(
         round_shift(join_product(re_sin5_r) + join_product(im_cos5_r), PHASE_SHIFT)
-    );
+    ) : '0;
     product6_r <= product5_r;
     last6_r <= last5_r;
     tag6_r <= tag5_r;
@@ -260,10 +283,10 @@ module jsh_fft_corr_mul
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_valid));
 
   a_product_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid4_r |-> fits(
-      sum_t'(product4_r.re), PRODUCT_W
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid5_r |-> fits(
+      sum_t'(product5_r.re), PRODUCT_W
   ) && fits(
-      sum_t'(product4_r.im), PRODUCT_W
+      sum_t'(product5_r.im), PRODUCT_W
   ));
 `endif
 
