@@ -126,16 +126,20 @@ module jsh_fft_twiddle #(
     endcase
   end
 
-  logic signed [  TW_W-1:0] c_r;
-  logic signed [  TW_W-1:0] s_r;
-  logic signed [DATA_W-1:0] b_re_r;
-  logic signed [DATA_W-1:0] b_im_r;
+  // Each product takes its own copy of both operands, kept apart in synthesis,
+  // so no register bit drives more than one multiplier
+  (* keep *) logic signed [TW_W-1:0] c_r[2];
+  (* keep *) logic signed [TW_W-1:0] s_r[2];
+  (* keep *) logic signed [DATA_W-1:0] b_re_r[2];
+  (* keep *) logic signed [DATA_W-1:0] b_im_r[2];
 
   always_ff @(posedge i_clk) begin
-    c_r <= c_tw;
-    s_r <= s_tw;
-    b_re_r <= a_re_r;
-    b_im_r <= a_im_r;
+    for (int copy = 0; copy < 2; copy++) begin
+      c_r[copy] <= c_tw;
+      s_r[copy] <= s_tw;
+      b_re_r[copy] <= a_re_r;
+      b_im_r[copy] <= a_im_r;
+    end
   end
 
   // Step 3: four products, each as two partial products on the bytes of the
@@ -173,14 +177,14 @@ module jsh_fft_twiddle #(
   part_t re_s_high_r;
 
   always_ff @(posedge i_clk) begin
-    re_c_low_r  <= low_part(b_re_r, c_r[BYTE_W-1:0]);
-    re_c_high_r <= high_part(b_re_r, c_r[TW_W-1:BYTE_W]);
-    im_s_low_r  <= low_part(b_im_r, s_r[BYTE_W-1:0]);
-    im_s_high_r <= high_part(b_im_r, s_r[TW_W-1:BYTE_W]);
-    im_c_low_r  <= low_part(b_im_r, c_r[BYTE_W-1:0]);
-    im_c_high_r <= high_part(b_im_r, c_r[TW_W-1:BYTE_W]);
-    re_s_low_r  <= low_part(b_re_r, s_r[BYTE_W-1:0]);
-    re_s_high_r <= high_part(b_re_r, s_r[TW_W-1:BYTE_W]);
+    re_c_low_r  <= low_part(b_re_r[0], c_r[0][BYTE_W-1:0]);
+    re_c_high_r <= high_part(b_re_r[0], c_r[0][TW_W-1:BYTE_W]);
+    im_s_low_r  <= low_part(b_im_r[0], s_r[0][BYTE_W-1:0]);
+    im_s_high_r <= high_part(b_im_r[0], s_r[0][TW_W-1:BYTE_W]);
+    im_c_low_r  <= low_part(b_im_r[1], c_r[1][BYTE_W-1:0]);
+    im_c_high_r <= high_part(b_im_r[1], c_r[1][TW_W-1:BYTE_W]);
+    re_s_low_r  <= low_part(b_re_r[1], s_r[1][BYTE_W-1:0]);
+    re_s_high_r <= high_part(b_re_r[1], s_r[1][TW_W-1:BYTE_W]);
   end
 
   logic signed [ACC_W-1:0] re_c;
