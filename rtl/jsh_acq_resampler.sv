@@ -273,6 +273,23 @@ module jsh_acq_resampler
     end
   end
 
+  // Shift and rounding offset
+  acc_t half_r;
+  logic [SHIFT_W-1:0] shift_r;
+
+  // The shift holds for a whole search, so a local copy and the rounding
+  // offset are registered here to keep the shift decode and its fan-out off
+  // the output sum
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shift_r <= '0;
+      half_r  <= '0;
+    end else begin
+      shift_r <= i_shift;
+      half_r  <= (i_shift == '0) ? '0 : acc_t'(1) <<< (i_shift - 1'b1);
+    end
+  end
+
   // Stage 5: accumulators and the completed output
   acc_t [ACQ_LANES-1:0] acc_i_r;
   acc_t [ACQ_LANES-1:0] acc_q_r;
@@ -306,14 +323,15 @@ module jsh_acq_resampler
         for (int acc = 0; acc < ACQ_LANES; acc++) begin
           // The finished accumulator is decoded a stage early, and its sum
           // with the early taps is left to stage 6, because the select fans
-          // out to every bit of the output
+          // out to every bit of the output. The rounding offset joins the
+          // early taps here, which leaves one add for stage 6.
           if (s4_done_hot_r[acc]) begin
             acc_i_r[acc] <= s4_sum_i_r[acc];
             acc_q_r[acc] <= s4_sum_q_r[acc];
             s5_held_i_r  <= held_i[acc];
             s5_held_q_r  <= held_q[acc];
-            s5_early_i_r <= s4_early_i_r;
-            s5_early_q_r <= s4_early_q_r;
+            s5_early_i_r <= s4_early_i_r + half_r;
+            s5_early_q_r <= s4_early_q_r + half_r;
           end else begin
             acc_i_r[acc] <= held_i[acc] + s4_sum_i_r[acc];
             acc_q_r[acc] <= held_q[acc] + s4_sum_q_r[acc];
@@ -323,38 +341,24 @@ module jsh_acq_resampler
     end
   end
 
-  // Stage 6: output sum with the rounding offset, stage 7: shift and clamp
+  // Stage 6: output sum, stage 7: shift and clamp
   logic s6_valid_r;
   acc_t s6_i_r;
   acc_t s6_q_r;
-  acc_t half_r;
-  logic [SHIFT_W-1:0] shift_r;
 
-  // The shift holds for a whole search, so a local copy and the rounding
-  // offset are registered here to keep the shift decode and its fan-out off
-  // the output sum
+  // The sum is taken in every cycle, without the valid as an enable, to keep
+  // that select off its 64 bits. Stage 7 reads it only when it is valid.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      shift_r <= '0;
-      half_r  <= '0;
+      s6_valid_r <= 1'b0;
     end else begin
-      shift_r <= i_shift;
-      half_r  <= (i_shift == '0) ? '0 : acc_t'(1) <<< (i_shift - 1'b1);
+      s6_valid_r <= s5_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s6_valid_r <= 1'b0;
-      s6_i_r <= '0;
-      s6_q_r <= '0;
-    end else begin
-      s6_valid_r <= s5_valid_r;
-      if (s5_valid_r) begin
-        s6_i_r <= s5_held_i_r + s5_early_i_r + half_r;
-        s6_q_r <= s5_held_q_r + s5_early_q_r + half_r;
-      end
-    end
+    s6_i_r <= s5_held_i_r + s5_early_i_r;
+    s6_q_r <= s5_held_q_r + s5_early_q_r;
   end
 
   function automatic logic signed [BB_W-1:0] clamp(input acc_t value);
