@@ -228,8 +228,21 @@ module jsh_meas
   // Register writes and the response
   logic do_write;
 
-  assign do_write = req_new && req_q_r.write && !rsp_error && !rsp_refused;
+  assign do_write   = req_new && req_q_r.write && !rsp_error && !rsp_refused;
   assign clear_stop = do_write && !band_reg && (offset == 10'(REG_REC_STATUS)) && wdata[0];
+
+  // The base registers take their own write enables with only the lock check
+  // that applies to them, because do_write waits for every write check of the
+  // window (the ring pointer compare among them). They write in the same
+  // cases as do_write would.
+  logic tic_base_write;
+  logic ring_base_write;
+
+  assign tic_base_write = req_new && req_q_r.write && band_reg && (int'(reg_band) < NUM_BANDS) &&
+      !sel_enable && ((band_offset == 5'(REG_TIC_BASE_LO - REG_TIC_PERIOD)) ||
+                      (band_offset == 5'(REG_TIC_BASE_HI - REG_TIC_PERIOD)));
+  assign ring_base_write = req_new && req_q_r.write && !band_reg && !ring_locked &&
+      ((offset == 10'(REG_RING_BASE_LO)) || (offset == 10'(REG_RING_BASE_HI)));
 
   // A ring size write takes effect one cycle after the request, together with
   // the pointer reset. The reset then starts from a register, which keeps the
@@ -268,9 +281,6 @@ module jsh_meas
       if (do_write && band_reg) begin
         case (band_offset)
           5'(REG_TIC_PERIOD - REG_TIC_PERIOD): tic_period_r[reg_band] <= wdata;
-          5'(REG_TIC_BASE_LO - REG_TIC_PERIOD): tic_base_r[reg_band][31:0] <= wdata;
-          5'(REG_TIC_BASE_HI - REG_TIC_PERIOD):
-          tic_base_r[reg_band][SAMPLE_IDX_W-1:32] <= wdata[SAMPLE_IDX_W-33:0];
           5'(REG_TIC_CTRL - REG_TIC_PERIOD): begin
             tic_enable_r[reg_band] <= wdata[0];
             tic_start_r[reg_band]  <= wdata[0] && !sel_enable;
@@ -280,12 +290,22 @@ module jsh_meas
       end else if (do_write) begin
         case (offset)
           10'(REG_MEAS_CTRL): ctrl_r <= wdata[2:0];
-          10'(REG_RING_BASE_LO): ring_base_r[31:6] <= wdata[31:6];
-          10'(REG_RING_BASE_HI): ring_base_r[AXI_ADDR_W-1:32] <= wdata[AXI_ADDR_W-33:0];
           10'(REG_RING_RD): ring_rd_r <= wdata[PTR_W+2:3];
           10'(REG_RING_THRESHOLD): threshold_r <= wdata[24:0];
           default: ;
         endcase
+      end
+
+      if (tic_base_write && !band_offset[3]) begin
+        tic_base_r[reg_band][31:0] <= wdata;
+      end else if (tic_base_write) begin
+        tic_base_r[reg_band][SAMPLE_IDX_W-1:32] <= wdata[SAMPLE_IDX_W-33:0];
+      end
+
+      if (ring_base_write && (offset == 10'(REG_RING_BASE_LO))) begin
+        ring_base_r[31:6] <= wdata[31:6];
+      end else if (ring_base_write) begin
+        ring_base_r[AXI_ADDR_W-1:32] <= wdata[AXI_ADDR_W-33:0];
       end
 
       if (size_write_r) begin
