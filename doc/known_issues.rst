@@ -31,10 +31,10 @@ Core clock, both builds                         On the RTL of the 150 ps round, 
                                                 333 MHz by 181.5 ps in the path timing, in the calibration
                                                 run's slot term (``jsh_cal_run`` ``slot_term_r``, whose RTL
                                                 did not change and which had more than 150 ps in the run
-                                                before), then the FFT correlator's complex product (-45.9 ps)
-                                                and the resampler's rounding stage (-12.7 ps). ``make
-                                                synth-small`` misses by 26.4 ps in the correlator's product.
-                                                The layout estimate meets both (+9 and +13 ps). Runs move by
+                                                before), and ``make synth-small`` misses by 26.4 ps in the FFT
+                                                correlator's complex product. The layout estimate meets both
+                                                (+9 and +13 ps). On the RTL of the fourth round both builds
+                                                meet it (+41.2 and +34.9 ps). Runs move by
                                                 100 ps and more on the same RTL, so the paths near the clock
                                                 keep changing places. The best large-build figure was +28.3
                                                 ps, on earlier RTL
@@ -43,17 +43,17 @@ Core clock margin of 150 ps                     Every endpoint should have 150 p
                                                 large build and 136 of the small one have less (``make
                                                 synth-equiv-large``, ``make synth-equiv-small``). By unit,
                                                 worst slack large / small in ps: ``jsh_cal_run`` -181.5 /
-                                                +123.2, ``jsh_cal_phase`` +58.4 / +149.1, ``jsh_fft_corr_mul``
-                                                -45.9 / -26.4, ``jsh_fft_twiddle`` +36.7 / +46.5,
-                                                ``jsh_acq_resampler`` -12.7 / +135.7, ``jsh_cordic`` +23.4 /
+                                                +123.2, ``jsh_cal_phase`` +58.4 / +149.1, ``jsh_cordic`` +23.4 /
                                                 +34.5, ``jsh_sched_chan`` +122.8 / above 150 (the pick clears
                                                 a due update in the same cycle), ``jsh_rec_writer`` ``free_r``
-                                                +149.99 / above 150 (the free count may not grow older),
-                                                ``jsh_meas`` ``tic_base_r`` and ``ring_base_r`` above 150 /
-                                                +68.0 (the write enable waits for every write check of the
-                                                window). The last three are in the units of this round and
-                                                were not changed further, since a change would have needed new
-                                                layout and equivalence runs
+                                                +149.99 / above 150 (the free count may not grow older). The
+                                                last two are in the units of that round and were not changed
+                                                further, since a change would have needed new layout and
+                                                equivalence runs. The fourth round took ``jsh_fft_corr_mul``,
+                                                ``jsh_fft_twiddle``, ``jsh_acq_resampler`` and the base
+                                                registers of ``jsh_meas`` above 150 ps in both builds (``make
+                                                synth-large``, ``make synth-small``), which leaves 85 and 49
+                                                endpoints under it
 Use case 3, calibration residual                Missed after two attempts. With one discriminator curve per
                                                 band the worst code residual at 20 MS/s and 2 bits was 5.7
                                                 ns (small build) and 5.8 ns (large build). With a curve for

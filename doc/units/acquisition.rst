@@ -347,9 +347,10 @@ each band's tap index with every value the next index can take as the tap is
 registered, and selects only the result by band, so neither the wide
 comparison nor the band select reaches the buffer logic. The resampler keeps
 a registered copy of the shift and of its rounding offset, because the shift
-fans out to every bit of the output stage. In the synthesis of the large
-build at the slow corner (``make synth-large``) no register path of the front
-has less than 174 ps of slack.
+fans out to every bit of the output stage. The rounding offset is added to
+the early taps in stage 5, so stage 6 holds a single add. In the synthesis
+of both builds at the slow corner (``make synth-large`` and ``make
+synth-small``) no register path of the front has less than 150 ps of slack.
 
 Resets
 ------
@@ -939,11 +940,15 @@ rows of one block follow each other without a gap, the finished top four is
 copied out in the cycle the next row's first candidate arrives, and that
 candidate goes into an empty list.
 
-In the synthesis of the large build at the slow corner (``make
-synth-large``) no register path of the correlator or its FFTs has less than
-170 ps of slack. A 16 x 16 product behind a register that fans
-out to two multipliers left about 60 ps short, which is why every product
-of the correlator and of the twiddles is split into byte partial products.
+Every product of the correlator and of the twiddles is split into byte
+partial products, and each product takes its operands from a register copy
+of its own. A 16 x 16 product behind a register that fans out to two
+multipliers left about 60 ps short, and the byte products alone still missed
+by up to 46 ps in the path timing. The range flag of the complex product is
+registered beside the sums and blanks the two outputs a stage later. In the
+synthesis of both builds at the slow corner (``make synth-large`` and ``make
+synth-small``) no register path of the correlator or its FFTs has less than
+150 ps of slack.
 
 Tests
 ~~~~~

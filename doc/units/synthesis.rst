@@ -138,6 +138,12 @@ synth-small SYNTH_THREADS=2``.
      - Calibration run ``slot_term_r`` (-181.5, large), correlator product
        ``u_mul.re_re3_r`` (-45.9 large, -26.4 small), resampler rounding
        stage (-12.7, large)
+   * - Operand copies in the correlator and twiddle products, resampler
+       offset a stage earlier, measurement base enables (fourth round)
+     - +41.2, +57
+     - +34.9, +21
+     - Event FIFO count of ``jsh_event_merge`` from the reset port (+41.2,
+       large), CORDIC stages (+41.7 large, +34.9 small)
 
 .. list-table:: Whole design, RTL of the 150 ps round (``make synth-equiv-large`` and ``make synth-equiv-small``, two threads)
    :header-rows: 1
@@ -570,6 +576,130 @@ Each change was run with the unit's own tests (``nco_bank``,
 tests) and with ``top_one_channel_small``, ``top_all_channels_small`` and
 ``top_all_channels_large``, which compare every dump and record bit-exactly
 with the model.
+
+Fourth round, acquisition products
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+This round took the paths of the acquisition units under 150 ps on the RTL
+of the third round: the complex product of the FFT correlator, the twiddle
+products of its FFTs and the rounding stage of the resampler, and then the
+base registers of ``jsh_meas``. Every change keeps each result bit for bit
+and no latency changes. The "Before" figures are those of the third round,
+and the "Now" figures come from ``make synth-large SYNTH_THREADS=2`` and
+``make synth-small SYNTH_THREADS=2`` on the RTL of this round. A register
+that is not in ``reports/endpoints.txt`` is given as above +150.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Before, large / small (ps)
+     - Change
+     - Now, large / small (ps)
+   * - ``jsh_fft_corr_mul`` ``re_re3_r``, ``re_im3_r``
+     - -45.9 / -26.4
+     - Own copy of both operands for each of the four products, range
+       blanking moved behind the sums
+     - above +150 / above +150
+   * - ``jsh_fft_twiddle`` product parts
+     - +36.7 / +46.5
+     - Own copy of both operands for each of the four products
+     - above +150 / above +150
+   * - ``jsh_acq_resampler`` ``s6_i_r``, ``s6_q_r``
+     - -12.7 / +135.7
+     - Rounding offset added to the early taps in stage 5, output sum
+       without the valid as enable
+     - above +150 / above +150
+   * - ``jsh_meas`` ``tic_base_r``, ``ring_base_r``
+     - above +150 / +68.0
+     - Own write enables with only the lock check
+     - not run (above +150 before the change) / above +150
+
+Complex product (``jsh_fft_corr_mul``)
+  The byte partial products of stage 3 were taken from one register per
+  part of the block sample and of the code word, and each bit of those
+  drove two multipliers, 32 gates. Stage 2 now registers a kept copy of
+  both operands for each product, so a bit drives 16 gates. Stage 4 does
+  the same for the phase products of stage 5. The range check of the
+  product used to blank both parts in stage 4, a select of 32 bits behind
+  the 33-bit sum and its range compare. Stage 4 now only registers the
+  flag, stage 5 blanks the product that leaves for the first inverse FFT,
+  and stage 6 blanks the phased product. A blanked product gave a phased
+  product of 0 before as well, so both outputs are the same.
+
+Twiddle products (``jsh_fft_twiddle``)
+  The same fan-out: each bit of the sample and of the twiddle drove two of
+  the four products. Step 2 now registers two kept copies of each, one per
+  product.
+
+Resampler rounding stage (``s6_i_r``, ``s6_q_r``)
+  Stage 6 added the held accumulator, the early taps and the rounding
+  offset, with the stage's valid as the enable of its 64 bits. The offset
+  is now added to the early taps as they are registered in stage 5, where
+  the add runs beside the accumulator adds of that stage, and stage 6 is
+  one add into registers that load in every cycle. Stage 7 reads them only
+  when they are valid. The shift, and with it the offset, is constant for a
+  whole search.
+
+Base registers (``tic_base_r``, ``ring_base_r``)
+  The shared write enable of the measurement window waits for every write
+  check, the ring pointer compare among them. The two base registers now
+  have their own enables, formed from the address decode, the range of the
+  band and the one lock that applies to them, which admits the same writes.
+
+.. list-table:: Whole design, RTL of the fourth round (``make synth-large SYNTH_THREADS=2`` and ``make synth-small SYNTH_THREADS=2``)
+   :header-rows: 1
+
+   * - Figure
+     - Large
+     - Small
+   * - Cells (macros included)
+     - 466,564
+     - 285,707
+   * - Registers
+     - 96,784
+     - 57,630
+   * - Area (um²)
+     - 109,871
+     - 82,334
+   * - Worst path slack, ``core_clk`` (ps)
+     - +41.2
+     - +34.9
+   * - Endpoints under 150 ps, failing endpoints
+     - 85, 0
+     - 49, 0
+   * - Setup slack by the layout estimate (ps)
+     - +57
+     - +21
+   * - Worst path slack, ``adc_clk0`` / ``adc_clk1`` (ps)
+     - +14,011 / +13,878
+     - +14,138
+   * - Run time with 2 threads on a loaded machine (s)
+     - 600
+     - 275
+
+Both builds meet the path timing. The large run was made before the change
+of ``jsh_meas``, the small one after it. In the small build only the 49
+endpoints of the CORDIC stages are under 150 ps. In the large build the
+worst endpoints are the count of the event
+FIFO in ``jsh_event_merge``, reached from the reset port (+41.2), the CORDIC
+stages (+41.7, 54 endpoints) and the calibration run's ``slot_term_r``
+(+59.4), none of them in the units of this round. The copies of this
+round add 898 registers to either build, 64 in each of the 12 twiddle
+passes of the correlator's three FFTs and 130 in the product. The third
+round's counts come from the synthesis of ``make synth-equiv-large`` and
+``make synth-equiv-small`` on the RTL of that round, so the difference
+between the two tables is not all this round's.
+
+The changes were run with the unit tests of the FFT (``fft_*``), the
+correlator (``fft_corr_*``) and the front (``acq_front_*``) but
+``acq_front_numpy`` and ``fft_corr_verilator``, with ``acq_corr_rtl``,
+``acq_corr_rtl_error`` and ``acq_corr_rtl_stats``, with ``meas`` and
+``meas_small``, and with ``top_acq_slots_small``,
+``top_acq_throughput_small``, ``top_acq_tracking_large`` and
+``top_one_channel_small``. These compare every result with the bit-exact
+models, and all passed. The search of use case 2 still takes 9.295 ms
+(``top_acq_throughput_small``).
 
 Layout
 ------
