@@ -899,6 +899,14 @@ third run, the first with the corrected macro LEFs. The routed netlist of
 since its reference has a constant x (``x Const`` in the findings), as the RTL
 on the main line already had.
 
+``jsh_meas`` was laid out again with ``make pnr-meas`` on the RTL of the
+fourth round: 17,112 / 22,635 cells with its 4 macros, setup slack +310.7 /
++458.1 ps and hold slack +40.7 / +9.1 ps (WC / BC), every net routed and no
+router DRC violation. Its routed netlist was proved equal to the RTL. Its
+reference, too, has a constant x (``x Const``), which the RTL before this
+round already gave, so an x was free to take any value in that proof. No
+other unit of the fourth round was laid out again.
+
 Gate-level tests
 ----------------
 
