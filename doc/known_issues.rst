@@ -53,7 +53,9 @@ Core clock margin of 150 ps                     Every endpoint should have 150 p
                                                 ``jsh_fft_twiddle``, ``jsh_acq_resampler`` and the base
                                                 registers of ``jsh_meas`` above 150 ps in both builds (``make
                                                 synth-large``, ``make synth-small``), which leaves 85 and 49
-                                                endpoints under it
+                                                endpoints under it. A second large run on the final RTL had 136,
+                                                among them the resampler's stage 4 (``s4_early_q_r``, +109.5) and
+                                                the capture buffer's skid register from the reset port (+135.4)
 Use case 3, calibration residual                Missed after two attempts. With one discriminator curve per
                                                 band the worst code residual at 20 MS/s and 2 bits was 5.7
                                                 ns (small build) and 5.8 ns (large build). With a curve for

@@ -350,7 +350,9 @@ a registered copy of the shift and of its rounding offset, because the shift
 fans out to every bit of the output stage. The rounding offset is added to
 the early taps in stage 5, so stage 6 holds a single add. In the synthesis
 of both builds at the slow corner (``make synth-large`` and ``make
-synth-small``) no register path of the front has less than 150 ps of slack.
+synth-small``) every register path of the front had at least 150 ps of
+slack, but a second large run put the resampler's stage 4 at +109.5 ps and
+the capture buffer at +135.4 ps (Known issues).
 
 Resets
 ------

@@ -140,7 +140,7 @@ synth-small SYNTH_THREADS=2``.
        stage (-12.7, large)
    * - Operand copies in the correlator and twiddle products, resampler
        offset a stage earlier, measurement base enables (fourth round)
-     - +41.2, +57
+     - +41.2, +57 (second run +40.6, +15)
      - +34.9, +21
      - Event FIFO count of ``jsh_event_merge`` from the reset port (+41.2,
        large), CORDIC stages (+41.7 large, +34.9 small)
@@ -609,11 +609,11 @@ that is not in ``reports/endpoints.txt`` is given as above +150.
      - -12.7 / +135.7
      - Rounding offset added to the early taps in stage 5, output sum
        without the valid as enable
-     - above +150 / above +150
+     - above +150 (``s4_early_q_r`` +109.5 in the second run) / above +150
    * - ``jsh_meas`` ``tic_base_r``, ``ring_base_r``
      - above +150 / +68.0
      - Own write enables with only the lock check
-     - not run (above +150 before the change) / above +150
+     - above +150 / above +150
 
 Complex product (``jsh_fft_corr_mul``)
   The byte partial products of stage 3 were taken from one register per
@@ -678,9 +678,18 @@ Base registers (``tic_base_r``, ``ring_base_r``)
      - 600
      - 275
 
-Both builds meet the path timing. The large run was made before the change
-of ``jsh_meas``, the small one after it. In the small build only the 49
-endpoints of the CORDIC stages are under 150 ps. In the large build the
+Both builds meet the path timing. The large run of the table was made
+before the change of ``jsh_meas``, the small one after it. A second ``make
+synth-large SYNTH_THREADS=2`` on the final RTL of the round gave 469,167
+cells, 96,784 registers, 110,041 um², +40.6 ps (CORDIC stages), 136
+endpoints under 150 ps and none failing, +15 ps by the layout estimate and
++13,824 / +14,025 ps on the ADC clocks, in 185 s. In that run the
+resampler's stage 4 (``s4_early_q_r``, the early-tap select behind
+``s3_early_r`` and the sum of four terms, not changed in this round) came
+to +109.5 ps, and the skid register of the capture buffer, reached from the
+reset port, to +135.4 ps. Both were above 150 ps in the first run, and we
+have not fixed them. In the small build only the 49 endpoints of the CORDIC
+stages are under 150 ps. In the large build the
 worst endpoints are the count of the event
 FIFO in ``jsh_event_merge``, reached from the reset port (+41.2), the CORDIC
 stages (+41.7, 54 endpoints) and the calibration run's ``slot_term_r``
