@@ -23,35 +23,18 @@ Targets not met
 ==============================================  ==============================================================
 Item                                            Reason
 ==============================================  ==============================================================
-Core clock, both builds                         On the RTL of the 150 ps round, ``make synth-large`` misses
-                                                333 MHz by 181.5 ps in the path timing, in the calibration
-                                                run's slot term (``jsh_cal_run`` ``slot_term_r``, whose RTL
-                                                did not change and which had more than 150 ps in the run
-                                                before), and ``make synth-small`` misses by 26.4 ps in the FFT
-                                                correlator's complex product. The layout estimate meets both
-                                                (+9 and +13 ps). On the RTL of the fourth round both builds
-                                                meet it (+41.2 and +34.9 ps). Runs move by
-                                                100 ps and more on the same RTL, so the paths near the clock
-                                                keep changing places. The best large-build figure was +28.3
-                                                ps, on earlier RTL
-Core clock margin of 150 ps                     Every endpoint should have 150 ps of path slack. After the
-                                                third round of the Synthesis chapter 101 endpoints of the
-                                                large build and 136 of the small one have less (``make
-                                                synth-equiv-large``, ``make synth-equiv-small``). By unit,
-                                                worst slack large / small in ps: ``jsh_cal_run`` -181.5 /
-                                                +123.2, ``jsh_cal_phase`` +58.4 / +149.1, ``jsh_cordic`` +23.4 /
-                                                +34.5, ``jsh_sched_chan`` +122.8 / above 150 (the pick clears
-                                                a due update in the same cycle), ``jsh_rec_writer`` ``free_r``
-                                                +149.99 / above 150 (the free count may not grow older). The
-                                                last two are in the units of that round and were not changed
-                                                further, since a change would have needed new layout and
-                                                equivalence runs. The fourth round took ``jsh_fft_corr_mul``,
-                                                ``jsh_fft_twiddle``, ``jsh_acq_resampler`` and the base
-                                                registers of ``jsh_meas`` above 150 ps in both builds (``make
-                                                synth-large``, ``make synth-small``), which leaves 85 and 49
-                                                endpoints under it. A second large run on the final RTL had 136,
-                                                among them the resampler's stage 4 (``s4_early_q_r``, +109.5) and
-                                                the capture buffer's skid register from the reset port (+135.4)
+Core clock margin of 150 ps                     Every endpoint should keep 150 ps of path slack, so that the
+                                                movement between runs and the layout cannot undo the clock.
+                                                On the merged RTL both builds meet 333 MHz, and ``make
+                                                synth-small`` keeps the margin (worst +164.6 ps). ``make
+                                                synth-large`` has two endpoints under it, the slot term of the
+                                                calibration configuration (``jsh_cal_config``
+                                                ``slot_term_r``, +78.6 ps), a signed slot number times the
+                                                32-bit spacing in one cycle. Four rounds of fixes were made
+                                                (Synthesis, Results). Runs move by 100 ps and more on the same
+                                                RTL, and earlier runs also put the resampler's stage 4 (+109.5
+                                                ps) and the capture buffer's skid register from the reset port
+                                                (+135.4 ps) under 150 ps
 Coverage target, acquisition front              82.0% of lines and 76.3% of branches with ``make
                                                 coverage``, against 90% (the total is 94.7% and 92.7%).
                                                 The coverage runs of the front's testbench are capture,

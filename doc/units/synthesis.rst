@@ -144,6 +144,50 @@ synth-small SYNTH_THREADS=2``.
      - +34.9, +21
      - Event FIFO count of ``jsh_event_merge`` from the reset port (+41.2,
        large), CORDIC stages (+41.7 large, +34.9 small)
+   * - Every branch of the release merged: loop CORDIC at two cycles per
+       iteration, calibration start paths pipelined, the rounds above
+     - +78.6, +4
+     - +164.6, +13
+     - Calibration configuration slot term ``slot_term_r`` (+78.6, large,
+       the only unit under 150 ps with 2 endpoints); none under 150 ps in
+       the small build
+
+.. list-table:: Whole design, merged RTL (``make synth SYNTH_THREADS=3``)
+   :header-rows: 1
+
+   * - Figure
+     - Large
+     - Small
+   * - Cells (macros included)
+     - 471,661
+     - 291,786
+   * - Registers
+     - 98,988
+     - 59,864
+   * - Area (um²)
+     - 111,070
+     - 83,524
+   * - Worst path slack, ``core_clk`` (ps)
+     - +78.6
+     - +164.6
+   * - Endpoints under 150 ps, failing endpoints
+     - 2, 0
+     - 0, 0
+   * - Setup slack by the layout estimate (ps)
+     - +4
+     - +13
+   * - Worst path slack, ``adc_clk0`` / ``adc_clk1`` (ps)
+     - +14,088 / +14,048
+     - +14,112
+   * - Run time with 3 threads on a loaded machine (s)
+     - 255
+     - 138
+
+With every branch merged both builds meet 333 MHz in the path timing. The
+small build keeps 150 ps on every endpoint. The large build has two
+endpoints under it, the calibration configuration's slot term, a signed slot
+number times the 32-bit spacing in one cycle. The table below gives the RTL
+of the 150 ps round for comparison.
 
 .. list-table:: Whole design, RTL of the 150 ps round (``make synth-equiv-large`` and ``make synth-equiv-small``, two threads)
    :header-rows: 1
