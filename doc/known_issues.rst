@@ -288,6 +288,13 @@ Cover point hits from part of the tests         The per-bin hits come from 27 ru
                                                 Verilator. The calibration tests, the large build and most
                                                 ``constrained`` seeds were not run there, and no directed test
                                                 hits the exact start and stop edges as the bins judge them
+Cover points in CI                              ``make coverage`` runs two top-level tests (``random`` on the
+                                                small build and ``reg_back_to_back`` on the large one), which
+                                                hit 21 of the 297 bins. The other bins are listed by
+                                                covergroup in the exclusion file with the tests that sample
+                                                them, so CI fails only on a new covergroup or an unlisted bin.
+                                                A top-level run in the coverage build of Verilator takes
+                                                minutes, and the runs that hit them did not fit the CI time
 Calibration profile                             Calibration channels hold loop profile 0 while they run, so
                                                 that profile cannot be rewritten during a run
 Layout by unit                                  ``make pnr`` lays out each instance of ``jsh_top`` on its own,

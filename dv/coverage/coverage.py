@@ -16,6 +16,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 HERE = Path(__file__).resolve().parent
 EXCLUSIONS = HERE / "exclusions.txt"
+ANON = "__vlAnonCG_"
 TARGET = 90.0
 
 VERILATOR = [
@@ -28,7 +29,7 @@ VERILATOR = [
 TOP_SMALL = ["+define+JSH_SMALL", "-f", "rtl/jsh_small.f", "-f", "rtl/sim_macros.f", "-f", "dv/tb/tb.f"]
 TOP_LARGE = ["-f", "rtl/jsh_large.f", "-f", "rtl/sim_macros.f", "-f", "dv/tb/tb.f"]
 MACROS = ["-f", "rtl/sim_macros.f"]
-LOOP = ["rtl/jsh_pkg.sv", "rtl/jsh_loop_tables_pkg.sv", "rtl/jsh_loop_pkg.sv", "rtl/common/jsh_ram_1r1w.sv",
+LOOP = ["rtl/jsh_pkg.sv", "rtl/jsh_loop_tables_pkg.sv", "rtl/jsh_cal_tables_pkg.sv", "rtl/jsh_loop_pkg.sv", "rtl/common/jsh_ram_1r1w.sv",
         "rtl/jsh_cordic.sv", "rtl/jsh_loop_mul.sv", "rtl/jsh_loop_regs.sv", "rtl/jsh_loop_filter.sv",
         "rtl/jsh_loop_cn0.sv", "rtl/jsh_loop_cal.sv", "rtl/jsh_loop_units.sv", "rtl/jsh_loop_window.sv",
         "rtl/jsh_loop_proc.sv"]
@@ -50,26 +51,29 @@ SAMPLE_IN = ["rtl/jsh_pkg.sv", "rtl/common/jsh_sync.sv", "rtl/common/jsh_reset_h
              "rtl/common/jsh_async_fifo.sv", "rtl/common/jsh_ram_sp.sv", "rtl/macros/fakeram_256x64.sv",
              "rtl/jsh_sample_fmt.sv", "rtl/jsh_agc.sv", "rtl/jsh_sample_ring.sv", "rtl/jsh_sample_in.sv"]
 CAL = ["rtl/jsh_pkg.sv", "rtl/jsh_cal_tables_pkg.sv"]
+UNIT_LIB = ["+incdir+dv/unit/lib", "dv/unit/lib/jsh_reg_if.sv", "dv/unit/lib/jsh_wsrc_if.sv",
+            "dv/unit/lib/jsh_unit_tb_pkg.sv"]
 
 # Builds: top module and sources, from the repository root
 BUILDS = {
     "top_small": ("tb", TOP_SMALL),
     "top_large": ("tb", TOP_LARGE),
-    "sched": ("tb_sched", MACROS + SCHED + ["dv/unit/sched/tb_sched.sv"]),
+    "sched": ("tb_sched", MACROS + SCHED + UNIT_LIB + ["dv/unit/sched/tb_sched.sv"]),
     "loop": ("tb", MACROS + LOOP + ["dv/unit/loop/tb_loop.sv"]),
-    "meander": ("tb_meander", MACROS + MEANDER + ["dv/unit/meander/mtm_model.sv", "dv/unit/meander/tb_meander.sv"]),
+    "meander": ("tb_meander", MACROS + MEANDER + UNIT_LIB + ["dv/unit/meander/mtm_model.sv", "dv/unit/meander/tb_meander.sv"]),
     "lane": ("tb_lane", ["rtl/jsh_pkg.sv", "rtl/jsh_sincos_rom.sv", "rtl/jsh_lane_dp.sv", "rtl/jsh_corr_lane.sv",
                          "dv/unit/lane/lane_ref_pkg.sv", "dv/unit/lane/tb_lane.sv"]),
     "nco": ("tb_nco", ["rtl/jsh_pkg.sv", "rtl/jsh_bias_table.sv", "rtl/jsh_nco_words.sv", "rtl/jsh_nco_bank.sv",
-                       "dv/unit/nco/tb_nco.sv"]),
+                       *UNIT_LIB, "dv/unit/nco/tb_nco.sv"]),
     "meas": ("tb_meas", MACROS + LIBRARY + ["rtl/jsh_tic_gen.sv", "rtl/jsh_rec_writer.sv", "rtl/jsh_rec_former.sv",
-                                            "rtl/jsh_meas.sv", "dv/unit/meas/tb_meas.sv"]),
+                                            "rtl/jsh_meas.sv", *UNIT_LIB, "dv/unit/meas/tb_meas.sv"]),
     "host_regs": ("tb_host_regs", MACROS + LIBRARY + ["rtl/jsh_host_regs.sv", "dv/unit/host/tb_host_regs.sv"]),
     "axi_master": ("tb_axi_master", MACROS + LIBRARY + ["rtl/jsh_axi_master.sv", "dv/unit/host/tb_axi_master.sv"]),
-    "sample_in": ("tb", SAMPLE_IN + ["dv/unit/sample_in/tb_sample_in.sv"]),
-    "acq_front": ("tb_acq_front", MACROS + ACQ + ["+incdir+dv/unit/acq_front", "dv/unit/acq_front/tb_acq_front.sv"]),
-    "fft_corr": ("tb_fft_corr", MACROS + CORR + ["dv/unit/fft_corr/tb_fft_corr.sv"]),
-    "cal_seq": ("tb_cal_seq", CAL + ["rtl/jsh_cal_phase.sv", "rtl/jsh_cal_port_owner.sv", "rtl/jsh_cal_run.sv",
+    "sample_in": ("tb", SAMPLE_IN + UNIT_LIB + ["dv/unit/sample_in/tb_sample_in.sv"]),
+    "acq_front": ("tb_acq_front", MACROS + ACQ + UNIT_LIB + ["+incdir+dv/unit/acq_front", "dv/unit/acq_front/tb_acq_front.sv"]),
+    "fft_corr": ("tb_fft_corr", MACROS + CORR + UNIT_LIB + ["dv/unit/fft_corr/tb_fft_corr.sv"]),
+    "cal_seq": ("tb_cal_seq", CAL + ["rtl/jsh_cal_phase.sv", "rtl/jsh_cal_port_owner.sv", "rtl/jsh_cal_config.sv",
+                                     "rtl/jsh_cal_results.sv", "rtl/jsh_cal_run.sv",
                                      "rtl/jsh_cal_seq.sv", "dv/unit/cal/tb_cal_seq.sv"]),
     "cal_gen": ("tb_cal_gen", CAL + ["rtl/jsh_cal_sine_rom.sv", "rtl/common/jsh_sync.sv", "rtl/jsh_cal_gen.sv",
                                      "dv/unit/cal/tb_cal_gen.sv"]),
@@ -341,7 +345,9 @@ def read_data(files):
                 page = fields.get("page", "")
                 if not page.startswith("v_covergroup/") or "h" not in fields:
                     raise ReadError(f"{path}:{number}: covergroup bin without a name")
-                bins[(page.split("/", 1)[1], fields["h"])] += hits
+                # A covergroup declared in a class is named __vlAnonCG_<name> in the data
+                group = page.split("/", 1)[1].replace(ANON, "")
+                bins[(group, fields["h"].replace(ANON, ""))] += hits
             elif kind == "user":
                 users[(normal_path(fields.get("f", "?")), fields.get("h", "?"))] += hits
             elif kind == "toggle":
@@ -550,16 +556,15 @@ def report(points, bins, users, rules, missing_units_ok):
         print("files of no unit: " + ", ".join(sorted(unmapped)))
         ok = False
 
-    for rule in rules:
-        if not rule["used"]:
-            print(f"exclusion on line {rule['line']} matches nothing: {rule['files']} | {rule['what']}")
-
     with open(REPORT_DIR / "uncovered.txt", "w") as out:
         for file in sorted(uncovered):
             for item in uncovered[file]:
                 out.write(f"{file}:{item}\n")
 
     ok = cover_points(bins, users, rules) and ok
+    for rule in rules:
+        if not rule["used"]:
+            print(f"exclusion on line {rule['line']} matches nothing: {rule['files']} | {rule['what']}")
 
     print()
     if line_figure < TARGET or branch_figure < TARGET:
@@ -597,11 +602,11 @@ def cover_points(bins, users, rules):
     for group in sorted(declared - {group for group, _ in bins}):
         print(f"FAIL: covergroup {group} has no bins in the coverage data")
         ok = False
-    waived = {rule["what"]: rule for rule in rules if rule["files"] == "covergroup"}
+    waived = [rule for rule in rules if rule["files"] == "covergroup"]
     for (group, name), hits in sorted(bins.items()):
         status = ""
         if hits == 0:
-            rule = waived.get(name)
+            rule = next((rule for rule in waived if fnmatch.fnmatchcase(name, rule["what"])), None)
             if rule:
                 rule["used"] += 1
                 status = f"  not hit: {rule['reason']}"
