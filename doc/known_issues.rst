@@ -35,8 +35,8 @@ Core clock margin of 150 ps                     Every endpoint should keep 150 p
                                                 RTL, and earlier runs also put the resampler's stage 4 (+109.5
                                                 ps) and the capture buffer's skid register from the reset port
                                                 (+135.4 ps) under 150 ps
-Coverage target, acquisition front              82.0% of lines and 76.3% of branches with ``make
-                                                coverage``, against 90% (the total is 94.7% and 92.7%).
+Coverage target, acquisition front              82.8% of lines and 77.8% of branches with ``make
+                                                coverage``, against 90% (the total is 94.8% and 92.9%).
                                                 The coverage runs of the front's testbench are capture,
                                                 aborts and refusals. A tone search (``search_16``) or a
                                                 top-level acquisition test (``acq_slots``) would reach

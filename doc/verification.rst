@@ -866,22 +866,27 @@ measured.
 =======================  ===================  ===================
 Unit                     Lines                Branches
 =======================  ===================  ===================
-Common library           140 of 141, 99.3%    62 of 62, 100%
+Common library           150 of 151, 99.3%    62 of 62, 100%
 Sample input             293 of 298, 98.3%    98 of 100, 98.0%
-Lane scheduler           939 of 977, 96.1%    214 of 236, 90.7%
-Correlator lane          310 of 310, 100%     110 of 110, 100%
-Slot NCO bank            243 of 252, 96.4%    87 of 96, 90.6%
-Loop processor           857 of 882, 97.2%    281 of 298, 94.3%
-Meander and time mark    360 of 388, 92.8%    157 of 166, 94.6%
-Measurement              476 of 497, 95.8%    135 of 146, 92.5%
+Lane scheduler           941 of 979, 96.1%    214 of 236, 90.7%
+Correlator lane          319 of 319, 100%     114 of 114, 100%
+Slot NCO bank            248 of 257, 96.5%    91 of 100, 91.0%
+Loop processor           895 of 921, 97.2%    294 of 312, 94.2%
+Meander and time mark    398 of 431, 92.3%    172 of 186, 92.5%
+Measurement              477 of 497, 96.0%    140 of 150, 93.3%
 Host interface           223 of 223, 100%     82 of 82, 100%
-Acquisition front        696 of 849, 82.0%    171 of 224, 76.3%
-FFT correlator           592 of 606, 97.7%    169 of 176, 96.0%
-Calibration              647 of 678, 95.4%    163 of 170, 95.9%
+Acquisition front        727 of 878, 82.8%    182 of 234, 77.8%
+FFT correlator           626 of 640, 97.8%    177 of 184, 96.2%
+Calibration              695 of 728, 95.5%    176 of 182, 96.7%
 Top and event chain      48 of 48, 100%       18 of 18, 100%
-Total                    5,824 of 6,149,      1,747 of 1,884,
-                         94.7%                92.7%
+Total                    6,040 of 6,370,      1,820 of 1,960,
+                         94.8%                92.9%
 =======================  ===================  ===================
+
+The table is that of the merged RTL, from the same run list in one work
+folder (the unit builds repeated with ``coverage.py --reuse`` after their
+source lists gained the shared testbench classes and the split calibration
+run, then ``coverage.py --report-only`` over every run).
 
 The acquisition front stays below 90%, because its unit runs in the list
 capture, abort and refuse, and the search path (readback, mixer, resampler
