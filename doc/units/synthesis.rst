@@ -1058,6 +1058,14 @@ without either exception. The check was shown to fail on a copy of the
      - small build, 275,476 cells, RTL of the 150 ps round
      - equal
      - about 1,100 on a loaded machine
+   * - ``make synth-equiv-large SYNTH_THREADS=2``
+     - large build, 471,661 cells, merged RTL of the release
+     - equal
+     - about 1,550 on a loaded machine
+   * - ``make synth-equiv-small SYNTH_THREADS=2``
+     - small build, 291,786 cells, merged RTL of the release
+     - equal
+     - about 1,050 on a loaded machine
    * - ``make synth-equiv EQUIV_UNIT=jsh_sample_ring`` with ``EQUIV_SOURCES="rtl/jsh_pkg.sv rtl/common/jsh_ram_sp.sv rtl/jsh_sample_ring.sv"``
      - ``jsh_sample_ring``, two ``fakeram_256x64`` macros
      - equal
