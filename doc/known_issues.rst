@@ -303,7 +303,13 @@ Layout by unit                                  ``make pnr`` lays out each insta
                                                 units, the clock tree across them and the top-level wiring are
                                                 untimed after synthesis. The lane scheduler and the FFT
                                                 correlator are laid out at the small build's sizes only, and
-                                                the correlator is 75,800 cells even then
+                                                the correlator is 75,800 cells even then. The layouts of the
+                                                loop processor, the calibration sequencer, the acquisition
+                                                front and the FFT correlator were made on their RTL before
+                                                the last changes of the release (the CORDIC at two cycles an
+                                                iteration, the split calibration run, the operand copies of
+                                                the fourth timing round) and were not repeated. Only the
+                                                measurement unit was laid out again
 Macro LEFs changed for layout                   The flow reads copies of the platform's macro LEFs whose M4
                                                 supply rails start 0.120 um from the macro edges instead of
                                                 0.048 um (``syn/macro_lef.py``), since the router could not
