@@ -6,7 +6,8 @@ in it, working concrete cases through it. Each row below is a fault they could
 show, with the fix now in the specification and the test or run that covers
 it. Rows DR-13 to DR-18 come from a second pass over the same material, and
 rows from DR-19 on are faults that showed up while the units were built and
-tested, each with the case that showed it. A
+tested, each with the case that showed it. Rows from DR-37 on come from the
+review of the redesigned calibration signal and of the CW notch. A
 top-level test named here runs in the test list on the small build and, where
 it matters, the large one (entries ending in ``_small`` and ``_large``), and
 its current result is given in the verification plan.
@@ -430,3 +431,31 @@ its current result is given in the verification plan.
        ends with cause MARKER and ``IRQ_CAL_ABORT`` (Bias calibration,
        Stops).
      - ``cal_seq``, ``top_cal_late_marker_small`` and ``_large``
+   * - DR-39
+     - High
+     - Two notch register writes six core cycles apart at 40 MS/s apply on the
+       same sample or on two, depending on the FIFO and the clock crossing, so
+       the model cannot reproduce the dumps of that band.
+     - The notch settings are staging registers, committed together at a band
+       sample index named by the host and refused with COMMIT_LATE when that
+       sample has passed, as NCO updates are (CW notch, Commit).
+     - ``notch_commit`` (unit), ``top_notch_commit_small`` and ``_large``
+   * - DR-40
+     - High
+     - An ADC reset or an overrun loses the S1 marker, so a bypass switched by
+       markers stays on for all later traffic, and the test signal still
+       reaches an adapting section for up to ``CAL_LATENCY`` samples after S1.
+     - The bypass follows the sequencer's interval [S0, S1 + ``CAL_LATENCY`` +
+       1), which the sequencer ends on an abort, a timeout or an input break
+       (CW notch, Calibration bypass).
+     - ``top_notch_cal_small``, ``top_notch_cal_adc_reset_small``
+   * - DR-41
+     - Medium
+     - An adaptation step on every sample closes a loop of about six cycles
+       (gradient, phase add, sine table, coefficient multiply, two adds), which
+       does not fit the four-cycle slot of a sample.
+     - The step uses the gradient of the sample before, so the gradient of
+       sample n first moves the coefficient of sample n + 2, and the model
+       copies that delay (CW notch, Adaptation).
+     - ``notch_adapt`` (unit, against the model), ``make synth`` with the
+       notch in both builds

@@ -182,6 +182,8 @@ Bit  Name                    Set when
 10   ``CAL_DONE``            A calibration run that committed its tables ends
 11   ``CAL_ABORT``           A calibration run that was aborted ends
 12   ``BIAS_COMMITTED``      A bias table commit takes effect at its TIC
+13   ``NOTCH_B0``            A notch section of band 0 detects a tone
+14   ``NOTCH_B1``            A notch section of band 1 detects a tone
 ===  ======================  ===================================================
 
 A status bit that is set in the same cycle as a write of one to it stays set.
@@ -189,21 +191,51 @@ A status bit that is set in the same cycle as a write of one to it stays set.
 Input window (0x0400 + 0x100 x band)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-==========  ==================  ====  ===================================================================
-Offset      Name                Acc   Fields
-==========  ==================  ====  ===================================================================
-0x00        ``IN_CTRL``         RW    [1:0] width minus one, [3:2] encoding (0 sign-magnitude, 1 two's complement, 2 offset binary); reset width 2 bits, sign-magnitude
-0x08        ``IN_INDEX_LO``     RO    Sample index [31:0]; a read captures [47:32] for ``IN_INDEX_HI``
-0x0C        ``IN_INDEX_HI``     RO    Sample index [47:32] captured by the last ``IN_INDEX_LO`` read
-0x10        ``IN_STATUS``       RW    [0] overrun, sticky, write one to clear; [1] ADC side in reset; [15:8] time-base generation
-0x14        ``IN_DROPPED``      RO    Total dropped samples, saturating at 2^32 - 1
-0x18        ``IN_AGC_WINDOW``   RW    AGC window length in samples, reset 65536, minimum 256
-0x20-0x2C   ``IN_AGC_I0..3``    RO    I counts of the last complete window in magnitude bins 0 to 3
-0x30-0x3C   ``IN_AGC_Q0..3``    RO    Q counts, same bins
-==========  ==================  ====  ===================================================================
+============  ===================  ====  ===================================================================
+Offset        Name                 Acc   Fields
+============  ===================  ====  ===================================================================
+0x00          ``IN_CTRL``          RW    [1:0] width minus one, [3:2] encoding (0 sign-magnitude, 1 two's complement, 2 offset binary); reset width 2 bits, sign-magnitude
+0x08          ``IN_INDEX_LO``      RO    Sample index [31:0]; a read captures [47:32] for ``IN_INDEX_HI``
+0x0C          ``IN_INDEX_HI``      RO    Sample index [47:32] captured by the last ``IN_INDEX_LO`` read
+0x10          ``IN_STATUS``        RW    [0] overrun, sticky, write one to clear; [1] ADC side in reset; [15:8] time-base generation
+0x14          ``IN_DROPPED``       RO    Total dropped samples, saturating at 2^32 - 1
+0x18          ``IN_AGC_WINDOW``    RW    AGC window length in samples, reset 65536, minimum 256
+0x20-0x2C     ``IN_AGC_I0..3``     RO    I counts of the last complete window in magnitude bins 0 to 3
+0x30-0x3C     ``IN_AGC_Q0..3``     RO    Q counts, same bins
+0x40          ``NOTCH_GAIN``       RW    [11:0] staged cascade gain G, units 2^-8, reset 256
+0x44          ``NOTCH_AT_LO``      RW    Sample of the next commit [31:0]
+0x48          ``NOTCH_AT_HI``      RW    [15:0] sample of the next commit [47:32]
+0x4C          ``NOTCH_COMMIT``     WO    Any value commits the staged settings at ``NOTCH_AT``; reads 0
+0x50          ``NOTCH_STATUS``     RO    [0] commit pending; [1] the last sample out of the cascade was
+                                         notched; [2] it lay in the calibration interval; [5:4] detector
+                                         state of sections 1 and 0
+0x54          ``NOTCH_SATURATED``  RO    Samples with a clamped component, saturating at 2^32 - 1
+0x60 + 0x20s  ``NOTCH_CTRL[s]``    RW    Staged settings of section s: [1:0] mode (0 off, 1 fixed, 2
+                                         adaptive, 3 automatic); [7:4] K, 2 to 15; [12:8] step shift M; [16]
+                                         keep w at a commit; [23:20] window L, 8 to 15; [31:24] threshold T,
+                                         units 2^-8. Reset: off, K 5, M 3, keep 0, L 12, T 128
+0x64 + 0x20s  ``NOTCH_FREQ[s]``    RW    Staged start or fixed frequency of section s, cycles per sample x
+                                         2^32
+0x68 + 0x20s  ``NOTCH_W[s]``       RO    Frequency w in force in section s
+0x6C + 0x20s  ``NOTCH_PIN[s]``     RO    Mean input power of the last complete window, units 2^-8 of v^2
+0x70 + 0x20s  ``NOTCH_POUT[s]``    RO    Mean output power of the last complete window, same units
+============  ===================  ====  ===================================================================
 
 The AGC bins count the canonical magnitude m = (abs(v) - 1) / 2 in bins m = 0,
-m = 1, m = 2 to 3 and m = 4 to 7.
+m = 1, m = 2 to 3 and m = 4 to 7. They count the formatted input, ahead of the
+CW notch.
+
+CW notch. Each band has two notch sections (s = 0 and 1) between the format
+stage and the ring, specified in the CW notch chapter. A K below 2 written to
+``NOTCH_CTRL`` is stored as 2 and an L below 8 as 8, and the register reads
+back the stored values. The notch registers are staging registers and act only through a
+commit. A ``NOTCH_COMMIT`` write is refused with COMMIT_LATE when ``NOTCH_AT``
+is below ``IN_INDEX`` at the moment it is judged, and with BUSY while a commit
+of the band is pending. An accepted commit applies the staged settings from the
+first sample whose index is at or above ``NOTCH_AT`` and clears
+``NOTCH_STATUS`` bit 0 there. ``NOTCH_W``, ``NOTCH_PIN``, ``NOTCH_POUT`` and
+the detector bits show the state after the last sample that the section
+processed.
 
 NCO window (0x0800 + 0x200 x band)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -521,7 +553,7 @@ Bits        Field    Meaning
 [63:56]     type     1 TIC, 2 measurement, 3 dump, 4 string epoch, 5 status
 [55:48]     channel  Channel, 0xFF for a TIC record
 [47:44]     length   Words including the header
-[43:40]     flags    [0] band, [1] coasted in calibration, [2] start (status record)
+[43:40]     flags    [0] band, [1] coasted in calibration, [2] start (status record), [3] notched at the TIC (measurement record)
 [39:32]     tbgen    Time-base generation of the band
 [31:0]      seq      Record sequence number
 ==========  =======  ====================================================
@@ -614,6 +646,11 @@ it lasts, the ADC side of each input FIFO drops samples uncounted and the
 calibration generators are held off. The AXI ports present no valid and accept
 no transfer while ``i_rst_n`` is low and in the cycle after.
 
+The CW notch cascade of a band returns to its reset settings (both sections
+off) on a core reset, and keeps its settings, frequencies and detector states
+through an ADC reset, which clears its filter memories (CW notch, Input
+breaks).
+
 An ADC reset of band b alone flushes that band's FIFO and turns its generator
 off. The core then stops the band's running channels with INPUT_LOST and
 aborts a calibration of the band. When the reset starts a break of the band's
@@ -636,5 +673,14 @@ Requests that meet
 * A calibration commit and a host access to the NCO window in the same cycle:
   the host access is taken, and the commit waits a cycle.
 * A write of one to an interrupt status bit in the cycle it is set leaves it set.
+* A ``NOTCH_COMMIT`` write and the sample at which the band's pending commit
+  takes effect, in the same cycle: the write is judged on the state before, so
+  it is refused with BUSY.
+* A notch commit and the calibration interval on one sample: the commit takes
+  effect and the sample is bypassed. A commit and an input break on one sample:
+  both clear the sections, and the commit's settings apply.
+* A notch commit and the last sample of a detection window on one sample: the
+  commit acts first, so the old window never closes and its powers are not
+  published.
 * Records of different channels reach the ring in a free order.
 * Responses of different AXI IDs may return in any order.

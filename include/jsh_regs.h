@@ -51,7 +51,9 @@
 #define JSH_IRQ_CAL_DONE        10
 #define JSH_IRQ_CAL_ABORT       11
 #define JSH_IRQ_BIAS_COMMITTED  12
-#define JSH_NUM_IRQ             13
+#define JSH_IRQ_NOTCH_B0        13
+#define JSH_IRQ_NOTCH_B1        14
+#define JSH_NUM_IRQ             15
 
 /* Input window, one block per band */
 #define JSH_INPUT_BAND_STRIDE 0x0100u
@@ -63,6 +65,23 @@
 #define JSH_REG_IN_AGC_WINDOW 0x0018u
 #define JSH_REG_IN_AGC_I0     0x0020u
 #define JSH_REG_IN_AGC_Q0     0x0030u
+#define JSH_REG_NOTCH_GAIN      0x0040u
+#define JSH_REG_NOTCH_AT_LO     0x0044u
+#define JSH_REG_NOTCH_AT_HI     0x0048u
+#define JSH_REG_NOTCH_COMMIT    0x004Cu
+#define JSH_REG_NOTCH_STATUS    0x0050u
+#define JSH_REG_NOTCH_SATURATED 0x0054u
+#define JSH_NOTCH_SECTION_STRIDE 0x0020u
+#define JSH_REG_NOTCH_CTRL0     0x0060u
+#define JSH_REG_NOTCH_FREQ0     0x0064u
+#define JSH_REG_NOTCH_W0        0x0068u
+#define JSH_REG_NOTCH_PIN0      0x006Cu
+#define JSH_REG_NOTCH_POUT0     0x0070u
+#define JSH_REG_NOTCH_CTRL(s)   (JSH_REG_NOTCH_CTRL0 + JSH_NOTCH_SECTION_STRIDE * (s))
+#define JSH_REG_NOTCH_FREQ(s)   (JSH_REG_NOTCH_FREQ0 + JSH_NOTCH_SECTION_STRIDE * (s))
+#define JSH_REG_NOTCH_W(s)      (JSH_REG_NOTCH_W0 + JSH_NOTCH_SECTION_STRIDE * (s))
+#define JSH_REG_NOTCH_PIN(s)    (JSH_REG_NOTCH_PIN0 + JSH_NOTCH_SECTION_STRIDE * (s))
+#define JSH_REG_NOTCH_POUT(s)   (JSH_REG_NOTCH_POUT0 + JSH_NOTCH_SECTION_STRIDE * (s))
 #define JSH_IN_ADDR(band, reg) (JSH_WIN_INPUT + (band) * JSH_INPUT_BAND_STRIDE + (reg))
 #define JSH_REG_IN_AGC_I(bin)  (JSH_REG_IN_AGC_I0 + 4u * (bin))
 #define JSH_REG_IN_AGC_Q(bin)  (JSH_REG_IN_AGC_Q0 + 4u * (bin))
@@ -75,6 +94,29 @@
 #define JSH_IN_STATUS_ADC_RESET    0x00000002u
 #define JSH_IN_STATUS_TBGEN_SHIFT  8
 #define JSH_IN_STATUS_TBGEN_MASK   0x0000FF00u
+
+/* CW notch fields */
+#define JSH_NOTCH_GAIN_MASK          0x00000FFFu
+#define JSH_NOTCH_STATUS_PENDING     0x00000001u
+#define JSH_NOTCH_STATUS_NOTCHING    0x00000002u
+#define JSH_NOTCH_STATUS_BYPASS      0x00000004u
+#define JSH_NOTCH_STATUS_DETECT_SHIFT 4
+#define JSH_NOTCH_STATUS_DETECT_MASK 0x00000030u
+#define JSH_NOTCH_CTRL_MODE_SHIFT    0
+#define JSH_NOTCH_CTRL_MODE_MASK     0x00000003u
+#define JSH_NOTCH_CTRL_K_SHIFT       4
+#define JSH_NOTCH_CTRL_K_MASK        0x000000F0u
+#define JSH_NOTCH_CTRL_M_SHIFT       8
+#define JSH_NOTCH_CTRL_M_MASK        0x00001F00u
+#define JSH_NOTCH_CTRL_KEEP          0x00010000u
+#define JSH_NOTCH_CTRL_L_SHIFT       20
+#define JSH_NOTCH_CTRL_L_MASK        0x00F00000u
+#define JSH_NOTCH_CTRL_T_SHIFT       24
+#define JSH_NOTCH_CTRL_T_MASK        0xFF000000u
+#define JSH_NOTCH_MODE_OFF       0
+#define JSH_NOTCH_MODE_FIXED     1
+#define JSH_NOTCH_MODE_ADAPTIVE  2
+#define JSH_NOTCH_MODE_AUTOMATIC 3
 
 /* ADC encodings for IN_CTRL */
 #define JSH_ENC_SIGN_MAG 0
@@ -362,6 +404,7 @@
 #define JSH_REC_FLAG_BAND    0
 #define JSH_REC_FLAG_COASTED 1
 #define JSH_REC_FLAG_START   2
+#define JSH_REC_FLAG_NOTCH   3
 
 #define JSH_REC_HDR_TYPE(word)   ((unsigned)(((word) >> 56) & 0xFFu))
 #define JSH_REC_HDR_CH(word)     ((unsigned)(((word) >> 48) & 0xFFu))

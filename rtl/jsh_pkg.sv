@@ -468,6 +468,7 @@ package jsh_pkg;
   localparam int REC_FLAG_BAND = 0;
   localparam int REC_FLAG_COASTED = 1;
   localparam int REC_FLAG_START = 2;
+  localparam int REC_FLAG_NOTCH = 3;
 
   // AXI master sources
   localparam logic [AXI_ID_W-1:0] AXI_ID_CAPTURE = 4'd0;
@@ -489,7 +490,9 @@ package jsh_pkg;
   localparam int IRQ_CAL_DONE = 10;
   localparam int IRQ_CAL_ABORT = 11;
   localparam int IRQ_BIAS_COMMITTED = 12;
-  localparam int NUM_IRQ = 13;
+  localparam int IRQ_NOTCH_B0 = 13;
+  localparam int IRQ_NOTCH_B1 = 14;
+  localparam int NUM_IRQ = 15;
 
   // Register windows
   localparam logic [REG_ADDR_W-1:0] WIN_HOST = 16'h0000;
@@ -523,6 +526,65 @@ package jsh_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_IN_AGC_WINDOW = 16'h0018;
   localparam logic [REG_ADDR_W-1:0] REG_IN_AGC_I0 = 16'h0020;
   localparam logic [REG_ADDR_W-1:0] REG_IN_AGC_Q0 = 16'h0030;
+  localparam logic [REG_ADDR_W-1:0] REG_NOTCH_GAIN = 16'h0040;
+  localparam logic [REG_ADDR_W-1:0] REG_NOTCH_AT_LO = 16'h0044;
+  localparam logic [REG_ADDR_W-1:0] REG_NOTCH_AT_HI = 16'h0048;
+  localparam logic [REG_ADDR_W-1:0] REG_NOTCH_COMMIT = 16'h004C;
+  localparam logic [REG_ADDR_W-1:0] REG_NOTCH_STATUS = 16'h0050;
+  localparam logic [REG_ADDR_W-1:0] REG_NOTCH_SATURATED = 16'h0054;
+
+  // Notch section registers at REG_NOTCH_CTRL0 + section * NOTCH_SECTION_STRIDE
+  localparam logic [REG_ADDR_W-1:0] NOTCH_SECTION_STRIDE = 16'h0020;
+  localparam logic [REG_ADDR_W-1:0] REG_NOTCH_CTRL0 = 16'h0060;
+  localparam logic [REG_ADDR_W-1:0] REG_NOTCH_FREQ0 = 16'h0064;
+  localparam logic [REG_ADDR_W-1:0] REG_NOTCH_W0 = 16'h0068;
+  localparam logic [REG_ADDR_W-1:0] REG_NOTCH_PIN0 = 16'h006C;
+  localparam logic [REG_ADDR_W-1:0] REG_NOTCH_POUT0 = 16'h0070;
+
+  // CW notch
+  localparam int NOTCH_SECTIONS = 2;
+  localparam int NOTCH_DATA_W = 18;
+  localparam int NOTCH_FRAC_W = 8;
+  localparam int NOTCH_COEF_W = 16;
+  localparam int NOTCH_GRAD_W = 37;
+  localparam int NOTCH_POWER_W = 43;
+  localparam int NOTCH_GAIN_W = 12;
+  localparam int NOTCH_SLOT_CYCLES = 4;
+  localparam int NOTCH_K_MIN = 2;
+  localparam int NOTCH_L_MIN = 8;
+  localparam logic [NOTCH_GAIN_W-1:0] NOTCH_GAIN_RESET = 12'd256;
+
+  typedef enum logic [1:0] {
+    NOTCH_OFF = 2'd0,
+    NOTCH_FIXED = 2'd1,
+    NOTCH_ADAPTIVE = 2'd2,
+    NOTCH_AUTOMATIC = 2'd3
+  } notch_mode_e;
+
+  // NOTCH_CTRL layout
+  typedef struct packed {
+    logic [7:0] threshold;
+    logic [3:0] window_log2;
+    logic [2:0] reserved_19_17;
+    logic       keep;
+    logic [2:0] reserved_15_13;
+    logic [4:0] step_shift;
+    logic [3:0] pole_shift;
+    logic [1:0] reserved_3_2;
+    notch_mode_e mode;
+  } notch_ctrl_t;
+
+  localparam notch_ctrl_t NOTCH_CTRL_RESET = '{
+      threshold: 8'd128,
+      window_log2: 4'd12,
+      reserved_19_17: '0,
+      keep: 1'b0,
+      reserved_15_13: '0,
+      step_shift: 5'd3,
+      pole_shift: 4'd5,
+      reserved_3_2: '0,
+      mode: NOTCH_OFF
+  };
 
   // NCO window, per band at WIN_NCO + band * NCO_BAND_STRIDE
   localparam logic [REG_ADDR_W-1:0] NCO_BAND_STRIDE = 16'h0200;

@@ -18,6 +18,7 @@ Module                 Contents
 ``jsh_sample_in``      ADC side, FIFO, index, time base, registers
 ``jsh_sample_fmt``     Raw code to canonical code, one component
 ``jsh_agc``            Magnitude histograms of one band
+``jsh_notch*``         CW notch cascade, its sections and registers (CW notch)
 ``jsh_sample_ring``    Word assembly, write queue, access frame, two banks
 =====================  ========================================================
 
@@ -30,12 +31,17 @@ dropped and the count goes up (saturating at 65,535). The next sample that
 gets in carries the count, and the count restarts at zero. A marker on a
 dropped sample is lost.
 
-On the core side we pop one sample per cycle at most. The first stage holds
-the raw word. The second stage formats both components and stamps the sample
-with ``index + count``, while the index moves on to ``index + count + 1``. The
-stamped sample goes to the tap (``o_tap_*``), the marker output, the AGC and
-the ring in the same cycle. ``o_sample_index`` and ``IN_INDEX`` give the
-index of the next sample that leaves the FIFO.
+On the core side we pop one sample every four cycles at most, the rate of the
+CW notch sections. The first stage holds the raw word. The second stage
+formats both components and stamps the sample with ``index + count``, while
+the index moves on to ``index + count + 1``. The stamped sample goes to the
+marker output and the AGC in that cycle, and then through the CW notch
+cascade (CW notch) to the tap (``o_tap_*``) and the ring. It reaches the
+cascade at least four cycles after it was stamped, so the calibration
+interval that the sequencer derives from the marker is known by then.
+``o_sample_index`` and ``IN_INDEX`` give the index of the next sample that
+leaves the FIFO. The reservation of ring queue entries counts every sample
+between the FIFO and the ring, including those in the cascade.
 
 Ring
 ----
