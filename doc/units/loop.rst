@@ -61,8 +61,8 @@ A start initialises the loop state as follows:
 * ``F = D0 x 2^16``, ``R = 0``, ``Ci = C0 x 2^16``, ``D = D0`` and ``C = C0``,
   where D0 and C0 are the ``doppler`` and ``code_corr`` fields of the start
   payload (``start_payload_t``),
-* the phase metric is ``pm = 2^17``, the frequency metric ``fm = 2^19 - 1``
-  and both spread metrics ``2^17``,
+* the phase metric is ``pm = 2^17``, the loss count 0, the frequency metric
+  ``fm = 2^19 - 1`` and both spread metrics ``2^17``,
 * C/N0 is 0 and not yet valid, and the C/N0 period and the LOST count are
   cleared.
 
@@ -239,13 +239,14 @@ Lock detectors
 
 At a window close (not coasted):
 
-* Phase metric ``pm' = pm + (((|phi| << 4) - pm) >>> s)`` (20 bits), with
-  s = 8 in PLL when ``Nw = 1`` and s = 6 otherwise, the state taken from before
-  this window. This is the narrow-band angle of the prompt sum, and
-  thresholding it is the same as thresholding cos 2 phi, the ratio of the
-  narrow-band difference and power.
-  Phase lock is set when ``pm' >> 4`` is below ``PLOCK[15:0]``, cleared when it
-  is above ``PLOCK[31:16]``, and held otherwise.
+* Phase metric ``pm' = pm + (((|phi| << 4) - pm) >>> 6)`` (20 bits,
+  unsigned), the 64-window average of the narrow-band angle of the prompt sum.
+* Loss count ``u' = max(0, u + |phi| - PLOCK[31:16])`` (20 bits, unsigned)
+  when phase lock is set before this window, and ``u' = 0`` when it is clear.
+* Phase lock, when clear before this window, is set when ``pm' >> 4`` is below
+  ``PLOCK[15:0]`` and frequency lock is set before this window. When set, it
+  is cleared when ``u'`` is 2^17 or more, and then ``pm' = 2^17`` and
+  ``u' = 0``. Otherwise it is held.
 * Frequency metric ``fm' = fm + (((em << 4) - fm) >>> s)`` (20 bits, signed),
   with s = 4 without frequency lock and s = 8 with it, taken from the state
   before this window.
@@ -263,24 +264,36 @@ At a window close (not coasted):
   ``CN0_LOST[31:16]`` and cleared when it is below, at each C/N0 period end.
 
 A start sets ``pm = 2^17``, ``fm = 2^19 - 1`` and ``ss = sl = 2^17``, which is
-the noise level of each. Then the state moves from pull-in to PLL when phase
-lock is set, and from PLL back to pull-in when it is cleared.
+the noise level of each, and ``u = 0``. Then the state moves from pull-in to
+PLL when phase lock is set, and from PLL back to pull-in when it is cleared.
 
-The phase metric averages over 64 windows, and over 256 in PLL while the
-windows are 1 ms. With 1 ms windows a tracking loop has a mean ``|phi|`` of
-about 5850 (in 2^-16 cycle) at 30 dB-Hz, 3700 at 35 dB-Hz and 2500 at
-39 dB-Hz, against 8192 (0.125 cycle) for noise alone. The 64-window average
-spreads by about 380 at 30 dB-Hz and 420 on noise, so the reset lock threshold
-of 6912 sits about three of these from both levels. A 16-window average, which
-pull-in used before, spreads twice as much and could not tell a 30 dB-Hz lock
-from noise. In PLL the 64-window average still crossed the unlock threshold
-of 7424 every few seconds at 30 dB-Hz, and the 256-window one spreads by
-about 190 there. After symbol sync a window carries at least 3 dB more, so the
-64-window average is enough and a real loss of lock leaves PLL within about
-120 windows (1.2 s at 10 ms). At 1 ms a 100 Hz step at 35 dB-Hz left PLL after
-about 400 ms (``loop``, test ``pullin``). Note that phase lock is still set on
-noise alone about once in eight seconds (Closed-loop results), which moves a
-channel on noise into PLL until the metric rises again.
+Setting and clearing phase lock are two different tests. Setting it is a
+question of level, so we threshold an average. With 1 ms windows a tracking
+loop has a mean ``|phi|`` of about 5850 (in 2^-16 cycle) at 30 dB-Hz,
+3700 at 35 dB-Hz and 2500 at 39 dB-Hz, against 8192 (0.125 cycle) for noise
+alone. The 64-window average spreads by about 380 at 30 dB-Hz and 420 on
+noise, so the reset lock threshold of 6912 sits about three of these from
+both. That alone still set phase lock on noise about once in eight seconds,
+which is why the set also needs frequency lock. On noise the frequency lock is
+held off by the spread metrics (below), and with it phase lock was never set
+in the noise runs of the Closed-loop results. Note that a channel now enters
+PLL only with frequency lock, so ``FLOCK`` must leave a tracking loop able to
+reach it.
+
+Clearing it is a question of change, so in lock we run a CUSUM test instead
+of an average. Each window adds how far ``|phi|`` lies above the reference
+``PLOCK[31:16]`` and the count never goes below zero. In lock ``|phi|`` stays
+below the reference on average and the count keeps returning to zero. Once the
+loop has slipped, ``|phi|`` is close to uniform, its mean is 8192 and the count
+grows by about 1300 a window, so with the reset reference of 6912 it reaches
+2^17 some 100 windows after the loss. An average that answers as fast (about
+32 windows) would spread by over 500 at 30 dB-Hz and cross any threshold
+above its mean of 5850 every few hundred milliseconds, while the count at
+30 dB-Hz drifts down by about 1000 a window and seldom climbs far. The count
+is in windows, so after symbol sync with 10 ms windows a loss takes about a
+second to see. Clearing phase lock puts the phase metric back at the noise
+level, so the channel goes through the whole 64-window set test again before
+it reenters PLL.
 
 We gate the frequency lock with the spread because the signed metric alone
 cannot see noise. On noise the discriminator angle is uniform, its average goes
@@ -534,7 +547,7 @@ Offset               Name             Acc   Fields
 0x020 + 0x40 p       ``DLL_FREQ``     RW    Code integrator (second-order DLL)
 0x100                ``CN0_LOST``     RW    [15:0] LOST threshold, [31:16] code-lock threshold, 2^-8 dB-Hz, reset 0x1E00_1A00
 0x104                ``LOST_MS``      RW    [15:0] ms below the LOST threshold before LOST, reset 500
-0x108                ``PLOCK``        RW    [15:0] lock and [31:16] unlock threshold of pm >> 4, reset 0x1D00_1B00
+0x108                ``PLOCK``        RW    [15:0] lock threshold of pm >> 4, [31:16] loss reference of ``|phi|``, reset 0x1B00_1B00
 0x10C                ``CAL_BAND``     RW    [0] reserved, no effect
 0x110                ``FLOCK``        RW    [15:0] lock and [31:16] unlock threshold of ``|fm| >> 4``, reset 0x1000_0800
 0x200 + 8 ch         ``CH_STATE``     RO    [1:0] state, [2] phase, [3] frequency, [4] code lock, [5] symbol sync, [11:8] coherent length, [31:16] C/N0
