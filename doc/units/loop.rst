@@ -93,8 +93,35 @@ added, and from the next dump on the coherent length and the sync flag are the
 switch's. A pending switch whose Es lies behind the epoch k of a dump, that is
 when ``(Es - k) mod 2^32`` is 2^31 or more, is dropped unused, so the meander
 unit must name an epoch at least two above the last dump it has seen. Taken
-modulo 2^32, a switch epoch past the wrap of the epoch count is kept. With Es on a symbol edge and a length of 1, 2, 5 or 10 ms every
-later window stays inside one symbol.
+modulo 2^32, a switch epoch past the wrap of the epoch count is kept. With Es
+on a symbol edge and a length of 1, 2, 5 or 10 ms every later window stays
+inside one symbol.
+
+A closed-loop channel takes longer windows only in PLL. When a switch with the
+sync flag set is due at a dump and, before that dump, the channel is not in PLL
+or its loss count u is not 0, the switch waits one symbol: it stays pending
+with ``Es + 10`` (modulo 2^32) and the dump is handled as if no switch were
+pending. Switches of open-loop channels and switches without the sync flag take
+effect at Es. When a closed-loop channel in sync leaves PLL at a window that
+closes at the dump with epoch k, its windows are 1 ms from the next dump on and
+sync is off. Unless another switch of its generation is still pending after
+that dump, a switch with the sync flag, ``Es = k + 10`` and the coherent length
+it would otherwise have kept becomes pending, and it then waits for PLL like
+any other. A switch that reaches the unit while that dump is handled takes
+precedence over both changes.
+
+We hold the long windows back because after sync the FLL takes the window form,
+which aliases beyond a quarter cycle per window (plus or minus 25 Hz at 10 ms),
+and the two-quadrant PLL has a stable point at every half cycle per window (50
+Hz at 10 ms). Neither can then see a channel that is 25 or 50 Hz off. With the
+switch applied at Es, channels that were still pulling in locked 25 or 50 Hz
+off in 27 of 1000 trials at 35 dB-Hz (``loop_pullin_switch``). Waiting for PLL
+left 8, all of them channels that had entered PLL too early, slipped and pulled
+in again with 10 ms windows, and the return to 1 ms windows on leaving PLL left
+2. The loss count of a channel that entered PLL with a residual frequency error
+seldom reads 0, so the condition on the count holds such a channel at 1 ms
+until the count has cleared it. Since Es moves by whole symbols and k closes a
+window, every later window still stays inside one symbol.
 
 Coasting in calibration
 ~~~~~~~~~~~~~~~~~~~~~~~
