@@ -329,10 +329,13 @@ module jsh_loop_filter
   assign fm_scaled = 16'(i_state.fm >>> 4);
   assign abs_fm = (fm_scaled < 0) ? 17'(-$signed({fm_scaled[15], fm_scaled})) : 17'(fm_scaled);
 
-  // The long phase average serves 1 ms windows in PLL
-  logic phase_long;
+  // Loss count step, which never goes below zero
+  logic signed [METRIC_W+1:0] loss_sum;
+  logic [METRIC_W-1:0] loss_next;
 
-  assign phase_long = (i_state.trk == TRK_PLL) && (i_nw == 4'd1);
+  assign loss_sum = $signed({2'b0, i_state.loss}) + $signed({6'b0, abs_phi}) -
+      $signed({6'b0, i_plock[31:16]});
+  assign loss_next = (loss_sum < 0) ? '0 : METRIC_W'(loss_sum);
 
   // Spread levels, in 2^-16 cycle
   logic signal_short;
@@ -350,11 +353,8 @@ module jsh_loop_filter
     o_state = i_state;
     if (i_calc) begin
       if (int'(i_step) == T_PHI + 1) begin
-        if (phase_long) begin
-          o_state.pm = average_step(i_state.pm, {abs_phi, 4'b0}, PM_SHIFT_PLL_1MS);
-        end else begin
-          o_state.pm = average_step(i_state.pm, {abs_phi, 4'b0}, PM_SHIFT);
-        end
+        o_state.pm = average_step(i_state.pm, {abs_phi, 4'b0}, PM_SHIFT);
+        o_state.loss = i_state.phase_lock ? loss_next : '0;
       end
 
       if (int'(i_step) == T_EF + 1) begin
@@ -388,10 +388,14 @@ module jsh_loop_filter
 
       // Lock decisions and tracking state
       if (int'(i_step) == T_LOCK) begin
-        if (i_state.pm[19:4] < i_plock[15:0]) begin
-          o_state.phase_lock = 1'b1;
-        end else if (i_state.pm[19:4] > i_plock[31:16]) begin
+        if (!i_state.phase_lock) begin
+          if (i_state.pm[19:4] < i_plock[15:0] && i_state.freq_lock) begin
+            o_state.phase_lock = 1'b1;
+          end
+        end else if (i_state.loss[METRIC_W-1:LOSS_LIMIT_BITS] != '0) begin
           o_state.phase_lock = 1'b0;
+          o_state.pm = PM_INIT;
+          o_state.loss = '0;
         end
         if (abs_fm < 17'(i_flock[15:0]) && (signal_short || signal_long)) begin
           o_state.freq_lock = 1'b1;

@@ -34,11 +34,12 @@ package jsh_loop_pkg;
   localparam logic [METRIC_W-1:0] PM_INIT = METRIC_W'(1 << 17);
   localparam logic [METRIC_W-1:0] FM_INIT = METRIC_W'((1 << 19) - 1);
 
-  // A 16-window phase metric could not tell a 30 dB-Hz lock at 1 ms from noise, and in PLL
-  // the 64-window one left lock there every few seconds. Longer windows keep 64, so that a
-  // real loss of lock at 10 ms still leaves PLL within about a second.
+  // A 16-window phase metric could not tell a 30 dB-Hz lock at 1 ms from noise
   localparam int PM_SHIFT = 6;
-  localparam int PM_SHIFT_PLL_1MS = 8;
+
+  // Phase lock clears when the loss count reaches 2^17
+  localparam int LOSS_LIMIT_BITS = 17;
+
   localparam int FM_SHIFT_UNLOCKED = 4;
   localparam int FM_SHIFT_LOCKED = 8;
 
@@ -165,6 +166,7 @@ package jsh_loop_pkg;
     logic [FREQ_W-1:0] doppler;
     logic [FREQ_W-1:0] code_corr;
     logic [METRIC_W-1:0] pm;
+    logic [METRIC_W-1:0] loss;
     logic signed [METRIC_W-1:0] fm;
     logic [METRIC_W-1:0] spread_short;
     logic [METRIC_W-1:0] spread_long;

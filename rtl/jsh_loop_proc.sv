@@ -93,7 +93,9 @@ module jsh_loop_proc
   logic [7:0] busy_cycles_r;
   logic known_r;
   logic sw_hit_r;
+  logic sw_defer_r;
   logic sw_drop_r;
+  logic pll_before_r;
   logic [3:0] nw_r;
   logic close_r;
   logic calc_r;
@@ -197,36 +199,44 @@ module jsh_loop_proc
 
   // Symbol switches and coasting
   logic sw_hit_now;
+  logic sw_defer_now;
   logic sw_drop_now;
   logic [3:0] coh_next;
   logic sw_sync;
+  logic sync_rearm;
+  logic [3:0] rearm_coh;
   logic coast_hit;
   logic [3:0] cal_epoch0;
 
   jsh_loop_window u_window (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_sym_valid  (i_sym_valid),
-      .i_sym        (i_sym),
-      .i_cal_active (i_cal_active),
-      .i_cal_start  (i_cal_start),
-      .i_cal_end    (i_cal_end),
-      .i_cal_epoch0 (i_cal_epoch0),
-      .i_take       (seq_take),
-      .i_take_ch    (in_ch),
-      .i_ch         (ev_ch),
-      .i_gen        (ev_r.gen),
-      .i_epoch      (ev_r.epoch),
-      .i_band       (ev_r.band),
-      .i_sample     (ev_r.sample),
-      .i_prev_sample(st_r.prev_sample),
-      .i_release    ((seq_r == SQ_WRITE) && (sw_hit_r || sw_drop_r)),
-      .o_hit        (sw_hit_now),
-      .o_drop       (sw_drop_now),
-      .o_coh        (coh_next),
-      .o_sync       (sw_sync),
-      .o_coast      (coast_hit),
-      .o_cal_epoch0 (cal_epoch0)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_sym_valid    (i_sym_valid),
+      .i_sym          (i_sym),
+      .i_cal_active   (i_cal_active),
+      .i_cal_start    (i_cal_start),
+      .i_cal_end      (i_cal_end),
+      .i_cal_epoch0   (i_cal_epoch0),
+      .i_take         (seq_take),
+      .i_take_ch      (in_ch),
+      .i_ch           (ev_ch),
+      .i_gen          (ev_r.gen),
+      .i_epoch        (ev_r.epoch),
+      .i_band         (ev_r.band),
+      .i_sample       (ev_r.sample),
+      .i_prev_sample  (st_r.prev_sample),
+      .i_hold_sync    ((st_r.mode == MODE_CLOSED) && (st_r.trk != TRK_PLL || st_r.loss != '0)),
+      .i_release      ((seq_r == SQ_WRITE) && (sw_hit_r || sw_defer_r || sw_drop_r)),
+      .i_release_defer(sw_defer_r),
+      .i_rearm        (sync_rearm),
+      .i_rearm_coh    (rearm_coh),
+      .o_hit          (sw_hit_now),
+      .o_defer        (sw_defer_now),
+      .o_drop         (sw_drop_now),
+      .o_coh          (coh_next),
+      .o_sync         (sw_sync),
+      .o_coast        (coast_hit),
+      .o_cal_epoch0   (cal_epoch0)
   );
 
   // Running flag of the event channel, read through a decode to stay inside
@@ -464,6 +474,16 @@ module jsh_loop_proc
         st_final.synced = sw_sync;
       end
     end
+
+    // A closed-loop channel that leaves PLL goes back to 1 ms windows, and its sync
+    // switch waits at the next symbol for PLL again
+    rearm_coh  = st_final.coh;
+    sync_rearm = (seq_r == SQ_WRITE) && calc_r && pll_before_r && st_final.trk != TRK_PLL &&
+        st_final.synced;
+    if (sync_rearm) begin
+      st_final.coh = 4'd1;
+      st_final.synced = 1'b0;
+    end
   end
 
   loop_ann_t ann;
@@ -582,7 +602,9 @@ module jsh_loop_proc
       calc_r     <= 1'b0;
       cal_calc_r <= 1'b0;
       sw_hit_r   <= 1'b0;
+      sw_defer_r <= 1'b0;
       sw_drop_r  <= 1'b0;
+      pll_before_r <= (st_r.trk == TRK_PLL) && (st_r.mode == MODE_CLOSED);
       send_upd_r <= 1'b0;
       nw_r       <= st_summed.count;
       if (ev_r.kind == EV_START) begin
@@ -609,8 +631,9 @@ module jsh_loop_proc
         if (tracking) begin
           coasted_r <= coast_hit;
           st_r      <= st_summed;
-          sw_hit_r  <= sw_hit_now;
-          sw_drop_r <= sw_drop_now;
+          sw_hit_r   <= sw_hit_now;
+          sw_defer_r <= sw_defer_now;
+          sw_drop_r  <= sw_drop_now;
           close_r   <= close_now;
           calc_r    <= close_now && !st_summed.win_coasted;
         end else if (calibrating) begin

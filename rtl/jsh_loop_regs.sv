@@ -26,7 +26,7 @@ module jsh_loop_regs
 
   localparam logic [31:0] CN0_LOST_RESET = 32'h1E00_1A00;
   localparam logic [31:0] LOST_MS_RESET = 32'd500;
-  localparam logic [31:0] PLOCK_RESET = 32'h1D00_1B00;
+  localparam logic [31:0] PLOCK_RESET = 32'h1B00_1B00;
   localparam logic [31:0] FLOCK_RESET = 32'h1000_0800;
   localparam logic [9:0] CHANNEL_BASE = REG_LOOP_CH0[9:0];
 

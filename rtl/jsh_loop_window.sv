@@ -2,8 +2,9 @@
 //
 // We hold the pending symbol-sync switch of every channel and the latest
 // calibration interval of every band in flops beside the state RAM. For the
-// event in hand the module tells whether a switch closes or drops its window,
-// which coherent length and sync flag follow, and whether the dump is coasted.
+// event in hand the module tells whether a switch closes its window, waits a
+// symbol or is dropped, which coherent length and sync flag follow, and
+// whether the dump is coasted.
 module jsh_loop_window
   import jsh_pkg::*;
 #(
@@ -25,8 +26,13 @@ module jsh_loop_window
     input  logic        [   BAND_W-1:0] i_band,
     input  sidx_t                       i_sample,
     input  sidx_t                       i_prev_sample,
+    input  logic                        i_hold_sync,
     input  logic                        i_release,
+    input  logic                        i_release_defer,
+    input  logic                        i_rearm,
+    input  logic        [          3:0] i_rearm_coh,
     output logic                        o_hit,
+    output logic                        o_defer,
     output logic                        o_drop,
     output logic        [          3:0] o_coh,
     output logic                        o_sync,
@@ -87,12 +93,19 @@ module jsh_loop_window
 
   // Switch of the event. The switch epoch may lie past the 32-bit wrap, so it
   // is behind the dump when the difference modulo 2^32 has its top bit set.
+  // A sync switch due while i_hold_sync is set waits one symbol.
   logic sw_match;
+  logic sw_due;
   logic [EPOCH_W-1:0] sw_ahead;
+  logic [EPOCH_W-1:0] next_symbol;
+  logic kept;
+  logic rearm_now;
 
   assign sw_match = ev_pending && ev_gen == i_gen;
   assign sw_ahead = ev_epoch - i_epoch;
-  assign o_hit = sw_match && ev_epoch == i_epoch;
+  assign sw_due = sw_match && ev_epoch == i_epoch;
+  assign o_hit = sw_due && !(ev_sync && i_hold_sync);
+  assign o_defer = sw_due && ev_sync && i_hold_sync;
   assign o_drop = sw_match && sw_ahead[EPOCH_W-1];
   assign o_sync = ev_sync;
 
@@ -117,9 +130,12 @@ module jsh_loop_window
       end
 
       // A switch that arrived while this event was in flight stays pending
-      if (i_release && ev_toggle == sw_toggle_snap_r &&
+      if (i_release && !i_release_defer && kept &&
           !(i_sym_valid && CH_BITS'(i_sym.ch) == i_ch)) begin
         sw_pending_r[i_ch] <= 1'b0;
+      end
+      if (rearm_now) begin
+        sw_pending_r[i_ch] <= 1'b1;
       end
     end
   end
@@ -130,8 +146,23 @@ module jsh_loop_window
     end
   end
 
-  // Switch contents
+  // Switch contents. A waiting switch moves on by one symbol unless a new one replaced it,
+  // and a channel that leaves PLL gets its switch back one symbol on unless another waits.
+  assign next_symbol = i_epoch + EPOCH_W'(10);
+  assign kept = ev_toggle == sw_toggle_snap_r;
+  assign rearm_now = i_rearm && kept && !(i_sym_valid && CH_BITS'(i_sym.ch) == i_ch) &&
+      (!sw_match || (i_release && !i_release_defer));
+
   always_ff @(posedge i_clk) begin
+    if (i_release && i_release_defer && kept) begin
+      sw_epoch_r[i_ch] <= next_symbol;
+    end
+    if (rearm_now) begin
+      sw_gen_r[i_ch]   <= i_gen;
+      sw_epoch_r[i_ch] <= next_symbol;
+      sw_coh_r[i_ch]   <= i_rearm_coh;
+      sw_sync_r[i_ch]  <= 1'b1;
+    end
     if (i_sym_valid && 32'(i_sym.ch) < NUM_CHANNELS) begin
       sw_gen_r[CH_BITS'(i_sym.ch)]   <= i_sym.gen;
       sw_epoch_r[CH_BITS'(i_sym.ch)] <= i_sym.epoch;
