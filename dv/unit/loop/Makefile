@@ -31,7 +31,8 @@ TESTS := +test=smoke +test=pullin
 
 .PHONY: all lint loop loop_small loop_cal loop_cal_small loop_cn0 loop_jitter loop_jitter_short \
   loop_jitter_seeds loop_pullin loop_pullin_sweep loop_pullin_30 loop_pullin_profiles \
-  loop_pullin_profiles_short loop_false_lock loop_false_lock_long \
+  loop_pullin_profiles_short loop_pullin_switch loop_pullin_switch_30 loop_false_lock \
+  loop_false_lock_long loop_unlock \
   verilator_large verilator_small
 
 all: lint loop loop_small loop_cal loop_cal_small loop_jitter loop_jitter_short loop_cn0 loop_pullin \
@@ -115,6 +116,14 @@ loop_pullin_30:
 	$(MAKE) loop_pullin PULLIN_CN0=30 PULLIN_TRIALS=100 PULLIN_TAG=pullin30 \
 	  PULLIN_ARGS="+pll_bn=20 +fll_bn=2 +dll_bn=2 +min_percent=90"
 
+# Pull-in with the meander unit's switch to 10 ms windows
+loop_pullin_switch:
+	$(MAKE) loop_pullin PULLIN_TAG=switch PULLIN_ARGS="+switch"
+
+loop_pullin_switch_30:
+	$(MAKE) loop_pullin PULLIN_CN0=30 PULLIN_TRIALS=100 PULLIN_TAG=switch30 \
+	  PULLIN_ARGS="+switch +pll_bn=20 +fll_bn=2 +dll_bn=2 +min_percent=90"
+
 # Other loop orders, FLL bandwidths and sample rates than loop_pullin's
 PROFILES := order3:+order=3,+pll_bn=18 fll5:+fll_bn=5 fs8:+fs_mhz=8 fs40:+fs_mhz=40
 
@@ -127,6 +136,14 @@ loop_pullin_profiles:
 
 loop_pullin_profiles_short:
 	$(MAKE) loop_pullin_profiles PROFILE_TRIALS=100 PROFILE_CN0=35 PROFILE_TAG=short
+
+# 100 Hz steps at 35 dB-Hz in PLL, UNLOCK_STEPS of them per seed
+UNLOCK_STEPS ?= 100
+
+loop_unlock:
+	cd $(ROOT) && for seed in $(SEEDS); do \
+	  $(call sim_run,$(SRC) +test=unlock +steps=$(UNLOCK_STEPS),tb,$$seed) || exit 1; \
+	done
 
 # Noise alone: any frequency lock fails. Four seeds of 1000 s bound the rate below 1e-3 per s.
 loop_false_lock:

@@ -228,6 +228,15 @@ module tb;
     return ACC_W'($rtoi(value + ((value < 0.0) ? -0.5 : 0.5)));
   endfunction
 
+  // Cross-correlation of the noise-arm code with the ranging code, relative to the prompt's
+  // triangle: 3/511 at zero lag, 7/511 and -1/511 one chip to either side
+  function automatic real noise_leak(input real tau);
+    real c;
+    if (tau >= 0.0) c = 3.0 + 4.0 * ((tau > 1.0) ? 1.0 : tau);
+    else c = 3.0 - 4.0 * ((tau < -1.0) ? 1.0 : -tau);
+    return c / 511.0 / (triangle(tau) + 1.0e-9);
+  endfunction
+
   // One epoch of correlator sums: E, P, L, N, H as the lane would dump them
   task automatic make_dump(output corr_acc_t acc);
     real amp;
@@ -248,6 +257,10 @@ module tb;
     real l_i;
     real l_q;
     real sigma_epoch;
+    real noise_i;
+    real noise_q;
+    real noise_half_i;
+    real noise_half_q;
 
     amp = signal_on ? $sqrt(2.0 * SIGMA_SAMPLE * SIGMA_SAMPLE * (10.0 ** (cn0_dbhz / 10.0)) / fs) :
         0.0;
@@ -284,9 +297,15 @@ module tb;
         (sum_i[0] + sum_i[1]) ** 2 + (sum_q[0] + sum_q[1]) ** 2) / (amp * epoch_samples) ** 2 : 0.0;
     sigma_half = SIGMA_SAMPLE * $sqrt(epoch_samples / 2.0);
     sigma_epoch = SIGMA_SAMPLE * $sqrt(1.0 * epoch_samples);
+    noise_i = 0.0;
+    noise_q = 0.0;
     for (int half = 0; half < 2; half++) begin
-      sum_i[half] = sign * triangle(tau) * sum_i[half] + sigma_half * gauss();
-      sum_q[half] = sign * triangle(tau) * sum_q[half] + sigma_half * gauss();
+      noise_half_i = sigma_half * gauss();
+      noise_half_q = sigma_half * gauss();
+      sum_i[half] = sign * triangle(tau) * sum_i[half] + noise_half_i;
+      sum_q[half] = sign * triangle(tau) * sum_q[half] + noise_half_q;
+      noise_i += noise_half_i;
+      noise_q += noise_half_q;
     end
     e_i = (sum_i[0] + sum_i[1]) * (triangle(tau - HALF_SPACING) / (triangle(tau) + 1.0e-9));
     e_q = (sum_q[0] + sum_q[1]) * (triangle(tau - HALF_SPACING) / (triangle(tau) + 1.0e-9));
@@ -300,12 +319,14 @@ module tb;
     acc.e_q = to_acc(e_q + 0.5 * sigma_epoch * gauss());
     acc.l_i = to_acc(l_i + 0.5 * sigma_epoch * gauss());
     acc.l_q = to_acc(l_q + 0.5 * sigma_epoch * gauss());
-    acc.n_i = to_acc(sigma_epoch * gauss());
-    acc.n_q = to_acc(sigma_epoch * gauss());
+    acc.n_i = to_acc(noise_leak(tau) * (sum_i[0] + sum_i[1] - noise_i) + sigma_epoch * gauss());
+    acc.n_q = to_acc(noise_leak(tau) * (sum_q[0] + sum_q[1] - noise_q) + sigma_epoch * gauss());
   endtask
 
   // Event driving
   loop_ann_t last_ann;
+  real last_prompt_i;
+  real last_prompt_q;
   nco_update_t last_upd;
   logic got_upd;
   int coasted_seen;
@@ -374,6 +395,8 @@ module tb;
     event_in.apply_block = block_t'((next_sample >> 8) + 1 + UPDATE_DELAY);
     event_in.payload = acc;
     send_event(event_in, 1'b1);
+    last_prompt_i = $itor(acc.p_i);
+    last_prompt_q = $itor(acc.p_q);
     if (last_ann.coasted) coasted_seen++;
     if (last_upd.apply_block != event_in.apply_block) fail("apply block not copied");
     pending_sample.push_back(longint'(last_upd.apply_block) * 256);
@@ -522,33 +545,60 @@ module tb;
     stop_channel();
   endtask
 
-  // A 100 Hz step of the signal's frequency in PLL, which the 15 Hz PLL cannot follow. Phase lock
-  // must clear within a second at 1 ms windows.
-  task automatic test_unlock();
+  // A 100 Hz step of the signal's frequency in PLL, which the 15 Hz PLL cannot follow. With
+  // 1 ms windows the channel must leave PLL within UNLOCK_LIMIT_MS of every step, and over 20
+  // or more steps the median must be within UNLOCK_MEDIAN_MS and the 95th percentile within
+  // UNLOCK_P95_MS.
+  localparam int UNLOCK_LIMIT_MS = 300;
+  localparam int UNLOCK_MEDIAN_MS = 100;
+  localparam int UNLOCK_P95_MS = 150;
+
+  task automatic test_unlock(input int steps);
     real t_now;
     int  leave_ms;
+    int  times[$];
+    int  p95;
     set_profile(0, 15.0, 10.0, 1.0);
-    new_scenario(35.0, 2.0, 0.0);
-    start_channel(1500.0, 2'd0);
-    for (int k = 0; k < 1500; k++) run_epoch();
-    if (last_ann.state != TRK_PLL) fail("no PLL before the frequency step");
-    t_now = epoch_count * (epoch_samples / fs);
-    true_phase0 = true_phase(t_now) - (true_freq + 100.0) * t_now;
-    true_freq += 100.0;
-    leave_ms = -1;
-    for (int k = 0; k < 3000 && leave_ms < 0; k++) begin
-      run_epoch();
-      if (last_ann.state != TRK_PLL) leave_ms = k;
+    for (int n = 0; n < steps; n++) begin
+      new_scenario(35.0, 2.0, 0.0);
+      start_channel(1500.0, 2'd0);
+      for (int k = 0; k < 1500; k++) run_epoch();
+      if (last_ann.state != TRK_PLL) fail("no PLL before the frequency step");
+      t_now = epoch_count * (epoch_samples / fs);
+      true_phase0 = true_phase(t_now) - (true_freq + 100.0) * t_now;
+      true_freq += 100.0;
+      leave_ms = -1;
+      for (int k = 0; k < 3000 && leave_ms < 0; k++) begin
+        run_epoch();
+        if (last_ann.state != TRK_PLL) leave_ms = k;
+      end
+      $display("UNLOCK 100 Hz step at 35 dB-Hz: PLL left after %0d ms", leave_ms);
+      if (leave_ms < 0 || leave_ms > UNLOCK_LIMIT_MS) begin
+        fail($sformatf("phase lock held over %0d ms after the step", UNLOCK_LIMIT_MS));
+      end
+      times.push_back((leave_ms < 0) ? 3000 : leave_ms);
+      stop_channel();
     end
-    $display("UNLOCK 100 Hz step at 35 dB-Hz: PLL left after %0d ms", leave_ms);
-    if (leave_ms < 0 || leave_ms > 1000) fail("phase lock held over a second after the step");
-    stop_channel();
+    times.sort();
+    p95 = times[(95 * steps + 99) / 100 - 1];
+    $display(
+        "UNLOCK_SUMMARY %0d steps: PLL left after median %0d ms, 95th percentile %0d ms, fastest %0d ms, slowest %0d ms",
+        steps, times[steps/2], p95, times[0], times[$]);
+    if (steps >= 20 && times[steps/2] > UNLOCK_MEDIAN_MS) begin
+      fail($sformatf("median time to leave PLL over %0d ms", UNLOCK_MEDIAN_MS));
+    end
+    if (steps >= 20 && p95 > UNLOCK_P95_MS) begin
+      fail($sformatf("95th percentile of the time to leave PLL over %0d ms", UNLOCK_P95_MS));
+    end
   endtask
 
   // Pull-in from acquisition results. A trial locks when it enters PLL and stays there for
   // PULLIN_HOLD_MS, and its lock time is that entry.
   localparam int PULLIN_LIMIT_MS = 3000;
   localparam int PULLIN_HOLD_MS = 1000;
+  localparam int PULLIN_SWITCH_MS = 2000;
+  int switch_wrong_phase = 0;
+  int switch_no_sync = 0;
 
   real pullin_cn0 = 39.0;
   real pullin_pll_bn = 15.0;
@@ -557,26 +607,96 @@ module tb;
   int  pullin_order = 2;
   int  min_percent = 100;
 
+  // Symbol sync as the meander unit declares it with its reset values (SYNC_MIN 200,
+  // SYNC_MARGIN 16, SYNC_RATIO 20 and 10 ms windows after sync). The sync check and the
+  // return to 1 ms windows are not modelled.
+  localparam int SYNC_MIN = 200;
+  localparam int SYNC_MARGIN = 16;
+  localparam int SYNC_RATIO = 20;
+  localparam int SYNC_COH_MS = 10;
+
+  logic switch_model = 1'b0;
+  int   sync_hist[10];
+  int   sync_compared;
+  logic sync_prev_valid;
+  real  sync_prev_i;
+  real  sync_prev_q;
+  int   sync_epoch;
+  int   sync_phase;
+
+  task automatic sync_reset();
+    foreach (sync_hist[r]) sync_hist[r] = 0;
+    sync_compared = 0;
+    sync_prev_valid = 1'b0;
+    sync_epoch = -1;
+    sync_phase = -1;
+  endtask
+
+  // One dump through the histogram. The dump with epoch field k = epoch_count has residue
+  // k mod 10, and with the testbench's symbols starting at epochs that are multiples of 10
+  // the right phase is 1.
+  task automatic sync_step();
+    int r;
+    int best;
+    int second;
+    longint switch_epoch;
+    if (sync_epoch >= 0) return;
+    r = int'(epoch_count % 10);
+    if (sync_prev_valid) begin
+      if (last_prompt_i * sync_prev_i + last_prompt_q * sync_prev_q < 0.0) sync_hist[r]++;
+      sync_compared++;
+    end
+    sync_prev_i = last_prompt_i;
+    sync_prev_q = last_prompt_q;
+    sync_prev_valid = 1'b1;
+    if (sync_compared < SYNC_MIN) return;
+    best = 0;
+    for (int b = 1; b < 10; b++) if (sync_hist[b] > sync_hist[best]) best = b;
+    second = 0;
+    for (int b = 0; b < 10; b++) if (b != best && sync_hist[b] > second) second = sync_hist[b];
+    if (sync_hist[best] - second < SYNC_MARGIN || 16 * sync_hist[best] < SYNC_RATIO * second) return;
+    sync_phase = best;
+    sync_epoch = int'(epoch_count);
+    switch_epoch = epoch_count + 2 + ((best + 7 - r) % 10);
+    @(posedge clk);
+    sym_valid <= 1'b1;
+    sym.ch <= 6'd3;
+    sym.gen <= gen;
+    sym.epoch <= 32'(switch_epoch);
+    sym.coh_ms <= 4'(SYNC_COH_MS);
+    sym.sync <= 1'b1;
+    @(posedge clk);
+    sym_valid <= 1'b0;
+  endtask
+
+  // With the switch modelled, a trial locks when the channel has stayed in PLL for
+  // PULLIN_HOLD_MS of windows after the switch, and the run's mean Doppler is the one judged.
   task automatic pullin_trial(input int trial, input real freq_error, input real code_error,
                               output int lock_ms);
     int  entry_ms;
     int  pll_run;
+    int  long_run;
     int  k;
     real final_error;
     real doppler_sum;
     int  entries;
     int  freq_lock_ms;
+    int  run_limit;
     data_bits.delete();
     new_scenario(pullin_cn0, freq_error, code_error);
     start_channel(1500.0, 2'd0);
+    sync_reset();
     lock_ms = -1;
     entry_ms = -1;
     pll_run = 0;
+    long_run = 0;
     doppler_sum = 0.0;
     entries = 0;
     freq_lock_ms = -1;
-    for (k = 0; k < PULLIN_LIMIT_MS + PULLIN_HOLD_MS && lock_ms < 0; k++) begin
+    run_limit = PULLIN_LIMIT_MS + PULLIN_HOLD_MS + (switch_model ? PULLIN_SWITCH_MS : 0);
+    for (k = 0; k < run_limit && lock_ms < 0; k++) begin
       run_epoch();
+      if (switch_model) sync_step();
       if (debug && k % 50 == 0) begin
         $display(
             "  k=%0d state=%0d phase=%0d freq=%0d doppler error %0.1f Hz code error %0.3f chip", k,
@@ -591,16 +711,21 @@ module tb;
           doppler_sum = 0.0;
         end
         pll_run++;
+        if (last_ann.coh_ms == 4'(SYNC_COH_MS)) long_run++;
         doppler_sum += word_to_hz(last_upd.doppler);
       end else begin
-        pll_run = 0;
+        pll_run  = 0;
+        long_run = 0;
       end
-      if (pll_run == PULLIN_HOLD_MS && entry_ms < PULLIN_LIMIT_MS) lock_ms = entry_ms;
+      if (entry_ms < PULLIN_LIMIT_MS && (switch_model ? long_run == PULLIN_HOLD_MS :
+                                        pll_run == PULLIN_HOLD_MS)) begin
+        lock_ms = entry_ms;
+      end
     end
 
     // A lock on a false frequency or off the code peak is no lock. The frequency is the mean
-    // word over the hold, because the last word carries the proportional term.
-    final_error = (lock_ms >= 0) ? true_freq - doppler_sum / PULLIN_HOLD_MS :
+    // word over the run, because the last word carries the proportional term.
+    final_error = (lock_ms >= 0) ? true_freq - doppler_sum / pll_run :
         true_freq - word_to_hz(last_upd.doppler);
     if (lock_ms >= 0 && (final_error > 5.0 || final_error < -5.0 || code_error_mid > 0.1 ||
                          code_error_mid < -0.1)) begin
@@ -612,6 +737,13 @@ module tb;
         "TRIAL %0d start %0.1f Hz %0.3f chip: %s %0d ms, frequency error %0.2f Hz, frequency lock at %0d ms, %0d PLL entries",
         trial, freq_error, code_error, (lock_ms >= 0) ? "PLL after" : "no lock in",
         (lock_ms >= 0) ? lock_ms : k, final_error, freq_lock_ms, entries);
+    if (switch_model) begin
+      $display("SWITCH_TRIAL %0d sync at %0d ms on phase %0d, %s", trial, sync_epoch, sync_phase,
+               (entry_ms >= 0 && entry_ms < sync_epoch && lock_ms == entry_ms) ?
+               "PLL held through the switch" : "PLL entered after the switch");
+      if (sync_epoch >= 0 && sync_phase != 1) switch_wrong_phase++;
+      if (sync_epoch < 0) switch_no_sync++;
+    end
     stop_channel();
   endtask
 
@@ -639,7 +771,7 @@ module tb;
   endfunction
 
   // Noise alone. A channel runs closed loop for a minute at a time, with LOST held off so that
-  // the detectors keep running, and every frequency lock it sets is a false one.
+  // the detectors keep running, and every frequency or phase lock it sets is a false one.
   task automatic test_false_lock(input int seconds);
     int   freq_sets;
     int   phase_sets;
@@ -680,6 +812,7 @@ module tb;
         total_ms / 1000, freq_sets, freq_ms, poisson_upper(freq_sets) * 1000.0 / total_ms,
         phase_sets, phase_ms);
     if (freq_sets != 0) fail("frequency lock on noise");
+    if (phase_sets != 0) fail("phase lock on noise");
     reg_write(WIN_LOOP + REG_LOOP_LOST_MS, 32'd500);
   endtask
 
@@ -738,6 +871,10 @@ module tb;
         "PULLIN_ACQ %0.0f dB-Hz, PLL %0.1f Hz order %0d, FLL %0.1f Hz, DLL %0.1f Hz, %0.0f MS/s: %0d of %0d locked (95%% interval %0.4f to %0.4f), PLL after median %0d ms, worst %0d ms",
         pullin_cn0, pullin_pll_bn, pullin_order, pullin_fll_bn, pullin_dll_bn, fs / 1.0e6,
         times.size(), trials, low, high, median, (times.size() > 0) ? times[$] : -1);
+    if (switch_model) begin
+      $display("SWITCH_SUMMARY %0d trials synced on a wrong phase, %0d never synced",
+               switch_wrong_phase, switch_no_sync);
+    end
     if (100 * (trials - failed) < min_percent * trials) begin
       fail($sformatf("%0d of %0d trials did not lock", failed, trials));
     end
@@ -796,7 +933,7 @@ module tb;
   // The reference is the C/N0 of the prompt the testbench generated: the truth less the
   // loss from its own code and carrier errors, which the estimator sees and cannot remove
   task automatic test_cn0();
-    real truth[5] = '{30.0, 35.0, 40.0, 45.0, 50.0};
+    real truth[7] = '{30.0, 35.0, 40.0, 45.0, 50.0, 55.0, 60.0};
     real sum;
     int count;
     real mean;
@@ -917,7 +1054,7 @@ module tb;
     logic error;
     logic refused;
     reg_read(WIN_LOOP + REG_LOOP_PLOCK, rdata);
-    if (rdata != 32'h1D00_1B00) fail("PLOCK reset value");
+    if (rdata != 32'h1B00_1B00) fail("PLOCK reset value");
     profile_in_use <= 4'b0010;
     reg_access(1'b1, WIN_LOOP + 16'h0040, 32'h1234, rdata, error, refused);
     if (!refused || rdata[3:0] != CMD_WRITE_LOCKED) fail("locked profile write not refused");
@@ -1324,7 +1461,7 @@ module tb;
         test_pull_in(250.0);
         test_pull_in(400.0);
         test_data_edges();
-        test_unlock();
+        test_unlock(1);
       end
       "pullin_acq": begin
         if (!$value$plusargs("trials=%d", trials)) trials = 100;
@@ -1334,8 +1471,15 @@ module tb;
         void'($value$plusargs("dll_bn=%f", pullin_dll_bn));
         void'($value$plusargs("order=%d", pullin_order));
         void'($value$plusargs("min_percent=%d", min_percent));
-        cycle_limit = 64'(trials) * (PULLIN_LIMIT_MS + PULLIN_HOLD_MS + 10) * CYCLES_PER_EPOCH;
+        if ($test$plusargs("switch")) switch_model = 1'b1;
+        cycle_limit = 64'(trials) * (PULLIN_LIMIT_MS + PULLIN_HOLD_MS + PULLIN_SWITCH_MS + 10) *
+            CYCLES_PER_EPOCH;
         test_pull_in_acq(trials);
+      end
+      "unlock": begin
+        if (!$value$plusargs("steps=%d", trials)) trials = 100;
+        cycle_limit = 64'(trials) * 4600 * CYCLES_PER_EPOCH;
+        test_unlock(trials);
       end
       "false_lock": begin
         cycle_limit = 64'(seconds + 2) * 1000 * CYCLES_PER_EPOCH * 2;
