@@ -347,7 +347,8 @@ C/N0
 
 The estimator compares prompt power with noise-arm power over a period of at
 least 50 ms of non-coasted windows of one length. At the first window of a
-period it picks ``sh = max(0, bitlen(M_N) - 10)`` and keeps it for the period.
+period it picks ``sh = max(0, bitlen(max(M_P, M_N)) - 14)`` and keeps it for
+the period.
 Each window then adds ``mp^2`` and ``mn^2`` to the 40-bit sums PS and NS, with
 ``mp = min(M_P >> sh, 65535)`` and ``mn = min(M_N >> sh, 65535)``, and adds
 ``Nw`` to the period's ms count. A window whose ``Nw`` differs from the
@@ -366,10 +367,17 @@ below the leading one (``f = ((x << 6) >> k) & 63``),
 10 log10 x = 3.0103 log2 x and 24660 / 8192 = 3.0103.
 
 The reported C/N0 is ``cn0 = c`` after the first period and
-``cn0 = cn0 + ((c - cn0) >>> 2)`` after later ones. The noise arm still sees
-the signal through the cross-correlation of the two codes (3/511 at zero
-lag, up to 7/511 within a chip), so estimates above about 55 dB-Hz at 1 ms
-read low.
+``cn0 = cn0 + ((c - cn0) >>> 2)`` after later ones.
+
+We take the shift from the larger of the two magnitudes so that a strong
+prompt cannot saturate mp. With the shift set by the noise arm alone, a first
+window whose noise magnitude happened to read low clipped the prompt of the
+whole period at 65535, and at 60 dB-Hz the estimate read 0.61 dB low on
+average and 1.29 dB low on one of 16 seeds (``loop_cn0``). The 14 bits leave
+a factor of four for the magnitudes to grow within the period. The noise arm
+still sees the signal through the cross-correlation of the two codes (3/511
+at zero lag, 7/511 and -1/511 a chip to either side), which at 60 dB-Hz with
+1 ms windows adds about 3 % to NS and lowers the estimate by about 0.15 dB.
 
 We average over at least 50 ms because c is the log of a noisy ratio, which
 reads low on average. At 30 dB-Hz with 1 ms windows X has a relative spread of
@@ -605,7 +613,7 @@ L = (8000, 3300), H = (6100, 2400) and N = (900, -1300).
 * The update carries ``doppler = -123076``, ``code_corr = 70`` and the dump's
   apply block.
 
-For the C/N0 step with one-dump windows, sh = bitlen(2605) - 10 = 2. A period
+For the C/N0 step with one-dump windows, sh = bitlen(21408) - 14 = 1. A period
 with PS = 572878080 and NS = 8476020 gives log2q(X) = 7444,
 log2q(NS) = 5891 and c = ((1553 x 24660) >>> 13) + 7680 = 12354, which is
 48.26 dB-Hz.
