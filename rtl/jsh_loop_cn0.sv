@@ -1,7 +1,7 @@
 // C/N0 estimator and LOST count of a closing window
 //
 // Each window adds its scaled prompt and noise-arm powers to the period sums.
-// When a period of 20 ms or more ends, the estimate is formed from the log2 of
+// When a period of 50 ms or more ends, the estimate is formed from the log2 of
 // the power excess over the noise, filtered, compared with the code-lock and
 // LOST thresholds, and the LOST count of a closed-loop channel is advanced.
 // The module runs on the loop processor's step counter and returns the loop
@@ -51,12 +51,17 @@ module jsh_loop_cn0
   logic [POWER_W-1:0] sq_n_r;
   logic signed [ACC48_W-1:0] cn0_mul_r;
 
-  // Magnitude shift for the period
+  // Magnitude shift for the period, from the larger of the two magnitudes so that a strong
+  // prompt does not saturate
+  logic [5:0] len_mp;
   logic [5:0] len_mn;
+  logic [5:0] len_max;
   logic [4:0] sh_new;
 
-  assign len_mn = bit_length(POWER_W'(i_mag_n));
-  assign sh_new = (len_mn > 6'd10) ? 5'(len_mn - 6'd10) : 5'd0;
+  assign len_mp  = bit_length(POWER_W'(i_mag_p));
+  assign len_mn  = bit_length(POWER_W'(i_mag_n));
+  assign len_max = (len_mp > len_mn) ? len_mp : len_mn;
+  assign sh_new  = (len_max > 6'd14) ? 5'(len_max - 6'd14) : 5'd0;
 
   // Candidate, with the offset table read by compare because 11 entries do
   // not fill the index
