@@ -1,8 +1,8 @@
 // Meander and time-mark unit: annotations, switches and FIFO entries against
-// the chapter model, and string epochs against the signal truth
+// the reference model, and string epochs against the signal truth
 module tb_meander;
   import jsh_pkg::*;
-  import mtm_model_pkg::*;
+  import jsh_model_pkg::*;
   import jsh_unit_tb_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 20000000;
@@ -66,14 +66,18 @@ module tb_meander;
     $fatal(1, "watchdog");
   end
 
+  jsh_mtm_model model = new();
+
   // Register bus, shared by the test and the FIFO reader
   jsh_reg_driver bus = new(reg_bus, WIN_MTM);
 
+  // The model takes every write that the unit accepted
   task automatic reg_write(input logic [REG_ADDR_W-1:0] offset, input logic [31:0] wdata);
     reg_rsp_t rsp;
     bus.write(offset, wdata, rsp);
     if (rsp.error || rsp.refused)
       fail($sformatf("write %h = %h: error %0b refused %0b", offset, wdata, rsp.error, rsp.refused));
+    else jsh_mtm_window::apply(model, offset, wdata);
   endtask
 
   task automatic reg_read(input logic [REG_ADDR_W-1:0] offset, output logic [31:0] rdata);
@@ -82,12 +86,10 @@ module tb_meander;
     if (rsp.error) fail($sformatf("read %h: error", offset));
   endtask
 
-  // Model and expectations
-  mtm_model model = new();
+  // Expectations. The model's FIFO holds the entries still to be read.
   chain_event_t expect_ev[$];
   mtm_ann_t expect_ann[$];
   sym_switch_t expect_sym[$];
-  logic [31:0] expect_entry[$];
   int expect_entry_epoch[$];
   int expect_entry_ch[$];
 
@@ -204,15 +206,24 @@ module tb_meander;
   chain_event_t drive_queue[$];
   int gap_max = 3;
 
+  // Phase that the testbench forces onto the next sync decision, -1 for none. Only the phase
+  // held changes, the switch still names the best bin.
+  int forced_phase = -1;
+
   task automatic push_event(chain_event_t cev);
-    result_t res = model.process(cev);
-    if (res.forwarded) begin
-      expect_ev.push_back(cev);
-      expect_ann.push_back(res.ann);
+    jsh_mtm_outcome outcome;
+    int dropped = model.dropped_entries;
+    outcome = model.take(cev);
+    if (outcome.switched && outcome.switch_out.sync && forced_phase >= 0) begin
+      model.channels[cev.ev.ch].phase = forced_phase;
+      forced_phase = -1;
     end
-    if (res.switch_valid) expect_sym.push_back(res.switch_value);
-    if (res.entry_valid) begin
-      expect_entry.push_back(res.entry);
+    if (outcome.forwarded) begin
+      expect_ev.push_back(cev);
+      expect_ann.push_back(outcome.cev.mtm);
+    end
+    if (outcome.switched) expect_sym.push_back(outcome.switch_out);
+    if (outcome.entry_valid && model.dropped_entries == dropped) begin
       expect_entry_epoch.push_back(int'(cev.ev.epoch - truth[int'(cev.ev.ch)].epoch_base));
       expect_entry_ch.push_back(int'(cev.ev.ch));
     end
@@ -324,10 +335,10 @@ module tb_meander;
       fail($sformatf("FIFO read %h without the valid bit", entry));
       return;
     end
-    if (expect_entry.size() == 0) begin
+    if (model.fifo.size() == 0) begin
       fail($sformatf("unexpected FIFO entry %h", entry));
     end else begin
-      logic [31:0] want = expect_entry.pop_front();
+      logic [31:0] want = model.fifo.pop_front();
       int epoch = expect_entry_epoch.pop_front();
       int ch = expect_entry_ch.pop_front();
       entries_seen++;
@@ -485,11 +496,6 @@ module tb_meander;
   task automatic write_settings(int sync_min, int margin, int ratio, int tolerance, int miss);
     reg_write(REG_MTM_SYNC, {8'(ratio), 8'(margin), 16'(sync_min)});
     reg_write(REG_MTM_MARK, {20'd0, 4'(miss), 3'd0, 5'(tolerance)});
-    model.sync_min = sync_min;
-    model.sync_margin = margin;
-    model.sync_ratio = ratio;
-    model.tolerance = tolerance;
-    model.miss_limit = miss;
   endtask
 
   task automatic clear_results();
@@ -670,8 +676,10 @@ module tb_meander;
     logic [31:0] value;
     reg_rsp_t rsp;
     int irq_start;
+    int dropped;
+    int dropped_start;
     write_settings(60, 8, 16, 3, 2);
-    model.allow_overflow = 1;
+    dropped_start = model.dropped_entries;
     for (int c = 0; c < 6; c++) begin
       setup_channel(c, c, 10 * c, 5000.0, 200.0);
       start_channel(c);
@@ -688,21 +696,19 @@ module tb_meander;
     wait_idle();
     reg_read(REG_MTM_FIFO_STATUS, value);
     if (value[8:0] != 9'd256 || !value[16]) fail($sformatf("FIFO status %h after overflow", value));
-    if (irq_total - irq_start != model.overflows)
-      fail($sformatf(
-           "%0d overflow pulses, model dropped %0d", irq_total - irq_start, model.overflows));
-    if (model.overflows < 10) fail("overflow test did not overflow");
+    dropped = model.dropped_entries - dropped_start;
+    if (irq_total - irq_start != dropped)
+      fail($sformatf("%0d overflow pulses, model dropped %0d", irq_total - irq_start, dropped));
+    if (dropped < 10) fail("overflow test did not overflow");
     reg_write(REG_MTM_FIFO_STATUS, 32'h0001_0000);
     reg_read(REG_MTM_FIFO_STATUS, value);
     if (value[16]) fail("overflow flag not cleared");
-    model.allow_overflow = 0;
     drain_fifo();
-    if (expect_entry.size() != 0) fail($sformatf("%0d entries missing", expect_entry.size()));
+    if (model.fifo.size() != 0) fail($sformatf("%0d entries missing", model.fifo.size()));
     reg_read(REG_MTM_FIFO_STATUS, value);
     if (value[8:0] != 0) fail("FIFO not empty after draining");
     foreach (chans[i]) stop_channel(chans[i]);
     wait_idle();
-    model.fifo_level = 0;
   endtask
 
   task automatic test_random();
@@ -838,7 +844,7 @@ module tb_meander;
     write_settings(100, 16, 20, 3, 2);
     setup_channel(10, 3, 40, 4000.0, 600.0);
     wrong = (true_phase(10) + 5) % 10;
-    model.forced_phase = wrong;
+    forced_phase = wrong;
     forced_sync_phase = 4'(wrong);
     force dut.sync_phase = forced_sync_phase;
     start_channel(10);
@@ -869,7 +875,6 @@ module tb_meander;
     int chans[$] = '{8};
     write_settings(100, 16, 20, 3, 2);
     reg_write(REG_MTM_PATTERN, 32'h3FFF_FFFF);
-    model.pattern = 30'h3FFF_FFFF;
     setup_channel(8, 2, 50, 4000.0, 600.0);
     start_channel(8);
     reader_on = 1'b1;
@@ -887,7 +892,6 @@ module tb_meander;
     stop_channel(8);
     wait_idle();
     reg_write(REG_MTM_PATTERN, 32'h3E37_5096);
-    model.pattern = MARK_PATTERN;
   endtask
 
   // Phase lock comes at 800 ms and drops for single milliseconds later on
@@ -1069,8 +1073,7 @@ module tb_meander;
     wait_idle();
     if (expect_ev.size() != 0) fail($sformatf("%0d events never left", expect_ev.size()));
     if (expect_sym.size() != 0) fail($sformatf("%0d switches never sent", expect_sym.size()));
-    if (expect_entry.size() != 0)
-      fail($sformatf("%0d FIFO entries never read", expect_entry.size()));
+    if (model.fifo.size() != 0) fail($sformatf("%0d FIFO entries never read", model.fifo.size()));
     $display("%s: %0d FIFO entries, %0d symbols and %0d data bits checked against the signal",
              test_name, entries_seen, symbols_checked, bits_checked);
     if (errors == 0) $display("PASS");
