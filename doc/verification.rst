@@ -143,8 +143,15 @@ start again on their satellites. Drops are allowed only in runs whose fault
 can make them, and ``REC_DROPPED`` must then equal the records that the model
 formed and memory lacks. At the end every symbol FIFO entry must match the
 model and ``LOAD_KHZ`` must read 0. Open-loop channels on their satellite at
-44 dB-Hz or more must show at least four times the noise arm's power in the
-prompt.
+44 dB-Hz or more must show more prompt power than the noise arm's, summed over
+their dumps after the first, by a factor that grows with the number of those
+dumps. At 44 dB-Hz on a 1-bit band at 39.1 MS/s next to 15 satellites of 52
+dB-Hz, one dump is expected to give 16.1 times the noise arm's power, but the
+noise arm of one dump is an exponential variable, so a fixed factor of 4 fails
+such a channel weighed on one dump 4% of the time. The factor is the one that
+the channel reaches with probability 1 - 10^-5
+(``dv/scripts/power_check.py``): 0.46 for one dump, 2.66 for four and 6.01 for
+sixteen or more.
 
 CI runs seeds 1 to 24 on the small build and 1 to 16 on the large build
 (``top_constrained_small_N`` and ``top_constrained_large_N``). A seed that

@@ -223,6 +223,21 @@ class jsh_scoreboard;
     power_dumps[ch]++;
   endfunction
 
+  // Lowest summed prompt to noise-arm power that a channel on a 44 dB-Hz satellite of a 1-bit
+  // band, next to 15 others of 52 dB-Hz, reaches with probability 1 - 1e-5 over 1 to 16 weighed
+  // dumps (dv/scripts/power_check.py). One dump expects 16.1, but the noise arm of a single dump
+  // is exponential, so a fixed 4 fails such a channel 4% of the time. Beyond 16 dumps the last
+  // value holds, which only makes the check easier.
+  function real power_threshold(int dumps);
+    real levels[16] = '{0.456, 1.385, 2.087, 2.656, 3.135, 3.548, 3.912, 4.235, 4.527, 4.792,
+                       5.035, 5.258, 5.466, 5.658, 5.839, 6.008};
+    return levels[(dumps > 16) ? 15 : dumps - 1];
+  endfunction
+
+  function bit sees_satellite(int ch);
+    return prompt_power[ch] >= power_threshold(power_dumps[ch]) * noise_power[ch];
+  endfunction
+
   // After the drain: nothing may be left on either side
   function void final_check(longint unsigned final_index[NUM_BANDS]);
     longint unsigned tics;
@@ -283,12 +298,13 @@ class jsh_scoreboard;
       if (!on_signal[c]) continue;
       if (power_dumps[c] == 0)
         jsh_check::fail($sformatf("channel %0d: no full epoch to weigh, the run is too short", c));
-      else if (prompt_power[c] < 4.0 * noise_power[c])
+      else if (!sees_satellite(c))
         jsh_check::fail($sformatf(
-                        "channel %0d does not see its satellite: prompt %.3g noise %.3g",
+                        "channel %0d does not see its satellite: prompt %.3g noise %.3g over %0d dumps",
                         c,
                         prompt_power[c],
-                        noise_power[c]
+                        noise_power[c],
+                        power_dumps[c]
                         ));
     end
   endfunction

@@ -389,9 +389,10 @@ class jsh_test_constrained extends jsh_error_test;
     foreach (env.scoreboard.on_signal[c]) begin
       if (!env.scoreboard.on_signal[c] || env.scoreboard.power_dumps[c] == 0) continue;
       weighed++;
-      if (env.scoreboard.prompt_power[c] < 4.0 * env.scoreboard.noise_power[c])
-        jsh_check::fail($sformatf("channel %0d does not see its satellite: prompt %.3g noise %.3g",
-                                  c, env.scoreboard.prompt_power[c], env.scoreboard.noise_power[c]));
+      if (!env.scoreboard.sees_satellite(c))
+        jsh_check::fail($sformatf("channel %0d does not see its satellite: prompt %.3g noise %.3g over %0d dumps",
+                                  c, env.scoreboard.prompt_power[c], env.scoreboard.noise_power[c],
+                                  env.scoreboard.power_dumps[c]));
     end
     $display("%s: %0d channels weighed on their satellite", name, weighed);
   endfunction
