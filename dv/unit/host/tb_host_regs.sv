@@ -1,6 +1,7 @@
 // Register slave: decode, SLVERR, W1C, refusals, write first, reset mid-transfer
 module tb_host_regs;
   import jsh_pkg::*;
+  import jsh_unit_tb_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int RANDOM_ACCESSES = 3000;
@@ -16,23 +17,7 @@ module tb_host_regs;
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
 
-  logic [REG_ADDR_W-1:0] awaddr = '0;
-  logic awvalid = 1'b0;
-  logic awready;
-  logic [REG_DATA_W-1:0] wdata = '0;
-  logic [3:0] wstrb = 4'hF;
-  logic wvalid = 1'b0;
-  logic wready;
-  logic [1:0] bresp;
-  logic bvalid;
-  logic bready = 1'b0;
-  logic [REG_ADDR_W-1:0] araddr = '0;
-  logic arvalid = 1'b0;
-  logic arready;
-  logic [REG_DATA_W-1:0] rdata;
-  logic [1:0] rresp;
-  logic rvalid;
-  logic rready = 1'b0;
+  jsh_axil_if axil (.clk(clk));
   reg_req_t [NUM_REG_UNITS-1:0] req;
   reg_rsp_t [NUM_REG_UNITS-1:0] rsp;
   logic [NUM_IRQ-1:0] irq_set = '0;
@@ -41,23 +26,23 @@ module tb_host_regs;
   jsh_host_regs dut (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
-      .i_axil_awaddr (awaddr),
-      .i_axil_awvalid(awvalid),
-      .o_axil_awready(awready),
-      .i_axil_wdata  (wdata),
-      .i_axil_wstrb  (wstrb),
-      .i_axil_wvalid (wvalid),
-      .o_axil_wready (wready),
-      .o_axil_bresp  (bresp),
-      .o_axil_bvalid (bvalid),
-      .i_axil_bready (bready),
-      .i_axil_araddr (araddr),
-      .i_axil_arvalid(arvalid),
-      .o_axil_arready(arready),
-      .o_axil_rdata  (rdata),
-      .o_axil_rresp  (rresp),
-      .o_axil_rvalid (rvalid),
-      .i_axil_rready (rready),
+      .i_axil_awaddr (axil.awaddr),
+      .i_axil_awvalid(axil.awvalid),
+      .o_axil_awready(axil.awready),
+      .i_axil_wdata  (axil.wdata),
+      .i_axil_wstrb  (axil.wstrb),
+      .i_axil_wvalid (axil.wvalid),
+      .o_axil_wready (axil.wready),
+      .o_axil_bresp  (axil.bresp),
+      .o_axil_bvalid (axil.bvalid),
+      .i_axil_bready (axil.bready),
+      .i_axil_araddr (axil.araddr),
+      .i_axil_arvalid(axil.arvalid),
+      .o_axil_arready(axil.arready),
+      .o_axil_rdata  (axil.rdata),
+      .o_axil_rresp  (axil.rresp),
+      .o_axil_rvalid (axil.rvalid),
+      .i_axil_rready (axil.rready),
       .o_req         (req),
       .i_rsp         (rsp),
       .i_irq_set     (irq_set),
@@ -66,7 +51,6 @@ module tb_host_regs;
 
   int errors = 0;
   int cycle = 0;
-  int max_delay = 3;
 
   task automatic fail(input string message);
     errors++;
@@ -210,73 +194,13 @@ module tb_host_regs;
   logic [NUM_IRQ-1:0] model_irq_enable = '0;
   logic [REG_DATA_W-1:0] model_refusal = '0;
 
-  // AXI4-Lite master: drive on the falling edge, a transfer happens on the
-  // rising edge where valid and ready are both high
-  task automatic write_channels(input logic [REG_ADDR_W-1:0] addr,
-                                input logic [REG_DATA_W-1:0] data);
-    fork
-      begin
-        repeat ($urandom_range(0, max_delay)) @(negedge clk);
-        awaddr  = addr;
-        awvalid = 1'b1;
-        do @(posedge clk); while (!awready);
-        @(negedge clk);
-        awvalid = 1'b0;
-        awaddr  = $urandom;
-      end
-      begin
-        repeat ($urandom_range(0, max_delay)) @(negedge clk);
-        wdata  = data;
-        wstrb  = 4'($urandom);
-        wvalid = 1'b1;
-        do @(posedge clk); while (!wready);
-        @(negedge clk);
-        wvalid = 1'b0;
-        wdata  = $urandom;
-      end
-    join
-  endtask
+  // AXI4-Lite master with random delays, strobes and idle values
+  jsh_axil_driver host = new(axil);
 
-  task automatic write_response(output logic [1:0] resp);
-    repeat ($urandom_range(0, max_delay)) @(negedge clk);
-    bready = 1'b1;
-    do @(posedge clk); while (!bvalid);
-    resp = bresp;
-    @(negedge clk);
-    bready = 1'b0;
-  endtask
-
-  task automatic axil_write(input logic [REG_ADDR_W-1:0] addr, input logic [REG_DATA_W-1:0] data,
-                            output logic [1:0] resp);
-    write_channels(addr, data);
-    write_response(resp);
-  endtask
-
-  task automatic read_address(input logic [REG_ADDR_W-1:0] addr);
-    repeat ($urandom_range(0, max_delay)) @(negedge clk);
-    araddr  = addr;
-    arvalid = 1'b1;
-    do @(posedge clk); while (!arready);
-    @(negedge clk);
-    arvalid = 1'b0;
-    araddr  = $urandom;
-  endtask
-
-  task automatic read_response(output logic [REG_DATA_W-1:0] data, output logic [1:0] resp);
-    repeat ($urandom_range(0, max_delay)) @(negedge clk);
-    rready = 1'b1;
-    do @(posedge clk); while (!rvalid);
-    data = rdata;
-    resp = rresp;
-    @(negedge clk);
-    rready = 1'b0;
-  endtask
-
-  task automatic axil_read(input logic [REG_ADDR_W-1:0] addr, output logic [REG_DATA_W-1:0] data,
-                           output logic [1:0] resp);
-    read_address(addr);
-    read_response(data, resp);
-  endtask
+  initial begin
+    host.max_delay = 3;
+    host.scramble = 1;
+  end
 
   // Expected results of one access, checked against the unit log
   task automatic check_write(input logic [REG_ADDR_W-1:0] addr, input logic [REG_DATA_W-1:0] data,
@@ -420,11 +344,11 @@ module tb_host_regs;
   task automatic reset_dut(input int cycles);
     @(negedge clk);
     rst_n   = 1'b0;
-    awvalid = 1'b0;
-    wvalid  = 1'b0;
-    arvalid = 1'b0;
-    bready  = 1'b0;
-    rready  = 1'b0;
+    axil.awvalid = 1'b0;
+    axil.wvalid  = 1'b0;
+    axil.arvalid = 1'b0;
+    axil.bready  = 1'b0;
+    axil.rready  = 1'b0;
     repeat (cycles) @(negedge clk);
     rst_n = 1'b1;
     unit_log.delete();
@@ -437,10 +361,10 @@ module tb_host_regs;
   // No ready in reset nor in the first cycle after it, and no valid once the
   // first reset edge has passed
   always @(posedge clk) begin
-    if ($past(!rst_n) && (awready || wready || arready)) begin
+    if ($past(!rst_n) && (axil.awready || axil.wready || axil.arready)) begin
       fail("ready in reset or in the cycle after it");
     end
-    if (!rst_n && $past(!rst_n) && (bvalid || rvalid)) begin
+    if (!rst_n && $past(!rst_n) && (axil.bvalid || axil.rvalid)) begin
       fail("response valid in reset");
     end
   end
@@ -467,32 +391,32 @@ module tb_host_regs;
     repeat (3) @(negedge clk);
 
     // Fixed registers
-    axil_read(REG_ID, data, resp);
+    host.read(REG_ID, data, resp);
     check_read(REG_ID, data, resp);
-    axil_read(REG_BUILD, data, resp);
+    host.read(REG_BUILD, data, resp);
     check_read(REG_BUILD, data, resp);
 
     // Random accesses with random backpressure
     for (int access = 0; access < RANDOM_ACCESSES; access ++) begin
-      max_delay = (access % 500 < 250) ? 0 : 4;
+      host.max_delay = (access % 500 < 250) ? 0 : 4;
       addr = random_address();
       if ($urandom_range(0, 1)) begin
         data = $urandom;
-        axil_write(addr, data, resp);
+        host.write(addr, data, resp);
         check_write(addr, data, resp);
       end else begin
-        axil_read(addr, data, resp);
+        host.read(addr, data, resp);
         check_read(addr, data, resp);
       end
     end
-    max_delay = 3;
+    host.max_delay = 3;
 
     // A refused write sets CMD_REFUSED and REFUSAL
-    axil_write(16'h1000 | 16'(OFFSET_LOCKED), 32'hDEAD_BEEF, resp);
+    host.write(16'h1000 | 16'(OFFSET_LOCKED), 32'hDEAD_BEEF, resp);
     check_write(16'h1000 | 16'(OFFSET_LOCKED), 32'hDEAD_BEEF, resp);
-    axil_read(REG_REFUSAL, data, resp);
+    host.read(REG_REFUSAL, data, resp);
     check_read(REG_REFUSAL, data, resp);
-    axil_read(REG_IRQ_STATUS, data, resp);
+    host.read(REG_IRQ_STATUS, data, resp);
     check_read(REG_IRQ_STATUS, data, resp);
     if (!data[IRQ_CMD_REFUSED]) fail("CMD_REFUSED not set by a refused write");
 
@@ -502,15 +426,15 @@ module tb_host_regs;
     @(negedge clk);
     irq_set = '0;
     model_irq_status |= 13'h1A5A;
-    axil_write(REG_IRQ_ENABLE, 32'h0000_0010, resp);
+    host.write(REG_IRQ_ENABLE, 32'h0000_0010, resp);
     check_write(REG_IRQ_ENABLE, 32'h0000_0010, resp);
     repeat (3) @(negedge clk);
     if (irq !== 1'b1) fail("o_irq low with an enabled status bit set");
-    axil_write(REG_IRQ_STATUS, 32'h0000_0010, resp);
+    host.write(REG_IRQ_STATUS, 32'h0000_0010, resp);
     check_write(REG_IRQ_STATUS, 32'h0000_0010, resp);
     repeat (3) @(negedge clk);
     if (irq !== 1'b0) fail("o_irq high after its status bit was cleared");
-    axil_read(REG_IRQ_STATUS, data, resp);
+    host.read(REG_IRQ_STATUS, data, resp);
     check_read(REG_IRQ_STATUS, data, resp);
 
     // A bit set in the cycle of its clear stays set: hold the set of bit 7
@@ -518,32 +442,32 @@ module tb_host_regs;
     @(negedge clk);
     irq_set[7] = 1'b1;
     irq_set[3] = 1'b0;
-    axil_write(REG_IRQ_STATUS, 32'h0000_0088, resp);
+    host.write(REG_IRQ_STATUS, 32'h0000_0088, resp);
     irq_set[7] = 1'b0;
     model_irq_status[3] = 1'b0;
     model_irq_status[7] = 1'b1;
     if (resp !== OKAY) fail("IRQ_STATUS write refused");
-    axil_read(REG_IRQ_STATUS, data, resp);
+    host.read(REG_IRQ_STATUS, data, resp);
     check_read(REG_IRQ_STATUS, data, resp);
 
     // Write first: address, data and read address accepted together
     repeat (3) @(negedge clk);
     unit_log.delete();
-    awaddr  = 16'h1004;
-    wdata   = 32'h0BAD_F00D;
-    araddr  = 16'h1004;
-    awvalid = 1'b1;
-    wvalid  = 1'b1;
-    arvalid = 1'b1;
+    axil.awaddr  = 16'h1004;
+    axil.wdata   = 32'h0BAD_F00D;
+    axil.araddr  = 16'h1004;
+    axil.awvalid = 1'b1;
+    axil.wvalid  = 1'b1;
+    axil.arvalid = 1'b1;
     @(posedge clk);
-    if (!(awready && wready && arready)) fail("slave not ready for the write-first check");
+    if (!(axil.awready && axil.wready && axil.arready)) fail("slave not ready for the write-first check");
     @(negedge clk);
-    awvalid = 1'b0;
-    wvalid  = 1'b0;
-    arvalid = 1'b0;
+    axil.awvalid = 1'b0;
+    axil.wvalid  = 1'b0;
+    axil.arvalid = 1'b0;
     fork
-      write_response(resp);
-      read_response(data, resp);
+      host.write_response(resp);
+      host.read_response(data, resp);
     join
     if (unit_log.size() != 2) begin
       fail($sformatf("write-first: %0d unit accesses", unit_log.size()));
@@ -555,49 +479,34 @@ module tb_host_regs;
     unit_log.delete();
 
     // Reset in mid-transfer, then an access in the first cycle after it
-    axil_write(REG_SCRATCH, 32'h5555_AAAA, resp);
+    host.write(REG_SCRATCH, 32'h5555_AAAA, resp);
     fork
       begin
-        write_channels(16'h1800, 32'h1);
+        host.write_channels(16'h1800, 32'h1);
       end
       begin
         repeat (2) @(negedge clk);
       end
     join
     reset_dut(3);
-    araddr  = REG_SCRATCH;
-    arvalid = 1'b1;
-    do @(posedge clk); while (!arready);
-    @(negedge clk);
-    arvalid = 1'b0;
-    read_response(data, resp);
+    host.max_delay = 0;
+    host.read_address(REG_SCRATCH);
+    host.max_delay = 3;
+    host.read_response(data, resp);
     check_read(REG_SCRATCH, data, resp);
-    axil_read(16'h1000, data, resp);
+    host.read(16'h1000, data, resp);
     check_read(16'h1000, data, resp);
 
     // Reset with a read response held by the host
-    read_address(16'h1C00);
+    host.read_address(16'h1C00);
     repeat (4) @(negedge clk);
     reset_dut(2);
-    awaddr  = REG_SCRATCH;
-    awvalid = 1'b1;
-    wdata   = 32'h7;
-    wvalid  = 1'b1;
-    fork
-      begin
-        do @(posedge clk); while (!awready);
-        @(negedge clk);
-        awvalid = 1'b0;
-      end
-      begin
-        do @(posedge clk); while (!wready);
-        @(negedge clk);
-        wvalid = 1'b0;
-      end
-    join
-    write_response(resp);
+    host.max_delay = 0;
+    host.write_channels(REG_SCRATCH, 32'h7);
+    host.max_delay = 3;
+    host.write_response(resp);
     check_write(REG_SCRATCH, 32'h7, resp);
-    axil_read(REG_SCRATCH, data, resp);
+    host.read(REG_SCRATCH, data, resp);
     check_read(REG_SCRATCH, data, resp);
 
     repeat (5) @(negedge clk);

@@ -9,6 +9,7 @@
 ../../../rtl/jsh_sample_ring.sv
 ../../../rtl/jsh_sample_in.sv
 ../lib/jsh_reg_if.sv
+../lib/jsh_axil_if.sv
 ../lib/jsh_wsrc_if.sv
 ../lib/jsh_unit_tb_pkg.sv
 tb_sample_in.sv
