@@ -3,7 +3,7 @@
 include Makefile
 
 CHECK_SEEDS ?= 1 2 3
-CHECK_SRC := -f rtl/sim_macros.f $(RTL) -f dv/model/model.f $(HERE)/tb_loop_model.sv
+CHECK_SRC := -f rtl/sim_macros.f $(RTL) $(UNIT_LIB) -f dv/model/model.f $(HERE)/tb_loop_model.sv
 
 .PHONY: model_check model_check_small model_check_full
 

@@ -1,6 +1,7 @@
 // Closed-loop testbench of the loop processor
 module tb;
   import jsh_pkg::*;
+  import jsh_unit_tb_pkg::*;
 
   localparam real PI = 3.14159265358979;
   localparam int SUBSTEPS = 40;
@@ -21,8 +22,7 @@ module tb;
   always #1.5 clk = ~clk;
 
   // DUT
-  reg_req_t reg_req;
-  reg_rsp_t reg_rsp;
+  jsh_reg_if reg_bus (.clk(clk));
   logic ev_valid;
   event_t ev;
   logic ev_ready;
@@ -48,8 +48,8 @@ module tb;
   jsh_loop_proc u_dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
-      .i_reg_req       (reg_req),
-      .o_reg_rsp       (reg_rsp),
+      .i_reg_req       (reg_bus.req),
+      .o_reg_rsp       (reg_bus.rsp),
       .i_ev_valid      (ev_valid),
       .i_ev            (ev),
       .o_ev_ready      (ev_ready),
@@ -99,34 +99,24 @@ module tb;
     $display("ERROR %s", text);
   endtask
 
-  // Register access
-  task automatic reg_access(input logic write, input logic [15:0] addr, input logic [31:0] wdata,
-                            output logic [31:0] rdata, output logic error, output logic refused);
-    @(posedge clk);
-    reg_req.valid <= 1'b1;
-    reg_req.write <= write;
-    reg_req.addr  <= addr;
-    reg_req.wdata <= wdata;
-    do @(posedge clk); while (!reg_rsp.valid);
-    rdata   = reg_rsp.rdata;
-    error   = reg_rsp.error;
-    refused = reg_rsp.refused;
-    reg_req.valid <= 1'b0;
-  endtask
+  // Register access, requests driven from the rising edge
+  jsh_reg_driver bus = new(reg_bus);
+
+  initial begin
+    bus.drive_on_falling = 0;
+    bus.edge_first = 1;
+  end
 
   task automatic reg_write(input logic [15:0] addr, input logic [31:0] wdata);
-    logic [31:0] rdata;
-    logic error;
-    logic refused;
-    reg_access(1'b1, addr, wdata, rdata, error, refused);
-    if (error || refused) fail($sformatf("write to %h refused", addr));
+    reg_rsp_t rsp;
+    bus.write(addr, wdata, rsp);
+    if (rsp.error || rsp.refused) fail($sformatf("write to %h refused", addr));
   endtask
 
   task automatic reg_read(input logic [15:0] addr, output logic [31:0] rdata);
-    logic error;
-    logic refused;
-    reg_access(1'b0, addr, '0, rdata, error, refused);
-    if (error) fail($sformatf("read of %h answered an error", addr));
+    reg_rsp_t rsp;
+    bus.read(addr, rdata, rsp);
+    if (rsp.error) fail($sformatf("read of %h answered an error", addr));
   endtask
 
   // Coefficient as m x 2^(8 - s)
@@ -914,19 +904,18 @@ module tb;
 
   task automatic test_registers();
     logic [31:0] rdata;
-    logic error;
-    logic refused;
+    reg_rsp_t rsp;
     reg_read(WIN_LOOP + REG_LOOP_PLOCK, rdata);
     if (rdata != 32'h1D00_1B00) fail("PLOCK reset value");
     profile_in_use <= 4'b0010;
-    reg_access(1'b1, WIN_LOOP + 16'h0040, 32'h1234, rdata, error, refused);
-    if (!refused || rdata[3:0] != CMD_WRITE_LOCKED) fail("locked profile write not refused");
+    bus.write(WIN_LOOP + 16'h0040, 32'h1234, rsp);
+    if (!rsp.refused || rsp.rdata[3:0] != CMD_WRITE_LOCKED) fail("locked profile write not refused");
     profile_in_use <= 4'b0000;
-    reg_access(1'b1, WIN_LOOP + 16'h0040, 32'h0005_1234, rdata, error, refused);
+    bus.write(WIN_LOOP + 16'h0040, 32'h0005_1234, rsp);
     reg_read(WIN_LOOP + 16'h0040, rdata);
     if (rdata != 32'h0005_1234) fail("profile read-back");
-    reg_access(1'b0, WIN_LOOP + 16'h0180, 32'h0, rdata, error, refused);
-    if (!error) fail("unmapped offset did not answer an error");
+    bus.read(WIN_LOOP + 16'h0180, rdata, rsp);
+    if (!rsp.error) fail("unmapped offset did not answer an error");
     reg_read(WIN_LOOP + REG_LOOP_CH0 + 16'd8 * 16'd3, rdata);
     $display("REGS channel 3 state word %h", rdata);
   endtask
@@ -1279,7 +1268,6 @@ module tb;
   int fs_mhz;
 
   initial begin
-    reg_req = '0;
     ev_valid = 1'b0;
     ev = '0;
     profile_in_use = '0;

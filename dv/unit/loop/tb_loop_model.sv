@@ -2,6 +2,7 @@
 module tb_loop_model;
   import jsh_pkg::*;
   import jsh_model_pkg::*;
+  import jsh_unit_tb_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 3_000_000;
   localparam int LANES = 6;
@@ -21,8 +22,7 @@ module tb_loop_model;
   always #1.5 clk = ~clk;
 
   // DUT
-  reg_req_t reg_req;
-  reg_rsp_t reg_rsp;
+  jsh_reg_if reg_bus (.clk(clk));
   logic ev_valid;
   event_t ev;
   logic ev_ready;
@@ -48,8 +48,8 @@ module tb_loop_model;
   jsh_loop_proc u_dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
-      .i_reg_req       (reg_req),
-      .o_reg_rsp       (reg_rsp),
+      .i_reg_req       (reg_bus.req),
+      .o_reg_rsp       (reg_bus.rsp),
       .i_ev_valid      (ev_valid),
       .i_ev            (ev),
       .o_ev_ready      (ev_ready),
@@ -97,16 +97,18 @@ module tb_loop_model;
     upd_ready <= ($urandom_range(99) >= stall_percent);
   end
 
-  // Register bus
+  // Register bus, requests driven from the rising edge
+  jsh_reg_driver bus = new(reg_bus);
+
+  initial begin
+    bus.drive_on_falling = 0;
+    bus.edge_first = 1;
+  end
+
   task automatic reg_write(input logic [15:0] addr, input logic [31:0] wdata);
-    @(posedge clk);
-    reg_req.valid <= 1'b1;
-    reg_req.write <= 1'b1;
-    reg_req.addr  <= addr;
-    reg_req.wdata <= wdata;
-    do @(posedge clk); while (!reg_rsp.valid);
-    if (reg_rsp.error || reg_rsp.refused) fail($sformatf("write to %h refused", addr));
-    reg_req.valid <= 1'b0;
+    reg_rsp_t rsp;
+    bus.write(addr, wdata, rsp);
+    if (rsp.error || rsp.refused) fail($sformatf("write to %h refused", addr));
   endtask
 
   // Model of every channel and the outputs it expects, kept per channel
@@ -485,7 +487,6 @@ module tb_loop_model;
     event_t event_next;
     bit queues_empty;
 
-    reg_req = '0;
     ev_valid = 1'b0;
     ev = '0;
     profile_in_use = '0;
