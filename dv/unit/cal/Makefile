@@ -7,11 +7,12 @@ SEEDS ?= 1 2
 HERE := dv/unit/cal
 
 include $(ROOT)/tools/tools.mk
+include $(ROOT)/dv/unit/lib/lib.mk
 
 GEN_SRC := rtl/jsh_pkg.sv rtl/jsh_cal_tables_pkg.sv rtl/jsh_cal_sine_rom.sv rtl/common/jsh_sync.sv \
   rtl/jsh_cal_gen.sv $(HERE)/tb_cal_gen.sv
 SEQ_SRC := rtl/jsh_pkg.sv rtl/jsh_cal_tables_pkg.sv rtl/jsh_cal_phase.sv rtl/jsh_cal_port_owner.sv \
-  rtl/jsh_cal_config.sv rtl/jsh_cal_results.sv rtl/jsh_cal_run.sv rtl/jsh_cal_seq.sv $(HERE)/tb_cal_seq.sv
+  rtl/jsh_cal_config.sv rtl/jsh_cal_results.sv rtl/jsh_cal_run.sv rtl/jsh_cal_seq.sv $(UNIT_LIB) $(HERE)/tb_cal_seq.sv
 
 .PHONY: all gen seq seq_small
 
@@ -41,7 +42,7 @@ seq_small:
 .PHONY: top top_large
 
 top:
-	cd $(ROOT) && $(call sim_run,-DJSH_SMALL -f rtl/sim_macros.f -f rtl/jsh_small.f $(HERE)/tb_cal_top.sv,tb_cal_top,1)
+	cd $(ROOT) && $(call sim_run,-DJSH_SMALL -f rtl/sim_macros.f -f rtl/jsh_small.f $(UNIT_LIB) $(HERE)/tb_cal_top.sv,tb_cal_top,1)
 
 top_large:
-	cd $(ROOT) && $(call sim_run,-f rtl/sim_macros.f -f rtl/jsh_large.f $(HERE)/tb_cal_top.sv,tb_cal_top,1)
+	cd $(ROOT) && $(call sim_run,-f rtl/sim_macros.f -f rtl/jsh_large.f $(UNIT_LIB) $(HERE)/tb_cal_top.sv,tb_cal_top,1)

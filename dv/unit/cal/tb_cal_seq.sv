@@ -5,6 +5,7 @@
 `timescale 1ns / 1ps
 module tb_cal_seq;
   import jsh_pkg::*;
+  import jsh_unit_tb_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 3000000;
   localparam int CAL_OUT_DONE = 1;
@@ -21,8 +22,7 @@ module tb_cal_seq;
   always #1.5 clk = !clk;
 
   // Sequencer ports
-  reg_req_t reg_req;
-  reg_rsp_t reg_rsp;
+  jsh_reg_if reg_bus (.clk(clk));
   slot_cfg_t [NUM_BANDS-1:0] slot_cfg;
   block_t writer_block[NUM_BANDS];
   sidx_t sample_index[NUM_BANDS];
@@ -73,8 +73,8 @@ module tb_cal_seq;
   jsh_cal_seq dut (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
-      .i_reg_req      (reg_req),
-      .o_reg_rsp      (reg_rsp),
+      .i_reg_req      (reg_bus.req),
+      .o_reg_rsp      (reg_bus.rsp),
       .i_slot_cfg     (slot_cfg),
       .i_writer_block (writer_block),
       .i_sample_index (sample_index),
@@ -184,22 +184,7 @@ module tb_cal_seq;
   endfunction
 
   // Register access, one thread at a time
-  semaphore reg_lock = new(1);
-
-  task automatic reg_access(input logic write, input logic [REG_ADDR_W-1:0] addr,
-                            input logic [REG_DATA_W-1:0] wdata, output reg_rsp_t rsp);
-    reg_lock.get(1);
-    @(negedge clk);
-    reg_req.valid = 1'b1;
-    reg_req.write = write;
-    reg_req.addr  = addr;
-    reg_req.wdata = wdata;
-    do @(posedge clk); while (!reg_rsp.valid);
-    rsp = reg_rsp;
-    @(negedge clk);
-    reg_req = '0;
-    reg_lock.put(1);
-  endtask
+  jsh_reg_driver bus = new(reg_bus);
 
   function automatic logic [REG_ADDR_W-1:0] band_reg(input int band,
                                                      input logic [REG_ADDR_W-1:0] reg_offset);
@@ -221,7 +206,7 @@ module tb_cal_seq;
   task automatic write_reg(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] data,
                            input cmd_result_e expect_code);
     reg_rsp_t rsp;
-    reg_access(1'b1, addr, data, rsp);
+    bus.write(addr, data, rsp);
     if (expect_code == CMD_OK && (rsp.refused || rsp.error)) begin
       fail($sformatf("write of %h refused with %0d", addr, rsp.rdata[3:0]));
     end
@@ -238,14 +223,14 @@ module tb_cal_seq;
 
   task automatic read_reg(input logic [REG_ADDR_W-1:0] addr, output logic [31:0] data);
     reg_rsp_t rsp;
-    reg_access(1'b0, addr, '0, rsp);
+    bus.access(1'b0, addr, '0, rsp);
     if (rsp.error) fail($sformatf("read of %h answered with an error", addr));
     data = rsp.rdata;
   endtask
 
   task automatic expect_error(input logic [REG_ADDR_W-1:0] addr);
     reg_rsp_t rsp;
-    reg_access(1'b0, addr, '0, rsp);
+    bus.access(1'b0, addr, '0, rsp);
     if (!rsp.error || rsp.rdata != '0)
       fail($sformatf("read of %h not answered with an error", addr));
   endtask
@@ -755,7 +740,7 @@ module tb_cal_seq;
     logic [31:0] value;
     int abort_before;
     int commits_before;
-    reg_req = '0;
+    reg_bus.req = '0;
     input_lost = '0;
     adc_in_reset = '0;
     for (int band = 0; band < NUM_BANDS; band++) begin
@@ -772,16 +757,16 @@ module tb_cal_seq;
 
     // A request waiting as the reset ends is answered only once the port opens
     @(negedge clk);
-    reg_req.valid = 1'b1;
-    reg_req.write = 1'b0;
-    reg_req.addr = band_reg(0, REG_CAL_TIMEOUT);
+    reg_bus.req.valid = 1'b1;
+    reg_bus.req.write = 1'b0;
+    reg_bus.req.addr = band_reg(0, REG_CAL_TIMEOUT);
     rst_n = 1'b1;
     @(posedge clk);
-    if (reg_rsp.valid) fail("register answer in the first cycle after reset");
-    do @(posedge clk); while (!reg_rsp.valid);
-    if (reg_rsp.rdata != 32'd8325000) fail("CAL_TIMEOUT reset value");
+    if (reg_bus.rsp.valid) fail("register answer in the first cycle after reset");
+    do @(posedge clk); while (!reg_bus.rsp.valid);
+    if (reg_bus.rsp.rdata != 32'd8325000) fail("CAL_TIMEOUT reset value");
     @(negedge clk);
-    reg_req = '0;
+    reg_bus.req = '0;
 
     // Reset values and holes
     read_reg(band_reg(0, REG_CAL_CHANNELS), value);

@@ -5,6 +5,7 @@
 `timescale 1ns / 1ps
 module tb_cal_top;
   import jsh_pkg::*;
+  import jsh_unit_tb_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 12_000_000;
   localparam real SAMPLE_RATE = 20.0e6;
@@ -25,20 +26,7 @@ module tb_cal_top;
   logic irq;
 
   // AXI4-Lite
-  logic [REG_ADDR_W-1:0] awaddr = '0;
-  logic awvalid = 1'b0;
-  logic awready;
-  logic [REG_DATA_W-1:0] wdata = '0;
-  logic wvalid = 1'b0;
-  logic wready;
-  logic [1:0] bresp;
-  logic bvalid;
-  logic [REG_ADDR_W-1:0] araddr = '0;
-  logic arvalid = 1'b0;
-  logic arready;
-  logic [REG_DATA_W-1:0] rdata;
-  logic [1:0] rresp;
-  logic rvalid;
+  jsh_axil_if axil (.clk(clk));
 
   // The AXI4 master sees a memory that takes everything
   logic [AXI_ID_W-1:0] awid;
@@ -65,23 +53,23 @@ module tb_cal_top;
       .i_adc_q       (adc_q),
       .o_dac_i       (dac_i),
       .o_dac_q       (dac_q),
-      .i_axil_awaddr (awaddr),
-      .i_axil_awvalid(awvalid),
-      .o_axil_awready(awready),
-      .i_axil_wdata  (wdata),
-      .i_axil_wstrb  ('1),
-      .i_axil_wvalid (wvalid),
-      .o_axil_wready (wready),
-      .o_axil_bresp  (bresp),
-      .o_axil_bvalid (bvalid),
-      .i_axil_bready (1'b1),
-      .i_axil_araddr (araddr),
-      .i_axil_arvalid(arvalid),
-      .o_axil_arready(arready),
-      .o_axil_rdata  (rdata),
-      .o_axil_rresp  (rresp),
-      .o_axil_rvalid (rvalid),
-      .i_axil_rready (1'b1),
+      .i_axil_awaddr (axil.awaddr),
+      .i_axil_awvalid(axil.awvalid),
+      .o_axil_awready(axil.awready),
+      .i_axil_wdata  (axil.wdata),
+      .i_axil_wstrb  (axil.wstrb),
+      .i_axil_wvalid (axil.wvalid),
+      .o_axil_wready (axil.wready),
+      .o_axil_bresp  (axil.bresp),
+      .o_axil_bvalid (axil.bvalid),
+      .i_axil_bready (axil.bready),
+      .i_axil_araddr (axil.araddr),
+      .i_axil_arvalid(axil.arvalid),
+      .o_axil_arready(axil.arready),
+      .o_axil_rdata  (axil.rdata),
+      .o_axil_rresp  (axil.rresp),
+      .o_axil_rvalid (axil.rvalid),
+      .i_axil_rready (axil.rready),
       .o_axi_awid    (awid),
       .o_axi_awaddr  (axi_awaddr),
       .o_axi_awlen   (),
@@ -130,39 +118,23 @@ module tb_cal_top;
     end
   end
 
-  // Register access
+  // Register access, every response taken in the cycle it appears
+  jsh_axil_driver host = new(axil);
+
+  initial host.hold_ready();
+
   task automatic reg_write(input logic [REG_ADDR_W-1:0] addr, input logic [31:0] data);
+    logic [1:0] resp;
     @(negedge clk);
-    awaddr  = addr;
-    awvalid = 1'b1;
-    wdata   = data;
-    wvalid  = 1'b1;
-    fork
-      begin
-        do @(posedge clk); while (!awready);
-        @(negedge clk);
-        awvalid = 1'b0;
-      end
-      begin
-        do @(posedge clk); while (!wready);
-        @(negedge clk);
-        wvalid = 1'b0;
-      end
-    join
-    do @(posedge clk); while (!bvalid);
-    if (bresp != 2'b00) fail($sformatf("write of %h answered %0d", addr, bresp));
+    host.write(addr, data, resp);
+    if (resp != 2'b00) fail($sformatf("write of %h answered %0d", addr, resp));
   endtask
 
   task automatic reg_read(input logic [REG_ADDR_W-1:0] addr, output logic [31:0] data);
+    logic [1:0] resp;
     @(negedge clk);
-    araddr  = addr;
-    arvalid = 1'b1;
-    do @(posedge clk); while (!arready);
-    @(negedge clk);
-    arvalid = 1'b0;
-    do @(posedge clk); while (!rvalid);
-    data = rdata;
-    if (rresp != 2'b00) fail($sformatf("read of %h answered %0d", addr, rresp));
+    host.read(addr, data, resp);
+    if (resp != 2'b00) fail($sformatf("read of %h answered %0d", addr, resp));
   endtask
 
   // Loopback: the ADC sample of an edge carries the DAC sample of LATENCY +
