@@ -2,13 +2,13 @@
 module automatic tb_meander_uc4;
   import jsh_pkg::*;
   import jsh_model_pkg::*;
+  import jsh_unit_tb_pkg::*;
 
   `include "uc4_truth.svh"
 
   logic i_clk = 0;
   logic i_rst_n = 0;
-  reg_req_t i_reg_req;
-  reg_rsp_t o_reg_rsp;
+  jsh_reg_if reg_bus (.clk(i_clk));
   logic i_cev_valid;
   chain_event_t i_cev;
   logic o_cev_ready;
@@ -24,8 +24,8 @@ module automatic tb_meander_uc4;
   jsh_meander dut (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_reg_req     (i_reg_req),
-      .o_reg_rsp     (o_reg_rsp),
+      .i_reg_req     (reg_bus.req),
+      .o_reg_rsp     (reg_bus.rsp),
       .i_cev_valid   (i_cev_valid),
       .i_cev         (i_cev),
       .o_cev_ready   (o_cev_ready),
@@ -127,59 +127,45 @@ module automatic tb_meander_uc4;
   int entries_read = 0;
   bit generating = 1;
 
-  // Register bus, shared by the FIFO poller and the main sequence
-  semaphore bus_lock = new(1);
+  // Register bus, shared by the FIFO poller and the main sequence, requests driven from the
+  // rising edge
+  jsh_reg_driver bus = new(reg_bus, WIN_MTM);
 
-  task automatic reg_access(bit write, bit [15:0] addr, bit [31:0] data, output bit [31:0] rdata,
-                            output bit error, output bit refused);
-    bus_lock.get();
-    @(posedge i_clk);
-    i_reg_req.valid <= 1;
-    i_reg_req.write <= write;
-    i_reg_req.addr  <= addr;
-    i_reg_req.wdata <= data;
-    do @(posedge i_clk); while (!o_reg_rsp.valid);
-    rdata   = o_reg_rsp.rdata;
-    error   = o_reg_rsp.error;
-    refused = o_reg_rsp.refused;
-    i_reg_req.valid <= 0;
-    bus_lock.put();
-  endtask
+  initial begin
+    bus.drive_on_falling = 0;
+    bus.edge_first = 1;
+  end
 
   task automatic reg_write_checked(bit [15:0] offset, bit [31:0] data);
-    bit [31:0] rdata;
-    bit error;
-    bit refused;
+    reg_rsp_t rsp;
     bit want_error;
     bit want_refused;
     jsh_mtm_window::write(model, offset, data, want_error, want_refused);
-    reg_access(1, WIN_MTM + offset, data, rdata, error, refused);
-    jsh_check::expect_equal({error, refused}, {want_error, want_refused}, $sformatf(
+    bus.write(offset, data, rsp);
+    jsh_check::expect_equal({rsp.error, rsp.refused}, {want_error, want_refused}, $sformatf(
                             "response to the write of 0x%08h at 0x%03h", data, offset));
-    if (want_refused) jsh_check::expect_equal(rdata[3:0], CMD_WRITE_LOCKED, "refusal code");
+    if (want_refused) jsh_check::expect_equal(rsp.rdata[3:0], CMD_WRITE_LOCKED, "refusal code");
   endtask
 
   task automatic reg_read_checked(bit [15:0] offset, bit [31:0] want, string what);
     bit [31:0] rdata;
-    bit error;
-    bit refused;
-    reg_access(0, WIN_MTM + offset, 0, rdata, error, refused);
-    jsh_check::expect_equal(error, 0, {what, " read error"});
+    reg_rsp_t rsp;
+    bus.read(offset, rdata, rsp);
+    jsh_check::expect_equal(rsp.error, 0, {what, " read error"});
     jsh_check::expect_equal(rdata, want, what);
   endtask
 
   // Pops the FIFO until it reads 0
   task automatic drain_fifo();
     bit [31:0] rdata;
-    bit error;
-    bit refused;
+    reg_rsp_t rsp;
     int seen_before;
     bit [31:0] entry;
     int entry_event;
     forever begin
       seen_before = events_out;
-      reg_access(0, WIN_MTM + REG_MTM_FIFO, 0, rdata, error, refused);
-      jsh_check::expect_equal(error, 0, "MTM_FIFO read error");
+      bus.read(REG_MTM_FIFO, rdata, rsp);
+      jsh_check::expect_equal(rsp.error, 0, "MTM_FIFO read error");
       if (rdata == 0) begin
         if (model.fifo.size() > 0 && entry_events[0] <= seen_before)
           jsh_check::fail($sformatf(
@@ -731,7 +717,7 @@ module automatic tb_meander_uc4;
     @(posedge i_clk);
     repeat (6) begin
       @(posedge i_clk);
-      if (o_cev_valid || o_sym_valid || o_reg_rsp.valid || o_irq_overflow)
+      if (o_cev_valid || o_sym_valid || reg_bus.rsp.valid || o_irq_overflow)
         jsh_check::fail("a valid output in reset");
       if (o_cev_ready) ready_in_reset++;
     end
@@ -753,17 +739,17 @@ module automatic tb_meander_uc4;
     queue_event(ce);
 
     i_rst_n <= 1;
-    i_reg_req.valid <= 1;
-    i_reg_req.write <= 0;
-    i_reg_req.addr <= WIN_MTM + REG_MTM_SYNC;
+    reg_bus.req.valid <= 1;
+    reg_bus.req.write <= 0;
+    reg_bus.req.addr <= WIN_MTM + REG_MTM_SYNC;
     i_cev_valid <= 1;
     i_cev <= ce;
     fork
       begin
-        do @(posedge i_clk); while (!o_reg_rsp.valid);
-        jsh_check::expect_equal({o_reg_rsp.error, o_reg_rsp.rdata}, {1'b0, 32'h1410_00C8},
+        do @(posedge i_clk); while (!reg_bus.rsp.valid);
+        jsh_check::expect_equal({reg_bus.rsp.error, reg_bus.rsp.rdata}, {1'b0, 32'h1410_00C8},
                                 "MTM_SYNC read in the first cycle after the reset");
-        i_reg_req.valid <= 0;
+        reg_bus.req.valid <= 0;
       end
       begin
         do @(posedge i_clk); while (!o_cev_ready);
@@ -855,7 +841,7 @@ module automatic tb_meander_uc4;
       channels[c].dump_records = 1;
     end
 
-    i_reg_req   = '0;
+    reg_bus.req   = '0;
     i_cev_valid = 0;
     i_cev       = '0;
     i_cev_ready = 0;
@@ -924,7 +910,7 @@ module automatic tb_meander_uc4;
     void'($value$plusargs("WATCHDOG=%d", limit));
     forever begin
       @(posedge i_clk);
-      if ((o_cev_valid && i_cev_ready) || o_reg_rsp.valid) idle = 0;
+      if ((o_cev_valid && i_cev_ready) || reg_bus.rsp.valid) idle = 0;
       else idle++;
       if (idle > limit) jsh_check::fatal($sformatf("watchdog: %0d cycles without progress", idle));
     end
