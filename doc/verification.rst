@@ -57,10 +57,15 @@ either edge, so each testbench keeps the bus timing it was written with.
 ``jsh_wsrc_mem`` is the memory behind one write source of the AXI master
 (``jsh_wsrc_if``), with random ready, held address or data channels, in-order
 responses after a random delay, and SLVERR on a chosen response or on an
-address window. The measurement, meander, scheduler, NCO bank and sample
-input testbenches use them. The FFT correlator testbench uses the memory and
-the acquisition front testbench the driver, whose own memory is a full AXI4
-model with reads.
+address window. ``jsh_axil_driver`` is a host on the AXI4-Lite port
+(``jsh_axil_if``) with random delays on each channel, or with the response
+ready held high. The measurement, meander, use-case-4, scheduler, NCO bank,
+loop, calibration sequencer and sample input testbenches use the register
+driver, and the host register and calibration top testbenches the AXI4-Lite
+master. The FFT correlator testbench uses the memory and the acquisition
+front testbench the driver, whose own memory is a full AXI4 model with reads.
+The meander testbench takes its expectations from the meander model of
+``dv/model``, as the use-case-4 testbench does.
 
 Top-level tracking tests
 ------------------------

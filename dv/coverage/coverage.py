@@ -51,7 +51,7 @@ SAMPLE_IN = ["rtl/jsh_pkg.sv", "rtl/common/jsh_sync.sv", "rtl/common/jsh_reset_h
              "rtl/common/jsh_async_fifo.sv", "rtl/common/jsh_ram_sp.sv", "rtl/macros/fakeram_256x64.sv",
              "rtl/jsh_sample_fmt.sv", "rtl/jsh_agc.sv", "rtl/jsh_sample_ring.sv", "rtl/jsh_sample_in.sv"]
 CAL = ["rtl/jsh_pkg.sv", "rtl/jsh_cal_tables_pkg.sv"]
-UNIT_LIB = ["+incdir+dv/unit/lib", "dv/unit/lib/jsh_reg_if.sv", "dv/unit/lib/jsh_wsrc_if.sv",
+UNIT_LIB = ["+incdir+dv/unit/lib", "dv/unit/lib/jsh_reg_if.sv", "dv/unit/lib/jsh_axil_if.sv", "dv/unit/lib/jsh_wsrc_if.sv",
             "dv/unit/lib/jsh_unit_tb_pkg.sv"]
 
 # Builds: top module and sources, from the repository root
@@ -60,14 +60,15 @@ BUILDS = {
     "top_large": ("tb", TOP_LARGE),
     "sched": ("tb_sched", MACROS + SCHED + UNIT_LIB + ["dv/unit/sched/tb_sched.sv"]),
     "loop": ("tb", MACROS + LOOP + ["dv/unit/loop/tb_loop.sv"]),
-    "meander": ("tb_meander", MACROS + MEANDER + UNIT_LIB + ["dv/unit/meander/mtm_model.sv", "dv/unit/meander/tb_meander.sv"]),
+    "meander": ("tb_meander", MACROS + MEANDER + UNIT_LIB + ["+incdir+dv/model", "dv/model/jsh_model_pkg.sv",
+                                         "dv/unit/meander/tb_meander.sv"]),
     "lane": ("tb_lane", ["rtl/jsh_pkg.sv", "rtl/jsh_sincos_rom.sv", "rtl/jsh_lane_dp.sv", "rtl/jsh_corr_lane.sv",
                          "dv/unit/lane/lane_ref_pkg.sv", "dv/unit/lane/tb_lane.sv"]),
     "nco": ("tb_nco", ["rtl/jsh_pkg.sv", "rtl/jsh_bias_table.sv", "rtl/jsh_nco_words.sv", "rtl/jsh_nco_bank.sv",
                        *UNIT_LIB, "dv/unit/nco/tb_nco.sv"]),
     "meas": ("tb_meas", MACROS + LIBRARY + ["rtl/jsh_tic_gen.sv", "rtl/jsh_rec_writer.sv", "rtl/jsh_rec_former.sv",
                                             "rtl/jsh_meas.sv", *UNIT_LIB, "dv/unit/meas/tb_meas.sv"]),
-    "host_regs": ("tb_host_regs", MACROS + LIBRARY + ["rtl/jsh_host_regs.sv", "dv/unit/host/tb_host_regs.sv"]),
+    "host_regs": ("tb_host_regs", MACROS + LIBRARY + ["rtl/jsh_host_regs.sv", *UNIT_LIB, "dv/unit/host/tb_host_regs.sv"]),
     "axi_master": ("tb_axi_master", MACROS + LIBRARY + ["rtl/jsh_axi_master.sv", "dv/unit/host/tb_axi_master.sv"]),
     "sample_in": ("tb", SAMPLE_IN + UNIT_LIB + ["dv/unit/sample_in/tb_sample_in.sv"]),
     "acq_front": ("tb_acq_front", MACROS + ACQ + UNIT_LIB + ["+incdir+dv/unit/acq_front", "dv/unit/acq_front/tb_acq_front.sv"]),
