@@ -1,5 +1,7 @@
 // FFT correlator of the acquisition chapter: rows, cell powers, CFAR, peaks, merge and records
 
+typedef class jsh_acq_front_model;
+
 class jsh_acq_entry;
   int code_cell;
   int row;
@@ -28,7 +30,9 @@ class jsh_acq_corr;
   localparam int N = 1024;
   localparam int CELLS = 2048;
   localparam longint unsigned ACC_MAX = 64'hFFFF_FFFF;
+  localparam longint EXCISION_CAP = 262144;
 
+  static longint code_samples[N];
   static longint code_re[N];
   static longint code_im[N];
   static longint half_c[N];
@@ -47,6 +51,8 @@ class jsh_acq_corr;
   // Per slot, for the testbench's own checks
   longint unsigned acc[][CELLS];
   longint unsigned row_sums[];
+  // Bins excised over the spectra of the model's life
+  longint unsigned excised = 0;
 
   function new();
     forward = new(0);
@@ -60,9 +66,22 @@ class jsh_acq_corr;
     return v;
   endfunction
 
-  // A product part outside 13 bits blanks the whole product
-  static function bit product_fits(longint re, longint im);
-    return re >= -4096 && re <= 4095 && im >= -4096 && im <= 4095;
+  static function longint floor_div(longint a, longint b);
+    longint q = a / b;
+    if (a % b != 0 && ((a < 0) != (b < 0))) q--;
+    return q;
+  endfunction
+
+  // Code sample n, the chips weighted by the resampler taps at 64 inputs per output sample
+  static function longint band_limited_code(int n);
+    longint sum = 0;
+    longint chip;
+    for (int j = 0; j < 256; j++) begin
+      chip = floor_div((128 * (longint'(n) - 2) + 2 * j + 1) * 511, 131072);
+      chip = ((chip % 511) + 511) % 511;
+      sum += jsh_acq_front_model::taps[j] * jsh_math::ranging_chip(int'(chip));
+    end
+    return sum / 2;
   endfunction
 
   static function longint round_away(real x);
@@ -78,8 +97,10 @@ class jsh_acq_corr;
     int k_signed;
     if (ready) return;
 
+    jsh_acq_front_model::init();
     for (int n = 0; n < N; n++) begin
-      re[n] = (jsh_math::ranging_chip((n * 511) / N) > 0) ? 16384 : -16384;
+      code_samples[n] = band_limited_code(n);
+      re[n] = code_samples[n];
       im[n] = 0;
     end
     fft = new(0);
@@ -108,17 +129,42 @@ class jsh_acq_corr;
     return (limit < b) ? limit : b;
   endfunction
 
-  // Spectrum X[k] of a block in natural order k
+  // Spectrum X[k] of a block in natural order k, and the block's excision threshold T
   function void spectrum(input int i[N], input int q[N], output longint xr[N],
-                         output longint xi[N]);
+                         output longint xi[N], output longint threshold);
+    longint energy = 0;
     for (int n = 0; n < N; n++) begin
       forward.re[n] = 128 * i[n];
       forward.im[n] = 128 * q[n];
+      energy += longint'(i[n]) * i[n] + longint'(q[n]) * q[n];
     end
+    threshold = energy / 8;
+    if (threshold > EXCISION_CAP) threshold = EXCISION_CAP;
     forward.run();
     for (int k = 0; k < N; k++) begin
       xr[k] = forward.re[jsh_acq_fft::bitrev(k)];
       xi[k] = forward.im[jsh_acq_fft::bitrev(k)];
+    end
+  endfunction
+
+  // Bins above T, and bins loud (above T / 2) in this block and the one before it in the row,
+  // become X'[k] = 0. Every row of one parity reads the same blocks, so this is done once.
+  function void excise(ref longint xr[][N], ref longint xi[][N], input longint threshold[]);
+    bit loud[N];
+    bit was_loud[N];
+    longint power;
+    foreach (was_loud[k]) was_loud[k] = 0;
+    for (int b = 0; b < xr.size(); b++) begin
+      for (int k = 0; k < N; k++) begin
+        power = xr[b][k] * xr[b][k] + xi[b][k] * xi[b][k];
+        loud[k] = power > threshold[b] / 2;
+        if (power > threshold[b] || (loud[k] && was_loud[k])) begin
+          xr[b][k] = 0;
+          xi[b][k] = 0;
+          excised++;
+        end
+      end
+      was_loud = loud;
     end
   endfunction
 
@@ -139,10 +185,6 @@ class jsh_acq_corr;
       ci = code_im[j];
       pr[k] = (xr[k] * cr + xi[k] * ci + 32) >>> 6;
       pi[k] = (xi[k] * cr - xr[k] * ci + 32) >>> 6;
-      if (!product_fits(pr[k], pi[k])) begin
-        pr[k] = 0;
-        pi[k] = 0;
-      end
       qr[k] = saturate((pr[k] * half_c[k] - pi[k] * half_s[k] + (1 << 14)) >>> 15);
       qi[k] = saturate((pr[k] * half_s[k] + pi[k] * half_c[k] + (1 << 14)) >>> 15);
     end
@@ -215,6 +257,8 @@ class jsh_acq_corr;
     longint plain_i[][N];
     longint rot_r[][N];
     longint rot_i[][N];
+    longint plain_threshold[];
+    longint rot_threshold[];
     longint unsigned power[CELLS];
     int count;
     int rows;
@@ -230,10 +274,14 @@ class jsh_acq_corr;
     plain_i = new[count];
     rot_r = new[count];
     rot_i = new[count];
+    plain_threshold = new[count];
+    rot_threshold = new[count];
     for (int b = 0; b < count && b < blocks.size(); b++) begin
-      spectrum(blocks[b].i, blocks[b].q, plain_r[b], plain_i[b]);
-      spectrum(blocks[b].i_rot, blocks[b].q_rot, rot_r[b], rot_i[b]);
+      spectrum(blocks[b].i, blocks[b].q, plain_r[b], plain_i[b], plain_threshold[b]);
+      spectrum(blocks[b].i_rot, blocks[b].q_rot, rot_r[b], rot_i[b], rot_threshold[b]);
     end
+    excise(plain_r, plain_i, plain_threshold);
+    excise(rot_r, rot_i, rot_threshold);
 
     rows = 2 * half_rows + 1;
     acc = new[rows];
@@ -264,7 +312,8 @@ class jsh_acq_corr;
     end
   endfunction
 
-  static function void record(jsh_acq_entry list[$], int slot, output bit [63:0] words[8]);
+  static function void record(jsh_acq_entry list[$], int slot, output bit [63:0] words[8],
+                              input int clipped = 0);
     bit [63:0] first;
     bit [63:0] second;
     for (int e = 0; e < 4; e++) begin
@@ -277,8 +326,9 @@ class jsh_acq_corr;
         first[63:48] = 16'(list[e].doppler);
         second[42:0] = list[e].row_sum[42:0];
       end
+      second[46:43] = 4'(slot);
       second[50:48] = 3'(list.size());
-      second[59:56] = 4'(slot);
+      second[63:51] = (clipped > 8191) ? 13'h1FFF : 13'(clipped);
       words[2*e] = first;
       words[2*e+1] = second;
     end

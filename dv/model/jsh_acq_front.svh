@@ -11,6 +11,9 @@ class jsh_acq_front_model;
   bit [31:0] rate = 32'h0D1B_7176;
   int shift = 14;
 
+  // Outputs of the last resampled slot whose I or Q part the clamp changed
+  int clipped = 0;
+
   function new();
     init();
   endfunction
@@ -99,14 +102,15 @@ class jsh_acq_front_model;
 
     out_i = new[count];
     out_q = new[count];
+    clipped = 0;
     for (longint k = 0; k < count; k++) begin
-      if (shift == 0) begin
-        out_i[k] = clamp127(acc_i[k]);
-        out_q[k] = clamp127(acc_q[k]);
-      end else begin
-        out_i[k] = clamp127((acc_i[k] + (longint'(1) << (shift - 1))) >>> shift);
-        out_q[k] = clamp127((acc_q[k] + (longint'(1) << (shift - 1))) >>> shift);
+      if (shift != 0) begin
+        acc_i[k] = (acc_i[k] + (longint'(1) << (shift - 1))) >>> shift;
+        acc_q[k] = (acc_q[k] + (longint'(1) << (shift - 1))) >>> shift;
       end
+      out_i[k] = clamp127(acc_i[k]);
+      out_q[k] = clamp127(acc_q[k]);
+      if (out_i[k] != acc_i[k] || out_q[k] != acc_q[k]) clipped++;
     end
   endfunction
 

@@ -14,6 +14,7 @@ class jsh_acq_model;
   // Result records of the last search, by slot index
   bit [63:0] records[NUM_SLOTS][8];
   jsh_acq_entry lists[NUM_SLOTS][$];
+  int clipped[NUM_SLOTS];
 
   function new();
     front = new();
@@ -41,11 +42,13 @@ class jsh_acq_model;
     corr.alpha = alpha;
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       lists[slot].delete();
+      clipped[slot] = 0;
       if (!slot_mask[slot]) continue;
       front.resample(snapshot, slot_words[slot], capture_ms, y_i, y_q);
+      clipped[slot] = front.clipped;
       jsh_acq_front_model::blocks(y_i, y_q, blocks);
       corr.search(blocks, capture_ms, lists[slot]);
-      jsh_acq_corr::record(lists[slot], slot, records[slot]);
+      jsh_acq_corr::record(lists[slot], slot, records[slot], clipped[slot]);
     end
   endfunction
 endclass
