@@ -9,7 +9,7 @@ class jsh_loop_regs;
   jsh_loop_profile profiles[NUM_PROFILES];
   bit [31:0] cn0_lost = 32'h1E00_1A00;
   bit [31:0] lost_ms = 500;
-  bit [31:0] plock = 32'h1D00_1B00;
+  bit [31:0] plock = 32'h1B00_1B00;
   bit [31:0] flock = 32'h1000_0800;
 
   function new();
@@ -167,6 +167,7 @@ class jsh_loop_channel;
   longint doppler;
   longint code_corr;
   longint pm;
+  longint loss;
   longint fm;
   longint spread_short;
   longint spread_long;
@@ -206,6 +207,7 @@ class jsh_loop_channel;
     r_acc = 0;
     ci_acc = code_corr <<< 16;
     pm = 1 << 17;
+    loss = 0;
     fm = (1 << 19) - 1;
     spread_short = 1 << 17;
     spread_long = 1 << 17;
@@ -269,14 +271,23 @@ class jsh_loop_channel;
     longint f_next;
     bit [31:0] fll_freq;
     bit [31:0] fll_rate;
-    int pm_shift;
-    longint pm_level;
+    longint abs_phi;
     longint fm_level;
     bit switch_here;
+    int state_before;
+    int kept_len;
 
     if (mode == MODE_CAL) return 0;
+    state_before = state;
     if (switch_pending && 32'(switch_epoch - dump_epoch) >= 32'h8000_0000) switch_pending = 0;
     switch_here = switch_pending && dump_epoch == switch_epoch;
+
+    // A closed-loop channel takes a sync switch only in PLL with a clear loss count, otherwise
+    // the switch waits a symbol
+    if (switch_here && switch_sync && mode == MODE_CLOSED && (state != TRK_PLL || loss != 0)) begin
+      switch_epoch = switch_epoch + 10;
+      switch_here = 0;
+    end
     sum_e_i += e_i;
     sum_e_q += e_q;
     sum_p_i += p_i;
@@ -381,13 +392,22 @@ class jsh_loop_channel;
       code_corr =
           jsh_loop_math::wrap((ci_acc + jsh_loop_math::term(r, gain(GAIN_DLL_PROP))) >>> 16, 32);
 
-      // Lock detectors
-      // The long average serves 1 ms windows in PLL
-      pm_shift = (state == TRK_PLL && nw == 1) ? 8 : 6;
-      pm = jsh_loop_math::wrap(pm + ((((phi < 0 ? -phi : phi)) * 16 - pm) >>> pm_shift), 20);
-      pm_level = pm >>> 4;
-      if (pm_level < longint'(regs.plock[15:0])) phase_lock = 1;
-      else if (pm_level > longint'(regs.plock[31:16])) phase_lock = 0;
+      // Lock detectors. Phase lock is set on the average and cleared by the loss count, whose
+      // frequency lock and own state are the ones from before this window.
+      abs_phi = (phi < 0) ? -phi : phi;
+      pm = pm + ((abs_phi * 16 - pm) >>> 6);
+      if (phase_lock) begin
+        loss = loss + abs_phi - longint'(regs.plock[31:16]);
+        if (loss < 0) loss = 0;
+        if (loss >= (1 << 17)) begin
+          phase_lock = 0;
+          pm = 1 << 17;
+          loss = 0;
+        end
+      end else begin
+        loss = 0;
+        if ((pm >>> 4) < longint'(regs.plock[15:0]) && freq_lock) phase_lock = 1;
+      end
 
       // The thresholds are cast to signed before the compare. An unsigned operand would make
       // the whole expression unsigned and turn the shift of a negative metric into a logical one.
@@ -411,6 +431,19 @@ class jsh_loop_channel;
 
       if (state == TRK_PULL_IN && phase_lock) state = TRK_PLL;
       else if (state == TRK_PLL && !phase_lock) state = TRK_PULL_IN;
+
+      // Leaving PLL in sync goes back to 1 ms windows, and the length kept returns with PLL
+      if (mode == MODE_CLOSED && symbol_sync && state_before == TRK_PLL && state != TRK_PLL) begin
+        kept_len = coh_len;
+        coh_len = 1;
+        symbol_sync = 0;
+        if (!switch_pending) begin
+          switch_pending = 1;
+          switch_epoch = dump_epoch + 10;
+          switch_coh = kept_len;
+          switch_sync = 1;
+        end
+      end
     end
     return state == TRK_LOST;
   endfunction

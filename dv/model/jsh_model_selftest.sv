@@ -296,16 +296,42 @@ module jsh_model_selftest;
     jsh_loop_regs regs;
     jsh_loop_channel loop;
 
-    // Phase metric of the example prompt (phi = 4118) from pm = 2^17, shift 6 in pull-in
-    // and 8 in PLL with 1 ms windows
+    // Phase metric of the example prompt (phi = 4118) from pm = 2^17, shift 6 in every state
     regs = new();
     loop = new(regs, MODE_CLOSED, 0, 0, 0);
     void'(loop.dump(0, 0, 12000, 5000, 0, 0, 0, 0, 0, 0));
     jsh_check::expect_equal(loop.pm, 130053, "phase metric after a pull-in window");
+    jsh_check::expect_equal(loop.phase_lock, 0, "phase lock on the noise level");
+
+    // Set only with frequency lock from before the window: pm from 96000 to 95529, 5970 below 6912
     loop = new(regs, MODE_CLOSED, 0, 0, 0);
-    loop.state = TRK_PLL;
+    loop.pm = 96000;
     void'(loop.dump(0, 0, 12000, 5000, 0, 0, 0, 0, 0, 0));
-    jsh_check::expect_equal(loop.pm, 130817, "phase metric after a PLL window");
+    jsh_check::expect_equal(loop.pm, 95529, "phase metric from 96000");
+    jsh_check::expect_equal(loop.phase_lock, 0, "phase lock without frequency lock");
+    loop = new(regs, MODE_CLOSED, 0, 0, 0);
+    loop.pm = 96000;
+    loop.freq_lock = 1;
+    void'(loop.dump(0, 0, 12000, 5000, 0, 0, 0, 0, 0, 0));
+    jsh_check::expect_equal(loop.phase_lock, 1, "phase lock with frequency lock");
+    jsh_check::expect_equal(loop.loss, 0, "loss count at the set");
+
+    // In lock the loss count stays at 0 below the reference of 6912, and with a reference of 0
+    // it grows by 4118 and clears phase lock at 2^17, putting pm back at the noise level
+    loop.state = TRK_PLL;
+    loop.loss = 1000;
+    void'(loop.dump(0, 0, 12000, 5000, 0, 0, 0, 0, 0, 0));
+    jsh_check::expect_equal(loop.loss, 0, "loss count below the reference");
+    regs.plock = 32'h0000_1B00;
+    loop.loss = (1 << 17) - 4119;
+    void'(loop.dump(0, 0, 12000, 5000, 0, 0, 0, 0, 0, 0));
+    jsh_check::expect_equal(loop.loss, (1 << 17) - 1, "loss count one below the limit");
+    jsh_check::expect_equal(loop.phase_lock, 1, "phase lock held below the limit");
+    void'(loop.dump(0, 0, 12000, 5000, 0, 0, 0, 0, 0, 0));
+    jsh_check::expect_equal(loop.phase_lock, 0, "phase lock cleared at the limit");
+    jsh_check::expect_equal(loop.pm, 1 << 17, "phase metric after the loss");
+    jsh_check::expect_equal(loop.loss, 0, "loss count after the loss");
+    regs.plock = 32'h1B00_1B00;
 
     // A negative frequency metric locks on its magnitude: ef = 0, fm from -4000 to -3750,
     // and -3750 >>> 4 = -235 is inside the lock threshold of 2048. The spread metrics start
