@@ -295,6 +295,7 @@ module jsh_model_selftest;
   task automatic check_loop_rules();
     jsh_loop_regs regs;
     jsh_loop_channel loop;
+    sym_switch_t sync_switch;
 
     // Phase metric of the example prompt (phi = 4118) from pm = 2^17, shift 6 in every state
     regs = new();
@@ -366,6 +367,40 @@ module jsh_model_selftest;
     for (int k = 0; k < 50; k++) void'(loop.dump(0, 0, 12000, 5000, 0, 0, 900, -1300, 0, 0));
     jsh_check::expect_equal(loop.state, TRK_LOST, "state after a period below the threshold");
     jsh_check::expect_equal(loop.lost_count, 50, "LOST count after one period");
+
+    // A sync switch of a closed-loop channel in pull-in waits a symbol, and takes effect in PLL
+    // with a clear loss count
+    regs = new();
+    loop = new(regs, MODE_CLOSED, 0, 0, 0);
+    sync_switch = '0;
+    sync_switch.epoch = 12;
+    sync_switch.coh_ms = 4'd10;
+    sync_switch.sync = 1'b1;
+    loop.take_switch(sync_switch);
+    loop.dump_epoch = 12;
+    void'(loop.dump(0, 0, 12000, 5000, 0, 0, 0, 0, 0, 0));
+    jsh_check::expect_equal({loop.switch_pending, loop.symbol_sync}, 2'b10, "switch held in pull-in");
+    jsh_check::expect_equal(loop.switch_epoch, 22, "held switch a symbol later");
+    loop.state = TRK_PLL;
+    loop.phase_lock = 1;
+    loop.dump_epoch = 22;
+    void'(loop.dump(0, 0, 12000, 5000, 0, 0, 0, 0, 0, 0));
+    jsh_check::expect_equal({loop.switch_pending, loop.symbol_sync}, 2'b01, "switch taken in PLL");
+    jsh_check::expect_equal(loop.coh_len, 10, "coherent length after the switch");
+
+    // Leaving PLL at the 10 ms window that closes at epoch 32 returns to 1 ms windows, with the
+    // 10 ms pending again at epoch 42
+    regs.plock = 32'h0000_1B00;
+    loop.loss = (1 << 17) - 100;
+    for (int k = 23; k <= 32; k++) begin
+      loop.dump_epoch = k;
+      void'(loop.dump(0, 0, 12000, 5000, 0, 0, 0, 0, 0, 0));
+    end
+    jsh_check::expect_equal(loop.state, TRK_PULL_IN, "state after the loss");
+    jsh_check::expect_equal({loop.symbol_sync, loop.coh_len}, {1'b0, 32'd1}, "windows after the loss");
+    jsh_check::expect_equal({loop.switch_pending, loop.switch_sync}, 2'b11, "switch kept for PLL");
+    jsh_check::expect_equal({loop.switch_epoch, 32'(loop.switch_coh)}, {32'd42, 32'd10},
+                            "epoch and length of the switch kept");
   endtask
 
   // Worked examples of the loop processor and bias calibration chapters
