@@ -104,14 +104,6 @@ Failing tests
 ==============================================  ==============================================================
 Item                                            Reason
 ==============================================  ==============================================================
-``top_constrained_large_2``                     Channel 21, open loop on a 44 dB-Hz or stronger satellite of
-                                                a 1-bit band at 39.1 MS/s with 0.05-chip spacing, read a
-                                                prompt power 3.7 times its noise arm on its one weighed dump,
-                                                against the 4 that the test asks. Every record matches the
-                                                model bit for bit. The seed passed before the meander model
-                                                moved the noise draws of the testbench, so the check may be
-                                                too tight for one dump of a 1-bit band that carries 16
-                                                satellites. The cause was not found
 ``loop_jitter_short``                           An 8 s run is too short to judge 15%: one case spreads by
                                                 about 0.05. Seed 1 read 1.161 at 35 dB-Hz and 20 Hz, and
                                                 since the spread gate of the frequency lock the run passes
