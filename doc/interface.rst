@@ -419,7 +419,9 @@ record of eight 64-bit words per slot of the mask at ``ACQ_RESULT`` + 64 x slot
 index, as one 8-beat burst on AXI ID 2 once the slot is done, and raises
 ``IRQ_ACQ_DONE`` after the response of the last one. The record holds the
 slot's four peaks with their code cell, Doppler row, power and the row sum of
-their row (Acquisition, Result table). A capture or search that ends on an
+their row, and the number of the slot's baseband samples that the front
+clipped (Acquisition, Result table). A clipped count well above the few that
+noise gives calls for a higher ``ACQ_SHIFT``. A capture or search that ends on an
 error raises ``IRQ_ACQ_ERROR`` and gives its cause in ``ACQ_STATUS``.
 
 

@@ -414,4 +414,14 @@
 #define JSH_ACQ_DOPPLER_HALF_SHIFT       8
 #define JSH_ACQ_DOPPLER_HALF_MASK        0x0000FF00u
 
+/* Acquisition result record: entry e in words 2e and 2e + 1 */
+#define JSH_ACQ_RES_POWER(word)          ((unsigned)((word) & 0xFFFFFFFFu))
+#define JSH_ACQ_RES_CELL(word)           ((unsigned)(((word) >> 32) & 0x7FFu))
+#define JSH_ACQ_RES_VALID(word)          ((unsigned)(((word) >> 47) & 0x1u))
+#define JSH_ACQ_RES_DOPPLER(word)        ((int)(short)(((word) >> 48) & 0xFFFFu))
+#define JSH_ACQ_RES_ROW_SUM(word)        ((word) & 0x7FFFFFFFFFFull)
+#define JSH_ACQ_RES_SLOT(word)           ((unsigned)(((word) >> 43) & 0xFu))
+#define JSH_ACQ_RES_COUNT(word)          ((unsigned)(((word) >> 48) & 0x7u))
+#define JSH_ACQ_RES_CLIPPED(word)        ((unsigned)(((word) >> 51) & 0x1FFFu))
+
 #endif

@@ -172,7 +172,8 @@ The slots of ``ACQ_SLOT_MASK`` are processed in increasing slot index. For
 each slot the front reads the snapshot back, mixes, resamples and writes 1,024
 x M baseband samples into a buffer half, then offers the slot to the
 correlator as ``acq_slot_t`` (slot index, half, number of 1 ms blocks equal to
-M, and ``last`` on the highest slot of the mask). The search ends when the
+M, ``last`` on the highest slot of the mask, and the count of clipped
+outputs of Resampling). The search ends when the
 correlator reports ``o_done`` or ``o_error`` and the front holds no slot in
 progress. The search state then becomes done or aborted and ``IRQ_ACQ_DONE``
 or ``IRQ_ACQ_ERROR`` is raised.
@@ -253,6 +254,14 @@ s = ``ACQ_SHIFT`` the baseband sample is
    y_n = clamp(acc_n, -127, 127)                               (s = 0)
 
 and outputs n = 0 to N - 1 with N = 1,024 x M are written.
+
+An output is clipped when the clamp changes its I part, its Q part or both.
+The front counts the clipped outputs among the N it writes for a slot and
+offers the count with the slot (the ``clipped`` field of ``acq_slot_t``, 15
+bits, at most 20,480). The correlator writes it into the slot's result
+record, so software can see a tone that overdrives the 8-bit baseband and
+raise ``ACQ_SHIFT``. At the nominal level of 32 LSB rms per part, noise alone
+clips about one output in 7,000.
 
 The 256 taps sample a Hann-windowed sinc four output samples long, at the
 middle of each of 64 phases per output sample:
@@ -682,18 +691,21 @@ saturation clamps to -32,768 and 32,767.
 =======================  ======================================================================
 Step                     Rule
 =======================  ======================================================================
-Code samples             Sample n (0 to 1,023) takes chip floor(n x 511 / 1,024) of the ranging
-                         code as the lanes generate it (Tracking datapath chapter). Chip bit 0
-                         enters as re = +16,384 and bit 1 as re = -16,384, with im = 0.
+Code samples             Sample n (0 to 1,023) is L[n] = (1/2) x sum over j = 0 to 255 of
+                         ACQ_TAPS[j] x c(floor((128 (n - 2) + 2j + 1) x 511 / 131,072)
+                         mod 511), with c(i) = +1 for chip i of bit 0 and -1 for bit 1 of the
+                         ranging code as the lanes generate it (Tracking datapath chapter).
+                         It enters as re = L[n], im = 0.
 Code spectrum            The forward FFT of the code samples, C[k], stored in natural order k
 Block samples            Sample m of a block enters as re = 128 x i, im = 128 x q
+Block energy             E = sum over the block's 1,024 samples of i^2 + q^2, exact
 Block spectrum           The forward FFT output X[k], taken in its bit-reversed order with its
                          index k
+Bin excision             X'[k] = 0 when X.re^2 + X.im^2 > T with T = min(floor(E / 8),
+                         262,144), and X'[k] = X[k] otherwise
 Shifted code             C'[k] = C[(k - s) mod 1,024]
-Product                  P = X x conj(C'): P.re = X.re C'.re + X.im C'.im and
-                         P.im = X.im C'.re - X.re C'.im, each sum exact (33 bits) and rounded
-                         by 6 bits. When either part lies outside -4,096 to 4,095, both parts
-                         are set to 0 (the product is blanked).
+Product                  P = X' x conj(C'): P.re = X'.re C'.re + X'.im C'.im and
+                         P.im = X'.im C'.re - X'.re C'.im, each sum exact and rounded by 6 bits
 Half-sample phase        H[k] = (Hc, Hs) for k' = k (k < 512) or k - 1,024 (k >= 512), with
                          Hc = round(32,768 cos(pi k' / 1,024)) and
                          Hs = round(32,768 sin(pi k' / 1,024)), rounded half away from zero and
@@ -710,46 +722,60 @@ Accumulation             A = p for the first block of a row, then A = min(A + p,
 Row sum                  S = sum of the 2,048 final A of the row, exact, 43 bits unsigned
 =======================  ======================================================================
 
-Every FFT input stays inside the FFT's overflow contract (a modulus of at
-most 32,750). Block samples reach 23,170 at most and code samples 16,384, and
-the parts of P are at most 4,096, so P and Q stay below 5,800. We round P by
-6 bits, which leaves white noise of 32 LSB rms per component in the 8-bit
-block at about 1,450 rms in P and 45 rms at the inverse output, well above
-the FFT's rounding error of about 1.
+The code samples are the noise-free baseband that the front makes of the
+code. Each chip is weighted by the resampler taps as if the code arrived at
+64 input samples per output sample, one in the middle of each tap phase, so
+the correlator is matched to the band the resampler passes rather than to
+whole chips. The tap sum is 33,126, which is even, so every L[n] is an exact
+integer. A run of equal chips gives L = +/-16,563, and the samples lie
+within -18,215 and 18,209. ``rtl/gen/gen_fft_corr_code.py`` writes the 1,024
+samples into ``jsh_fft_corr_code_rom``. Their spectrum has a modulus of at
+most 737 (at k = 1,023), 2.46 times the mean power of C.
 
-The power path is sized by the product limit. Every part of P and Q is at
-most 4,096 (Q turns P by a phase of unit modulus and rounds), so an inverse
-output is at most 4,096 x sqrt(2) + 15.5 = 5,809 in modulus, the second term
-being the FFT's error bound. A cell power is then at most 3.4 x 10^7 per
-block, and A stays below 6.8 x 10^8 after the 20 blocks of the longest
-snapshot, 16% of the 32-bit range. The saturation of the accumulation is
-therefore never reached, whatever the input, and ``jsh_fft_corr_acc``
-asserts it (``a_no_saturation``). With a clamp at 15 bits instead the bound
-would be 5.4 x 10^8 per block, which the saturation could reach after eight
-blocks. A noise-free code at the full 8-bit scale held for 20 blocks peaks at
-8.4 x 10^6 in its own cell (``make -C dv/unit/fft_corr full_scale``), and a
-60 dB-Hz satellite over 20 blocks at 2.0 x 10^7 (``make -C dv/unit/fft_corr
-strong``).
+Every FFT input stays inside the FFT's overflow contract (a modulus of at
+most 32,750). Block samples reach 23,170 at most and code samples 18,215. A
+bin that survives the excision has a modulus of at most 512, so the parts of
+P are at most 512 x 737 / 64 + 0.5 = 5,897 in magnitude, and Q, which turns P
+by a phase of unit modulus and rounds, stays below 5,898. Nothing in P or Q
+is ever clamped or blanked. We round P by 6 bits, which leaves white noise of
+32 LSB rms per component in the 8-bit block at about 1,330 rms in modulus in
+P and 42 rms at the inverse output, well above the FFT's rounding error of
+about 1.
+
+The power path is sized by the excision. An inverse output is at most
+5,898 x 1.0001 + 15.5 = 5,914 in modulus, the second term being the FFT's
+error bound. A cell power is then at most 3.5 x 10^7 per block, and A stays
+below 7.0 x 10^8 after the 20 blocks of the longest snapshot, 16% of the
+32-bit range. The saturation of the accumulation is therefore never reached,
+whatever the input, and ``jsh_fft_corr_acc`` asserts it
+(``a_no_saturation``).
 
 Narrowband interference
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 A CW tone in a slot puts its power into one or a few bins of the block
 spectrum, where noise and satellites spread theirs over all 1,024 bins. The
-product of such a bin with the code spectrum leaves the 13-bit range and is
-blanked, so the tone drops out of the search at the cost of that bin. A clamp
-at the same level would leave a residue of the tone in every cell, the same in
-every block, which raises the CFAR threshold like extra noise and adds a
-fixed pattern that builds up over the blocks into false peaks. Noise at the
-nominal level of 32 LSB rms gives P about 1,450 rms per part, so noise alone
-blanks about one bin in a hundred. These are mostly the bins where the code
-spectrum is strongest, and they cost a satellite on a cell about 0.26 dB. A
-limit of 14 bits avoids that loss, but a tone 5 dB above the noise then costs
-more than the 1 dB that ``acq_tone`` allows (Verification plan, Detection
-statistics). The strongest bins of a satellite are
-blanked from about 59 dB-Hz at that level, because the code spectrum peaks at
-3.1 times its mean power. Such a satellite loses some power and keeps its
-cell, although its correlation gains sidelobes (Known issues).
+excision zeroes every bin whose power exceeds T, so the tone drops out of the
+search at the cost of its bins. Blanking the bin itself, rather than the
+product with the code spectrum, makes the test independent of the code
+spectrum, so noise costs the same in every bin. A clamp would leave a residue
+of the tone in every cell, the same in every block, which raises the CFAR
+threshold like extra noise and builds up over the blocks into false peaks.
+
+By Parseval the mean bin power of a block is E / 64, so floor(E / 8) puts the
+threshold 9 dB above the block's own mean. Noise alone then excises one bin
+in 3,000 and costs about 0.01 dB. A tone also raises E, and a tone 5 dB above
+the noise would lift that threshold by 6 dB and let more of its sidelobes
+through, so T is capped at 262,144, which is 8 times the mean bin power of
+noise at the nominal 32 LSB rms per part (E = 2^21). Below the nominal level
+the threshold follows the block, and above it the cap holds. Note that noise
+above the nominal level pays for the cap: at 3 dB above it about 2% of the
+bins are excised and the loss is about 0.4 dB, which the clipped count of the
+record helps to catch. Because the code spectrum peaks at 2.46 times its
+mean power, the strongest bins of a satellite start to reach the cap at about
+61 dB-Hz and are excised in most blocks from about 65 dB-Hz. Such a satellite
+loses some power and keeps its cell, although its correlation gains
+sidelobes (Known issues).
 
 The loss was measured on the fixed-point arithmetic of this chapter with a
 satellite on a cell and row at 45 dB-Hz, 10 blocks and 21 rows, and a tone
@@ -761,18 +787,22 @@ as a change of C/N0.
 ===============  ========  ============  =============  ============
 Tone over noise  On a bin  0.1 bin off   0.25 bin off   0.5 bin off
 ===============  ========  ============  =============  ============
--10 dB           0.00 dB   0.02 dB       0.11 dB        0.13 dB
-0 dB             0.00 dB   0.11 dB       0.32 dB        0.45 dB
-+5 dB            0.00 dB   0.22 dB       0.53 dB        0.79 dB
+-10 dB           0.00 dB   0.03 dB       0.10 dB        0.14 dB
+0 dB             0.00 dB   0.18 dB       0.36 dB        0.50 dB
++5 dB            0.03 dB   0.31 dB       0.63 dB        0.88 dB
 ===============  ========  ============  =============  ============
 
-A tone up to 5 dB above the noise of the baseband costs a slot at most 1 dB,
-which ``acq_tone`` checks, and a tone on a bin costs nothing. A tone in another
-slot's band reaches a slot through the resampler's stopband and at a larger
-offset, so it costs less. In the same runs a satellite at 39.5 dB-Hz was found
-in every trial, and no entry at a wrong cell passed CFAR. A louder tone clips
-the 8-bit baseband at the ``ACQ_SHIFT`` that suits the noise, and software
-must then raise ``ACQ_SHIFT`` so that the tone fits (Known issues).
+A tone up to 5 dB above the noise of the baseband costs a slot less than
+1 dB, and a tone on a bin costs nothing. A tone in another slot's band
+reaches a slot through the resampler's stopband and at a larger offset, so
+it costs less. In the same runs a satellite at 39.5 dB-Hz was found in every
+trial. One entry at a wrong cell passed CFAR, by 6%, in the trials with the
+tone 5 dB above the noise on a bin, whose rotated rows hold it half a bin
+off. The sidelobes of such a tone below T add the same pattern to every
+block, which lifts some noise cells towards the threshold (Known issues). A
+louder tone clips the 8-bit baseband at the ``ACQ_SHIFT`` that suits the
+noise, and software must then raise ``ACQ_SHIFT`` so that the tone fits,
+which the clipped count of the record shows.
 
 Cell 2n is the correlation at a lag of n samples and cell 2n + 1 at n + 1/2
 samples. A block whose code is delayed by t samples against the local code
@@ -843,12 +873,15 @@ Word    Bits     Field
 2e      47       Valid, 1 for e below the count
 2e      63:48    Doppler number d of the entry's row, signed (500 Hz units)
 2e + 1  42:0     Row sum S of the entry's row
+2e + 1  46:43    Slot index
 2e + 1  50:48    Count of valid entries in the record (0 to 4)
-2e + 1  59:56    Slot index
+2e + 1  63:51    Clipped outputs of the slot (Resampling), saturated at 8,191
 ======  =======  ==========================================================================
 
 All other bits are 0. An entry at or past the count has word 2e and the row
-sum at zero, while its count and slot index are filled in like the others.
+sum at zero, while its count, slot index and clipped outputs are filled in
+like the others. A 10 ms slot has 10,240 outputs, so the clipped field
+saturates only when most of a long slot is clipped.
 
 Search control
 --------------
@@ -920,16 +953,19 @@ Structure
 Module                     Work
 =========================  =================================================================
 ``jsh_fft_corr``           Search control, slot hand-over and block requests, the input
-                           register in front of the forward FFT, the three FFTs and the frame
-                           tags that travel beside them (three tag FIFOs of four entries)
-``jsh_fft_corr_code``      The code frame, from a 9-bit code register stepped by a phase
-                           accumulator that adds 511 per sample
-``jsh_fft_corr_mul``       Code RAM (1,024 x 32 bits), phase table and the two complex
-                           multiplies, six registered stages. The RAM and the table are
-                           read from the forward FFT's output registers, so their words
-                           are registered before the first product. Each product is
-                           formed as two 16 x 8 partial products that the sum stage
-                           joins, with the rounding and the blanking.
+                           register in front of the forward FFT with the block energy and
+                           its excision threshold, the three FFTs and the frame tags that
+                           travel beside them (three tag FIFOs of four entries and a
+                           threshold FIFO beside the forward FFT), and the clipped counts
+                           of the two slots that may be open
+``jsh_fft_corr_code``      The code frame, a sample counter reading the code table
+``jsh_fft_corr_code_rom``  The 1,024 code samples L[n], registered
+``jsh_fft_corr_mul``       Code RAM (1,024 x 32 bits), phase table, the bin power and its
+                           excision test, and the two complex multiplies, six registered
+                           stages. The RAM and the table are read from the forward FFT's
+                           output registers, so their words are registered before the
+                           first product. Each product and square is formed as two 16 x 8
+                           partial products that the next stage joins.
 ``jsh_fft_corr_acc``       Squares, powers and the accumulator RAM (1,024 x 64 bits, both
                            cells of a lag in one word), four stages
 ``jsh_fft_corr_peak``      Local maxima, row top four, row sum and the CFAR threshold from
@@ -938,7 +974,8 @@ Module                     Work
 ``jsh_fft_corr_writer``    One record buffer, the burst and its responses, done and error
 =========================  =================================================================
 
-The phase table is generated by ``rtl/gen/gen_fft_corr_phase.py``. A frame
+The phase table is generated by ``rtl/gen/gen_fft_corr_phase.py`` and the
+code table by ``rtl/gen/gen_fft_corr_code.py``. A frame
 tag carries the row's Doppler number, whether the block is the first or last
 of its row and of its slot, and the slot, so no stage counts blocks on its
 own. The peak logic works while the next row's blocks already stream. When
@@ -950,8 +987,9 @@ Every product of the correlator and of the twiddles is split into byte
 partial products, and each product takes its operands from a register copy
 of its own. A 16 x 16 product behind a register that fans out to two
 multipliers left about 60 ps short, and the byte products alone still missed
-by up to 46 ps in the path timing. The range flag of the complex product is
-registered beside the sums and blanks the two outputs a stage later. In the
+by up to 46 ps in the path timing. The bin power is compared with the
+threshold a stage after its sum, and the flag zeroes both outputs a stage
+after that, so it drives no select behind a multiplier. In the
 synthesis of both builds at the slow corner (``make synth-large`` and ``make
 synth-small``) no register path of the correlator or its FFTs has less than
 150 ps of slack.
