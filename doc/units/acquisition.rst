@@ -701,8 +701,11 @@ Block samples            Sample m of a block enters as re = 128 x i, im = 128 x 
 Block energy             E = sum over the block's 1,024 samples of i^2 + q^2, exact
 Block spectrum           The forward FFT output X[k], taken in its bit-reversed order with its
                          index k
-Bin excision             X'[k] = 0 when X.re^2 + X.im^2 > T with T = min(floor(E / 8),
-                         262,144), and X'[k] = X[k] otherwise
+Bin excision             With T = min(floor(E / 8), 262,144) and the bin power
+                         W[k] = X.re^2 + X.im^2, bin k is loud when W[k] > floor(T / 2).
+                         X'[k] = 0 when W[k] > T, or when bin k is loud in this block and was
+                         loud in the previous block of the same row. Otherwise X'[k] = X[k].
+                         The first block of a row has no previous block.
 Shifted code             C'[k] = C[(k - s) mod 1,024]
 Product                  P = X' x conj(C'): P.re = X'.re C'.re + X'.im C'.im and
                          P.im = X'.im C'.re - X'.re C'.im, each sum exact and rounded by 6 bits
@@ -768,7 +771,14 @@ in 3,000 and costs about 0.01 dB. A tone also raises E, and a tone 5 dB above
 the noise would lift that threshold by 6 dB and let more of its sidelobes
 through, so T is capped at 262,144, which is 8 times the mean bin power of
 noise at the nominal 32 LSB rms per part (E = 2^21). Below the nominal level
-the threshold follows the block, and above it the cap holds. Note that noise
+the threshold follows the block, and above it the cap holds.
+
+The sidelobes of a tone below T are the same in every block of a row, so
+their residue adds up over the blocks into a fixed pattern that lifts some
+noise cells towards the CFAR threshold. A tone stays in its bins from block
+to block and noise does not, so a bin that is loud in two blocks in a row is
+excised at half the threshold. Noise alone makes one bin in 55 loud and one
+in 3,000 loud twice in a row, which costs less than 0.02 dB. Note that noise
 above the nominal level pays for the cap: at 3 dB above it about 2% of the
 bins are excised and the loss is about 0.4 dB, which the clipped count of the
 record helps to catch. Because the code spectrum peaks at 2.46 times its
@@ -787,20 +797,18 @@ as a change of C/N0.
 ===============  ========  ============  =============  ============
 Tone over noise  On a bin  0.1 bin off   0.25 bin off   0.5 bin off
 ===============  ========  ============  =============  ============
--10 dB           0.00 dB   0.03 dB       0.10 dB        0.14 dB
-0 dB             0.00 dB   0.18 dB       0.36 dB        0.50 dB
-+5 dB            0.03 dB   0.31 dB       0.63 dB        0.88 dB
+-10 dB           0.00 dB   0.03 dB       0.10 dB        0.12 dB
+0 dB             0.00 dB   0.14 dB       0.32 dB        0.41 dB
++5 dB            0.02 dB   0.29 dB       0.54 dB        0.72 dB
 ===============  ========  ============  =============  ============
 
 A tone up to 5 dB above the noise of the baseband costs a slot less than
 1 dB, and a tone on a bin costs nothing. A tone in another slot's band
 reaches a slot through the resampler's stopband and at a larger offset, so
 it costs less. In the same runs a satellite at 39.5 dB-Hz was found in every
-trial. One entry at a wrong cell passed CFAR, by 6%, in the trials with the
-tone 5 dB above the noise on a bin, whose rotated rows hold it half a bin
-off. The sidelobes of such a tone below T add the same pattern to every
-block, which lifts some noise cells towards the threshold (Known issues). A
-louder tone clips the 8-bit baseband at the ``ACQ_SHIFT`` that suits the
+trial, and no entry at a wrong cell passed CFAR. Without the second test on
+loud bins, one entry at a wrong cell passed CFAR by 6% with the tone 5 dB
+above the noise, and the worst loss was 0.88 dB. A louder tone clips the 8-bit baseband at the ``ACQ_SHIFT`` that suits the
 noise, and software must then raise ``ACQ_SHIFT`` so that the tone fits,
 which the clipped count of the record shows.
 
@@ -1098,6 +1106,8 @@ Target                Checks
                       the testbench, each slot ends halfway through the snapshot, the reads
                       still in flight are dropped, and the next slot starts clean (exact
                       check only)
+``search_clipped``    ``search_16`` with ``ACQ_SHIFT`` two steps below the nominal one, so that
+                      the tone clips the baseband
 ``integration``       Front and FFT correlator together: a search of slots 0 and 13 over a 2 ms
                       snapshot ends done with one result record per slot
 ``budget``            The same for 14 slots at 5 kHz over a 10 ms snapshot at 20 MS/s, which
@@ -1107,7 +1117,8 @@ Target                Checks
 The search targets capture a tone 3 kHz above the first slot of the mask
 with noise, in 4-bit codes, search it, and read every block of every slot
 plain and rotated. ``acq_check.py`` recomputes the mixing, resampling and
-rotation of this chapter with NumPy, and every sample must match exactly. It
+rotation of this chapter with NumPy, and every sample must match exactly, as
+must the count of clipped outputs offered with each slot. It
 also requires the tone to peak in bin 3 of every plain block at least 10 dB
 above any other bin (the runs give 37 to 44 dB). The testbench checks the
 slot order, halves, block counts and ``last``, the latency of 6 cycles from
