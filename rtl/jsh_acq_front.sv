@@ -203,6 +203,20 @@ module jsh_acq_front
   logic split;
   logic [FREQ_W-1:0] slot_word_r;
   logic rb_run_r;
+  logic rs_clipped;
+  logic [CLIPPED_W-1:0] clipped_r;
+  logic [CLIPPED_W-1:0] clipped_sum;
+
+  // Clipped outputs of the slot being resampled, the last one included
+  assign clipped_sum = clipped_r + CLIPPED_W'(rs_valid && fill_active_r && rs_clipped);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || fill_start) begin
+      clipped_r <= '0;
+    end else begin
+      clipped_r <= clipped_sum;
+    end
+  end
 
   always_comb begin
     next_slot = '0;
@@ -309,7 +323,8 @@ module jsh_acq_front
             slot: next_slot,
             half: next_half_r,
             num_blocks: front_cfg.ms,
-            last: next_last
+            last: next_last,
+            clipped: '0
         };
         remaining_r[next_slot] <= 1'b0;
         next_half_r <= split && !next_half_r;
@@ -321,6 +336,7 @@ module jsh_acq_front
         rb_run_r <= 1'b0;
         ready_valid_r <= 1'b1;
         ready_r <= fill_r;
+        ready_r.clipped <= clipped_sum;
       end
       if (slot_fire) begin
         ready_valid_r <= 1'b0;
@@ -443,6 +459,7 @@ module jsh_acq_front
       .o_valid (rs_valid),
       .o_index (rs_index),
       .o_sample(rs_sample),
+      .o_clipped(rs_clipped),
       .o_done  (rs_done),
       .o_busy  (rs_busy)
   );

@@ -35,11 +35,14 @@ package jsh_acq_pkg;
   } acq_search_cfg_t;
 
   // One resampled slot in a baseband buffer half, front to correlator
+  localparam int CLIPPED_W = 15;
+
   typedef struct packed {
     slot_idx_t slot;
     logic half;
     logic [ACQ_MS_W-1:0] num_blocks;
     logic last;
+    logic [CLIPPED_W-1:0] clipped;
   } acq_slot_t;
 
   // Read of one 1 ms block of a buffer half, correlator to front

@@ -24,6 +24,7 @@ module jsh_acq_resampler
     output logic                       o_valid,
     output logic       [BB_ADDR_W-1:0] o_index,
     output bb_sample_t                 o_sample,
+    output logic                       o_clipped,
     output logic                       o_done,
     output logic                       o_busy
 );
@@ -370,11 +371,16 @@ module jsh_acq_resampler
     return BB_W'(value);
   endfunction
 
+  function automatic logic outside(input acc_t value);
+    return (value > acc_t'(BB_MAX)) || (value < -acc_t'(BB_MAX));
+  endfunction
+
   // Outputs: the first two completions of a slot are skipped
   logic [EMIT_W-1:0] emitted_r;
   logic out_valid_r;
   logic [BB_ADDR_W-1:0] out_index_r;
   bb_sample_t out_sample_r;
+  logic out_clipped_r;
   logic done_r;
   logic [EMIT_W-1:0] position;
 
@@ -386,6 +392,7 @@ module jsh_acq_resampler
       out_valid_r <= 1'b0;
       out_index_r <= '0;
       out_sample_r <= '0;
+      out_clipped_r <= 1'b0;
       done_r <= 1'b0;
     end else begin
       out_valid_r <= 1'b0;
@@ -398,6 +405,7 @@ module jsh_acq_resampler
           out_valid_r <= 1'b1;
           out_index_r <= BB_ADDR_W'(position);
           out_sample_r <= '{q: clamp(s6_q_r >>> shift_r), i: clamp(s6_i_r >>> shift_r)};
+          out_clipped_r <= outside(s6_q_r >>> shift_r) || outside(s6_i_r >>> shift_r);
           done_r <= (position == EMIT_W'(i_count) - 1'b1);
         end
       end
@@ -407,6 +415,7 @@ module jsh_acq_resampler
   assign o_valid = out_valid_r;
   assign o_index = out_index_r;
   assign o_sample = out_sample_r;
+  assign o_clipped = out_clipped_r;
   assign o_done = done_r;
   assign o_busy = s1_valid_r || s2_valid_r || s3_valid_r || s4_valid_r || s5_valid_r || s6_valid_r;
 

@@ -1,8 +1,9 @@
 // FFT correlator of the acquisition engine. At the start of a search the code
 // frame goes through the forward FFT into the code RAM. Then every slot is read
-// row by row: each 1 ms block goes through the forward FFT, the code-spectrum
-// multiply and two inverse FFTs into the power accumulator, and the last block
-// of a row feeds the peak logic, the slot merge and finally the result writer.
+// row by row: each 1 ms block goes through the forward FFT, the bin excision,
+// the code-spectrum multiply and two inverse FFTs into the power accumulator,
+// and the last block of a row feeds the peak logic, the slot merge and finally
+// the result writer.
 module jsh_fft_corr
   import jsh_pkg::*;
   import jsh_acq_pkg::*;
@@ -268,10 +269,16 @@ module jsh_fft_corr
   );
 
   // Forward FFT input
-  logic       in_valid_r;
-  cplx_t      in_sample_r;
-  logic       in_last_r;
-  frame_tag_t in_tag_r;
+  logic                    in_valid_r;
+  cplx_t                   in_sample_r;
+  logic                    in_last_r;
+  frame_tag_t              in_tag_r;
+  logic     [ENERGY_W-1:0] in_energy_r;
+  logic     [2*BB_W-1:0]   square_i;
+  logic     [2*BB_W-1:0]   square_q;
+
+  assign square_i = (2 * BB_W)'(i_bb_sample.i) * (2 * BB_W)'(i_bb_sample.i);
+  assign square_q = (2 * BB_W)'(i_bb_sample.q) * (2 * BB_W)'(i_bb_sample.q);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -286,11 +293,35 @@ module jsh_fft_corr
       in_sample_r <= code_sample;
       in_last_r <= code_last;
       in_tag_r <= CODE_TAG;
+      in_energy_r <= '0;
     end else begin
       in_sample_r.re <= FFT_DATA_W'(i_bb_sample.i) <<< BB_GAIN_SHIFT;
       in_sample_r.im <= FFT_DATA_W'(i_bb_sample.q) <<< BB_GAIN_SHIFT;
       in_last_r <= i_bb_last;
       in_tag_r <= req_head;
+      in_energy_r <= ENERGY_W'(square_i) + ENERGY_W'(square_q);
+    end
+  end
+
+  // Block energy and the excision limit of each frame
+  logic [ ENERGY_W-1:0] energy_r;
+  logic [ ENERGY_W-1:0] frame_energy;
+  logic [ ENERGY_W-1:0] frame_share;
+  logic [  LIMIT_W-1:0] frame_limit;
+  logic                 limits_ready;
+  logic                 limit_head_valid;
+  logic [  LIMIT_W-1:0] limit_head;
+  logic [TAG_COUNT_W-1:0] limits_count;
+
+  assign frame_energy = energy_r + in_energy_r;
+  assign frame_share  = frame_energy >> EXCISION_SHIFT;
+  assign frame_limit  = (frame_share > ENERGY_W'(EXCISION_CAP)) ? EXCISION_CAP : LIMIT_W'(frame_share);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      energy_r <= '0;
+    end else if (in_valid_r) begin
+      energy_r <= in_last_r ? '0 : frame_energy;
     end
   end
 
@@ -338,6 +369,22 @@ module jsh_fft_corr
       .o_count(forward_tags_count)
   );
 
+  jsh_sync_fifo #(
+      .DEPTH  (TAG_DEPTH),
+      .WIDTH  (LIMIT_W),
+      .USE_RAM(1'b0)
+  ) u_forward_limits (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(in_valid_r && in_last_r),
+      .i_data (frame_limit),
+      .o_ready(limits_ready),
+      .o_valid(limit_head_valid),
+      .o_data (limit_head),
+      .i_ready(forward_valid && forward_last),
+      .o_count(limits_count)
+  );
+
   // Spectrum multiply
   logic       mul_valid;
   cplx_t      mul_product;
@@ -359,6 +406,7 @@ module jsh_fft_corr
       .i_index  (forward_index),
       .i_last   (forward_last),
       .i_tag    (forward_head),
+      .i_limit  (limit_head),
       .o_valid  (mul_valid),
       .o_product(mul_product),
       .o_phased (mul_phased),
@@ -494,12 +542,43 @@ module jsh_fft_corr
   logic           record_ready;
   logic           merge_idle;
 
+  // Clipped counts of the open slots, in the order they were taken, since
+  // records leave in that order too
+  logic [RECORD_CLIPPED_W-1:0] clipped_r        [MAX_OPEN_SLOTS];
+  logic                        clipped_write_r;
+  logic                        clipped_read_r;
+  logic [       CLIPPED_W-1:0] clipped_cap;
+
+  assign clipped_cap = CLIPPED_W'({RECORD_CLIPPED_W{1'b1}});
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || start) begin
+      clipped_write_r <= 1'b0;
+      clipped_read_r  <= 1'b0;
+    end else begin
+      if (slot_take) begin
+        clipped_write_r <= !clipped_write_r;
+      end
+      if (record_valid && record_ready) begin
+        clipped_read_r <= !clipped_read_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (slot_take) begin
+      clipped_r[clipped_write_r] <= (i_slot.clipped > clipped_cap) ? '1 :
+          RECORD_CLIPPED_W'(i_slot.clipped);
+    end
+  end
+
   jsh_fft_corr_merge u_merge (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_clear       (start),
       .i_row_valid   (row_valid),
       .i_row         (row),
+      .i_clipped     (clipped_r[clipped_read_r]),
       .o_record_valid(record_valid),
       .o_record      (record),
       .i_record_ready(record_ready),
@@ -533,7 +612,7 @@ module jsh_fft_corr
 
   // The tag counts are only read by assertions
   logic unused_counts;
-  assign unused_counts = ^{req_tags_count, forward_tags_count, inverse_tags_count};
+  assign unused_counts = ^{req_tags_count, forward_tags_count, inverse_tags_count, limits_count};
 
   // Everything drained after an error
   assign quiet = !held_r && !req_valid_r && (requests_r == '0) && !code_busy && !in_valid_r &&
@@ -568,6 +647,12 @@ module jsh_fft_corr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) req_fire |-> req_tags_ready);
   a_forward_tags_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) in_valid_r && in_last_r |-> forward_tags_ready);
+  a_limits_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_valid_r && in_last_r |-> limits_ready);
+  a_limits_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) limits_count == forward_tags_count);
+  a_forward_limited :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) forward_valid |-> limit_head_valid);
   a_forward_tagged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) forward_valid |-> forward_head_valid);
   a_inverse_tags_room :

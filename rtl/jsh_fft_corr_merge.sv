@@ -12,6 +12,7 @@ module jsh_fft_corr_merge
     input  logic           i_clear,
     input  logic           i_row_valid,
     input  row_result_t    i_row,
+    input  logic    [RECORD_CLIPPED_W-1:0] i_clipped,
     output logic           o_record_valid,
     output result_record_t o_record,
     input  logic           i_record_ready,
@@ -167,8 +168,9 @@ module jsh_fft_corr_merge
         o_record.words[2*e][63:48] = 16'(list_r[e].doppler);
         o_record.words[2*e+1][42:0] = list_r[e].row_sum;
       end
+      o_record.words[2*e+1][46:43] = row_r.slot;
       o_record.words[2*e+1][50:48] = list_count;
-      o_record.words[2*e+1][59:56] = row_r.slot;
+      o_record.words[2*e+1][63:51] = i_clipped;
     end
     o_record.slot = row_r.slot;
     o_record.search_last = row_r.search_last;

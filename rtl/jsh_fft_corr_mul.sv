@@ -2,9 +2,10 @@
 // written to the code RAM at its natural index. Every block spectrum sample X[k]
 // is multiplied by the conjugate of the code spectrum at (k - shift) mod 1,024
 // and then by the half-sample phase H[k], and both products leave together for
-// the two inverse FFTs six cycles after the sample entered. A product that
-// leaves the 13-bit range is blanked to zero, so a strong tone drops out of
-// the search instead of spreading its clamp residue over every cell.
+// the two inverse FFTs six cycles after the sample entered. A bin whose power
+// exceeds the block's excision limit, or half of it in this block and the one
+// before in the row, leaves as zero in both products, so a strong tone drops
+// out of the search.
 module jsh_fft_corr_mul
   import jsh_pkg::*;
   import jsh_acq_pkg::*;
@@ -17,6 +18,7 @@ module jsh_fft_corr_mul
     input  logic       [FFT_LOG2-1:0] i_index,
     input  logic                      i_last,
     input  frame_tag_t                i_tag,
+    input  logic       [ LIMIT_W-1:0] i_limit,
     output logic                      o_valid,
     output cplx_t                     o_product,
     output cplx_t                     o_phased,
@@ -53,10 +55,6 @@ module jsh_fft_corr_mul
 
   function automatic sum_t round_shift(sum_t value, int shift);
     return (value + (sum_t'(1) <<< (shift - 1))) >>> shift;
-  endfunction
-
-  function automatic logic fits(sum_t value, int width);
-    return (value >= -(sum_t'(1) <<< (width - 1))) && (value < (sum_t'(1) <<< (width - 1)));
   endfunction
 
   function automatic logic signed [FFT_DATA_W-1:0] saturate(sum_t value);
@@ -115,6 +113,25 @@ module jsh_fft_corr_mul
       .o_rdata(code)
   );
 
+  // Loud bins of the previous block, read with the code word and written at stage 4
+  logic                loud_before;
+  logic                loud_write;
+  logic [FFT_LOG2-1:0] loud_addr;
+  logic                loud_now;
+
+  jsh_ram_1r1w #(
+      .DEPTH(FFT_N),
+      .WIDTH(1)
+  ) u_loud_ram (
+      .i_clk  (i_clk),
+      .i_we   (loud_write),
+      .i_waddr(loud_addr),
+      .i_wdata(loud_now),
+      .i_re   (block_fetch),
+      .i_raddr(i_index),
+      .o_rdata(loud_before)
+  );
+
   jsh_fft_corr_phase_rom u_phase (
       .i_clk  (i_clk),
       .i_en   (block_fetch),
@@ -124,16 +141,22 @@ module jsh_fft_corr_mul
   );
 
   // Stage 1: input register
-  logic       last1_r;
-  cplx_t      x1_r;
-  frame_tag_t tag1_r;
+  logic                      last1_r;
+  cplx_t                     x1_r;
+  frame_tag_t                tag1_r;
+  logic       [ LIMIT_W-1:0] limit1_r;
+  logic       [FFT_LOG2-1:0] index1_r;
+  logic                      prior1;
 
   assign block_read = valid1_r && !tag1_r.code;
+  assign prior1 = loud_before && !tag1_r.first;
 
   always_ff @(posedge i_clk) begin
     x1_r <= i_sample;
     last1_r <= i_last;
     tag1_r <= i_tag;
+    limit1_r <= i_limit;
+    index1_r <= i_index;
   end
 
   // Stage 2: code and phase words registered. Each product takes its own copy
@@ -147,11 +170,20 @@ module jsh_fft_corr_mul
   logic last2_r;
   (* keep *) logic signed [FFT_DATA_W-1:0] x_op2_r[4];
   (* keep *) logic signed [FFT_DATA_W-1:0] code_op2_r[4];
+  (* keep *) logic signed [FFT_DATA_W-1:0] square_op2_r[2];
   logic signed [FFT_DATA_W-1:0] cos2_r;
   logic signed [FFT_DATA_W-1:0] sin2_r;
+  logic [LIMIT_W-1:0] limit2_r;
+  logic [FFT_LOG2-1:0] index2_r;
+  logic prior2_r;
   frame_tag_t tag2_r;
 
   always_ff @(posedge i_clk) begin
+    square_op2_r[0] <= x1_r.re;
+    square_op2_r[1] <= x1_r.im;
+    limit2_r <= limit1_r;
+    index2_r <= index1_r;
+    prior2_r <= prior1;
     x_op2_r[RE_RE] <= x1_r.re;
     x_op2_r[IM_IM] <= x1_r.im;
     x_op2_r[IM_RE] <= x1_r.im;
@@ -172,11 +204,21 @@ module jsh_fft_corr_mul
   parts_t im_im3_r;
   parts_t im_re3_r;
   parts_t re_im3_r;
+  parts_t re_square3_r;
+  parts_t im_square3_r;
+  logic [LIMIT_W-1:0] limit3_r;
+  logic [FFT_LOG2-1:0] index3_r;
+  logic prior3_r;
   logic signed [FFT_DATA_W-1:0] cos3_r;
   logic signed [FFT_DATA_W-1:0] sin3_r;
   frame_tag_t tag3_r;
 
   always_ff @(posedge i_clk) begin
+    re_square3_r <= split_product(square_op2_r[0], square_op2_r[0]);
+    im_square3_r <= split_product(square_op2_r[1], square_op2_r[1]);
+    limit3_r <= limit2_r;
+    index3_r <= index2_r;
+    prior3_r <= prior2_r;
     re_re3_r <= split_product(x_op2_r[RE_RE], code_op2_r[RE_RE]);
     im_im3_r <= split_product(x_op2_r[IM_IM], code_op2_r[IM_IM]);
     im_re3_r <= split_product(x_op2_r[IM_RE], code_op2_r[IM_RE]);
@@ -187,40 +229,52 @@ module jsh_fft_corr_mul
     tag3_r   <= tag2_r;
   end
 
-  // Stage 4: product sums, rounded, with the range flag. The blanking of a
-  // product that leaves 13 bits waits for stages 5 and 6, so the flag drives
-  // no select behind the sum. A blanked product gives a phased product of 0.
+  // Stage 4: product sums rounded, and the bin power
   localparam int COS_USE = 0;
   localparam int SIN_USE = 1;
 
-  sum_t product_re;
-  sum_t product_im;
+  logic signed [FFT_DATA_W-1:0] product_re;
+  logic signed [FFT_DATA_W-1:0] product_im;
   logic last4_r;
-  logic fits4_r;
+  logic [BIN_POWER_W-1:0] power4_r;
+  logic [LIMIT_W-1:0] limit4_r;
+  logic [FFT_LOG2-1:0] index4_r;
+  logic prior4_r;
   (* keep *) logic signed [FFT_DATA_W-1:0] re4_r[2];
   (* keep *) logic signed [FFT_DATA_W-1:0] im4_r[2];
   (* keep *) logic signed [FFT_DATA_W-1:0] cos4_r[2];
   (* keep *) logic signed [FFT_DATA_W-1:0] sin4_r[2];
   frame_tag_t tag4_r;
 
-  assign product_re = round_shift(join_product(re_re3_r) + join_product(im_im3_r), PRODUCT_SHIFT);
-  assign product_im = round_shift(join_product(im_re3_r) - join_product(re_im3_r), PRODUCT_SHIFT);
+  // Products of excised bins may not fit 16 bits; they are dropped at stage 6
+  assign product_re = FFT_DATA_W'(round_shift(join_product(re_re3_r) + join_product(im_im3_r), PRODUCT_SHIFT));
+  assign product_im = FFT_DATA_W'(round_shift(join_product(im_re3_r) - join_product(re_im3_r), PRODUCT_SHIFT));
 
   always_ff @(posedge i_clk) begin
     for (int copy = 0; copy < 2; copy++) begin
-      re4_r[copy]  <= FFT_DATA_W'(product_re);
-      im4_r[copy]  <= FFT_DATA_W'(product_im);
+      re4_r[copy]  <= product_re;
+      im4_r[copy]  <= product_im;
       cos4_r[copy] <= cos3_r;
       sin4_r[copy] <= sin3_r;
     end
-    fits4_r <= fits(product_re, PRODUCT_W) && fits(product_im, PRODUCT_W);
-    last4_r <= last3_r;
-    tag4_r  <= tag3_r;
+    power4_r <= BIN_POWER_W'(join_product(re_square3_r) + join_product(im_square3_r));
+    limit4_r <= limit3_r;
+    index4_r <= index3_r;
+    prior4_r <= prior3_r;
+    last4_r  <= last3_r;
+    tag4_r   <= tag3_r;
   end
 
-  // Stage 5: phase products, split like the code products
+  // Stage 5: phase products, split like the code products, and the excision test
+  logic over;
+
+  assign over = power4_r > BIN_POWER_W'(limit4_r);
+  assign loud_now = power4_r > BIN_POWER_W'(limit4_r >> 1);
+  assign loud_write = valid4_r;
+  assign loud_addr = index4_r;
+
   logic last5_r;
-  logic fits5_r;
+  logic keep5_r;
   cplx_t product5_r;
   parts_t re_cos5_r;
   parts_t im_sin5_r;
@@ -233,27 +287,27 @@ module jsh_fft_corr_mul
     im_sin5_r <= split_product(im4_r[SIN_USE], sin4_r[0]);
     re_sin5_r <= split_product(re4_r[SIN_USE], sin4_r[1]);
     im_cos5_r <= split_product(im4_r[COS_USE], cos4_r[1]);
-    product5_r.re <= fits4_r ? re4_r[COS_USE] : '0;
-    product5_r.im <= fits4_r ? im4_r[COS_USE] : '0;
-    fits5_r <= fits4_r;
+    product5_r.re <= re4_r[COS_USE];
+    product5_r.im <= im4_r[COS_USE];
+    keep5_r <= !over && !(loud_now && prior4_r);
     last5_r <= last4_r;
     tag5_r <= tag4_r;
   end
 
-  // Stage 6: phased sums, rounded and saturated to 16 bits
+  // Stage 6: phased sums rounded and saturated, and excised bins zeroed
   logic last6_r;
   cplx_t product6_r;
   cplx_t phased6_r;
   frame_tag_t tag6_r;
 
   always_ff @(posedge i_clk) begin
-    phased6_r.re <= fits5_r ? saturate(
+    phased6_r.re <= keep5_r ? saturate(
         round_shift(join_product(re_cos5_r) - join_product(im_sin5_r), PHASE_SHIFT)
     ) : '0;
-    phased6_r.im <= fits5_r ? saturate(
+    phased6_r.im <= keep5_r ? saturate(
         round_shift(join_product(re_sin5_r) + join_product(im_cos5_r), PHASE_SHIFT)
     ) : '0;
-    product6_r <= product5_r;
+    product6_r <= keep5_r ? product5_r : '0;
     last6_r <= last5_r;
     tag6_r <= tag5_r;
   end
@@ -282,12 +336,13 @@ module jsh_fft_corr_mul
   a_input_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_valid));
 
+  // Every kept product lies within the bound of the chapter
+  localparam logic signed [FFT_DATA_W-1:0] BOUND = FFT_DATA_W'(PRODUCT_BOUND);
+
   a_product_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid5_r |-> fits(
-      sum_t'(product5_r.re), PRODUCT_W
-  ) && fits(
-      sum_t'(product5_r.im), PRODUCT_W
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid6_r |->
+      (product6_r.re <= BOUND) && (product6_r.re >= -BOUND) &&
+      (product6_r.im <= BOUND) && (product6_r.im >= -BOUND));
 `endif
 
 endmodule

@@ -19,14 +19,23 @@ package jsh_fft_corr_pkg;
   localparam int RECORD_WORDS = 8;
   localparam int RECORD_BYTES_LOG2 = 6;
 
-  // Code sample amplitude and baseband gain into the forward FFT
-  localparam logic signed [FFT_DATA_W-1:0] CODE_LEVEL = 16'sd16384;
+  // Baseband gain into the forward FFT
   localparam int BB_GAIN_SHIFT = 7;
 
-  // Product rounding and blanking
+  // Product rounding; the bound holds for every bin the excision keeps
   localparam int PRODUCT_SHIFT = 6;
-  localparam int PRODUCT_W = 13;
+  localparam int PRODUCT_BOUND = 5897;
   localparam int PHASE_SHIFT = 15;
+
+  // Bin excision: a bin is zeroed above min(E / 8, 2^18), E the block energy
+  localparam int ENERGY_W = 25;
+  localparam int EXCISION_SHIFT = 3;
+  localparam int LIMIT_W = 19;
+  localparam logic [LIMIT_W-1:0] EXCISION_CAP = LIMIT_W'(1 << 18);
+  localparam int BIN_POWER_W = 2 * FFT_DATA_W;
+
+  // Clipped outputs in the record, saturated
+  localparam int RECORD_CLIPPED_W = 13;
 
   typedef struct packed {
     logic signed [FFT_DATA_W-1:0] re;

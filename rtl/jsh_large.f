@@ -53,6 +53,7 @@ rtl/jsh_acq_mixer.sv
 rtl/jsh_acq_resampler.sv
 rtl/jsh_acq_bb_ram.sv
 rtl/jsh_acq_front.sv
+rtl/jsh_fft_corr_code_rom.sv
 rtl/jsh_fft_corr_code.sv
 rtl/jsh_fft_corr_phase_rom.sv
 rtl/jsh_fft_corr_mul.sv

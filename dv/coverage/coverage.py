@@ -43,7 +43,8 @@ ACQ = ["rtl/jsh_pkg.sv", "rtl/jsh_acq_pkg.sv", "rtl/jsh_acq_tables_pkg.sv", "rtl
        "rtl/jsh_acq_readback.sv", "rtl/jsh_acq_mixer.sv", "rtl/jsh_acq_resampler.sv", "rtl/jsh_acq_bb_ram.sv",
        "rtl/jsh_acq_front.sv", "rtl/jsh_axi_master.sv"]
 CORR = ["rtl/jsh_pkg.sv", "rtl/jsh_acq_pkg.sv", "rtl/jsh_fft_corr_pkg.sv", "rtl/common/jsh_sync_fifo.sv",
-        "rtl/common/jsh_ram_1r1w.sv", "rtl/jsh_fft_corr_code.sv", "rtl/jsh_fft_corr_phase_rom.sv",
+        "rtl/common/jsh_ram_1r1w.sv", "rtl/jsh_fft_corr_code_rom.sv", "rtl/jsh_fft_corr_code.sv",
+        "rtl/jsh_fft_corr_phase_rom.sv",
         "rtl/jsh_fft_corr_mul.sv", "rtl/jsh_fft_corr_acc.sv", "rtl/jsh_fft_corr_peak.sv",
         "rtl/jsh_fft_corr_merge.sv", "rtl/jsh_fft_corr_writer.sv", "rtl/jsh_fft_corr.sv",
         "rtl/jsh_fft_twiddle_rom.sv", "rtl/jsh_fft_bf.sv", "rtl/jsh_fft_twiddle.sv", "rtl/jsh_fft.sv"]
