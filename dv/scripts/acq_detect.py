@@ -217,7 +217,9 @@ def main():
     with multiprocessing.Pool(args.jobs) as pool:
         results = pool.map(run_trial, jobs, chunksize=4)
 
-    losses = acq_theory.placement_losses(20000, np.random.default_rng(1))
+    # Placement is judged with the band-limited correlation of the code frame
+    losses = acq_theory.placement_losses(20000, np.random.default_rng(1),
+                                         acq_theory.band_limited_gains())
     wraps = sum(r[5] for r in results)
     print(f"fixed-point wraps in every transform of every trial: {wraps}")
     print("cn0_dbhz  trials  detected  pd      pd_95%_interval   theory_centre  theory_placed  "

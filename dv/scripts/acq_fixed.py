@@ -120,13 +120,24 @@ class Fft:
         return re, im
 
 
-PRODUCT_LIMIT = 4096
+EXCISION_SHIFT = 3
+EXCISION_CAP = 1 << 18
+# Cleared only by the loss breakdown, to measure what the excision costs
+EXCISE = True
 
 
-def blank(re, im):
-    """Both parts of a product go to zero when either leaves -4,096 to 4,095."""
-    fits = (re >= -PRODUCT_LIMIT) & (re < PRODUCT_LIMIT) & (im >= -PRODUCT_LIMIT) & (im < PRODUCT_LIMIT)
-    return np.where(fits, re, 0), np.where(fits, im, 0)
+def excise(re, im, i, q):
+    """Blocks of a row in order: zero a bin above T = min(E / 8, 2^18), E the block's energy,
+    or above T / 2 in this block and the one before."""
+    if not EXCISE:
+        return re, im
+    energy = np.sum(i * i + q * q, axis=-1, keepdims=True)
+    limit = np.minimum(energy >> EXCISION_SHIFT, EXCISION_CAP)
+    power = re * re + im * im
+    keep = power <= limit
+    loud = power > (limit >> 1)
+    keep[1:] &= ~(loud[1:] & loud[:-1])
+    return np.where(keep, re, 0), np.where(keep, im, 0)
 
 
 def saturate(v):
@@ -146,10 +157,27 @@ def code_chip_bits():
     return bits
 
 
+def kernel(d):
+    """Hann-windowed sinc of the resampler, d in output samples."""
+    inside = np.abs(d) < 2.0
+    return np.where(inside, np.sinc(d) * (0.5 + 0.5 * np.cos(np.pi * d / 2.0)), 0.0)
+
+
+# Resampler taps of the front, ACQ_TAPS
+TAPS = round_away(511.0 * kernel((np.arange(256) - 127.5) / 64.0))
+
+
+def code_frame():
+    """Band-limited code: half the tap-weighted chips around each output sample."""
+    n = np.arange(N)[:, None]
+    j = np.arange(256)[None, :]
+    chips = ((128 * (n - 2) + 2 * j + 1) * 511 // 131072) % 511
+    signs = 1 - 2 * code_chip_bits()[chips]
+    return np.sum(TAPS[None, :] * signs, axis=1) // 2
+
+
 def code_spectrum():
-    chips = code_chip_bits()[(np.arange(N) * 511) // N]
-    re = np.where(chips == 0, 16384, -16384)
-    out_re, out_im = Fft()(re, np.zeros(N, dtype=np.int64))
+    out_re, out_im = Fft()(code_frame(), np.zeros(N, dtype=np.int64))
     return out_re[BITREV], out_im[BITREV]
 
 
@@ -171,8 +199,10 @@ def accumulate(i_blocks, q_blocks, i_rotated, q_rotated, doppler_centre, half_ro
     forward = Fft()
     spectra = {}
     for rotated, (i, q) in enumerate(((i_blocks, q_blocks), (i_rotated, q_rotated))):
-        re, im = forward(128 * np.asarray(i, dtype=np.int64), 128 * np.asarray(q, dtype=np.int64))
-        spectra[rotated] = (re[:, BITREV], im[:, BITREV])
+        i = np.asarray(i, dtype=np.int64)
+        q = np.asarray(q, dtype=np.int64)
+        re, im = forward(128 * i, 128 * q)
+        spectra[rotated] = excise(re[:, BITREV], im[:, BITREV], i, q)
 
     rows = row_numbers(doppler_centre, half_rows)
     blocks = i_blocks.shape[0]
@@ -183,8 +213,8 @@ def accumulate(i_blocks, q_blocks, i_rotated, q_rotated, doppler_centre, half_ro
         shift = d >> 1
         c_re = np.roll(CODE_RE, shift)
         c_im = np.roll(CODE_IM, shift)
-        p_re[r], p_im[r] = blank((x_re * c_re + x_im * c_im + 32) >> 6,
-                                 (x_im * c_re - x_re * c_im + 32) >> 6)
+        p_re[r] = (x_re * c_re + x_im * c_im + 32) >> 6
+        p_im[r] = (x_im * c_re - x_re * c_im + 32) >> 6
     q_re = saturate((p_re * HALF_C - p_im * HALF_S + (1 << 14)) >> 15)
     q_im = saturate((p_re * HALF_S + p_im * HALF_C + (1 << 14)) >> 15)
 
@@ -235,10 +265,11 @@ def search_slot(acc, row_sum, rows, alpha):
     return entries
 
 
-def result_words(entries, slot):
+def result_words(entries, slot, clipped=0):
     """Eight 64-bit words of a slot's result record."""
     words = []
     count = len(entries)
+    clipped = min(clipped, 8191)
     for e in range(PEAKS):
         if e < count:
             entry = entries[e]
@@ -249,5 +280,5 @@ def result_words(entries, slot):
             first = 0
             second = 0
         words.append(first)
-        words.append(second | (count << 48) | (slot << 56))
+        words.append(second | (slot << 43) | (count << 48) | (clipped << 51))
     return words

@@ -10,22 +10,8 @@ import acq_fixed
 import acq_signal
 import acq_theory
 
-OVERSAMPLE = 16
-TAPS = 255
-CUTOFF_HZ = 480.0e3
 
-
-def filtered_code():
-    """One code period of the noise-free baseband of acq_signal, unit amplitude, lag 0."""
-    rate = acq_signal.BB_RATE * OVERSAMPLE
-    sat = acq_signal.Satellite(0.0, 0.0, 0.0)
-    t = np.arange(3 * acq_fixed.N * OVERSAMPLE + TAPS - 1) / rate
-    h = acq_signal.lowpass(TAPS, CUTOFF_HZ / rate)
-    y = np.convolve(sat.waveform(t - (TAPS - 1) / 2.0 / rate - 1.0e-3), h, "valid")[::OVERSAMPLE]
-    return y[acq_fixed.N:2 * acq_fixed.N], h
-
-
-def local_code():
+def whole_chips():
     return acq_signal.CODE[(np.arange(acq_fixed.N) * 511) // acq_fixed.N]
 
 
@@ -34,34 +20,20 @@ def noise_spectrum(h):
     auto = np.correlate(h, h, "full")
     middle = h.size - 1
     lags = np.zeros(acq_fixed.N)
-    for m in range(-(middle // OVERSAMPLE), middle // OVERSAMPLE + 1):
-        lags[m % acq_fixed.N] += auto[middle + m * OVERSAMPLE]
+    step = acq_theory.OVERSAMPLE
+    for m in range(-(middle // step), middle // step + 1):
+        lags[m % acq_fixed.N] += auto[middle + m * step]
     return np.real(np.fft.fft(lags))
 
 
 def snr_loss_db(received, local, spectrum):
     """Post-correlation SNR at lag 0 against 2 C T / N0, in dB."""
-    ideal = acq_signal.BB_RATE * OVERSAMPLE * 1.0e-3
+    ideal = acq_signal.BB_RATE * acq_theory.OVERSAMPLE * 1.0e-3
     noise = np.sum(np.abs(np.fft.fft(local)) ** 2 * spectrum) / acq_fixed.N
     return -10.0 * np.log10(np.abs(np.sum(received * local)) ** 2 / noise / ideal)
 
 
-def delayed(received, samples):
-    turn = np.exp(-2j * np.pi * np.fft.fftfreq(acq_fixed.N) * samples)
-    return np.fft.ifft(np.fft.fft(received) * turn)
-
-
-def code_gains(offsets):
-    """Power of a band-limited signal offset from a cell, relative to on the cell."""
-    received, _ = filtered_code()
-    local = local_code()
-    peak = np.abs(np.sum(received * local)) ** 2
-    grid = np.linspace(0.0, 0.25, 26)
-    gains = [np.abs(np.sum(delayed(received, x) * local)) ** 2 / peak for x in grid]
-    return np.interp(offsets, grid, gains)
-
-
-def centre_ratio(seed, cn0, blocks, data, limit):
+def centre_ratio(seed, cn0, blocks, data, excise):
     """Cell power over the mean noise cell, one search row on a cell with Doppler 0."""
     rng = np.random.default_rng(seed)
     cell = int(rng.integers(0, acq_fixed.CELLS))
@@ -75,7 +47,7 @@ def centre_ratio(seed, cn0, blocks, data, limit):
                                epoch_in_symbol=epoch)
     z, gain = acq_signal.baseband(rng, [sat], blocks)
     i, q = (a.reshape(blocks, acq_fixed.N) for a in acq_detect.quantize(z, acq_detect.NOISE_LSB / gain))
-    acq_fixed.PRODUCT_LIMIT = limit
+    acq_fixed.EXCISE = excise
     acc, _, _ = acq_fixed.accumulate(i, q, i, q, 0, 0)
     power = acc[0].astype(float)
     away = np.abs((np.arange(acq_fixed.CELLS) - cell + acq_fixed.CELLS // 2) % acq_fixed.CELLS
@@ -103,31 +75,34 @@ def main():
     args = parser.parse_args()
 
     # By calculation, in floating point
-    received, h = filtered_code()
+    received, h = acq_theory.filtered_code()
     spectrum = noise_spectrum(h)
     band = snr_loss_db(received, received, spectrum)
-    chips = snr_loss_db(received, local_code(), spectrum)
+    table = snr_loss_db(received, acq_fixed.code_frame().astype(float), spectrum)
+    chips = snr_loss_db(received, whole_chips(), spectrum)
+    gains = acq_theory.band_limited_gains()
     print("by calculation over one code period, in floating point")
     print(f"  baseband of 1,024 samples per ms, matched local code    {band:5.2f} dB")
-    print(f"  local code from whole chips, added                       {chips - band:5.2f} dB")
+    print(f"  code frame of the correlator, added                      {table - band:5.2f} dB")
+    print(f"  local code from whole chips instead, added               {chips - band:5.2f} dB")
     print(f"  code offset of a quarter sample (half a cell)            "
-          f"{-10.0 * np.log10(code_gains(0.25)):5.2f} dB, sharp triangle "
+          f"{-10.0 * np.log10(gains(0.25)):5.2f} dB, sharp triangle "
           f"{-10.0 * np.log10((1.0 - 0.25 * 511.0 / 1024.0) ** 2):5.2f} dB")
 
     # Fixed point on the same seeds
     print(f"fixed point, one row on a cell at {args.cn0:.1f} dB-Hz, {args.blocks} blocks, "
           f"{args.trials} trials each")
-    variants = [("13-bit product limit, no data", False, 4096),
-                ("no product limit, no data", False, 1 << 40),
-                ("13-bit product limit, data and meander", True, 4096)]
+    variants = [("bin excision, no data", False, True),
+                ("no excision, no data", False, False),
+                ("bin excision, data and meander", True, True)]
     losses = {}
-    for name, data, limit in variants:
-        ratios = [centre_ratio(1000 + t, args.cn0, args.blocks, data, limit) for t in range(args.trials)]
+    for name, data, excise in variants:
+        ratios = [centre_ratio(1000 + t, args.cn0, args.blocks, data, excise) for t in range(args.trials)]
         losses[name], spread = deflection_loss_db(ratios, args.cn0)
         print(f"  {name:40s} {losses[name]:5.2f} dB (+/- {spread:.2f})")
-    acq_fixed.PRODUCT_LIMIT = 4096
+    acq_fixed.EXCISE = True
     total = losses[variants[2][0]]
-    print(f"  on the same noise: product limit {losses[variants[0][0]] - losses[variants[1][0]]:+.2f} dB, "
+    print(f"  on the same noise: excision {losses[variants[0][0]] - losses[variants[1][0]]:+.2f} dB, "
           f"data and meander {losses[variants[2][0]] - losses[variants[0][0]]:+.2f} dB")
 
     # Linear interpolation of the measured points against the curve shifted by that loss
@@ -144,7 +119,7 @@ def main():
     # Placed curve with the band-limited correlation instead of the sharp triangle
     rng = np.random.default_rng(1)
     sharp = acq_theory.placement_losses(20000, rng)
-    rounded = acq_theory.placement_losses(20000, np.random.default_rng(1), code_gains)
+    rounded = acq_theory.placement_losses(20000, np.random.default_rng(1), gains)
     centre = acq_theory.cn0_at(0.9, lambda c: acq_theory.pd(c, alpha, args.blocks))
     for name, placed in (("sharp triangle", sharp), ("band-limited", rounded)):
         point = acq_theory.cn0_at(0.9, lambda c: acq_theory.pd_placed(c, alpha, args.blocks, placed))

@@ -6,8 +6,15 @@ import argparse
 import numpy as np
 from scipy.stats import chi2, ncx2
 
+import acq_fixed
+import acq_signal
+
 CELLS_PER_ROW = 2048
 BLOCK_S = 1.0e-3
+# Baseband of the detection trials: 16 times oversampled, 255 taps, cut off at 480 kHz
+OVERSAMPLE = 16
+TAPS = 255
+CUTOFF_HZ = 480.0e3
 
 
 def cell_threshold(alpha, blocks):
@@ -55,6 +62,33 @@ def placement_losses(samples, rng, code_gains=None):
     return -10.0 * np.log10(code_gain * freq_gain)
 
 
+def filtered_code():
+    """One code period of the noise-free baseband of acq_signal, unit amplitude, lag 0."""
+    rate = acq_signal.BB_RATE * OVERSAMPLE
+    sat = acq_signal.Satellite(0.0, 0.0, 0.0)
+    t = np.arange(3 * acq_fixed.N * OVERSAMPLE + TAPS - 1) / rate
+    h = acq_signal.lowpass(TAPS, CUTOFF_HZ / rate)
+    y = np.convolve(sat.waveform(t - (TAPS - 1) / 2.0 / rate - 1.0e-3), h, "valid")[::OVERSAMPLE]
+    return y[acq_fixed.N:2 * acq_fixed.N], h
+
+
+def delayed(received, samples):
+    turn = np.exp(-2j * np.pi * np.fft.fftfreq(acq_fixed.N) * samples)
+    return np.fft.ifft(np.fft.fft(received) * turn)
+
+
+def band_limited_gains(local=None):
+    """Power of the band-limited signal offset from a cell, relative to on the cell, as a
+    function of the offset in samples, against the correlator's code frame by default."""
+    received, _ = filtered_code()
+    if local is None:
+        local = acq_fixed.code_frame().astype(float)
+    peak = np.abs(np.sum(received * local)) ** 2
+    grid = np.linspace(0.0, 0.25, 26)
+    gains = [np.abs(np.sum(delayed(received, x) * local)) ** 2 / peak for x in grid]
+    return lambda offsets: np.interp(offsets, grid, gains)
+
+
 def pd_placed(cn0_dbhz, alpha, blocks, losses):
     return float(np.mean(pd(cn0_dbhz, alpha, blocks, losses)))
 
@@ -83,19 +117,23 @@ def main():
     cells = CELLS_PER_ROW * args.rows
     alpha = args.alpha if args.alpha else alpha_for(args.pfa_slot / cells, args.blocks)
     per_cell = pfa_cell(alpha, args.blocks)
-    losses = placement_losses(20000, np.random.default_rng(1))
+    sharp = placement_losses(20000, np.random.default_rng(1))
+    losses = placement_losses(20000, np.random.default_rng(1), band_limited_gains())
 
     print(f"blocks {args.blocks}, rows {args.rows}, cells per slot search {cells}")
     print(f"alpha {alpha:.4f}, threshold {cell_threshold(alpha, args.blocks):.3f} noise variances")
     print(f"false alarms per cell {per_cell:.3e}, per slot search at most {per_cell * cells:.3e}")
-    print(f"placement loss: mean {np.mean(losses):.2f} dB, worst {np.max(losses):.2f} dB")
-    print("cn0_dbhz  pd_centre  pd_placed")
+    print(f"placement loss, band-limited: mean {np.mean(losses):.2f} dB, worst {np.max(losses):.2f} dB; "
+          f"sharp triangle: mean {np.mean(sharp):.2f} dB")
+    print("cn0_dbhz  pd_centre  pd_placed  pd_placed_sharp")
     for cn0 in args.cn0:
         print(f"{cn0:8.2f}  {pd(cn0, alpha, args.blocks):9.4f}  "
-              f"{pd_placed(cn0, alpha, args.blocks, losses):9.4f}")
+              f"{pd_placed(cn0, alpha, args.blocks, losses):9.4f}  "
+              f"{pd_placed(cn0, alpha, args.blocks, sharp):15.4f}")
     centre = cn0_at(0.9, lambda c: pd(c, alpha, args.blocks))
     placed = cn0_at(0.9, lambda c: pd_placed(c, alpha, args.blocks, losses))
-    print(f"pd 0.9 at {centre:.2f} dB-Hz on the cell centre, {placed:.2f} dB-Hz placed at random")
+    print(f"pd 0.9 at {centre:.2f} dB-Hz on the cell centre, {placed:.2f} dB-Hz placed at random "
+          f"with the band-limited correlation")
 
 
 if __name__ == "__main__":

@@ -80,16 +80,12 @@ def main():
     parser.add_argument("--list-cn0", type=float, default=39.5)
     parser.add_argument("--max-loss", type=float, help="loss in dB that the verdict allows")
     parser.add_argument("--jobs", type=int, default=1)
-    parser.add_argument("--product-limit", type=int, default=acq_fixed.PRODUCT_LIMIT,
-                        help="blanking limit of a product part, for trials of other limits")
     args = parser.parse_args()
-    acq_fixed.PRODUCT_LIMIT = args.product_limit
 
     rows = 2 * args.half_rows + 1
     alpha = int(np.ceil(acq_theory.alpha_for(args.pfa_slot / (acq_fixed.CELLS * rows),
                                              args.blocks) * 256.0))
-    print(f"alpha {alpha}/256, {args.blocks} blocks, {rows} rows, product limit "
-          f"{acq_fixed.PRODUCT_LIMIT}, seed {args.seed}")
+    print(f"alpha {alpha}/256, {args.blocks} blocks, {rows} rows, seed {args.seed}")
 
     cases = [(None, 0.0)] + [(level, offset) for level in args.levels for offset in args.offsets]
     jobs = []

@@ -14,11 +14,11 @@ RTL := rtl/jsh_pkg.sv rtl/jsh_acq_pkg.sv rtl/jsh_acq_tables_pkg.sv \
 	rtl/jsh_acq_regs.sv rtl/jsh_acq_capture.sv rtl/jsh_acq_readback.sv rtl/jsh_acq_mixer.sv \
 	rtl/jsh_acq_resampler.sv rtl/jsh_acq_bb_ram.sv rtl/jsh_acq_front.sv rtl/jsh_axi_master.sv
 SRC := $(RTL) $(UNIT_LIB) +incdir+$(HERE) $(HERE)/tb_acq_front.sv
-CORR := rtl/jsh_fft_corr_pkg.sv rtl/jsh_fft_corr_code.sv rtl/jsh_fft_corr_phase_rom.sv rtl/jsh_fft_corr_mul.sv \
+CORR := rtl/jsh_fft_corr_pkg.sv rtl/jsh_fft_corr_code_rom.sv rtl/jsh_fft_corr_code.sv rtl/jsh_fft_corr_phase_rom.sv rtl/jsh_fft_corr_mul.sv \
 	rtl/jsh_fft_corr_acc.sv rtl/jsh_fft_corr_peak.sv rtl/jsh_fft_corr_merge.sv rtl/jsh_fft_corr_writer.sv \
 	rtl/jsh_fft_corr.sv rtl/jsh_fft_twiddle_rom.sv rtl/jsh_fft_bf.sv rtl/jsh_fft_twiddle.sv rtl/jsh_fft.sv
 
-.PHONY: capture aborts refusals resets search_errors integration budget search_8 search_16 search_40 search_long search_max search_fast search_16_late search_16_later response small
+.PHONY: capture aborts refusals resets search_errors integration budget search_8 search_16 search_40 search_long search_max search_fast search_clipped search_16_late search_16_later response small
 
 capture aborts refusals resets search_errors:
 	cd $(ROOT) && $(call sim_run,$(SRC) +TEST=$@,tb_acq_front,$(SEED))
@@ -52,6 +52,9 @@ search_long:
 	$(MAKE) tone KHZ=8000 MS=11 MASK=0002 NAME=$@
 search_max:
 	$(MAKE) tone KHZ=40000 MS=20 MASK=1000 FIRST=0 NAME=$@
+# The same with the shift two steps low, so that the tone clips the baseband
+search_clipped:
+	$(MAKE) tone KHZ=16368 MS=1 MASK=000c LOUDER=2 NAME=$@
 # A rate word twice too large is refused. With the check forced off, each slot ends halfway
 # through the snapshot and the readback drops the reads still in flight before the next slot.
 search_fast:
@@ -59,12 +62,13 @@ search_fast:
 
 FIRST ?= -7
 RATE_SCALE ?= 1
+LOUDER ?= 0
 SIM_ARGS ?=
 
 tone:
 	mkdir -p $(WORK)
 	cd $(ROOT) && python3 $(HERE)/acq_check.py stimulus --khz $(KHZ) --ms $(MS) --mask $(MASK) \
-	  --first $(FIRST) --rate-scale $(RATE_SCALE) --out $(WORK)/$(NAME) > $(WORK)/$(NAME).args
+	  --first $(FIRST) --rate-scale $(RATE_SCALE) --louder $(LOUDER) --out $(WORK)/$(NAME) > $(WORK)/$(NAME).args
 	cd $(ROOT) && $(call sim_run,$(SRC) +TEST=search +STIM=$(WORK)/$(NAME).stim \
 	  +OUT=$(WORK)/$(NAME).out $(SIM_ARGS) $$(cat $(WORK)/$(NAME).args),tb_acq_front,$(SEED))
 	cd $(ROOT) && python3 $(HERE)/acq_check.py check --out $(WORK)/$(NAME)

@@ -76,10 +76,19 @@ def accumulate(codes, word, rate, count):
     return acc_i, acc_q
 
 
-def shift_round(acc, shift):
+def shift_only(acc, shift):
     if shift > 0:
         acc = (acc + (1 << (shift - 1))) >> shift
-    return np.clip(acc, -127, 127)
+    return acc
+
+
+def shift_round(acc, shift):
+    return np.clip(shift_only(acc, shift), -127, 127)
+
+
+def clipped_count(acc_i, acc_q, shift):
+    wide_i, wide_q = shift_only(acc_i, shift), shift_only(acc_q, shift)
+    return int(np.count_nonzero((np.abs(wide_i) > 127) | (np.abs(wide_q) > 127)))
 
 
 def rotate(block_i, block_q):
@@ -109,7 +118,7 @@ def stimulus(args):
     codes = ((code_q & 0xF) << 4) | (code_i & 0xF)
     rate = round(2**32 * 1024e3 / fs * args.rate_scale)
     acc_i, _ = accumulate(codes, word, rate, BLOCK * ms)
-    shift = max(0, round(math.log2(np.sqrt(np.mean(acc_i.astype(np.float64)**2)) / OUTPUT_RMS)))
+    shift = max(0, round(math.log2(np.sqrt(np.mean(acc_i.astype(np.float64)**2)) / OUTPUT_RMS)) - args.louder)
     with open(args.out + ".stim", "w") as handle:
         handle.write("\n".join(f"{c:02x}" for c in codes) + "\n")
     params = dict(khz=khz, ms=ms, mask=mask, rate=rate, shift=shift, base=base, spacing=spacing, slots=slots,
@@ -126,8 +135,13 @@ def check(args):
     with open(args.out + ".stim") as handle:
         codes = np.array([int(line, 16) for line in handle if line.strip()], dtype=np.int64)
     got = {}
+    clipped_got = {}
     with open(args.out + ".out") as handle:
         for line in handle:
+            if line.startswith("clipped"):
+                _, slot, count = line.split()
+                clipped_got[int(slot)] = int(count)
+                continue
             slot, rotated, block, value_i, value_q = (int(v) for v in line.split())
             got.setdefault((slot, rotated, block), []).append((value_i, value_q))
     ms = params["ms"]
@@ -137,6 +151,12 @@ def check(args):
         _, _, word = slot_word(slot, params["khz"], params["first"])
         acc_i, acc_q = accumulate(codes, word, params["rate"], BLOCK * ms)
         out_i, out_q = shift_round(acc_i, params["shift"]), shift_round(acc_q, params["shift"])
+        want = clipped_count(acc_i, acc_q, params["shift"])
+        if clipped_got.get(slot) != want:
+            print(f"FAIL: slot {slot} offered with {clipped_got.get(slot)} clipped outputs, expected {want}")
+            failures += 1
+        else:
+            print(f"slot {slot}: {want} clipped outputs")
         for block in range(ms):
             plain = (out_i[block * BLOCK:(block + 1) * BLOCK], out_q[block * BLOCK:(block + 1) * BLOCK])
             for rotated, (ref_i, ref_q) in enumerate((plain, rotate(*plain))):
@@ -170,11 +190,10 @@ def check(args):
             failures += 1
         else:
             print(f"slot {slot} block {block}: tone in bin 3, {ratio:.1f} dB above the next bin")
-    clipped = 0
     print(f"{compared} samples compared, shift {params['shift']}, rate 0x{params['rate']:08x}")
     if compared == 0:
         failures += 1
-    print("PASS" if failures == 0 and clipped == 0 else f"FAIL: {failures} mismatching blocks")
+    print("PASS" if failures == 0 else f"FAIL: {failures} mismatching blocks or counts")
     return 0 if failures == 0 else 1
 
 
@@ -187,6 +206,7 @@ def main():
     make.add_argument("--mask", required=True)
     make.add_argument("--first", type=int, default=FIRST_SLOT)
     make.add_argument("--rate-scale", type=float, default=1.0)
+    make.add_argument("--louder", type=int, default=0, help="shift steps below the one for the nominal level")
     make.add_argument("--out", required=True)
     test = sub.add_parser("check")
     test.add_argument("--out", required=True)

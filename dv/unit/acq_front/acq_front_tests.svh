@@ -225,6 +225,7 @@ task automatic correlator(input logic [NUM_SLOTS-1:0] mask, input int ms, input 
       check(got.half == ((ms <= ACQ_HALF_MS) ? 1'(expected_half) : 1'b0), "halves alternate");
       check(got.num_blocks == ACQ_MS_W'(ms), "number of blocks");
       check(got.last == (s == highest), "last flag on the highest slot");
+      $fdisplay(out_handle, "clipped %0d %0d", s, got.clipped);
       expected_half ^= 1;
       requests = 2 * ms;
       fork

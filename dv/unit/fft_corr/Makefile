@@ -10,7 +10,7 @@ OUT := $(ROOT)/build/fft_corr
 endif
 RTL := $(ROOT)/rtl/jsh_pkg.sv $(ROOT)/rtl/jsh_acq_pkg.sv $(ROOT)/rtl/jsh_fft_corr_pkg.sv \
 	$(ROOT)/rtl/common/jsh_sync_fifo.sv $(ROOT)/rtl/common/jsh_ram_1r1w.sv \
-	$(ROOT)/rtl/jsh_fft_corr_code.sv $(ROOT)/rtl/jsh_fft_corr_phase_rom.sv $(ROOT)/rtl/jsh_fft_corr_mul.sv \
+	$(ROOT)/rtl/jsh_fft_corr_code_rom.sv $(ROOT)/rtl/jsh_fft_corr_code.sv $(ROOT)/rtl/jsh_fft_corr_phase_rom.sv $(ROOT)/rtl/jsh_fft_corr_mul.sv \
 	$(ROOT)/rtl/jsh_fft_corr_acc.sv $(ROOT)/rtl/jsh_fft_corr_peak.sv $(ROOT)/rtl/jsh_fft_corr_merge.sv \
 	$(ROOT)/rtl/jsh_fft_corr_writer.sv $(ROOT)/rtl/jsh_fft_corr.sv \
 	$(ROOT)/rtl/jsh_fft_twiddle_rom.sv $(ROOT)/rtl/jsh_fft_bf.sv $(ROOT)/rtl/jsh_fft_twiddle.sv $(ROOT)/rtl/jsh_fft.sv

@@ -16,7 +16,9 @@ import sys
 import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent.parent / "fft"))
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[3] / "rtl" / "gen"))
 from fft_model import FftModel, bitrev  # noqa: E402
+from gen_fft_corr_code import code_frame  # noqa: E402
 
 N = 1024
 CELLS = 2 * N
@@ -29,6 +31,11 @@ POWER_TOL = 0.04
 BUDGET_CYCLES = 15 * 333000
 # A CFAR margin closer than this to the threshold is not judged
 CFAR_TOL = 0.06
+# Clipped counts the front model hands over with the slots of a case, in turn
+CLIPPED = (20480, 0, 8191, 8192, 1, 5000)
+# Bin excision of the chapter
+EXCISION_SHIFT = 3
+EXCISION_CAP = 1 << 18
 
 
 def ranging_chips():
@@ -118,7 +125,8 @@ def make_slot(rng, blocks, signals, noise):
     return plain, turned
 
 
-CODE_SPECTRUM = np.fft.fft(np.where(CHIPS[(np.arange(N) * 511) // N] == 0, 16384.0, -16384.0)) / N
+CODE_SAMPLES = code_frame()
+CODE_SPECTRUM = np.fft.fft(np.array(CODE_SAMPLES, dtype=float)) / N
 signed_k = np.where(np.arange(N) < N // 2, np.arange(N), np.arange(N) - N)
 HALF_PHASE = np.exp(1j * math.pi * signed_k / N)
 
@@ -137,11 +145,12 @@ def search_slot(plain, turned, blocks, cfg):
         shift = d >> 1
         source = turned if d & 1 else plain
         acc = np.zeros(CELLS)
+        masks = excised_bins(source, use)
         for b in range(use):
             x = source[0][b * N:(b + 1) * N] + 1j * source[1][b * N:(b + 1) * N]
             spectrum = row_cells(x)
+            spectrum[masks[b]] = 0
             product = spectrum * np.conj(np.roll(CODE_SPECTRUM, shift)) / 64.0
-            product[(np.abs(product.real) >= 4096) | (np.abs(product.imag) >= 4096)] = 0
             even = np.fft.ifft(product)
             odd = np.fft.ifft(product * HALF_PHASE)
             power = np.empty(CELLS)
@@ -208,25 +217,54 @@ for k in range(N):
 
 FORWARD = FftModel(False, strict=True)
 INVERSE = FftModel(True, strict=True)
-CODE_FRAME = [(16384 if CHIPS[(n * 511) // N] == 0 else -16384, 0) for n in range(N)]
+CODE_FRAME = [(value, 0) for value in CODE_SAMPLES]
 CODE_BINS = [None] * N
 for position, value in enumerate(FORWARD.run(CODE_FRAME)):
     CODE_BINS[bitrev(position)] = value
 
 
+SPECTRA = {}
+
+
+def block_spectrum(source, b):
+    """Bit-exact forward FFT of block b of a buffer half, kept for the other rows."""
+    key = (id(source), b)
+    if key not in SPECTRA:
+        frame = [(128 * int(source[0][b * N + m]), 128 * int(source[1][b * N + m])) for m in range(N)]
+        SPECTRA[key] = (source, FORWARD.run(frame))
+    return SPECTRA[key][1]
+
+
+def excised_bins(source, blocks):
+    """Bins excised in each block of a row (natural order), from the bit-exact spectra, which
+    the floating-point model takes too so that a power near the threshold cannot split them."""
+    masks = []
+    loud_before = np.zeros(N, dtype=bool)
+    for b in range(blocks):
+        energy = sum(int(source[0][b * N + m]) ** 2 + int(source[1][b * N + m]) ** 2 for m in range(N))
+        limit = min(energy >> EXCISION_SHIFT, EXCISION_CAP)
+        power = np.zeros(N, dtype=np.int64)
+        for position, (xr, xi) in enumerate(block_spectrum(source, b)):
+            power[bitrev(position)] = xr * xr + xi * xi
+        loud = power > limit >> 1
+        masks.append((power > limit) | (loud & loud_before))
+        loud_before = loud
+    return masks
+
+
 def exact_row(source, blocks, shift):
     acc = [0] * CELLS
+    masks = excised_bins(source, blocks)
     for b in range(blocks):
-        frame = [(128 * int(source[0][b * N + m]), 128 * int(source[1][b * N + m])) for m in range(N)]
         products = []
         phased = []
-        for position, (xr, xi) in enumerate(FORWARD.run(frame)):
+        for position, (xr, xi) in enumerate(block_spectrum(source, b)):
             k = bitrev(position)
+            if masks[b][k]:
+                xr, xi = 0, 0
             cr, ci = CODE_BINS[(k - shift) % N]
             pr = round_shift(xr * cr + xi * ci, 6)
             pi = round_shift(xi * cr - xr * ci, 6)
-            if not (-4096 <= pr < 4096 and -4096 <= pi < 4096):
-                pr, pi = 0, 0
             hc, hs = PHASE[k]
             products.append((pr, pi))
             phased.append((clamp(round_shift(pr * hc - pi * hs, 15), 16), clamp(round_shift(pr * hs + pi * hc, 15), 16)))
@@ -236,7 +274,7 @@ def exact_row(source, blocks, shift):
     return acc
 
 
-def exact_record(plain, turned, blocks, spec, slot):
+def exact_record(plain, turned, blocks, spec, slot, clipped):
     use = max(1, min(spec["nc"], blocks))
     entries = []
     for r in range(2 * spec["half_rows"] + 1):
@@ -253,7 +291,7 @@ def exact_record(plain, turned, blocks, spec, slot):
             entry = entries[e]
             words[2 * e] = entry["power"] | entry["cell"] << 32 | 1 << 47 | (entry["d"] & 0xFFFF) << 48
             words[2 * e + 1] = entry["row_sum"]
-        words[2 * e + 1] |= len(entries) << 48 | slot << 56
+        words[2 * e + 1] |= slot << 43 | len(entries) << 48 | min(clipped, 8191) << 51
     return words
 
 
@@ -268,17 +306,18 @@ def gen(name, folder):
     if name == "budget":
         expect["budget"] = sum(max(1, min(spec["nc"], blocks)) for _, blocks, _ in spec["slots"]) * \
             (2 * spec["half_rows"] + 1) * N
-    for slot, blocks, signals in spec["slots"]:
+    for position, (slot, blocks, signals) in enumerate(spec["slots"]):
         plain, turned = make_slot(rng, blocks, signals, spec["noise"])
-        lines.append(f"slot {slot} {blocks}")
+        clipped = CLIPPED[position % len(CLIPPED)]
+        lines.append(f"slot {slot} {blocks} {clipped}")
         for m in range(blocks * N):
             lines.append(f"{plain[0][m]} {plain[1][m]} {turned[0][m]} {turned[1][m]}")
         rows = search_slot(plain, turned, blocks, cfg)
         entries, margins = expected_slot(rows, spec["alpha"])
         truth = [dict(cell=int(round(2 * delay)) % CELLS, d=int(round(doppler / 500.0)))
                  for delay, doppler, _ in signals]
-        exact = None if name == "budget" else exact_record(plain, turned, blocks, spec, slot)
-        expect["slots"].append(dict(slot=slot, entries=entries, truth=truth, exact=exact,
+        exact = None if name == "budget" else exact_record(plain, turned, blocks, spec, slot, clipped)
+        expect["slots"].append(dict(slot=slot, clipped=clipped, entries=entries, truth=truth, exact=exact,
                                     ambiguous=any(abs(m - 1) < CFAR_TOL for m in margins)))
     with open(f"{folder}/{name}.case", "w", encoding="ascii") as out:
         out.write("\n".join(lines) + "\n")
@@ -348,10 +387,13 @@ def check(name, folder):
         got = []
         for e in range(4):
             even, odd = record[2 * e], record[2 * e + 1]
-            if field(odd, 59, 56) != s or field(odd, 50, 48) != count:
+            if field(odd, 46, 43) != s or field(odd, 50, 48) != count:
                 failures.append(f"slot {s} entry {e}: slot or count field wrong")
-            if odd & ~((1 << 43) | ((1 << 43) - 1) | (7 << 48) | (15 << 56)) & ((1 << 64) - 1):
-                failures.append(f"slot {s} entry {e}: reserved bits set in word {2 * e + 1}")
+            if field(odd, 63, 51) != min(slot["clipped"], 8191):
+                failures.append(f"slot {s} entry {e}: clipped field {field(odd, 63, 51)}, "
+                                f"handed over {slot['clipped']}")
+            if field(odd, 47, 47):
+                failures.append(f"slot {s} entry {e}: reserved bit set in word {2 * e + 1}")
             if even & (0x7 << 44 | 0xF << 43 & (1 << 43)):
                 failures.append(f"slot {s} entry {e}: reserved bits set in word {2 * e}")
             valid = field(even, 47, 47)
@@ -372,6 +414,12 @@ def check(name, folder):
             if w["power"] < 0.2 * want[0]["power"] and slot["ambiguous"]:
                 continue
             match = [g for g in got if g["cell"] == w["cell"] and g["d"] == w["d"]]
+            # A full list cuts between entries of nearly equal power, which the floating-point
+            # model cannot order; the bit-exact model above still judges every word
+            at_cut = len(got) == 4 and got and abs(w["power"] - got[-1]["power"]) <= POWER_TOL * w["power"]
+            if not match and at_cut and slot["exact"] is not None:
+                print(f"slot {s}: model entry cell {w['cell']} row {w['d']} ties the last entry, not judged")
+                continue
             if not match:
                 failures.append(f"slot {s}: model entry cell {w['cell']} row {w['d']} missing, got "
                                 f"{[(g['cell'], g['d']) for g in got]}")

@@ -20,6 +20,7 @@ module tb_fft_corr;
   int num_slots;
   int slot_index[$];
   int slot_blocks[$];
+  int slot_clipped[$];
   int slot_last_pos;
   bb_sample_t plain[][];
   bb_sample_t rotated[][];
@@ -92,6 +93,7 @@ module tb_fft_corr;
     int code;
     int slot_number;
     int blocks;
+    int clipped;
     int pi, pq, ri, rq;
     string keyword;
     fd = $fopen(path, "r");
@@ -102,10 +104,11 @@ module tb_fft_corr;
     plain = new[num_slots];
     rotated = new[num_slots];
     for (int s = 0; s < num_slots; s++) begin
-      code = $fscanf(fd, "%s %d %d", keyword, slot_number, blocks);
-      if (code != 3 || keyword != "slot") $fatal(1, "bad slot line in %s", path);
+      code = $fscanf(fd, "%s %d %d %d", keyword, slot_number, blocks, clipped);
+      if (code != 4 || keyword != "slot") $fatal(1, "bad slot line in %s", path);
       slot_index.push_back(slot_number);
       slot_blocks.push_back(blocks);
+      slot_clipped.push_back(clipped);
       plain[s] = new[blocks * N];
       rotated[s] = new[blocks * N];
       for (int m = 0; m < blocks * N; m++) begin
@@ -167,6 +170,7 @@ module tb_fft_corr;
         slot.half <= 1'(offered % 2);
         slot.num_blocks <= ACQ_MS_W'(slot_blocks[offered]);
         slot.last <= (offered == num_slots - 1);
+        slot.clipped <= CLIPPED_W'(slot_clipped[offered]);
       end else begin
         slot_valid <= 1'b0;
       end

@@ -1,5 +1,5 @@
 # FFT correlator: make model_check, chain, rtl, rtl_error, rtl_stats, rtl_stats_chain, detect_short,
-# detect, detect_centre, detect_chain, detect_nominal, tone, tone_clipped, losses, tone_limit14
+# detect, detect_centre, detect_chain, detect_nominal, tone, tone_clipped, losses
 
 ROOT := $(abspath ../../..)
 BUILD_DIR ?= $(ROOT)/build
@@ -19,7 +19,7 @@ SIM_FLAGS += --timescale 1ns/1ps
 MODEL_SRC := rtl/jsh_pkg.sv -f dv/model/model.f +incdir+$(HERE)
 
 .PHONY: trials model_check chain rtl rtl_error rtl_stats rtl_stats_chain detect_short detect \
-  detect_centre detect_centre_short detect_chain detect_nominal tone tone_clipped losses tone_limit14
+  detect_centre detect_centre_short detect_chain detect_nominal tone tone_clipped losses
 
 trials:
 	mkdir -p $(WORK)
@@ -101,11 +101,6 @@ detect_centre:
 # Loss and false peaks with a CW tone in the slot, against the loss that the chapter states
 tone:
 	cd $(SCRIPTS) && python3 acq_tone.py --seed 1 --jobs $(JOBS) --max-loss $(TONE_MAX_LOSS)
-
-# The tone targets with the product blanked past 14 bits instead of 13, against the same loss
-tone_limit14:
-	cd $(SCRIPTS) && python3 acq_tone.py --seed 1 --jobs $(JOBS) --max-loss $(TONE_MAX_LOSS) \
-	  --product-limit 8192
 
 # Tones that clip the 8-bit baseband at the nominal noise level, reported without a verdict
 tone_clipped:

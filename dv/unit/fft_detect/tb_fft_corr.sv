@@ -137,6 +137,7 @@ module tb_fft_corr;
         i_slot.half <= 1'(next_offer % 2);
         i_slot.num_blocks <= ACQ_MS_W'(BLOCKS);
         i_slot.last <= (next_offer == slots - 1);
+        i_slot.clipped <= '0;
       end else begin
         i_slot_valid <= 1'b0;
       end
