@@ -295,17 +295,44 @@ module jsh_model_selftest;
   task automatic check_loop_rules();
     jsh_loop_regs regs;
     jsh_loop_channel loop;
+    sym_switch_t sync_switch;
 
-    // Phase metric of the example prompt (phi = 4118) from pm = 2^17, shift 6 in pull-in
-    // and 8 in PLL with 1 ms windows
+    // Phase metric of the example prompt (phi = 4118) from pm = 2^17, shift 6 in every state
     regs = new();
     loop = new(regs, MODE_CLOSED, 0, 0, 0);
     void'(loop.dump(0, 0, 12000, 5000, 0, 0, 0, 0, 0, 0));
     jsh_check::expect_equal(loop.pm, 130053, "phase metric after a pull-in window");
+    jsh_check::expect_equal(loop.phase_lock, 0, "phase lock on the noise level");
+
+    // Set only with frequency lock from before the window: pm from 96000 to 95529, 5970 below 6912
     loop = new(regs, MODE_CLOSED, 0, 0, 0);
-    loop.state = TRK_PLL;
+    loop.pm = 96000;
     void'(loop.dump(0, 0, 12000, 5000, 0, 0, 0, 0, 0, 0));
-    jsh_check::expect_equal(loop.pm, 130817, "phase metric after a PLL window");
+    jsh_check::expect_equal(loop.pm, 95529, "phase metric from 96000");
+    jsh_check::expect_equal(loop.phase_lock, 0, "phase lock without frequency lock");
+    loop = new(regs, MODE_CLOSED, 0, 0, 0);
+    loop.pm = 96000;
+    loop.freq_lock = 1;
+    void'(loop.dump(0, 0, 12000, 5000, 0, 0, 0, 0, 0, 0));
+    jsh_check::expect_equal(loop.phase_lock, 1, "phase lock with frequency lock");
+    jsh_check::expect_equal(loop.loss, 0, "loss count at the set");
+
+    // In lock the loss count stays at 0 below the reference of 6912, and with a reference of 0
+    // it grows by 4118 and clears phase lock at 2^17, putting pm back at the noise level
+    loop.state = TRK_PLL;
+    loop.loss = 1000;
+    void'(loop.dump(0, 0, 12000, 5000, 0, 0, 0, 0, 0, 0));
+    jsh_check::expect_equal(loop.loss, 0, "loss count below the reference");
+    regs.plock = 32'h0000_1B00;
+    loop.loss = (1 << 17) - 4119;
+    void'(loop.dump(0, 0, 12000, 5000, 0, 0, 0, 0, 0, 0));
+    jsh_check::expect_equal(loop.loss, (1 << 17) - 1, "loss count one below the limit");
+    jsh_check::expect_equal(loop.phase_lock, 1, "phase lock held below the limit");
+    void'(loop.dump(0, 0, 12000, 5000, 0, 0, 0, 0, 0, 0));
+    jsh_check::expect_equal(loop.phase_lock, 0, "phase lock cleared at the limit");
+    jsh_check::expect_equal(loop.pm, 1 << 17, "phase metric after the loss");
+    jsh_check::expect_equal(loop.loss, 0, "loss count after the loss");
+    regs.plock = 32'h1B00_1B00;
 
     // A negative frequency metric locks on its magnitude: ef = 0, fm from -4000 to -3750,
     // and -3750 >>> 4 = -235 is inside the lock threshold of 2048. The spread metrics start
@@ -340,6 +367,40 @@ module jsh_model_selftest;
     for (int k = 0; k < 50; k++) void'(loop.dump(0, 0, 12000, 5000, 0, 0, 900, -1300, 0, 0));
     jsh_check::expect_equal(loop.state, TRK_LOST, "state after a period below the threshold");
     jsh_check::expect_equal(loop.lost_count, 50, "LOST count after one period");
+
+    // A sync switch of a closed-loop channel in pull-in waits a symbol, and takes effect in PLL
+    // with a clear loss count
+    regs = new();
+    loop = new(regs, MODE_CLOSED, 0, 0, 0);
+    sync_switch = '0;
+    sync_switch.epoch = 12;
+    sync_switch.coh_ms = 4'd10;
+    sync_switch.sync = 1'b1;
+    loop.take_switch(sync_switch);
+    loop.dump_epoch = 12;
+    void'(loop.dump(0, 0, 12000, 5000, 0, 0, 0, 0, 0, 0));
+    jsh_check::expect_equal({loop.switch_pending, loop.symbol_sync}, 2'b10, "switch held in pull-in");
+    jsh_check::expect_equal(loop.switch_epoch, 22, "held switch a symbol later");
+    loop.state = TRK_PLL;
+    loop.phase_lock = 1;
+    loop.dump_epoch = 22;
+    void'(loop.dump(0, 0, 12000, 5000, 0, 0, 0, 0, 0, 0));
+    jsh_check::expect_equal({loop.switch_pending, loop.symbol_sync}, 2'b01, "switch taken in PLL");
+    jsh_check::expect_equal(loop.coh_len, 10, "coherent length after the switch");
+
+    // Leaving PLL at the 10 ms window that closes at epoch 32 returns to 1 ms windows, with the
+    // 10 ms pending again at epoch 42
+    regs.plock = 32'h0000_1B00;
+    loop.loss = (1 << 17) - 100;
+    for (int k = 23; k <= 32; k++) begin
+      loop.dump_epoch = k;
+      void'(loop.dump(0, 0, 12000, 5000, 0, 0, 0, 0, 0, 0));
+    end
+    jsh_check::expect_equal(loop.state, TRK_PULL_IN, "state after the loss");
+    jsh_check::expect_equal({loop.symbol_sync, loop.coh_len}, {1'b0, 32'd1}, "windows after the loss");
+    jsh_check::expect_equal({loop.switch_pending, loop.switch_sync}, 2'b11, "switch kept for PLL");
+    jsh_check::expect_equal({loop.switch_epoch, 32'(loop.switch_coh)}, {32'd42, 32'd10},
+                            "epoch and length of the switch kept");
   endtask
 
   // Worked examples of the loop processor and bias calibration chapters
