@@ -727,27 +727,80 @@ tail. The third-order PLL enters PLL a little sooner at the median and has a
 longer tail at 35 dB-Hz, which these runs do not explain. The sample rate changes only the rounding of the gains and NCO words, and the
 figures stay within the spread of the standard profile.
 
+Pull-in through the switch to 10 ms
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``+switch`` the pull-in test also plays the meander unit. It keeps the
+sign-change histogram of consecutive prompts and declares sync with the
+reset values of the meander unit (200 compared dumps, a margin of 16 and a
+ratio of 20/16), whatever the lock, and then sends the switch to 10 ms windows
+with the switch epoch of the Meander and time mark chapter. The sync check and
+the return to 1 ms windows are not played. A trial locks when the channel has
+been in PLL for 1 s of 10 ms windows, that stay in PLL having begun within 3 s
+of the start, with the mean Doppler of the stay within 5 Hz of the truth and
+the code within 0.1 chip at its end. The lock time is the entry into PLL.
+Sync came 201 to 991 ms after the start, and every trial synced on the right
+phase.
+
+=========  ======  ======  =======  ===============  =======  ========================================
+C/N0       Trials  Locked  Median   95th percentile  Worst    Measured by
+=========  ======  ======  =======  ===============  =======  ========================================
+39 dB-Hz   1000    1000    135 ms   247 ms           426 ms   ``loop_pullin_switch`` (seed 1)
+35 dB-Hz   1000    999     288 ms   627 ms           1935 ms  ``loop_pullin_switch`` (seed 1)
+30 dB-Hz   100     92      1288 ms  2261 ms          2850 ms  ``loop_pullin_switch_30`` (seed 1)
+=========  ======  ======  =======  ===============  =======  ========================================
+
+The 30 dB-Hz row uses the weak-signal profile of ``loop_pullin_30``. The one
+trial at 35 dB-Hz that did not lock held PLL with 10 ms windows 25 Hz off,
+and one at 30 dB-Hz 50 Hz off. Of the other seven at 30 dB-Hz, one never
+entered PLL and six had not stayed 1 s in PLL with 10 ms windows when the
+trial ended after 6 s, all of them within 6 Hz. With the switch applied at its
+epoch whatever the lock, 27 of 1000 trials at 35 dB-Hz and 1 of 1000 at
+39 dB-Hz locked 25 or 50 Hz off, and with the lock detector before the loss
+count 33 of 1000 at 35 dB-Hz did.
+
 False lock on noise
 ~~~~~~~~~~~~~~~~~~~
 
 ``loop_false_lock`` runs a closed-loop channel on noise alone with the
 standard profile for 600 s, restarting it every minute with ``LOST_MS`` at
-its largest, and fails on any frequency lock. ``loop_false_lock_long`` runs
-four seeds of 1000 s. No frequency lock was set in those 4000 s, which bounds
-the rate below 7.5e-4 per second at 95 % confidence. Phase lock was set 116 to
-124 times in each 1000 s and held for 15 to 17 s in all, so a channel on noise
-spends some 1.6 % of its time in PLL until it goes LOST.
+its largest, and fails on any frequency or phase lock. ``loop_false_lock_long``
+runs four seeds of 1000 s. Neither lock was set in those 4000 s, which bounds
+each rate below 7.5e-4 per second at 95 % confidence. Before phase lock needed
+frequency lock, phase lock was set 116 to 124 times in each 1000 s and held
+for 15 to 17 s in all.
+
+Loss of lock
+~~~~~~~~~~~~
 
 The same testbench also runs 2 s in PLL at 45 dB-Hz with a 10 Hz FLL assist
 (``loop``, test ``pullin``) and compares the Doppler steps after a data or
 meander edge between two windows with the other steps. The mean step at edges
 must stay within 1 Hz, and with the window form it was 0.062 Hz and -0.101 Hz
 on seeds 1 and 2. It then steps the signal's frequency by 100 Hz at 35 dB-Hz,
-which the 15 Hz PLL cannot follow, and phase lock must clear within 1 s.
+which the 15 Hz PLL cannot follow, and the channel must leave PLL within
+300 ms. ``loop_unlock`` repeats the step 100 times on each of seeds 1 and 2
+from a new pull-in, and also asks for a median within 100 ms and a 95th
+percentile within 150 ms.
 
-The C/N0 test runs 2 s at 30 to 50 dB-Hz and compares the mean report from
-0.5 s on with the C/N0 left in the prompt (the truth less the loss from the
-testbench's own code and carrier errors). Run once per seed 1 to 16 with
-``make -C dv/unit/loop loop_cn0``, the mean error was -0.33 dB at 30 dB-Hz
-(standard deviation 0.37 dB, worst -0.94 dB) and within 0.05 dB from 35 dB-Hz
-up.
+=====  =====  ======  ===============  =======  =======
+Seed   Steps  Median  95th percentile  Fastest  Slowest
+=====  =====  ======  ===============  =======  =======
+1      100    92 ms   134 ms           43 ms    173 ms
+2      100    91 ms   128 ms           47 ms    222 ms
+=====  =====  ======  ===============  =======  =======
+
+With the 256-window phase metric that the loss count replaced, the channel left
+PLL 410 and 386 ms after the step on seeds 1 and 2.
+
+C/N0 accuracy
+~~~~~~~~~~~~~
+
+The C/N0 test runs 2 s at 30 to 60 dB-Hz in steps of 5 dB and compares the
+mean report from 0.5 s on with the C/N0 left in the prompt (the truth less the
+loss from the testbench's own code and carrier errors). Its noise arm carries
+the code cross-correlation given in the C/N0 section (3/511 of the signal at
+zero lag). Run once per seed 1 to 16 with ``make -C dv/unit/loop loop_cn0``,
+the mean error was -0.35 dB at 30 dB-Hz (standard deviation 0.37 dB, worst
+-0.96 dB), within 0.03 dB from 35 to 55 dB-Hz, and -0.09 dB at 60 dB-Hz
+(standard deviation 0.12 dB, worst -0.26 dB).
