@@ -37,8 +37,9 @@ Lane scheduler      Commands and their result codes, admission, dispatch order, 
                     repeated or reordered per channel at small sizes
 Loop processor      Pull-in from 250 Hz and 400 Hz with data and meander on, PLL jitter at
                     35 and 45 dB-Hz against the thermal-noise formula, pull-in from
-                    acquisition errors at 30 to 39 dB-Hz and over several profiles, and the
-                    frequency lock on noise alone
+                    acquisition errors at 30 to 39 dB-Hz, over several profiles and through
+                    the switch to 10 ms windows, loss of lock after a 100 Hz step, C/N0 from
+                    30 to 60 dB-Hz, and the frequency and phase lock on noise alone
 Measurement, host   Records of every type, record FIFO drops, ring wrap, TIC generation,
                     interrupts and the register slave
 Acquisition front   Snapshot layout, every abort cause and refusal, resets, and tone searches
@@ -1203,7 +1204,7 @@ It passes, since the metric step of the frequency lock takes the metric and
 its target as signed values. The lanes of both comparisons also run with noise
 up to the signal level, which moves the spread metrics of the frequency lock
 about their thresholds, and some lives lose the carrier in PLL, so that phase
-lock is cleared through the 256-window metric. The proofs (Proofs, above) run in CI as ``make
+lock is cleared through the loss count. The proofs (Proofs, above) run in CI as ``make
 formal``, and ``make coverage`` measures line and branch coverage (Coverage,
 above).
 
