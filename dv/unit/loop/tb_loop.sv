@@ -648,15 +648,7 @@ module tb;
     sync_phase = best;
     sync_epoch = int'(epoch_count);
     switch_epoch = epoch_count + 2 + ((best + 7 - r) % 10);
-    @(posedge clk);
-    sym_valid <= 1'b1;
-    sym.ch <= 6'd3;
-    sym.gen <= gen;
-    sym.epoch <= 32'(switch_epoch);
-    sym.coh_ms <= 4'(SYNC_COH_MS);
-    sym.sync <= 1'b1;
-    @(posedge clk);
-    sym_valid <= 1'b0;
+    send_switch(switch_epoch, SYNC_COH_MS, 1'b1);
   endtask
 
   // With the switch modelled, a trial locks when the channel has stayed in PLL for
@@ -983,6 +975,89 @@ module tb;
     reg_write(WIN_LOOP + REG_LOOP_LOST_MS, 32'd500);
   endtask
 
+  task automatic send_switch(input longint switch_epoch, input int coh_ms, input logic sync);
+    @(posedge clk);
+    sym_valid <= 1'b1;
+    sym.ch <= 6'd3;
+    sym.gen <= gen;
+    sym.epoch <= 32'(switch_epoch);
+    sym.coh_ms <= 4'(coh_ms);
+    sym.sync <= sync;
+    @(posedge clk);
+    sym_valid <= 1'b0;
+  endtask
+
+  // A sync switch that arrives in pull-in waits for PLL, moving on a symbol at a time, and a
+  // channel that leaves PLL goes back to 1 ms windows and takes 10 ms again once back in PLL.
+  // LOST is held off, because the 100 Hz step is a whole cycle per 10 ms window, whose sum
+  // then holds no signal and would otherwise take the channel to LOST first.
+  task automatic test_switch_wait();
+    int pll_epoch;
+    int long_epoch;
+    int leave_epoch;
+    int again_epoch;
+    logic in_pll;
+    real t_now;
+    reg_write(WIN_LOOP + REG_LOOP_LOST_MS, 32'hFFFF);
+    set_profile(0, 15.0, 10.0, 1.0);
+    new_scenario(45.0, 2.0, 0.0);
+    start_channel(1500.0, 2'd0);
+    run_epoch();
+    send_switch(20, 10, 1'b1);
+    pll_epoch  = -1;
+    long_epoch = -1;
+    in_pll = 1'b0;
+    while (long_epoch < 0 && epoch_count < 2000) begin
+      in_pll = (last_ann.state == TRK_PLL);
+      run_epoch();
+      if (pll_epoch < 0 && last_ann.state == TRK_PLL) pll_epoch = int'(epoch_count);
+      if (last_ann.coh_ms == 4'd10) begin
+        long_epoch = int'(epoch_count);
+        if (!in_pll) fail("10 ms windows taken out of PLL");
+      end
+    end
+    $display("SWITCH_WAIT PLL at dump %0d, 10 ms windows from dump %0d", pll_epoch, long_epoch);
+    if (pll_epoch < 0 || long_epoch < 0) fail("no PLL or no switch to 10 ms");
+    else if (long_epoch < pll_epoch || long_epoch < 20 || long_epoch % 10 != 0) begin
+      fail("switch not taken at a symbol end after PLL");
+    end
+    if (pll_epoch > 20 && long_epoch == 20) fail("switch taken in pull-in");
+
+    // Leave PLL by a 100 Hz step, and come back
+    repeat (300) run_epoch();
+    if (last_ann.state != TRK_PLL || last_ann.coh_ms != 4'd10) fail("no PLL with 10 ms windows");
+    t_now = epoch_count * (epoch_samples / fs);
+    true_phase0 = true_phase(t_now) - (true_freq + 100.0) * t_now;
+    true_freq += 100.0;
+    leave_epoch = -1;
+    again_epoch = -1;
+    while (again_epoch < 0 && epoch_count < 6000) begin
+      in_pll = (last_ann.state == TRK_PLL);
+      run_epoch();
+      if (leave_epoch < 0 && last_ann.state != TRK_PLL) begin
+        leave_epoch = int'(epoch_count);
+        if (last_ann.coh_ms != 4'd1) fail("10 ms windows kept on leaving PLL");
+      end
+      if (leave_epoch >= 0 && last_ann.state != TRK_PLL && last_ann.coh_ms != 4'd1) begin
+        fail("long windows out of PLL");
+      end
+      if (debug && epoch_count % 50 == 0) begin
+        $display("  k=%0d state=%0d phase=%0d freq=%0d coh=%0d doppler error %0.1f Hz", epoch_count,
+                 last_ann.state, last_ann.phase_lock, last_ann.freq_lock, last_ann.coh_ms,
+                 true_freq - word_to_hz(last_upd.doppler));
+      end
+      if (leave_epoch >= 0 && last_ann.coh_ms == 4'd10) begin
+        again_epoch = int'(epoch_count);
+        if (!in_pll || again_epoch % 10 != 0) fail("switch not taken at a symbol end in PLL");
+      end
+    end
+    $display("SWITCH_WAIT left PLL at dump %0d, 10 ms windows again from dump %0d", leave_epoch,
+             again_epoch);
+    if (leave_epoch < 0 || again_epoch < 0) fail("no return to 10 ms windows after the loss");
+    stop_channel();
+    reg_write(WIN_LOOP + REG_LOOP_LOST_MS, 32'd500);
+  endtask
+
   task automatic test_coast_and_switch();
     logic [31:0] doppler_before;
     int windows;
@@ -1013,15 +1088,7 @@ module tb;
 
     // Symbol sync with 10 ms windows from epoch 460
     for (int k = 0; k < 20; k++) run_epoch();
-    @(posedge clk);
-    sym_valid <= 1'b1;
-    sym.ch <= 6'd3;
-    sym.gen <= gen;
-    sym.epoch <= 32'd460;
-    sym.coh_ms <= 4'd10;
-    sym.sync <= 1'b1;
-    @(posedge clk);
-    sym_valid <= 1'b0;
+    send_switch(460, 10, 1'b1);
     while (epoch_count < 460) run_epoch();
     windows = 0;
     for (int k = 0; k < 500; k++) begin
@@ -1438,11 +1505,12 @@ module tb;
 
     case (test_name)
       "smoke": begin
-        cycle_limit = 4000000;
+        cycle_limit = 6000000;
         test_registers();
         test_pull_in(250.0);
         test_coast_and_switch();
         test_lost();
+        test_switch_wait();
       end
       "pullin": begin
         cycle_limit = 4000000;
