@@ -456,7 +456,8 @@ class jsh_loop_channel;
     if (!period_open || nw != period_nw) begin
       period_open = 1;
       period_nw = nw;
-      period_shift = jsh_loop_math::bitlen(longint'(m_n)) - 10;
+      // The larger magnitude sets the shift, so a strong prompt cannot saturate mp
+      period_shift = jsh_loop_math::bitlen(longint'((m_p > m_n) ? m_p : m_n)) - 14;
       if (period_shift < 0) period_shift = 0;
       period_ps = 0;
       period_ns = 0;

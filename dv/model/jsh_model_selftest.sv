@@ -284,7 +284,7 @@ module jsh_model_selftest;
     jsh_check::expect_equal(loop.doppler, -64'sd123076, "Doppler of the example update");
     jsh_check::expect_equal(loop.code_corr, 70, "code correction of the example update");
 
-    jsh_check::expect_equal(jsh_loop_math::bitlen(2605) - 10, 2, "C/N0 shift");
+    jsh_check::expect_equal(loop.period_shift, 1, "C/N0 shift of the example, from M_P");
     jsh_check::expect_equal(jsh_loop_math::log2q(572878080 - 8476020), 7444, "log2q of X");
     jsh_check::expect_equal(jsh_loop_math::log2q(8476020), 5891, "log2q of NS");
     jsh_check::expect_equal(((7444 - 5891) * 24660 >>> 13) + jsh_loop_math::offset_table[0], 12354,
