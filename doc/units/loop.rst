@@ -347,7 +347,8 @@ C/N0
 
 The estimator compares prompt power with noise-arm power over a period of at
 least 50 ms of non-coasted windows of one length. At the first window of a
-period it picks ``sh = max(0, bitlen(M_N) - 10)`` and keeps it for the period.
+period it picks ``sh = max(0, bitlen(max(M_P, M_N)) - 14)`` and keeps it for
+the period.
 Each window then adds ``mp^2`` and ``mn^2`` to the 40-bit sums PS and NS, with
 ``mp = min(M_P >> sh, 65535)`` and ``mn = min(M_N >> sh, 65535)``, and adds
 ``Nw`` to the period's ms count. A window whose ``Nw`` differs from the
@@ -366,10 +367,17 @@ below the leading one (``f = ((x << 6) >> k) & 63``),
 10 log10 x = 3.0103 log2 x and 24660 / 8192 = 3.0103.
 
 The reported C/N0 is ``cn0 = c`` after the first period and
-``cn0 = cn0 + ((c - cn0) >>> 2)`` after later ones. The noise arm still sees
-the signal through the cross-correlation of the two codes (3/511 at zero
-lag, up to 7/511 within a chip), so estimates above about 55 dB-Hz at 1 ms
-read low.
+``cn0 = cn0 + ((c - cn0) >>> 2)`` after later ones.
+
+We take the shift from the larger of the two magnitudes so that a strong
+prompt cannot saturate mp. With the shift set by the noise arm alone, a first
+window whose noise magnitude happened to read low clipped the prompt of the
+whole period at 65535, and at 60 dB-Hz the estimate read 0.61 dB low on
+average and 1.29 dB low on one of 16 seeds (``loop_cn0``). The 14 bits leave
+a factor of four for the magnitudes to grow within the period. The noise arm
+still sees the signal through the cross-correlation of the two codes (3/511
+at zero lag, 7/511 and -1/511 a chip to either side), which at 60 dB-Hz with
+1 ms windows adds about 3 % to NS and lowers the estimate by about 0.15 dB.
 
 We average over at least 50 ms because c is the log of a noisy ratio, which
 reads low on average. At 30 dB-Hz with 1 ms windows X has a relative spread of
@@ -605,7 +613,7 @@ L = (8000, 3300), H = (6100, 2400) and N = (900, -1300).
 * The update carries ``doppler = -123076``, ``code_corr = 70`` and the dump's
   apply block.
 
-For the C/N0 step with one-dump windows, sh = bitlen(2605) - 10 = 2. A period
+For the C/N0 step with one-dump windows, sh = bitlen(21408) - 14 = 1. A period
 with PS = 572878080 and NS = 8476020 gives log2q(X) = 7444,
 log2q(NS) = 5891 and c = ((1553 x 24660) >>> 13) + 7680 = 12354, which is
 48.26 dB-Hz.
@@ -719,27 +727,80 @@ tail. The third-order PLL enters PLL a little sooner at the median and has a
 longer tail at 35 dB-Hz, which these runs do not explain. The sample rate changes only the rounding of the gains and NCO words, and the
 figures stay within the spread of the standard profile.
 
+Pull-in through the switch to 10 ms
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``+switch`` the pull-in test also plays the meander unit. It keeps the
+sign-change histogram of consecutive prompts and declares sync with the
+reset values of the meander unit (200 compared dumps, a margin of 16 and a
+ratio of 20/16), whatever the lock, and then sends the switch to 10 ms windows
+with the switch epoch of the Meander and time mark chapter. The sync check and
+the return to 1 ms windows are not played. A trial locks when the channel has
+been in PLL for 1 s of 10 ms windows, that stay in PLL having begun within 3 s
+of the start, with the mean Doppler of the stay within 5 Hz of the truth and
+the code within 0.1 chip at its end. The lock time is the entry into PLL.
+Sync came 201 to 991 ms after the start, and every trial synced on the right
+phase.
+
+=========  ======  ======  =======  ===============  =======  ========================================
+C/N0       Trials  Locked  Median   95th percentile  Worst    Measured by
+=========  ======  ======  =======  ===============  =======  ========================================
+39 dB-Hz   1000    1000    135 ms   247 ms           426 ms   ``loop_pullin_switch`` (seed 1)
+35 dB-Hz   1000    999     288 ms   627 ms           1935 ms  ``loop_pullin_switch`` (seed 1)
+30 dB-Hz   100     92      1288 ms  2261 ms          2850 ms  ``loop_pullin_switch_30`` (seed 1)
+=========  ======  ======  =======  ===============  =======  ========================================
+
+The 30 dB-Hz row uses the weak-signal profile of ``loop_pullin_30``. The one
+trial at 35 dB-Hz that did not lock held PLL with 10 ms windows 25 Hz off,
+and one at 30 dB-Hz 50 Hz off. Of the other seven at 30 dB-Hz, one never
+entered PLL and six had not stayed 1 s in PLL with 10 ms windows when the
+trial ended after 6 s, all of them within 6 Hz. With the switch applied at its
+epoch whatever the lock, 27 of 1000 trials at 35 dB-Hz and 1 of 1000 at
+39 dB-Hz locked 25 or 50 Hz off, and with the lock detector before the loss
+count 33 of 1000 at 35 dB-Hz did.
+
 False lock on noise
 ~~~~~~~~~~~~~~~~~~~
 
 ``loop_false_lock`` runs a closed-loop channel on noise alone with the
 standard profile for 600 s, restarting it every minute with ``LOST_MS`` at
-its largest, and fails on any frequency lock. ``loop_false_lock_long`` runs
-four seeds of 1000 s. No frequency lock was set in those 4000 s, which bounds
-the rate below 7.5e-4 per second at 95 % confidence. Phase lock was set 116 to
-124 times in each 1000 s and held for 15 to 17 s in all, so a channel on noise
-spends some 1.6 % of its time in PLL until it goes LOST.
+its largest, and fails on any frequency or phase lock. ``loop_false_lock_long``
+runs four seeds of 1000 s. Neither lock was set in those 4000 s, which bounds
+each rate below 7.5e-4 per second at 95 % confidence. Before phase lock needed
+frequency lock, phase lock was set 116 to 124 times in each 1000 s and held
+for 15 to 17 s in all.
+
+Loss of lock
+~~~~~~~~~~~~
 
 The same testbench also runs 2 s in PLL at 45 dB-Hz with a 10 Hz FLL assist
 (``loop``, test ``pullin``) and compares the Doppler steps after a data or
 meander edge between two windows with the other steps. The mean step at edges
 must stay within 1 Hz, and with the window form it was 0.062 Hz and -0.101 Hz
 on seeds 1 and 2. It then steps the signal's frequency by 100 Hz at 35 dB-Hz,
-which the 15 Hz PLL cannot follow, and phase lock must clear within 1 s.
+which the 15 Hz PLL cannot follow, and the channel must leave PLL within
+300 ms. ``loop_unlock`` repeats the step 100 times on each of seeds 1 and 2
+from a new pull-in, and also asks for a median within 100 ms and a 95th
+percentile within 150 ms.
 
-The C/N0 test runs 2 s at 30 to 50 dB-Hz and compares the mean report from
-0.5 s on with the C/N0 left in the prompt (the truth less the loss from the
-testbench's own code and carrier errors). Run once per seed 1 to 16 with
-``make -C dv/unit/loop loop_cn0``, the mean error was -0.33 dB at 30 dB-Hz
-(standard deviation 0.37 dB, worst -0.94 dB) and within 0.05 dB from 35 dB-Hz
-up.
+=====  =====  ======  ===============  =======  =======
+Seed   Steps  Median  95th percentile  Fastest  Slowest
+=====  =====  ======  ===============  =======  =======
+1      100    92 ms   134 ms           43 ms    173 ms
+2      100    91 ms   128 ms           47 ms    222 ms
+=====  =====  ======  ===============  =======  =======
+
+With the 256-window phase metric that the loss count replaced, the channel left
+PLL 410 and 386 ms after the step on seeds 1 and 2.
+
+C/N0 accuracy
+~~~~~~~~~~~~~
+
+The C/N0 test runs 2 s at 30 to 60 dB-Hz in steps of 5 dB and compares the
+mean report from 0.5 s on with the C/N0 left in the prompt (the truth less the
+loss from the testbench's own code and carrier errors). Its noise arm carries
+the code cross-correlation given in the C/N0 section (3/511 of the signal at
+zero lag). Run once per seed 1 to 16 with ``make -C dv/unit/loop loop_cn0``,
+the mean error was -0.35 dB at 30 dB-Hz (standard deviation 0.37 dB, worst
+-0.96 dB), within 0.03 dB from 35 to 55 dB-Hz, and -0.09 dB at 60 dB-Hz
+(standard deviation 0.12 dB, worst -0.26 dB).
