@@ -14,6 +14,11 @@ virtual class jsh_acq_test extends jsh_error_test;
   int read_valid_pct = -1;
   // Write backpressure drawn from the seed unless a test sets it
   bit random_writes = 1;
+  int shift = 14;
+  // Share of a searched slot's outputs that its record may count as clipped. Noise at the
+  // nominal level clips about one in 7,000, and 40 MS/s at the same shift about one in 100.
+  real clipped_low = 0.0;
+  real clipped_high = 0.05;
 
   function new(string name);
     super.new(name);
@@ -51,6 +56,7 @@ virtual class jsh_acq_test extends jsh_error_test;
     acq.alpha = alpha;
     acq.half_rows = half_rows;
     acq.truth_cn0 = truth_cn0;
+    acq.shift = shift;
     acq.rate = jsh_acq_agent::rate_word(cfg.bands[0].rate_hz);
     acq.start_search(code);
     if (code != CMD_OK) jsh_check::fail($sformatf("search refused with %0d", code));
@@ -59,7 +65,23 @@ virtual class jsh_acq_test extends jsh_error_test;
       jsh_check::fail($sformatf("search ended in state %0d with cause %0d", state, cause));
     acq.check_results();
     acq.check_truth();
+    check_clipped();
   endtask
+
+  // The records already match the model word by word, so this judges the count itself
+  function void check_clipped();
+    int outputs;
+    int count;
+    outputs = 1024 * capture_ms;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (!slot_mask[slot]) continue;
+      count = int'(acq.model.records[slot][1][63:51]);
+      $display("slot %0d: %0d of %0d baseband outputs clipped", slot, count, outputs);
+      if (real'(count) < clipped_low * outputs || real'(count) > clipped_high * outputs)
+        jsh_check::fail($sformatf("slot %0d counts %0d clipped outputs, expected %.0f to %.0f",
+                                  slot, count, clipped_low * outputs, clipped_high * outputs));
+    end
+  endfunction
 
   // After an abort the snapshot is incomplete, so a search is refused
   task expect_search_refused(string what);
@@ -155,6 +177,17 @@ class jsh_test_acq_throughput extends jsh_test_acq_search;
     $display("use case 2 search time: %.3f ms of core time at 333 MHz (limit 15 ms)", ms);
     if (ms > 15.0) jsh_check::fail($sformatf("search took %.3f ms", ms));
   endtask
+endclass
+
+// The baseband 8 times too loud (ACQ_SHIFT 3 below the nominal 14): noise of 256 LSB rms per
+// part clips about 86% of the outputs, and every record counts them
+class jsh_test_acq_clipped extends jsh_test_acq_search;
+  function new(string name = "acq_clipped");
+    super.new(name, "acq_slots.scn", 20.0e6, 2, 2, 2644, 100.0);
+    shift = 11;
+    clipped_low = 0.75;
+    clipped_high = 0.95;
+  endfunction
 endclass
 
 // Abort causes, each followed by a refused search
@@ -524,6 +557,10 @@ function automatic jsh_test jsh_make_acq_test(string name);
     end
     "acq_throughput": begin
       jsh_test_acq_throughput test = new();
+      return test;
+    end
+    "acq_clipped": begin
+      jsh_test_acq_clipped test = new();
       return test;
     end
     "acq_tracking": begin
