@@ -51,8 +51,6 @@ class jsh_acq_corr;
   // Per slot, for the testbench's own checks
   longint unsigned acc[][CELLS];
   longint unsigned row_sums[];
-  // Bins excised over the spectra of the model's life
-  longint unsigned excised = 0;
 
   function new();
     forward = new(0);
@@ -161,7 +159,6 @@ class jsh_acq_corr;
         if (power > threshold[b] || (loud[k] && was_loud[k])) begin
           xr[b][k] = 0;
           xi[b][k] = 0;
-          excised++;
         end
       end
       was_loud = loud;
