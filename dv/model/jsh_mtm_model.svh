@@ -382,9 +382,13 @@ class jsh_mtm_model;
     jsh_mtm_channel c;
     bit string_epoch;
 
-    outcome = '{default: '0};
+    outcome.forwarded = 0;
     outcome.cev = cev;
     outcome.cev.mtm = '0;
+    outcome.switched = 0;
+    outcome.switch_out = '0;
+    outcome.entry_valid = 0;
+    outcome.entry = 0;
     if (int'(cev.ev.ch) >= NUM_CHANNELS) return outcome;
     c = channels[cev.ev.ch];
 
