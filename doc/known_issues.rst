@@ -176,8 +176,15 @@ Meander model independence                      ``jsh_mtm_model`` was written fr
                                                 and the unit's port list without reading the unit's RTL. The
                                                 points the chapter leaves open were decided by its intent, and
                                                 the String time testbench README lists them. The meander unit
-                                                testbench (``dv/unit/meander``) still runs a separate model of
-                                                its own, which was not rewritten that way
+                                                testbench (``dv/unit/meander``) takes its expectations from the
+                                                same model
+Leaving PLL in sync against the RTL             The loop model check sends no symbol switch, and no top-level
+                                                test keeps a channel in sync long enough to leave PLL. The
+                                                return to 1 ms windows and the switch kept for PLL are checked
+                                                in the model self-test only. At the top level
+                                                ``meander_switch`` compares every record of two closed-loop
+                                                channels after their switches (small build, seed 1: 4 switches
+                                                sent, 2 applied by the loop)
 Tones that clip the baseband                    A CW tone more than about 5 dB above the baseband noise clips
                                                 the 8-bit baseband at the ``ACQ_SHIFT`` that suits the noise.
                                                 At +10 dB it cost a 45 dB-Hz satellite 0.6 to 2.2 dB, a 39.5
