@@ -112,16 +112,15 @@ precedence over both changes.
 
 We hold the long windows back because after sync the FLL takes the window form,
 which aliases beyond a quarter cycle per window (plus or minus 25 Hz at 10 ms),
-and the two-quadrant PLL has a stable point at every half cycle per window (50
-Hz at 10 ms). Neither can then see a channel that is 25 or 50 Hz off. With the
-switch applied at Es, channels that were still pulling in locked 25 or 50 Hz
-off in 27 of 1000 trials at 35 dB-Hz (``loop_pullin_switch``). Waiting for PLL
-left 8, all of them channels that had entered PLL too early, slipped and pulled
-in again with 10 ms windows, and the return to 1 ms windows on leaving PLL left
-2. The loss count of a channel that entered PLL with a residual frequency error
-seldom reads 0, so the condition on the count holds such a channel at 1 ms
-until the count has cleared it. Since Es moves by whole symbols and k closes a
-window, every later window still stays inside one symbol.
+and the two-quadrant PLL has a stable point at every half cycle per window
+(50 Hz at 10 ms). Neither can then see a channel that is 25 or 50 Hz off. A
+channel that entered PLL with a residual frequency error soon slips, and its
+loss count seldom reads 0, so the condition on the count holds most such
+channels at 1 ms until the count has cleared them. It cannot hold back one
+whose count still reads 0 at the first symbol end in PLL (Closed-loop
+results).
+Since Es moves by whole symbols and k closes a window, every later window
+still stays inside one symbol.
 
 Coasting in calibration
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -373,7 +372,7 @@ We take the shift from the larger of the two magnitudes so that a strong
 prompt cannot saturate mp. With the shift set by the noise arm alone, a first
 window whose noise magnitude happened to read low clipped the prompt of the
 whole period at 65535, and at 60 dB-Hz the estimate read 0.61 dB low on
-average and 1.29 dB low on one of 16 seeds (``loop_cn0``). The 14 bits leave
+average and 1.29 dB low on one of 16 seeds (``loop_cn0`` before the change). The 14 bits leave
 a factor of four for the magnitudes to grow within the period. The noise arm
 still sees the signal through the cross-correlation of the two codes (3/511
 at zero lag, 7/511 and -1/511 a chip to either side), which at 60 dB-Hz with
@@ -633,10 +632,10 @@ loss included) over seeds 1 to 64 of
 =========  =========  ==========  =========  ========
 C/N0       Bandwidth  Mean ratio  Std. dev.  Largest
 =========  =========  ==========  =========  ========
-35 dB-Hz   10 Hz      1.058       0.026      1.122
-35 dB-Hz   20 Hz      1.086       0.026      1.149
-45 dB-Hz   10 Hz      1.020       0.029      1.099
-45 dB-Hz   20 Hz      1.029       0.020      1.081
+35 dB-Hz   10 Hz      1.066       0.028      1.117
+35 dB-Hz   20 Hz      1.083       0.022      1.137
+45 dB-Hz   10 Hz      1.011       0.028      1.082
+45 dB-Hz   20 Hz      1.034       0.018      1.081
 =========  =========  ==========  =========  ========
 
 The ratio sits above 1 for two reasons that are not rounding. The loop updates
@@ -670,22 +669,24 @@ interval of the lock rate.
 =========  ======  ======  ============  =======  ===============  =======  ===========================================
 C/N0       Trials  Locked  95 % range    Median   95th percentile  Worst    Measured by
 =========  ======  ======  ============  =======  ===============  =======  ===========================================
-39 dB-Hz   1000    1000    0.9962 to 1   142 ms   250 ms           594 ms   ``loop_pullin`` (seed 1)
+39 dB-Hz   1000    1000    0.9962 to 1   139 ms   234 ms           355 ms   ``loop_pullin`` (seed 1)
 39 dB-Hz   10000   10000   0.9996 to 1   137 ms   243 ms           512 ms   ``loop_pullin_sweep`` (seeds 2 to 11)
-35 dB-Hz   1000    1000    0.9962 to 1   294 ms   686 ms           1362 ms  ``loop_pullin`` (seed 1)
+35 dB-Hz   1000    1000    0.9962 to 1   296 ms   664 ms           1242 ms  ``loop_pullin`` (seed 1)
 35 dB-Hz   10000   10000   0.9996 to 1   297 ms   662 ms           1481 ms  ``loop_pullin_sweep`` (seeds 2 to 11)
-30 dB-Hz   100     95      0.888 to      1270 ms  2294 ms          2768 ms  ``loop_pullin_30`` (seed 1)
-                           0.979
-30 dB-Hz   200     192     0.923 to      1218 ms  2463 ms          2965 ms  ``loop_pullin_30`` with ``PULLIN_SEEDS=2``
-                           0.980                                            and ``PULLIN_TRIALS=200``
+30 dB-Hz   100     93      0.863 to      1285 ms  2452 ms          2719 ms  ``loop_pullin_30`` (seed 1)
+                           0.966
+30 dB-Hz   200     188     0.898 to      1211 ms  2495 ms          2986 ms  ``loop_pullin_30`` with ``PULLIN_SEEDS=2``
+                           0.965                                            and ``PULLIN_TRIALS=200``
 =========  ======  ======  ============  =======  ===============  =======  ===========================================
 
 Before the spread gate of the frequency lock the same runs gave a median of
 139 ms, a 95th percentile of 261 ms and a worst case of 510 ms at 39 dB-Hz
 (140 ms, 254 ms and 454 ms on seeds 2 to 11), and 339 ms, 788 ms and 1368 ms
 at 35 dB-Hz (330 ms, 804 ms and 2221 ms), also with every trial locked.
-Frequency lock now comes after 27 to 109 ms at 39 dB-Hz (median 46 ms) and
-31 to 240 ms at 35 dB-Hz (median 84 ms).
+Frequency lock now comes after 28 to 109 ms at 39 dB-Hz (median 45 ms) and
+34 to 233 ms at 35 dB-Hz (median 88 ms) on seed 1. The rows of
+``loop_pullin_sweep`` were measured before phase lock needed frequency lock and
+before the loss count, and were not repeated since.
 
 At 30 dB-Hz the standard profile locked 48 of 100 trials (``loop_pullin`` with
 ``PULLIN_CN0=30 PULLIN_TRIALS=100``). The 30 dB-Hz rows use a second-order
@@ -724,8 +725,15 @@ Third-order 18 Hz PLL  35 dB-Hz  1000    1000    284 ms  886 ms           1635 m
 Every trial locked, on seed 1. At 39 dB-Hz the pull-in waits on the FLL, so
 the 5 Hz FLL is slower there, while at 35 dB-Hz its lower noise shortens the
 tail. The third-order PLL enters PLL a little sooner at the median and has a
-longer tail at 35 dB-Hz, which these runs do not explain. The sample rate changes only the rounding of the gains and NCO words, and the
-figures stay within the spread of the standard profile.
+longer tail at 35 dB-Hz, which these runs do not explain. The sample rate
+changes only the rounding of the gains and NCO words, and the figures stay
+within the spread of the standard profile. These rows were measured before
+phase lock needed frequency lock and before the loss count. Since then
+``loop_pullin_profiles_short`` locked 100 of 100 trials at 35 dB-Hz with each
+change (worst 1614 ms with the third-order PLL, 703 ms with the 5 Hz FLL,
+911 ms at 8 MS/s and 838 ms at 40 MS/s), and the third-order row at 39 dB-Hz
+gave 1000 of 1000 with a median of 131 ms, a 95th percentile of 395 ms and a
+worst case of 713 ms.
 
 Pull-in through the switch to 10 ms
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -739,25 +747,37 @@ the return to 1 ms windows are not played. A trial locks when the channel has
 been in PLL for 1 s of 10 ms windows, that stay in PLL having begun within 3 s
 of the start, with the mean Doppler of the stay within 5 Hz of the truth and
 the code within 0.1 chip at its end. The lock time is the entry into PLL.
-Sync came 201 to 991 ms after the start, and every trial synced on the right
-phase.
+Sync came 201 to 1051 ms after the start, and every trial synced on the
+right phase.
 
 =========  ======  ======  =======  ===============  =======  ========================================
 C/N0       Trials  Locked  Median   95th percentile  Worst    Measured by
 =========  ======  ======  =======  ===============  =======  ========================================
-39 dB-Hz   1000    1000    135 ms   247 ms           426 ms   ``loop_pullin_switch`` (seed 1)
-35 dB-Hz   1000    999     288 ms   627 ms           1935 ms  ``loop_pullin_switch`` (seed 1)
-30 dB-Hz   100     92      1288 ms  2261 ms          2850 ms  ``loop_pullin_switch_30`` (seed 1)
+39 dB-Hz   1000    1000    136 ms   239 ms           396 ms   ``loop_pullin_switch`` (seed 1)
+35 dB-Hz   1000    997     296 ms   713 ms           2570 ms  ``loop_pullin_switch`` (seed 1)
+30 dB-Hz   100     94      1413 ms  2361 ms          2635 ms  ``loop_pullin_switch_30`` (seed 1)
 =========  ======  ======  =======  ===============  =======  ========================================
 
-The 30 dB-Hz row uses the weak-signal profile of ``loop_pullin_30``. The one
-trial at 35 dB-Hz that did not lock held PLL with 10 ms windows 25 Hz off,
-and one at 30 dB-Hz 50 Hz off. Of the other seven at 30 dB-Hz, one never
-entered PLL and six had not stayed 1 s in PLL with 10 ms windows when the
-trial ended after 6 s, all of them within 6 Hz. With the switch applied at its
-epoch whatever the lock, 27 of 1000 trials at 35 dB-Hz and 1 of 1000 at
-39 dB-Hz locked 25 or 50 Hz off, and with the lock detector before the loss
-count 33 of 1000 at 35 dB-Hz did.
+The smoke test of ``loop`` checks the two rules directly at 45 dB-Hz. A switch
+sent for epoch 20 while the channel pulls in must be taken at a symbol end in
+PLL (dump 90 on both seeds, after PLL from dump 41 and 88), and after a 100 Hz
+step the channel must go back to 1 ms windows as it leaves PLL and take 10 ms
+windows again at a symbol end once it is back in PLL. The step is one cycle per
+10 ms window, so the loop sees it only as the loss of the window sums, and the
+channel left PLL 1360 and 1740 ms after it. It was back in PLL with 10 ms
+windows 130 and 140 ms later. ``LOST_MS`` is at its largest for this test,
+because with the reset value of 500 the channel goes LOST first.
+
+The 30 dB-Hz row uses the weak-signal profile of ``loop_pullin_30``. The three
+trials at 35 dB-Hz that did not lock entered PLL once and held it with 10 ms
+windows about 25 Hz off, which neither the window form of the FLL nor the
+two-quadrant PLL can see at 10 ms. At 30 dB-Hz two held PLL 47 and 25 Hz off,
+one never entered PLL, and three had not stayed 1 s in PLL with 10 ms windows
+when the trial ended after 6 s, all of them within 5 Hz. In runs of the same
+test on seed 1 while the design changed, the switch applied at its epoch
+whatever the lock left 27 of 1000 trials at 35 dB-Hz and 1 of 1000 at
+39 dB-Hz 25 or 50 Hz off, and with the lock detector before the loss count 33
+of 1000 at 35 dB-Hz.
 
 False lock on noise
 ~~~~~~~~~~~~~~~~~~~
@@ -776,8 +796,8 @@ Loss of lock
 The same testbench also runs 2 s in PLL at 45 dB-Hz with a 10 Hz FLL assist
 (``loop``, test ``pullin``) and compares the Doppler steps after a data or
 meander edge between two windows with the other steps. The mean step at edges
-must stay within 1 Hz, and with the window form it was 0.062 Hz and -0.101 Hz
-on seeds 1 and 2. It then steps the signal's frequency by 100 Hz at 35 dB-Hz,
+must stay within 1 Hz, and with the window form it was -0.003 Hz and
+-0.145 Hz on seeds 1 and 2. It then steps the signal's frequency by 100 Hz at 35 dB-Hz,
 which the 15 Hz PLL cannot follow, and the channel must leave PLL within
 300 ms. ``loop_unlock`` repeats the step 100 times on each of seeds 1 and 2
 from a new pull-in, and also asks for a median within 100 ms and a 95th
@@ -786,8 +806,8 @@ percentile within 150 ms.
 =====  =====  ======  ===============  =======  =======
 Seed   Steps  Median  95th percentile  Fastest  Slowest
 =====  =====  ======  ===============  =======  =======
-1      100    92 ms   134 ms           43 ms    173 ms
-2      100    91 ms   128 ms           47 ms    222 ms
+1      100    93 ms   134 ms           44 ms    176 ms
+2      100    88 ms   133 ms           47 ms    169 ms
 =====  =====  ======  ===============  =======  =======
 
 With the 256-window phase metric that the loss count replaced, the channel left
@@ -801,6 +821,6 @@ mean report from 0.5 s on with the C/N0 left in the prompt (the truth less the
 loss from the testbench's own code and carrier errors). Its noise arm carries
 the code cross-correlation given in the C/N0 section (3/511 of the signal at
 zero lag). Run once per seed 1 to 16 with ``make -C dv/unit/loop loop_cn0``,
-the mean error was -0.35 dB at 30 dB-Hz (standard deviation 0.37 dB, worst
--0.96 dB), within 0.03 dB from 35 to 55 dB-Hz, and -0.09 dB at 60 dB-Hz
-(standard deviation 0.12 dB, worst -0.26 dB).
+the mean error was -0.25 dB at 30 dB-Hz (standard deviation 0.30 dB, worst
+-0.80 dB), within 0.06 dB from 35 to 55 dB-Hz, and -0.11 dB at 60 dB-Hz
+(standard deviation 0.09 dB, worst -0.25 dB).
