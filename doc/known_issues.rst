@@ -104,10 +104,10 @@ Failing tests
 ==============================================  ==============================================================
 Item                                            Reason
 ==============================================  ==============================================================
-``loop_pullin_switch``                          999 of 1000 trials locked at 35 dB-Hz. The other held PLL with
-                                                10 ms windows 25 Hz off, which neither the window form of the
-                                                FLL nor the two-quadrant PLL can see at 10 ms. Every trial
-                                                locked at 39 dB-Hz
+``loop_pullin_switch``                          997 of 1000 trials locked at 35 dB-Hz. The other three entered
+                                                PLL once and held it with 10 ms windows about 25 Hz off, which
+                                                neither the window form of the FLL nor the two-quadrant PLL can
+                                                see at 10 ms. Every trial locked at 39 dB-Hz
 ``loop_jitter_short``                           An 8 s run is too short to judge 15%: one case spreads by
                                                 about 0.05. Seed 1 read 1.161 at 35 dB-Hz and 20 Hz, and
                                                 since the spread gate of the frequency lock the run passes
@@ -134,27 +134,23 @@ Weaknesses
 ==============================================  ==============================================================
 Item                                            Reason
 ==============================================  ==============================================================
-C/N0 at 30 dB-Hz                                Mean error -0.35 dB with 0.37 dB spread against the C/N0
-                                                left in the prompt over seeds 1 to 16 (worst -0.96 dB), so
-                                                about one seed in 25 would fall outside 1 dB. ``loop_cn0``
+C/N0 at 30 dB-Hz                                Mean error -0.25 dB with 0.30 dB spread against the C/N0
+                                                left in the prompt over seeds 1 to 16 (worst -0.80 dB), so
+                                                about one seed in 150 would fall outside 1 dB. ``loop_cn0``
                                                 runs seeds 1 and 2
-Pull-in at 39 dB-Hz, worst case                 ``loop_pullin`` (seed 1, 1000 trials) gives a worst case of
-                                                594 ms and ``loop_pullin_sweep`` (10,000 trials) 512 ms,
-                                                against 510 ms and 454 ms before the spread gate. The
-                                                medians and 95th percentiles fell on the sweep (137 and
-                                                243 ms against 140 and 254 ms), and on seed 1 the median
-                                                rose from 139 to 142 ms. The slowest trials enter PLL three
-                                                times. A long spread average alone gave 150 ms and 391 ms
-                                                on seed 1, and a lock threshold of 6656 gave 143 ms and
-                                                398 ms but 170 of 200 at 30 dB-Hz, so neither was kept
+Pull-in at 39 dB-Hz, worst case                 With the loss count ``loop_pullin`` (seed 1, 1000 trials)
+                                                gives a worst case of 355 ms. Before it, seed 1 gave 594 ms
+                                                and ``loop_pullin_sweep`` (10,000 trials) 512 ms, against
+                                                510 ms and 454 ms before the spread gate. The sweep was not
+                                                repeated with the loss count
 Pull-in through the switch to 10 ms             ``loop_pullin_switch`` plays the meander unit's sync but not
-                                                its sync check or return to 1 ms windows. At 30 dB-Hz one of
-                                                100 trials held PLL 50 Hz off (``loop_pullin_switch_30``)
+                                                its sync check or return to 1 ms windows. At 30 dB-Hz two of
+                                                100 trials held PLL 47 and 25 Hz off (``loop_pullin_switch_30``)
 Pull-in at 30 dB-Hz needs its own profile       With the standard profile (15 Hz PLL, 10 Hz FLL, 1 Hz DLL)
                                                 48 of 100 trials locked at 30 dB-Hz (``make -C dv/unit/loop
                                                 loop_pullin PULLIN_CN0=30 PULLIN_TRIALS=100``). The 90 % lock
                                                 rate of ``loop_pullin_30`` holds with a 20 Hz PLL, 2 Hz FLL
-                                                and 2 Hz DLL (95 of 100 on seed 1, 192 of 200 on seed 2)
+                                                and 2 Hz DLL (93 of 100 on seed 1, 188 of 200 on seed 2)
 C/N0 above 60 dB-Hz                             Measured to 60 dB-Hz (``loop_cn0``). By reasoning the noise
                                                 arm's 3/511 of the signal lowers the estimate by 0.45 dB at
                                                 65 dB-Hz and 1.3 dB at 70 dB-Hz with 1 ms windows
