@@ -743,10 +743,11 @@ sign-change histogram of consecutive prompts and declares sync with the
 reset values of the meander unit (200 compared dumps, a margin of 16 and a
 ratio of 20/16), whatever the lock, and then sends the switch to 10 ms windows
 with the switch epoch of the Meander and time mark chapter. The sync check and
-the return to 1 ms windows are not played. A trial locks when the channel has
-been in PLL for 1 s of 10 ms windows, that stay in PLL having begun within 3 s
-of the start, with the mean Doppler of the stay within 5 Hz of the truth and
-the code within 0.1 chip at its end. The lock time is the entry into PLL.
+the return to 1 ms windows are not played. A trial locks when a stay in PLL
+that began within 3 s of the start has lasted through 1 s of 10 ms windows,
+with the mean Doppler of the stay within 5 Hz of the truth and the code within
+0.1 chip at its end. The lock time is the entry into PLL, and a trial ends
+after 6 s.
 Sync came 201 to 1051 ms after the start, and every trial synced on the
 right phase.
 
@@ -773,7 +774,7 @@ trials at 35 dB-Hz that did not lock entered PLL once and held it with 10 ms
 windows about 25 Hz off, which neither the window form of the FLL nor the
 two-quadrant PLL can see at 10 ms. At 30 dB-Hz two held PLL 47 and 25 Hz off,
 one never entered PLL, and three had not stayed 1 s in PLL with 10 ms windows
-when the trial ended after 6 s, all of them within 5 Hz. In runs of the same
+when the trial ended, all of them within 5 Hz. In runs of the same
 test on seed 1 while the design changed, the switch applied at its epoch
 whatever the lock left 27 of 1000 trials at 35 dB-Hz and 1 of 1000 at
 39 dB-Hz 25 or 50 Hz off, and with the lock detector before the loss count 33
