@@ -104,14 +104,10 @@ Failing tests
 ==============================================  ==============================================================
 Item                                            Reason
 ==============================================  ==============================================================
-``top_constrained_large_2``                     Channel 21, open loop on a 44 dB-Hz or stronger satellite of
-                                                a 1-bit band at 39.1 MS/s with 0.05-chip spacing, read a
-                                                prompt power 3.7 times its noise arm on its one weighed dump,
-                                                against the 4 that the test asks. Every record matches the
-                                                model bit for bit. The seed passed before the meander model
-                                                moved the noise draws of the testbench, so the check may be
-                                                too tight for one dump of a 1-bit band that carries 16
-                                                satellites. The cause was not found
+``loop_pullin_switch``                          997 of 1000 trials locked at 35 dB-Hz. The other three entered
+                                                PLL once and held it with 10 ms windows about 25 Hz off, which
+                                                neither the window form of the FLL nor the two-quadrant PLL can
+                                                see at 10 ms. Every trial locked at 39 dB-Hz
 ``loop_jitter_short``                           An 8 s run is too short to judge 15%: one case spreads by
                                                 about 0.05. Seed 1 read 1.161 at 35 dB-Hz and 20 Hz, and
                                                 since the spread gate of the frequency lock the run passes
@@ -138,39 +134,26 @@ Weaknesses
 ==============================================  ==============================================================
 Item                                            Reason
 ==============================================  ==============================================================
-C/N0 at 30 dB-Hz                                Mean error -0.33 dB with 0.37 dB spread against the C/N0
-                                                left in the prompt over seeds 1 to 16 (worst -0.94 dB), so
-                                                about one seed in 25 would fall outside 1 dB. ``loop_cn0``
+C/N0 at 30 dB-Hz                                Mean error -0.25 dB with 0.30 dB spread against the C/N0
+                                                left in the prompt over seeds 1 to 16 (worst -0.80 dB), so
+                                                about one seed in 150 would fall outside 1 dB. ``loop_cn0``
                                                 runs seeds 1 and 2
-Phase lock on noise                             With 1 ms windows the phase metric averages 64 windows in
-                                                pull-in, so that a 30 dB-Hz lock can be told from noise, and
-                                                noise alone sets phase lock 116 to 124 times in 1000 s
-                                                (``loop_false_lock_long``). A channel on noise then spends
-                                                about 1.6 % of its time in PLL, without its pull-in FLL,
-                                                until it goes LOST
-Loss of phase lock at 1 ms                      In PLL with 1 ms windows the phase metric averages 256
-                                                windows. After a 100 Hz step at 35 dB-Hz the channel left PLL
-                                                after 410 and 386 ms (``loop``, test ``pullin``, seeds 1 and
-                                                2), where a 64-window metric would take about 100 ms
-Pull-in at 39 dB-Hz, worst case                 ``loop_pullin`` (seed 1, 1000 trials) gives a worst case of
-                                                594 ms and ``loop_pullin_sweep`` (10,000 trials) 512 ms,
-                                                against 510 ms and 454 ms before the spread gate. The
-                                                medians and 95th percentiles fell on the sweep (137 and
-                                                243 ms against 140 and 254 ms), and on seed 1 the median
-                                                rose from 139 to 142 ms. The slowest trials enter PLL three
-                                                times. A long spread average alone gave 150 ms and 391 ms
-                                                on seed 1, and a lock threshold of 6656 gave 143 ms and
-                                                398 ms but 170 of 200 at 30 dB-Hz, so neither was kept
-Pull-in across a switch to longer windows       Not tested. The pull-in tests run with 1 ms windows, and the
-                                                loop testbench does not model the meander unit that sends
-                                                the switch
+Pull-in at 39 dB-Hz, worst case                 With the loss count ``loop_pullin`` (seed 1, 1000 trials)
+                                                gives a worst case of 355 ms. Before it, seed 1 gave 594 ms
+                                                and ``loop_pullin_sweep`` (10,000 trials) 512 ms, against
+                                                510 ms and 454 ms before the spread gate. The sweep was not
+                                                repeated with the loss count
+Pull-in through the switch to 10 ms             ``loop_pullin_switch`` plays the meander unit's sync but not
+                                                its sync check or return to 1 ms windows. At 30 dB-Hz two of
+                                                100 trials held PLL 47 and 25 Hz off (``loop_pullin_switch_30``)
 Pull-in at 30 dB-Hz needs its own profile       With the standard profile (15 Hz PLL, 10 Hz FLL, 1 Hz DLL)
                                                 48 of 100 trials locked at 30 dB-Hz (``make -C dv/unit/loop
                                                 loop_pullin PULLIN_CN0=30 PULLIN_TRIALS=100``). The 90 % lock
                                                 rate of ``loop_pullin_30`` holds with a 20 Hz PLL, 2 Hz FLL
-                                                and 2 Hz DLL (95 of 100 on seed 1, 192 of 200 on seed 2)
-C/N0 above about 55 dB-Hz                       By reasoning, the noise arm picks up code cross-correlation
-                                                and the estimate reads low. Not measured
+                                                and 2 Hz DLL (93 of 100 on seed 1, 188 of 200 on seed 2)
+C/N0 above 60 dB-Hz                             Measured to 60 dB-Hz (``loop_cn0``). By reasoning the noise
+                                                arm's 3/511 of the signal lowers the estimate by 0.45 dB at
+                                                65 dB-Hz and 1.3 dB at 70 dB-Hz with 1 ms windows
 C/N0, code lock and LOST within 20 ms           The C/N0 period is at least 50 ms, so a top-level test of
                                                 20 ms cannot show them. The loop processor's own testbench
                                                 and its model comparison do
@@ -189,8 +172,15 @@ Meander model independence                      ``jsh_mtm_model`` was written fr
                                                 and the unit's port list without reading the unit's RTL. The
                                                 points the chapter leaves open were decided by its intent, and
                                                 the String time testbench README lists them. The meander unit
-                                                testbench (``dv/unit/meander``) still runs a separate model of
-                                                its own, which was not rewritten that way
+                                                testbench (``dv/unit/meander``) takes its expectations from the
+                                                same model
+Leaving PLL in sync against the RTL             The loop model check sends no symbol switch, and no top-level
+                                                test keeps a channel in sync long enough to leave PLL. The
+                                                return to 1 ms windows and the switch kept for PLL are checked
+                                                in the model self-test only. At the top level
+                                                ``meander_switch`` compares every record of two closed-loop
+                                                channels after their switches (small build, seed 1: 4 switches
+                                                sent, 2 applied by the loop)
 Tones that clip the baseband                    A CW tone more than about 5 dB above the baseband noise clips
                                                 the 8-bit baseband at the ``ACQ_SHIFT`` that suits the noise.
                                                 At +10 dB it cost a 45 dB-Hz satellite 0.6 to 2.2 dB, a 39.5

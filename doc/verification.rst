@@ -37,8 +37,9 @@ Lane scheduler      Commands and their result codes, admission, dispatch order, 
                     repeated or reordered per channel at small sizes
 Loop processor      Pull-in from 250 Hz and 400 Hz with data and meander on, PLL jitter at
                     35 and 45 dB-Hz against the thermal-noise formula, pull-in from
-                    acquisition errors at 30 to 39 dB-Hz and over several profiles, and the
-                    frequency lock on noise alone
+                    acquisition errors at 30 to 39 dB-Hz, over several profiles and through
+                    the switch to 10 ms windows, loss of lock after a 100 Hz step, C/N0 from
+                    30 to 60 dB-Hz, and the frequency and phase lock on noise alone
 Measurement, host   Records of every type, record FIFO drops, ring wrap, TIC generation,
                     interrupts and the register slave
 Acquisition front   Snapshot layout, every abort cause and refusal, resets, and tone searches
@@ -57,10 +58,15 @@ either edge, so each testbench keeps the bus timing it was written with.
 ``jsh_wsrc_mem`` is the memory behind one write source of the AXI master
 (``jsh_wsrc_if``), with random ready, held address or data channels, in-order
 responses after a random delay, and SLVERR on a chosen response or on an
-address window. The measurement, meander, scheduler, NCO bank and sample
-input testbenches use them. The FFT correlator testbench uses the memory and
-the acquisition front testbench the driver, whose own memory is a full AXI4
-model with reads.
+address window. ``jsh_axil_driver`` is a host on the AXI4-Lite port
+(``jsh_axil_if``) with random delays on each channel, or with the response
+ready held high. The measurement, meander, use-case-4, scheduler, NCO bank,
+loop, calibration sequencer and sample input testbenches use the register
+driver, and the host register and calibration top testbenches the AXI4-Lite
+master. The FFT correlator testbench uses the memory and the acquisition
+front testbench the driver, whose own memory is a full AXI4 model with reads.
+The meander testbench takes its expectations from the meander model of
+``dv/model``, as the use-case-4 testbench does.
 
 Top-level tracking tests
 ------------------------
@@ -143,8 +149,15 @@ start again on their satellites. Drops are allowed only in runs whose fault
 can make them, and ``REC_DROPPED`` must then equal the records that the model
 formed and memory lacks. At the end every symbol FIFO entry must match the
 model and ``LOAD_KHZ`` must read 0. Open-loop channels on their satellite at
-44 dB-Hz or more must show at least four times the noise arm's power in the
-prompt.
+44 dB-Hz or more must show more prompt power than the noise arm's, summed over
+their dumps after the first, by a factor that grows with the number of those
+dumps. At 44 dB-Hz on a 1-bit band at 39.1 MS/s next to 15 satellites of 52
+dB-Hz, one dump is expected to give 16.1 times the noise arm's power, but the
+noise arm of one dump is an exponential variable, so a fixed factor of 4 fails
+such a channel weighed on one dump 4% of the time. The factor is the one that
+the channel reaches with probability 1 - 10^-5
+(``dv/scripts/power_check.py``): 0.46 for one dump, 2.66 for four and 6.01 for
+sixteen or more.
 
 CI runs seeds 1 to 24 on the small build and 1 to 16 on the large build
 (``top_constrained_small_N`` and ``top_constrained_large_N``). A seed that
@@ -1191,7 +1204,7 @@ It passes, since the metric step of the frequency lock takes the metric and
 its target as signed values. The lanes of both comparisons also run with noise
 up to the signal level, which moves the spread metrics of the frequency lock
 about their thresholds, and some lives lose the carrier in PLL, so that phase
-lock is cleared through the 256-window metric. The proofs (Proofs, above) run in CI as ``make
+lock is cleared through the loss count. The proofs (Proofs, above) run in CI as ``make
 formal``, and ``make coverage`` measures line and branch coverage (Coverage,
 above).
 

@@ -61,8 +61,8 @@ A start initialises the loop state as follows:
 * ``F = D0 x 2^16``, ``R = 0``, ``Ci = C0 x 2^16``, ``D = D0`` and ``C = C0``,
   where D0 and C0 are the ``doppler`` and ``code_corr`` fields of the start
   payload (``start_payload_t``),
-* the phase metric is ``pm = 2^17``, the frequency metric ``fm = 2^19 - 1``
-  and both spread metrics ``2^17``,
+* the phase metric is ``pm = 2^17``, the loss count 0, the frequency metric
+  ``fm = 2^19 - 1`` and both spread metrics ``2^17``,
 * C/N0 is 0 and not yet valid, and the C/N0 period and the LOST count are
   cleared.
 
@@ -93,8 +93,34 @@ added, and from the next dump on the coherent length and the sync flag are the
 switch's. A pending switch whose Es lies behind the epoch k of a dump, that is
 when ``(Es - k) mod 2^32`` is 2^31 or more, is dropped unused, so the meander
 unit must name an epoch at least two above the last dump it has seen. Taken
-modulo 2^32, a switch epoch past the wrap of the epoch count is kept. With Es on a symbol edge and a length of 1, 2, 5 or 10 ms every
-later window stays inside one symbol.
+modulo 2^32, a switch epoch past the wrap of the epoch count is kept. With Es
+on a symbol edge and a length of 1, 2, 5 or 10 ms every later window stays
+inside one symbol.
+
+A closed-loop channel takes longer windows only in PLL. When a switch with the
+sync flag set is due at a dump and, before that dump, the channel is not in PLL
+or its loss count u is not 0, the switch waits one symbol: it stays pending
+with ``Es + 10`` (modulo 2^32) and the dump is handled as if no switch were
+pending. Switches of open-loop channels and switches without the sync flag take
+effect at Es. When a closed-loop channel in sync leaves PLL at a window that
+closes at the dump with epoch k, its windows are 1 ms from the next dump on and
+sync is off. Unless another switch of its generation is still pending after
+that dump, a switch with the sync flag, ``Es = k + 10`` and the coherent length
+it would otherwise have kept becomes pending, and it then waits for PLL like
+any other. A switch that reaches the unit while that dump is handled takes
+precedence over both changes.
+
+We hold the long windows back because after sync the FLL takes the window form,
+which aliases beyond a quarter cycle per window (plus or minus 25 Hz at 10 ms),
+and the two-quadrant PLL has a stable point at every half cycle per window
+(50 Hz at 10 ms). Neither can then see a channel that is 25 or 50 Hz off. A
+channel that entered PLL with a residual frequency error soon slips, and its
+loss count seldom reads 0, so the condition on the count holds most such
+channels at 1 ms until the count has cleared them. It cannot hold back one
+whose count still reads 0 at the first symbol end in PLL (Closed-loop
+results).
+Since Es moves by whole symbols and k closes a window, every later window
+still stays inside one symbol.
 
 Coasting in calibration
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -239,13 +265,14 @@ Lock detectors
 
 At a window close (not coasted):
 
-* Phase metric ``pm' = pm + (((|phi| << 4) - pm) >>> s)`` (20 bits), with
-  s = 8 in PLL when ``Nw = 1`` and s = 6 otherwise, the state taken from before
-  this window. This is the narrow-band angle of the prompt sum, and
-  thresholding it is the same as thresholding cos 2 phi, the ratio of the
-  narrow-band difference and power.
-  Phase lock is set when ``pm' >> 4`` is below ``PLOCK[15:0]``, cleared when it
-  is above ``PLOCK[31:16]``, and held otherwise.
+* Phase metric ``pm' = pm + (((|phi| << 4) - pm) >>> 6)`` (20 bits,
+  unsigned), the 64-window average of the narrow-band angle of the prompt sum.
+* Loss count ``u' = max(0, u + |phi| - PLOCK[31:16])`` (20 bits, unsigned)
+  when phase lock is set before this window, and ``u' = 0`` when it is clear.
+* Phase lock, when clear before this window, is set when ``pm' >> 4`` is below
+  ``PLOCK[15:0]`` and frequency lock is set before this window. When set, it
+  is cleared when ``u'`` is 2^17 or more, and then ``pm' = 2^17`` and
+  ``u' = 0``. Otherwise it is held.
 * Frequency metric ``fm' = fm + (((em << 4) - fm) >>> s)`` (20 bits, signed),
   with s = 4 without frequency lock and s = 8 with it, taken from the state
   before this window.
@@ -263,24 +290,36 @@ At a window close (not coasted):
   ``CN0_LOST[31:16]`` and cleared when it is below, at each C/N0 period end.
 
 A start sets ``pm = 2^17``, ``fm = 2^19 - 1`` and ``ss = sl = 2^17``, which is
-the noise level of each. Then the state moves from pull-in to PLL when phase
-lock is set, and from PLL back to pull-in when it is cleared.
+the noise level of each, and ``u = 0``. Then the state moves from pull-in to
+PLL when phase lock is set, and from PLL back to pull-in when it is cleared.
 
-The phase metric averages over 64 windows, and over 256 in PLL while the
-windows are 1 ms. With 1 ms windows a tracking loop has a mean ``|phi|`` of
-about 5850 (in 2^-16 cycle) at 30 dB-Hz, 3700 at 35 dB-Hz and 2500 at
-39 dB-Hz, against 8192 (0.125 cycle) for noise alone. The 64-window average
-spreads by about 380 at 30 dB-Hz and 420 on noise, so the reset lock threshold
-of 6912 sits about three of these from both levels. A 16-window average, which
-pull-in used before, spreads twice as much and could not tell a 30 dB-Hz lock
-from noise. In PLL the 64-window average still crossed the unlock threshold
-of 7424 every few seconds at 30 dB-Hz, and the 256-window one spreads by
-about 190 there. After symbol sync a window carries at least 3 dB more, so the
-64-window average is enough and a real loss of lock leaves PLL within about
-120 windows (1.2 s at 10 ms). At 1 ms a 100 Hz step at 35 dB-Hz left PLL after
-about 400 ms (``loop``, test ``pullin``). Note that phase lock is still set on
-noise alone about once in eight seconds (Closed-loop results), which moves a
-channel on noise into PLL until the metric rises again.
+Setting and clearing phase lock are two different tests. Setting it is a
+question of level, so we threshold an average. With 1 ms windows a tracking
+loop has a mean ``|phi|`` of about 5850 (in 2^-16 cycle) at 30 dB-Hz,
+3700 at 35 dB-Hz and 2500 at 39 dB-Hz, against 8192 (0.125 cycle) for noise
+alone. The 64-window average spreads by about 380 at 30 dB-Hz and 420 on
+noise, so the reset lock threshold of 6912 sits about three of these from
+both. That alone still set phase lock on noise about once in eight seconds,
+which is why the set also needs frequency lock. On noise the frequency lock is
+held off by the spread metrics (below), and with it phase lock was never set
+in the noise runs of the Closed-loop results. Note that a channel now enters
+PLL only with frequency lock, so ``FLOCK`` must leave a tracking loop able to
+reach it.
+
+Clearing it is a question of change, so in lock we run a CUSUM test instead
+of an average. Each window adds how far ``|phi|`` lies above the reference
+``PLOCK[31:16]`` and the count never goes below zero. In lock ``|phi|`` stays
+below the reference on average and the count keeps returning to zero. Once the
+loop has slipped, ``|phi|`` is close to uniform, its mean is 8192 and the count
+grows by about 1300 a window, so with the reset reference of 6912 it reaches
+2^17 some 100 windows after the loss. An average that answers as fast (about
+32 windows) would spread by over 500 at 30 dB-Hz and cross any threshold
+above its mean of 5850 every few hundred milliseconds, while the count at
+30 dB-Hz drifts down by about 1000 a window and seldom climbs far. The count
+is in windows, so after symbol sync with 10 ms windows a loss takes about a
+second to see. Clearing phase lock puts the phase metric back at the noise
+level, so the channel goes through the whole 64-window set test again before
+it reenters PLL.
 
 We gate the frequency lock with the spread because the signed metric alone
 cannot see noise. On noise the discriminator angle is uniform, its average goes
@@ -307,7 +346,8 @@ C/N0
 
 The estimator compares prompt power with noise-arm power over a period of at
 least 50 ms of non-coasted windows of one length. At the first window of a
-period it picks ``sh = max(0, bitlen(M_N) - 10)`` and keeps it for the period.
+period it picks ``sh = max(0, bitlen(max(M_P, M_N)) - 14)`` and keeps it for
+the period.
 Each window then adds ``mp^2`` and ``mn^2`` to the 40-bit sums PS and NS, with
 ``mp = min(M_P >> sh, 65535)`` and ``mn = min(M_N >> sh, 65535)``, and adds
 ``Nw`` to the period's ms count. A window whose ``Nw`` differs from the
@@ -326,10 +366,17 @@ below the leading one (``f = ((x << 6) >> k) & 63``),
 10 log10 x = 3.0103 log2 x and 24660 / 8192 = 3.0103.
 
 The reported C/N0 is ``cn0 = c`` after the first period and
-``cn0 = cn0 + ((c - cn0) >>> 2)`` after later ones. The noise arm still sees
-the signal through the cross-correlation of the two codes (3/511 at zero
-lag, up to 7/511 within a chip), so estimates above about 55 dB-Hz at 1 ms
-read low.
+``cn0 = cn0 + ((c - cn0) >>> 2)`` after later ones.
+
+We take the shift from the larger of the two magnitudes so that a strong
+prompt cannot saturate mp. With the shift set by the noise arm alone, a first
+window whose noise magnitude happened to read low clipped the prompt of the
+whole period at 65535, and at 60 dB-Hz the estimate read 0.61 dB low on
+average and 1.29 dB low on one of 16 seeds (``loop_cn0`` before the change). The 14 bits leave
+a factor of four for the magnitudes to grow within the period. The noise arm
+still sees the signal through the cross-correlation of the two codes (3/511
+at zero lag, 7/511 and -1/511 a chip to either side), which at 60 dB-Hz with
+1 ms windows adds about 3 % to NS and lowers the estimate by about 0.15 dB.
 
 We average over at least 50 ms because c is the log of a noisy ratio, which
 reads low on average. At 30 dB-Hz with 1 ms windows X has a relative spread of
@@ -534,7 +581,7 @@ Offset               Name             Acc   Fields
 0x020 + 0x40 p       ``DLL_FREQ``     RW    Code integrator (second-order DLL)
 0x100                ``CN0_LOST``     RW    [15:0] LOST threshold, [31:16] code-lock threshold, 2^-8 dB-Hz, reset 0x1E00_1A00
 0x104                ``LOST_MS``      RW    [15:0] ms below the LOST threshold before LOST, reset 500
-0x108                ``PLOCK``        RW    [15:0] lock and [31:16] unlock threshold of pm >> 4, reset 0x1D00_1B00
+0x108                ``PLOCK``        RW    [15:0] lock threshold of pm >> 4, [31:16] loss reference of ``|phi|``, reset 0x1B00_1B00
 0x10C                ``CAL_BAND``     RW    [0] reserved, no effect
 0x110                ``FLOCK``        RW    [15:0] lock and [31:16] unlock threshold of ``|fm| >> 4``, reset 0x1000_0800
 0x200 + 8 ch         ``CH_STATE``     RO    [1:0] state, [2] phase, [3] frequency, [4] code lock, [5] symbol sync, [11:8] coherent length, [31:16] C/N0
@@ -565,7 +612,7 @@ L = (8000, 3300), H = (6100, 2400) and N = (900, -1300).
 * The update carries ``doppler = -123076``, ``code_corr = 70`` and the dump's
   apply block.
 
-For the C/N0 step with one-dump windows, sh = bitlen(2605) - 10 = 2. A period
+For the C/N0 step with one-dump windows, sh = bitlen(21408) - 14 = 1. A period
 with PS = 572878080 and NS = 8476020 gives log2q(X) = 7444,
 log2q(NS) = 5891 and c = ((1553 x 24660) >>> 13) + 7680 = 12354, which is
 48.26 dB-Hz.
@@ -585,10 +632,10 @@ loss included) over seeds 1 to 64 of
 =========  =========  ==========  =========  ========
 C/N0       Bandwidth  Mean ratio  Std. dev.  Largest
 =========  =========  ==========  =========  ========
-35 dB-Hz   10 Hz      1.058       0.026      1.122
-35 dB-Hz   20 Hz      1.086       0.026      1.149
-45 dB-Hz   10 Hz      1.020       0.029      1.099
-45 dB-Hz   20 Hz      1.029       0.020      1.081
+35 dB-Hz   10 Hz      1.066       0.028      1.117
+35 dB-Hz   20 Hz      1.083       0.022      1.137
+45 dB-Hz   10 Hz      1.011       0.028      1.082
+45 dB-Hz   20 Hz      1.034       0.018      1.081
 =========  =========  ==========  =========  ========
 
 The ratio sits above 1 for two reasons that are not rounding. The loop updates
@@ -622,22 +669,24 @@ interval of the lock rate.
 =========  ======  ======  ============  =======  ===============  =======  ===========================================
 C/N0       Trials  Locked  95 % range    Median   95th percentile  Worst    Measured by
 =========  ======  ======  ============  =======  ===============  =======  ===========================================
-39 dB-Hz   1000    1000    0.9962 to 1   142 ms   250 ms           594 ms   ``loop_pullin`` (seed 1)
+39 dB-Hz   1000    1000    0.9962 to 1   139 ms   234 ms           355 ms   ``loop_pullin`` (seed 1)
 39 dB-Hz   10000   10000   0.9996 to 1   137 ms   243 ms           512 ms   ``loop_pullin_sweep`` (seeds 2 to 11)
-35 dB-Hz   1000    1000    0.9962 to 1   294 ms   686 ms           1362 ms  ``loop_pullin`` (seed 1)
+35 dB-Hz   1000    1000    0.9962 to 1   296 ms   664 ms           1242 ms  ``loop_pullin`` (seed 1)
 35 dB-Hz   10000   10000   0.9996 to 1   297 ms   662 ms           1481 ms  ``loop_pullin_sweep`` (seeds 2 to 11)
-30 dB-Hz   100     95      0.888 to      1270 ms  2294 ms          2768 ms  ``loop_pullin_30`` (seed 1)
-                           0.979
-30 dB-Hz   200     192     0.923 to      1218 ms  2463 ms          2965 ms  ``loop_pullin_30`` with ``PULLIN_SEEDS=2``
-                           0.980                                            and ``PULLIN_TRIALS=200``
+30 dB-Hz   100     93      0.863 to      1285 ms  2452 ms          2719 ms  ``loop_pullin_30`` (seed 1)
+                           0.966
+30 dB-Hz   200     188     0.898 to      1211 ms  2495 ms          2986 ms  ``loop_pullin_30`` with ``PULLIN_SEEDS=2``
+                           0.965                                            and ``PULLIN_TRIALS=200``
 =========  ======  ======  ============  =======  ===============  =======  ===========================================
 
 Before the spread gate of the frequency lock the same runs gave a median of
 139 ms, a 95th percentile of 261 ms and a worst case of 510 ms at 39 dB-Hz
 (140 ms, 254 ms and 454 ms on seeds 2 to 11), and 339 ms, 788 ms and 1368 ms
 at 35 dB-Hz (330 ms, 804 ms and 2221 ms), also with every trial locked.
-Frequency lock now comes after 27 to 109 ms at 39 dB-Hz (median 46 ms) and
-31 to 240 ms at 35 dB-Hz (median 84 ms).
+Frequency lock now comes after 28 to 109 ms at 39 dB-Hz (median 45 ms) and
+34 to 233 ms at 35 dB-Hz (median 88 ms) on seed 1. The rows of
+``loop_pullin_sweep`` were measured before phase lock needed frequency lock and
+before the loss count, and were not repeated since.
 
 At 30 dB-Hz the standard profile locked 48 of 100 trials (``loop_pullin`` with
 ``PULLIN_CN0=30 PULLIN_TRIALS=100``). The 30 dB-Hz rows use a second-order
@@ -676,30 +725,103 @@ Third-order 18 Hz PLL  35 dB-Hz  1000    1000    284 ms  886 ms           1635 m
 Every trial locked, on seed 1. At 39 dB-Hz the pull-in waits on the FLL, so
 the 5 Hz FLL is slower there, while at 35 dB-Hz its lower noise shortens the
 tail. The third-order PLL enters PLL a little sooner at the median and has a
-longer tail at 35 dB-Hz, which these runs do not explain. The sample rate changes only the rounding of the gains and NCO words, and the
-figures stay within the spread of the standard profile.
+longer tail at 35 dB-Hz, which these runs do not explain. The sample rate
+changes only the rounding of the gains and NCO words, and the figures stay
+within the spread of the standard profile. These rows were measured before
+phase lock needed frequency lock and before the loss count. Since then
+``loop_pullin_profiles_short`` locked 100 of 100 trials at 35 dB-Hz with each
+change (worst 1614 ms with the third-order PLL, 703 ms with the 5 Hz FLL,
+911 ms at 8 MS/s and 838 ms at 40 MS/s), and the third-order row at 39 dB-Hz
+gave 1000 of 1000 with a median of 131 ms, a 95th percentile of 395 ms and a
+worst case of 713 ms.
+
+Pull-in through the switch to 10 ms
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``+switch`` the pull-in test also plays the meander unit. It keeps the
+sign-change histogram of consecutive prompts and declares sync with the
+reset values of the meander unit (200 compared dumps, a margin of 16 and a
+ratio of 20/16), whatever the lock, and then sends the switch to 10 ms windows
+with the switch epoch of the Meander and time mark chapter. The sync check and
+the return to 1 ms windows are not played. A trial locks when a stay in PLL
+that began within 3 s of the start has lasted through 1 s of 10 ms windows,
+with the mean Doppler of the stay within 5 Hz of the truth and the code within
+0.1 chip at its end. The lock time is the entry into PLL, and a trial ends
+after 6 s.
+Sync came 201 to 1051 ms after the start, and every trial synced on the
+right phase.
+
+=========  ======  ======  =======  ===============  =======  ========================================
+C/N0       Trials  Locked  Median   95th percentile  Worst    Measured by
+=========  ======  ======  =======  ===============  =======  ========================================
+39 dB-Hz   1000    1000    136 ms   239 ms           396 ms   ``loop_pullin_switch`` (seed 1)
+35 dB-Hz   1000    997     296 ms   713 ms           2570 ms  ``loop_pullin_switch`` (seed 1)
+30 dB-Hz   100     94      1413 ms  2361 ms          2635 ms  ``loop_pullin_switch_30`` (seed 1)
+=========  ======  ======  =======  ===============  =======  ========================================
+
+The smoke test of ``loop`` checks the two rules directly at 45 dB-Hz. A switch
+sent for epoch 20 while the channel pulls in must be taken at a symbol end in
+PLL (dump 90 on both seeds, after PLL from dump 41 and 88), and after a 100 Hz
+step the channel must go back to 1 ms windows as it leaves PLL and take 10 ms
+windows again at a symbol end once it is back in PLL. The step is one cycle per
+10 ms window, so the loop sees it only as the loss of the window sums, and the
+channel left PLL 1360 and 1740 ms after it. It was back in PLL with 10 ms
+windows 130 and 140 ms later. ``LOST_MS`` is at its largest for this test,
+because with the reset value of 500 the channel goes LOST first.
+
+The 30 dB-Hz row uses the weak-signal profile of ``loop_pullin_30``. The three
+trials at 35 dB-Hz that did not lock entered PLL once and held it with 10 ms
+windows about 25 Hz off, which neither the window form of the FLL nor the
+two-quadrant PLL can see at 10 ms. At 30 dB-Hz two held PLL 47 and 25 Hz off,
+one never entered PLL, and three had not stayed 1 s in PLL with 10 ms windows
+when the trial ended, all of them within 5 Hz. In runs of the same
+test on seed 1 while the design changed, the switch applied at its epoch
+whatever the lock left 27 of 1000 trials at 35 dB-Hz and 1 of 1000 at
+39 dB-Hz 25 or 50 Hz off, and with the lock detector before the loss count 33
+of 1000 at 35 dB-Hz.
 
 False lock on noise
 ~~~~~~~~~~~~~~~~~~~
 
 ``loop_false_lock`` runs a closed-loop channel on noise alone with the
 standard profile for 600 s, restarting it every minute with ``LOST_MS`` at
-its largest, and fails on any frequency lock. ``loop_false_lock_long`` runs
-four seeds of 1000 s. No frequency lock was set in those 4000 s, which bounds
-the rate below 7.5e-4 per second at 95 % confidence. Phase lock was set 116 to
-124 times in each 1000 s and held for 15 to 17 s in all, so a channel on noise
-spends some 1.6 % of its time in PLL until it goes LOST.
+its largest, and fails on any frequency or phase lock. ``loop_false_lock_long``
+runs four seeds of 1000 s. Neither lock was set in those 4000 s, which bounds
+each rate below 7.5e-4 per second at 95 % confidence. Before phase lock needed
+frequency lock, phase lock was set 116 to 124 times in each 1000 s and held
+for 15 to 17 s in all.
+
+Loss of lock
+~~~~~~~~~~~~
 
 The same testbench also runs 2 s in PLL at 45 dB-Hz with a 10 Hz FLL assist
 (``loop``, test ``pullin``) and compares the Doppler steps after a data or
 meander edge between two windows with the other steps. The mean step at edges
-must stay within 1 Hz, and with the window form it was 0.062 Hz and -0.101 Hz
-on seeds 1 and 2. It then steps the signal's frequency by 100 Hz at 35 dB-Hz,
-which the 15 Hz PLL cannot follow, and phase lock must clear within 1 s.
+must stay within 1 Hz, and with the window form it was -0.003 Hz and
+-0.145 Hz on seeds 1 and 2. It then steps the signal's frequency by 100 Hz at 35 dB-Hz,
+which the 15 Hz PLL cannot follow, and the channel must leave PLL within
+300 ms. ``loop_unlock`` repeats the step 100 times on each of seeds 1 and 2
+from a new pull-in, and also asks for a median within 100 ms and a 95th
+percentile within 150 ms.
 
-The C/N0 test runs 2 s at 30 to 50 dB-Hz and compares the mean report from
-0.5 s on with the C/N0 left in the prompt (the truth less the loss from the
-testbench's own code and carrier errors). Run once per seed 1 to 16 with
-``make -C dv/unit/loop loop_cn0``, the mean error was -0.33 dB at 30 dB-Hz
-(standard deviation 0.37 dB, worst -0.94 dB) and within 0.05 dB from 35 dB-Hz
-up.
+=====  =====  ======  ===============  =======  =======
+Seed   Steps  Median  95th percentile  Fastest  Slowest
+=====  =====  ======  ===============  =======  =======
+1      100    93 ms   134 ms           44 ms    176 ms
+2      100    88 ms   133 ms           47 ms    169 ms
+=====  =====  ======  ===============  =======  =======
+
+With the 256-window phase metric that the loss count replaced, the channel left
+PLL 410 and 386 ms after the step on seeds 1 and 2.
+
+C/N0 accuracy
+~~~~~~~~~~~~~
+
+The C/N0 test runs 2 s at 30 to 60 dB-Hz in steps of 5 dB and compares the
+mean report from 0.5 s on with the C/N0 left in the prompt (the truth less the
+loss from the testbench's own code and carrier errors). Its noise arm carries
+the code cross-correlation given in the C/N0 section (3/511 of the signal at
+zero lag). Run once per seed 1 to 16 with ``make -C dv/unit/loop loop_cn0``,
+the mean error was -0.25 dB at 30 dB-Hz (standard deviation 0.30 dB, worst
+-0.80 dB), within 0.06 dB from 35 to 55 dB-Hz, and -0.11 dB at 60 dB-Hz
+(standard deviation 0.09 dB, worst -0.25 dB).
