@@ -27,6 +27,13 @@ SLOTS = 14
 
 # Relative tolerance on powers and row sums between the model and the design
 POWER_TOL = 0.04
+
+
+def power_slack(power, blocks):
+    """Allowed difference of a cell power. The inverse FFT leaves about 1 LSB rms per part
+    (FFT pipeline, Accuracy), which moves a power summed over B blocks by about 2 sqrt(B P),
+    more than 4% for the weak entries of a mostly excised row."""
+    return POWER_TOL * power + 2.0 * math.sqrt(blocks * power) + 4
 # Requirement: 15 ms of core time at 333 MHz
 BUDGET_CYCLES = 15 * 333000
 # A CFAR margin closer than this to the threshold is not judged
@@ -317,7 +324,8 @@ def gen(name, folder):
         truth = [dict(cell=int(round(2 * delay)) % CELLS, d=int(round(doppler / 500.0)))
                  for delay, doppler, _ in signals]
         exact = None if name == "budget" else exact_record(plain, turned, blocks, spec, slot, clipped)
-        expect["slots"].append(dict(slot=slot, clipped=clipped, entries=entries, truth=truth, exact=exact,
+        expect["slots"].append(dict(slot=slot, clipped=clipped, blocks=max(1, min(spec["nc"], blocks)),
+                                    entries=entries, truth=truth, exact=exact,
                                     ambiguous=any(abs(m - 1) < CFAR_TOL for m in margins)))
     with open(f"{folder}/{name}.case", "w", encoding="ascii") as out:
         out.write("\n".join(lines) + "\n")
@@ -425,7 +433,7 @@ def check(name, folder):
                                 f"{[(g['cell'], g['d']) for g in got]}")
                 continue
             g = match[0]
-            if abs(g["power"] - w["power"]) > POWER_TOL * w["power"] + 4:
+            if abs(g["power"] - w["power"]) > power_slack(w["power"], slot["blocks"]):
                 failures.append(f"slot {s}: cell {w['cell']} power {g['power']}, model {w['power']:.0f}")
             if abs(g["row_sum"] - w["row_sum"]) > POWER_TOL * w["row_sum"]:
                 failures.append(f"slot {s}: cell {w['cell']} row sum {g['row_sum']}, model {w['row_sum']:.0f}")
