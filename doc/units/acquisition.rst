@@ -918,7 +918,7 @@ Result writes          At most two record bursts are outstanding. A burst's addr
 =====================  ======================================================================
 
 The first block request is issued only after the 1,024 code samples have
-entered the forward FFT, which happens in the 1,024 cycles after the start.
+entered the forward FFT, in cycles 3 to 1,026 after the start.
 The front needs far longer than that to resample the first slot.
 
 Blocks stream in with no backpressure, so every stage behind the input
@@ -1014,7 +1014,7 @@ power, and the signals of each case must be found in their cell and row.
 ==============================  =========================================================
 Figure                          Result
 ==============================  =========================================================
-14 slots, 21 rows of 10 blocks  3,062,820 cycles (9.20 ms at 333 MHz) from the start to
+14 slots, 21 rows of 10 blocks  3,062,822 cycles (9.20 ms at 333 MHz) from the start to
                                 ``o_done``, with the first slot offered after 50,000
                                 cycles (``make -C dv/unit/fft_corr budget``). The blocks
                                 alone are 3,010,560 cycles.
