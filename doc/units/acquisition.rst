@@ -751,7 +751,10 @@ error bound. A cell power is then at most 3.5 x 10^7 per block, and A stays
 below 7.0 x 10^8 after the 20 blocks of the longest snapshot, 16% of the
 32-bit range. The saturation of the accumulation is therefore never reached,
 whatever the input, and ``jsh_fft_corr_acc`` asserts it
-(``a_no_saturation``).
+(``a_no_saturation``). A 60 dB-Hz satellite over 20 blocks peaks at 2.3 x
+10^7 (``make -C dv/unit/fft_corr strong``). A noise-free code at the full
+8-bit scale loses most bins of its own row to the excision and peaks at
+2.7 x 10^5, one row off (``make -C dv/unit/fft_corr full_scale``).
 
 Narrowband interference
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1025,20 +1028,23 @@ Detection
 
 Against the noncentral chi-square curve for the same cells and threshold (10
 blocks, 21 rows, ``cfar_alpha`` = 1,042), the Pd 0.9 point of this arithmetic
-lies as follows (Verification plan, Detection statistics, where the runs and
-the losses are given):
+lies as follows, at 100 trials a point (Verification plan, Detection
+statistics, where the runs and the losses are given):
 
 =================================  ==========================  =============  ========
 Satellites                         Curve                       Pd 0.9 point   Distance
 =================================  ==========================  =============  ========
-On a cell and row                  Curve of a cell, 36.33      37.89 dB-Hz    +1.57 dB
-Uniform in code and Doppler        Placed curve, 37.30         38.21 dB-Hz    +0.92 dB
-Uniform in code and Doppler        Curve of a cell, 36.33      38.21 dB-Hz    +1.89 dB
+On a cell and row                  Curve of a cell, 36.33      37.00 dB-Hz    +0.67 dB
+Uniform in code and Doppler        Placed curve, 36.76         37.58 dB-Hz    +0.82 dB
+Uniform in code and Doppler        Curve of a cell, 36.33      37.58 dB-Hz    +1.25 dB
 =================================  ==========================  =============  ========
 
-The first row misses the 1 dB of the requirement (Known issues), and the
-Verification plan breaks its loss down. The last row is the distance to the
-unshifted ideal curve.
+Both meet the 1 dB of the requirement. The placed curve takes the
+band-limited correlation of the code frame, and the last row is the distance
+to the unshifted ideal curve. With a code frame of whole chips and the
+product blanked past 13 bits, as before, the loss of a satellite on a cell
+was 1.47 dB, and with the band-limited code frame and the excision it is
+0.90 dB.
 
 Status
 ------
