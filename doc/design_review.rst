@@ -168,8 +168,8 @@ its current result is given in the verification plan.
      - ``fft_corr_found`` (a delay that lands in an odd cell), ``acq_corr_rtl_stats``,
        ``acq_detect_short``, ``acq_detect_centre_short`` and ``make -C
        dv/unit/fft_detect detect`` and ``detect_centre``. With the satellite
-       on a cell the Pd 0.9 point sits 1.57 dB from the curve of a cell, a
-       known issue
+       on a cell the Pd 0.9 point sits 0.67 dB from the curve of a cell, and
+       with uniform placement 0.82 dB from the band-limited placed curve
    * - DR-12
      - Medium
      - A radix-2^2 SDF FFT outputs in bit-reversed order, so a plain second
@@ -349,19 +349,23 @@ its current result is given in the verification plan.
        of 23,170 and a cell power of 5.4 x 10^8 per block. Eight such blocks
        saturate the 32-bit accumulator, the peak becomes a plateau and is
        reported at its lowest cell, a wrong code phase.
-     - P is limited to 13 bits by blanking, so a cell power is at most 3.4 x
-       10^7 per block and 20 blocks use 16% of the range, whatever the input
-       (Acquisition, Arithmetic). ``a_no_saturation`` asserts it.
+     - A bin of the block spectrum above the excision limit is zeroed, so a
+       kept bin has a modulus of at most 512, the parts of P stay within
+       5,897, a cell power is at most 3.5 x 10^7 per block and 20 blocks use
+       16% of the range, whatever the input (Acquisition, Arithmetic).
+       ``a_no_saturation`` asserts it.
      - ``fft_corr_strong``, ``fft_corr_full_scale``, ``top_acq_strong_small``
    * - DR-30
      - High
      - A CW tone in a slot drove the clamped product bins to the clamp, and the
        residue of the clamp came back in every cell in the same pattern every
        block, so it raised the threshold and could build up into false peaks.
-     - A product that leaves 13 bits is blanked. A tone up to 5 dB above the
+     - A bin above the block's excision limit, or loud in two blocks of a row
+       in a row, is zeroed before the product. A tone up to 5 dB above the
        baseband noise costs at most 1 dB and gives no passing peak at a wrong
        cell (Acquisition, Narrowband interference). A tone that clips the
-       8-bit baseband is a known issue.
+       8-bit baseband shows in the clipped count of the record and is a known
+       issue.
      - ``acq_tone``
    * - DR-31
      - Medium

@@ -69,33 +69,6 @@ Calibration carrier bias                        Worst 0.0115 cycle (small) and 0
                                                 at 1 bit against the 0.01 cycle of the Bias calibration
                                                 chapter (``top_cal_width1_small``, ``top_cal_width1_large``).
                                                 At 2 to 4 bits it is at most 0.0047 cycle
-Detection on a cell, Pd 0.9 within 1 dB         With the satellite on a cell and row, the Pd 0.9 point is
-                                                37.89 dB-Hz against 36.33 dB-Hz on the noncentral chi-square
-                                                curve of a cell for the same cells and threshold (+1.57 dB,
-                                                ``make -C dv/unit/fft_detect detect_centre DETECT_CN0='36 37
-                                                38 39' DETECT_TRIALS=100 NOISE_TRIALS=60``). Two attempts were
-                                                made to meet the 1 dB. The first blanked the product past 13
-                                                bits. The second traced the loss, which is now explained
-                                                (Verification plan, Detection statistics): the blanking costs
-                                                0.26 dB and the data transitions 0.38 dB, next to the 0.45 dB
-                                                of the baseband and the 0.39 dB of the local code. Blanking
-                                                past 14 bits would recover the 0.26 dB, but ``acq_tone`` then
-                                                fails, so the limit stays at 13 bits. A local code matched to
-                                                the band-limited baseband would recover at most 0.39 dB and
-                                                was not built. ``acq_detect_centre_short`` fails on this
-                                                figure
-Placed detection curve                          The placed curve of ``acq_theory.py`` takes the sharp
-                                                correlation triangle, which loses 1.16 dB half a cell from its
-                                                peak where the band-limited correlation loses 0.34 dB. Built
-                                                on the band-limited correlation, the placed curve reaches Pd
-                                                0.9 at 36.79 dB-Hz instead of 37.30 dB-Hz (``make -C
-                                                dv/unit/fft_detect losses``), 0.47 dB from the curve of a
-                                                cell, in line with the 0.32 dB between the measured points.
-                                                Against it the uniform figure is +1.42 dB (``detect``, 120
-                                                trials a point) and +1.04 dB (``acq_detect_short``, 60 trials
-                                                a point), so use case 2 is missed with uniform placement too.
-                                                The verdicts of ``detect`` and ``acq_detect_short`` still use
-                                                the sharp triangle, so they look better than the design is
 ==============================================  ==============================================================
 
 Failing tests
@@ -192,19 +165,33 @@ Meander model independence                      ``jsh_mtm_model`` was written fr
                                                 testbench (``dv/unit/meander``) still runs a separate model of
                                                 its own, which was not rewritten that way
 Tones that clip the baseband                    A CW tone more than about 5 dB above the baseband noise clips
-                                                the 8-bit baseband at the ``ACQ_SHIFT`` that suits the noise.
-                                                At +10 dB it cost a 45 dB-Hz satellite 0.6 to 2.2 dB, a 39.5
-                                                dB-Hz satellite was missed in 3 of 32 trials and 2 entries at
-                                                a wrong cell passed CFAR. At +13 dB the loss was 2.6 to 5.1 dB
-                                                and 33 wrong entries passed (``make -C dv/unit/fft_detect
-                                                tone_clipped``). Software must raise ``ACQ_SHIFT`` for such a
-                                                slot, and the front does not flag clipped samples
-Satellites far above 60 dB-Hz in the search     Their strongest bins are blanked from about 59 dB-Hz at the
-                                                nominal baseband level, so they lose power and their
-                                                correlation gains sidelobes. A noise-free code at the full
-                                                8-bit scale (about 72 dB-Hz) was found in its cell with three
-                                                more entries at 4 to 7% of its power that passed CFAR at
-                                                alpha 10 (``fft_corr_full_scale``)
+                                                the 8-bit baseband at the ``ACQ_SHIFT`` that suits the noise
+                                                (``make -C dv/unit/fft_detect tone_clipped`` reports its losses
+                                                and wrong entries at +10 and +13 dB). The result record now
+                                                counts the clipped outputs of the slot, and software must raise
+                                                ``ACQ_SHIFT`` for such a slot and search it again
+Satellites far above 60 dB-Hz in the search     At the nominal baseband level their strongest bins reach the
+                                                excision cap from about 61 dB-Hz and are excised in most blocks
+                                                from about 65 dB-Hz, so they lose power and their correlation
+                                                gains sidelobes. A noise-free code at the full 8-bit scale
+                                                (about 72 dB-Hz) loses most bins of its own row and is found
+                                                one row off in its cell (``fft_corr_full_scale``)
+Detection trials and the front's own band      The detection trials cut their baseband with an ideal lowpass
+                                                at 480 kHz. A probe that synthesized it through the resampler's
+                                                own kernel instead (30 trials in one row at 45 dB-Hz) lost
+                                                0.22 dB more on a cell, from noise that the kernel's wide
+                                                transition folds into the band, which would bring the on-cell
+                                                figure to about +0.9 dB. ``detect_chain``, which runs 2-bit
+                                                samples through the front's arithmetic, was not repeated on
+                                                this arithmetic
+Tones and wrong entries                         ``acq_tone`` runs 8 trials a point. Without the test on bins
+                                                loud in two blocks in a row, one entry at a wrong cell passed
+                                                CFAR by 6% with a tone 5 dB above the noise, so the false-alarm
+                                                rate under a tone is known only to that depth
+Noise above the nominal baseband level          The excision cap assumes 32 LSB rms per part. Noise 3 dB above
+                                                it has about 2% of its bins excised, which costs about 0.4 dB
+                                                by calculation (Acquisition, Narrowband interference). The
+                                                clipped count of the record rises with such a level
 Snapshot memory during a search                 Software writing the snapshot in memory while it is searched
                                                 is not detected
 FFT rounding                                    Every halving rounds half up, which adds about a quarter LSB

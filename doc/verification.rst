@@ -537,9 +537,12 @@ way. ``detect_chain`` instead takes 2-bit samples at 20 MS/s through the
 front's own mixing, resampling and rotation. The theory curves are the
 noncentral chi-square with 20 degrees of freedom at the same threshold, once
 for a signal in the centre of a cell and row (the curve of a cell, or ideal
-curve) and once averaged over uniform placement between cells
-(``dv/scripts/acq_theory.py``). ``detect_centre`` is judged against the curve
-of a cell and ``detect`` against the placed curve, each within 1 dB at Pd 0.9.
+curve) and once averaged over uniform placement between cells and rows
+(``dv/scripts/acq_theory.py``). The placed curve takes the loss of a signal
+off its cell from the correlation of the band-limited baseband with the
+correlator's code frame, and off its row from the 1 ms block. ``detect_centre``
+is judged against the curve of a cell and ``detect`` against the placed curve,
+each within 1 dB at Pd 0.9.
 
 The threshold is set for 1e-4 false alarms per slot search (``cfar_alpha`` =
 1,042, 4.07 times the row mean), so that the requirement of 1e-3 is met with
@@ -548,106 +551,93 @@ per-cell rate of the same searches is counted at twelve levels up to the
 threshold and compared with the chi-square tail, and times 43,008 it gives the
 union bound on the slot rate.
 
-The figures below are of the arithmetic with the 13-bit product limit, with
-fewer trials than the targets' defaults because of the time the runs take.
-The runs were ``make -C dv/unit/fft_detect detect_centre DETECT_CN0='36 37 38
-39' DETECT_TRIALS=100 NOISE_TRIALS=60`` and ``make -C dv/unit/fft_detect
-detect DETECT_CN0='37 38 39' DETECT_TRIALS=120 NOISE_TRIALS=120``. The short
-runs of the test list agree: ``acq_detect_short`` (seed 2, 60 trials a
-point) put the uniform Pd 0.9 point at 37.83 dB-Hz, +0.53 dB from the placed
-curve, and passes. ``acq_detect_centre_short`` (seed 2, 60 trials a point)
-put the point on a cell at 37.86 dB-Hz, +1.53 dB from the curve of a cell,
-and fails on that figure only.
+The figures below are of the arithmetic with the band-limited code frame and
+the bin excision, with fewer trials than the targets' defaults because of the
+time the runs take. The runs were ``make -C dv/unit/fft_detect detect_centre
+DETECT_CN0='36 37 38 39' DETECT_TRIALS=100 NOISE_TRIALS=100`` and ``make -C
+dv/unit/fft_detect detect DETECT_CN0='36 37 38 39' DETECT_TRIALS=100
+NOISE_TRIALS=100``, and both printed PASS.
 
 =============================================  =============================  ===========================================
 Figure                                         Result                         Measured by
 =============================================  =============================  ===========================================
-On a cell and row: Pd at 36, 37, 38 and        0.42, 0.73, 0.92 and 1.00      ``detect_centre`` as above
+On a cell and row: Pd at 36, 37, 38 and        0.58, 0.90, 0.95 and 1.00      ``detect_centre`` as above
 39 dB-Hz                                       (100 trials each)
-On a cell and row: Pd 0.9 point                37.89 dB-Hz, +1.57 dB from     the same
+On a cell and row: Pd 0.9 point                37.00 dB-Hz, +0.67 dB from     the same
                                                the curve of a cell
                                                (36.33 dB-Hz)
-Uniform: Pd at 37, 38 and 39 dB-Hz             0.675, 0.875 and 0.992 (120    ``detect`` as above
-                                               trials each)
-Uniform: Pd 0.9 point                          38.21 dB-Hz, +0.92 dB from     the same
-                                               the placed curve (37.30
-                                               dB-Hz), +1.89 dB from the
+Uniform: Pd at 36, 37, 38 and 39 dB-Hz         0.53, 0.79, 0.98 and 1.00      ``detect`` as above
+                                               (100 trials each)
+Uniform: Pd 0.9 point                          37.58 dB-Hz, +0.82 dB from     the same
+                                               the placed curve (36.76
+                                               dB-Hz), +1.25 dB from the
                                                curve of a cell
-False alarms per slot search, these runs       0 of 180                       both runs above
+False alarms per slot search, these runs       0 of 200                       both runs above
 =============================================  =============================  ===========================================
 
-The earlier figures of the same targets, measured with the product clamped
-at 15 bits, were Pd 0.995 at 39 dB-Hz (400 trials), 1 false alarm in 3,000
-slot searches, a Pd 0.9 point at 37.80 dB-Hz with uniform placement (+1.47 dB
-from the ideal curve, +0.50 dB from the placed one), 5 false alarms in 3,000
-searches at ``cfar_alpha`` = 966 (``detect_nominal``), and through the whole
-chain Pd 0.983 at 39 dB-Hz, 0 false alarms in 2,000 and a Pd 0.9 point at
-38.42 dB-Hz (``detect_chain``). Those long runs have not been repeated with
-the 13-bit limit. At the nominal level the limit blanks about one bin in a
-hundred of noise alone, and the per-cell tail of the runs above still follows
-the chi-square tail, within 2% down to 7e-5 per cell and within 21% at 1e-5.
-The 180 noise-only searches cannot show 1e-3 per slot search by themselves,
-and the union bound of the tail gives it.
+At 100 trials a point the Pd 0.9 point moves by about 0.2 dB from run to
+run. The per-cell tail of the noise-only searches follows the chi-square
+tail, within 5% down to 7e-5 per cell and within 9% at 1.3e-5 (``detect``).
+The 200 noise-only searches cannot show 1e-3 per slot search by themselves,
+and the union bound of the tail gives it. The long runs of the earlier
+arithmetic (``detect_chain``, ``detect_nominal``, 2,000 and more noise-only
+searches) were not repeated.
 
-Against the curve of a cell the requirement's 1 dB is missed. The loss of a
-satellite on a cell and row adds up as below (``make -C dv/unit/fft_detect
-losses``). The first two parts are calculated over one code period in floating
-point. The other two are measured on the fixed-point arithmetic as the mean
-cell power over the noise, in one row at 45 dB-Hz over 10 blocks, 200 trials
-for each variant, with every variant on the same noise (about 0.03 dB of
-spread).
+The loss of a satellite on a cell and row adds up as below (``make -C
+dv/unit/fft_detect losses``, 60 trials). The first two parts are calculated
+over one code period in floating point. The other two are measured on the
+fixed-point arithmetic as the mean cell power over the noise, in one row at
+45 dB-Hz over 10 blocks, with every variant on the same noise (about 0.05 dB
+of spread).
 
 ==================================  =======  ===============================================
 Part                                Loss     Cause
 ==================================  =======  ===============================================
 Baseband of 1,024 samples per ms    0.45 dB  Code power outside 480 kHz, with the local code
                                              matched to the band-limited code
-Local code from whole chips         0.39 dB  Mismatch to the band-limited code of the
-                                             baseband
-Product blanked past 13 bits        0.26 dB  Noise alone blanks the bins where the code
-                                             spectrum is strongest, which carry the most
-                                             signal
-Data and meander                    0.38 dB  One symbol boundary inside the 10 blocks
-All, fixed point                    1.47 dB
+Code frame of the correlator        0.03 dB  Matched to the resampler's band, where the
+                                             trials' baseband is cut at 480 kHz. A code
+                                             frame of whole chips lost 0.39 dB here
+Bin excision                        0.05 dB  Noise bins above the threshold (one in 3,000)
+                                             and those loud in two blocks in a row
+Data and meander                    0.45 dB  One symbol boundary inside the 10 blocks
+All, fixed point                    0.90 dB
 ==================================  =======  ===============================================
 
-The curve of a cell moved by 1.47 dB reaches Pd 0.9 at 37.80 dB-Hz, and the
+The curve of a cell moved by 0.90 dB reaches Pd 0.9 at 37.23 dB-Hz, and the
 linear interpolation between whole dB-Hz points that ``acq_detect.py`` uses
-reads that curve 0.07 dB late, at 37.87 dB-Hz, against the 37.89 dB-Hz
-measured. The earlier estimate of 0.2 dB for the transitions assumed a flip at
-three boundaries out of four. In these trials the boundary is always the
-meander flip in the middle of a data bit, because every trial starts in the
-first symbol of its bit. A flip at a uniform place in one block of ten costs
-0.30 dB by calculation, close to the 0.38 dB measured.
+reads that curve 0.13 dB late, at 37.35 dB-Hz, against the 37.00 dB-Hz
+measured. In these trials the symbol boundary is always the meander flip in
+the middle of a data bit, because every trial starts in the first symbol of
+its bit. A flip at a uniform place in one block of ten costs 0.30 dB by
+calculation. The same breakdown before the change put the product blanked
+past 13 bits at 0.26 dB and the whole-chip code at 0.39 dB, 1.47 dB in all.
 
-We tried a blanking limit of 14 bits. It recovers the 0.26 dB, but a tone 5 dB
-above the noise and half a bin off then costs 1.18 dB and one entry at a wrong
-cell passes CFAR, so ``acq_tone`` fails (``make -C dv/unit/fft_detect
-tone_limit14``, 8 trials per point), and the limit stays at 13 bits. A local
-code matched to the band-limited baseband would recover at most the 0.39 dB,
-which leaves the figure near the 1 dB, and it was not built.
+The placed curve of ``acq_theory.py`` takes the band-limited correlation of
+the trials' baseband with the code frame, which loses 0.27 dB a quarter
+sample (half a cell) from its peak, where the sharp correlation triangle
+loses 1.16 dB. It reaches Pd 0.9 at 36.76 dB-Hz, 0.44 dB from the curve of a
+cell, and the verdicts of ``detect`` and ``acq_detect_short`` use it. The
+sharp-triangle curve (37.30 dB-Hz) made the design look better than it was.
 
-The placed curve of ``acq_theory.py`` takes the sharp correlation triangle,
-which loses 1.16 dB half a cell from its peak, where the band-limited
-correlation loses 0.34 dB. With the band-limited correlation the placed curve
-reaches Pd 0.9 at 36.79 dB-Hz, 0.47 dB from the curve of a cell, which agrees
-with the 0.32 dB between the two measured points. The comparison of uniform
-placement with the sharp-triangle curve therefore looks better than the design
-is (Known issues).
-
-The many trials run on the NumPy twin only. The design ran 56 trials of
-``detect`` (``acq_corr_rtl_stats``), 28 of ``detect_chain``
-(``acq_corr_rtl_chain``) and eight more (``acq_corr_rtl``), and agreed with the
-model and the twin on every record word. The model agreed with the twin on all
-of those.
+The many trials run on the NumPy twin only. With the band-limited code frame
+and the excision, the design agreed with the model and the twin on every
+record word of the eight trials of ``acq_corr_rtl``, and the model with the
+twin on those of ``acq_model_numpy``, both run on a merge with the model's
+branch. ``acq_corr_rtl_stats`` and ``acq_corr_rtl_chain`` were not run on
+this arithmetic.
 
 Top-level acquisition tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The tests of the top-level testbench guide (``acq_*``) compare every capture
 beat and every result word with the model and check every satellite against
-its truth. All twenty pass on seed 1 (``dv/run_tests top_acq_...``) with the
-13-bit product limit and the rate check. Before those changes eight of them
+its truth. All twenty passed on seed 1 (``dv/run_tests top_acq_...``) with the
+13-bit product limit and the rate check. With the band-limited code frame,
+the excision and the clipped count, ``acq_slots``, ``acq_strong`` and
+``acq_antipodal`` (small build, seed 1) passed on a merge with the model's
+branch, and the other seventeen were not run on that arithmetic. Before the
+13-bit limit eight of them
 also passed on seed 2 or 3 by hand, and ``acq_slots`` passed in the Verilator
 build of the testbench (``make -C dv/tb verilate``), which were not repeated.
 ``acq_strong`` found the 60 dB-Hz satellite and the 39 dB-Hz one in the next
