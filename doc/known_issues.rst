@@ -189,7 +189,7 @@ Tones and wrong entries                         ``acq_tone`` runs 8 trials a poi
                                                 CFAR by 6% with a tone 5 dB above the noise, so the false-alarm
                                                 rate under a tone is known only to that depth
 Noise above the nominal baseband level          The excision cap assumes 32 LSB rms per part. Noise 3 dB above
-                                                it has about 2% of its bins excised, which costs about 0.4 dB
+                                                it has about 3% of its bins excised, which costs about 0.6 dB
                                                 by calculation (Acquisition, Narrowband interference). The
                                                 clipped count of the record rises with such a level
 Snapshot memory during a search                 Software writing the snapshot in memory while it is searched

@@ -652,7 +652,8 @@ FFT correlator
 The correlator runs one forward FFT and two inverse FFTs (``jsh_fft``) as a
 single streaming pipeline. It first transforms the local code once per search
 and keeps its spectrum. Every 1 ms block of a slot then goes through the
-forward FFT, is multiplied by the code spectrum shifted to the row's Doppler,
+forward FFT, loses the bins that a tone has taken (the excision), is
+multiplied by the code spectrum shifted to the row's Doppler,
 and comes back through both inverse FFTs in parallel, the second one with a
 half-sample phase ramp. This gives 2,048 code cells per ms. The squared
 magnitudes are summed over the blocks of a row in a 2,048-cell accumulator,
@@ -770,7 +771,7 @@ threshold like extra noise and builds up over the blocks into false peaks.
 
 By Parseval the mean bin power of a block is E / 64, so floor(E / 8) puts the
 threshold 9 dB above the block's own mean. Noise alone then excises one bin
-in 3,000 and costs about 0.01 dB. A tone also raises E, and a tone 5 dB above
+in 3,000, which costs about 0.01 dB by calculation. A tone also raises E, and a tone 5 dB above
 the noise would lift that threshold by 6 dB and let more of its sidelobes
 through, so T is capped at 262,144, which is 8 times the mean bin power of
 noise at the nominal 32 LSB rms per part (E = 2^21). Below the nominal level
@@ -781,10 +782,11 @@ their residue adds up over the blocks into a fixed pattern that lifts some
 noise cells towards the CFAR threshold. A tone stays in its bins from block
 to block and noise does not, so a bin that is loud in two blocks in a row is
 excised at half the threshold. Noise alone makes one bin in 55 loud and one
-in 3,000 loud twice in a row, which costs less than 0.02 dB. Note that noise
-above the nominal level pays for the cap: at 3 dB above it about 2% of the
-bins are excised and the loss is about 0.4 dB, which the clipped count of the
-record helps to catch. Because the code spectrum peaks at 2.46 times its
+in 3,000 loud twice in a row, which costs about 0.01 dB more. The loss
+breakdown of the Verification plan measured 0.05 dB for the excision as a
+whole. Note that noise above the nominal level pays for the cap: at 3 dB
+above it about 3% of the bins are excised and the loss is about 0.6 dB by
+calculation, which the clipped count of the record helps to catch. Because the code spectrum peaks at 2.46 times its
 mean power, the strongest bins of a satellite start to reach the cap at about
 61 dB-Hz and are excised in most blocks from about 65 dB-Hz. Such a satellite
 loses some power and keeps its cell, although its correlation gains

@@ -207,6 +207,7 @@ module jsh_acq_resampler
     output logic                       o_valid,
     output logic       [BB_ADDR_W-1:0] o_index,
     output bb_sample_t                 o_sample,
+    output logic                       o_clipped,
     output logic                       o_done,
     output logic                       o_busy
 );
@@ -214,6 +215,7 @@ module jsh_acq_resampler
   assign o_valid  = acq_pingpong_fv.write_valid;
   assign o_index  = acq_pingpong_fv.write_index;
   assign o_sample = '0;
+  assign o_clipped = 1'b0;
   assign o_done   = acq_pingpong_fv.fill_done;
   assign o_busy   = acq_pingpong_fv.resampler_busy;
 
