@@ -90,7 +90,12 @@ Item                                            Reason
                                                 since the spread gate of the frequency lock the run passes
                                                 (1.098 at most), only because its pull-in changed. The 30 s
                                                 runs of ``loop_jitter`` and ``loop_jitter_seeds`` pass
-``acq_detect_centre_short``                     Fails on the 1 dB distance to the curve of a cell (above)
+``acq_detect_centre_short``                     Fails on the 1 dB distance to the curve of a cell: with 60
+                                                trials a point (seed 2) the Pd 0.9 point reads 37.40 dB-Hz,
+                                                +1.07 dB. ``detect_centre`` with 100 trials a point (seed 3)
+                                                reads +0.67 dB, and the Pd of a whole-dB point at 60 trials
+                                                has a 95% interval of about +/-0.1, which moves the
+                                                interpolated point by up to about 0.3 dB
 ``top_cal_run_small``, ``top_cal_run_large``    Use case 3 (above)
 ``top_cal_width1_small``, ``_width3_small``,    Use case 3 at other ADC widths (above)
 ``_width4_small`` and the ``_large`` ones

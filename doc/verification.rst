@@ -556,7 +556,12 @@ the bin excision, with fewer trials than the targets' defaults because of the
 time the runs take. The runs were ``make -C dv/unit/fft_detect detect_centre
 DETECT_CN0='36 37 38 39' DETECT_TRIALS=100 NOISE_TRIALS=100`` and ``make -C
 dv/unit/fft_detect detect DETECT_CN0='36 37 38 39' DETECT_TRIALS=100
-NOISE_TRIALS=100``, and both printed PASS.
+NOISE_TRIALS=100``, and both printed PASS. Of the short runs of the test
+list, ``acq_detect_short`` (seed 2, 60 trials a point) put the uniform Pd 0.9
+point at 37.54 dB-Hz, +0.78 dB from the placed curve, and passes.
+``acq_detect_centre_short`` (seed 2, 60 trials a point) put the point on a
+cell at 37.40 dB-Hz, +1.07 dB from the curve of a cell, and still fails
+(Known issues).
 
 =============================================  =============================  ===========================================
 Figure                                         Result                         Measured by
