@@ -652,7 +652,8 @@ FFT correlator
 The correlator runs one forward FFT and two inverse FFTs (``jsh_fft``) as a
 single streaming pipeline. It first transforms the local code once per search
 and keeps its spectrum. Every 1 ms block of a slot then goes through the
-forward FFT, is multiplied by the code spectrum shifted to the row's Doppler,
+forward FFT, loses the bins that a tone has taken (the excision), is
+multiplied by the code spectrum shifted to the row's Doppler,
 and comes back through both inverse FFTs in parallel, the second one with a
 half-sample phase ramp. This gives 2,048 code cells per ms. The squared
 magnitudes are summed over the blocks of a row in a 2,048-cell accumulator,
@@ -751,7 +752,10 @@ error bound. A cell power is then at most 3.5 x 10^7 per block, and A stays
 below 7.0 x 10^8 after the 20 blocks of the longest snapshot, 16% of the
 32-bit range. The saturation of the accumulation is therefore never reached,
 whatever the input, and ``jsh_fft_corr_acc`` asserts it
-(``a_no_saturation``).
+(``a_no_saturation``). A 60 dB-Hz satellite over 20 blocks peaks at 2.3 x
+10^7 (``make -C dv/unit/fft_corr strong``). A noise-free code at the full
+8-bit scale loses most bins of its own row to the excision and peaks at
+2.7 x 10^5, one row off (``make -C dv/unit/fft_corr full_scale``).
 
 Narrowband interference
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -767,7 +771,7 @@ threshold like extra noise and builds up over the blocks into false peaks.
 
 By Parseval the mean bin power of a block is E / 64, so floor(E / 8) puts the
 threshold 9 dB above the block's own mean. Noise alone then excises one bin
-in 3,000 and costs about 0.01 dB. A tone also raises E, and a tone 5 dB above
+in 3,000, which costs about 0.01 dB by calculation. A tone also raises E, and a tone 5 dB above
 the noise would lift that threshold by 6 dB and let more of its sidelobes
 through, so T is capped at 262,144, which is 8 times the mean bin power of
 noise at the nominal 32 LSB rms per part (E = 2^21). Below the nominal level
@@ -778,10 +782,11 @@ their residue adds up over the blocks into a fixed pattern that lifts some
 noise cells towards the CFAR threshold. A tone stays in its bins from block
 to block and noise does not, so a bin that is loud in two blocks in a row is
 excised at half the threshold. Noise alone makes one bin in 55 loud and one
-in 3,000 loud twice in a row, which costs less than 0.02 dB. Note that noise
-above the nominal level pays for the cap: at 3 dB above it about 2% of the
-bins are excised and the loss is about 0.4 dB, which the clipped count of the
-record helps to catch. Because the code spectrum peaks at 2.46 times its
+in 3,000 loud twice in a row, which costs about 0.01 dB more. The loss
+breakdown of the Verification plan measured 0.05 dB for the excision as a
+whole. Note that noise above the nominal level pays for the cap: at 3 dB
+above it about 3% of the bins are excised and the loss is about 0.6 dB by
+calculation, which the clipped count of the record helps to catch. Because the code spectrum peaks at 2.46 times its
 mean power, the strongest bins of a satellite start to reach the cap at about
 61 dB-Hz and are excised in most blocks from about 65 dB-Hz. Such a satellite
 loses some power and keeps its cell, although its correlation gains
@@ -918,7 +923,7 @@ Result writes          At most two record bursts are outstanding. A burst's addr
 =====================  ======================================================================
 
 The first block request is issued only after the 1,024 code samples have
-entered the forward FFT, which happens in the 1,024 cycles after the start.
+entered the forward FFT, in cycles 3 to 1,026 after the start.
 The front needs far longer than that to resample the first slot.
 
 Blocks stream in with no backpressure, so every stage behind the input
@@ -1014,7 +1019,7 @@ power, and the signals of each case must be found in their cell and row.
 ==============================  =========================================================
 Figure                          Result
 ==============================  =========================================================
-14 slots, 21 rows of 10 blocks  3,062,820 cycles (9.20 ms at 333 MHz) from the start to
+14 slots, 21 rows of 10 blocks  3,062,822 cycles (9.20 ms at 333 MHz) from the start to
                                 ``o_done``, with the first slot offered after 50,000
                                 cycles (``make -C dv/unit/fft_corr budget``). The blocks
                                 alone are 3,010,560 cycles.
@@ -1025,20 +1030,23 @@ Detection
 
 Against the noncentral chi-square curve for the same cells and threshold (10
 blocks, 21 rows, ``cfar_alpha`` = 1,042), the Pd 0.9 point of this arithmetic
-lies as follows (Verification plan, Detection statistics, where the runs and
-the losses are given):
+lies as follows, at 100 trials a point (Verification plan, Detection
+statistics, where the runs and the losses are given):
 
 =================================  ==========================  =============  ========
 Satellites                         Curve                       Pd 0.9 point   Distance
 =================================  ==========================  =============  ========
-On a cell and row                  Curve of a cell, 36.33      37.89 dB-Hz    +1.57 dB
-Uniform in code and Doppler        Placed curve, 37.30         38.21 dB-Hz    +0.92 dB
-Uniform in code and Doppler        Curve of a cell, 36.33      38.21 dB-Hz    +1.89 dB
+On a cell and row                  Curve of a cell, 36.33      37.00 dB-Hz    +0.67 dB
+Uniform in code and Doppler        Placed curve, 36.76         37.58 dB-Hz    +0.82 dB
+Uniform in code and Doppler        Curve of a cell, 36.33      37.58 dB-Hz    +1.25 dB
 =================================  ==========================  =============  ========
 
-The first row misses the 1 dB of the requirement (Known issues), and the
-Verification plan breaks its loss down. The last row is the distance to the
-unshifted ideal curve.
+Both meet the 1 dB of the requirement. The placed curve takes the
+band-limited correlation of the code frame, and the last row is the distance
+to the unshifted ideal curve. With a code frame of whole chips and the
+product blanked past 13 bits, as before, the loss of a satellite on a cell
+was 1.47 dB, and with the band-limited code frame and the excision it is
+0.90 dB.
 
 Status
 ------
