@@ -1,19 +1,19 @@
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 15
+prove: mode prove
+prove: depth 12
 cover: mode cover
 cover: depth 16
 
 [engines]
-bmc: abc bmc3
+prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS -DJSH_SMALL jsh_pkg.sv jsh_ram_1r1w.sv jsh_sync_fifo.sv jsh_event_merge.sv event_merge_fv.sv --top event_merge_fv
+read_slang -DSYNTHESIS -DFORMAL -DJSH_SMALL jsh_pkg.sv jsh_ram_1r1w.sv jsh_sync_fifo.sv jsh_event_merge.sv event_merge_fv.sv --top event_merge_fv
 prep -top event_merge_fv
 
 [files]

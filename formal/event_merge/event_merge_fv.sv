@@ -86,6 +86,44 @@ module event_merge_fv
   a_nothing_lost :
   assert property (@(posedge clk) !rst_n || in_flight == level);
 
+  // Lemma for the induction, next to the FIFO's own: its stages (head, skid, RAM read, RAM words)
+  // hold, oldest first, each source's numbers from the one expected next at the head, and as
+  // many of each as that source has in flight
+  localparam int STAGES = DEPTH + 3;
+  localparam int ADDR_W = $clog2(DEPTH);
+  event_t stage_event[STAGES];
+  logic [STAGES-1:0] stage_valid;
+  logic [SOURCES-1:0][SEQ_W-1:0] next_number;
+  logic stages_in_order;
+
+  always_comb begin
+    stage_event[0] = dut.u_fifo.out_data_r;
+    stage_valid[0] = dut.u_fifo.out_valid_r;
+    stage_event[1] = dut.u_fifo.g_ram.skid_data_r;
+    stage_valid[1] = dut.u_fifo.g_ram.skid_valid_r;
+    stage_event[2] = dut.u_fifo.g_ram.u_ram.g_flops.rdata_r;
+    stage_valid[2] = dut.u_fifo.g_ram.pending_r;
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      stage_event[3+entry] =
+          dut.u_fifo.g_ram.u_ram.g_flops.mem_r[ADDR_W'(dut.u_fifo.g_ram.rd_addr_r + ADDR_W'(entry))];
+      stage_valid[3+entry] = entry < int'(dut.u_fifo.g_ram.ram_count_r);
+    end
+    next_number = taken_r;
+    stages_in_order = 1'b1;
+    for (int stage = 0; stage < STAGES; stage++) begin
+      if (stage_valid[stage]) begin
+        if (stage_event[stage].ch[CH_W-1:1] != '0) stages_in_order = 1'b0;
+        if (stage_event[stage].epoch[SEQ_W-1:0] != next_number[stage_event[stage].ch[0]])
+          stages_in_order = 1'b0;
+        next_number[stage_event[stage].ch[0]] = next_number[stage_event[stage].ch[0]] + 1'b1;
+      end
+    end
+    if (next_number != offered_r) stages_in_order = 1'b0;
+  end
+
+  l_stages_in_order :
+  assert property (@(posedge clk) !rst_n || stages_in_order);
+
   // Reachability: a full FIFO, and the third lane event leaving after scheduler events
   logic scheduler_left = 1'b0;
   always_ff @(posedge clk) if (pop && !head_source) scheduler_left <= 1'b1;

@@ -243,6 +243,29 @@ module jsh_sync_fifo #(
       end
     end
 
+    // Lemmas of the event merge proof, one expression each so that the prover reads them too
+`ifdef FORMAL
+`define JSH_SYNC_FIFO_LEMMAS
+`endif
+`ifndef SYNTHESIS
+`define JSH_SYNC_FIFO_LEMMAS
+`endif
+`ifdef JSH_SYNC_FIFO_LEMMAS
+    a_ram_addresses :
+    assert property (@(posedge i_clk) !i_rst_n ||
+                     int'(wr_addr_r) == (int'(rd_addr_r) + int'(ram_count_r)) % DEPTH);
+    a_ram_count_range :
+    assert property (@(posedge i_clk) !i_rst_n || int'(ram_count_r) <= DEPTH);
+    a_stage_sum :
+    assert property (@(posedge i_clk) !i_rst_n || int'(count_r) == int'(out_valid_r) +
+                     int'(skid_valid_r) + int'(pending_r) + int'(ram_count_r));
+    a_skid_needs_head :
+    assert property (@(posedge i_clk) !i_rst_n || !skid_valid_r || out_valid_r);
+    a_ready_with_room :
+    assert property (@(posedge i_clk) !i_rst_n || !ready_r || int'(count_r) < DEPTH);
+`undef JSH_SYNC_FIFO_LEMMAS
+`endif
+
 `ifndef SYNTHESIS
     a_count_sum :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
