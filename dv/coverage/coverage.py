@@ -13,9 +13,13 @@ import time
 from collections import defaultdict
 from pathlib import Path
 
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import covergroups  # noqa: E402
+
 ROOT = Path(__file__).resolve().parents[2]
 HERE = Path(__file__).resolve().parent
 EXCLUSIONS = HERE / "exclusions.txt"
+UNHIT = HERE / "unhit.txt"
 ANON = "__vlAnonCG_"
 TARGET = 90.0
 
@@ -47,9 +51,12 @@ CORR = ["rtl/jsh_pkg.sv", "rtl/jsh_acq_pkg.sv", "rtl/jsh_fft_corr_pkg.sv", "rtl/
         "rtl/jsh_fft_corr_mul.sv", "rtl/jsh_fft_corr_acc.sv", "rtl/jsh_fft_corr_peak.sv",
         "rtl/jsh_fft_corr_merge.sv", "rtl/jsh_fft_corr_writer.sv", "rtl/jsh_fft_corr.sv",
         "rtl/jsh_fft_twiddle_rom.sv", "rtl/jsh_fft_bf.sv", "rtl/jsh_fft_twiddle.sv", "rtl/jsh_fft.sv"]
+# The notch sits in the sample input, so its files join that build once they exist, packages first
+NOTCH = sorted((str(path.relative_to(ROOT)) for path in ROOT.glob("rtl/jsh_notch*.sv")),
+               key=lambda name: (not name.endswith("_pkg.sv"), name))
 SAMPLE_IN = ["rtl/jsh_pkg.sv", "rtl/common/jsh_sync.sv", "rtl/common/jsh_reset_handshake.sv",
              "rtl/common/jsh_async_fifo.sv", "rtl/common/jsh_ram_sp.sv", "rtl/macros/fakeram_256x64.sv",
-             "rtl/jsh_sample_fmt.sv", "rtl/jsh_agc.sv", "rtl/jsh_sample_ring.sv", "rtl/jsh_sample_in.sv"]
+             "rtl/jsh_sample_fmt.sv", "rtl/jsh_agc.sv", "rtl/jsh_sample_ring.sv", *NOTCH, "rtl/jsh_sample_in.sv"]
 CAL = ["rtl/jsh_pkg.sv", "rtl/jsh_cal_tables_pkg.sv"]
 UNIT_LIB = ["+incdir+dv/unit/lib", "dv/unit/lib/jsh_reg_if.sv", "dv/unit/lib/jsh_wsrc_if.sv",
             "dv/unit/lib/jsh_unit_tb_pkg.sv"]
@@ -86,8 +93,10 @@ BUILDS = {
 # Runs: name, build, plus arguments, time limit in seconds, and the commands that prepare the inputs
 # and check the outputs where the testbench leaves that to a script
 RUNS = [
-    ("top_random_small", "top_small", ["+TEST=random", "+SEED=7", "+SIGNAL_MS=2"], 900, None, None),
-    ("top_registers_large", "top_large", ["+TEST=reg_back_to_back", "+SEED=1"], 300, None, None),
+    ("top_random_small", "top_small", ["+TEST=random", "+SEED=7", "+SIGNAL_MS=2",
+                                       "+COVER_FILE={work}/top_random_small.cover"], 900, None, None),
+    ("top_registers_large", "top_large", ["+TEST=reg_back_to_back", "+SEED=1",
+                                          "+COVER_FILE={work}/top_registers_large.cover"], 300, None, None),
     ("sched", "sched", [], 600, None, None),
     ("loop_smoke", "loop", ["+test=smoke", "+seed=1"], 600, None, None),
     ("loop_cal", "loop", ["+test=cal", "+seed=1"], 600, None, None),
@@ -103,6 +112,16 @@ RUNS = [
     ("acq_front_capture", "acq_front", ["+TEST=capture"], 600, None, None),
     ("acq_front_aborts", "acq_front", ["+TEST=aborts"], 600, None, None),
     ("acq_front_refusals", "acq_front", ["+TEST=refusals"], 600, None, None),
+    ("acq_front_resets", "acq_front", ["+TEST=resets"], 600, None, None),
+    ("acq_front_search_errors", "acq_front", ["+TEST=search_errors"], 600, None, None),
+    # A tone search without the sample check of acq_check.py, because Verilator prints the signed
+    # member i of bb_sample_t with the bits of q above it. The testbench's own checks still run,
+    # and make test runs the sample check in the simulator.
+    ("acq_front_search_16_late", "acq_front",
+     ["+TEST=search", "+STIM={work}/search_16_late.stim", "+OUT={work}/search_16_late.out",
+      "+READ_LATENCY_MIN=200", "+READ_LATENCY_MAX=250", "{prepared}"], 900,
+     ["python3", "dv/unit/acq_front/acq_check.py", "stimulus", "--khz", "16368", "--ms", "1", "--mask", "000c",
+      "--first", "-7", "--rate-scale", "1", "--out", "{work}/search_16_late"], None),
     ("fft_corr_found", "fft_corr", ["+case={work}/found.case", "+dump={work}/found.dump"], 900,
      ["python3", "dv/unit/fft_corr/fft_corr_case.py", "gen", "found", "{work}"],
      ["python3", "dv/unit/fft_corr/fft_corr_case.py", "check", "found", "{work}"]),
@@ -136,6 +155,7 @@ UNITS = [
     ("Host interface", "rtl/jsh_host_regs.sv"),
     ("Host interface", "rtl/jsh_axi_master.sv"),
     ("Acquisition front", "rtl/jsh_acq_*"),
+    ("CW notch", "rtl/jsh_notch*"),
     ("FFT correlator", "rtl/jsh_fft*"),
     ("Calibration", "rtl/jsh_cal_*"),
     ("Top and event chain", "rtl/jsh_top.sv"),
@@ -149,6 +169,22 @@ def unit_of(path):
         if fnmatch.fnmatch(path, pattern):
             return unit
     return None
+
+
+def unit_files(unit):
+    return [path for path in sorted((ROOT / "rtl").rglob("*.sv"))
+            if unit_of(str(path.relative_to(ROOT))) == unit]
+
+
+def build_files():
+    """RTL files of both shipped builds, from their file lists."""
+    files = []
+    for name in ("rtl/jsh_large.f", "rtl/jsh_small.f"):
+        for line in (ROOT / name).read_text().splitlines():
+            line = line.split("//", 1)[0].strip()
+            if line.endswith(".sv") and line not in files:
+                files.append(line)
+    return files
 
 
 def shipped(path):
@@ -192,17 +228,24 @@ def run(name, build_name, arguments, limit, prepare, check, work):
     data = work / f"{name}.dat"
     log = work / f"{name}.log"
     data.unlink(missing_ok=True)
-    arguments = [argument.format(work=work) for argument in arguments]
-    command = [str(work / build_name / "sim"), f"+verilator+coverage+file+{data}", "+verilator+seed+1"] + arguments
     start = time.monotonic()
     with open(log, "w") as out:
         try:
+            # The plus arguments that the preparation prints stand in for {prepared}
+            printed = []
             if prepare:
-                prepared = subprocess.run([part.format(work=work) for part in prepare], cwd=ROOT, stdout=out,
-                                          stderr=subprocess.STDOUT, timeout=limit).returncode
-                if prepared != 0:
-                    say(f"run {name}: FAIL (preparation exit {prepared}), see {log}")
+                prepared = subprocess.run([part.format(work=work) for part in prepare], cwd=ROOT,
+                                          stdout=subprocess.PIPE, stderr=subprocess.STDOUT, timeout=limit, text=True)
+                out.write(prepared.stdout)
+                if prepared.returncode != 0:
+                    say(f"run {name}: FAIL (preparation exit {prepared.returncode}), see {log}")
                     return None
+                printed = [word for word in prepared.stdout.split() if word.startswith("+")]
+            expanded = []
+            for argument in arguments:
+                expanded += printed if argument == "{prepared}" else [argument.format(work=work)]
+            command = [str(work / build_name / "sim"), f"+verilator+coverage+file+{data}",
+                       "+verilator+seed+1"] + expanded
             status = subprocess.run(command, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT, timeout=limit,
                                     stdin=subprocess.DEVNULL).returncode
             if check and status == 0:
@@ -475,7 +518,7 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def report(points, bins, users, rules, missing_units_ok):
+def report(points, users, rules, missing_units_ok, tests_dir, partial, verilator_runs):
     excluder = Excluder(rules)
     lines = defaultdict(lambda: defaultdict(int))
     branches = defaultdict(lambda: [0, 0])
@@ -531,8 +574,8 @@ def report(points, bins, users, rules, missing_units_ok):
         line_hit, line_total = line_totals[unit]
         branch_hit, branch_total = branches[unit]
         if line_total == 0 and branch_total == 0:
-            # The packages may hold nothing but types and constants
-            if not missing_units_ok and unit != "Packages":
+            # The packages may hold nothing but types and constants, and a unit may not exist yet
+            if not missing_units_ok and unit != "Packages" and unit_files(unit):
                 print(f"{unit:24} no coverage data")
                 ok = False
             continue
@@ -555,13 +598,19 @@ def report(points, bins, users, rules, missing_units_ok):
     if unmapped:
         print("files of no unit: " + ", ".join(sorted(unmapped)))
         ok = False
+    measured = {file for file, _ in lines} | {file for file, _, _, _, _ in points}
+    unmeasured = [file for file in build_files() if file not in measured and not excluder.file_rule(file)
+                  and not file.endswith("_pkg.sv")]
+    if unmeasured and not missing_units_ok:
+        print("FAIL: files of the builds without coverage data: " + ", ".join(unmeasured))
+        ok = False
 
     with open(REPORT_DIR / "uncovered.txt", "w") as out:
         for file in sorted(uncovered):
             for item in uncovered[file]:
                 out.write(f"{file}:{item}\n")
 
-    ok = cover_points(bins, users, rules) and ok
+    ok = cover_points(tests_dir, partial, rules, users, verilator_runs) and ok
     for rule in rules:
         if not rule["used"]:
             print(f"exclusion on line {rule['line']} matches nothing: {rule['files']} | {rule['what']}")
@@ -572,50 +621,167 @@ def report(points, bins, users, rules, missing_units_ok):
               f"target {TARGET:.0f}%")
         return False
     if below:
-        print("units below 90%: " + ", ".join(below))
+        print("FAIL: units below 90%: " + ", ".join(below))
+        ok = False
     print(f"uncovered lines and branches in {REPORT_DIR / 'uncovered.txt'}")
     return ok
 
 
-def declared_covergroups():
-    """Covergroup names declared in the top-level testbench; a declaration that cannot be read fails."""
-    names = set()
+# Cover points --------------------------------------------------------------
+
+TOP_TARGETS = {"run", "cal", "random_start"}
+
+
+def top_tests():
+    """Entries of the test list that run the top-level testbench in the simulator."""
+    tests = []
+    for line in (ROOT / "dv" / "tests.list").read_text().splitlines():
+        words = line.split()
+        if len(words) < 4 or words[0].startswith("#"):
+            continue
+        name, flag, command = words[0], words[1], words[3:]
+        if command[:3] != ["make", "-C", "dv/tb"]:
+            continue
+        rest = command[3:]
+        target = None
+        while rest:
+            word = rest.pop(0)
+            if word == "-f":
+                rest.pop(0)
+            elif "=" not in word and not word.startswith("-"):
+                target = word
+                break
+        if target in TOP_TARGETS:
+            tests.append((name, flag))
+    return tests
+
+
+def unsampled_calls():
+    """Covergroup samples that bypass the log and so would never be counted."""
+    calls = []
     for path in sorted((ROOT / "dv" / "tb").rglob("*.sv*")):
-        text = path.read_text(errors="replace")
-        for number, line in enumerate(text.splitlines(), 1):
+        for number, line in enumerate(path.read_text(errors="replace").splitlines(), 1):
             code = line.split("//", 1)[0]
-            if re.search(r"\bendgroup\b", code) or not re.search(r"\bcovergroup\b", code):
-                continue
-            match = re.match(r"\s*covergroup\s+(\w+)\b", code)
-            if not match:
-                raise ReadError(f"{path.relative_to(ROOT)}:{number}: cannot read the covergroup declaration")
-            names.add(match.group(1))
-    return names
+            if re.search(r"\b\w+\s*\.\s*sample\s*\(", code) and "`define" not in code:
+                calls.append(f"{path.relative_to(ROOT)}:{number}")
+    return calls
 
 
-def cover_points(bins, users, rules):
+def read_unhit():
+    """Bins that a test could hit but no test of the list does: bin pattern | test that would hit it."""
+    entries = []
+    for number, line in enumerate(UNHIT.read_text().splitlines(), 1):
+        if not line.strip() or line.lstrip().startswith("#"):
+            continue
+        parts = [part.strip() for part in line.split(" | ")]
+        if len(parts) != 2 or not all(parts):
+            raise ReadError(f"{UNHIT.name}:{number}: needs a bin pattern and the test that would hit it")
+        entries.append({"what": parts[0], "reason": parts[1], "line": number, "used": 0})
+    return entries
+
+
+def new_counter():
+    sources = sorted((ROOT / "dv" / "tb").rglob("*.sv*"))
+    groups = covergroups.read_covergroups(sources, ROOT)
+    packages = sorted((ROOT / "rtl").glob("*_pkg.sv")) + sources
+    return covergroups.Counter(groups, covergroups.Constants(packages))
+
+
+def check_against_verilator(runs):
+    """Bins that the script counts from a Verilator run's log must equal Verilator's own."""
     ok = True
-    declared = declared_covergroups()
+    for name, data, log in runs:
+        counter = new_counter()
+        covergroups.read_log(log, counter)
+        _, native, _ = read_data([data])
+        checked = 0
+        for (group, bin_name), hits in native.items():
+            if bin_name not in counter.hits:
+                print(f"FAIL: {name}: Verilator counts bin {bin_name}, which the script does not know")
+                ok = False
+            elif counter.hits[bin_name] != hits:
+                print(f"FAIL: {name}: bin {bin_name} hit {hits} times in Verilator and "
+                      f"{counter.hits[bin_name]} times by the script")
+                ok = False
+            checked += 1
+        missing = set(counter.hits) - {bin_name for _, bin_name in native}
+        if missing:
+            print(f"FAIL: {name}: Verilator counts none of {len(missing)} bins, such as {sorted(missing)[0]}")
+            ok = False
+        if ok:
+            print(f"bins counted by the script agree with Verilator on {name}: {checked} bins")
+    return ok
+
+
+def cover_points(tests_dir, partial, rules, users, verilator_runs):
     print()
-    if not declared and not bins:
-        print("cover points: no covergroup in the testbenches")
-    for group in sorted(declared - {group for group, _ in bins}):
-        print(f"FAIL: covergroup {group} has no bins in the coverage data")
+    ok = True
+    calls = unsampled_calls()
+    if calls:
+        print("FAIL: covergroup samples outside `JSH_SAMPLE, which no log would hold: " + ", ".join(calls))
         ok = False
+    counter = new_counter()
+    unhit = read_unhit()
+    counted = []
+    for name, flag in top_tests():
+        result_file = tests_dir / "tests" / f"{name}.result"
+        log = tests_dir / "work" / name / "cover.txt"
+        result = result_file.read_text().strip() if result_file.exists() else "not run"
+        if result != "pass":
+            if flag == "known-issue":
+                print(f"samples of {name} not counted: {result} (known issue)")
+            else:
+                print(f"samples of {name} not counted: {result}")
+                ok = ok and partial
+            continue
+        if not log.exists():
+            print(f"FAIL: {name} passed but left no covergroup samples in {log}")
+            ok = False
+            continue
+        simulator, samples, run = covergroups.read_log(log, counter)
+        for group in samples:
+            covered = counter.covered(group, run)
+            if group not in simulator or simulator[group][1] == 0:
+                print(f"FAIL: {name}: the simulator counted no bins of {group}")
+                ok = False
+            elif simulator[group] != covered:
+                print(f"FAIL: {name}: {group} has {simulator[group][0]} of {simulator[group][1]} bins hit "
+                      f"in the simulator and {covered[0]} of {covered[1]} by the script")
+                ok = False
+        counted.append(name)
+    print(f"covergroup samples of {len(counted)} top-level tests, each checked against the simulator's own "
+          f"count of its bins")
+    if not counted:
+        print("FAIL: no top-level test left covergroup samples")
+        ok = False
+    if verilator_runs:
+        ok = check_against_verilator(verilator_runs) and ok
+
     waived = [rule for rule in rules if rule["files"] == "covergroup"]
-    for (group, name), hits in sorted(bins.items()):
+    hit = 0
+    for bin_name, hits in sorted(counter.hits.items()):
         status = ""
-        if hits == 0:
-            rule = next((rule for rule in waived if fnmatch.fnmatchcase(name, rule["what"])), None)
+        if hits:
+            hit += 1
+        else:
+            rule = next((rule for rule in waived if fnmatch.fnmatchcase(bin_name, rule["what"])), None)
+            known = next((entry for entry in unhit if fnmatch.fnmatchcase(bin_name, entry["what"])), None)
             if rule:
                 rule["used"] += 1
-                status = f"  not hit: {rule['reason']}"
+                status = f"  cannot occur: {rule['reason']}"
+            elif known:
+                known["used"] += 1
+                status = f"  not hit, known issue: {known['reason']}"
             else:
                 status = "  NOT HIT"
                 ok = False
-        print(f"bin {name:56} {hits:9}{status}")
+        print(f"bin {bin_name:64} {hits:9}{status}")
+    for entry in unhit:
+        if not entry["used"]:
+            print(f"{UNHIT.name} line {entry['line']} matches no bin left unhit: {entry['what']}")
     for (file, name), hits in sorted(users.items()):
-        print(f"cover {name:54} {hits:9}{'' if hits else '  not hit'}")
+        print(f"cover {name:62} {hits:9}{'' if hits else '  not hit'}")
+    print(f"covergroup bins hit: {hit} of {len(counter.hits)}")
     return ok
 
 
@@ -629,6 +795,10 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--report-only", action="store_true", help="read the data of an earlier run")
     parser.add_argument("--reuse", action="store_true", help="keep the builds of an earlier run")
+    parser.add_argument("--tests", default=os.environ.get("BUILD_DIR", str(ROOT / "build")),
+                        help="build folder of make test, whose top-level tests left their covergroup samples")
+    parser.add_argument("--partial", action="store_true",
+                        help="count the samples of the top-level tests that ran, without failing on the rest")
     parser.add_argument("runs", nargs="*", help="only these runs (the report then skips missing units)")
     options = parser.parse_args()
 
@@ -647,9 +817,13 @@ def main():
 
     try:
         rules = read_exclusions()
-        points, bins, users = read_data(files)
-        ok = report(points, bins, users, rules, bool(options.runs))
-    except (ReadError, OSError, UnicodeDecodeError) as error:
+        points, _, users = read_data(files)
+        verilator_runs = [(name, work / f"{name}.dat", work / f"{name}.cover") for name, build_name, *_ in RUNS
+                          if build_name.startswith("top") and (work / f"{name}.cover").exists()
+                          and (work / f"{name}.dat") in files]
+        ok = report(points, users, rules, bool(options.runs), Path(options.tests), options.partial,
+                    verilator_runs)
+    except (ReadError, covergroups.CoverError, OSError, UnicodeDecodeError) as error:
         print(f"FAIL: {error}")
         return 1
 

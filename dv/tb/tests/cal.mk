@@ -19,7 +19,7 @@ cal:
 	  python3 $(ROOT)/dv/scripts/cal_truth.py --seed $(SEED) --band $$band --rate $(RATE) --width $(WIDTH) \
 	    -o $(CAL_DIR)/truth$$band.txt || exit 1; \
 	done
-	cd $(ROOT) && $(call sim_run,$(SRC) +TEST=$(TEST) +SEED=$(SEED) $(CAL_TRUTHS) $(PLUSARGS),tb,$(SEED))
+	cd $(ROOT) && $(call sim_run,$(SRC) +TEST=$(TEST) +SEED=$(SEED) $(COVER_ARGS) $(CAL_TRUTHS) $(PLUSARGS),tb,$(SEED))
 
 # The model alone on the loopback's samples: make -C dv/tb -f tests/cal.mk cal_model [RATE=hz WIDTH=n]
 CAL_MODEL_SRC := +define+JSH_SMALL rtl/jsh_pkg.sv -f dv/model/model.f +incdir+dv/tb \

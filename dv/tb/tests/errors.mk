@@ -8,4 +8,5 @@ RANDOM_MODULES = $(filter-out %_pkg,$(basename $(notdir $(shell cat $(ROOT)/rtl/
 .PHONY: random_start
 
 random_start:
-	cd $(ROOT) && $(call sim_run,$(call sim_random_start,$(SEED),$(RANDOM_MODULES)) $(SRC) +TEST=$(TEST) +SEED=$(SEED) $(PLUSARGS),tb,$(SEED))
+	mkdir -p $(BUILD_DIR)
+	cd $(ROOT) && $(call sim_run,$(call sim_random_start,$(SEED),$(RANDOM_MODULES)) $(SRC) +TEST=$(TEST) +SEED=$(SEED) $(COVER_ARGS) $(PLUSARGS),tb,$(SEED))
