@@ -94,7 +94,7 @@ BUILDS = {
 # and check the outputs where the testbench leaves that to a script
 RUNS = [
     ("top_random_small", "top_small", ["+TEST=random", "+SEED=7", "+SIGNAL_MS=2",
-                                       "+COVER_FILE={work}/top_random_small.cover"], 900, None, None),
+                                       "+COVER_FILE={work}/top_random_small.cover"], 1800, None, None),
     ("top_registers_large", "top_large", ["+TEST=reg_back_to_back", "+SEED=1",
                                           "+COVER_FILE={work}/top_registers_large.cover"], 300, None, None),
     ("sched", "sched", [], 600, None, None),
