@@ -35,15 +35,6 @@ Core clock margin of 150 ps                     Every endpoint should keep 150 p
                                                 RTL, and earlier runs also put the resampler's stage 4 (+109.5
                                                 ps) and the capture buffer's skid register from the reset port
                                                 (+135.4 ps) under 150 ps
-Coverage target, acquisition front              82.8% of lines and 77.8% of branches with ``make
-                                                coverage``, against 90% (the total is 94.8% and 92.9%).
-                                                The coverage runs of the front's testbench are capture,
-                                                aborts and refusals. A tone search (``search_16``) or a
-                                                top-level acquisition test (``acq_slots``) would reach
-                                                the readback, mixer, resampler and baseband RAM, but the
-                                                tone searches need their stimulus script before the run,
-                                                which the coverage runs do not yet call. A top-level
-                                                search under Verilator was not tried
 Use case 3, calibration residual                Missed. The test signal now spreads the slots' code phases
                                                 (the spread bit of ``CAL_CHANNELS``), so that no other slot's
                                                 chip edge falls in a slot's early-minus-late window. A second
@@ -217,14 +208,17 @@ Scheduler proof depth                           The three block-order properties
                                                 only (``make formal``), and two others are proved
                                                 unbounded. PDR on the same harness ran for 17 minutes on
                                                 a loaded machine without closing the order properties
-Bounded block proofs                            The async FIFO (48 steps of two free clocks), the event
-                                                merge (15 steps) and the baseband ping-pong (120 steps)
-                                                are checked by bounded model checking only (``make
-                                                formal``). PDR ran for 15 minutes on the FIFO and 10 on
-                                                the merge, on a loaded machine, without closing them. A
-                                                1,024-sample block is longer than the ping-pong bound,
+Bounded block proofs                            The async FIFO (48 steps of two free clocks) and the
+                                                baseband ping-pong (120 steps) are checked by bounded
+                                                model checking only (``make formal``). PDR ran for 15
+                                                minutes on the FIFO without closing it, and its induction
+                                                would need lemmas on both reset handshakes, the pointer
+                                                synchronizers and the stored words, which are not written.
+                                                A 1,024-sample block is longer than the ping-pong bound,
                                                 so the end of a streamed block meeting a new fill is not
-                                                reached by the proof
+                                                reached by the proof. A shorter block needs ``FFT_N`` of
+                                                the acquisition package to be set from outside, which it
+                                                cannot be today
 Ping-pong proof rests on the correlator         The proof assumes that the correlator releases a slot,
                                                 ends a search or reports an error only after every block
                                                 it asked for has streamed, and is done only after the
@@ -279,22 +273,26 @@ Random draws in the second simulator            Verilator's solver takes the fir
                                                 ``constrained`` seed there draws a narrower spread than in the
                                                 simulator, and ``dist`` failed outright, which is why the
                                                 configuration classes weight through pick fields
-Cover points out of reach at the top level      A host and a LOST stop on one block, an OVERRUN stop, a
-                                                saturated drop report, a full symbol FIFO and string lock
-                                                cannot be produced from the ports within 20 ms of signal, and
-                                                the merge steps of the correlator cannot be seen there. Their
-                                                bins stay unhit (Verification plan, Cover points)
-Cover point hits from part of the tests         The per-bin hits come from 27 runs of the small build in
-                                                Verilator. The calibration tests, the large build and most
-                                                ``constrained`` seeds were not run there, and no directed test
-                                                hits the exact start and stop edges as the bins judge them
-Cover points in CI                              ``make coverage`` runs two top-level tests (``random`` on the
-                                                small build and ``reg_back_to_back`` on the large one), which
-                                                hit 21 of the 297 bins. The other bins are listed by
-                                                covergroup in the exclusion file with the tests that sample
-                                                them, so CI fails only on a new covergroup or an unlisted bin.
-                                                A top-level run in the coverage build of Verilator takes
-                                                minutes, and the runs that hit them did not fit the CI time
+Covergroup bins not hit                         The bins in ``dv/coverage/unhit.txt`` are reachable but
+                                                no test of the list hits them, each listed with the test
+                                                that would. Among them: a host and a LOST stop on one
+                                                block, an OVERRUN stop, a saturated drop report, a full
+                                                symbol FIFO and string lock, which need more signal than
+                                                20 ms, the start and stop edges as the bins judge them,
+                                                which need a directed test, and three or four CFAR entries
+                                                in one result
+Covergroup bin list from part of the tests      ``dv/coverage/unhit.txt`` was drawn up from 32 of the 155
+                                                top-level tests of the list and the reasons of the
+                                                Verification plan, because the whole list did not fit the
+                                                session. The first full ``make test`` and ``make
+                                                coverage`` name any bin that is listed there but hit
+                                                (a note) or missing there and not hit (a failure)
+Tone search check under Verilator               The coverage run of the acquisition front's tone search
+                                                skips the sample check of ``acq_check.py``, because
+                                                Verilator prints the signed member ``i`` of
+                                                ``bb_sample_t`` with the bits of ``q`` above it. The
+                                                testbench's own checks run, and ``make test`` runs the
+                                                sample check in the simulator
 Calibration profile                             Calibration channels hold loop profile 0 while they run, so
                                                 that profile cannot be rewritten during a run
 Layout by unit                                  ``make pnr`` lays out each instance of ``jsh_top`` on its own,

@@ -718,7 +718,16 @@ Module                      Assertion                 What it checks
                             ``a_owner_kept``          until its answer
 ``jsh_acq_front``           ``a_fill_half_unread``    No block of the half being filled is streamed
 ``jsh_acq_bb_ram``          ``a_no_collision``        No RAM half is written and read in one cycle
+``jsh_sync_fifo`` (RAM)     ``a_stage_sum``,          The count is the sum of the head, skid, RAM read
+                            ``a_ram_addresses``,      and RAM words, the write address leads the read
+                            ``a_ram_count_range``,    address by the RAM words, a skid word has a head
+                            ``a_skid_needs_head``,    word before it, and ready means room
+                            ``a_ready_with_room``
 ==========================  ========================  ==================================================
+
+The ``jsh_sync_fifo`` assertions are the lemmas of the event merge proof. They
+are written as one clocked expression each and stand in a block that both
+simulation and the prover read (``FORMAL`` or not ``SYNTHESIS``).
 
 Proofs
 ------
@@ -732,10 +741,12 @@ the target instead of passing it. Yosys reads the RTL with ``SYNTHESIS``
 defined, which leaves the simulation assertions out. A proof counts only when
 sby reports PASS for every task of the folder.
 
-The unbounded proofs use PDR (``abc pdr``). Where PDR did not close, the
-property is checked by bounded model checking (``abc bmc3``) to the depth in
-the table, which means no counterexample exists within that many clock
-steps from reset, and nothing is claimed beyond it.
+The unbounded proofs use PDR (``abc pdr``) or k-induction (``smtbmc``), and
+k-induction rests on lemmas: assertions that hold in every reachable state
+and are strong enough that any run of k steps satisfying them stays correct.
+Where neither closed, the property is checked by bounded model checking
+(``abc bmc3``) to the depth in the table, which means no counterexample exists
+within that many clock steps from reset, and nothing is claimed beyond it.
 
 =================  ======================================  ============================  ==========================
 Harness            Property                                Size                          Method and depth
@@ -749,8 +760,8 @@ Harness            Property                                Size                 
 ``async_fifo``     Every word read is the next one         4 entries of 5 bits, two      BMC, 48 steps of the
                    written since the last flush (nothing   free clocks, a reset of       global clock
                    lost, repeated or reordered)            either side at any time
-``event_merge``    Each source's events leave in the       Scheduler and one lane, 4     BMC, 20 steps
-                   order they were taken, and every        entries
+``event_merge``    Each source's events leave in the       Scheduler and one lane, 4     k-induction, unbounded
+                   order they were taken, and every        entries                       (depth 12)
                    accepted event is in the FIFO until it
                    leaves
 ``cal_port_owner`` At most one owner, the owner keeps the  3 requesters                  PDR, unbounded
@@ -766,6 +777,16 @@ can rise at any edge of its own clock. The writer sends its own sequence
 number, which resets with the flush, and the reader checks it, so the check
 does not depend on the data. The event merge harness does the same with a
 sequence number per source in the ``epoch`` field.
+
+The event merge proof takes the FIFO's own lemmas (above) and one of the
+harness, which walks the FIFO's stages from the head (head register, skid
+register, the RAM word being read, then the RAM words from the read address)
+and requires each source's numbers in them to run on from the next number
+expected at the head, with as many of them as the source has in flight. With
+these, 12 steps of induction close in about three minutes. Without the stage
+lemma, PDR had not closed after 10 minutes, because a state with a wrong word
+deep in the RAM and the head stalled satisfies every other assertion for any
+number of steps.
 
 The ping-pong harness keeps the front's slot control and the whole baseband
 RAM, and replaces the registers, the capture, the readback, the mixer, the
@@ -796,14 +817,15 @@ them side by side, and reads the coverage data of every run
 it in any instance of its module. The report gives lines and branches per
 unit and in total, prints the hits of every covergroup bin, and leaves the
 lines and branches not hit in ``uncovered.txt`` in its work folder. The
-target is 90% of the lines and 90% of the branches of the shipped RTL in
-total. A unit below 90% is marked in the report and listed in Known issues.
+target is 90% of the lines and 90% of the branches in every unit of the
+shipped RTL. A unit counts once a file of it exists, so the CW notch
+(``rtl/jsh_notch*.sv``) joins the report as its own unit when it lands, and
+its files join the sample input's build.
 
 The target fails when Verilator is missing, a build fails, a run fails or
-prints no PASS line, a coverage file has a line it cannot read, a testbench
-declares a covergroup that has no bins in the data, a bin is not hit and not
-excluded, or a total is below 90%. A testbench without covergroups is
-reported as such and does not fail the target.
+prints no PASS line, a coverage file has a line it cannot read, a file of
+either build's file list has no coverage data, a unit or the total is below
+90%, or the cover points fail (Cover points, below).
 
 The runs are short, because Verilator with coverage runs the top-level
 testbench far slower than the simulator of ``make test``. In Verilator
@@ -833,9 +855,12 @@ Run                         Testbench and arguments
 ``axi_master``
 ``sample_in_overrun``,      Sample input, ``overrun`` and ``regs``
 ``sample_in_regs``
-``acq_front_capture``,      Acquisition front, ``capture``, ``aborts`` and ``refusals``
-``acq_front_aborts``,
-``acq_front_refusals``
+``acq_front_capture``,      Acquisition front, ``capture``, ``aborts``, ``refusals``,
+``acq_front_aborts``,       ``resets`` and ``search_errors``, and the tone search
+``acq_front_refusals``,     ``search_16_late`` with its stimulus script run first
+``acq_front_resets``,
+``acq_front_search_errors``,
+``acq_front_search_16_late``
 ``fft_corr_found``          FFT correlator, case ``found``, checked by its script
 ``cal_seq``, ``cal_gen``    Calibration sequencer, and generator checked by its script
 ``async_fifo``,             Common library FIFOs
@@ -888,11 +913,24 @@ folder (the unit builds repeated with ``coverage.py --reuse`` after their
 source lists gained the shared testbench classes and the split calibration
 run, then ``coverage.py --report-only`` over every run).
 
-The acquisition front stays below 90%, because its unit runs in the list
-capture, abort and refuse, and the search path (readback, mixer, resampler
-and the baseband RAM) runs only in the tone searches of its testbench and in
-the top-level acquisition tests. The tone searches need their stimulus
-script before the run, which the coverage runs do not yet call.
+The acquisition front was below 90% in this table, because its runs only
+captured, aborted and refused, and the search path (readback, mixer,
+resampler and baseband RAM) ran in none of them. Its runs now also take the
+resets, the search errors and one tone search, whose stimulus script runs
+before the simulation and whose plus arguments it prints. The front's own
+runs alone then read 863 of 878 lines (98.3%) and 230 of 234 branches
+(98.3%), measured with ``coverage.py`` on the front's runs and
+``--report-only``. Without the tone search they read 93.4% and 93.2%. Each
+of four tone searches added the same lines, so one is kept. A tone search
+took 154 to 204 s under Verilator on a loaded machine, and resets and search
+errors 8 and 4 s. The figures of the other units and the totals were not
+measured again in this round, because the top-level builds and runs did not
+finish on the loaded machine (the small build's ``random`` run timed out after
+900 s, where it took 280 s before). The tone search runs without the sample
+comparison of ``acq_check.py``, since Verilator prints the signed member
+``i`` of ``bb_sample_t`` with the bits of ``q`` above it (788 for a sample of
+20 with ``q`` of 3). The testbench's own checks of the search still run, and
+``make test`` runs the comparison in the simulator.
 
 Cover points
 ------------
@@ -907,11 +945,41 @@ command whose staged block had that relation when the host decided it. The
 configuration covergroups are sampled only by ``constrained``. Every cross is
 a plain cross of two coverpoints.
 
-The top-level testbench samples these points in covergroups. Verilator runs
-them with ``--coverage-user``, and ``make coverage`` prints the hits of every
-bin from its coverage data, because ``get_coverage()`` returns 0 under
-Verilator. A bin that is not hit fails the target unless the exclusion file
-lists it with its reason.
+Every top-level test of ``make test`` samples these covergroups in the
+simulator. The simulator reports how many bins of a covergroup are hit but not
+which ones, so the testbench keeps its own count. Each covergroup is sampled
+through the macro ```JSH_SAMPLE(group, (arguments))`` (``dv/tb/jsh_cover_log.svh``),
+which calls ``sample()`` and notes the argument values with the number of
+times each set was seen, together with the bins hit and in all that
+``get_inst_coverage()`` returns. At the end of the run a ``final`` block writes
+these notes to the file named by ``+COVER_FILE``, which the top-level make
+targets set to ``cover.txt`` in the test's build folder.
+
+``make coverage`` then reads the covergroup declarations of ``dv/tb``
+(``dv/coverage/covergroups.py``) and bins the logged samples as the
+declarations say: value sets and ranges, array bins, ``iff`` conditions,
+``ignore_bins`` and crosses, with the constants taken from the packages and
+the testbench. A construct outside that set is refused, and so is a
+covergroup without sample arguments. For every test and covergroup the bins
+hit and in all must equal the simulator's own figures, and on the top-level
+Verilator runs every bin must equal Verilator's coverage data, so the
+script's binning is checked against both simulators on every CI run. The
+hits of all passing top-level tests of the list are summed. A test of the
+list that did not pass or left no file fails the target, except a known
+issue, which is named in the report and not counted.
+
+A new covergroup is counted without a change to the script. It is declared
+with ``with function sample(...)`` in a file of ``dv/tb``, its class is
+created in the environment next to ``jsh_coverage``, and it is sampled through
+```JSH_SAMPLE``. The script finds the declaration, lists its bins, and fails
+while any bin is neither hit, nor excluded as impossible, nor listed as a
+known issue. A ``sample()`` call in ``dv/tb`` outside the macro fails the
+target too, since its samples would never be counted.
+
+Bins that no test can hit stand in ``dv/coverage/exclusions.txt`` with the
+reason, and bins that a test could hit but none of the list does stand in
+``dv/coverage/unhit.txt`` with the test that would hit them. Any other bin
+left at 0 fails the target.
 
 The cover points of the plan map to covergroups as follows, and the new ones
 cover the acquisition front, the FFT correlator, calibration and the meander
@@ -951,178 +1019,106 @@ Run configuration              Every random field of ``constrained``            
                                                                                              ``channel_config``
 =============================  ============================================================  ==========================================
 
-The simulator counts no line or branch coverage and Verilator's
-``get_coverage()`` returns 0, so the per-bin hits come from the testbench
-built in Verilator with user coverage (``make -C dv/tb verilate BUILD=small
-VERILATOR_FLAGS=--coverage-user``). Each run writes its per-bin hits to a
-coverage file, and the table sums the hits of 27 runs on the small build, all of which
-passed: seed 1 of every error, limit and reset test of the table above except
-``reg_back_to_back`` and ``err_random_init``, of ``shared_slot``,
-``update_on_epoch``, ``meander_sync_min``, ``acq_slots``,
-``acq_abort_stall``, ``acq_abort_write_error``, ``acq_abort_overrun``,
-``acq_result_error`` and ``acq_read_error``, and ``constrained`` seeds 1 and
-9 to 12. Verilator's solver draws other
-configurations than the simulator's for the same seed, so the configuration
-bins of these runs differ from those of the CI seeds.
+The covergroups and what each samples:
 
-======================  ==================================  ========================================================================
-Covergroup              Sampled from                        Coverpoints, bins and hits
-======================  ==================================  ========================================================================
-``acq_result``          Acquisition result bursts (ID 2)    entries: cfar_fail_all 1, one 26, two 0, three 0, four 0.
-                        in memory                           two_in_one_row: seen 0. neighbour_rows_far_in_code: seen 0.
-``acq_status``          ``ACQ_STATUS`` reads                capture: idle 0, running 3035, complete 12, aborted 4. capture_abort:
-                                                            buffer_full 2, samples_dropped 1, generation_step 0, write_error 1,
-                                                            host_abort 0. search: idle 3045, running 0, done 4, aborted 2.
-                                                            search_error: result_write_error 1, readback_error 1. capture_draining:
-                                                            seen 1.
-``admission``           ``CMD_RESULT``, ``LOAD_KHZ`` and    events: start_refused_at_limit 11, start_accepted_one_below 14,
-                        ``REFUSAL`` reads                   rate_write_refused 5, core_write_refused 3.
-``axi_write``           Write bursts and their responses    source: capture 2331, records 1728, results 27. response: okay 4081,
-                        at the memory, ``AWREADY`` stalls   slverr 3, decerr 2. source_response: capture_x_decerr 0, capture_x_okay
-                                                            2330, capture_x_slverr 1, records_x_decerr 2, records_x_okay 1725,
-                                                            records_x_slverr 1, results_x_decerr 0, results_x_okay 26,
-                                                            results_x_slverr 1. stall: aw_over_1000_cycles 2.
-``band_config``         Each used band of a                 rate: rate_8 0, rate_8_to_16 2, rate_16368 0, rate_16_to_20 0,
-                        ``constrained`` run                 rate_20_to_30 0, rate_30_to_40 2, rate_40 1. samples_per_chip:
-                                                            fractional 5, whole 0. adc_width: bits[0] 2, bits[1] 1, bits[2] 2,
-                                                            bits[3] 0. adc_encoding: sign_magnitude 1, twos_complement 1,
-                                                            offset_binary 3. format: bits[0]_x_offset_binary 1,
-                                                            bits[0]_x_sign_magnitude 1, bits[0]_x_twos_complement 0,
-                                                            bits[1]_x_offset_binary 1, bits[1]_x_sign_magnitude 0,
-                                                            bits[1]_x_twos_complement 0, bits[2]_x_offset_binary 1,
-                                                            bits[2]_x_sign_magnitude 0, bits[2]_x_twos_complement 1,
-                                                            bits[3]_x_offset_binary 0, bits[3]_x_sign_magnitude 0,
-                                                            bits[3]_x_twos_complement 0. if_offset: below 3, plan 0, above 0.
-                                                            slot_range: first[0] 0, first[1] 2, first[2] 3, first[3] 0, first[4] 0.
-                                                            doppler_window: khz_5 1, khz_10 1, khz_20 2, khz_40 1. band_index: l1 5,
-                                                            l2 0.
-``bias_commit``         ``NCO_COMMIT`` writes against the   events: at_tic_count 3, one_below 1, while_pending 2, tic_off 1.
+======================  ==================================
+Covergroup              Sampled from
+======================  ==================================
+``acq_result``          Acquisition result bursts (ID 2)
+                        in memory
+``acq_status``          ``ACQ_STATUS`` reads
+``admission``           ``CMD_RESULT``, ``LOAD_KHZ`` and
+                        ``REFUSAL`` reads
+``axi_write``           Write bursts and their responses
+                        at the memory, ``AWREADY`` stalls
+``band_config``         Each used band of a
+                        ``constrained`` run
+``bias_commit``         ``NCO_COMMIT`` writes against the
                         last ``TIC_COUNT`` read,
                         ``REFUSAL``
-``cal_status``          ``CAL_STATUS`` reads                cal_phase: idle 0, waiting_s0 0, batch_running 0, between_batches 0,
-                                                            committing 0, stopping 0. cal_outcome: none 0, done 0, abort_host 0,
-                                                            abort_channel 0, abort_adc_reset 0, abort_input_lost 0, abort_timeout 0,
-                                                            abort_start 0. batch_count: first 0, second 0, later 0. s1: seen 0.
-``channel_config``      Each channel plan of a              loop_mode: closed 40, open 18. loop_profile: profiles[0] 13, profiles[1]
-                        ``constrained`` run                 16, profiles[2] 15, profiles[3] 14. mode_profile: closed_x_profiles[0]
-                                                            9, closed_x_profiles[1] 9, closed_x_profiles[2] 12, closed_x_profiles[3]
-                                                            10, open_x_profiles[0] 4, open_x_profiles[1] 7, open_x_profiles[2] 3,
-                                                            open_x_profiles[3] 4. spacing: chip_0_05 5, below_0_2 9, below_0_6 21,
-                                                            below_1 17, chip_1 6. signal: on_truth 48, code_offset 10.
-``channel_events``      ``CMD_RESULT`` of starts and        events: restart_after_busy 11, stop_tic_block_before 10,
-                        stops, TIC grid from the register   stop_tic_block_at 12, stop_tic_block_after 3,
-                        writes                              host_and_lost_stop_same_block 0.
-``command_block``       Staged block against the writer     start_block: late 2, edge_14_below 0, window 0, ahead 237. stop_block:
-                        block of the last ``IN_INDEX_LO``   one_below 3, at_writer 0, ahead 176. update_block: below 7, at_writer
-                        read, at ``CMD_RESULT``             11, ahead 40. outcome: refused 15, accepted 464. start_outcome:
-                                                            ahead_x_accepted 237, ahead_x_refused 0, edge_14_below_x_accepted 0,
-                                                            edge_14_below_x_refused 0, late_x_accepted 0, late_x_refused 2,
-                                                            window_x_accepted 0, window_x_refused 0. stop_outcome: ahead_x_accepted
-                                                            176, ahead_x_refused 0, at_writer_x_accepted 0, at_writer_x_refused 0,
-                                                            one_below_x_accepted 0, one_below_x_refused 3. update_outcome:
-                                                            ahead_x_accepted 40, ahead_x_refused 0, at_writer_x_accepted 11,
-                                                            at_writer_x_refused 0, below_x_accepted 0, below_x_refused 7.
-``input_fifo``          ``IN_STATUS`` and ``IN_DROPPED``    events: overrun_flag 5, dropped_one 0, dropped_several 4,
-                        reads                               dropped_saturated_report 0, generation_step 22.
-``interrupt``           Set bits of ``IRQ_STATUS`` reads    irq: cmd_refused 50, ch_error_stop 51, timebase_b0 51, timebase_b1 0,
-                                                            rec_drop 7, rec_axi_error 3, rec_threshold 2, symbol_overflow 0,
-                                                            acq_done 0, acq_error 5, cal_done 0, cal_abort 0, bias_committed 2.
-``meander``             ``MTM_CH``, ``MTM_FIFO`` and        events: symbol_sync 19, string_lock 0, string_unlock 0,
-                        ``MTM_FIFO_STATUS`` reads           polarity_inverted 0, candidate 0, fifo_entry 4, fifo_full 0,
-                                                            fifo_overflow 0.
-``record``              Records taken from the ring         record_type: tic 132, measurement 758, dump 628, string_epoch 0, status
-                                                            848. record_band: l1 2366, l2 0. type_band: dump_x_l1 628, dump_x_l2 0,
-                                                            measurement_x_l1 758, measurement_x_l2 0, status_x_l1 848, status_x_l2
-                                                            0, string_epoch_x_l1 0, string_epoch_x_l2 0, tic_x_l1 132, tic_x_l2 0.
-                                                            status_event: start 191, stop_host 153, stop_lost 0, stop_overrun 0,
-                                                            stop_input_lost 32, stop_cal_done 0, stop_cal_abort 0, coasted_dump 0,
-                                                            new_generation 217, dump_on_tic_sample 3, epoch_in_update_block 4.
-``record_path``         ``REC_STATUS``, ``REC_DROPPED``,    events: drop_fifo_full 3, drop_writer_stopped 3, ring_full 5,
-                        ``IRQ_STATUS`` reads, ring fill     wrap_inside_record 6, threshold 0, writer_stopped_slverr 2,
-                        and records across the ring end     writer_stopped_decerr 4.
-``refusal``             ``REFUSAL`` reads, code and window  refusal_code: config_rejected 8, start_late 1, busy 2, write_locked 11,
-                        of the address                      commit_late 2, bad_arg 3, not_active 0. refusal_window: nco 10,
-                                                            scheduler 8, loop 1, measurement 5, meander 0, acquisition 3,
-                                                            calibration 0.
-``reset_in_traffic``    Reset ports, and valids in the      events: core_reset 1, adc_reset_b0 4, adc_reset_b1 0,
-                        first cycle after each reset        register_access_first_cycle 1, sample_offered_first_cycle_b0 4,
-                                                            sample_offered_first_cycle_b1 0.
-``run_config``          Each ``constrained`` run            core_clock: nominal 2, reduced 3. tic_period: below_1ms 1, from_1ms 4.
-                                                            dump_records: off 0, on 5. status_records: off 2, on 3. record_types:
-                                                            off_x_off 0, off_x_on 0, on_x_off 2, on_x_on 3. aw_ready: heavy 2, light
-                                                            3, none 0. w_ready: heavy 3, light 2, none 0. response_delay: none 0,
-                                                            some 5. fault_kind: none 1, aw_stall 0, record_slverr 0, record_decerr
-                                                            1, adc_reset 3. load: below_limit 0, at_limit 0, past_limit 5. sync_min:
-                                                            one 3, eight 2, reset_value 0. length: short 5, long 0.
-``start_result``        ``CMD_RESULT`` read after a start   result: ok 237, config_rejected 11, start_late 2, busy 242, bad_arg 11.
-``stop_result``         ``CMD_RESULT`` read after a stop    result: ok 176, stop_late 6, bad_arg 0, not_active 4.
-``update_result``       ``CMD_RESULT`` read after an        result: ok 51, busy 0, update_late 7, bad_arg 4, not_active 1.
+``cal_status``          ``CAL_STATUS`` reads
+``channel_config``      Each channel plan of a
+                        ``constrained`` run
+``channel_events``      ``CMD_RESULT`` of starts and
+                        stops, TIC grid from the register
+                        writes
+``command_block``       Staged block against the writer
+                        block of the last ``IN_INDEX_LO``
+                        read, at ``CMD_RESULT``
+``input_fifo``          ``IN_STATUS`` and ``IN_DROPPED``
+                        reads
+``interrupt``           Set bits of ``IRQ_STATUS`` reads
+``meander``             ``MTM_CH``, ``MTM_FIFO`` and
+                        ``MTM_FIFO_STATUS`` reads
+``record``              Records taken from the ring
+``record_path``         ``REC_STATUS``, ``REC_DROPPED``,
+                        ``IRQ_STATUS`` reads, ring fill
+                        and records across the ring end
+``refusal``             ``REFUSAL`` reads, code and window
+                        of the address
+``reset_in_traffic``    Reset ports, and valids in the
+                        first cycle after each reset
+``run_config``          Each ``constrained`` run
+``start_result``        ``CMD_RESULT`` read after a start
+``stop_result``         ``CMD_RESULT`` read after a stop
+``update_result``       ``CMD_RESULT`` read after an
                         update
-``window_switch``       First ``MTM_CH`` read with symbol   coherent_length: ms_1 13, ms_2 4, ms_5 0, ms_10 2.
+``window_switch``       First ``MTM_CH`` read with symbol
                         sync, coherent length of the
                         channel's profile
-======================  ==================================  ========================================================================
+======================  ==================================
 
 Array bins are named by their index, so ``bits[0]`` of ``adc_width`` is a
-width of 1 bit. The record path's ``threshold`` bin was wired after this run,
-and ``rec_threshold`` of ``interrupt`` counts the same event. Of the 297 bins,
-185 were hit.
+width of 1 bit, and a cross bin joins its two bins with ``_x_``
+(``late_x_refused``).
 
-The bins left at 0 and their reasons:
+Three bins of ``command_block`` cannot occur and are excluded:
+``late_x_accepted`` of starts, ``one_below_x_accepted`` of stops and
+``below_x_accepted`` of updates. A command is judged against the writer block
+that the host read last, and the writer never moves back, so a block below
+that read is below the writer when the command arrives too. The refused
+crosses of the other blocks can occur, when the writer passes the staged
+block between the host's read and its command, and are listed as known
+issues.
 
-==========================================  ===============================================================
-Bins                                        Reason
-==========================================  ===============================================================
-Configuration bins of ``band_config``,      Only five ``constrained`` seeds ran in Verilator, and its
-``run_config`` and ``channel_config``       solver takes the first solutions it finds, so these runs drew
-                                            few rates, formats, slot ranges and memory settings. The 40 CI
-                                            seeds run in the simulator, which reports no per-bin hits
-Band 1 and L2 bins (``l2``,                 Only the small build was built in Verilator. The large-build
-``timebase_b1``, ``adc_reset_b1``,          tests and seeds need a second build of 24 to 36 minutes, which
-``sample_offered_first_cycle_b1``)          did not fit
-``cal_status``, ``cal_done``,               Only the calibration tests reach them (``cal_exact``,
-``cal_abort``, the calibration window of    ``cal_abort_*``, ``cal_refused``, ``cal_batch40``,
-``refusal``, ``stop_cal_done``,             ``cal_tracking``), and they were not run in Verilator, because
-``stop_cal_abort``, ``coasted_dump``        their make target runs the truth script first
-Capture ``idle``, search ``running``,       No ``ACQ_STATUS`` read of the acquisition tests run here fell
-``acq_done``                                before the first capture or while a search ran, and they wait
-                                            on ``ACQ_STATUS``, not ``IRQ_STATUS``
-Capture aborts ``generation_step`` and      ``acq_abort_adc_reset`` and the host abort (op 3) were not run
-``host_abort``, refusal ``not_active``      in Verilator. The acquisition front's unit tests cover every
-                                            cause and refusal (``acq_front_aborts``,
-                                            ``acq_front_refusals``)
-``acq_result`` entries 2 to 4, two in one   The searches run here had one satellite per slot.
-row, neighbouring rows                      ``acq_antipodal`` and the correlator's unit tests
-                                            (``fft_corr_two``, ``fft_corr_between``) place two
-DECERR on capture and result writes         The acquisition error tests answer SLVERR only
-Start ``edge_14_below`` and ``window``,     Not hit in these runs. ``constrained`` keeps its probes two
-stop ``at_writer``                          blocks clear of the edges so that timing cannot change the
-                                            expected code, and a directed test that stages these edges
-                                            against the index it has just read is missing
-``late_x_accepted``,                        Cannot occur: a late code needs a block below the writer, and
-``one_below_x_accepted``,                   an accepted one a block at or above it, while the bins only
-``below_x_accepted``, ``ahead_x_refused``   take accepted and late results and the writer never moves back
-and the other refused crosses of
-``command_block``
-``stop_result`` BAD_ARG, ``update_result``  Not hit in these runs. ``constrained`` draws a stop past the
-BUSY                                        build in some seeds. No test aims at an update refused with
-                                            BUSY, which needs an update below W that no lane has taken
-``dropped_one``                             Every overrun of the tests drops more than one sample per
-                                            report
-``dropped_saturated_report``                A saturated count needs 65,535 ADC cycles without a core read
-``host_and_lost_stop_same_block``,          LOST needs a C/N0 period of 50 ms, beyond 20 ms of signal, and
-``stop_lost``                               an OVERRUN stop needs a lane that falls behind at an admitted
-``stop_overrun``                            load (Error, limit and reset tests)
-``symbol_overflow``, ``fifo_full``,         The symbol FIFO fills after 256 symbols, 2.56 s for one
-``fifo_overflow``                           channel (``meander_overflow`` on the unit)
-``string_lock``, ``string_unlock``,         Need a time mark, which no top-level test reaches
-``polarity_inverted``, ``candidate``,       (``meander_mark_flip``, ``meander_polarity`` and the
-``string_epoch``                            ``meander_uc4`` tests on the unit)
-``window_switch`` 5 ms                      No channel that reached sync in these runs used a profile
-                                            with 5 ms
-Refusal in the meander window               ``meander_window`` was not run in Verilator
-``record_path`` ``threshold``               Wired after this run (above)
-==========================================  ===============================================================
+The bins were counted over 32 top-level tests of the list, run with their
+commands of the list (``dv/run_tests`` with the test names) and then
+``coverage.py --report-only --partial``: seed 1 of ``err_cmd_results``,
+``err_admission``, ``err_update_late``, ``err_bias_commit``,
+``err_record_slverr``, ``err_record_stall``, ``err_ring_full``,
+``err_restart``, ``err_stop_tic``, ``err_fifo_overrun``, ``err_reset_adc``,
+``err_reset_core`` and ``err_overrun_long``, ``acq_slots``,
+``acq_antipodal``, ``acq_abort_stall``, ``acq_abort_adc_reset``,
+``acq_result_error`` and ``acq_read_error``, ``cal_exact``,
+``cal_abort_channel``, ``cal_refused`` and ``cal_abort_timeout``,
+``meander_window`` and ``meander_switch``, all on the small build,
+``constrained`` seeds 1 to 3 of the small build and seed 1 of the large one,
+and ``cal_abort_band``, ``reg_back_to_back`` and ``one_channel`` of the large
+build. All passed. They hit 207 of the 297 bins, the script's count of bins
+hit and in all equalled the simulator's for every covergroup of every test,
+3 bins are excluded as impossible, and the other 87 are listed in
+``dv/coverage/unhit.txt``. Of those, 46 name tests of the list that were not
+among the 32 (most of them configuration bins of the other ``constrained``
+seeds, then the large build's reset and time-base tests and the other
+calibration tests), 29 need a directed test that the list lacks, and 12 need
+more than the 20 ms of signal of a top-level test. ``make test`` followed by ``make coverage`` counts the whole list.
+
+Sampling through the log costs no wall time that could be measured. Each
+test was run before and after the change side by side on a machine with a
+load of about 38 on 8 cores:
+
+===============================  ======================  ======================
+Test (small build, seed 1)       Before: wall, CPU       After: wall, CPU
+===============================  ======================  ======================
+``constrained``                  50.0 s, 35.2 s          50.9 s, 34.7 s
+``err_record_stall``             44.4 s, 35.6 s          43.0 s, 39.9 s
+``err_record_stall`` again       62.7 s, 35.6 s          63.8 s, 40.4 s
+===============================  ======================  ======================
+
+These runs logged 541 and 323 samples. The CPU time of ``err_record_stall``
+rose by 4 to 5 s with the same wall time, while that of ``constrained`` fell,
+so the difference lies within what the load moves, and it was not measured on
+an idle machine.
 
 Mutants
 -------
