@@ -925,8 +925,10 @@ of four tone searches added the same lines, so one is kept. A tone search
 took 154 to 204 s under Verilator on a loaded machine, and resets and search
 errors 8 and 4 s. The figures of the other units and the totals were not
 measured again in this round, because the top-level builds and runs did not
-finish on the loaded machine (the small build's ``random`` run timed out after
-900 s, where it took 280 s before). The tone search runs without the sample
+finish on the loaded machine at first (the small build's ``random`` run timed
+out after 900 s, where it took 280 s before). Run again alone it passed in
+319 s, and its time limit is now 1800 s, so that a loaded machine does not
+fail it. The tone search runs without the sample
 comparison of ``acq_check.py``, since Verilator prints the signed member
 ``i`` of ``bb_sample_t`` with the bits of ``q`` above it (788 for a sample of
 20 with ``q`` of 3). The testbench's own checks of the search still run, and
@@ -1102,6 +1104,8 @@ among the 32 (most of them configuration bins of the other ``constrained``
 seeds, then the large build's reset and time-base tests and the other
 calibration tests), 29 need a directed test that the list lacks, and 12 need
 more than the 20 ms of signal of a top-level test. ``make test`` followed by ``make coverage`` counts the whole list.
+On the small build's ``random`` run of ``make coverage`` the script's count
+of all 297 bins equalled Verilator's.
 
 Sampling through the log costs no wall time that could be measured. Each
 test was run before and after the change side by side on a machine with a

@@ -71,7 +71,8 @@ class jsh_cover_log;
       $fdisplay(file, "sample %s %0d %s", key.substr(0, space - 1), samples[key],
                 key.substr(space + 1, key.len() - 1));
     end
-    foreach (covered[group]) $fdisplay(file, "bins %s %0d %0d", group, covered[group], total[group]);
+    foreach (covered[group])
+      $fdisplay(file, "bins %s %0d %0d", group, covered[group], total[group]);
     $fclose(file);
   endfunction
 endclass

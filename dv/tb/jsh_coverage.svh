@@ -452,15 +452,17 @@ class jsh_coverage;
     foreach (cfg.bands[b]) begin
       if (!cfg.bands[b].used) continue;
       `JSH_SAMPLE(band_config, (cfg.bands[b].rate_khz, cfg.bands[b].rate_khz % 511 == 0,
-                         cfg.bands[b].width, cfg.bands[b].encoding, cfg.bands[b].if_offset_khz,
-                         cfg.bands[b].first_slot, cfg.bands[b].doppler_khz, b))
+                                cfg.bands[b].width, cfg.bands[b].encoding,
+                                cfg.bands[b].if_offset_khz, cfg.bands[b].first_slot,
+                                cfg.bands[b].doppler_khz, b))
     end
     `JSH_SAMPLE(run_config, (cfg.core_khz, cfg.tic_us, cfg.dump_records, cfg.status_records,
-                      cfg.aw_ready_pct, cfg.w_ready_pct, cfg.b_delay_max, int'(cfg.fault),
-                      cfg.load_choice, cfg.sync_minimum, cfg.long_run))
+                             cfg.aw_ready_pct, cfg.w_ready_pct, cfg.b_delay_max, int'(cfg.fault),
+                             cfg.load_choice, cfg.sync_minimum, cfg.long_run))
     foreach (cfg.plans[p])
-      `JSH_SAMPLE(channel_config, (cfg.plans[p].mode, cfg.plans[p].profile, cfg.plans[p].half_spacing,
-                            cfg.plans[p].code_offset_quarters != 0))
+      `JSH_SAMPLE(channel_config, (cfg.plans[p].mode, cfg.plans[p].profile,
+                                   cfg.plans[p].half_spacing,
+                                   cfg.plans[p].code_offset_quarters != 0))
   endfunction
 
   function int window_of(bit [15:0] addr);
@@ -558,8 +560,8 @@ class jsh_coverage;
         dropped_before = data;
       end
       WIN_ACQ + REG_ACQ_STATUS:
-      `JSH_SAMPLE(acq_status, (int'(data[1:0]), int'(data[6:4]), int'(data[9:8]), int'(data[13:12]),
-                        data[2]))
+      `JSH_SAMPLE(acq_status, (int'(data[1:0]), int'(data[6:4]), int'(data[9:8]),
+                               int'(data[13:12]), data[2]))
       WIN_MTM + REG_MTM_FIFO: if (data != 0) `JSH_SAMPLE(meander, (5))
       WIN_MTM + REG_MTM_FIFO_STATUS: begin
         if (data[8:0] >= 256) `JSH_SAMPLE(meander, (6))
@@ -584,7 +586,8 @@ class jsh_coverage;
     bit [15:0] addr;
     addr = data[31:16];
     `JSH_SAMPLE(refusal, (int'(data[3:0]), window_of(addr)))
-    if (data[3:0] == CMD_CONFIG_REJECTED && addr == WIN_SCHED + REG_CORE_KHZ) `JSH_SAMPLE(admission, (3))
+    if (data[3:0] == CMD_CONFIG_REJECTED && addr == WIN_SCHED + REG_CORE_KHZ)
+      `JSH_SAMPLE(admission, (3))
     else if (data[3:0] == CMD_CONFIG_REJECTED && window_of(addr) == 4) `JSH_SAMPLE(admission, (2))
     if (data[3:0] == CMD_BUSY && window_of(addr) == 2) `JSH_SAMPLE(bias_commit, (2))
   endfunction

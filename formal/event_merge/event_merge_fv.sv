@@ -95,6 +95,7 @@ module event_merge_fv
   logic [STAGES-1:0] stage_valid;
   logic [SOURCES-1:0][SEQ_W-1:0] next_number;
   logic stages_in_order;
+  logic [ADDR_W-1:0] stage_address;
 
   always_comb begin
     stage_event[0] = dut.u_fifo.out_data_r;
@@ -104,8 +105,8 @@ module event_merge_fv
     stage_event[2] = dut.u_fifo.g_ram.u_ram.g_flops.rdata_r;
     stage_valid[2] = dut.u_fifo.g_ram.pending_r;
     for (int entry = 0; entry < DEPTH; entry++) begin
-      stage_event[3+entry] =
-          dut.u_fifo.g_ram.u_ram.g_flops.mem_r[ADDR_W'(dut.u_fifo.g_ram.rd_addr_r + ADDR_W'(entry))];
+      stage_address = ADDR_W'(dut.u_fifo.g_ram.rd_addr_r + ADDR_W'(entry));
+      stage_event[3+entry] = dut.u_fifo.g_ram.u_ram.g_flops.mem_r[stage_address];
       stage_valid[3+entry] = entry < int'(dut.u_fifo.g_ram.ram_count_r);
     end
     next_number = taken_r;
