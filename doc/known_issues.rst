@@ -281,7 +281,7 @@ Covergroup bins not hit                         The bins in ``dv/coverage/unhit.
                                                 20 ms, the start and stop edges as the bins judge them,
                                                 which need a directed test, and three or four CFAR entries
                                                 in one result
-Covergroup bin list from part of the tests      ``dv/coverage/unhit.txt`` was drawn up from 32 of the 155
+Covergroup bin list from part of the tests      ``dv/coverage/unhit.txt`` was drawn up from 32 of the 157
                                                 top-level tests of the list and the reasons of the
                                                 Verification plan, because the whole list did not fit the
                                                 session. The first full ``make test`` and ``make

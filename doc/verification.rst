@@ -838,34 +838,34 @@ windows in a few seconds. The C++ is compiled without optimization to keep
 the top-level builds short. A run passes under the same rule as in the test
 list (exit 0, a PASS line and no FAIL line).
 
-==========================  ==========================================================
-Run                         Testbench and arguments
-==========================  ==========================================================
-``top_random_small``        Top level, small build, ``random``, seed 7, 2 ms of signal
-``top_registers_large``     Top level, large build, ``reg_back_to_back``, seed 1
-``sched``                   Lane scheduler, large build
-``loop_smoke``,             Loop processor, ``smoke`` and ``cal``, seed 1
+==============================  ==========================================================
+Run                             Testbench and arguments
+==============================  ==========================================================
+``top_random_small``            Top level, small build, ``random``, seed 7, 2 ms of signal
+``top_registers_large``         Top level, large build, ``reg_back_to_back``, seed 1
+``sched``                       Lane scheduler, large build
+``loop_smoke``,                 Loop processor, ``smoke`` and ``cal``, seed 1
 ``loop_cal``
-``meander_random``          Meander and time-mark unit, ``random``, seed 2
-``lane_edges``,             Correlator lane, ``edges`` and ``abandon``
+``meander_random``              Meander and time-mark unit, ``random``, seed 2
+``lane_edges``,                 Correlator lane, ``edges`` and ``abandon``
 ``lane_abandon``
-``nco``                     Slot NCO bank
-``meas``                    Measurement unit
-``host_regs``,              Register slave and AXI master
+``nco``                         Slot NCO bank
+``meas``                        Measurement unit
+``host_regs``,                  Register slave and AXI master
 ``axi_master``
-``sample_in_overrun``,      Sample input, ``overrun`` and ``regs``
+``sample_in_overrun``,          Sample input, ``overrun`` and ``regs``
 ``sample_in_regs``
-``acq_front_capture``,      Acquisition front, ``capture``, ``aborts``, ``refusals``,
-``acq_front_aborts``,       ``resets`` and ``search_errors``, and the tone search
-``acq_front_refusals``,     ``search_16_late`` with its stimulus script run first
+``acq_front_capture``,          Acquisition front, ``capture``, ``aborts``, ``refusals``,
+``acq_front_aborts``,           ``resets`` and ``search_errors``, and the tone search
+``acq_front_refusals``,         ``search_16_late`` with its stimulus script run first
 ``acq_front_resets``,
 ``acq_front_search_errors``,
 ``acq_front_search_16_late``
-``fft_corr_found``          FFT correlator, case ``found``, checked by its script
-``cal_seq``, ``cal_gen``    Calibration sequencer, and generator checked by its script
-``async_fifo``,             Common library FIFOs
+``fft_corr_found``              FFT correlator, case ``found``, checked by its script
+``cal_seq``, ``cal_gen``        Calibration sequencer, and generator checked by its script
+``async_fifo``,                 Common library FIFOs
 ``sync_fifo``
-==========================  ==========================================================
+==============================  ==========================================================
 
 Every exclusion stands in ``dv/coverage/exclusions.txt`` with its reason. It
 excludes the simulation models of the PDK macros, the assertion blocks
@@ -874,19 +874,16 @@ case items of the generated constant tables (their ``default`` arms
 included), whose words a run reads as the signal decides. The logic around
 each table stays measured, and so does every other ``default`` arm.
 
-The figures below come from ``make coverage`` on eight cores (``--jobs 8``),
-which took 26 minutes of wall time and 28 minutes of CPU time while other
-jobs kept the machine at a load of 20 to 50. The C++ builds of the two
-top-level testbenches took 15 and 16 minutes of that wall time. Three runs of
-that first pass failed and were repeated on the same builds with
-``coverage.py --reuse``: the top-level ``random`` runs stopped after 1 ms,
-which ``random`` refuses as too short, and the generator's samples went to
-the run's own log. The large build's ``random`` run then passed with 2 ms of
-signal but took 530 s of CPU time, so the large build now runs
-``reg_back_to_back`` instead (11 s), and the figures are those of the run
-list above. On an idle machine the longest chain, the small top-level build
-and its 280 s run, should stay within about eight minutes. That was not
-measured.
+The figures below come from ``coverage.py`` with its whole run list on two
+jobs (``--jobs 2 --reuse --partial``), on a machine that other jobs kept at a
+load of 20 to 38 on 8 cores. It took 29 minutes of wall time. The small
+top-level build was kept from a first pass, where it took 9 minutes, and was
+compiled before the FIFO lemmas of the event merge proof were added, which
+moved no line of logic. The large top-level build took 8 minutes, the small
+build's ``random`` run 933 s beside the unit builds and 319 s alone, and the
+tone search 70 s. The covergroup part of the report read the samples of the
+32 top-level tests of Cover points (below), so ``--partial`` let it pass
+without the rest of the list.
 
 =======================  ===================  ===================
 Unit                     Lines                Branches
@@ -900,39 +897,29 @@ Loop processor           895 of 921, 97.2%    294 of 312, 94.2%
 Meander and time mark    398 of 431, 92.3%    172 of 186, 92.5%
 Measurement              477 of 497, 96.0%    140 of 150, 93.3%
 Host interface           223 of 223, 100%     82 of 82, 100%
-Acquisition front        727 of 878, 82.8%    182 of 234, 77.8%
+Acquisition front        863 of 878, 98.3%    230 of 234, 98.3%
 FFT correlator           626 of 640, 97.8%    177 of 184, 96.2%
 Calibration              695 of 728, 95.5%    176 of 182, 96.7%
 Top and event chain      48 of 48, 100%       18 of 18, 100%
-Total                    6,040 of 6,370,      1,820 of 1,960,
-                         94.8%                92.9%
+Total                    6,176 of 6,370,      1,868 of 1,960,
+                         97.0%                95.3%
 =======================  ===================  ===================
 
-The table is that of the merged RTL, from the same run list in one work
-folder (the unit builds repeated with ``coverage.py --reuse`` after their
-source lists gained the shared testbench classes and the split calibration
-run, then ``coverage.py --report-only`` over every run).
-
-The acquisition front was below 90% in this table, because its runs only
-captured, aborted and refused, and the search path (readback, mixer,
-resampler and baseband RAM) ran in none of them. Its runs now also take the
-resets, the search errors and one tone search, whose stimulus script runs
-before the simulation and whose plus arguments it prints. The front's own
-runs alone then read 863 of 878 lines (98.3%) and 230 of 234 branches
-(98.3%), measured with ``coverage.py`` on the front's runs and
-``--report-only``. Without the tone search they read 93.4% and 93.2%. Each
-of four tone searches added the same lines, so one is kept. A tone search
-took 154 to 204 s under Verilator on a loaded machine, and resets and search
-errors 8 and 4 s. The figures of the other units and the totals were not
-measured again in this round, because the top-level builds and runs did not
-finish on the loaded machine at first (the small build's ``random`` run timed
-out after 900 s, where it took 280 s before). Run again alone it passed in
-319 s, and its time limit is now 1800 s, so that a loaded machine does not
-fail it. The tone search runs without the sample
-comparison of ``acq_check.py``, since Verilator prints the signed member
-``i`` of ``bb_sample_t`` with the bits of ``q`` above it (788 for a sample of
-20 with ``q`` of 3). The testbench's own checks of the search still run, and
-``make test`` runs the comparison in the simulator.
+Every unit reaches 90%. The acquisition front read 82.8% and 77.8% before,
+because its runs only captured, aborted and refused, and the search path
+(readback, mixer, resampler and baseband RAM) ran in none of them. Its runs
+now also take the resets, the search errors and one tone search, whose
+stimulus script runs before the simulation and whose plus arguments it
+prints. Without the tone search the front reads 93.4% and 93.2%, and each of
+four tone searches tried added the same lines, so one is kept. No top-level
+test was added to the run list: the front's unit runs reach the figure above,
+and a top-level run under Verilator costs about 5 to 15 minutes per 2 ms of
+signal on such a machine. The tone search runs without the sample comparison
+of ``acq_check.py``, since Verilator prints the signed member ``i`` of
+``bb_sample_t`` with the bits of ``q`` above it (788 for a sample of 20 with
+``q`` of 3). The testbench's own checks of the search still run, and ``make
+test`` runs the comparison in the simulator. The ``random`` run's time limit
+is now 1800 s, so that a loaded machine does not fail it.
 
 Cover points
 ------------
