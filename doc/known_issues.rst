@@ -170,10 +170,13 @@ Meander model independence                      ``jsh_mtm_model`` was written fr
                                                 testbench (``dv/unit/meander``) still runs a separate model of
                                                 its own, which was not rewritten that way
 Tones that clip the baseband                    A CW tone more than about 5 dB above the baseband noise clips
-                                                the 8-bit baseband at the ``ACQ_SHIFT`` that suits the noise
-                                                (``make -C dv/unit/fft_detect tone_clipped`` reports its losses
-                                                and wrong entries at +10 and +13 dB). The result record now
-                                                counts the clipped outputs of the slot, and software must raise
+                                                the 8-bit baseband at the ``ACQ_SHIFT`` that suits the noise.
+                                                At +10 dB it cost a 45 dB-Hz satellite 0.8 to 2.3 dB, a 39.5
+                                                dB-Hz satellite was missed in 1 of 32 trials and 4 entries at
+                                                a wrong cell passed CFAR. At +13 dB the loss was 2.9 to 5.3 dB,
+                                                19 of 32 were missed and 29 wrong entries passed (``make -C
+                                                dv/unit/fft_detect tone_clipped``). The result record counts
+                                                the clipped outputs of the slot, and software must raise
                                                 ``ACQ_SHIFT`` for such a slot and search it again
 Satellites far above 60 dB-Hz in the search     At the nominal baseband level their strongest bins reach the
                                                 excision cap from about 61 dB-Hz and are excised in most blocks

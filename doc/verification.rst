@@ -627,10 +627,10 @@ sharp-triangle curve (37.30 dB-Hz) made the design look better than it was.
 
 The many trials run on the NumPy twin only. With the band-limited code frame
 and the excision, the design agreed with the model and the twin on every
-record word of the eight trials of ``acq_corr_rtl``, and the model with the
-twin on those of ``acq_model_numpy``, both run on a merge with the model's
-branch. ``acq_corr_rtl_stats`` and ``acq_corr_rtl_chain`` were not run on
-this arithmetic.
+record word of the 56 trials of ``acq_corr_rtl_stats`` and the eight of
+``acq_corr_rtl``, and the model with the twin on those of
+``acq_model_numpy``, all run on a merge with the model's branch.
+``acq_corr_rtl_chain`` was not run on this arithmetic.
 
 Top-level acquisition tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
