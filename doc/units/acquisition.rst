@@ -1030,18 +1030,20 @@ Detection
 
 Against the noncentral chi-square curve for the same cells and threshold (10
 blocks, 21 rows, ``cfar_alpha`` = 1,042), the Pd 0.9 point of this arithmetic
-lies as follows, at 100 trials a point (Verification plan, Detection
-statistics, where the runs and the losses are given):
+lies as follows, at 200 trials a point on a cell and 100 with uniform
+placement (Verification plan, Detection statistics, where the runs and the
+losses are given):
 
 =================================  ==========================  =============  ========
 Satellites                         Curve                       Pd 0.9 point   Distance
 =================================  ==========================  =============  ========
-On a cell and row                  Curve of a cell, 36.33      37.00 dB-Hz    +0.67 dB
+On a cell and row                  Curve of a cell, 36.33      37.22 dB-Hz    +0.90 dB
 Uniform in code and Doppler        Placed curve, 36.76         37.58 dB-Hz    +0.82 dB
 Uniform in code and Doppler        Curve of a cell, 36.33      37.58 dB-Hz    +1.25 dB
 =================================  ==========================  =============  ========
 
-Both meet the 1 dB of the requirement. The placed curve takes the
+Both meet the 1 dB of the requirement, the first with little margin. The
+placed curve takes the
 band-limited correlation of the code frame, and the last row is the distance
 to the unshifted ideal curve. With a code frame of whole chips and the
 product blanked past 13 bits, as before, the loss of a satellite on a cell
