@@ -168,7 +168,7 @@ its current result is given in the verification plan.
      - ``fft_corr_found`` (a delay that lands in an odd cell), ``acq_corr_rtl_stats``,
        ``acq_detect_short``, ``acq_detect_centre_short`` and ``make -C
        dv/unit/fft_detect detect`` and ``detect_centre``. With the satellite
-       on a cell the Pd 0.9 point sits 0.67 dB from the curve of a cell, and
+       on a cell the Pd 0.9 point sits 0.90 dB from the curve of a cell, and
        with uniform placement 0.82 dB from the band-limited placed curve
    * - DR-12
      - Medium

@@ -92,8 +92,8 @@ Item                                            Reason
                                                 runs of ``loop_jitter`` and ``loop_jitter_seeds`` pass
 ``acq_detect_centre_short``                     Fails on the 1 dB distance to the curve of a cell: with 60
                                                 trials a point (seed 2) the Pd 0.9 point reads 37.40 dB-Hz,
-                                                +1.07 dB. ``detect_centre`` with 100 trials a point (seed 3)
-                                                reads +0.67 dB, and the Pd of a whole-dB point at 60 trials
+                                                +1.07 dB. ``detect_centre`` with 200 trials a point (seed 3)
+                                                reads +0.90 dB, and the Pd of a whole-dB point at 60 trials
                                                 has a 95% interval of about +/-0.1, which moves the
                                                 interpolated point by up to about 0.3 dB
 ``top_cal_run_small``, ``top_cal_run_large``    Use case 3 (above)
@@ -189,9 +189,9 @@ Detection trials and the front's own band      The detection trials cut their ba
                                                 own kernel instead (30 trials in one row at 45 dB-Hz) lost
                                                 0.22 dB more on a cell, from noise that the kernel's wide
                                                 transition folds into the band, which would bring the on-cell
-                                                figure to about +0.9 dB. ``detect_chain``, which runs 2-bit
-                                                samples through the front's arithmetic, was not repeated on
-                                                this arithmetic
+                                                figure to about +1.1 dB, past the 1 dB. ``detect_chain``, which
+                                                runs 2-bit samples through the front's arithmetic, was not
+                                                repeated on this arithmetic
 Tones and wrong entries                         ``acq_tone`` runs 8 trials a point. Without the test on bins
                                                 loud in two blocks in a row, one entry at a wrong cell passed
                                                 CFAR by 6% with a tone 5 dB above the noise, so the false-alarm

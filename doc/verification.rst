@@ -554,7 +554,7 @@ union bound on the slot rate.
 The figures below are of the arithmetic with the band-limited code frame and
 the bin excision, with fewer trials than the targets' defaults because of the
 time the runs take. The runs were ``make -C dv/unit/fft_detect detect_centre
-DETECT_CN0='36 37 38 39' DETECT_TRIALS=100 NOISE_TRIALS=100`` and ``make -C
+DETECT_CN0='36 37 38 39' DETECT_TRIALS=200 NOISE_TRIALS=100`` and ``make -C
 dv/unit/fft_detect detect DETECT_CN0='36 37 38 39' DETECT_TRIALS=100
 NOISE_TRIALS=100``, and both printed PASS. Of the short runs of the test
 list, ``acq_detect_short`` (seed 2, 60 trials a point) put the uniform Pd 0.9
@@ -566,9 +566,9 @@ cell at 37.40 dB-Hz, +1.07 dB from the curve of a cell, and still fails
 =============================================  =============================  ===========================================
 Figure                                         Result                         Measured by
 =============================================  =============================  ===========================================
-On a cell and row: Pd at 36, 37, 38 and        0.58, 0.90, 0.95 and 1.00      ``detect_centre`` as above
-39 dB-Hz                                       (100 trials each)
-On a cell and row: Pd 0.9 point                37.00 dB-Hz, +0.67 dB from     the same
+On a cell and row: Pd at 36, 37, 38 and        0.600, 0.880, 0.970 and        ``detect_centre`` as above
+39 dB-Hz                                       1.000 (200 trials each)
+On a cell and row: Pd 0.9 point                37.22 dB-Hz, +0.90 dB from     the same
                                                the curve of a cell
                                                (36.33 dB-Hz)
 Uniform: Pd at 36, 37, 38 and 39 dB-Hz         0.53, 0.79, 0.98 and 1.00      ``detect`` as above
@@ -580,7 +580,8 @@ Uniform: Pd 0.9 point                          37.58 dB-Hz, +0.82 dB from     th
 False alarms per slot search, these runs       0 of 200                       both runs above
 =============================================  =============================  ===========================================
 
-At 100 trials a point the Pd 0.9 point moves by about 0.2 dB from run to
+The first 100 trials of each point on a cell put the point at 37.00 dB-Hz
+(+0.67 dB), so at 100 trials a point it moves by about 0.2 dB from run to
 run. The per-cell tail of the noise-only searches follows the chi-square
 tail, within 5% down to 7e-5 per cell and within 9% at 1.3e-5 (``detect``).
 The 200 noise-only searches cannot show 1e-3 per slot search by themselves,
@@ -611,7 +612,7 @@ All, fixed point                    0.90 dB
 
 The curve of a cell moved by 0.90 dB reaches Pd 0.9 at 37.23 dB-Hz, and the
 linear interpolation between whole dB-Hz points that ``acq_detect.py`` uses
-reads that curve 0.13 dB late, at 37.35 dB-Hz, against the 37.00 dB-Hz
+reads that curve 0.13 dB late, at 37.35 dB-Hz, against the 37.22 dB-Hz
 measured. In these trials the symbol boundary is always the meander flip in
 the middle of a data bit, because every trial starts in the first symbol of
 its bit. A flip at a uniform place in one block of ten costs 0.30 dB by
