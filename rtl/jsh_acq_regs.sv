@@ -92,7 +92,9 @@ module jsh_acq_regs
   logic  [     BAND_W-1:0] snap_band_r;
   logic  [   ACQ_MS_W-1:0] snap_ms_r;
   logic  [  CAP_LEN_W-1:0] snap_len_r;
-  logic  [  CAP_KHZ_W-1:0] snap_khz_r;
+  // One copy of the snapshot rate per multiplier of the rate check, since one
+  // register feeding both was its worst path
+  (* keep *) logic [CAP_KHZ_W-1:0] snap_khz_r[2];
   logic  [ AXI_ADDR_W-1:0] snap_addr_r;
 
   // Request decode
@@ -223,14 +225,14 @@ module jsh_acq_regs
       snap_band_r <= '0;
       snap_ms_r   <= '0;
       snap_len_r  <= '0;
-      snap_khz_r  <= '0;
+      snap_khz_r  <= '{default: '0};
       snap_addr_r <= '0;
     end else begin
       if (cap_go_r) begin
         snap_band_r <= cap_band_r;
         snap_ms_r   <= cap_ms_r;
         snap_len_r  <= cap_len_r;
-        snap_khz_r  <= cap_khz_r;
+        snap_khz_r  <= '{default: cap_khz_r};
         snap_addr_r <= cap_addr_r;
       end
       if (srch_go_r) begin
@@ -273,8 +275,8 @@ module jsh_acq_regs
   end
 
   always_ff @(posedge i_clk) begin
-    rate_low_r <= rate_r[RATE_HALF_W-1:0] * snap_khz_r;
-    rate_high_r <= rate_r[FREQ_W-1:RATE_HALF_W] * snap_khz_r;
+    rate_low_r <= rate_r[RATE_HALF_W-1:0] * snap_khz_r[0];
+    rate_high_r <= rate_r[FREQ_W-1:RATE_HALF_W] * snap_khz_r[1];
     rate_product_r <= RATE_PRODUCT_W'(rate_low_r) + {rate_high_r, RATE_HALF_W'(0)};
     rate_mismatch_r <= (rate_product_r < RATE_TARGET - RATE_TOLERANCE) ||
         (rate_product_r > RATE_TARGET + RATE_TOLERANCE);
