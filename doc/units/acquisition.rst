@@ -349,7 +349,8 @@ Timing
 ------
 
 Every stage of the front holds at most two 32-bit additions or one multiply of
-up to 13 x 10 bits. The register window copies the values of an accepted
+up to 13 x 10 bits, except the rate check, whose two 16 x 16 products each
+take a copy of the snapshot rate of their own. The register window copies the values of an accepted
 command one cycle after its checks, so the comparison of the start sample
 with the sample index drives only the command pulses. The capture compares
 each band's tap index with every value the next index can take as the tap is
