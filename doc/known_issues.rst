@@ -34,7 +34,15 @@ Core clock margin of 150 ps                     Every endpoint should keep 150 p
                                                 (Synthesis, Results). Runs move by 100 ps and more on the same
                                                 RTL, and earlier runs also put the resampler's stage 4 (+109.5
                                                 ps) and the capture buffer's skid register from the reset port
-                                                (+135.4 ps) under 150 ps
+                                                (+135.4 ps) under 150 ps. With the band-limited code frame,
+                                                the bin excision and the clipped count, one large run missed
+                                                the clock by 2.5 ps in the rate check of the acquisition
+                                                registers, which now gives each multiplier its own copy of the
+                                                snapshot rate. After that ``make synth-large`` gave +141.8 ps
+                                                (one endpoint of the measurement writer under 150 ps) and
+                                                ``make synth-small`` +86.8 ps twice (65 endpoints of the lane
+                                                scheduler's channel table), where the small run before the
+                                                copies gave +168.0 ps. Neither unit changed
 Coverage target, acquisition front              82.8% of lines and 77.8% of branches with ``make
                                                 coverage``, against 90% (the total is 94.8% and 92.9%).
                                                 The coverage runs of the front's testbench are capture,
@@ -304,7 +312,10 @@ Layout by unit                                  ``make pnr`` lays out each insta
                                                 the last changes of the release (the CORDIC at two cycles an
                                                 iteration, the split calibration run, the operand copies of
                                                 the fourth timing round) and were not repeated. Only the
-                                                measurement unit was laid out again
+                                                measurement unit was laid out again. The equivalence of the
+                                                synthesized netlists with the RTL and the layouts were not
+                                                repeated after the band-limited code frame, the bin excision
+                                                and the clipped count
 Macro LEFs changed for layout                   The flow reads copies of the platform's macro LEFs whose M4
                                                 supply rails start 0.120 um from the macro edges instead of
                                                 0.048 um (``syn/macro_lef.py``), since the router could not
