@@ -34,7 +34,15 @@ Core clock margin of 150 ps                     Every endpoint should keep 150 p
                                                 (Synthesis, Results). Runs move by 100 ps and more on the same
                                                 RTL, and earlier runs also put the resampler's stage 4 (+109.5
                                                 ps) and the capture buffer's skid register from the reset port
-                                                (+135.4 ps) under 150 ps
+                                                (+135.4 ps) under 150 ps. With the band-limited code frame,
+                                                the bin excision and the clipped count, one large run missed
+                                                the clock by 2.5 ps in the rate check of the acquisition
+                                                registers, which now gives each multiplier its own copy of the
+                                                snapshot rate. After that ``make synth-large`` gave +141.8 ps
+                                                (one endpoint of the measurement writer under 150 ps) and
+                                                ``make synth-small`` +86.8 ps twice (65 endpoints of the lane
+                                                scheduler's channel table), where the small run before the
+                                                copies gave +168.0 ps. Neither unit changed
 Use case 3, calibration residual                Missed. The test signal now spreads the slots' code phases
                                                 (the spread bit of ``CAL_CHANNELS``), so that no other slot's
                                                 chip edge falls in a slot's early-minus-late window. A second
@@ -79,8 +87,8 @@ Item                                            Reason
                                                 runs of ``loop_jitter`` and ``loop_jitter_seeds`` pass
 ``acq_detect_centre_short``                     Fails on the 1 dB distance to the curve of a cell: with 60
                                                 trials a point (seed 2) the Pd 0.9 point reads 37.40 dB-Hz,
-                                                +1.07 dB. ``detect_centre`` with 100 trials a point (seed 3)
-                                                reads +0.67 dB, and the Pd of a whole-dB point at 60 trials
+                                                +1.07 dB. ``detect_centre`` with 200 trials a point (seed 3)
+                                                reads +0.90 dB, and the Pd of a whole-dB point at 60 trials
                                                 has a 95% interval of about +/-0.1, which moves the
                                                 interpolated point by up to about 0.3 dB
 ``top_cal_run_small``, ``top_cal_run_large``    Use case 3 (above)
@@ -151,10 +159,13 @@ Leaving PLL in sync against the RTL             The loop model check sends no sy
                                                 channels after their switches (small build, seed 1: 4 switches
                                                 sent, 2 applied by the loop)
 Tones that clip the baseband                    A CW tone more than about 5 dB above the baseband noise clips
-                                                the 8-bit baseband at the ``ACQ_SHIFT`` that suits the noise
-                                                (``make -C dv/unit/fft_detect tone_clipped`` reports its losses
-                                                and wrong entries at +10 and +13 dB). The result record now
-                                                counts the clipped outputs of the slot, and software must raise
+                                                the 8-bit baseband at the ``ACQ_SHIFT`` that suits the noise.
+                                                At +10 dB it cost a 45 dB-Hz satellite 0.8 to 2.3 dB, a 39.5
+                                                dB-Hz satellite was missed in 1 of 32 trials and 4 entries at
+                                                a wrong cell passed CFAR. At +13 dB the loss was 2.9 to 5.3 dB,
+                                                19 of 32 were missed and 29 wrong entries passed (``make -C
+                                                dv/unit/fft_detect tone_clipped``). The result record counts
+                                                the clipped outputs of the slot, and software must raise
                                                 ``ACQ_SHIFT`` for such a slot and search it again
 Satellites far above 60 dB-Hz in the search     At the nominal baseband level their strongest bins reach the
                                                 excision cap from about 61 dB-Hz and are excised in most blocks
@@ -167,9 +178,9 @@ Detection trials and the front's own band      The detection trials cut their ba
                                                 own kernel instead (30 trials in one row at 45 dB-Hz) lost
                                                 0.22 dB more on a cell, from noise that the kernel's wide
                                                 transition folds into the band, which would bring the on-cell
-                                                figure to about +0.9 dB. ``detect_chain``, which runs 2-bit
-                                                samples through the front's arithmetic, was not repeated on
-                                                this arithmetic
+                                                figure to about +1.1 dB, past the 1 dB. ``detect_chain``, which
+                                                runs 2-bit samples through the front's arithmetic, was not
+                                                repeated on this arithmetic
 Tones and wrong entries                         ``acq_tone`` runs 8 trials a point. Without the test on bins
                                                 loud in two blocks in a row, one entry at a wrong cell passed
                                                 CFAR by 6% with a tone 5 dB above the noise, so the false-alarm
@@ -289,7 +300,10 @@ Layout by unit                                  ``make pnr`` lays out each insta
                                                 the last changes of the release (the CORDIC at two cycles an
                                                 iteration, the split calibration run, the operand copies of
                                                 the fourth timing round) and were not repeated. Only the
-                                                measurement unit was laid out again
+                                                measurement unit was laid out again. The equivalence of the
+                                                synthesized netlists with the RTL and the layouts were not
+                                                repeated after the band-limited code frame, the bin excision
+                                                and the clipped count
 Macro LEFs changed for layout                   The flow reads copies of the platform's macro LEFs whose M4
                                                 supply rails start 0.120 um from the macro edges instead of
                                                 0.048 um (``syn/macro_lef.py``), since the router could not
