@@ -438,9 +438,8 @@ Offset                Name                    Acc   Fields
 ====================  ======================  ====  ==============================================================
 0x000                 ``CAL_CMD``             WO    [1:0] op (1 start, 2 abort), [4] band
 0x040 + 0x40 b        ``CAL_CHANNELS``        RW    [5:0] ``CAL_BASE``, first reserved channel; [11:8]
-                                                    ``CAL_COUNT``, channels per batch, 1 to 14; [12] spread,
-                                                    the code phase offsets of the test signal; [31:16] half
-                                                    spacing, units 2^-16 chip. Reset: 0, 14, 0, 3277 (0.1 chip)
+                                                    ``CAL_COUNT``, channels per batch, 1 to 14; [31:16] half
+                                                    spacing, units 2^-16 chip. Reset: 0, 14, 1638 (0.05 chip)
 0x04C + 0x40 b        ``CAL_LATENCY``         RW    [7:0] loopback delay in samples
 0x050 + 0x40 b        ``CAL_TIMEOUT``         RW    Timeout in core cycles, reset 8325000 (25 ms at 333 MHz)
 0x054 + 0x40 b        ``CAL_STATUS``          RO    [2:0] phase, [3] S1 seen, [7:4] outcome of the last run,
@@ -454,6 +453,8 @@ Offset                Name                    Acc   Fields
 0x070 + 0x40 b        ``CAL_BATCH_BLOCK_HI``  RO    Start block [39:32]
 0x074 + 0x40 b        ``CAL_END_LO``          RO    End of the calibration interval [31:0]
 0x078 + 0x40 b        ``CAL_END_HI``          RO    End [47:32]
+0x07C + 0x40 b        ``CAL_WINDOW``          RW    [7:0] epochs of each batch's window, 10 to 160 in steps of
+                                                    10, reset 20
 0x100 + 0x80 b + 4 i  ``CAL_CURVE_C1[i]``     RW    c1 of slot index i, signed, units 2^-16 chip, reset -62259
 0x140 + 0x80 b + 4 i  ``CAL_CURVE_C3[i]``     RW    c3 of slot index i, signed, units 2^-16 chip, reset 0
 ====================  ======================  ====  ==============================================================
@@ -473,8 +474,10 @@ order and refused with the first code that applies:
 Code                Refused when
 ==================  ===================================================================
 BAD_ARG             Band past the build, ``CAL_COUNT`` of 0 or above 14,
-                    ``CAL_BASE`` + ``CAL_COUNT`` above the channels of the build, or
-                    reserved channels that overlap those of the other band while it runs
+                    ``CAL_BASE`` + ``CAL_COUNT`` above the channels of the build,
+                    reserved channels that overlap those of the other band while it runs,
+                    ``CAL_WINDOW`` not a multiple of 10 from 10 to 160, or ``CAL_COUNT``
+                    above 10 with ``CAL_WINDOW`` not a multiple of 20
 CONFIG_REJECTED     10 x (L + ``CAL_COUNT`` x ``BAND_KHZ``) > 9 x NUM_LANES x
                     ``CORE_KHZ``, with L the admitted load of the scheduler
 BUSY                A run of the band is in progress, its generator does not yet read
@@ -484,8 +487,8 @@ COMMIT_LATE         The band's TIC is not enabled
 ==================  ===================================================================
 
 An abort of a band without a run is accepted and does nothing, an op other
-than 1 or 2 is refused with BAD_ARG, and a read of ``CAL_CMD`` returns 0. ``CAL_CHANNELS``, the curve registers,
-``CAL_LATENCY`` and ``CAL_TIMEOUT`` of a band are write-locked
+than 1 or 2 is refused with BAD_ARG, and a read of ``CAL_CMD`` returns 0. ``CAL_CHANNELS``, ``CAL_WINDOW``, the curve
+registers, ``CAL_LATENCY`` and ``CAL_TIMEOUT`` of a band are write-locked
 (WRITE_LOCKED) while a run of the band is in progress.
 
 A run ends with ``IRQ_CAL_DONE`` when it has committed its tables, or with

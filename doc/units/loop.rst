@@ -66,7 +66,7 @@ A start initialises the loop state as follows:
 * C/N0 is 0 and not yet valid, and the C/N0 period and the LOST count are
   cleared.
 
-The previous sample is set to the start sample, and the calibration epoch G0
+The previous sample is set to the start sample, and the calibration window w
 to ``i_cal_epoch0`` of the event's band.
 
 Channels in ``MODE_CAL`` are forwarded with state 3 (calibration), get no
@@ -351,9 +351,8 @@ Calibration mode
 ----------------
 
 A calibration channel tracks one slot of the looped-back test signal in open
-loop. We sum one window of the channel's first 16 whole epochs, after
-removing the slot's Hadamard sign from each dump, and then solve the slot's
-code offset and carrier phase. Each start solves once. The dumps before and
+loop. We sum one window of the channel's first EW whole epochs and then
+solve the slot's code offset and carrier phase. Each start solves once. The dumps before and
 after the window are forwarded and change nothing, and no calibration dump is
 coasted.
 
@@ -362,11 +361,10 @@ The sequencer drives these ports, one entry per band:
 ========================  ================  ==========================================================
 Port                      Width             Meaning
 ========================  ================  ==========================================================
-``i_cal_epoch0[b]``       4                 G0, the generator epoch modulo 16 in which the start sample
-                                            of the band's calibration channels falls (after the
-                                            ``CAL_LATENCY`` shift). Read at the start event.
-``i_cal_first_odd[b]``    1                 The slot number of slot index 0 is odd (bit 0 of
-                                            ``NCO_FIRST_SLOT``). Read at every dump.
+``i_cal_epoch0[b]``       4                 w, the window of the band's calibration channels in tens of
+                                            epochs less one (EW = 10 x (w + 1)). Read at the start event.
+``i_cal_first_odd[b]``    1                 Not used by the calibration solve since the test signal has
+                                            no signs. Kept on the port.
 ``i_cal_c1[b][i]``        32, signed        c1 of slot index i of the band, 2^-16 chip. Read during the
                                             solve of a channel with that slot index.
 ``i_cal_c3[b][i]``        32, signed        c3 of slot index i of the band, 2^-16 chip. Read during the
@@ -382,31 +380,23 @@ last result of the batch.
 Window
 ~~~~~~
 
-The dump with epoch field k closes channel epoch k - 1, whose generator epoch
-is g = G0 + k - 1. Its column is ``c = (G0 + k - 2) mod 16``, which equals
-``(g - 1) mod 16``, and g is odd exactly when c is even. The window takes the
-dumps with k = 2 to 17. The first dump (k = 1) covers a partial epoch and is
-left out. The signs repeat every 16 generator epochs, so any 16 consecutive
-columns are orthogonal and the window need not begin at column 0.
+The window length is ``EW = 10 x (w + 1)`` epochs, where w is
+``i_cal_epoch0`` of the channel's band read at the start event (0 to 15, so
+EW is 10 to 160). The dump with epoch field k closes channel epoch k - 1. The
+first dump (k = 1) closes the part of an epoch before the window, because the
+sequencer starts the channel just before its batch's window, and the window
+takes the dumps with k = 2 to EW + 1.
 
-For example, channels that start 300 samples into generator epoch 0 have
-G0 = 0. The dump with k = 2 closes generator epoch 1 in column 0, and the
-dump with k = 17 closes generator epoch 16 and the window. With G0 = 14 the
-window runs from generator epoch 15 (column 14) to generator epoch 30.
+For example, with w = 1 (EW = 20) the dump with k = 2 closes generator epoch
+``j x 20`` of batch j and the dump with k = 21 closes the window.
 
-Sign removal
-~~~~~~~~~~~~
+Sums
+~~~~
 
-With slot index i, the sign of a dump is
-
-  ``s = (-1)^(popcount(ROW[i] AND c) + (n_odd AND g_odd))``
-
-where ROW[i] is the Hadamard row of slot index i (bias calibration chapter,
-section Test signal), ``n_odd = i_cal_first_odd XOR i[0]`` is the parity of the
-slot number and ``g_odd = NOT c[0]``. This is the sign s(i, g) of the test signal in the
-bias calibration chapter (section Test signal). Each window dump adds s times
-its E, P and L (I and Q) into the channel's 32-bit E, P and L sums, which start
-at 0. Sixteen dumps of 28 bits never overflow them. N and H are not used.
+Each window dump adds its E, P and L (I and Q) into the channel's 32-bit E, P
+and L sums, which start at 0. N and H are not used. The bias calibration
+chapter (Window and solve) gives the level of the dumps, which keeps 160 of
+them below 2^31.
 
 Solve
 ~~~~~

@@ -1,26 +1,33 @@
 #!/usr/bin/env python3
-"""Front-end delays, filter taps and per-slot discriminator curves of one band for a calibration test."""
+"""Front-end delays, filter taps and per-slot discriminator curves of one band for a calibration test.
+
+With --table the script instead prints, per ADC width, the mean residual of each
+slot and the spread of the solve over many noise draws, for the test signal of
+release 1.0 and for the carrier-offset signal.
+"""
 
 import argparse
+import os
+import sys
 
 import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "rtl", "gen"))
+from gen_cal_tables import carrier_offsets  # noqa: E402
 
 CODE_CHIPS = 511
 NUM_SLOTS = 14
 FIRST_SLOT = -7
 AMPLITUDE = 36
-WINDOW_EPOCHS = 16
 MAX_DELAY_NS = 20.0
 FIT_DELAYS_NS = np.linspace(-25.0, 25.0, 11)
-EXPECT_DRAWS = 4
 RF_SPACING = (0.5625e6, 0.4375e6)
-# Hadamard row of each slot index: no third-order product a + b - c of three other slots that
-# lands on slot j carries row j
-ROWS = (1, 2, 4, 8, 3, 6, 12, 11, 5, 10, 7, 14, 15, 13)
-# Code phase of each slot index ahead of the common code, in fourteenths of a chip
-OFFSET_ORDER = tuple(range(NUM_SLOTS))
 # Quantizer step against the sigma of its input, as the testbench's ADC driver has it
 STEPS = {1: 1.0, 2: 1.0, 3: 0.5, 4: 0.28}
+
+# Release 1.0 signal: Hadamard rows, 16 epochs from the epoch after the start
+RELEASE_ROWS = (1, 2, 4, 8, 3, 6, 12, 11, 5, 10, 7, 14, 15, 13)
+RELEASE_EPOCHS = 16
 
 
 def word(per_sample, scale=32):
@@ -57,7 +64,18 @@ def hadamard_sign(row, i, first_odd, epoch):
 
 
 def code_offset(i):
-    return (OFFSET_ORDER[i] * 2**32 + NUM_SLOTS // 2) // NUM_SLOTS
+    return (i * 2**32 + NUM_SLOTS // 2) // NUM_SLOTS
+
+
+def grid_word(chip_rate, grid):
+    """One step of the carrier offset grid, 1 / (grid epochs), rounded half up."""
+    return (2 * chip_rate + CODE_CHIPS * grid) // (2 * CODE_CHIPS * grid)
+
+
+def run_samples(chip_rate, epochs):
+    """Generator samples of a run of the given number of common epochs."""
+    total = epochs * CODE_CHIPS << 32
+    return (total + chip_rate - 1) // chip_rate
 
 
 def delay_taps(delay_samples, half_length):
@@ -68,37 +86,56 @@ def delay_taps(delay_samples, half_length):
 
 
 class Band:
-    """The generator's slots over one 16-epoch window, the loopback and the correlators."""
+    """The generator's slots over a run, the loopback and the correlators of each slot's window."""
 
     def __init__(self, args):
         self.rate = args.rate
         self.width = args.width
         self.linear = args.linear
         self.half_length = args.half_length
+        self.release = args.release
         self.chip_word = word(CODE_CHIPS * 1.0e3 / args.rate)
         spacing = RF_SPACING[args.band]
         base = word(spacing / 2.0 / args.rate)
         step = word(spacing / args.rate)
-        self.words = [(base + (FIRST_SLOT + i) * step) % (1 << 32) for i in range(NUM_SLOTS)]
+        words = [(base + (FIRST_SLOT + i) * step) % (1 << 32) for i in range(NUM_SLOTS)]
         self.first_odd = FIRST_SLOT & 1
         code = ranging_code()
         j = np.arange(256)
         angle = 2.0 * np.pi * (j + 0.5) / 256.0
         table = round_away(AMPLITUDE * np.cos(angle)) + 1j * round_away(AMPLITUDE * np.sin(angle))
 
-        # Generator samples of epochs 1 to 16 of every slot, with room for the filters at both ends
-        epoch_length = CODE_CHIPS * 2.0 ** 32 / self.chip_word
-        first = int(np.ceil(epoch_length)) - self.half_length
-        last = int(np.ceil((WINDOW_EPOCHS + 1) * epoch_length)) + self.half_length
+        # Batches, window and carrier offsets of each slot
+        count = NUM_SLOTS if self.release else args.count
+        self.batch = [i // count for i in range(NUM_SLOTS)]
+        batches = self.batch[-1] + 1
+        window = RELEASE_EPOCHS if self.release else args.window
+        self.offsets = [0] * NUM_SLOTS
+        if not self.release:
+            grid = 20 if window % 20 == 0 else 10
+            steps = carrier_offsets(grid)
+            unit = grid_word(self.chip_word, grid)
+            self.offsets = [steps[i % count] * unit for i in range(NUM_SLOTS)]
+        self.words = [(w + o) % (1 << 32) for w, o in zip(words, self.offsets)]
+
+        # Samples of the run, with room for the filters at both ends
+        if self.release:
+            epoch_length = CODE_CHIPS * 2.0 ** 32 / self.chip_word
+            first = int(np.ceil(epoch_length)) - self.half_length
+            last = int(np.ceil((window + 1) * epoch_length)) + self.half_length
+        else:
+            first = -2 * self.half_length
+            last = run_samples(self.chip_word, batches * window) + 2 * self.half_length
         k = np.arange(first, last, dtype=np.int64)
-        half = args.half_spacing << 16
+        stop = run_samples(self.chip_word, batches * window) if not self.release else last
+        in_run = (k >= 0) & (k < stop)
+        half = self.half_spacing(args) << 16
         self.length = len(k)
         self.parts = []
-        self.wipes = []
-        self.replicas = []
-        self.inner = []
+        replicas = []
         for i in range(NUM_SLOTS):
-            position = k * self.chip_word + (code_offset(i) if args.offsets else 0)
+            offset = code_offset(i) if args.offsets else 0
+            position = k * self.chip_word + offset
             fraction = position & 0xFFFFFFFF
             chips = position >> 32
             chip = chips % CODE_CHIPS
@@ -106,20 +143,36 @@ class Band:
             prompt = code[chip]
             early = code[np.where(fraction + half >= 1 << 32, (chip + 1) % CODE_CHIPS, chip)]
             late = code[np.where(fraction < half, (chip - 1) % CODE_CHIPS, chip)]
-            inner = (epoch >= 1) & (epoch <= WINDOW_EPOCHS)
-            inner[:2 * self.half_length] = False
-            inner[-2 * self.half_length:] = False
-            row = i + 1 if args.rows_in_order else ROWS[i]
             phase = (newman(i) + k * self.words[i]) & 0xFFFFFFFF
-            sign = hadamard_sign(row, i, self.first_odd, epoch)
-            self.parts.append(sign * prompt * table[phase >> 24])
-            self.wipes.append((sign * np.exp(-2j * np.pi * phase / 2.0 ** 32))[inner])
-            self.replicas.append((early[inner], prompt[inner], late[inner]))
-            self.inner.append(inner)
+            if self.release:
+                inner = (epoch >= 1) & (epoch <= window)
+                inner[:2 * self.half_length] = False
+                inner[-2 * self.half_length:] = False
+                row = i + 1 if args.rows_in_order else RELEASE_ROWS[i]
+                sign = hadamard_sign(row, i, self.first_odd, epoch)
+                sent = np.ones(len(k), dtype=bool)
+            else:
+                opens = self.batch[i] * window
+                inner = (epoch >= opens) & (epoch < opens + window)
+                sign = np.ones(len(k))
+                sent = inner & in_run
+            self.parts.append(np.where(sent, sign * prompt * table[phase >> 24], 0.0))
+            wipe = np.where(inner, sign * np.exp(-2j * np.pi * phase / 2.0 ** 32), 0.0)
+            replicas += [wipe * early, wipe * prompt, wipe * late]
+        # One product of the samples with this matrix gives E, P and L of every slot
+        self.replicas = np.stack(replicas, axis=1)
 
         self.gain = np.sqrt(2.0 * 10.0 ** (args.cn0 / 10.0) / args.rate) / AMPLITUDE
         amplitude = self.gain * AMPLITUDE
-        self.step = STEPS[self.width] * np.sqrt(1.0 + NUM_SLOTS * amplitude ** 2 / 2.0)
+        sent_slots = NUM_SLOTS if self.release else count
+        self.step = STEPS[self.width] * np.sqrt(1.0 + sent_slots * amplitude ** 2 / 2.0)
+
+    def half_spacing(self, args):
+        """The given half spacing, or the whole number of samples nearest 0.025 chip."""
+        if args.half_spacing:
+            return args.half_spacing
+        samples = max(1, round(0.025 * args.rate / (CODE_CHIPS * 1.0e3)))
+        return (samples * self.chip_word + (1 << 15)) >> 16
 
     def quantize(self, x):
         if self.linear:
@@ -128,26 +181,28 @@ class Band:
         level = np.clip(np.floor(x / self.step), -top, top - 1)
         return 2 * level + 1
 
-    def received(self, delays_ns, rng, slots=range(NUM_SLOTS), noisy=True):
-        """ADC values of the window with each slot through its own delay filter."""
+    def clean(self, delays_ns, slots=range(NUM_SLOTS)):
         signal = np.zeros(self.length, dtype=complex)
         for i in slots:
             taps = delay_taps(delays_ns[i] * 1.0e-9 * self.rate, self.half_length)
             signal += np.convolve(self.parts[i], taps, mode="same")
-        signal *= self.gain
-        if not noisy:
-            return signal
-        noise = rng.standard_normal((2, len(signal)))
-        return self.quantize(signal.real + noise[0]) + 1j * self.quantize(signal.imag + noise[1])
+        return signal * self.gain
 
-    def sums(self, samples, i):
-        wiped = samples[self.inner[i]] * self.wipes[i]
-        early, prompt, late = self.replicas[i]
-        return np.sum(wiped * early), np.sum(wiped * prompt), np.sum(wiped * late)
+    def received(self, clean, rng):
+        """ADC values of the run with each slot through its own delay filter."""
+        noise = rng.standard_normal((2, len(clean)))
+        samples = self.quantize(clean.real + noise[0]) + 1j * self.quantize(clean.imag + noise[1])
+        return samples
 
-    def ratio(self, samples, i):
-        e, _, l = self.sums(samples, i)
-        return (abs(e) - abs(l)) / (abs(e) + abs(l))
+    def sums(self, samples):
+        """E, P and L of every slot, one row a slot."""
+        return (samples @ self.replicas).reshape(NUM_SLOTS, 3)
+
+    @staticmethod
+    def ratios(sums):
+        e = np.abs(sums[:, 0])
+        l = np.abs(sums[:, 2])
+        return (e - l) / (e + l)
 
     def chips(self, delay_ns):
         return delay_ns * 1.0e-9 * self.rate * self.chip_word / 2.0 ** 32
@@ -156,43 +211,17 @@ class Band:
         return signed32(self.words[i]) / 2.0 ** 32 * self.rate
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--seed", type=int, required=True)
-    parser.add_argument("--band", type=int, default=0, choices=(0, 1))
-    parser.add_argument("--rate", type=float, default=20.0e6)
-    parser.add_argument("--width", type=int, default=2, choices=(1, 2, 3, 4))
-    parser.add_argument("--cn0", type=float, default=80.0, help="C/N0 of every slot, dB-Hz")
-    parser.add_argument("--half-spacing", type=int, default=3277,
-                        help="half correlator spacing, units 2^-16 chip")
-    parser.add_argument("--half-length", type=int, default=8,
-                        help="taps of the delay filters on each side of the centre")
-    parser.add_argument("--offsets", type=int, default=1, choices=(0, 1),
-                        help="1 for the code phase offsets of the generator (spread bit set), "
-                        "0 for every slot at the same phase")
-    parser.add_argument("--rows-in-order", action="store_true",
-                        help="row i + 1 for slot index i, the signs of the earlier test signal")
-    parser.add_argument("--linear", action="store_true",
-                        help="leave the quantizer out, for comparison")
-    parser.add_argument("--per-slot-curve", action="store_true",
-                        help="also print the slope that each slot alone has through a linear ADC")
-    parser.add_argument("-o", "--output", required=True)
-    args = parser.parse_args()
-
-    rng = np.random.default_rng([args.seed, args.band])
-    delays = rng.uniform(0.0, MAX_DELAY_NS, NUM_SLOTS)
-    band = Band(args)
-
-    # Fit data: every slot at a common delay, through the ADC with noise
+def solve(band, args, delays, draws):
+    """Curves fitted as software would, then the solve over noise draws of the test's delays."""
     fit_rng = np.random.default_rng([args.seed, args.band, 1])
     ratios = np.zeros((len(FIT_DELAYS_NS), NUM_SLOTS))
     for row, delay in enumerate(FIT_DELAYS_NS):
-        samples = band.received(np.full(NUM_SLOTS, delay), fit_rng)
-        for i in range(NUM_SLOTS):
-            ratios[row, i] = band.ratio(samples, i)
+        clean = band.clean(np.full(NUM_SLOTS, delay))
+        for _ in range(args.fit_draws):
+            ratios[row] += band.ratios(band.sums(band.received(clean, fit_rng)))
+    ratios /= args.fit_draws
     targets = band.chips(FIT_DELAYS_NS)
 
-    # A curve of each slot's own, in the register units
     c1 = np.zeros(NUM_SLOTS, dtype=np.int64)
     c3 = np.zeros(NUM_SLOTS, dtype=np.int64)
     fit_error_ns = np.zeros(NUM_SLOTS)
@@ -204,66 +233,145 @@ def main():
         fitted = (c1[i] * ratios[:, i] + c3[i] * ratios[:, i] ** 3) / 65536.0
         fit_error_ns[i] = np.max(np.abs(fitted - targets)) / band.chips(1.0)
 
-    # One curve for the whole band, for comparison only
-    design = np.stack([ratios.ravel(), ratios.ravel() ** 3], axis=1)
-    band_curve, *_ = np.linalg.lstsq(design, np.repeat(targets, NUM_SLOTS), rcond=None)
+    clean = band.clean(delays)
+    estimates = np.zeros((draws, NUM_SLOTS))
+    phases = np.zeros((draws, NUM_SLOTS))
+    for draw in range(draws):
+        sums = band.sums(band.received(clean, np.random.default_rng([args.seed, args.band, 2 + draw])))
+        r = band.ratios(sums)
+        estimates[draw] = (c1 * r + c3 * r ** 3) / 65536.0 / band.chips(1.0)
+        phases[draw] = np.angle(sums[:, 1]) / (2.0 * np.pi)
+    carrier = np.array([-band.slot_hz(i) * delays[i] * 1.0e-9 for i in range(NUM_SLOTS)])
+    carrier -= np.floor(carrier + 0.5)
+    carrier_error = phases - carrier
+    carrier_error = np.mean(carrier_error - np.floor(carrier_error + 0.5), axis=0)
+    return {
+        "c1": c1, "c3": c3, "fit_error_ns": fit_error_ns, "carrier": carrier,
+        "expected": estimates.mean(axis=0) - delays,
+        "spread": estimates.std(axis=0, ddof=1),
+        "carrier_error": carrier_error,
+    }
 
-    # The test's own delays over a few noise seeds: the residual the test should see, and its
-    # spread from one noise draw to the next
-    estimates = np.zeros((EXPECT_DRAWS, NUM_SLOTS))
-    band_estimates = np.zeros((EXPECT_DRAWS, NUM_SLOTS))
-    phases = np.zeros((EXPECT_DRAWS, NUM_SLOTS))
-    for draw in range(EXPECT_DRAWS):
-        samples = band.received(delays, np.random.default_rng([args.seed, args.band, 2 + draw]))
-        for i in range(NUM_SLOTS):
-            e, p, l = band.sums(samples, i)
-            r = (abs(e) - abs(l)) / (abs(e) + abs(l))
-            estimates[draw, i] = (c1[i] * r + c3[i] * r ** 3) / 65536.0 / band.chips(1.0)
-            band_estimates[draw, i] = (band_curve[0] * r + band_curve[1] * r ** 3) / band.chips(1.0)
-            phases[draw, i] = np.angle(p) / (2.0 * np.pi)
-    expected = estimates.mean(axis=0) - delays
-    spread = estimates.std(axis=0, ddof=1)
-    worst = np.max(np.abs(expected))
-    band_worst = np.max(np.abs(band_estimates.mean(axis=0) - delays))
+
+def noise_bound(spread, trials=20000):
+    """Median of the worst slot that noise alone gives, one draw each."""
+    rng = np.random.default_rng(0)
+    worst = np.max(np.abs(rng.standard_normal((trials, len(spread))) * spread), axis=1)
+    return float(np.median(worst))
+
+
+def table(args):
+    """Per ADC width, signal, band and seed: worst mean residual and the noise of the solve."""
+    widths = [None, 1, 2, 3, 4]
+    for signal in args.signals:
+        for width in widths:
+            bounds = []
+            for band_index in args.bands:
+                for seed in args.seeds:
+                    run = argparse.Namespace(**vars(args))
+                    run.seed = seed
+                    run.band = band_index
+                    run.width = width or 2
+                    run.linear = width is None
+                    run.release = signal == "release"
+                    run.offsets = 1
+                    run.half_spacing = 3277 if run.release else args.half_spacing
+                    band = Band(run)
+                    delays = np.random.default_rng([seed, band_index]).uniform(0.0, MAX_DELAY_NS, NUM_SLOTS)
+                    result = solve(band, run, delays, args.draws)
+                    bound = noise_bound(result["spread"])
+                    bounds.append(bound)
+                    name = "none" if width is None else f"{width} bit"
+                    means = " ".join(f"{x:+.2f}" for x in result["expected"])
+                    print(f"{signal:7s} {name:6s} band {band_index} seed {seed}: worst mean "
+                          f"{np.max(np.abs(result['expected'])):.3f} ns, noise "
+                          f"{np.min(result['spread']):.3f} to {np.max(result['spread']):.3f} ns, "
+                          f"noise-alone worst {bound:.3f} ns, carrier "
+                          f"{np.max(np.abs(result['carrier_error'])):.4f} cycle | {means}", flush=True)
+            if signal == "offset":
+                # Noise falls as the square root of the window, in whole 20 ms steps
+                worst = max(bounds)
+                needed = 20 * int(np.ceil((worst / 1.0) ** 2)) if worst > 1.0 else 20
+                print(f"{signal:7s} {name:6s} noise-alone worst over bands and seeds {worst:.3f} ns, "
+                      f"window for 1 ns from noise {needed} ms", flush=True)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--band", type=int, default=0, choices=(0, 1))
+    parser.add_argument("--rate", type=float, default=20.0e6)
+    parser.add_argument("--width", type=int, default=2, choices=(1, 2, 3, 4))
+    parser.add_argument("--cn0", type=float, default=80.0, help="C/N0 of every slot, dB-Hz")
+    parser.add_argument("--half-spacing", type=int, default=0,
+                        help="half correlator spacing, units 2^-16 chip; 0 for the whole number of "
+                        "samples nearest 0.025 chip")
+    parser.add_argument("--half-length", type=int, default=8,
+                        help="taps of the delay filters on each side of the centre")
+    parser.add_argument("--count", type=int, default=NUM_SLOTS,
+                        help="slots a batch (CAL_COUNT)")
+    parser.add_argument("--window", type=int, default=20,
+                        help="epochs of each batch's window, a multiple of 10")
+    parser.add_argument("--offsets", type=int, default=1, choices=(0, 1),
+                        help="1 for the code phase offsets of the generator, 0 for every slot at one phase")
+    parser.add_argument("--release", action="store_true",
+                        help="the release 1.0 signal: Hadamard signs and 16 epochs, no carrier offsets")
+    parser.add_argument("--rows-in-order", action="store_true",
+                        help="with --release, row i + 1 for slot index i")
+    parser.add_argument("--linear", action="store_true",
+                        help="leave the quantizer out, for comparison")
+    parser.add_argument("--draws", type=int, default=16, help="noise draws of the test's delays")
+    parser.add_argument("--fit-draws", type=int, default=2, help="noise draws of each fit delay")
+    parser.add_argument("--table", action="store_true",
+                        help="print the truth table over widths, signals, bands and seeds")
+    parser.add_argument("--bands", type=int, nargs="+", default=[0, 1])
+    parser.add_argument("--signals", nargs="+", default=["release", "offset"],
+                        choices=("release", "offset"))
+    parser.add_argument("--seeds", type=int, nargs="+", default=[1, 2, 3])
+    parser.add_argument("-o", "--output")
+    args = parser.parse_args()
+
+    if args.window % 10 or not 10 <= args.window <= 160:
+        parser.error("--window must be a multiple of 10 from 10 to 160")
+    if args.table:
+        table(args)
+        return
+    if not args.output:
+        parser.error("-o is needed without --table")
+
+    delays = np.random.default_rng([args.seed, args.band]).uniform(0.0, MAX_DELAY_NS, NUM_SLOTS)
+    band = Band(args)
+    result = solve(band, args, delays, args.draws)
+    expected = result["expected"]
+    spread = result["spread"]
 
     lines = []
     for i in range(NUM_SLOTS):
         taps = delay_taps(delays[i] * 1.0e-9 * args.rate, args.half_length)
         code_chips = band.chips(delays[i])
-        carrier = -band.slot_hz(i) * delays[i] * 1.0e-9
-        carrier -= np.floor(carrier + 0.5)
-        carrier_error = phases[:, i] - carrier
-        carrier_error = np.mean(carrier_error - np.floor(carrier_error + 0.5))
         lines.append(f"slot {i} {delays[i]:.6f} {code_chips * 65536.0:.3f} "
-                     f"{carrier * 65536.0:.3f} {expected[i]:.6f} {spread[i]:.6f} "
-                     f"{carrier_error:.6f} "
+                     f"{result['carrier'][i] * 65536.0:.3f} {expected[i]:.6f} {spread[i]:.6f} "
+                     f"{result['carrier_error'][i]:.6f} "
                      + " ".join(f"{t:.9e}" for t in taps))
-        print(f"slot {i:2d} at {band.slot_hz(i) / 1e6:+7.3f} MHz: c1 {c1[i]} c3 {c3[i]} "
-              f"({c1[i] / 65536.0:.4f}, {c3[i] / 65536.0:.1f}), fit error {fit_error_ns[i]:.3f} ns, "
-              f"expected residual {expected[i]:+.3f} ns, spread {spread[i]:.3f} ns, "
-              f"carrier {carrier_error:+.5f} cycle")
-        if args.per_slot_curve:
-            own = []
-            for delay in FIT_DELAYS_NS:
-                clean = band.received(np.full(NUM_SLOTS, delay), None, slots=[i], noisy=False)
-                own.append(band.ratio(clean, i))
-            slope = np.polyfit(own, targets, 3)
-            print(f"slot {i:2d}: linear-ADC c1 alone {slope[2]:.4f}")
+        print(f"slot {i:2d} at {band.slot_hz(i) / 1e6:+8.4f} MHz: c1 {result['c1'][i]} c3 {result['c3'][i]}, "
+              f"fit error {result['fit_error_ns'][i]:.3f} ns, expected residual {expected[i]:+.3f} ns, "
+              f"spread {spread[i]:.3f} ns, carrier {result['carrier_error'][i]:+.5f} cycle")
 
     print(f"band {args.band} at {args.rate / 1e6:g} MS/s, {args.width} bits: worst fit error "
-          f"{np.max(fit_error_ns):.3f} ns, worst expected residual {worst:.3f} ns "
-          f"({band_worst:.3f} ns with one curve for the band), largest spread {np.max(spread):.3f} ns")
+          f"{np.max(result['fit_error_ns']):.3f} ns, worst expected residual "
+          f"{np.max(np.abs(expected)):.3f} ns, largest spread {np.max(spread):.3f} ns, "
+          f"noise-alone worst {noise_bound(spread):.3f} ns")
 
     with open(args.output, "w", encoding="ascii") as out:
         out.write(f"# cal_truth.py --seed {args.seed} --band {args.band} --rate {args.rate:g} "
-                  f"--width {args.width} --cn0 {args.cn0:g} --half-spacing {args.half_spacing} "
-                  f"--half-length {args.half_length}\n")
+                  f"--width {args.width} --cn0 {args.cn0:g} --half-spacing {band.half_spacing(args)} "
+                  f"--half-length {args.half_length} --count {args.count} --window {args.window}\n")
         out.write("# slot index delay_ns code_truth carrier_truth expected_residual_ns spread_ns "
                   "expected_carrier_residual taps; truths in 2^-16 chip and 2^-16 cycle, the "
                   "carrier residual in cycles\n")
         out.write(f"front {args.rate:.1f} {args.width} {args.cn0:.2f}\n")
         for i in range(NUM_SLOTS):
-            out.write(f"curve {i} {c1[i]} {c3[i]} {fit_error_ns[i]:.6f}\n")
+            out.write(f"curve {i} {result['c1'][i]} {result['c3'][i]} {result['fit_error_ns'][i]:.6f}\n")
         out.write(f"taps {2 * args.half_length + 1}\n")
         for line in lines:
             out.write(line + "\n")
