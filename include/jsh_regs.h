@@ -283,6 +283,7 @@
 #define JSH_REG_CAL_BATCH_BLOCK_HI 0x0070u
 #define JSH_REG_CAL_END_LO         0x0074u
 #define JSH_REG_CAL_END_HI         0x0078u
+#define JSH_REG_CAL_WINDOW         0x007Cu
 #define JSH_CAL_ADDR(band, reg)     (JSH_WIN_CAL + (band) * JSH_CAL_BAND_STRIDE + (reg))
 
 /* Calibration curves: one block per band, one word per slot index */
@@ -301,8 +302,6 @@
 #define JSH_CAL_CHANNELS_BASE_MASK     0x0000003Fu
 #define JSH_CAL_CHANNELS_COUNT_SHIFT   8
 #define JSH_CAL_CHANNELS_COUNT_MASK    0x00000F00u
-#define JSH_CAL_CHANNELS_SPREAD_SHIFT  12
-#define JSH_CAL_CHANNELS_SPREAD_MASK   0x00001000u
 #define JSH_CAL_CHANNELS_HALF_SPACING_SHIFT 16
 #define JSH_CAL_CHANNELS_HALF_SPACING_MASK  0xFFFF0000u
 #define JSH_CAL_LATENCY_MASK           0x000000FFu

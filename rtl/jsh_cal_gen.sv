@@ -1,12 +1,13 @@
 // Calibration test signal generator of one band
 //
 // On every valid ADC cycle of a run the generator steps one code NCO and one
-// carrier phase per slot, and the DAC registers take the sum of the 14 slot
-// carriers, each times the code chip and its Hadamard sign for the epoch. Every
-// slot can run its code a fixed fraction of a chip ahead of the common NCO. A run
-// starts when the synchronized enable is seen high after having been seen low,
-// and a marker goes out with the first and the last sample. The configuration
-// words come from core flops that only change while the generator is off.
+// carrier phase per slot, and the DAC registers take the sum of the slot
+// carriers times their code chips. Each slot runs its code a fixed fraction of
+// a chip ahead of the common NCO and is sent only during the window of its
+// batch, and the run ends by itself after the last window. A run starts when
+// the synchronized enable is seen high after having been seen low, and a marker
+// goes out with the first and the last sample. The configuration words come
+// from core flops that only change while the generator is off.
 module jsh_cal_gen
   import jsh_pkg::*;
   import jsh_cal_tables_pkg::*;
@@ -25,15 +26,15 @@ module jsh_cal_gen
     input  logic                             i_enable,
     input  logic [NUM_SLOTS-1:0][FREQ_W-1:0] i_carr_words,
     input  logic [   FREQ_W-1:0]             i_chip_rate,
-    input  logic                             i_first_odd,
-    input  logic                             i_spread,
+    input  logic [NUM_SLOTS-1:0][       3:0] i_batch,
+    input  logic [           7:0]             i_window,
+    input  logic [           3:0]             i_batches,
     output logic                             o_running,
     output logic                             o_ready
 );
 
   localparam logic [CHIP_IDX_W-1:0] LAST_CHIP = CHIP_IDX_W'(CODE_LEN - 1);
   localparam logic [LFSR_W-1:0] LFSR_START = '1;
-  localparam int COLUMN_W = 4;
   localparam int TERM_W = CAL_SINE_W + 1;
 
   // Generator state of the next sample
@@ -42,7 +43,8 @@ module jsh_cal_gen
     logic [PHASE_W-1:0] code_frac;
     logic [CHIP_IDX_W-1:0] chip;
     logic [LFSR_W-1:0] lfsr;
-    logic [COLUMN_W-1:0] epoch;
+    logic [7:0] epoch;
+    logic [3:0] batch;
   } gen_state_t;
 
   // Enable into the ADC domain, running level back
@@ -106,15 +108,22 @@ module jsh_cal_gen
     initial_state.chip = '0;
     initial_state.lfsr = LFSR_START;
     initial_state.epoch = '0;
+    initial_state.batch = '0;
   end
 
   assign current = running_r ? state_r : initial_state;
 
-  // Step to the next sample
+  // Step to the next sample. The epoch counts within the current window.
   logic code_carry;
   logic [PHASE_W-1:0] code_frac_next;
+  logic last_chip;
+  logic last_epoch;
+  logic run_end;
 
   assign {code_carry, code_frac_next} = {1'b0, current.code_frac} + {1'b0, i_chip_rate};
+  assign last_chip = current.chip == LAST_CHIP;
+  assign last_epoch = current.epoch == i_window - 1'b1;
+  assign run_end = code_carry && last_chip && last_epoch && current.batch == i_batches - 1'b1;
 
   always_comb begin
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
@@ -124,10 +133,14 @@ module jsh_cal_gen
     stepped.chip = current.chip;
     stepped.lfsr = current.lfsr;
     stepped.epoch = current.epoch;
+    stepped.batch = current.batch;
     if (code_carry) begin
-      stepped.chip = (current.chip == LAST_CHIP) ? '0 : current.chip + 1'b1;
+      stepped.chip = last_chip ? '0 : current.chip + 1'b1;
       stepped.lfsr = {current.lfsr[LFSR_W-2:0], current.lfsr[4] ^ current.lfsr[8]};
-      if (current.chip == LAST_CHIP) begin
+      if (last_chip && last_epoch) begin
+        stepped.epoch = '0;
+        stepped.batch = current.batch + 1'b1;
+      end else if (last_chip) begin
         stepped.epoch = current.epoch + 1'b1;
       end
     end
@@ -137,40 +150,34 @@ module jsh_cal_gen
   logic signed [CAL_SINE_W-1:0] rom_cos[NUM_SLOTS];
   logic signed [CAL_SINE_W-1:0] rom_sin[NUM_SLOTS];
   logic [NUM_SLOTS-1:0] negative;
+  logic [NUM_SLOTS-1:0] sent;
   logic signed [DAC_W-1:0] sum_i;
   logic signed [DAC_W-1:0] sum_q;
 
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot
-    localparam logic [COLUMN_W-1:0] ROW = CAL_ROW[slot];
     localparam logic [PHASE_W-1:0] OFFSET = CAL_CODE_OFFSET[slot];
-    localparam logic SLOT_ODD = 1'(slot);
 
     // A slot whose offset carries is one chip ahead. The register shifts up, so
     // bit 5 holds the chip after the one in bit 6, and after chip 510 that is
-    // chip 0 of the next epoch.
+    // chip 0 of the next epoch, which may open the next window.
     logic ahead;
-    logic [COLUMN_W-1:0] epoch;
-    logic [COLUMN_W-1:0] column;
-    logic chip_value;
+    logic next_window;
 
     if (OFFSET == '0) begin : g_on_time
       assign ahead = 1'b0;
     end else begin : g_ahead
-      assign ahead = i_spread && current.code_frac >= PHASE_W'(33'h1_0000_0000 - 33'(OFFSET));
+      assign ahead = current.code_frac >= PHASE_W'(33'h1_0000_0000 - 33'(OFFSET));
     end
 
-    assign epoch = current.epoch + COLUMN_W'(ahead && current.chip == LAST_CHIP);
-    assign column = epoch - 1'b1;
-    assign chip_value = ahead ? current.lfsr[5] : current.lfsr[6];
+    assign next_window = ahead && last_chip && last_epoch;
+    assign sent[slot] = i_batch[slot] == current.batch + 4'(next_window);
+    assign negative[slot] = ahead ? current.lfsr[5] : current.lfsr[6];
 
     jsh_cal_sine_rom u_rom (
         .i_index(current.phase[slot][PHASE_W-1-:CAL_SINE_INDEX_W]),
         .o_cos  (rom_cos[slot]),
         .o_sin  (rom_sin[slot])
     );
-
-    // Hadamard sign, slot parity sign and the chip, all as one negation
-    assign negative[slot] = (^(ROW & column)) ^ ((i_first_odd ^ SLOT_ODD) & epoch[0]) ^ chip_value;
   end
 
   always_comb begin
@@ -181,8 +188,10 @@ module jsh_cal_gen
       logic signed [TERM_W-1:0] term_q;
       term_i = negative[slot] ? -TERM_W'(rom_cos[slot]) : TERM_W'(rom_cos[slot]);
       term_q = negative[slot] ? -TERM_W'(rom_sin[slot]) : TERM_W'(rom_sin[slot]);
-      sum_i  = sum_i + DAC_W'(term_i);
-      sum_q  = sum_q + DAC_W'(term_q);
+      if (sent[slot]) begin
+        sum_i = sum_i + DAC_W'(term_i);
+        sum_q = sum_q + DAC_W'(term_q);
+      end
     end
   end
 
@@ -217,10 +226,10 @@ module jsh_cal_gen
           o_dac_q <= '0;
           o_marker <= 1'b0;
         end else begin
-          last_r   <= !enable_adc;
+          last_r   <= !enable_adc || run_end;
           o_dac_i  <= sum_i;
           o_dac_q  <= sum_q;
-          o_marker <= !enable_adc;
+          o_marker <= !enable_adc || run_end;
         end
       end
     end
@@ -254,15 +263,17 @@ module jsh_cal_gen
   // while a run is possible. It has no reset and is unknown before the first run.
   property p_config_stable;
     @(posedge i_clk) disable iff (!i_rst_n) (i_enable || o_running) && !$isunknown(
-        {i_carr_words, i_chip_rate, i_first_odd, i_spread}
+        {i_carr_words, i_chip_rate, i_batch, i_window, i_batches}
     ) |-> $stable(
         i_carr_words
     ) && $stable(
         i_chip_rate
     ) && $stable(
-        i_first_odd
+        i_batch
     ) && $stable(
-        i_spread
+        i_window
+    ) && $stable(
+        i_batches
     );
   endproperty
   a_config_stable :

@@ -1,12 +1,12 @@
 // Calibration run controller of one band
 //
-// An accepted run copies the slot table into the generator configuration and
-// enables the generator. The first marker gives S0, from which the first batch
-// of reserved channels is started in calibration mode with the generator's
-// phases at the start sample. Results of the loop processor fill the slot
-// tables batch by batch, and once all 14 slots are solved we commit them,
-// stop the channels and the generator and wait for S1. Any abort cause before
-// the commit takes the same way out without the commit.
+// An accepted run forms the generator configuration from the slot table and
+// enables the generator. The first marker gives S0, from which each batch of
+// reserved channels is started in calibration mode at a block just before its
+// window, with the generator's phases taken back to that block. Results of the
+// loop processor fill the slot tables batch by batch, and once all 14 slots are
+// solved we commit them, stop the channels and the generator and wait for S1.
+// Any abort cause before the commit takes the same way out without the commit.
 module jsh_cal_run
   import jsh_pkg::*;
   import jsh_cal_tables_pkg::*;
@@ -22,7 +22,8 @@ module jsh_cal_run
     input logic      [          CH_W-1:0] i_base,
     input logic      [               3:0] i_count,
     input logic      [HALF_SPACING_W-1:0] i_half_spacing,
-    input logic                           i_spread,
+    input logic      [               7:0] i_window,
+    input logic      [               3:0] i_window_code,
     input logic      [               7:0] i_latency,
     input logic      [              31:0] i_timeout,
     input slot_cfg_t                      i_slot_cfg,
@@ -63,15 +64,16 @@ module jsh_cal_run
     output logic                             o_gen_enable,
     output logic [NUM_SLOTS-1:0][FREQ_W-1:0] o_carr_words,
     output logic [   FREQ_W-1:0]             o_chip_rate,
-    output logic                             o_first_odd,
-    output logic                             o_spread,
+    output logic [NUM_SLOTS-1:0][       3:0] o_slot_batch,
+    output logic [           7:0]             o_window,
+    output logic [           3:0]             o_batches,
     input  logic                             i_gen_running,
 
     // Loop processor
     output logic        o_cal_active,
     output sidx_t       o_cal_start,
     output sidx_t       o_cal_end,
-    output logic  [3:0] o_epoch0,
+    output logic  [3:0] o_window_code,
 
     // Status
     output logic                   o_busy,
@@ -88,14 +90,16 @@ module jsh_cal_run
     output logic                   o_irq_abort
 );
 
-  localparam int K_W = 24;
+  localparam int K_W = 28;
+  localparam int OPEN_W = 12;
+  localparam int DIVIDEND_W = OPEN_W + CHIP_IDX_W + PHASE_W;
+  localparam int GUARD_SAMPLES = 16;
   localparam int SLOT_W = SLOT_IDX_W;
   localparam int LOST_SETTLE = 8;
   localparam int BETWEEN_SETTLE = 8;
   localparam int S1_WAIT = 256;
   localparam logic [BAND_W-1:0] BAND_ID = BAND_W'(BAND);
   localparam sidx_t OPEN_END = '1;
-  localparam logic [CHIP_IDX_W-1:0] LAST_CHIP = CHIP_IDX_W'(CODE_LEN - 1);
   localparam int SAMPLE_HALF_W = SAMPLE_IDX_W / 2;
 
   // Outcome codes of CAL_STATUS
@@ -127,6 +131,8 @@ module jsh_cal_run
   // Settings of the run
   logic [CH_W-1:0] base_r;
   logic [3:0] count_r;
+  logic [7:0] window_r;
+  logic [3:0] window_code_r;
   logic [HALF_SPACING_W-1:0] half_r;
   logic [7:0] latency_r;
   logic [31:0] timeout_r;
@@ -134,6 +140,7 @@ module jsh_cal_run
   // Generator configuration
   logic config_ready;
   logic [NUM_SLOTS-1:0][FREQ_W-1:0] words;
+  logic [NUM_SLOTS-1:0][FREQ_W-1:0] offsets;
   logic [FREQ_W-1:0] chip_rate;
   sidx_t start_index_r;
   logic enable_r;
@@ -148,6 +155,15 @@ module jsh_cal_run
   sidx_t end_r;
   logic [8:0] s1_wait_r;
 
+  // Guard against a late marker of an earlier run
+  logic guard_r;
+  sidx_t guard_index_r;
+  logic guard_high_gt_r;
+  logic guard_high_eq_r;
+  logic guard_low_ge_r;
+  logic [1:0] guard_settle_r;
+  logic guard_passed;
+
   // Batches
   logic [3:0] batch_r;
   logic [SLOT_W-1:0] batch_first_r;
@@ -161,19 +177,22 @@ module jsh_cal_run
   logic [3:0] settle_r;
   logic query_pending_r;
 
-  // Phase arithmetic
+  // Phase arithmetic: KOPEN by restoring division, then the block and K
   logic [2:0] phase_step_r;
-  logic k_borrow_r;
-  sidx_t batch_sample;
-  sidx_t k_diff_r;
-  sidx_t k_full_r;
+  logic [OPEN_W-1:0] open_epochs_r;
+  logic [DIVIDEND_W-1:0] dividend_r;
+  logic [FREQ_W:0] div_rem_r;
+  logic [K_W-1:0] k_open_r;
+  logic [5:0] div_bit_r;
+  logic [FREQ_W:0] div_trial;
+  logic [SAMPLE_HALF_W+1:0] open_low_r;
+  sidx_t open_sum_r;
+  logic signed [K_W-1:0] k_r;
   logic phase_start_r;
   logic phase_done;
   logic [CHIP_IDX_W-1:0] phase_chip;
   logic [PHASE_W-1:0] phase_code_frac;
-  logic [3:0] phase_epoch0;
   logic [NUM_SLOTS-1:0][PHASE_W-1:0] phase_carr_frac;
-  logic [3:0] epoch0_r;
   logic [CHIP_IDX_W-1:0] start_chip_r;
   logic [PHASE_W-1:0] start_frac_r;
   logic start_ready_r;
@@ -251,7 +270,7 @@ module jsh_cal_run
     else if (i_adc_in_reset) cause = OUT_ADC_RESET;
     else if (lost_pending_r && lost_settle_r == '0) cause = OUT_INPUT_LOST;
     else if (timer_r >= timeout_r) cause = OUT_TIMEOUT;
-    else if (state_r == R_PHASE && phase_step_r == 3'd3 && |k_full_r[SAMPLE_IDX_W-1:K_W]) begin
+    else if (state_r == R_PHASE && phase_step_r == 3'd3 && k_open_r[K_W-1]) begin
       cause = OUT_TIMEOUT;
     end else if (state_r == R_START && i_cmd_done && i_cmd_result != CMD_OK) cause = OUT_START;
   end
@@ -263,13 +282,12 @@ module jsh_cal_run
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_start     (phase_start_r),
-      .i_k         (k_full_r[K_W-1:0]),
+      .i_k         (k_r),
       .i_chip_rate (chip_rate),
       .i_carr_words(words),
       .o_done      (phase_done),
       .o_chip      (phase_chip),
       .o_code_frac (phase_code_frac),
-      .o_epoch0    (phase_epoch0),
       .o_carr_frac (phase_carr_frac)
   );
 
@@ -300,7 +318,7 @@ module jsh_cal_run
   always_comb begin
     member_offset = '0;
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      if (int'(member_slot) == slot && o_spread) begin
+      if (int'(member_slot) == slot) begin
         member_offset = CAL_CODE_OFFSET[slot];
       end
     end
@@ -315,7 +333,8 @@ module jsh_cal_run
 
   assign {member_ahead, member_frac} = {1'b0, phase_code_frac} + {1'b0, member_offset_r};
 
-  assign batch_sample = {batch_block_r, BLOCK_SHIFT'(0)};
+  // KOPEN = ceil(open x 511 x 2^32 / R), one quotient bit a cycle
+  assign div_trial = {div_rem_r[FREQ_W-1:0], dividend_r[DIVIDEND_W-1]} - {1'b0, chip_rate};
 
   // Batch of the next slots
   logic [SLOT_W:0] slots_left;
@@ -335,18 +354,34 @@ module jsh_cal_run
 
   // Generator configuration
   jsh_cal_config u_config (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_load     (state_r == R_IDLE && i_start),
-      .i_step     (state_r == R_CONFIG),
-      .i_slot_cfg (i_slot_cfg),
-      .i_spread   (i_spread),
-      .o_ready    (config_ready),
-      .o_words    (words),
-      .o_chip_rate(chip_rate),
-      .o_first_odd(o_first_odd),
-      .o_spread   (o_spread)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_load       (state_r == R_IDLE && i_start),
+      .i_step       (state_r == R_CONFIG),
+      .i_slot_cfg   (i_slot_cfg),
+      .i_count      (i_count),
+      .i_window     (i_window),
+      .i_grid20     (i_window_code[0]),
+      .o_ready      (config_ready),
+      .o_words      (words),
+      .o_offsets    (offsets),
+      .o_batch      (o_slot_batch),
+      .o_chip_rate  (chip_rate),
+      .o_window     (o_window),
+      .o_batches    (o_batches)
   );
+
+  // The sample index passed the guard, compared in halves a cycle late
+  always_ff @(posedge i_clk) begin
+    guard_high_gt_r <= i_sample_index[SAMPLE_IDX_W-1:SAMPLE_HALF_W] >
+        guard_index_r[SAMPLE_IDX_W-1:SAMPLE_HALF_W];
+    guard_high_eq_r <= i_sample_index[SAMPLE_IDX_W-1:SAMPLE_HALF_W] ==
+        guard_index_r[SAMPLE_IDX_W-1:SAMPLE_HALF_W];
+    guard_low_ge_r <= i_sample_index[SAMPLE_HALF_W-1:0] >= guard_index_r[SAMPLE_HALF_W-1:0];
+  end
+
+  assign guard_passed = guard_settle_r == '0 &&
+      (guard_high_gt_r || (guard_high_eq_r && guard_low_ge_r));
 
   // Run sequence
   always_ff @(posedge i_clk) begin
@@ -354,6 +389,8 @@ module jsh_cal_run
       state_r <= R_IDLE;
       base_r <= '0;
       count_r <= '0;
+      window_r <= '0;
+      window_code_r <= '0;
       half_r <= '0;
       latency_r <= '0;
       timeout_r <= '0;
@@ -367,6 +404,9 @@ module jsh_cal_run
       active_r <= 1'b0;
       end_r <= OPEN_END;
       s1_wait_r <= '0;
+      guard_r <= 1'b0;
+      guard_index_r <= '0;
+      guard_settle_r <= '0;
       batch_r <= '0;
       batch_first_r <= '0;
       batch_size_r <= '0;
@@ -379,11 +419,15 @@ module jsh_cal_run
       settle_r <= '0;
       query_pending_r <= 1'b0;
       phase_step_r <= '0;
-      k_borrow_r <= 1'b0;
-      k_diff_r <= '0;
-      k_full_r <= '0;
+      open_epochs_r <= '0;
+      dividend_r <= '0;
+      div_rem_r <= '0;
+      k_open_r <= '0;
+      div_bit_r <= '0;
+      open_low_r <= '0;
+      open_sum_r <= '0;
+      k_r <= '0;
       phase_start_r <= 1'b0;
-      epoch0_r <= '0;
       start_chip_r <= '0;
       start_frac_r <= '0;
       start_ready_r <= 1'b0;
@@ -423,6 +467,18 @@ module jsh_cal_run
         outcome_r  <= cause;
       end
 
+      // Late-marker guard: a marker while no run waits for S0 is the late one,
+      // and an ADC reset flushes it
+      if (guard_settle_r != '0) begin
+        guard_settle_r <= guard_settle_r - 1'b1;
+      end
+      if (i_adc_in_reset || (i_marker_valid && (state_r == R_IDLE || state_r == R_CONFIG))) begin
+        guard_r <= 1'b0;
+      end else if (guard_r && i_input_lost) begin
+        guard_index_r  <= i_sample_index + SAMPLE_IDX_W'(GUARD_SAMPLES);
+        guard_settle_r <= 2'd2;
+      end
+
       // Markers: the first after the enable is S0 and the next S1
       if (i_marker_valid && run_live && state_r != R_CONFIG) begin
         if (!s0_valid_r) begin
@@ -457,6 +513,8 @@ module jsh_cal_run
             state_r <= R_CONFIG;
             base_r <= i_base;
             count_r <= i_count;
+            window_r <= i_window;
+            window_code_r <= i_window_code;
             half_r <= i_half_spacing;
             latency_r <= i_latency;
             timeout_r <= i_timeout;
@@ -467,6 +525,7 @@ module jsh_cal_run
             s1_valid_r <= 1'b0;
             batch_r <= '0;
             batch_first_r <= '0;
+            open_epochs_r <= '0;
             started_r <= '0;
             solved_r <= '0;
             committed_r <= 1'b0;
@@ -476,16 +535,17 @@ module jsh_cal_run
           end
         end
 
-        // Carrier words one slot a cycle, then the enable. The input FIFO holds
-        // its write side for some ADC cycles after a reset and drops samples
-        // there without counting them, so we enable only once samples have
-        // reached the core since the run was accepted, or S0 could be lost
-        // unseen.
+        // Generator configuration, then the enable. The input FIFO holds its
+        // write side for some ADC cycles after a reset and drops samples there
+        // without counting them, so we enable only once samples have reached
+        // the core since the run was accepted, or S0 could be lost unseen, and
+        // only once a late marker of an earlier run can no longer arrive.
         R_CONFIG: begin
           if (config_ready && aborting_r) begin
             state_r  <= R_STOP;
             member_r <= '0;
-          end else if (config_ready && i_sample_index != start_index_r) begin
+          end else if (config_ready && i_sample_index != start_index_r &&
+                       (!guard_r || guard_passed)) begin
             enable_r  <= 1'b1;
             enabled_r <= 1'b1;
             timer_r   <= '0;
@@ -500,13 +560,13 @@ module jsh_cal_run
           end else if (s0_valid_r) begin
             state_r <= R_PHASE;
             phase_step_r <= '0;
-            batch_block_r <= s0_r[SAMPLE_IDX_W-1:BLOCK_SHIFT] + BLOCK_W'(2);
             timer_r <= '0;
           end
         end
 
-        // K = 256 B - S0 - CAL_LATENCY, then the phase pipeline. The
-        // difference is taken in two halves, as one 48-bit subtract had too
+        // KOPEN of the batch, B = ((S0 + CAL_LATENCY + KOPEN) >> 8) - 1 and
+        // K = KOPEN - 256 - the low byte of that sum, then the phase pipeline.
+        // The 48-bit sum is taken in two halves, as one 48-bit add had too
         // little margin.
         R_PHASE: begin
           if (aborting_r) begin
@@ -515,36 +575,51 @@ module jsh_cal_run
           end else begin
             case (phase_step_r)
               3'd0: begin
-                {k_borrow_r, k_diff_r[SAMPLE_HALF_W-1:0]} <=
-                    {1'b0, batch_sample[SAMPLE_HALF_W-1:0]} - {1'b0, s0_r[SAMPLE_HALF_W-1:0]};
+                dividend_r <= {(OPEN_W + CHIP_IDX_W)'(open_epochs_r) * (OPEN_W + CHIP_IDX_W)'(CODE_LEN),
+                               PHASE_W'(0)};
+                div_rem_r <= '0;
+                k_open_r <= '0;
+                div_bit_r <= '0;
                 batch_size_r <= next_size;
                 batch_slots_r <= slot_range(batch_first_r, next_size);
-                phase_step_r <= 3'd1;
+                phase_step_r <= (open_epochs_r == '0) ? 3'd3 : 3'd1;
               end
               3'd1: begin
-                k_diff_r[SAMPLE_IDX_W-1:SAMPLE_HALF_W] <=
-                    batch_sample[SAMPLE_IDX_W-1:SAMPLE_HALF_W] -
-                    s0_r[SAMPLE_IDX_W-1:SAMPLE_HALF_W] - SAMPLE_HALF_W'(k_borrow_r);
-                phase_step_r <= 3'd2;
+                dividend_r <= dividend_r << 1;
+                div_bit_r <= div_bit_r + 1'b1;
+                if (!div_trial[FREQ_W]) begin
+                  div_rem_r <= div_trial;
+                  k_open_r  <= {k_open_r[K_W-2:0], 1'b1};
+                end else begin
+                  div_rem_r <= {div_rem_r[FREQ_W-1:0], dividend_r[DIVIDEND_W-1]};
+                  k_open_r  <= {k_open_r[K_W-2:0], 1'b0};
+                end
+                if (int'(div_bit_r) == DIVIDEND_W - 1) phase_step_r <= 3'd2;
               end
               3'd2: begin
-                k_full_r <= k_diff_r - SAMPLE_IDX_W'(latency_r);
+                k_open_r <= k_open_r + K_W'(div_rem_r != '0);
                 phase_step_r <= 3'd3;
               end
               3'd3: begin
-                if (!(|k_full_r[SAMPLE_IDX_W-1:K_W])) begin
-                  phase_start_r <= 1'b1;
-                  phase_step_r  <= 3'd4;
-                end
+                open_low_r <= (SAMPLE_HALF_W + 2)'(s0_r[SAMPLE_HALF_W-1:0]) +
+                    (SAMPLE_HALF_W + 2)'(latency_r) + (SAMPLE_HALF_W + 2)'(k_open_r[SAMPLE_HALF_W-1:0]);
+                phase_step_r <= 3'd4;
               end
-              // A start in the last chip of an epoch moves one block on, so that
-              // no slot's code offset carries its channel into the next epoch
+              3'd4: begin
+                open_sum_r <= {s0_r[SAMPLE_IDX_W-1:SAMPLE_HALF_W] +
+                               SAMPLE_HALF_W'(k_open_r[K_W-1:SAMPLE_HALF_W]) +
+                               SAMPLE_HALF_W'(open_low_r[SAMPLE_HALF_W+1:SAMPLE_HALF_W]),
+                               open_low_r[SAMPLE_HALF_W-1:0]};
+                phase_step_r <= 3'd5;
+              end
+              3'd5: begin
+                batch_block_r <= open_sum_r[SAMPLE_IDX_W-1:BLOCK_SHIFT] - 1'b1;
+                k_r <= $signed(k_open_r) - K_W'(BLOCK_SAMPLES) - K_W'(open_sum_r[BLOCK_SHIFT-1:0]);
+                phase_start_r <= 1'b1;
+                phase_step_r <= 3'd6;
+              end
               default: begin
-                if (phase_done && phase_chip == LAST_CHIP && o_spread) begin
-                  batch_block_r <= batch_block_r + 1'b1;
-                  phase_step_r  <= '0;
-                end else if (phase_done) begin
-                  epoch0_r <= phase_epoch0;
+                if (phase_done) begin
                   state_r  <= R_START;
                   member_r <= '0;
                 end
@@ -627,7 +702,7 @@ module jsh_cal_run
               phase_step_r <= '0;
               batch_r <= batch_r + 1'b1;
               batch_first_r <= batch_first_r + SLOT_W'(batch_size_r);
-              batch_block_r <= writer_r + BLOCK_W'(2);
+              open_epochs_r <= open_epochs_r + OPEN_W'(window_r);
               timer_r <= '0;
             end
           end else if (!query_pending_r) begin
@@ -685,6 +760,11 @@ module jsh_cal_run
             if (s0_valid_r && !s1_valid_r) begin
               end_r <= i_sample_index + SAMPLE_IDX_W'(latency_r) + 1'b1;
             end
+            if (enabled_r && !s1_valid_r) begin
+              guard_r <= 1'b1;
+              guard_index_r <= i_sample_index + SAMPLE_IDX_W'(GUARD_SAMPLES);
+              guard_settle_r <= 2'd2;
+            end
             // A marker still missing at the end of the wait, for example behind a
             // held input FIFO, ends the run with its own cause, committed or not
             if (aborting_r) begin
@@ -724,9 +804,11 @@ module jsh_cal_run
       o_cmd.chip = start_chip_r;
       o_cmd.code_frac = start_frac_r;
       o_cmd.carr_frac = '0;
+      o_cmd.doppler = '0;
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         if (int'(batch_first_r) + int'(member_r) == slot) begin
           o_cmd.carr_frac = phase_carr_frac[slot];
+          o_cmd.doppler = offsets[slot];
         end
       end
       o_cmd.reason = STOP_NONE;
@@ -758,7 +840,7 @@ module jsh_cal_run
   assign o_cal_active = active_r;
   assign o_cal_start = s0_r;
   assign o_cal_end = end_r;
-  assign o_epoch0 = epoch0_r;
+  assign o_window_code = window_code_r;
   assign o_busy = run_live;
   assign o_outcome = outcome_r;
   assign o_s1_seen = s1_valid_r;

@@ -61,8 +61,9 @@ module jsh_cal_seq
     output logic [NUM_BANDS-1:0]                            o_gen_enable,
     output logic [NUM_BANDS-1:0][NUM_SLOTS-1:0][FREQ_W-1:0] o_gen_words,
     output logic [NUM_BANDS-1:0][   FREQ_W-1:0]             o_gen_chip_rate,
-    output logic [NUM_BANDS-1:0]                            o_gen_first_odd,
-    output logic [NUM_BANDS-1:0]                            o_gen_spread,
+    output logic [NUM_BANDS-1:0][NUM_SLOTS-1:0][       3:0] o_gen_batch,
+    output logic [NUM_BANDS-1:0][           7:0]             o_gen_window,
+    output logic [NUM_BANDS-1:0][           3:0]             o_gen_batches,
     input  logic [NUM_BANDS-1:0]                            i_gen_running,
     input  logic [NUM_BANDS-1:0]                            i_gen_ready,
 
@@ -76,7 +77,8 @@ module jsh_cal_seq
   localparam int REQUESTERS = NUM_BANDS + 1;
   localparam int JUDGE = NUM_BANDS;
   localparam logic [CH_W-1:0] COUNT_RESET = CH_W'(NUM_SLOTS);
-  localparam logic [HALF_SPACING_W-1:0] HALF_SPACING_RESET = 16'd3277;
+  localparam logic [HALF_SPACING_W-1:0] HALF_SPACING_RESET = 16'd1638;
+  localparam logic [7:0] WINDOW_RESET = 8'd20;
   localparam cal_coef_t C1_RESET = -32'sd62259;
   localparam int CURVE_BAND_LSB = $clog2(CAL_CURVE_BAND_STRIDE);
   localparam int CURVE_KIND_BIT = $clog2(REG_CAL_CURVE_C3 - REG_CAL_CURVE_C1);
@@ -89,7 +91,9 @@ module jsh_cal_seq
   logic [CH_W-1:0] base_r[NUM_BANDS];
   logic [3:0] count_r[NUM_BANDS];
   logic [HALF_SPACING_W-1:0] half_r[NUM_BANDS];
-  logic spread_r[NUM_BANDS];
+  logic [7:0] window_r[NUM_BANDS];
+  logic [3:0] window_code[NUM_BANDS];
+  logic [NUM_BANDS-1:0] window_ok;
   cal_coef_t c1_r[NUM_BANDS][NUM_SLOTS];
   cal_coef_t c3_r[NUM_BANDS][NUM_SLOTS];
   logic [7:0] latency_r[NUM_BANDS];
@@ -233,7 +237,11 @@ module jsh_cal_seq
         read_hit  = 1'b1;
         case (REG_ADDR_W'(reg_offset) + REG_CAL_CHANNELS)
           REG_CAL_CHANNELS: begin
-            read_data = {half_r[band], 3'b0, spread_r[band], count_r[band], 2'b0, base_r[band]};
+            read_data = {half_r[band], 4'b0, count_r[band], 2'b0, base_r[band]};
+            writable  = 1'b1;
+          end
+          REG_CAL_WINDOW: begin
+            read_data = 32'(window_r[band]);
             writable  = 1'b1;
           end
           REG_CAL_LATENCY: begin
@@ -307,6 +315,8 @@ module jsh_cal_seq
   logic [CH_W:0] cmd_end;
   logic [CH_W-1:0] cmd_base;
   logic [3:0] cmd_count;
+  logic cmd_window_ok;
+  logic cmd_window_grid20;
   logic cmd_run_busy;
   logic cmd_gen_running;
   logic cmd_gen_ready;
@@ -316,18 +326,37 @@ module jsh_cal_seq
   assign cmd_band = BAND_W'(i_reg_req.wdata[4]);
   assign cmd_band_ok = int'(cmd_band) < NUM_BANDS;
 
+  // Window code EW / 10 - 1 of each band, odd for a multiple of 20
+  always_comb begin
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      window_code[band] = '0;
+      window_ok[band] = 1'b0;
+      for (int tens = 1; tens <= 16; tens++) begin
+        if (int'(window_r[band]) == 10 * tens) begin
+          window_code[band] = 4'(tens - 1);
+          window_ok[band] = 1'b1;
+        end
+      end
+    end
+  end
+
   always_comb begin
     cmd_base  = '0;
     cmd_count = '0;
+    cmd_window_ok = 1'b0;
+    cmd_window_grid20 = 1'b0;
     for (int band = 0; band < NUM_BANDS; band++) begin
       if (int'(cmd_band) == band) begin
         cmd_base  = base_r[band];
         cmd_count = count_r[band];
+        cmd_window_ok = window_ok[band];
+        cmd_window_grid20 = window_code[band][0];
       end
     end
     cmd_end = (CH_W + 1)'(cmd_base) + (CH_W + 1)'(cmd_count);
     start_bad = !cmd_band_ok || cmd_count == '0 || int'(cmd_count) > NUM_SLOTS ||
-        int'(cmd_end) > NUM_CHANNELS;
+        int'(cmd_end) > NUM_CHANNELS || !cmd_window_ok ||
+        (int'(cmd_count) > 10 && !cmd_window_grid20);
     for (int band = 0; band < NUM_BANDS; band++) begin
       if (int'(cmd_band) != band && run_busy[band] &&
           int'(cmd_base) < int'(base_r[band]) + int'(count_r[band]) &&
@@ -386,7 +415,7 @@ module jsh_cal_seq
         base_r[band]   <= '0;
         count_r[band]  <= 4'(COUNT_RESET);
         half_r[band]   <= HALF_SPACING_RESET;
-        spread_r[band] <= 1'b0;
+        window_r[band] <= WINDOW_RESET;
         for (int slot = 0; slot < NUM_SLOTS; slot++) begin
           c1_r[band][slot] <= C1_RESET;
           c3_r[band][slot] <= '0;
@@ -438,8 +467,8 @@ module jsh_cal_seq
                   base_r[band]   <= i_reg_req.wdata[CH_W-1:0];
                   count_r[band]  <= i_reg_req.wdata[11:8];
                   half_r[band]   <= i_reg_req.wdata[31:16];
-                  spread_r[band] <= i_reg_req.wdata[12];
                 end
+                REG_CAL_WINDOW: window_r[band] <= i_reg_req.wdata[7:0];
                 REG_CAL_LATENCY: latency_r[band] <= i_reg_req.wdata[7:0];
                 REG_CAL_TIMEOUT: timeout_r[band] <= i_reg_req.wdata;
                 default: ;
@@ -513,7 +542,8 @@ module jsh_cal_seq
         .i_base         (base_r[band]),
         .i_count        (count_r[band]),
         .i_half_spacing (half_r[band]),
-        .i_spread       (spread_r[band]),
+        .i_window       (window_r[band]),
+        .i_window_code  (window_code[band]),
         .i_latency      (latency_r[band]),
         .i_timeout      (timeout_r[band]),
         .i_slot_cfg     (i_slot_cfg[band]),
@@ -544,13 +574,14 @@ module jsh_cal_seq
         .o_gen_enable   (o_gen_enable[band]),
         .o_carr_words   (o_gen_words[band]),
         .o_chip_rate    (o_gen_chip_rate[band]),
-        .o_first_odd    (o_gen_first_odd[band]),
-        .o_spread       (o_gen_spread[band]),
+        .o_slot_batch   (o_gen_batch[band]),
+        .o_window       (o_gen_window[band]),
+        .o_batches      (o_gen_batches[band]),
         .i_gen_running  (i_gen_running[band]),
         .o_cal_active   (o_cal_active[band]),
         .o_cal_start    (o_cal_start[band]),
         .o_cal_end      (o_cal_end[band]),
-        .o_epoch0       (o_cal_epoch0[band]),
+        .o_window_code  (o_cal_epoch0[band]),
         .o_busy         (run_busy[band]),
         .o_phase        (run_phase[band]),
         .o_outcome      (run_outcome[band]),
@@ -565,7 +596,8 @@ module jsh_cal_seq
         .o_irq_abort    (run_irq_abort[band])
     );
 
-    assign o_cal_first_odd[band] = o_gen_first_odd[band];
+    // The solve no longer uses the slot parity, which stays on the port
+    assign o_cal_first_odd[band] = i_slot_cfg[band].first_slot[0];
     assign o_cal_c1[band] = c1_r[band];
     assign o_cal_c3[band] = c3_r[band];
   end

@@ -1,16 +1,14 @@
 // Calibration sums and solve of the loop processor
 //
-// A calibration channel removes the generator's Hadamard sign from each dump and
-// sums E, P and L over its first 16 whole epochs. The signs repeat every 16
-// generator epochs, so any 16 consecutive ones are orthogonal. At the
-// window end the loop processor steps through the solve: the CORDIC gives the
-// prompt angle and the E and L magnitudes, its linear mode the ratio
-// r = (E - L) / (E + L), and four passes of the shared multiplier evaluate
-// tau = c1 r + c3 r^3 for the curve of the channel's band and slot.
+// A calibration channel sums E, P and L over its first EW whole epochs, the
+// window of its batch, where the carrier offsets of the test signal cancel the
+// other slots. At the window end the loop processor steps through the solve:
+// the CORDIC gives the prompt angle and the E and L magnitudes, its linear mode
+// the ratio r = (E - L) / (E + L), and four passes of the shared multiplier
+// evaluate tau = c1 r + c3 r^3 for the curve of the channel's band and slot.
 module jsh_loop_cal
   import jsh_pkg::*;
   import jsh_loop_pkg::*;
-  import jsh_cal_tables_pkg::*;
 (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
@@ -21,7 +19,10 @@ module jsh_loop_cal
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [  EPOCH_W-1:0] i_epoch,
     input  ch_t                         i_ch,
+    // The test signal has no signs, so the slot parity takes no part either
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic        [NUM_BANDS-1:0] i_first_odd,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  cal_coef_t                   i_c1           [NUM_BANDS][NUM_SLOTS],
     input  cal_coef_t                   i_c3           [NUM_BANDS][NUM_SLOTS],
     input  logic                        i_calc,
@@ -49,7 +50,6 @@ module jsh_loop_cal
     output cal_result_t                 o_cal_result
 );
 
-  localparam int WINDOW_LAST = 17;
   localparam int SOLVE_W = 64;
   localparam int TAU_SHIFT = 30;
   localparam int TAU_W = SOLVE_W - TAU_SHIFT;
@@ -59,17 +59,14 @@ module jsh_loop_cal
 
   // Inputs of the channel's band, selected by compare so that the one-band
   // build never indexes past its arrays
-  logic first_odd;
   cal_coef_t c1_select;
   cal_coef_t c3_select;
 
   always_comb begin
-    first_odd = i_first_odd[0];
     c1_select = i_c1[0][0];
     c3_select = i_c3[0][0];
     for (int b = 0; b < NUM_BANDS; b++) begin
       if (BAND_W'(b) == i_state.band) begin
-        first_odd = i_first_odd[b];
         for (int slot = 0; slot < NUM_SLOTS; slot++) begin
           if (SLOT_IDX_W'(slot) == i_state.slot) begin
             c1_select = i_c1[b][slot];
@@ -92,50 +89,27 @@ module jsh_loop_cal
     end
   end
 
-  // Generator epoch of the dump
-  logic [3:0] column;
-  logic [3:0] row;
-  logic hadamard_negative;
-  logic slot_odd;
-  logic negative;
+  // Window of the dump. The first dump (k = 1) closes the part of an epoch
+  // before the window, which takes dumps 2 to EW + 1 with EW = 10 (w + 1).
+  logic [EPOCH_W-1:0] window_last;
   logic first;
   logic take;
 
-  // The dump with epoch field k closes channel epoch k - 1, whose generator
-  // epoch g = epoch0 + k - 1 sits in column (g - 1) mod 16. The first dump
-  // (k = 1) covers a partial epoch, so the window takes dumps 2 to 17.
-  always_comb begin
-    row = CAL_ROW[0];
-    for (int slot = 1; slot < NUM_SLOTS; slot++) begin
-      if (SLOT_IDX_W'(slot) == i_state.slot) begin
-        row = CAL_ROW[slot];
-      end
-    end
-  end
-
-  assign column = i_state.cal_epoch0 + i_epoch[3:0] - 4'd2;
-  assign hadamard_negative = ^(row & column);
-  assign slot_odd = first_odd ^ i_state.slot[0];
-  assign negative = hadamard_negative ^ (slot_odd & !column[0]);
+  assign window_last = EPOCH_W'({i_state.cal_epoch0, 3'b0}) + EPOCH_W'({i_state.cal_epoch0, 1'b0}) +
+      EPOCH_W'(11);
   assign first = !i_state.cal_open && !i_state.cal_done && i_epoch == EPOCH_W'(2);
   assign take = first || i_state.cal_open;
-  assign o_close = take && i_epoch == EPOCH_W'(WINDOW_LAST);
-
-  // Conditional negation folded into the add as an inverted operand and a carry
-  function automatic logic signed [SUM_W-1:0] add_signed(
-      input logic signed [SUM_W-1:0] sum, input logic signed [ACC_W-1:0] value, input logic flip);
-    return sum + (SUM_W'(value) ^ {SUM_W{flip}}) + SUM_W'(flip);
-  endfunction
+  assign o_close = take && i_epoch == window_last;
 
   always_comb begin
     o_summed = i_state;
     if (take) begin
-      o_summed.e_i = add_signed(i_state.e_i, i_dump.e_i, negative);
-      o_summed.e_q = add_signed(i_state.e_q, i_dump.e_q, negative);
-      o_summed.p_i = add_signed(i_state.p_i, i_dump.p_i, negative);
-      o_summed.p_q = add_signed(i_state.p_q, i_dump.p_q, negative);
-      o_summed.l_i = add_signed(i_state.l_i, i_dump.l_i, negative);
-      o_summed.l_q = add_signed(i_state.l_q, i_dump.l_q, negative);
+      o_summed.e_i = i_state.e_i + SUM_W'($signed(i_dump.e_i));
+      o_summed.e_q = i_state.e_q + SUM_W'($signed(i_dump.e_q));
+      o_summed.p_i = i_state.p_i + SUM_W'($signed(i_dump.p_i));
+      o_summed.p_q = i_state.p_q + SUM_W'($signed(i_dump.p_q));
+      o_summed.l_i = i_state.l_i + SUM_W'($signed(i_dump.l_i));
+      o_summed.l_q = i_state.l_q + SUM_W'($signed(i_dump.l_q));
       o_summed.cal_open = !o_close;
       o_summed.cal_done = o_close;
     end

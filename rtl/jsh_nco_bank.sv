@@ -400,7 +400,8 @@ module jsh_nco_bank
   assign word_upd = grant_sched ? i_sreq.upd : i_lupd;
   assign word_first_slot = first_slot_r[band_index(word_upd.band)];
   assign word_slot_num = $signed(word_first_slot) + $signed({2'b00, word_upd.slot});
-  assign word_ratio = ratio_entry(ratio_r[band_index(word_upd.band)], word_upd.slot);
+  assign word_ratio = (word_src == WSRC_CAL) ? '0 :
+      ratio_entry(ratio_r[band_index(word_upd.band)], word_upd.slot);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -369,6 +369,7 @@ package jsh_pkg;
     logic [CHIP_IDX_W-1:0] chip;
     logic [PHASE_W-1:0] code_frac;
     logic [PHASE_W-1:0] carr_frac;
+    logic [FREQ_W-1:0] doppler;
     stop_reason_e reason;
   } cal_cmd_t;
 
@@ -611,6 +612,7 @@ package jsh_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_CAL_BATCH_BLOCK_HI = 16'h0070;
   localparam logic [REG_ADDR_W-1:0] REG_CAL_END_LO = 16'h0074;
   localparam logic [REG_ADDR_W-1:0] REG_CAL_END_HI = 16'h0078;
+  localparam logic [REG_ADDR_W-1:0] REG_CAL_WINDOW = 16'h007C;
   // Curves: one block per band at CAL_CURVE_BAND_STRIDE, one word per slot index
   localparam logic [REG_ADDR_W-1:0] CAL_CURVE_BAND_STRIDE = 16'h0080;
   localparam logic [REG_ADDR_W-1:0] CAL_CURVE_SLOT_STRIDE = 16'h0004;

@@ -253,7 +253,7 @@ module jsh_sched_chan
       wrsp_hit = i_wrsp_hit[channel] && state_r[channel] == CH_ACTIVE && i_wrsp.gen == gen_r[channel];
       wrsp_loop = i_wrsp.src == WSRC_LOOP;
       wrsp_take = wrsp_hit && (wrsp_loop ? cfg_r[channel].mode == MODE_CLOSED :
-          (i_wrsp.src != WSRC_START && cfg_r[channel].mode != MODE_CLOSED));
+          (i_wrsp.src == WSRC_HOST && cfg_r[channel].mode != MODE_CLOSED));
 
       wb_pend_match = pend_valid_r[channel] && pend_apply_r[channel] == i_wb.gate_block;
 

@@ -121,6 +121,7 @@ module jsh_sched_cmd
   logic accept_req;
   logic accept_cal;
   logic src_cal_r;
+  word_src_e word_src;
   reg_rsp_t rsp_r;
   logic [REG_DATA_W-1:0] result_r;
 
@@ -302,7 +303,7 @@ module jsh_sched_cmd
 
   assign cmd_cfg = src_cal_r ? i_cal_cmd.cfg : staged_cfg;
   assign cmd_block = src_cal_r ? i_cal_cmd.block : staged_block;
-  assign cmd_doppler = src_cal_r ? '0 : staged_doppler;
+  assign cmd_doppler = src_cal_r ? i_cal_cmd.doppler : staged_doppler;
   assign cmd_code_corr = src_cal_r ? '0 : staged_code_corr;
   assign cmd_chip = src_cal_r ? i_cal_cmd.chip : staged_chip;
   assign cmd_code_frac = src_cal_r ? i_cal_cmd.code_frac : staged_code_frac;
@@ -572,7 +573,7 @@ module jsh_sched_cmd
         // the pending update in the cycle after this one
         S_WORDS: begin
           if (i_wrsp_valid && i_wrsp.ch == ch_r &&
-              i_wrsp.src == ((kind_r == K_START) ? WSRC_START : WSRC_HOST)) begin
+              i_wrsp.src == word_src) begin
             words_r <= i_wrsp.words;
             state_r <= (kind_r == K_START) ? S_CTX : S_RESPOND;
           end
@@ -641,11 +642,14 @@ module jsh_sched_cmd
   assign o_pend_clear_valid = deciding && kind_r == K_UPDATE && !bad_arg_r &&
       !pend_settled_r && !block_late_r && ch_state_r == CH_ACTIVE;
 
-  // Word request
+  // Word request. A start of the calibration sequencer asks for its words
+  // without code aiding, because its Doppler is the test signal's carrier offset.
+  assign word_src = (kind_r != K_START) ? WSRC_HOST : src_cal_r ? WSRC_CAL : WSRC_START;
+
   always_comb begin
     o_wreq_valid = state_r == S_WREQ;
     o_wreq = '0;
-    o_wreq.src = (kind_r == K_START) ? WSRC_START : WSRC_HOST;
+    o_wreq.src = word_src;
     o_wreq.upd.ch = ch_r;
     o_wreq.upd.gen = (kind_r == K_START) ? new_gen_r : ch_gen_r;
     o_wreq.upd.band = band_r;

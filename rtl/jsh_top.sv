@@ -96,10 +96,11 @@ module jsh_top
   logic [NUM_BANDS-1:0] gen_enable;
   logic [NUM_BANDS-1:0][NUM_SLOTS-1:0][FREQ_W-1:0] gen_words;
   logic [NUM_BANDS-1:0][FREQ_W-1:0] gen_chip_rate;
-  logic [NUM_BANDS-1:0] gen_first_odd;
+  logic [NUM_BANDS-1:0][NUM_SLOTS-1:0][3:0] gen_batch;
+  logic [NUM_BANDS-1:0][7:0] gen_window;
+  logic [NUM_BANDS-1:0][3:0] gen_batches;
   logic [NUM_BANDS-1:0] gen_running;
   logic [NUM_BANDS-1:0] gen_ready;
-  logic [NUM_BANDS-1:0] gen_spread;
   logic cal_cmd_valid;
   cal_cmd_t cal_cmd;
   logic cal_cmd_done;
@@ -306,8 +307,9 @@ module jsh_top
         .i_enable    (gen_enable[band]),
         .i_carr_words(gen_words[band]),
         .i_chip_rate (gen_chip_rate[band]),
-        .i_first_odd (gen_first_odd[band]),
-        .i_spread    (gen_spread[band]),
+        .i_batch     (gen_batch[band]),
+        .i_window    (gen_window[band]),
+        .i_batches   (gen_batches[band]),
         .o_running   (gen_running[band]),
         .o_ready     (gen_ready[band])
     );
@@ -544,8 +546,9 @@ module jsh_top
       .o_gen_enable   (gen_enable),
       .o_gen_words    (gen_words),
       .o_gen_chip_rate(gen_chip_rate),
-      .o_gen_first_odd(gen_first_odd),
-      .o_gen_spread   (gen_spread),
+      .o_gen_batch    (gen_batch),
+      .o_gen_window   (gen_window),
+      .o_gen_batches  (gen_batches),
       .i_gen_running  (gen_running),
       .i_gen_ready    (gen_ready),
       .o_irq_done     (cal_irq_done),
