@@ -11,10 +11,10 @@ SLOTS = 14
 CODE_LEN = 511
 AMPLITUDE = 36
 TABLE = 256
-EXPECTED_RUNS = 6
+EXPECTED_RUNS = 7
+EXPECTED_FULL_RUNS = 2
 START_WINDOW = 6
 STOP_WINDOW = 6
-ROWS = (1, 2, 4, 8, 3, 6, 12, 11, 5, 10, 7, 14, 15, 13)
 
 
 def code_chips():
@@ -45,29 +45,30 @@ CHIPS = code_chips()
 COS, SIN, NEWMAN = tables()
 
 
-def hadamard(row, column):
-    return 1 - 2 * (bin(row & column).count("1") & 1)
+def run_end(config):
+    """KEND, the last sample of a run that ends by itself."""
+    rate, window, batches, _, _ = config
+    total = batches * window * CODE_LEN << 32
+    return (total + rate - 1) // rate - 1
 
 
 def model(config, count):
     """I and Q of samples 0 to count - 1 of a run."""
-    rate, first_odd, spread, words = config
+    rate, window, _, batch, words = config
     k = np.arange(count, dtype=np.int64)
     total_i = np.zeros(count, dtype=np.int64)
     total_q = np.zeros(count, dtype=np.int64)
     for slot in range(SLOTS):
-        offset = (slot * 2**32 + SLOTS // 2) // SLOTS if spread else 0
+        offset = (slot * 2**32 + SLOTS // 2) // SLOTS
         chips_passed = (k * rate + offset) >> 32
         chip = chips_passed % CODE_LEN
         epoch = chips_passed // CODE_LEN
-        code = CHIPS[chip]
-        parity = (first_odd + slot) & 1
-        sign = np.array([hadamard(ROWS[slot], (e - 1) % 16) * (-1 if (parity and e & 1) else 1)
-                         for e in epoch], dtype=np.int64)
+        sent = (epoch // window) == batch[slot]
+        code = CHIPS[chip] * sent
         phase = (NEWMAN[slot] + k * words[slot]) % 2**32
         index = phase >> 24
-        total_i += sign * code * COS[index]
-        total_q += sign * code * SIN[index]
+        total_i += code * COS[index]
+        total_q += code * SIN[index]
     return total_i, total_q
 
 
@@ -80,9 +81,9 @@ def parse(path):
                 continue
             if fields[0] == "S" and len(fields) == 4:
                 events.append(("S", int(fields[1]), int(fields[2]), int(fields[3])))
-            elif fields[0] == "C" and len(fields) == 4 + SLOTS:
+            elif fields[0] == "C" and len(fields) == 4 + 2 * SLOTS:
                 values = [int(field) for field in fields[1:]]
-                events.append(("C", (values[0], values[1], values[2], values[3:])))
+                events.append(("C", (values[0], values[1], values[2], values[3::2], values[4::2])))
             elif fields[0] == "E" and len(fields) == 2:
                 events.append(("E", int(fields[1])))
             elif fields[0] == "R" and len(fields) == 1:
@@ -101,6 +102,7 @@ def check(events):
     since_enable = None
     since_disable = None
     runs = []
+    full_runs = 0
     samples = None
     for event in events:
         kind = event[0]
@@ -147,10 +149,18 @@ def check(events):
             else:
                 samples.append((value_i, value_q))
                 if flag:
-                    if enable or since_disable is None or since_disable > STOP_WINDOW:
+                    full = len(samples) == run_end(config) + 1
+                    if enable and not full:
+                        errors.append(f"last marker at sample {len(samples) - 1} with the enable "
+                                      f"high, not at KEND {run_end(config)}")
+                    elif not enable and (since_disable is None or since_disable > STOP_WINDOW):
                         errors.append("last marker not right after the enable fell")
                     runs.append((False, config, samples))
+                    full_runs += enable and full
                     samples = None
+                    # A held enable starts nothing after a run that ended by itself
+                    blocked = blocked or bool(enable)
+                    low_since_reset = low_since_reset and not enable
                 elif since_disable is not None and since_disable > STOP_WINDOW:
                     errors.append("run goes on after the enable fell")
                     runs.append((False, config, samples))
@@ -172,6 +182,8 @@ def check(events):
         errors.append("the ADC reset did not cut exactly one run")
     if len(runs) != EXPECTED_RUNS:
         errors.append(f"{len(runs)} runs seen, {EXPECTED_RUNS} expected")
+    if full_runs != EXPECTED_FULL_RUNS:
+        errors.append(f"{full_runs} runs ended by themselves, {EXPECTED_FULL_RUNS} expected")
     return errors, len(runs), total
 
 

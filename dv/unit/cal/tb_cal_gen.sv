@@ -4,7 +4,7 @@
 module tb_cal_gen;
   import jsh_pkg::*;
 
-  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int WATCHDOG_CYCLES = 600000;
 
   logic adc_clk = 1'b0;
   logic adc_rst_n = 1'b0;
@@ -14,8 +14,9 @@ module tb_cal_gen;
   logic enable = 1'b0;
   logic [NUM_SLOTS-1:0][FREQ_W-1:0] words;
   logic [FREQ_W-1:0] chip_rate;
-  logic first_odd;
-  logic spread;
+  logic [NUM_SLOTS-1:0][3:0] batch;
+  logic [7:0] window;
+  logic [3:0] batches;
   logic signed [DAC_W-1:0] dac_i;
   logic signed [DAC_W-1:0] dac_q;
   logic marker;
@@ -36,8 +37,9 @@ module tb_cal_gen;
       .i_enable    (enable),
       .i_carr_words(words),
       .i_chip_rate (chip_rate),
-      .i_first_odd (first_odd),
-      .i_spread    (spread),
+      .i_batch     (batch),
+      .i_window    (window),
+      .i_batches   (batches),
       .o_running   (running)
   );
 
@@ -72,24 +74,40 @@ module tb_cal_gen;
     repeat (cycles) @(posedge adc_clk);
   endtask
 
-  task automatic configure(input logic [FREQ_W-1:0] rate);
-    logic [FREQ_W-1:0] base;
-    logic [FREQ_W-1:0] spacing;
-    logic signed [SLOT_NUM_W-1:0] first;
-    base = $urandom;
-    spacing = $urandom;
-    first = SLOT_NUM_W'($urandom_range(31));
+  // Random words (the offsets are the sequencer's), batches of count slots
+  task automatic configure(input logic [FREQ_W-1:0] rate, input int count, input int epochs);
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      words[slot] = base + FREQ_W'((32'(first) + slot) * spacing);
+      words[slot] = $urandom;
+      batch[slot] = 4'(slot / count);
     end
     chip_rate = rate;
-    first_odd = first[0];
-    spread = 1'($urandom_range(1));
-    $fwrite(log_file, "C %0d %0d %0d", chip_rate, first_odd, spread);
+    window = 8'(epochs);
+    batches = 4'((NUM_SLOTS + count - 1) / count);
+    $fwrite(log_file, "C %0d %0d %0d", chip_rate, window, batches);
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      $fwrite(log_file, " %0d", words[slot]);
+      $fwrite(log_file, " %0d %0d", batch[slot], words[slot]);
     end
     $fdisplay(log_file, "");
+  endtask
+
+  // The held enable starts nothing, then it falls
+  task automatic expect_no_restart(input string after);
+    adc_wait(200);
+    if (running) fail({"restarted after ", after, " with the enable still high"});
+    @(posedge clk);
+    enable = 1'b0;
+    $fdisplay(log_file, "E 0");
+    adc_wait(10);
+  endtask
+
+  // A run that ends by itself after its last window
+  task automatic full_run();
+    @(posedge clk);
+    enable = 1'b1;
+    $fdisplay(log_file, "E 1");
+    adc_wait(20);
+    wait (!running);
+    expect_no_restart("its last window");
   endtask
 
   // A run of about the given length, stopped by dropping the enable
@@ -110,31 +128,35 @@ module tb_cal_gen;
     log_file = $fopen(log_path, "w");
     words = '0;
     chip_rate = '0;
-    first_odd = 1'b0;
-    spread = 1'b0;
+    batch = '0;
+    window = 8'd10;
+    batches = 4'd1;
     repeat (4) @(posedge adc_clk);
     rst_n = 1'b1;
     adc_rst_n = 1'b1;
     adc_wait(10);
     if (running) fail("running without an enable");
 
-    // Fast code: many epochs, every column of the signs twice
-    configure(32'hF000_0000 + $urandom_range(32'h0FFF_FFFF));
-    run(16000);
+    // Fast code, whole runs of three and two batches that stop by themselves
+    configure(32'hF000_0000 + $urandom_range(32'h0FFF_FFFF), 5, 10);
+    full_run();
+    valid_percent = 80;
+    configure(32'hE000_0000 + $urandom_range(32'h1FFF_FFFF), 7, 20);
+    full_run();
 
-    // Typical chip rate with gaps in the valid strobe
+    // Typical chip rate with gaps in the valid strobe, stopped by the enable
     valid_percent = 70;
-    configure(32'(64'd511000 * 64'd4294967296 / 64'd20000000) + $urandom_range(1000));
+    configure(32'(64'd511000 * 64'd4294967296 / 64'd20000000) + $urandom_range(1000), 14, 20);
     run(3000);
     valid_percent = 100;
 
     // Shortest runs
-    configure($urandom);
+    configure($urandom, 1 + $urandom_range(13), 10);
     run(1);
     run(2);
 
     // ADC reset in a run: stops at once, and the held enable starts nothing
-    configure($urandom);
+    configure($urandom, 1 + $urandom_range(13), 10);
     @(posedge clk);
     enable = 1'b1;
     $fdisplay(log_file, "E 1");
@@ -145,12 +167,7 @@ module tb_cal_gen;
     adc_wait(3);
     @(negedge adc_clk);
     adc_rst_n = 1'b1;
-    adc_wait(200);
-    if (running) fail("restarted after an ADC reset with the enable still high");
-    @(posedge clk);
-    enable = 1'b0;
-    $fdisplay(log_file, "E 0");
-    adc_wait(10);
+    expect_no_restart("an ADC reset");
 
     // A run after the reset starts from sample 0
     run(900);
