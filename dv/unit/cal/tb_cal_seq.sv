@@ -60,8 +60,9 @@ module tb_cal_seq;
   logic [NUM_BANDS-1:0] gen_enable;
   logic [NUM_BANDS-1:0][NUM_SLOTS-1:0][FREQ_W-1:0] gen_words;
   logic [NUM_BANDS-1:0][FREQ_W-1:0] gen_chip_rate;
-  logic [NUM_BANDS-1:0] gen_first_odd;
-  logic [NUM_BANDS-1:0] gen_spread;
+  logic [NUM_BANDS-1:0][NUM_SLOTS-1:0][3:0] gen_batch;
+  logic [NUM_BANDS-1:0][7:0] gen_window;
+  logic [NUM_BANDS-1:0][3:0] gen_batches;
   logic [NUM_BANDS-1:0] gen_running;
   logic [NUM_BANDS-1:0] gen_ready;
 
@@ -112,8 +113,9 @@ module tb_cal_seq;
       .o_gen_enable   (gen_enable),
       .o_gen_words    (gen_words),
       .o_gen_chip_rate(gen_chip_rate),
-      .o_gen_first_odd(gen_first_odd),
-      .o_gen_spread   (gen_spread),
+      .o_gen_batch    (gen_batch),
+      .o_gen_window   (gen_window),
+      .o_gen_batches  (gen_batches),
       .i_gen_running  (gen_running),
       .i_gen_ready    (gen_ready),
       .o_irq_done     (irq_done),
@@ -152,33 +154,50 @@ module tb_cal_seq;
     return ((longint'(slot) << 32) + 64'd7) / 64'd14;
   endfunction
 
+  // Carrier offset steps of the chapter, by position in the batch
+  localparam int STEPS20[14] = '{11, 15, 6, 9, 17, 2, 9, 3, 15, 13, 2, 18, 4, 17};
+  localparam int STEPS10[10] = '{6, 4, 0, 7, 8, 8, 7, 0, 4, 6};
+
+  // D(i) = q(m) x G with G = floor((2 R + 511 N) / (1022 N))
+  function automatic logic [31:0] carrier_offset(input slot_cfg_t table_cfg, input int count,
+                                                 input int window, input int slot);
+    longint unsigned grid;
+    longint unsigned unit;
+    int step;
+    grid = (window % 20 == 0) ? 20 : 10;
+    unit = (2 * longint'(table_cfg.chip_rate) + 511 * grid) / (1022 * grid);
+    step = (grid == 20) ? STEPS20[slot % count] : STEPS10[slot % count];
+    return 32'(longint'(step) * unit);
+  endfunction
+
   typedef struct {
-    logic [CHIP_IDX_W-1:0] chip;
-    logic [31:0] code_frac;
-    logic [3:0] epoch0;
+    block_t block;
     logic [CHIP_IDX_W-1:0] slot_chip[NUM_SLOTS];
     logic [31:0] slot_frac[NUM_SLOTS];
     logic [31:0] carr_frac[NUM_SLOTS];
   } start_state_t;
 
+  // Block and phases of batch j: KOPEN, B = ((S0 + L + KOPEN) >> 8) - 1, K = 256 B - S0 - L
   function automatic start_state_t start_state(input slot_cfg_t table_cfg, input sidx_t s0,
-                                               input block_t block, input int latency,
-                                               input logic spread);
+                                               input int latency, input int count,
+                                               input int window, input int batch);
     start_state_t state;
-    longint unsigned k;
-    longint unsigned position;
-    longint unsigned chips;
-    k = longint'({block, 8'd0}) - longint'(s0) - longint'(latency);
-    position = k * longint'(table_cfg.chip_rate);
-    chips = position >> 32;
-    state.chip = CHIP_IDX_W'(chips % 511);
-    state.code_frac = position[31:0];
-    state.epoch0 = 4'((chips / 511) % 16);
+    longint unsigned total;
+    longint unsigned open;
+    longint k;
+    longint position;
+    longint chips;
+    total = (longint'(batch * window) * 511) << 32;
+    open = (total + longint'(table_cfg.chip_rate) - 1) / longint'(table_cfg.chip_rate);
+    state.block = block_t'(((longint'(s0) + latency + open) >> 8) - 1);
+    k = (longint'(state.block) << 8) - longint'(s0) - latency;
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      position = longint'(state.code_frac) + (spread ? code_offset(slot) : 64'd0);
+      position = k * longint'(table_cfg.chip_rate) + longint'(code_offset(slot));
+      chips = position >>> 32;
+      state.slot_chip[slot] = CHIP_IDX_W'(((chips % 511) + 511) % 511);
       state.slot_frac[slot] = position[31:0];
-      state.slot_chip[slot] = state.chip + CHIP_IDX_W'(position >> 32);
-      state.carr_frac[slot] = newman(slot) + 32'(k * longint'(carrier_word(table_cfg, slot)));
+      state.carr_frac[slot] = newman(slot) + 32'(k * longint'(carrier_word(table_cfg, slot) +
+          carrier_offset(table_cfg, count, window, slot)));
     end
     return state;
   endfunction
@@ -464,6 +483,7 @@ module tb_cal_seq;
   sidx_t s0_given[NUM_BANDS];
   sidx_t s1_given[NUM_BANDS];
   logic drop_s1[NUM_BANDS];
+  logic index_held[NUM_BANDS] = '{default: 1'b0};
 
   for (genvar band = 0; band < NUM_BANDS; band++) begin : g_gen_model
     initial begin
@@ -503,12 +523,13 @@ module tb_cal_seq;
       end
     end
 
-    // The sample index runs at one sample in eight cycles
+    // The sample index runs at one sample in eight cycles, unless held as
+    // behind a held input FIFO
     initial begin
       sample_index[band] = 48'd1_000_000 + 48'(band * 777) + 48'($urandom_range(255));
       forever begin
         repeat (8) @(posedge clk);
-        sample_index[band]++;
+        if (!index_held[band]) sample_index[band]++;
         writer_block[band] = block_of(sample_index[band] - 48'd3);
       end
     end
@@ -531,9 +552,11 @@ module tb_cal_seq;
     end
   end
 
-  // Slot tables and settings of a run
+  // Slot tables and settings of a run: a window of 20 or 40 epochs for more than
+  // ten slots a batch, otherwise of 10 to 30
   int latency[NUM_BANDS];
-  logic spread[NUM_BANDS];
+  int count_of[NUM_BANDS];
+  int window_of[NUM_BANDS];
 
   task automatic set_band(input int band, input int base, input int count, input int lat);
     logic [31:0] value;
@@ -542,11 +565,13 @@ module tb_cal_seq;
     slot_cfg[band].first_slot = SLOT_NUM_W'($urandom_range(31));
     slot_cfg[band].chip_rate = 32'($urandom_range(32'h0400_0000, 32'h2000_0000));
     latency[band] = lat;
-    spread[band] = 1'($urandom_range(1));
-    write_reg(band_reg(band, REG_CAL_CHANNELS),
-              32'(base | (count << 8) | (int'(spread[band]) << 12) | (3277 << 16)), CMD_OK);
+    count_of[band] = count;
+    window_of[band] = (count > 10) ? 20 * $urandom_range(1, 2) : 10 * $urandom_range(1, 3);
+    write_reg(band_reg(band, REG_CAL_CHANNELS), 32'(base | (count << 8) | (1638 << 16) | (1 << 12)),
+              CMD_OK);
     read_reg(band_reg(band, REG_CAL_CHANNELS), value);
-    if (value[12] != spread[band]) fail($sformatf("band %0d CAL_CHANNELS spread bit", band));
+    if (value[12]) fail($sformatf("band %0d CAL_CHANNELS bit 12 is no longer a field", band));
+    write_reg(band_reg(band, REG_CAL_WINDOW), 32'(window_of[band]), CMD_OK);
     write_reg(band_reg(band, REG_CAL_LATENCY), 32'(lat), CMD_OK);
   endtask
 
@@ -570,19 +595,34 @@ module tb_cal_seq;
     if (gen_enable[band]) fail($sformatf("band %0d generator enabled after its run", band));
   endtask
 
+  // The generator configuration of the run
+  task automatic check_config(input int band);
+    int count;
+    count = count_of[band];
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      automatic logic [31:0] want = carrier_word(slot_cfg[band], slot) +
+          carrier_offset(slot_cfg[band], count, window_of[band], slot);
+      if (gen_words[band][slot] != want)
+        fail($sformatf("band %0d slot %0d carrier word %h, expected %h", band, slot,
+                       gen_words[band][slot], want));
+      if (int'(gen_batch[band][slot]) != slot / count)
+        fail($sformatf("band %0d slot %0d batch %0d", band, slot, gen_batch[band][slot]));
+    end
+    if (int'(gen_window[band]) != window_of[band] ||
+        int'(gen_batches[band]) != (NUM_SLOTS + count - 1) / count ||
+        gen_chip_rate[band] != slot_cfg[band].chip_rate)
+      fail($sformatf("band %0d generator window, batches or chip rate", band));
+    if (int'(cal_epoch0[band]) != window_of[band] / 10 - 1)
+      fail($sformatf("band %0d window code %0d", band, cal_epoch0[band]));
+  endtask
+
   // Check every start of a batch against the chapter's arithmetic
   task automatic check_starts(input int band, input int base, input int first_slot, input int size,
-                              input block_t block);
+                              input int batch);
     start_state_t state;
     logic [31:0] block_lo;
-    state = start_state(slot_cfg[band], s0_given[band], block, latency[band], spread[band]);
-
-    // With the phases spread, a start in the last chip of an epoch moves one block on
-    if (spread[band] && state.chip == CHIP_IDX_W'(510)) begin
-      block++;
-      state = start_state(slot_cfg[band], s0_given[band], block, latency[band], spread[band]);
-    end
-    if (gen_spread[band] != spread[band]) fail($sformatf("band %0d generator spread", band));
+    state = start_state(slot_cfg[band], s0_given[band], latency[band], count_of[band],
+                        window_of[band], batch);
     for (int member = 0; member < size; member++) begin
       automatic int channel = base + member;
       automatic cal_cmd_t taken = ch_start_cmd[channel];
@@ -590,11 +630,12 @@ module tb_cal_seq;
       if (int'(taken.cfg.slot) != slot)
         fail($sformatf("channel %0d slot %0d, expected %0d", channel, taken.cfg.slot, slot));
       if (taken.cfg.mode != MODE_CAL || taken.cfg.band != BAND_W'(band) || taken.cfg.profile != 0 ||
-          taken.cfg.half_spacing != 16'd3277) begin
+          taken.cfg.half_spacing != 16'd1638) begin
         fail($sformatf("channel %0d configuration", channel));
       end
-      if (taken.block != block)
-        fail($sformatf("channel %0d start block %0d, expected %0d", channel, taken.block, block));
+      if (taken.block != state.block)
+        fail($sformatf("channel %0d start block %0d, expected %0d", channel, taken.block,
+                       state.block));
       if (taken.chip != state.slot_chip[slot] || taken.code_frac != state.slot_frac[slot]) begin
         fail($sformatf(
              "channel %0d code %0d/%h, expected %0d/%h",
@@ -610,12 +651,11 @@ module tb_cal_seq;
              "channel %0d carrier %h, expected %h", channel, taken.carr_frac, state.carr_frac[slot]
              ));
       end
-    end
-    if (cal_epoch0[band] != state.epoch0) begin
-      fail($sformatf("band %0d epoch0 %0d, expected %0d", band, cal_epoch0[band], state.epoch0));
+      if (taken.doppler != carrier_offset(slot_cfg[band], count_of[band], window_of[band], slot))
+        fail($sformatf("channel %0d Doppler %h", channel, taken.doppler));
     end
     read_reg(band_reg(band, REG_CAL_BATCH_BLOCK_LO), block_lo);
-    if (block_lo != block[31:0]) fail("CAL_BATCH_BLOCK differs from the start block");
+    if (block_lo != state.block[31:0]) fail("CAL_BATCH_BLOCK differs from the start block");
   endtask
 
   // The commit holds every slot's negated offset and its phase
@@ -692,18 +732,12 @@ module tb_cal_seq;
     wait_phase(band, 2, 2000);
     first_slot = 0;
     batch = 0;
+    check_config(band);
     while (first_slot < NUM_SLOTS) begin
       automatic int size = (NUM_SLOTS - first_slot < count) ? NUM_SLOTS - first_slot : count;
-      automatic block_t block;
-      automatic block_t writer_seen = writer_block[band];
       while (starts_seen[band] < first_slot + size) @(posedge clk);
-      if (batch == 0) block = block_of(s0_given[band]) + 2;
-      else block = ch_start_cmd[base].block;
-      if (batch != 0 && (block < writer_seen + 2 - 1 || block > writer_seen + 2 + 2)) begin
-        fail($sformatf("batch %0d block %0d not W + 2 near %0d", batch, block, writer_seen));
-      end
       tic_before = tic_count[band];
-      check_starts(band, base, first_slot, size, block);
+      check_starts(band, base, first_slot, size, batch);
       first_slot += size;
       batch++;
     end
@@ -750,6 +784,8 @@ module tb_cal_seq;
   endtask
 
   int base_of[NUM_BANDS];
+  int bad_windows[6] = '{0, 15, 30, 170, 250, 10};
+  sidx_t late_index;
 
   initial begin
     logic [31:0] value;
@@ -785,7 +821,9 @@ module tb_cal_seq;
 
     // Reset values and holes
     read_reg(band_reg(0, REG_CAL_CHANNELS), value);
-    if (value != 32'h0CCD_0E00) fail($sformatf("CAL_CHANNELS reset value %h", value));
+    if (value != 32'h0666_0E00) fail($sformatf("CAL_CHANNELS reset value %h", value));
+    read_reg(band_reg(0, REG_CAL_WINDOW), value);
+    if (value != 32'd20) fail($sformatf("CAL_WINDOW reset value %h", value));
     for (int band = 0; band < NUM_BANDS; band++) begin
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         read_reg(curve_reg(band, 1'b0, slot), value);
@@ -799,7 +837,6 @@ module tb_cal_seq;
     read_reg(WIN_CAL + REG_CAL_CMD, value);
     if (value != '0) fail("CAL_CMD read");
     expect_error(WIN_CAL + 16'h0004);
-    expect_error(band_reg(0, 16'h007C));
     expect_error(band_reg(NUM_BANDS, REG_CAL_CHANNELS));
     expect_error(band_reg(0, REG_CAL_CHANNELS) + 16'h0002);
     expect_error(band_reg(0, 16'h0044));
@@ -829,10 +866,10 @@ module tb_cal_seq;
       end
     end
     read_reg(band_reg(0, REG_CAL_CHANNELS), value);
-    if (value != 32'h0CCD_0E00) fail("CAL_CHANNELS changed by the curve writes");
+    if (value != 32'h0666_0E00) fail("CAL_CHANNELS changed by the curve writes");
     if (NUM_BANDS > 1) begin
       read_reg(band_reg(1, REG_CAL_CHANNELS), value);
-      if (value != 32'h0CCD_0E00) fail("CAL_CHANNELS of band 1 changed by the curve writes");
+      if (value != 32'h0666_0E00) fail("CAL_CHANNELS of band 1 changed by the curve writes");
     end
 
     // Refusals, each leaving the generator off
@@ -843,6 +880,13 @@ module tb_cal_seq;
     set_band(0, NUM_CHANNELS - 13, 14, 5);
     start_run(0, CMD_BAD_ARG);
     write_reg(WIN_CAL + REG_CAL_CMD, 32'h3, CMD_BAD_ARG);
+    // Windows off the steps of 10, and more than ten slots on the 10-epoch grid
+    set_band(0, base_of[0], 14, 5);
+    foreach (bad_windows[index]) begin
+      write_reg(band_reg(0, REG_CAL_WINDOW), 32'(bad_windows[index]), CMD_OK);
+      start_run(0, CMD_BAD_ARG);
+    end
+
     if (NUM_BANDS == 1) write_reg(WIN_CAL + REG_CAL_CMD, 32'h11, CMD_BAD_ARG);
     set_band(0, base_of[0], 14, 5);
     admit_answer = 1'b0;
@@ -876,19 +920,6 @@ module tb_cal_seq;
     wait_idle_channels();
     release_delay = 30;
 
-    // At almost one chip a sample and S0 one sample into its block, K = 511 at
-    // the first block B puts the start in chip 510, so the batch starts at B + 1
-    set_band(0, base_of[0], 14, 0);
-    spread[0] = 1'b1;
-    write_reg(band_reg(0, REG_CAL_CHANNELS), 32'(base_of[0] | (14 << 8) | (1 << 12) | (3277 << 16)),
-              CMD_OK);
-    slot_cfg[0].chip_rate = 32'hFFFF_FFFF;
-    s0_force_index[0] = {sample_index[0][47:8] + 40'd2, 8'd1};
-    s0_forced[0] = 1'b1;
-    checked_run(0, base_of[0], 14);
-    s0_forced[0] = 1'b0;
-    if (ch_start_cmd[base_of[0]].block != block_of(s0_force_index[0]) + 3)
-      fail("start in chip 510 not moved to the next block");
     wait_idle_channels();
     if (commit_busy_left != 0) fail("busy commit answers not used up");
 
@@ -989,11 +1020,37 @@ module tb_cal_seq;
     start_run(0, CMD_OK);
     wait_phase(0, 2, 2000);
     while (dut.run_busy[0]) @(posedge clk);
+    index_held[0] = 1'b1;
     expect_outcome(0, CAL_OUT_MARKER);
     if (commits_seen[0] != commits_before + 1) fail("run without S1 did not commit");
     repeat (4) @(posedge clk);
     if (irq_abort_count != abort_before + 1) fail("run without S1 raised no abort interrupt");
     check_without_s1(0);
+
+    // Its S1 comes late, behind a held input FIFO. The next run keeps the
+    // generator off until the sample index has passed the guard, although
+    // the index has moved since it was accepted, and its S0 is its own marker.
+    late_index = sample_index[0];
+    start_run(0, CMD_OK);
+    repeat (600) @(posedge clk);
+    index_held[0] = 1'b0;
+    repeat (24) @(posedge clk);
+    index_held[0] = 1'b1;
+    repeat (200) @(posedge clk);
+    if (gen_enable[0]) fail("generator enabled while a late marker could still arrive");
+    @(negedge clk);
+    marker_valid[0] = 1'b1;
+    marker_index[0] = late_index;
+    @(negedge clk);
+    marker_valid[0] = 1'b0;
+    index_held[0] = 1'b0;
+    wait_phase(0, 2, 2000);
+    if (cal_start[0] == late_index || cal_start[0] != s0_given[0])
+      fail($sformatf("S0 %0d after the late marker at %0d, generator marker at %0d", cal_start[0],
+                     late_index, s0_given[0]));
+    while (dut.run_busy[0]) @(posedge clk);
+    expect_outcome(0, CAL_OUT_DONE);
+    wait_idle_channels();
 
     // Core reset in a run: everything back to reset values, generators off
     start_run(0, CMD_OK);
