@@ -260,12 +260,21 @@ def noise_bound(spread, trials=20000):
     return float(np.median(worst))
 
 
+def meet_chance(mean, spread, limit=1.0, trials=20000):
+    """Chance that one run keeps every slot within the limit."""
+    rng = np.random.default_rng(0)
+    draws = mean + rng.standard_normal((trials, len(spread))) * spread
+    return float(np.mean(np.all(np.abs(draws) <= limit, axis=1)))
+
+
 def table(args):
     """Per ADC width, signal, band and seed: worst mean residual and the noise of the solve."""
     widths = [None, 1, 2, 3, 4]
     for signal in args.signals:
         for width in widths:
             bounds = []
+            solves = []
+            name = "none" if width is None else f"{width} bit"
             for band_index in args.bands:
                 for seed in args.seeds:
                     run = argparse.Namespace(**vars(args))
@@ -281,19 +290,24 @@ def table(args):
                     result = solve(band, run, delays, args.draws)
                     bound = noise_bound(result["spread"])
                     bounds.append(bound)
-                    name = "none" if width is None else f"{width} bit"
+                    solves.append((result["expected"], result["spread"]))
                     means = " ".join(f"{x:+.2f}" for x in result["expected"])
                     print(f"{signal:7s} {name:6s} band {band_index} seed {seed}: worst mean "
                           f"{np.max(np.abs(result['expected'])):.3f} ns, noise "
                           f"{np.min(result['spread']):.3f} to {np.max(result['spread']):.3f} ns, "
                           f"noise-alone worst {bound:.3f} ns, carrier "
                           f"{np.max(np.abs(result['carrier_error'])):.4f} cycle | {means}", flush=True)
-            if signal == "offset":
-                # Noise falls as the square root of the window, in whole 20 ms steps
-                worst = max(bounds)
-                needed = 20 * int(np.ceil((worst / 1.0) ** 2)) if worst > 1.0 else 20
-                print(f"{signal:7s} {name:6s} noise-alone worst over bands and seeds {worst:.3f} ns, "
-                      f"window for 1 ns from noise {needed} ms", flush=True)
+            # Noise falls as the square root of the window, the mean stays
+            chances = {}
+            for window in (20, 40, 80, 160):
+                scale = np.sqrt(20.0 / window)
+                chances[window] = np.mean([meet_chance(mean, spread * scale) for mean, spread in solves])
+            needed = [window for window, chance in chances.items() if chance >= 0.9]
+            verdict = f"{needed[0]} ms" if needed else "none up to 160 ms"
+            print(f"{signal:7s} {name:6s} summary: noise-alone worst up to {max(bounds):.3f} ns, chance of "
+                  f"1 ns on every slot in one run " +
+                  ", ".join(f"{chance:.2f} at {window} ms" for window, chance in chances.items()) +
+                  f", window for a chance of 0.9: {verdict}", flush=True)
 
 
 def main():

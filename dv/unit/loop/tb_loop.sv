@@ -947,18 +947,16 @@ module tb;
   cal_result_t cal_results[CAL_CHANNELS];
   int cal_result_count[CAL_CHANNELS];
 
-  // Sign of slot index i in generator epoch g: its Hadamard row, column (g - 1) mod 16
-  localparam int CAL_ROWS[14] = '{1, 2, 4, 8, 3, 6, 12, 11, 5, 10, 7, 14, 15, 13};
+  // Window of each band in epochs, EW = 10 (w + 1)
+  int cal_window[NUM_BANDS];
 
-  function automatic int cal_sign(input int band, input int slot, input int g);
-    int column;
-    int parity;
-    int slot_number;
-    column = ((g - 1) % 16 + 16) % 16;
-    parity = $countones(CAL_ROWS[slot] & column) % 2;
-    slot_number = cal_first_slot[band] + slot;
-    if ((slot_number % 2 != 0) && (g % 2 != 0)) parity ^= 1;
-    return (parity != 0) ? -1 : 1;
+  // A cross term of slot j in channel ch turns a whole number of times over
+  // the window, as a carrier offset of the test signal does, and so cancels
+  // only when the window is summed exactly
+  function automatic real cal_turn(input int ch, input int j, input int k);
+    int window;
+    window = cal_window[ch / CAL_SLOTS];
+    return $cos(2.0 * PI * (1 + (ch + 3 * j) % (window - 1)) * (k - 2) / window);
   endfunction
 
   // Triangle correlation at offset x, as arms E, P, L in I and Q
@@ -974,7 +972,7 @@ module tb;
     end
   endtask
 
-  task automatic cal_dump(input int ch, input int g, input real amp, input real sigma,
+  task automatic cal_dump(input int ch, input int k, input real amp, input real sigma,
                           output corr_acc_t acc);
     real arm[6];
     real total[6];
@@ -982,24 +980,16 @@ module tb;
     real z1;
     real z2;
     int band;
-    int slot;
-    int sign;
-    int other_sign;
     real a;
     real b;
     band = ch / CAL_SLOTS;
-    slot = ch % CAL_SLOTS;
-    sign = cal_sign(band, slot, g);
     cal_arms(amp, cal_delay[ch] / CHIP_NS, cal_phase[ch], arm);
-    foreach (total[n]) total[n] = sign * arm[n];
+    foreach (total[n]) total[n] = arm[n];
 
-    // Cross terms of the other slots of the band: slots an odd number apart
-    // turn half a carrier cycle per epoch
+    // Cross terms of the other slots of the band
     for (int j = band * CAL_SLOTS; j < (band + 1) * CAL_SLOTS; j++) begin
       if (j == ch) continue;
-      other_sign = cal_sign(band, j % CAL_SLOTS, g);
-      if (((j % CAL_SLOTS - slot) % 2 != 0) && (g % 2 != 0)) other_sign = -other_sign;
-      for (int n = 0; n < 6; n++) total[n] += other_sign * cal_cross[ch][j][n];
+      for (int n = 0; n < 6; n++) total[n] += cal_turn(ch, j, k) * cal_cross[ch][j][n];
     end
 
     // Correlated E, P and L noise of the spacing
@@ -1039,7 +1029,7 @@ module tb;
   // One run: start every channel, send dumps until every window has closed, check the solves
   task automatic cal_case(input string name, input real cn0, input logic noisy,
                           input real c1[2][CAL_SLOTS], input real c3[2][CAL_SLOTS]);
-    int epoch0[NUM_BANDS];
+    int window_code[NUM_BANDS];
     int first_k[NUM_BANDS];
     int last_k;
     real amp;
@@ -1060,8 +1050,6 @@ module tb;
     real sum_sq_ns;
     real phase_error;
     real max_phase;
-    int g;
-    int sign;
     int code;
     int carrier;
 
@@ -1069,19 +1057,22 @@ module tb;
     sigma = noisy ? SIGMA_SAMPLE * $sqrt(1.0 * epoch_samples) : 0.0;
 
     for (int band = 0; band < NUM_BANDS; band++) begin
-      epoch0[band] = $urandom_range(15);
+      window_code[band] = $urandom_range(15);
+      cal_window[band] = 10 * (window_code[band] + 1);
       cal_first_slot[band] = (band == 0) ? -7 : -6 + 2 * $urandom_range(1);
-      cal_epoch0[band] <= 4'(epoch0[band]);
+      cal_epoch0[band] <= 4'(window_code[band]);
       cal_first_odd[band] <= (cal_first_slot[band] % 2 != 0);
       for (int slot = 0; slot < CAL_SLOTS; slot++) begin
         cal_c1[band][slot] <= coefficient(c1[band][slot]);
         cal_c3[band][slot] <= coefficient(c3[band][slot]);
       end
-      // The window takes the first 16 whole epochs, dumps 2 to 17
+      // The window takes the first EW whole epochs, dumps 2 to EW + 1
       first_k[band] = 2;
     end
     last_k = 0;
-    foreach (first_k[band]) if (first_k[band] + 15 > last_k) last_k = first_k[band] + 15;
+    foreach (first_k[band]) begin
+      if (first_k[band] + cal_window[band] - 1 > last_k) last_k = first_k[band] + cal_window[band] - 1;
+    end
 
     for (int ch = 0; ch < CAL_CHANNELS; ch++) begin
       cal_delay[ch] = -25.0 + $urandom_range(50000) / 1000.0;
@@ -1116,16 +1107,14 @@ module tb;
     for (int k = 1; k <= last_k + 2; k++) begin
       cal_dump_k = k;
       for (int ch = 0; ch < CAL_CHANNELS; ch++) begin
-        g = epoch0[ch/CAL_SLOTS] + k - 1;
-        cal_dump(ch, g, amp, sigma, acc);
-        if (k >= first_k[ch/CAL_SLOTS] && k < first_k[ch/CAL_SLOTS] + 16) begin
-          sign = cal_sign(ch / CAL_SLOTS, ch % CAL_SLOTS, g);
-          cal_sum[ch][0] += sign * acc_real(acc.e_i);
-          cal_sum[ch][1] += sign * acc_real(acc.e_q);
-          cal_sum[ch][2] += sign * acc_real(acc.p_i);
-          cal_sum[ch][3] += sign * acc_real(acc.p_q);
-          cal_sum[ch][4] += sign * acc_real(acc.l_i);
-          cal_sum[ch][5] += sign * acc_real(acc.l_q);
+        cal_dump(ch, k, amp, sigma, acc);
+        if (k >= first_k[ch/CAL_SLOTS] && k < first_k[ch/CAL_SLOTS] + cal_window[ch/CAL_SLOTS]) begin
+          cal_sum[ch][0] += acc_real(acc.e_i);
+          cal_sum[ch][1] += acc_real(acc.e_q);
+          cal_sum[ch][2] += acc_real(acc.p_i);
+          cal_sum[ch][3] += acc_real(acc.p_q);
+          cal_sum[ch][4] += acc_real(acc.l_i);
+          cal_sum[ch][5] += acc_real(acc.l_q);
         end
         event_in = '0;
         event_in.kind = EV_DUMP;
@@ -1153,12 +1142,12 @@ module tb;
         fail($sformatf("channel %0d gave %0d calibration results", ch, cal_result_count[ch]));
         continue;
       end
-      if (cal_result_k[ch] != first_k[ch/CAL_SLOTS] + 15) begin
+      if (cal_result_k[ch] != first_k[ch/CAL_SLOTS] + cal_window[ch/CAL_SLOTS] - 1) begin
         fail($sformatf(
              "channel %0d solved at dump %0d, window ends at %0d",
              ch,
              cal_result_k[ch],
-             first_k[ch/CAL_SLOTS] + 15
+             first_k[ch/CAL_SLOTS] + cal_window[ch/CAL_SLOTS] - 1
              ));
       end
       if (int'(cal_results[ch].slot) != ch % CAL_SLOTS || int'(cal_results[ch].band) != ch / CAL_SLOTS)
