@@ -430,3 +430,32 @@ its current result is given in the verification plan.
        ends with cause MARKER and ``IRQ_CAL_ABORT`` (Bias calibration,
        Stops).
      - ``cal_seq``, ``top_cal_late_marker_small`` and ``_large``
+   * - DR-37
+     - High
+     - Reserved channels started at the block after S0's block, inside
+       generator epoch 0, so their first whole epoch was epoch 1 and a window
+       of 20 epochs ended 21 ms after S0. Two batches of 10 epochs at 40 MS/s
+       ended at about 22 ms, against the 20 ms of signal of use case 3.
+     - Each batch starts at a block in the ring's past, just before its
+       window, with the phases taken back to that block, so the channel's
+       first whole epoch opens the window. The generator sends each slot only
+       in its batch's window and stops by itself after the last one (Bias
+       calibration, Start of a batch).
+     - ``cal_seq`` and ``cal_seq_small`` (every start block and phase),
+       ``cal_gen`` (the stop at KEND), ``top_cal_batch40_small`` and the
+       top-level runs with S1 - S0 of at most 20 ms
+   * - DR-38
+     - High
+     - With carrier offsets of q(i) = i^2, slot 6 lands on slot 4 at 20 ms
+       on L1 (a mismatch that is a multiple of the 20 grid steps between the
+       1 kHz code lines) and leaves about 2 ns with no quantizer, and slots
+       (5, 2, 7) land their third-order product on slot 0. At 10 ms no law
+       keeps 14 slots apart on 10 residues.
+     - The offsets come from a generated table with p(m) = q(m) + (N / 2) m
+       distinct modulo N and q(a) + q(b) distinct modulo N over pairs of
+       equal a + b, indexed by the position in the batch, and a batch of more
+       than 10 slots needs a window of a multiple of 20 epochs (Bias
+       calibration, Why the offsets cancel).
+     - ``make -j4 -f dv/scripts/cal_truth.mk cal_truth_table`` (under 0.1
+       ns with no quantizer, 1 to 4 bits, three seeds), ``cal_gen`` and the
+       top-level width tests

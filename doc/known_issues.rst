@@ -12,9 +12,14 @@ Features not built
 ==============================================  ==============================================================
 Item                                            Reason
 ==============================================  ==============================================================
-Small-build calibration at 40 MS/s              It runs in two batches of seven. The second batch's window
-                                                opens at its first whole epoch, and the run still needs 34.0
-                                                ms of signal, more than the 20 ms a top-level test may cover
+Top-level runs of the carrier-offset signal     The calibration RTL now sends the carrier-offset test signal
+                                                in windows of whole epochs inside 20 ms (two batches of 10
+                                                epochs at 40 MS/s). The unit tests ``cal_gen``, ``cal_seq``,
+                                                ``cal_seq_small``, ``loop_cal`` and ``loop_cal_small`` pass on
+                                                it, but the top-level calibration tests need the reference
+                                                model rewritten from the Bias calibration chapter, which was
+                                                not ready when this was written, so no residual of the design
+                                                itself has been measured on the new signal yet
 ==============================================  ==============================================================
 
 Targets not met
@@ -27,10 +32,12 @@ Core clock margin of 150 ps                     Every endpoint should keep 150 p
                                                 movement between runs and the layout cannot undo the clock.
                                                 On the merged RTL both builds meet 333 MHz, and ``make
                                                 synth-small`` keeps the margin (worst +164.6 ps). ``make
-                                                synth-large`` has two endpoints under it, the slot term of the
+                                                synth-large`` had two endpoints under it, the slot term of the
                                                 calibration configuration (``jsh_cal_config``
                                                 ``slot_term_r``, +78.6 ps), a signed slot number times the
-                                                32-bit spacing in one cycle. Four rounds of fixes were made
+                                                32-bit spacing in one cycle. That product is now formed by
+                                                shift and add over five cycles, and ``make synth-large`` has
+                                                not been run since. Four rounds of fixes were made
                                                 (Synthesis, Results). Runs move by 100 ps and more on the same
                                                 RTL, and earlier runs also put the resampler's stage 4 (+109.5
                                                 ps) and the capture buffer's skid register from the reset port
@@ -44,31 +51,26 @@ Coverage target, acquisition front              82.8% of lines and 77.8% of bran
                                                 tone searches need their stimulus script before the run,
                                                 which the coverage runs do not yet call. A top-level
                                                 search under Verilator was not tried
-Use case 3, calibration residual                Missed. The test signal now spreads the slots' code phases
-                                                (the spread bit of ``CAL_CHANNELS``), so that no other slot's
-                                                chip edge falls in a slot's early-minus-late window. A second
-                                                scheme, a code-rate offset per slot, was not tried. On seed 1
-                                                at 20 MS/s the worst code residual is now 5.93 ns (small) and
-                                                4.34 / 4.47 ns (large) at 1 bit (``top_cal_width1_small``,
-                                                ``top_cal_width1_large``, were 24.5 and 27.7 / 30.4), 3.45 ns
-                                                (small) and 2.94 / 4.71 ns (large, L1 / L2) at 2 bits
-                                                (``top_cal_run_small``, ``top_cal_run_large``, were 5.17 and
-                                                4.63 / 5.69), 2.19 ns at 3 bits (``top_cal_width3_small``, was
-                                                2.51) and 1.06 ns (small) and 1.36 / 1.29 ns (large) at 4
-                                                bits, the best figure, (``top_cal_width4_small``,
-                                                ``top_cal_width4_large``). Seeds 2 and 3 read 4.20 and 3.13 ns
-                                                at 2 bits and 1.42 and 1.37 ns at 4 bits on the small build.
-                                                The tables match the model bit for bit. The truth script puts
-                                                the noise of one draw at 1.1 to 1.7 ns per slot at 1 and 2
-                                                bits, so 1 ns on every slot cannot be shown there with 14
-                                                slots in 16 ms. With the quantizer taken out the spread leaves
-                                                0.71 to 0.79 ns, against 0.30 to 0.42 ns on one phase, from
-                                                the sign leak at the epoch starts (Bias calibration, Code
-                                                offset solve)
-Calibration carrier bias                        Worst 0.0115 cycle (small) and 0.0119 / 0.0113 cycle (large)
-                                                at 1 bit against the 0.01 cycle of the Bias calibration
-                                                chapter (``top_cal_width1_small``, ``top_cal_width1_large``).
-                                                At 2 to 4 bits it is at most 0.0047 cycle
+Use case 3, calibration residual                Not yet measured on the carrier-offset signal at the top
+                                                level (above). The truth script (``make -j4 -f
+                                                dv/scripts/cal_truth.mk cal_truth_table``, 16 noise draws,
+                                                seeds 1 to 3, both bands) predicts a worst mean residual of
+                                                0.08 to 0.10 ns with the quantizer removed, 0.22 to 0.39 ns at
+                                                4 bits, 0.23 to 0.42 ns at 3 bits, 0.47 to 0.73 ns at 2 bits
+                                                and 1.49 to 2.64 ns at 1 bit. Noise alone moves the worst of
+                                                14 slots by 0.28 to 0.35 ns at 4 bits and 0.83 to 0.99 ns at
+                                                1 bit in one 20 ms run, so 1 ns on every slot is bound by
+                                                noise at no width. 1 bit misses on the mean, which is the
+                                                envelope of the other slots and the fifth-order products
+                                                that the offsets cannot cancel, and a longer window does not
+                                                help there. At 2 bits one run of 20 ms meets 1 ns on every
+                                                slot in only part of the runs (Bias calibration, Truth
+                                                table). The release 1.0 signal read 3.6 to 5.8 ns at 1 and 2
+                                                bits in the same script
+Calibration carrier bias                        The truth script predicts at most 0.003 cycle at 1 bit and
+                                                0.001 cycle at 3 and 4 bits on the new signal, against the
+                                                0.01 cycle of the Bias calibration chapter. Release 1.0 read
+                                                0.0119 cycle at 1 bit at the top level
 Detection on a cell, Pd 0.9 within 1 dB         With the satellite on a cell and row, the Pd 0.9 point is
                                                 37.89 dB-Hz against 36.33 dB-Hz on the noncentral chi-square
                                                 curve of a cell for the same cells and threshold (+1.57 dB,
@@ -257,9 +259,6 @@ Calibration runs not made                       Of the acceptance set, 3 bits on
                                                 with the spread signal for lack of time, and only the runs
                                                 made are in the test list. ``top_cal_width3_large`` stays in
                                                 the list from before
-Start in chip 510                               The move of a batch start to the next block is run only in
-                                                ``cal_seq`` with a forced S0, since at the top level it
-                                                comes once in 511 later batches
 Lost calibration marker                         An overrun that begins before the generator starts aborts
                                                 the run before S0, so the test of cause INPUT_LOST cannot
                                                 aim at the marker sample itself. A lost S1 after a commit is

@@ -471,7 +471,14 @@ fixed-point solve against the script's floating point.
 
 The generator and the sequencer also have unit tests in the test list
 (``cal_gen``, ``cal_seq``, ``cal_seq_small``, ``cal_top_small`` and
-``cal_top_large``), which the Bias calibration chapter describes.
+``cal_top_large``), which the Bias calibration chapter describes. On the
+carrier-offset signal ``cal_gen`` compared 42,034 and 41,626 DAC samples of
+seven runs each (seeds 1 and 2) with no difference, two of the runs ending by
+themselves at KEND, and ``cal_seq`` and ``cal_seq_small`` pass on both seeds
+with every start block, phase, Doppler and configuration word checked and the
+late-marker guard holding the generator off until the guard sample.
+``make -j4 -f dv/scripts/cal_truth.mk cal_truth_table`` prints the truth
+table of the chapter, the release 1.0 signal beside the new one.
 
 Acquisition
 -----------

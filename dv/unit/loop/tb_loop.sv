@@ -1131,6 +1131,18 @@ module tb;
       end
     end
 
+    // Channel state words through the register port: calibration on a
+    // calibration channel, and 0 on a channel that never started
+    begin
+      logic [31:0] state_word;
+      reg_read(WIN_LOOP + REG_LOOP_CH0 + 16'(8 * (CAL_CHANNELS - 1)), state_word);
+      if (state_word[1:0] != 2'd3) fail($sformatf("calibration channel state word %h", state_word));
+      if (NUM_CHANNELS > CAL_CHANNELS) begin
+        reg_read(WIN_LOOP + REG_LOOP_CH0 + 16'(8 * CAL_CHANNELS), state_word);
+        if (state_word != '0) fail($sformatf("state word %h of a channel never started", state_word));
+      end
+    end
+
     // Solves
     max_formula_lsb = 0.0;
     max_truth_ns = 0.0;
