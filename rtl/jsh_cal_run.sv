@@ -539,13 +539,14 @@ module jsh_cal_run
         // write side for some ADC cycles after a reset and drops samples there
         // without counting them, so we enable only once samples have reached
         // the core since the run was accepted, or S0 could be lost unseen, and
-        // only once a late marker of an earlier run can no longer arrive.
+        // only once a late marker of an earlier run can no longer arrive. S0 of
+        // 512 or more keeps the block before the first window in the ring.
         R_CONFIG: begin
           if (config_ready && aborting_r) begin
             state_r  <= R_STOP;
             member_r <= '0;
           end else if (config_ready && i_sample_index != start_index_r &&
-                       (!guard_r || guard_passed)) begin
+                       |i_sample_index[SAMPLE_IDX_W-1:BLOCK_SHIFT+1] && (!guard_r || guard_passed)) begin
             enable_r  <= 1'b1;
             enabled_r <= 1'b1;
             timer_r   <= '0;
