@@ -64,8 +64,9 @@ Use case 3, calibration residual                Not yet measured on the carrier-
                                                 envelope of the other slots and the fifth-order products
                                                 that the offsets cannot cancel, and a longer window does not
                                                 help there. At 2 bits one run of 20 ms meets 1 ns on every
-                                                slot in only part of the runs (Bias calibration, Truth
-                                                table). The release 1.0 signal read 3.6 to 5.8 ns at 1 and 2
+                                                slot with a chance of 0.73 on L1 and 0.82 on L2, and
+                                                ``CAL_WINDOW`` of 80 ms (L1) or 40 ms (L2) raises it to
+                                                0.9 (Bias calibration, Truth table). The release 1.0 signal read 3.6 to 5.8 ns at 1 and 2
                                                 bits in the same script
 Calibration carrier bias                        The truth script predicts at most 0.003 cycle at 1 bit and
                                                 0.001 cycle at 3 and 4 bits on the new signal, against the

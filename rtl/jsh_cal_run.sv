@@ -333,7 +333,7 @@ module jsh_cal_run
 
   assign {member_ahead, member_frac} = {1'b0, phase_code_frac} + {1'b0, member_offset_r};
 
-  // KOPEN = ceil(open x 511 x 2^32 / R), one quotient bit a cycle
+  // KOPEN = floor((open x 511 x 2^32 + R - 1) / R), one quotient bit a cycle
   assign div_trial = {div_rem_r[FREQ_W-1:0], dividend_r[DIVIDEND_W-1]} - {1'b0, chip_rate};
 
   // Batch of the next slots
@@ -576,8 +576,9 @@ module jsh_cal_run
           end else begin
             case (phase_step_r)
               3'd0: begin
+                // The low word R - 1 makes the quotient the ceiling
                 dividend_r <= {(OPEN_W + CHIP_IDX_W)'(open_epochs_r) * (OPEN_W + CHIP_IDX_W)'(CODE_LEN),
-                               PHASE_W'(0)};
+                               chip_rate - 1'b1};
                 div_rem_r <= '0;
                 k_open_r <= '0;
                 div_bit_r <= '0;
@@ -595,11 +596,7 @@ module jsh_cal_run
                   div_rem_r <= {div_rem_r[FREQ_W-1:0], dividend_r[DIVIDEND_W-1]};
                   k_open_r  <= {k_open_r[K_W-2:0], 1'b0};
                 end
-                if (int'(div_bit_r) == DIVIDEND_W - 1) phase_step_r <= 3'd2;
-              end
-              3'd2: begin
-                k_open_r <= k_open_r + K_W'(div_rem_r != '0);
-                phase_step_r <= 3'd3;
+                if (int'(div_bit_r) == DIVIDEND_W - 1) phase_step_r <= 3'd3;
               end
               3'd3: begin
                 open_low_r <= (SAMPLE_HALF_W + 2)'(s0_r[SAMPLE_HALF_W-1:0]) +
