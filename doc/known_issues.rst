@@ -295,6 +295,17 @@ Cover points in CI                              ``make coverage`` runs two top-l
                                                 them, so CI fails only on a new covergroup or an unlisted bin.
                                                 A top-level run in the coverage build of Verilator takes
                                                 minutes, and the runs that hit them did not fit the CI time
+Mutant M46 survives                             M24 lost its line when the calibration sums dropped their
+                                                signs, and the top-up drawn for the loop unit, M46, turns off
+                                                the state RAM's read enable for register reads
+                                                (``jsh_loop_proc``). ``loop_large``, ``loop_small`` and
+                                                ``loop_cal`` (which now reads a calibration channel's state
+                                                word and, on the large build, that of a channel never
+                                                started) all pass with it in place, probably because the
+                                                simulation model of the macro reads without the enable. No
+                                                test or proof kills it yet. The other mutants of the
+                                                calibration files (M43 to M45) were not run again on the new
+                                                RTL
 Calibration profile                             Calibration channels hold loop profile 0 while they run, so
                                                 that profile cannot be rewritten during a run
 Layout by unit                                  ``make pnr`` lays out each instance of ``jsh_top`` on its own,
