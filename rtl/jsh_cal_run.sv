@@ -181,7 +181,7 @@ module jsh_cal_run
   logic [2:0] phase_step_r;
   logic [OPEN_W-1:0] open_epochs_r;
   logic [DIVIDEND_W-1:0] dividend_r;
-  logic [FREQ_W:0] div_rem_r;
+  logic [FREQ_W-1:0] div_rem_r;
   logic [K_W-1:0] k_open_r;
   logic [5:0] div_bit_r;
   logic [FREQ_W:0] div_trial;
@@ -334,7 +334,7 @@ module jsh_cal_run
   assign {member_ahead, member_frac} = {1'b0, phase_code_frac} + {1'b0, member_offset_r};
 
   // KOPEN = floor((open x 511 x 2^32 + R - 1) / R), one quotient bit a cycle
-  assign div_trial = {div_rem_r[FREQ_W-1:0], dividend_r[DIVIDEND_W-1]} - {1'b0, chip_rate};
+  assign div_trial = {div_rem_r, dividend_r[DIVIDEND_W-1]} - {1'b0, chip_rate};
 
   // Batch of the next slots
   logic [SLOT_W:0] slots_left;
@@ -590,10 +590,10 @@ module jsh_cal_run
                 dividend_r <= dividend_r << 1;
                 div_bit_r <= div_bit_r + 1'b1;
                 if (!div_trial[FREQ_W]) begin
-                  div_rem_r <= div_trial;
+                  div_rem_r <= div_trial[FREQ_W-1:0];
                   k_open_r  <= {k_open_r[K_W-2:0], 1'b1};
                 end else begin
-                  div_rem_r <= {div_rem_r[FREQ_W-1:0], dividend_r[DIVIDEND_W-1]};
+                  div_rem_r <= {div_rem_r[FREQ_W-2:0], dividend_r[DIVIDEND_W-1]};
                   k_open_r  <= {k_open_r[K_W-2:0], 1'b0};
                 end
                 if (int'(div_bit_r) == DIVIDEND_W - 1) phase_step_r <= 3'd3;
