@@ -51,7 +51,10 @@ sources wait, they are served in turn, so neither waits more than one cycle
 for the other. The pipeline keeps order, so responses come in request order
 for each source. A response carries ``src``, ``ch``, ``gen``, ``doppler``,
 ``apply_block`` and ``stop`` of its request unchanged, and its source is
-``WSRC_LOOP`` for a loop update.
+``WSRC_LOOP`` for a loop update. A request with source ``WSRC_CAL``, the start
+of a reserved channel by the calibration sequencer, takes the ratio as 0, so
+its code word is the chip rate plus C and its Doppler (the test signal's
+carrier offset) aids no code.
 
 The product D x ratio is signed by unsigned and exact in 64 bits. We multiply
 D as an unsigned word and subtract 2^32 x ratio for a negative D, which leaves
