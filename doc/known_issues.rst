@@ -9,18 +9,7 @@ reported but do not fail ``make test``.
 Features not built
 ------------------
 
-==============================================  ==============================================================
-Item                                            Reason
-==============================================  ==============================================================
-Top-level runs of the carrier-offset signal     The calibration RTL now sends the carrier-offset test signal
-                                                in windows of whole epochs inside 20 ms (two batches of 10
-                                                epochs at 40 MS/s). The unit tests ``cal_gen``, ``cal_seq``,
-                                                ``cal_seq_small``, ``loop_cal`` and ``loop_cal_small`` pass on
-                                                it, but the top-level calibration tests need the reference
-                                                model rewritten from the Bias calibration chapter, which was
-                                                not ready when this was written, so no residual of the design
-                                                itself has been measured on the new signal yet
-==============================================  ==============================================================
+None at present.
 
 Targets not met
 ---------------
@@ -37,7 +26,11 @@ Core clock margin of 150 ps                     Every endpoint should keep 150 p
                                                 ``slot_term_r``, +78.6 ps), a signed slot number times the
                                                 32-bit spacing in one cycle. That product is now formed by
                                                 shift and add over five cycles, and ``make synth-large`` has
-                                                not been run since. Four rounds of fixes were made
+                                                not been run since. A synthesis of the calibration sequencer
+                                                alone, with its ports unconstrained, met 3000 ps with 144 ps
+                                                to spare by the layout estimate, its latest path the 32-bit
+                                                shift-and-add sum of ``jsh_cal_config``, so that sum may
+                                                still fall under 150 ps in the whole build. Four rounds of fixes were made
                                                 (Synthesis, Results). Runs move by 100 ps and more on the same
                                                 RTL, and earlier runs also put the resampler's stage 4 (+109.5
                                                 ps) and the capture buffer's skid register from the reset port
@@ -51,27 +44,24 @@ Coverage target, acquisition front              82.8% of lines and 77.8% of bran
                                                 tone searches need their stimulus script before the run,
                                                 which the coverage runs do not yet call. A top-level
                                                 search under Verilator was not tried
-Use case 3, calibration residual                Not yet measured on the carrier-offset signal at the top
-                                                level (above). The truth script (``make -j4 -f
-                                                dv/scripts/cal_truth.mk cal_truth_table``, 16 noise draws,
-                                                seeds 1 to 3, both bands) predicts a worst mean residual of
-                                                0.08 to 0.10 ns with the quantizer removed, 0.22 to 0.39 ns at
-                                                4 bits, 0.23 to 0.42 ns at 3 bits, 0.47 to 0.73 ns at 2 bits
-                                                and 1.49 to 2.64 ns at 1 bit. Noise alone moves the worst of
-                                                14 slots by 0.28 to 0.35 ns at 4 bits and 0.83 to 0.99 ns at
-                                                1 bit in one 20 ms run, so 1 ns on every slot is bound by
-                                                noise at no width. 1 bit misses on the mean, which is the
-                                                envelope of the other slots and the fifth-order products
-                                                that the offsets cannot cancel, and a longer window does not
-                                                help there. At 2 bits one run of 20 ms meets 1 ns on every
-                                                slot with a chance of 0.73 on L1 and 0.82 on L2, and
-                                                ``CAL_WINDOW`` of 80 ms (L1) or 40 ms (L2) raises it to
-                                                0.9 (Bias calibration, Truth table). The release 1.0 signal read 3.6 to 5.8 ns at 1 and 2
-                                                bits in the same script
-Calibration carrier bias                        The truth script predicts at most 0.003 cycle at 1 bit and
-                                                0.001 cycle at 3 and 4 bits on the new signal, against the
-                                                0.01 cycle of the Bias calibration chapter. Release 1.0 read
-                                                0.0119 cycle at 1 bit at the top level
+Use case 3, calibration residual                Missed at 1 bit only so far. On the carrier-offset signal,
+                                                20 ms of test signal from S0 to S1 and seed 1, the worst code
+                                                residual is 0.41 ns at 4 bits (small; seed 2 0.24 ns), 0.54 /
+                                                0.35 ns at 4 bits (large, L1 / L2), 0.45 ns at 3 bits and
+                                                0.77 ns at 2 bits (small), and 3.66 ns at 1 bit (small,
+                                                ``top_cal_width1_small``), with every table bit-exact with
+                                                the model. These were measured with the tests and model of
+                                                the calibration verification branch on a copy with this
+                                                RTL. The truth script (``make -j4 -f
+                                                dv/scripts/cal_truth.mk cal_truth_table``) puts the 1-bit
+                                                mean at 1.49 to 2.64 ns, from the envelope of the other slots
+                                                and the fifth-order products that the offsets cannot cancel,
+                                                so a longer window does not help there. At 2 bits a 20 ms run
+                                                meets 1 ns on every slot with a chance of 0.73 on L1 and 0.82
+                                                on L2 in the script, and ``CAL_WINDOW`` of 80 ms (L1) or 40
+                                                ms (L2) raises it to 0.9. Runs not made: 3 and 1 bits and 2
+                                                bits on the large build unless the verification plan lists
+                                                them, and seeds 2 and 3 below 4 bits
 Detection on a cell, Pd 0.9 within 1 dB         With the satellite on a cell and row, the Pd 0.9 point is
                                                 37.89 dB-Hz against 36.33 dB-Hz on the noncentral chi-square
                                                 curve of a cell for the same cells and threshold (+1.57 dB,
