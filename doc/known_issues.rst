@@ -48,12 +48,14 @@ Use case 3, calibration residual                Missed at 1 bit, and at 2 bits o
                                                 the carrier-offset signal, 20 ms of test signal from S0 to
                                                 S1 and seed 1, the worst code residual is 0.41 ns at 4 bits
                                                 (small; seeds 2 and 3 0.24 and 0.39 ns), 0.54 / 0.35 ns at 4
-                                                bits (large, L1 / L2), 0.45 ns at 3 bits and 0.77 ns at 2
-                                                bits (small), 1.14 / 0.79 ns at 2 bits (large,
+                                                bits (large, L1 / L2), 0.45 ns at 3 bits (small) and 0.63 /
+                                                0.80 ns (large), 0.77 ns at 2 bits (small), 1.14 / 0.79 ns
+                                                at 2 bits (large,
                                                 ``top_cal_run_large``), 0.84 ns at 40 MS/s in two batches of
                                                 seven with ``CAL_WINDOW`` 10 (small, ``cal_batch40`` with
-                                                COUNT=7 WINDOW=10), and 3.66 ns at 1 bit (small,
-                                                ``top_cal_width1_small``), with every table bit-exact with
+                                                COUNT=7 WINDOW=10), and 3.66 ns (small) and 2.53 / 2.04 ns
+                                                (large) at 1 bit (``top_cal_width1_small`` and ``_large``),
+                                                with every table bit-exact with
                                                 the model and the carrier within 0.003 cycle. The 2-bit miss
                                                 was seen once and no second attempt was made for lack of
                                                 time. These were measured with the tests and model of
