@@ -67,9 +67,8 @@ Use case 3, calibration residual                Missed at 1 bit, and at 2 bits o
                                                 so a longer window does not help there. At 2 bits a 20 ms run
                                                 meets 1 ns on every slot with a chance of 0.73 on L1 and 0.82
                                                 on L2 in the script, and ``CAL_WINDOW`` of 80 ms (L1) or 40
-                                                ms (L2) raises it to 0.9. Runs not made: 3 and 1 bits and 2
-                                                bits on the large build unless the verification plan lists
-                                                them, and seeds 2 and 3 below 4 bits
+                                                ms (L2) raises it to 0.9. Runs not made: seeds 2 and 3 below
+                                                4 bits and on the large build
 Detection on a cell, Pd 0.9 within 1 dB         With the satellite on a cell and row, the Pd 0.9 point is
                                                 37.89 dB-Hz against 36.33 dB-Hz on the noncentral chi-square
                                                 curve of a cell for the same cells and threshold (+1.57 dB,
