@@ -9,13 +9,7 @@ reported but do not fail ``make test``.
 Features not built
 ------------------
 
-==============================================  ==============================================================
-Item                                            Reason
-==============================================  ==============================================================
-Small-build calibration at 40 MS/s              It runs in two batches of seven. The second batch's window
-                                                opens at its first whole epoch, and the run still needs 34.0
-                                                ms of signal, more than the 20 ms a top-level test may cover
-==============================================  ==============================================================
+None at present.
 
 Targets not met
 ---------------
@@ -27,10 +21,16 @@ Core clock margin of 150 ps                     Every endpoint should keep 150 p
                                                 movement between runs and the layout cannot undo the clock.
                                                 On the merged RTL both builds meet 333 MHz, and ``make
                                                 synth-small`` keeps the margin (worst +164.6 ps). ``make
-                                                synth-large`` has two endpoints under it, the slot term of the
+                                                synth-large`` had two endpoints under it, the slot term of the
                                                 calibration configuration (``jsh_cal_config``
                                                 ``slot_term_r``, +78.6 ps), a signed slot number times the
-                                                32-bit spacing in one cycle. Four rounds of fixes were made
+                                                32-bit spacing in one cycle. That product is now formed by
+                                                shift and add over five cycles, and ``make synth-large`` has
+                                                not been run since. A synthesis of the calibration sequencer
+                                                alone, with its ports unconstrained, met 3000 ps with 144 ps
+                                                to spare by the layout estimate, its latest path the 32-bit
+                                                shift-and-add sum of ``jsh_cal_config``, so that sum may
+                                                still fall under 150 ps in the whole build. Four rounds of fixes were made
                                                 (Synthesis, Results). Runs move by 100 ps and more on the same
                                                 RTL, and earlier runs also put the resampler's stage 4 (+109.5
                                                 ps) and the capture buffer's skid register from the reset port
@@ -43,31 +43,31 @@ Core clock margin of 150 ps                     Every endpoint should keep 150 p
                                                 ``make synth-small`` +86.8 ps twice (65 endpoints of the lane
                                                 scheduler's channel table), where the small run before the
                                                 copies gave +168.0 ps. Neither unit changed
-Use case 3, calibration residual                Missed. The test signal now spreads the slots' code phases
-                                                (the spread bit of ``CAL_CHANNELS``), so that no other slot's
-                                                chip edge falls in a slot's early-minus-late window. A second
-                                                scheme, a code-rate offset per slot, was not tried. On seed 1
-                                                at 20 MS/s the worst code residual is now 5.93 ns (small) and
-                                                4.34 / 4.47 ns (large) at 1 bit (``top_cal_width1_small``,
-                                                ``top_cal_width1_large``, were 24.5 and 27.7 / 30.4), 3.45 ns
-                                                (small) and 2.94 / 4.71 ns (large, L1 / L2) at 2 bits
-                                                (``top_cal_run_small``, ``top_cal_run_large``, were 5.17 and
-                                                4.63 / 5.69), 2.19 ns at 3 bits (``top_cal_width3_small``, was
-                                                2.51) and 1.06 ns (small) and 1.36 / 1.29 ns (large) at 4
-                                                bits, the best figure, (``top_cal_width4_small``,
-                                                ``top_cal_width4_large``). Seeds 2 and 3 read 4.20 and 3.13 ns
-                                                at 2 bits and 1.42 and 1.37 ns at 4 bits on the small build.
-                                                The tables match the model bit for bit. The truth script puts
-                                                the noise of one draw at 1.1 to 1.7 ns per slot at 1 and 2
-                                                bits, so 1 ns on every slot cannot be shown there with 14
-                                                slots in 16 ms. With the quantizer taken out the spread leaves
-                                                0.71 to 0.79 ns, against 0.30 to 0.42 ns on one phase, from
-                                                the sign leak at the epoch starts (Bias calibration, Code
-                                                offset solve)
-Calibration carrier bias                        Worst 0.0115 cycle (small) and 0.0119 / 0.0113 cycle (large)
-                                                at 1 bit against the 0.01 cycle of the Bias calibration
-                                                chapter (``top_cal_width1_small``, ``top_cal_width1_large``).
-                                                At 2 to 4 bits it is at most 0.0047 cycle
+Use case 3, calibration residual                Missed at 1 bit, and at 2 bits on L1 of the large build. On
+                                                the carrier-offset signal, 20 ms of test signal from S0 to
+                                                S1 and seed 1, the worst code residual is 0.41 ns at 4 bits
+                                                (small; seeds 2 and 3 0.24 and 0.39 ns), 0.54 / 0.35 ns at 4
+                                                bits (large, L1 / L2), 0.45 ns at 3 bits (small) and 0.63 /
+                                                0.80 ns (large), 0.77 ns at 2 bits (small), 1.14 / 0.79 ns
+                                                at 2 bits (large,
+                                                ``top_cal_run_large``), 0.84 ns at 40 MS/s in two batches of
+                                                seven with ``CAL_WINDOW`` 10 (small, ``cal_batch40`` with
+                                                COUNT=7 WINDOW=10), and 3.66 ns (small) and 2.53 / 2.04 ns
+                                                (large) at 1 bit (``top_cal_width1_small`` and ``_large``),
+                                                with every table bit-exact with
+                                                the model and the carrier within 0.003 cycle. The 2-bit miss
+                                                was seen once and no second attempt was made for lack of
+                                                time. These were measured with the tests and model of
+                                                the calibration verification branch on a copy with this
+                                                RTL. The truth script (``make -j4 -f
+                                                dv/scripts/cal_truth.mk cal_truth_table``) puts the 1-bit
+                                                mean at 1.49 to 2.64 ns, from the envelope of the other slots
+                                                and the fifth-order products that the offsets cannot cancel,
+                                                so a longer window does not help there. At 2 bits a 20 ms run
+                                                meets 1 ns on every slot with a chance of 0.73 on L1 and 0.82
+                                                on L2 in the script, and ``CAL_WINDOW`` of 80 ms (L1) or 40
+                                                ms (L2) raises it to 0.9. Runs not made: seeds 2 and 3 below
+                                                4 bits and on the large build
 ==============================================  ==============================================================
 
 Failing tests
@@ -173,7 +173,7 @@ Satellites far above 60 dB-Hz in the search     At the nominal baseband level th
                                                 gains sidelobes. A noise-free code at the full 8-bit scale
                                                 (about 72 dB-Hz) loses most bins of its own row and is found
                                                 one row off in its cell (``fft_corr_full_scale``)
-Detection trials and the front's own band      The detection trials cut their baseband with an ideal lowpass
+Detection trials and the front's band           The detection trials cut their baseband with an ideal lowpass
                                                 at 480 kHz. A probe that synthesized it through the resampler's
                                                 own kernel instead (30 trials in one row at 45 dB-Hz) lost
                                                 0.22 dB more on a cell, from noise that the kernel's wide
@@ -244,9 +244,6 @@ Calibration runs not made                       Of the acceptance set, 3 bits on
                                                 with the spread signal for lack of time, and only the runs
                                                 made are in the test list. ``top_cal_width3_large`` stays in
                                                 the list from before
-Start in chip 510                               The move of a batch start to the next block is run only in
-                                                ``cal_seq`` with a forced S0, since at the top level it
-                                                comes once in 511 later batches
 Lost calibration marker                         An overrun that begins before the generator starts aborts
                                                 the run before S0, so the test of cause INPUT_LOST cannot
                                                 aim at the marker sample itself. A lost S1 after a commit is
@@ -286,6 +283,17 @@ Tone search check under Verilator               The coverage run of the acquisit
                                                 ``bb_sample_t`` with the bits of ``q`` above it. The
                                                 testbench's own checks run, and ``make test`` runs the
                                                 sample check in the simulator
+Mutant M46 survives                             M24 lost its line when the calibration sums dropped their
+                                                signs, and the top-up drawn for the loop unit, M46, turns off
+                                                the state RAM's read enable for register reads
+                                                (``jsh_loop_proc``). ``loop_large``, ``loop_small`` and
+                                                ``loop_cal`` (which now reads a calibration channel's state
+                                                word and, on the large build, that of a channel never
+                                                started) all pass with it in place, probably because the
+                                                simulation model of the macro reads without the enable. No
+                                                test or proof kills it yet. The other mutants of the
+                                                calibration files (M43 to M45) were not run again on the new
+                                                RTL
 Calibration profile                             Calibration channels hold loop profile 0 while they run, so
                                                 that profile cannot be rewritten during a run
 Layout by unit                                  ``make pnr`` lays out each instance of ``jsh_top`` on its own,
