@@ -51,7 +51,14 @@ module jsh_sample_in
     output sidx_t   o_tap_index,
 
     output logic  o_marker_valid,
-    output sidx_t o_marker_index
+    output sidx_t o_marker_index,
+
+    // CW notch
+    input  logic  i_cal_active,
+    input  sidx_t i_cal_start,
+    input  sidx_t i_cal_end,
+    output logic  o_notch_irq,
+    output logic  o_tap_notched
 );
 
   localparam int DROP_W = 16;
@@ -296,6 +303,8 @@ module jsh_sample_in
   assign o_tap_index = b_index_r;
   assign o_marker_valid = b_valid_r && b_marker_r;
   assign o_marker_index = b_index_r;
+  assign o_notch_irq = 1'b0;
+  assign o_tap_notched = 1'b0;
 
   // Time base
   // The generation steps only when a report or reset finds a whole ring of

@@ -90,9 +90,14 @@ module jsh_top
   logic [NUM_BANDS-1:0] tap_valid;
   sample_t [NUM_BANDS-1:0] tap_sample;
   sidx_t [NUM_BANDS-1:0] tap_index;
+  logic [NUM_BANDS-1:0] tap_notched;
+  logic [NUM_BANDS-1:0] notch_irq;
 
   // Calibration
   logic [NUM_BANDS-1:0] cal_marker;
+  logic [NUM_BANDS-1:0] cal_active_bits;
+  sidx_t cal_start[NUM_BANDS];
+  sidx_t cal_end[NUM_BANDS];
   logic [NUM_BANDS-1:0] gen_enable;
   logic [NUM_BANDS-1:0][NUM_SLOTS-1:0][FREQ_W-1:0] gen_words;
   logic [NUM_BANDS-1:0][FREQ_W-1:0] gen_chip_rate;
@@ -255,8 +260,10 @@ module jsh_top
     irq_set[IRQ_ACQ_ERROR] = acq_irq_error;
     irq_set[IRQ_CAL_DONE] = cal_irq_done;
     irq_set[IRQ_CAL_ABORT] = cal_irq_abort;
+    irq_set[IRQ_NOTCH_B0] = notch_irq[0];
     if (NUM_BANDS > 1) begin
       irq_set[IRQ_TIMEBASE_B1] = timebase_irq[NUM_BANDS-1];
+      irq_set[IRQ_NOTCH_B1] = notch_irq[NUM_BANDS-1];
     end
   end
 
@@ -290,7 +297,12 @@ module jsh_top
         .o_tap_sample   (tap_sample[band]),
         .o_tap_index    (tap_index[band]),
         .o_marker_valid (marker_valid[band]),
-        .o_marker_index (marker_index[band])
+        .o_marker_index (marker_index[band]),
+        .i_cal_active   (cal_active_bits[band]),
+        .i_cal_start    (cal_start[band]),
+        .i_cal_end      (cal_end[band]),
+        .o_notch_irq    (notch_irq[band]),
+        .o_tap_notched  (tap_notched[band])
     );
 
     // Calibration generator
@@ -480,9 +492,6 @@ module jsh_top
   );
 
   // Calibration sequencer
-  logic        [NUM_BANDS-1:0] cal_active_bits;
-  sidx_t                       cal_start       [NUM_BANDS];
-  sidx_t                       cal_end         [NUM_BANDS];
   logic        [          3:0] cal_epoch0      [NUM_BANDS];
   logic        [NUM_BANDS-1:0] cal_first_odd;
   cal_coef_t                   cal_c1          [NUM_BANDS] [NUM_SLOTS];

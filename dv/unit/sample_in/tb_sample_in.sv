@@ -43,6 +43,11 @@ module tb;
   sidx_t                                 tap_index;
   logic                                  marker_valid;
   sidx_t                                 marker_index;
+  logic                                  cal_active = 1'b0;
+  sidx_t                                 cal_start = '0;
+  sidx_t                                 cal_end = '1;
+  logic                                  notch_irq;
+  logic                                  tap_notched;
 
   jsh_sample_in #(
       .BAND(0)
@@ -72,7 +77,12 @@ module tb;
       .o_tap_sample   (tap_sample),
       .o_tap_index    (tap_index),
       .o_marker_valid (marker_valid),
-      .o_marker_index (marker_index)
+      .o_marker_index (marker_index),
+      .i_cal_active   (cal_active),
+      .i_cal_start    (cal_start),
+      .i_cal_end      (cal_end),
+      .o_notch_irq    (notch_irq),
+      .o_tap_notched  (tap_notched)
   );
 
   // Bookkeeping
