@@ -1,0 +1,430 @@
+// One adaptive complex notch section of the CW notch cascade
+//
+// The section runs y = x + a u with u = r yp - xp, one sample per four-cycle
+// slot, and four multipliers take the squares, the gradient and the
+// coefficient products in turn. The frequency step for the next sample is
+// taken when a sample starts, two cycles before its data, from the gradient
+// of the sample before it, so the new coefficient is ready for the slot's
+// product stage. Detection windows close two cycles after the slot ends,
+// which is still ahead of the next sample's output.
+module jsh_notch
+  import jsh_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Sample start, two cycles ahead of its data
+    input logic        i_start,
+    input logic        i_bypass,
+    input logic        i_clear,
+    input logic        i_load,
+    input notch_ctrl_t i_ctrl,
+    input logic [31:0] i_freq,
+
+    input logic signed [NOTCH_DATA_W-1:0] i_x_re,
+    input logic signed [NOTCH_DATA_W-1:0] i_x_im,
+
+    // Output, four cycles after the start
+    output logic signed [NOTCH_DATA_W-1:0] o_re,
+    output logic signed [NOTCH_DATA_W-1:0] o_im,
+    output logic                           o_apply,
+
+    output logic        [31:0] o_w,
+    output logic               o_detect,
+    output logic        [31:0] o_power_in,
+    output logic        [31:0] o_power_out,
+    output logic               o_irq
+);
+
+  localparam int DW = NOTCH_DATA_W;
+  localparam int UW = NOTCH_DATA_W + 1;
+  localparam int PW = DW + UW;
+  localparam int EW = 2 * DW - NOTCH_FRAC_W;
+  localparam int SW = NOTCH_POWER_W;
+  localparam int TW = NOTCH_POWER_W + 8;
+  localparam logic [15:0] ANGLE_SCALE = 16'd25736;
+  localparam logic signed [DW-1:0] DATA_MAX = {1'b0, {(DW - 1) {1'b1}}};
+  localparam logic signed [DW-1:0] DATA_MIN = {1'b1, {(DW - 1) {1'b0}}};
+
+  function automatic logic signed [DW-1:0] saturate(input logic signed [DW:0] value);
+    if (value > (DW + 1)'(DATA_MAX)) return DATA_MAX;
+    if (value < (DW + 1)'(DATA_MIN)) return DATA_MIN;
+    return value[DW-1:0];
+  endfunction
+
+  // Slot phases after the start: data at phase 2, output at 4, window close at 6
+  logic        [3:1] phase_r;
+  logic        [5:1] run_r;
+  logic              clear_r;
+  logic              load_r;
+  logic              run_c0;
+  logic              run_c1;
+  logic              run_c2;
+  logic              run_c3;
+
+  // The reserved fields read 0 and are never used
+  /* verilator lint_off UNUSEDSIGNAL */
+  notch_ctrl_t       ctrl_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  notch_ctrl_t       ctrl_next_r;
+  notch_mode_e       mode_now;
+  logic              run_now;
+  logic              adapt_now;
+
+  // Frequency and gradient
+  logic        [31:0] w_r;
+  logic signed [PW-1:0] grad_a_r;
+  logic signed [PW-1:0] grad_b_r;
+  logic signed [PW:0] grad;
+  // Only the low 32 bits of the shifted gradient step w, modulo 2^32
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [PW:0] grad_step;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Coefficient stages
+  logic signed [15:0] table_cos;
+  logic signed [15:0] table_sin;
+  logic signed [15:0] cos_t_r;
+  logic signed [15:0] sin_t_r;
+  logic        [16:0] d24_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [31:0] d24_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [15:0] cos_x_r;
+  logic signed [15:0] sin_x_r;
+  logic signed [33:0] sin_d_r;
+  logic signed [33:0] cos_d_r;
+  logic signed [33:0] sin_d_round;
+  logic signed [33:0] cos_d_round;
+  logic signed [15:0] a_re_r;
+  logic signed [15:0] a_im_r;
+
+  // Recursion
+  logic signed [UW-1:0] p_re_r;
+  logic signed [UW-1:0] p_im_r;
+  logic signed [UW-1:0] p_re_eff;
+  logic signed [UW-1:0] p_im_eff;
+  logic signed [UW-1:0] p_re_used_r;
+  logic signed [UW-1:0] p_im_used_r;
+  logic signed [DW-1:0] x_re_r;
+  logic signed [DW-1:0] x_im_r;
+  logic signed [DW-1:0] y_re_r;
+  logic signed [DW-1:0] y_im_r;
+  logic signed [UW-1:0] u_re_r;
+  logic signed [UW-1:0] u_im_r;
+  logic signed [DW-1:0] out_re_r;
+  logic signed [DW-1:0] out_im_r;
+  logic                 apply_r;
+  logic                 apply;
+
+  // Shared multipliers
+  logic signed [DW-1:0] mul_a[4];
+  logic signed [UW-1:0] mul_b[4];
+  logic signed [PW-1:0] mul_p[4];
+  logic signed [PW-1:0] prod_r[4];
+  logic signed [PW+1:0] sum_re;
+  logic signed [PW+1:0] sum_im;
+
+  // Detection
+  logic        [EW-1:0] e_in_r;
+  logic        [EW-1:0] e_out_r;
+  logic        [SW-1:0] sum_in_r;
+  logic        [SW-1:0] sum_out_r;
+  logic        [  15:0] count_r;
+  logic                 close_r;
+  logic                 judge_r;
+  logic        [TW-1:0] scaled_in_r;
+  logic                 detect_r;
+  logic                 detect_new;
+  logic        [  31:0] power_in_r;
+  logic        [  31:0] power_out_r;
+  logic                 irq_r;
+
+  // Slot control
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_r <= '0;
+      run_r   <= '0;
+      clear_r <= 1'b0;
+      load_r  <= 1'b0;
+    end else begin
+      phase_r <= {phase_r[2:1], i_start};
+      run_r   <= {run_r[4:1], i_start && run_now};
+      if (i_start) begin
+        clear_r <= i_clear || i_load;
+        load_r  <= i_load;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start && i_load) begin
+      ctrl_next_r <= i_ctrl;
+    end
+  end
+
+  assign run_c0 = run_r[2];
+  assign run_c1 = run_r[3];
+  assign run_c2 = run_r[4];
+  assign run_c3 = run_r[5];
+
+  // A commit's settings count for its own sample from the start on
+  assign mode_now = i_load ? i_ctrl.mode : ctrl_r.mode;
+  assign run_now = !i_bypass && (mode_now != NOTCH_OFF);
+  assign adapt_now = run_now && !i_clear && !i_load &&
+                     (mode_now == NOTCH_ADAPTIVE || mode_now == NOTCH_AUTOMATIC);
+
+  // Settings change at the data of the commit's sample, after the last use
+  // of the old ones by the slot before
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctrl_r <= NOTCH_CTRL_RESET;
+    end else if (phase_r[2] && load_r) begin
+      ctrl_r <= ctrl_next_r;
+    end
+  end
+
+  // Frequency step
+  assign grad = (PW + 1)'(grad_a_r) - (PW + 1)'(grad_b_r);
+  assign grad_step = grad >>> ctrl_r.step_shift;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w_r <= '0;
+    end else if (i_start && i_load) begin
+      if (!i_ctrl.keep) begin
+        w_r <= i_freq;
+      end
+    end else if (i_start && adapt_now) begin
+      w_r <= w_r + grad_step[31:0];
+    end
+  end
+
+  // Coefficient from the frequency, three stages behind it
+  jsh_notch_rom u_rom (
+      .i_index(w_r[31:22]),
+      .o_cos  (table_cos),
+      .o_sin  (table_sin)
+  );
+
+  assign d24_full = 32'(w_r[21:6]) * 32'(ANGLE_SCALE);
+  assign sin_d_round = sin_d_r + 34'sd8388608;
+  assign cos_d_round = cos_d_r + 34'sd8388608;
+
+  always_ff @(posedge i_clk) begin
+    cos_t_r <= table_cos;
+    sin_t_r <= table_sin;
+    d24_r   <= d24_full[30:14];
+    cos_x_r <= cos_t_r;
+    sin_x_r <= sin_t_r;
+    sin_d_r <= 34'(sin_t_r) * $signed({1'b0, d24_r});
+    cos_d_r <= 34'(cos_t_r) * $signed({1'b0, d24_r});
+    a_re_r  <= cos_x_r - 16'(sin_d_round >>> 24);
+    a_im_r  <= sin_x_r + 16'(cos_d_round >>> 24);
+  end
+
+  // Phase 0: y = x + p
+  assign p_re_eff = clear_r ? '0 : p_re_r;
+  assign p_im_eff = clear_r ? '0 : p_im_r;
+
+  always_ff @(posedge i_clk) begin
+    if (phase_r[2]) begin
+      x_re_r <= i_x_re;
+      x_im_r <= i_x_im;
+      y_re_r <= saturate((DW + 1)'(i_x_re) + (DW + 1)'(p_re_eff));
+      y_im_r <= saturate((DW + 1)'(i_x_im) + (DW + 1)'(p_im_eff));
+      p_re_used_r <= p_re_eff;
+      p_im_used_r <= p_im_eff;
+    end
+  end
+
+  // Multiplier operands per phase
+  always_comb begin
+    for (int m = 0; m < 4; m++) begin
+      mul_a[m] = '0;
+      mul_b[m] = '0;
+    end
+    if (phase_r[2]) begin
+      mul_a[0] = i_x_re;
+      mul_b[0] = UW'(i_x_re);
+      mul_a[1] = i_x_im;
+      mul_b[1] = UW'(i_x_im);
+    end else if (phase_r[3]) begin
+      mul_a[0] = y_re_r;
+      mul_b[0] = UW'(y_re_r);
+      mul_a[1] = y_im_r;
+      mul_b[1] = UW'(y_im_r);
+      mul_a[2] = y_re_r;
+      mul_b[2] = p_im_used_r;
+      mul_a[3] = y_im_r;
+      mul_b[3] = p_re_used_r;
+    end else begin
+      mul_a[0] = DW'(a_re_r);
+      mul_b[0] = u_re_r;
+      mul_a[1] = DW'(a_im_r);
+      mul_b[1] = u_im_r;
+      mul_a[2] = DW'(a_re_r);
+      mul_b[2] = u_im_r;
+      mul_a[3] = DW'(a_im_r);
+      mul_b[3] = u_re_r;
+    end
+    for (int m = 0; m < 4; m++) begin
+      mul_p[m] = PW'(mul_a[m]) * PW'(mul_b[m]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (run_c0 || run_c1 || run_c2) begin
+      prod_r <= mul_p;
+    end
+  end
+
+  // Phase 1: output, next u, gradient products
+  assign apply = run_c1 && ((ctrl_r.mode == NOTCH_FIXED) || (ctrl_r.mode == NOTCH_ADAPTIVE) ||
+                            (ctrl_r.mode == NOTCH_AUTOMATIC && detect_r));
+
+  always_ff @(posedge i_clk) begin
+    if (phase_r[3]) begin
+      out_re_r <= apply ? y_re_r : x_re_r;
+      out_im_r <= apply ? y_im_r : x_im_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      apply_r <= 1'b0;
+    end else if (phase_r[3]) begin
+      apply_r <= apply;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (run_c1) begin
+      u_re_r <= UW'(y_re_r) - UW'(y_re_r >>> ctrl_r.pole_shift) - UW'(x_re_r);
+      u_im_r <= UW'(y_im_r) - UW'(y_im_r >>> ctrl_r.pole_shift) - UW'(x_im_r);
+    end
+  end
+
+  // The stored gradient is zero after a clear, also of a bypassed sample
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      grad_a_r <= '0;
+      grad_b_r <= '0;
+    end else if (run_c1) begin
+      grad_a_r <= mul_p[2];
+      grad_b_r <= mul_p[3];
+    end else if (phase_r[2] && clear_r) begin
+      grad_a_r <= '0;
+      grad_b_r <= '0;
+    end
+  end
+
+  // Phase 3: p of the next sample
+  assign sum_re = (PW + 2)'(prod_r[0]) - (PW + 2)'(prod_r[1]) + (PW + 2)'(8192);
+  assign sum_im = (PW + 2)'(prod_r[2]) + (PW + 2)'(prod_r[3]) + (PW + 2)'(8192);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p_re_r <= '0;
+      p_im_r <= '0;
+    end else if (run_c3) begin
+      p_re_r <= UW'(sum_re >>> 14);
+      p_im_r <= UW'(sum_im >>> 14);
+    end else if (phase_r[2] && clear_r) begin
+      p_re_r <= '0;
+      p_im_r <= '0;
+    end
+  end
+
+  // Detection window
+  always_ff @(posedge i_clk) begin
+    if (run_c1) begin
+      e_in_r <= EW'((prod_r[0] + prod_r[1]) >>> NOTCH_FRAC_W);
+    end
+    if (run_c2) begin
+      e_out_r <= EW'((prod_r[0] + prod_r[1]) >>> NOTCH_FRAC_W);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sum_in_r <= '0;
+      sum_out_r <= '0;
+      count_r <= '0;
+      close_r <= 1'b0;
+      judge_r <= 1'b0;
+    end else begin
+      close_r <= run_c2 && (count_r == 16'((1 << ctrl_r.window_log2) - 1));
+      judge_r <= close_r;
+      if (run_c2) begin
+        sum_in_r <= sum_in_r + SW'(e_in_r);
+        count_r  <= count_r + 1'b1;
+      end
+      if (run_c3) begin
+        sum_out_r <= sum_out_r + SW'(e_out_r);
+      end
+      // A clear of the next sample meets the close of this one at phase 4
+      if (judge_r || (phase_r[2] && clear_r)) begin
+        sum_in_r  <= '0;
+        sum_out_r <= '0;
+        count_r   <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (close_r) begin
+      scaled_in_r <= TW'(sum_in_r) * TW'(ctrl_r.threshold);
+    end
+  end
+
+  assign detect_new = ({sum_out_r, 8'd0} < scaled_in_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      detect_r <= 1'b0;
+      power_in_r <= '0;
+      power_out_r <= '0;
+      irq_r <= 1'b0;
+    end else begin
+      irq_r <= judge_r && detect_new && !detect_r;
+      if (judge_r) begin
+        detect_r <= detect_new;
+        power_in_r <= 32'(sum_in_r >> ctrl_r.window_log2);
+        power_out_r <= 32'(sum_out_r >> ctrl_r.window_log2);
+      end
+      if (phase_r[2] && load_r) begin
+        detect_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_re = out_re_r;
+  assign o_im = out_im_r;
+  assign o_apply = apply_r;
+  assign o_w = w_r;
+  assign o_detect = detect_r;
+  assign o_power_in = power_in_r;
+  assign o_power_out = power_out_r;
+  assign o_irq = irq_r;
+
+`ifndef SYNTHESIS
+  // One sample per slot
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (phase_r[3:1] == '0));
+
+  // A bypassed or idle sample changes no frequency
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_start && !i_load && !run_now |=> $stable(w_r));
+
+  // The window closes only on a processed sample
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) close_r |-> $past(run_c2));
+
+  // u and p stay within 18 bits for every input the cascade can give
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    run_c2 |-> (u_re_r == UW'(DW'(u_re_r))) && (u_im_r == UW'(DW'(u_im_r))));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    run_c3 |-> ((sum_re >>> 14) == (PW + 2)'(DW'(sum_re >>> 14))) &&
+               ((sum_im >>> 14) == (PW + 2)'(DW'(sum_im >>> 14))));
+`endif
+
+endmodule
