@@ -2,10 +2,12 @@
 //
 // The ADC side pushes raw codes into an async FIFO, or counts the sample when
 // the FIFO is full and sends the count along with the next sample. The core
-// side advances the band's sample index by that count, formats the codes, and
-// feeds the AGC, the acquisition tap and the ring. Every overrun and ADC reset
-// tells the scheduler to stop the band, and the first of a run of them steps
-// the time-base generation.
+// side pops at most one sample every four cycles, advances the band's sample
+// index by that count, formats the codes and feeds the AGC and the marker
+// output. Four cycles later the sample goes through the CW notch cascade to
+// the acquisition tap and the ring. Every overrun and ADC reset tells the
+// scheduler to stop the band, and the first of a run of them steps the
+// time-base generation.
 module jsh_sample_in
   import jsh_pkg::*;
 #(
@@ -66,6 +68,9 @@ module jsh_sample_in
   localparam int AGC_W = 32;
   localparam int QUEUE_DEPTH = 4;
   localparam int LEVEL_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int CASCADE_DELAY = 4;
+  localparam logic [7:0] NOTCH_FIRST = REG_NOTCH_GAIN[7:0];
+  localparam logic [7:0] NOTCH_END = REG_NOTCH_POUT0[7:0] + NOTCH_SECTION_STRIDE[7:0] + 8'd4;
   localparam logic [AGC_W-1:0] AGC_WINDOW_RESET = 32'd65536;
   localparam logic [AGC_W-1:0] AGC_WINDOW_MIN = 32'd256;
   localparam logic [1:0] WIDTH_M1_RESET = 2'd1;
@@ -101,8 +106,16 @@ module jsh_sample_in
   logic                                  fifo_rd_ready;
   adc_word_t                             fifo_rd_data;
   logic      [   LEVEL_W-1:0]            queue_level;
-  logic      [           3:0]            reserved;
+  logic      [           3:0]            reserved_r;
+  logic      [           3:0]            pop_need;
+  logic      [           3:0]            b_release;
+  logic      [           3:0]            ring_need;
   logic                                  room;
+  logic                                  pop;
+  logic      [           1:0]            pop_wait_r;
+  logic                                  break_pending_r;
+  logic                                  a_break_r;
+  logic                                  b_break_r;
 
   logic                                  a_valid_r;
   adc_word_t                             a_word_r;
@@ -116,6 +129,23 @@ module jsh_sample_in
   sidx_t                                 index_r;
   code_t                                 code_i;
   code_t                                 code_q;
+
+  // Cascade
+  logic      [CASCADE_DELAY:1]           delay_valid_r;
+  sample_t                               delay_sample_r;
+  sidx_t                                 delay_index_r;
+  logic                                  delay_gap_r;
+  logic                                  delay_break_r;
+  logic                                  ring_valid;
+  sample_t                               ring_sample;
+  sidx_t                                 ring_index;
+  logic                                  ring_gap;
+  logic                                  ring_notched;
+  logic                                  notch_window;
+  logic                                  notch_mapped;
+  logic      [REG_DATA_W-1:0]            notch_rdata;
+  cmd_result_e                           notch_refusal;
+  logic                                  reg_refused;
 
   logic      [     GEN_W-1:0]            gen_r;
   logic      [   CLEAN_W-1:0]            clean_run_r;
@@ -142,6 +172,7 @@ module jsh_sample_in
   logic                                  rsp_valid_r;
   logic      [REG_DATA_W-1:0]            rsp_rdata_r;
   logic                                  rsp_error_r;
+  logic                                  rsp_refused_r;
   logic      [REG_DATA_W-1:0]            read_data;
   logic                                  read_error;
   logic      [          15:0]            index_hi_r;
@@ -233,25 +264,51 @@ module jsh_sample_in
   assign o_adc_in_reset = !adc_live_core;
 
   // Pop only with room in the ring queue for every sample in flight. A
-  // sample after a gap can need two entries, one without.
+  // popped sample reserves two entries after a gap and one without, and once
+  // its index is known at the format stage it keeps only the entries it will
+  // push: one for a gap and one for the last sample of a word.
   assign a_gap = (a_word_r.dropped != '0);
-  assign reserved = (a_valid_r ? (a_gap ? 4'd2 : 4'd1) : 4'd0) +
-                    (b_valid_r ? (b_gap_r ? 4'd2 : 4'd1) : 4'd0);
-  assign room = (4'(queue_level) + reserved +
-                 ((fifo_rd_valid && fifo_rd_data.dropped != '0) ? 4'd2 : 4'd1)) <=
-      4'(QUEUE_DEPTH);
-  assign fifo_rd_ready = core_live_r && room;
+  assign pop_need = (fifo_rd_data.dropped != '0) ? 4'd2 : 4'd1;
+  assign b_release = (b_gap_r ? 4'd2 : 4'd1) - (b_gap_r ? 4'd1 : 4'd0) -
+                     ((b_index_r[2:0] == 3'd7) ? 4'd1 : 4'd0);
+  assign ring_need = (ring_gap ? 4'd1 : 4'd0) + ((ring_index[2:0] == 3'd7) ? 4'd1 : 4'd0);
+  assign room = (4'(queue_level) + reserved_r + pop_need) <= 4'(QUEUE_DEPTH);
+  assign fifo_rd_ready = core_live_r && room && (pop_wait_r == '0);
+  assign pop = fifo_rd_valid && fifo_rd_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      a_valid_r <= 1'b0;
+      reserved_r <= '0;
+      pop_wait_r <= '0;
     end else begin
-      a_valid_r <= fifo_rd_valid && fifo_rd_ready;
+      reserved_r <= reserved_r + (pop ? pop_need : 4'd0) - (b_valid_r ? b_release : 4'd0) -
+                    (ring_valid ? ring_need : 4'd0);
+      pop_wait_r <= pop ? 2'(NOTCH_SLOT_CYCLES - 1) : pop_wait_r - 2'(pop_wait_r != '0);
+    end
+  end
+
+  // The first sample popped after the flush of an ADC reset starts the
+  // cascade from cleared sections
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      a_valid_r <= 1'b0;
+      a_break_r <= 1'b0;
+      break_pending_r <= 1'b0;
+    end else begin
+      a_valid_r <= pop;
+      if (pop) begin
+        a_break_r <= break_pending_r;
+      end
+      if (adc_reset_seen) begin
+        break_pending_r <= 1'b1;
+      end else if (pop) begin
+        break_pending_r <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (fifo_rd_valid && fifo_rd_ready) begin
+    if (pop) begin
       a_word_r <= fifo_rd_data;
     end
   end
@@ -275,6 +332,7 @@ module jsh_sample_in
     if (!i_rst_n) begin
       b_valid_r <= 1'b0;
       b_gap_r <= 1'b0;
+      b_break_r <= 1'b0;
       b_marker_r <= 1'b0;
       b_dropped_r <= '0;
       b_index_r <= '0;
@@ -282,6 +340,7 @@ module jsh_sample_in
     end else begin
       b_valid_r <= a_valid_r;
       b_gap_r <= a_valid_r && a_gap;
+      b_break_r <= a_valid_r && (a_gap || a_break_r);
       b_marker_r <= a_valid_r && a_word_r.marker;
       if (a_valid_r) begin
         b_dropped_r <= a_word_r.dropped;
@@ -298,13 +357,59 @@ module jsh_sample_in
   end
 
   assign o_sample_index = index_r;
-  assign o_tap_valid = b_valid_r;
-  assign o_tap_sample = b_sample_r;
-  assign o_tap_index = b_index_r;
   assign o_marker_valid = b_valid_r && b_marker_r;
   assign o_marker_index = b_index_r;
-  assign o_notch_irq = 1'b0;
-  assign o_tap_notched = 1'b0;
+
+  // CW notch. The sample waits four cycles after its format stage, so that
+  // the calibration interval that its marker opens or closes is in place.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      delay_valid_r <= '0;
+    end else begin
+      delay_valid_r <= {delay_valid_r[CASCADE_DELAY-1:1], b_valid_r};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (b_valid_r) begin
+      delay_sample_r <= b_sample_r;
+      delay_index_r  <= b_index_r;
+      delay_gap_r    <= b_gap_r;
+      delay_break_r  <= b_break_r;
+    end
+  end
+
+  jsh_notch_cascade u_notch (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (delay_valid_r[CASCADE_DELAY]),
+      .i_sample     (delay_sample_r),
+      .i_index      (delay_index_r),
+      .i_gap        (delay_gap_r),
+      .i_break      (delay_break_r),
+      .i_cal_active (i_cal_active),
+      .i_cal_start  (i_cal_start),
+      .i_cal_end    (i_cal_end),
+      .i_reg_take   (reg_accept && reg_in_window && notch_window),
+      .i_reg_write  (i_reg_req.write),
+      .i_reg_offset (reg_offset),
+      .i_reg_wdata  (reg_wdata),
+      .i_in_index   (index_r),
+      .o_reg_mapped (notch_mapped),
+      .o_reg_rdata  (notch_rdata),
+      .o_reg_refusal(notch_refusal),
+      .o_valid      (ring_valid),
+      .o_sample     (ring_sample),
+      .o_index      (ring_index),
+      .o_gap        (ring_gap),
+      .o_notched    (ring_notched),
+      .o_irq        (o_notch_irq)
+  );
+
+  assign o_tap_valid = ring_valid;
+  assign o_tap_sample = ring_sample;
+  assign o_tap_index = ring_index;
+  assign o_tap_notched = ring_notched;
 
   // Time base
   // The generation steps only when a report or reset finds a whole ring of
@@ -366,11 +471,11 @@ module jsh_sample_in
   ) u_ring (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_valid        (b_valid_r),
-      .i_sample       (b_sample_r),
-      .i_index        (b_index_r),
-      .i_next_index   (index_r),
-      .i_gap          (b_gap_r),
+      .i_valid        (ring_valid),
+      .i_sample       (ring_sample),
+      .i_index        (ring_index),
+      .i_next_index   (ring_index + 1'b1),
+      .i_gap          (ring_gap),
       .o_queue_level  (queue_level),
       .i_rd_valid     (i_rd_valid),
       .i_rd_addr      (i_rd_addr),
@@ -388,6 +493,9 @@ module jsh_sample_in
   assign reg_wdata = i_reg_req.wdata;
   assign clear_overrun = reg_write && reg_in_window && (reg_offset == REG_IN_STATUS[7:0]) &&
                          reg_wdata[0];
+  assign notch_window = (reg_offset >= NOTCH_FIRST) && (reg_offset < NOTCH_END);
+  assign reg_refused = reg_write && reg_in_window && notch_window && notch_mapped &&
+                       (notch_refusal != CMD_OK);
 
   always_comb begin
     read_data  = '0;
@@ -401,7 +509,10 @@ module jsh_sample_in
       REG_IN_AGC_WINDOW[7:0]: read_data = agc_window_r;
       8'b0010_??00: read_data = agc_counts_i[reg_offset[3:2]];
       8'b0011_??00: read_data = agc_counts_q[reg_offset[3:2]];
-      default: read_error = 1'b1;
+      default: begin
+        read_data  = notch_rdata;
+        read_error = !(notch_window && notch_mapped);
+      end
     endcase
     if (!reg_in_window) begin
       read_data  = '0;
@@ -435,10 +546,18 @@ module jsh_sample_in
       rsp_valid_r <= 1'b0;
       rsp_rdata_r <= '0;
       rsp_error_r <= 1'b0;
+      rsp_refused_r <= 1'b0;
     end else begin
       rsp_valid_r <= reg_accept;
       rsp_error_r <= reg_accept && read_error;
-      rsp_rdata_r <= (reg_accept && !i_reg_req.write && !read_error) ? read_data : '0;
+      rsp_refused_r <= reg_accept && reg_refused;
+      if (reg_accept && !i_reg_req.write && !read_error) begin
+        rsp_rdata_r <= read_data;
+      end else if (reg_accept && reg_refused) begin
+        rsp_rdata_r <= REG_DATA_W'(notch_refusal);
+      end else begin
+        rsp_rdata_r <= '0;
+      end
     end
   end
 
@@ -446,7 +565,7 @@ module jsh_sample_in
           valid: rsp_valid_r,
           rdata: rsp_rdata_r,
           error: rsp_error_r,
-          refused: 1'b0
+          refused: rsp_refused_r
       };
 
 `ifndef SYNTHESIS
@@ -485,9 +604,20 @@ module jsh_sample_in
   // Valid drops for a cycle after each response, or a held request looks new
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_valid_r && i_reg_req.valid |=> !i_reg_req.valid);
 
-  // Pops never outrun the ring queue
+  // Pops never outrun the ring queue, and every ring push was reserved
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    4'(queue_level) + reserved <= 4'(QUEUE_DEPTH));
+    4'(queue_level) + reserved_r <= 4'(QUEUE_DEPTH));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ring_valid |-> reserved_r >= ring_need);
+
+  // One pop per four-cycle slot of the cascade
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |=> !pop [* 3]);
+
+  // The marker leaves at the format stage, four cycles before its sample
+  // reaches the cascade, and the sample keeps its index on the way
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_marker_valid |-> ##(CASCADE_DELAY) (delay_valid_r[CASCADE_DELAY] &&
+                                          delay_index_r == $past(o_marker_index, CASCADE_DELAY)));
 `endif
 
 endmodule

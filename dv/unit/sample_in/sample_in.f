@@ -7,6 +7,9 @@
 ../../../rtl/jsh_sample_fmt.sv
 ../../../rtl/jsh_agc.sv
 ../../../rtl/jsh_sample_ring.sv
+../../../rtl/jsh_notch_rom.sv
+../../../rtl/jsh_notch.sv
+../../../rtl/jsh_notch_cascade.sv
 ../../../rtl/jsh_sample_in.sv
 ../lib/jsh_reg_if.sv
 ../lib/jsh_wsrc_if.sv

@@ -215,6 +215,9 @@ module tb;
   sample_t tap_value_log[$];
   longint tap_time_log[$];
   bit tap_marker_log[$];
+  bit marker_pending[longint];
+  longint last_marker = -1;
+  longint last_tapped = -1;
   int tap_core_epoch_log[$];
   written_t ring_history[RING_SAMPLES][$];
   int core_epoch = 0;
@@ -237,15 +240,24 @@ module tb;
         tap_index_log.push_back(longint'(tap_index));
         tap_value_log.push_back(tap_sample);
         tap_time_log.push_back($time);
-        tap_marker_log.push_back(marker_valid);
+        tap_marker_log.push_back(marker_pending.exists(longint'(tap_index)));
+        marker_pending.delete(longint'(tap_index));
+        last_tapped = longint'(tap_index);
         tap_core_epoch_log.push_back(core_epoch);
         pos = int'(tap_index % RING_SAMPLES);
         ring_history[pos].push_back('{index: longint'(tap_index), value: tap_sample});
         if (ring_history[pos].size() > 3) void'(ring_history[pos].pop_front());
-        if (marker_valid && marker_index != tap_index)
-          fail($sformatf("marker index %0d with tap index %0d", marker_index, tap_index));
       end
-      if (marker_valid && !tap_valid) fail("marker without a tapped sample");
+
+      // The marker leaves at the format stage, ahead of its tapped sample
+      if (marker_valid) begin
+        if (longint'(marker_index) <= last_marker)
+          fail($sformatf("marker index %0d after marker %0d", marker_index, last_marker));
+        if (longint'(marker_index) <= last_tapped)
+          fail($sformatf("marker index %0d already tapped", marker_index));
+        marker_pending[longint'(marker_index)] = 1'b1;
+        last_marker = longint'(marker_index);
+      end
       if (timebase_irq != (timebase_gen != last_gen))
         fail("time-base interrupt differs from a generation step");
       if (timebase_gen != last_gen) begin
@@ -281,15 +293,30 @@ module tb;
   // exactly two cycles after the request.
   jsh_reg_driver bus = new(reg_bus, BASE);
 
-  task automatic reg_access(input bit write, input logic [7:0] offset, input logic [31:0] wdata,
-                            output logic [31:0] rdata, output bit error);
-    reg_rsp_t rsp;
+  task automatic reg_access_any(input bit write, input logic [7:0] offset, input logic [31:0] wdata,
+                                output reg_rsp_t rsp);
     bus.access(write, REG_ADDR_W'(offset), wdata, rsp);
     if (!rsp.valid) fail($sformatf("no response at offset 0x%02x", offset));
     else if (bus.latency != 2) fail($sformatf("response after %0d cycles", bus.latency));
+  endtask
+
+  task automatic reg_access(input bit write, input logic [7:0] offset, input logic [31:0] wdata,
+                            output logic [31:0] rdata, output bit error);
+    reg_rsp_t rsp;
+    reg_access_any(write, offset, wdata, rsp);
     rdata = rsp.rdata;
     error = rsp.error;
     if (rsp.refused) fail("input window refused an access");
+  endtask
+
+  // A notch commit write and its result code, 0 when taken
+  task automatic notch_commit(input logic [3:0] expected, input string what);
+    reg_rsp_t rsp;
+    reg_access_any(1'b1, REG_NOTCH_COMMIT[7:0], 32'h1, rsp);
+    if (rsp.error) fail($sformatf("%s: commit answered an error", what));
+    if (rsp.refused != (expected != 0) || (rsp.refused && rsp.rdata[3:0] != expected))
+      fail($sformatf("%s: refused %0b with code %0d, expected code %0d", what, rsp.refused,
+                     rsp.rdata[3:0], expected));
   endtask
 
   task automatic reg_write(input logic [7:0] offset, input logic [31:0] wdata);
@@ -581,6 +608,9 @@ module tb;
     @(posedge clk);
     rst_n <= 1'b0;
     core_epoch++;
+    marker_pending.delete();
+    last_marker = -1;
+    last_tapped = -1;
     repeat (length) @(posedge clk);
     rst_n <= 1'b1;
     core_release_time.push_back($time);
@@ -670,7 +700,7 @@ module tb;
   task automatic run_regs();
     logic [31:0] rdata;
     bit error;
-    logic [7:0] unmapped[5] = '{8'h04, 8'h1C, 8'h40, 8'hFC, 8'h02};
+    logic [7:0] unmapped[10] = '{8'h04, 8'h1C, 8'h58, 8'h5C, 8'h62, 8'h74, 8'h7C, 8'hA0, 8'hFC, 8'h02};
     reg_expect(REG_IN_CTRL[7:0], 32'h1, "IN_CTRL reset");
     reg_expect(REG_IN_STATUS[7:0], 32'h0, "IN_STATUS reset");
     reg_expect(REG_IN_DROPPED[7:0], 32'h0, "IN_DROPPED reset");
@@ -680,6 +710,17 @@ module tb;
     for (int bin = 0; bin < 4; bin++) begin
       reg_expect(8'(REG_IN_AGC_I0 + 4 * bin), 32'h0, "AGC I reset");
       reg_expect(8'(REG_IN_AGC_Q0 + 4 * bin), 32'h0, "AGC Q reset");
+    end
+    reg_expect(REG_NOTCH_GAIN[7:0], 32'd256, "NOTCH_GAIN reset");
+    reg_expect(REG_NOTCH_AT_LO[7:0], 32'h0, "NOTCH_AT_LO reset");
+    reg_expect(REG_NOTCH_AT_HI[7:0], 32'h0, "NOTCH_AT_HI reset");
+    reg_expect(REG_NOTCH_COMMIT[7:0], 32'h0, "NOTCH_COMMIT reads 0");
+    reg_expect(REG_NOTCH_STATUS[7:0], 32'h0, "NOTCH_STATUS reset");
+    reg_expect(REG_NOTCH_SATURATED[7:0], 32'h0, "NOTCH_SATURATED reset");
+    for (int section = 0; section < NOTCH_SECTIONS; section++) begin
+      logic [7:0] base = 8'(REG_NOTCH_CTRL0 + section * NOTCH_SECTION_STRIDE);
+      reg_expect(base, 32'h80C0_0350, "NOTCH_CTRL reset");
+      for (int k = 1; k < 5; k++) reg_expect(8'(base + 4 * k), 32'h0, "notch section reset");
     end
 
     // Unmapped offsets and other windows
@@ -711,6 +752,19 @@ module tb;
     reg_expect(REG_IN_DROPPED[7:0], 32'h0, "IN_DROPPED ignores writes");
     reg_write(REG_IN_STATUS[7:0], 32'hFFFF_FFFF);
     reg_expect(REG_IN_STATUS[7:0], 32'h0, "IN_STATUS ignores read-only fields");
+    reg_write(REG_NOTCH_CTRL0[7:0], 32'h0);
+    reg_expect(REG_NOTCH_CTRL0[7:0], 32'h0080_0020, "NOTCH_CTRL clamps K and L");
+    reg_write(8'(REG_NOTCH_CTRL0 + NOTCH_SECTION_STRIDE), 32'hFFFF_FFFF);
+    reg_expect(8'(REG_NOTCH_CTRL0 + NOTCH_SECTION_STRIDE), 32'hFFF1_1FF3, "NOTCH_CTRL fields");
+    reg_write(REG_NOTCH_GAIN[7:0], 32'hFFFF_FFFF);
+    reg_expect(REG_NOTCH_GAIN[7:0], 32'hFFF, "NOTCH_GAIN field");
+    reg_write(REG_NOTCH_AT_HI[7:0], 32'hFFFF_FFFF);
+    reg_expect(REG_NOTCH_AT_HI[7:0], 32'hFFFF, "NOTCH_AT_HI field");
+    reg_write(REG_NOTCH_W0[7:0], 32'h1234);
+    reg_expect(REG_NOTCH_W0[7:0], 32'h0, "NOTCH_W ignores writes");
+    reg_write(REG_NOTCH_CTRL0[7:0], 32'h80C0_0350);
+    reg_write(8'(REG_NOTCH_CTRL0 + NOTCH_SECTION_STRIDE), 32'h80C0_0350);
+    reg_write(REG_NOTCH_GAIN[7:0], 32'd256);
 
     // Index registers follow the traffic
     set_format(2, 0);
@@ -721,6 +775,21 @@ module tb;
     reg_expect(REG_IN_INDEX_LO[7:0], 32'(tap_index_log.size()), "IN_INDEX_LO after traffic");
     reg_expect(REG_IN_INDEX_HI[7:0], 32'h0, "IN_INDEX_HI after traffic");
     if (sample_index != sidx_t'(tap_index_log.size())) fail("o_sample_index after traffic");
+
+    // Notch commits: late, taken, busy while pending, taken at its sample
+    reg_write(REG_NOTCH_AT_HI[7:0], 32'h0);
+    reg_write(REG_NOTCH_AT_LO[7:0], 32'(tap_index_log.size() - 1));
+    notch_commit(CMD_COMMIT_LATE, "commit below IN_INDEX");
+    reg_expect(REG_NOTCH_STATUS[7:0], 32'h0, "no commit pending after a late one");
+    reg_write(REG_NOTCH_AT_LO[7:0], 32'(tap_index_log.size() + 100));
+    notch_commit(CMD_OK, "commit ahead of IN_INDEX");
+    reg_expect(REG_NOTCH_STATUS[7:0], 32'h1, "commit pending");
+    notch_commit(CMD_BUSY, "second commit while pending");
+    adc_enable = 1'b1;
+    wait_taps(200);
+    drain();
+    reg_expect(REG_NOTCH_STATUS[7:0], 32'h0, "commit taken at its sample");
+    reg_expect(REG_NOTCH_SATURATED[7:0], 32'h0, "nothing requantized with the sections off");
   endtask
 
   task automatic run_ratio(input int phases, input int samples);
@@ -821,6 +890,9 @@ module tb;
     @(posedge clk);
     rst_n <= 1'b0;
     core_epoch++;
+    marker_pending.delete();
+    last_marker = -1;
+    last_tapped = -1;
     repeat (5 + $urandom_range(40)) @(posedge clk);
     rst_n <= 1'b1;
     core_release_time.push_back($time);
