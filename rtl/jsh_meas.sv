@@ -23,6 +23,9 @@ module jsh_meas
 
     // Time base
     input  sidx_t     [NUM_BANDS-1:0]                i_sample_index,
+    input  logic      [NUM_BANDS-1:0]                i_tap_valid,
+    input  sidx_t     [NUM_BANDS-1:0]                i_tap_index,
+    input  logic      [NUM_BANDS-1:0]                i_tap_notched,
     input  logic      [NUM_BANDS-1:0][    GEN_W-1:0] i_timebase_gen,
     output tic_next_t [NUM_BANDS-1:0]                o_tic_next,
     output logic      [NUM_BANDS-1:0][TIC_NUM_W-1:0] o_tic_count,
@@ -321,6 +324,7 @@ module jsh_meas
 
   logic  [NUM_BANDS-1:0]                slot_free;
   logic  [NUM_BANDS-1:0]                tic_pass;
+  logic  [NUM_BANDS-1:0][          3:0] tic_notched;
   logic  [NUM_BANDS-1:0][TIC_NUM_W-1:0] tic_pass_num;
   sidx_t [NUM_BANDS-1:0]                tic_pass_sample;
 
@@ -333,6 +337,10 @@ module jsh_meas
         .i_base        (tic_base_r[band]),
         .i_period      (tic_period_r[band]),
         .i_sample_index(i_sample_index[band]),
+        .i_tap_valid   (i_tap_valid[band]),
+        .i_tap_index   (i_tap_index[band]),
+        .i_tap_notched (i_tap_notched[band]),
+        .o_notched     (tic_notched[band]),
         .i_slot_free   (slot_free[band]),
         .o_pass        (tic_pass[band]),
         .o_pass_num    (tic_pass_num[band]),
@@ -367,6 +375,7 @@ module jsh_meas
       .i_tic_pass       (tic_pass),
       .i_tic_pass_num   (tic_pass_num),
       .i_tic_pass_sample(tic_pass_sample),
+      .i_tic_notched    (tic_notched),
       .o_slot_free      (slot_free),
       .i_sample_index   (i_sample_index),
       .i_timebase_gen   (i_timebase_gen),

@@ -21,6 +21,7 @@ module jsh_rec_former
     input  logic  [NUM_BANDS-1:0]                i_tic_pass,
     input  logic  [NUM_BANDS-1:0][TIC_NUM_W-1:0] i_tic_pass_num,
     input  sidx_t [NUM_BANDS-1:0]                i_tic_pass_sample,
+    input  logic  [NUM_BANDS-1:0][          3:0] i_tic_notched,
     output logic  [NUM_BANDS-1:0]                o_slot_free,
     input  sidx_t [NUM_BANDS-1:0]                i_sample_index,
     input  logic  [NUM_BANDS-1:0][    GEN_W-1:0] i_timebase_gen,
@@ -210,6 +211,7 @@ module jsh_rec_former
   logic     [    MAX_BANDS-1:0][GEN_W-1:0] tic_park_gen;
   logic     [        GEN_W-1:0]            tic_gen_sel;
   logic     [        GEN_W-1:0]            ev_gen_sel;
+  logic     [              3:0]            ev_notched_sel;
 
   always_comb begin
     tic_park_num = '0;
@@ -218,6 +220,7 @@ module jsh_rec_former
     tic_park_gen = '0;
     tic_gen_sel = '0;
     ev_gen_sel = '0;
+    ev_notched_sel = '0;
     for (int band = 0; band < NUM_BANDS; band++) begin
       if (tic_band_r == BAND_W'(band)) begin
         tic_park_num = park_num_r[band];
@@ -228,6 +231,7 @@ module jsh_rec_former
       end
       if (ev_band == BAND_W'(band)) begin
         ev_gen_sel = i_timebase_gen[band];
+        ev_notched_sel = i_tic_notched[band];
       end
     end
   end
@@ -263,6 +267,7 @@ module jsh_rec_former
         EV_LATCH: begin
           rtype = REC_MEAS;
           rlen = 4'(REC_MEAS_WORDS);
+          rflags[REC_FLAG_NOTCH] = ev_notched_sel[latch.tic[1:0]];
           words[1] = {
             latch.tic,
             ev_r.loop.cn0,

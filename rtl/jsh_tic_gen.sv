@@ -7,7 +7,9 @@
 // and the lanes are shown either the last passed TIC or the next one.
 module jsh_tic_gen
   import jsh_pkg::*;
-(
+#(
+    parameter int NOTCH_FLAGS = 4
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -16,6 +18,13 @@ module jsh_tic_gen
     input sidx_t        i_base,
     input logic  [31:0] i_period,
     input sidx_t        i_sample_index,
+
+    // Samples leaving the band's CW notch, and whether the last four TICs
+    // were notched, by the low bits of their number
+    input  logic                     i_tap_valid,
+    input  sidx_t                    i_tap_index,
+    input  logic                     i_tap_notched,
+    output logic  [NOTCH_FLAGS-1:0]  o_notched,
 
     // TIC header request, taken when the band's record slot is free
     input  logic                  i_slot_free,
@@ -103,6 +112,51 @@ module jsh_tic_gen
 
   assign o_tic_next = tic_next_r;
 
+  // Notch flags. A second TIC sequence follows the notch output, which is
+  // behind the sample index, and takes the flag of the first sample at or
+  // above each TIC sample. It steps once a cycle, so a tapped sample settles
+  // up to four TICs before the next one comes.
+  localparam int FLAG_W = $clog2(NOTCH_FLAGS);
+
+  sidx_t                   flag_next_r;
+  logic  [FLAG_W-1:0]      flag_num_r;
+  logic  [NOTCH_FLAGS-1:0] notched_r;
+  logic                    tap_seen_r;
+  sidx_t                   tap_index_r;
+  logic                    tap_notched_r;
+  logic                    flag_step;
+
+  assign flag_step = i_enable && tap_seen_r && (tap_index_r >= flag_next_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tap_seen_r <= 1'b0;
+      tap_index_r <= '0;
+      tap_notched_r <= 1'b0;
+    end else if (i_tap_valid) begin
+      tap_seen_r <= 1'b1;
+      tap_index_r <= i_tap_index;
+      tap_notched_r <= i_tap_notched;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flag_next_r <= '0;
+      flag_num_r <= '0;
+      notched_r <= '0;
+    end else if (i_start) begin
+      flag_next_r <= i_base;
+      flag_num_r <= '0;
+    end else if (flag_step) begin
+      notched_r[flag_num_r] <= tap_notched_r;
+      flag_num_r <= flag_num_r + 1'b1;
+      flag_next_r <= flag_next_r + SAMPLE_IDX_W'(i_period);
+    end
+  end
+
+  assign o_notched = notched_r;
+
   // Assertions
 `ifndef SYNTHESIS
   property p_period_floor;
@@ -122,6 +176,14 @@ module jsh_tic_gen
   endproperty
   a_pass_after_sample :
   assert property (p_pass_after_sample);
+
+  // Tapped samples come in index order, behind the sample index
+  property p_tap_order;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      i_tap_valid |-> (i_tap_index < i_sample_index) && (!tap_seen_r || i_tap_index > tap_index_r);
+  endproperty
+  a_tap_order :
+  assert property (p_tap_order);
 `endif
 
 endmodule

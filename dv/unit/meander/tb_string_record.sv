@@ -49,6 +49,7 @@ module tb_string_record;
       .i_tic_pass       (tic_pass),
       .i_tic_pass_num   (tic_pass_num),
       .i_tic_pass_sample(tic_pass_sample),
+      .i_tic_notched    ('0),
       .o_slot_free      (slot_free),
       .i_sample_index   (sample_index),
       .i_timebase_gen   (timebase_gen),
