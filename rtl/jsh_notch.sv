@@ -3,17 +3,17 @@
 // The section runs y = x + a u with u = r yp - xp, one sample per four-cycle
 // slot, and four multipliers take the squares, the gradient and the
 // coefficient products in turn. The frequency step for the next sample is
-// taken when a sample starts, two cycles before its data, from the gradient
-// of the sample before it, so the new coefficient is ready for the slot's
-// product stage. Detection windows close two cycles after the slot ends,
-// which is still ahead of the next sample's output.
+// taken when a sample starts, two cycles before y is formed, from the
+// gradient of the sample before it, so the new coefficient is ready for the
+// slot's product stage. Detection windows close two cycles after the slot
+// ends, which is still ahead of the next sample's output.
 module jsh_notch
   import jsh_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
 
-    // Sample start, two cycles ahead of its data
+    // Sample start. Its data is read one and two cycles later.
     input logic        i_start,
     input logic        i_bypass,
     input logic        i_clear,
@@ -38,7 +38,7 @@ module jsh_notch
 
   localparam int DW = NOTCH_DATA_W;
   localparam int UW = NOTCH_DATA_W + 1;
-  localparam int PW = DW + UW;
+  localparam int PW = 2 * DW;
   localparam int EW = 2 * DW - NOTCH_FRAC_W;
   localparam int SW = NOTCH_POWER_W;
   localparam int TW = NOTCH_POWER_W + 8;
@@ -52,7 +52,8 @@ module jsh_notch
     return value[DW-1:0];
   endfunction
 
-  // Slot phases after the start: data at phase 2, output at 4, window close at 6
+  // Slot phases after the start: operands at 1, y at 2, output at 4, window
+  // close at 6
   logic        [3:1] phase_r;
   logic        [5:1] run_r;
   logic              clear_r;
@@ -75,11 +76,12 @@ module jsh_notch
   logic        [31:0] w_r;
   logic signed [PW-1:0] grad_a_r;
   logic signed [PW-1:0] grad_b_r;
-  logic signed [PW:0] grad;
+  logic        [31:0] step_r;
   // Only the low 32 bits of the shifted gradient step w, modulo 2^32
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [PW:0] grad_step;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [PW:0] grad;
 
   // Coefficient stages
   logic signed [15:0] table_cos;
@@ -96,22 +98,20 @@ module jsh_notch
   logic signed [33:0] cos_d_r;
   logic signed [33:0] sin_d_round;
   logic signed [33:0] cos_d_round;
-  logic signed [15:0] a_re_r;
-  logic signed [15:0] a_im_r;
+  logic signed [15:0] a_re_next;
+  logic signed [15:0] a_im_next;
 
   // Recursion
-  logic signed [UW-1:0] p_re_r;
-  logic signed [UW-1:0] p_im_r;
-  logic signed [UW-1:0] p_re_eff;
-  logic signed [UW-1:0] p_im_eff;
-  logic signed [UW-1:0] p_re_used_r;
-  logic signed [UW-1:0] p_im_used_r;
+  logic signed [DW-1:0] p_re_r;
+  logic signed [DW-1:0] p_im_r;
+  logic signed [DW-1:0] p_re_next;
+  logic signed [DW-1:0] p_im_next;
   logic signed [DW-1:0] x_re_r;
   logic signed [DW-1:0] x_im_r;
   logic signed [DW-1:0] y_re_r;
   logic signed [DW-1:0] y_im_r;
-  logic signed [UW-1:0] u_re_r;
-  logic signed [UW-1:0] u_im_r;
+  logic signed [UW-1:0] u_re_next;
+  logic signed [UW-1:0] u_im_next;
   logic signed [DW-1:0] out_re_r;
   logic signed [DW-1:0] out_im_r;
   logic                 apply_r;
@@ -119,9 +119,11 @@ module jsh_notch
 
   // Shared multipliers
   logic signed [DW-1:0] mul_a[4];
-  logic signed [UW-1:0] mul_b[4];
+  logic signed [DW-1:0] mul_b[4];
   logic signed [PW-1:0] mul_p[4];
   logic signed [PW-1:0] prod_r[4];
+  logic signed [PW-1:0] y_square_re_r;
+  logic signed [PW-1:0] y_square_im_r;
   logic signed [PW+1:0] sum_re;
   logic signed [PW+1:0] sum_im;
 
@@ -130,10 +132,11 @@ module jsh_notch
   logic        [EW-1:0] e_out_r;
   logic        [SW-1:0] sum_in_r;
   logic        [SW-1:0] sum_out_r;
+  logic        [TW-1:0] sum_scaled_r;
   logic        [  15:0] count_r;
   logic                 close_r;
   logic                 judge_r;
-  logic        [TW-1:0] scaled_in_r;
+  logic        [EW+7:0] e_scaled_r;
   logic                 detect_r;
   logic                 detect_new;
   logic        [  31:0] power_in_r;
@@ -185,8 +188,6 @@ module jsh_notch
   end
 
   // Frequency step
-  assign grad = (PW + 1)'(grad_a_r) - (PW + 1)'(grad_b_r);
-  assign grad_step = grad >>> ctrl_r.step_shift;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -196,7 +197,7 @@ module jsh_notch
         w_r <= i_freq;
       end
     end else if (i_start && adapt_now) begin
-      w_r <= w_r + grad_step[31:0];
+      w_r <= w_r + step_r;
     end
   end
 
@@ -219,63 +220,64 @@ module jsh_notch
     sin_x_r <= sin_t_r;
     sin_d_r <= 34'(sin_t_r) * $signed({1'b0, d24_r});
     cos_d_r <= 34'(cos_t_r) * $signed({1'b0, d24_r});
-    a_re_r  <= cos_x_r - 16'(sin_d_round >>> 24);
-    a_im_r  <= sin_x_r + 16'(cos_d_round >>> 24);
   end
 
+  assign a_re_next = cos_x_r - 16'(sin_d_round >>> 24);
+  assign a_im_next = sin_x_r + 16'(cos_d_round >>> 24);
+
   // Phase 0: y = x + p
-  assign p_re_eff = clear_r ? '0 : p_re_r;
-  assign p_im_eff = clear_r ? '0 : p_im_r;
 
   always_ff @(posedge i_clk) begin
     if (phase_r[2]) begin
       x_re_r <= i_x_re;
       x_im_r <= i_x_im;
-      y_re_r <= saturate((DW + 1)'(i_x_re) + (DW + 1)'(p_re_eff));
-      y_im_r <= saturate((DW + 1)'(i_x_im) + (DW + 1)'(p_im_eff));
-      p_re_used_r <= p_re_eff;
-      p_im_used_r <= p_im_eff;
+      y_re_r <= saturate((DW + 1)'(i_x_re) + (DW + 1)'(p_re_r));
+      y_im_r <= saturate((DW + 1)'(i_x_im) + (DW + 1)'(p_im_r));
     end
   end
 
-  // Multiplier operands per phase
+  // Shared multipliers. Their operands are registered the cycle before each
+  // use: x and the next p ahead of phase 0, a and the next u ahead of phase 2.
+  always_ff @(posedge i_clk) begin
+    if (run_r[1]) begin
+      mul_a[0] <= i_x_re;
+      mul_b[0] <= i_x_re;
+      mul_a[1] <= i_x_im;
+      mul_b[1] <= i_x_im;
+      mul_a[2] <= i_x_re;
+      mul_b[2] <= p_im_next;
+      mul_a[3] <= i_x_im;
+      mul_b[3] <= p_re_next;
+    end else if (run_c1) begin
+      mul_a[0] <= DW'(a_re_next);
+      mul_b[0] <= DW'(u_re_next);
+      mul_a[1] <= DW'(a_im_next);
+      mul_b[1] <= DW'(u_im_next);
+      mul_a[2] <= DW'(a_re_next);
+      mul_b[2] <= DW'(u_im_next);
+      mul_a[3] <= DW'(a_im_next);
+      mul_b[3] <= DW'(u_re_next);
+    end
+  end
+
   always_comb begin
-    for (int m = 0; m < 4; m++) begin
-      mul_a[m] = '0;
-      mul_b[m] = '0;
-    end
-    if (phase_r[2]) begin
-      mul_a[0] = i_x_re;
-      mul_b[0] = UW'(i_x_re);
-      mul_a[1] = i_x_im;
-      mul_b[1] = UW'(i_x_im);
-    end else if (phase_r[3]) begin
-      mul_a[0] = y_re_r;
-      mul_b[0] = UW'(y_re_r);
-      mul_a[1] = y_im_r;
-      mul_b[1] = UW'(y_im_r);
-      mul_a[2] = y_re_r;
-      mul_b[2] = p_im_used_r;
-      mul_a[3] = y_im_r;
-      mul_b[3] = p_re_used_r;
-    end else begin
-      mul_a[0] = DW'(a_re_r);
-      mul_b[0] = u_re_r;
-      mul_a[1] = DW'(a_im_r);
-      mul_b[1] = u_im_r;
-      mul_a[2] = DW'(a_re_r);
-      mul_b[2] = u_im_r;
-      mul_a[3] = DW'(a_im_r);
-      mul_b[3] = u_re_r;
-    end
     for (int m = 0; m < 4; m++) begin
       mul_p[m] = PW'(mul_a[m]) * PW'(mul_b[m]);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (run_c0 || run_c1 || run_c2) begin
+    if (run_c0 || run_c2) begin
       prod_r <= mul_p;
+    end
+  end
+
+  // The squares of y have their own pair, which keeps the shared operands to
+  // two choices
+  always_ff @(posedge i_clk) begin
+    if (run_c1) begin
+      y_square_re_r <= PW'(y_re_r) * PW'(y_re_r);
+      y_square_im_r <= PW'(y_im_r) * PW'(y_im_r);
     end
   end
 
@@ -298,41 +300,62 @@ module jsh_notch
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (run_c1) begin
-      u_re_r <= UW'(y_re_r) - UW'(y_re_r >>> ctrl_r.pole_shift) - UW'(x_re_r);
-      u_im_r <= UW'(y_im_r) - UW'(y_im_r >>> ctrl_r.pole_shift) - UW'(x_im_r);
-    end
-  end
+  assign u_re_next = UW'(y_re_r) - UW'(y_re_r >>> ctrl_r.pole_shift) - UW'(x_re_r);
+  assign u_im_next = UW'(y_im_r) - UW'(y_im_r >>> ctrl_r.pole_shift) - UW'(x_im_r);
 
-  // The stored gradient is zero after a clear, also of a bypassed sample
+
+  // Gradient. With y = x + p, Im(conj(y) p) equals Im(conj(x) p), so we take
+  // the products from x at phase 0 and have the difference one cycle before
+  // the next sample can start. The two agree exactly because y never
+  // saturates, which the assertions below check. The stored gradient is zero
+  // after a clear, also of a bypassed sample.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      grad_a_r <= '0;
-      grad_b_r <= '0;
-    end else if (run_c1) begin
+    if (run_c0) begin
       grad_a_r <= mul_p[2];
       grad_b_r <= mul_p[3];
-    end else if (phase_r[2] && clear_r) begin
-      grad_a_r <= '0;
-      grad_b_r <= '0;
     end
   end
 
-  // Phase 3: p of the next sample
+  // The step is shifted with the M of this sample. A commit that changes M
+  // also clears the section, so the next step is zero either way.
+  assign grad = (PW + 1)'(grad_a_r) - (PW + 1)'(grad_b_r);
+  assign grad_step = grad >>> ctrl_r.step_shift;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_r <= '0;
+    end else if (phase_r[1] && clear_r) begin
+      step_r <= '0;
+    end else if (run_c1) begin
+      step_r <= grad_step[31:0];
+    end
+  end
+
+  // Phase 3: p of the next sample. A clear zeroes p one cycle after its
+  // start, which may be the cycle in which the slot before writes it, so
+  // phase 0 needs no clear select in front of its adders and multipliers.
   assign sum_re = (PW + 2)'(prod_r[0]) - (PW + 2)'(prod_r[1]) + (PW + 2)'(8192);
   assign sum_im = (PW + 2)'(prod_r[2]) + (PW + 2)'(prod_r[3]) + (PW + 2)'(8192);
 
+  always_comb begin
+    p_re_next = p_re_r;
+    p_im_next = p_im_r;
+    if (phase_r[1] && clear_r) begin
+      p_re_next = '0;
+      p_im_next = '0;
+    end else if (run_c3) begin
+      p_re_next = DW'(sum_re >>> 14);
+      p_im_next = DW'(sum_im >>> 14);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       p_re_r <= '0;
       p_im_r <= '0;
-    end else if (run_c3) begin
-      p_re_r <= UW'(sum_re >>> 14);
-      p_im_r <= UW'(sum_im >>> 14);
-    end else if (phase_r[2] && clear_r) begin
-      p_re_r <= '0;
-      p_im_r <= '0;
+    end else begin
+      p_re_r <= p_re_next;
+      p_im_r <= p_im_next;
     end
   end
 
@@ -342,7 +365,8 @@ module jsh_notch
       e_in_r <= EW'((prod_r[0] + prod_r[1]) >>> NOTCH_FRAC_W);
     end
     if (run_c2) begin
-      e_out_r <= EW'((prod_r[0] + prod_r[1]) >>> NOTCH_FRAC_W);
+      e_out_r <= EW'((y_square_re_r + y_square_im_r) >>> NOTCH_FRAC_W);
+      e_scaled_r <= (EW + 8)'(e_in_r) * (EW + 8)'(ctrl_r.threshold);
     end
   end
 
@@ -350,6 +374,7 @@ module jsh_notch
     if (!i_rst_n) begin
       sum_in_r <= '0;
       sum_out_r <= '0;
+      sum_scaled_r <= '0;
       count_r <= '0;
       close_r <= 1'b0;
       judge_r <= 1'b0;
@@ -362,23 +387,20 @@ module jsh_notch
       end
       if (run_c3) begin
         sum_out_r <= sum_out_r + SW'(e_out_r);
+        sum_scaled_r <= sum_scaled_r + TW'(e_scaled_r);
       end
       // A clear of the next sample meets the close of this one at phase 4
       if (judge_r || (phase_r[2] && clear_r)) begin
         sum_in_r  <= '0;
         sum_out_r <= '0;
+        sum_scaled_r <= '0;
         count_r   <= '0;
       end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (close_r) begin
-      scaled_in_r <= TW'(sum_in_r) * TW'(ctrl_r.threshold);
-    end
-  end
-
-  assign detect_new = ({sum_out_r, 8'd0} < scaled_in_r);
+  // T x S_in is summed per sample, since T holds for a whole window
+  assign detect_new = ({sum_out_r, 8'd0} < sum_scaled_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -419,9 +441,15 @@ module jsh_notch
   // The window closes only on a processed sample
   assert property (@(posedge i_clk) disable iff (!i_rst_n) close_r |-> $past(run_c2));
 
-  // u and p stay within 18 bits for every input the cascade can give
+  // y never saturates, u and p stay within 18 bits for every input the
+  // cascade can give
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    run_c2 |-> (u_re_r == UW'(DW'(u_re_r))) && (u_im_r == UW'(DW'(u_im_r))));
+    run_c0 |-> (saturate((DW + 1)'(i_x_re) + (DW + 1)'(p_re_r)) ==
+                DW'((DW + 1)'(i_x_re) + (DW + 1)'(p_re_r))) &&
+               (saturate((DW + 1)'(i_x_im) + (DW + 1)'(p_im_r)) ==
+                DW'((DW + 1)'(i_x_im) + (DW + 1)'(p_im_r))));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    run_c1 |-> (u_re_next == UW'(DW'(u_re_next))) && (u_im_next == UW'(DW'(u_im_next))));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     run_c3 |-> ((sum_re >>> 14) == (PW + 2)'(DW'(sum_re >>> 14))) &&
                ((sum_im >>> 14) == (PW + 2)'(DW'(sum_im >>> 14))));

@@ -1,9 +1,9 @@
 // CW notch cascade of one band: two sections, commit, bypass and requantization
 //
 // Every formatted sample enters here at least four cycles after its format
-// stage and leaves eight cycles later. At entry we apply a due commit, mark
+// stage and leaves nine cycles later. At entry we apply a due commit, mark
 // the first sample after an input break and test the calibration interval,
-// then section 0 and two cycles later section 1 take the sample. A sample
+// then section 0 and three cycles later section 1 take the sample. A sample
 // that some section applied to is scaled by the gain and requantized, any
 // other leaves with its formatted code.
 module jsh_notch_cascade
@@ -45,7 +45,7 @@ module jsh_notch_cascade
   localparam int GW = NOTCH_GAIN_W;
   localparam int QW = DW + GW + 1;
   localparam int SECTIONS = NOTCH_SECTIONS;
-  localparam int LATENCY = 8;
+  localparam int LATENCY = 9;
   localparam logic [7:0] SECTION_BASE = REG_NOTCH_CTRL0[7:0];
   localparam logic [7:0] SECTION_STRIDE = NOTCH_SECTION_STRIDE[7:0];
 
@@ -106,6 +106,8 @@ module jsh_notch_cascade
 
   // Entry
   logic                                  cal_seen_r;
+  sidx_t                                 cal_start_r;
+  sidx_t                                 cal_end_r;
   logic                                  in_interval;
   logic                                  commit_now;
   tag_t                                  entry_tag;
@@ -115,11 +117,11 @@ module jsh_notch_cascade
   logic signed [DW-1:0]                  x_re_r;
   logic signed [DW-1:0]                  x_im_r;
 
-  // Section 1 starts two cycles after section 0
-  logic        [     2:1]                start1_r;
-  logic        [     2:1]                bypass1_r;
-  logic        [     2:1]                clear1_r;
-  logic        [     2:1]                load1_r;
+  // Section 1 starts three cycles after section 0
+  logic        [     3:1]                start1_r;
+  logic        [     3:1]                bypass1_r;
+  logic        [     3:1]                clear1_r;
+  logic        [     3:1]                load1_r;
   notch_ctrl_t                           ctrl1_r;
   logic        [    31:0]                freq1_r;
 
@@ -250,17 +252,21 @@ module jsh_notch_cascade
   end
 
   // Calibration interval. The sequencer holds S0 and E after a run, and they
-  // count from the first run on.
+  // count from the first run on. We take them a cycle late, which the four
+  // cycles between the format stage and the entry allow.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cal_seen_r <= 1'b0;
-    end else if (i_cal_active) begin
-      cal_seen_r <= 1'b1;
+      cal_start_r <= '0;
+      cal_end_r <= '0;
+    end else begin
+      cal_seen_r <= cal_seen_r || i_cal_active;
+      cal_start_r <= i_cal_start;
+      cal_end_r <= i_cal_end;
     end
   end
 
-  assign in_interval = (cal_seen_r || i_cal_active) && (i_index >= i_cal_start) &&
-                       (i_index < i_cal_end);
+  assign in_interval = cal_seen_r && (i_index >= cal_start_r) && (i_index < cal_end_r);
 
   // Entry
   assign entry_tag = '{
@@ -298,10 +304,10 @@ module jsh_notch_cascade
       clear1_r  <= '0;
       load1_r   <= '0;
     end else begin
-      start1_r  <= {start1_r[1], i_valid};
-      bypass1_r <= {bypass1_r[1], in_interval};
-      clear1_r  <= {clear1_r[1], i_break};
-      load1_r   <= {load1_r[1], commit_now};
+      start1_r  <= {start1_r[2:1], i_valid};
+      bypass1_r <= {bypass1_r[2:1], in_interval};
+      clear1_r  <= {clear1_r[2:1], i_break};
+      load1_r   <= {load1_r[2:1], commit_now};
     end
   end
 
@@ -336,10 +342,10 @@ module jsh_notch_cascade
   jsh_notch u_section1 (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_start    (start1_r[2]),
-      .i_bypass   (bypass1_r[2]),
-      .i_clear    (clear1_r[2]),
-      .i_load     (load1_r[2]),
+      .i_start    (start1_r[3]),
+      .i_bypass   (bypass1_r[3]),
+      .i_clear    (clear1_r[3]),
+      .i_load     (load1_r[3]),
       .i_ctrl     (ctrl1_r),
       .i_freq     (freq1_r),
       .i_x_re     (sec_re[0]),
@@ -354,9 +360,9 @@ module jsh_notch_cascade
       .o_irq      (sec_irq[1])
   );
 
-  // Gain, six cycles after entry
+  // Gain, seven cycles after entry
   always_ff @(posedge i_clk) begin
-    if (valid_r[6]) begin
+    if (valid_r[7]) begin
       gain_re_r <= QW'(sec_re[1]) * QW'($signed({1'b0, tag_b_r.gain}));
       gain_im_r <= QW'(sec_im[1]) * QW'($signed({1'b0, tag_b_r.gain}));
       notched_r <= sec_apply[0] || sec_apply[1];
@@ -367,8 +373,14 @@ module jsh_notch_cascade
   assign {clamped_i, code_i} = requantize(gain_re_r);
   assign {clamped_q, code_q} = requantize(gain_im_r);
 
+  // The output holds its last sample and index, zero after reset, as the
+  // format stage did
   always_ff @(posedge i_clk) begin
-    if (valid_r[7]) begin
+    if (!i_rst_n) begin
+      out_sample_r <= '0;
+      out_index_r  <= '0;
+      out_gap_r    <= 1'b0;
+    end else if (valid_r[8]) begin
       out_sample_r <= notched_r ? '{q: code_q, i: code_i} : tag_b_r.sample;
       out_index_r  <= tag_b_r.index;
       out_gap_r    <= tag_b_r.gap;
@@ -383,7 +395,7 @@ module jsh_notch_cascade
       irq_r <= 1'b0;
     end else begin
       irq_r <= |sec_irq;
-      if (valid_r[7]) begin
+      if (valid_r[8]) begin
         out_notched_r <= notched_r;
         out_bypass_r  <= tag_b_r.bypass;
         if (notched_r && (clamped_i || clamped_q) && saturated_r != '1) begin
@@ -420,9 +432,9 @@ module jsh_notch_cascade
   // The interval never moves behind a sample that already entered: a new S0
   // or E lies above every index taken
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    seen_r && $changed(i_cal_start) |-> i_cal_start > last_index_r);
+    seen_r && $changed(cal_start_r) |-> cal_start_r > last_index_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    seen_r && $changed(i_cal_end) |-> i_cal_end > last_index_r);
+    seen_r && $changed(cal_end_r) |-> cal_end_r > last_index_r);
 
   // A commit takes effect once, and never while a write is judged busy
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_now |-> !commit_take);
