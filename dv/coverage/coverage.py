@@ -49,7 +49,8 @@ CORR = ["rtl/jsh_pkg.sv", "rtl/jsh_acq_pkg.sv", "rtl/jsh_fft_corr_pkg.sv", "rtl/
         "rtl/jsh_fft_twiddle_rom.sv", "rtl/jsh_fft_bf.sv", "rtl/jsh_fft_twiddle.sv", "rtl/jsh_fft.sv"]
 SAMPLE_IN = ["rtl/jsh_pkg.sv", "rtl/common/jsh_sync.sv", "rtl/common/jsh_reset_handshake.sv",
              "rtl/common/jsh_async_fifo.sv", "rtl/common/jsh_ram_sp.sv", "rtl/macros/fakeram_256x64.sv",
-             "rtl/jsh_sample_fmt.sv", "rtl/jsh_agc.sv", "rtl/jsh_sample_ring.sv", "rtl/jsh_sample_in.sv"]
+             "rtl/jsh_sample_fmt.sv", "rtl/jsh_agc.sv", "rtl/jsh_sample_ring.sv", "rtl/jsh_notch_rom.sv",
+             "rtl/jsh_notch.sv", "rtl/jsh_notch_cascade.sv", "rtl/jsh_sample_in.sv"]
 CAL = ["rtl/jsh_pkg.sv", "rtl/jsh_cal_tables_pkg.sv"]
 UNIT_LIB = ["+incdir+dv/unit/lib", "dv/unit/lib/jsh_reg_if.sv", "dv/unit/lib/jsh_wsrc_if.sv",
             "dv/unit/lib/jsh_unit_tb_pkg.sv"]
@@ -118,6 +119,7 @@ UNITS = [
     ("Common library", "rtl/common/*"),
     ("Sample input", "rtl/jsh_sample_*"),
     ("Sample input", "rtl/jsh_agc.sv"),
+    ("Sample input", "rtl/jsh_notch*"),
     ("Lane scheduler", "rtl/jsh_lane_sched.sv"),
     ("Lane scheduler", "rtl/jsh_sched_*"),
     ("Lane scheduler", "rtl/jsh_code_state_rom.sv"),
