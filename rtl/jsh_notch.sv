@@ -5,8 +5,8 @@
 // coefficient products in turn. The frequency step for the next sample is
 // taken when a sample starts, two cycles before y is formed, from the
 // gradient of the sample before it, so the new coefficient is ready for the
-// slot's product stage. Detection windows close two cycles after the slot
-// ends, which is still ahead of the next sample's output.
+// slot's product stage. A detection window is judged three cycles after its
+// last sample's slot, which is still ahead of the next sample's output.
 module jsh_notch
   import jsh_pkg::*;
 (
@@ -24,7 +24,7 @@ module jsh_notch
     input logic signed [NOTCH_DATA_W-1:0] i_x_re,
     input logic signed [NOTCH_DATA_W-1:0] i_x_im,
 
-    // Output, four cycles after the start
+    // Output, five cycles after the start
     output logic signed [NOTCH_DATA_W-1:0] o_re,
     output logic signed [NOTCH_DATA_W-1:0] o_im,
     output logic                           o_apply,
@@ -52,9 +52,9 @@ module jsh_notch
     return value[DW-1:0];
   endfunction
 
-  // Slot phases after the start: operands at 1, y at 2, output at 4, window
-  // close at 6
-  logic        [3:1] phase_r;
+  // Slot phases after the start: operands at 1, y at 2, output at 5, window
+  // close at 7
+  logic        [4:1] phase_r;
   logic        [5:1] run_r;
   logic              clear_r;
   logic              load_r;
@@ -74,8 +74,6 @@ module jsh_notch
 
   // Frequency and gradient
   logic        [31:0] w_r;
-  logic signed [PW-1:0] grad_a_r;
-  logic signed [PW-1:0] grad_b_r;
   logic        [31:0] step_r;
   // Only the low 32 bits of the shifted gradient step w, modulo 2^32
   /* verilator lint_off UNUSEDSIGNAL */
@@ -132,11 +130,16 @@ module jsh_notch
   logic        [EW-1:0] e_out_r;
   logic        [SW-1:0] sum_in_r;
   logic        [SW-1:0] sum_out_r;
-  logic        [TW-1:0] sum_scaled_r;
+  logic        [TW-5:0] sum_low_r;
+  logic        [TW-5:0] sum_high_r;
   logic        [  15:0] count_r;
   logic                 close_r;
+  logic                 total_r;
   logic                 judge_r;
-  logic        [EW+7:0] e_scaled_r;
+  logic        [   3:0] close_shift_r;
+  logic        [TW-1:0] scaled_in_r;
+  logic        [EW+3:0] e_scaled_low_r;
+  logic        [EW+3:0] e_scaled_high_r;
   logic                 detect_r;
   logic                 detect_new;
   logic        [  31:0] power_in_r;
@@ -151,7 +154,7 @@ module jsh_notch
       clear_r <= 1'b0;
       load_r  <= 1'b0;
     end else begin
-      phase_r <= {phase_r[2:1], i_start};
+      phase_r <= {phase_r[3:1], i_start};
       run_r   <= {run_r[4:1], i_start && run_now};
       if (i_start) begin
         clear_r <= i_clear || i_load;
@@ -266,10 +269,11 @@ module jsh_notch
     end
   end
 
+  // The products run free. The operands hold from one load to the next, so
+  // the products of phase 0 are still there at phase 1 and those of phase 2 at
+  // phase 3.
   always_ff @(posedge i_clk) begin
-    if (run_c0 || run_c2) begin
-      prod_r <= mul_p;
-    end
+    prod_r <= mul_p;
   end
 
   // The squares of y have their own pair, which keeps the shared operands to
@@ -281,12 +285,13 @@ module jsh_notch
     end
   end
 
-  // Phase 1: output, next u, gradient products
-  assign apply = run_c1 && ((ctrl_r.mode == NOTCH_FIXED) || (ctrl_r.mode == NOTCH_ADAPTIVE) ||
+  // Phase 2: output. The detector of a window that closed on the sample
+  // before is in place by then.
+  assign apply = run_c2 && ((ctrl_r.mode == NOTCH_FIXED) || (ctrl_r.mode == NOTCH_ADAPTIVE) ||
                             (ctrl_r.mode == NOTCH_AUTOMATIC && detect_r));
 
   always_ff @(posedge i_clk) begin
-    if (phase_r[3]) begin
+    if (phase_r[4]) begin
       out_re_r <= apply ? y_re_r : x_re_r;
       out_im_r <= apply ? y_im_r : x_im_r;
     end
@@ -295,7 +300,7 @@ module jsh_notch
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       apply_r <= 1'b0;
-    end else if (phase_r[3]) begin
+    end else if (phase_r[4]) begin
       apply_r <= apply;
     end
   end
@@ -308,17 +313,10 @@ module jsh_notch
   // the products from x at phase 0 and have the difference one cycle before
   // the next sample can start. The two agree exactly because y never
   // saturates, which the assertions below check. The stored gradient is zero
-  // after a clear, also of a bypassed sample.
-  always_ff @(posedge i_clk) begin
-    if (run_c0) begin
-      grad_a_r <= mul_p[2];
-      grad_b_r <= mul_p[3];
-    end
-  end
-
-  // The step is shifted with the M of this sample. A commit that changes M
-  // also clears the section, so the next step is zero either way.
-  assign grad = (PW + 1)'(grad_a_r) - (PW + 1)'(grad_b_r);
+  // after a clear, also of a bypassed sample. The step is shifted with the M
+  // of this sample, which is safe because a commit that changes M also clears
+  // the section.
+  assign grad = (PW + 1)'(prod_r[2]) - (PW + 1)'(prod_r[3]);
   assign grad_step = grad >>> ctrl_r.step_shift;
 
   always_ff @(posedge i_clk) begin
@@ -366,7 +364,8 @@ module jsh_notch
     end
     if (run_c2) begin
       e_out_r <= EW'((y_square_re_r + y_square_im_r) >>> NOTCH_FRAC_W);
-      e_scaled_r <= (EW + 8)'(e_in_r) * (EW + 8)'(ctrl_r.threshold);
+      e_scaled_low_r <= (EW + 4)'(e_in_r) * (EW + 4)'(ctrl_r.threshold[3:0]);
+      e_scaled_high_r <= (EW + 4)'(e_in_r) * (EW + 4)'(ctrl_r.threshold[7:4]);
     end
   end
 
@@ -374,33 +373,49 @@ module jsh_notch
     if (!i_rst_n) begin
       sum_in_r <= '0;
       sum_out_r <= '0;
-      sum_scaled_r <= '0;
+      sum_low_r <= '0;
+      sum_high_r <= '0;
       count_r <= '0;
       close_r <= 1'b0;
+      total_r <= 1'b0;
       judge_r <= 1'b0;
     end else begin
       close_r <= run_c2 && (count_r == 16'((1 << ctrl_r.window_log2) - 1));
-      judge_r <= close_r;
+      total_r <= close_r;
+      judge_r <= total_r;
       if (run_c2) begin
         sum_in_r <= sum_in_r + SW'(e_in_r);
         count_r  <= count_r + 1'b1;
       end
       if (run_c3) begin
         sum_out_r <= sum_out_r + SW'(e_out_r);
-        sum_scaled_r <= sum_scaled_r + TW'(e_scaled_r);
+        sum_low_r <= sum_low_r + (TW - 4)'(e_scaled_low_r);
+        sum_high_r <= sum_high_r + (TW - 4)'(e_scaled_high_r);
       end
-      // A clear of the next sample meets the close of this one at phase 4
-      if (judge_r || (phase_r[2] && clear_r)) begin
+      // A clear of the next sample, at its phase 1, can meet the close of this
+      // one at phase 5
+      if (judge_r || (phase_r[3] && clear_r)) begin
         sum_in_r  <= '0;
         sum_out_r <= '0;
-        sum_scaled_r <= '0;
+        sum_low_r <= '0;
+        sum_high_r <= '0;
         count_r   <= '0;
       end
     end
   end
 
-  // T x S_in is summed per sample, since T holds for a whole window
-  assign detect_new = ({sum_out_r, 8'd0} < sum_scaled_r);
+  // T x S_in is summed per sample in two halves of T, since T holds for a
+  // whole window, and the halves meet at the compare
+  always_ff @(posedge i_clk) begin
+    if (close_r) begin
+      close_shift_r <= ctrl_r.window_log2;
+    end
+    if (total_r) begin
+      scaled_in_r <= TW'(sum_low_r) + {sum_high_r, 4'd0};
+    end
+  end
+
+  assign detect_new = ({sum_out_r, 8'd0} < scaled_in_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -412,10 +427,10 @@ module jsh_notch
       irq_r <= judge_r && detect_new && !detect_r;
       if (judge_r) begin
         detect_r <= detect_new;
-        power_in_r <= 32'(sum_in_r >> ctrl_r.window_log2);
-        power_out_r <= 32'(sum_out_r >> ctrl_r.window_log2);
+        power_in_r <= 32'(sum_in_r >> close_shift_r);
+        power_out_r <= 32'(sum_out_r >> close_shift_r);
       end
-      if (phase_r[2] && load_r) begin
+      if (phase_r[3] && load_r) begin
         detect_r <= 1'b0;
       end
     end

@@ -1,9 +1,9 @@
 // CW notch cascade of one band: two sections, commit, bypass and requantization
 //
 // Every formatted sample enters here at least four cycles after its format
-// stage and leaves nine cycles later. At entry we apply a due commit, mark
+// stage and leaves eleven cycles later. At entry we apply a due commit, mark
 // the first sample after an input break and test the calibration interval,
-// then section 0 and three cycles later section 1 take the sample. A sample
+// then section 0 and four cycles later section 1 take the sample. A sample
 // that some section applied to is scaled by the gain and requantized, any
 // other leaves with its formatted code.
 module jsh_notch_cascade
@@ -45,7 +45,7 @@ module jsh_notch_cascade
   localparam int GW = NOTCH_GAIN_W;
   localparam int QW = DW + GW + 1;
   localparam int SECTIONS = NOTCH_SECTIONS;
-  localparam int LATENCY = 9;
+  localparam int LATENCY = 11;
   localparam logic [7:0] SECTION_BASE = REG_NOTCH_CTRL0[7:0];
   localparam logic [7:0] SECTION_STRIDE = NOTCH_SECTION_STRIDE[7:0];
 
@@ -54,6 +54,7 @@ module jsh_notch_cascade
     sidx_t           index;
     logic            gap;
     logic            bypass;
+    logic            apply0;
     logic [GW-1:0]   gain;
   } tag_t;
 
@@ -113,15 +114,16 @@ module jsh_notch_cascade
   tag_t                                  entry_tag;
   tag_t                                  tag_a_r;
   tag_t                                  tag_b_r;
+  tag_t                                  tag_c_r;
   logic        [LATENCY:1]               valid_r;
   logic signed [DW-1:0]                  x_re_r;
   logic signed [DW-1:0]                  x_im_r;
 
-  // Section 1 starts three cycles after section 0
-  logic        [     3:1]                start1_r;
-  logic        [     3:1]                bypass1_r;
-  logic        [     3:1]                clear1_r;
-  logic        [     3:1]                load1_r;
+  // Section 1 starts four cycles after section 0
+  logic        [     4:1]                start1_r;
+  logic        [     4:1]                bypass1_r;
+  logic        [     4:1]                clear1_r;
+  logic        [     4:1]                load1_r;
   notch_ctrl_t                           ctrl1_r;
   logic        [    31:0]                freq1_r;
 
@@ -274,6 +276,7 @@ module jsh_notch_cascade
           index: i_index,
           gap: i_gap,
           bypass: in_interval,
+          apply0: 1'b0,
           gain: commit_now ? pending_gain_r : gain_r
       };
 
@@ -294,6 +297,10 @@ module jsh_notch_cascade
     if (valid_r[4]) begin
       tag_b_r <= tag_a_r;
     end
+    if (valid_r[8]) begin
+      tag_c_r <= tag_b_r;
+      tag_c_r.apply0 <= sec_apply[0];
+    end
   end
 
   // Sections
@@ -304,10 +311,10 @@ module jsh_notch_cascade
       clear1_r  <= '0;
       load1_r   <= '0;
     end else begin
-      start1_r  <= {start1_r[2:1], i_valid};
-      bypass1_r <= {bypass1_r[2:1], in_interval};
-      clear1_r  <= {clear1_r[2:1], i_break};
-      load1_r   <= {load1_r[2:1], commit_now};
+      start1_r  <= {start1_r[3:1], i_valid};
+      bypass1_r <= {bypass1_r[3:1], in_interval};
+      clear1_r  <= {clear1_r[3:1], i_break};
+      load1_r   <= {load1_r[3:1], commit_now};
     end
   end
 
@@ -342,10 +349,10 @@ module jsh_notch_cascade
   jsh_notch u_section1 (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_start    (start1_r[3]),
-      .i_bypass   (bypass1_r[3]),
-      .i_clear    (clear1_r[3]),
-      .i_load     (load1_r[3]),
+      .i_start    (start1_r[4]),
+      .i_bypass   (bypass1_r[4]),
+      .i_clear    (clear1_r[4]),
+      .i_load     (load1_r[4]),
       .i_ctrl     (ctrl1_r),
       .i_freq     (freq1_r),
       .i_x_re     (sec_re[0]),
@@ -360,12 +367,12 @@ module jsh_notch_cascade
       .o_irq      (sec_irq[1])
   );
 
-  // Gain, seven cycles after entry
+  // Gain, nine cycles after entry
   always_ff @(posedge i_clk) begin
-    if (valid_r[7]) begin
-      gain_re_r <= QW'(sec_re[1]) * QW'($signed({1'b0, tag_b_r.gain}));
-      gain_im_r <= QW'(sec_im[1]) * QW'($signed({1'b0, tag_b_r.gain}));
-      notched_r <= sec_apply[0] || sec_apply[1];
+    if (valid_r[9]) begin
+      gain_re_r <= QW'(sec_re[1]) * QW'($signed({1'b0, tag_c_r.gain}));
+      gain_im_r <= QW'(sec_im[1]) * QW'($signed({1'b0, tag_c_r.gain}));
+      notched_r <= tag_c_r.apply0 || sec_apply[1];
     end
   end
 
@@ -380,10 +387,10 @@ module jsh_notch_cascade
       out_sample_r <= '0;
       out_index_r  <= '0;
       out_gap_r    <= 1'b0;
-    end else if (valid_r[8]) begin
-      out_sample_r <= notched_r ? '{q: code_q, i: code_i} : tag_b_r.sample;
-      out_index_r  <= tag_b_r.index;
-      out_gap_r    <= tag_b_r.gap;
+    end else if (valid_r[10]) begin
+      out_sample_r <= notched_r ? '{q: code_q, i: code_i} : tag_c_r.sample;
+      out_index_r  <= tag_c_r.index;
+      out_gap_r    <= tag_c_r.gap;
     end
   end
 
@@ -395,9 +402,9 @@ module jsh_notch_cascade
       irq_r <= 1'b0;
     end else begin
       irq_r <= |sec_irq;
-      if (valid_r[8]) begin
+      if (valid_r[10]) begin
         out_notched_r <= notched_r;
-        out_bypass_r  <= tag_b_r.bypass;
+        out_bypass_r  <= tag_c_r.bypass;
         if (notched_r && (clamped_i || clamped_q) && saturated_r != '1) begin
           saturated_r <= saturated_r + 1'b1;
         end
@@ -442,7 +449,7 @@ module jsh_notch_cascade
 
   // Only a notched sample is requantized
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid && !o_notched |-> o_sample == $past(tag_b_r.sample));
+    o_valid && !o_notched |-> o_sample == $past(tag_c_r.sample));
 `endif
 
 endmodule

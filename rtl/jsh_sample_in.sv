@@ -269,8 +269,7 @@ module jsh_sample_in
   // push: one for a gap and one for the last sample of a word.
   assign a_gap = (a_word_r.dropped != '0);
   assign pop_need = (fifo_rd_data.dropped != '0) ? 4'd2 : 4'd1;
-  assign b_release = (b_gap_r ? 4'd2 : 4'd1) - (b_gap_r ? 4'd1 : 4'd0) -
-                     ((b_index_r[2:0] == 3'd7) ? 4'd1 : 4'd0);
+  assign b_release = (b_index_r[2:0] == 3'd7) ? 4'd0 : 4'd1;
   assign ring_need = (ring_gap ? 4'd1 : 4'd0) + ((ring_index[2:0] == 3'd7) ? 4'd1 : 4'd0);
   assign room = (4'(queue_level) + reserved_r + pop_need) <= 4'(QUEUE_DEPTH);
   assign fifo_rd_ready = core_live_r && room && (pop_wait_r == '0);
