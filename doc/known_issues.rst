@@ -96,6 +96,14 @@ Placed detection curve                          The placed curve of ``acq_theory
                                                 a point), so use case 2 is missed with uniform placement too.
                                                 The verdicts of ``detect`` and ``acq_detect_short`` still use
                                                 the sharp triangle, so they look better than the design is
+Clock with the CW notch in                      ``make synth-small`` misses 333 MHz by 22.8 ps (four
+                                                endpoints), all on the shared multipliers of section 1 of the
+                                                cascade (``jsh_notch`` ``prod_r``), register to register. The
+                                                sample input synthesized alone keeps +92.7 ps. The 18-bit
+                                                section format needs 18 x 18 products for the gradient and
+                                                the squares, more than the 18 x 16 that one stage may take,
+                                                and the same multiplier synthesized alone came out between 8
+                                                and 269 ps inside the clock from run to run
 ==============================================  ==============================================================
 
 Failing tests
@@ -324,4 +332,10 @@ Gate-level tracking test                        ``make -C dv/gate track BUILD=sm
                                                 run on the netlists of the 150 ps round, nor on any large
                                                 netlist, for lack of time. ``reset_x`` passed on both netlists
                                                 of the 150 ps round and on the small one of the main line
+Notch flag of a late record                     The measurement unit keeps the notch flag of the last four
+                                                TICs of a band, by the low bits of the TIC number, so a
+                                                measurement record formed four TIC periods or more after its
+                                                TIC would carry the flag of a later TIC. Records are formed
+                                                within a few hundred cycles of their latch, and a period is at
+                                                least 17 blocks
 ==============================================  ==============================================================
