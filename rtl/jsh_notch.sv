@@ -241,6 +241,8 @@ module jsh_notch
 
   // Shared multipliers. Their operands are registered the cycle before each
   // use: x and the next p ahead of phase 0, a and the next u ahead of phase 2.
+  // Multipliers 2 and 3 take a and u the other way round, so that no two
+  // operand registers hold the same values and each drives one multiplier.
   always_ff @(posedge i_clk) begin
     if (run_r[1]) begin
       mul_a[0] <= i_x_re;
@@ -256,10 +258,10 @@ module jsh_notch
       mul_b[0] <= DW'(u_re_next);
       mul_a[1] <= DW'(a_im_next);
       mul_b[1] <= DW'(u_im_next);
-      mul_a[2] <= DW'(a_re_next);
-      mul_b[2] <= DW'(u_im_next);
-      mul_a[3] <= DW'(a_im_next);
-      mul_b[3] <= DW'(u_re_next);
+      mul_a[2] <= DW'(u_im_next);
+      mul_b[2] <= DW'(a_re_next);
+      mul_a[3] <= DW'(u_re_next);
+      mul_b[3] <= DW'(a_im_next);
     end
   end
 
