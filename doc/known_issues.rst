@@ -96,14 +96,17 @@ Placed detection curve                          The placed curve of ``acq_theory
                                                 a point), so use case 2 is missed with uniform placement too.
                                                 The verdicts of ``detect`` and ``acq_detect_short`` still use
                                                 the sharp triangle, so they look better than the design is
-Clock with the CW notch in                      ``make synth-small`` misses 333 MHz by 22.8 ps (four
-                                                endpoints), all on the shared multipliers of section 1 of the
-                                                cascade (``jsh_notch`` ``prod_r``), register to register. The
-                                                sample input synthesized alone keeps +92.7 ps. The 18-bit
-                                                section format needs 18 x 18 products for the gradient and
-                                                the squares, more than the 18 x 16 that one stage may take,
-                                                and the same multiplier synthesized alone came out between 8
-                                                and 269 ps inside the clock from run to run
+Clock margin with the CW notch                  ``make synth-small`` meets 333 MHz with the notch in (worst
+                                                +44.9 ps, layout estimate +9 ps), but 17 endpoints of the
+                                                cascade keep less than 150 ps, 15 behind the shared
+                                                multipliers of the sections (``jsh_notch`` ``prod_r``),
+                                                register to register, and two at the detector's scaled input
+                                                power (``scaled_in_r``). The sample input synthesized alone
+                                                keeps +109.5 ps. The 18-bit section format needs 18 x 18
+                                                products for the gradient and the squares, more than the 18 x
+                                                16 that one stage may take, and one such multiplier
+                                                synthesized alone came out between 8 and 269 ps inside the
+                                                clock from run to run
 ==============================================  ==============================================================
 
 Failing tests
