@@ -5,294 +5,4103 @@ module jsh_notch_rom (
     output logic signed [15:0] o_sin
 );
 
-  function automatic logic signed [15:0] quarter_cos(input logic [8:0] offset);
-    case (offset)
-      9'd0: return 16'sd16384;
-      9'd1: return 16'sd16384;
-      9'd2: return 16'sd16383;
-      9'd3: return 16'sd16381;
-      9'd4: return 16'sd16379;
-      9'd5: return 16'sd16376;
-      9'd6: return 16'sd16373;
-      9'd7: return 16'sd16369;
-      9'd8: return 16'sd16364;
-      9'd9: return 16'sd16359;
-      9'd10: return 16'sd16353;
-      9'd11: return 16'sd16347;
-      9'd12: return 16'sd16340;
-      9'd13: return 16'sd16332;
-      9'd14: return 16'sd16324;
-      9'd15: return 16'sd16315;
-      9'd16: return 16'sd16305;
-      9'd17: return 16'sd16295;
-      9'd18: return 16'sd16284;
-      9'd19: return 16'sd16273;
-      9'd20: return 16'sd16261;
-      9'd21: return 16'sd16248;
-      9'd22: return 16'sd16235;
-      9'd23: return 16'sd16221;
-      9'd24: return 16'sd16207;
-      9'd25: return 16'sd16192;
-      9'd26: return 16'sd16176;
-      9'd27: return 16'sd16160;
-      9'd28: return 16'sd16143;
-      9'd29: return 16'sd16125;
-      9'd30: return 16'sd16107;
-      9'd31: return 16'sd16088;
-      9'd32: return 16'sd16069;
-      9'd33: return 16'sd16049;
-      9'd34: return 16'sd16029;
-      9'd35: return 16'sd16008;
-      9'd36: return 16'sd15986;
-      9'd37: return 16'sd15964;
-      9'd38: return 16'sd15941;
-      9'd39: return 16'sd15917;
-      9'd40: return 16'sd15893;
-      9'd41: return 16'sd15868;
-      9'd42: return 16'sd15843;
-      9'd43: return 16'sd15817;
-      9'd44: return 16'sd15791;
-      9'd45: return 16'sd15763;
-      9'd46: return 16'sd15736;
-      9'd47: return 16'sd15707;
-      9'd48: return 16'sd15679;
-      9'd49: return 16'sd15649;
-      9'd50: return 16'sd15619;
-      9'd51: return 16'sd15588;
-      9'd52: return 16'sd15557;
-      9'd53: return 16'sd15525;
-      9'd54: return 16'sd15493;
-      9'd55: return 16'sd15460;
-      9'd56: return 16'sd15426;
-      9'd57: return 16'sd15392;
-      9'd58: return 16'sd15357;
-      9'd59: return 16'sd15322;
-      9'd60: return 16'sd15286;
-      9'd61: return 16'sd15250;
-      9'd62: return 16'sd15213;
-      9'd63: return 16'sd15175;
-      9'd64: return 16'sd15137;
-      9'd65: return 16'sd15098;
-      9'd66: return 16'sd15059;
-      9'd67: return 16'sd15019;
-      9'd68: return 16'sd14978;
-      9'd69: return 16'sd14937;
-      9'd70: return 16'sd14896;
-      9'd71: return 16'sd14854;
-      9'd72: return 16'sd14811;
-      9'd73: return 16'sd14768;
-      9'd74: return 16'sd14724;
-      9'd75: return 16'sd14680;
-      9'd76: return 16'sd14635;
-      9'd77: return 16'sd14589;
-      9'd78: return 16'sd14543;
-      9'd79: return 16'sd14497;
-      9'd80: return 16'sd14449;
-      9'd81: return 16'sd14402;
-      9'd82: return 16'sd14354;
-      9'd83: return 16'sd14305;
-      9'd84: return 16'sd14256;
-      9'd85: return 16'sd14206;
-      9'd86: return 16'sd14155;
-      9'd87: return 16'sd14104;
-      9'd88: return 16'sd14053;
-      9'd89: return 16'sd14001;
-      9'd90: return 16'sd13949;
-      9'd91: return 16'sd13896;
-      9'd92: return 16'sd13842;
-      9'd93: return 16'sd13788;
-      9'd94: return 16'sd13733;
-      9'd95: return 16'sd13678;
-      9'd96: return 16'sd13623;
-      9'd97: return 16'sd13567;
-      9'd98: return 16'sd13510;
-      9'd99: return 16'sd13453;
-      9'd100: return 16'sd13395;
-      9'd101: return 16'sd13337;
-      9'd102: return 16'sd13279;
-      9'd103: return 16'sd13219;
-      9'd104: return 16'sd13160;
-      9'd105: return 16'sd13100;
-      9'd106: return 16'sd13039;
-      9'd107: return 16'sd12978;
-      9'd108: return 16'sd12916;
-      9'd109: return 16'sd12854;
-      9'd110: return 16'sd12792;
-      9'd111: return 16'sd12729;
-      9'd112: return 16'sd12665;
-      9'd113: return 16'sd12601;
-      9'd114: return 16'sd12537;
-      9'd115: return 16'sd12472;
-      9'd116: return 16'sd12406;
-      9'd117: return 16'sd12340;
-      9'd118: return 16'sd12274;
-      9'd119: return 16'sd12207;
-      9'd120: return 16'sd12140;
-      9'd121: return 16'sd12072;
-      9'd122: return 16'sd12004;
-      9'd123: return 16'sd11935;
-      9'd124: return 16'sd11866;
-      9'd125: return 16'sd11797;
-      9'd126: return 16'sd11727;
-      9'd127: return 16'sd11656;
-      9'd128: return 16'sd11585;
-      9'd129: return 16'sd11514;
-      9'd130: return 16'sd11442;
-      9'd131: return 16'sd11370;
-      9'd132: return 16'sd11297;
-      9'd133: return 16'sd11224;
-      9'd134: return 16'sd11151;
-      9'd135: return 16'sd11077;
-      9'd136: return 16'sd11003;
-      9'd137: return 16'sd10928;
-      9'd138: return 16'sd10853;
-      9'd139: return 16'sd10778;
-      9'd140: return 16'sd10702;
-      9'd141: return 16'sd10625;
-      9'd142: return 16'sd10549;
-      9'd143: return 16'sd10471;
-      9'd144: return 16'sd10394;
-      9'd145: return 16'sd10316;
-      9'd146: return 16'sd10238;
-      9'd147: return 16'sd10159;
-      9'd148: return 16'sd10080;
-      9'd149: return 16'sd10001;
-      9'd150: return 16'sd9921;
-      9'd151: return 16'sd9841;
-      9'd152: return 16'sd9760;
-      9'd153: return 16'sd9679;
-      9'd154: return 16'sd9598;
-      9'd155: return 16'sd9516;
-      9'd156: return 16'sd9434;
-      9'd157: return 16'sd9352;
-      9'd158: return 16'sd9269;
-      9'd159: return 16'sd9186;
-      9'd160: return 16'sd9102;
-      9'd161: return 16'sd9019;
-      9'd162: return 16'sd8935;
-      9'd163: return 16'sd8850;
-      9'd164: return 16'sd8765;
-      9'd165: return 16'sd8680;
-      9'd166: return 16'sd8595;
-      9'd167: return 16'sd8509;
-      9'd168: return 16'sd8423;
-      9'd169: return 16'sd8337;
-      9'd170: return 16'sd8250;
-      9'd171: return 16'sd8163;
-      9'd172: return 16'sd8076;
-      9'd173: return 16'sd7988;
-      9'd174: return 16'sd7900;
-      9'd175: return 16'sd7812;
-      9'd176: return 16'sd7723;
-      9'd177: return 16'sd7635;
-      9'd178: return 16'sd7545;
-      9'd179: return 16'sd7456;
-      9'd180: return 16'sd7366;
-      9'd181: return 16'sd7276;
-      9'd182: return 16'sd7186;
-      9'd183: return 16'sd7096;
-      9'd184: return 16'sd7005;
-      9'd185: return 16'sd6914;
-      9'd186: return 16'sd6823;
-      9'd187: return 16'sd6731;
-      9'd188: return 16'sd6639;
-      9'd189: return 16'sd6547;
-      9'd190: return 16'sd6455;
-      9'd191: return 16'sd6363;
-      9'd192: return 16'sd6270;
-      9'd193: return 16'sd6177;
-      9'd194: return 16'sd6084;
-      9'd195: return 16'sd5990;
-      9'd196: return 16'sd5897;
-      9'd197: return 16'sd5803;
-      9'd198: return 16'sd5708;
-      9'd199: return 16'sd5614;
-      9'd200: return 16'sd5520;
-      9'd201: return 16'sd5425;
-      9'd202: return 16'sd5330;
-      9'd203: return 16'sd5235;
-      9'd204: return 16'sd5139;
-      9'd205: return 16'sd5044;
-      9'd206: return 16'sd4948;
-      9'd207: return 16'sd4852;
-      9'd208: return 16'sd4756;
-      9'd209: return 16'sd4660;
-      9'd210: return 16'sd4563;
-      9'd211: return 16'sd4467;
-      9'd212: return 16'sd4370;
-      9'd213: return 16'sd4273;
-      9'd214: return 16'sd4176;
-      9'd215: return 16'sd4078;
-      9'd216: return 16'sd3981;
-      9'd217: return 16'sd3883;
-      9'd218: return 16'sd3786;
-      9'd219: return 16'sd3688;
-      9'd220: return 16'sd3590;
-      9'd221: return 16'sd3492;
-      9'd222: return 16'sd3393;
-      9'd223: return 16'sd3295;
-      9'd224: return 16'sd3196;
-      9'd225: return 16'sd3098;
-      9'd226: return 16'sd2999;
-      9'd227: return 16'sd2900;
-      9'd228: return 16'sd2801;
-      9'd229: return 16'sd2702;
-      9'd230: return 16'sd2603;
-      9'd231: return 16'sd2503;
-      9'd232: return 16'sd2404;
-      9'd233: return 16'sd2305;
-      9'd234: return 16'sd2205;
-      9'd235: return 16'sd2105;
-      9'd236: return 16'sd2006;
-      9'd237: return 16'sd1906;
-      9'd238: return 16'sd1806;
-      9'd239: return 16'sd1706;
-      9'd240: return 16'sd1606;
-      9'd241: return 16'sd1506;
-      9'd242: return 16'sd1406;
-      9'd243: return 16'sd1306;
-      9'd244: return 16'sd1205;
-      9'd245: return 16'sd1105;
-      9'd246: return 16'sd1005;
-      9'd247: return 16'sd904;
-      9'd248: return 16'sd804;
-      9'd249: return 16'sd704;
-      9'd250: return 16'sd603;
-      9'd251: return 16'sd503;
-      9'd252: return 16'sd402;
-      9'd253: return 16'sd302;
-      9'd254: return 16'sd201;
-      9'd255: return 16'sd101;
-      9'd256: return 16'sd0;
-      default: return 16'sd0;
-    endcase
-  endfunction
-
-  logic        [ 8:0] offset;
-  logic signed [15:0] near;
-  logic signed [15:0] far;
-
-  assign offset = {1'b0, i_index[7:0]};
-  assign near = quarter_cos(offset);
-  assign far = quarter_cos(9'd256 - offset);
-
   always_comb begin
-    unique case (i_index[9:8])
-      2'd0: begin
-        o_cos = near;
-        o_sin = far;
+    case (i_index)
+      10'd0: begin
+        o_cos = 16'sd16384;
+        o_sin = 16'sd0;
       end
-      2'd1: begin
-        o_cos = -far;
-        o_sin = near;
+      10'd1: begin
+        o_cos = 16'sd16384;
+        o_sin = 16'sd101;
       end
-      2'd2: begin
-        o_cos = -near;
-        o_sin = -far;
+      10'd2: begin
+        o_cos = 16'sd16383;
+        o_sin = 16'sd201;
       end
-      default: begin
-        o_cos = far;
-        o_sin = -near;
+      10'd3: begin
+        o_cos = 16'sd16381;
+        o_sin = 16'sd302;
+      end
+      10'd4: begin
+        o_cos = 16'sd16379;
+        o_sin = 16'sd402;
+      end
+      10'd5: begin
+        o_cos = 16'sd16376;
+        o_sin = 16'sd503;
+      end
+      10'd6: begin
+        o_cos = 16'sd16373;
+        o_sin = 16'sd603;
+      end
+      10'd7: begin
+        o_cos = 16'sd16369;
+        o_sin = 16'sd704;
+      end
+      10'd8: begin
+        o_cos = 16'sd16364;
+        o_sin = 16'sd804;
+      end
+      10'd9: begin
+        o_cos = 16'sd16359;
+        o_sin = 16'sd904;
+      end
+      10'd10: begin
+        o_cos = 16'sd16353;
+        o_sin = 16'sd1005;
+      end
+      10'd11: begin
+        o_cos = 16'sd16347;
+        o_sin = 16'sd1105;
+      end
+      10'd12: begin
+        o_cos = 16'sd16340;
+        o_sin = 16'sd1205;
+      end
+      10'd13: begin
+        o_cos = 16'sd16332;
+        o_sin = 16'sd1306;
+      end
+      10'd14: begin
+        o_cos = 16'sd16324;
+        o_sin = 16'sd1406;
+      end
+      10'd15: begin
+        o_cos = 16'sd16315;
+        o_sin = 16'sd1506;
+      end
+      10'd16: begin
+        o_cos = 16'sd16305;
+        o_sin = 16'sd1606;
+      end
+      10'd17: begin
+        o_cos = 16'sd16295;
+        o_sin = 16'sd1706;
+      end
+      10'd18: begin
+        o_cos = 16'sd16284;
+        o_sin = 16'sd1806;
+      end
+      10'd19: begin
+        o_cos = 16'sd16273;
+        o_sin = 16'sd1906;
+      end
+      10'd20: begin
+        o_cos = 16'sd16261;
+        o_sin = 16'sd2006;
+      end
+      10'd21: begin
+        o_cos = 16'sd16248;
+        o_sin = 16'sd2105;
+      end
+      10'd22: begin
+        o_cos = 16'sd16235;
+        o_sin = 16'sd2205;
+      end
+      10'd23: begin
+        o_cos = 16'sd16221;
+        o_sin = 16'sd2305;
+      end
+      10'd24: begin
+        o_cos = 16'sd16207;
+        o_sin = 16'sd2404;
+      end
+      10'd25: begin
+        o_cos = 16'sd16192;
+        o_sin = 16'sd2503;
+      end
+      10'd26: begin
+        o_cos = 16'sd16176;
+        o_sin = 16'sd2603;
+      end
+      10'd27: begin
+        o_cos = 16'sd16160;
+        o_sin = 16'sd2702;
+      end
+      10'd28: begin
+        o_cos = 16'sd16143;
+        o_sin = 16'sd2801;
+      end
+      10'd29: begin
+        o_cos = 16'sd16125;
+        o_sin = 16'sd2900;
+      end
+      10'd30: begin
+        o_cos = 16'sd16107;
+        o_sin = 16'sd2999;
+      end
+      10'd31: begin
+        o_cos = 16'sd16088;
+        o_sin = 16'sd3098;
+      end
+      10'd32: begin
+        o_cos = 16'sd16069;
+        o_sin = 16'sd3196;
+      end
+      10'd33: begin
+        o_cos = 16'sd16049;
+        o_sin = 16'sd3295;
+      end
+      10'd34: begin
+        o_cos = 16'sd16029;
+        o_sin = 16'sd3393;
+      end
+      10'd35: begin
+        o_cos = 16'sd16008;
+        o_sin = 16'sd3492;
+      end
+      10'd36: begin
+        o_cos = 16'sd15986;
+        o_sin = 16'sd3590;
+      end
+      10'd37: begin
+        o_cos = 16'sd15964;
+        o_sin = 16'sd3688;
+      end
+      10'd38: begin
+        o_cos = 16'sd15941;
+        o_sin = 16'sd3786;
+      end
+      10'd39: begin
+        o_cos = 16'sd15917;
+        o_sin = 16'sd3883;
+      end
+      10'd40: begin
+        o_cos = 16'sd15893;
+        o_sin = 16'sd3981;
+      end
+      10'd41: begin
+        o_cos = 16'sd15868;
+        o_sin = 16'sd4078;
+      end
+      10'd42: begin
+        o_cos = 16'sd15843;
+        o_sin = 16'sd4176;
+      end
+      10'd43: begin
+        o_cos = 16'sd15817;
+        o_sin = 16'sd4273;
+      end
+      10'd44: begin
+        o_cos = 16'sd15791;
+        o_sin = 16'sd4370;
+      end
+      10'd45: begin
+        o_cos = 16'sd15763;
+        o_sin = 16'sd4467;
+      end
+      10'd46: begin
+        o_cos = 16'sd15736;
+        o_sin = 16'sd4563;
+      end
+      10'd47: begin
+        o_cos = 16'sd15707;
+        o_sin = 16'sd4660;
+      end
+      10'd48: begin
+        o_cos = 16'sd15679;
+        o_sin = 16'sd4756;
+      end
+      10'd49: begin
+        o_cos = 16'sd15649;
+        o_sin = 16'sd4852;
+      end
+      10'd50: begin
+        o_cos = 16'sd15619;
+        o_sin = 16'sd4948;
+      end
+      10'd51: begin
+        o_cos = 16'sd15588;
+        o_sin = 16'sd5044;
+      end
+      10'd52: begin
+        o_cos = 16'sd15557;
+        o_sin = 16'sd5139;
+      end
+      10'd53: begin
+        o_cos = 16'sd15525;
+        o_sin = 16'sd5235;
+      end
+      10'd54: begin
+        o_cos = 16'sd15493;
+        o_sin = 16'sd5330;
+      end
+      10'd55: begin
+        o_cos = 16'sd15460;
+        o_sin = 16'sd5425;
+      end
+      10'd56: begin
+        o_cos = 16'sd15426;
+        o_sin = 16'sd5520;
+      end
+      10'd57: begin
+        o_cos = 16'sd15392;
+        o_sin = 16'sd5614;
+      end
+      10'd58: begin
+        o_cos = 16'sd15357;
+        o_sin = 16'sd5708;
+      end
+      10'd59: begin
+        o_cos = 16'sd15322;
+        o_sin = 16'sd5803;
+      end
+      10'd60: begin
+        o_cos = 16'sd15286;
+        o_sin = 16'sd5897;
+      end
+      10'd61: begin
+        o_cos = 16'sd15250;
+        o_sin = 16'sd5990;
+      end
+      10'd62: begin
+        o_cos = 16'sd15213;
+        o_sin = 16'sd6084;
+      end
+      10'd63: begin
+        o_cos = 16'sd15175;
+        o_sin = 16'sd6177;
+      end
+      10'd64: begin
+        o_cos = 16'sd15137;
+        o_sin = 16'sd6270;
+      end
+      10'd65: begin
+        o_cos = 16'sd15098;
+        o_sin = 16'sd6363;
+      end
+      10'd66: begin
+        o_cos = 16'sd15059;
+        o_sin = 16'sd6455;
+      end
+      10'd67: begin
+        o_cos = 16'sd15019;
+        o_sin = 16'sd6547;
+      end
+      10'd68: begin
+        o_cos = 16'sd14978;
+        o_sin = 16'sd6639;
+      end
+      10'd69: begin
+        o_cos = 16'sd14937;
+        o_sin = 16'sd6731;
+      end
+      10'd70: begin
+        o_cos = 16'sd14896;
+        o_sin = 16'sd6823;
+      end
+      10'd71: begin
+        o_cos = 16'sd14854;
+        o_sin = 16'sd6914;
+      end
+      10'd72: begin
+        o_cos = 16'sd14811;
+        o_sin = 16'sd7005;
+      end
+      10'd73: begin
+        o_cos = 16'sd14768;
+        o_sin = 16'sd7096;
+      end
+      10'd74: begin
+        o_cos = 16'sd14724;
+        o_sin = 16'sd7186;
+      end
+      10'd75: begin
+        o_cos = 16'sd14680;
+        o_sin = 16'sd7276;
+      end
+      10'd76: begin
+        o_cos = 16'sd14635;
+        o_sin = 16'sd7366;
+      end
+      10'd77: begin
+        o_cos = 16'sd14589;
+        o_sin = 16'sd7456;
+      end
+      10'd78: begin
+        o_cos = 16'sd14543;
+        o_sin = 16'sd7545;
+      end
+      10'd79: begin
+        o_cos = 16'sd14497;
+        o_sin = 16'sd7635;
+      end
+      10'd80: begin
+        o_cos = 16'sd14449;
+        o_sin = 16'sd7723;
+      end
+      10'd81: begin
+        o_cos = 16'sd14402;
+        o_sin = 16'sd7812;
+      end
+      10'd82: begin
+        o_cos = 16'sd14354;
+        o_sin = 16'sd7900;
+      end
+      10'd83: begin
+        o_cos = 16'sd14305;
+        o_sin = 16'sd7988;
+      end
+      10'd84: begin
+        o_cos = 16'sd14256;
+        o_sin = 16'sd8076;
+      end
+      10'd85: begin
+        o_cos = 16'sd14206;
+        o_sin = 16'sd8163;
+      end
+      10'd86: begin
+        o_cos = 16'sd14155;
+        o_sin = 16'sd8250;
+      end
+      10'd87: begin
+        o_cos = 16'sd14104;
+        o_sin = 16'sd8337;
+      end
+      10'd88: begin
+        o_cos = 16'sd14053;
+        o_sin = 16'sd8423;
+      end
+      10'd89: begin
+        o_cos = 16'sd14001;
+        o_sin = 16'sd8509;
+      end
+      10'd90: begin
+        o_cos = 16'sd13949;
+        o_sin = 16'sd8595;
+      end
+      10'd91: begin
+        o_cos = 16'sd13896;
+        o_sin = 16'sd8680;
+      end
+      10'd92: begin
+        o_cos = 16'sd13842;
+        o_sin = 16'sd8765;
+      end
+      10'd93: begin
+        o_cos = 16'sd13788;
+        o_sin = 16'sd8850;
+      end
+      10'd94: begin
+        o_cos = 16'sd13733;
+        o_sin = 16'sd8935;
+      end
+      10'd95: begin
+        o_cos = 16'sd13678;
+        o_sin = 16'sd9019;
+      end
+      10'd96: begin
+        o_cos = 16'sd13623;
+        o_sin = 16'sd9102;
+      end
+      10'd97: begin
+        o_cos = 16'sd13567;
+        o_sin = 16'sd9186;
+      end
+      10'd98: begin
+        o_cos = 16'sd13510;
+        o_sin = 16'sd9269;
+      end
+      10'd99: begin
+        o_cos = 16'sd13453;
+        o_sin = 16'sd9352;
+      end
+      10'd100: begin
+        o_cos = 16'sd13395;
+        o_sin = 16'sd9434;
+      end
+      10'd101: begin
+        o_cos = 16'sd13337;
+        o_sin = 16'sd9516;
+      end
+      10'd102: begin
+        o_cos = 16'sd13279;
+        o_sin = 16'sd9598;
+      end
+      10'd103: begin
+        o_cos = 16'sd13219;
+        o_sin = 16'sd9679;
+      end
+      10'd104: begin
+        o_cos = 16'sd13160;
+        o_sin = 16'sd9760;
+      end
+      10'd105: begin
+        o_cos = 16'sd13100;
+        o_sin = 16'sd9841;
+      end
+      10'd106: begin
+        o_cos = 16'sd13039;
+        o_sin = 16'sd9921;
+      end
+      10'd107: begin
+        o_cos = 16'sd12978;
+        o_sin = 16'sd10001;
+      end
+      10'd108: begin
+        o_cos = 16'sd12916;
+        o_sin = 16'sd10080;
+      end
+      10'd109: begin
+        o_cos = 16'sd12854;
+        o_sin = 16'sd10159;
+      end
+      10'd110: begin
+        o_cos = 16'sd12792;
+        o_sin = 16'sd10238;
+      end
+      10'd111: begin
+        o_cos = 16'sd12729;
+        o_sin = 16'sd10316;
+      end
+      10'd112: begin
+        o_cos = 16'sd12665;
+        o_sin = 16'sd10394;
+      end
+      10'd113: begin
+        o_cos = 16'sd12601;
+        o_sin = 16'sd10471;
+      end
+      10'd114: begin
+        o_cos = 16'sd12537;
+        o_sin = 16'sd10549;
+      end
+      10'd115: begin
+        o_cos = 16'sd12472;
+        o_sin = 16'sd10625;
+      end
+      10'd116: begin
+        o_cos = 16'sd12406;
+        o_sin = 16'sd10702;
+      end
+      10'd117: begin
+        o_cos = 16'sd12340;
+        o_sin = 16'sd10778;
+      end
+      10'd118: begin
+        o_cos = 16'sd12274;
+        o_sin = 16'sd10853;
+      end
+      10'd119: begin
+        o_cos = 16'sd12207;
+        o_sin = 16'sd10928;
+      end
+      10'd120: begin
+        o_cos = 16'sd12140;
+        o_sin = 16'sd11003;
+      end
+      10'd121: begin
+        o_cos = 16'sd12072;
+        o_sin = 16'sd11077;
+      end
+      10'd122: begin
+        o_cos = 16'sd12004;
+        o_sin = 16'sd11151;
+      end
+      10'd123: begin
+        o_cos = 16'sd11935;
+        o_sin = 16'sd11224;
+      end
+      10'd124: begin
+        o_cos = 16'sd11866;
+        o_sin = 16'sd11297;
+      end
+      10'd125: begin
+        o_cos = 16'sd11797;
+        o_sin = 16'sd11370;
+      end
+      10'd126: begin
+        o_cos = 16'sd11727;
+        o_sin = 16'sd11442;
+      end
+      10'd127: begin
+        o_cos = 16'sd11656;
+        o_sin = 16'sd11514;
+      end
+      10'd128: begin
+        o_cos = 16'sd11585;
+        o_sin = 16'sd11585;
+      end
+      10'd129: begin
+        o_cos = 16'sd11514;
+        o_sin = 16'sd11656;
+      end
+      10'd130: begin
+        o_cos = 16'sd11442;
+        o_sin = 16'sd11727;
+      end
+      10'd131: begin
+        o_cos = 16'sd11370;
+        o_sin = 16'sd11797;
+      end
+      10'd132: begin
+        o_cos = 16'sd11297;
+        o_sin = 16'sd11866;
+      end
+      10'd133: begin
+        o_cos = 16'sd11224;
+        o_sin = 16'sd11935;
+      end
+      10'd134: begin
+        o_cos = 16'sd11151;
+        o_sin = 16'sd12004;
+      end
+      10'd135: begin
+        o_cos = 16'sd11077;
+        o_sin = 16'sd12072;
+      end
+      10'd136: begin
+        o_cos = 16'sd11003;
+        o_sin = 16'sd12140;
+      end
+      10'd137: begin
+        o_cos = 16'sd10928;
+        o_sin = 16'sd12207;
+      end
+      10'd138: begin
+        o_cos = 16'sd10853;
+        o_sin = 16'sd12274;
+      end
+      10'd139: begin
+        o_cos = 16'sd10778;
+        o_sin = 16'sd12340;
+      end
+      10'd140: begin
+        o_cos = 16'sd10702;
+        o_sin = 16'sd12406;
+      end
+      10'd141: begin
+        o_cos = 16'sd10625;
+        o_sin = 16'sd12472;
+      end
+      10'd142: begin
+        o_cos = 16'sd10549;
+        o_sin = 16'sd12537;
+      end
+      10'd143: begin
+        o_cos = 16'sd10471;
+        o_sin = 16'sd12601;
+      end
+      10'd144: begin
+        o_cos = 16'sd10394;
+        o_sin = 16'sd12665;
+      end
+      10'd145: begin
+        o_cos = 16'sd10316;
+        o_sin = 16'sd12729;
+      end
+      10'd146: begin
+        o_cos = 16'sd10238;
+        o_sin = 16'sd12792;
+      end
+      10'd147: begin
+        o_cos = 16'sd10159;
+        o_sin = 16'sd12854;
+      end
+      10'd148: begin
+        o_cos = 16'sd10080;
+        o_sin = 16'sd12916;
+      end
+      10'd149: begin
+        o_cos = 16'sd10001;
+        o_sin = 16'sd12978;
+      end
+      10'd150: begin
+        o_cos = 16'sd9921;
+        o_sin = 16'sd13039;
+      end
+      10'd151: begin
+        o_cos = 16'sd9841;
+        o_sin = 16'sd13100;
+      end
+      10'd152: begin
+        o_cos = 16'sd9760;
+        o_sin = 16'sd13160;
+      end
+      10'd153: begin
+        o_cos = 16'sd9679;
+        o_sin = 16'sd13219;
+      end
+      10'd154: begin
+        o_cos = 16'sd9598;
+        o_sin = 16'sd13279;
+      end
+      10'd155: begin
+        o_cos = 16'sd9516;
+        o_sin = 16'sd13337;
+      end
+      10'd156: begin
+        o_cos = 16'sd9434;
+        o_sin = 16'sd13395;
+      end
+      10'd157: begin
+        o_cos = 16'sd9352;
+        o_sin = 16'sd13453;
+      end
+      10'd158: begin
+        o_cos = 16'sd9269;
+        o_sin = 16'sd13510;
+      end
+      10'd159: begin
+        o_cos = 16'sd9186;
+        o_sin = 16'sd13567;
+      end
+      10'd160: begin
+        o_cos = 16'sd9102;
+        o_sin = 16'sd13623;
+      end
+      10'd161: begin
+        o_cos = 16'sd9019;
+        o_sin = 16'sd13678;
+      end
+      10'd162: begin
+        o_cos = 16'sd8935;
+        o_sin = 16'sd13733;
+      end
+      10'd163: begin
+        o_cos = 16'sd8850;
+        o_sin = 16'sd13788;
+      end
+      10'd164: begin
+        o_cos = 16'sd8765;
+        o_sin = 16'sd13842;
+      end
+      10'd165: begin
+        o_cos = 16'sd8680;
+        o_sin = 16'sd13896;
+      end
+      10'd166: begin
+        o_cos = 16'sd8595;
+        o_sin = 16'sd13949;
+      end
+      10'd167: begin
+        o_cos = 16'sd8509;
+        o_sin = 16'sd14001;
+      end
+      10'd168: begin
+        o_cos = 16'sd8423;
+        o_sin = 16'sd14053;
+      end
+      10'd169: begin
+        o_cos = 16'sd8337;
+        o_sin = 16'sd14104;
+      end
+      10'd170: begin
+        o_cos = 16'sd8250;
+        o_sin = 16'sd14155;
+      end
+      10'd171: begin
+        o_cos = 16'sd8163;
+        o_sin = 16'sd14206;
+      end
+      10'd172: begin
+        o_cos = 16'sd8076;
+        o_sin = 16'sd14256;
+      end
+      10'd173: begin
+        o_cos = 16'sd7988;
+        o_sin = 16'sd14305;
+      end
+      10'd174: begin
+        o_cos = 16'sd7900;
+        o_sin = 16'sd14354;
+      end
+      10'd175: begin
+        o_cos = 16'sd7812;
+        o_sin = 16'sd14402;
+      end
+      10'd176: begin
+        o_cos = 16'sd7723;
+        o_sin = 16'sd14449;
+      end
+      10'd177: begin
+        o_cos = 16'sd7635;
+        o_sin = 16'sd14497;
+      end
+      10'd178: begin
+        o_cos = 16'sd7545;
+        o_sin = 16'sd14543;
+      end
+      10'd179: begin
+        o_cos = 16'sd7456;
+        o_sin = 16'sd14589;
+      end
+      10'd180: begin
+        o_cos = 16'sd7366;
+        o_sin = 16'sd14635;
+      end
+      10'd181: begin
+        o_cos = 16'sd7276;
+        o_sin = 16'sd14680;
+      end
+      10'd182: begin
+        o_cos = 16'sd7186;
+        o_sin = 16'sd14724;
+      end
+      10'd183: begin
+        o_cos = 16'sd7096;
+        o_sin = 16'sd14768;
+      end
+      10'd184: begin
+        o_cos = 16'sd7005;
+        o_sin = 16'sd14811;
+      end
+      10'd185: begin
+        o_cos = 16'sd6914;
+        o_sin = 16'sd14854;
+      end
+      10'd186: begin
+        o_cos = 16'sd6823;
+        o_sin = 16'sd14896;
+      end
+      10'd187: begin
+        o_cos = 16'sd6731;
+        o_sin = 16'sd14937;
+      end
+      10'd188: begin
+        o_cos = 16'sd6639;
+        o_sin = 16'sd14978;
+      end
+      10'd189: begin
+        o_cos = 16'sd6547;
+        o_sin = 16'sd15019;
+      end
+      10'd190: begin
+        o_cos = 16'sd6455;
+        o_sin = 16'sd15059;
+      end
+      10'd191: begin
+        o_cos = 16'sd6363;
+        o_sin = 16'sd15098;
+      end
+      10'd192: begin
+        o_cos = 16'sd6270;
+        o_sin = 16'sd15137;
+      end
+      10'd193: begin
+        o_cos = 16'sd6177;
+        o_sin = 16'sd15175;
+      end
+      10'd194: begin
+        o_cos = 16'sd6084;
+        o_sin = 16'sd15213;
+      end
+      10'd195: begin
+        o_cos = 16'sd5990;
+        o_sin = 16'sd15250;
+      end
+      10'd196: begin
+        o_cos = 16'sd5897;
+        o_sin = 16'sd15286;
+      end
+      10'd197: begin
+        o_cos = 16'sd5803;
+        o_sin = 16'sd15322;
+      end
+      10'd198: begin
+        o_cos = 16'sd5708;
+        o_sin = 16'sd15357;
+      end
+      10'd199: begin
+        o_cos = 16'sd5614;
+        o_sin = 16'sd15392;
+      end
+      10'd200: begin
+        o_cos = 16'sd5520;
+        o_sin = 16'sd15426;
+      end
+      10'd201: begin
+        o_cos = 16'sd5425;
+        o_sin = 16'sd15460;
+      end
+      10'd202: begin
+        o_cos = 16'sd5330;
+        o_sin = 16'sd15493;
+      end
+      10'd203: begin
+        o_cos = 16'sd5235;
+        o_sin = 16'sd15525;
+      end
+      10'd204: begin
+        o_cos = 16'sd5139;
+        o_sin = 16'sd15557;
+      end
+      10'd205: begin
+        o_cos = 16'sd5044;
+        o_sin = 16'sd15588;
+      end
+      10'd206: begin
+        o_cos = 16'sd4948;
+        o_sin = 16'sd15619;
+      end
+      10'd207: begin
+        o_cos = 16'sd4852;
+        o_sin = 16'sd15649;
+      end
+      10'd208: begin
+        o_cos = 16'sd4756;
+        o_sin = 16'sd15679;
+      end
+      10'd209: begin
+        o_cos = 16'sd4660;
+        o_sin = 16'sd15707;
+      end
+      10'd210: begin
+        o_cos = 16'sd4563;
+        o_sin = 16'sd15736;
+      end
+      10'd211: begin
+        o_cos = 16'sd4467;
+        o_sin = 16'sd15763;
+      end
+      10'd212: begin
+        o_cos = 16'sd4370;
+        o_sin = 16'sd15791;
+      end
+      10'd213: begin
+        o_cos = 16'sd4273;
+        o_sin = 16'sd15817;
+      end
+      10'd214: begin
+        o_cos = 16'sd4176;
+        o_sin = 16'sd15843;
+      end
+      10'd215: begin
+        o_cos = 16'sd4078;
+        o_sin = 16'sd15868;
+      end
+      10'd216: begin
+        o_cos = 16'sd3981;
+        o_sin = 16'sd15893;
+      end
+      10'd217: begin
+        o_cos = 16'sd3883;
+        o_sin = 16'sd15917;
+      end
+      10'd218: begin
+        o_cos = 16'sd3786;
+        o_sin = 16'sd15941;
+      end
+      10'd219: begin
+        o_cos = 16'sd3688;
+        o_sin = 16'sd15964;
+      end
+      10'd220: begin
+        o_cos = 16'sd3590;
+        o_sin = 16'sd15986;
+      end
+      10'd221: begin
+        o_cos = 16'sd3492;
+        o_sin = 16'sd16008;
+      end
+      10'd222: begin
+        o_cos = 16'sd3393;
+        o_sin = 16'sd16029;
+      end
+      10'd223: begin
+        o_cos = 16'sd3295;
+        o_sin = 16'sd16049;
+      end
+      10'd224: begin
+        o_cos = 16'sd3196;
+        o_sin = 16'sd16069;
+      end
+      10'd225: begin
+        o_cos = 16'sd3098;
+        o_sin = 16'sd16088;
+      end
+      10'd226: begin
+        o_cos = 16'sd2999;
+        o_sin = 16'sd16107;
+      end
+      10'd227: begin
+        o_cos = 16'sd2900;
+        o_sin = 16'sd16125;
+      end
+      10'd228: begin
+        o_cos = 16'sd2801;
+        o_sin = 16'sd16143;
+      end
+      10'd229: begin
+        o_cos = 16'sd2702;
+        o_sin = 16'sd16160;
+      end
+      10'd230: begin
+        o_cos = 16'sd2603;
+        o_sin = 16'sd16176;
+      end
+      10'd231: begin
+        o_cos = 16'sd2503;
+        o_sin = 16'sd16192;
+      end
+      10'd232: begin
+        o_cos = 16'sd2404;
+        o_sin = 16'sd16207;
+      end
+      10'd233: begin
+        o_cos = 16'sd2305;
+        o_sin = 16'sd16221;
+      end
+      10'd234: begin
+        o_cos = 16'sd2205;
+        o_sin = 16'sd16235;
+      end
+      10'd235: begin
+        o_cos = 16'sd2105;
+        o_sin = 16'sd16248;
+      end
+      10'd236: begin
+        o_cos = 16'sd2006;
+        o_sin = 16'sd16261;
+      end
+      10'd237: begin
+        o_cos = 16'sd1906;
+        o_sin = 16'sd16273;
+      end
+      10'd238: begin
+        o_cos = 16'sd1806;
+        o_sin = 16'sd16284;
+      end
+      10'd239: begin
+        o_cos = 16'sd1706;
+        o_sin = 16'sd16295;
+      end
+      10'd240: begin
+        o_cos = 16'sd1606;
+        o_sin = 16'sd16305;
+      end
+      10'd241: begin
+        o_cos = 16'sd1506;
+        o_sin = 16'sd16315;
+      end
+      10'd242: begin
+        o_cos = 16'sd1406;
+        o_sin = 16'sd16324;
+      end
+      10'd243: begin
+        o_cos = 16'sd1306;
+        o_sin = 16'sd16332;
+      end
+      10'd244: begin
+        o_cos = 16'sd1205;
+        o_sin = 16'sd16340;
+      end
+      10'd245: begin
+        o_cos = 16'sd1105;
+        o_sin = 16'sd16347;
+      end
+      10'd246: begin
+        o_cos = 16'sd1005;
+        o_sin = 16'sd16353;
+      end
+      10'd247: begin
+        o_cos = 16'sd904;
+        o_sin = 16'sd16359;
+      end
+      10'd248: begin
+        o_cos = 16'sd804;
+        o_sin = 16'sd16364;
+      end
+      10'd249: begin
+        o_cos = 16'sd704;
+        o_sin = 16'sd16369;
+      end
+      10'd250: begin
+        o_cos = 16'sd603;
+        o_sin = 16'sd16373;
+      end
+      10'd251: begin
+        o_cos = 16'sd503;
+        o_sin = 16'sd16376;
+      end
+      10'd252: begin
+        o_cos = 16'sd402;
+        o_sin = 16'sd16379;
+      end
+      10'd253: begin
+        o_cos = 16'sd302;
+        o_sin = 16'sd16381;
+      end
+      10'd254: begin
+        o_cos = 16'sd201;
+        o_sin = 16'sd16383;
+      end
+      10'd255: begin
+        o_cos = 16'sd101;
+        o_sin = 16'sd16384;
+      end
+      10'd256: begin
+        o_cos = 16'sd0;
+        o_sin = 16'sd16384;
+      end
+      10'd257: begin
+        o_cos = -16'sd101;
+        o_sin = 16'sd16384;
+      end
+      10'd258: begin
+        o_cos = -16'sd201;
+        o_sin = 16'sd16383;
+      end
+      10'd259: begin
+        o_cos = -16'sd302;
+        o_sin = 16'sd16381;
+      end
+      10'd260: begin
+        o_cos = -16'sd402;
+        o_sin = 16'sd16379;
+      end
+      10'd261: begin
+        o_cos = -16'sd503;
+        o_sin = 16'sd16376;
+      end
+      10'd262: begin
+        o_cos = -16'sd603;
+        o_sin = 16'sd16373;
+      end
+      10'd263: begin
+        o_cos = -16'sd704;
+        o_sin = 16'sd16369;
+      end
+      10'd264: begin
+        o_cos = -16'sd804;
+        o_sin = 16'sd16364;
+      end
+      10'd265: begin
+        o_cos = -16'sd904;
+        o_sin = 16'sd16359;
+      end
+      10'd266: begin
+        o_cos = -16'sd1005;
+        o_sin = 16'sd16353;
+      end
+      10'd267: begin
+        o_cos = -16'sd1105;
+        o_sin = 16'sd16347;
+      end
+      10'd268: begin
+        o_cos = -16'sd1205;
+        o_sin = 16'sd16340;
+      end
+      10'd269: begin
+        o_cos = -16'sd1306;
+        o_sin = 16'sd16332;
+      end
+      10'd270: begin
+        o_cos = -16'sd1406;
+        o_sin = 16'sd16324;
+      end
+      10'd271: begin
+        o_cos = -16'sd1506;
+        o_sin = 16'sd16315;
+      end
+      10'd272: begin
+        o_cos = -16'sd1606;
+        o_sin = 16'sd16305;
+      end
+      10'd273: begin
+        o_cos = -16'sd1706;
+        o_sin = 16'sd16295;
+      end
+      10'd274: begin
+        o_cos = -16'sd1806;
+        o_sin = 16'sd16284;
+      end
+      10'd275: begin
+        o_cos = -16'sd1906;
+        o_sin = 16'sd16273;
+      end
+      10'd276: begin
+        o_cos = -16'sd2006;
+        o_sin = 16'sd16261;
+      end
+      10'd277: begin
+        o_cos = -16'sd2105;
+        o_sin = 16'sd16248;
+      end
+      10'd278: begin
+        o_cos = -16'sd2205;
+        o_sin = 16'sd16235;
+      end
+      10'd279: begin
+        o_cos = -16'sd2305;
+        o_sin = 16'sd16221;
+      end
+      10'd280: begin
+        o_cos = -16'sd2404;
+        o_sin = 16'sd16207;
+      end
+      10'd281: begin
+        o_cos = -16'sd2503;
+        o_sin = 16'sd16192;
+      end
+      10'd282: begin
+        o_cos = -16'sd2603;
+        o_sin = 16'sd16176;
+      end
+      10'd283: begin
+        o_cos = -16'sd2702;
+        o_sin = 16'sd16160;
+      end
+      10'd284: begin
+        o_cos = -16'sd2801;
+        o_sin = 16'sd16143;
+      end
+      10'd285: begin
+        o_cos = -16'sd2900;
+        o_sin = 16'sd16125;
+      end
+      10'd286: begin
+        o_cos = -16'sd2999;
+        o_sin = 16'sd16107;
+      end
+      10'd287: begin
+        o_cos = -16'sd3098;
+        o_sin = 16'sd16088;
+      end
+      10'd288: begin
+        o_cos = -16'sd3196;
+        o_sin = 16'sd16069;
+      end
+      10'd289: begin
+        o_cos = -16'sd3295;
+        o_sin = 16'sd16049;
+      end
+      10'd290: begin
+        o_cos = -16'sd3393;
+        o_sin = 16'sd16029;
+      end
+      10'd291: begin
+        o_cos = -16'sd3492;
+        o_sin = 16'sd16008;
+      end
+      10'd292: begin
+        o_cos = -16'sd3590;
+        o_sin = 16'sd15986;
+      end
+      10'd293: begin
+        o_cos = -16'sd3688;
+        o_sin = 16'sd15964;
+      end
+      10'd294: begin
+        o_cos = -16'sd3786;
+        o_sin = 16'sd15941;
+      end
+      10'd295: begin
+        o_cos = -16'sd3883;
+        o_sin = 16'sd15917;
+      end
+      10'd296: begin
+        o_cos = -16'sd3981;
+        o_sin = 16'sd15893;
+      end
+      10'd297: begin
+        o_cos = -16'sd4078;
+        o_sin = 16'sd15868;
+      end
+      10'd298: begin
+        o_cos = -16'sd4176;
+        o_sin = 16'sd15843;
+      end
+      10'd299: begin
+        o_cos = -16'sd4273;
+        o_sin = 16'sd15817;
+      end
+      10'd300: begin
+        o_cos = -16'sd4370;
+        o_sin = 16'sd15791;
+      end
+      10'd301: begin
+        o_cos = -16'sd4467;
+        o_sin = 16'sd15763;
+      end
+      10'd302: begin
+        o_cos = -16'sd4563;
+        o_sin = 16'sd15736;
+      end
+      10'd303: begin
+        o_cos = -16'sd4660;
+        o_sin = 16'sd15707;
+      end
+      10'd304: begin
+        o_cos = -16'sd4756;
+        o_sin = 16'sd15679;
+      end
+      10'd305: begin
+        o_cos = -16'sd4852;
+        o_sin = 16'sd15649;
+      end
+      10'd306: begin
+        o_cos = -16'sd4948;
+        o_sin = 16'sd15619;
+      end
+      10'd307: begin
+        o_cos = -16'sd5044;
+        o_sin = 16'sd15588;
+      end
+      10'd308: begin
+        o_cos = -16'sd5139;
+        o_sin = 16'sd15557;
+      end
+      10'd309: begin
+        o_cos = -16'sd5235;
+        o_sin = 16'sd15525;
+      end
+      10'd310: begin
+        o_cos = -16'sd5330;
+        o_sin = 16'sd15493;
+      end
+      10'd311: begin
+        o_cos = -16'sd5425;
+        o_sin = 16'sd15460;
+      end
+      10'd312: begin
+        o_cos = -16'sd5520;
+        o_sin = 16'sd15426;
+      end
+      10'd313: begin
+        o_cos = -16'sd5614;
+        o_sin = 16'sd15392;
+      end
+      10'd314: begin
+        o_cos = -16'sd5708;
+        o_sin = 16'sd15357;
+      end
+      10'd315: begin
+        o_cos = -16'sd5803;
+        o_sin = 16'sd15322;
+      end
+      10'd316: begin
+        o_cos = -16'sd5897;
+        o_sin = 16'sd15286;
+      end
+      10'd317: begin
+        o_cos = -16'sd5990;
+        o_sin = 16'sd15250;
+      end
+      10'd318: begin
+        o_cos = -16'sd6084;
+        o_sin = 16'sd15213;
+      end
+      10'd319: begin
+        o_cos = -16'sd6177;
+        o_sin = 16'sd15175;
+      end
+      10'd320: begin
+        o_cos = -16'sd6270;
+        o_sin = 16'sd15137;
+      end
+      10'd321: begin
+        o_cos = -16'sd6363;
+        o_sin = 16'sd15098;
+      end
+      10'd322: begin
+        o_cos = -16'sd6455;
+        o_sin = 16'sd15059;
+      end
+      10'd323: begin
+        o_cos = -16'sd6547;
+        o_sin = 16'sd15019;
+      end
+      10'd324: begin
+        o_cos = -16'sd6639;
+        o_sin = 16'sd14978;
+      end
+      10'd325: begin
+        o_cos = -16'sd6731;
+        o_sin = 16'sd14937;
+      end
+      10'd326: begin
+        o_cos = -16'sd6823;
+        o_sin = 16'sd14896;
+      end
+      10'd327: begin
+        o_cos = -16'sd6914;
+        o_sin = 16'sd14854;
+      end
+      10'd328: begin
+        o_cos = -16'sd7005;
+        o_sin = 16'sd14811;
+      end
+      10'd329: begin
+        o_cos = -16'sd7096;
+        o_sin = 16'sd14768;
+      end
+      10'd330: begin
+        o_cos = -16'sd7186;
+        o_sin = 16'sd14724;
+      end
+      10'd331: begin
+        o_cos = -16'sd7276;
+        o_sin = 16'sd14680;
+      end
+      10'd332: begin
+        o_cos = -16'sd7366;
+        o_sin = 16'sd14635;
+      end
+      10'd333: begin
+        o_cos = -16'sd7456;
+        o_sin = 16'sd14589;
+      end
+      10'd334: begin
+        o_cos = -16'sd7545;
+        o_sin = 16'sd14543;
+      end
+      10'd335: begin
+        o_cos = -16'sd7635;
+        o_sin = 16'sd14497;
+      end
+      10'd336: begin
+        o_cos = -16'sd7723;
+        o_sin = 16'sd14449;
+      end
+      10'd337: begin
+        o_cos = -16'sd7812;
+        o_sin = 16'sd14402;
+      end
+      10'd338: begin
+        o_cos = -16'sd7900;
+        o_sin = 16'sd14354;
+      end
+      10'd339: begin
+        o_cos = -16'sd7988;
+        o_sin = 16'sd14305;
+      end
+      10'd340: begin
+        o_cos = -16'sd8076;
+        o_sin = 16'sd14256;
+      end
+      10'd341: begin
+        o_cos = -16'sd8163;
+        o_sin = 16'sd14206;
+      end
+      10'd342: begin
+        o_cos = -16'sd8250;
+        o_sin = 16'sd14155;
+      end
+      10'd343: begin
+        o_cos = -16'sd8337;
+        o_sin = 16'sd14104;
+      end
+      10'd344: begin
+        o_cos = -16'sd8423;
+        o_sin = 16'sd14053;
+      end
+      10'd345: begin
+        o_cos = -16'sd8509;
+        o_sin = 16'sd14001;
+      end
+      10'd346: begin
+        o_cos = -16'sd8595;
+        o_sin = 16'sd13949;
+      end
+      10'd347: begin
+        o_cos = -16'sd8680;
+        o_sin = 16'sd13896;
+      end
+      10'd348: begin
+        o_cos = -16'sd8765;
+        o_sin = 16'sd13842;
+      end
+      10'd349: begin
+        o_cos = -16'sd8850;
+        o_sin = 16'sd13788;
+      end
+      10'd350: begin
+        o_cos = -16'sd8935;
+        o_sin = 16'sd13733;
+      end
+      10'd351: begin
+        o_cos = -16'sd9019;
+        o_sin = 16'sd13678;
+      end
+      10'd352: begin
+        o_cos = -16'sd9102;
+        o_sin = 16'sd13623;
+      end
+      10'd353: begin
+        o_cos = -16'sd9186;
+        o_sin = 16'sd13567;
+      end
+      10'd354: begin
+        o_cos = -16'sd9269;
+        o_sin = 16'sd13510;
+      end
+      10'd355: begin
+        o_cos = -16'sd9352;
+        o_sin = 16'sd13453;
+      end
+      10'd356: begin
+        o_cos = -16'sd9434;
+        o_sin = 16'sd13395;
+      end
+      10'd357: begin
+        o_cos = -16'sd9516;
+        o_sin = 16'sd13337;
+      end
+      10'd358: begin
+        o_cos = -16'sd9598;
+        o_sin = 16'sd13279;
+      end
+      10'd359: begin
+        o_cos = -16'sd9679;
+        o_sin = 16'sd13219;
+      end
+      10'd360: begin
+        o_cos = -16'sd9760;
+        o_sin = 16'sd13160;
+      end
+      10'd361: begin
+        o_cos = -16'sd9841;
+        o_sin = 16'sd13100;
+      end
+      10'd362: begin
+        o_cos = -16'sd9921;
+        o_sin = 16'sd13039;
+      end
+      10'd363: begin
+        o_cos = -16'sd10001;
+        o_sin = 16'sd12978;
+      end
+      10'd364: begin
+        o_cos = -16'sd10080;
+        o_sin = 16'sd12916;
+      end
+      10'd365: begin
+        o_cos = -16'sd10159;
+        o_sin = 16'sd12854;
+      end
+      10'd366: begin
+        o_cos = -16'sd10238;
+        o_sin = 16'sd12792;
+      end
+      10'd367: begin
+        o_cos = -16'sd10316;
+        o_sin = 16'sd12729;
+      end
+      10'd368: begin
+        o_cos = -16'sd10394;
+        o_sin = 16'sd12665;
+      end
+      10'd369: begin
+        o_cos = -16'sd10471;
+        o_sin = 16'sd12601;
+      end
+      10'd370: begin
+        o_cos = -16'sd10549;
+        o_sin = 16'sd12537;
+      end
+      10'd371: begin
+        o_cos = -16'sd10625;
+        o_sin = 16'sd12472;
+      end
+      10'd372: begin
+        o_cos = -16'sd10702;
+        o_sin = 16'sd12406;
+      end
+      10'd373: begin
+        o_cos = -16'sd10778;
+        o_sin = 16'sd12340;
+      end
+      10'd374: begin
+        o_cos = -16'sd10853;
+        o_sin = 16'sd12274;
+      end
+      10'd375: begin
+        o_cos = -16'sd10928;
+        o_sin = 16'sd12207;
+      end
+      10'd376: begin
+        o_cos = -16'sd11003;
+        o_sin = 16'sd12140;
+      end
+      10'd377: begin
+        o_cos = -16'sd11077;
+        o_sin = 16'sd12072;
+      end
+      10'd378: begin
+        o_cos = -16'sd11151;
+        o_sin = 16'sd12004;
+      end
+      10'd379: begin
+        o_cos = -16'sd11224;
+        o_sin = 16'sd11935;
+      end
+      10'd380: begin
+        o_cos = -16'sd11297;
+        o_sin = 16'sd11866;
+      end
+      10'd381: begin
+        o_cos = -16'sd11370;
+        o_sin = 16'sd11797;
+      end
+      10'd382: begin
+        o_cos = -16'sd11442;
+        o_sin = 16'sd11727;
+      end
+      10'd383: begin
+        o_cos = -16'sd11514;
+        o_sin = 16'sd11656;
+      end
+      10'd384: begin
+        o_cos = -16'sd11585;
+        o_sin = 16'sd11585;
+      end
+      10'd385: begin
+        o_cos = -16'sd11656;
+        o_sin = 16'sd11514;
+      end
+      10'd386: begin
+        o_cos = -16'sd11727;
+        o_sin = 16'sd11442;
+      end
+      10'd387: begin
+        o_cos = -16'sd11797;
+        o_sin = 16'sd11370;
+      end
+      10'd388: begin
+        o_cos = -16'sd11866;
+        o_sin = 16'sd11297;
+      end
+      10'd389: begin
+        o_cos = -16'sd11935;
+        o_sin = 16'sd11224;
+      end
+      10'd390: begin
+        o_cos = -16'sd12004;
+        o_sin = 16'sd11151;
+      end
+      10'd391: begin
+        o_cos = -16'sd12072;
+        o_sin = 16'sd11077;
+      end
+      10'd392: begin
+        o_cos = -16'sd12140;
+        o_sin = 16'sd11003;
+      end
+      10'd393: begin
+        o_cos = -16'sd12207;
+        o_sin = 16'sd10928;
+      end
+      10'd394: begin
+        o_cos = -16'sd12274;
+        o_sin = 16'sd10853;
+      end
+      10'd395: begin
+        o_cos = -16'sd12340;
+        o_sin = 16'sd10778;
+      end
+      10'd396: begin
+        o_cos = -16'sd12406;
+        o_sin = 16'sd10702;
+      end
+      10'd397: begin
+        o_cos = -16'sd12472;
+        o_sin = 16'sd10625;
+      end
+      10'd398: begin
+        o_cos = -16'sd12537;
+        o_sin = 16'sd10549;
+      end
+      10'd399: begin
+        o_cos = -16'sd12601;
+        o_sin = 16'sd10471;
+      end
+      10'd400: begin
+        o_cos = -16'sd12665;
+        o_sin = 16'sd10394;
+      end
+      10'd401: begin
+        o_cos = -16'sd12729;
+        o_sin = 16'sd10316;
+      end
+      10'd402: begin
+        o_cos = -16'sd12792;
+        o_sin = 16'sd10238;
+      end
+      10'd403: begin
+        o_cos = -16'sd12854;
+        o_sin = 16'sd10159;
+      end
+      10'd404: begin
+        o_cos = -16'sd12916;
+        o_sin = 16'sd10080;
+      end
+      10'd405: begin
+        o_cos = -16'sd12978;
+        o_sin = 16'sd10001;
+      end
+      10'd406: begin
+        o_cos = -16'sd13039;
+        o_sin = 16'sd9921;
+      end
+      10'd407: begin
+        o_cos = -16'sd13100;
+        o_sin = 16'sd9841;
+      end
+      10'd408: begin
+        o_cos = -16'sd13160;
+        o_sin = 16'sd9760;
+      end
+      10'd409: begin
+        o_cos = -16'sd13219;
+        o_sin = 16'sd9679;
+      end
+      10'd410: begin
+        o_cos = -16'sd13279;
+        o_sin = 16'sd9598;
+      end
+      10'd411: begin
+        o_cos = -16'sd13337;
+        o_sin = 16'sd9516;
+      end
+      10'd412: begin
+        o_cos = -16'sd13395;
+        o_sin = 16'sd9434;
+      end
+      10'd413: begin
+        o_cos = -16'sd13453;
+        o_sin = 16'sd9352;
+      end
+      10'd414: begin
+        o_cos = -16'sd13510;
+        o_sin = 16'sd9269;
+      end
+      10'd415: begin
+        o_cos = -16'sd13567;
+        o_sin = 16'sd9186;
+      end
+      10'd416: begin
+        o_cos = -16'sd13623;
+        o_sin = 16'sd9102;
+      end
+      10'd417: begin
+        o_cos = -16'sd13678;
+        o_sin = 16'sd9019;
+      end
+      10'd418: begin
+        o_cos = -16'sd13733;
+        o_sin = 16'sd8935;
+      end
+      10'd419: begin
+        o_cos = -16'sd13788;
+        o_sin = 16'sd8850;
+      end
+      10'd420: begin
+        o_cos = -16'sd13842;
+        o_sin = 16'sd8765;
+      end
+      10'd421: begin
+        o_cos = -16'sd13896;
+        o_sin = 16'sd8680;
+      end
+      10'd422: begin
+        o_cos = -16'sd13949;
+        o_sin = 16'sd8595;
+      end
+      10'd423: begin
+        o_cos = -16'sd14001;
+        o_sin = 16'sd8509;
+      end
+      10'd424: begin
+        o_cos = -16'sd14053;
+        o_sin = 16'sd8423;
+      end
+      10'd425: begin
+        o_cos = -16'sd14104;
+        o_sin = 16'sd8337;
+      end
+      10'd426: begin
+        o_cos = -16'sd14155;
+        o_sin = 16'sd8250;
+      end
+      10'd427: begin
+        o_cos = -16'sd14206;
+        o_sin = 16'sd8163;
+      end
+      10'd428: begin
+        o_cos = -16'sd14256;
+        o_sin = 16'sd8076;
+      end
+      10'd429: begin
+        o_cos = -16'sd14305;
+        o_sin = 16'sd7988;
+      end
+      10'd430: begin
+        o_cos = -16'sd14354;
+        o_sin = 16'sd7900;
+      end
+      10'd431: begin
+        o_cos = -16'sd14402;
+        o_sin = 16'sd7812;
+      end
+      10'd432: begin
+        o_cos = -16'sd14449;
+        o_sin = 16'sd7723;
+      end
+      10'd433: begin
+        o_cos = -16'sd14497;
+        o_sin = 16'sd7635;
+      end
+      10'd434: begin
+        o_cos = -16'sd14543;
+        o_sin = 16'sd7545;
+      end
+      10'd435: begin
+        o_cos = -16'sd14589;
+        o_sin = 16'sd7456;
+      end
+      10'd436: begin
+        o_cos = -16'sd14635;
+        o_sin = 16'sd7366;
+      end
+      10'd437: begin
+        o_cos = -16'sd14680;
+        o_sin = 16'sd7276;
+      end
+      10'd438: begin
+        o_cos = -16'sd14724;
+        o_sin = 16'sd7186;
+      end
+      10'd439: begin
+        o_cos = -16'sd14768;
+        o_sin = 16'sd7096;
+      end
+      10'd440: begin
+        o_cos = -16'sd14811;
+        o_sin = 16'sd7005;
+      end
+      10'd441: begin
+        o_cos = -16'sd14854;
+        o_sin = 16'sd6914;
+      end
+      10'd442: begin
+        o_cos = -16'sd14896;
+        o_sin = 16'sd6823;
+      end
+      10'd443: begin
+        o_cos = -16'sd14937;
+        o_sin = 16'sd6731;
+      end
+      10'd444: begin
+        o_cos = -16'sd14978;
+        o_sin = 16'sd6639;
+      end
+      10'd445: begin
+        o_cos = -16'sd15019;
+        o_sin = 16'sd6547;
+      end
+      10'd446: begin
+        o_cos = -16'sd15059;
+        o_sin = 16'sd6455;
+      end
+      10'd447: begin
+        o_cos = -16'sd15098;
+        o_sin = 16'sd6363;
+      end
+      10'd448: begin
+        o_cos = -16'sd15137;
+        o_sin = 16'sd6270;
+      end
+      10'd449: begin
+        o_cos = -16'sd15175;
+        o_sin = 16'sd6177;
+      end
+      10'd450: begin
+        o_cos = -16'sd15213;
+        o_sin = 16'sd6084;
+      end
+      10'd451: begin
+        o_cos = -16'sd15250;
+        o_sin = 16'sd5990;
+      end
+      10'd452: begin
+        o_cos = -16'sd15286;
+        o_sin = 16'sd5897;
+      end
+      10'd453: begin
+        o_cos = -16'sd15322;
+        o_sin = 16'sd5803;
+      end
+      10'd454: begin
+        o_cos = -16'sd15357;
+        o_sin = 16'sd5708;
+      end
+      10'd455: begin
+        o_cos = -16'sd15392;
+        o_sin = 16'sd5614;
+      end
+      10'd456: begin
+        o_cos = -16'sd15426;
+        o_sin = 16'sd5520;
+      end
+      10'd457: begin
+        o_cos = -16'sd15460;
+        o_sin = 16'sd5425;
+      end
+      10'd458: begin
+        o_cos = -16'sd15493;
+        o_sin = 16'sd5330;
+      end
+      10'd459: begin
+        o_cos = -16'sd15525;
+        o_sin = 16'sd5235;
+      end
+      10'd460: begin
+        o_cos = -16'sd15557;
+        o_sin = 16'sd5139;
+      end
+      10'd461: begin
+        o_cos = -16'sd15588;
+        o_sin = 16'sd5044;
+      end
+      10'd462: begin
+        o_cos = -16'sd15619;
+        o_sin = 16'sd4948;
+      end
+      10'd463: begin
+        o_cos = -16'sd15649;
+        o_sin = 16'sd4852;
+      end
+      10'd464: begin
+        o_cos = -16'sd15679;
+        o_sin = 16'sd4756;
+      end
+      10'd465: begin
+        o_cos = -16'sd15707;
+        o_sin = 16'sd4660;
+      end
+      10'd466: begin
+        o_cos = -16'sd15736;
+        o_sin = 16'sd4563;
+      end
+      10'd467: begin
+        o_cos = -16'sd15763;
+        o_sin = 16'sd4467;
+      end
+      10'd468: begin
+        o_cos = -16'sd15791;
+        o_sin = 16'sd4370;
+      end
+      10'd469: begin
+        o_cos = -16'sd15817;
+        o_sin = 16'sd4273;
+      end
+      10'd470: begin
+        o_cos = -16'sd15843;
+        o_sin = 16'sd4176;
+      end
+      10'd471: begin
+        o_cos = -16'sd15868;
+        o_sin = 16'sd4078;
+      end
+      10'd472: begin
+        o_cos = -16'sd15893;
+        o_sin = 16'sd3981;
+      end
+      10'd473: begin
+        o_cos = -16'sd15917;
+        o_sin = 16'sd3883;
+      end
+      10'd474: begin
+        o_cos = -16'sd15941;
+        o_sin = 16'sd3786;
+      end
+      10'd475: begin
+        o_cos = -16'sd15964;
+        o_sin = 16'sd3688;
+      end
+      10'd476: begin
+        o_cos = -16'sd15986;
+        o_sin = 16'sd3590;
+      end
+      10'd477: begin
+        o_cos = -16'sd16008;
+        o_sin = 16'sd3492;
+      end
+      10'd478: begin
+        o_cos = -16'sd16029;
+        o_sin = 16'sd3393;
+      end
+      10'd479: begin
+        o_cos = -16'sd16049;
+        o_sin = 16'sd3295;
+      end
+      10'd480: begin
+        o_cos = -16'sd16069;
+        o_sin = 16'sd3196;
+      end
+      10'd481: begin
+        o_cos = -16'sd16088;
+        o_sin = 16'sd3098;
+      end
+      10'd482: begin
+        o_cos = -16'sd16107;
+        o_sin = 16'sd2999;
+      end
+      10'd483: begin
+        o_cos = -16'sd16125;
+        o_sin = 16'sd2900;
+      end
+      10'd484: begin
+        o_cos = -16'sd16143;
+        o_sin = 16'sd2801;
+      end
+      10'd485: begin
+        o_cos = -16'sd16160;
+        o_sin = 16'sd2702;
+      end
+      10'd486: begin
+        o_cos = -16'sd16176;
+        o_sin = 16'sd2603;
+      end
+      10'd487: begin
+        o_cos = -16'sd16192;
+        o_sin = 16'sd2503;
+      end
+      10'd488: begin
+        o_cos = -16'sd16207;
+        o_sin = 16'sd2404;
+      end
+      10'd489: begin
+        o_cos = -16'sd16221;
+        o_sin = 16'sd2305;
+      end
+      10'd490: begin
+        o_cos = -16'sd16235;
+        o_sin = 16'sd2205;
+      end
+      10'd491: begin
+        o_cos = -16'sd16248;
+        o_sin = 16'sd2105;
+      end
+      10'd492: begin
+        o_cos = -16'sd16261;
+        o_sin = 16'sd2006;
+      end
+      10'd493: begin
+        o_cos = -16'sd16273;
+        o_sin = 16'sd1906;
+      end
+      10'd494: begin
+        o_cos = -16'sd16284;
+        o_sin = 16'sd1806;
+      end
+      10'd495: begin
+        o_cos = -16'sd16295;
+        o_sin = 16'sd1706;
+      end
+      10'd496: begin
+        o_cos = -16'sd16305;
+        o_sin = 16'sd1606;
+      end
+      10'd497: begin
+        o_cos = -16'sd16315;
+        o_sin = 16'sd1506;
+      end
+      10'd498: begin
+        o_cos = -16'sd16324;
+        o_sin = 16'sd1406;
+      end
+      10'd499: begin
+        o_cos = -16'sd16332;
+        o_sin = 16'sd1306;
+      end
+      10'd500: begin
+        o_cos = -16'sd16340;
+        o_sin = 16'sd1205;
+      end
+      10'd501: begin
+        o_cos = -16'sd16347;
+        o_sin = 16'sd1105;
+      end
+      10'd502: begin
+        o_cos = -16'sd16353;
+        o_sin = 16'sd1005;
+      end
+      10'd503: begin
+        o_cos = -16'sd16359;
+        o_sin = 16'sd904;
+      end
+      10'd504: begin
+        o_cos = -16'sd16364;
+        o_sin = 16'sd804;
+      end
+      10'd505: begin
+        o_cos = -16'sd16369;
+        o_sin = 16'sd704;
+      end
+      10'd506: begin
+        o_cos = -16'sd16373;
+        o_sin = 16'sd603;
+      end
+      10'd507: begin
+        o_cos = -16'sd16376;
+        o_sin = 16'sd503;
+      end
+      10'd508: begin
+        o_cos = -16'sd16379;
+        o_sin = 16'sd402;
+      end
+      10'd509: begin
+        o_cos = -16'sd16381;
+        o_sin = 16'sd302;
+      end
+      10'd510: begin
+        o_cos = -16'sd16383;
+        o_sin = 16'sd201;
+      end
+      10'd511: begin
+        o_cos = -16'sd16384;
+        o_sin = 16'sd101;
+      end
+      10'd512: begin
+        o_cos = -16'sd16384;
+        o_sin = 16'sd0;
+      end
+      10'd513: begin
+        o_cos = -16'sd16384;
+        o_sin = -16'sd101;
+      end
+      10'd514: begin
+        o_cos = -16'sd16383;
+        o_sin = -16'sd201;
+      end
+      10'd515: begin
+        o_cos = -16'sd16381;
+        o_sin = -16'sd302;
+      end
+      10'd516: begin
+        o_cos = -16'sd16379;
+        o_sin = -16'sd402;
+      end
+      10'd517: begin
+        o_cos = -16'sd16376;
+        o_sin = -16'sd503;
+      end
+      10'd518: begin
+        o_cos = -16'sd16373;
+        o_sin = -16'sd603;
+      end
+      10'd519: begin
+        o_cos = -16'sd16369;
+        o_sin = -16'sd704;
+      end
+      10'd520: begin
+        o_cos = -16'sd16364;
+        o_sin = -16'sd804;
+      end
+      10'd521: begin
+        o_cos = -16'sd16359;
+        o_sin = -16'sd904;
+      end
+      10'd522: begin
+        o_cos = -16'sd16353;
+        o_sin = -16'sd1005;
+      end
+      10'd523: begin
+        o_cos = -16'sd16347;
+        o_sin = -16'sd1105;
+      end
+      10'd524: begin
+        o_cos = -16'sd16340;
+        o_sin = -16'sd1205;
+      end
+      10'd525: begin
+        o_cos = -16'sd16332;
+        o_sin = -16'sd1306;
+      end
+      10'd526: begin
+        o_cos = -16'sd16324;
+        o_sin = -16'sd1406;
+      end
+      10'd527: begin
+        o_cos = -16'sd16315;
+        o_sin = -16'sd1506;
+      end
+      10'd528: begin
+        o_cos = -16'sd16305;
+        o_sin = -16'sd1606;
+      end
+      10'd529: begin
+        o_cos = -16'sd16295;
+        o_sin = -16'sd1706;
+      end
+      10'd530: begin
+        o_cos = -16'sd16284;
+        o_sin = -16'sd1806;
+      end
+      10'd531: begin
+        o_cos = -16'sd16273;
+        o_sin = -16'sd1906;
+      end
+      10'd532: begin
+        o_cos = -16'sd16261;
+        o_sin = -16'sd2006;
+      end
+      10'd533: begin
+        o_cos = -16'sd16248;
+        o_sin = -16'sd2105;
+      end
+      10'd534: begin
+        o_cos = -16'sd16235;
+        o_sin = -16'sd2205;
+      end
+      10'd535: begin
+        o_cos = -16'sd16221;
+        o_sin = -16'sd2305;
+      end
+      10'd536: begin
+        o_cos = -16'sd16207;
+        o_sin = -16'sd2404;
+      end
+      10'd537: begin
+        o_cos = -16'sd16192;
+        o_sin = -16'sd2503;
+      end
+      10'd538: begin
+        o_cos = -16'sd16176;
+        o_sin = -16'sd2603;
+      end
+      10'd539: begin
+        o_cos = -16'sd16160;
+        o_sin = -16'sd2702;
+      end
+      10'd540: begin
+        o_cos = -16'sd16143;
+        o_sin = -16'sd2801;
+      end
+      10'd541: begin
+        o_cos = -16'sd16125;
+        o_sin = -16'sd2900;
+      end
+      10'd542: begin
+        o_cos = -16'sd16107;
+        o_sin = -16'sd2999;
+      end
+      10'd543: begin
+        o_cos = -16'sd16088;
+        o_sin = -16'sd3098;
+      end
+      10'd544: begin
+        o_cos = -16'sd16069;
+        o_sin = -16'sd3196;
+      end
+      10'd545: begin
+        o_cos = -16'sd16049;
+        o_sin = -16'sd3295;
+      end
+      10'd546: begin
+        o_cos = -16'sd16029;
+        o_sin = -16'sd3393;
+      end
+      10'd547: begin
+        o_cos = -16'sd16008;
+        o_sin = -16'sd3492;
+      end
+      10'd548: begin
+        o_cos = -16'sd15986;
+        o_sin = -16'sd3590;
+      end
+      10'd549: begin
+        o_cos = -16'sd15964;
+        o_sin = -16'sd3688;
+      end
+      10'd550: begin
+        o_cos = -16'sd15941;
+        o_sin = -16'sd3786;
+      end
+      10'd551: begin
+        o_cos = -16'sd15917;
+        o_sin = -16'sd3883;
+      end
+      10'd552: begin
+        o_cos = -16'sd15893;
+        o_sin = -16'sd3981;
+      end
+      10'd553: begin
+        o_cos = -16'sd15868;
+        o_sin = -16'sd4078;
+      end
+      10'd554: begin
+        o_cos = -16'sd15843;
+        o_sin = -16'sd4176;
+      end
+      10'd555: begin
+        o_cos = -16'sd15817;
+        o_sin = -16'sd4273;
+      end
+      10'd556: begin
+        o_cos = -16'sd15791;
+        o_sin = -16'sd4370;
+      end
+      10'd557: begin
+        o_cos = -16'sd15763;
+        o_sin = -16'sd4467;
+      end
+      10'd558: begin
+        o_cos = -16'sd15736;
+        o_sin = -16'sd4563;
+      end
+      10'd559: begin
+        o_cos = -16'sd15707;
+        o_sin = -16'sd4660;
+      end
+      10'd560: begin
+        o_cos = -16'sd15679;
+        o_sin = -16'sd4756;
+      end
+      10'd561: begin
+        o_cos = -16'sd15649;
+        o_sin = -16'sd4852;
+      end
+      10'd562: begin
+        o_cos = -16'sd15619;
+        o_sin = -16'sd4948;
+      end
+      10'd563: begin
+        o_cos = -16'sd15588;
+        o_sin = -16'sd5044;
+      end
+      10'd564: begin
+        o_cos = -16'sd15557;
+        o_sin = -16'sd5139;
+      end
+      10'd565: begin
+        o_cos = -16'sd15525;
+        o_sin = -16'sd5235;
+      end
+      10'd566: begin
+        o_cos = -16'sd15493;
+        o_sin = -16'sd5330;
+      end
+      10'd567: begin
+        o_cos = -16'sd15460;
+        o_sin = -16'sd5425;
+      end
+      10'd568: begin
+        o_cos = -16'sd15426;
+        o_sin = -16'sd5520;
+      end
+      10'd569: begin
+        o_cos = -16'sd15392;
+        o_sin = -16'sd5614;
+      end
+      10'd570: begin
+        o_cos = -16'sd15357;
+        o_sin = -16'sd5708;
+      end
+      10'd571: begin
+        o_cos = -16'sd15322;
+        o_sin = -16'sd5803;
+      end
+      10'd572: begin
+        o_cos = -16'sd15286;
+        o_sin = -16'sd5897;
+      end
+      10'd573: begin
+        o_cos = -16'sd15250;
+        o_sin = -16'sd5990;
+      end
+      10'd574: begin
+        o_cos = -16'sd15213;
+        o_sin = -16'sd6084;
+      end
+      10'd575: begin
+        o_cos = -16'sd15175;
+        o_sin = -16'sd6177;
+      end
+      10'd576: begin
+        o_cos = -16'sd15137;
+        o_sin = -16'sd6270;
+      end
+      10'd577: begin
+        o_cos = -16'sd15098;
+        o_sin = -16'sd6363;
+      end
+      10'd578: begin
+        o_cos = -16'sd15059;
+        o_sin = -16'sd6455;
+      end
+      10'd579: begin
+        o_cos = -16'sd15019;
+        o_sin = -16'sd6547;
+      end
+      10'd580: begin
+        o_cos = -16'sd14978;
+        o_sin = -16'sd6639;
+      end
+      10'd581: begin
+        o_cos = -16'sd14937;
+        o_sin = -16'sd6731;
+      end
+      10'd582: begin
+        o_cos = -16'sd14896;
+        o_sin = -16'sd6823;
+      end
+      10'd583: begin
+        o_cos = -16'sd14854;
+        o_sin = -16'sd6914;
+      end
+      10'd584: begin
+        o_cos = -16'sd14811;
+        o_sin = -16'sd7005;
+      end
+      10'd585: begin
+        o_cos = -16'sd14768;
+        o_sin = -16'sd7096;
+      end
+      10'd586: begin
+        o_cos = -16'sd14724;
+        o_sin = -16'sd7186;
+      end
+      10'd587: begin
+        o_cos = -16'sd14680;
+        o_sin = -16'sd7276;
+      end
+      10'd588: begin
+        o_cos = -16'sd14635;
+        o_sin = -16'sd7366;
+      end
+      10'd589: begin
+        o_cos = -16'sd14589;
+        o_sin = -16'sd7456;
+      end
+      10'd590: begin
+        o_cos = -16'sd14543;
+        o_sin = -16'sd7545;
+      end
+      10'd591: begin
+        o_cos = -16'sd14497;
+        o_sin = -16'sd7635;
+      end
+      10'd592: begin
+        o_cos = -16'sd14449;
+        o_sin = -16'sd7723;
+      end
+      10'd593: begin
+        o_cos = -16'sd14402;
+        o_sin = -16'sd7812;
+      end
+      10'd594: begin
+        o_cos = -16'sd14354;
+        o_sin = -16'sd7900;
+      end
+      10'd595: begin
+        o_cos = -16'sd14305;
+        o_sin = -16'sd7988;
+      end
+      10'd596: begin
+        o_cos = -16'sd14256;
+        o_sin = -16'sd8076;
+      end
+      10'd597: begin
+        o_cos = -16'sd14206;
+        o_sin = -16'sd8163;
+      end
+      10'd598: begin
+        o_cos = -16'sd14155;
+        o_sin = -16'sd8250;
+      end
+      10'd599: begin
+        o_cos = -16'sd14104;
+        o_sin = -16'sd8337;
+      end
+      10'd600: begin
+        o_cos = -16'sd14053;
+        o_sin = -16'sd8423;
+      end
+      10'd601: begin
+        o_cos = -16'sd14001;
+        o_sin = -16'sd8509;
+      end
+      10'd602: begin
+        o_cos = -16'sd13949;
+        o_sin = -16'sd8595;
+      end
+      10'd603: begin
+        o_cos = -16'sd13896;
+        o_sin = -16'sd8680;
+      end
+      10'd604: begin
+        o_cos = -16'sd13842;
+        o_sin = -16'sd8765;
+      end
+      10'd605: begin
+        o_cos = -16'sd13788;
+        o_sin = -16'sd8850;
+      end
+      10'd606: begin
+        o_cos = -16'sd13733;
+        o_sin = -16'sd8935;
+      end
+      10'd607: begin
+        o_cos = -16'sd13678;
+        o_sin = -16'sd9019;
+      end
+      10'd608: begin
+        o_cos = -16'sd13623;
+        o_sin = -16'sd9102;
+      end
+      10'd609: begin
+        o_cos = -16'sd13567;
+        o_sin = -16'sd9186;
+      end
+      10'd610: begin
+        o_cos = -16'sd13510;
+        o_sin = -16'sd9269;
+      end
+      10'd611: begin
+        o_cos = -16'sd13453;
+        o_sin = -16'sd9352;
+      end
+      10'd612: begin
+        o_cos = -16'sd13395;
+        o_sin = -16'sd9434;
+      end
+      10'd613: begin
+        o_cos = -16'sd13337;
+        o_sin = -16'sd9516;
+      end
+      10'd614: begin
+        o_cos = -16'sd13279;
+        o_sin = -16'sd9598;
+      end
+      10'd615: begin
+        o_cos = -16'sd13219;
+        o_sin = -16'sd9679;
+      end
+      10'd616: begin
+        o_cos = -16'sd13160;
+        o_sin = -16'sd9760;
+      end
+      10'd617: begin
+        o_cos = -16'sd13100;
+        o_sin = -16'sd9841;
+      end
+      10'd618: begin
+        o_cos = -16'sd13039;
+        o_sin = -16'sd9921;
+      end
+      10'd619: begin
+        o_cos = -16'sd12978;
+        o_sin = -16'sd10001;
+      end
+      10'd620: begin
+        o_cos = -16'sd12916;
+        o_sin = -16'sd10080;
+      end
+      10'd621: begin
+        o_cos = -16'sd12854;
+        o_sin = -16'sd10159;
+      end
+      10'd622: begin
+        o_cos = -16'sd12792;
+        o_sin = -16'sd10238;
+      end
+      10'd623: begin
+        o_cos = -16'sd12729;
+        o_sin = -16'sd10316;
+      end
+      10'd624: begin
+        o_cos = -16'sd12665;
+        o_sin = -16'sd10394;
+      end
+      10'd625: begin
+        o_cos = -16'sd12601;
+        o_sin = -16'sd10471;
+      end
+      10'd626: begin
+        o_cos = -16'sd12537;
+        o_sin = -16'sd10549;
+      end
+      10'd627: begin
+        o_cos = -16'sd12472;
+        o_sin = -16'sd10625;
+      end
+      10'd628: begin
+        o_cos = -16'sd12406;
+        o_sin = -16'sd10702;
+      end
+      10'd629: begin
+        o_cos = -16'sd12340;
+        o_sin = -16'sd10778;
+      end
+      10'd630: begin
+        o_cos = -16'sd12274;
+        o_sin = -16'sd10853;
+      end
+      10'd631: begin
+        o_cos = -16'sd12207;
+        o_sin = -16'sd10928;
+      end
+      10'd632: begin
+        o_cos = -16'sd12140;
+        o_sin = -16'sd11003;
+      end
+      10'd633: begin
+        o_cos = -16'sd12072;
+        o_sin = -16'sd11077;
+      end
+      10'd634: begin
+        o_cos = -16'sd12004;
+        o_sin = -16'sd11151;
+      end
+      10'd635: begin
+        o_cos = -16'sd11935;
+        o_sin = -16'sd11224;
+      end
+      10'd636: begin
+        o_cos = -16'sd11866;
+        o_sin = -16'sd11297;
+      end
+      10'd637: begin
+        o_cos = -16'sd11797;
+        o_sin = -16'sd11370;
+      end
+      10'd638: begin
+        o_cos = -16'sd11727;
+        o_sin = -16'sd11442;
+      end
+      10'd639: begin
+        o_cos = -16'sd11656;
+        o_sin = -16'sd11514;
+      end
+      10'd640: begin
+        o_cos = -16'sd11585;
+        o_sin = -16'sd11585;
+      end
+      10'd641: begin
+        o_cos = -16'sd11514;
+        o_sin = -16'sd11656;
+      end
+      10'd642: begin
+        o_cos = -16'sd11442;
+        o_sin = -16'sd11727;
+      end
+      10'd643: begin
+        o_cos = -16'sd11370;
+        o_sin = -16'sd11797;
+      end
+      10'd644: begin
+        o_cos = -16'sd11297;
+        o_sin = -16'sd11866;
+      end
+      10'd645: begin
+        o_cos = -16'sd11224;
+        o_sin = -16'sd11935;
+      end
+      10'd646: begin
+        o_cos = -16'sd11151;
+        o_sin = -16'sd12004;
+      end
+      10'd647: begin
+        o_cos = -16'sd11077;
+        o_sin = -16'sd12072;
+      end
+      10'd648: begin
+        o_cos = -16'sd11003;
+        o_sin = -16'sd12140;
+      end
+      10'd649: begin
+        o_cos = -16'sd10928;
+        o_sin = -16'sd12207;
+      end
+      10'd650: begin
+        o_cos = -16'sd10853;
+        o_sin = -16'sd12274;
+      end
+      10'd651: begin
+        o_cos = -16'sd10778;
+        o_sin = -16'sd12340;
+      end
+      10'd652: begin
+        o_cos = -16'sd10702;
+        o_sin = -16'sd12406;
+      end
+      10'd653: begin
+        o_cos = -16'sd10625;
+        o_sin = -16'sd12472;
+      end
+      10'd654: begin
+        o_cos = -16'sd10549;
+        o_sin = -16'sd12537;
+      end
+      10'd655: begin
+        o_cos = -16'sd10471;
+        o_sin = -16'sd12601;
+      end
+      10'd656: begin
+        o_cos = -16'sd10394;
+        o_sin = -16'sd12665;
+      end
+      10'd657: begin
+        o_cos = -16'sd10316;
+        o_sin = -16'sd12729;
+      end
+      10'd658: begin
+        o_cos = -16'sd10238;
+        o_sin = -16'sd12792;
+      end
+      10'd659: begin
+        o_cos = -16'sd10159;
+        o_sin = -16'sd12854;
+      end
+      10'd660: begin
+        o_cos = -16'sd10080;
+        o_sin = -16'sd12916;
+      end
+      10'd661: begin
+        o_cos = -16'sd10001;
+        o_sin = -16'sd12978;
+      end
+      10'd662: begin
+        o_cos = -16'sd9921;
+        o_sin = -16'sd13039;
+      end
+      10'd663: begin
+        o_cos = -16'sd9841;
+        o_sin = -16'sd13100;
+      end
+      10'd664: begin
+        o_cos = -16'sd9760;
+        o_sin = -16'sd13160;
+      end
+      10'd665: begin
+        o_cos = -16'sd9679;
+        o_sin = -16'sd13219;
+      end
+      10'd666: begin
+        o_cos = -16'sd9598;
+        o_sin = -16'sd13279;
+      end
+      10'd667: begin
+        o_cos = -16'sd9516;
+        o_sin = -16'sd13337;
+      end
+      10'd668: begin
+        o_cos = -16'sd9434;
+        o_sin = -16'sd13395;
+      end
+      10'd669: begin
+        o_cos = -16'sd9352;
+        o_sin = -16'sd13453;
+      end
+      10'd670: begin
+        o_cos = -16'sd9269;
+        o_sin = -16'sd13510;
+      end
+      10'd671: begin
+        o_cos = -16'sd9186;
+        o_sin = -16'sd13567;
+      end
+      10'd672: begin
+        o_cos = -16'sd9102;
+        o_sin = -16'sd13623;
+      end
+      10'd673: begin
+        o_cos = -16'sd9019;
+        o_sin = -16'sd13678;
+      end
+      10'd674: begin
+        o_cos = -16'sd8935;
+        o_sin = -16'sd13733;
+      end
+      10'd675: begin
+        o_cos = -16'sd8850;
+        o_sin = -16'sd13788;
+      end
+      10'd676: begin
+        o_cos = -16'sd8765;
+        o_sin = -16'sd13842;
+      end
+      10'd677: begin
+        o_cos = -16'sd8680;
+        o_sin = -16'sd13896;
+      end
+      10'd678: begin
+        o_cos = -16'sd8595;
+        o_sin = -16'sd13949;
+      end
+      10'd679: begin
+        o_cos = -16'sd8509;
+        o_sin = -16'sd14001;
+      end
+      10'd680: begin
+        o_cos = -16'sd8423;
+        o_sin = -16'sd14053;
+      end
+      10'd681: begin
+        o_cos = -16'sd8337;
+        o_sin = -16'sd14104;
+      end
+      10'd682: begin
+        o_cos = -16'sd8250;
+        o_sin = -16'sd14155;
+      end
+      10'd683: begin
+        o_cos = -16'sd8163;
+        o_sin = -16'sd14206;
+      end
+      10'd684: begin
+        o_cos = -16'sd8076;
+        o_sin = -16'sd14256;
+      end
+      10'd685: begin
+        o_cos = -16'sd7988;
+        o_sin = -16'sd14305;
+      end
+      10'd686: begin
+        o_cos = -16'sd7900;
+        o_sin = -16'sd14354;
+      end
+      10'd687: begin
+        o_cos = -16'sd7812;
+        o_sin = -16'sd14402;
+      end
+      10'd688: begin
+        o_cos = -16'sd7723;
+        o_sin = -16'sd14449;
+      end
+      10'd689: begin
+        o_cos = -16'sd7635;
+        o_sin = -16'sd14497;
+      end
+      10'd690: begin
+        o_cos = -16'sd7545;
+        o_sin = -16'sd14543;
+      end
+      10'd691: begin
+        o_cos = -16'sd7456;
+        o_sin = -16'sd14589;
+      end
+      10'd692: begin
+        o_cos = -16'sd7366;
+        o_sin = -16'sd14635;
+      end
+      10'd693: begin
+        o_cos = -16'sd7276;
+        o_sin = -16'sd14680;
+      end
+      10'd694: begin
+        o_cos = -16'sd7186;
+        o_sin = -16'sd14724;
+      end
+      10'd695: begin
+        o_cos = -16'sd7096;
+        o_sin = -16'sd14768;
+      end
+      10'd696: begin
+        o_cos = -16'sd7005;
+        o_sin = -16'sd14811;
+      end
+      10'd697: begin
+        o_cos = -16'sd6914;
+        o_sin = -16'sd14854;
+      end
+      10'd698: begin
+        o_cos = -16'sd6823;
+        o_sin = -16'sd14896;
+      end
+      10'd699: begin
+        o_cos = -16'sd6731;
+        o_sin = -16'sd14937;
+      end
+      10'd700: begin
+        o_cos = -16'sd6639;
+        o_sin = -16'sd14978;
+      end
+      10'd701: begin
+        o_cos = -16'sd6547;
+        o_sin = -16'sd15019;
+      end
+      10'd702: begin
+        o_cos = -16'sd6455;
+        o_sin = -16'sd15059;
+      end
+      10'd703: begin
+        o_cos = -16'sd6363;
+        o_sin = -16'sd15098;
+      end
+      10'd704: begin
+        o_cos = -16'sd6270;
+        o_sin = -16'sd15137;
+      end
+      10'd705: begin
+        o_cos = -16'sd6177;
+        o_sin = -16'sd15175;
+      end
+      10'd706: begin
+        o_cos = -16'sd6084;
+        o_sin = -16'sd15213;
+      end
+      10'd707: begin
+        o_cos = -16'sd5990;
+        o_sin = -16'sd15250;
+      end
+      10'd708: begin
+        o_cos = -16'sd5897;
+        o_sin = -16'sd15286;
+      end
+      10'd709: begin
+        o_cos = -16'sd5803;
+        o_sin = -16'sd15322;
+      end
+      10'd710: begin
+        o_cos = -16'sd5708;
+        o_sin = -16'sd15357;
+      end
+      10'd711: begin
+        o_cos = -16'sd5614;
+        o_sin = -16'sd15392;
+      end
+      10'd712: begin
+        o_cos = -16'sd5520;
+        o_sin = -16'sd15426;
+      end
+      10'd713: begin
+        o_cos = -16'sd5425;
+        o_sin = -16'sd15460;
+      end
+      10'd714: begin
+        o_cos = -16'sd5330;
+        o_sin = -16'sd15493;
+      end
+      10'd715: begin
+        o_cos = -16'sd5235;
+        o_sin = -16'sd15525;
+      end
+      10'd716: begin
+        o_cos = -16'sd5139;
+        o_sin = -16'sd15557;
+      end
+      10'd717: begin
+        o_cos = -16'sd5044;
+        o_sin = -16'sd15588;
+      end
+      10'd718: begin
+        o_cos = -16'sd4948;
+        o_sin = -16'sd15619;
+      end
+      10'd719: begin
+        o_cos = -16'sd4852;
+        o_sin = -16'sd15649;
+      end
+      10'd720: begin
+        o_cos = -16'sd4756;
+        o_sin = -16'sd15679;
+      end
+      10'd721: begin
+        o_cos = -16'sd4660;
+        o_sin = -16'sd15707;
+      end
+      10'd722: begin
+        o_cos = -16'sd4563;
+        o_sin = -16'sd15736;
+      end
+      10'd723: begin
+        o_cos = -16'sd4467;
+        o_sin = -16'sd15763;
+      end
+      10'd724: begin
+        o_cos = -16'sd4370;
+        o_sin = -16'sd15791;
+      end
+      10'd725: begin
+        o_cos = -16'sd4273;
+        o_sin = -16'sd15817;
+      end
+      10'd726: begin
+        o_cos = -16'sd4176;
+        o_sin = -16'sd15843;
+      end
+      10'd727: begin
+        o_cos = -16'sd4078;
+        o_sin = -16'sd15868;
+      end
+      10'd728: begin
+        o_cos = -16'sd3981;
+        o_sin = -16'sd15893;
+      end
+      10'd729: begin
+        o_cos = -16'sd3883;
+        o_sin = -16'sd15917;
+      end
+      10'd730: begin
+        o_cos = -16'sd3786;
+        o_sin = -16'sd15941;
+      end
+      10'd731: begin
+        o_cos = -16'sd3688;
+        o_sin = -16'sd15964;
+      end
+      10'd732: begin
+        o_cos = -16'sd3590;
+        o_sin = -16'sd15986;
+      end
+      10'd733: begin
+        o_cos = -16'sd3492;
+        o_sin = -16'sd16008;
+      end
+      10'd734: begin
+        o_cos = -16'sd3393;
+        o_sin = -16'sd16029;
+      end
+      10'd735: begin
+        o_cos = -16'sd3295;
+        o_sin = -16'sd16049;
+      end
+      10'd736: begin
+        o_cos = -16'sd3196;
+        o_sin = -16'sd16069;
+      end
+      10'd737: begin
+        o_cos = -16'sd3098;
+        o_sin = -16'sd16088;
+      end
+      10'd738: begin
+        o_cos = -16'sd2999;
+        o_sin = -16'sd16107;
+      end
+      10'd739: begin
+        o_cos = -16'sd2900;
+        o_sin = -16'sd16125;
+      end
+      10'd740: begin
+        o_cos = -16'sd2801;
+        o_sin = -16'sd16143;
+      end
+      10'd741: begin
+        o_cos = -16'sd2702;
+        o_sin = -16'sd16160;
+      end
+      10'd742: begin
+        o_cos = -16'sd2603;
+        o_sin = -16'sd16176;
+      end
+      10'd743: begin
+        o_cos = -16'sd2503;
+        o_sin = -16'sd16192;
+      end
+      10'd744: begin
+        o_cos = -16'sd2404;
+        o_sin = -16'sd16207;
+      end
+      10'd745: begin
+        o_cos = -16'sd2305;
+        o_sin = -16'sd16221;
+      end
+      10'd746: begin
+        o_cos = -16'sd2205;
+        o_sin = -16'sd16235;
+      end
+      10'd747: begin
+        o_cos = -16'sd2105;
+        o_sin = -16'sd16248;
+      end
+      10'd748: begin
+        o_cos = -16'sd2006;
+        o_sin = -16'sd16261;
+      end
+      10'd749: begin
+        o_cos = -16'sd1906;
+        o_sin = -16'sd16273;
+      end
+      10'd750: begin
+        o_cos = -16'sd1806;
+        o_sin = -16'sd16284;
+      end
+      10'd751: begin
+        o_cos = -16'sd1706;
+        o_sin = -16'sd16295;
+      end
+      10'd752: begin
+        o_cos = -16'sd1606;
+        o_sin = -16'sd16305;
+      end
+      10'd753: begin
+        o_cos = -16'sd1506;
+        o_sin = -16'sd16315;
+      end
+      10'd754: begin
+        o_cos = -16'sd1406;
+        o_sin = -16'sd16324;
+      end
+      10'd755: begin
+        o_cos = -16'sd1306;
+        o_sin = -16'sd16332;
+      end
+      10'd756: begin
+        o_cos = -16'sd1205;
+        o_sin = -16'sd16340;
+      end
+      10'd757: begin
+        o_cos = -16'sd1105;
+        o_sin = -16'sd16347;
+      end
+      10'd758: begin
+        o_cos = -16'sd1005;
+        o_sin = -16'sd16353;
+      end
+      10'd759: begin
+        o_cos = -16'sd904;
+        o_sin = -16'sd16359;
+      end
+      10'd760: begin
+        o_cos = -16'sd804;
+        o_sin = -16'sd16364;
+      end
+      10'd761: begin
+        o_cos = -16'sd704;
+        o_sin = -16'sd16369;
+      end
+      10'd762: begin
+        o_cos = -16'sd603;
+        o_sin = -16'sd16373;
+      end
+      10'd763: begin
+        o_cos = -16'sd503;
+        o_sin = -16'sd16376;
+      end
+      10'd764: begin
+        o_cos = -16'sd402;
+        o_sin = -16'sd16379;
+      end
+      10'd765: begin
+        o_cos = -16'sd302;
+        o_sin = -16'sd16381;
+      end
+      10'd766: begin
+        o_cos = -16'sd201;
+        o_sin = -16'sd16383;
+      end
+      10'd767: begin
+        o_cos = -16'sd101;
+        o_sin = -16'sd16384;
+      end
+      10'd768: begin
+        o_cos = 16'sd0;
+        o_sin = -16'sd16384;
+      end
+      10'd769: begin
+        o_cos = 16'sd101;
+        o_sin = -16'sd16384;
+      end
+      10'd770: begin
+        o_cos = 16'sd201;
+        o_sin = -16'sd16383;
+      end
+      10'd771: begin
+        o_cos = 16'sd302;
+        o_sin = -16'sd16381;
+      end
+      10'd772: begin
+        o_cos = 16'sd402;
+        o_sin = -16'sd16379;
+      end
+      10'd773: begin
+        o_cos = 16'sd503;
+        o_sin = -16'sd16376;
+      end
+      10'd774: begin
+        o_cos = 16'sd603;
+        o_sin = -16'sd16373;
+      end
+      10'd775: begin
+        o_cos = 16'sd704;
+        o_sin = -16'sd16369;
+      end
+      10'd776: begin
+        o_cos = 16'sd804;
+        o_sin = -16'sd16364;
+      end
+      10'd777: begin
+        o_cos = 16'sd904;
+        o_sin = -16'sd16359;
+      end
+      10'd778: begin
+        o_cos = 16'sd1005;
+        o_sin = -16'sd16353;
+      end
+      10'd779: begin
+        o_cos = 16'sd1105;
+        o_sin = -16'sd16347;
+      end
+      10'd780: begin
+        o_cos = 16'sd1205;
+        o_sin = -16'sd16340;
+      end
+      10'd781: begin
+        o_cos = 16'sd1306;
+        o_sin = -16'sd16332;
+      end
+      10'd782: begin
+        o_cos = 16'sd1406;
+        o_sin = -16'sd16324;
+      end
+      10'd783: begin
+        o_cos = 16'sd1506;
+        o_sin = -16'sd16315;
+      end
+      10'd784: begin
+        o_cos = 16'sd1606;
+        o_sin = -16'sd16305;
+      end
+      10'd785: begin
+        o_cos = 16'sd1706;
+        o_sin = -16'sd16295;
+      end
+      10'd786: begin
+        o_cos = 16'sd1806;
+        o_sin = -16'sd16284;
+      end
+      10'd787: begin
+        o_cos = 16'sd1906;
+        o_sin = -16'sd16273;
+      end
+      10'd788: begin
+        o_cos = 16'sd2006;
+        o_sin = -16'sd16261;
+      end
+      10'd789: begin
+        o_cos = 16'sd2105;
+        o_sin = -16'sd16248;
+      end
+      10'd790: begin
+        o_cos = 16'sd2205;
+        o_sin = -16'sd16235;
+      end
+      10'd791: begin
+        o_cos = 16'sd2305;
+        o_sin = -16'sd16221;
+      end
+      10'd792: begin
+        o_cos = 16'sd2404;
+        o_sin = -16'sd16207;
+      end
+      10'd793: begin
+        o_cos = 16'sd2503;
+        o_sin = -16'sd16192;
+      end
+      10'd794: begin
+        o_cos = 16'sd2603;
+        o_sin = -16'sd16176;
+      end
+      10'd795: begin
+        o_cos = 16'sd2702;
+        o_sin = -16'sd16160;
+      end
+      10'd796: begin
+        o_cos = 16'sd2801;
+        o_sin = -16'sd16143;
+      end
+      10'd797: begin
+        o_cos = 16'sd2900;
+        o_sin = -16'sd16125;
+      end
+      10'd798: begin
+        o_cos = 16'sd2999;
+        o_sin = -16'sd16107;
+      end
+      10'd799: begin
+        o_cos = 16'sd3098;
+        o_sin = -16'sd16088;
+      end
+      10'd800: begin
+        o_cos = 16'sd3196;
+        o_sin = -16'sd16069;
+      end
+      10'd801: begin
+        o_cos = 16'sd3295;
+        o_sin = -16'sd16049;
+      end
+      10'd802: begin
+        o_cos = 16'sd3393;
+        o_sin = -16'sd16029;
+      end
+      10'd803: begin
+        o_cos = 16'sd3492;
+        o_sin = -16'sd16008;
+      end
+      10'd804: begin
+        o_cos = 16'sd3590;
+        o_sin = -16'sd15986;
+      end
+      10'd805: begin
+        o_cos = 16'sd3688;
+        o_sin = -16'sd15964;
+      end
+      10'd806: begin
+        o_cos = 16'sd3786;
+        o_sin = -16'sd15941;
+      end
+      10'd807: begin
+        o_cos = 16'sd3883;
+        o_sin = -16'sd15917;
+      end
+      10'd808: begin
+        o_cos = 16'sd3981;
+        o_sin = -16'sd15893;
+      end
+      10'd809: begin
+        o_cos = 16'sd4078;
+        o_sin = -16'sd15868;
+      end
+      10'd810: begin
+        o_cos = 16'sd4176;
+        o_sin = -16'sd15843;
+      end
+      10'd811: begin
+        o_cos = 16'sd4273;
+        o_sin = -16'sd15817;
+      end
+      10'd812: begin
+        o_cos = 16'sd4370;
+        o_sin = -16'sd15791;
+      end
+      10'd813: begin
+        o_cos = 16'sd4467;
+        o_sin = -16'sd15763;
+      end
+      10'd814: begin
+        o_cos = 16'sd4563;
+        o_sin = -16'sd15736;
+      end
+      10'd815: begin
+        o_cos = 16'sd4660;
+        o_sin = -16'sd15707;
+      end
+      10'd816: begin
+        o_cos = 16'sd4756;
+        o_sin = -16'sd15679;
+      end
+      10'd817: begin
+        o_cos = 16'sd4852;
+        o_sin = -16'sd15649;
+      end
+      10'd818: begin
+        o_cos = 16'sd4948;
+        o_sin = -16'sd15619;
+      end
+      10'd819: begin
+        o_cos = 16'sd5044;
+        o_sin = -16'sd15588;
+      end
+      10'd820: begin
+        o_cos = 16'sd5139;
+        o_sin = -16'sd15557;
+      end
+      10'd821: begin
+        o_cos = 16'sd5235;
+        o_sin = -16'sd15525;
+      end
+      10'd822: begin
+        o_cos = 16'sd5330;
+        o_sin = -16'sd15493;
+      end
+      10'd823: begin
+        o_cos = 16'sd5425;
+        o_sin = -16'sd15460;
+      end
+      10'd824: begin
+        o_cos = 16'sd5520;
+        o_sin = -16'sd15426;
+      end
+      10'd825: begin
+        o_cos = 16'sd5614;
+        o_sin = -16'sd15392;
+      end
+      10'd826: begin
+        o_cos = 16'sd5708;
+        o_sin = -16'sd15357;
+      end
+      10'd827: begin
+        o_cos = 16'sd5803;
+        o_sin = -16'sd15322;
+      end
+      10'd828: begin
+        o_cos = 16'sd5897;
+        o_sin = -16'sd15286;
+      end
+      10'd829: begin
+        o_cos = 16'sd5990;
+        o_sin = -16'sd15250;
+      end
+      10'd830: begin
+        o_cos = 16'sd6084;
+        o_sin = -16'sd15213;
+      end
+      10'd831: begin
+        o_cos = 16'sd6177;
+        o_sin = -16'sd15175;
+      end
+      10'd832: begin
+        o_cos = 16'sd6270;
+        o_sin = -16'sd15137;
+      end
+      10'd833: begin
+        o_cos = 16'sd6363;
+        o_sin = -16'sd15098;
+      end
+      10'd834: begin
+        o_cos = 16'sd6455;
+        o_sin = -16'sd15059;
+      end
+      10'd835: begin
+        o_cos = 16'sd6547;
+        o_sin = -16'sd15019;
+      end
+      10'd836: begin
+        o_cos = 16'sd6639;
+        o_sin = -16'sd14978;
+      end
+      10'd837: begin
+        o_cos = 16'sd6731;
+        o_sin = -16'sd14937;
+      end
+      10'd838: begin
+        o_cos = 16'sd6823;
+        o_sin = -16'sd14896;
+      end
+      10'd839: begin
+        o_cos = 16'sd6914;
+        o_sin = -16'sd14854;
+      end
+      10'd840: begin
+        o_cos = 16'sd7005;
+        o_sin = -16'sd14811;
+      end
+      10'd841: begin
+        o_cos = 16'sd7096;
+        o_sin = -16'sd14768;
+      end
+      10'd842: begin
+        o_cos = 16'sd7186;
+        o_sin = -16'sd14724;
+      end
+      10'd843: begin
+        o_cos = 16'sd7276;
+        o_sin = -16'sd14680;
+      end
+      10'd844: begin
+        o_cos = 16'sd7366;
+        o_sin = -16'sd14635;
+      end
+      10'd845: begin
+        o_cos = 16'sd7456;
+        o_sin = -16'sd14589;
+      end
+      10'd846: begin
+        o_cos = 16'sd7545;
+        o_sin = -16'sd14543;
+      end
+      10'd847: begin
+        o_cos = 16'sd7635;
+        o_sin = -16'sd14497;
+      end
+      10'd848: begin
+        o_cos = 16'sd7723;
+        o_sin = -16'sd14449;
+      end
+      10'd849: begin
+        o_cos = 16'sd7812;
+        o_sin = -16'sd14402;
+      end
+      10'd850: begin
+        o_cos = 16'sd7900;
+        o_sin = -16'sd14354;
+      end
+      10'd851: begin
+        o_cos = 16'sd7988;
+        o_sin = -16'sd14305;
+      end
+      10'd852: begin
+        o_cos = 16'sd8076;
+        o_sin = -16'sd14256;
+      end
+      10'd853: begin
+        o_cos = 16'sd8163;
+        o_sin = -16'sd14206;
+      end
+      10'd854: begin
+        o_cos = 16'sd8250;
+        o_sin = -16'sd14155;
+      end
+      10'd855: begin
+        o_cos = 16'sd8337;
+        o_sin = -16'sd14104;
+      end
+      10'd856: begin
+        o_cos = 16'sd8423;
+        o_sin = -16'sd14053;
+      end
+      10'd857: begin
+        o_cos = 16'sd8509;
+        o_sin = -16'sd14001;
+      end
+      10'd858: begin
+        o_cos = 16'sd8595;
+        o_sin = -16'sd13949;
+      end
+      10'd859: begin
+        o_cos = 16'sd8680;
+        o_sin = -16'sd13896;
+      end
+      10'd860: begin
+        o_cos = 16'sd8765;
+        o_sin = -16'sd13842;
+      end
+      10'd861: begin
+        o_cos = 16'sd8850;
+        o_sin = -16'sd13788;
+      end
+      10'd862: begin
+        o_cos = 16'sd8935;
+        o_sin = -16'sd13733;
+      end
+      10'd863: begin
+        o_cos = 16'sd9019;
+        o_sin = -16'sd13678;
+      end
+      10'd864: begin
+        o_cos = 16'sd9102;
+        o_sin = -16'sd13623;
+      end
+      10'd865: begin
+        o_cos = 16'sd9186;
+        o_sin = -16'sd13567;
+      end
+      10'd866: begin
+        o_cos = 16'sd9269;
+        o_sin = -16'sd13510;
+      end
+      10'd867: begin
+        o_cos = 16'sd9352;
+        o_sin = -16'sd13453;
+      end
+      10'd868: begin
+        o_cos = 16'sd9434;
+        o_sin = -16'sd13395;
+      end
+      10'd869: begin
+        o_cos = 16'sd9516;
+        o_sin = -16'sd13337;
+      end
+      10'd870: begin
+        o_cos = 16'sd9598;
+        o_sin = -16'sd13279;
+      end
+      10'd871: begin
+        o_cos = 16'sd9679;
+        o_sin = -16'sd13219;
+      end
+      10'd872: begin
+        o_cos = 16'sd9760;
+        o_sin = -16'sd13160;
+      end
+      10'd873: begin
+        o_cos = 16'sd9841;
+        o_sin = -16'sd13100;
+      end
+      10'd874: begin
+        o_cos = 16'sd9921;
+        o_sin = -16'sd13039;
+      end
+      10'd875: begin
+        o_cos = 16'sd10001;
+        o_sin = -16'sd12978;
+      end
+      10'd876: begin
+        o_cos = 16'sd10080;
+        o_sin = -16'sd12916;
+      end
+      10'd877: begin
+        o_cos = 16'sd10159;
+        o_sin = -16'sd12854;
+      end
+      10'd878: begin
+        o_cos = 16'sd10238;
+        o_sin = -16'sd12792;
+      end
+      10'd879: begin
+        o_cos = 16'sd10316;
+        o_sin = -16'sd12729;
+      end
+      10'd880: begin
+        o_cos = 16'sd10394;
+        o_sin = -16'sd12665;
+      end
+      10'd881: begin
+        o_cos = 16'sd10471;
+        o_sin = -16'sd12601;
+      end
+      10'd882: begin
+        o_cos = 16'sd10549;
+        o_sin = -16'sd12537;
+      end
+      10'd883: begin
+        o_cos = 16'sd10625;
+        o_sin = -16'sd12472;
+      end
+      10'd884: begin
+        o_cos = 16'sd10702;
+        o_sin = -16'sd12406;
+      end
+      10'd885: begin
+        o_cos = 16'sd10778;
+        o_sin = -16'sd12340;
+      end
+      10'd886: begin
+        o_cos = 16'sd10853;
+        o_sin = -16'sd12274;
+      end
+      10'd887: begin
+        o_cos = 16'sd10928;
+        o_sin = -16'sd12207;
+      end
+      10'd888: begin
+        o_cos = 16'sd11003;
+        o_sin = -16'sd12140;
+      end
+      10'd889: begin
+        o_cos = 16'sd11077;
+        o_sin = -16'sd12072;
+      end
+      10'd890: begin
+        o_cos = 16'sd11151;
+        o_sin = -16'sd12004;
+      end
+      10'd891: begin
+        o_cos = 16'sd11224;
+        o_sin = -16'sd11935;
+      end
+      10'd892: begin
+        o_cos = 16'sd11297;
+        o_sin = -16'sd11866;
+      end
+      10'd893: begin
+        o_cos = 16'sd11370;
+        o_sin = -16'sd11797;
+      end
+      10'd894: begin
+        o_cos = 16'sd11442;
+        o_sin = -16'sd11727;
+      end
+      10'd895: begin
+        o_cos = 16'sd11514;
+        o_sin = -16'sd11656;
+      end
+      10'd896: begin
+        o_cos = 16'sd11585;
+        o_sin = -16'sd11585;
+      end
+      10'd897: begin
+        o_cos = 16'sd11656;
+        o_sin = -16'sd11514;
+      end
+      10'd898: begin
+        o_cos = 16'sd11727;
+        o_sin = -16'sd11442;
+      end
+      10'd899: begin
+        o_cos = 16'sd11797;
+        o_sin = -16'sd11370;
+      end
+      10'd900: begin
+        o_cos = 16'sd11866;
+        o_sin = -16'sd11297;
+      end
+      10'd901: begin
+        o_cos = 16'sd11935;
+        o_sin = -16'sd11224;
+      end
+      10'd902: begin
+        o_cos = 16'sd12004;
+        o_sin = -16'sd11151;
+      end
+      10'd903: begin
+        o_cos = 16'sd12072;
+        o_sin = -16'sd11077;
+      end
+      10'd904: begin
+        o_cos = 16'sd12140;
+        o_sin = -16'sd11003;
+      end
+      10'd905: begin
+        o_cos = 16'sd12207;
+        o_sin = -16'sd10928;
+      end
+      10'd906: begin
+        o_cos = 16'sd12274;
+        o_sin = -16'sd10853;
+      end
+      10'd907: begin
+        o_cos = 16'sd12340;
+        o_sin = -16'sd10778;
+      end
+      10'd908: begin
+        o_cos = 16'sd12406;
+        o_sin = -16'sd10702;
+      end
+      10'd909: begin
+        o_cos = 16'sd12472;
+        o_sin = -16'sd10625;
+      end
+      10'd910: begin
+        o_cos = 16'sd12537;
+        o_sin = -16'sd10549;
+      end
+      10'd911: begin
+        o_cos = 16'sd12601;
+        o_sin = -16'sd10471;
+      end
+      10'd912: begin
+        o_cos = 16'sd12665;
+        o_sin = -16'sd10394;
+      end
+      10'd913: begin
+        o_cos = 16'sd12729;
+        o_sin = -16'sd10316;
+      end
+      10'd914: begin
+        o_cos = 16'sd12792;
+        o_sin = -16'sd10238;
+      end
+      10'd915: begin
+        o_cos = 16'sd12854;
+        o_sin = -16'sd10159;
+      end
+      10'd916: begin
+        o_cos = 16'sd12916;
+        o_sin = -16'sd10080;
+      end
+      10'd917: begin
+        o_cos = 16'sd12978;
+        o_sin = -16'sd10001;
+      end
+      10'd918: begin
+        o_cos = 16'sd13039;
+        o_sin = -16'sd9921;
+      end
+      10'd919: begin
+        o_cos = 16'sd13100;
+        o_sin = -16'sd9841;
+      end
+      10'd920: begin
+        o_cos = 16'sd13160;
+        o_sin = -16'sd9760;
+      end
+      10'd921: begin
+        o_cos = 16'sd13219;
+        o_sin = -16'sd9679;
+      end
+      10'd922: begin
+        o_cos = 16'sd13279;
+        o_sin = -16'sd9598;
+      end
+      10'd923: begin
+        o_cos = 16'sd13337;
+        o_sin = -16'sd9516;
+      end
+      10'd924: begin
+        o_cos = 16'sd13395;
+        o_sin = -16'sd9434;
+      end
+      10'd925: begin
+        o_cos = 16'sd13453;
+        o_sin = -16'sd9352;
+      end
+      10'd926: begin
+        o_cos = 16'sd13510;
+        o_sin = -16'sd9269;
+      end
+      10'd927: begin
+        o_cos = 16'sd13567;
+        o_sin = -16'sd9186;
+      end
+      10'd928: begin
+        o_cos = 16'sd13623;
+        o_sin = -16'sd9102;
+      end
+      10'd929: begin
+        o_cos = 16'sd13678;
+        o_sin = -16'sd9019;
+      end
+      10'd930: begin
+        o_cos = 16'sd13733;
+        o_sin = -16'sd8935;
+      end
+      10'd931: begin
+        o_cos = 16'sd13788;
+        o_sin = -16'sd8850;
+      end
+      10'd932: begin
+        o_cos = 16'sd13842;
+        o_sin = -16'sd8765;
+      end
+      10'd933: begin
+        o_cos = 16'sd13896;
+        o_sin = -16'sd8680;
+      end
+      10'd934: begin
+        o_cos = 16'sd13949;
+        o_sin = -16'sd8595;
+      end
+      10'd935: begin
+        o_cos = 16'sd14001;
+        o_sin = -16'sd8509;
+      end
+      10'd936: begin
+        o_cos = 16'sd14053;
+        o_sin = -16'sd8423;
+      end
+      10'd937: begin
+        o_cos = 16'sd14104;
+        o_sin = -16'sd8337;
+      end
+      10'd938: begin
+        o_cos = 16'sd14155;
+        o_sin = -16'sd8250;
+      end
+      10'd939: begin
+        o_cos = 16'sd14206;
+        o_sin = -16'sd8163;
+      end
+      10'd940: begin
+        o_cos = 16'sd14256;
+        o_sin = -16'sd8076;
+      end
+      10'd941: begin
+        o_cos = 16'sd14305;
+        o_sin = -16'sd7988;
+      end
+      10'd942: begin
+        o_cos = 16'sd14354;
+        o_sin = -16'sd7900;
+      end
+      10'd943: begin
+        o_cos = 16'sd14402;
+        o_sin = -16'sd7812;
+      end
+      10'd944: begin
+        o_cos = 16'sd14449;
+        o_sin = -16'sd7723;
+      end
+      10'd945: begin
+        o_cos = 16'sd14497;
+        o_sin = -16'sd7635;
+      end
+      10'd946: begin
+        o_cos = 16'sd14543;
+        o_sin = -16'sd7545;
+      end
+      10'd947: begin
+        o_cos = 16'sd14589;
+        o_sin = -16'sd7456;
+      end
+      10'd948: begin
+        o_cos = 16'sd14635;
+        o_sin = -16'sd7366;
+      end
+      10'd949: begin
+        o_cos = 16'sd14680;
+        o_sin = -16'sd7276;
+      end
+      10'd950: begin
+        o_cos = 16'sd14724;
+        o_sin = -16'sd7186;
+      end
+      10'd951: begin
+        o_cos = 16'sd14768;
+        o_sin = -16'sd7096;
+      end
+      10'd952: begin
+        o_cos = 16'sd14811;
+        o_sin = -16'sd7005;
+      end
+      10'd953: begin
+        o_cos = 16'sd14854;
+        o_sin = -16'sd6914;
+      end
+      10'd954: begin
+        o_cos = 16'sd14896;
+        o_sin = -16'sd6823;
+      end
+      10'd955: begin
+        o_cos = 16'sd14937;
+        o_sin = -16'sd6731;
+      end
+      10'd956: begin
+        o_cos = 16'sd14978;
+        o_sin = -16'sd6639;
+      end
+      10'd957: begin
+        o_cos = 16'sd15019;
+        o_sin = -16'sd6547;
+      end
+      10'd958: begin
+        o_cos = 16'sd15059;
+        o_sin = -16'sd6455;
+      end
+      10'd959: begin
+        o_cos = 16'sd15098;
+        o_sin = -16'sd6363;
+      end
+      10'd960: begin
+        o_cos = 16'sd15137;
+        o_sin = -16'sd6270;
+      end
+      10'd961: begin
+        o_cos = 16'sd15175;
+        o_sin = -16'sd6177;
+      end
+      10'd962: begin
+        o_cos = 16'sd15213;
+        o_sin = -16'sd6084;
+      end
+      10'd963: begin
+        o_cos = 16'sd15250;
+        o_sin = -16'sd5990;
+      end
+      10'd964: begin
+        o_cos = 16'sd15286;
+        o_sin = -16'sd5897;
+      end
+      10'd965: begin
+        o_cos = 16'sd15322;
+        o_sin = -16'sd5803;
+      end
+      10'd966: begin
+        o_cos = 16'sd15357;
+        o_sin = -16'sd5708;
+      end
+      10'd967: begin
+        o_cos = 16'sd15392;
+        o_sin = -16'sd5614;
+      end
+      10'd968: begin
+        o_cos = 16'sd15426;
+        o_sin = -16'sd5520;
+      end
+      10'd969: begin
+        o_cos = 16'sd15460;
+        o_sin = -16'sd5425;
+      end
+      10'd970: begin
+        o_cos = 16'sd15493;
+        o_sin = -16'sd5330;
+      end
+      10'd971: begin
+        o_cos = 16'sd15525;
+        o_sin = -16'sd5235;
+      end
+      10'd972: begin
+        o_cos = 16'sd15557;
+        o_sin = -16'sd5139;
+      end
+      10'd973: begin
+        o_cos = 16'sd15588;
+        o_sin = -16'sd5044;
+      end
+      10'd974: begin
+        o_cos = 16'sd15619;
+        o_sin = -16'sd4948;
+      end
+      10'd975: begin
+        o_cos = 16'sd15649;
+        o_sin = -16'sd4852;
+      end
+      10'd976: begin
+        o_cos = 16'sd15679;
+        o_sin = -16'sd4756;
+      end
+      10'd977: begin
+        o_cos = 16'sd15707;
+        o_sin = -16'sd4660;
+      end
+      10'd978: begin
+        o_cos = 16'sd15736;
+        o_sin = -16'sd4563;
+      end
+      10'd979: begin
+        o_cos = 16'sd15763;
+        o_sin = -16'sd4467;
+      end
+      10'd980: begin
+        o_cos = 16'sd15791;
+        o_sin = -16'sd4370;
+      end
+      10'd981: begin
+        o_cos = 16'sd15817;
+        o_sin = -16'sd4273;
+      end
+      10'd982: begin
+        o_cos = 16'sd15843;
+        o_sin = -16'sd4176;
+      end
+      10'd983: begin
+        o_cos = 16'sd15868;
+        o_sin = -16'sd4078;
+      end
+      10'd984: begin
+        o_cos = 16'sd15893;
+        o_sin = -16'sd3981;
+      end
+      10'd985: begin
+        o_cos = 16'sd15917;
+        o_sin = -16'sd3883;
+      end
+      10'd986: begin
+        o_cos = 16'sd15941;
+        o_sin = -16'sd3786;
+      end
+      10'd987: begin
+        o_cos = 16'sd15964;
+        o_sin = -16'sd3688;
+      end
+      10'd988: begin
+        o_cos = 16'sd15986;
+        o_sin = -16'sd3590;
+      end
+      10'd989: begin
+        o_cos = 16'sd16008;
+        o_sin = -16'sd3492;
+      end
+      10'd990: begin
+        o_cos = 16'sd16029;
+        o_sin = -16'sd3393;
+      end
+      10'd991: begin
+        o_cos = 16'sd16049;
+        o_sin = -16'sd3295;
+      end
+      10'd992: begin
+        o_cos = 16'sd16069;
+        o_sin = -16'sd3196;
+      end
+      10'd993: begin
+        o_cos = 16'sd16088;
+        o_sin = -16'sd3098;
+      end
+      10'd994: begin
+        o_cos = 16'sd16107;
+        o_sin = -16'sd2999;
+      end
+      10'd995: begin
+        o_cos = 16'sd16125;
+        o_sin = -16'sd2900;
+      end
+      10'd996: begin
+        o_cos = 16'sd16143;
+        o_sin = -16'sd2801;
+      end
+      10'd997: begin
+        o_cos = 16'sd16160;
+        o_sin = -16'sd2702;
+      end
+      10'd998: begin
+        o_cos = 16'sd16176;
+        o_sin = -16'sd2603;
+      end
+      10'd999: begin
+        o_cos = 16'sd16192;
+        o_sin = -16'sd2503;
+      end
+      10'd1000: begin
+        o_cos = 16'sd16207;
+        o_sin = -16'sd2404;
+      end
+      10'd1001: begin
+        o_cos = 16'sd16221;
+        o_sin = -16'sd2305;
+      end
+      10'd1002: begin
+        o_cos = 16'sd16235;
+        o_sin = -16'sd2205;
+      end
+      10'd1003: begin
+        o_cos = 16'sd16248;
+        o_sin = -16'sd2105;
+      end
+      10'd1004: begin
+        o_cos = 16'sd16261;
+        o_sin = -16'sd2006;
+      end
+      10'd1005: begin
+        o_cos = 16'sd16273;
+        o_sin = -16'sd1906;
+      end
+      10'd1006: begin
+        o_cos = 16'sd16284;
+        o_sin = -16'sd1806;
+      end
+      10'd1007: begin
+        o_cos = 16'sd16295;
+        o_sin = -16'sd1706;
+      end
+      10'd1008: begin
+        o_cos = 16'sd16305;
+        o_sin = -16'sd1606;
+      end
+      10'd1009: begin
+        o_cos = 16'sd16315;
+        o_sin = -16'sd1506;
+      end
+      10'd1010: begin
+        o_cos = 16'sd16324;
+        o_sin = -16'sd1406;
+      end
+      10'd1011: begin
+        o_cos = 16'sd16332;
+        o_sin = -16'sd1306;
+      end
+      10'd1012: begin
+        o_cos = 16'sd16340;
+        o_sin = -16'sd1205;
+      end
+      10'd1013: begin
+        o_cos = 16'sd16347;
+        o_sin = -16'sd1105;
+      end
+      10'd1014: begin
+        o_cos = 16'sd16353;
+        o_sin = -16'sd1005;
+      end
+      10'd1015: begin
+        o_cos = 16'sd16359;
+        o_sin = -16'sd904;
+      end
+      10'd1016: begin
+        o_cos = 16'sd16364;
+        o_sin = -16'sd804;
+      end
+      10'd1017: begin
+        o_cos = 16'sd16369;
+        o_sin = -16'sd704;
+      end
+      10'd1018: begin
+        o_cos = 16'sd16373;
+        o_sin = -16'sd603;
+      end
+      10'd1019: begin
+        o_cos = 16'sd16376;
+        o_sin = -16'sd503;
+      end
+      10'd1020: begin
+        o_cos = 16'sd16379;
+        o_sin = -16'sd402;
+      end
+      10'd1021: begin
+        o_cos = 16'sd16381;
+        o_sin = -16'sd302;
+      end
+      10'd1022: begin
+        o_cos = 16'sd16383;
+        o_sin = -16'sd201;
+      end
+      10'd1023: begin
+        o_cos = 16'sd16384;
+        o_sin = -16'sd101;
       end
     endcase
   end
