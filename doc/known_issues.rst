@@ -96,17 +96,21 @@ Placed detection curve                          The placed curve of ``acq_theory
                                                 a point), so use case 2 is missed with uniform placement too.
                                                 The verdicts of ``detect`` and ``acq_detect_short`` still use
                                                 the sharp triangle, so they look better than the design is
-Clock margin with the CW notch                  ``make synth-small`` meets 333 MHz with the notch in (worst
-                                                +44.9 ps, layout estimate +9 ps), but 17 endpoints of the
-                                                cascade keep less than 150 ps, 15 behind the shared
-                                                multipliers of the sections (``jsh_notch`` ``prod_r``),
-                                                register to register, and two at the detector's scaled input
-                                                power (``scaled_in_r``). The sample input synthesized alone
-                                                keeps +109.5 ps. The 18-bit section format needs 18 x 18
-                                                products for the gradient and the squares, more than the 18 x
-                                                16 that one stage may take, and one such multiplier
-                                                synthesized alone came out between 8 and 269 ps inside the
-                                                clock from run to run
+Clock with the CW notch                         ``make synth-large`` misses 333 MHz with the notch in, by 39.3
+                                                ps (ten endpoints, layout estimate 132 ps short) on the last
+                                                RTL and by 27.0 ps on the run before it, all in the cascade:
+                                                the shared multipliers of the sections (``jsh_notch``
+                                                ``prod_r``), register to register, and the detector's scaled
+                                                input power (``scaled_in_r``). ``make synth-small`` meets the
+                                                clock on the RTL before the last table change (worst +44.9
+                                                ps), with 17 endpoints of the cascade under 150 ps, and the
+                                                sample input synthesized alone keeps +109.5 ps. The 18-bit
+                                                section format needs 18 x 18 products for the gradient and the
+                                                squares, more than the 18 x 16 that one stage may take, and
+                                                one such multiplier synthesized alone came out between 8 and
+                                                269 ps inside the clock from run to run. Splitting each
+                                                product into two 18 x 9 halves that the next stage adds would
+                                                take the multipliers back within the rule
 ==============================================  ==============================================================
 
 Failing tests
