@@ -96,21 +96,23 @@ Placed detection curve                          The placed curve of ``acq_theory
                                                 a point), so use case 2 is missed with uniform placement too.
                                                 The verdicts of ``detect`` and ``acq_detect_short`` still use
                                                 the sharp triangle, so they look better than the design is
-Clock with the CW notch                         ``make synth-large`` misses 333 MHz with the notch in, by 39.3
-                                                ps (ten endpoints, layout estimate 132 ps short) on the last
-                                                RTL and by 27.0 ps on the run before it, all in the cascade:
-                                                the shared multipliers of the sections (``jsh_notch``
-                                                ``prod_r``), register to register, and the detector's scaled
-                                                input power (``scaled_in_r``). ``make synth-small`` meets the
-                                                clock on the RTL before the last table change (worst +44.9
-                                                ps), with 17 endpoints of the cascade under 150 ps, and the
-                                                sample input synthesized alone keeps +109.5 ps. The 18-bit
-                                                section format needs 18 x 18 products for the gradient and the
-                                                squares, more than the 18 x 16 that one stage may take, and
-                                                one such multiplier synthesized alone came out between 8 and
-                                                269 ps inside the clock from run to run. Splitting each
-                                                product into two 18 x 9 halves that the next stage adds would
-                                                take the multipliers back within the rule
+Clock with the CW notch                         ``make synth-large`` misses 333 MHz with the notch in by 27.0
+                                                ps (four endpoints, layout estimate +25 ps), all in the
+                                                cascade: the shared multipliers of the sections (``jsh_notch``
+                                                ``prod_r``), register to register, and the coefficient table
+                                                behind the frequency register. ``make synth-small`` meets the
+                                                clock on the same RTL (worst +44.9 ps, layout estimate +9 ps),
+                                                with 17 endpoints of the cascade under 150 ps, and the sample
+                                                input synthesized alone keeps +109.5 ps. A table of the whole
+                                                circle took the table paths away, but the multipliers then
+                                                missed by 39.3 ps in the large build and by 136.0 ps in the
+                                                small one, so it was dropped again. The 18-bit section format
+                                                needs 18 x 18 products for the gradient and the squares, more
+                                                than the 18 x 16 that one stage may take, and one such
+                                                multiplier synthesized alone came out between 8 and 269 ps
+                                                inside the clock from run to run. Splitting each product into
+                                                two 18 x 9 halves that the next stage adds would take the
+                                                multipliers back within the rule
 ==============================================  ==============================================================
 
 Failing tests
@@ -339,6 +341,14 @@ Gate-level tracking test                        ``make -C dv/gate track BUILD=sm
                                                 run on the netlists of the 150 ps round, nor on any large
                                                 netlist, for lack of time. ``reset_x`` passed on both netlists
                                                 of the 150 ps round and on the small one of the main line
+Layout of the sample input with the notch       ``make pnr-sample_in`` routed the sample input with the CW
+                                                notch (34,112 cells, setup slack +308.5 ps at the slow corner,
+                                                hold +64.4 and +28.5 ps, no DRC violation, and
+                                                ``syn/check_layout.py`` run by hand on its reports passes) on
+                                                the RTL before the last timing change, but the equivalence
+                                                check of the routed netlist ended undecided after its 1,800 s,
+                                                with 1,172 registers of the RTL side unmatched, so the target
+                                                fails. It was not run again on the last RTL for lack of time
 Notch flag of a late record                     The measurement unit keeps the notch flag of the last four
                                                 TICs of a band, by the low bits of the TIC number, so a
                                                 measurement record formed four TIC periods or more after its
