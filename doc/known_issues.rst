@@ -68,6 +68,23 @@ Use case 3, calibration residual                Missed at 1 bit, and at 2 bits o
                                                 on L2 in the script, and ``CAL_WINDOW`` of 80 ms (L1) or 40
                                                 ms (L2) raises it to 0.9. Runs not made: seeds 2 and 3 below
                                                 4 bits and on the large build
+Clock with the CW notch                         ``make synth-large`` misses 333 MHz with the notch in by 27.0
+                                                ps (four endpoints, layout estimate +25 ps), all in the
+                                                cascade: the shared multipliers of the sections (``jsh_notch``
+                                                ``prod_r``), register to register, and the coefficient table
+                                                behind the frequency register. ``make synth-small`` meets the
+                                                clock on the same RTL (worst +44.9 ps, layout estimate +9 ps),
+                                                with 17 endpoints of the cascade under 150 ps, and the sample
+                                                input synthesized alone keeps +109.5 ps. A table of the whole
+                                                circle took the table paths away, but the multipliers then
+                                                missed by 39.3 ps in the large build and by 136.0 ps in the
+                                                small one, so it was dropped again. The 18-bit section format
+                                                needs 18 x 18 products for the gradient and the squares, more
+                                                than the 18 x 16 that one stage may take, and one such
+                                                multiplier synthesized alone came out between 8 and 269 ps
+                                                inside the clock from run to run. Splitting each product into
+                                                two 18 x 9 halves that the next stage adds would take the
+                                                multipliers back within the rule
 ==============================================  ==============================================================
 
 Failing tests
@@ -326,4 +343,18 @@ Gate-level tracking test                        ``make -C dv/gate track BUILD=sm
                                                 run on the netlists of the 150 ps round, nor on any large
                                                 netlist, for lack of time. ``reset_x`` passed on both netlists
                                                 of the 150 ps round and on the small one of the main line
+Layout of the sample input with the notch       ``make pnr-sample_in`` routed the sample input with the CW
+                                                notch (34,112 cells, setup slack +308.5 ps at the slow corner,
+                                                hold +64.4 and +28.5 ps, no DRC violation, and
+                                                ``syn/check_layout.py`` run by hand on its reports passes) on
+                                                the RTL before the last timing change, but the equivalence
+                                                check of the routed netlist ended undecided after its 1,800 s,
+                                                with 1,172 registers of the RTL side unmatched, so the target
+                                                fails. It was not run again on the last RTL for lack of time
+Notch flag of a late record                     The measurement unit keeps the notch flag of the last four
+                                                TICs of a band, by the low bits of the TIC number, so a
+                                                measurement record formed four TIC periods or more after its
+                                                TIC would carry the flag of a later TIC. Records are formed
+                                                within a few hundred cycles of their latch, and a period is at
+                                                least 17 blocks
 ==============================================  ==============================================================

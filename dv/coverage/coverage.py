@@ -139,6 +139,7 @@ UNITS = [
     ("Common library", "rtl/common/*"),
     ("Sample input", "rtl/jsh_sample_*"),
     ("Sample input", "rtl/jsh_agc.sv"),
+    ("Sample input", "rtl/jsh_notch*"),
     ("Lane scheduler", "rtl/jsh_lane_sched.sv"),
     ("Lane scheduler", "rtl/jsh_sched_*"),
     ("Lane scheduler", "rtl/jsh_code_state_rom.sv"),
