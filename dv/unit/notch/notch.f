@@ -1,0 +1,10 @@
+rtl/jsh_pkg.sv
+rtl/common/jsh_sync.sv
+rtl/common/jsh_reset_handshake.sv
+rtl/common/jsh_async_fifo.sv
+rtl/common/jsh_ram_sp.sv
+rtl/macros/fakeram_256x64.sv
+rtl/jsh_sample_fmt.sv
+rtl/jsh_agc.sv
+rtl/jsh_sample_ring.sv
+rtl/jsh_sample_in.sv
