@@ -9,6 +9,8 @@ endclass
 typedef class jsh_cal_run;
 
 class jsh_band_model;
+  // Samples past a commit's sample, seen in IN_INDEX, after which the commit has surely taken effect
+  localparam int NOTCH_SETTLE_SAMPLES = 64;
   int band;
   jsh_cal_run cal;
 
@@ -38,6 +40,14 @@ class jsh_band_model;
   // Lower bound of the writer's sample index from the last IN_INDEX_LO read
   longint unsigned index_seen = 0;
 
+  // CW notch. The cascade runs only when a sample is read, because commits and calibration
+  // intervals become known here after the ADC monitor has added later samples.
+  jsh_notch_cascade notch = new();
+  byte unsigned notched[$];
+  bit notched_flag[$];
+  longint unsigned break_samples[$];
+  longint notch_open_at = -1;
+
   function new(int band);
     jsh_bias_table reset_table;
     this.band = band;
@@ -66,6 +76,90 @@ class jsh_band_model;
     code_i  = 4'((value_i - 1) / 2);
     code_q  = 4'((value_q - 1) / 2);
     samples.push_back({code_q, code_i});
+  endfunction
+
+  // Index of the next sample is the first after an input break (ADC reset)
+  function void mark_break();
+    break_samples.push_back(longint'(samples.size()));
+  endfunction
+
+  function bit first_after_break(longint unsigned n);
+    foreach (break_samples[k]) if (break_samples[k] == n) return 1;
+    return 0;
+  endfunction
+
+  // The interval of the last run that began at or before the sample, as the sequencer hands it over
+  function bit in_cal_interval(longint unsigned n);
+    bit covered = 0;
+    foreach (cal.intervals[k]) if (cal.intervals[k].s0 <= n) covered = (n < cal.intervals[k].finish);
+    return covered;
+  endfunction
+
+  function void run_notch(longint unsigned limit);
+    while (longint'(notched.size()) < limit) begin
+      longint unsigned n;
+      int out_re;
+      int out_im;
+      bit flag;
+      bit irq;
+      n = longint'(notched.size());
+      if (n >= longint'(samples.size())) begin
+        jsh_check::fail($sformatf("band %0d: notch asked for sample %0d of %0d", band, n, samples.size()));
+        return;
+      end
+      notch.process(n, int'($signed(samples[n][3:0])), int'($signed(samples[n][7:4])),
+                    first_after_break(n), in_cal_interval(n), out_re, out_im, flag, irq);
+      notched.push_back({4'(out_im), 4'(out_re)});
+      notched_flag.push_back(flag);
+    end
+  endfunction
+
+  function byte unsigned notched_sample(longint unsigned n);
+    run_notch(n + 1);
+    return notched[n];
+  endfunction
+
+  function bit notched_at(longint unsigned n);
+    run_notch(n + 1);
+    return notched_flag[n];
+  endfunction
+
+  // Notch register writes of the input window. A commit is judged from what the model knows of
+  // IN_INDEX: below the last read it is late, at or above the samples driven so far it is not.
+  // Anything between depends on the FIFO's timing, and the test must keep clear of it.
+  function void notch_write(bit [15:0] offset, bit [31:0] data);
+    if (offset >= REG_NOTCH_CTRL0 && offset < REG_NOTCH_CTRL0 + NOTCH_SECTIONS * NOTCH_SECTION_STRIDE) begin
+      int s;
+      s = int'((offset - REG_NOTCH_CTRL0) / NOTCH_SECTION_STRIDE);
+      case ((offset - REG_NOTCH_CTRL0) % NOTCH_SECTION_STRIDE)
+        0: notch.write_ctrl(s, data);
+        4: notch.write_freq(s, data);
+        default: ;
+      endcase
+      return;
+    end
+    case (offset)
+      REG_NOTCH_GAIN: notch.write_gain(data);
+      REG_NOTCH_AT_LO: notch.write_at_lo(data);
+      REG_NOTCH_AT_HI: notch.write_at_hi(data);
+      default: ;
+    endcase
+  endfunction
+
+  // The result of a NOTCH_COMMIT write: 0 accepted, 7 COMMIT_LATE, 4 BUSY, -1 undecidable
+  function int notch_judge();
+    longint unsigned at;
+    at = longint'(notch.at);
+    if (notch_open_at >= 0) begin
+      if (notch_open_at >= longint'(samples.size())) return 4;
+      if (notch_open_at + NOTCH_SETTLE_SAMPLES > longint'(index_seen)) return -1;
+      notch_open_at = -1;
+    end
+    if (at < index_seen) return 7;
+    if (at < samples.size()) return -1;
+    notch_open_at = longint'(at);
+    notch.accept();
+    return 0;
   endfunction
 
   function longint unsigned count();

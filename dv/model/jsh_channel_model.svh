@@ -319,7 +319,8 @@ class jsh_channel_model;
     carr_bias  = table_used.carr_bias[slot];
     raw_code   = {epoch[22:0], 9'(chip), code_frac};
     loop_mask  = 64'hFFFF_FFFF_FFFF_FFFF;
-    record.add(jsh_header(REC_MEAS, ch, REC_MEAS_WORDS, {3'b0, band}, band_model.tbgen),
+    record.add(jsh_header(REC_MEAS, ch, REC_MEAS_WORDS, {band_model.notched_at(next_sample), 2'b0, band},
+                          band_model.tbgen),
                JSH_HEADER_MASK);
     record.add(
         {32'(tic), 16'(loop.cn0), gen, 4'(slot), 2'(loop.state), loop.phase_lock, loop.code_lock},
@@ -493,7 +494,7 @@ class jsh_channel_model;
 
       // Correlate
       phase = int'(carr[31:26]);
-      s = int'(band_model.samples[next_sample]);
+      s = int'(band_model.notched_sample(next_sample));
       wi = wipe_i[phase][s];
       wq = wipe_q[phase][s];
       prompt = lfsr_p[6] ? -1 : 1;

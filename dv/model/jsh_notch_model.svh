@@ -144,6 +144,13 @@ class jsh_notch_section;
   endfunction
 endclass
 
+class jsh_notch_settings;
+  longint unsigned at;
+  bit [NOTCH_GAIN_W-1:0] gain;
+  bit [31:0] ctrl[NOTCH_SECTIONS];
+  bit [31:0] freq[NOTCH_SECTIONS];
+endclass
+
 class jsh_notch_cascade;
   jsh_notch_section sections[NOTCH_SECTIONS];
 
@@ -157,6 +164,7 @@ class jsh_notch_cascade;
   bit [31:0] pending_ctrl[NOTCH_SECTIONS];
   bit [31:0] pending_freq[NOTCH_SECTIONS];
   bit [NOTCH_GAIN_W-1:0] pending_gain;
+  jsh_notch_settings queued[$];
 
   // In force
   bit [NOTCH_GAIN_W-1:0] gain = NOTCH_GAIN_RESET;
@@ -180,6 +188,7 @@ class jsh_notch_cascade;
     gain = NOTCH_GAIN_RESET;
     at = 0;
     pending = 0;
+    queued.delete();
     saturated = 0;
     notched = 0;
     bypassed = 0;
@@ -212,16 +221,31 @@ class jsh_notch_cascade;
 
   // A commit judged against the band's index: 0 accepted, 1 late, 2 busy
   function int commit(longint unsigned index_now);
-    if (pending) return 2;
+    if (pending || queued.size() > 0) return 2;
     if (longint'(at) < index_now) return 1;
-    pending = 1;
-    pending_at = longint'(at);
-    pending_gain = staged_gain;
-    foreach (sections[s]) begin
-      pending_ctrl[s] = staged_ctrl[s];
-      pending_freq[s] = staged_freq[s];
-    end
+    accept();
     return 0;
+  endfunction
+
+  // An accepted commit, queued with a copy of the staged settings until the samples reach it
+  function void accept();
+    jsh_notch_settings settings = new();
+    settings.at = longint'(at);
+    settings.gain = staged_gain;
+    settings.ctrl = staged_ctrl;
+    settings.freq = staged_freq;
+    queued.push_back(settings);
+    if (!pending) install();
+  endfunction
+
+  function void install();
+    jsh_notch_settings settings;
+    settings = queued.pop_front();
+    pending = 1;
+    pending_at = settings.at;
+    pending_gain = settings.gain;
+    pending_ctrl = settings.ctrl;
+    pending_freq = settings.freq;
   endfunction
 
   function bit [31:0] status();
@@ -254,6 +278,7 @@ class jsh_notch_cascade;
       foreach (sections[s]) sections[s].load(pending_ctrl[s], pending_freq[s]);
       gain = pending_gain;
       pending = 0;
+      if (queued.size() > 0) install();
     end
     if (first_after_break) foreach (sections[s]) sections[s].clear();
     processed++;

@@ -88,6 +88,11 @@ class jsh_ref_model;
       };
       return;
     end
+    if (addr >= WIN_INPUT && addr < WIN_INPUT + NUM_BANDS * INPUT_BAND_STRIDE &&
+        (addr - WIN_INPUT) % INPUT_BAND_STRIDE == REG_NOTCH_COMMIT) begin
+      notch_commit(int'((addr - WIN_INPUT) / INPUT_BAND_STRIDE), resp);
+      return;
+    end
     if (resp != 2'b00) return;
 
     if (addr >= WIN_INPUT && addr < WIN_INPUT + NUM_BANDS * INPUT_BAND_STRIDE) begin
@@ -96,6 +101,8 @@ class jsh_ref_model;
       if (offset == REG_IN_CTRL) begin
         bands[band].width = int'(data[1:0]) + 1;
         bands[band].encoding = int'(data[3:2]);
+      end else begin
+        bands[band].notch_write(offset, data);
       end
     end else if (addr >= WIN_NCO && addr < WIN_NCO + NUM_BANDS * NCO_BAND_STRIDE) begin
       band   = int'((addr - WIN_NCO) / NCO_BAND_STRIDE);
@@ -164,6 +171,22 @@ class jsh_ref_model;
           default: ;
         endcase
       end
+    end
+  endfunction
+
+  // The model judges a notch commit on its own and checks the answer against it
+  int notch_results[$];
+
+  function void notch_commit(int band, bit [1:0] resp);
+    int result;
+    result = bands[band].notch_judge();
+    notch_results.push_back(result);
+    if (result < 0) begin
+      jsh_check::fail($sformatf("band %0d: notch commit at %0d too close to the sample index to judge",
+                                band, bands[band].notch.at));
+    end else if ((result == 0) != (resp == 2'b00)) begin
+      jsh_check::fail($sformatf("band %0d: notch commit at %0d answered %0d, the model has result %0d",
+                                band, bands[band].notch.at, resp, result));
     end
   endfunction
 

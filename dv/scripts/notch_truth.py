@@ -344,43 +344,47 @@ def convergence_job(job):
 
 
 def loss_job(job):
-    """C/N0 loss of a satellite through a fixed section at a distance from its carrier, no tone."""
+    """C/N0 loss of a satellite through a fixed section at a distance from its carrier, no tone.
+    Returns the loss at the section output y and after the requantization with the gain."""
     width, k, distance_hz, gain, seed, count = job
-    setting = SETTINGS[width]
-    noise = setting["noise"]
+    noise = SETTINGS[width]["noise"]
     rng = np.random.default_rng(seed)
     n = np.arange(count)
     carrier_hz = 1.0e6
-    sat = (carrier_hz, -20.0, 0.0)
     z_noise = noise * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
-    z_sat = satellite(n, sat, noise)
+    z_sat = satellite(n, (carrier_hz, -20.0, 0.0), noise)
     reference = np.conj(z_sat) / np.abs(z_sat)
     ctrl = ctrl_word(MODE_FIXED, k=k)
     freq = word_of_hz(carrier_hz + distance_hz)
     period = 20000
     blocks = count // period
 
-    def stream(z, notch):
-        codes = adc_codes(z, width, noise)
-        if notch:
-            out_re, out_im, _, _ = run_section(*codes, ctrl, freq, gain=gain)
-        else:
-            out_re, out_im = codes
+    def stream(z, point):
+        codes_re, codes_im = adc_codes(z, width, noise)
+        if point == "input":
+            return (2 * codes_re + 1) + 1j * (2 * codes_im + 1)
+        if point == "section":
+            section = Section()
+            section.load(ctrl, freq)
+            out = np.empty(count, dtype=complex)
+            for index, (c_re, c_im) in enumerate(zip(codes_re.tolist(), codes_im.tolist())):
+                y_re, y_im, _, _ = section.process((2 * c_re + 1) * 256, (2 * c_im + 1) * 256)
+                out[index] = complex(y_re, y_im)
+            return out
+        out_re, out_im, _, _ = run_section(codes_re, codes_im, ctrl, freq, gain=gain)
         return (2 * out_re + 1) + 1j * (2 * out_im + 1)
 
-    ratios = []
-    for notch in (False, True):
-        with_sat = stream(z_noise + z_sat, notch)
-        alone = stream(z_noise, notch)
+    ratio = {}
+    for point in ("input", "section", "output"):
+        with_sat = stream(z_noise + z_sat, point)
+        alone = stream(z_noise, point)
         signal = np.mean(((with_sat - alone) * reference)[: blocks * period].reshape(blocks, period).sum(axis=1))
         # Noise of a coherent period, from the noise-only stream against the code at many shifts
-        noise_corr = []
-        for shift in range(0, 511, 7):
-            shifted = np.roll(reference, shift * 40)
-            noise_corr.append((alone * shifted)[: blocks * period].reshape(blocks, period).sum(axis=1))
-        noise_var = np.var(np.concatenate(noise_corr))
-        ratios.append(abs(signal) ** 2 / noise_var)
-    return 10.0 * math.log10(ratios[0] / ratios[1])
+        noise_corr = [(alone * np.roll(reference, shift * 40))[: blocks * period].reshape(blocks, period).sum(axis=1)
+                      for shift in range(0, 511, 7)]
+        ratio[point] = abs(signal) ** 2 / np.var(np.concatenate(noise_corr))
+    return (10.0 * math.log10(ratio["input"] / ratio["section"]),
+            10.0 * math.log10(ratio["input"] / ratio["output"]))
 
 
 def figures(args):
@@ -428,14 +432,17 @@ def figures(args):
     print()
 
     print("C/N0 loss, K=5, section fixed at a distance from the carrier, no tone")
+    print("  (at the section output y, and after the requantization with the gain G)")
     distances = (0.0, 250.0e3, 562.5e3, 1125.0e3)
-    cases = [(width, 5, d, 256 if width == 4 else 512, args.seed + 300 + i, args.loss_samples)
-             for width in (4, 2) for i, d in enumerate(distances)]
+    cases = [(width, 5, d, gain, args.seed + 300 + i, args.loss_samples)
+             for width, gains in ((4, (256, 320)), (2, (512, 640))) for gain in gains
+             for i, d in enumerate(distances)]
     results = pool.map(loss_job, cases)
-    for (width, k, d, gain, _, _), loss in zip(cases, results):
+    for (width, k, d, gain, _, _), (at_section, at_output) in zip(cases, results):
         theory = theory_loss_db(d, k)
-        verdict = "meets" if abs(loss - theory) <= 0.5 else "MISSES"
-        print(f"  {width} bits G={gain} at {d / 1e3:7.1f} kHz: {loss:5.2f} dB, theory {theory:4.2f} dB: {verdict}")
+        verdict = "meets" if abs(at_output - theory) <= 0.5 else "MISSES"
+        print(f"  {width} bits at {d / 1e3:7.1f} kHz: y {at_section:5.2f} dB, G={gain} {at_output:5.2f} dB, "
+              f"theory {theory:4.2f} dB: {verdict}")
     pool.close()
 
 
@@ -517,7 +524,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--samples", type=int, default=4000)
-    parser.add_argument("--loss-samples", type=int, default=2_000_000)
+    parser.add_argument("--loss-samples", type=int, default=600_000)
     parser.add_argument("--out", default="notch_vectors.txt")
     args = parser.parse_args()
     if args.command == "figures":

@@ -105,7 +105,7 @@ class jsh_acq_agent;
     for (longint w = 0; w < (length + 7) / 8; w++) begin
       want = '0;
       for (int j = 0; j < 8; j++)
-        if (8 * w + j < length) want[8*j+:8] = env.model.bands[band].samples[start+8*w+j];
+        if (8 * w + j < length) want[8*j+:8] = env.model.bands[band].notched_sample(start+8*w+j);
       if (env.mem.read_word(snapshot_addr + 8 * w) != want && errors++ < 5)
         jsh_check::fail($sformatf("snapshot beat %0d is 0x%016h, expected 0x%016h", w,
                                   env.mem.read_word(snapshot_addr + 8 * w), want));
@@ -154,7 +154,7 @@ class jsh_acq_agent;
   function void run_model();
     byte unsigned snapshot[$];
     bit [31:0] words[NUM_SLOTS];
-    for (longint m = 0; m < length; m++) snapshot.push_back(env.model.bands[band].samples[start+m]);
+    for (longint m = 0; m < length; m++) snapshot.push_back(env.model.bands[band].notched_sample(start+m));
     foreach (words[i]) words[i] = env.model.bands[band].slot_carrier(i);
     model.front.rate = rate;
     model.front.shift = shift;
