@@ -18,6 +18,11 @@ class jsh_adc_driver;
   real sin_table[1024];
   real step;
 
+  // CW tones: amplitude against a noise sigma of one, and frequency in cycles per sample
+  real tone_amplitude[$];
+  real tone_rate[$];
+  real tone_phase[$];
+
   function new(virtual jsh_adc_if vif, int band, jsh_band_cfg cfg);
     this.vif  = vif;
     this.band = band;
@@ -35,6 +40,19 @@ class jsh_adc_driver;
     carr_phase.push_back(sat.carrier_cycles);
     code_phase.push_back(sat.code_chips);
     epochs.push_back(0);
+  endfunction
+
+  // A CW tone of a power in dB over the noise power per sample, at a frequency of the band
+  function void add_tone(real hz, real db);
+    tone_amplitude.push_back($sqrt(2.0 * (10.0 ** (db / 10.0))));
+    tone_rate.push_back(hz / cfg.rate_hz);
+    tone_phase.push_back(real'($urandom_range(999)) / 1000.0);
+  endfunction
+
+  function void remove_tones();
+    tone_amplitude.delete();
+    tone_rate.delete();
+    tone_phase.delete();
   endfunction
 
   // Quantizer step against a noise sigma of one
@@ -117,6 +135,13 @@ class jsh_adc_driver;
     radius = $sqrt(-2.0 * $ln(u1));
     x_i = radius * $cos(2.0 * 3.14159265358979323846 * u2);
     x_q = radius * $sin(2.0 * 3.14159265358979323846 * u2);
+
+    foreach (tone_amplitude[k]) begin
+      x_i += tone_amplitude[k] * $cos(2.0 * 3.14159265358979323846 * tone_phase[k]);
+      x_q += tone_amplitude[k] * $sin(2.0 * 3.14159265358979323846 * tone_phase[k]);
+      tone_phase[k] += tone_rate[k];
+      tone_phase[k] -= $floor(tone_phase[k]);
+    end
 
     t = real'(driven) / cfg.rate_hz;
     foreach (sats[k]) begin

@@ -460,7 +460,10 @@ module tb;
     wait_adc_side();
   endtask
 
+  // The format changes with the ADC paused, so no sample in flight is formatted twice
   task automatic start_adc(input int bits, input real sigma);
+    adc_enable = 1'b0;
+    repeat (400) @(posedge clk);
     width = bits;
     noise_sigma = sigma;
     reg_write(REG_IN_CTRL[7:0], 32'((1 << 2) | (bits - 1)));
