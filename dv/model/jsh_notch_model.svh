@@ -23,6 +23,11 @@ class jsh_notch_section;
   bit [31:0] pin = 0;
   bit [31:0] pout = 0;
 
+  // Counts for coverage
+  longint mode_samples[4] = '{0, 0, 0, 0};
+  int rises = 0;
+  int falls = 0;
+
   function new();
     if (!tables_ready) begin
       for (int i = 0; i < 1024; i++) begin
@@ -94,6 +99,7 @@ class jsh_notch_section;
     bit next_detect;
 
     rose = 0;
+    mode_samples[mode]++;
     if (mode == NOTCH_OFF) begin
       o_re = x_re;
       o_im = x_im;
@@ -131,6 +137,8 @@ class jsh_notch_section;
     if (count == (1 << l)) begin
       next_detect = (256 * sum_out) < (longint'(t) * sum_in);
       rose = next_detect && !detect;
+      if (rose) rises++;
+      if (detect && !next_detect) falls++;
       detect = next_detect;
       pin = 32'(sum_in >> l);
       pout = 32'(sum_out >> l);
@@ -173,6 +181,11 @@ class jsh_notch_cascade;
   bit bypassed = 0;
   int rises = 0;
   longint unsigned processed = 0;
+  longint bypassed_samples = 0;
+  longint notched_samples = 0;
+  int commits_taken = 0;
+  int commits_with_break = 0;
+  int commits_in_bypass = 0;
 
   function new();
     reset();
@@ -278,6 +291,9 @@ class jsh_notch_cascade;
       foreach (sections[s]) sections[s].load(pending_ctrl[s], pending_freq[s]);
       gain = pending_gain;
       pending = 0;
+      commits_taken++;
+      commits_with_break += first_after_break;
+      commits_in_bypass += in_cal;
       if (queued.size() > 0) install();
     end
     if (first_after_break) foreach (sections[s]) sections[s].clear();
@@ -287,7 +303,10 @@ class jsh_notch_cascade;
     out_re = c_re;
     out_im = c_im;
     out_notched = 0;
-    if (in_cal) return;
+    if (in_cal) begin
+      bypassed_samples++;
+      return;
+    end
 
     x_re = longint'(2 * c_re + 1) * 256;
     x_im = longint'(2 * c_im + 1) * 256;
@@ -301,6 +320,7 @@ class jsh_notch_cascade;
     end
     out_notched = notched;
     if (!notched) return;
+    notched_samples++;
 
     raw_re = (x_re * longint'(gain)) >>> 17;
     raw_im = (x_im * longint'(gain)) >>> 17;

@@ -9,6 +9,7 @@ package jsh_tb_pkg;
   `include "jsh_adc_agent.svh"
   `include "jsh_cal_frontend.svh"
   `include "jsh_coverage.svh"
+  `include "jsh_notch_coverage.svh"
   `include "jsh_axil_master.svh"
   `include "jsh_axi_mem.svh"
   `include "jsh_ring_reader.svh"
@@ -26,5 +27,6 @@ package jsh_tb_pkg;
   `include "tests/jsh_meander_tests.svh"
   `include "tests/jsh_acq_tests.svh"
   `include "tests/jsh_random_tests.svh"
+  `include "tests/jsh_notch_tests.svh"
   `include "tests/jsh_test_list.svh"
 endpackage

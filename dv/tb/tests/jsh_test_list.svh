@@ -119,6 +119,7 @@ function automatic jsh_test jsh_make_test(string name);
     default: begin
       jsh_test test = jsh_make_cal_test(name);
       if (test == null) test = jsh_make_acq_test(name);
+      if (test == null) test = jsh_make_notch_test(name);
       return test;
     end
   endcase

@@ -279,7 +279,7 @@ task automatic case_figures();
       tone(1, -200.0, TONE_B);
       stage(0, ctrl_of(NOTCH_ADAPTIVE, 5, (widths[b] == 4) ? 3 : 0), word_of(TONE_A + 0.015));
       stage(1, ctrl_of(NOTCH_OFF), 0);
-      stage_gain((widths[b] == 4) ? 256 : 512);
+      stage_gain((widths[b] == 4) ? 320 : 640);
       commit_ahead(200);
       wait_commit();
       clear_stream();

@@ -185,6 +185,7 @@ module tb;
   end
 
   // Reference model and the events it needs per sample
+  int commit_results[$];
   jsh_notch_cascade model = new();
   bit cal_have = 1'b0;
   longint unsigned cal_s0 = 0;
@@ -332,6 +333,7 @@ module tb;
     seen = rsp.refused ? int'(rsp.rdata[3:0]) : 0;
     if (code == 1) code = 7;
     if (code == 2) code = 4;
+    commit_results.push_back(code);
     if (seen != code || rsp.error)
       fail($sformatf("commit at %0d: result %0d (refused %0b), expected %0d", at, seen, rsp.refused,
                      code));
@@ -542,8 +544,9 @@ module tb;
     return 32'(mode | (k << 4) | (m << 8) | (int'(keep) << 16) | (l << 20) | (t << 24));
   endfunction
 
-  // Cases
+  // Cases and coverage
   `include "notch_cases.svh"
+  `include "jsh_notch_coverage.svh"
 
   initial begin
     for (int k = 0; k < 511; k++) code_sign[k] = jsh_math::ranging_chip(k);
@@ -558,6 +561,11 @@ module tb;
     repeat (400) @(posedge clk);
     check_registers("end");
     if (taps == 0) fail("no sample reached the tap");
+    begin
+      jsh_notch_coverage cov = new();
+      cov.sample_cascade(model, commit_results);
+      cov.report(test_name);
+    end
     if (errors != 0) begin
       $display("FAIL %s: %0d errors over %0d samples", test_name, errors, taps);
       $fatal(1);
