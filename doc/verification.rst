@@ -673,6 +673,111 @@ ADC cycle after it. The sample index afterwards must lie at most 16 samples
 below the count of samples driven before the reset, and never above it, and
 the snapshot taken afterwards is bit-exact.
 
+CW notch
+--------
+
+The notch model (``dv/model/jsh_notch_model.svh``) is written from the CW notch
+chapter alone. It checks itself against the NumPy fixed-point model of
+``dv/scripts/notch_truth.py`` on two exported vector files of 4,000 samples
+each, with commits, breaks, a calibration interval, detector rises and
+saturation (``notch_model``). In the top-level model the band's ring samples
+are the notched stream. The cascade runs only when a channel or a snapshot
+check reads a sample, so every commit and calibration interval that covers a
+sample is known by then. The model judges each ``NOTCH_COMMIT`` write from
+what it knows of ``IN_INDEX`` and checks the design's answer, and a test that
+commits too close to the index to judge fails.
+
+The unit testbench (``dv/unit/notch``) drives ``jsh_sample_in`` with
+synthesized noise and tones and compares every tapped sample and its notch
+flag with the model. With the ADC paused it compares ``NOTCH_W``,
+``NOTCH_PIN``, ``NOTCH_POUT``, ``NOTCH_STATUS``, ``NOTCH_SATURATED``, the
+staging registers and the interrupt pulses.
+
+=====================  ==========================================================================
+Test                   Stimulus and checks
+=====================  ==========================================================================
+``notch_passthrough``  Both sections off at 4 and 2 bits, and both in use inside a calibration
+                       interval: the band's stream unchanged
+``notch_fixed``        Two tones, two fixed sections, a new gain and pole at a second commit
+``notch_adapt``        Two tones, adaptive sections at 4 bits (M 3) and 2 bits (M 0, K 4 and 6)
+``notch_automatic``    A tone switched on, off and on again: detector rises and falls, the
+                       interrupt, the output equal to the input while clear; no tone at 2 bits
+``notch_convergence``  Starts at -0.45 to 0.3 of the sample rate from a 12 dB tone, K 4 and 5
+``notch_saturation``   G 4,095 and 64 on a 4-bit band with a tone
+``notch_commit``       Two commits in mid-stream, a late commit (COMMIT_LATE), a commit while one
+                       is pending (BUSY), staging writes while pending, K and L below their minimum
+``notch_bypass``       An interval whose end is set late, a commit inside an interval, and an
+                       interval ended by an ADC reset
+``notch_break``        Overruns of 60 and 200 samples and an ADC reset while both sections adapt
+``notch_core_reset``   A core reset in mid-traffic, with a read in the first cycle after it
+``notch_figures``      Suppression and convergence on the RTL (below)
+=====================  ==========================================================================
+
+All eleven pass on seed 1 with bit-exact streams (``dv/run_tests notch_``).
+The small variants of ``passthrough`` and ``commit`` were not run.
+
+The top-level tests (``jsh_notch_tests.svh``) put CW tones into band 0 and
+track six satellites through its cascade, with every record and dump against
+the model. Each checks the cascade's registers against the model at the end
+and that measurement records with and without the notch flag arrived.
+
+==========================  =====================================================================
+Test                        Stimulus and checks
+==========================  =====================================================================
+``notch_adaptive_4bit``     One tone 15 dB over the noise, adaptive section, 4 bits, G 320
+``notch_automatic_4bit``    Two tones, automatic sections
+``notch_adaptive_2bit``     Two tones, adaptive sections, 2 bits, G 640
+``notch_automatic_2bit``    One tone, automatic section
+``notch_slot_centre``       A tone on the centre of a tracked satellite's slot
+``notch_commit``            Settings changed in mid-traffic, a late commit and a commit while one
+                            is pending, both refused with their codes in ``REFUSAL``
+``notch_adc_reset``         An ADC reset in mid-run with a read of ``NOTCH_W`` in the first core
+                            cycle after it; channels stop with INPUT_LOST and restart
+``notch_core_reset``        The core reset test with the notch adapting, then the notch registers
+                            at their reset values
+``notch_cal``               A calibration run while the section adapts: the interval is bypassed,
+                            the tables match the model, and the cascade notches afterwards
+``notch_acq``               The tone of ``tone_clipped`` (13 dB over the baseband noise of a
+                            45 dB-Hz satellite's slot) with the section adapting before the
+                            capture: every satellite in its cell and no entry away from one
+==========================  =====================================================================
+
+The ten pass their checks on the small build, and ``notch_adaptive_4bit``,
+``notch_automatic_2bit``, ``notch_commit``, ``notch_adc_reset`` and
+``notch_core_reset`` on the large one (seed 1). Every top-level run of the
+merged design also fails an assertion of the acquisition capture for about
+2.5 us after the core reset, the release tests as well, so they are listed as
+known issues until that is fixed (Known issues).
+
+The figures below are those of the chapter's Figures section, at 20 MS/s with
+one section in use.
+
+=====================================  ================================  =======================================
+Figure                                 Result                            Measured by
+=====================================  ================================  =======================================
+Tone suppression, 4 bits               48.3 to 62.6 dB (10 to 20 dB)     ``make -C dv/unit/notch figures_truth``
+Tone suppression, 2 bits               47.2 to 64.7 dB                   ``make -C dv/unit/notch figures_truth``
+Convergence, start within 2.5 MHz      0.45 ms at most                   ``make -C dv/unit/notch figures_truth``
+Convergence, any start, K 4, 10 dB     13.7 ms at most                   ``make -C dv/unit/notch figures_truth``
+C/N0 loss, K 5, 4 bits, G 320          2.44 / 0.84 / 0.17 / 0.16 dB      ``make -C dv/unit/notch figures_truth``
+C/N0 loss, K 5, 2 bits, G 640          2.31 / 1.01 / 0.27 / 0.19 dB      ``make -C dv/unit/notch figures_truth``
+Convergence on the RTL, 12 dB tone     0.17 ms from 2.5 MHz (K 5),       ``make -C dv/unit/notch convergence``
+                                       1.94 ms from 9 MHz (K 4)
+=====================================  ================================  =======================================
+
+The C/N0 losses are at 0, 250, 562.5 and 1,125 kHz from the carrier, against
+theory values of 2.42, 0.78, 0.09 and 0.03 dB. At the section output y they
+are within 0.05 dB of theory at both widths, so the rest is the
+requantization. The same script shows the gains that the chapter warns
+against: G 256 loses 0.51 dB at 4 bits where theory says 2.42 dB, and G 512
+loses 28.1 dB at 2 bits. With a tone 20 dB over the noise, three of eight far
+starts hold on a clipping product of the tone (Known issues).
+
+The notch mutants (M46 to M48) are all killed (``python3 dv/mutants/mutants.py
+run M46 M47 M48``). M47, a reset value of the cascade, was killed by an
+assertion of ``jsh_notch`` while the testbench's own comparisons of
+``notch_commit`` passed.
+
 Invariants
 ----------
 

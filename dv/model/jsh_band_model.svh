@@ -47,6 +47,7 @@ class jsh_band_model;
   bit notched_flag[$];
   longint unsigned break_samples[$];
   longint notch_open_at = -1;
+  bit break_pending = 0;
 
   function new(int band);
     jsh_bias_table reset_table;
@@ -75,12 +76,20 @@ class jsh_band_model;
     value_q = jsh_math::decode(raw_q, width, encoding);
     code_i  = 4'((value_i - 1) / 2);
     code_q  = 4'((value_q - 1) / 2);
+    if (break_pending) mark_break();
+    break_pending = 0;
     samples.push_back({code_q, code_i});
   endfunction
 
   // Index of the next sample is the first after an input break (ADC reset)
   function void mark_break();
     break_samples.push_back(longint'(samples.size()));
+  endfunction
+
+  // The ADC monitor saw an ADC reset. Tests pop the samples it flushed before the driver runs
+  // again, so the next sample added is the first after the break.
+  function void adc_reset_seen();
+    break_pending = 1;
   endfunction
 
   function bit first_after_break(longint unsigned n);

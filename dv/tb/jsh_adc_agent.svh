@@ -233,6 +233,7 @@ class jsh_adc_monitor;
           count++;
         end
       end
+      if (vif.rst_n !== 1'b1 && !reset_before) model.bands[band].adc_reset_seen();
       reset_before = (vif.rst_n !== 1'b1);
     end
   endtask

@@ -22,12 +22,12 @@ class jsh_notch_host;
   endfunction
 
   // Frequency word of an IF of the band
-  function bit [31:0] host.freq_word(real hz);
+  function bit [31:0] freq_word(real hz);
     return jsh_frontend::word(jsh_frontend::wrap_unit(hz / env.cfg.bands[band].rate_hz));
   endfunction
 
   // IF of a slot of the band (slot numbers -7 to 6), as the ADC driver places its satellites
-  function real host.slot_hz(int slot);
+  function real slot_hz(int slot);
     return jsh_frontend::slot_if(band, slot) + env.cfg.bands[band].if_offset_hz;
   endfunction
 
@@ -48,6 +48,7 @@ class jsh_notch_host;
   // A commit well ahead of every sample driven so far; the model judges it too
   task commit_ahead(longint unsigned ahead);
     bit [1:0] resp;
+    longint unsigned at;
     at = env.monitor[band].count + ahead;
     write_at(at);
     env.bus.write(env.input_reg(band, REG_NOTCH_COMMIT), 32'h1, resp);
@@ -99,7 +100,7 @@ class jsh_notch_host;
     env.adc[band].enable = 1;
   endtask
 
-  function void cover(string name);
+  function void sample_coverage(string name);
     jsh_notch_coverage cov = new();
     cov.sample_cascade(env.model.bands[band].notch, env.model.notch_results);
     cov.report(name);
@@ -190,7 +191,7 @@ class jsh_test_notch_track extends jsh_notch_test;
     run_ms(tracking_ms);
     host.check_state("after tracking");
     expect_flagged_records();
-    host.cover(name);
+    host.sample_coverage(name);
   endtask
 endclass
 
@@ -218,7 +219,7 @@ class jsh_test_notch_slot_centre extends jsh_notch_test;
     run_ms(tracking_ms);
     host.check_state("tone on the slot centre");
     expect_flagged_records();
-    host.cover(name);
+    host.sample_coverage(name);
   endtask
 endclass
 
@@ -258,7 +259,7 @@ class jsh_test_notch_commit extends jsh_notch_test;
     run_ms(3.0);
     host.check_state("after the refusals");
     expect_flagged_records();
-    host.cover(name);
+    host.sample_coverage(name);
   endtask
 endclass
 
@@ -299,6 +300,7 @@ class jsh_test_notch_adc_reset extends jsh_notch_test;
     #(4us);
     index_now(band, index);
     if (index != env.monitor[band].count) jsh_check::fail("samples left in the FIFO before the reset");
+    env.model.bands[band].run_notch(index);
     @(posedge env.adc_vif[band].clk);
     env.adc_vif[band].rst_n <= 0;
     repeat (20) @(posedge env.adc_vif[band].clk);
@@ -310,7 +312,6 @@ class jsh_test_notch_adc_reset extends jsh_notch_test;
       jsh_check::fail($sformatf("NOTCH_W0 0x%08h right after the ADC reset, the model has 0x%08h",
                                 value, env.model.bands[band].notch.sections[0].w));
     #(3us);
-    env.model.bands[band].mark_break();
 
     adopt_error_stops(band, STOP_INPUT_LOST, from_sample);
     env.bus.read_ok(env.input_reg(band, REG_IN_STATUS), status);
@@ -325,7 +326,7 @@ class jsh_test_notch_adc_reset extends jsh_notch_test;
     run_ms(2.0);
     host.check_state("after the ADC reset");
     expect_flagged_records();
-    host.cover(name);
+    host.sample_coverage(name);
   endtask
 endclass
 
@@ -389,7 +390,95 @@ class jsh_test_notch_cal extends jsh_test_cal_run;
     notch = env.model.bands[0].notch;
     if (notch.bypassed_samples == 0) jsh_check::fail("no sample bypassed in the calibration interval");
     if (!notch.notched) jsh_check::fail("the cascade does not notch after the interval");
-    host.cover(name);
+    host.sample_coverage(name);
+  endtask
+endclass
+
+// The strong tone of the acquisition's tone_clipped case, 13 dB over the baseband noise of the
+// slot of a 45 dB-Hz satellite, with band 0's cascade adapting on it before the capture. Every
+// satellite must be found in its cell and no entry may lie away from a satellite.
+class jsh_test_notch_acq extends jsh_test_acq_search;
+  jsh_notch_host host;
+
+  function new(string name = "notch_acq");
+    super.new(name, "acq_slots.scn", 20.0e6, 4, 4, 1641, 44.0);
+    cfg.bands[0].quantizer_scale = 2.0;
+  endfunction
+
+  // Entries more than four cells or two rows from every satellite of their slot
+  function int wrong_entries();
+    jsh_sat sat;
+    longint unsigned driven_at_start;
+    real truth_cell;
+    real distance;
+    real rows;
+    bit near;
+    int wrong = 0;
+    driven_at_start = acq.start + env.adc[0].driven - env.monitor[0].count;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (!slot_mask[slot]) continue;
+      foreach (acq.model.lists[slot][e]) begin
+        near = 0;
+        foreach (env.scenario.sats[k]) begin
+          sat = env.scenario.sats[k];
+          if (sat.band != 0 || sat.slot + 7 != slot) continue;
+          truth_cell = -2.0 * env.adc[0].code_at(sat, driven_at_start) * 1024.0 / 511.0;
+          distance = real'(acq.model.lists[slot][e].code_cell) - truth_cell;
+          distance = distance - 2048.0 * $floor((distance + 1024.0) / 2048.0);
+          rows = (real'(acq.model.lists[slot][e].doppler) * 500.0 -
+                  env.adc[0].doppler_at(sat, driven_at_start)) / 500.0;
+          if (distance <= 4.0 && distance >= -4.0 && rows <= 2.0 && rows >= -2.0) near = 1;
+        end
+        if (!near) wrong++;
+      end
+    end
+    return wrong;
+  endfunction
+
+  task acq_body();
+    real hz;
+    int wrong;
+    host = new(this, 0);
+    hz = host.slot_hz(1) + 100.0e3;
+    env.adc[0].add_tone(hz, 13.0 - 10.0 * $log10(cfg.bands[0].rate_hz / 1.024e6));
+    host.stage(0, jsh_notch_host::ctrl_word(NOTCH_ADAPTIVE, 5, 0, 10), host.freq_word(hz + 150.0e3));
+    host.stage_gain(640);
+    host.commit_ahead(400);
+    run_ms(3.0);
+    host.check_state("before the capture");
+    super.acq_body();
+    wrong = wrong_entries();
+    $display("%0d entries away from every satellite", wrong);
+    if (wrong != 0) jsh_check::fail($sformatf("%0d wrong entries with the notch in use", wrong));
+  endtask
+endclass
+
+// An ADC reset aborts a calibration run while band 0's section adapts: the sequencer ends the
+// interval from the index, so the cascade notches again soon after the run
+class jsh_test_notch_cal_adc_reset extends jsh_test_cal_abort_adc_reset;
+  jsh_notch_host host;
+
+  function new(string name = "notch_cal_adc_reset");
+    super.new(name);
+    modelled = 1;
+  endfunction
+
+  task scenario_body();
+    jsh_notch_cascade notch;
+    real hz;
+    host = new(this, 0);
+    hz = host.slot_hz(-3) + 281.25e3;
+    env.adc[0].add_tone(hz, 12.0);
+    host.stage(0, jsh_notch_host::ctrl_word(NOTCH_ADAPTIVE, 5, 0, 10), host.freq_word(hz + 300.0e3));
+    host.stage_gain(640);
+    host.commit_ahead(2000);
+    super.scenario_body();
+    run_ms(1.0);
+    host.check_state("after the aborted run");
+    notch = env.model.bands[0].notch;
+    if (notch.bypassed_samples == 0) jsh_check::fail("no sample bypassed in the calibration interval");
+    if (!notch.notched) jsh_check::fail("the cascade does not notch after the aborted run");
+    host.sample_coverage(name);
   endtask
 endclass
 
@@ -421,6 +510,14 @@ function automatic jsh_test jsh_make_notch_test(string name);
     end
     "notch_adc_reset": begin
       jsh_test_notch_adc_reset test = new();
+      return test;
+    end
+    "notch_acq": begin
+      jsh_test_notch_acq test = new();
+      return test;
+    end
+    "notch_cal_adc_reset": begin
+      jsh_test_notch_cal_adc_reset test = new();
       return test;
     end
     "notch_cal": begin

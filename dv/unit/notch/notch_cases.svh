@@ -50,7 +50,7 @@ task automatic case_fixed();
   if (taps_notched < 11000) fail($sformatf("only %0d samples notched", taps_notched));
 endtask
 
-task automatic case_adaptive();
+task automatic case_adapt();
   start_adc(4, 3.0);
   tone(0, 15.0, TONE_A);
   tone(1, 12.0, TONE_B);
@@ -125,9 +125,9 @@ task automatic case_convergence();
     run_samples((ks[j] == 4) ? 60000 : 20000);
     record_stream = 1'b0;
     settled = settle_samples(word_of(TONE_A));
-    $display("convergence from %+.3f of the rate, K=%0d: %0d samples (%.3f ms at 20 MS/s)",
+    $display("convergence from %.3f of the rate, K=%0d: %0d samples (%.3f ms at 20 MS/s)",
              starts[j], ks[j], settled, real'(settled) / 20.0e3);
-    if (settled < 0) fail($sformatf("no convergence from %+.3f", starts[j]));
+    if (settled < 0) fail($sformatf("no convergence from %.3f", starts[j]));
     pause_and_check($sformatf("start %0d", j));
   end
 endtask
@@ -301,7 +301,7 @@ task automatic run_case(input string name);
   case (name)
     "passthrough": case_passthrough();
     "fixed": case_fixed();
-    "adaptive": case_adaptive();
+    "adapt": case_adapt();
     "automatic": case_automatic();
     "convergence": begin
       watchdog_cycles = 8_000_000;
