@@ -713,8 +713,12 @@ Test                   Stimulus and checks
 ``notch_figures``      Suppression and convergence on the RTL (below)
 =====================  ==========================================================================
 
-All eleven pass on seed 1 with bit-exact streams (``dv/run_tests notch_``).
-The small variants of ``passthrough`` and ``commit`` were not run.
+Every case passes on seed 1 with bit-exact streams, and the first nine also
+in the Verilator build of the testbench. On those nine runs Verilator counted
+159 of 159 lines and 58 of 60 branches of ``jsh_notch`` and 136 of 137 lines
+and 50 of 52 branches of ``jsh_notch_cascade``. ``make coverage`` does not
+build this testbench yet, so the figures were taken by hand with its reader
+and exclusions.
 
 The top-level tests (``jsh_notch_tests.svh``) put CW tones into band 0 and
 track six satellites through its cascade, with every record and dump against

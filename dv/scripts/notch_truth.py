@@ -4,7 +4,6 @@
 import argparse
 import math
 import multiprocessing
-import os
 import sys
 
 import numpy as np
@@ -390,7 +389,7 @@ def loss_job(job):
 def figures(args):
     jobs = max(1, args.jobs)
     pool = multiprocessing.Pool(jobs)
-    print("CW notch figures at 20 MS/s, one section in use (make -C dv/unit/notch figures)")
+    print("CW notch figures at 20 MS/s, one section in use (make -C dv/unit/notch figures_truth)")
     print()
 
     print("Tone suppression (line at the section input over output, 1.5 ms after a start 300 kHz off)")
@@ -463,6 +462,18 @@ def theory(args):
         exact = 2.0 * math.pi * w / WORD
         worst = max(worst, abs(math.atan2(a_im, a_re) - math.atan2(math.sin(exact), math.cos(exact))))
     print(f"  coefficient angle error over 4,100 words: at most {worst:.2e} rad")
+
+    # The fixed-point section against the float recursion with the exact coefficient
+    rng = np.random.default_rng(args.seed)
+    codes_re, codes_im = jammed(rng, 20000, 4, 3.0, [(1.37e6, 15.0)])
+    x = ((2 * codes_re + 1) + 1j * (2 * codes_im + 1)).astype(complex)
+    w = word_of_hz(1.37e6)
+    section = Section()
+    section.load(ctrl_word(MODE_FIXED, k=5), w)
+    y = np.array([complex(*section.process(int(re) * 256, int(im) * 256)[:2])
+                  for re, im in zip((2 * codes_re + 1).tolist(), (2 * codes_im + 1).tolist())]) / 256.0
+    error = np.max(np.abs(y - float_section(x, w, 5)))
+    print(f"  fixed-point section against the float one, 20,000 samples at 4 bits: at most {error:.3f} v")
 
 
 # Vector export for the SystemVerilog model's self-test and the unit testbench
