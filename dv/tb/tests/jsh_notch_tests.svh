@@ -454,17 +454,20 @@ class jsh_test_notch_acq extends jsh_test_acq_search;
 endclass
 
 // An ADC reset aborts a calibration run while band 0's section adapts: the sequencer ends the
-// interval from the index, so the cascade notches again soon after the run
+// interval from the index, so the cascade notches again soon after the run. The abort tests
+// leave the run out of the model, so the interval is handed to it from CAL_S0 and CAL_END.
 class jsh_test_notch_cal_adc_reset extends jsh_test_cal_abort_adc_reset;
   jsh_notch_host host;
 
   function new(string name = "notch_cal_adc_reset");
     super.new(name);
-    modelled = 1;
   endfunction
 
   task scenario_body();
     jsh_notch_cascade notch;
+    jsh_cal_interval interval;
+    longint unsigned s0;
+    longint unsigned finish;
     real hz;
     host = new(this, 0);
     hz = host.slot_hz(-3) + 281.25e3;
@@ -473,6 +476,17 @@ class jsh_test_notch_cal_adc_reset extends jsh_test_cal_abort_adc_reset;
     host.stage_gain(640);
     host.commit_ahead(2000);
     super.scenario_body();
+
+    read64(jsh_cal_regs::s0_lo(0), s0);
+    read64(jsh_cal_regs::end_lo(0), finish);
+    $display("aborted run: S0 %0d, end %0d", s0, finish);
+    if (env.model.bands[0].cal.intervals.size() != 0)
+      jsh_check::fail("the model already holds an interval of the aborted run");
+    interval = new();
+    interval.s0 = s0;
+    interval.finish = finish;
+    env.model.bands[0].cal.intervals.push_back(interval);
+
     run_ms(1.0);
     host.check_state("after the aborted run");
     notch = env.model.bands[0].notch;
