@@ -130,12 +130,6 @@ Item                                            Reason
                                                 may cover. It passes
 ``top_cal_run_small_seed2`` and ``_seed3``,     Use case 3 on seeds 2 and 3 (above)
 ``top_cal_width4_small_seed2`` and ``_seed3``
-``top_notch_*``                                 Every top-level run of the design with the notch fails the
-                                                capture's assertion ``a_tap_compare`` in each cycle of the
-                                                first 2.5 us after the core reset, the release tests as well.
-                                                Their own checks pass: records and dumps match the model and
-                                                the notch registers match it at the end. They are listed as
-                                                known issues until the design is fixed
 ==============================================  ==============================================================
 
 Weaknesses
@@ -337,13 +331,15 @@ Notch start far from a tone that clips the ADC  A tone 20 dB over the noise clip
                                                 (2 bits) and never reached the tone in 25 ms (``make -C
                                                 dv/unit/notch figures_truth``). The chapter's target holds
                                                 only for a 10 dB tone
-Notch figures on the RTL                        The C/N0 loss is measured only on the NumPy model of the
-                                                chapter's arithmetic, which the unit tests show bit-exact
-                                                with the RTL. ``notch_figures`` measures suppression at the
-                                                requantized tap and convergence on the RTL
-Notch coverage of lines and branches            ``make coverage`` has no build of the notch testbench yet.
-                                                The new modules were measured by hand under Verilator on the
-                                                unit cases (verification plan)
+Notch figures on the RTL                        The C/N0 loss and the suppression at the section output are
+                                                measured only on the NumPy model of the chapter's arithmetic,
+                                                which the unit tests show bit-exact with the RTL. The tap
+                                                shows the suppression after the requantization only, 29.9 dB
+                                                at 2 bits with a 20 dB tone (``notch_figures``)
+Notch coverage of lines and branches            ``make coverage`` counts the notch files in the sample input
+                                                unit, but runs only the sample input testbench and the
+                                                top-level runs on them, not the notch testbench. Its cases
+                                                were measured by hand under Verilator (verification plan)
 Two detector rises on one sample                The chapter does not say whether ``o_notch_irq`` pulses once
                                                 or twice when both sections' detectors rise on one sample.
                                                 The unit testbench accepts a count between the samples with

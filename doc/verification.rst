@@ -717,8 +717,8 @@ Every case passes on seed 1 with bit-exact streams, and the first nine also
 in the Verilator build of the testbench. On those nine runs Verilator counted
 159 of 159 lines and 58 of 60 branches of ``jsh_notch`` and 136 of 137 lines
 and 50 of 52 branches of ``jsh_notch_cascade``. ``make coverage`` does not
-build this testbench yet, so the figures were taken by hand with its reader
-and exclusions.
+run this testbench yet, so the figures were taken by hand with its reader and
+exclusions, on the design before its last restructuring of the section.
 
 The top-level tests (``jsh_notch_tests.svh``) put CW tones into band 0 and
 track six satellites through its cascade, with every record and dump against
@@ -746,12 +746,16 @@ Test                        Stimulus and checks
                             capture: every satellite in its cell and no entry away from one
 ==========================  =====================================================================
 
-The ten pass their checks on the small build, and ``notch_adaptive_4bit``,
-``notch_automatic_2bit``, ``notch_commit``, ``notch_adc_reset`` and
-``notch_core_reset`` on the large one (seed 1). Every top-level run of the
-merged design also fails an assertion of the acquisition capture for about
-2.5 us after the core reset, the release tests as well, so they are listed as
-known issues until that is fixed (Known issues).
+``notch_cal_adc_reset`` aborts a calibration run by an ADC reset while the
+section adapts. The abort tests leave the run out of the model, so the test
+hands the model the interval from ``CAL_S0`` and ``CAL_END``, and the cascade's
+registers must then match it after the run.
+
+All eleven pass on the small build (``dv/run_tests top_notch_``), with every
+record and dump bit-exact. The large build runs the first nine. In
+``notch_acq`` every satellite was found in its cell with no entry away from a
+satellite, and the section sat 1.5 kHz from the tone at the capture. The same
+search without the notch was not run at the top level.
 
 The figures below are those of the chapter's Figures section, at 20 MS/s with
 one section in use.
@@ -767,6 +771,8 @@ C/N0 loss, K 5, 4 bits, G 320          2.44 / 0.84 / 0.17 / 0.16 dB      ``make 
 C/N0 loss, K 5, 2 bits, G 640          2.31 / 1.01 / 0.27 / 0.19 dB      ``make -C dv/unit/notch figures_truth``
 Convergence on the RTL, 12 dB tone     0.17 ms from 2.5 MHz (K 5),       ``make -C dv/unit/notch convergence``
                                        1.94 ms from 9 MHz (K 4)
+Suppression at the requantized tap     49.6 / 50.2 dB at 4 bits, 42.2 /  ``make -C dv/unit/notch figures``
+on the RTL, 10 / 20 dB tones           29.9 dB at 2 bits
 =====================================  ================================  =======================================
 
 The C/N0 losses are at 0, 250, 562.5 and 1,125 kHz from the carrier, against
@@ -775,7 +781,11 @@ are within 0.05 dB of theory at both widths, so the rest is the
 requantization. The same script shows the gains that the chapter warns
 against: G 256 loses 0.51 dB at 4 bits where theory says 2.42 dB, and G 512
 loses 28.1 dB at 2 bits. With a tone 20 dB over the noise, three of eight far
-starts hold on a clipping product of the tone (Known issues).
+starts hold on a clipping product of the tone (Known issues). The tap shows
+the suppression only after the requantization, which at 2 bits and a 20 dB
+tone leaves 29.9 dB, so ``notch_figures`` reports it without judging it. It
+judges the convergence against 2 ms, and ``notch_convergence`` judges its
+starts against 2 ms within 2.5 MHz and 20 ms beyond.
 
 The notch mutants (M46 to M48) are all killed (``python3 dv/mutants/mutants.py
 run M46 M47 M48``). M47, a reset value of the cascade, was killed by an

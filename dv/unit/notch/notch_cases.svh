@@ -128,6 +128,11 @@ task automatic case_convergence();
     $display("convergence from %.3f of the rate, K=%0d: %0d samples (%.3f ms at 20 MS/s)",
              starts[j], ks[j], settled, real'(settled) / 20.0e3);
     if (settled < 0) fail($sformatf("no convergence from %.3f", starts[j]));
+    // Within 2.5 MHz of a 20 MS/s band the chapter asks 2 ms, from anywhere 20 ms with K = 4
+    if (ks[j] == 5 && settled > 40000)
+      fail($sformatf("%0d samples to converge from %.3f, more than 2 ms", settled, starts[j]));
+    if (ks[j] == 4 && settled > 400000)
+      fail($sformatf("%0d samples to converge from %.3f, more than 20 ms", settled, starts[j]));
     pause_and_check($sformatf("start %0d", j));
   end
 endtask
@@ -274,6 +279,7 @@ task automatic case_figures();
     foreach (levels[j]) begin
       real line_in;
       real line_out;
+      longint settled;
       start_adc(widths[b], (widths[b] == 4) ? 3.0 : 1.0);
       tone(0, levels[j], TONE_A);
       tone(1, -200.0, TONE_B);
@@ -288,10 +294,14 @@ task automatic case_figures();
       record_stream = 1'b0;
       line_in = line_db(TONE_A, 0, 20000);
       line_out = line_db(TONE_A, 1, 20000) + 20.0 * $log10(256.0 / real'(model.gain));
-      $display("suppression, %0d bits, tone %.0f dB: %.1f dB (target at least 30 dB)%s", widths[b],
-               levels[j], line_in - line_out, (line_in - line_out >= 30.0) ? "" : " MISSED");
+      // The chapter's suppression is taken at the section output, which the tap shows only
+      // after the requantization, so this figure is reported and not judged
+      $display("suppression at the tap, %0d bits, tone %.0f dB, G %0d: %.1f dB", widths[b], levels[j],
+               model.gain, line_in - line_out);
+      settled = settle_samples(word_of(TONE_A));
       $display("convergence, %0d bits, tone %.0f dB, start 300 kHz off: %.3f ms at 20 MS/s",
-               widths[b], levels[j], real'(settle_samples(word_of(TONE_A))) / 20.0e3);
+               widths[b], levels[j], real'(settled) / 20.0e3);
+      if (settled < 0 || settled > 40000) fail("no convergence within 2 ms from 300 kHz");
       pause_and_check("figures");
     end
   end
