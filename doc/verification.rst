@@ -713,12 +713,13 @@ Test                   Stimulus and checks
 ``notch_figures``      Suppression and convergence on the RTL (below)
 =====================  ==========================================================================
 
-Every case passes on seed 1 with bit-exact streams, and the first nine also
-in the Verilator build of the testbench. On those nine runs Verilator counted
-159 of 159 lines and 58 of 60 branches of ``jsh_notch`` and 136 of 137 lines
+Every case passes on seed 1 with bit-exact streams, and all but
+``convergence`` and ``figures`` also in the Verilator build of the testbench.
+On those nine runs Verilator counted
+154 of 154 lines and 58 of 60 branches of ``jsh_notch`` and 144 of 145 lines
 and 50 of 52 branches of ``jsh_notch_cascade``. ``make coverage`` does not
 run this testbench yet, so the figures were taken by hand with its reader and
-exclusions, on the design before its last restructuring of the section.
+exclusions.
 
 The top-level tests (``jsh_notch_tests.svh``) put CW tones into band 0 and
 track six satellites through its cascade, with every record and dump against
@@ -751,8 +752,8 @@ section adapts. The abort tests leave the run out of the model, so the test
 hands the model the interval from ``CAL_S0`` and ``CAL_END``, and the cascade's
 registers must then match it after the run.
 
-All eleven pass on the small build (``dv/run_tests top_notch_``), with every
-record and dump bit-exact. The large build runs the first nine. In
+All eleven pass on the small build and the first nine on the large one
+(``dv/run_tests top_notch_``, seed 1), with every record and dump bit-exact. In
 ``notch_acq`` every satellite was found in its cell with no entry away from a
 satellite, and the section sat 1.5 kHz from the tone at the capture. The same
 search without the notch was not run at the top level.
