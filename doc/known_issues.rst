@@ -357,4 +357,24 @@ Notch flag of a late record                     The measurement unit keeps the n
                                                 TIC would carry the flag of a later TIC. Records are formed
                                                 within a few hundred cycles of their latch, and a period is at
                                                 least 17 blocks
+Notch start far from a tone that clips the ADC  A tone 20 dB over the noise clips a 4-bit or 2-bit ADC, and
+                                                its clipping products are lines too. From three of eight far
+                                                starts with K = 4 the section settled on the third-order
+                                                product at -3f (4 bits) or the fifth-order one aliased from 5f
+                                                (2 bits) and never reached the tone in 25 ms (``make -C
+                                                dv/unit/notch figures_truth``). The chapter's target holds
+                                                only for a 10 dB tone
+Notch figures on the RTL                        The C/N0 loss and the suppression at the section output are
+                                                measured only on the NumPy model of the chapter's arithmetic,
+                                                which the unit tests show bit-exact with the RTL. The tap
+                                                shows the suppression after the requantization only, 29.9 dB
+                                                at 2 bits with a 20 dB tone (``notch_figures``)
+Notch coverage of lines and branches            ``make coverage`` counts the notch files in the sample input
+                                                unit, but runs only the sample input testbench and the
+                                                top-level runs on them, not the notch testbench. Its cases
+                                                were measured by hand under Verilator (verification plan)
+Two detector rises on one sample                The chapter does not say whether ``o_notch_irq`` pulses once
+                                                or twice when both sections' detectors rise on one sample.
+                                                The unit testbench accepts a count between the samples with
+                                                a rise and the rises
 ==============================================  ==============================================================
