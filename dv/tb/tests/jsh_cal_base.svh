@@ -112,7 +112,25 @@ virtual class jsh_cal_test extends jsh_error_test;
     outcome = int'(value[7:4]);
   endtask
 
-  // Events of the sequencer that the model takes from the design: stops, later batches, commit
+  // Stop records of reserved channels, oldest first, until the model has closed the window
+  longint unsigned stop_samples[NUM_CHANNELS][$];
+  int stop_reasons[NUM_CHANNELS][$];
+
+  function void collect_stops(jsh_record taken[$]);
+    int ch;
+    foreach (taken[k]) begin
+      if (taken[k].rtype() != REC_STATUS || taken[k].words.size() < 2) continue;
+      if (taken[k].words[0][40+REC_FLAG_START]) continue;
+      ch = taken[k].channel();
+      if (ch >= NUM_CHANNELS) continue;
+      stop_samples[ch].push_back(taken[k].words[1][47:0]);
+      stop_reasons[ch].push_back(int'(taken[k].words[1][63:60]));
+    end
+  endfunction
+
+  // Events of the sequencer that the model takes from the design: stops, later batches, commit.
+  // A later batch restarts the channels a few cycles after they went idle, far inside one
+  // poll, so with status records on the stop block comes from the channel's stop record.
   task cal_events(int band);
     jsh_cal_run run = env.model.bands[band].cal;
     jsh_channel_model channel;
@@ -121,6 +139,8 @@ virtual class jsh_cal_test extends jsh_error_test;
     longint unsigned block;
     longint unsigned lowest;
     longint unsigned highest;
+    int reason;
+    int ch;
     bit stopped;
 
     if (!run.running) return;
@@ -132,31 +152,41 @@ virtual class jsh_cal_test extends jsh_error_test;
 
     stopped = 1;
     for (int m = 0; m < run.batch_size; m++) begin
-      channel = env.model.channels[run.base+m];
+      ch = run.base + m;
+      channel = env.model.channels[ch];
       if (!channel.running || channel.stop_pending) continue;
       stopped = 0;
       if (channel.cal_window == null || !channel.cal_window.closed) continue;
-      env.bus.read_ok(chan_reg(run.base + m, REG_CH_STATE), state);
-      if (state[1:0] == CH_ACTIVE || state[15:8] != channel.gen) continue;
-      read64(chan_reg(run.base + m, REG_CH_BLOCK_LO), block);
-      block = block & ((longint'(1) << BLOCK_W) - 1);
+      if (cfg.status_records) begin
+        if (stop_samples[ch].size() == 0) continue;
+        block = stop_samples[ch].pop_front() >> BLOCK_SHIFT;
+        reason = stop_reasons[ch].pop_front();
+      end else begin
+        env.bus.read_ok(chan_reg(ch, REG_CH_STATE), state);
+        if (state[1:0] == CH_ACTIVE || state[15:8] != channel.gen) continue;
+        read64(chan_reg(ch, REG_CH_BLOCK_LO), block);
+        block = block & ((longint'(1) << BLOCK_W) - 1);
+        reason = int'(state[7:4]);
+      end
       // After the closing dump, and at most one block past the writer now
       lowest = (channel.cal_window.close_sample >> BLOCK_SHIFT) + 1;
       env.writer_block(band, highest);
       highest++;
       if (block < lowest || block > highest)
         jsh_check::fail($sformatf("calibration channel %0d stopped at block %0d, outside %0d to %0d",
-                                  run.base + m, block, lowest, highest));
-      if (state[7:4] != STOP_CAL_DONE)
-        jsh_check::fail($sformatf("calibration channel %0d stopped with reason %0d", run.base + m,
-                                  state[7:4]));
+                                  ch, block, lowest, highest));
+      if (reason != STOP_CAL_DONE)
+        jsh_check::fail($sformatf("calibration channel %0d stopped with reason %0d", ch, reason));
       channel.stop_at(block, STOP_CAL_DONE);
     end
 
+    // A later batch is told by the batch field of CAL_STATUS, because the model's block of a
+    // batch moved out of chip 510 may differ from CAL_BATCH_BLOCK
     if (stopped && run.batch_solved() && run.batch + 1 < run.batches()) begin
-      read64(jsh_cal_regs::batch_block_lo(band), block);
-      block = block & ((longint'(1) << BLOCK_W) - 1);
-      if (block != run.starts[$].block) begin
+      env.bus.read_ok(jsh_cal_regs::status(band), value);
+      if (int'(value[11:8]) > run.batch) begin
+        read64(jsh_cal_regs::batch_block_lo(band), block);
+        block = block & ((longint'(1) << BLOCK_W) - 1);
         if (block <= run.starts[$].block)
           jsh_check::fail($sformatf("band %0d batch %0d starts at block %0d", band, run.batch + 1,
                                     block));
@@ -197,6 +227,7 @@ virtual class jsh_cal_test extends jsh_error_test;
     poll_lock.get();
     env.ring.poll(taken);
     last_taken = taken;
+    collect_stops(taken);
     foreach (cfg.bands[b]) if (cfg.bands[b].used && modelled) cal_events(b);
     foreach (cfg.bands[b]) if (cfg.bands[b].used) env.bus.read_ok(env.input_reg(b, REG_IN_INDEX_LO), index);
     advance_model();
