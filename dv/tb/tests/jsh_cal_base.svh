@@ -12,6 +12,12 @@ virtual class jsh_cal_test extends jsh_error_test;
   bit spread = 1;
   // Feed the markers to the model, so that it runs the calibration channels
   bit modelled = 1;
+  // Fail a run that takes more signal than cfg.signal_ms
+  bit signal_limited = 0;
+
+  // Stop records of reserved channels, oldest first, until the model has closed the window
+  longint unsigned stop_samples[NUM_CHANNELS][$];
+  int stop_reasons[NUM_CHANNELS][$];
 
   // Per run
   bit [31:0] commit_before[NUM_BANDS];
@@ -112,10 +118,6 @@ virtual class jsh_cal_test extends jsh_error_test;
     outcome = int'(value[7:4]);
   endtask
 
-  // Stop records of reserved channels, oldest first, until the model has closed the window
-  longint unsigned stop_samples[NUM_CHANNELS][$];
-  int stop_reasons[NUM_CHANNELS][$];
-
   function void collect_stops(jsh_record taken[$]);
     int ch;
     foreach (taken[k]) begin
@@ -158,6 +160,11 @@ virtual class jsh_cal_test extends jsh_error_test;
       stopped = 0;
       if (channel.cal_window == null || !channel.cal_window.closed) continue;
       if (cfg.status_records) begin
+        // Stop records of an earlier run of the channel
+        while (stop_samples[ch].size() > 0 && stop_samples[ch][0] < channel.start_sample) begin
+          void'(stop_samples[ch].pop_front());
+          void'(stop_reasons[ch].pop_front());
+        end
         if (stop_samples[ch].size() == 0) continue;
         block = stop_samples[ch].pop_front() >> BLOCK_SHIFT;
         reason = stop_reasons[ch].pop_front();
@@ -275,6 +282,56 @@ virtual class jsh_cal_test extends jsh_error_test;
       end
     end while (busy && env.monitor[0].count < limit);
     if (busy) jsh_check::fail($sformatf("calibration still running after %.1f ms of signal", max_ms));
+  endtask
+
+  // Until the band's last reserved channel runs
+  task wait_channels(int band = 0);
+    bit [31:0] state;
+    for (int k = 0; k < 400; k++) begin
+      env.bus.read_ok(chan_reg(base[band] + count - 1, REG_CH_STATE), state);
+      if (state[1:0] == CH_ACTIVE) return;
+      #(2us);
+    end
+    jsh_check::fail("reserved channels never started");
+  endtask
+
+  // A host abort of a modelled run. The model stays behind the stop blocks while the run
+  // ends and then takes them from the channels.
+  task host_abort(int band);
+    jsh_cal_run run = env.model.bands[band].cal;
+    jsh_channel_model channel;
+    longint unsigned index_before;
+    longint unsigned block;
+    longint unsigned highest;
+    bit [31:0] state;
+    int phase;
+    int outcome;
+    int ch;
+    pause_polling();
+    index_before = env.model.bands[band].index_seen;
+    env.bus.write_ok(jsh_cal_regs::cmd, {27'b0, 1'(band), 2'b0, 2'd2});
+    do begin
+      #(5us);
+      cal_status(band, phase, outcome);
+    end while (phase != 0);
+    env.writer_block(band, highest);
+    for (int m = 0; m < run.batch_size; m++) begin
+      ch = run.base + m;
+      channel = env.model.channels[ch];
+      wait_idle(ch);
+      if (!channel.running || channel.stop_pending) continue;
+      env.bus.read_ok(chan_reg(ch, REG_CH_STATE), state);
+      read64(chan_reg(ch, REG_CH_BLOCK_LO), block);
+      block = block & ((longint'(1) << BLOCK_W) - 1);
+      if (state[7:4] != STOP_CAL_ABORT || state[15:8] != channel.gen)
+        jsh_check::fail($sformatf("channel %0d stop reason %0d generation %0d, expected calibration abort of generation %0d",
+                                  ch, state[7:4], state[15:8], channel.gen));
+      if (block <= index_before / BLOCK_SAMPLES || block > highest + 1)
+        jsh_check::fail($sformatf("channel %0d stopped at block %0d, outside %0d to %0d", ch, block,
+                                  index_before / BLOCK_SAMPLES + 1, highest + 1));
+      channel.stop_at(block, STOP_CAL_ABORT);
+    end
+    start_cal_polling();
   endtask
 
   // Outcome, interrupts, markers and interval end of a finished run
@@ -438,6 +495,11 @@ virtual class jsh_cal_test extends jsh_error_test;
   endtask
 
   function void report();
+    real signal_ms = real'(env.monitor[0].count) / cfg.bands[0].rate_hz * 1.0e3;
+    $display("%.2f ms of signal on band 0", signal_ms);
+    if (signal_limited && signal_ms > cfg.signal_ms)
+      jsh_check::fail($sformatf("the test took %.2f ms of signal, more than %.1f ms", signal_ms,
+                                cfg.signal_ms));
     foreach (cfg.bands[b]) begin
       if (!cfg.bands[b].used || truth[b] == null) continue;
       $display("loopback band %0d: latency %0d, %0d DAC samples checked, %0d mismatches", b,
