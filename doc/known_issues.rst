@@ -122,12 +122,13 @@ Item                                            Reason
 ``top_cal_width1_small``, ``_width3_small``,    Use case 3 at other ADC widths (above)
 ``_width4_small`` and the ``_large`` ones
 ``top_cal_batch40_small``                       The batched run at 40 MS/s needs 34.0 ms of signal from S0 to
-                                                S1, more than a top-level test may cover. With the spread
-                                                signal the model also saw no commit after the second batch,
-                                                so its tables disagree with the design's. This was found in
-                                                the last run and not investigated
-``top_cal_second_run_small``                    Two runs need 37 ms of signal, more than a top-level test
-                                                may cover. It passes
+                                                S1, more than a top-level test may cover, and its worst code
+                                                residual is 2.46 ns at 2 bits (use case 3). Both tables and
+                                                every record of the reserved channels agree with the model
+``top_cal_late_marker_next_small`` and          The last marker of an aborted run, held in the input FIFO
+``_large``                                      until the next run of the band has been started, is taken as
+                                                that run's S0, and the run's real first marker as its S1
+                                                (Late marker of an earlier run, below)
 ``top_cal_run_small_seed2`` and ``_seed3``,     Use case 3 on seeds 2 and 3 (above)
 ``top_cal_width4_small_seed2`` and ``_seed3``
 ==============================================  ==============================================================
@@ -247,11 +248,12 @@ Back-to-back register requests                  The loss of every second request
                                                 every request in both simulators, and ``reg_back_to_back``
                                                 passes in both. Every unit now asserts the idle cycle after
                                                 a response that it relies on
-Late marker of an earlier run                   A run whose marker is held back ends with cause MARKER, but
+Late marker of an earlier run                   A run whose last marker is held back ends without it, but
                                                 the marker is still in the input FIFO. If a new run of the
                                                 band is enabled before it arrives, it is taken as that
-                                                run's S0 (by reasoning, not seen). It needs the FIFO held
-                                                for longer than the wait, the judge and the configuration
+                                                run's S0. ``cal_late_marker_next`` shows it with the FIFO
+                                                held across a host abort and the next start, which needs
+                                                the reserved channels of the two runs apart
 Calibration runs not made                       Of the acceptance set, 3 bits on the large build and seeds 2
                                                 and 3 at 1 and 3 bits and on the large build were not run
                                                 with the spread signal for lack of time, and only the runs

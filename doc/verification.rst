@@ -397,7 +397,11 @@ solves each window, and predicts both tables and every dump, measurement and
 status record of the calibration channels. It takes from the design only what
 the chapter leaves to timing: the stop block of each reserved channel (which
 must lie after its window's closing dump and at most one block past the
-writer), the start block of a later batch and the TIC of the commit. The
+writer), the start block of a later batch and the TIC of the commit. The stop
+block comes from the channel's stop status record, because the sequencer
+restarts the channels for the next batch within a few cycles of their stop,
+far inside one poll of the testbench. A later batch is seen in the batch field
+of ``CAL_STATUS``. The
 model applies the commit before it runs any channel past that TIC's sample.
 Dumps of tracking channels whose epoch overlaps [S0, S1 + ``CAL_LATENCY`` +
 1) are coasted in the model and compared with their flag.
@@ -427,7 +431,11 @@ Test                      Stimulus and checks
                           ends after the interval.
 ``cal_commit_busy``       A host commit pending when the run commits. The run retries until the bank takes
                           it and commits two TICs after the host's, and the records and tables are bit-exact.
-``cal_second_run``        Two runs on one band, the second committing over the first with a later TIC.
+``cal_second_run``        Two runs on one band within 20 ms of signal. The first commits, and its tables are
+                          checked. The second starts with no slot solved, its records match the model up
+                          to a host abort, and the first run's tables and ``CAL_COMMIT_TIC`` stay.
+``cal_second_commit``     A run aborted by the host as soon as its channels start, then a run that commits
+                          bit-exact tables, within 20 ms of signal.
 ``cal_batch40``           The small build at 40 MS/s with ``CAL_COUNT`` = 7, two batches, the second one's
                           block from ``CAL_BATCH_BLOCK``, records and tables bit-exact, residuals judged.
 ``cal_abort_channel``     A host stop of one reserved channel in mid-run: outcome CHANNEL,
@@ -462,6 +470,11 @@ Test                      Stimulus and checks
                           BUSY, and once the ADC reset ends a start is taken and the generator runs.
 ``cal_late_marker``       The input FIFO is held from the commit for 4 us, so S1 reaches the core after the
                           run has ended: outcome MARKER, ``IRQ_CAL_ABORT``, S1 not seen, tables committed.
+``cal_late_marker_next``  A run on channels 0 to 6 is aborted by the host while the input FIFO is held and
+                          the ADC strobe paused, so that its last marker waits in the FIFO behind three of its
+                          samples. The next run, on channels 7 to 13, is started before the FIFO is released.
+                          It must take its own first sample as S0: ``CAL_S0``, ``CAL_S1``, the interval end
+                          and its first batch block against the loopback, and no sample dropped.
 ========================  ==================================================================================
 
 ``make -C dv/tb -f tests/cal.mk cal_model`` runs the model alone on the
@@ -1202,7 +1215,14 @@ on both builds, and so do those of ``cal_run`` and the width tests. The
 aborts, the refusals, ``cal_reset_start``, ``cal_late_marker`` and
 ``cal_core_reset`` pass on the builds they were run on (Known issues lists the
 runs not made). ``cal_batch40`` needed 34.0 ms of signal from S0 to S1, and
-its model saw no commit after the second batch (Known issues).
+its tables and every record of both batches agree with the model. Its model
+had seen no commit at first, because the testbench read a stop block only
+from a channel that was idle when polled, and the second batch had already
+restarted the channels, so the model never started that batch. Two runs of
+one band no longer sit in one test: ``cal_second_run`` took 18.1 ms of signal
+and ``cal_second_commit`` 17.4 ms, and both pass. ``cal_late_marker_next``
+fails on both builds, with the first run's last marker as ``CAL_S0`` and the
+second run's first marker as ``CAL_S1`` (Known issues).
 
 Use case 3 is still missed. The worst code residual is the largest of the 14
 slots of a band:

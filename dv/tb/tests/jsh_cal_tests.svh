@@ -175,12 +175,15 @@ class jsh_test_cal_tracking extends jsh_test_cal_run;
   endtask
 endclass
 
-// Two runs on band 0, the second committing over the first
+// Two runs on band 0 within 20 ms of signal: the first commits, the second is checked from its
+// start to a host abort and leaves the first run's tables
 class jsh_test_cal_second_run extends jsh_cal_test;
+  // Signal of the second run after its channels start
+  real second_ms = 1.0;
+
   function new(string name = "cal_second_run");
     super.new(name);
-    cfg.signal_ms = 40.0;
-    cfg.watchdog_cycles = 22_000_000;
+    signal_limited = 1;
   endfunction
 
   function void setup();
@@ -189,23 +192,64 @@ class jsh_test_cal_second_run extends jsh_cal_test;
 
   task scenario_body();
     bit [31:0] first_tic;
-    bit [31:0] second_tic;
+    bit [31:0] value;
+    longint unsigned tic;
     start_all();
     cal_configure(0);
     cal_start(0);
     wait_runs(1, 19.0);
+    pause_polling();
+    settle_model();
     check_end(0, CAL_OUTCOME_DONE);
+    check_tables(0, 0);
     env.bus.read_ok(jsh_cal_regs::commit_tic(0), first_tic);
     clear_irq(IRQ_CAL_DONE);
+    start_cal_polling();
+
+    cal_start(0);
+    wait_channels();
+    env.bus.read_ok(jsh_cal_regs::status(0), value);
+    if (value[29:16] != 0 || value[2:0] != 2)
+      jsh_check::fail($sformatf("second run: CAL_STATUS 0x%08h, expected batch running with no slot solved",
+                                value));
+    run_ms(second_ms);
+    host_abort(0);
+    check_end(0, CAL_ABORT_HOST);
+    expect_reg(jsh_cal_regs::commit_tic(0), first_tic, "CAL_COMMIT_TIC after the second run");
+    // The first run's commit stays pending until TIC_COUNT exceeds its TIC
+    do begin
+      #(20us);
+      tic_count(0, tic);
+    end while (tic <= longint'(first_tic));
+    check_tables_unchanged(0);
+    report();
+  endtask
+endclass
+
+// A run aborted soon after its channels start, then a run that commits, within 20 ms of signal
+class jsh_test_cal_second_commit extends jsh_test_cal_second_run;
+  function new(string name = "cal_second_commit");
+    super.new(name);
+  endfunction
+
+  task scenario_body();
+    bit [31:0] value;
+    start_all();
+    cal_configure(0);
+    cal_start(0);
+    wait_channels();
+    host_abort(0);
+    check_end(0, CAL_ABORT_HOST);
+    clear_irq(IRQ_CAL_ABORT);
+
     cal_start(0);
     wait_runs(1, 19.0);
     run_ms(0.3);
     pause_polling();
     settle_model();
     check_end(0, CAL_OUTCOME_DONE);
-    env.bus.read_ok(jsh_cal_regs::commit_tic(0), second_tic);
-    if (second_tic <= first_tic)
-      jsh_check::fail($sformatf("second commit at TIC %0d, first at %0d", second_tic, first_tic));
+    env.bus.read_ok(jsh_cal_regs::commit_tic(0), value);
+    if (value == 0) jsh_check::fail("second run did not set CAL_COMMIT_TIC");
     check_tables(0, 0);
     report();
   endtask
@@ -301,17 +345,6 @@ virtual class jsh_cal_abort_test extends jsh_cal_test;
     cal_configure(0, timeout_cycles);
     cal_start(0);
     start_other();
-  endtask
-
-  // Until the band's reserved channels run
-  task wait_channels();
-    bit [31:0] state;
-    for (int k = 0; k < 400; k++) begin
-      env.bus.read_ok(chan_reg(base[0] + count - 1, REG_CH_STATE), state);
-      if (state[1:0] == CH_ACTIVE) return;
-      #(2us);
-    end
-    jsh_check::fail("reserved channels never started");
   endtask
 
   // The interrupt bits are shared by the bands, so with band 1 running its own end may set
@@ -754,6 +787,107 @@ class jsh_test_cal_late_marker extends jsh_cal_abort_test;
   endtask
 endclass
 
+// The last marker of an aborted run is held in the input FIFO until the next run of the
+// band has been started. It must not be taken as the next run's S0. The first run uses
+// channels 0 to 6 and the second 7 to 13, because the first run's channels can only reach
+// their stop block once the FIFO moves again.
+class jsh_test_cal_late_marker_next extends jsh_cal_abort_test;
+  // Samples of the first run that queue in the held FIFO ahead of its last marker. With the
+  // marker and the two samples after it they must fit in the FIFO.
+  localparam int QUEUED = 3;
+
+  function new(string name = "cal_late_marker_next");
+    super.new(name);
+    count = 7;
+    signal_limited = 1;
+  endfunction
+
+  // The ADC agent shows the loopback each DAC sample when it drives the next one, so the
+  // last sample before a pause is shown here
+  task adc_pause();
+    env.adc[0].enable = 0;
+    @(posedge env.adc_vif[0].clk);
+    if (env.adc_vif[0].valid === 1'b1 && env.adc[0].driven > 0)
+      loopback[0].observe(env.adc[0].driven - 1 - loopback[0].index_offset,
+                          int'($signed(env.adc_vif[0].dac_i)), int'($signed(env.adc_vif[0].dac_q)));
+  endtask
+
+  task drive_samples(int samples);
+    longint unsigned target = env.adc[0].driven + longint'(samples);
+    env.adc[0].enable = 1;
+    wait (env.adc[0].driven >= target);
+    adc_pause();
+  endtask
+
+  task scenario_body();
+    int phase;
+    int outcome;
+    int runs;
+    bit [31:0] status;
+    longint unsigned s0;
+    longint unsigned block;
+    jsh_cal_start start;
+
+    begin_run();
+    wait_channels();
+    run_ms(1.0);
+
+    // Freeze the ADC side, then queue a few samples and the aborted run's last marker
+    adc_pause();
+    #(1us);
+    env.adc_vif[0].hold_fifo = 1;
+    drive_samples(QUEUED);
+    env.bus.write_ok(jsh_cal_regs::cmd, 32'h2);
+    #(2us);
+    runs = loopback[0].s1_seen.size();
+    env.adc[0].enable = 1;
+    wait (loopback[0].s1_seen.size() > runs);
+    adc_pause();
+    do begin
+      #(1us);
+      cal_status(0, phase, outcome);
+    end while (phase != 0);
+    if (outcome != CAL_ABORT_HOST)
+      jsh_check::fail($sformatf("first run ended with outcome %0d, expected host abort", outcome));
+    expect_reg(jsh_cal_regs::status(0), 0, "S1 of the first run seen with the FIFO held", 32'h8);
+
+    // Second run on the other channels, judged while the marker is still held
+    clear_irq(IRQ_CAL_ABORT);
+    base[0] = 7;
+    cal_configure(0);
+    cal_start(0);
+    #(1us);
+    env.adc_vif[0].hold_fifo = 0;
+    #(1us);
+    env.adc[0].enable = 1;
+
+    wait_channels();
+    run_ms(1.0);
+    read64(jsh_cal_regs::s0_lo(0), s0);
+    if (loopback[0].s0_seen.size() != 2) begin
+      jsh_check::fail($sformatf("%0d runs seen at the DAC, expected 2", loopback[0].s0_seen.size()));
+    end else begin
+      jsh_check::expect_equal(s0, loopback[0].s0_seen[1], "CAL_S0 of the second run");
+      start = jsh_cal_math::start_at((loopback[0].s0_seen[1] >> BLOCK_SHIFT) + 2,
+                                     loopback[0].s0_seen[1], latency[0],
+                                     env.model.bands[0].chip_rate, loopback[0].carr_words, spread);
+      read64(jsh_cal_regs::batch_block_lo(0), block);
+      jsh_check::expect_equal(block & ((longint'(1) << BLOCK_W) - 1), start.block,
+                              "first batch block of the second run");
+    end
+    env.bus.write_ok(jsh_cal_regs::cmd, 32'h2);
+    wait_runs(1, 19.0);
+    check_abort_end(CAL_ABORT_HOST, 1);
+    env.bus.read_ok(env.input_reg(0, REG_IN_STATUS), status);
+    if (status[0]) jsh_check::fail("the held FIFO overflowed, so the stimulus did not hold");
+    for (int m = 0; m < NUM_SLOTS; m++) wait_idle(m);
+    check_tables_unchanged(0);
+    check_quiet(0, 200.0);
+    end_other();
+    report();
+  endtask
+endclass
+
 // Per-slot curve registers: reset values, every register its own, the removed per-band
 // offsets and the holes around the curves, and the write lock of a run. Unaligned
 // addresses are in cal_unaligned.
@@ -990,12 +1124,20 @@ function automatic jsh_test jsh_make_cal_test(string name);
       jsh_test_cal_second_run test = new();
       return test;
     end
+    "cal_second_commit": begin
+      jsh_test_cal_second_commit test = new();
+      return test;
+    end
     "cal_reset_start": begin
       jsh_test_cal_reset_start test = new();
       return test;
     end
     "cal_late_marker": begin
       jsh_test_cal_late_marker test = new();
+      return test;
+    end
+    "cal_late_marker_next": begin
+      jsh_test_cal_late_marker_next test = new();
       return test;
     end
     "cal_commit_busy": begin
