@@ -7,6 +7,7 @@ class jsh_cal_regs;
   localparam bit [15:0] CURVE_C1 = 16'h0100;
   localparam bit [15:0] CURVE_C3 = 16'h0140;
   localparam bit [15:0] CURVE_STRIDE = 16'h0080;
+  localparam bit [15:0] WINDOW = 16'h007C;
   // Offsets of the per-band curves that the per-slot ones replaced
   localparam bit [15:0] REMOVED_C1 = 16'h0044;
   localparam bit [15:0] REMOVED_C3 = 16'h0048;
@@ -54,6 +55,9 @@ class jsh_cal_regs;
   static function bit [15:0] end_lo(int band);
     return band_reg(band, REG_CAL_END_LO);
   endfunction
+  static function bit [15:0] window(int band);
+    return band_reg(band, WINDOW);
+  endfunction
 endclass
 
 // Outcomes of CAL_STATUS
@@ -69,21 +73,32 @@ typedef enum int {
   CAL_ABORT_MARKER = 8
 } jsh_cal_outcome_e;
 
-// Generator state of one ADC sample
+// Generator words of a run: carrier words with their offsets, batches and length
+class jsh_cal_config;
+  bit [31:0] chip_rate;
+  bit [31:0] carr_words[NUM_SLOTS];
+  bit [31:0] offsets[NUM_SLOTS];
+  int batch[NUM_SLOTS];
+  int count;
+  int epochs;
+  int batches;
+  longint unsigned kend;
+endclass
+
+// Start of one batch: its block and the generator state in the block's first sample
 class jsh_cal_start;
   longint unsigned block;
-  int chip;
-  bit [31:0] code_frac;
+  longint k;
   int slot_chip[NUM_SLOTS];
   bit [31:0] slot_frac[NUM_SLOTS];
-  int epoch0;
   bit [31:0] carr_frac[NUM_SLOTS];
-  bit too_far;
 endclass
 
 class jsh_cal_math;
   localparam int AMPLITUDE = 36;
-  localparam int ROWS[NUM_SLOTS] = '{1, 2, 4, 8, 3, 6, 12, 11, 5, 10, 7, 14, 15, 13};
+  // Carrier offset steps by position in the batch, grids of 20 and 10 epochs
+  localparam int STEP20[NUM_SLOTS] = '{11, 15, 6, 9, 17, 2, 9, 3, 15, 13, 2, 18, 4, 17};
+  localparam int STEP10[10] = '{6, 4, 0, 7, 8, 8, 7, 0, 4, 6};
 
   static bit [31:0] newman[NUM_SLOTS];
   static int cos_table[256];
@@ -109,72 +124,79 @@ class jsh_cal_math;
     return ((longint'(slot_index) << 32) + NUM_SLOTS / 2) / NUM_SLOTS;
   endfunction
 
-  static function int popcount_parity(int value);
-    int parity = 0;
-    for (int k = 0; k < 8; k++) parity ^= (value >> k) & 1;
-    return parity;
+  // First sample of common epoch e, ceil(e x 511 x 2^32 / R)
+  static function longint unsigned epoch_sample(longint unsigned epoch, bit [31:0] chip_rate);
+    longint unsigned position = (epoch * CODE_LEN) << 32;
+    return (position + longint'(chip_rate) - 1) / longint'(chip_rate);
   endfunction
 
-  // s(i, e) of the test signal
-  static function int sign(int slot_index, bit first_odd, longint unsigned epoch);
-    int column;
-    int odd;
-    column = int'((epoch + 15) % 16);
-    odd = popcount_parity(ROWS[slot_index] & column);
-    if ((first_odd ^ slot_index[0]) && epoch[0]) odd ^= 1;
-    return odd ? -1 : 1;
+  // Words of a run from the slot table, CAL_COUNT and CAL_WINDOW
+  static function jsh_cal_config configure(bit [31:0] slot_words[NUM_SLOTS], bit [31:0] chip_rate,
+                                           int count, int epochs);
+    jsh_cal_config setup = new();
+    longint unsigned grid;
+    longint unsigned step;
+    int position;
+    grid = (epochs % 20 == 0) ? 20 : 10;
+    step = (2 * longint'(chip_rate) + CODE_LEN * grid) / (2 * CODE_LEN * grid);
+    setup.chip_rate = chip_rate;
+    setup.count = count;
+    setup.epochs = epochs;
+    setup.batches = (NUM_SLOTS + count - 1) / count;
+    setup.kend = epoch_sample(longint'(setup.batches * epochs), chip_rate) - 1;
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      setup.batch[i] = i / count;
+      position = i - count * setup.batch[i];
+      // The 10-epoch grid serves at most 10 positions, and a start that needs more is refused
+      if (grid == 20) setup.offsets[i] = 32'(longint'(STEP20[position]) * step);
+      else setup.offsets[i] = (position < 10) ? 32'(longint'(STEP10[position]) * step) : 0;
+      setup.carr_words[i] = slot_words[i] + setup.offsets[i];
+    end
+    return setup;
   endfunction
 
-  // Contribution of one slot to generator sample k
-  static function void slot_sample(int slot_index, bit [31:0] carr_word, bit [31:0] chip_rate,
-                                   bit first_odd, bit spread, longint unsigned k,
+  // Contribution of one slot to generator sample k, zero outside its batch's window
+  static function void slot_sample(int slot_index, jsh_cal_config setup, longint unsigned k,
                                    output int value_i, output int value_q);
     longint unsigned position;
     longint unsigned chips;
-    int chip;
+    longint unsigned epoch;
     int factor;
     bit [31:0] phase;
     init();
-    position = k * longint'(chip_rate) + (spread ? offset(slot_index) : 0);
+    value_i = 0;
+    value_q = 0;
+    if (k > setup.kend) return;
+    position = k * longint'(setup.chip_rate) + offset(slot_index);
     chips = position >> 32;
-    chip = int'(chips % CODE_LEN);
-    factor = sign(slot_index, first_odd, chips / CODE_LEN) * jsh_math::ranging_chip(chip);
-    phase = newman[slot_index] + 32'(k * longint'(carr_word));
+    epoch = chips / CODE_LEN;
+    if (epoch < longint'(setup.batch[slot_index] * setup.epochs) ||
+        epoch >= longint'((setup.batch[slot_index] + 1) * setup.epochs))
+      return;
+    factor = jsh_math::ranging_chip(int'(chips % CODE_LEN));
+    phase = newman[slot_index] + 32'(k * longint'(setup.carr_words[slot_index]));
     value_i = factor * cos_table[phase[31:24]];
     value_q = factor * sin_table[phase[31:24]];
   endfunction
 
-  // Channel start that carries generator sample 256 B - S0 - latency
-  static function jsh_cal_start start_at(longint unsigned block, longint unsigned s0, int latency,
-                                         bit [31:0] chip_rate, bit [31:0] carr_words[NUM_SLOTS],
-                                         bit spread);
+  // Channel start of batch j, one block before the ADC sample that carries its window's first
+  // generator sample
+  static function jsh_cal_start start_at(int batch, longint unsigned s0, int latency,
+                                         jsh_cal_config setup);
     jsh_cal_start start = new();
-    longint unsigned k;
-    longint unsigned product;
-    longint unsigned chips;
-    longint unsigned position;
+    longint position;
+    longint chips;
     init();
-
-    // With the code phases spread, a start in the last chip of an epoch moves to
-    // the next block, so that no slot's offset carries it into the next epoch
-    for (int attempt = 0; attempt < 2; attempt++) begin
-      start.block = block;
-      k = block * BLOCK_SAMPLES - s0 - longint'(latency);
-      start.too_far = (k >= (longint'(1) << 24));
-      product = k * longint'(chip_rate);
-      chips = product >> 32;
-      start.chip = int'(chips % CODE_LEN);
-      if (!spread || start.chip != CODE_LEN - 1 || start.too_far) break;
-      block++;
-    end
-    start.code_frac = product[31:0];
-    start.epoch0 = int'((chips / CODE_LEN) % 16);
-    foreach (start.slot_chip[i]) begin
-      position = longint'(product[31:0]) + (spread ? offset(i) : 0);
+    start.block = ((s0 + longint'(latency) +
+                    epoch_sample(longint'(batch * setup.epochs), setup.chip_rate)) >> BLOCK_SHIFT) - 1;
+    start.k = longint'(start.block * BLOCK_SAMPLES) - longint'(s0) - longint'(latency);
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      position = start.k * longint'(setup.chip_rate) + longint'(offset(i));
+      chips = position >>> 32;
+      start.slot_chip[i] = int'(((chips % CODE_LEN) + CODE_LEN) % CODE_LEN);
       start.slot_frac[i] = position[31:0];
-      start.slot_chip[i] = start.chip + int'(position >> 32);
+      start.carr_frac[i] = newman[i] + 32'(start.k * longint'(setup.carr_words[i]));
     end
-    foreach (start.carr_frac[i]) start.carr_frac[i] = newman[i] + 32'(k * longint'(carr_words[i]));
     return start;
   endfunction
 
@@ -210,7 +232,7 @@ endclass
 // Window sums of one calibration channel run and its result
 class jsh_cal_window;
   int slot;
-  int epoch0;
+  int epochs;
   bit opened = 0;
   bit closed = 0;
   int taken = 0;
@@ -221,40 +243,35 @@ class jsh_cal_window;
   longint m_e;
   longint m_l;
 
-  function new(int slot, int epoch0);
+  function new(int slot, int epochs);
     this.slot = slot;
-    this.epoch0 = epoch0;
+    this.epochs = epochs;
     {sum_e_i, sum_e_q, sum_p_i, sum_p_q, sum_l_i, sum_l_q} = '0;
   endfunction
 
-  // A dump with epoch field k; returns 1 at the dump that closes the window
+  // A dump with epoch field k; the window is k = 2 to epochs + 1, and its last dump solves.
+  // The test signal has no signs, so first_odd is not used.
   function bit dump(longint unsigned k, longint unsigned sample, bit first_odd, longint e_i,
                     longint e_q, longint p_i, longint p_q, longint l_i, longint l_q,
                     bit [31:0] c1, bit [31:0] c3);
-    int column;
-    int odd;
-    int s;
+    int unused_angle;
     longint unused;
     if (closed || k < 2) return 0;
-    column = int'((longint'(epoch0) + k - 2) % 16);
     opened = 1;
-    odd = jsh_cal_math::popcount_parity(jsh_cal_math::ROWS[slot] & column);
-    if ((first_odd ^ slot[0]) && !column[0]) odd ^= 1;
-    s = odd ? -1 : 1;
-    sum_e_i += s * e_i;
-    sum_e_q += s * e_q;
-    sum_p_i += s * p_i;
-    sum_p_q += s * p_q;
-    sum_l_i += s * l_i;
-    sum_l_q += s * l_q;
+    sum_e_i += e_i;
+    sum_e_q += e_q;
+    sum_p_i += p_i;
+    sum_p_q += p_q;
+    sum_l_i += l_i;
+    sum_l_q += l_q;
     taken++;
-    if (taken != 16) return 0;
+    if (taken != epochs) return 0;
 
     closed = 1;
     close_sample = sample;
     jsh_loop_math::vector(sum_p_i, sum_p_q, theta, unused);
-    jsh_loop_math::vector(sum_e_i, sum_e_q, odd, m_e);
-    jsh_loop_math::vector(sum_l_i, sum_l_q, odd, m_l);
+    jsh_loop_math::vector(sum_e_i, sum_e_q, unused_angle, m_e);
+    jsh_loop_math::vector(sum_l_i, sum_l_q, unused_angle, m_l);
     tau = jsh_cal_math::solve_tau(m_e, m_l, c1, c3);
     return 1;
   endfunction

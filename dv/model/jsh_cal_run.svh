@@ -11,8 +11,8 @@ class jsh_cal_run;
   // Registers (reset values of the interface specification)
   int base = 0;
   int count = 14;
-  bit [15:0] half_spacing = 16'd3277;
-  bit spread = 0;
+  bit [15:0] half_spacing = 16'd1638;
+  int epochs = 20;
   bit [31:0] c1[NUM_SLOTS];
   bit [31:0] c3[NUM_SLOTS];
   int latency = 0;
@@ -26,10 +26,7 @@ class jsh_cal_run;
   int batch = 0;
   int batch_first;
   int batch_size;
-  bit [31:0] chip_rate;
-  bit [31:0] carr_words[NUM_SLOTS];
-  bit first_odd;
-  bit run_spread;
+  jsh_cal_config setup;
   bit solved[NUM_SLOTS];
   bit [BIAS_W-1:0] code_bias[NUM_SLOTS];
   bit [BIAS_W-1:0] carr_bias[NUM_SLOTS];
@@ -56,9 +53,9 @@ class jsh_cal_run;
         base = int'(data[5:0]);
         count = int'(data[11:8]);
         half_spacing = data[31:16];
-        spread = data[12];
       end
       'h0C: latency = int'(data[7:0]);
+      'h3C: epochs = int'(data[7:0]);
       default: ;
     endcase
   endfunction
@@ -69,17 +66,21 @@ class jsh_cal_run;
     else if (offset >= 'h40 && offset < 'h40 + 4 * NUM_SLOTS) c3[(offset-'h40)/4] = data;
   endfunction
 
-  // An accepted CAL_CMD start; the slot table is copied as the generator will use it
+  // Generator words that a start would form now from the slot table
+  function jsh_cal_config configure(jsh_band_model band_model);
+    bit [31:0] words[NUM_SLOTS];
+    foreach (words[i]) words[i] = band_model.slot_carrier(i);
+    return jsh_cal_math::configure(words, band_model.chip_rate, count, epochs);
+  endfunction
+
+  // An accepted CAL_CMD start
   function void request(jsh_band_model band_model);
     requested = 1;
     running = 0;
     committed = 0;
     s1_known = 0;
     batch = 0;
-    chip_rate = band_model.chip_rate;
-    first_odd = band_model.first_slot[0];
-    run_spread = spread;
-    foreach (carr_words[i]) carr_words[i] = band_model.slot_carrier(i);
+    setup = configure(band_model);
     foreach (solved[i]) begin
       solved[i] = 0;
       windows[i] = null;
@@ -88,19 +89,19 @@ class jsh_cal_run;
   endfunction
 
   function int batches();
-    return (NUM_SLOTS + count - 1) / count;
+    return setup.batches;
   endfunction
 
-  // Starts of one batch at a block, in slot order
-  function void plan_batch(int index, longint unsigned block);
+  // Starts of one batch, in slot order
+  function void plan_batch(int index);
     jsh_cal_start start;
     batch = index;
-    batch_first = index * count;
-    batch_size = (NUM_SLOTS - batch_first < count) ? NUM_SLOTS - batch_first : count;
-    start = jsh_cal_math::start_at(block, s0, latency, chip_rate, carr_words, run_spread);
+    batch_first = index * setup.count;
+    batch_size = (NUM_SLOTS - batch_first < setup.count) ? NUM_SLOTS - batch_first : setup.count;
+    start = jsh_cal_math::start_at(index, s0, latency, setup);
     starts.push_back(start);
     for (int m = 0; m < batch_size; m++)
-      windows[batch_first+m] = new(batch_first + m, start.epoch0);
+      windows[batch_first+m] = new(batch_first + m, setup.epochs);
   endfunction
 
   function void on_first_marker(longint unsigned index);
@@ -110,7 +111,7 @@ class jsh_cal_run;
     intervals.push_back(interval);
     if (!requested) return;
     running = 1;
-    plan_batch(0, (index >> BLOCK_SHIFT) + 2);
+    plan_batch(0);
   endfunction
 
   function void on_last_marker(longint unsigned index);

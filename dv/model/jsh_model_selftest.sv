@@ -349,8 +349,8 @@ module jsh_model_selftest;
     int hits;
     jsh_cal_window window;
     jsh_cal_start start;
+    jsh_cal_config setup;
     bit [31:0] words[NUM_SLOTS];
-    longint unsigned x;
 
     jsh_check::expect_equal(jsh_loop_math::ratio(50062719, -4308560), -5642, "calibration q");
     jsh_check::expect_equal(jsh_cal_math::solve_tau(24896717, 25166002, -32'sd62259, 0), 335,
@@ -358,38 +358,37 @@ module jsh_model_selftest;
     jsh_check::expect_equal(jsh_cal_math::solve_tau(24896717, 25166002, -32'sd68682, 16777216), 367,
                             "tau with the fitted curve");
 
-    // Sample 0: chip 0, epoch 0, slot index 0 adds COS[0] to I
-    jsh_cal_math::slot_sample(0, 32'h1234_5678, 32'h0688_5A3E, 1, 1, 0, value_i, value_q);
-    jsh_check::expect_equal(value_i, 36, "slot 0 at sample 0, I");
+    // 14 slots, 20 epochs at 20 MS/s: grid step, slot 0 offset and the last sample
+    foreach (words[i]) words[i] = 32'h1234_5678;
+    setup = jsh_cal_math::configure(words, 32'd109736414, 14, 20);
+    jsh_check::expect_equal(setup.offsets[0], 11 * 10737, "carrier offset of slot index 0");
+    jsh_check::expect_equal(setup.kend, 400000, "KEND");
+    jsh_check::expect_equal(setup.batches, 1, "batches of 14");
+
+    // Sample 0: chip 0 of epoch 0, so slot index 0 adds -COS[0] to I
+    jsh_cal_math::slot_sample(0, setup, 0, value_i, value_q);
+    jsh_check::expect_equal(value_i, -36, "slot 0 at sample 0, I");
     jsh_check::expect_equal(value_q, 0, "slot 0 at sample 0, Q");
+    jsh_cal_math::slot_sample(0, setup, 400001, value_i, value_q);
+    jsh_check::expect_equal(value_i, 0, "slot 0 after KEND");
 
-    // Windows from G0 = 0 and G0 = 14 both take dumps 2 to 17
-    foreach (words[i]) words[i] = 0;
-    for (int g0 = 0; g0 < 16; g0 += 14) begin
-      window = new(3, g0);
-      hits = 0;
-      for (int k = 1; k <= 40; k++) begin
-        if (window.dump(k, k, 1, 100, 0, 100, 0, 100, 0, -32'sd62259, 0)) begin
-          jsh_check::expect_equal(k, 17, $sformatf("closing dump, G0 %0d", g0));
-          hits++;
-        end
+    // S0 = 831 and a latency of 36: block 2, K = -355, slot index 0 in chip 501
+    start = jsh_cal_math::start_at(0, 831, 36, setup);
+    jsh_check::expect_equal(start.block, 2, "block of the first batch");
+    jsh_check::expect_equal(start.k, -355, "K of the first batch");
+    jsh_check::expect_equal(start.slot_chip[0], 501, "chip of slot index 0");
+
+    // A window of 20 takes the dumps with epoch fields 2 to 21
+    window = new(3, 20);
+    hits = 0;
+    for (int k = 1; k <= 40; k++) begin
+      if (window.dump(k, k, 1, 100, 0, 100, 0, 100, 0, -32'sd62259, 0)) begin
+        jsh_check::expect_equal(k, 21, "closing dump");
+        hits++;
       end
-      jsh_check::expect_equal(hits, 1, $sformatf("windows closed, G0 %0d", g0));
-      jsh_check::expect_equal(window.taken, 16, $sformatf("dumps in the window, G0 %0d", g0));
     end
-
-    // G0 without a divider, as the chapter gives it
-    for (int n = 0; n < 1000; n++) begin
-      x = longint'($urandom()) & 24'hFF_FFFF;
-      jsh_check::expect_equal((x / 511) % 16, ((x % 511) - x) & 15, "G0 identity");
-    end
-    // K = 5 x 256 - 700 - 20 = 560 at 20 MS/s
-    words[0] = 32'h1234_5678;
-    start = jsh_cal_math::start_at(5, 700, 20, 32'h068A_71DE, words, 1);
-    jsh_check::expect_equal(start.chip, 14, "chip of the start");
-    jsh_check::expect_equal(start.code_frac, 32'h4ED9_15A0, "code fraction of the start");
-    jsh_check::expect_equal(start.epoch0, 0, "G0 of the start");
-    jsh_check::expect_equal(start.carr_frac[0], 32'hD27D_2680, "carrier fraction of slot 0");
+    jsh_check::expect_equal(hits, 1, "windows closed");
+    jsh_check::expect_equal(window.taken, 20, "dumps in the window");
   endtask
 
   initial begin

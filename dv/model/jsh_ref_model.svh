@@ -288,17 +288,17 @@ class jsh_ref_model;
                                     run.base + m));
       end
       channel.band_model = bands[band];
-      channel.start(1'(band), slot, MODE_CAL, 0, run.half_spacing, start.block, 0, 0,
-                    bands[band].slot_carrier(slot), jsh_math::code_word(
-                    bands[band].chip_rate, bands[band].ratio[slot], 0, 0), start.slot_chip[slot],
-                    start.slot_frac[slot], start.carr_frac[slot]);
+      // Doppler is the slot's carrier offset, and the code runs at the chip rate without aiding
+      channel.start(1'(band), slot, MODE_CAL, 0, run.half_spacing, start.block,
+                    run.setup.offsets[slot], 0, run.setup.carr_words[slot], run.setup.chip_rate,
+                    start.slot_chip[slot], start.slot_frac[slot], start.carr_frac[slot]);
       channel.cal_window = run.windows[slot];
     end
   endfunction
 
-  // A later batch at the block that the sequencer chose
-  function void cal_next_batch(int band, longint unsigned block);
-    bands[band].cal.plan_batch(bands[band].cal.batch + 1, block);
+  // The next batch, once the sequencer has started it
+  function void cal_next_batch(int band);
+    bands[band].cal.plan_batch(bands[band].cal.batch + 1);
     cal_start_batch(band);
   endfunction
 

@@ -4,6 +4,10 @@ class jsh_cal_truth;
   real rate_hz;
   int width;
   real cn0_dbhz;
+  // Run settings that the curves were fitted for
+  int half_spacing = 0;
+  int count = 0;
+  int epochs = 0;
   int c1[NUM_SLOTS];
   int c3[NUM_SLOTS];
   real fit_error_ns[NUM_SLOTS];
@@ -30,6 +34,12 @@ class jsh_cal_truth;
     int tap_count;
     real value;
     string key;
+    string line;
+    string rate_text;
+    string cn0_text;
+    int seed;
+    int band;
+    int filter_half;
     file = $fopen(path, "r");
     if (file == 0) begin
       jsh_check::fail($sformatf("cannot open the calibration truth %s", path));
@@ -39,7 +49,10 @@ class jsh_cal_truth;
       count = $fscanf(file, "%s", key);
       if (count != 1) break;
       if (key == "#") begin
-        void'($fgets(key, file));
+        void'($fgets(line, file));
+        void'($sscanf(line, " cal_truth.py --seed %d --band %d --rate %s --width %d --cn0 %s --half-spacing %d --half-length %d --count %d --window %d",
+                      seed, band, rate_text, width, cn0_text, half_spacing, filter_half, this.count,
+                      epochs));
       end else if (key == "front") begin
         count = $fscanf(file, "%f %d %f", rate_hz, width, cn0_dbhz);
       end else if (key == "curve") begin
@@ -68,6 +81,10 @@ class jsh_cal_truth;
       end
     end
     $fclose(file);
+    if (half_spacing == 0 || this.count == 0 || epochs == 0) begin
+      jsh_check::fail($sformatf("calibration truth %s lacks the spacing, count or window", path));
+      return 0;
+    end
     foreach (has_curve[i]) begin
       if (!has_curve[i]) begin
         jsh_check::fail($sformatf("calibration truth %s lacks the curve of slot %0d", path, i));
@@ -93,11 +110,8 @@ class jsh_cal_loopback;
   int latency;
   real gain;
 
-  // Slot table that the generator copies at the start of a run
-  bit [31:0] carr_words[NUM_SLOTS];
-  bit [31:0] chip_rate;
-  bit first_odd;
-  bit spread;
+  // Generator words of the run
+  jsh_cal_config setup;
 
   // Run seen at the DAC; index_offset takes out samples that an ADC reset flushed
   longint index_offset = 0;
@@ -128,18 +142,15 @@ class jsh_cal_loopback;
                                 latency, truth.half_length));
   endfunction
 
-  // Noise sigma of one component with the 14 slots present, against a noise sigma of one
-  function real level();
+  // Noise sigma of one component with the slots of one batch present, against a noise sigma
+  // of one
+  function real level(int count);
     real amplitude = gain * real'(jsh_cal_math::AMPLITUDE);
-    return $sqrt(1.0 + real'(NUM_SLOTS) * amplitude * amplitude / 2.0);
+    return $sqrt(1.0 + real'(count) * amplitude * amplitude / 2.0);
   endfunction
 
-  function void set_slot_table(bit [31:0] words[NUM_SLOTS], bit [31:0] chip_rate, bit first_odd,
-                               bit spread);
-    carr_words = words;
-    this.chip_rate = chip_rate;
-    this.first_odd = first_odd;
-    this.spread = spread;
+  function void set_slot_table(jsh_cal_config setup);
+    this.setup = setup;
   endfunction
 
   // The generator stops at once in an ADC reset and gives no last marker
@@ -173,15 +184,16 @@ class jsh_cal_loopback;
     want_q = 0;
     at = int'(k % DEPTH);
     for (int i = 0; i < NUM_SLOTS; i++) begin
-      jsh_cal_math::slot_sample(i, carr_words[i], chip_rate, first_odd, spread, k, slot_i, slot_q);
+      jsh_cal_math::slot_sample(i, setup, k, slot_i, slot_q);
       part_i[at][i] = slot_i;
       part_q[at][i] = slot_q;
       want_i += slot_i;
       want_q += slot_q;
     end
 
-    // Back at 0 where the signal is not: the previous sample was the last
-    if (value_i == 0 && value_q == 0 && (want_i != 0 || want_q != 0)) begin
+    // Back at 0 where the signal is not, or past the run's last sample: the previous sample
+    // was the last
+    if (value_i == 0 && value_q == 0 && (want_i != 0 || want_q != 0 || k > setup.kend)) begin
       running = 0;
       last_k = longint'(k) - 1;
       s1_seen.push_back(index - 1);

@@ -47,7 +47,7 @@ module jsh_cal_model_check;
     real worst;
     real worst_deviation;
     real spread;
-    bit [31:0] words[NUM_SLOTS];
+    jsh_cal_config setup;
     jsh_cal_run run;
 
     if (!$value$plusargs("CAL_TRUTH0=%s", path)) jsh_check::fatal("no +CAL_TRUTH0");
@@ -64,7 +64,7 @@ module jsh_cal_model_check;
     if (!truth.load(path)) jsh_check::fatal("calibration truth not loaded");
     loopback = new(0, truth, latency, rate, 80.0);
     loopback.model = model;
-    cfg.quantizer_scale = loopback.level();
+    cfg.quantizer_scale = loopback.level(truth.count);
     driver = new(null, 0, cfg);
     driver.set_step();
 
@@ -77,20 +77,21 @@ module jsh_cal_model_check;
     for (int i = 0; i < NUM_SLOTS; i++)
       write(WIN_NCO + REG_NCO_RATIO0 + 16'(4 * i), jsh_frontend::word(
             511.0e3 / jsh_frontend::slot_rf(0, i - 7), 40));
-    // Code phases spread, as the truth script assumes
-    write(jsh_cal_regs::channels(0), {16'd3277, 3'b0, 1'b1, 4'd14, 8'd0});
+    // Spacing, batches and window that the truth script fitted for
+    write(jsh_cal_regs::channels(0), {16'(truth.half_spacing), 4'b0, 4'(truth.count), 8'd0});
+    write(jsh_cal_regs::window(0), 32'(truth.epochs));
     for (int i = 0; i < NUM_SLOTS; i++) begin
       write(jsh_cal_regs::curve_c1(0, i), 32'(truth.c1[i]));
       write(jsh_cal_regs::curve_c3(0, i), 32'(truth.c3[i]));
     end
     write(jsh_cal_regs::latency(0), 32'(latency));
     write(jsh_cal_regs::cmd, 32'h1);
-    foreach (words[i]) words[i] = model.bands[0].slot_carrier(i);
-    loopback.set_slot_table(words, model.bands[0].chip_rate, model.bands[0].first_slot[0], 1'b1);
+    setup = model.bands[0].cal.configure(model.bands[0]);
+    loopback.set_slot_table(setup);
 
     // The generator's samples at the DAC, back in through the loopback
     s0 = 700 + longint'($urandom_range(4000));
-    last_k = longint'(17.6e-3 * rate);
+    last_k = setup.kend;
     total = s0 + last_k + 2000;
     for (longint unsigned n = 0; n < total; n++) begin
       if (n > 0) begin
@@ -99,9 +100,7 @@ module jsh_cal_model_check;
         dac_q = 0;
         if (k >= 0 && k <= longint'(last_k)) begin
           for (int i = 0; i < NUM_SLOTS; i++) begin
-            jsh_cal_math::slot_sample(i, words[i], model.bands[0].chip_rate,
-                                      model.bands[0].first_slot[0], 1'b1, longint'(k), part_i,
-                                      part_q);
+            jsh_cal_math::slot_sample(i, setup, longint'(k), part_i, part_q);
             dac_i += part_i;
             dac_q += part_q;
           end
