@@ -1,12 +1,16 @@
-# Calibration tests: make -C dv/tb -f tests/cal.mk cal TEST=name BUILD=small|large SEED=n [RATE=hz WIDTH=n]
+# Calibration tests: make -C dv/tb -f tests/cal.mk cal TEST=name BUILD=small|large SEED=n
+#   [RATE=hz WIDTH=n COUNT=slots WINDOW=epochs]
 # The truth script writes each band's delays, filter taps and per-slot curves first, for
-# the rate and ADC width that the test uses.
+# the rate, ADC width, batch size and window that the test uses.
 
 include Makefile
 
 RATE ?= 20e6
 WIDTH ?= 2
-CAL_DIR = $(WORK)/cal_$(BUILD)_$(SEED)_$(RATE)_$(WIDTH)
+COUNT ?= 14
+WINDOW ?= 20
+CAL_DIR = $(WORK)/cal_$(BUILD)_$(SEED)_$(RATE)_$(WIDTH)_$(COUNT)_$(WINDOW)
+TRUTH_ARGS = --seed $(SEED) --rate $(RATE) --width $(WIDTH) --count $(COUNT) --window $(WINDOW)
 CAL_BANDS_small := 0
 CAL_BANDS_large := 0 1
 CAL_TRUTHS = $(foreach band,$(CAL_BANDS_$(BUILD)),+CAL_TRUTH$(band)=$(CAL_DIR)/truth$(band).txt)
@@ -16,12 +20,12 @@ CAL_TRUTHS = $(foreach band,$(CAL_BANDS_$(BUILD)),+CAL_TRUTH$(band)=$(CAL_DIR)/t
 cal:
 	mkdir -p $(CAL_DIR)
 	for band in $(CAL_BANDS_$(BUILD)); do \
-	  python3 $(ROOT)/dv/scripts/cal_truth.py --seed $(SEED) --band $$band --rate $(RATE) --width $(WIDTH) \
+	  python3 $(ROOT)/dv/scripts/cal_truth.py $(TRUTH_ARGS) --band $$band \
 	    -o $(CAL_DIR)/truth$$band.txt || exit 1; \
 	done
 	cd $(ROOT) && $(call sim_run,$(SRC) +TEST=$(TEST) +SEED=$(SEED) $(CAL_TRUTHS) $(PLUSARGS),tb,$(SEED))
 
-# The model alone on the loopback's samples: make -C dv/tb -f tests/cal.mk cal_model [RATE=hz WIDTH=n]
+# The model alone on the loopback's samples, one batch: make -C dv/tb -f tests/cal.mk cal_model [RATE=hz WIDTH=n]
 CAL_MODEL_SRC := +define+JSH_SMALL rtl/jsh_pkg.sv -f dv/model/model.f +incdir+dv/tb \
   dv/tb/jsh_tb_if.sv dv/tb/jsh_tb_pkg.sv dv/tb/jsh_cal_model_check.sv
 
@@ -29,24 +33,12 @@ CAL_MODEL_SRC := +define+JSH_SMALL rtl/jsh_pkg.sv -f dv/model/model.f +incdir+dv
 
 cal_model:
 	mkdir -p $(CAL_DIR)
-	python3 $(ROOT)/dv/scripts/cal_truth.py --seed $(SEED) --band 0 --rate $(RATE) --width $(WIDTH) \
-	  -o $(CAL_DIR)/truth0.txt
+	python3 $(ROOT)/dv/scripts/cal_truth.py $(TRUTH_ARGS) --band 0 -o $(CAL_DIR)/truth0.txt
 	cd $(ROOT) && $(call sim_run,$(CAL_MODEL_SRC) +CAL_TRUTH0=$(CAL_DIR)/truth0.txt +RATE=$(RATE) +WIDTH=$(WIDTH) +SEED=$(SEED),jsh_cal_model_check,$(SEED))
 
-# The truth table of the Bias calibration chapter, band 0 at 20 MS/s: make -C dv/tb -f tests/cal.mk cal_truth_table
-TRUTH_SEEDS ?= 1 2 3
-
+# The truth table of the Bias calibration chapter, both bands at 20 MS/s:
+# make -C dv/tb -f tests/cal.mk cal_truth_table
 .PHONY: cal_truth_table
 
 cal_truth_table:
-	mkdir -p $(WORK)/cal_truth
-	for signal in "--offsets 1" "--offsets 0" "--offsets 0 --rows-in-order"; do \
-	  for width in 1 2 3 4 linear; do \
-	    for seed in $(TRUTH_SEEDS); do \
-	      if [ $$width = linear ]; then args="--width 2 --linear"; else args="--width $$width"; fi; \
-	      python3 $(ROOT)/dv/scripts/cal_truth.py --seed $$seed $$args $$signal \
-	        -o $(WORK)/cal_truth/truth.txt > $(WORK)/cal_truth/out.txt || exit 1; \
-	      tail -n 1 $(WORK)/cal_truth/out.txt | sed "s/^/$$signal, seed $$seed: /"; \
-	    done; \
-	  done; \
-	done
+	python3 $(ROOT)/dv/scripts/cal_truth.py --table

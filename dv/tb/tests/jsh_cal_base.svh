@@ -6,20 +6,19 @@ virtual class jsh_cal_test extends jsh_error_test;
   int latency[NUM_BANDS];
   real cn0_dbhz = 80.0;
   int count = 14;
+  int epochs = 20;
   int base[NUM_BANDS];
-  bit [15:0] half_spacing = 16'd3277;
-  // Code phases spread, as the truth script assumes
-  bit spread = 1;
+  // From the truth file, the spacing that the curves were fitted for
+  bit [15:0] half_spacing = 16'd1638;
   // Feed the markers to the model, so that it runs the calibration channels
   bit modelled = 1;
-  // Fail a run that takes more signal than cfg.signal_ms
-  bit signal_limited = 0;
 
   // Stop records of reserved channels, oldest first, until the model has closed the window
   longint unsigned stop_samples[NUM_CHANNELS][$];
   int stop_reasons[NUM_CHANNELS][$];
 
   // Per run
+  bit block_checked[NUM_BANDS];
   bit [31:0] commit_before[NUM_BANDS];
   longint unsigned pending_commit[NUM_BANDS];
   bit commit_pending[NUM_BANDS];
@@ -37,7 +36,7 @@ virtual class jsh_cal_test extends jsh_error_test;
       worst_cycles[b] = 0.0;
     end
     cfg.tic_ms = 1.0;
-    cfg.signal_ms = 20.0;
+    cfg.signal_ms = 21.0;
     cfg.watchdog_cycles = 12_000_000;
   endfunction
 
@@ -57,14 +56,17 @@ virtual class jsh_cal_test extends jsh_error_test;
       end
       truth[b] = new();
       if (!truth[b].load(path)) continue;
-      if (truth[b].rate_hz != rate_hz || truth[b].width != width || truth[b].cn0_dbhz != cn0_dbhz)
-        jsh_check::fail($sformatf("truth %s is for %.0f S/s, %0d bits and %.1f dB-Hz", path,
-                                  truth[b].rate_hz, truth[b].width, truth[b].cn0_dbhz));
+      if (truth[b].rate_hz != rate_hz || truth[b].width != width || truth[b].cn0_dbhz != cn0_dbhz ||
+          truth[b].count != count || truth[b].epochs != epochs)
+        jsh_check::fail($sformatf("truth %s is for %.0f S/s, %0d bits, %.1f dB-Hz, %0d slots a batch and %0d epochs",
+                                  path, truth[b].rate_hz, truth[b].width, truth[b].cn0_dbhz,
+                                  truth[b].count, truth[b].epochs));
+      half_spacing = 16'(truth[b].half_spacing);
       // Latencies from 9 to 40 samples, one per seed and band
       latency[b] = 9 + int'($urandom_range(31));
       loopback[b] = new(b, truth[b], latency[b], rate_hz, cn0_dbhz);
       cfg.bands[b].loopback = loopback[b];
-      cfg.bands[b].quantizer_scale = loopback[b].level();
+      cfg.bands[b].quantizer_scale = loopback[b].level(count);
     end
   endfunction
 
@@ -77,8 +79,9 @@ virtual class jsh_cal_test extends jsh_error_test;
   endtask
 
   task cal_configure(int band, int timeout_cycles = 0);
-    env.bus.write_ok(jsh_cal_regs::channels(band), {half_spacing, 3'b0, spread, 4'(count), 2'b0,
+    env.bus.write_ok(jsh_cal_regs::channels(band), {half_spacing, 4'b0, 4'(count), 2'b0,
                                                     6'(base[band])});
+    env.bus.write_ok(jsh_cal_regs::window(band), 32'(epochs));
     for (int i = 0; i < NUM_SLOTS; i++) begin
       env.bus.write_ok(jsh_cal_regs::curve_c1(band, i), 32'(truth[band].c1[i]));
       env.bus.write_ok(jsh_cal_regs::curve_c3(band, i), 32'(truth[band].c3[i]));
@@ -91,11 +94,10 @@ virtual class jsh_cal_test extends jsh_error_test;
   task cal_start(int band, int code = CMD_OK);
     bit [1:0] resp;
     bit [31:0] value;
-    bit [31:0] words[NUM_SLOTS];
     jsh_band_model band_model = env.model.bands[band];
-    foreach (words[i]) words[i] = band_model.slot_carrier(i);
-    loopback[band].set_slot_table(words, band_model.chip_rate, band_model.first_slot[0], spread);
+    loopback[band].set_slot_table(band_model.cal.configure(band_model));
     loopback[band].model = modelled ? env.model : null;
+    block_checked[band] = 0;
     env.bus.read_ok(jsh_cal_regs::commit_tic(band), commit_before[band]);
     commit_pending[band] = 0;
     if (code == CMD_OK) begin
@@ -187,19 +189,30 @@ virtual class jsh_cal_test extends jsh_error_test;
       channel.stop_at(block, STOP_CAL_DONE);
     end
 
-    // A later batch is told by the batch field of CAL_STATUS, because the model's block of a
-    // batch moved out of chip 510 may differ from CAL_BATCH_BLOCK
+    // The first batch's block once its channels run, and a later batch from the batch field of
+    // CAL_STATUS
+    if (!block_checked[band]) begin
+      env.bus.read_ok(jsh_cal_regs::status(band), value);
+      if (value[2:0] == 2 && int'(value[11:8]) == run.batch) begin
+        check_batch_block(band);
+        block_checked[band] = 1;
+      end
+    end
     if (stopped && run.batch_solved() && run.batch + 1 < run.batches()) begin
       env.bus.read_ok(jsh_cal_regs::status(band), value);
       if (int'(value[11:8]) > run.batch) begin
-        read64(jsh_cal_regs::batch_block_lo(band), block);
-        block = block & ((longint'(1) << BLOCK_W) - 1);
-        if (block <= run.starts[$].block)
-          jsh_check::fail($sformatf("band %0d batch %0d starts at block %0d", band, run.batch + 1,
-                                    block));
-        env.model.cal_next_batch(band, block);
+        env.model.cal_next_batch(band);
+        check_batch_block(band);
       end
     end
+  endtask
+
+  task check_batch_block(int band);
+    jsh_cal_run run = env.model.bands[band].cal;
+    longint unsigned block;
+    read64(jsh_cal_regs::batch_block_lo(band), block);
+    jsh_check::expect_equal(block & ((longint'(1) << BLOCK_W) - 1), run.starts[$].block, $sformatf(
+                            "band %0d CAL_BATCH_BLOCK of batch %0d", band, run.batch));
   endtask
 
   // The model runs up to a pending commit's TIC, takes the commit and then runs on
@@ -293,6 +306,17 @@ virtual class jsh_cal_test extends jsh_error_test;
       #(2us);
     end
     jsh_check::fail("reserved channels never started");
+  endtask
+
+  // The ADC agent shows the loopback each DAC sample when it drives the next one, so the last
+  // sample before a pause of the strobe is shown here
+  task adc_pause(int band);
+    env.adc[band].enable = 0;
+    @(posedge env.adc_vif[band].clk);
+    if (env.adc_vif[band].valid === 1'b1 && env.adc[band].driven > 0)
+      loopback[band].observe(env.adc[band].driven - 1 - loopback[band].index_offset,
+                             int'($signed(env.adc_vif[band].dac_i)),
+                             int'($signed(env.adc_vif[band].dac_q)));
   endtask
 
   // A host abort of a modelled run. The model stays behind the stop blocks while the run
@@ -494,12 +518,22 @@ virtual class jsh_cal_test extends jsh_error_test;
     cal_poll_once();
   endtask
 
+  // Test signal from S0 to S1 of every run, which must stay within 20 ms
   function void report();
-    real signal_ms = real'(env.monitor[0].count) / cfg.bands[0].rate_hz * 1.0e3;
-    $display("%.2f ms of signal on band 0", signal_ms);
-    if (signal_limited && signal_ms > cfg.signal_ms)
-      jsh_check::fail($sformatf("the test took %.2f ms of signal, more than %.1f ms", signal_ms,
-                                cfg.signal_ms));
+    longint unsigned samples;
+    real signal_ms;
+    foreach (cfg.bands[b]) begin
+      if (!cfg.bands[b].used || truth[b] == null) continue;
+      samples = 0;
+      foreach (loopback[b].s1_seen[k])
+        if (k < loopback[b].s0_seen.size()) samples += loopback[b].s1_seen[k] - loopback[b].s0_seen[k];
+      signal_ms = real'(samples) / cfg.bands[b].rate_hz * 1.0e3;
+      $display("band %0d: %0d runs, %.3f ms of test signal from S0 to S1, %.2f ms of ADC samples", b,
+               loopback[b].s0_seen.size(), signal_ms,
+               real'(env.monitor[b].count) / cfg.bands[b].rate_hz * 1.0e3);
+      if (signal_ms > 20.0)
+        jsh_check::fail($sformatf("band %0d: %.3f ms of test signal, more than 20 ms", b, signal_ms));
+    end
     foreach (cfg.bands[b]) begin
       if (!cfg.bands[b].used || truth[b] == null) continue;
       $display("loopback band %0d: latency %0d, %0d DAC samples checked, %0d mismatches", b,

@@ -6,7 +6,7 @@ class jsh_test_cal_run extends jsh_cal_test;
   int width;
   real rate_hz;
   bit judge;
-  real max_ms = 19.0;
+  real max_ms = 21.5;
   int timeout_cycles = 0;
   // Signal between the tracking starts and the calibration start
   real lead_ms = 0.0;
@@ -40,16 +40,13 @@ class jsh_test_cal_run extends jsh_cal_test;
   endtask
 endclass
 
-// The small build at 40 MS/s in two batches of 7, which needs far more than 20 ms of signal
+// The small build at 40 MS/s in two batches of 7 with windows of 10 epochs
 class jsh_test_cal_batch extends jsh_test_cal_run;
   function new(string name = "cal_batch40");
     super.new(name, 2, 40.0e6, 1);
     count = 7;
-    max_ms = 70.0;
-    // 80 ms of core cycles
-    timeout_cycles = 26_640_000;
-    cfg.signal_ms = 75.0;
-    cfg.watchdog_cycles = 40_000_000;
+    epochs = 10;
+    cfg.watchdog_cycles = 20_000_000;
   endfunction
 
   task scenario_body();
@@ -70,7 +67,6 @@ class jsh_test_cal_tracking extends jsh_test_cal_run;
   function new(string name = "cal_tracking");
     super.new(name, 2, 20.0e6, 0);
     lead_ms = 1.0;
-    max_ms = 18.0;
   endfunction
 
   function void setup();
@@ -175,29 +171,46 @@ class jsh_test_cal_tracking extends jsh_test_cal_run;
   endtask
 endclass
 
-// Two runs on band 0 within 20 ms of signal: the first commits, the second is checked from its
-// start to a host abort and leaves the first run's tables
+// A run that commits, then a second start that is aborted before its enable. A complete run
+// is 20 ms of signal, so the second run sends none: the ADC strobe is paused, and the sample
+// index cannot move to let the generator start.
 class jsh_test_cal_second_run extends jsh_cal_test;
-  // Signal of the second run after its channels start
-  real second_ms = 1.0;
-
   function new(string name = "cal_second_run");
     super.new(name);
-    signal_limited = 1;
   endfunction
 
   function void setup();
     use_bands(1, 20.0e6, 2);
   endfunction
 
+  // A start with the ADC strobe paused, answered by a host abort before the enable
+  task start_and_abort();
+    int phase;
+    int outcome;
+    bit [31:0] value;
+    adc_pause(0);
+    cal_start(0);
+    #(5us);
+    env.bus.read_ok(jsh_cal_regs::status(0), value);
+    if (value[2:0] != 1 || value[29:16] != 0)
+      jsh_check::fail($sformatf("CAL_STATUS 0x%08h before the enable, expected phase 1 and no slot solved",
+                                value));
+    env.bus.write_ok(jsh_cal_regs::cmd, 32'h2);
+    do begin
+      #(5us);
+      cal_status(0, phase, outcome);
+    end while (phase != 0);
+    env.adc[0].enable = 1;
+    check_quiet(0, 100.0);
+  endtask
+
   task scenario_body();
     bit [31:0] first_tic;
-    bit [31:0] value;
     longint unsigned tic;
     start_all();
     cal_configure(0);
     cal_start(0);
-    wait_runs(1, 19.0);
+    wait_runs(1, 21.5);
     pause_polling();
     settle_model();
     check_end(0, CAL_OUTCOME_DONE);
@@ -206,27 +219,22 @@ class jsh_test_cal_second_run extends jsh_cal_test;
     clear_irq(IRQ_CAL_DONE);
     start_cal_polling();
 
-    cal_start(0);
-    wait_channels();
-    env.bus.read_ok(jsh_cal_regs::status(0), value);
-    if (value[29:16] != 0 || value[2:0] != 2)
-      jsh_check::fail($sformatf("second run: CAL_STATUS 0x%08h, expected batch running with no slot solved",
-                                value));
-    run_ms(second_ms);
-    host_abort(0);
+    // S0, S1 and the interval end keep the first run's values
+    start_and_abort();
     check_end(0, CAL_ABORT_HOST);
     expect_reg(jsh_cal_regs::commit_tic(0), first_tic, "CAL_COMMIT_TIC after the second run");
-    // The first run's commit stays pending until TIC_COUNT exceeds its TIC
     do begin
       #(20us);
       tic_count(0, tic);
     end while (tic <= longint'(first_tic));
+    pause_polling();
+    settle_model();
     check_tables_unchanged(0);
     report();
   endtask
 endclass
 
-// A run aborted soon after its channels start, then a run that commits, within 20 ms of signal
+// A start aborted before its enable, then a run that commits
 class jsh_test_cal_second_commit extends jsh_test_cal_second_run;
   function new(string name = "cal_second_commit");
     super.new(name);
@@ -236,14 +244,13 @@ class jsh_test_cal_second_commit extends jsh_test_cal_second_run;
     bit [31:0] value;
     start_all();
     cal_configure(0);
-    cal_start(0);
-    wait_channels();
-    host_abort(0);
-    check_end(0, CAL_ABORT_HOST);
+    start_and_abort();
+    check_end(0, CAL_ABORT_HOST, 0);
+    expect_reg(jsh_cal_regs::s0_lo(0), 0, "CAL_S0 after a run that sent nothing");
     clear_irq(IRQ_CAL_ABORT);
 
     cal_start(0);
-    wait_runs(1, 19.0);
+    wait_runs(1, 21.5);
     run_ms(0.3);
     pause_polling();
     settle_model();
@@ -271,12 +278,12 @@ class jsh_test_cal_commit_busy extends jsh_cal_test;
     start_all();
     cal_configure(0);
     cal_start(0);
-    // The window ends about 17 ms after S0; a host commit of the next TIC is pending then
-    // until two TICs later
-    run_ms(16.9);
+    // The window ends 20 ms after S0; a host commit of the next TIC is pending then until two
+    // TICs later
+    run_ms(19.5);
     tic_count(0, tic);
     env.bus.write_ok(env.nco_reg(0, REG_NCO_COMMIT), 32'(tic + 1));
-    wait_runs(1, 3.0);
+    wait_runs(1, 4.0);
     run_ms(0.3);
     pause_polling();
     settle_model();
@@ -322,7 +329,7 @@ virtual class jsh_cal_abort_test extends jsh_cal_test;
     cal_status(1, phase, outcome);
     if (phase != 0) begin
       env.bus.write_ok(jsh_cal_regs::cmd, 32'h12);
-      wait_runs(2'b10, 19.0);
+      wait_runs(2'b10, 21.5);
       cal_status(1, phase, outcome);
     end
     if (outcome != CAL_ABORT_HOST && outcome != CAL_OUTCOME_DONE)
@@ -357,7 +364,7 @@ virtual class jsh_cal_abort_test extends jsh_cal_test;
   endtask
 
   task end_abort(int outcome, bit s1_expected = 1);
-    wait_runs(1, 19.0);
+    wait_runs(1, 21.5);
     check_abort_end(outcome, s1_expected);
     check_tables_unchanged(0);
     if (!other_live) expect_irq(IRQ_BIAS_COMMITTED, 0, "aborted run");
@@ -409,8 +416,8 @@ class jsh_test_cal_commit_late extends jsh_cal_abort_test;
   endfunction
 
   task scenario_body();
-    // 18 ms of core cycles: the window fits, the retries then run out
-    begin_run(5_994_000);
+    // 21 ms of core cycles: the window fits, the retries then run out
+    begin_run(6_993_000);
     wait_channels();
     run_ms(10.0);
     env.bus.write_ok(env.tic_reg(0, REG_TIC_CTRL), 0);
@@ -743,97 +750,34 @@ class jsh_test_cal_reset_start extends jsh_cal_abort_test;
   endtask
 endclass
 
-// The input FIFO is held from the commit until after the run has ended, so S1 reaches the
-// core late. The run must end with cause MARKER and the abort interrupt, with its tables
-// committed and S1 not seen.
+// A host abort while the input FIFO is held, so that the run's last marker arrives after the
+// run has ended. The ADC strobe is paused around it, so that the FIFO holds the marker behind
+// a few of the run's samples and drops nothing. The run ends with outcome HOST and S1 not
+// seen, and the late marker changes nothing.
 class jsh_test_cal_late_marker extends jsh_cal_abort_test;
-  localparam real HOLD_US = 4.0;
+  localparam int QUEUED = 3;
 
   function new(string name = "cal_late_marker");
     super.new(name);
   endfunction
 
-  task scenario_body();
-    int phase;
-    int outcome;
-    bit [31:0] status;
-    bit [31:0] tic;
-    begin_run();
-    wait_channels();
-    run_ms(15.0);
-    do begin
-      #(100ns);
-      cal_status(0, phase, outcome);
-    end while (phase != 0 && phase < 4);
-    if (phase == 0) jsh_check::fail("run ended before the commit was seen");
-    env.adc_vif[0].hold_fifo = 1;
-    #(HOLD_US * 1us);
-    cal_status(0, phase, outcome);
-    if (phase != 0) jsh_check::fail($sformatf("run still in phase %0d with S1 held back", phase));
-    env.adc_vif[0].hold_fifo = 0;
-    #(5us);
-
-    env.bus.read_ok(env.input_reg(0, REG_IN_STATUS), status);
-    env.model.bands[0].tbgen = status[15:8];
-    expect_overrun[0] = status[0];
-    expect_dropped[0] = -1;
-    check_abort_end(CAL_ABORT_MARKER, 0);
-    expect_reg(jsh_cal_regs::status(0), 0, "S1 seen although it came late", 32'h8);
-    env.bus.read_ok(jsh_cal_regs::commit_tic(0), tic);
-    if (tic == commit_before[0]) jsh_check::fail("run with a late S1 did not commit");
-    for (int m = 0; m < count; m++) wait_idle(base[0] + m);
-    end_other();
-    report();
-  endtask
-endclass
-
-// The last marker of an aborted run is held in the input FIFO until the next run of the
-// band has been started. It must not be taken as the next run's S0. The first run uses
-// channels 0 to 6 and the second 7 to 13, because the first run's channels can only reach
-// their stop block once the FIFO moves again.
-class jsh_test_cal_late_marker_next extends jsh_cal_abort_test;
-  // Samples of the first run that queue in the held FIFO ahead of its last marker. With the
-  // marker and the two samples after it they must fit in the FIFO.
-  localparam int QUEUED = 3;
-
-  function new(string name = "cal_late_marker_next");
-    super.new(name);
-    count = 7;
-    signal_limited = 1;
-  endfunction
-
-  // The ADC agent shows the loopback each DAC sample when it drives the next one, so the
-  // last sample before a pause is shown here
-  task adc_pause();
-    env.adc[0].enable = 0;
-    @(posedge env.adc_vif[0].clk);
-    if (env.adc_vif[0].valid === 1'b1 && env.adc[0].driven > 0)
-      loopback[0].observe(env.adc[0].driven - 1 - loopback[0].index_offset,
-                          int'($signed(env.adc_vif[0].dac_i)), int'($signed(env.adc_vif[0].dac_q)));
-  endtask
-
   task drive_samples(int samples);
     longint unsigned target = env.adc[0].driven + longint'(samples);
     env.adc[0].enable = 1;
     wait (env.adc[0].driven >= target);
-    adc_pause();
+    adc_pause(0);
   endtask
 
-  task scenario_body();
+  task abort_with_marker_held();
     int phase;
     int outcome;
     int runs;
-    bit [31:0] status;
-    longint unsigned s0;
-    longint unsigned block;
-    jsh_cal_start start;
-
     begin_run();
     wait_channels();
     run_ms(1.0);
 
-    // Freeze the ADC side, then queue a few samples and the aborted run's last marker
-    adc_pause();
+    // Three of the run's samples, then its last marker, into the held FIFO
+    adc_pause(0);
     #(1us);
     env.adc_vif[0].hold_fifo = 1;
     drive_samples(QUEUED);
@@ -842,14 +786,59 @@ class jsh_test_cal_late_marker_next extends jsh_cal_abort_test;
     runs = loopback[0].s1_seen.size();
     env.adc[0].enable = 1;
     wait (loopback[0].s1_seen.size() > runs);
-    adc_pause();
+    adc_pause(0);
     do begin
       #(1us);
       cal_status(0, phase, outcome);
     end while (phase != 0);
     if (outcome != CAL_ABORT_HOST)
-      jsh_check::fail($sformatf("first run ended with outcome %0d, expected host abort", outcome));
-    expect_reg(jsh_cal_regs::status(0), 0, "S1 of the first run seen with the FIFO held", 32'h8);
+      jsh_check::fail($sformatf("run ended with outcome %0d, expected host abort", outcome));
+    expect_reg(jsh_cal_regs::status(0), 0, "S1 seen with the FIFO held", 32'h8);
+  endtask
+
+  task check_no_overflow();
+    bit [31:0] status;
+    env.bus.read_ok(env.input_reg(0, REG_IN_STATUS), status);
+    if (status[0]) jsh_check::fail("the held FIFO overflowed, so the stimulus did not hold");
+  endtask
+
+  task scenario_body();
+    bit [31:0] s1_before;
+    abort_with_marker_held();
+    env.bus.read_ok(jsh_cal_regs::s1_lo(0), s1_before);
+    env.adc_vif[0].hold_fifo = 0;
+    #(1us);
+    env.adc[0].enable = 1;
+    #(20us);
+    expect_reg(jsh_cal_regs::status(0), 0, "S1 seen after the run ended", 32'h8);
+    expect_reg(jsh_cal_regs::s1_lo(0), s1_before, "CAL_S1 after the late marker");
+    check_abort_end(CAL_ABORT_HOST, 0);
+    check_no_overflow();
+    for (int m = 0; m < count; m++) wait_idle(base[0] + m);
+    check_tables_unchanged(0);
+    check_quiet(0, 200.0);
+    end_other();
+    report();
+  endtask
+endclass
+
+// The late marker of cal_late_marker is still held when the next run of the band is started.
+// It must not be taken as that run's S0. The first run uses channels 0 to 6 and the second 7
+// to 13, because the first run's channels can only reach their stop block once the FIFO
+// moves again.
+class jsh_test_cal_late_marker_next extends jsh_test_cal_late_marker;
+  function new(string name = "cal_late_marker_next");
+    super.new(name);
+    count = 7;
+  endfunction
+
+  task scenario_body();
+    longint unsigned s0;
+    longint unsigned block;
+    jsh_cal_start start;
+    jsh_band_model band_model = env.model.bands[0];
+
+    abort_with_marker_held();
 
     // Second run on the other channels, judged while the marker is still held
     clear_irq(IRQ_CAL_ABORT);
@@ -868,18 +857,16 @@ class jsh_test_cal_late_marker_next extends jsh_cal_abort_test;
       jsh_check::fail($sformatf("%0d runs seen at the DAC, expected 2", loopback[0].s0_seen.size()));
     end else begin
       jsh_check::expect_equal(s0, loopback[0].s0_seen[1], "CAL_S0 of the second run");
-      start = jsh_cal_math::start_at((loopback[0].s0_seen[1] >> BLOCK_SHIFT) + 2,
-                                     loopback[0].s0_seen[1], latency[0],
-                                     env.model.bands[0].chip_rate, loopback[0].carr_words, spread);
+      start = jsh_cal_math::start_at(0, loopback[0].s0_seen[1], latency[0],
+                                     band_model.cal.configure(band_model));
       read64(jsh_cal_regs::batch_block_lo(0), block);
       jsh_check::expect_equal(block & ((longint'(1) << BLOCK_W) - 1), start.block,
                               "first batch block of the second run");
     end
     env.bus.write_ok(jsh_cal_regs::cmd, 32'h2);
-    wait_runs(1, 19.0);
+    wait_runs(1, 21.5);
     check_abort_end(CAL_ABORT_HOST, 1);
-    env.bus.read_ok(env.input_reg(0, REG_IN_STATUS), status);
-    if (status[0]) jsh_check::fail("the held FIFO overflowed, so the stimulus did not hold");
+    check_no_overflow();
     for (int m = 0; m < NUM_SLOTS; m++) wait_idle(m);
     check_tables_unchanged(0);
     check_quiet(0, 200.0);
@@ -1072,7 +1059,7 @@ class jsh_test_cal_abort_band extends jsh_cal_test;
     start_cal_polling();
 
     if (NUM_BANDS > 1) begin
-      wait_runs(2'b10, 19.0);
+      wait_runs(2'b10, 21.5);
       run_ms(0.3);
       pause_polling();
       settle_model();
