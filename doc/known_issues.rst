@@ -6,17 +6,6 @@ or a weakness found by a probe or by reasoning, with the reason. Tests named
 here are in the test list with the flag ``known-issue``, so they run and are
 reported but do not fail ``make test``.
 
-Features not built
-------------------
-
-==============================================  ==============================================================
-Item                                            Reason
-==============================================  ==============================================================
-Small-build calibration at 40 MS/s              It runs in two batches of seven. The second batch's window
-                                                opens at its first whole epoch, and the run still needs 34.0
-                                                ms of signal, more than the 20 ms a top-level test may cover
-==============================================  ==============================================================
-
 Targets not met
 ---------------
 
@@ -44,31 +33,24 @@ Coverage target, acquisition front              82.8% of lines and 77.8% of bran
                                                 tone searches need their stimulus script before the run,
                                                 which the coverage runs do not yet call. A top-level
                                                 search under Verilator was not tried
-Use case 3, calibration residual                Missed. The test signal now spreads the slots' code phases
-                                                (the spread bit of ``CAL_CHANNELS``), so that no other slot's
-                                                chip edge falls in a slot's early-minus-late window. A second
-                                                scheme, a code-rate offset per slot, was not tried. On seed 1
-                                                at 20 MS/s the worst code residual is now 5.93 ns (small) and
-                                                4.34 / 4.47 ns (large) at 1 bit (``top_cal_width1_small``,
-                                                ``top_cal_width1_large``, were 24.5 and 27.7 / 30.4), 3.45 ns
-                                                (small) and 2.94 / 4.71 ns (large, L1 / L2) at 2 bits
-                                                (``top_cal_run_small``, ``top_cal_run_large``, were 5.17 and
-                                                4.63 / 5.69), 2.19 ns at 3 bits (``top_cal_width3_small``, was
-                                                2.51) and 1.06 ns (small) and 1.36 / 1.29 ns (large) at 4
-                                                bits, the best figure, (``top_cal_width4_small``,
-                                                ``top_cal_width4_large``). Seeds 2 and 3 read 4.20 and 3.13 ns
-                                                at 2 bits and 1.42 and 1.37 ns at 4 bits on the small build.
-                                                The tables match the model bit for bit. The truth script puts
-                                                the noise of one draw at 1.1 to 1.7 ns per slot at 1 and 2
-                                                bits, so 1 ns on every slot cannot be shown there with 14
-                                                slots in 16 ms. With the quantizer taken out the spread leaves
-                                                0.71 to 0.79 ns, against 0.30 to 0.42 ns on one phase, from
-                                                the sign leak at the epoch starts (Bias calibration, Code
-                                                offset solve)
-Calibration carrier bias                        Worst 0.0115 cycle (small) and 0.0119 / 0.0113 cycle (large)
-                                                at 1 bit against the 0.01 cycle of the Bias calibration
-                                                chapter (``top_cal_width1_small``, ``top_cal_width1_large``).
-                                                At 2 to 4 bits it is at most 0.0047 cycle
+Use case 3, calibration residual                Met at 3 and 4 bits and at 2 bits on the large build, missed
+                                                at 1 bit and at 2 bits on the small build, on seed 1 at 20
+                                                MS/s with the carrier-offset signal and windows of 20 epochs.
+                                                The worst code residual of the 14 slots is 2.03 ns at 1 bit,
+                                                1.23 ns at 2 bits, 0.87 ns at 3 bits and 0.34 ns at 4 bits on
+                                                the small build (``top_cal_width1_small``,
+                                                ``top_cal_run_small``, ``top_cal_width3_small``,
+                                                ``top_cal_width4_small``), and 2.79 / 1.68 ns, 0.66 / 0.70
+                                                ns, 0.49 / 0.55 ns and 0.37 / 0.56 ns on the large build (L1
+                                                / L2, the same tests with ``_large``). For band 0 on seed 1
+                                                the truth script expects a worst mean residual of 2.64, 0.56,
+                                                0.41 and 0.28 ns at 1 to 4 bits, and puts the worst that the
+                                                noise of one run gives alone at 0.96, 0.60, 0.42 and 0.32 ns.
+                                                At 1 bit the products of the ADC leave more than 1 ns by
+                                                themselves. At 2 bits the mean and the noise of one 20 ms run
+                                                reach 1 ns on some draws: the small build read 1.23 ns on slot
+                                                13, where the truth expects -0.56 ns with a spread of 0.41
+                                                ns. The tables match the model bit for bit
 Detection on a cell, Pd 0.9 within 1 dB         With the satellite on a cell and row, the Pd 0.9 point is
                                                 37.89 dB-Hz against 36.33 dB-Hz on the noncentral chi-square
                                                 curve of a cell for the same cells and threshold (+1.57 dB,
@@ -118,13 +100,8 @@ Item                                            Reason
                                                 (1.098 at most), only because its pull-in changed. The 30 s
                                                 runs of ``loop_jitter`` and ``loop_jitter_seeds`` pass
 ``acq_detect_centre_short``                     Fails on the 1 dB distance to the curve of a cell (above)
-``top_cal_run_small``, ``top_cal_run_large``    Use case 3 (above)
-``top_cal_width1_small``, ``_width3_small``,    Use case 3 at other ADC widths (above)
-``_width4_small`` and the ``_large`` ones
-``top_cal_batch40_small``                       The batched run at 40 MS/s needs 34.0 ms of signal from S0 to
-                                                S1, more than a top-level test may cover, and its worst code
-                                                residual is 2.46 ns at 2 bits (use case 3). Both tables and
-                                                every record of the reserved channels agree with the model
+``top_cal_run_small``                           Use case 3 at 2 bits (above)
+``top_cal_width1_small`` and ``_large``         Use case 3 at 1 bit (above)
 ``top_cal_late_marker_next_small`` and          The last marker of an aborted run, held in the input FIFO
 ``_large``                                      until the next run of the band has been started, is taken as
                                                 that run's S0, and the run's real first marker as its S1
@@ -259,15 +236,20 @@ Calibration runs not made                       Of the acceptance set, 3 bits on
                                                 with the spread signal for lack of time, and only the runs
                                                 made are in the test list. ``top_cal_width3_large`` stays in
                                                 the list from before
-Start in chip 510                               The move of a batch start to the next block is run only in
-                                                ``cal_seq`` with a forced S0, since at the top level it
-                                                comes once in 511 later batches
 Lost calibration marker                         An overrun that begins before the generator starts aborts
                                                 the run before S0, so the test of cause INPUT_LOST cannot
-                                                aim at the marker sample itself. A lost S1 after a commit is
-                                                not tested: in a probe the generator gave its last sample 19
-                                                samples before the commit showed in ``CAL_COMMIT_TIC``, so
-                                                an overrun or ADC reset started from the ports comes too late
+                                                aim at the marker sample itself. By reasoning, cause MARKER
+                                                cannot be reached at the top level any more: the generator
+                                                stops by itself at KEND, so S1 reaches the core before the
+                                                last window closes and so before any commit, and a run that
+                                                loses S1 in an overrun or an ADC reset is aborted with that
+                                                earlier cause. The Bias calibration chapter lists the cause
+                                                among the checks of ``cal_seq``, which was not run here
+Two calibration runs in one test                A complete run is ``NB x EW`` epochs, at least 20 ms, so a
+                                                second run after one that committed cannot send any signal
+                                                within the 20 ms of a top-level test. ``cal_second_run``
+                                                aborts its second start before the enable, and
+                                                ``cal_second_commit`` commits after a start aborted that way
 Model ahead of a design stop                    ``err_reset_adc``, ``err_fifo_overrun`` and
                                                 ``err_overrun_long`` let the model run every channel up to the
                                                 writer block before the break. The design may stop a channel

@@ -376,28 +376,36 @@ separate delays, because the code spectra of neighbouring slots overlap, so
 the model splits the DAC sample into its slots by the formulas of the
 chapter, which the check above has just confirmed. Complex noise sets the
 C/N0 of every slot (80 dB-Hz), and the sum is quantized to the band's width
-and encoding with a step scaled to the total power, as an AGC would set it.
-The loopback latency is drawn per seed from 9 to 40 samples.
+and encoding with a step scaled to the power of the slots of one batch, as an
+AGC would set it. The loopback latency is drawn per seed from 9 to 40 samples.
+The loopback also knows the run's last sample KEND, so a generator that stops
+by itself is told from one that stops early.
 
 The truth script ``dv/scripts/cal_truth.py`` draws the delays from the seed,
 writes the filter taps, and fits c1 and c3 of every slot as software would.
 All 14 slots sweep a common delay from -25 to +25 ns through the same
 loopback, ADC and noise, and each slot gets the least-squares cubic through
 its own ratios, rounded to the register units. It then runs the test's own
-delays over four noise draws with those coefficients and writes the residual
-the test should see and its spread. The make target runs
-it before the simulator, for example::
+delays over 16 noise draws with those coefficients and writes the residual
+the test should see and its spread. It fits for the batch size and window of
+the test (``COUNT`` and ``WINDOW``, 14 and 20 unless given) and for the half
+spacing of the whole number of samples nearest 0.025 chip, and writes all
+three into the truth file, from which the test takes them. The make target
+runs it before the simulator, for example::
 
   make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=large SEED=1
   make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=small WIDTH=4
+  make -C dv/tb -f tests/cal.mk cal TEST=cal_batch40 BUILD=small RATE=40e6 COUNT=7 WINDOW=10
 
-The model starts the reserved channels at the block and with the phases and
-words that the sequencer must compute from S0, removes the signs, sums and
-solves each window, and predicts both tables and every dump, measurement and
-status record of the calibration channels. It takes from the design only what
-the chapter leaves to timing: the stop block of each reserved channel (which
-must lie after its window's closing dump and at most one block past the
-writer), the start block of a later batch and the TIC of the commit. The stop
+The model forms the generator words of the run (carrier offsets and
+batches) from the slot table, starts the reserved channels of every batch at
+the block before its window with the phases taken back to it, sums and solves
+each window of ``CAL_WINDOW`` dumps, and predicts both tables and every dump,
+measurement and status record of the calibration channels. The testbench
+checks ``CAL_BATCH_BLOCK`` of every batch against the model. It takes from the
+design only what the chapter leaves to timing: the stop block of each reserved
+channel (which must lie after its window's closing dump and at most one block
+past the writer), the moment a later batch starts and the TIC of the commit. The stop
 block comes from the channel's stop status record, because the sequencer
 restarts the channels for the next batch within a few cycles of their stop,
 far inside one poll of the testbench. A later batch is seen in the batch field
@@ -431,13 +439,16 @@ Test                      Stimulus and checks
                           ends after the interval.
 ``cal_commit_busy``       A host commit pending when the run commits. The run retries until the bank takes
                           it and commits two TICs after the host's, and the records and tables are bit-exact.
-``cal_second_run``        Two runs on one band within 20 ms of signal. The first commits, and its tables are
-                          checked. The second starts with no slot solved, its records match the model up
-                          to a host abort, and the first run's tables and ``CAL_COMMIT_TIC`` stay.
-``cal_second_commit``     A run aborted by the host as soon as its channels start, then a run that commits
-                          bit-exact tables, within 20 ms of signal.
-``cal_batch40``           The small build at 40 MS/s with ``CAL_COUNT`` = 7, two batches, the second one's
-                          block from ``CAL_BATCH_BLOCK``, records and tables bit-exact, residuals judged.
+``cal_second_run``        A run that commits, with its tables checked, then a second start while the ADC
+                          strobe is paused, so that the generator cannot be enabled, and a host abort.
+                          The second run shows phase 1 with no slot solved and ends with outcome HOST,
+                          and S0, S1, the interval end, ``CAL_COMMIT_TIC`` and the tables keep the first
+                          run's values.
+``cal_second_commit``     A start aborted in the same way before its enable, then a run that commits
+                          bit-exact tables.
+``cal_batch40``           The small build at 40 MS/s with ``CAL_COUNT`` = 7 and ``CAL_WINDOW`` = 10, two
+                          batches, the block of each against the model, records and tables bit-exact,
+                          residuals judged.
 ``cal_abort_channel``     A host stop of one reserved channel in mid-run: outcome CHANNEL,
                           ``IRQ_CAL_ABORT``, host tables unchanged (staged and committed), no commit
                           pending, the other reserved channels stopped with reason 6, S1 seen, and the
@@ -452,29 +463,31 @@ Test                      Stimulus and checks
                           run band 1 beside band 0, which must end done or on a host abort with its
                           own S0, S1 and interval end.
 ``cal_commit_late``       The band's TIC turned off after 10 ms, so every commit is refused COMMIT_LATE until
-                          an 18 ms timeout: outcome TIMEOUT with the same checks.
+                          a 21 ms timeout: outcome TIMEOUT with the same checks.
 ``cal_abort_adc_reset``   An ADC reset in mid-run: DAC at 0 during the reset, a sample offered in the first
                           cycle after it is not taken, outcome ADC_RESET with S1 not seen, tables unchanged.
 ``cal_abort_overrun``     The ADC clock runs faster than the core clock as the run starts: outcome
                           INPUT_LOST, tables unchanged, the generator silent afterwards.
-``cal_refused``           Starts refused with BAD_ARG (count 0, channels past the build, op 3, band 1 on the
-                          small build), CONFIG_REJECTED, BUSY (a reserved channel active) and COMMIT_LATE
+``cal_refused``           Starts refused with BAD_ARG (count 0, windows of 15, 170 and, for 14 slots, 10
+                          epochs, channels past the build, op 3, band 1 on the small build), CONFIG_REJECTED, BUSY (a reserved channel active) and COMMIT_LATE
                           (TIC off), each with ``REFUSAL``, ``IRQ_CMD_REFUSED`` and the generator off. During
                           a run the band's registers are write-locked and a second start is refused. A host
                           abort then ends the run with outcome HOST, and an abort without a run is accepted.
 ``cal_core_reset``        A core reset in mid-run: the DAC keeps moving until the generator stops within
                           four ADC edges, a read of ``CAL_STATUS`` offered in the first cycle after the reset
-                          returns 0, every calibration register reads its reset value, and a new run starts.
+                          returns 0, every calibration register reads its reset value (``CAL_WINDOW``
+                          included), and a new run starts.
 ``cal_reset_start``       An ADC reset in mid-run, then a core reset of three cycles while the ADC reset
                           holds. A ``CAL_CMD`` start in the first cycle after the core reset is refused with
                           BUSY, and once the ADC reset ends a start is taken and the generator runs.
-``cal_late_marker``       The input FIFO is held from the commit for 4 us, so S1 reaches the core after the
-                          run has ended: outcome MARKER, ``IRQ_CAL_ABORT``, S1 not seen, tables committed.
-``cal_late_marker_next``  A run on channels 0 to 6 is aborted by the host while the input FIFO is held and
-                          the ADC strobe paused, so that its last marker waits in the FIFO behind three of its
-                          samples. The next run, on channels 7 to 13, is started before the FIFO is released.
-                          It must take its own first sample as S0: ``CAL_S0``, ``CAL_S1``, the interval end
-                          and its first batch block against the loopback, and no sample dropped.
+``cal_late_marker``       A host abort while the input FIFO is held and the ADC strobe paused, so that the
+                          run's last marker waits in the FIFO behind three of its samples and arrives after
+                          the run has ended: outcome HOST, S1 not seen, and after the release the late
+                          marker changes neither ``CAL_S1`` nor the S1 bit, and no sample is dropped.
+``cal_late_marker_next``  The same abort on channels 0 to 6, and the next run, on channels 7 to 13, is
+                          started before the FIFO is released. It must take its own first sample as S0:
+                          ``CAL_S0``, ``CAL_S1``, the interval end and its first batch block against the
+                          loopback.
 ========================  ==================================================================================
 
 ``make -C dv/tb -f tests/cal.mk cal_model`` runs the model alone on the

@@ -7,7 +7,6 @@ class jsh_cal_regs;
   localparam bit [15:0] CURVE_C1 = 16'h0100;
   localparam bit [15:0] CURVE_C3 = 16'h0140;
   localparam bit [15:0] CURVE_STRIDE = 16'h0080;
-  localparam bit [15:0] WINDOW = 16'h007C;
   // Offsets of the per-band curves that the per-slot ones replaced
   localparam bit [15:0] REMOVED_C1 = 16'h0044;
   localparam bit [15:0] REMOVED_C3 = 16'h0048;
@@ -56,7 +55,7 @@ class jsh_cal_regs;
     return band_reg(band, REG_CAL_END_LO);
   endfunction
   static function bit [15:0] window(int band);
-    return band_reg(band, WINDOW);
+    return band_reg(band, REG_CAL_WINDOW);
   endfunction
 endclass
 

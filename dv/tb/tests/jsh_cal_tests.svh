@@ -522,11 +522,21 @@ class jsh_test_cal_refused extends jsh_cal_abort_test;
     preload_tables(0);
     start_other();
 
-    // Arguments
+    // Arguments, the window among them: a multiple of 10, and of 20 for more than 10 slots
     count = 0;
     cal_configure(0);
     cal_start(0, CMD_BAD_ARG);
     count = 14;
+    epochs = 15;
+    cal_configure(0);
+    cal_start(0, CMD_BAD_ARG);
+    epochs = 170;
+    cal_configure(0);
+    cal_start(0, CMD_BAD_ARG);
+    epochs = 10;
+    cal_configure(0);
+    cal_start(0, CMD_BAD_ARG);
+    epochs = 20;
     base[0] = NUM_CHANNELS - 13;
     cal_configure(0);
     cal_start(0, CMD_BAD_ARG);
@@ -645,7 +655,8 @@ class jsh_test_cal_core_reset extends jsh_cal_abort_test;
     end
     record_check.restart();
     env.starts = 0;
-    expect_reg(jsh_cal_regs::channels(0), {16'd3277, 4'b0, 4'd14, 8'd0}, "CAL_CHANNELS");
+    expect_reg(jsh_cal_regs::channels(0), {16'd1638, 4'b0, 4'd14, 8'd0}, "CAL_CHANNELS");
+    expect_reg(jsh_cal_regs::window(0), 20, "CAL_WINDOW");
     for (int i = 0; i < NUM_SLOTS; i++) begin
       expect_reg(jsh_cal_regs::curve_c1(0, i), -32'sd62259, $sformatf("CAL_CURVE_C1[%0d]", i));
       expect_reg(jsh_cal_regs::curve_c3(0, i), 0, $sformatf("CAL_CURVE_C3[%0d]", i));
