@@ -1221,48 +1221,41 @@ lock is cleared through the 256-window metric. The proofs (Proofs, above) run in
 formal``, and ``make coverage`` measures line and branch coverage (Coverage,
 above).
 
-The calibration tests ran against the wired design with a curve for every
-slot and the spread bit set, on seed 1 unless a seed is named. The DAC check,
-both tables and every record of ``cal_exact`` agree with the model bit for bit
-on both builds, and so do those of ``cal_run`` and the width tests. The
-aborts, the refusals, ``cal_reset_start``, ``cal_late_marker`` and
-``cal_core_reset`` pass on the builds they were run on (Known issues lists the
-runs not made). ``cal_batch40`` needed 34.0 ms of signal from S0 to S1, and
-its tables and every record of both batches agree with the model. Its model
-had seen no commit at first, because the testbench read a stop block only
-from a channel that was idle when polled, and the second batch had already
-restarted the channels, so the model never started that batch. Two runs of
-one band no longer sit in one test: ``cal_second_run`` took 18.1 ms of signal
-and ``cal_second_commit`` 17.4 ms, and both pass. ``cal_late_marker_next``
-fails on both builds, with the first run's last marker as ``CAL_S0`` and the
-second run's first marker as ``CAL_S1`` (Known issues).
+The calibration tests ran against the design of the carrier-offset signal
+with a curve for every slot, on seed 1 unless a seed is named. Every run is
+20.000 ms of test signal from S0 to S1, which each test checks. The DAC check,
+both tables and every record of ``cal_exact``, ``cal_run``, the width tests,
+``cal_tracking`` and ``cal_batch40`` agree with the model bit for bit on the
+builds they were run on. ``cal_batch40`` runs two batches of seven with
+windows of 10 epochs and checks both batch blocks. Its model had once seen no
+commit, because the testbench read a stop block only from a channel that was
+idle when polled, and the second batch had already restarted the channels.
+``cal_late_marker_next`` failed on main with the first run's last marker as
+``CAL_S0`` and the second run's first marker as ``CAL_S1``, and passes with the
+late-marker guard.
 
-Use case 3 is still missed. The worst code residual is the largest of the 14
-slots of a band:
+The worst code residual of the 14 slots of a band, against the truth script's
+expectation for band 0 (mean residual and the worst that noise alone gives),
+is:
 
-======================  =============  =============  ===============  ==================================================================
-Build and front end     L1 code (ns)   L2 code (ns)   Carrier (cycle)  Measured by
-======================  =============  =============  ===============  ==================================================================
-Small, 20 MS/s, 1 bit   5.93                          0.0115           ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width1 BUILD=small WIDTH=1``
-Small, 20 MS/s, 2 bits  3.45                          0.0042           ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=small``
-Small, 20 MS/s, 3 bits  2.19                          0.0016           ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width3 BUILD=small WIDTH=3``
-Small, 20 MS/s, 4 bits  1.06                          0.0022           ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=small WIDTH=4``
-Small, 2 bits, seed 2   4.20                          0.0047           ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=small SEED=2``
-Small, 4 bits, seed 2   1.42                          0.0023           ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=small WIDTH=4 SEED=2``
-Small, 2 bits, seed 3   3.13                          0.0042           ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=small SEED=3``
-Small, 4 bits, seed 3   1.37                          0.0021           ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=small WIDTH=4 SEED=3``
-Large, 20 MS/s, 1 bit   4.34           4.47           0.0119 / 0.0113  ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width1 BUILD=large WIDTH=1``
-Large, 20 MS/s, 2 bits  2.94           4.71           0.0045 / 0.0047  ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=large``
-Large, 20 MS/s, 4 bits  1.36           1.29           0.0022 / 0.0021  ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=large WIDTH=4``
-======================  =============  =============  ===============  ==================================================================
+======================  =============  =============  ===============  ==============  ===================================================================
+Build and front end     L1 code (ns)   L2 code (ns)   Carrier (cycle)  Truth (ns)      Measured by
+======================  =============  =============  ===============  ==============  ===================================================================
+Small, 20 MS/s, 1 bit   2.03                          0.0029           2.64 / 0.96     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width1 BUILD=small WIDTH=1``
+Small, 20 MS/s, 2 bits  1.23                          0.0018           0.56 / 0.60     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=small``
+Small, 20 MS/s, 3 bits  0.87                          0.0011           0.41 / 0.42     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width3 BUILD=small WIDTH=3``
+Small, 20 MS/s, 4 bits  0.34                          0.0008           0.28 / 0.32     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=small WIDTH=4``
+Small, 40 MS/s, 2 bits  0.84                          0.0009           0.97 / 0.77     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_batch40 BUILD=small RATE=40e6 COUNT=7 WINDOW=10``
+Large, 20 MS/s, 1 bit   2.79           1.68           0.0031 / 0.0026  2.64 / 0.96     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width1 BUILD=large WIDTH=1``
+Large, 20 MS/s, 2 bits  0.66           0.70           0.0012 / 0.0014  0.56 / 0.60     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=large``
+Large, 20 MS/s, 3 bits  0.49           0.55           0.0008 / 0.0007  0.41 / 0.42     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width3 BUILD=large WIDTH=3``
+Large, 20 MS/s, 4 bits  0.37           0.56           0.0008 / 0.0005  0.28 / 0.32     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=large WIDTH=4``
+======================  =============  =============  ===============  ==============  ===================================================================
 
-With every slot on one code phase the same tests read 24.5 ns (small) and 27.7
-/ 30.4 ns (large) at 1 bit, 5.17 ns (small) and 4.63 / 5.69 ns (large) at 2
-bits, 2.51 ns at 3 bits and 1.01 ns (small) and 1.20 / 1.87 ns (large) at 4
-bits, with carrier residuals of 0.042 and 0.012 to 0.013 cycle at 1 and 2
-bits. The spread brings the carrier within 0.01 cycle at 2 bits and the code
-residual down by 1 to 2 ns at 2 bits and by a factor of four at 1 bit. At 4
-bits the figures of the two signals lie within the noise of one draw. The
-truth script's table in the Bias calibration chapter shows why 1 ns is out of
-reach at 1 and 2 bits (the noise of one draw alone) and what the spread costs
-without a quantizer (the leak at the epoch starts).
+Against release 1.0 (5.93, 3.45, 2.19 and 1.06 ns on the small build at 1 to 4
+bits) the code residual falls by a factor of two to three, and the carrier
+residual is within 0.0031 cycle at every width. 1 ns on every slot is met at 3
+and 4 bits, and at 40 MS/s in batches. At 1 bit the truth script's mean
+residual alone is above 1 ns. At 2 bits its mean and the noise of one run
+together come near 1 ns, so the outcome depends on the draw, and the small
+build's draw read 1.23 ns (Known issues).

@@ -122,6 +122,8 @@ class jsh_cal_loopback;
   longint last_k = -1;
   longint unsigned s0_seen[$];
   longint unsigned s1_seen[$];
+  // Test signal sent, S1 - S0 summed over the runs
+  longint unsigned sent = 0;
   int dac_errors = 0;
   longint unsigned dac_samples = 0;
   longint unsigned outputs = 0;
@@ -158,6 +160,7 @@ class jsh_cal_loopback;
     if (!running) return;
     running = 0;
     last_k = longint'(k_next) - 1;
+    if (last_k > 0) sent += longint'(last_k);
   endfunction
 
   // DAC value held while the ADC sample with this index was taken
@@ -196,6 +199,7 @@ class jsh_cal_loopback;
     if (value_i == 0 && value_q == 0 && (want_i != 0 || want_q != 0 || k > setup.kend)) begin
       running = 0;
       last_k = longint'(k) - 1;
+      if (last_k > 0) sent += longint'(last_k);
       s1_seen.push_back(index - 1);
       if (model != null) model.cal_marker(band, index - 1, 1);
       return;

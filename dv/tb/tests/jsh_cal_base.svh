@@ -520,14 +520,10 @@ virtual class jsh_cal_test extends jsh_error_test;
 
   // Test signal from S0 to S1 of every run, which must stay within 20 ms
   function void report();
-    longint unsigned samples;
     real signal_ms;
     foreach (cfg.bands[b]) begin
       if (!cfg.bands[b].used || truth[b] == null) continue;
-      samples = 0;
-      foreach (loopback[b].s1_seen[k])
-        if (k < loopback[b].s0_seen.size()) samples += loopback[b].s1_seen[k] - loopback[b].s0_seen[k];
-      signal_ms = real'(samples) / cfg.bands[b].rate_hz * 1.0e3;
+      signal_ms = real'(loopback[b].sent) / cfg.bands[b].rate_hz * 1.0e3;
       $display("band %0d: %0d runs, %.3f ms of test signal from S0 to S1, %.2f ms of ADC samples", b,
                loopback[b].s0_seen.size(), signal_ms,
                real'(env.monitor[b].count) / cfg.bands[b].rate_hz * 1.0e3);

@@ -188,6 +188,9 @@ class jsh_test_cal_second_run extends jsh_cal_test;
     int phase;
     int outcome;
     bit [31:0] value;
+    // The earlier run's channels drain to their stop blocks first, or admission still
+    // counts them
+    for (int m = 0; m < count; m++) wait_idle(base[0] + m);
     adc_pause(0);
     cal_start(0);
     #(5us);
