@@ -50,7 +50,9 @@ Use case 3, calibration residual                Met at 3 and 4 bits and at 2 bit
                                                 themselves. At 2 bits the mean and the noise of one 20 ms run
                                                 reach 1 ns on some draws: the small build read 1.23 ns on slot
                                                 13, where the truth expects -0.56 ns with a spread of 0.41
-                                                ns. The tables match the model bit for bit
+                                                ns. On the small build seeds 2 and 3 read 0.67 and 1.17 ns at
+                                                2 bits and 0.44 and 0.51 ns at 4 bits. The tables match the
+                                                model bit for bit
 Detection on a cell, Pd 0.9 within 1 dB         With the satellite on a cell and row, the Pd 0.9 point is
                                                 37.89 dB-Hz against 36.33 dB-Hz on the noncentral chi-square
                                                 curve of a cell for the same cells and threshold (+1.57 dB,
@@ -102,12 +104,9 @@ Item                                            Reason
 ``acq_detect_centre_short``                     Fails on the 1 dB distance to the curve of a cell (above)
 ``top_cal_run_small``                           Use case 3 at 2 bits (above)
 ``top_cal_width1_small`` and ``_large``         Use case 3 at 1 bit (above)
-``top_cal_late_marker_next_small`` and          The last marker of an aborted run, held in the input FIFO
-``_large``                                      until the next run of the band has been started, is taken as
-                                                that run's S0, and the run's real first marker as its S1
-                                                (Late marker of an earlier run, below)
-``top_cal_run_small_seed2`` and ``_seed3``,     Use case 3 on seeds 2 and 3 (above)
-``top_cal_width4_small_seed2`` and ``_seed3``
+``top_cal_run_small_seed3``                     Use case 3 at 2 bits on seed 3: 1.17 ns, where the truth
+                                                script expects a worst mean of 0.73 ns and puts the noise
+                                                alone at 0.65 ns
 ==============================================  ==============================================================
 
 Weaknesses
@@ -225,12 +224,6 @@ Back-to-back register requests                  The loss of every second request
                                                 every request in both simulators, and ``reg_back_to_back``
                                                 passes in both. Every unit now asserts the idle cycle after
                                                 a response that it relies on
-Late marker of an earlier run                   A run whose last marker is held back ends without it, but
-                                                the marker is still in the input FIFO. If a new run of the
-                                                band is enabled before it arrives, it is taken as that
-                                                run's S0. ``cal_late_marker_next`` shows it with the FIFO
-                                                held across a host abort and the next start, which needs
-                                                the reserved channels of the two runs apart
 Calibration runs not made                       Of the acceptance set, 3 bits on the large build and seeds 2
                                                 and 3 at 1 and 3 bits and on the large build were not run
                                                 with the spread signal for lack of time, and only the runs

@@ -1235,8 +1235,8 @@ idle when polled, and the second batch had already restarted the channels.
 late-marker guard.
 
 The worst code residual of the 14 slots of a band, against the truth script's
-expectation for band 0 (mean residual and the worst that noise alone gives),
-is:
+expectation for band 0 of the same seed (worst mean residual and the worst
+that noise alone gives), is:
 
 ======================  =============  =============  ===============  ==============  ===================================================================
 Build and front end     L1 code (ns)   L2 code (ns)   Carrier (cycle)  Truth (ns)      Measured by
@@ -1245,6 +1245,10 @@ Small, 20 MS/s, 1 bit   2.03                          0.0029           2.64 / 0.
 Small, 20 MS/s, 2 bits  1.23                          0.0018           0.56 / 0.60     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=small``
 Small, 20 MS/s, 3 bits  0.87                          0.0011           0.41 / 0.42     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width3 BUILD=small WIDTH=3``
 Small, 20 MS/s, 4 bits  0.34                          0.0008           0.28 / 0.32     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=small WIDTH=4``
+Small, 2 bits, seed 2   0.67                          0.0015           0.47 / 0.61     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=small SEED=2``
+Small, 2 bits, seed 3   1.17                          0.0012           0.73 / 0.65     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=small SEED=3``
+Small, 4 bits, seed 2   0.44                          0.0009           0.22 / 0.31     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=small WIDTH=4 SEED=2``
+Small, 4 bits, seed 3   0.51                          0.0008           0.39 / 0.35     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=small WIDTH=4 SEED=3``
 Small, 40 MS/s, 2 bits  0.84                          0.0009           0.97 / 0.77     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_batch40 BUILD=small RATE=40e6 COUNT=7 WINDOW=10``
 Large, 20 MS/s, 1 bit   2.79           1.68           0.0031 / 0.0026  2.64 / 0.96     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width1 BUILD=large WIDTH=1``
 Large, 20 MS/s, 2 bits  0.66           0.70           0.0012 / 0.0014  0.56 / 0.60     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=large``
@@ -1258,4 +1262,4 @@ residual is within 0.0031 cycle at every width. 1 ns on every slot is met at 3
 and 4 bits, and at 40 MS/s in batches. At 1 bit the truth script's mean
 residual alone is above 1 ns. At 2 bits its mean and the noise of one run
 together come near 1 ns, so the outcome depends on the draw, and the small
-build's draw read 1.23 ns (Known issues).
+build's draws read 1.23 ns on seed 1 and 1.17 ns on seed 3 (Known issues).

@@ -189,8 +189,10 @@ class jsh_test_cal_second_run extends jsh_cal_test;
     int outcome;
     bit [31:0] value;
     // The earlier run's channels drain to their stop blocks first, or admission still
-    // counts them
+    // counts them, and the model takes their stops
     for (int m = 0; m < count; m++) wait_idle(base[0] + m);
+    #(20us);
+    settle_model();
     adc_pause(0);
     cal_start(0);
     #(5us);
