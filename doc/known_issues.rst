@@ -43,31 +43,26 @@ Core clock margin of 150 ps                     Every endpoint should keep 150 p
                                                 ``make synth-small`` +86.8 ps twice (65 endpoints of the lane
                                                 scheduler's channel table), where the small run before the
                                                 copies gave +168.0 ps. Neither unit changed
-Use case 3, calibration residual                Missed at 1 bit, and at 2 bits on L1 of the large build. On
-                                                the carrier-offset signal, 20 ms of test signal from S0 to
-                                                S1 and seed 1, the worst code residual is 0.41 ns at 4 bits
-                                                (small; seeds 2 and 3 0.24 and 0.39 ns), 0.54 / 0.35 ns at 4
-                                                bits (large, L1 / L2), 0.45 ns at 3 bits (small) and 0.63 /
-                                                0.80 ns (large), 0.77 ns at 2 bits (small), 1.14 / 0.79 ns
-                                                at 2 bits (large,
-                                                ``top_cal_run_large``), 0.84 ns at 40 MS/s in two batches of
-                                                seven with ``CAL_WINDOW`` 10 (small, ``cal_batch40`` with
-                                                COUNT=7 WINDOW=10), and 3.66 ns (small) and 2.53 / 2.04 ns
-                                                (large) at 1 bit (``top_cal_width1_small`` and ``_large``),
-                                                with every table bit-exact with
-                                                the model and the carrier within 0.003 cycle. The 2-bit miss
-                                                was seen once and no second attempt was made for lack of
-                                                time. These were measured with the tests and model of
-                                                the calibration verification branch on a copy with this
-                                                RTL. The truth script (``make -j4 -f
-                                                dv/scripts/cal_truth.mk cal_truth_table``) puts the 1-bit
-                                                mean at 1.49 to 2.64 ns, from the envelope of the other slots
-                                                and the fifth-order products that the offsets cannot cancel,
-                                                so a longer window does not help there. At 2 bits a 20 ms run
-                                                meets 1 ns on every slot with a chance of 0.73 on L1 and 0.82
-                                                on L2 in the script, and ``CAL_WINDOW`` of 80 ms (L1) or 40
-                                                ms (L2) raises it to 0.9. Runs not made: seeds 2 and 3 below
-                                                4 bits and on the large build
+Use case 3, calibration residual                Met at 3 and 4 bits and at 2 bits on the large build, missed
+                                                at 1 bit and at 2 bits on the small build, on seed 1 at 20
+                                                MS/s with the carrier-offset signal and windows of 20 epochs.
+                                                The worst code residual of the 14 slots is 2.03 ns at 1 bit,
+                                                1.23 ns at 2 bits, 0.87 ns at 3 bits and 0.34 ns at 4 bits on
+                                                the small build (``top_cal_width1_small``,
+                                                ``top_cal_run_small``, ``top_cal_width3_small``,
+                                                ``top_cal_width4_small``), and 2.79 / 1.68 ns, 0.66 / 0.70
+                                                ns, 0.49 / 0.55 ns and 0.37 / 0.56 ns on the large build (L1
+                                                / L2, the same tests with ``_large``). For band 0 on seed 1
+                                                the truth script expects a worst mean residual of 2.64, 0.56,
+                                                0.41 and 0.28 ns at 1 to 4 bits, and puts the worst that the
+                                                noise of one run gives alone at 0.96, 0.60, 0.42 and 0.32 ns.
+                                                At 1 bit the products of the ADC leave more than 1 ns by
+                                                themselves. At 2 bits the mean and the noise of one 20 ms run
+                                                reach 1 ns on some draws: the small build read 1.23 ns on slot
+                                                13, where the truth expects -0.56 ns with a spread of 0.41
+                                                ns. On the small build seeds 2 and 3 read 0.67 and 1.17 ns at
+                                                2 bits and 0.44 and 0.51 ns at 4 bits. The tables match the
+                                                model bit for bit
 Clock with the CW notch                         ``make synth-large`` misses 333 MHz with the notch in by 27.0
                                                 ps (four endpoints, layout estimate +25 ps), all in the
                                                 cascade: the shared multipliers of the sections (``jsh_notch``
@@ -108,18 +103,11 @@ Item                                            Reason
                                                 reads +0.90 dB, and the Pd of a whole-dB point at 60 trials
                                                 has a 95% interval of about +/-0.1, which moves the
                                                 interpolated point by up to about 0.3 dB
-``top_cal_run_small``, ``top_cal_run_large``    Use case 3 (above)
-``top_cal_width1_small``, ``_width3_small``,    Use case 3 at other ADC widths (above)
-``_width4_small`` and the ``_large`` ones
-``top_cal_batch40_small``                       The batched run at 40 MS/s needs 34.0 ms of signal from S0 to
-                                                S1, more than a top-level test may cover. With the spread
-                                                signal the model also saw no commit after the second batch,
-                                                so its tables disagree with the design's. This was found in
-                                                the last run and not investigated
-``top_cal_second_run_small``                    Two runs need 37 ms of signal, more than a top-level test
-                                                may cover. It passes
-``top_cal_run_small_seed2`` and ``_seed3``,     Use case 3 on seeds 2 and 3 (above)
-``top_cal_width4_small_seed2`` and ``_seed3``
+``top_cal_run_small``                           Use case 3 at 2 bits (above)
+``top_cal_width1_small`` and ``_large``         Use case 3 at 1 bit (above)
+``top_cal_run_small_seed3``                     Use case 3 at 2 bits on seed 3: 1.17 ns, where the truth
+                                                script expects a worst mean of 0.73 ns and puts the noise
+                                                alone at 0.65 ns
 ==============================================  ==============================================================
 
 Weaknesses
@@ -251,11 +239,6 @@ Back-to-back register requests                  The loss of every second request
                                                 every request in both simulators, and ``reg_back_to_back``
                                                 passes in both. Every unit now asserts the idle cycle after
                                                 a response that it relies on
-Late marker of an earlier run                   A run whose marker is held back ends with cause MARKER, but
-                                                the marker is still in the input FIFO. If a new run of the
-                                                band is enabled before it arrives, it is taken as that
-                                                run's S0 (by reasoning, not seen). It needs the FIFO held
-                                                for longer than the wait, the judge and the configuration
 Calibration runs not made                       Of the acceptance set, 3 bits on the large build and seeds 2
                                                 and 3 at 1 and 3 bits and on the large build were not run
                                                 with the spread signal for lack of time, and only the runs
@@ -263,10 +246,18 @@ Calibration runs not made                       Of the acceptance set, 3 bits on
                                                 the list from before
 Lost calibration marker                         An overrun that begins before the generator starts aborts
                                                 the run before S0, so the test of cause INPUT_LOST cannot
-                                                aim at the marker sample itself. A lost S1 after a commit is
-                                                not tested: in a probe the generator gave its last sample 19
-                                                samples before the commit showed in ``CAL_COMMIT_TIC``, so
-                                                an overrun or ADC reset started from the ports comes too late
+                                                aim at the marker sample itself. By reasoning, cause MARKER
+                                                cannot be reached at the top level any more: the generator
+                                                stops by itself at KEND, so S1 reaches the core before the
+                                                last window closes and so before any commit, and a run that
+                                                loses S1 in an overrun or an ADC reset is aborted with that
+                                                earlier cause. The Bias calibration chapter lists the cause
+                                                among the checks of ``cal_seq``, which was not run here
+Two calibration runs in one test                A complete run is ``NB x EW`` epochs, at least 20 ms, so a
+                                                second run after one that committed cannot send any signal
+                                                within the 20 ms of a top-level test. ``cal_second_run``
+                                                aborts its second start before the enable, and
+                                                ``cal_second_commit`` commits after a start aborted that way
 Model ahead of a design stop                    ``err_reset_adc``, ``err_fifo_overrun`` and
                                                 ``err_overrun_long`` let the model run every channel up to the
                                                 writer block before the break. The design may stop a channel

@@ -389,28 +389,40 @@ separate delays, because the code spectra of neighbouring slots overlap, so
 the model splits the DAC sample into its slots by the formulas of the
 chapter, which the check above has just confirmed. Complex noise sets the
 C/N0 of every slot (80 dB-Hz), and the sum is quantized to the band's width
-and encoding with a step scaled to the total power, as an AGC would set it.
-The loopback latency is drawn per seed from 9 to 40 samples.
+and encoding with a step scaled to the power of the slots of one batch, as an
+AGC would set it. The loopback latency is drawn per seed from 9 to 40 samples.
+The loopback also knows the run's last sample KEND, so a generator that stops
+by itself is told from one that stops early.
 
 The truth script ``dv/scripts/cal_truth.py`` draws the delays from the seed,
 writes the filter taps, and fits c1 and c3 of every slot as software would.
 All 14 slots sweep a common delay from -25 to +25 ns through the same
 loopback, ADC and noise, and each slot gets the least-squares cubic through
 its own ratios, rounded to the register units. It then runs the test's own
-delays over four noise draws with those coefficients and writes the residual
-the test should see and its spread. The make target runs
-it before the simulator, for example::
+delays over 16 noise draws with those coefficients and writes the residual
+the test should see and its spread. It fits for the batch size and window of
+the test (``COUNT`` and ``WINDOW``, 14 and 20 unless given) and for the half
+spacing of the whole number of samples nearest 0.025 chip, and writes all
+three into the truth file, from which the test takes them. The make target
+runs it before the simulator, for example::
 
   make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=large SEED=1
   make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=small WIDTH=4
+  make -C dv/tb -f tests/cal.mk cal TEST=cal_batch40 BUILD=small RATE=40e6 COUNT=7 WINDOW=10
 
-The model starts the reserved channels at the block and with the phases and
-words that the sequencer must compute from S0, removes the signs, sums and
-solves each window, and predicts both tables and every dump, measurement and
-status record of the calibration channels. It takes from the design only what
-the chapter leaves to timing: the stop block of each reserved channel (which
-must lie after its window's closing dump and at most one block past the
-writer), the start block of a later batch and the TIC of the commit. The
+The model forms the generator words of the run (carrier offsets and
+batches) from the slot table, starts the reserved channels of every batch at
+the block before its window with the phases taken back to it, sums and solves
+each window of ``CAL_WINDOW`` dumps, and predicts both tables and every dump,
+measurement and status record of the calibration channels. The testbench
+checks ``CAL_BATCH_BLOCK`` of every batch against the model. It takes from the
+design only what the chapter leaves to timing: the stop block of each reserved
+channel (which must lie after its window's closing dump and at most one block
+past the writer), the moment a later batch starts and the TIC of the commit. The stop
+block comes from the channel's stop status record, because the sequencer
+restarts the channels for the next batch within a few cycles of their stop,
+far inside one poll of the testbench. A later batch is seen in the batch field
+of ``CAL_STATUS``. The
 model applies the commit before it runs any channel past that TIC's sample.
 Dumps of tracking channels whose epoch overlaps [S0, S1 + ``CAL_LATENCY`` +
 1) are coasted in the model and compared with their flag.
@@ -440,9 +452,16 @@ Test                      Stimulus and checks
                           ends after the interval.
 ``cal_commit_busy``       A host commit pending when the run commits. The run retries until the bank takes
                           it and commits two TICs after the host's, and the records and tables are bit-exact.
-``cal_second_run``        Two runs on one band, the second committing over the first with a later TIC.
-``cal_batch40``           The small build at 40 MS/s with ``CAL_COUNT`` = 7, two batches, the second one's
-                          block from ``CAL_BATCH_BLOCK``, records and tables bit-exact, residuals judged.
+``cal_second_run``        A run that commits, with its tables checked, then a second start while the ADC
+                          strobe is paused, so that the generator cannot be enabled, and a host abort.
+                          The second run shows phase 1 with no slot solved and ends with outcome HOST,
+                          and S0, S1, the interval end, ``CAL_COMMIT_TIC`` and the tables keep the first
+                          run's values.
+``cal_second_commit``     A start aborted in the same way before its enable, then a run that commits
+                          bit-exact tables.
+``cal_batch40``           The small build at 40 MS/s with ``CAL_COUNT`` = 7 and ``CAL_WINDOW`` = 10, two
+                          batches, the block of each against the model, records and tables bit-exact,
+                          residuals judged.
 ``cal_abort_channel``     A host stop of one reserved channel in mid-run: outcome CHANNEL,
                           ``IRQ_CAL_ABORT``, host tables unchanged (staged and committed), no commit
                           pending, the other reserved channels stopped with reason 6, S1 seen, and the
@@ -457,24 +476,31 @@ Test                      Stimulus and checks
                           run band 1 beside band 0, which must end done or on a host abort with its
                           own S0, S1 and interval end.
 ``cal_commit_late``       The band's TIC turned off after 10 ms, so every commit is refused COMMIT_LATE until
-                          an 18 ms timeout: outcome TIMEOUT with the same checks.
+                          a 21 ms timeout: outcome TIMEOUT with the same checks.
 ``cal_abort_adc_reset``   An ADC reset in mid-run: DAC at 0 during the reset, a sample offered in the first
                           cycle after it is not taken, outcome ADC_RESET with S1 not seen, tables unchanged.
 ``cal_abort_overrun``     The ADC clock runs faster than the core clock as the run starts: outcome
                           INPUT_LOST, tables unchanged, the generator silent afterwards.
-``cal_refused``           Starts refused with BAD_ARG (count 0, channels past the build, op 3, band 1 on the
-                          small build), CONFIG_REJECTED, BUSY (a reserved channel active) and COMMIT_LATE
+``cal_refused``           Starts refused with BAD_ARG (count 0, windows of 15, 170 and, for 14 slots, 10
+                          epochs, channels past the build, op 3, band 1 on the small build), CONFIG_REJECTED, BUSY (a reserved channel active) and COMMIT_LATE
                           (TIC off), each with ``REFUSAL``, ``IRQ_CMD_REFUSED`` and the generator off. During
                           a run the band's registers are write-locked and a second start is refused. A host
                           abort then ends the run with outcome HOST, and an abort without a run is accepted.
 ``cal_core_reset``        A core reset in mid-run: the DAC keeps moving until the generator stops within
                           four ADC edges, a read of ``CAL_STATUS`` offered in the first cycle after the reset
-                          returns 0, every calibration register reads its reset value, and a new run starts.
+                          returns 0, every calibration register reads its reset value (``CAL_WINDOW``
+                          included), and a new run starts.
 ``cal_reset_start``       An ADC reset in mid-run, then a core reset of three cycles while the ADC reset
                           holds. A ``CAL_CMD`` start in the first cycle after the core reset is refused with
                           BUSY, and once the ADC reset ends a start is taken and the generator runs.
-``cal_late_marker``       The input FIFO is held from the commit for 4 us, so S1 reaches the core after the
-                          run has ended: outcome MARKER, ``IRQ_CAL_ABORT``, S1 not seen, tables committed.
+``cal_late_marker``       A host abort while the input FIFO is held and the ADC strobe paused, so that the
+                          run's last marker waits in the FIFO behind three of its samples and arrives after
+                          the run has ended: outcome HOST, S1 not seen, and after the release the late
+                          marker changes neither ``CAL_S1`` nor the S1 bit, and no sample is dropped.
+``cal_late_marker_next``  The same abort on channels 0 to 6, and the next run, on channels 7 to 13, is
+                          started before the FIFO is released. It must take its own first sample as S0:
+                          ``CAL_S0``, ``CAL_S1``, the interval end and its first batch block against the
+                          loopback.
 ========================  ==================================================================================
 
 ``make -C dv/tb -f tests/cal.mk cal_model`` runs the model alone on the
@@ -1318,41 +1344,45 @@ lock is cleared through the loss count. The proofs (Proofs, above) run in CI as 
 formal``, and ``make coverage`` measures line and branch coverage (Coverage,
 above).
 
-The calibration tests ran against the wired design with a curve for every
-slot and the spread bit set, on seed 1 unless a seed is named. The DAC check,
-both tables and every record of ``cal_exact`` agree with the model bit for bit
-on both builds, and so do those of ``cal_run`` and the width tests. The
-aborts, the refusals, ``cal_reset_start``, ``cal_late_marker`` and
-``cal_core_reset`` pass on the builds they were run on (Known issues lists the
-runs not made). ``cal_batch40`` needed 34.0 ms of signal from S0 to S1, and
-its model saw no commit after the second batch (Known issues).
+The calibration tests ran against the design of the carrier-offset signal
+with a curve for every slot, on seed 1 unless a seed is named. Every run is
+20.000 ms of test signal from S0 to S1, which each test checks. The DAC check,
+both tables and every record of ``cal_exact``, ``cal_run``, the width tests,
+``cal_tracking`` and ``cal_batch40`` agree with the model bit for bit on the
+builds they were run on. ``cal_batch40`` runs two batches of seven with
+windows of 10 epochs and checks both batch blocks. Its model had once seen no
+commit, because the testbench read a stop block only from a channel that was
+idle when polled, and the second batch had already restarted the channels.
+``cal_late_marker_next`` failed on main with the first run's last marker as
+``CAL_S0`` and the second run's first marker as ``CAL_S1``, and passes with the
+late-marker guard.
 
-Use case 3 is still missed. The worst code residual is the largest of the 14
-slots of a band:
+The worst code residual of the 14 slots of a band, against the truth script's
+expectation for band 0 of the same seed (worst mean residual and the worst
+that noise alone gives), is:
 
-======================  =============  =============  ===============  ==================================================================
-Build and front end     L1 code (ns)   L2 code (ns)   Carrier (cycle)  Measured by
-======================  =============  =============  ===============  ==================================================================
-Small, 20 MS/s, 1 bit   5.93                          0.0115           ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width1 BUILD=small WIDTH=1``
-Small, 20 MS/s, 2 bits  3.45                          0.0042           ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=small``
-Small, 20 MS/s, 3 bits  2.19                          0.0016           ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width3 BUILD=small WIDTH=3``
-Small, 20 MS/s, 4 bits  1.06                          0.0022           ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=small WIDTH=4``
-Small, 2 bits, seed 2   4.20                          0.0047           ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=small SEED=2``
-Small, 4 bits, seed 2   1.42                          0.0023           ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=small WIDTH=4 SEED=2``
-Small, 2 bits, seed 3   3.13                          0.0042           ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=small SEED=3``
-Small, 4 bits, seed 3   1.37                          0.0021           ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=small WIDTH=4 SEED=3``
-Large, 20 MS/s, 1 bit   4.34           4.47           0.0119 / 0.0113  ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width1 BUILD=large WIDTH=1``
-Large, 20 MS/s, 2 bits  2.94           4.71           0.0045 / 0.0047  ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=large``
-Large, 20 MS/s, 4 bits  1.36           1.29           0.0022 / 0.0021  ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=large WIDTH=4``
-======================  =============  =============  ===============  ==================================================================
+======================  =============  =============  ===============  ==============  ===================================================================
+Build and front end     L1 code (ns)   L2 code (ns)   Carrier (cycle)  Truth (ns)      Measured by
+======================  =============  =============  ===============  ==============  ===================================================================
+Small, 20 MS/s, 1 bit   2.03                          0.0029           2.64 / 0.96     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width1 BUILD=small WIDTH=1``
+Small, 20 MS/s, 2 bits  1.23                          0.0018           0.56 / 0.60     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=small``
+Small, 20 MS/s, 3 bits  0.87                          0.0011           0.41 / 0.42     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width3 BUILD=small WIDTH=3``
+Small, 20 MS/s, 4 bits  0.34                          0.0008           0.28 / 0.32     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=small WIDTH=4``
+Small, 2 bits, seed 2   0.67                          0.0015           0.47 / 0.61     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=small SEED=2``
+Small, 2 bits, seed 3   1.17                          0.0012           0.73 / 0.65     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=small SEED=3``
+Small, 4 bits, seed 2   0.44                          0.0009           0.22 / 0.31     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=small WIDTH=4 SEED=2``
+Small, 4 bits, seed 3   0.51                          0.0008           0.39 / 0.35     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=small WIDTH=4 SEED=3``
+Small, 40 MS/s, 2 bits  0.84                          0.0009           0.97 / 0.77     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_batch40 BUILD=small RATE=40e6 COUNT=7 WINDOW=10``
+Large, 20 MS/s, 1 bit   2.79           1.68           0.0031 / 0.0026  2.64 / 0.96     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width1 BUILD=large WIDTH=1``
+Large, 20 MS/s, 2 bits  0.66           0.70           0.0012 / 0.0014  0.56 / 0.60     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=large``
+Large, 20 MS/s, 3 bits  0.49           0.55           0.0008 / 0.0007  0.41 / 0.42     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width3 BUILD=large WIDTH=3``
+Large, 20 MS/s, 4 bits  0.37           0.56           0.0008 / 0.0005  0.28 / 0.32     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=large WIDTH=4``
+======================  =============  =============  ===============  ==============  ===================================================================
 
-With every slot on one code phase the same tests read 24.5 ns (small) and 27.7
-/ 30.4 ns (large) at 1 bit, 5.17 ns (small) and 4.63 / 5.69 ns (large) at 2
-bits, 2.51 ns at 3 bits and 1.01 ns (small) and 1.20 / 1.87 ns (large) at 4
-bits, with carrier residuals of 0.042 and 0.012 to 0.013 cycle at 1 and 2
-bits. The spread brings the carrier within 0.01 cycle at 2 bits and the code
-residual down by 1 to 2 ns at 2 bits and by a factor of four at 1 bit. At 4
-bits the figures of the two signals lie within the noise of one draw. The
-truth script's table in the Bias calibration chapter shows why 1 ns is out of
-reach at 1 and 2 bits (the noise of one draw alone) and what the spread costs
-without a quantizer (the leak at the epoch starts).
+Against release 1.0 (5.93, 3.45, 2.19 and 1.06 ns on the small build at 1 to 4
+bits) the code residual falls by a factor of two to three, and the carrier
+residual is within 0.0031 cycle at every width. 1 ns on every slot is met at 3
+and 4 bits, and at 40 MS/s in batches. At 1 bit the truth script's mean
+residual alone is above 1 ns. At 2 bits its mean and the noise of one run
+together come near 1 ns, so the outcome depends on the draw, and the small
+build's draws read 1.23 ns on seed 1 and 1.17 ns on seed 3 (Known issues).

@@ -6,14 +6,19 @@ virtual class jsh_cal_test extends jsh_error_test;
   int latency[NUM_BANDS];
   real cn0_dbhz = 80.0;
   int count = 14;
+  int epochs = 20;
   int base[NUM_BANDS];
-  bit [15:0] half_spacing = 16'd3277;
-  // Code phases spread, as the truth script assumes
-  bit spread = 1;
+  // From the truth file, the spacing that the curves were fitted for
+  bit [15:0] half_spacing = 16'd1638;
   // Feed the markers to the model, so that it runs the calibration channels
   bit modelled = 1;
 
+  // Stop records of reserved channels, oldest first, until the model has closed the window
+  longint unsigned stop_samples[NUM_CHANNELS][$];
+  int stop_reasons[NUM_CHANNELS][$];
+
   // Per run
+  bit block_checked[NUM_BANDS];
   bit [31:0] commit_before[NUM_BANDS];
   longint unsigned pending_commit[NUM_BANDS];
   bit commit_pending[NUM_BANDS];
@@ -31,7 +36,7 @@ virtual class jsh_cal_test extends jsh_error_test;
       worst_cycles[b] = 0.0;
     end
     cfg.tic_ms = 1.0;
-    cfg.signal_ms = 20.0;
+    cfg.signal_ms = 21.0;
     cfg.watchdog_cycles = 12_000_000;
   endfunction
 
@@ -51,14 +56,17 @@ virtual class jsh_cal_test extends jsh_error_test;
       end
       truth[b] = new();
       if (!truth[b].load(path)) continue;
-      if (truth[b].rate_hz != rate_hz || truth[b].width != width || truth[b].cn0_dbhz != cn0_dbhz)
-        jsh_check::fail($sformatf("truth %s is for %.0f S/s, %0d bits and %.1f dB-Hz", path,
-                                  truth[b].rate_hz, truth[b].width, truth[b].cn0_dbhz));
+      if (truth[b].rate_hz != rate_hz || truth[b].width != width || truth[b].cn0_dbhz != cn0_dbhz ||
+          truth[b].count != count || truth[b].epochs != epochs)
+        jsh_check::fail($sformatf("truth %s is for %.0f S/s, %0d bits, %.1f dB-Hz, %0d slots a batch and %0d epochs",
+                                  path, truth[b].rate_hz, truth[b].width, truth[b].cn0_dbhz,
+                                  truth[b].count, truth[b].epochs));
+      half_spacing = 16'(truth[b].half_spacing);
       // Latencies from 9 to 40 samples, one per seed and band
       latency[b] = 9 + int'($urandom_range(31));
       loopback[b] = new(b, truth[b], latency[b], rate_hz, cn0_dbhz);
       cfg.bands[b].loopback = loopback[b];
-      cfg.bands[b].quantizer_scale = loopback[b].level();
+      cfg.bands[b].quantizer_scale = loopback[b].level(count);
     end
   endfunction
 
@@ -71,8 +79,9 @@ virtual class jsh_cal_test extends jsh_error_test;
   endtask
 
   task cal_configure(int band, int timeout_cycles = 0);
-    env.bus.write_ok(jsh_cal_regs::channels(band), {half_spacing, 3'b0, spread, 4'(count), 2'b0,
+    env.bus.write_ok(jsh_cal_regs::channels(band), {half_spacing, 4'b0, 4'(count), 2'b0,
                                                     6'(base[band])});
+    env.bus.write_ok(jsh_cal_regs::window(band), 32'(epochs));
     for (int i = 0; i < NUM_SLOTS; i++) begin
       env.bus.write_ok(jsh_cal_regs::curve_c1(band, i), 32'(truth[band].c1[i]));
       env.bus.write_ok(jsh_cal_regs::curve_c3(band, i), 32'(truth[band].c3[i]));
@@ -85,11 +94,10 @@ virtual class jsh_cal_test extends jsh_error_test;
   task cal_start(int band, int code = CMD_OK);
     bit [1:0] resp;
     bit [31:0] value;
-    bit [31:0] words[NUM_SLOTS];
     jsh_band_model band_model = env.model.bands[band];
-    foreach (words[i]) words[i] = band_model.slot_carrier(i);
-    loopback[band].set_slot_table(words, band_model.chip_rate, band_model.first_slot[0], spread);
+    loopback[band].set_slot_table(band_model.cal.configure(band_model));
     loopback[band].model = modelled ? env.model : null;
+    block_checked[band] = 0;
     env.bus.read_ok(jsh_cal_regs::commit_tic(band), commit_before[band]);
     commit_pending[band] = 0;
     if (code == CMD_OK) begin
@@ -112,7 +120,21 @@ virtual class jsh_cal_test extends jsh_error_test;
     outcome = int'(value[7:4]);
   endtask
 
-  // Events of the sequencer that the model takes from the design: stops, later batches, commit
+  function void collect_stops(jsh_record taken[$]);
+    int ch;
+    foreach (taken[k]) begin
+      if (taken[k].rtype() != REC_STATUS || taken[k].words.size() < 2) continue;
+      if (taken[k].words[0][40+REC_FLAG_START]) continue;
+      ch = taken[k].channel();
+      if (ch >= NUM_CHANNELS) continue;
+      stop_samples[ch].push_back(taken[k].words[1][47:0]);
+      stop_reasons[ch].push_back(int'(taken[k].words[1][63:60]));
+    end
+  endfunction
+
+  // Events of the sequencer that the model takes from the design: stops, later batches, commit.
+  // A later batch restarts the channels a few cycles after they went idle, far inside one
+  // poll, so with status records on the stop block comes from the channel's stop record.
   task cal_events(int band);
     jsh_cal_run run = env.model.bands[band].cal;
     jsh_channel_model channel;
@@ -121,6 +143,8 @@ virtual class jsh_cal_test extends jsh_error_test;
     longint unsigned block;
     longint unsigned lowest;
     longint unsigned highest;
+    int reason;
+    int ch;
     bit stopped;
 
     if (!run.running) return;
@@ -132,37 +156,63 @@ virtual class jsh_cal_test extends jsh_error_test;
 
     stopped = 1;
     for (int m = 0; m < run.batch_size; m++) begin
-      channel = env.model.channels[run.base+m];
+      ch = run.base + m;
+      channel = env.model.channels[ch];
       if (!channel.running || channel.stop_pending) continue;
       stopped = 0;
       if (channel.cal_window == null || !channel.cal_window.closed) continue;
-      env.bus.read_ok(chan_reg(run.base + m, REG_CH_STATE), state);
-      if (state[1:0] == CH_ACTIVE || state[15:8] != channel.gen) continue;
-      read64(chan_reg(run.base + m, REG_CH_BLOCK_LO), block);
-      block = block & ((longint'(1) << BLOCK_W) - 1);
+      if (cfg.status_records) begin
+        // Stop records of an earlier run of the channel
+        while (stop_samples[ch].size() > 0 && stop_samples[ch][0] < channel.start_sample) begin
+          void'(stop_samples[ch].pop_front());
+          void'(stop_reasons[ch].pop_front());
+        end
+        if (stop_samples[ch].size() == 0) continue;
+        block = stop_samples[ch].pop_front() >> BLOCK_SHIFT;
+        reason = stop_reasons[ch].pop_front();
+      end else begin
+        env.bus.read_ok(chan_reg(ch, REG_CH_STATE), state);
+        if (state[1:0] == CH_ACTIVE || state[15:8] != channel.gen) continue;
+        read64(chan_reg(ch, REG_CH_BLOCK_LO), block);
+        block = block & ((longint'(1) << BLOCK_W) - 1);
+        reason = int'(state[7:4]);
+      end
       // After the closing dump, and at most one block past the writer now
       lowest = (channel.cal_window.close_sample >> BLOCK_SHIFT) + 1;
       env.writer_block(band, highest);
       highest++;
       if (block < lowest || block > highest)
         jsh_check::fail($sformatf("calibration channel %0d stopped at block %0d, outside %0d to %0d",
-                                  run.base + m, block, lowest, highest));
-      if (state[7:4] != STOP_CAL_DONE)
-        jsh_check::fail($sformatf("calibration channel %0d stopped with reason %0d", run.base + m,
-                                  state[7:4]));
+                                  ch, block, lowest, highest));
+      if (reason != STOP_CAL_DONE)
+        jsh_check::fail($sformatf("calibration channel %0d stopped with reason %0d", ch, reason));
       channel.stop_at(block, STOP_CAL_DONE);
     end
 
-    if (stopped && run.batch_solved() && run.batch + 1 < run.batches()) begin
-      read64(jsh_cal_regs::batch_block_lo(band), block);
-      block = block & ((longint'(1) << BLOCK_W) - 1);
-      if (block != run.starts[$].block) begin
-        if (block <= run.starts[$].block)
-          jsh_check::fail($sformatf("band %0d batch %0d starts at block %0d", band, run.batch + 1,
-                                    block));
-        env.model.cal_next_batch(band, block);
+    // The first batch's block once its channels run, and a later batch from the batch field of
+    // CAL_STATUS
+    if (!block_checked[band]) begin
+      env.bus.read_ok(jsh_cal_regs::status(band), value);
+      if (value[2:0] == 2 && int'(value[11:8]) == run.batch) begin
+        check_batch_block(band);
+        block_checked[band] = 1;
       end
     end
+    if (stopped && run.batch_solved() && run.batch + 1 < run.batches()) begin
+      env.bus.read_ok(jsh_cal_regs::status(band), value);
+      if (int'(value[11:8]) > run.batch) begin
+        env.model.cal_next_batch(band);
+        check_batch_block(band);
+      end
+    end
+  endtask
+
+  task check_batch_block(int band);
+    jsh_cal_run run = env.model.bands[band].cal;
+    longint unsigned block;
+    read64(jsh_cal_regs::batch_block_lo(band), block);
+    jsh_check::expect_equal(block & ((longint'(1) << BLOCK_W) - 1), run.starts[$].block, $sformatf(
+                            "band %0d CAL_BATCH_BLOCK of batch %0d", band, run.batch));
   endtask
 
   // The model runs up to a pending commit's TIC, takes the commit and then runs on
@@ -197,6 +247,7 @@ virtual class jsh_cal_test extends jsh_error_test;
     poll_lock.get();
     env.ring.poll(taken);
     last_taken = taken;
+    collect_stops(taken);
     foreach (cfg.bands[b]) if (cfg.bands[b].used && modelled) cal_events(b);
     foreach (cfg.bands[b]) if (cfg.bands[b].used) env.bus.read_ok(env.input_reg(b, REG_IN_INDEX_LO), index);
     advance_model();
@@ -244,6 +295,67 @@ virtual class jsh_cal_test extends jsh_error_test;
       end
     end while (busy && env.monitor[0].count < limit);
     if (busy) jsh_check::fail($sformatf("calibration still running after %.1f ms of signal", max_ms));
+  endtask
+
+  // Until the band's last reserved channel runs
+  task wait_channels(int band = 0);
+    bit [31:0] state;
+    for (int k = 0; k < 400; k++) begin
+      env.bus.read_ok(chan_reg(base[band] + count - 1, REG_CH_STATE), state);
+      if (state[1:0] == CH_ACTIVE) return;
+      #(2us);
+    end
+    jsh_check::fail("reserved channels never started");
+  endtask
+
+  // The ADC agent shows the loopback each DAC sample when it drives the next one, so the last
+  // sample before a pause of the strobe is shown here
+  task adc_pause(int band);
+    env.adc[band].enable = 0;
+    @(posedge env.adc_vif[band].clk);
+    if (env.adc_vif[band].valid === 1'b1 && env.adc[band].driven > 0)
+      loopback[band].observe(env.adc[band].driven - 1 - loopback[band].index_offset,
+                             int'($signed(env.adc_vif[band].dac_i)),
+                             int'($signed(env.adc_vif[band].dac_q)));
+  endtask
+
+  // A host abort of a modelled run. The model stays behind the stop blocks while the run
+  // ends and then takes them from the channels.
+  task host_abort(int band);
+    jsh_cal_run run = env.model.bands[band].cal;
+    jsh_channel_model channel;
+    longint unsigned index_before;
+    longint unsigned block;
+    longint unsigned highest;
+    bit [31:0] state;
+    int phase;
+    int outcome;
+    int ch;
+    pause_polling();
+    index_before = env.model.bands[band].index_seen;
+    env.bus.write_ok(jsh_cal_regs::cmd, {27'b0, 1'(band), 2'b0, 2'd2});
+    do begin
+      #(5us);
+      cal_status(band, phase, outcome);
+    end while (phase != 0);
+    env.writer_block(band, highest);
+    for (int m = 0; m < run.batch_size; m++) begin
+      ch = run.base + m;
+      channel = env.model.channels[ch];
+      wait_idle(ch);
+      if (!channel.running || channel.stop_pending) continue;
+      env.bus.read_ok(chan_reg(ch, REG_CH_STATE), state);
+      read64(chan_reg(ch, REG_CH_BLOCK_LO), block);
+      block = block & ((longint'(1) << BLOCK_W) - 1);
+      if (state[7:4] != STOP_CAL_ABORT || state[15:8] != channel.gen)
+        jsh_check::fail($sformatf("channel %0d stop reason %0d generation %0d, expected calibration abort of generation %0d",
+                                  ch, state[7:4], state[15:8], channel.gen));
+      if (block <= index_before / BLOCK_SAMPLES || block > highest + 1)
+        jsh_check::fail($sformatf("channel %0d stopped at block %0d, outside %0d to %0d", ch, block,
+                                  index_before / BLOCK_SAMPLES + 1, highest + 1));
+      channel.stop_at(block, STOP_CAL_ABORT);
+    end
+    start_cal_polling();
   endtask
 
   // Outcome, interrupts, markers and interval end of a finished run
@@ -406,7 +518,18 @@ virtual class jsh_cal_test extends jsh_error_test;
     cal_poll_once();
   endtask
 
+  // Test signal from S0 to S1 of every run, which must stay within 20 ms
   function void report();
+    real signal_ms;
+    foreach (cfg.bands[b]) begin
+      if (!cfg.bands[b].used || truth[b] == null) continue;
+      signal_ms = real'(loopback[b].sent) / cfg.bands[b].rate_hz * 1.0e3;
+      $display("band %0d: %0d runs, %.3f ms of test signal from S0 to S1, %.2f ms of ADC samples", b,
+               loopback[b].s0_seen.size(), signal_ms,
+               real'(env.monitor[b].count) / cfg.bands[b].rate_hz * 1.0e3);
+      if (signal_ms > 20.0)
+        jsh_check::fail($sformatf("band %0d: %.3f ms of test signal, more than 20 ms", b, signal_ms));
+    end
     foreach (cfg.bands[b]) begin
       if (!cfg.bands[b].used || truth[b] == null) continue;
       $display("loopback band %0d: latency %0d, %0d DAC samples checked, %0d mismatches", b,
