@@ -79,6 +79,10 @@ BUILDS = {
     "host_regs": ("tb_host_regs", MACROS + LIBRARY + ["rtl/jsh_host_regs.sv", *UNIT_LIB, "dv/unit/host/tb_host_regs.sv"]),
     "axi_master": ("tb_axi_master", MACROS + LIBRARY + ["rtl/jsh_axi_master.sv", "dv/unit/host/tb_axi_master.sv"]),
     "sample_in": ("tb", SAMPLE_IN + UNIT_LIB + ["dv/unit/sample_in/tb_sample_in.sv"]),
+    "notch": ("tb", SAMPLE_IN + ["+incdir+dv/unit/lib", "+incdir+dv/unit/notch", "+incdir+dv/tb", "+incdir+dv/model",
+                                 "dv/model/jsh_model_pkg.sv", "dv/unit/lib/jsh_reg_if.sv",
+                                 "dv/unit/lib/jsh_axil_if.sv", "dv/unit/lib/jsh_wsrc_if.sv", "dv/unit/lib/jsh_unit_tb_pkg.sv",
+                                 "dv/unit/notch/tb_notch.sv"]),
     "acq_front": ("tb_acq_front", MACROS + ACQ + UNIT_LIB + ["+incdir+dv/unit/acq_front", "dv/unit/acq_front/tb_acq_front.sv"]),
     "fft_corr": ("tb_fft_corr", MACROS + CORR + UNIT_LIB + ["dv/unit/fft_corr/tb_fft_corr.sv"]),
     "cal_seq": ("tb_cal_seq", CAL + ["rtl/jsh_cal_phase.sv", "rtl/jsh_cal_port_owner.sv", "rtl/jsh_cal_config.sv",
@@ -111,6 +115,9 @@ RUNS = [
     ("axi_master", "axi_master", [], 300, None, None),
     ("sample_in_overrun", "sample_in", ["+TEST=overrun"], 300, None, None),
     ("sample_in_regs", "sample_in", ["+TEST=regs"], 300, None, None),
+    # The notch cases of its own testbench, each against the model
+    *[(f"notch_{case}", "notch", [f"+TEST={case}"], 900, None, None)
+      for case in ("fixed", "adapt", "automatic", "saturation", "commit", "bypass", "break", "core_reset")],
     ("acq_front_capture", "acq_front", ["+TEST=capture"], 600, None, None),
     ("acq_front_aborts", "acq_front", ["+TEST=aborts"], 600, None, None),
     ("acq_front_refusals", "acq_front", ["+TEST=refusals"], 600, None, None),

@@ -8,7 +8,8 @@ JOBS ?= 2
 HERE := dv/unit/notch
 RTL ?= $(HERE)/notch.f
 SOURCES := +incdir+dv/unit/lib +incdir+$(HERE) +incdir+dv/tb -f $(RTL) -f dv/model/model.f \
-  dv/unit/lib/jsh_reg_if.sv dv/unit/lib/jsh_wsrc_if.sv dv/unit/lib/jsh_unit_tb_pkg.sv $(HERE)/tb_notch.sv
+  dv/unit/lib/jsh_reg_if.sv dv/unit/lib/jsh_axil_if.sv dv/unit/lib/jsh_wsrc_if.sv dv/unit/lib/jsh_unit_tb_pkg.sv \
+  $(HERE)/tb_notch.sv
 CASES := passthrough fixed adapt automatic convergence saturation commit bypass break core_reset
 VECTORS := 2 3
 
