@@ -50,9 +50,15 @@ Use case 3, calibration residual                Met at 3 and 4 bits and at 2 bit
                                                 themselves. At 2 bits the mean and the noise of one 20 ms run
                                                 reach 1 ns on some draws: the small build read 1.23 ns on slot
                                                 13, where the truth expects -0.56 ns with a spread of 0.41
-                                                ns. On the small build seeds 2 and 3 read 0.67 and 1.17 ns at
-                                                2 bits and 0.44 and 0.51 ns at 4 bits. The tables match the
-                                                model bit for bit
+                                                ns. Seeds 2 and 3 read 0.67 and 1.17 ns at 2 bits, 0.50 and
+                                                1.05 ns at 3 bits and 0.44 and 0.51 ns at 4 bits on the small
+                                                build, and 0.99 / 0.76 and 0.77 / 0.91 ns at 2 bits and 0.27
+                                                / 0.40 and 0.42 / 0.42 ns at 4 bits on the large build. Every
+                                                miss at 2 and 3 bits is on slot 13, the edge slot, whose mean
+                                                residual in the truth script is the largest of the band
+                                                (-0.42 to -0.73 ns), so one draw of about two standard
+                                                deviations takes it past 1 ns. The tables match the model bit
+                                                for bit
 Detection on a cell, Pd 0.9 within 1 dB         With the satellite on a cell and row, the Pd 0.9 point is
                                                 37.89 dB-Hz against 36.33 dB-Hz on the noncentral chi-square
                                                 curve of a cell for the same cells and threshold (+1.57 dB,
@@ -104,9 +110,8 @@ Item                                            Reason
 ``acq_detect_centre_short``                     Fails on the 1 dB distance to the curve of a cell (above)
 ``top_cal_run_small``                           Use case 3 at 2 bits (above)
 ``top_cal_width1_small`` and ``_large``         Use case 3 at 1 bit (above)
-``top_cal_run_small_seed3``                     Use case 3 at 2 bits on seed 3: 1.17 ns, where the truth
-                                                script expects a worst mean of 0.73 ns and puts the noise
-                                                alone at 0.65 ns
+``top_cal_run_small_seed3``,                    Use case 3 at 2 and 3 bits on seed 3 (above)
+``top_cal_width3_small_seed3``
 ==============================================  ==============================================================
 
 Weaknesses
