@@ -50,10 +50,12 @@ Use case 3, calibration residual                Met at 3 and 4 bits and at 2 bit
                                                 themselves. At 2 bits the mean and the noise of one 20 ms run
                                                 reach 1 ns on some draws: the small build read 1.23 ns on slot
                                                 13, where the truth expects -0.56 ns with a spread of 0.41
-                                                ns. Seeds 2 and 3 read 0.67 and 1.17 ns at 2 bits, 0.50 and
-                                                1.05 ns at 3 bits and 0.44 and 0.51 ns at 4 bits on the small
-                                                build, and 0.99 / 0.76 and 0.77 / 0.91 ns at 2 bits and 0.27
-                                                / 0.40 and 0.42 / 0.42 ns at 4 bits on the large build. Every
+                                                ns. Seeds 2 and 3 read 3.04 and 3.07 ns at 1 bit, 0.67 and
+                                                1.17 ns at 2 bits, 0.50 and 1.05 ns at 3 bits and 0.44 and
+                                                0.51 ns at 4 bits on the small build, and 0.99 / 0.76 and 0.77
+                                                / 0.91 ns at 2 bits, 0.63 / 0.46 and 0.50 / 0.36 ns at 3 bits
+                                                and 0.27 / 0.40 and 0.42 / 0.42 ns at 4 bits on the large
+                                                build. Every
                                                 miss at 2 and 3 bits is on slot 13, the edge slot, whose mean
                                                 residual in the truth script is the largest of the band
                                                 (-0.42 to -0.73 ns), so one draw of about two standard
@@ -109,7 +111,8 @@ Item                                            Reason
                                                 runs of ``loop_jitter`` and ``loop_jitter_seeds`` pass
 ``acq_detect_centre_short``                     Fails on the 1 dB distance to the curve of a cell (above)
 ``top_cal_run_small``                           Use case 3 at 2 bits (above)
-``top_cal_width1_small`` and ``_large``         Use case 3 at 1 bit (above)
+``top_cal_width1_small``, ``_large``,           Use case 3 at 1 bit (above)
+``_small_seed2`` and ``_small_seed3``
 ``top_cal_run_small_seed3``,                    Use case 3 at 2 and 3 bits on seed 3 (above)
 ``top_cal_width3_small_seed3``
 ==============================================  ==============================================================
@@ -229,11 +232,9 @@ Back-to-back register requests                  The loss of every second request
                                                 every request in both simulators, and ``reg_back_to_back``
                                                 passes in both. Every unit now asserts the idle cycle after
                                                 a response that it relies on
-Calibration runs not made                       Of the acceptance set, 3 bits on the large build and seeds 2
-                                                and 3 at 1 and 3 bits and on the large build were not run
-                                                with the spread signal for lack of time, and only the runs
-                                                made are in the test list. ``top_cal_width3_large`` stays in
-                                                the list from before
+Calibration runs not made                       Of the acceptance set, seeds 2 and 3 at 1 bit on the large
+                                                build were not run for lack of time, and only the runs made
+                                                are in the test list
 Lost calibration marker                         An overrun that begins before the generator starts aborts
                                                 the run before S0, so the test of cause INPUT_LOST cannot
                                                 aim at the marker sample itself. By reasoning, cause MARKER

@@ -1245,6 +1245,8 @@ Small, 20 MS/s, 1 bit   2.03                          0.0029           2.64 / 0.
 Small, 20 MS/s, 2 bits  1.23                          0.0018           0.56 / 0.60     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=small``
 Small, 20 MS/s, 3 bits  0.87                          0.0011           0.41 / 0.42     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width3 BUILD=small WIDTH=3``
 Small, 20 MS/s, 4 bits  0.34                          0.0008           0.28 / 0.32     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=small WIDTH=4``
+Small, 1 bit, seed 2    3.04                          0.0029           2.15 / 0.85     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width1 BUILD=small WIDTH=1 SEED=2``
+Small, 1 bit, seed 3    3.07                          0.0031           2.02 / 0.99     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width1 BUILD=small WIDTH=1 SEED=3``
 Small, 2 bits, seed 2   0.67                          0.0015           0.47 / 0.61     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=small SEED=2``
 Small, 2 bits, seed 3   1.17                          0.0012           0.73 / 0.65     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=small SEED=3``
 Small, 4 bits, seed 2   0.44                          0.0009           0.22 / 0.31     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=small WIDTH=4 SEED=2``
@@ -1258,6 +1260,8 @@ Large, 20 MS/s, 3 bits  0.49           0.55           0.0008 / 0.0007  0.41 / 0.
 Large, 20 MS/s, 4 bits  0.37           0.56           0.0008 / 0.0005  0.28 / 0.32     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=large WIDTH=4``
 Large, 2 bits, seed 2   0.99           0.76           0.0015 / 0.0018  0.47 / 0.61     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=large SEED=2``
 Large, 2 bits, seed 3   0.77           0.91           0.0014 / 0.0016  0.73 / 0.65     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=large SEED=3``
+Large, 3 bits, seed 2   0.63           0.46           0.0010 / 0.0008  0.33 / 0.44     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width3 BUILD=large WIDTH=3 SEED=2``
+Large, 3 bits, seed 3   0.50           0.36           0.0009 / 0.0011  0.42 / 0.46     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width3 BUILD=large WIDTH=3 SEED=3``
 Large, 4 bits, seed 2   0.27           0.40           0.0008 / 0.0007  0.22 / 0.31     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=large WIDTH=4 SEED=2``
 Large, 4 bits, seed 3   0.42           0.42           0.0008 / 0.0011  0.39 / 0.35     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=large WIDTH=4 SEED=3``
 ======================  =============  =============  ===============  ==============  ===================================================================
