@@ -9,7 +9,14 @@ reported but do not fail ``make test``.
 Features not built
 ------------------
 
-None at present.
+==============================================  ==============================================================
+Item                                            Reason
+==============================================  ==============================================================
+L1OC and L3OC CDMA channels                     Later work of the requirements, after the CW notch
+GPS L1 C/A and Galileo E1 channels              Later work of the requirements, after the CW notch
+Pulse blanking                                  Later work of the requirements, after the CW notch
+Multipath-mitigating correlator shapes          Later work of the requirements, after the CW notch
+==============================================  ==============================================================
 
 Targets not met
 ---------------
