@@ -125,7 +125,9 @@ module tb_nco;
     band_model_t model = bands[upd.band];
     longint slot_number = longint'($signed(model.first_slot)) + longint'(upd.slot);
     longint doppler = longint'($signed(upd.doppler));
-    longint product = doppler * longint'(model.ratio[upd.slot]);
+    // A calibration start aids no code
+    longint ratio = (src == WSRC_CAL) ? 0 : longint'(model.ratio[upd.slot]);
+    longint product = doppler * ratio;
     longint aiding = product >>> RATIO_SHIFT;
     rsp.src = src;
     rsp.ch = upd.ch;
