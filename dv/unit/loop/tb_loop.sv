@@ -1122,6 +1122,74 @@ module tb;
     if (!rsp.error) fail("unmapped offset did not answer an error");
     reg_read(WIN_LOOP + REG_LOOP_CH0 + 16'd8 * 16'd3, rdata);
     $display("REGS channel 3 state word %h", rdata);
+    test_channel_words();
+  endtask
+
+  // Expected channel state word, no locks and no C/N0 yet
+  function automatic logic [31:0] state_word(input trk_state_e state, input logic [3:0] coh);
+    return {16'd0, 4'd0, coh, 2'd0, 4'b0000, 2'(state)};
+  endfunction
+
+  task automatic channel_event(input ev_kind_e kind, input int ch, input ch_mode_e mode,
+                               input logic [31:0] doppler);
+    event_t event_in;
+    start_payload_t payload;
+    event_in = '0;
+    event_in.kind = kind;
+    event_in.ch = ch_t'(ch);
+    event_in.gen = gen_t'(1);
+    event_in.mode = mode;
+    if (kind == EV_STOP) event_in.reason = STOP_HOST;
+    if (kind == EV_START) begin
+      payload = '0;
+      payload.doppler = doppler;
+      event_in.payload = PAYLOAD_W'(payload);
+    end
+    send_event(event_in, 1'b0);
+  endtask
+
+  // Two running channels are read back to back after the sequencer has last
+  // read a third one. The state RAM holds the word of its last read, so a
+  // register read that issues no read of its own would see the third channel.
+  task automatic test_channel_words();
+    localparam int CHANNELS = 3;
+    int channel[CHANNELS] = '{5, 9, 11};
+    ch_mode_e mode[CHANNELS] = '{MODE_CLOSED, MODE_CAL, MODE_CLOSED};
+    logic [31:0] doppler[CHANNELS] = '{32'h0001_2345, 32'hFFFE_D0C0, 32'h0000_4321};
+    logic [31:0] expected_state[CHANNELS];
+    logic [31:0] read_state[CHANNELS];
+    logic [31:0] read_doppler[CHANNELS];
+
+    for (int i = 0; i < CHANNELS; i++) begin
+      channel_event(EV_START, channel[i], mode[i], doppler[i]);
+      expected_state[i] = state_word(mode[i] == MODE_CAL ? TRK_CAL : TRK_PULL_IN, 4'd1);
+    end
+    channel_event(EV_LATCH, channel[2], mode[2], '0);
+
+    // No event between the reads
+    for (int i = 0; i < 2; i++) begin
+      reg_read(WIN_LOOP + REG_LOOP_CH0 + LOOP_CH_STRIDE * 16'(channel[i]), read_state[i]);
+    end
+    for (int i = 0; i < 2; i++) begin
+      reg_read(WIN_LOOP + REG_LOOP_CH0 + LOOP_CH_STRIDE * 16'(channel[i]) + 16'd4, read_doppler[i]);
+    end
+
+    for (int i = 0; i < 2; i++) begin
+      if (read_state[i] !== expected_state[i]) begin
+        fail($sformatf("channel %0d state word %h, expected %h", channel[i], read_state[i],
+                       expected_state[i]));
+      end
+      if (read_doppler[i] !== doppler[i]) begin
+        fail($sformatf("channel %0d Doppler word %h, expected %h", channel[i], read_doppler[i],
+                       doppler[i]));
+      end
+    end
+
+    $display("REGS channels %0d and %0d after channel %0d: state words %h %h, Doppler words %h %h",
+             channel[0], channel[1], channel[2], read_state[0], read_state[1], read_doppler[0],
+             read_doppler[1]);
+
+    for (int i = 0; i < CHANNELS; i++) channel_event(EV_STOP, channel[i], mode[i], '0);
   endtask
 
   // Calibration: every slot of a band at once, with the generator's signs
