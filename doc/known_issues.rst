@@ -297,17 +297,8 @@ Tone search check under Verilator               The coverage run of the acquisit
                                                 ``bb_sample_t`` with the bits of ``q`` above it. The
                                                 testbench's own checks run, and ``make test`` runs the
                                                 sample check in the simulator
-Mutant M46 survives                             M24 lost its line when the calibration sums dropped their
-                                                signs, and the top-up drawn for the loop unit, M46, turns off
-                                                the state RAM's read enable for register reads
-                                                (``jsh_loop_proc``). ``loop_large``, ``loop_small`` and
-                                                ``loop_cal`` (which now reads a calibration channel's state
-                                                word and, on the large build, that of a channel never
-                                                started) all pass with it in place, probably because the
-                                                simulation model of the macro reads without the enable. No
-                                                test or proof kills it yet. The other mutants of the
-                                                calibration files (M43 to M45) were not run again on the new
-                                                RTL
+Calibration mutants not run again               The mutants of the calibration files (M43 to M45) were not
+                                                run again on the current RTL
 Calibration profile                             Calibration channels hold loop profile 0 while they run, so
                                                 that profile cannot be rewritten during a run
 Layout by unit                                  ``make pnr`` lays out each instance of ``jsh_top`` on its own,
