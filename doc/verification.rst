@@ -1254,6 +1254,7 @@ Small, 4 bits, seed 3   0.51                          0.0008           0.39 / 0.
 Small, 3 bits, seed 2   0.50                          0.0009           0.33 / 0.44     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width3 BUILD=small WIDTH=3 SEED=2``
 Small, 3 bits, seed 3   1.05                          0.0009           0.42 / 0.46     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width3 BUILD=small WIDTH=3 SEED=3``
 Small, 40 MS/s, 2 bits  0.84                          0.0009           0.97 / 0.77     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_batch40 BUILD=small RATE=40e6 COUNT=7 WINDOW=10``
+Small, 40 MS/s, seed 2  1.15                          0.0009           0.61 / 0.79     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_batch40 BUILD=small RATE=40e6 COUNT=7 WINDOW=10 SEED=2``
 Large, 20 MS/s, 1 bit   2.79           1.68           0.0031 / 0.0026  2.64 / 0.96     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width1 BUILD=large WIDTH=1``
 Large, 20 MS/s, 2 bits  0.66           0.70           0.0012 / 0.0014  0.56 / 0.60     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=large``
 Large, 20 MS/s, 3 bits  0.49           0.55           0.0008 / 0.0007  0.41 / 0.42     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width3 BUILD=large WIDTH=3``
@@ -1269,9 +1270,10 @@ Large, 4 bits, seed 3   0.42           0.42           0.0008 / 0.0011  0.39 / 0.
 Against release 1.0 (5.93, 3.45, 2.19 and 1.06 ns on the small build at 1 to 4
 bits) the code residual falls by a factor of two to three, and the carrier
 residual is within 0.0031 cycle at every width. 1 ns on every slot is met at 4
-bits on every run, at 3 bits on all but one, and at 40 MS/s in batches. At 1
-bit the truth script's mean residual alone is above 1 ns. At 2 bits its mean and the noise of one run
-together come near 1 ns, so the outcome depends on the draw, and the small
-build's draws read 1.23 ns on seed 1 and 1.17 ns on seed 3. Every miss at 2
-and 3 bits is on slot 13, the edge slot with the largest mean residual in the
-truth script (Known issues).
+bits on every run, at 3 bits on all but one, and at 40 MS/s in batches on seed
+1 but not on seed 2. At 1 bit the truth script's mean residual alone is above
+1 ns. At 2 bits its mean and the noise of one run together come near 1 ns, so
+the outcome depends on the draw, and the small build's draws read 1.23 ns on
+seed 1 and 1.17 ns on seed 3. Every miss at 20 MS/s and 2 or 3 bits is on slot
+13, the edge slot with the largest mean residual in the truth script (Known
+issues).
