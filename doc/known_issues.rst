@@ -58,10 +58,11 @@ Use case 3, calibration residual                Met at 3 and 4 bits and at 2 bit
                                                 build. Every miss at 20 MS/s and 2 or 3 bits is on slot 13,
                                                 the edge slot, whose mean residual in the truth script is the
                                                 largest of the band (-0.42 to -0.73 ns), so one draw of about
-                                                two standard deviations takes it past 1 ns. The small build at 40 MS/s in
-                                                two batches of 10 epochs read 0.84 ns on seed 1 and 1.15 ns
-                                                on seed 2 (slot 2, where the truth expects 0.59 ns with a
-                                                spread of 0.55 ns). The tables match the model bit for bit
+                                                two standard deviations takes it past 1 ns. The small build
+                                                at 40 MS/s in two batches of 10 epochs read 0.84 ns on seed 1
+                                                and 1.15 ns on seed 2 (slot 2, where the truth expects 0.59
+                                                ns with a spread of 0.55 ns). The tables match the model bit
+                                                for bit
 Detection on a cell, Pd 0.9 within 1 dB         With the satellite on a cell and row, the Pd 0.9 point is
                                                 37.89 dB-Hz against 36.33 dB-Hz on the noncentral chi-square
                                                 curve of a cell for the same cells and threshold (+1.57 dB,
