@@ -6,6 +6,11 @@ or a weakness found by a probe or by reasoning, with the reason. Tests named
 here are in the test list with the flag ``known-issue``, so they run and are
 reported but do not fail ``make test``.
 
+Features not built
+------------------
+
+None at present.
+
 Targets not met
 ---------------
 
@@ -16,10 +21,16 @@ Core clock margin of 150 ps                     Every endpoint should keep 150 p
                                                 movement between runs and the layout cannot undo the clock.
                                                 On the merged RTL both builds meet 333 MHz, and ``make
                                                 synth-small`` keeps the margin (worst +164.6 ps). ``make
-                                                synth-large`` has two endpoints under it, the slot term of the
+                                                synth-large`` had two endpoints under it, the slot term of the
                                                 calibration configuration (``jsh_cal_config``
                                                 ``slot_term_r``, +78.6 ps), a signed slot number times the
-                                                32-bit spacing in one cycle. Four rounds of fixes were made
+                                                32-bit spacing in one cycle. That product is now formed by
+                                                shift and add over five cycles, and ``make synth-large`` has
+                                                not been run since. A synthesis of the calibration sequencer
+                                                alone, with its ports unconstrained, met 3000 ps with 144 ps
+                                                to spare by the layout estimate, its latest path the 32-bit
+                                                shift-and-add sum of ``jsh_cal_config``, so that sum may
+                                                still fall under 150 ps in the whole build. Four rounds of fixes were made
                                                 (Synthesis, Results). Runs move by 100 ps and more on the same
                                                 RTL, and earlier runs also put the resampler's stage 4 (+109.5
                                                 ps) and the capture buffer's skid register from the reset port
@@ -281,6 +292,17 @@ Cover points in CI                              ``make coverage`` runs two top-l
                                                 them, so CI fails only on a new covergroup or an unlisted bin.
                                                 A top-level run in the coverage build of Verilator takes
                                                 minutes, and the runs that hit them did not fit the CI time
+Mutant M46 survives                             M24 lost its line when the calibration sums dropped their
+                                                signs, and the top-up drawn for the loop unit, M46, turns off
+                                                the state RAM's read enable for register reads
+                                                (``jsh_loop_proc``). ``loop_large``, ``loop_small`` and
+                                                ``loop_cal`` (which now reads a calibration channel's state
+                                                word and, on the large build, that of a channel never
+                                                started) all pass with it in place, probably because the
+                                                simulation model of the macro reads without the enable. No
+                                                test or proof kills it yet. The other mutants of the
+                                                calibration files (M43 to M45) were not run again on the new
+                                                RTL
 Calibration profile                             Calibration channels hold loop profile 0 while they run, so
                                                 that profile cannot be rewritten during a run
 Layout by unit                                  ``make pnr`` lays out each instance of ``jsh_top`` on its own,

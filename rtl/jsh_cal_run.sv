@@ -181,7 +181,7 @@ module jsh_cal_run
   logic [2:0] phase_step_r;
   logic [OPEN_W-1:0] open_epochs_r;
   logic [DIVIDEND_W-1:0] dividend_r;
-  logic [FREQ_W:0] div_rem_r;
+  logic [FREQ_W-1:0] div_rem_r;
   logic [K_W-1:0] k_open_r;
   logic [5:0] div_bit_r;
   logic [FREQ_W:0] div_trial;
@@ -333,8 +333,8 @@ module jsh_cal_run
 
   assign {member_ahead, member_frac} = {1'b0, phase_code_frac} + {1'b0, member_offset_r};
 
-  // KOPEN = ceil(open x 511 x 2^32 / R), one quotient bit a cycle
-  assign div_trial = {div_rem_r[FREQ_W-1:0], dividend_r[DIVIDEND_W-1]} - {1'b0, chip_rate};
+  // KOPEN = floor((open x 511 x 2^32 + R - 1) / R), one quotient bit a cycle
+  assign div_trial = {div_rem_r, dividend_r[DIVIDEND_W-1]} - {1'b0, chip_rate};
 
   // Batch of the next slots
   logic [SLOT_W:0] slots_left;
@@ -539,13 +539,14 @@ module jsh_cal_run
         // write side for some ADC cycles after a reset and drops samples there
         // without counting them, so we enable only once samples have reached
         // the core since the run was accepted, or S0 could be lost unseen, and
-        // only once a late marker of an earlier run can no longer arrive.
+        // only once a late marker of an earlier run can no longer arrive. S0 of
+        // 512 or more keeps the block before the first window in the ring.
         R_CONFIG: begin
           if (config_ready && aborting_r) begin
             state_r  <= R_STOP;
             member_r <= '0;
           end else if (config_ready && i_sample_index != start_index_r &&
-                       (!guard_r || guard_passed)) begin
+                       |i_sample_index[SAMPLE_IDX_W-1:BLOCK_SHIFT+1] && (!guard_r || guard_passed)) begin
             enable_r  <= 1'b1;
             enabled_r <= 1'b1;
             timer_r   <= '0;
@@ -575,8 +576,9 @@ module jsh_cal_run
           end else begin
             case (phase_step_r)
               3'd0: begin
+                // The low word R - 1 makes the quotient the ceiling
                 dividend_r <= {(OPEN_W + CHIP_IDX_W)'(open_epochs_r) * (OPEN_W + CHIP_IDX_W)'(CODE_LEN),
-                               PHASE_W'(0)};
+                               chip_rate - 1'b1};
                 div_rem_r <= '0;
                 k_open_r <= '0;
                 div_bit_r <= '0;
@@ -588,17 +590,13 @@ module jsh_cal_run
                 dividend_r <= dividend_r << 1;
                 div_bit_r <= div_bit_r + 1'b1;
                 if (!div_trial[FREQ_W]) begin
-                  div_rem_r <= div_trial;
+                  div_rem_r <= div_trial[FREQ_W-1:0];
                   k_open_r  <= {k_open_r[K_W-2:0], 1'b1};
                 end else begin
-                  div_rem_r <= {div_rem_r[FREQ_W-1:0], dividend_r[DIVIDEND_W-1]};
+                  div_rem_r <= {div_rem_r[FREQ_W-2:0], dividend_r[DIVIDEND_W-1]};
                   k_open_r  <= {k_open_r[K_W-2:0], 1'b0};
                 end
-                if (int'(div_bit_r) == DIVIDEND_W - 1) phase_step_r <= 3'd2;
-              end
-              3'd2: begin
-                k_open_r <= k_open_r + K_W'(div_rem_r != '0);
-                phase_step_r <= 3'd3;
+                if (int'(div_bit_r) == DIVIDEND_W - 1) phase_step_r <= 3'd3;
               end
               3'd3: begin
                 open_low_r <= (SAMPLE_HALF_W + 2)'(s0_r[SAMPLE_HALF_W-1:0]) +
