@@ -35,10 +35,3 @@ cal_model:
 	mkdir -p $(CAL_DIR)
 	python3 $(ROOT)/dv/scripts/cal_truth.py $(TRUTH_ARGS) --band 0 -o $(CAL_DIR)/truth0.txt
 	cd $(ROOT) && $(call sim_run,$(CAL_MODEL_SRC) +CAL_TRUTH0=$(CAL_DIR)/truth0.txt +RATE=$(RATE) +WIDTH=$(WIDTH) +SEED=$(SEED),jsh_cal_model_check,$(SEED))
-
-# The truth table of the Bias calibration chapter, both bands at 20 MS/s:
-# make -C dv/tb -f tests/cal.mk cal_truth_table
-.PHONY: cal_truth_table
-
-cal_truth_table:
-	python3 $(ROOT)/dv/scripts/cal_truth.py --table
