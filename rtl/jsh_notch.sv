@@ -1,9 +1,10 @@
 // One adaptive complex notch section of the CW notch cascade
 //
 // The section runs y = x + a u with u = r yp - xp, one sample per four-cycle
-// slot, and four multipliers take the squares, the gradient and the
-// coefficient products in turn. The frequency step for the next sample is
-// taken when a sample starts, two cycles before y is formed, from the
+// slot. The products of x and the squares of y are taken as two 18 x 9 halves
+// that the next stage adds, while the coefficient products, which must close
+// the recursion within the slot, have 16 x 18 multipliers of their own. The
+// frequency step for the next sample is taken when a sample starts, from the
 // gradient of the sample before it, so the new coefficient is ready for the
 // slot's product stage. A detection window is judged three cycles after its
 // last sample's slot, which is still ahead of the next sample's output.
@@ -42,6 +43,11 @@ module jsh_notch
   localparam int EW = 2 * DW - NOTCH_FRAC_W;
   localparam int SW = NOTCH_POWER_W;
   localparam int TW = NOTCH_POWER_W + 8;
+  localparam int LW = DW + 10;
+  localparam int HW = DW + 9;
+  localparam int CW = NOTCH_COEF_W;
+  localparam int AW = CW + DW;
+  localparam int SPLIT = 26;
   localparam logic [15:0] ANGLE_SCALE = 16'd25736;
   localparam logic signed [DW-1:0] DATA_MAX = {1'b0, {(DW - 1) {1'b1}}};
   localparam logic signed [DW-1:0] DATA_MIN = {1'b1, {(DW - 1) {1'b0}}};
@@ -115,15 +121,26 @@ module jsh_notch
   logic                 apply_r;
   logic                 apply;
 
-  // Shared multipliers
+  // Products of x, in halves
   logic signed [DW-1:0] mul_a[4];
   logic signed [DW-1:0] mul_b[4];
-  logic signed [PW-1:0] mul_p[4];
-  logic signed [PW-1:0] prod_r[4];
-  logic signed [PW-1:0] y_square_re_r;
-  logic signed [PW-1:0] y_square_im_r;
+  logic signed [LW-1:0] low_r[4];
+  logic signed [HW-1:0] high_r[4];
+  logic signed [PW+1:0] x_power;
+
+  // Coefficient products
+  logic signed [CW-1:0] coef_r[4];
+  logic signed [DW-1:0] data_r[4];
+  logic signed [AW-1:0] coef_prod_r[4];
   logic signed [PW+1:0] sum_re;
   logic signed [PW+1:0] sum_im;
+
+  // Squares of y, in halves
+  logic signed [LW-1:0] y_low_re_r;
+  logic signed [LW-1:0] y_low_im_r;
+  logic signed [HW-1:0] y_high_re_r;
+  logic signed [HW-1:0] y_high_im_r;
+  logic signed [PW+1:0] y_power;
 
   // Detection
   logic        [EW-1:0] e_in_r;
@@ -137,7 +154,10 @@ module jsh_notch
   logic                 total_r;
   logic                 judge_r;
   logic        [   3:0] close_shift_r;
-  logic        [TW-1:0] scaled_in_r;
+  logic        [SPLIT-1:0] scaled_low_r;
+  logic        [TW-SPLIT-1:0] scaled_high_r;
+  logic                 scaled_carry_r;
+  logic        [TW-1:0] scaled_in;
   logic        [EW+3:0] e_scaled_low_r;
   logic        [EW+3:0] e_scaled_high_r;
   logic                 detect_r;
@@ -239,10 +259,9 @@ module jsh_notch
     end
   end
 
-  // Shared multipliers. Their operands are registered the cycle before each
-  // use: x and the next p ahead of phase 0, a and the next u ahead of phase 2.
-  // Multipliers 2 and 3 take a and u the other way round, so that no two
-  // operand registers hold the same values and each drives one multiplier.
+  // Products of x and the next p, split at bit 9 of mul_b. The halves are
+  // added in the stage that uses them. The operands hold until the next
+  // sample, so the halves run free.
   always_ff @(posedge i_clk) begin
     if (run_r[1]) begin
       mul_a[0] <= i_x_re;
@@ -253,39 +272,51 @@ module jsh_notch
       mul_b[2] <= p_im_next;
       mul_a[3] <= i_x_im;
       mul_b[3] <= p_re_next;
-    end else if (run_c1) begin
-      mul_a[0] <= DW'(a_re_next);
-      mul_b[0] <= DW'(u_re_next);
-      mul_a[1] <= DW'(a_im_next);
-      mul_b[1] <= DW'(u_im_next);
-      mul_a[2] <= DW'(u_im_next);
-      mul_b[2] <= DW'(a_re_next);
-      mul_a[3] <= DW'(u_re_next);
-      mul_b[3] <= DW'(a_im_next);
     end
   end
 
-  always_comb begin
-    for (int m = 0; m < 4; m++) begin
-      mul_p[m] = PW'(mul_a[m]) * PW'(mul_b[m]);
-    end
-  end
-
-  // The products run free. The operands hold from one load to the next, so
-  // the products of phase 0 are still there at phase 1 and those of phase 2 at
-  // phase 3.
   always_ff @(posedge i_clk) begin
-    prod_r <= mul_p;
+    for (int m = 0; m < 4; m++) begin
+      low_r[m]  <= LW'(mul_a[m]) * LW'($signed({1'b0, mul_b[m][8:0]}));
+      high_r[m] <= HW'(mul_a[m]) * HW'($signed(mul_b[m][DW-1:9]));
+    end
   end
 
-  // The squares of y have their own pair, which keeps the shared operands to
-  // two choices
+  assign x_power = (((PW + 2)'(high_r[0]) + (PW + 2)'(high_r[1])) <<< 9) +
+                   ((PW + 2)'(low_r[0]) + (PW + 2)'(low_r[1]));
+
+  // Coefficient products, with a and u registered ahead of phase 2
   always_ff @(posedge i_clk) begin
     if (run_c1) begin
-      y_square_re_r <= PW'(y_re_r) * PW'(y_re_r);
-      y_square_im_r <= PW'(y_im_r) * PW'(y_im_r);
+      coef_r[0] <= a_re_next;
+      data_r[0] <= DW'(u_re_next);
+      coef_r[1] <= a_im_next;
+      data_r[1] <= DW'(u_im_next);
+      coef_r[2] <= a_re_next;
+      data_r[2] <= DW'(u_im_next);
+      coef_r[3] <= a_im_next;
+      data_r[3] <= DW'(u_re_next);
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    for (int m = 0; m < 4; m++) begin
+      coef_prod_r[m] <= AW'(coef_r[m]) * AW'(data_r[m]);
+    end
+  end
+
+  // Squares of y, in halves like those of x
+  always_ff @(posedge i_clk) begin
+    if (run_c1) begin
+      y_low_re_r  <= LW'(y_re_r) * LW'($signed({1'b0, y_re_r[8:0]}));
+      y_high_re_r <= HW'(y_re_r) * HW'($signed(y_re_r[DW-1:9]));
+      y_low_im_r  <= LW'(y_im_r) * LW'($signed({1'b0, y_im_r[8:0]}));
+      y_high_im_r <= HW'(y_im_r) * HW'($signed(y_im_r[DW-1:9]));
+    end
+  end
+
+  assign y_power = (((PW + 2)'(y_high_re_r) + (PW + 2)'(y_high_im_r)) <<< 9) +
+                   ((PW + 2)'(y_low_re_r) + (PW + 2)'(y_low_im_r));
 
   // Phase 2: output. The detector of a window that closed on the sample
   // before is in place by then.
@@ -318,7 +349,8 @@ module jsh_notch
   // after a clear, also of a bypassed sample. The step is shifted with the M
   // of this sample, which is safe because a commit that changes M also clears
   // the section.
-  assign grad = (PW + 1)'(prod_r[2]) - (PW + 1)'(prod_r[3]);
+  assign grad = (((PW + 1)'(high_r[2]) - (PW + 1)'(high_r[3])) <<< 9) +
+                ((PW + 1)'(low_r[2]) - (PW + 1)'(low_r[3]));
   assign grad_step = grad >>> ctrl_r.step_shift;
 
   always_ff @(posedge i_clk) begin
@@ -334,8 +366,8 @@ module jsh_notch
   // Phase 3: p of the next sample. A clear zeroes p one cycle after its
   // start, which may be the cycle in which the slot before writes it, so
   // phase 0 needs no clear select in front of its adders and multipliers.
-  assign sum_re = (PW + 2)'(prod_r[0]) - (PW + 2)'(prod_r[1]) + (PW + 2)'(8192);
-  assign sum_im = (PW + 2)'(prod_r[2]) + (PW + 2)'(prod_r[3]) + (PW + 2)'(8192);
+  assign sum_re = (PW + 2)'(coef_prod_r[0]) - (PW + 2)'(coef_prod_r[1]) + (PW + 2)'(8192);
+  assign sum_im = (PW + 2)'(coef_prod_r[2]) + (PW + 2)'(coef_prod_r[3]) + (PW + 2)'(8192);
 
   always_comb begin
     p_re_next = p_re_r;
@@ -362,10 +394,10 @@ module jsh_notch
   // Detection window
   always_ff @(posedge i_clk) begin
     if (run_c1) begin
-      e_in_r <= EW'((prod_r[0] + prod_r[1]) >>> NOTCH_FRAC_W);
+      e_in_r <= EW'(x_power >>> NOTCH_FRAC_W);
     end
     if (run_c2) begin
-      e_out_r <= EW'((y_square_re_r + y_square_im_r) >>> NOTCH_FRAC_W);
+      e_out_r <= EW'(y_power >>> NOTCH_FRAC_W);
       e_scaled_low_r <= (EW + 4)'(e_in_r) * (EW + 4)'(ctrl_r.threshold[3:0]);
       e_scaled_high_r <= (EW + 4)'(e_in_r) * (EW + 4)'(ctrl_r.threshold[7:4]);
     end
@@ -407,17 +439,21 @@ module jsh_notch
   end
 
   // T x S_in is summed per sample in two halves of T, since T holds for a
-  // whole window, and the halves meet at the compare
+  // whole window. The halves meet in two steps: the low bits and their carry
+  // when the window is totalled, the carry into the high bits at the compare.
   always_ff @(posedge i_clk) begin
     if (close_r) begin
       close_shift_r <= ctrl_r.window_log2;
     end
     if (total_r) begin
-      scaled_in_r <= TW'(sum_low_r) + {sum_high_r, 4'd0};
+      {scaled_carry_r, scaled_low_r} <= (SPLIT + 1)'(sum_low_r[SPLIT-1:0]) +
+                                        (SPLIT + 1)'({sum_high_r[SPLIT-5:0], 4'd0});
+      scaled_high_r <= (TW - SPLIT)'(sum_low_r[TW-5:SPLIT]) + sum_high_r[TW-5:SPLIT-4];
     end
   end
 
-  assign detect_new = ({sum_out_r, 8'd0} < scaled_in_r);
+  assign scaled_in = {scaled_high_r + (TW - SPLIT)'(scaled_carry_r), scaled_low_r};
+  assign detect_new = ({sum_out_r, 8'd0} < scaled_in);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -470,6 +506,20 @@ module jsh_notch
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     run_c3 |-> ((sum_re >>> 14) == (PW + 2)'(DW'(sum_re >>> 14))) &&
                ((sum_im >>> 14) == (PW + 2)'(DW'(sum_im >>> 14))));
+
+  // The halves add up to the whole products
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    run_c1 |-> (x_power == (PW + 2)'(mul_a[0]) * (PW + 2)'(mul_b[0]) +
+                           (PW + 2)'(mul_a[1]) * (PW + 2)'(mul_b[1])) &&
+               (grad == (PW + 1)'(mul_a[2]) * (PW + 1)'(mul_b[2]) -
+                        (PW + 1)'(mul_a[3]) * (PW + 1)'(mul_b[3])));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    run_c2 |-> (y_power == (PW + 2)'(y_re_r) * (PW + 2)'(y_re_r) +
+                           (PW + 2)'(y_im_r) * (PW + 2)'(y_im_r)));
+
+  // The compare sees T x S_in in full
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    judge_r |-> (scaled_in == $past(TW'(sum_low_r) + {sum_high_r, 4'd0})));
 `endif
 
 endmodule
