@@ -285,18 +285,24 @@ module jsh_notch
   assign x_power = (((PW + 2)'(high_r[0]) + (PW + 2)'(high_r[1])) <<< 9) +
                    ((PW + 2)'(low_r[0]) + (PW + 2)'(low_r[1]));
 
-  // Coefficient products, with a and u registered ahead of phase 2
+  // Coefficient products, with a and u registered ahead of phase 2. The
+  // operands of products 2 and 3 load every cycle, which gives the same values
+  // at phase 2, because synthesis merged equal registers and the shared ones
+  // then drove two multipliers and missed the clock.
   always_ff @(posedge i_clk) begin
     if (run_c1) begin
       coef_r[0] <= a_re_next;
       data_r[0] <= DW'(u_re_next);
       coef_r[1] <= a_im_next;
       data_r[1] <= DW'(u_im_next);
-      coef_r[2] <= a_re_next;
-      data_r[2] <= DW'(u_im_next);
-      coef_r[3] <= a_im_next;
-      data_r[3] <= DW'(u_re_next);
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    coef_r[2] <= a_re_next;
+    data_r[2] <= DW'(u_im_next);
+    coef_r[3] <= a_im_next;
+    data_r[3] <= DW'(u_re_next);
   end
 
   always_ff @(posedge i_clk) begin
@@ -516,6 +522,11 @@ module jsh_notch
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     run_c2 |-> (y_power == (PW + 2)'(y_re_r) * (PW + 2)'(y_re_r) +
                            (PW + 2)'(y_im_r) * (PW + 2)'(y_im_r)));
+
+  // The free-running operands agree with the loaded ones when they are used
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    run_c2 |-> (coef_r[2] == coef_r[0]) && (coef_r[3] == coef_r[1]) &&
+               (data_r[2] == data_r[1]) && (data_r[3] == data_r[0]));
 
   // The compare sees T x S_in in full
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
