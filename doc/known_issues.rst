@@ -96,23 +96,23 @@ Placed detection curve                          The placed curve of ``acq_theory
                                                 a point), so use case 2 is missed with uniform placement too.
                                                 The verdicts of ``detect`` and ``acq_detect_short`` still use
                                                 the sharp triangle, so they look better than the design is
-Clock with the CW notch                         ``make synth-large`` misses 333 MHz with the notch in by 27.0
-                                                ps (four endpoints, layout estimate +25 ps), all in the
-                                                cascade: the shared multipliers of the sections (``jsh_notch``
-                                                ``prod_r``), register to register, and the coefficient table
-                                                behind the frequency register. ``make synth-small`` meets the
-                                                clock on the same RTL (worst +44.9 ps, layout estimate +9 ps),
-                                                with 17 endpoints of the cascade under 150 ps, and the sample
-                                                input synthesized alone keeps +109.5 ps. A table of the whole
-                                                circle took the table paths away, but the multipliers then
-                                                missed by 39.3 ps in the large build and by 136.0 ps in the
-                                                small one, so it was dropped again. The 18-bit section format
-                                                needs 18 x 18 products for the gradient and the squares, more
-                                                than the 18 x 16 that one stage may take, and one such
-                                                multiplier synthesized alone came out between 8 and 269 ps
-                                                inside the clock from run to run. Splitting each product into
-                                                two 18 x 9 halves that the next stage adds would take the
-                                                multipliers back within the rule
+Clock with the CW notch                         ``make synth-large`` misses 333 MHz by 127.6 ps, but no longer
+                                                in the CW notch: the 62 failing endpoints are in the
+                                                acquisition front end's rate products (``rate_low_r``,
+                                                ``rate_high_r``, from ``snap_khz_r``, -127.6 ps) and in the
+                                                FFT correlator's merge (``list_r``, -51.8 ps), which had met
+                                                the clock before this change to the notch. The notch's worst
+                                                endpoint there is +103.5 ps, in the gradient sum and shift
+                                                (``step_r``), with 23 notch endpoints under 150 ps. ``make
+                                                synth-small`` misses by 26.3 ps, and its 18 endpoints under
+                                                150 ps are all the coefficient table behind the frequency
+                                                register (``cos_t_r``, ``sin_t_r`` of section 0), which
+                                                synthesis maps to a long chain of AND-OR cells. The sample
+                                                input synthesized alone (``make synth-large TOP=jsh_sample_in
+                                                SYNTH_SDC=syn/layout.sdc``) keeps +261.0 ps with no endpoint
+                                                under 150 ps. The products of x and the squares of y are now
+                                                taken in 18 x 9 halves and the coefficient products are 16 x
+                                                18, so every notch product is within the stage rule
 ==============================================  ==============================================================
 
 Failing tests
