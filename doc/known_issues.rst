@@ -102,17 +102,22 @@ Clock with the CW notch                         ``make synth-large`` misses 333 
                                                 ``rate_high_r``, from ``snap_khz_r``, -127.6 ps) and in the
                                                 FFT correlator's merge (``list_r``, -51.8 ps), which had met
                                                 the clock before this change to the notch. The notch's worst
-                                                endpoint there is +103.5 ps, in the gradient sum and shift
-                                                (``step_r``), with 23 notch endpoints under 150 ps. ``make
-                                                synth-small`` misses by 26.3 ps, and its 18 endpoints under
-                                                150 ps are all the coefficient table behind the frequency
-                                                register (``cos_t_r``, ``sin_t_r`` of section 0), which
-                                                synthesis maps to a long chain of AND-OR cells. The sample
-                                                input synthesized alone (``make synth-large TOP=jsh_sample_in
-                                                SYNTH_SDC=syn/layout.sdc``) keeps +261.0 ps with no endpoint
-                                                under 150 ps. The products of x and the squares of y are now
-                                                taken in 18 x 9 halves and the coefficient products are 16 x
-                                                18, so every notch product is within the stage rule
+                                                endpoint in the large build is +103.5 ps, in the gradient sum
+                                                and shift (``step_r``), with 23 notch endpoints under 150 ps.
+                                                The front end and the correlator move by up to 70 ps from one
+                                                notch netlist to the next, and the scheduler's channel table
+                                                failed instead (-111.0 ps) with the gradient shifted at the
+                                                step, a variant that also took the frequency register down to
+                                                +29.9 ps and was dropped. ``make synth-small`` misses by 26.3
+                                                ps, and its 18 endpoints under 150 ps are all the coefficient
+                                                table behind the frequency register (``cos_t_r``, ``sin_t_r``
+                                                of section 0), which synthesis maps to a long chain of AND-OR
+                                                cells. The sample input synthesized alone (``make synth-large
+                                                TOP=jsh_sample_in SYNTH_SDC=syn/layout.sdc``) keeps +261.0 ps
+                                                with no endpoint under 150 ps. The products of x and the
+                                                squares of y are now taken in 18 x 9 halves and the
+                                                coefficient products are 16 x 18, so every notch product is
+                                                within the stage rule
 ==============================================  ==============================================================
 
 Failing tests
