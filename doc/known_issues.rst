@@ -44,36 +44,39 @@ Coverage target, acquisition front              82.8% of lines and 77.8% of bran
                                                 tone searches need their stimulus script before the run,
                                                 which the coverage runs do not yet call. A top-level
                                                 search under Verilator was not tried
-Use case 3, calibration residual                Met at 3 and 4 bits and at 2 bits on the large build, missed
-                                                at 1 bit and at 2 bits on the small build, on seed 1 at 20
-                                                MS/s with the carrier-offset signal and windows of 20 epochs.
-                                                The worst code residual of the 14 slots is 2.03 ns at 1 bit,
-                                                1.23 ns at 2 bits, 0.87 ns at 3 bits and 0.34 ns at 4 bits on
-                                                the small build (``top_cal_width1_small``,
+Use case 3, calibration residual                Met at 3 and 4 bits and at 2 bits on the small build, missed
+                                                at 1 bit and at 2 bits on L1 of the large build, on seed 1 at
+                                                20 MS/s with the carrier-offset signal and windows of 20
+                                                epochs. The worst code residual of the 14 slots is 3.66 ns at
+                                                1 bit, 0.77 ns at 2 bits, 0.45 ns at 3 bits and 0.41 ns at 4
+                                                bits on the small build (``top_cal_width1_small``,
                                                 ``top_cal_run_small``, ``top_cal_width3_small``,
-                                                ``top_cal_width4_small``), and 2.79 / 1.68 ns, 0.66 / 0.70
-                                                ns, 0.49 / 0.55 ns and 0.37 / 0.56 ns on the large build (L1
+                                                ``top_cal_width4_small``), and 2.53 / 2.04 ns, 1.14 / 0.79
+                                                ns, 0.63 / 0.80 ns and 0.54 / 0.35 ns on the large build (L1
                                                 / L2, the same tests with ``_large``). For band 0 on seed 1
                                                 the truth script expects a worst mean residual of 2.64, 0.56,
                                                 0.41 and 0.28 ns at 1 to 4 bits, and puts the worst that the
                                                 noise of one run gives alone at 0.96, 0.60, 0.42 and 0.32 ns.
                                                 At 1 bit the products of the ADC leave more than 1 ns by
                                                 themselves. At 2 bits the mean and the noise of one 20 ms run
-                                                reach 1 ns on some draws: the small build read 1.23 ns on slot
-                                                13, where the truth expects -0.56 ns with a spread of 0.41
-                                                ns. Seeds 2 and 3 read 3.04 and 3.07 ns at 1 bit, 0.67 and
-                                                1.17 ns at 2 bits, 0.50 and 1.05 ns at 3 bits and 0.44 and
-                                                0.51 ns at 4 bits on the small build, and 0.99 / 0.76 and 0.77
-                                                / 0.91 ns at 2 bits, 0.63 / 0.46 and 0.50 / 0.36 ns at 3 bits
-                                                and 0.27 / 0.40 and 0.42 / 0.42 ns at 4 bits on the large
-                                                build. Every miss at 20 MS/s and 2 or 3 bits is on slot 13,
-                                                the edge slot, whose mean residual in the truth script is the
-                                                largest of the band (-0.42 to -0.73 ns), so one draw of about
-                                                two standard deviations takes it past 1 ns. The small build
-                                                at 40 MS/s in two batches of 10 epochs read 0.84 ns on seed 1
-                                                and 1.15 ns on seed 2 (slot 2, where the truth expects 0.59
-                                                ns with a spread of 0.55 ns). The tables match the model bit
-                                                for bit
+                                                reach 1 ns on some draws: L1 of the large build read 1.14 ns
+                                                on slot 13, where the truth expects -0.56 ns with a spread of
+                                                0.41 ns, and the same delays read 1.23 ns on the small build
+                                                before the generator was held to sample index 512, which
+                                                changed the noise draw. Seeds 2 and 3, run on that earlier
+                                                design, read 3.04 and 3.07 ns at 1 bit, 0.67 and 1.17 ns at 2
+                                                bits, 0.50 and 1.05 ns at 3 bits and 0.44 and 0.51 ns at 4
+                                                bits on the small build, and 0.99 / 0.76 and 0.77 / 0.91 ns
+                                                at 2 bits, 0.63 / 0.46 and 0.50 / 0.36 ns at 3 bits and 0.27
+                                                / 0.40 and 0.42 / 0.42 ns at 4 bits on the large build. Every
+                                                miss at 20 MS/s and 2 or 3 bits is on slot 13, the edge slot,
+                                                whose mean residual in the truth script is the largest of the
+                                                band (-0.42 to -0.73 ns), so one draw of about two standard
+                                                deviations takes it past 1 ns. The small build at 40 MS/s in
+                                                two batches of 10 epochs read 0.84 ns on seed 1 and, on the
+                                                earlier design, 1.15 ns on seed 2 (slot 2, where the truth
+                                                expects 0.59 ns with a spread of 0.55 ns). The tables match
+                                                the model bit for bit
 Detection on a cell, Pd 0.9 within 1 dB         With the satellite on a cell and row, the Pd 0.9 point is
                                                 37.89 dB-Hz against 36.33 dB-Hz on the noncentral chi-square
                                                 curve of a cell for the same cells and threshold (+1.57 dB,
@@ -123,7 +126,7 @@ Item                                            Reason
                                                 (1.098 at most), only because its pull-in changed. The 30 s
                                                 runs of ``loop_jitter`` and ``loop_jitter_seeds`` pass
 ``acq_detect_centre_short``                     Fails on the 1 dB distance to the curve of a cell (above)
-``top_cal_run_small``                           Use case 3 at 2 bits (above)
+``top_cal_run_large``                           Use case 3 at 2 bits (above)
 ``top_cal_width1_small``, ``_large``,           Use case 3 at 1 bit (above)
 ``_small_seed2`` and ``_small_seed3``
 ``top_cal_run_small_seed3``,                    Use case 3 at 2 and 3 bits on seed 3 (above)
