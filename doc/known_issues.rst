@@ -63,15 +63,18 @@ Use case 3, calibration residual                Met at 3 and 4 bits and at 2 bit
                                                 on slot 13, where the truth expects -0.56 ns with a spread of
                                                 0.41 ns, and the same delays read 1.23 ns on the small build
                                                 before the generator was held to sample index 512, which
-                                                changed the noise draw. Seeds 2 and 3, run on that earlier
-                                                design, read 3.04 and 3.07 ns at 1 bit, 0.67 and 1.17 ns at 2
-                                                bits, 0.50 and 1.05 ns at 3 bits and 0.44 and 0.51 ns at 4
-                                                bits on the small build, and 0.99 / 0.76 and 0.77 / 0.91 ns
-                                                at 2 bits, 0.63 / 0.46 and 0.50 / 0.36 ns at 3 bits and 0.27
-                                                / 0.40 and 0.42 / 0.42 ns at 4 bits on the large build. Every
-                                                miss at 20 MS/s and 2 or 3 bits is on slot 13, the edge slot,
-                                                whose mean residual in the truth script is the largest of the
-                                                band (-0.42 to -0.73 ns), so one draw of about two standard
+                                                changed the noise draw. On the merged design seeds 2 and 3
+                                                read 0.96 / 1.13 ns (slot 5 of L2) and 0.89 / 0.91 ns at 2
+                                                bits on the large build, and seed 2 reads 0.84 ns at 2 bits
+                                                and 0.54 ns at 3 bits on the small build. On the earlier
+                                                design seeds 2 and 3 read 3.04 and 3.07 ns at 1 bit, 1.17 ns
+                                                at 2 bits (seed 3), 1.05 ns at 3 bits (seed 3) and 0.44 and
+                                                0.51 ns at 4 bits on the small build, and 0.63 / 0.46 and
+                                                0.50 / 0.36 ns at 3 bits and 0.27 / 0.40 and 0.42 / 0.42 ns at
+                                                4 bits on the large build. Four of the five misses at 20 MS/s
+                                                and 2 or 3 bits are on slot 13, the edge slot, whose mean
+                                                residual in the truth script is the largest of the band
+                                                (-0.42 to -0.73 ns), so one draw of about two standard
                                                 deviations takes it past 1 ns. The small build at 40 MS/s in
                                                 two batches of 10 epochs read 0.84 ns on seed 1 and, on the
                                                 earlier design, 1.15 ns on seed 2 (slot 2, where the truth
@@ -126,7 +129,7 @@ Item                                            Reason
                                                 (1.098 at most), only because its pull-in changed. The 30 s
                                                 runs of ``loop_jitter`` and ``loop_jitter_seeds`` pass
 ``acq_detect_centre_short``                     Fails on the 1 dB distance to the curve of a cell (above)
-``top_cal_run_large``                           Use case 3 at 2 bits (above)
+``top_cal_run_large`` and ``_large_seed2``      Use case 3 at 2 bits (above)
 ``top_cal_width1_small``, ``_large``,           Use case 3 at 1 bit (above)
 ``_small_seed2`` and ``_small_seed3``
 ``top_cal_run_small_seed3``,                    Use case 3 at 2 and 3 bits on seed 3 (above)
