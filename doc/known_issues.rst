@@ -253,8 +253,12 @@ Back-to-back register requests                  The loss of every second request
                                                 passes in both. Every unit now asserts the idle cycle after
                                                 a response that it relies on
 Calibration runs not made                       Of the acceptance set, seeds 2 and 3 at 1 bit on the large
-                                                build were not run for lack of time, and only the runs made
-                                                are in the test list
+                                                build were not run for lack of time. Seeds 2 and 3 at 1, 3
+                                                and 4 bits (but seed 2 at 3 bits on the small build), seed 3
+                                                at 2 bits on the small build and the batched run on seed 2
+                                                were run only on the design before the generator was held to
+                                                sample index 512, and their flags in the test list come from
+                                                those runs. Only the runs made are in the test list
 Lost calibration marker                         An overrun that begins before the generator starts aborts
                                                 the run before S0, so the test of cause INPUT_LOST cannot
                                                 aim at the marker sample itself. By reasoning, cause MARKER
