@@ -4,7 +4,7 @@
 // take it, from the registers and the status of the capture and the search,
 // and an accepted command leaves as a one-cycle pulse with the values latched.
 // A refused command answers with its result code and changes nothing. The
-// rate check multiplies ACQ_RATE by the snapshot's kHz over three cycles, so a
+// rate check multiplies ACQ_RATE by the snapshot's kHz over four cycles, so a
 // command waits until that product has caught up with the last write.
 module jsh_acq_regs
   import jsh_pkg::*;
@@ -56,6 +56,7 @@ module jsh_acq_regs
   localparam int WINDOW_BITS = 10;
   localparam int RATE_PRODUCT_W = FREQ_W + CAP_KHZ_W;
   localparam int RATE_HALF_W = FREQ_W / 2;
+  localparam int KHZ_BYTE_W = CAP_KHZ_W / 2;
   localparam logic [RATE_PRODUCT_W-1:0] RATE_TARGET = RATE_PRODUCT_W'(1) << 42;
   localparam logic [RATE_PRODUCT_W-1:0] RATE_TOLERANCE = RATE_PRODUCT_W'(1) << 29;
   localparam int SETTLE_CYCLES = 4;
@@ -256,8 +257,11 @@ module jsh_acq_regs
     end
   end
 
-  // Rate check: R x kHz against 2^42 (1,024 kHz x 2^32), as two 16 x 16 products and their sum
+  // Rate check: R x kHz against 2^42 (1,024 kHz x 2^32), as four 16 x 8
+  // products, two sums of 16 x 16 and their total. The settle count covers the
+  // four stages, so the result of a command does not move.
   logic [SETTLE_W-1:0] settle_r;
+  logic [RATE_HALF_W+KHZ_BYTE_W-1:0] rate_part_r[4];
   logic [RATE_HALF_W+CAP_KHZ_W-1:0] rate_low_r;
   logic [RATE_HALF_W+CAP_KHZ_W-1:0] rate_high_r;
   logic [RATE_PRODUCT_W-1:0] rate_product_r;
@@ -275,8 +279,12 @@ module jsh_acq_regs
   end
 
   always_ff @(posedge i_clk) begin
-    rate_low_r <= rate_r[RATE_HALF_W-1:0] * snap_khz_r[0];
-    rate_high_r <= rate_r[FREQ_W-1:RATE_HALF_W] * snap_khz_r[1];
+    rate_part_r[0] <= rate_r[RATE_HALF_W-1:0] * snap_khz_r[0][KHZ_BYTE_W-1:0];
+    rate_part_r[1] <= rate_r[RATE_HALF_W-1:0] * snap_khz_r[0][CAP_KHZ_W-1:KHZ_BYTE_W];
+    rate_part_r[2] <= rate_r[FREQ_W-1:RATE_HALF_W] * snap_khz_r[1][KHZ_BYTE_W-1:0];
+    rate_part_r[3] <= rate_r[FREQ_W-1:RATE_HALF_W] * snap_khz_r[1][CAP_KHZ_W-1:KHZ_BYTE_W];
+    rate_low_r <= (RATE_HALF_W + CAP_KHZ_W)'(rate_part_r[0]) + {rate_part_r[1], KHZ_BYTE_W'(0)};
+    rate_high_r <= (RATE_HALF_W + CAP_KHZ_W)'(rate_part_r[2]) + {rate_part_r[3], KHZ_BYTE_W'(0)};
     rate_product_r <= RATE_PRODUCT_W'(rate_low_r) + {rate_high_r, RATE_HALF_W'(0)};
     rate_mismatch_r <= (rate_product_r < RATE_TARGET - RATE_TOLERANCE) ||
         (rate_product_r > RATE_TARGET + RATE_TOLERANCE);

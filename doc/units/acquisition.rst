@@ -228,7 +228,7 @@ kHz (at most 62.5 ppm at 8 MS/s) and of R itself, so software that derives
 both from the same f_s is never refused. At 20 MS/s, for example, R from
 0x0D1B089B to 0x0D1BDA51 is accepted. Without the check a wrong rate word
 would stretch the baseband time axis and move every peak without a flag. The
-window forms R x K in three register stages, so a write of ``ACQ_CMD`` that
+window forms R x K and its comparison in four register stages, so a write of ``ACQ_CMD`` that
 comes within four cycles of a write of ``ACQ_RATE`` or of a capture start is
 taken only once the product has caught up, and its response comes that much
 later.
@@ -349,8 +349,9 @@ Timing
 ------
 
 Every stage of the front holds at most two 32-bit additions or one multiply of
-up to 13 x 10 bits, except the rate check, whose two 16 x 16 products each
-take a copy of the snapshot rate of their own. The register window copies the values of an accepted
+up to 13 x 10 bits, except the rate check, which takes R x K as four 16 x 8
+products and sums them in the next stage. The two halves of R each take a copy
+of the snapshot rate of their own. The register window copies the values of an accepted
 command one cycle after its checks, so the comparison of the start sample
 with the sample index drives only the command pulses. The capture compares
 each band's tap index with every value the next index can take as the tap is
