@@ -88,17 +88,14 @@ module jsh_notch
   logic signed [PW:0] grad;
 
   // Coefficient stages
-  logic        [14:0] table_near;
-  logic        [14:0] table_far;
-  logic        [14:0] near_r;
-  logic        [14:0] far_r;
-  logic        [ 1:0] quadrant_r;
-  logic        [14:0] cos_magnitude;
-  logic        [14:0] sin_magnitude;
-  logic               cos_negative;
-  logic               sin_negative;
-  logic               cos_negative_r;
-  logic               sin_negative_r;
+  logic        [14:0] table_cos;
+  logic        [14:0] table_sin;
+  logic        [14:0] cos_t_r;
+  logic        [14:0] sin_t_r;
+  logic               cos_negative_t_r;
+  logic               sin_negative_t_r;
+  logic               cos_negative_d_r;
+  logic               sin_negative_d_r;
   logic        [16:0] d24_r;
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [31:0] d24_full;
@@ -231,45 +228,40 @@ module jsh_notch
     end
   end
 
-  // Coefficient from the frequency, three stages behind it. We read the
-  // quarter-wave table alone in the first stage and fold the quadrants with
-  // their signs one stage later, because table, fold and negation together
-  // missed the clock. The products take the magnitudes, and the sign enters
-  // the rounding add as an inversion with a carry in, which gives -P exactly.
+  // Coefficient from the frequency, three stages behind it. The table gives
+  // magnitudes only, and the signs of the quadrant are applied one stage
+  // later, because table and negation together missed the clock. The products
+  // take the magnitudes, and the sign enters the rounding add as an inversion
+  // with a carry in, which gives -P exactly.
   jsh_notch_rom u_rom (
-      .i_offset(w_r[29:22]),
-      .o_near  (table_near),
-      .o_far   (table_far)
+      .i_index(w_r[30:22]),
+      .o_cos  (table_cos),
+      .o_sin  (table_sin)
   );
 
   assign d24_full = 32'(w_r[21:6]) * 32'(ANGLE_SCALE);
 
   always_ff @(posedge i_clk) begin
-    near_r     <= table_near;
-    far_r      <= table_far;
-    quadrant_r <= w_r[31:30];
-    d24_r      <= d24_full[30:14];
+    cos_t_r <= table_cos;
+    sin_t_r <= table_sin;
+    cos_negative_t_r <= w_r[31] ^ w_r[30];
+    sin_negative_t_r <= w_r[31];
+    d24_r <= d24_full[30:14];
   end
-
-  // Quadrant fold
-  assign cos_magnitude = quadrant_r[0] ? far_r : near_r;
-  assign sin_magnitude = quadrant_r[0] ? near_r : far_r;
-  assign cos_negative  = quadrant_r[1] ^ quadrant_r[0];
-  assign sin_negative  = quadrant_r[1];
 
   always_ff @(posedge i_clk) begin
-    cos_x_r <= cos_negative ? -16'(cos_magnitude) : 16'(cos_magnitude);
-    sin_x_r <= sin_negative ? -16'(sin_magnitude) : 16'(sin_magnitude);
-    sin_d_r <= 32'(sin_magnitude) * 32'(d24_r);
-    cos_d_r <= 32'(cos_magnitude) * 32'(d24_r);
-    sin_negative_r <= sin_negative;
-    cos_negative_r <= cos_negative;
+    cos_x_r <= cos_negative_t_r ? -16'(cos_t_r) : 16'(cos_t_r);
+    sin_x_r <= sin_negative_t_r ? -16'(sin_t_r) : 16'(sin_t_r);
+    sin_d_r <= 32'(sin_t_r) * 32'(d24_r);
+    cos_d_r <= 32'(cos_t_r) * 32'(d24_r);
+    cos_negative_d_r <= cos_negative_t_r;
+    sin_negative_d_r <= sin_negative_t_r;
   end
 
-  assign sin_d_round = ({2'b00, sin_d_r} ^ {34{sin_negative_r}}) +
-                       {10'd0, 1'b1, 22'd0, sin_negative_r};
-  assign cos_d_round = ({2'b00, cos_d_r} ^ {34{cos_negative_r}}) +
-                       {10'd0, 1'b1, 22'd0, cos_negative_r};
+  assign sin_d_round = ({2'b00, sin_d_r} ^ {34{sin_negative_d_r}}) +
+                       {10'd0, 1'b1, 22'd0, sin_negative_d_r};
+  assign cos_d_round = ({2'b00, cos_d_r} ^ {34{cos_negative_d_r}}) +
+                       {10'd0, 1'b1, 22'd0, cos_negative_d_r};
 
   assign a_re_next = cos_x_r - 16'(sin_d_round >>> 24);
   assign a_im_next = sin_x_r + 16'(cos_d_round >>> 24);
