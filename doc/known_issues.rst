@@ -80,28 +80,27 @@ Use case 3, calibration residual                Met at 3 and 4 bits and at 2 bit
                                                 and 1.15 ns on seed 2 (slot 2, where the truth expects 0.59
                                                 ns with a spread of 0.55 ns). The tables match the model bit
                                                 for bit
-Clock with the CW notch                         ``make synth-large`` misses 333 MHz by 127.6 ps, but no longer
-                                                in the CW notch: the 62 failing endpoints are in the
-                                                acquisition front end's rate products (``rate_low_r``,
-                                                ``rate_high_r``, from ``snap_khz_r``, -127.6 ps) and in the
-                                                FFT correlator's merge (``list_r``, -51.8 ps), which had met
-                                                the clock before this change to the notch. The notch's worst
-                                                endpoint in the large build is +103.5 ps, in the gradient sum
-                                                and shift (``step_r``), with 23 notch endpoints under 150 ps.
-                                                The front end and the correlator move by up to 70 ps from one
-                                                notch netlist to the next, and the scheduler's channel table
-                                                failed instead (-111.0 ps) with the gradient shifted at the
-                                                step, a variant that also took the frequency register down to
-                                                +29.9 ps and was dropped. ``make synth-small`` misses by 26.3
-                                                ps, and its 18 endpoints under 150 ps are all the coefficient
-                                                table behind the frequency register (``cos_t_r``, ``sin_t_r``
-                                                of section 0), which synthesis maps to a long chain of AND-OR
-                                                cells. The sample input synthesized alone (``make synth-large
-                                                TOP=jsh_sample_in SYNTH_SDC=syn/layout.sdc``) keeps +261.0 ps
-                                                with no endpoint under 150 ps. The products of x and the
-                                                squares of y are now taken in 18 x 9 halves and the
-                                                coefficient products are 16 x 18, so every notch product is
-                                                within the stage rule
+Clock with the CW notch                         ``make synth-small`` meets 333 MHz with +5.0 ps to spare, in
+                                                the product of the calibration configuration (``product_r``),
+                                                and none of its 4 endpoints under 150 ps is in the CW notch.
+                                                The notch table now gives the magnitudes of cos and sin, and
+                                                the signs of the quadrant are applied in the next stage, which
+                                                took the table behind the frequency register off the list. A
+                                                first version that chose between two quarter-table reads in
+                                                front of the coefficient multipliers missed by 58.4 ps there
+                                                and was dropped. ``make synth-large`` has no failing endpoint:
+                                                the worst is +113.4 ps in the measurement writer (``free_r``),
+                                                6 endpoints are under 150 ps, the notch's worst is +134.3 ps
+                                                (``gain_re_r``), and the acquisition front end, whose rate
+                                                check is now four 16 x 8 products, has none under 150 ps. The
+                                                run still fails, because the layout estimate misses the clock
+                                                by 151 ps on the paths from the reset port to the register
+                                                port's ready and response outputs (``i_rst_n`` to
+                                                ``o_axil_bvalid``). The same synthesis of the RTL before this
+                                                change met that estimate by 0.6 ps, with the reset port
+                                                reaching its buffer tree 239 ps earlier (1163 against 1403
+                                                ps). The path is that buffer tree and a gate in front of each
+                                                port, so it moves with the reset tree from run to run
 ==============================================  ==============================================================
 
 Failing tests
@@ -380,4 +379,9 @@ Two detector rises on one sample                The chapter does not say whether
                                                 or twice when both sections' detectors rise on one sample.
                                                 The unit testbench accepts a count between the samples with
                                                 a rise and the rises
+Notch quadrants in the unit tests               The notch unit tests place their tones in the first and third
+                                                quadrants of w only (0.1065 and -0.2731 cycles per sample), so
+                                                a wrong sign of cos in the second and fourth quadrants,
+                                                planted on a copy, passed ``fixed``, ``adapt`` and
+                                                ``automatic``
 ==============================================  ==============================================================
