@@ -334,7 +334,7 @@ virtual class jsh_error_test extends jsh_test;
     expect_reg(sched_reg(REG_UPDATE_DELAY), 2, "UPDATE_DELAY");
     expect_reg(WIN_LOOP + REG_LOOP_CN0_LOST, 32'h1E00_1A00, "CN0_LOST");
     expect_reg(WIN_LOOP + REG_LOOP_LOST_MS, 500, "LOST_MS");
-    expect_reg(WIN_LOOP + REG_LOOP_PLOCK, 32'h1D00_1B00, "PLOCK");
+    expect_reg(WIN_LOOP + REG_LOOP_PLOCK, 32'h1B00_1B00, "PLOCK");
     expect_reg(WIN_LOOP + REG_LOOP_FLOCK, 32'h1000_0800, "FLOCK");
     expect_reg(WIN_MEAS + REG_RING_WR, 0, "RING_WR");
     expect_reg(WIN_MEAS + REG_RING_RD, 0, "RING_RD");
