@@ -830,8 +830,10 @@ tone leaves 29.9 dB, so ``notch_figures`` reports it without judging it. It
 judges the convergence against 2 ms, and ``notch_convergence`` judges its
 starts against 2 ms within 2.5 MHz and 20 ms beyond.
 
-The notch mutants (M47 to M49) are all killed (``python3 dv/mutants/mutants.py
-run M47 M48 M49``). M48, a reset value of the cascade, was killed by an
+The notch mutants (M48 to M50) are all killed (``python3 dv/mutants/mutants.py
+run M48 M49 M50``), and so is M46 of the loop processor, which leaves the state
+RAM's read enable off for register reads, by the register test of
+``loop_large``. M48, a reset value of the cascade, was killed by an
 assertion of ``jsh_notch`` while the testbench's own comparisons of
 ``notch_commit`` passed.
 
