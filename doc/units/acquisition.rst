@@ -121,9 +121,11 @@ Cause       Event
 ==========  =========================================================================
 
 When several causes meet in one cycle the lowest number is recorded. Note that
-the generation steps one cycle after the tap delivers the sample that follows
-a gap, and the front looks at both in the same cycle, so an overrun inside a
-running capture always reports cause 2. The start sample is judged against
+the tap follows the CW notch cascade, so it delivers the sample that follows a
+gap 14 cycles after the band's generation has stepped for that gap. An overrun
+inside a running capture therefore reports cause 3 when it starts a break of
+the time base, and cause 2 when it falls within the break of an earlier
+report and leaves the generation alone. The start sample is judged against
 ``IN_INDEX`` in the cycle the command is taken, and a sample S that leaves the
 FIFO in that cycle is still captured. At an abort the capture state becomes
 aborted with its cause, ``IRQ_ACQ_ERROR`` is raised, and no new sample or

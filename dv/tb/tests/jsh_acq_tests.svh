@@ -236,7 +236,9 @@ class jsh_test_acq_abort extends jsh_acq_test;
         env.adc_vif[0].half_period = half_period;
         // Let the backlog of the burst drain, so the generation read below is final
         #(20us);
-        causes = '{2};
+        // The first overrun starts a break, and the generation steps before the
+        // tap delivers the sample after the gap
+        causes = '{3};
       end
       "adc_reset": begin
         adc_reset_with_offers();
