@@ -17,32 +17,26 @@ Targets not met
 ==============================================  ==============================================================
 Item                                            Reason
 ==============================================  ==============================================================
+Core clock of 333 MHz                           Missed on the final RTL of the notch round (commit 251f44d).
+                                                ``make synth-large`` gives -131.1 ps with 12 failing endpoints
+                                                and ``make synth-small`` -42.4 ps with 7. Every one is a
+                                                coefficient register (``cos_t_r``, ``sin_t_r``) of one CW
+                                                notch section, reached from the section's frequency word
+                                                ``w_r`` through the table lookup of ``jsh_notch_rom``, about 60
+                                                cells in one cycle. The other sections hold the same table and
+                                                came out above 150 ps. The best figure is that of release 1.0
+                                                before the notch, +78.6 ps (large) and +164.6 ps (small). The
+                                                lookup has not been fixed
 Core clock margin of 150 ps                     Every endpoint should keep 150 ps of path slack, so that the
                                                 movement between runs and the layout cannot undo the clock.
-                                                On the merged RTL both builds meet 333 MHz, and ``make
-                                                synth-small`` keeps the margin (worst +164.6 ps). ``make
-                                                synth-large`` had two endpoints under it, the slot term of the
-                                                calibration configuration (``jsh_cal_config``
-                                                ``slot_term_r``, +78.6 ps), a signed slot number times the
-                                                32-bit spacing in one cycle. That product is now formed by
-                                                shift and add over five cycles, and ``make synth-large`` has
-                                                not been run since. A synthesis of the calibration sequencer
-                                                alone, with its ports unconstrained, met 3000 ps with 144 ps
-                                                to spare by the layout estimate, its latest path the 32-bit
-                                                shift-and-add sum of ``jsh_cal_config``, so that sum may
-                                                still fall under 150 ps in the whole build. Four rounds of fixes were made
-                                                (Synthesis, Results). Runs move by 100 ps and more on the same
-                                                RTL, and earlier runs also put the resampler's stage 4 (+109.5
-                                                ps) and the capture buffer's skid register from the reset port
-                                                (+135.4 ps) under 150 ps. With the band-limited code frame,
-                                                the bin excision and the clipped count, one large run missed
-                                                the clock by 2.5 ps in the rate check of the acquisition
-                                                registers, which now gives each multiplier its own copy of the
-                                                snapshot rate. After that ``make synth-large`` gave +141.8 ps
-                                                (one endpoint of the measurement writer under 150 ps) and
-                                                ``make synth-small`` +86.8 ps twice (65 endpoints of the lane
-                                                scheduler's channel table), where the small run before the
-                                                copies gave +168.0 ps. Neither unit changed
+                                                On the final RTL, besides the failing notch table, 42
+                                                endpoints of the large build and 33 of the small one are under
+                                                150 ps, the notch's products and gains (+18.2 ps large, +24.2
+                                                ps small at the worst), the calibration run's end bound
+                                                (``end_r``, +72.7 ps large, +133.6 ps small) and the large
+                                                build's sample index (+120.9 ps). Four rounds of fixes were
+                                                made before the notch (Synthesis, Results), and runs move by
+                                                100 ps and more on the same RTL
 Use case 3, calibration residual                Met at 3 and 4 bits and at 2 bits on the large build, missed
                                                 at 1 bit and at 2 bits on the small build, on seed 1 at 20
                                                 MS/s with the carrier-offset signal and windows of 20 epochs.

@@ -151,6 +151,66 @@ synth-small SYNTH_THREADS=2``.
      - Calibration configuration slot term ``slot_term_r`` (+78.6, large,
        the only unit under 150 ps with 2 endpoints); none under 150 ps in
        the small build
+   * - CW notch, carrier-offset calibration, band-limited code frame and
+       bin excision, loop lock rules (final RTL of the notch round)
+     - -131.1, +13
+     - -42.4, +33
+     - Coefficient registers of one notch section behind its table lookup
+       (``cos_t_r``, ``sin_t_r``), 12 failing endpoints in the large build
+       and 7 in the small one
+
+.. list-table:: Whole design, final RTL of the notch round, commit 251f44d (``make synth-large SYNTH_THREADS=2`` and ``make synth-small SYNTH_THREADS=2``)
+   :header-rows: 1
+
+   * - Figure
+     - Large
+     - Small
+   * - Cells (macros included)
+     - 541,283
+     - 330,550
+   * - Registers
+     - 108,871
+     - 65,429
+   * - Area (um²)
+     - 120,425
+     - 88,733
+   * - Worst path slack, ``core_clk`` (ps)
+     - -131.1
+     - -42.4
+   * - Endpoints under 150 ps, failing endpoints
+     - 54, 12
+     - 40, 7
+   * - Total negative slack (ps)
+     - -880.8
+     - -148.5
+   * - Setup slack by the layout estimate (ps)
+     - +13
+     - +33
+   * - Worst path slack, ``adc_clk0`` / ``adc_clk1`` (ps)
+     - +14,006 / +13,980
+     - +13,936
+   * - Run time with 2 threads on a loaded machine (s)
+     - 667
+     - 195
+
+On the final RTL of the notch round both builds miss the core clock in the
+path timing, so ``make synth-large`` and ``make synth-small`` fail. Every
+failing endpoint is a coefficient register of a CW notch section
+(``cos_t_r`` and ``sin_t_r`` of ``jsh_notch``). The path starts at the
+section's frequency word ``w_r``, runs through the table of
+``jsh_notch_rom``, where the upper index bits pick a quadrant and the lower
+eight are looked up in the 257-entry quarter-wave case twice (at the offset
+and at 256 minus the offset), and ends in the registers that take the table's
+output. It is about 60 cells deep. The worst endpoint is
+``g_band[1].u_sample_in.u_notch.u_section1.cos_t_r[14]`` at -131.1 ps in
+the large build and ``g_band[0].u_sample_in.u_notch.u_section0.cos_t_r[13]``
+and ``sin_t_r[13]`` at -42.4 ps in the small one. The other sections hold
+the same table and came out above 150 ps on that path, so the miss moves
+with the way synthesis builds each copy of the lookup. The rest of the
+endpoints under 150 ps are the notch's products and gains (+18.2 ps large,
++24.2 ps small at the worst), the end bound of the calibration run
+(``end_r``, +72.7 ps large and +133.6 ps small) and the sample index of the
+large build (+120.9 ps). The lookup has not been fixed (Known issues).
 
 .. list-table:: Whole design, merged RTL (``make synth SYNTH_THREADS=3``)
    :header-rows: 1
@@ -183,8 +243,9 @@ synth-small SYNTH_THREADS=2``.
      - 255
      - 138
 
-With every branch merged both builds meet 333 MHz in the path timing. The
-small build keeps 150 ps on every endpoint. The large build has two
+With every branch of release 1.0 merged, before the notch round, both
+builds met 333 MHz in the path timing (table above). The
+small build kept 150 ps on every endpoint. The large build had two
 endpoints under it, the calibration configuration's slot term, a signed slot
 number times the 32-bit spacing in one cycle. The table below gives the RTL
 of the 150 ps round for comparison.
