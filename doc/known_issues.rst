@@ -304,16 +304,9 @@ Layout by unit                                  ``make pnr`` lays out each insta
                                                 units, the clock tree across them and the top-level wiring are
                                                 untimed after synthesis. The lane scheduler and the FFT
                                                 correlator are laid out at the small build's sizes only, and
-                                                the correlator is 75,800 cells even then. The layouts of the
-                                                loop processor, the calibration sequencer, the acquisition
-                                                front and the FFT correlator were made on their RTL before
-                                                the last changes of the release (the CORDIC at two cycles an
-                                                iteration, the split calibration run, the operand copies of
-                                                the fourth timing round) and were not repeated. Only the
-                                                measurement unit was laid out again. The equivalence of the
-                                                synthesized netlists with the RTL and the layouts were not
-                                                repeated after the band-limited code frame, the bin excision
-                                                and the clipped count
+                                                the correlator is 93,030 cells even then. Eight units have a
+                                                constant x in their reference, so their layout proofs let an x
+                                                of the RTL take any value (Synthesis, Layout results)
 Macro LEFs changed for layout                   The flow reads copies of the platform's macro LEFs whose M4
                                                 supply rails start 0.120 um from the macro edges instead of
                                                 0.048 um (``syn/macro_lef.py``), since the router could not
@@ -328,14 +321,6 @@ Gate-level tracking test                        ``make -C dv/gate track BUILD=sm
                                                 run on the netlists of the 150 ps round, nor on any large
                                                 netlist, for lack of time. ``reset_x`` passed on both netlists
                                                 of the 150 ps round and on the small one of the main line
-Layout of the sample input with the notch       ``make pnr-sample_in`` routed the sample input with the CW
-                                                notch (34,112 cells, setup slack +308.5 ps at the slow corner,
-                                                hold +64.4 and +28.5 ps, no DRC violation, and
-                                                ``syn/check_layout.py`` run by hand on its reports passes) on
-                                                the RTL before the last timing change, but the equivalence
-                                                check of the routed netlist ended undecided after its 1,800 s,
-                                                with 1,172 registers of the RTL side unmatched, so the target
-                                                fails. It was not run again on the last RTL for lack of time
 Notch flag of a late record                     The measurement unit keeps the notch flag of the last four
                                                 TICs of a band, by the low bits of the TIC number, so a
                                                 measurement record formed four TIC periods or more after its

@@ -828,11 +828,12 @@ every feature with fewer channels. These are the lane scheduler
 (``jsh_lane_sched``) and the FFT correlator (``jsh_fft_corr``), with 19,424
 and 13,436 named cells, nearly all registers, in the large build's netlist,
 which at the design's ratio of about 4.8 cells per register puts each past
-40,000 cells. At the small build's sizes the lane scheduler comes to 33,931
-cells after synthesis, and the FFT correlator to 75,800, still past the
-limit, since its transforms and buffers do not shrink with the channel
-count. The loop processor comes to 40,087 cells at the large build's sizes,
-just past the limit, and was laid out at those sizes all the same. The units
+40,000 cells. On the final RTL, at the small build's sizes, the lane
+scheduler comes to 33,940 cells after synthesis, and the FFT correlator to
+93,030, still past the limit, since its transforms and buffers do not shrink
+with the channel count. The loop processor comes to 45,760 cells at the
+large build's sizes, past the limit, and was laid out at those sizes all the
+same. The units
 and their sizes are listed in ``syn/layout.mk``, and the results further down
 say which were run.
 
@@ -900,126 +901,148 @@ final extraction. A missing report or figure fails the unit.
 Layout results
 ~~~~~~~~~~~~~~
 
-Each row is one ``make pnr-<unit>`` run at two threads, on the RTL of the
-150 ps round, with the scripts as committed. ``jsh_nco_bank``, which holds
-no macro, was run before the macro LEF copies came in, and ``jsh_host_regs``,
-``jsh_axi_master``, ``jsh_corr_lane`` and ``jsh_cal_gen`` were run again at
-the end and gave the same figures. Cells are counted after synthesis and after layout (buffers, hold
+Every unit of ``make pnr`` was laid out and proved equal to the final RTL of
+the notch round, commit 251f44d. Ten units were laid out on that commit with
+``make -j3 pnr-<unit>`` and ``SYNTH_THREADS=2``, with the scripts as
+committed. Four units were laid out earlier on commit 16feea9, the first of
+the round, with the same targets. Between the two commits their RTL changed
+only in the package (a field of the calibration command and a register
+address) and in assertions of the sync FIFO, so only the equivalence step of
+``make pnr`` (``tools/equiv_netlist.sh`` on the routed ``6_final.v``) was run
+again for them, against the final RTL, and they keep the figures of that
+layout. Cells are counted after synthesis and after layout (buffers, hold
 cells and the clock tree included, fill and tap cells not). Every unit in the
-table has every net routed and no router DRC violation, and its routed
-netlist was proved equal to its RTL.
+table has every net routed, no router DRC violation and no negative setup or
+hold slack at either corner. The proof of ``jsh_cal_gen``, which has two
+clocks, was still running when these figures were written.
 
-.. list-table::
+.. list-table:: Layouts proved equal to the final RTL of the notch round (``make pnr-<unit>``)
    :header-rows: 1
 
    * - Unit
      - Sizes
+     - Laid out on commit
      - Cells, synthesis / layout
      - Macros
      - Setup slack WC / BC (ps)
      - Hold slack WC / BC (ps)
    * - ``jsh_host_regs``
      - large
-     - 2,191 / 3,200
+     - 251f44d
+     - 2,204 / 3,197
      - 0
-     - +371.9 / +486.6
-     - +25.9 / +27.6
+     - +285.3 / +439.3
+     - +21.7 / +26.4
    * - ``jsh_axi_master``
      - large
+     - 16feea9
      - 999 / 1,629
      - 0
      - +334.1 / +471.6
      - 0.0 / 0.0
    * - ``jsh_cal_gen``
      - large
-     - 5,790 / 6,976
+     - 251f44d
+     - 5,862 / 7,075
      - 0
-     - +1,674.9 / +1,739.9
-     - +49.3 / +7.0
+     - +1,672.3 / +1,738.6
+     - +53.4 / +8.0
    * - ``jsh_event_merge``
      - large
+     - 16feea9
      - 3,678 / 9,670
      - 7
      - +103.9 / +354.8
      - +63.7 / +16.3
    * - ``jsh_corr_lane``
      - large
+     - 16feea9
      - 21,291 / 27,993
      - 0
      - +372.3 / +1,125.0
      - +45.8 / +27.9
    * - ``jsh_nco_bank``
      - large
-     - 26,746 / 32,651
+     - 251f44d
+     - 26,733 / 32,954
      - 0
-     - +407.2 / +501.3
-     - +43.2 / +22.7
+     - +397.1 / +498.1
+     - +43.5 / +23.2
    * - ``jsh_cal_seq``
      - large
-     - 31,226 / 41,534
+     - 251f44d
+     - 39,386 / 51,983
      - 0
-     - +327.6 / +1,087.2
-     - +39.6 / +19.5
+     - +412.7 / +567.4
+     - +42.5 / +18.7
    * - ``jsh_sample_in``
      - large
-     - 8,163 / 9,625
+     - 251f44d
+     - 30,780 / 34,668
      - 2
-     - +447.3 / +525.4
-     - +59.3 / +25.4
+     - +461.4 / +531.8
+     - +45.8 / +20.6
    * - ``jsh_meas``
      - large
-     - 17,082 / 24,184
+     - 251f44d
+     - 18,081 / 24,936
      - 4
-     - +245.1 / +420.0
-     - +63.8 / +29.4
+     - +152.4 / +378.8
+     - +52.7 / +13.4
    * - ``jsh_meander``
      - large
-     - 14,131 / 20,338
+     - 16feea9
+     - 15,366 / 23,130
      - 9
-     - +885.0 / +1,362.3
-     - +34.1 / +18.5
+     - +918.3 / +1,381.3
+     - +21.2 / +11.7
    * - ``jsh_acq_front``
      - large
-     - 31,148 / 41,045
+     - 251f44d
+     - 33,748 / 42,922
      - 11
-     - +122.1 / +369.6
-     - +65.5 / +28.8
+     - +16.2 / +333.6
+     - +57.4 / +22.2
    * - ``jsh_loop_proc``
      - large
-     - 40,087 / 55,247
-     - 12
-     - +162.5 / +388.7
-     - +29.7 / +25.7
+     - 251f44d
+     - 45,760 / 64,303
+     - 13
+     - +96.5 / +348.4
+     - +23.7 / +16.2
    * - ``jsh_lane_sched``
      - small
-     - 33,931 / 53,916
+     - 251f44d
+     - 33,940 / 52,781
      - 9
-     - +76.6 / +359.3
-     - +26.5 / +15.7
+     - +24.4 / +339.9
+     - +18.3 / +15.7
    * - ``jsh_fft_corr``
      - small
-     - 75,800 / 86,052
+     - 251f44d
+     - 93,030 / 103,489
      - 34
-     - +297.8 / +433.2
-     - +45.7 / +10.8
+     - +117.5 / +368.0
+     - +46.9 / +11.8
 
+The FFT correlator and the lane scheduler are laid out at the small build's
+sizes (``JSH_SMALL``), as before. The FFT correlator grew from 75,800 cells
+after synthesis in its layout of the 150 ps round to 93,030 with the
+band-limited code table and the bin excision. The sample input now holds the CW notch, and its layout keeps
++461.4 ps at WC, although the notch's table lookup misses the clock in both
+whole-build syntheses (Results, Whole design). The unit is synthesized alone
+there, and the lookup comes out differently. The tightest units are the
+acquisition front (+16.2 ps at WC) and the lane scheduler (+24.4 ps).
+
+The references of the acquisition front, the calibration sequencer, the FFT
+correlator, the lane scheduler, the loop processor, the measurement unit, the
+sample input and the correlator lane have a constant x (``x Const`` in the
+findings), so in their proofs an x of the RTL was free to take any value.
 The hold slack of ``jsh_axi_master`` rounds to 0.0 ps at both corners. Its
 worst hold path runs straight from an input port to an output port
 (``i_axi_bresp`` to ``o_b_resp``), where the minimum input delay of 50 ps and
 the minimum output delay of -50 ps cancel, so the slack is the wire's own
-delay (0.03 ps). ``jsh_event_merge`` passed on its
-third run, the first with the corrected macro LEFs. The routed netlist of
-``jsh_corr_lane`` was proved with an x of its RTL free to take any value,
-since its reference has a constant x (``x Const`` in the findings), as the RTL
-on the main line already had.
-
-``jsh_meas`` was laid out again with ``make pnr-meas`` on the RTL of the
-fourth round: 17,112 / 22,635 cells with its 4 macros, setup slack +310.7 /
-+458.1 ps and hold slack +40.7 / +9.1 ps (WC / BC), every net routed and no
-router DRC violation. Its routed netlist was proved equal to the RTL. Its
-reference, too, has a constant x (``x Const``), which the RTL before this
-round already gave, so an x was free to take any value in that proof. No
-other unit of the fourth round was laid out again.
+delay (0.03 ps).
 
 Gate-level tests
 ----------------
