@@ -913,8 +913,7 @@ again for them, against the final RTL, and they keep the figures of that
 layout. Cells are counted after synthesis and after layout (buffers, hold
 cells and the clock tree included, fill and tap cells not). Every unit in the
 table has every net routed, no router DRC violation and no negative setup or
-hold slack at either corner. The proof of ``jsh_cal_gen``, which has two
-clocks, was still running when these figures were written.
+hold slack at either corner.
 
 .. list-table:: Layouts proved equal to the final RTL of the notch round (``make pnr-<unit>``)
    :header-rows: 1
@@ -1038,6 +1037,9 @@ The references of the acquisition front, the calibration sequencer, the FFT
 correlator, the lane scheduler, the loop processor, the measurement unit, the
 sample input and the correlator lane have a constant x (``x Const`` in the
 findings), so in their proofs an x of the RTL was free to take any value.
+``jsh_cal_gen`` has two clocks, so its proof does not check glitches or
+clock crossings. It took about 20 minutes on a loaded machine, where the
+others took one to five.
 The hold slack of ``jsh_axi_master`` rounds to 0.0 ps at both corners. Its
 worst hold path runs straight from an input port to an output port
 (``i_axi_bresp`` to ``o_b_resp``), where the minimum input delay of 50 ps and
