@@ -1038,8 +1038,8 @@ correlator, the lane scheduler, the loop processor, the measurement unit, the
 sample input and the correlator lane have a constant x (``x Const`` in the
 findings), so in their proofs an x of the RTL was free to take any value.
 ``jsh_cal_gen`` has two clocks, so its proof does not check glitches or
-clock crossings. It took about 20 minutes on a loaded machine, where the
-others took one to five.
+clock crossings. Its proof took 1,211 s on a loaded machine, where the
+others took between 4 s and 318 s (``jsh_fft_corr``).
 The hold slack of ``jsh_axi_master`` rounds to 0.0 ps at both corners. Its
 worst hold path runs straight from an input port to an output port
 (``i_axi_bresp`` to ``o_b_resp``), where the minimum input delay of 50 ps and
