@@ -24,32 +24,28 @@ Targets not met
 ==============================================  ==============================================================
 Item                                            Reason
 ==============================================  ==============================================================
+Core clock of 333 MHz                           ``make synth-large`` fails on the final RTL. Every endpoint
+                                                meets the clock at the slow corner (worst +113.4 ps, in the
+                                                measurement writer), but the estimate of the layout misses by
+                                                151 ps on the paths from the reset port to the AXI4-Lite ready
+                                                and response outputs (``i_rst_n`` to ``o_axil_bvalid``), which
+                                                are the reset's buffer tree and one gate in front of each
+                                                port. The same synthesis of the RTL just before the last notch
+                                                change met that estimate by 0.6 ps. ``make synth-small`` meets
+                                                the clock with +5.0 ps (the product of the calibration
+                                                configuration). Three rounds were made on the notch: its
+                                                products in 18 x 9 halves, its coefficient table as magnitudes
+                                                with the quadrant signs taken one stage later, and the
+                                                acquisition rate check in 16 x 8 products. Before the last
+                                                two, both builds missed in the notch table (-131.1 ps large,
+                                                -42.4 ps small, commit 251f44d). Release 1.0 before the notch
+                                                met the clock with +78.6 ps (large) and +164.6 ps (small)
 Core clock margin of 150 ps                     Every endpoint should keep 150 ps of path slack, so that the
-                                                movement between runs and the layout cannot undo the clock.
-                                                On the merged RTL both builds meet 333 MHz, and ``make
-                                                synth-small`` keeps the margin (worst +164.6 ps). ``make
-                                                synth-large`` had two endpoints under it, the slot term of the
-                                                calibration configuration (``jsh_cal_config``
-                                                ``slot_term_r``, +78.6 ps), a signed slot number times the
-                                                32-bit spacing in one cycle. That product is now formed by
-                                                shift and add over five cycles, and ``make synth-large`` has
-                                                not been run since. A synthesis of the calibration sequencer
-                                                alone, with its ports unconstrained, met 3000 ps with 144 ps
-                                                to spare by the layout estimate, its latest path the 32-bit
-                                                shift-and-add sum of ``jsh_cal_config``, so that sum may
-                                                still fall under 150 ps in the whole build. Four rounds of fixes were made
-                                                (Synthesis, Results). Runs move by 100 ps and more on the same
-                                                RTL, and earlier runs also put the resampler's stage 4 (+109.5
-                                                ps) and the capture buffer's skid register from the reset port
-                                                (+135.4 ps) under 150 ps. With the band-limited code frame,
-                                                the bin excision and the clipped count, one large run missed
-                                                the clock by 2.5 ps in the rate check of the acquisition
-                                                registers, which now gives each multiplier its own copy of the
-                                                snapshot rate. After that ``make synth-large`` gave +141.8 ps
-                                                (one endpoint of the measurement writer under 150 ps) and
-                                                ``make synth-small`` +86.8 ps twice (65 endpoints of the lane
-                                                scheduler's channel table), where the small run before the
-                                                copies gave +168.0 ps. Neither unit changed
+                                                movement between runs and the layout cannot undo the clock. On
+                                                the final RTL 6 endpoints of the large build (the notch's
+                                                worst at +134.3 ps, the cascade gain) and 4 of the small build
+                                                (all in the product of the calibration configuration) are
+                                                under 150 ps. Runs move by 100 ps and more on the same RTL
 Use case 3, calibration residual                Met at 3 and 4 bits and at 2 bits on the small build, missed
                                                 at 1 bit and at 2 bits on L1 of the large build, on seed 1 at
                                                 20 MS/s with the carrier-offset signal and windows of 20
@@ -86,27 +82,6 @@ Use case 3, calibration residual                Met at 3 and 4 bits and at 2 bit
                                                 earlier design, 1.15 ns on seed 2 (slot 2, where the truth
                                                 expects 0.59 ns with a spread of 0.55 ns). The tables match
                                                 the model bit for bit
-Clock with the CW notch                         ``make synth-small`` meets 333 MHz with +5.0 ps to spare, in
-                                                the product of the calibration configuration (``product_r``),
-                                                and none of its 4 endpoints under 150 ps is in the CW notch.
-                                                The notch table now gives the magnitudes of cos and sin, and
-                                                the signs of the quadrant are applied in the next stage, which
-                                                took the table behind the frequency register off the list. A
-                                                first version that chose between two quarter-table reads in
-                                                front of the coefficient multipliers missed by 58.4 ps there
-                                                and was dropped. ``make synth-large`` has no failing endpoint:
-                                                the worst is +113.4 ps in the measurement writer (``free_r``),
-                                                6 endpoints are under 150 ps, the notch's worst is +134.3 ps
-                                                (``gain_re_r``), and the acquisition front end, whose rate
-                                                check is now four 16 x 8 products, has none under 150 ps. The
-                                                run still fails, because the layout estimate misses the clock
-                                                by 151 ps on the paths from the reset port to the register
-                                                port's ready and response outputs (``i_rst_n`` to
-                                                ``o_axil_bvalid``). The same synthesis of the RTL before this
-                                                change met that estimate by 0.6 ps, with the reset port
-                                                reaching its buffer tree 239 ps earlier (1163 against 1403
-                                                ps). The path is that buffer tree and a gate in front of each
-                                                port, so it moves with the reset tree from run to run
 ==============================================  ==============================================================
 
 Failing tests
@@ -331,16 +306,9 @@ Layout by unit                                  ``make pnr`` lays out each insta
                                                 units, the clock tree across them and the top-level wiring are
                                                 untimed after synthesis. The lane scheduler and the FFT
                                                 correlator are laid out at the small build's sizes only, and
-                                                the correlator is 75,800 cells even then. The layouts of the
-                                                loop processor, the calibration sequencer, the acquisition
-                                                front and the FFT correlator were made on their RTL before
-                                                the last changes of the release (the CORDIC at two cycles an
-                                                iteration, the split calibration run, the operand copies of
-                                                the fourth timing round) and were not repeated. Only the
-                                                measurement unit was laid out again. The equivalence of the
-                                                synthesized netlists with the RTL and the layouts were not
-                                                repeated after the band-limited code frame, the bin excision
-                                                and the clipped count
+                                                the correlator is 93,030 cells even then. Eight units have a
+                                                constant x in their reference, so their layout proofs let an x
+                                                of the RTL take any value (Synthesis, Layout results)
 Macro LEFs changed for layout                   The flow reads copies of the platform's macro LEFs whose M4
                                                 supply rails start 0.120 um from the macro edges instead of
                                                 0.048 um (``syn/macro_lef.py``), since the router could not
@@ -355,14 +323,6 @@ Gate-level tracking test                        ``make -C dv/gate track BUILD=sm
                                                 run on the netlists of the 150 ps round, nor on any large
                                                 netlist, for lack of time. ``reset_x`` passed on both netlists
                                                 of the 150 ps round and on the small one of the main line
-Layout of the sample input with the notch       ``make pnr-sample_in`` routed the sample input with the CW
-                                                notch (34,112 cells, setup slack +308.5 ps at the slow corner,
-                                                hold +64.4 and +28.5 ps, no DRC violation, and
-                                                ``syn/check_layout.py`` run by hand on its reports passes) on
-                                                the RTL before the last timing change, but the equivalence
-                                                check of the routed netlist ended undecided after its 1,800 s,
-                                                with 1,172 registers of the RTL side unmatched, so the target
-                                                fails. It was not run again on the last RTL for lack of time
 Notch flag of a late record                     The measurement unit keeps the notch flag of the last four
                                                 TICs of a band, by the low bits of the TIC number, so a
                                                 measurement record formed four TIC periods or more after its
