@@ -212,6 +212,39 @@ endpoints under 150 ps are the notch's products and gains (+18.2 ps large,
 (``end_r``, +72.7 ps large and +133.6 ps small) and the sample index of the
 large build (+120.9 ps). The lookup has not been fixed (Known issues).
 
+A last round took the notch table off the failing list: the generated table
+now holds the magnitudes of cos and sin, and the quadrant signs are applied
+one stage later, and the acquisition rate check is taken as four 16 x 8
+products. On that final RTL ``make synth-small`` passes and ``make
+synth-large`` has no failing endpoint, but fails on the estimate of the
+layout, which misses by 151 ps on the paths from the reset port to the
+AXI4-Lite outputs (Known issues).
+
+.. list-table:: Whole design, final RTL (``make synth-large`` and ``make synth-small``, RTL of commit b318a05)
+   :header-rows: 1
+
+   * - Figure
+     - Large
+     - Small
+   * - Cells (macros included)
+     - 545,004
+     - 332,676
+   * - Registers
+     - 110,563
+     - 66,006
+   * - Worst path slack, ``core_clk`` (ps)
+     - +113.4
+     - +5.0
+   * - Endpoints under 150 ps, failing endpoints
+     - 6, 0
+     - 4, 0
+   * - Setup slack by the layout estimate (ps)
+     - -151
+     - +2
+   * - Worst path slack, ``adc_clk0`` / ``adc_clk1`` (ps)
+     - +14,009 / +13,994
+     - +14,080
+
 .. list-table:: Whole design, merged RTL (``make synth SYNTH_THREADS=3``)
    :header-rows: 1
 
@@ -901,8 +934,12 @@ final extraction. A missing report or figure fails the unit.
 Layout results
 ~~~~~~~~~~~~~~
 
-Every unit of ``make pnr`` was laid out and proved equal to the final RTL of
-the notch round, commit 251f44d. Ten units were laid out on that commit with
+Every unit of ``make pnr`` was laid out and proved equal to the RTL it
+ships with. After commit 251f44d only the CW notch and the acquisition
+registers changed (the timing round below), so the sample input and the
+acquisition front were laid out again on commit b318a05, whose RTL is the
+final one, with ``make -j2 pnr-sample_in pnr-acq_front``, and the other
+units keep the figures below, proved equal to commit 251f44d. Ten units were laid out on that commit with
 ``make -j3 pnr-<unit>`` and ``SYNTH_THREADS=2``, with the scripts as
 committed. Four units were laid out earlier on commit 16feea9, the first of
 the round, with the same targets. Between the two commits their RTL changed
@@ -976,11 +1013,11 @@ hold slack at either corner.
      - +42.5 / +18.7
    * - ``jsh_sample_in``
      - large
-     - 251f44d
-     - 30,780 / 34,668
+     - b318a05
+     - 34,367 / 38,555
      - 2
-     - +461.4 / +531.8
-     - +45.8 / +20.6
+     - +207.9 / +418.0
+     - +42.4 / +26.4
    * - ``jsh_meas``
      - large
      - 251f44d
@@ -997,11 +1034,11 @@ hold slack at either corner.
      - +21.2 / +11.7
    * - ``jsh_acq_front``
      - large
-     - 251f44d
-     - 33,748 / 42,922
+     - b318a05
+     - 32,633 / 40,463
      - 11
-     - +16.2 / +333.6
-     - +57.4 / +22.2
+     - +62.4 / +364.1
+     - +54.4 / +14.0
    * - ``jsh_loop_proc``
      - large
      - 251f44d
