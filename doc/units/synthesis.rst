@@ -210,7 +210,7 @@ with the way synthesis builds each copy of the lookup. The rest of the
 endpoints under 150 ps are the notch's products and gains (+18.2 ps large,
 +24.2 ps small at the worst), the end bound of the calibration run
 (``end_r``, +72.7 ps large and +133.6 ps small) and the sample index of the
-large build (+120.9 ps). The lookup has not been fixed (Known issues).
+large build (+120.9 ps). The round below took the lookup off the list.
 
 A last round took the notch table off the failing list: the generated table
 now holds the magnitudes of cos and sin, and the quadrant signs are applied
