@@ -1,81 +1,67 @@
 // Functional coverage of the CW notch, taken from the model's counts after a run
 
 class jsh_notch_coverage;
-  int section;
-  int mode;
-  int detect_change;
-  int commit_result;
-  int commit_meets;
-  int stream;
-
-  covergroup cg_mode;
-    coverpoint section {bins sections[] = {[0 : NOTCH_SECTIONS - 1]};}
-    coverpoint mode {
-      bins off = {NOTCH_OFF};
-      bins fixed = {NOTCH_FIXED};
-      bins adaptive = {NOTCH_ADAPTIVE};
-      bins automatic_mode = {NOTCH_AUTOMATIC};
+  // Modes: 0 off, 1 fixed, 2 adaptive, 3 automatic
+  covergroup notch_mode with function sample(int section, int mode);
+    option.per_instance = 1;
+    notch_section: coverpoint section {bins sections[] = {[0 : 1]};}
+    notch_mode_used: coverpoint mode {
+      bins off = {0};
+      bins fixed = {1};
+      bins adaptive = {2};
+      bins automatic_mode = {3};
     }
-    section_mode: cross section, mode;
+    section_mode: cross notch_section, notch_mode_used;
   endgroup
 
-  covergroup cg_detect;
-    coverpoint section {bins sections[] = {[0 : NOTCH_SECTIONS - 1]};}
-    coverpoint detect_change {bins rise = {1}; bins fall = {2};}
-    section_change: cross section, detect_change;
+  covergroup notch_detect with function sample(int section, int change);
+    option.per_instance = 1;
+    notch_section: coverpoint section {bins sections[] = {[0 : 1]};}
+    detect_change: coverpoint change {bins rise = {1}; bins fall = {2};}
+    section_change: cross notch_section, detect_change;
   endgroup
 
   // Results as the interface codes them: 0 accepted, 4 BUSY, 7 COMMIT_LATE
-  covergroup cg_commit;
-    coverpoint commit_result {bins accepted = {0}; bins busy = {4}; bins late = {7};}
-    coverpoint commit_meets {bins plain = {0}; bins with_break = {1}; bins in_bypass = {2};}
+  covergroup notch_commit with function sample(int result, int meets);
+    option.per_instance = 1;
+    commit_result: coverpoint result {bins accepted = {0}; bins busy = {4}; bins late = {7};}
+    commit_meets: coverpoint meets {bins plain = {0}; bins with_break = {1}; bins in_bypass = {2};}
   endgroup
 
-  covergroup cg_stream;
-    coverpoint stream {bins passed = {0}; bins notched = {1}; bins bypassed = {2};}
+  covergroup notch_stream with function sample(int kind);
+    option.per_instance = 1;
+    stream_kind: coverpoint kind {bins passed = {0}; bins notched = {1}; bins bypassed = {2};}
   endgroup
 
   function new();
-    cg_mode = new();
-    cg_detect = new();
-    cg_commit = new();
-    cg_stream = new();
+    notch_mode = new();
+    notch_detect = new();
+    notch_commit = new();
+    notch_stream = new();
   endfunction
 
   // Everything the cascade of one band went through; results are the commit answers seen
   function void sample_cascade(jsh_notch_cascade cascade, int results[$]);
     foreach (cascade.sections[s]) begin
-      section = s;
       for (int m = 0; m < 4; m++) begin
-        mode = m;
-        if (cascade.sections[s].mode_samples[m] > 0) cg_mode.sample();
+        if (cascade.sections[s].mode_samples[m] > 0) `JSH_SAMPLE(notch_mode, (s, m))
       end
-      detect_change = 1;
-      if (cascade.sections[s].rises > 0) cg_detect.sample();
-      detect_change = 2;
-      if (cascade.sections[s].falls > 0) cg_detect.sample();
+      if (cascade.sections[s].rises > 0) `JSH_SAMPLE(notch_detect, (s, 1))
+      if (cascade.sections[s].falls > 0) `JSH_SAMPLE(notch_detect, (s, 2))
     end
-    foreach (results[k]) begin
-      commit_result = results[k];
-      commit_meets = 0;
-      cg_commit.sample();
+    foreach (results[k]) `JSH_SAMPLE(notch_commit, (results[k], 0))
+    if (cascade.commits_with_break > 0) `JSH_SAMPLE(notch_commit, (0, 1))
+    if (cascade.commits_in_bypass > 0) `JSH_SAMPLE(notch_commit, (0, 2))
+    if (cascade.notched_samples > 0) `JSH_SAMPLE(notch_stream, (1))
+    if (cascade.bypassed_samples > 0) `JSH_SAMPLE(notch_stream, (2))
+    if (cascade.processed > cascade.notched_samples + cascade.bypassed_samples) begin
+      `JSH_SAMPLE(notch_stream, (0))
     end
-    commit_result = 0;
-    commit_meets = 1;
-    if (cascade.commits_with_break > 0) cg_commit.sample();
-    commit_meets = 2;
-    if (cascade.commits_in_bypass > 0) cg_commit.sample();
-    stream = 1;
-    if (cascade.notched_samples > 0) cg_stream.sample();
-    stream = 2;
-    if (cascade.bypassed_samples > 0) cg_stream.sample();
-    stream = 0;
-    if (cascade.processed > cascade.notched_samples + cascade.bypassed_samples) cg_stream.sample();
   endfunction
 
   function void report(string where);
     $display("%s notch coverage: modes %.1f%%, detector changes %.1f%%, commits %.1f%%, stream %.1f%%",
-             where, cg_mode.get_inst_coverage(), cg_detect.get_inst_coverage(),
-             cg_commit.get_inst_coverage(), cg_stream.get_inst_coverage());
+             where, notch_mode.get_inst_coverage(), notch_detect.get_inst_coverage(),
+             notch_commit.get_inst_coverage(), notch_stream.get_inst_coverage());
   endfunction
 endclass
