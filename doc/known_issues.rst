@@ -314,13 +314,21 @@ Macro LEFs changed for layout                   The flow reads copies of the pla
                                                 and 722 in two runs of ``jsh_event_merge``). The macros are
                                                 fakes without GDS, so no layout check beyond the router's sees
                                                 them
-Gate-level tracking test                        ``make -C dv/gate track BUILD=small`` passed on the small
-                                                netlist of the main line, before the 150 ps round (3 ms, 11
-                                                records, 0 mismatches, 1,031,806 core cycles as in the RTL
-                                                run), in about 65 minutes on a loaded machine. It has not been
-                                                run on the netlists of the 150 ps round, nor on any large
-                                                netlist, for lack of time. ``reset_x`` passed on both netlists
-                                                of the 150 ps round and on the small one of the main line
+Gate-level tracking test                        ``make -C dv/gate track`` stops while compiling, because the
+                                                top-level testbench forces ``fifo_rd_ready`` inside
+                                                ``g_band[b].u_sample_in`` to hold the input FIFO for two
+                                                calibration tests, and the flat netlist has no such name. With
+                                                that force left out of a copy of the testbench, the same target
+                                                passed on the small netlist of the final RTL (11 records, 0
+                                                mismatches, 1,031,806 core cycles as in the RTL run, 3,247 s).
+                                                On the large netlist, which has 64% more cells, the run had
+                                                not finished after 70 minutes on a machine loaded by other
+                                                jobs when the time of the session ran out, and it was stopped
+Equivalence of the final netlists               ``make synth-equiv-small`` on the final RTL of the notch round
+                                                gave no answer within its budget of 1,800 s on a loaded
+                                                machine, so the small netlist is not proved equal to the RTL.
+                                                ``make synth-equiv-large`` proved the large netlist equal in
+                                                2,833 s. The small check was not repeated with a longer budget
 Notch flag of a late record                     The measurement unit keeps the notch flag of the last four
                                                 TICs of a band, by the low bits of the TIC number, so a
                                                 measurement record formed four TIC periods or more after its

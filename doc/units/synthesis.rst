@@ -1088,10 +1088,36 @@ record compared with the model) on the netlist.
      - small, main line before the 150 ps round
      - pass, 11 records, 0 mismatches, 1,031,806 core cycles as in the RTL
        run, about 65 minutes
+   * - ``reset_x BUILD=small``
+     - small, final RTL of the notch round (commit 251f44d)
+     - pass, 20 data bits unknown at first, 10 s
+   * - ``reset_x BUILD=large``
+     - large, final RTL of the notch round
+     - pass, 40 data bits unknown at first, 12 s
+   * - ``track BUILD=small``
+     - small, final RTL of the notch round
+     - stops while compiling, ``g_band is not declared`` at ``tb.sv`` lines
+       42 and 43
+   * - ``track BUILD=small``, testbench copy without the FIFO hold
+     - small, final RTL of the notch round
+     - pass, 11 records, 0 mismatches, 1,031,806 core cycles as in the RTL
+       run, 3,247 s on a loaded machine
+   * - ``track BUILD=large``, testbench copy without the FIFO hold
+     - large, final RTL of the notch round
+     - not finished, stopped after 70 minutes on a loaded machine
 
 In every ``reset_x`` run all 11 control outputs were known from the first
-cycle of the reset on. The tracking test has not been run on the netlists of the 150 ps round or on a
-large netlist (Known issues).
+cycle of the reset on. The netlists of the final RTL are those of ``make
+synth-small`` and ``make synth-large`` in the Results above, which miss the
+clock, and the tests run them at zero delay, so the miss does not show here.
+
+``make -C dv/gate track`` no longer compiles on a netlist. The top-level
+testbench now forces ``dut.g_band[b].u_sample_in.fifo_rd_ready`` low to hold
+the input FIFO for two calibration tests, and the flat netlist has no such
+name. To run the tracking test all the same, the four lines of that force
+were left out of a copy of the tree taken outside the repository, and the
+same target was run there on the same netlists. ``one_channel`` does not use
+the hold.
 
 Equivalence
 -----------
@@ -1156,6 +1182,21 @@ without either exception. The check was shown to fail on a copy of the
      - ``jsh_sample_ring``, two ``fakeram_256x64`` macros
      - equal
      - about 60
+   * - ``make synth-equiv-small SYNTH_THREADS=2``
+     - small build, 330,550 cells, final RTL of the notch round (commit
+       251f44d)
+     - no answer within the budget of 1,800 s (``INCONCLUSIVE``), so not
+       proved
+     - 2,213 on a loaded machine
+   * - ``make synth-equiv-large SYNTH_THREADS=2``
+     - large build, 541,283 cells, final RTL of the notch round
+     - equal
+     - 2,833 on a loaded machine
+
+The synthesis inside both runs on the final RTL gave the same cells and
+slacks as ``make synth``. The small check ran at a lower priority for about
+20 of its 30 minutes, to leave the machine to the gate-level tracking test, and the references of both builds have a constant x (``x
+Const``).
 
 The times include synthesis. The first two whole-build runs were made before
 the acquisition front, the FFT correlator and the calibration units were
