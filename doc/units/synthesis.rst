@@ -903,7 +903,7 @@ Layout results
 
 Every unit of ``make pnr`` was laid out and proved equal to the final RTL of
 the notch round, commit 251f44d. Ten units were laid out on that commit with
-``make -j3 pnr-<unit>`` and ``SYNTH_THREADS=2``, with the scripts as
+``make pnr-<unit> SYNTH_THREADS=2``, three at a time, with the scripts as
 committed. Four units were laid out earlier on commit 16feea9, the first of
 the round, with the same targets. Between the two commits their RTL changed
 only in the package (a field of the calibration command and a register
