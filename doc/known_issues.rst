@@ -322,7 +322,7 @@ Gate-level tracking test                        ``make -C dv/gate track`` stops 
                                                 passed on the small netlist of the final RTL (11 records, 0
                                                 mismatches, 1,031,806 core cycles as in the RTL run, 3,247 s).
                                                 On the large netlist, which has 64% more cells, the run had
-                                                not finished after 70 minutes on a machine loaded by other
+                                                not finished after 74 minutes on a machine loaded by other
                                                 jobs when the time of the session ran out, and it was stopped
 Equivalence of the final netlists               ``make synth-equiv-small`` on the final RTL of the notch round
                                                 gave no answer within its budget of 1,800 s on a loaded

@@ -1104,7 +1104,7 @@ record compared with the model) on the netlist.
        run, 3,247 s on a loaded machine
    * - ``track BUILD=large``, testbench copy without the FIFO hold
      - large, final RTL of the notch round
-     - not finished, stopped after 70 minutes on a loaded machine
+     - not finished, stopped after 74 minutes on a loaded machine
 
 In every ``reset_x`` run all 11 control outputs were known from the first
 cycle of the reset on. The netlists of the final RTL are those of ``make
