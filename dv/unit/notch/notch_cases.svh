@@ -4,6 +4,66 @@
 localparam real TONE_A = 0.1065;
 localparam real TONE_B = -0.2731;
 
+// Second and fourth quadrants of w, and one tone within half a table step (1/1024) of each
+// quadrant boundary, on the side of the second or fourth quadrant
+localparam real TONE_C = 0.3712;
+localparam real TONE_D = -0.1187;
+localparam real EDGE_QUARTER = 0.2504;
+localparam real EDGE_HALF = 0.4996;
+localparam real EDGE_THREE_QUARTERS = -0.2496;
+localparam real EDGE_ZERO = -0.0004;
+
+// A section on each of two tones (15 and 10 dB), both lines judged at the tap
+task automatic tone_pair(input int mode, input real tones[2], input real offsets[2],
+                         input string where);
+  start_adc(4, 3.0);
+  tone(0, 15.0, tones[0]);
+  tone(1, 10.0, tones[1]);
+  for (int s = 0; s < NOTCH_SECTIONS; s++)
+    stage(s, ctrl_of(mode, 5, 3, 8, 128), word_of(tones[s] + offsets[s]));
+  stage_gain(320);
+  commit_ahead(200);
+  wait_commit();
+  run_samples((mode == NOTCH_FIXED) ? 2000 : 8000);
+  record_samples(4096);
+  pause_and_check(where);
+
+  // 20 dB is well below the 26 dB that the adaptive sections leave after this short settling and
+  // far above a zero placed in the wrong quadrant, which leaves the tone within a few dB
+  for (int s = 0; s < NOTCH_SECTIONS; s++) begin
+    reg_rsp_t rsp;
+    real drop;
+    longint off;
+    drop = tap_suppression(tones[s]);
+    reg_access(1'b0, section_reg(REG_NOTCH_W0, s), '0, rsp);
+    off = signed_distance(rsp.rdata, word_of(tones[s]));
+    $display("%s: tone at %.4f, section %0d at %.5f, %.1f dB down at the tap", where, tones[s], s,
+             real'(off) / 4294967296.0 + tones[s], drop);
+    if (drop < 20.0)
+      fail($sformatf("%s: tone at %.4f only %.1f dB down at the tap", where, tones[s], drop));
+    // 50 kHz at 20 MS/s
+    if (off > 10737418 || off < -10737418)
+      fail($sformatf("%s: section %0d ended %.5f from its tone", where, s, real'(off) / 4294967296.0));
+  end
+  if (mode == NOTCH_AUTOMATIC) begin
+    reg_rsp_t rsp;
+    reg_access(1'b0, REG_NOTCH_STATUS[7:0], '0, rsp);
+    if (rsp.rdata[5:4] != 2'b11)
+      fail($sformatf("%s: detectors %02b, both should be set", where, rsp.rdata[5:4]));
+  end
+endtask
+
+// Second and fourth quadrants, then the four boundaries. An adapting section starts 0.01 away
+// from its tone, which puts the edge starts across the boundary.
+task automatic quadrant_pairs(input int mode, input real start_offset, input string label);
+  tone_pair(mode, '{TONE_C, TONE_D}, '{start_offset, -start_offset},
+            {label, ", second and fourth quadrants"});
+  tone_pair(mode, '{EDGE_QUARTER, EDGE_ZERO}, '{-start_offset, start_offset},
+            {label, ", at a quarter and at zero"});
+  tone_pair(mode, '{EDGE_HALF, EDGE_THREE_QUARTERS}, '{start_offset, -start_offset},
+            {label, ", at a half and at three quarters"});
+endtask
+
 task automatic case_passthrough();
   start_adc(4, 3.0);
   tone(0, 15.0, TONE_A);
@@ -34,6 +94,7 @@ task automatic case_passthrough();
 endtask
 
 task automatic case_fixed();
+  irq_double_allowed = 1'b1;
   start_adc(4, 3.0);
   tone(0, 15.0, TONE_A);
   tone(1, 10.0, TONE_B);
@@ -48,9 +109,11 @@ task automatic case_fixed();
   run_samples(6000);
   pause_and_check("fixed, new gain");
   if (taps_notched < 11000) fail($sformatf("only %0d samples notched", taps_notched));
+  quadrant_pairs(NOTCH_FIXED, 0.0, "fixed");
 endtask
 
 task automatic case_adapt();
+  irq_double_allowed = 1'b1;
   start_adc(4, 3.0);
   tone(0, 15.0, TONE_A);
   tone(1, 12.0, TONE_B);
@@ -66,6 +129,7 @@ task automatic case_adapt();
   commit_ahead(200);
   run_samples(8000);
   pause_and_check("adaptive 2 bits");
+  quadrant_pairs(NOTCH_ADAPTIVE, 0.01, "adaptive");
 endtask
 
 task automatic case_automatic();
@@ -105,6 +169,31 @@ task automatic case_automatic();
     if (taps_notched != notched_before) fail("automatic section applied without a tone");
   end
   pause_and_check("automatic, no tone");
+  irq_double_allowed = 1'b1;
+  quadrant_pairs(NOTCH_AUTOMATIC, 0.01, "automatic");
+endtask
+
+// Both sections' detectors rise on one sample, twice, and the band's interrupt pulses once for each
+task automatic case_double_rise();
+  start_adc(4, 3.0);
+  for (int round = 0; round < 2; round++) begin
+    longint doubles_before;
+    doubles_before = double_rise_samples;
+    // Section 0 keeps the other tone, so its output is about half its input
+    tone(0, 15.0, TONE_A);
+    tone(1, 15.0, TONE_C);
+    stage(0, ctrl_of(NOTCH_ADAPTIVE, 5, 3, 10, 192), word_of(TONE_A));
+    stage(1, ctrl_of(NOTCH_ADAPTIVE, 5, 3, 10, 192), word_of(TONE_C));
+    commit_ahead(200);
+    wait_commit();
+    run_samples(4096);
+    pause_and_check($sformatf("double rise %0d", round));
+    if (!model.sections[0].detect || !model.sections[1].detect)
+      fail($sformatf("round %0d: detectors %0b%0b, both should be set", round,
+                     model.sections[1].detect, model.sections[0].detect));
+    if (double_rise_samples == doubles_before)
+      fail($sformatf("round %0d: no sample on which both detectors rose", round));
+  end
 endtask
 
 // Convergence from start frequencies across the band, measured on the stream
@@ -313,6 +402,7 @@ task automatic run_case(input string name);
     "fixed": case_fixed();
     "adapt": case_adapt();
     "automatic": case_automatic();
+    "double_rise": case_double_rise();
     "convergence": begin
       watchdog_cycles = 8_000_000;
       case_convergence();

@@ -200,7 +200,9 @@ module tb;
   longint taps_bypassed = 0;
   longint taps_break = 0;
   longint model_rise_samples = 0;
+  longint double_rise_samples = 0;
   longint irq_pulses = 0;
+  bit irq_double_allowed = 1'b0;
   bit record_stream = 1'b0;
   int in_re[$];
   int in_im[$];
@@ -219,7 +221,11 @@ module tb;
     if (!rst_n) begin
       irq_pulses = irq_pulses;
     end else begin
-      if (notch_irq) irq_pulses++;
+      if (notch_irq) begin
+        irq_pulses++;
+        if ($test$plusargs("TRACE"))
+          $display("trace interrupt pulse at core cycle %0d, last tap %0d", cycle, expected_next - 1);
+      end
       if (tap_valid) begin
         longint unsigned index;
         longint jump;
@@ -229,6 +235,7 @@ module tb;
         bit e_notched;
         bit irq;
         bit brk;
+        int rises_before;
         index = longint'(tap_index);
         if (resync) begin
           expected_next = index;
@@ -250,7 +257,12 @@ module tb;
         break_pending = 1'b0;
         expected_next = index + 1;
 
+        rises_before = model.rises;
         model.process(index, d.re, d.im, brk, in_cal(index), e_re, e_im, e_notched, irq);
+        if (model.rises - rises_before > 1) double_rise_samples++;
+        if ($test$plusargs("TRACE") && irq)
+          $display("trace model rise on sample %0d at core cycle %0d, %0d detectors", index, cycle,
+                   model.rises - rises_before);
         taps++;
         taps_notched += e_notched;
         taps_bypassed += model.bypassed;
@@ -386,9 +398,12 @@ module tb;
     reg_expect(REG_NOTCH_AT_LO[7:0], model.at[31:0], $sformatf("%s NOTCH_AT_LO", where));
     reg_expect(REG_NOTCH_AT_HI[7:0], 32'(model.at[SAMPLE_IDX_W-1:32]), $sformatf("%s NOTCH_AT_HI", where));
     reg_expect(REG_NOTCH_COMMIT[7:0], 32'h0, $sformatf("%s NOTCH_COMMIT", where));
-    if (irq_pulses < model_rise_samples || irq_pulses > model.rises)
-      fail($sformatf("%s: %0d interrupt pulses, the model has %0d samples with a rising detector",
-                     where, irq_pulses, model_rise_samples));
+    // One pulse per sample with a rise. The design pulses once per rising detector today (Known
+    // issues), so cases that set irq_double_allowed take one more for a sample on which both rose.
+    if (irq_pulses < model_rise_samples ||
+        irq_pulses > model_rise_samples + (irq_double_allowed ? double_rise_samples : 0))
+      fail($sformatf("%s: %0d interrupt pulses, %0d samples with a rise in the model, %0d with two",
+                     where, irq_pulses, model_rise_samples, double_rise_samples));
   endtask
 
   // Calibration interval as the sequencer hands it over; changes only ahead of the index
@@ -502,6 +517,19 @@ module tb;
     return 10.0 * $log10((acc_re * acc_re + acc_im * acc_im) / (real'(n) * real'(n)) + 1.0e-30);
   endfunction
 
+  task automatic record_samples(input longint count);
+    clear_stream();
+    record_stream = 1'b1;
+    run_samples(count);
+    record_stream = 1'b0;
+  endtask
+
+  // Drop of a tone's line from the input to the tap, with the cascade gain taken out
+  function automatic real tap_suppression(input real cycles_per_sample);
+    return line_db(cycles_per_sample, 0, 0) - line_db(cycles_per_sample, 1, 0) -
+        20.0 * $log10(256.0 / real'(model.gain));
+  endfunction
+
   function automatic void clear_stream();
     in_re.delete();
     in_im.delete();
@@ -571,8 +599,9 @@ module tb;
       $display("FAIL %s: %0d errors over %0d samples", test_name, errors, taps);
       $fatal(1);
     end
-    $display("PASS %s: %0d samples, %0d notched, %0d bypassed, %0d after a break, %0d interrupts",
-             test_name, taps, taps_notched, taps_bypassed, taps_break, irq_pulses);
+    $display("PASS %s: %0d samples, %0d notched, %0d bypassed, %0d after a break, %0d interrupts, %0d %s",
+             test_name, taps, taps_notched, taps_bypassed, taps_break, irq_pulses, double_rise_samples,
+             "samples with two rises");
     $finish;
   end
 endmodule
