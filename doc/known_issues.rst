@@ -111,6 +111,15 @@ Item                                            Reason
 ``top_cal_run_small_seed3``,                    Use case 3 at 2 and 3 bits on seed 3 (above)
 ``top_cal_width3_small_seed3``
 ``top_cal_batch40_small_seed2``                 Use case 3 at 40 MS/s in batches on seed 2 (above)
+``notch_double_rise``                           When both detectors of a band rise on one sample,
+                                                ``o_notch_irq`` pulses twice, 4 core cycles apart, where the
+                                                CW notch chapter raises the interrupt once for the sample
+                                                (``make -C dv/unit/notch double_rise``, two pulses for each of
+                                                its two such samples). ``notch_fixed`` and ``notch_adapt``
+                                                have one such sample each on seed 1. Until the design is
+                                                changed they, and the tone pairs of ``notch_automatic``, where
+                                                both detectors can rise together, accept one extra pulse for
+                                                each such sample
 ==============================================  ==============================================================
 
 Weaknesses
@@ -347,19 +356,10 @@ Notch start far from a tone that clips the ADC  A tone 20 dB over the noise clip
 Notch figures on the RTL                        The C/N0 loss and the suppression at the section output are
                                                 measured only on the NumPy model of the chapter's arithmetic,
                                                 which the unit tests show bit-exact with the RTL. The tap
-                                                shows the suppression after the requantization only, 29.9 dB
+                                                shows the suppression after the requantization only, 30.3 dB
                                                 at 2 bits with a 20 dB tone (``notch_figures``)
 Notch coverage of lines and branches            ``make coverage`` counts the notch files in the sample input
                                                 unit, but runs only the sample input testbench and the
                                                 top-level runs on them, not the notch testbench. Its cases
                                                 were measured by hand under Verilator (verification plan)
-Two detector rises on one sample                The chapter does not say whether ``o_notch_irq`` pulses once
-                                                or twice when both sections' detectors rise on one sample.
-                                                The unit testbench accepts a count between the samples with
-                                                a rise and the rises
-Notch quadrants in the unit tests               The notch unit tests place their tones in the first and third
-                                                quadrants of w only (0.1065 and -0.2731 cycles per sample), so
-                                                a wrong sign of cos in the second and fourth quadrants,
-                                                planted on a copy, passed ``fixed``, ``adapt`` and
-                                                ``automatic``
 ==============================================  ==============================================================

@@ -740,10 +740,15 @@ Test                   Stimulus and checks
 =====================  ==========================================================================
 ``notch_passthrough``  Both sections off at 4 and 2 bits, and both in use inside a calibration
                        interval: the band's stream unchanged
-``notch_fixed``        Two tones, two fixed sections, a new gain and pole at a second commit
-``notch_adapt``        Two tones, adaptive sections at 4 bits (M 3) and 2 bits (M 0, K 4 and 6)
+``notch_fixed``        Two tones, two fixed sections, a new gain and pole at a second commit,
+                       then the tone pairs (below)
+``notch_adapt``        Two tones, adaptive sections at 4 bits (M 3) and 2 bits (M 0, K 4 and 6),
+                       then the tone pairs
 ``notch_automatic``    A tone switched on, off and on again: detector rises and falls, the
-                       interrupt, the output equal to the input while clear; no tone at 2 bits
+                       interrupt, the output equal to the input while clear; no tone at 2 bits;
+                       then the tone pairs with both detectors set
+``notch_double_rise``  Two tones of 15 dB, both sections adaptive with T 192, so both detectors
+                       rise on one sample, in two rounds: one interrupt pulse per such sample
 ``notch_convergence``  Starts at -0.45 to 0.3 of the sample rate from a 12 dB tone, K 4 and 5
 ``notch_saturation``   G 4,095 and 64 on a 4-bit band with a tone
 ``notch_commit``       Two commits in mid-stream, a late commit (COMMIT_LATE), a commit while one
@@ -755,13 +760,35 @@ Test                   Stimulus and checks
 ``notch_figures``      Suppression and convergence on the RTL (below)
 =====================  ==========================================================================
 
-Every case passes on seed 1 with bit-exact streams, and all but
-``convergence`` and ``figures`` also in the Verilator build of the testbench.
-On those nine runs Verilator counted
-154 of 154 lines and 58 of 60 branches of ``jsh_notch`` and 144 of 145 lines
-and 50 of 52 branches of ``jsh_notch_cascade``. ``make coverage`` does not
-run this testbench yet, so the figures were taken by hand with its reader and
-exclusions.
+The tone pairs catch a table or quadrant fault that tones in the first and
+third quadrants of w miss. Each pair puts a section on each of two tones, of 15
+and 10 dB at 4 bits with G 320, first in the second and fourth quadrants
+(0.3712 and -0.1187 cycles per sample) and then within half a table step of
+each quadrant boundary (0.2504, -0.0004, 0.4996 and -0.2496). An adapting
+section starts 0.01 from its tone, which puts the starts at the boundaries on
+the other side of them. Besides the bit-exact stream, each tone's line must
+drop by at least 20 dB from the input to the tap, and ``NOTCH_W`` read from the
+design must end within 50 kHz of the tone (at 20 MS/s). On seed 1 the lines
+dropped by 43.0 to 69.2 dB with fixed sections and by 27.6 to 54.3 dB with
+adapting ones, and the least over seeds 1 to 5 was 26.3 dB
+(``make -C dv/unit/notch fixed``, ``adapt`` and ``automatic``).
+
+The interrupt pulses must equal the samples on which the model has a rising
+detector, as the chapter asks. The design pulses once per rising detector, so
+``notch_double_rise`` fails (Known issues). ``notch_fixed`` and
+``notch_adapt`` also have a sample with two rises on seed 1, and they and the
+tone pairs of ``notch_automatic`` accept one extra pulse for each such sample.
+
+Every case but ``double_rise`` passes on seed 1 with bit-exact streams. Before
+the tone pairs and the exact interrupt count, all cases but ``convergence`` and
+``figures`` also passed in the Verilator build of the testbench, and on those
+nine runs Verilator counted 154 of 154 lines and 58 of 60 branches of
+``jsh_notch`` and 144 of 145 lines and 50 of 52 branches of
+``jsh_notch_cascade``, taken by hand with the reader and exclusions of the
+coverage script. Of the cases with tone pairs, ``fixed``, ``adapt`` and
+``automatic`` pass in the Verilator build (``python3 dv/coverage/coverage.py
+notch_fixed notch_adapt notch_automatic``) and leave no line of ``jsh_notch``
+unhit. The other cases were not run again in Verilator.
 
 The top-level tests (``jsh_notch_tests.svh``) put CW tones into band 0 and
 track six satellites through its cascade, with every record and dump against
@@ -814,8 +841,8 @@ C/N0 loss, K 5, 4 bits, G 320          2.44 / 0.84 / 0.17 / 0.16 dB      ``make 
 C/N0 loss, K 5, 2 bits, G 640          2.31 / 1.01 / 0.27 / 0.19 dB      ``make -C dv/unit/notch figures_truth``
 Convergence on the RTL, 12 dB tone     0.17 ms from 2.5 MHz (K 5),       ``make -C dv/unit/notch convergence``
                                        1.94 ms from 9 MHz (K 4)
-Suppression at the requantized tap     49.6 / 50.2 dB at 4 bits, 42.2 /  ``make -C dv/unit/notch figures``
-on the RTL, 10 / 20 dB tones           29.9 dB at 2 bits
+Suppression at the requantized tap     49.6 / 49.3 dB at 4 bits, 42.0 /  ``make -C dv/unit/notch figures``
+on the RTL, 10 / 20 dB tones           30.3 dB at 2 bits
 =====================================  ================================  =======================================
 
 The C/N0 losses are at 0, 250, 562.5 and 1,125 kHz from the carrier, against
@@ -826,16 +853,24 @@ against: G 256 loses 0.51 dB at 4 bits where theory says 2.42 dB, and G 512
 loses 28.1 dB at 2 bits. With a tone 20 dB over the noise, three of eight far
 starts hold on a clipping product of the tone (Known issues). The tap shows
 the suppression only after the requantization, which at 2 bits and a 20 dB
-tone leaves 29.9 dB, so ``notch_figures`` reports it without judging it. It
+tone leaves 30.3 dB, so ``notch_figures`` reports it without judging it. It
 judges the convergence against 2 ms, and ``notch_convergence`` judges its
 starts against 2 ms within 2.5 MHz and 20 ms beyond.
 
-The notch mutants (M48 to M50) are all killed (``python3 dv/mutants/mutants.py
-run M48 M49 M50``), and so is M46 of the loop processor, which leaves the state
+The notch mutants (M48 to M51) are all killed (``python3 dv/mutants/mutants.py
+run M48 M49 M50 M51``), and so is M46 of the loop processor, which leaves the state
 RAM's read enable off for register reads, by the register test of
 ``loop_large``. M48, a reset value of the cascade, was killed by an
 assertion of ``jsh_notch`` while the testbench's own comparisons of
-``notch_commit`` passed.
+``notch_commit`` passed. M51 was not drawn but written for the tone pairs. It
+takes the sign of cos in the coefficient from w[31] alone, which is wrong in
+the second and fourth quadrants. ``notch_fixed``, ``notch_adapt`` and
+``notch_automatic`` passed with it before the tone pairs, and each fails with
+it now, on the stream, on the drop of the lines (2.3 dB or less for every tone
+but those next to a quarter or three quarters) and, when adapting, on
+``NOTCH_W``. The notch therefore has four rows against its share of three,
+since drawn rows leave the table only when they no longer build or lose their
+line.
 
 Invariants
 ----------
