@@ -131,7 +131,7 @@ class Cascade:
         self.gain = 256
         self.pending = None
         self.saturated = 0
-        self.irq = 0
+        self.rises = 0
         self.notched = False
         self.bypassed = False
 
@@ -175,7 +175,7 @@ class Cascade:
             x_re, x_im, applied, rose = section.process(x_re, x_im)
             notched |= applied
             if rose:
-                self.irq += 1
+                self.rises += 1
         self.notched = notched
         if not notched:
             return c_re, c_im, False
@@ -481,7 +481,7 @@ def theory(args):
 def export(args):
     """Random settings, commits, breaks and a calibration interval over a jammed stream, with the
     model's output per sample. One line per sample:
-    index c_re c_im brk cal out_re out_im notched w0 w1 detect saturated irq."""
+    index c_re c_im brk cal out_re out_im notched w0 w1 detect saturated rises."""
     rng = np.random.default_rng(args.seed)
     count = args.samples
     width = 4 if args.seed % 2 else 2
@@ -522,10 +522,10 @@ def export(args):
         detect = sum(int(s.detect) << i for i, s in enumerate(cascade.sections))
         lines.append(f"{index} {codes_re[index]} {codes_im[index]} {int(brk)} {int(cal)} {out_re} {out_im} "
                      f"{int(notched)} {cascade.sections[0].w} {cascade.sections[1].w} {detect} "
-                     f"{cascade.saturated} {cascade.irq}")
+                     f"{cascade.saturated} {cascade.rises}")
     with open(args.out, "w") as handle:
         handle.write("\n".join(lines) + "\n")
-    print(f"{args.out}: {count} samples, {width} bits, {len(events)} commits, {cascade.irq} detector rises, "
+    print(f"{args.out}: {count} samples, {width} bits, {len(events)} commits, {cascade.rises} detector rises, "
           f"{cascade.saturated} saturated")
 
 
