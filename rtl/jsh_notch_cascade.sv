@@ -394,14 +394,28 @@ module jsh_notch_cascade
     end
   end
 
+  // Interrupt. Section 1 judges a sample four cycles after section 0, so we
+  // hold a rise of section 0 for four cycles and send one pulse for the
+  // sample whether one or both sections rose. Samples are four cycles apart
+  // or more, so the rise of the next sample never meets the one held.
+  logic [4:1] rise0_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rise0_r <= '0;
+      irq_r <= 1'b0;
+    end else begin
+      rise0_r <= {rise0_r[3:1], sec_irq[0]};
+      irq_r <= rise0_r[4] || sec_irq[1];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_notched_r <= 1'b0;
       out_bypass_r <= 1'b0;
       saturated_r <= '0;
-      irq_r <= 1'b0;
     end else begin
-      irq_r <= |sec_irq;
       if (valid_r[10]) begin
         out_notched_r <= notched_r;
         out_bypass_r  <= tag_c_r.bypass;
