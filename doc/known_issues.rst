@@ -111,15 +111,6 @@ Item                                            Reason
 ``top_cal_run_small_seed3``,                    Use case 3 at 2 and 3 bits on seed 3 (above)
 ``top_cal_width3_small_seed3``
 ``top_cal_batch40_small_seed2``                 Use case 3 at 40 MS/s in batches on seed 2 (above)
-``notch_double_rise``                           When both detectors of a band rise on one sample,
-                                                ``o_notch_irq`` pulses twice, 4 core cycles apart, where the
-                                                CW notch chapter raises the interrupt once for the sample
-                                                (``make -C dv/unit/notch double_rise``, two pulses for each of
-                                                its two such samples). ``notch_fixed`` and ``notch_adapt``
-                                                have one such sample each on seed 1. Until the design is
-                                                changed they, and the tone pairs of ``notch_automatic``, where
-                                                both detectors can rise together, accept one extra pulse for
-                                                each such sample
 ==============================================  ==============================================================
 
 Weaknesses

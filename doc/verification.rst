@@ -774,12 +774,11 @@ adapting ones, and the least over seeds 1 to 5 was 26.3 dB
 (``make -C dv/unit/notch fixed``, ``adapt`` and ``automatic``).
 
 The interrupt pulses must equal the samples on which the model has a rising
-detector, as the chapter asks. The design pulses once per rising detector, so
-``notch_double_rise`` fails (Known issues). ``notch_fixed`` and
-``notch_adapt`` also have a sample with two rises on seed 1, and they and the
-tone pairs of ``notch_automatic`` accept one extra pulse for each such sample.
+detector, as the chapter asks, in every case. A sample on which both detectors
+rise gives one pulse. ``notch_double_rise`` has two such samples on seed 1,
+and ``notch_fixed`` and ``notch_adapt`` one each.
 
-Every case but ``double_rise`` passes on seed 1 with bit-exact streams. Before
+Every case passes on seed 1 with bit-exact streams. Before
 the tone pairs and the exact interrupt count, all cases but ``convergence`` and
 ``figures`` also passed in the Verilator build of the testbench, and on those
 nine runs Verilator counted 154 of 154 lines and 58 of 60 branches of

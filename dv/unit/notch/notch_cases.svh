@@ -94,7 +94,6 @@ task automatic case_passthrough();
 endtask
 
 task automatic case_fixed();
-  irq_double_allowed = 1'b1;
   start_adc(4, 3.0);
   tone(0, 15.0, TONE_A);
   tone(1, 10.0, TONE_B);
@@ -113,7 +112,6 @@ task automatic case_fixed();
 endtask
 
 task automatic case_adapt();
-  irq_double_allowed = 1'b1;
   start_adc(4, 3.0);
   tone(0, 15.0, TONE_A);
   tone(1, 12.0, TONE_B);
@@ -169,7 +167,6 @@ task automatic case_automatic();
     if (taps_notched != notched_before) fail("automatic section applied without a tone");
   end
   pause_and_check("automatic, no tone");
-  irq_double_allowed = 1'b1;
   quadrant_pairs(NOTCH_AUTOMATIC, 0.01, "automatic");
 endtask
 

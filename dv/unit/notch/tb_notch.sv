@@ -202,7 +202,6 @@ module tb;
   longint model_rise_samples = 0;
   longint double_rise_samples = 0;
   longint irq_pulses = 0;
-  bit irq_double_allowed = 1'b0;
   bit record_stream = 1'b0;
   int in_re[$];
   int in_im[$];
@@ -398,10 +397,8 @@ module tb;
     reg_expect(REG_NOTCH_AT_LO[7:0], model.at[31:0], $sformatf("%s NOTCH_AT_LO", where));
     reg_expect(REG_NOTCH_AT_HI[7:0], 32'(model.at[SAMPLE_IDX_W-1:32]), $sformatf("%s NOTCH_AT_HI", where));
     reg_expect(REG_NOTCH_COMMIT[7:0], 32'h0, $sformatf("%s NOTCH_COMMIT", where));
-    // One pulse per sample with a rise. The design pulses once per rising detector today (Known
-    // issues), so cases that set irq_double_allowed take one more for a sample on which both rose.
-    if (irq_pulses < model_rise_samples ||
-        irq_pulses > model_rise_samples + (irq_double_allowed ? double_rise_samples : 0))
+    // One pulse per sample with a rise, also where both detectors rose
+    if (irq_pulses != model_rise_samples)
       fail($sformatf("%s: %0d interrupt pulses, %0d samples with a rise in the model, %0d with two",
                      where, irq_pulses, model_rise_samples, double_rise_samples));
   endtask
