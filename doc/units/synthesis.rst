@@ -1014,11 +1014,11 @@ hold slack at either corner.
      - +42.5 / +18.7
    * - ``jsh_sample_in``
      - large
-     - b318a05
-     - 34,367 / 38,555
+     - 1b23507
+     - 34,346 / 38,344
      - 2
-     - +207.9 / +418.0
-     - +42.4 / +26.4
+     - +225.1 / +424.7
+     - +53.4 / +30.5
    * - ``jsh_meas``
      - large
      - 251f44d
