@@ -649,7 +649,9 @@ A core reset alone resets all core logic, register contents, sample indices,
 time-base generations, channel generations and record sequence numbers. While
 it lasts, the ADC side of each input FIFO drops samples uncounted and the
 calibration generators are held off. The AXI ports present no valid and accept
-no transfer while ``i_rst_n`` is low and in the cycle after.
+no transfer from the first clock edge at which ``i_rst_n`` is sampled low until
+the first edge at which it is sampled high. Before that first edge in reset
+they keep their last values.
 
 The CW notch cascade of a band returns to its reset settings (both sections
 off) on a core reset, and keeps its settings, frequencies and detector states

@@ -255,9 +255,9 @@ Test                          Stimulus and checks
                               with writes and reads waiting together. Every response and read value matches
                               the register fields. It also runs in Verilator (``reg_back_to_back_verilator``).
 ``err_reset_core``            A core reset in mid-traffic with a record write waiting for ``AWREADY``. No AXI
-                              valid or ready while the reset is low and in the cycle after, a register access in
-                              that first cycle completes once allowed, every register reads its reset value, and
-                              a new run after the reset is bit-exact from sequence number 0.
+                              valid or ready from the first edge in reset up to the first edge out of it, a register
+                              access in the first cycle after the reset completes once allowed, every register reads
+                              its reset value, and a new run after the reset is bit-exact from sequence number 0.
 ``err_reset_core_inflight``   The same checks with slow write data and late write responses, so that the reset
                               finds a burst half written and a response owed. The memory model forgets both at
                               the reset.
@@ -864,7 +864,8 @@ that sample too.
 The RTL carries concurrent assertions on its handshakes, FIFOs and
 invariants, and the testbench interfaces assert the AXI rules (requests held
 until taken, INCR bursts of 8-byte beats with all strobes, no burst across
-4 KB, nothing valid or accepted in reset or in the cycle after).
+4 KB, nothing valid or accepted from the first edge in reset up to the first edge out
+of it).
 
 Each property of the proofs below also stands in the RTL as a concurrent
 assertion, so every simulation checks it at the full size of the build:

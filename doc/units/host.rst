@@ -98,8 +98,14 @@ an address register, and read data is passed straight through. Every burst is
 INCR with 8-byte beats and all strobes set. The sources make sure that no
 burst crosses a 4 KB boundary, and the master asserts it.
 
-The master presents no valid and no ready while ``i_rst_n`` is low and in the
-cycle after, and the register slave does the same on the AXI4-Lite side.
+The master presents no valid and no ready from the first clock edge at which
+``i_rst_n`` is sampled low until the first edge at which it is sampled high,
+and the register slave does the same on the AXI4-Lite side. Both take their
+valids and readies from flops on the synchronous reset without gating them
+with ``i_rst_n``, so that no combinational path runs from the reset port to an
+output. Between the fall of ``i_rst_n`` and the next edge the outputs keep
+their last values, and a handshake that completes at that edge is lost with
+the rest of the traffic in flight.
 
 ==========================  ====  ====================================================
 Port                        Dir   Meaning
