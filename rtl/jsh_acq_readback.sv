@@ -115,7 +115,7 @@ module jsh_acq_readback
 
   assign o_ar_valid = i_rst_n && ar_valid_r;
   assign o_ar = ar_r;
-  assign o_r_ready = i_rst_n && live_r;
+  assign o_r_ready = live_r;
 
   // Read buffer
   logic                  buffer_valid;

@@ -78,7 +78,7 @@ module jsh_axi_master
     logic [AXI_LEN_W-1:0] len;
   } order_t;
 
-  // Nothing is presented or accepted in reset and in the cycle after it
+  // Low after every edge in reset, high from the first edge out of it
   logic enable_r;
 
   always_ff @(posedge i_clk) begin
@@ -153,9 +153,9 @@ module jsh_axi_master
     end
   end
 
-  // Valid and ready outputs are gated with the reset itself, so the port is
-  // quiet from the moment reset is asserted, before the first edge clears them
-  assign o_axi_awvalid = i_rst_n && aw_valid_r;
+  // Valid and ready outputs come from flops on the synchronous reset and are
+  // not gated with the reset port, so no path runs from it to an output
+  assign o_axi_awvalid = aw_valid_r;
   assign o_axi_awid = aw_id_r;
   assign o_axi_awaddr = aw_addr_r;
   assign o_axi_awlen = aw_len_r;
@@ -236,7 +236,7 @@ module jsh_axi_master
     end
   end
 
-  assign o_axi_wvalid = i_rst_n && w_valid_r;
+  assign o_axi_wvalid = w_valid_r;
   assign o_axi_wdata  = w_data_r;
   assign o_axi_wlast  = w_last_r;
   assign o_axi_wstrb  = '1;
@@ -246,7 +246,7 @@ module jsh_axi_master
   assign unused_count = ^order_count;
 
   // Write responses by ID
-  assign o_axi_bready = i_rst_n && enable_r;
+  assign o_axi_bready = enable_r;
 
   always_comb begin
     for (int src = 0; src < NUM_WR_SOURCES; src++) begin
@@ -276,7 +276,7 @@ module jsh_axi_master
     end
   end
 
-  assign o_axi_arvalid = i_rst_n && ar_valid_r;
+  assign o_axi_arvalid = ar_valid_r;
   assign o_axi_arid = AXI_ID_READBACK;
   assign o_axi_araddr = ar_addr_r;
   assign o_axi_arlen = ar_len_r;
@@ -287,7 +287,7 @@ module jsh_axi_master
   assign o_r_data = i_axi_rdata;
   assign o_r_last = i_axi_rlast;
   assign o_r_resp = i_axi_rresp;
-  assign o_axi_rready = i_rst_n && enable_r && i_r_ready;
+  assign o_axi_rready = enable_r && i_r_ready;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -380,10 +380,9 @@ module jsh_axi_master
   a_known_rid :
   assert property (p_known_rid);
 
+  // Quiet from the first edge in reset up to the first edge out of it
   property p_quiet_after_reset;
-    @(posedge i_clk) $rose(
-        i_rst_n
-    ) |-> !o_axi_awvalid && !o_axi_wvalid && !o_axi_arvalid && !o_axi_bready && !o_axi_rready &&
+    @(posedge i_clk) !i_rst_n |=> !o_axi_awvalid && !o_axi_wvalid && !o_axi_arvalid && !o_axi_bready && !o_axi_rready &&
         o_aw_ready == '0 && o_w_ready == '0 && !o_ar_ready;
   endproperty
   a_quiet_after_reset :

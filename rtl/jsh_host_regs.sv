@@ -90,17 +90,6 @@ module jsh_host_regs
     return result;
   endfunction
 
-  // Transfers are refused in reset and in the cycle after it
-  logic ready_en_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ready_en_r <= 1'b0;
-    end else begin
-      ready_en_r <= 1'b1;
-    end
-  end
-
   // Host side holding registers
   logic                  aw_held_r;
   logic [REG_ADDR_W-1:0] aw_addr_r;
@@ -108,6 +97,9 @@ module jsh_host_regs
   logic [REG_DATA_W-1:0] w_data_r;
   logic                  ar_held_r;
   logic [REG_ADDR_W-1:0] ar_addr_r;
+  logic                  awready_r;
+  logic                  wready_r;
+  logic                  arready_r;
   logic                  bvalid_r;
   logic [           1:0] bresp_r;
   logic                  rvalid_r;
@@ -117,20 +109,24 @@ module jsh_host_regs
   logic                  aw_fire;
   logic                  w_fire;
   logic                  ar_fire;
+  logic                  aw_held_nxt;
+  logic                  w_held_nxt;
+  logic                  ar_held_nxt;
 
-  // Handshakes are gated with the reset itself, because the registers behind
-  // them only clear at the first edge in reset and the port must be quiet from
-  // the moment reset is asserted
-  assign o_axil_awready = i_rst_n && ready_en_r && !aw_held_r;
-  assign o_axil_wready = i_rst_n && ready_en_r && !w_held_r;
-  assign o_axil_arready = i_rst_n && ready_en_r && !ar_held_r;
-  assign aw_fire = i_axil_awvalid && o_axil_awready;
-  assign w_fire = i_axil_wvalid && o_axil_wready;
-  assign ar_fire = i_axil_arvalid && o_axil_arready;
+  // Every handshake output comes straight from a flop on the synchronous
+  // reset, so no path runs from the reset port to an output. The readies are
+  // the complements of the next holding state, and read low from the first
+  // edge in reset up to the first edge out of it.
+  assign o_axil_awready = awready_r;
+  assign o_axil_wready = wready_r;
+  assign o_axil_arready = arready_r;
+  assign aw_fire = i_axil_awvalid && awready_r;
+  assign w_fire = i_axil_wvalid && wready_r;
+  assign ar_fire = i_axil_arvalid && arready_r;
 
-  assign o_axil_bvalid = i_rst_n && bvalid_r;
+  assign o_axil_bvalid = bvalid_r;
   assign o_axil_bresp = bresp_r;
-  assign o_axil_rvalid = i_rst_n && rvalid_r;
+  assign o_axil_rvalid = rvalid_r;
   assign o_axil_rresp = rresp_r;
   assign o_axil_rdata = rdata_r;
 
@@ -154,6 +150,9 @@ module jsh_host_regs
   assign start = start_write || start_read;
   assign start_addr = start_write ? aw_addr_r : ar_addr_r;
   assign start_decode = decode(start_addr);
+  assign aw_held_nxt = start_write ? 1'b0 : aw_held_r || aw_fire;
+  assign w_held_nxt = start_write ? 1'b0 : w_held_r || w_fire;
+  assign ar_held_nxt = start_read ? 1'b0 : ar_held_r || ar_fire;
   always_comb begin
     unit_rsp = '0;
     for (int unit = 0; unit < NUM_REG_UNITS; unit++) begin
@@ -239,6 +238,9 @@ module jsh_host_regs
       w_data_r <= '0;
       ar_held_r <= 1'b0;
       ar_addr_r <= '0;
+      awready_r <= 1'b0;
+      wready_r <= 1'b0;
+      arready_r <= 1'b0;
       bvalid_r <= 1'b0;
       bresp_r <= RESP_OKAY;
       rvalid_r <= 1'b0;
@@ -250,16 +252,19 @@ module jsh_host_regs
       cur_unit_r <= RU_INPUT0;
       req_r <= '0;
     end else begin
+      aw_held_r <= aw_held_nxt;
+      w_held_r  <= w_held_nxt;
+      ar_held_r <= ar_held_nxt;
+      awready_r <= !aw_held_nxt;
+      wready_r  <= !w_held_nxt;
+      arready_r <= !ar_held_nxt;
       if (aw_fire) begin
-        aw_held_r <= 1'b1;
         aw_addr_r <= {i_axil_awaddr[REG_ADDR_W-1:2], 2'b00};
       end
       if (w_fire) begin
-        w_held_r <= 1'b1;
         w_data_r <= i_axil_wdata;
       end
       if (ar_fire) begin
-        ar_held_r <= 1'b1;
         ar_addr_r <= {i_axil_araddr[REG_ADDR_W-1:2], 2'b00};
       end
       if (bvalid_r && i_axil_bready) begin
@@ -270,13 +275,6 @@ module jsh_host_regs
       end
 
       // Start: answer locally or forward to the unit
-      if (start_write) begin
-        aw_held_r <= 1'b0;
-        w_held_r  <= 1'b0;
-      end
-      if (start_read) begin
-        ar_held_r <= 1'b0;
-      end
       if (start) begin
         if (start_decode.local_host || start_decode.error) begin
           if (start_write) begin
@@ -374,13 +372,20 @@ module jsh_host_regs
     assert property (p_rsp_has_request);
   end
 
-  property p_no_ready_after_reset;
-    @(posedge i_clk) $rose(
-        i_rst_n
-    ) |-> !o_axil_awready && !o_axil_wready && !o_axil_arready;
+  // Quiet from the first edge in reset up to the first edge out of it
+  property p_quiet_after_reset_edge;
+    @(posedge i_clk) !i_rst_n |=> !o_axil_awready && !o_axil_wready && !o_axil_arready &&
+        !o_axil_bvalid && !o_axil_rvalid;
   endproperty
-  a_no_ready_after_reset :
-  assert property (p_no_ready_after_reset);
+  a_quiet_after_reset_edge :
+  assert property (p_quiet_after_reset_edge);
+
+  property p_ready_follows_held;
+    @(posedge i_clk) i_rst_n |=> o_axil_awready == !aw_held_r && o_axil_wready == !w_held_r &&
+        o_axil_arready == !ar_held_r;
+  endproperty
+  a_ready_follows_held :
+  assert property (p_ready_follows_held);
 `endif
 
 endmodule

@@ -79,11 +79,11 @@ interface jsh_axil_if (
       rresp
   ))
   else jsh_model_pkg::jsh_check::fail($sformatf("%m failed"));
-  // Nothing is taken or answered in reset or in the cycle after it
+  // Nothing is taken or answered after an edge in reset, up to the first edge out of it
   a_quiet_after_reset :
-  assert property (@(posedge clk) reset_applied && (!rst_n || !$past(
+  assert property (@(posedge clk) reset_applied && !$past(
       rst_n
-  )) |-> !awready && !wready && !arready && !bvalid && !rvalid)
+  ) |-> !awready && !wready && !arready && !bvalid && !rvalid)
   else jsh_model_pkg::jsh_check::fail($sformatf("%m failed"));
 endinterface
 
@@ -185,10 +185,10 @@ interface jsh_axi_if (
                    arvalid |-> {1'b0, araddr[11:0]} + ((13'(arlen) + 13'd1) << 3) <= 13'h1000)
   else jsh_model_pkg::jsh_check::fail($sformatf("%m failed"));
 
-  // No request and no accepted response in reset or in the cycle after it
+  // No request and no accepted response after an edge in reset, up to the first edge out of it
   a_quiet_after_reset :
-  assert property (@(posedge clk) reset_applied && (!rst_n || !$past(
+  assert property (@(posedge clk) reset_applied && !$past(
       rst_n
-  )) |-> !awvalid && !wvalid && !arvalid && !(bvalid && bready) && !(rvalid && rready))
+  ) |-> !awvalid && !wvalid && !arvalid && !(bvalid && bready) && !(rvalid && rready))
   else jsh_model_pkg::jsh_check::fail($sformatf("%m failed"));
 endinterface
