@@ -4,9 +4,10 @@
 // the grid step G by restoring division, the first slot number times the
 // spacing by shift and add, and for each slot in turn its carrier offset
 // q(m) x G and its carrier word. No step multiplies more than one bit at a
-// time, because a full product in one cycle left the configuration short of
-// the clock margin. The words feed the generator on the ADC clock without
-// synchronizers.
+// time, and each partial product is selected into a flop one step before it
+// is added, because a full product in one cycle, and later the selection in
+// front of the adder, left the configuration short of the clock margin. The
+// words feed the generator on the ADC clock without synchronizers.
 module jsh_cal_config
   import jsh_pkg::*;
   import jsh_cal_tables_pkg::*;
@@ -67,7 +68,10 @@ module jsh_cal_config
 
   // Shift and add products
   logic [FREQ_W-1:0] addend_r;
+  logic [FREQ_W-1:0] term_r;
+  logic term_carry_r;
   logic [FREQ_W-1:0] product_r;
+  logic [FREQ_W-1:0] product_sum;
   logic [STEP_W-1:0] multiplier_r;
   logic [2:0] product_bit_r;
 
@@ -76,6 +80,8 @@ module jsh_cal_config
   logic [SLOT_W-1:0] slot_r;
   logic [3:0] member_r;
   logic [3:0] batch_r;
+
+  assign product_sum = product_r + term_r + FREQ_W'(term_carry_r);
 
   // Offset step of the member's batch position
   logic [STEP_W-1:0] step;
@@ -103,6 +109,8 @@ module jsh_cal_config
       grid_r <= '0;
       bit_r <= '0;
       addend_r <= '0;
+      term_r <= '0;
+      term_carry_r <= 1'b0;
       product_r <= '0;
       multiplier_r <= '0;
       product_bit_r <= '0;
@@ -138,18 +146,26 @@ module jsh_cal_config
           end
           if (int'(bit_r) == NUMER_W - 1) begin
             state_r <= C_TERM;
-            addend_r <= spacing_r;
+            addend_r <= spacing_r << 1;
+            term_r <= first_slot_r[0] ? spacing_r : '0;
+            term_carry_r <= 1'b0;
             product_r <= '0;
-            multiplier_r <= first_slot_r;
+            multiplier_r <= STEP_W'(first_slot_r) >> 1;
             product_bit_r <= '0;
           end
         end
 
-        // First slot number times the spacing, the sign bit weighing -16
+        // First slot number times the spacing, the sign bit weighing -16. Step
+        // k adds the term of bit k and selects that of bit k + 1, and the sign
+        // bit's term is the complement with a carry in.
         C_TERM: begin
-          if (multiplier_r[0]) begin
-            product_r <= (product_bit_r == 3'(SLOT_NUM_W - 1)) ? product_r - addend_r :
-                product_r + addend_r;
+          product_r <= product_sum;
+          if (product_bit_r == 3'(SLOT_NUM_W - 2)) begin
+            term_r <= multiplier_r[0] ? ~addend_r : '0;
+            term_carry_r <= multiplier_r[0];
+          end else begin
+            term_r <= multiplier_r[0] ? addend_r : '0;
+            term_carry_r <= 1'b0;
           end
           addend_r <= addend_r << 1;
           multiplier_r <= multiplier_r >> 1;
@@ -166,12 +182,15 @@ module jsh_cal_config
             if (slot_r == '0) begin
               word_acc_r <= base_word_r + product_r;
             end
-            addend_r <= FREQ_W'(grid_r);
-            multiplier_r <= step;
+            addend_r <= FREQ_W'(grid_r) << 1;
+            multiplier_r <= step >> 1;
+            term_r <= step[0] ? FREQ_W'(grid_r) : '0;
+            term_carry_r <= 1'b0;
             product_r <= '0;
             product_bit_r <= 3'd1;
           end else begin
-            if (multiplier_r[0]) product_r <= product_r + addend_r;
+            product_r <= product_sum;
+            term_r <= multiplier_r[0] ? addend_r : '0;
             addend_r <= addend_r << 1;
             multiplier_r <= multiplier_r >> 1;
             product_bit_r <= product_bit_r + 1'b1;
