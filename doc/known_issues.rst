@@ -24,28 +24,17 @@ Targets not met
 ==============================================  ==============================================================
 Item                                            Reason
 ==============================================  ==============================================================
-Core clock of 333 MHz                           ``make synth-large`` fails on the final RTL. Every endpoint
-                                                meets the clock at the slow corner (worst +113.4 ps, in the
-                                                measurement writer), but the estimate of the layout misses by
-                                                151 ps on the paths from the reset port to the AXI4-Lite ready
-                                                and response outputs (``i_rst_n`` to ``o_axil_bvalid``), which
-                                                are the reset's buffer tree and one gate in front of each
-                                                port. The same synthesis of the RTL just before the last notch
-                                                change met that estimate by 0.6 ps. ``make synth-small`` meets
-                                                the clock with +5.0 ps (the product of the calibration
-                                                configuration). Three rounds were made on the notch: its
-                                                products in 18 x 9 halves, its coefficient table as magnitudes
-                                                with the quadrant signs taken one stage later, and the
-                                                acquisition rate check in 16 x 8 products. Before the last
-                                                two, both builds missed in the notch table (-131.1 ps large,
-                                                -42.4 ps small, commit 251f44d). Release 1.0 before the notch
-                                                met the clock with +78.6 ps (large) and +164.6 ps (small)
 Core clock margin of 150 ps                     Every endpoint should keep 150 ps of path slack, so that the
                                                 movement between runs and the layout cannot undo the clock. On
-                                                the final RTL 6 endpoints of the large build (the notch's
-                                                worst at +134.3 ps, the cascade gain) and 4 of the small build
-                                                (all in the product of the calibration configuration) are
-                                                under 150 ps. Runs move by 100 ps and more on the same RTL
+                                                the final RTL (commit 70a5bdb, ``make synth``) both builds
+                                                meet 333 MHz, with +113.9 ps (large) and +30.0 ps (small), but
+                                                4 endpoints of the large build (the notch's cascade gain, the
+                                                lane scheduler's admission query at +138.3 ps, the calibration
+                                                run's end bound at +145.7 ps) and 16 of the small build (all
+                                                the frequency word of notch section 0) are under 150 ps. The
+                                                estimate of the layout is met by 3 ps in the large build, on a
+                                                path from the reset port into a sync FIFO count. Runs move by
+                                                100 ps and more on the same RTL
 Use case 3, calibration residual                Met at 3 and 4 bits and at 2 bits on the small build, missed
                                                 at 1 bit and at 2 bits on L1 of the large build, on seed 1 at
                                                 20 MS/s with the carrier-offset signal and windows of 20

@@ -158,6 +158,18 @@ synth-small SYNTH_THREADS=2``.
      - Coefficient registers of one notch section behind its table lookup
        (``cos_t_r``, ``sin_t_r``), 12 failing endpoints in the large build
        and 7 in the small one
+   * - Notch table as magnitudes, acquisition rate check in 16 x 8 products
+       (commit b318a05)
+     - +113.4, -151
+     - +5.0, +2
+     - Reset port to the AXI4-Lite outputs by the estimate (large),
+       calibration configuration ``product_r`` (+5.0, small)
+   * - AXI outputs straight from flops, calibration configuration term a
+       step ahead (final RTL, commit 70a5bdb)
+     - +113.9, +3
+     - +30.0, +33
+     - Notch cascade gain ``gain_re_r`` (+113.9, large), frequency word
+       ``w_r`` of notch section 0 (+30.0, small)
 
 .. list-table:: Whole design, final RTL of the notch round, commit 251f44d (``make synth-large SYNTH_THREADS=2`` and ``make synth-small SYNTH_THREADS=2``)
    :header-rows: 1
@@ -212,38 +224,70 @@ endpoints under 150 ps are the notch's products and gains (+18.2 ps large,
 (``end_r``, +72.7 ps large and +133.6 ps small) and the sample index of the
 large build (+120.9 ps). The round below took the lookup off the list.
 
-A last round took the notch table off the failing list: the generated table
-now holds the magnitudes of cos and sin, and the quadrant signs are applied
-one stage later, and the acquisition rate check is taken as four 16 x 8
-products. On that final RTL ``make synth-small`` passes and ``make
-synth-large`` has no failing endpoint, but fails on the estimate of the
-layout, which misses by 151 ps on the paths from the reset port to the
-AXI4-Lite outputs (Known issues).
+A further round took the notch table off the failing list: the generated
+table now holds the magnitudes of cos and sin, and the quadrant signs are
+applied one stage later, and the acquisition rate check is taken as four
+16 x 8 products. On that RTL (commit b318a05) ``make synth-small`` passed
+with +5.0 ps, its 4 endpoints under 150 ps all in the product of the
+calibration configuration, and ``make synth-large`` had no failing endpoint
+but failed on the estimate of the layout, which missed by 151 ps on the paths
+from ``i_rst_n`` to the AXI4-Lite outputs.
 
-.. list-table:: Whole design, final RTL (``make synth-large`` and ``make synth-small``, RTL of commit b318a05)
+The last round removed both. The register slave and the AXI master used to
+gate their valid and ready outputs with ``i_rst_n`` itself, so a path ran from
+the reset port through its buffer tree to the output ports. Every such
+output now comes from a flop on the synchronous reset (Host interface), and
+the readback's ``RREADY`` lost the same gate. In the calibration
+configuration the shift-and-add step used to pick the addend, its sign and
+the state in front of the 32-bit adder, and synthesis built a ripple adder
+behind that decode. The partial product of the next multiplier bit is now
+selected into ``term_r`` one step ahead, with the sign bit's term as the
+complement and a carry in, so the adder takes only flops. The configuration
+still takes the same number of cycles.
+
+.. list-table:: Whole design, final RTL, commit 70a5bdb (``make synth-large SYNTH_THREADS=2`` and ``make synth-small SYNTH_THREADS=2``)
    :header-rows: 1
 
    * - Figure
      - Large
      - Small
    * - Cells (macros included)
-     - 545,004
-     - 332,676
+     - 545,316
+     - 332,574
    * - Registers
-     - 110,563
-     - 66,006
+     - 110,628
+     - 66,032
+   * - Area (um²)
+     - 121,638
+     - 89,147
    * - Worst path slack, ``core_clk`` (ps)
-     - +113.4
-     - +5.0
+     - +113.9
+     - +30.0
    * - Endpoints under 150 ps, failing endpoints
-     - 6, 0
      - 4, 0
+     - 16, 0
    * - Setup slack by the layout estimate (ps)
-     - -151
-     - +2
+     - +3
+     - +33
    * - Worst path slack, ``adc_clk0`` / ``adc_clk1`` (ps)
-     - +14,009 / +13,994
-     - +14,080
+     - +13,939 / +14,085
+     - +14,064
+   * - Run time with 2 threads on a loaded machine (s)
+     - 446
+     - 117
+
+Both targets pass on the final RTL. No endpoint of the calibration
+configuration is under 150 ps in either build. The large build keeps 4
+endpoints under 150 ps: the notch's cascade gain (``gain_re_r``, 2 endpoints,
++113.9 ps), the admission query of the lane scheduler
+(``u_admit.query_high_r``, +138.3 ps) and the end bound of the calibration
+run (``end_r``, +145.7 ps, from the sample index). The small build's 16 are
+all the frequency word ``w_r`` of notch section 0 (+30.0 ps), whose RTL did
+not change in this round, so they show the movement between runs. The
+estimate's latest path in both builds now runs from ``i_rst_n`` into the
+count of a sync FIFO in the acquisition front (``ram_count_r`` of the
+readback and capture buffers, +3 ps in the large build), where the FIFO
+gates its RAM read with the reset.
 
 .. list-table:: Whole design, merged RTL (``make synth SYNTH_THREADS=3``)
    :header-rows: 1
@@ -935,25 +979,32 @@ Layout results
 ~~~~~~~~~~~~~~
 
 Every unit of ``make pnr`` was laid out and proved equal to the RTL it
-ships with. After commit 251f44d only the CW notch and the acquisition
-registers changed (the timing round below), so the sample input and the
-acquisition front were laid out again on commit b318a05, whose RTL is the
-final one, with ``make -j2 pnr-sample_in pnr-acq_front``, and the other
-units keep the figures below, proved equal to commit 251f44d. Ten units were
-laid out on that commit with ``make pnr-<unit> SYNTH_THREADS=2``, three at a
-time, with the scripts as
+ships with. The last timing round (Results, Whole design) changed the register
+slave, the AXI master, the acquisition front (its readback's ``RREADY``) and
+the calibration sequencer (its configuration), so these four were laid out
+again. ``jsh_host_regs`` and ``jsh_axi_master`` were laid out on commit
+796392e with ``make -j2 pnr-host_regs pnr-axi_master SYNTH_THREADS=2``, and
+``jsh_cal_seq`` and ``jsh_acq_front`` on commit 70a5bdb, the final RTL, with
+``make pnr-cal_seq SYNTH_THREADS=2`` and ``make pnr-acq_front
+SYNTH_THREADS=2`` side by side. The RTL of the first two did not change
+between the two commits. After commit 251f44d the notch round changed only
+the CW notch and the acquisition registers, so the sample input was laid
+out again on commit b318a05, and the other units keep the figures below,
+proved equal to commit 251f44d. Ten units were laid out on that commit with
+``make pnr-<unit> SYNTH_THREADS=2``, three at a time, with the scripts as
 committed. Four units were laid out earlier on commit 16feea9, the first of
-the round, with the same targets. Between the two commits their RTL changed
-only in the package (a field of the calibration command and a register
-address) and in assertions of the sync FIFO, so only the equivalence step of
-``make pnr`` (``tools/equiv_netlist.sh`` on the routed ``6_final.v``) was run
-again for them, against the final RTL, and they keep the figures of that
-layout. Cells are counted after synthesis and after layout (buffers, hold
+the notch round, with the same targets. Between the two commits their RTL
+changed only in the package (a field of the calibration command and a
+register address) and in assertions of the sync FIFO, so only the
+equivalence step of ``make pnr`` (``tools/equiv_netlist.sh`` on the routed
+``6_final.v``) was run again for them, against the final RTL of the notch
+round, and they keep the figures of that layout. Their RTL has not changed
+since. Cells are counted after synthesis and after layout (buffers, hold
 cells and the clock tree included, fill and tap cells not). Every unit in the
 table has every net routed, no router DRC violation and no negative setup or
 hold slack at either corner.
 
-.. list-table:: Layouts proved equal to the final RTL of the notch round (``make pnr-<unit>``)
+.. list-table:: Layouts proved equal to the final RTL (``make pnr-<unit>``)
    :header-rows: 1
 
    * - Unit
@@ -965,18 +1016,18 @@ hold slack at either corner.
      - Hold slack WC / BC (ps)
    * - ``jsh_host_regs``
      - large
-     - 251f44d
-     - 2,204 / 3,197
+     - 796392e
+     - 2,208 / 3,208
      - 0
-     - +285.3 / +439.3
-     - +21.7 / +26.4
+     - +1,269.9 / +1,553.6
+     - +21.4 / +25.6
    * - ``jsh_axi_master``
      - large
-     - 16feea9
-     - 999 / 1,629
+     - 796392e
+     - 1,000 / 1,668
      - 0
-     - +334.1 / +471.6
-     - 0.0 / 0.0
+     - +326.3 / +464.1
+     - +4.7 / +9.6
    * - ``jsh_cal_gen``
      - large
      - 251f44d
@@ -1007,11 +1058,11 @@ hold slack at either corner.
      - +43.5 / +23.2
    * - ``jsh_cal_seq``
      - large
-     - 251f44d
-     - 39,386 / 51,983
+     - 70a5bdb
+     - 39,378 / 51,979
      - 0
-     - +412.7 / +567.4
-     - +42.5 / +18.7
+     - +234.5 / +563.4
+     - +45.3 / +16.2
    * - ``jsh_sample_in``
      - large
      - b318a05
@@ -1035,11 +1086,11 @@ hold slack at either corner.
      - +21.2 / +11.7
    * - ``jsh_acq_front``
      - large
-     - b318a05
-     - 32,633 / 40,463
+     - 70a5bdb
+     - 32,668 / 40,283
      - 11
-     - +62.4 / +364.1
-     - +54.4 / +14.0
+     - +121.1 / +389.3
+     - +57.2 / +15.5
    * - ``jsh_loop_proc``
      - large
      - 251f44d
@@ -1068,8 +1119,13 @@ after synthesis in its layout of the 150 ps round to 93,030 with the
 band-limited code table and the bin excision. The sample input now holds the CW notch, and its layout keeps
 +461.4 ps at WC, although the notch's table lookup misses the clock in both
 whole-build syntheses (Results, Whole design). The unit is synthesized alone
-there, and the lookup comes out differently. The tightest units are the
-acquisition front (+16.2 ps at WC) and the lane scheduler (+24.4 ps).
+there, and the lookup comes out differently. The tightest unit is the lane
+scheduler (+24.4 ps at WC). The register slave gained about 1 ns of setup
+slack at WC, because its worst path used to run from ``i_rst_n`` to
+``o_axil_bvalid`` and no such path is left. The worst WC path of the
+calibration sequencer now runs from the marker index input to the end bound
+of a run (``end_r``), and its worst path between flops, from the
+configuration's state to ``word_acc_r``, keeps +738.2 ps at WC.
 
 The references of the acquisition front, the calibration sequencer, the FFT
 correlator, the lane scheduler, the loop processor, the measurement unit, the
@@ -1078,11 +1134,13 @@ findings), so in their proofs an x of the RTL was free to take any value.
 ``jsh_cal_gen`` has two clocks, so its proof does not check glitches or
 clock crossings. Its proof took 1,211 s on a loaded machine, where the
 others took between 4 s and 318 s (``jsh_fft_corr``).
-The hold slack of ``jsh_axi_master`` rounds to 0.0 ps at both corners. Its
-worst hold path runs straight from an input port to an output port
-(``i_axi_bresp`` to ``o_b_resp``), where the minimum input delay of 50 ps and
-the minimum output delay of -50 ps cancel, so the slack is the wire's own
-delay (0.03 ps).
+The hold slack of ``jsh_axi_master`` rounded to 0.0 ps at both corners in its
+layout of commit 16feea9. Its worst hold path ran straight from an input port
+to an output port (``i_axi_bresp`` to ``o_b_resp``), where the minimum input
+delay of 50 ps and the minimum output delay of -50 ps cancel, so the slack
+was the wire's own delay (0.03 ps). That path is still there, and in the
+layout of commit 796392e the worst hold path at WC runs from the read address
+input into ``ar_addr_r`` (+4.7 ps).
 
 Gate-level tests
 ----------------
