@@ -351,4 +351,8 @@ Notch quadrants in the unit tests               The notch unit tests place their
                                                 a wrong sign of cos in the second and fourth quadrants,
                                                 planted on a copy, passed ``fixed``, ``adapt`` and
                                                 ``automatic``
+``top_cal_batch40_small`` on seed 1             The test fails with a band 0 code residual of 1.718 ns on slot
+                                                5 (limit 1 ns), on the RTL of the main line before the last
+                                                timing round and with that round's changes alike. It is still
+                                                flagged ``ci`` in the test list
 ==============================================  ==============================================================
