@@ -988,8 +988,10 @@ again. ``jsh_host_regs`` and ``jsh_axi_master`` were laid out on commit
 ``make pnr-cal_seq SYNTH_THREADS=2`` and ``make pnr-acq_front
 SYNTH_THREADS=2`` side by side. The RTL of the first two did not change
 between the two commits. After commit 251f44d the notch round changed only
-the CW notch and the acquisition registers, so the sample input was laid
-out again on commit b318a05, and the other units keep the figures below,
+the CW notch and the acquisition registers. The sample input was laid out
+again on commit 1b23507, whose notch sends one interrupt pulse a sample (the
+only change to it since), with ``make pnr-sample_in SYNTH_THREADS=2``, and the
+other units keep the figures below,
 proved equal to commit 251f44d. Ten units were laid out on that commit with
 ``make pnr-<unit> SYNTH_THREADS=2``, three at a time, with the scripts as
 committed. Four units were laid out earlier on commit 16feea9, the first of
@@ -1117,9 +1119,7 @@ The FFT correlator and the lane scheduler are laid out at the small build's
 sizes (``JSH_SMALL``), as before. The FFT correlator grew from 75,800 cells
 after synthesis in its layout of the 150 ps round to 93,030 with the
 band-limited code table and the bin excision. The sample input now holds the CW notch, and its layout keeps
-+461.4 ps at WC, although the notch's table lookup misses the clock in both
-whole-build syntheses (Results, Whole design). The unit is synthesized alone
-there, and the lookup comes out differently. The tightest unit is the lane
++225.1 ps at WC. The tightest unit is the lane
 scheduler (+24.4 ps at WC). The register slave gained about 1 ns of setup
 slack at WC, because its worst path used to run from ``i_rst_n`` to
 ``o_axil_bvalid`` and no such path is left. The worst WC path of the
