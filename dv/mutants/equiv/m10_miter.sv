@@ -101,4 +101,34 @@ module m10_miter
     if (started) assert (design_out == mutant_out);
   end
 
+  // The output compare alone is not inductive, so we also assert how the two
+  // copies relate inside. The pointers differ and each bank of the design
+  // holds what the other bank of the mutant holds.
+  always_comb begin
+    if (started) begin
+      assert (u_design.newest_r != u_mutant.newest_r);
+      for (int bank = 0; bank < 2; bank++) begin
+        assert (u_design.bank_tic_r[bank] == u_mutant.bank_tic_r[1-bank]);
+        for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+          assert (u_design.bank_code_r[bank][slot] == u_mutant.bank_code_r[1-bank][slot]);
+          assert (u_design.bank_carr_r[bank][slot] == u_mutant.bank_carr_r[1-bank][slot]);
+        end
+      end
+    end
+  end
+
+  // Other registers equal
+  always_comb begin
+    if (started) begin
+      assert (u_design.committed_once_r == u_mutant.committed_once_r);
+      assert (u_design.pending_r == u_mutant.pending_r);
+      assert (u_design.busy_fresh_r == u_mutant.busy_fresh_r);
+      assert (u_design.busy_until_r == u_mutant.busy_until_r);
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        assert (u_design.stage_code_r[slot] == u_mutant.stage_code_r[slot]);
+        assert (u_design.stage_carr_r[slot] == u_mutant.stage_carr_r[slot]);
+      end
+    end
+  end
+
 endmodule
