@@ -17,7 +17,7 @@ RTL := $(ROOT)/rtl/jsh_pkg.sv $(ROOT)/rtl/jsh_acq_pkg.sv $(ROOT)/rtl/jsh_fft_cor
 MACRO_MODELS := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/sim_macros.f))
 SOURCES := $(RTL) $(MACRO_MODELS) $(UNIT_LIB) tb_fft_corr.sv
 
-CASES := found noise_free between two apart edges stall reset random_start cfar_pass cfar_fail layout error budget strong full_scale
+CASES := found noise_free between two apart edges stall reset random_start cfar_pass cfar_fail layout error near budget strong full_scale
 PLUSARGS_error := +error_burst=1
 # Core reset during the second slot, after the first record is written
 PLUSARGS_reset := +reset_at=70000

@@ -110,6 +110,17 @@ CASES = {
                        slots=[(5, 20, [(100.0, 0.0, 400.0)])]),
     "budget": dict(half_rows=10, centre=0, nc=10, alpha=3328, noise=20.0, seed=8,
                    slots=[(s, 10, [(37.0 * s + 5.0, 500.0 * (s - 7), 6.0)]) for s in range(SLOTS)]),
+    # Pairs 4 cells apart in rows 0 and 2 (c - e of +4 and -4, each also across the wrap), then
+    # pairs 5 cells apart. The lists are the chapter's merge worked by hand on the candidates.
+    "near": dict(half_rows=1, centre=1, nc=1, alpha=2560, noise=0.0, seed=15,
+                 slots=[(0, 1, [(300.0, 0.0, 30.0), (302.0, 1000.0, 20.0)]),
+                        (1, 1, [(300.0, 0.0, 15.0), (298.0, 1000.0, 30.0)]),
+                        (2, 1, [(1023.0, 0.0, 30.0), (1.0, 1000.0, 20.0)]),
+                        (3, 1, [(0.5, 0.0, 30.0), (1022.5, 1000.0, 20.0)]),
+                        (4, 1, [(300.0, 0.0, 30.0), (302.5, 1000.0, 20.0)]),
+                        (5, 1, [(1.5, 0.0, 30.0), (1023.0, 1000.0, 20.0)])],
+                 lists=[[(600, 0)], [(596, 2)], [(2046, 0)], [(1, 0), (2044, 1)],
+                        [(600, 0), (605, 2)], [(3, 0), (2046, 2)]]),
     "error": dict(half_rows=10, centre=0, nc=1, alpha=2560, noise=6.0, seed=6, error_burst=1,
                   slots=[(2, 1, [(10.0, 0.0, 24.0)]), (3, 1, [(20.0, 0.0, 24.0)]),
                          (4, 1, [(30.0, 0.0, 24.0)]), (5, 1, [(40.0, 0.0, 24.0)])]),
@@ -323,9 +334,13 @@ def gen(name, folder):
         entries, margins = expected_slot(rows, spec["alpha"])
         truth = [dict(cell=int(round(2 * delay)) % CELLS, d=int(round(doppler / 500.0)))
                  for delay, doppler, _ in signals]
+        # A signal merged into a stronger one is not in the record
+        listed = spec["lists"][position] if "lists" in spec else None
+        if listed is not None:
+            truth = [t for t in truth if (t["cell"], t["d"]) in listed]
         exact = None if name == "budget" else exact_record(plain, turned, blocks, spec, slot, clipped)
         expect["slots"].append(dict(slot=slot, clipped=clipped, blocks=max(1, min(spec["nc"], blocks)),
-                                    entries=entries, truth=truth, exact=exact,
+                                    entries=entries, truth=truth, exact=exact, listed=listed,
                                     ambiguous=any(abs(m - 1) < CFAR_TOL for m in margins)))
     with open(f"{folder}/{name}.case", "w", encoding="ascii") as out:
         out.write("\n".join(lines) + "\n")
@@ -437,6 +452,9 @@ def check(name, folder):
                 failures.append(f"slot {s}: cell {w['cell']} power {g['power']}, model {w['power']:.0f}")
             if abs(g["row_sum"] - w["row_sum"]) > POWER_TOL * w["row_sum"]:
                 failures.append(f"slot {s}: cell {w['cell']} row sum {g['row_sum']}, model {w['row_sum']:.0f}")
+        if slot.get("listed") is not None and [[g["cell"], g["d"]] for g in got] != slot["listed"]:
+            failures.append(f"slot {s}: entries {[(g['cell'], g['d']) for g in got]}, "
+                            f"by the merge procedure {[tuple(e) for e in slot['listed']]}")
         for t in slot["truth"]:
             hits = [g for g in got if min((g["cell"] - t["cell"]) % CELLS, (t["cell"] - g["cell"]) % CELLS) <= 1
                     and abs(g["d"] - t["d"]) <= 1]
