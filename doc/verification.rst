@@ -559,6 +559,9 @@ Test                     What it checks
                          and NumPy
 ``acq_corr_rtl_chain``   The same for the first 14 trials at 39 dB-Hz and 14 noise-only trials of
                          ``detect_chain``
+``fft_corr_near``        The merge at its limits on ``jsh_fft_corr``. Signals in rows 0 and 2 with
+                         peaks exactly 4 cells apart, on either side and across the wrap, leave
+                         one entry, and peaks 5 cells apart leave two
 ``acq_detect_short``     ``detect`` with 60 trials per point, for the test list, and
                          ``acq_detect_centre_short`` the same of ``detect_centre``
 ``acq_tone``             A CW tone 10 dB below, at and 5 dB above the baseband noise, on a bin and
