@@ -6,10 +6,20 @@ package jsh_acq_pkg;
   /* verilator lint_off UNUSEDPARAM */
 
   localparam int BB_W = 8;
-  localparam int FFT_N = 1024;
-  localparam int FFT_LOG2 = 10;
   localparam int ACQ_MAX_MS = 20;
   localparam int ACQ_MS_W = 5;
+
+  // Block size, shortened only by the ping-pong proof so that whole blocks fit its depth
+`ifdef JSH_FV_FFT_LOG2
+  localparam int FFT_LOG2 = `JSH_FV_FFT_LOG2;
+  localparam int FFT_N = 2 ** FFT_LOG2;
+  localparam int BB_ADDR_W = ACQ_MS_W + FFT_LOG2;
+`else
+  localparam int FFT_N = 1024;
+  localparam int FFT_LOG2 = 10;
+  localparam int BB_ADDR_W = 15;
+`endif
+
   localparam int ACQ_HALF_MS = ACQ_MAX_MS / 2;
   localparam int CODE_CELLS = 2 * FFT_N;
   localparam int CELL_W = 11;
@@ -56,7 +66,6 @@ package jsh_acq_pkg;
   localparam int ACQ_LANES = 4;
   localparam int CAP_LEN_W = 20;
   localparam int CAP_KHZ_W = 16;
-  localparam int BB_ADDR_W = 15;
   localparam int ACQ_HALF_SAMPLES = ACQ_HALF_MS * FFT_N;
   localparam int MIX_W = 13;
   localparam int TAP_W = 10;
