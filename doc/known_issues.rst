@@ -209,17 +209,19 @@ Scheduler proof depth                           The three block-order properties
                                                 only (``make formal``), and two others are proved
                                                 unbounded. PDR on the same harness ran for 17 minutes on
                                                 a loaded machine without closing the order properties
-Bounded block proofs                            The async FIFO (48 steps of two free clocks) and the
-                                                baseband ping-pong (120 steps) are checked by bounded
-                                                model checking only (``make formal``). PDR ran for 15
-                                                minutes on the FIFO without closing it, and its induction
+Bounded block proofs                            The async FIFO (48 steps of two free clocks) is checked
+                                                by bounded model checking only (``make formal``). PDR ran
+                                                for 15 minutes on it without closing, and its induction
                                                 would need lemmas on both reset handshakes, the pointer
                                                 synchronizers and the stored words, which are not written.
-                                                A 1,024-sample block is longer than the ping-pong bound,
-                                                so the end of a streamed block meeting a new fill is not
-                                                reached by the proof. A shorter block needs ``FFT_N`` of
-                                                the acquisition package to be set from outside, which it
-                                                cannot be today
+                                                The baseband ping-pong is proved unbounded only with
+                                                16-sample blocks (``make formal``, task ``short_prove``).
+                                                With the shipped 1,024-sample block it is checked to 120
+                                                steps, which no block end fits in, and PDR had not closed
+                                                it after 8 minutes. That the short block stands for the
+                                                long one rests on reasoning. The block length only sets
+                                                the reader's sample count and the RAM addresses, which
+                                                the slot control never reads
 Ping-pong proof rests on the correlator         The proof assumes that the correlator releases a slot,
                                                 ends a search or reports an error only after every block
                                                 it asked for has streamed, and is done only after the

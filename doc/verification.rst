@@ -882,6 +882,8 @@ Module                      Assertion                 What it checks
                             ``a_owner_kept``          until its answer
 ``jsh_acq_front``           ``a_fill_half_unread``    No block of the half being filled is streamed
 ``jsh_acq_bb_ram``          ``a_no_collision``        No RAM half is written and read in one cycle
+``jsh_acq_bb_ram``          ``a_block_samples``       Every block is ``FFT_N`` samples, and only its
+                                                      last one is flagged
 ``jsh_sync_fifo`` (RAM)     ``a_stage_sum``,          The count is the sum of the head, skid, RAM read
                             ``a_ram_addresses``,      and RAM words, the write address leads the read
                             ``a_ram_count_range``,    address by the RAM words, a skid word has a head
@@ -933,6 +935,9 @@ Harness            Property                                Size                 
 ``acq_pingpong``   No block of the half being filled is    Small build, the front's      BMC, 120 steps
                    streamed, and no RAM half is written    slot control and baseband
                    and read in one cycle                   RAM
+``acq_pingpong``   as above, and every block streams       as above, with 16-sample      PDR, unbounded
+                   ``FFT_N`` samples with the last one     blocks
+                   flagged
 =================  ======================================  ============================  ==========================
 
 The async FIFO harness runs both clocks as free inputs (``multiclock on``),
@@ -969,6 +974,19 @@ done or error without waiting for the baseband RAM to finish streaming, and
 it starts a fill in the cycle the search ends if the correlator reports done
 while slots remain, so a correlator that broke these rules would let a fill
 run into the next search.
+
+A 1,024-sample block does not end within 120 steps, so at the shipped size the
+prover never sees a block finish while the other half fills, nor a released
+half being filled again. The second pair of tasks (``short_prove`` and
+``short_cover``) therefore reads the same RTL with ``JSH_FV_FFT_LOG2`` set to
+4. The acquisition package then derives ``FFT_N`` (16), ``ACQ_HALF_SAMPLES``
+and ``BB_ADDR_W`` from it, and nothing else changes. Only the proof sets this
+define, and both shipped builds read the 1,024-sample values. At 16 samples
+the cover trace of ``c_refill`` takes a slot, streams two whole blocks from
+it, releases it and starts the next fill of the same half at step 62, and PDR
+proves the three assertions for every depth in about 20 seconds. The
+rotation table still holds the 1,024-point values, which does not matter here
+because the harness checks no sample data.
 
 Coverage
 --------

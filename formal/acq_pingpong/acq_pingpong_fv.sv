@@ -158,4 +158,49 @@ module acq_pingpong_fv
   c_overlap :
   cover property (@(posedge clk) rst_n && dut.fill_active_r && dut.u_bb_ram.active_r);
 
+`ifdef JSH_FV_FFT_LOG2
+  // Short block only: every block exactly FFT_N samples long
+  logic [FFT_LOG2:0] samples_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      samples_r <= '0;
+    end else if (bb_valid) begin
+      samples_r <= bb_last ? '0 : samples_r + 1'b1;
+    end
+  end
+
+  a_block_length :
+  assert property (@(posedge clk) !rst_n || !bb_valid || (bb_last == (int'(samples_r) == FFT_N - 1)));
+
+  // Reachability: a block ending during a fill, and a held slot that streams two whole
+  // blocks, is released and has its half filled again
+  logic [1:0] held_blocks_r;
+  logic released_r;
+  logic released_half_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_blocks_r <= '0;
+      released_r <= 1'b0;
+      released_half_r <= 1'b0;
+    end else begin
+      if (slot_valid && slot_ready) begin
+        held_blocks_r <= '0;
+      end else if (bb_valid && bb_last && held_blocks_r != 2'd2) begin
+        held_blocks_r <= held_blocks_r + 1'b1;
+      end
+      if (slot_release && held_blocks_r == 2'd2) begin
+        released_r <= 1'b1;
+        released_half_r <= dut.held_half_r;
+      end
+    end
+  end
+
+  c_block_end_in_fill :
+  cover property (@(posedge clk) rst_n && bb_valid && bb_last && dut.fill_active_r);
+  c_refill :
+  cover property (@(posedge clk) rst_n && released_r && dut.fill_start && dut.next_half_r == released_half_r);
+`endif
+
 endmodule
