@@ -209,14 +209,7 @@ Scheduler proof depth                           The three block-order properties
                                                 only (``make formal``), and two others are proved
                                                 unbounded. PDR on the same harness ran for 17 minutes on
                                                 a loaded machine without closing the order properties
-Bounded block proofs                            The async FIFO is proved by induction (``make formal``,
-                                                task ``prove``) only when each side's first reset lasts
-                                                until the other clock has ticked. A start in which one
-                                                side runs while the other's flops still hold their
-                                                power-up values is checked to 48 steps of two free clocks
-                                                only (task ``bmc``), because the lemmas do not follow a
-                                                side that samples those values.
-                                                The baseband ping-pong is proved unbounded only with
+Bounded block proofs                            The baseband ping-pong is proved unbounded only with
                                                 16-sample blocks (``make formal``, task ``short_prove``).
                                                 With the shipped 1,024-sample block it is checked to 120
                                                 steps, which no block end fits in, and PDR had not closed

@@ -926,9 +926,8 @@ Harness            Property                                Size                 
 ``async_fifo``     Every word read is the next one         4 entries of 5 bits, two      BMC, 48 steps of the
                    written since the last flush (nothing   free clocks, a reset of       global clock
                    lost, repeated or reordered)            either side at any time
-``async_fifo``     as above                                as above, but each side's     k-induction, unbounded
-                                                           first reset lasts until the   (depth 8)
-                                                           other clock has ticked
+``async_fifo``     as above                                as above                      k-induction, unbounded
+                                                                                         (depth 8)
 ``event_merge``    Each source's events leave in the       Scheduler and one lane, 4     k-induction, unbounded
                    order they were taken, and every        entries                       (depth 12)
                    accepted event is in the FIFO until it
@@ -951,14 +950,17 @@ does not depend on the data. The event merge harness does the same with a
 sequence number per source in the ``epoch`` field.
 
 The induction tasks of the async FIFO (``prove`` and ``prove_cover``) read the
-harness with ``JSH_FV_INDUCTION`` defined, which adds the lemmas and two
-assumptions. The lemmas say that:
+harness with ``JSH_FV_INDUCTION`` defined, which adds the lemmas and one
+assumption. The lemmas say that:
 
 * each pointer's Gray register matches its binary one, and the writer's and
   reader's sequence numbers match their pointers,
 * a side that was held at its last edge has its pointer, its copy of the
-  other pointer and its number at zero, and a side that was in reset is in
-  ``HS_FLUSH`` with its synchronizers at one,
+  other pointer and its number at zero, and a side that was in reset at one
+  of its last two edges is in ``HS_FLUSH`` with its synchronizers at one,
+* a side that runs before the other side's first edge samples frozen values,
+  so it stays in ``HS_FLUSH`` or ``HS_REQ`` and never finishes its episode,
+  and its stages still hold such samples for two edges after that,
 * a request that the other side has sampled comes with busy in the same
   stage, and once a side in an episode has seen the other side's echo move,
   the other side has sampled it busy,
@@ -973,19 +975,21 @@ assumptions. The lemmas say that:
 * at the tail of an episode, while one side still sees the other busy, the
   pointers are back at zero and the writer's words run from number 0.
 
-The first assumption makes every step move a clock. A step with no edge
-changes no flop, so leaving it out loses no run, and without it k steps of
-induction could be k copies of one state. The second keeps each side in reset
-until the other clock has ticked once. Before its first edge a side's flops
-hold any value, and the lemmas do not follow a peer that samples them, so the
-free start stays with the ``bmc`` task. With these, 8 steps of induction close
-in about 10 seconds, and ``prove_cover`` reaches a full FIFO and words read
-after a reset of either side. As a check, four deliberate test bugs were put
-into copies of the RTL (the peer's busy left out of the hold, a full flag that
-inverts only the top pointer bit, and a handshake that leaves ``HS_REQ`` or
-``HS_DROP`` without its answer), and the induction failed on each. Comparing
-the read pointer with the first synchronizer stage instead of the second
-still proves, because the model has no metastability.
+The assumption makes every step move a clock. A step with no edge changes no
+flop, so leaving it out loses no run, and without it k steps of induction
+could be k copies of one state. Some of the lemmas need their own history,
+which the harness keeps in a few registers per side: the hold and reset at
+the last edge, whether the last two edges were out of reset, and whether each
+synchronizer stage was sampled after the other side's first edge. The
+environment is the one of the ``bmc`` task, free start included. With these,
+8 steps of induction close in about 10 seconds, and ``prove_cover`` reaches a
+full FIFO and words read after a reset of either side. As a check, five
+deliberate test bugs were put into copies of the RTL (the peer's busy left
+out of the hold, a full flag that inverts only the top pointer bit, a
+handshake that leaves ``HS_REQ`` or ``HS_DROP`` without its answer, and an
+acknowledge synchronizer that resets to zero), and ``prove`` did not pass on
+any of them. Comparing the read pointer with the first synchronizer stage
+instead of the second still proves, because the model has no metastability.
 
 The event merge proof takes the FIFO's own lemmas (above) and one of the
 harness, which walks the FIFO's stages from the head (head register, skid

@@ -107,14 +107,6 @@ module async_fifo_fv (
     m_clock_moves: assume (wclk != wclk_r || rclk != rclk_r);
   end
 
-  // Each side stays in reset until the other clock has ticked once. Before its first edge a
-  // side's flops are arbitrary, and the lemmas do not follow a peer that samples them, so
-  // the free start is left to the bmc task.
-  always_comb begin
-    m_write_waits: assume (rstarted || wreset);
-    m_read_waits: assume (wstarted || rreset);
-  end
-
   function automatic logic [2:0] to_gray(input logic [2:0] bin);
     return bin ^ (bin >> 1);
   endfunction
@@ -128,18 +120,22 @@ module async_fifo_fv (
   localparam logic [1:0] HS_REQ = 2'd2;
   localparam logic [1:0] HS_DROP = 2'd3;
 
-  // Each side's hold and reset before its last edge, and its last two edges out of reset
+  // Per side: hold and reset before the last edge, the last two edges out of reset, and
+  // whether the samples of the other side in each synchronizer stage were taken after that
+  // side's first edge (a sample taken in reset counts, since it is the reset value)
   logic write_held_r, read_held_r, write_reset_r, read_reset_r;
-  logic [1:0] write_saw_read, read_saw_write;
+  logic [1:0] write_saw_read, read_saw_write, write_ran, read_ran;
   always_ff @(posedge wclk) begin
     write_held_r <= dut.w_hold;
     write_reset_r <= !wrst_n;
-    write_saw_read <= {write_saw_read[0] && wrst_n, rstarted && wrst_n};
+    write_saw_read <= wrst_n ? {write_saw_read[0], rstarted} : 2'b11;
+    write_ran <= {write_ran[0] && wrst_n, wrst_n};
   end
   always_ff @(posedge rclk) begin
     read_held_r <= dut.r_hold;
     read_reset_r <= !rrst_n;
-    read_saw_write <= {read_saw_write[0] && rrst_n, wstarted && rrst_n};
+    read_saw_write <= rrst_n ? {read_saw_write[0], wstarted} : 2'b11;
+    read_ran <= {read_ran[0] && rrst_n, rrst_n};
   end
 
   logic [2:0] write_ptr, read_ptr, read_seen0, read_seen1, write_seen0, write_seen1;
@@ -193,8 +189,15 @@ module async_fifo_fv (
       l_whs: assert (write_busy == (write_state != HS_IDLE) && dut.w_req == (write_state == HS_REQ));
       l_whold: assert (!write_held_r || (write_ptr == '0 && !dut.wfull_r && read_seen0 == '0 && read_seen1 == '0 && sent_r == '0));
       l_wrst: assert (!write_reset_r || (write_state == HS_FLUSH && write_ack == '1 && write_echo == '1 && write_sees_busy == '1));
-      l_wsaw0: assert (write_saw_read[0] == !write_reset_r);
-      l_wsaw: assert (write_saw_read == '1 || (write_state == HS_FLUSH && write_ack[1] && write_echo[1] && write_sees_busy[1]));
+      l_wsaw: assert (write_saw_read == '1 || (write_busy && write_state != HS_DROP));
+      l_wsaw_frozen: assert (!(write_saw_read == '0 && write_ran == '1) ||
+                             (write_ack[0] == write_ack[1] && write_echo[0] == write_echo[1] &&
+                              write_sees_busy[0] == write_sees_busy[1]));
+      l_wsaw_order: assert (write_saw_read[0] || (write_ran[0] && write_saw_read[1] == !write_ran[1]));
+      l_wran_reset: assert (write_ran[1] || (write_state == HS_FLUSH && write_ack[1] && write_echo[1] && write_sees_busy[1]));
+      l_wsaw_req: assert (write_state != HS_REQ || ((write_saw_read[0] || write_ack == '0) &&
+                          (write_saw_read[1] || !write_ack[1])));
+      l_wran: assert (write_ran[0] == !write_reset_r && (write_ran == '1 || write_state == HS_FLUSH));
       l_wbusy_held: assert (!write_busy || write_held_r);
     end
     if (rstarted) begin
@@ -203,17 +206,39 @@ module async_fifo_fv (
       l_rhs: assert (read_busy == (read_state != HS_IDLE) && dut.r_req == (read_state == HS_REQ));
       l_rhold: assert (!read_held_r || (read_ptr == '0 && dut.rempty_r && write_seen0 == '0 && write_seen1 == '0 && received_r == '0));
       l_rrst: assert (!read_reset_r || (read_state == HS_FLUSH && read_ack == '1 && read_echo == '1 && read_sees_busy == '1));
-      l_rsaw0: assert (read_saw_write[0] == !read_reset_r);
-      l_rsaw: assert (read_saw_write == '1 || (read_state == HS_FLUSH && read_ack[1] && read_echo[1] && read_sees_busy[1]));
+      l_rsaw: assert (read_saw_write == '1 || (read_busy && read_state != HS_DROP));
+      l_rsaw_frozen: assert (!(read_saw_write == '0 && read_ran == '1) ||
+                             (read_ack[0] == read_ack[1] && read_echo[0] == read_echo[1] &&
+                              read_sees_busy[0] == read_sees_busy[1]));
+      l_rsaw_order: assert (read_saw_write[0] || (read_ran[0] && read_saw_write[1] == !read_ran[1]));
+      l_rran_reset: assert (read_ran[1] || (read_state == HS_FLUSH && read_ack[1] && read_echo[1] && read_sees_busy[1]));
+      l_rsaw_req: assert (read_state != HS_REQ || ((read_saw_write[0] || read_ack == '0) &&
+                          (read_saw_write[1] || !read_ack[1])));
+      l_rran: assert (read_ran[0] == !read_reset_r && (read_ran == '1 || read_state == HS_FLUSH));
       l_rbusy_held: assert (!read_busy || read_held_r);
+    end
+
+    // A side alone, before the other's first edge, samples frozen values and cannot finish
+    // its episode
+    if (wstarted && !rstarted) begin
+      l_write_alone: assert (write_saw_read == ~write_ran && write_busy && write_state != HS_DROP &&
+                             (write_ack[0] == read_echo[1] || !write_ran[0]) &&
+                             (write_ack[1] == read_echo[1] || !write_ran[1]) &&
+                             (write_state != HS_REQ || !read_echo[1]));
+    end
+    if (rstarted && !wstarted) begin
+      l_read_alone: assert (read_saw_write == ~read_ran && read_busy && read_state != HS_DROP &&
+                            (read_ack[0] == write_echo[1] || !read_ran[0]) &&
+                            (read_ack[1] == write_echo[1] || !read_ran[1]) &&
+                            (read_state != HS_REQ || !write_echo[1]));
     end
 
     // A request seen by the peer comes with busy
     if (wstarted && rstarted) begin
-      l_wreq_busy0: assert (!read_echo[0] || read_sees_busy[0]);
-      l_wreq_busy1: assert (!read_echo[1] || read_sees_busy[1]);
-      l_rreq_busy0: assert (!write_echo[0] || write_sees_busy[0]);
-      l_rreq_busy1: assert (!write_echo[1] || write_sees_busy[1]);
+      l_wreq_busy0: assert (!read_saw_write[0] || !read_echo[0] || read_sees_busy[0]);
+      l_wreq_busy1: assert (!read_saw_write[1] || !read_echo[1] || read_sees_busy[1]);
+      l_rreq_busy0: assert (!write_saw_read[0] || !write_echo[0] || write_sees_busy[0]);
+      l_rreq_busy1: assert (!write_saw_read[1] || !write_echo[1] || write_sees_busy[1]);
     end
 
     // Progress of each side's episode, as the other side has seen it
@@ -222,13 +247,13 @@ module async_fifo_fv (
       l_wreq_seen: assert (!(write_state == HS_REQ && (read_echo[1] || write_ack != '0)) || read_sees_busy[0]);
       l_wdrop_seen: assert (write_state != HS_DROP || read_sees_busy[0]);
       l_wpeer_moved: assert (!(write_busy && !write_reset_r && write_ack[0] != read_echo[1]) || read_sees_busy[0]);
-      l_wpeer_moved2: assert (!(write_busy && write_saw_read == '1 && write_ack[1] != write_ack[0]) || read_sees_busy[0]);
+      l_wpeer_moved2: assert (!(write_busy && write_ran == '1 && write_ack[1] != write_ack[0]) || read_sees_busy[0]);
       l_wdrop_flushed: assert (!(write_state == HS_DROP && !(read_echo[1] && write_ack == '1)) || read_held_r);
       l_rflush_seen: assert (!(read_state == HS_FLUSH && read_ack != '1 && write_echo[1]) || write_sees_busy[0]);
       l_rreq_seen: assert (!(read_state == HS_REQ && (write_echo[1] || read_ack != '0)) || write_sees_busy[0]);
       l_rdrop_seen: assert (read_state != HS_DROP || write_sees_busy[0]);
       l_rpeer_moved: assert (!(read_busy && !read_reset_r && read_ack[0] != write_echo[1]) || write_sees_busy[0]);
-      l_rpeer_moved2: assert (!(read_busy && read_saw_write == '1 && read_ack[1] != read_ack[0]) || write_sees_busy[0]);
+      l_rpeer_moved2: assert (!(read_busy && read_ran == '1 && read_ack[1] != read_ack[0]) || write_sees_busy[0]);
       l_rdrop_flushed: assert (!(read_state == HS_DROP && !(write_echo[1] && read_ack == '1)) || write_held_r);
     end
 
