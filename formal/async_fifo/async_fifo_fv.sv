@@ -96,9 +96,7 @@ module async_fifo_fv (
   c_read_after_flush :
   cover property (@(posedge rclk) wrapped);
 
-
 `ifdef JSH_FV_INDUCTION
-  // Induction lemmas
   // Every step moves a clock. A step without an edge changes no flop, so leaving such steps
   // out loses no behaviour, and it lets k steps of induction span k edges.
   logic wclk_r, rclk_r;
@@ -139,7 +137,8 @@ module async_fifo_fv (
   end
 
   logic [2:0] write_ptr, read_ptr, read_seen0, read_seen1, write_seen0, write_seen1;
-  logic [1:0] write_state, read_state, write_ack, read_ack, write_echo, read_echo, write_sees_busy, read_sees_busy;
+  logic [1:0] write_state, read_state, write_ack, read_ack, write_echo, read_echo;
+  logic [1:0] write_sees_busy, read_sees_busy;
   logic write_busy, read_busy;
   assign write_ptr = dut.wptr_bin_r;
   assign read_ptr = dut.rptr_bin_r;
@@ -178,8 +177,8 @@ module async_fifo_fv (
 
   logic both_started, read_free, write_free;
   assign both_started = wstarted && rstarted;
-  assign read_free = both_started && rrst_n && !read_busy && read_sees_busy[1] == 1'b0 && !read_held_r;
-  assign write_free = both_started && wrst_n && !write_busy && write_sees_busy[1] == 1'b0 && !write_held_r;
+  assign read_free = both_started && rrst_n && !read_busy && !read_sees_busy[1] && !read_held_r;
+  assign write_free = both_started && wrst_n && !write_busy && !write_sees_busy[1] && !write_held_r;
 
   always_comb begin
     // Each side on its own
@@ -187,14 +186,17 @@ module async_fifo_fv (
       l_wgray: assert (dut.wptr_gray_r == to_gray(write_ptr));
       l_wsent: assert (sent_r[2:0] == write_ptr);
       l_whs: assert (write_busy == (write_state != HS_IDLE) && dut.w_req == (write_state == HS_REQ));
-      l_whold: assert (!write_held_r || (write_ptr == '0 && !dut.wfull_r && read_seen0 == '0 && read_seen1 == '0 && sent_r == '0));
-      l_wrst: assert (!write_reset_r || (write_state == HS_FLUSH && write_ack == '1 && write_echo == '1 && write_sees_busy == '1));
+      l_whold: assert (!write_held_r || (write_ptr == '0 && !dut.wfull_r && read_seen0 == '0 &&
+                                         read_seen1 == '0 && sent_r == '0));
+      l_wrst: assert (!write_reset_r || (write_state == HS_FLUSH && write_ack == '1 &&
+                                         write_echo == '1 && write_sees_busy == '1));
       l_wsaw: assert (write_saw_read == '1 || (write_busy && write_state != HS_DROP));
       l_wsaw_frozen: assert (!(write_saw_read == '0 && write_ran == '1) ||
                              (write_ack[0] == write_ack[1] && write_echo[0] == write_echo[1] &&
                               write_sees_busy[0] == write_sees_busy[1]));
       l_wsaw_order: assert (write_saw_read[0] || (write_ran[0] && write_saw_read[1] == !write_ran[1]));
-      l_wran_reset: assert (write_ran[1] || (write_state == HS_FLUSH && write_ack[1] && write_echo[1] && write_sees_busy[1]));
+      l_wran_reset: assert (write_ran[1] || (write_state == HS_FLUSH && write_ack[1] &&
+                                             write_echo[1] && write_sees_busy[1]));
       l_wsaw_req: assert (write_state != HS_REQ || ((write_saw_read[0] || write_ack == '0) &&
                           (write_saw_read[1] || !write_ack[1])));
       l_wran: assert (write_ran[0] == !write_reset_r && (write_ran == '1 || write_state == HS_FLUSH));
@@ -204,14 +206,17 @@ module async_fifo_fv (
       l_rgray: assert (dut.rptr_gray_r == to_gray(read_ptr));
       l_rrecv: assert (received_r[2:0] == read_ptr);
       l_rhs: assert (read_busy == (read_state != HS_IDLE) && dut.r_req == (read_state == HS_REQ));
-      l_rhold: assert (!read_held_r || (read_ptr == '0 && dut.rempty_r && write_seen0 == '0 && write_seen1 == '0 && received_r == '0));
-      l_rrst: assert (!read_reset_r || (read_state == HS_FLUSH && read_ack == '1 && read_echo == '1 && read_sees_busy == '1));
+      l_rhold: assert (!read_held_r || (read_ptr == '0 && dut.rempty_r && write_seen0 == '0 &&
+                                        write_seen1 == '0 && received_r == '0));
+      l_rrst: assert (!read_reset_r || (read_state == HS_FLUSH && read_ack == '1 &&
+                                        read_echo == '1 && read_sees_busy == '1));
       l_rsaw: assert (read_saw_write == '1 || (read_busy && read_state != HS_DROP));
       l_rsaw_frozen: assert (!(read_saw_write == '0 && read_ran == '1) ||
                              (read_ack[0] == read_ack[1] && read_echo[0] == read_echo[1] &&
                               read_sees_busy[0] == read_sees_busy[1]));
       l_rsaw_order: assert (read_saw_write[0] || (read_ran[0] && read_saw_write[1] == !read_ran[1]));
-      l_rran_reset: assert (read_ran[1] || (read_state == HS_FLUSH && read_ack[1] && read_echo[1] && read_sees_busy[1]));
+      l_rran_reset: assert (read_ran[1] || (read_state == HS_FLUSH && read_ack[1] &&
+                                            read_echo[1] && read_sees_busy[1]));
       l_rsaw_req: assert (read_state != HS_REQ || ((read_saw_write[0] || read_ack == '0) &&
                           (read_saw_write[1] || !read_ack[1])));
       l_rran: assert (read_ran[0] == !read_reset_r && (read_ran == '1 || read_state == HS_FLUSH));
@@ -243,30 +248,42 @@ module async_fifo_fv (
 
     // Progress of each side's episode, as the other side has seen it
     if (both_started) begin
-      l_wflush_seen: assert (!(write_state == HS_FLUSH && write_ack != '1 && read_echo[1]) || read_sees_busy[0]);
-      l_wreq_seen: assert (!(write_state == HS_REQ && (read_echo[1] || write_ack != '0)) || read_sees_busy[0]);
+      l_wflush_seen: assert (!(write_state == HS_FLUSH && write_ack != '1 && read_echo[1]) ||
+                             read_sees_busy[0]);
+      l_wreq_seen: assert (!(write_state == HS_REQ && (read_echo[1] || write_ack != '0)) ||
+                           read_sees_busy[0]);
       l_wdrop_seen: assert (write_state != HS_DROP || read_sees_busy[0]);
-      l_wpeer_moved: assert (!(write_busy && !write_reset_r && write_ack[0] != read_echo[1]) || read_sees_busy[0]);
-      l_wpeer_moved2: assert (!(write_busy && write_ran == '1 && write_ack[1] != write_ack[0]) || read_sees_busy[0]);
-      l_wdrop_flushed: assert (!(write_state == HS_DROP && !(read_echo[1] && write_ack == '1)) || read_held_r);
-      l_rflush_seen: assert (!(read_state == HS_FLUSH && read_ack != '1 && write_echo[1]) || write_sees_busy[0]);
-      l_rreq_seen: assert (!(read_state == HS_REQ && (write_echo[1] || read_ack != '0)) || write_sees_busy[0]);
+      l_wpeer_moved: assert (!(write_busy && !write_reset_r && write_ack[0] != read_echo[1]) ||
+                             read_sees_busy[0]);
+      l_wpeer_moved2: assert (!(write_busy && write_ran == '1 && write_ack[1] != write_ack[0]) ||
+                              read_sees_busy[0]);
+      l_wdrop_flushed: assert (!(write_state == HS_DROP && !(read_echo[1] && write_ack == '1)) ||
+                               read_held_r);
+      l_rflush_seen: assert (!(read_state == HS_FLUSH && read_ack != '1 && write_echo[1]) ||
+                             write_sees_busy[0]);
+      l_rreq_seen: assert (!(read_state == HS_REQ && (write_echo[1] || read_ack != '0)) ||
+                           write_sees_busy[0]);
       l_rdrop_seen: assert (read_state != HS_DROP || write_sees_busy[0]);
-      l_rpeer_moved: assert (!(read_busy && !read_reset_r && read_ack[0] != write_echo[1]) || write_sees_busy[0]);
-      l_rpeer_moved2: assert (!(read_busy && read_ran == '1 && read_ack[1] != read_ack[0]) || write_sees_busy[0]);
-      l_rdrop_flushed: assert (!(read_state == HS_DROP && !(write_echo[1] && read_ack == '1)) || write_held_r);
+      l_rpeer_moved: assert (!(read_busy && !read_reset_r && read_ack[0] != write_echo[1]) ||
+                             write_sees_busy[0]);
+      l_rpeer_moved2: assert (!(read_busy && read_ran == '1 && read_ack[1] != read_ack[0]) ||
+                              write_sees_busy[0]);
+      l_rdrop_flushed: assert (!(read_state == HS_DROP && !(write_echo[1] && read_ack == '1)) ||
+                               write_held_r);
     end
 
     // The read side's own window
     if (read_free) begin
       l_rwindow: assert (level_seen1 <= 3'd4 && words_in_order(level_seen1));
-      l_rwindow0: assert (read_sees_busy[0] || (level_seen1 <= level_seen0 && level_seen0 <= 3'd4 && words_in_order(level_seen0)));
+      l_rwindow0: assert (read_sees_busy[0] || (level_seen1 <= level_seen0 && level_seen0 <= 3'd4 &&
+                                                words_in_order(level_seen0)));
       l_rempty: assert (dut.rempty_r || level_seen1 != '0);
     end
 
     // The write side's own view of the read pointer
     if (write_free) begin
-      l_wwindow: assert (seen1_to_write <= 3'd4 && (write_sees_busy[0] || seen1_to_seen0 <= seen1_to_write));
+      l_wwindow: assert (seen1_to_write <= 3'd4 &&
+                         (write_sees_busy[0] || seen1_to_seen0 <= seen1_to_write));
       l_wfull: assert (dut.wfull_r || seen1_to_write != 3'd4);
     end
 
@@ -281,12 +298,16 @@ module async_fifo_fv (
     if (both_started) begin
       l_rtail_shape: assert (read_busy || write_sees_busy != 2'b01);
       l_wtail_shape: assert (write_busy || read_sees_busy != 2'b01);
-      l_rtail: assert (read_busy || write_busy || (write_sees_busy == '0 && !(write_held_r && !write_busy && read_sees_busy == '0)) ||
+      l_rtail: assert (read_busy || write_busy ||
+                       (write_sees_busy == '0 && !(write_held_r && read_sees_busy == '0)) ||
                        (write_held_r && write_ptr == '0 && read_ptr == '0 && received_r == '0 &&
-                        write_seen0 == '0 && write_seen1 == '0 && read_seen0 == '0 && read_seen1 == '0));
-      l_wtail: assert (write_busy || read_busy || (read_sees_busy == '0 && !(read_held_r && !read_busy && write_sees_busy == '0)) ||
-                       (read_held_r && read_ptr == '0 && received_r == '0 && write_seen0 == '0 && write_seen1 == '0 &&
-                        read_seen0 == '0 && read_seen1 == '0 && dut.rempty_r && sent_r == 5'(write_ptr) && write_ptr <= 3'd4 &&
+                        write_seen0 == '0 && write_seen1 == '0 && read_seen0 == '0 &&
+                        read_seen1 == '0));
+      l_wtail: assert (write_busy || read_busy ||
+                       (read_sees_busy == '0 && !(read_held_r && write_sees_busy == '0)) ||
+                       (read_held_r && read_ptr == '0 && received_r == '0 && write_seen0 == '0 &&
+                        write_seen1 == '0 && read_seen0 == '0 && read_seen1 == '0 &&
+                        dut.rempty_r && sent_r == 5'(write_ptr) && write_ptr <= 3'd4 &&
                         words_in_order(write_ptr)));
     end
   end
