@@ -991,8 +991,8 @@ acknowledge synchronizer that resets to zero), and ``prove`` did not pass on
 any of them. Comparing the read pointer with the first synchronizer stage
 instead of the second still proves, because the model has no metastability.
 
-The event merge proof takes the FIFO's own lemmas (above) and one of the
-harness, which walks the FIFO's stages from the head (head register, skid
+The event merge proof takes the ``jsh_sync_fifo`` lemmas (above) and one of
+the harness, which walks the FIFO's stages from the head (head register, skid
 register, the RAM word being read, then the RAM words from the read address)
 and requires each source's numbers in them to run on from the next number
 expected at the head, with as many of them as the source has in flight. With
