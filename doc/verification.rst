@@ -920,6 +920,8 @@ Module                      Assertion                 What it checks
                             ``a_owner_kept``          until its answer
 ``jsh_acq_front``           ``a_fill_half_unread``    No block of the half being filled is streamed
 ``jsh_acq_bb_ram``          ``a_no_collision``        No RAM half is written and read in one cycle
+``jsh_acq_bb_ram``          ``a_block_samples``       Every block is ``FFT_N`` samples, and only its
+                                                      last one is flagged
 ``jsh_sync_fifo`` (RAM)     ``a_stage_sum``,          The count is the sum of the head, skid, RAM read
                             ``a_ram_addresses``,      and RAM words, the write address leads the read
                             ``a_ram_count_range``,    address by the RAM words, a skid word has a head
@@ -962,6 +964,8 @@ Harness            Property                                Size                 
 ``async_fifo``     Every word read is the next one         4 entries of 5 bits, two      BMC, 48 steps of the
                    written since the last flush (nothing   free clocks, a reset of       global clock
                    lost, repeated or reordered)            either side at any time
+``async_fifo``     as above                                as above                      k-induction, unbounded
+                                                                                         (depth 8)
 ``event_merge``    Each source's events leave in the       Scheduler and one lane, 4     k-induction, unbounded
                    order they were taken, and every        entries                       (depth 12)
                    accepted event is in the FIFO until it
@@ -971,6 +975,9 @@ Harness            Property                                Size                 
 ``acq_pingpong``   No block of the half being filled is    Small build, the front's      BMC, 120 steps
                    streamed, and no RAM half is written    slot control and baseband
                    and read in one cycle                   RAM
+``acq_pingpong``   as above, and every block streams       as above, with 16-sample      PDR, unbounded
+                   ``FFT_N`` samples with the last one     blocks
+                   flagged
 =================  ======================================  ============================  ==========================
 
 The async FIFO harness runs both clocks as free inputs (``multiclock on``),
@@ -980,8 +987,50 @@ number, which resets with the flush, and the reader checks it, so the check
 does not depend on the data. The event merge harness does the same with a
 sequence number per source in the ``epoch`` field.
 
-The event merge proof takes the FIFO's own lemmas (above) and one of the
-harness, which walks the FIFO's stages from the head (head register, skid
+The induction tasks of the async FIFO (``prove`` and ``prove_cover``) read the
+harness with ``JSH_FV_INDUCTION`` defined, which adds the lemmas and one
+assumption. The lemmas say that:
+
+* each pointer's Gray register matches its binary one, and the writer's and
+  reader's sequence numbers match their pointers,
+* a side that was held at its last edge has its pointer, its copy of the
+  other pointer and its number at zero, and a side that was in reset at one
+  of its last two edges is in ``HS_FLUSH`` with its synchronizers at one,
+* a side that runs before the other side's first edge samples frozen values,
+  so it stays in ``HS_FLUSH`` or ``HS_REQ`` and never finishes its episode,
+  and its stages still hold such samples for two edges after that,
+* a request that the other side has sampled comes with busy in the same
+  stage, and once a side in an episode has seen the other side's echo move,
+  the other side has sampled it busy,
+* a side in ``HS_DROP`` whose answer has started back has a peer that was
+  held at its last edge,
+* the reader's words, from its pointer up to each synchronized write
+  pointer, carry consecutive numbers from its own, and the writer never runs
+  more than 4 words ahead of the oldest read pointer it knows,
+* with both sides free and no busy in flight, the stages line up from the
+  oldest read pointer to the write pointer, and the writer's number equals
+  the reader's plus the level,
+* at the tail of an episode, while one side still sees the other busy, the
+  pointers are back at zero and the writer's words run from number 0.
+
+The assumption makes every step move a clock. A step with no edge changes no
+flop, so leaving it out loses no run, and without it k steps of induction
+could be k copies of one state. Some of the lemmas need their own history,
+which the harness keeps in a few registers per side: the hold and reset at
+the last edge, whether the last two edges were out of reset, and whether each
+synchronizer stage was sampled after the other side's first edge. The
+environment is the one of the ``bmc`` task, free start included. With these,
+8 steps of induction close in about 10 seconds, and ``prove_cover`` reaches a
+full FIFO and words read after a reset of either side. As a check, five
+deliberate test bugs were put into copies of the RTL (the peer's busy left
+out of the hold, a full flag that inverts only the top pointer bit, a
+handshake that leaves ``HS_REQ`` or ``HS_DROP`` without its answer, and an
+acknowledge synchronizer that resets to zero), and ``prove`` did not pass on
+any of them. Comparing the read pointer with the first synchronizer stage
+instead of the second still proves, because the model has no metastability.
+
+The event merge proof takes the ``jsh_sync_fifo`` lemmas (above) and one of
+the harness, which walks the FIFO's stages from the head (head register, skid
 register, the RAM word being read, then the RAM words from the read address)
 and requires each source's numbers in them to run on from the next number
 expected at the head, with as many of them as the source has in flight. With
@@ -1007,6 +1056,19 @@ done or error without waiting for the baseband RAM to finish streaming, and
 it starts a fill in the cycle the search ends if the correlator reports done
 while slots remain, so a correlator that broke these rules would let a fill
 run into the next search.
+
+A 1,024-sample block does not end within 120 steps, so at the shipped size the
+prover never sees a block finish while the other half fills, nor a released
+half being filled again. The second pair of tasks (``short_prove`` and
+``short_cover``) therefore reads the same RTL with ``JSH_FV_FFT_LOG2`` set to
+4. The acquisition package then derives ``FFT_N`` (16), ``ACQ_HALF_SAMPLES``
+and ``BB_ADDR_W`` from it, and nothing else changes. Only the proof sets this
+define, and both shipped builds read the 1,024-sample values. At 16 samples
+the cover trace of ``c_refill`` takes a slot, streams two whole blocks from
+it, releases it and starts the next fill of the same half at step 62, and PDR
+proves the three assertions for every depth in about 20 seconds. The
+rotation table still holds the 1,024-point values, which does not matter here
+because the harness checks no sample data.
 
 Coverage
 --------
