@@ -1378,7 +1378,7 @@ an idle machine.
 Mutants
 -------
 
-``dv/mutants/mutants.py`` draws 30 one-line faults across the units' RTL,
+``dv/mutants/mutants.py`` draws one-line faults across the units' RTL (48 rows today),
 half in control logic, on lines picked with ``shuf`` from a fixed seed. Each
 fault comes from a fixed list of operators (invert a condition, swap == and
 !=, swap < and <=, swap + and -, drop a term, stuck reset value, off-by-one
@@ -1400,9 +1400,10 @@ pass. ``loop_jitter_short`` is a listed known issue and passes on its two seeds.
 
 Every error, limit and reset test above ran against the wired design on seed
 1 (``make test``), and the timing-sensitive ones also on seeds 2 to 4 by hand.
-All of them pass on both builds, ``err_reset_core`` included, because the
-register slave and the master gate their valid and ready outputs with the
-reset itself.
+All of them pass on both builds, ``err_reset_core`` included. The register
+slave and the master drive their valid and ready outputs from registers that
+the synchronous reset clears, so the ports are quiet from the first clock edge
+in reset, and the testbench checks them from that edge on.
 
 The mutants of the landed units were run with ``mutants.py run``. Of 25 rows,
 19 were killed by their unit tests in the first run. The six survivors were run
@@ -1421,8 +1422,13 @@ again after new checks were added, and five of them are now killed:
 
 Each new unit drew its share when its own tests first passed: M32 to M34
 (FFT correlator), M35 and M36 (FFT), M37 to M39 (meander and time mark), M40
-to M42 (acquisition front) and M43 to M45 (calibration). The last run of
-``make mutants`` on the whole table killed 42 of its 44 rows. M45 (generator)
+to M42 (acquisition front) and M43 to M45 (calibration). A run of
+``make mutants`` on the table of 48 rows in this round killed 45. M33, which
+narrows the merge's near test on one side, had survived since the band-limited
+code frame changed the correlation shapes, and ``fft_corr_near``, which places
+candidates exactly at the near distance on both sides and across the wrap, now
+kills it (``python3 dv/mutants/mutants.py run M33``). M51 is a hand-written
+row for the notch quadrants (CW notch, above). M45 (generator)
 is killed by ``cal_gen``, M44 (sequencer) by ``cal_seq``, and M43, which let a
 batch start without waiting for its channels to be idle, by ``cal_seq`` once
 its batched run made the releases slow.
