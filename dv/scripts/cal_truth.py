@@ -20,7 +20,6 @@ NUM_SLOTS = 14
 FIRST_SLOT = -7
 AMPLITUDE = 36
 MAX_DELAY_NS = 20.0
-FIT_DELAYS_NS = np.linspace(-25.0, 25.0, 11)
 RF_SPACING = (0.5625e6, 0.4375e6)
 # Quantizer step against the sigma of its input, as the testbench's ADC driver has it
 STEPS = {1: 1.0, 2: 1.0, 3: 0.5, 4: 0.28}
@@ -211,16 +210,23 @@ class Band:
         return signed32(self.words[i]) / 2.0 ** 32 * self.rate
 
 
+def sweep_delays(args):
+    low, high = args.sweep
+    count = int(round((high - low) / args.sweep_step)) + 1
+    return np.linspace(low, high, count)
+
+
 def solve(band, args, delays, draws):
     """Curves fitted as software would, then the solve over noise draws of the test's delays."""
     fit_rng = np.random.default_rng([args.seed, args.band, 1])
-    ratios = np.zeros((len(FIT_DELAYS_NS), NUM_SLOTS))
-    for row, delay in enumerate(FIT_DELAYS_NS):
+    fit_delays = sweep_delays(args)
+    ratios = np.zeros((len(fit_delays), NUM_SLOTS))
+    for row, delay in enumerate(fit_delays):
         clean = band.clean(np.full(NUM_SLOTS, delay))
         for _ in range(args.fit_draws):
             ratios[row] += band.ratios(band.sums(band.received(clean, fit_rng)))
     ratios /= args.fit_draws
-    targets = band.chips(FIT_DELAYS_NS)
+    targets = band.chips(fit_delays)
 
     c1 = np.zeros(NUM_SLOTS, dtype=np.int64)
     c3 = np.zeros(NUM_SLOTS, dtype=np.int64)
@@ -269,7 +275,7 @@ def meet_chance(mean, spread, limit=1.0, trials=20000):
 
 def table(args):
     """Per ADC width, signal, band and seed: worst mean residual and the noise of the solve."""
-    widths = [None, 1, 2, 3, 4]
+    widths = [None if width == 0 else width for width in args.widths]
     for signal in args.signals:
         for width in widths:
             bounds = []
@@ -335,10 +341,15 @@ def main():
     parser.add_argument("--linear", action="store_true",
                         help="leave the quantizer out, for comparison")
     parser.add_argument("--draws", type=int, default=16, help="noise draws of the test's delays")
-    parser.add_argument("--fit-draws", type=int, default=2, help="noise draws of each fit delay")
+    parser.add_argument("--fit-draws", type=int, default=4, help="noise draws of each fit delay")
+    parser.add_argument("--sweep", type=float, nargs=2, default=[0.0, MAX_DELAY_NS], metavar=("LOW", "HIGH"),
+                        help="common delays of the curve fit, ns; the front end's delay range by default")
+    parser.add_argument("--sweep-step", type=float, default=1.0, help="step of the fit sweep, ns")
     parser.add_argument("--table", action="store_true",
                         help="print the truth table over widths, signals, bands and seeds")
     parser.add_argument("--bands", type=int, nargs="+", default=[0, 1])
+    parser.add_argument("--widths", type=int, nargs="+", default=[0, 1, 2, 3, 4],
+                        help="ADC widths of the table, 0 for no quantizer")
     parser.add_argument("--signals", nargs="+", default=["release", "offset"],
                         choices=("release", "offset"))
     parser.add_argument("--seeds", type=int, nargs="+", default=[1, 2, 3])
@@ -347,6 +358,8 @@ def main():
 
     if args.window % 10 or not 10 <= args.window <= 160:
         parser.error("--window must be a multiple of 10 from 10 to 160")
+    if args.sweep_step <= 0 or args.sweep[1] <= args.sweep[0]:
+        parser.error("--sweep needs LOW below HIGH and a positive --sweep-step")
     if args.table:
         table(args)
         return
@@ -379,7 +392,9 @@ def main():
     with open(args.output, "w", encoding="ascii") as out:
         out.write(f"# cal_truth.py --seed {args.seed} --band {args.band} --rate {args.rate:g} "
                   f"--width {args.width} --cn0 {args.cn0:g} --half-spacing {band.half_spacing(args)} "
-                  f"--half-length {args.half_length} --count {args.count} --window {args.window}\n")
+                  f"--half-length {args.half_length} --count {args.count} --window {args.window} "
+                  f"--sweep {args.sweep[0]:g} {args.sweep[1]:g} --sweep-step {args.sweep_step:g} "
+                  f"--fit-draws {args.fit_draws}\n")
         out.write("# slot index delay_ns code_truth carrier_truth expected_residual_ns spread_ns "
                   "expected_carrier_residual taps; truths in 2^-16 chip and 2^-16 cycle, the "
                   "carrier residual in cycles\n")
