@@ -396,9 +396,10 @@ by itself is told from one that stops early.
 
 The truth script ``dv/scripts/cal_truth.py`` draws the delays from the seed,
 writes the filter taps, and fits c1 and c3 of every slot as software would.
-All 14 slots sweep a common delay from -25 to +25 ns through the same
+All 14 slots sweep a common delay over the front end's range of 0 to 20 ns
+at 1 ns steps, with four noise draws at each delay, through the same
 loopback, ADC and noise, and each slot gets the least-squares cubic through
-its own ratios, rounded to the register units. It then runs the test's own
+its own mean ratios, rounded to the register units. It then runs the test's own
 delays over 16 noise draws with those coefficients and writes the residual
 the test should see and its spread. It fits for the batch size and window of
 the test (``COUNT`` and ``WINDOW``, 14 and 20 unless given) and for the half
@@ -517,7 +518,9 @@ themselves at KEND, and ``cal_seq`` and ``cal_seq_small`` pass on both seeds
 with every start block, phase, Doppler and configuration word checked and the
 late-marker guard holding the generator off until the guard sample.
 ``make -j4 -f dv/scripts/cal_truth.mk cal_truth_table`` prints the truth
-table of the chapter, the release 1.0 signal beside the new one.
+table of the chapter, the release 1.0 signal beside the new one, and
+``cal_truth_variants`` the 2-bit variants of the curve fit, spacing, batches
+and delay filters.
 
 Acquisition
 -----------

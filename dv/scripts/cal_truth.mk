@@ -1,6 +1,6 @@
 # Truth table of the Bias calibration chapter: make -j4 -f dv/scripts/cal_truth.mk cal_truth_table
 # Each part runs one signal on one band over the ADC widths and seeds 1 to 3, and takes
-# about 25 minutes; the table is the parts one after the other.
+# about 20 minutes; the table is the parts one after the other.
 # The 2-bit variants of the chapter: make -j4 -f dv/scripts/cal_truth.mk cal_truth_variants
 
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
