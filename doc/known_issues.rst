@@ -46,42 +46,34 @@ Core clock margin of 150 ps                     Every endpoint should keep 150 p
                                                 worst at +134.3 ps, the cascade gain) and 4 of the small build
                                                 (all in the product of the calibration configuration) are
                                                 under 150 ps. Runs move by 100 ps and more on the same RTL
-Use case 3, calibration residual                Met at 3 and 4 bits and at 2 bits on the small build, missed
-                                                at 1 bit and at 2 bits on L1 of the large build, on seed 1 at
-                                                20 MS/s with the carrier-offset signal and windows of 20
-                                                epochs. The worst code residual of the 14 slots is 3.66 ns at
-                                                1 bit, 0.77 ns at 2 bits, 0.45 ns at 3 bits and 0.41 ns at 4
-                                                bits on the small build (``top_cal_width1_small``,
+Use case 3, calibration residual                Missed at 1 bit, met at 2, 3 and 4 bits in every run made, at
+                                                20 MS/s with the carrier-offset signal, windows of 20 epochs
+                                                and curves fitted over the front end's delays of 0 to 20 ns.
+                                                On seed 1 the worst code residual of the 14 slots is 2.61 ns
+                                                at 1 bit, 0.57 ns at 2 bits, 0.32 ns at 3 bits and 0.33 ns at
+                                                4 bits on the small build (``top_cal_width1_small``,
                                                 ``top_cal_run_small``, ``top_cal_width3_small``,
-                                                ``top_cal_width4_small``), and 2.53 / 2.04 ns, 1.14 / 0.79
-                                                ns, 0.63 / 0.80 ns and 0.54 / 0.35 ns on the large build (L1
-                                                / L2, the same tests with ``_large``). For band 0 on seed 1
-                                                the truth script expects a worst mean residual of 2.64, 0.56,
-                                                0.41 and 0.28 ns at 1 to 4 bits, and puts the worst that the
-                                                noise of one run gives alone at 0.96, 0.60, 0.42 and 0.32 ns.
-                                                At 1 bit the products of the ADC leave more than 1 ns by
-                                                themselves. At 2 bits the mean and the noise of one 20 ms run
-                                                reach 1 ns on some draws: L1 of the large build read 1.14 ns
-                                                on slot 13, where the truth expects -0.56 ns with a spread of
-                                                0.41 ns, and the same delays read 1.23 ns on the small build
-                                                before the generator was held to sample index 512, which
-                                                changed the noise draw. On the merged design seeds 2 and 3
-                                                read 0.96 / 1.13 ns (slot 5 of L2) and 0.89 / 0.91 ns at 2
-                                                bits on the large build, and seed 2 reads 0.84 ns at 2 bits
-                                                and 0.54 ns at 3 bits on the small build. On the earlier
-                                                design seeds 2 and 3 read 3.04 and 3.07 ns at 1 bit, 1.17 ns
-                                                at 2 bits (seed 3), 1.05 ns at 3 bits (seed 3) and 0.44 and
-                                                0.51 ns at 4 bits on the small build, and 0.63 / 0.46 and
-                                                0.50 / 0.36 ns at 3 bits and 0.27 / 0.40 and 0.42 / 0.42 ns at
-                                                4 bits on the large build. Four of the five misses at 20 MS/s
-                                                and 2 or 3 bits are on slot 13, the edge slot, whose mean
-                                                residual in the truth script is the largest of the band
-                                                (-0.42 to -0.73 ns), so one draw of about two standard
-                                                deviations takes it past 1 ns. The small build at 40 MS/s in
-                                                two batches of 10 epochs read 0.84 ns on seed 1 and, on the
-                                                earlier design, 1.15 ns on seed 2 (slot 2, where the truth
-                                                expects 0.59 ns with a spread of 0.55 ns). The tables match
-                                                the model bit for bit
+                                                ``top_cal_width4_small``), and 2.35 / 1.44 ns, 0.60 / 0.78 ns,
+                                                0.37 / 0.41 ns and 0.39 / 0.41 ns on the large build (L1 / L2,
+                                                the same tests with ``_large``). For band 0 on seed 1 the
+                                                truth script expects a worst mean residual of 2.58, 0.35, 0.26
+                                                and 0.12 ns at 1 to 4 bits, beside a noise bound (the worst
+                                                slot that the noise of one run gives alone) of 1.02, 0.59,
+                                                0.42 and 0.32 ns. At 2 bits seeds 2 and 3 read 0.76 and 0.79
+                                                ns on the small build and 0.44 / 0.85 and 0.54 / 0.65 ns on
+                                                the large build. The truth script still gives a chance of 0.08
+                                                on L1 and 0.06 on L2 that a 20 ms run at 2 bits misses 1 ns on
+                                                some slot, so another seed can fail. At 1 bit seeds 2 and 3
+                                                read 0.87 and 2.22 ns on the small build, and the truth's mean
+                                                alone exceeds 1 ns on one or two slots of four of its six
+                                                pairs of band and seed (up to 2.58 ns). The small
+                                                build at 40 MS/s in two batches of 10 epochs reads 1.39 ns on
+                                                seed 1 (slot 5, where the truth expects -0.29 ns with a spread
+                                                of 0.40 ns) and 1.22 ns on seed 2, beside noise bounds of 0.77
+                                                and 0.80 ns, and the same seed 1 run read 1.72 ns with the
+                                                earlier sweep of -25 to +25 ns, so ``top_cal_batch40_small``
+                                                fails with either sweep. The tables match the
+                                                model bit for bit
 ==============================================  ==============================================================
 
 Failing tests
@@ -105,11 +97,8 @@ Item                                            Reason
                                                 reads +0.90 dB, and the Pd of a whole-dB point at 60 trials
                                                 has a 95% interval of about +/-0.1, which moves the
                                                 interpolated point by up to about 0.3 dB
-``top_cal_run_large`` and ``_large_seed2``      Use case 3 at 2 bits (above)
 ``top_cal_width1_small``, ``_large``,           Use case 3 at 1 bit (above)
-``_small_seed2`` and ``_small_seed3``
-``top_cal_run_small_seed3``,                    Use case 3 at 2 and 3 bits on seed 3 (above)
-``top_cal_width3_small_seed3``
+and ``_small_seed3``
 ``top_cal_batch40_small_seed2``                 Use case 3 at 40 MS/s in batches on seed 2 (above)
 ==============================================  ==============================================================
 
@@ -119,6 +108,20 @@ Weaknesses
 ==============================================  ==============================================================
 Item                                            Reason
 ==============================================  ==============================================================
+Calibration curves outside the swept delays     The curves are fitted over the front end's delays of 0 to 20
+                                                ns (Bias calibration, Curves), and a slot whose delay lies
+                                                outside that range is solved on the cubic's extrapolation. At
+                                                2 bits a sweep of -25 to +25 ns gives a chance of only 0.73
+                                                (L1) and 0.82 (L2) that a 20 ms run meets 1 ns
+                                                (``cal_truth_variants``), so a front end with a wider spread
+                                                of delays would need an even term in the curve, which the loop
+                                                processor's solve does not have
+Spread of the calibration truth                 Over 24 calibration runs the testbench's residuals lie up to
+                                                3.7 of the truth script's spreads from its expected mean (slot
+                                                9 of ``top_cal_width1_small``), and 2.6 or more in 9 runs,
+                                                more often than 14 or 28 Gaussian slots a run would give. The
+                                                spread is taken from 16 noise draws, so the chances of 1 ns
+                                                that the Bias calibration chapter gives may be optimistic
 C/N0 at 30 dB-Hz                                Mean error -0.25 dB with 0.30 dB spread against the C/N0
                                                 left in the prompt over seeds 1 to 16 (worst -0.80 dB), so
                                                 about one seed in 150 would fall outside 1 dB. ``loop_cn0``

@@ -1364,50 +1364,45 @@ late-marker guard.
 
 The worst code residual of the 14 slots of a band, against the truth script's
 expectation for band 0 of the same seed (worst mean residual and the worst
-that noise alone gives), is given below. The rows of seed 1, of 2 bits on
-seeds 2 and 3 of the large build and of seed 2 at 2 and 3 bits on the small
-build were measured on the merged design. The other rows were measured before
-the generator was held to sample index 512, which moves
-S0 and so draws other noise for the same delays (1.23 ns instead of 0.77 ns at
-2 bits on seed 1 of the small build).
+that noise alone gives), is given below. Every row was measured with the
+curves fitted over the front end's delays of 0 to 20 ns (Bias calibration,
+Curves).
 
-======================  =============  =============  ===============  ==============  ===================================================================
+======================  =============  =============  ===============  ==============  ====================================================================
 Build and front end     L1 code (ns)   L2 code (ns)   Carrier (cycle)  Truth (ns)      Measured by
-======================  =============  =============  ===============  ==============  ===================================================================
-Small, 20 MS/s, 1 bit   3.66                          0.0030           2.64 / 0.96     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width1 BUILD=small WIDTH=1``
-Small, 20 MS/s, 2 bits  0.77                          0.0019           0.56 / 0.60     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=small``
-Small, 20 MS/s, 3 bits  0.45                          0.0010           0.41 / 0.42     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width3 BUILD=small WIDTH=3``
-Small, 20 MS/s, 4 bits  0.41                          0.0009           0.28 / 0.32     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=small WIDTH=4``
-Small, 1 bit, seed 2    3.04                          0.0029           2.15 / 0.85     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width1 BUILD=small WIDTH=1 SEED=2``
-Small, 1 bit, seed 3    3.07                          0.0031           2.02 / 0.99     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width1 BUILD=small WIDTH=1 SEED=3``
-Small, 2 bits, seed 2   0.84                          0.0015           0.47 / 0.61     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=small SEED=2``
-Small, 2 bits, seed 3   1.17                          0.0012           0.73 / 0.65     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=small SEED=3``
-Small, 4 bits, seed 2   0.44                          0.0009           0.22 / 0.31     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=small WIDTH=4 SEED=2``
-Small, 4 bits, seed 3   0.51                          0.0008           0.39 / 0.35     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=small WIDTH=4 SEED=3``
-Small, 3 bits, seed 2   0.54                          0.0008           0.33 / 0.44     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width3 BUILD=small WIDTH=3 SEED=2``
-Small, 3 bits, seed 3   1.05                          0.0009           0.42 / 0.46     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width3 BUILD=small WIDTH=3 SEED=3``
-Small, 40 MS/s, 2 bits  0.84                          0.0009           0.97 / 0.77     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_batch40 BUILD=small RATE=40e6 COUNT=7 WINDOW=10``
-Small, 40 MS/s, seed 2  1.15                          0.0009           0.61 / 0.79     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_batch40 BUILD=small RATE=40e6 COUNT=7 WINDOW=10 SEED=2``
-Large, 20 MS/s, 1 bit   2.53           2.04           0.0028 / 0.0022  2.64 / 0.96     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width1 BUILD=large WIDTH=1``
-Large, 20 MS/s, 2 bits  1.14           0.79           0.0015 / 0.0011  0.56 / 0.60     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=large``
-Large, 20 MS/s, 3 bits  0.63           0.80           0.0011 / 0.0008  0.41 / 0.42     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width3 BUILD=large WIDTH=3``
-Large, 20 MS/s, 4 bits  0.54           0.35           0.0010 / 0.0006  0.28 / 0.32     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=large WIDTH=4``
-Large, 2 bits, seed 2   0.96           1.13           0.0017 / 0.0018  0.47 / 0.61     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=large SEED=2``
-Large, 2 bits, seed 3   0.89           0.91           0.0012 / 0.0015  0.73 / 0.65     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=large SEED=3``
-Large, 3 bits, seed 2   0.63           0.46           0.0010 / 0.0008  0.33 / 0.44     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width3 BUILD=large WIDTH=3 SEED=2``
-Large, 3 bits, seed 3   0.50           0.36           0.0009 / 0.0011  0.42 / 0.46     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width3 BUILD=large WIDTH=3 SEED=3``
-Large, 4 bits, seed 2   0.27           0.40           0.0008 / 0.0007  0.22 / 0.31     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=large WIDTH=4 SEED=2``
-Large, 4 bits, seed 3   0.42           0.42           0.0008 / 0.0011  0.39 / 0.35     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=large WIDTH=4 SEED=3``
-======================  =============  =============  ===============  ==============  ===================================================================
+======================  =============  =============  ===============  ==============  ====================================================================
+Small, 20 MS/s, 1 bit   2.61                          0.0027           2.58 / 1.02     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width1 BUILD=small WIDTH=1``
+Small, 20 MS/s, 2 bits  0.57                          0.0015           0.35 / 0.59     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=small``
+Small, 20 MS/s, 3 bits  0.32                          0.0009           0.26 / 0.42     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width3 BUILD=small WIDTH=3``
+Small, 20 MS/s, 4 bits  0.33                          0.0007           0.12 / 0.32     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=small WIDTH=4``
+Small, 1 bit, seed 2    0.87                          0.0032           0.77 / 0.85     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width1 BUILD=small WIDTH=1 SEED=2``
+Small, 1 bit, seed 3    2.22                          0.0026           1.41 / 0.99     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width1 BUILD=small WIDTH=1 SEED=3``
+Small, 2 bits, seed 2   0.76                          0.0019           0.29 / 0.60     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=small SEED=2``
+Small, 2 bits, seed 3   0.79                          0.0013           0.44 / 0.65     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=small SEED=3``
+Small, 4 bits, seed 2   0.31                          0.0008           0.15 / 0.31     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=small WIDTH=4 SEED=2``
+Small, 4 bits, seed 3   0.41                          0.0008           0.10 / 0.35     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=small WIDTH=4 SEED=3``
+Small, 3 bits, seed 2   0.45                          0.0008           0.18 / 0.44     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width3 BUILD=small WIDTH=3 SEED=2``
+Small, 3 bits, seed 3   0.39                          0.0007           0.16 / 0.45     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width3 BUILD=small WIDTH=3 SEED=3``
+Small, 40 MS/s, 2 bits  1.39                          0.0006           0.56 / 0.77     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_batch40 BUILD=small RATE=40e6 COUNT=7 WINDOW=10``
+Small, 40 MS/s, seed 2  1.22                          0.0008           0.38 / 0.80     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_batch40 BUILD=small RATE=40e6 COUNT=7 WINDOW=10 SEED=2``
+Large, 20 MS/s, 1 bit   2.35           1.44           0.0030 / 0.0028  2.58 / 1.02     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width1 BUILD=large WIDTH=1``
+Large, 20 MS/s, 2 bits  0.60           0.78           0.0015 / 0.0014  0.35 / 0.59     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=large``
+Large, 20 MS/s, 3 bits  0.37           0.41           0.0010 / 0.0008  0.26 / 0.42     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width3 BUILD=large WIDTH=3``
+Large, 20 MS/s, 4 bits  0.39           0.41           0.0008 / 0.0006  0.12 / 0.32     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=large WIDTH=4``
+Large, 2 bits, seed 2   0.44           0.85           0.0016 / 0.0015  0.29 / 0.60     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=large SEED=2``
+Large, 2 bits, seed 3   0.54           0.65           0.0013 / 0.0015  0.44 / 0.65     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=large SEED=3``
+Large, 3 bits, seed 2   0.50           0.37           0.0007 / 0.0010  0.18 / 0.44     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width3 BUILD=large WIDTH=3 SEED=2``
+Large, 3 bits, seed 3   0.38           0.45           0.0010 / 0.0007  0.16 / 0.45     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width3 BUILD=large WIDTH=3 SEED=3``
+Large, 4 bits, seed 2   0.29           0.24           0.0006 / 0.0009  0.15 / 0.31     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=large WIDTH=4 SEED=2``
+Large, 4 bits, seed 3   0.29           0.31           0.0007 / 0.0008  0.10 / 0.35     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=large WIDTH=4 SEED=3``
+======================  =============  =============  ===============  ==============  ====================================================================
 
-Against release 1.0 (5.93, 3.45, 2.19 and 1.06 ns on the small build at 1 to 4
-bits) the code residual on seed 1 falls by a factor of 1.6 at 1 bit and of 2.6
-to 4.9 at 2 to 4 bits, and the carrier
-residual is within 0.0031 cycle at every width. 1 ns on every slot is met at 4
-bits on every run, at 3 bits on all but one, and at 40 MS/s in batches on seed
-1 but not on seed 2. At 1 bit the truth script's mean residual alone is above
-1 ns. At 2 bits its mean and the noise of one run together come near 1 ns, so
-the outcome depends on the draw: L1 of the large build read 1.14 ns on seed 1,
-L2 1.13 ns on seed 2 and the small build 1.17 ns on seed 3. Four of the five
-misses at 20 MS/s and 2 or 3 bits are on slot 13, the edge slot with the
-largest mean residual in the truth script (Known issues).
+Release 1.0 read 5.93, 3.45, 2.19 and 1.06 ns on seed 1 of the small build at
+1 to 4 bits. 1 ns on every slot is met at 2, 3 and 4 bits on every run at
+20 MS/s, and the carrier residual is within 0.0032 cycle at every width. At
+40 MS/s in two batches it is missed on both seeds, and seed 1 read 1.72 ns
+with the earlier sweep of -25 to +25 ns. At 1 bit the truth script's mean
+alone is above 1 ns on seeds 1 and 3 of the small build, and seed 2 passes
+with 0.87 ns. At 2 bits the truth script puts the chance that one run misses
+at 0.08 on L1 and 0.06 on L2, so the runs above do not prove every seed
+(Known issues).
