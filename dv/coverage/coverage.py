@@ -165,7 +165,6 @@ UNITS = [
     ("Host interface", "rtl/jsh_host_regs.sv"),
     ("Host interface", "rtl/jsh_axi_master.sv"),
     ("Acquisition front", "rtl/jsh_acq_*"),
-    ("CW notch", "rtl/jsh_notch*"),
     ("FFT correlator", "rtl/jsh_fft*"),
     ("Calibration", "rtl/jsh_cal_*"),
     ("Top and event chain", "rtl/jsh_top.sv"),
