@@ -10,6 +10,8 @@ class jsh_env;
   jsh_ref_model model;
   jsh_scoreboard scoreboard;
   jsh_coverage cov;
+  jsh_notch_coverage notch_cov;
+  bit notch_sampled = 0;
   jsh_axil_master bus;
   jsh_axi_mem mem;
   jsh_ring_reader ring;
@@ -45,6 +47,7 @@ class jsh_env;
     mem.b_delay_max = cfg.b_delay_max;
     ring = new(bus, mem);
     cov = new();
+    notch_cov = new();
     bus.cov = cov;
     mem.cov = cov;
     ring.cov = cov;
@@ -347,5 +350,14 @@ class jsh_env;
     $display("%s", scoreboard.loop_summary());
     $display("ring: %0d records, %0d words; register accesses: %0d; core cycles: %0d",
              ring.records, ring.words, bus.accesses, core_vif.cycles);
+    sample_notch();
   endtask
+
+  // Every band's cascade as far as the model ran it, once a run
+  function void sample_notch();
+    if (notch_sampled) return;
+    notch_sampled = 1;
+    foreach (model.bands[b]) notch_cov.sample_sections(model.bands[b].notch);
+    notch_cov.sample_commits(model.notch_results);
+  endfunction
 endclass

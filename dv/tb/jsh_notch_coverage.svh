@@ -42,6 +42,11 @@ class jsh_notch_coverage;
 
   // Everything the cascade of one band went through; results are the commit answers seen
   function void sample_cascade(jsh_notch_cascade cascade, int results[$]);
+    sample_sections(cascade);
+    sample_commits(results);
+  endfunction
+
+  function void sample_sections(jsh_notch_cascade cascade);
     foreach (cascade.sections[s]) begin
       for (int m = 0; m < 4; m++) begin
         if (cascade.sections[s].mode_samples[m] > 0) `JSH_SAMPLE(notch_mode, (s, m))
@@ -49,7 +54,6 @@ class jsh_notch_coverage;
       if (cascade.sections[s].rises > 0) `JSH_SAMPLE(notch_detect, (s, 1))
       if (cascade.sections[s].falls > 0) `JSH_SAMPLE(notch_detect, (s, 2))
     end
-    foreach (results[k]) `JSH_SAMPLE(notch_commit, (results[k], 0))
     if (cascade.commits_with_break > 0) `JSH_SAMPLE(notch_commit, (0, 1))
     if (cascade.commits_in_bypass > 0) `JSH_SAMPLE(notch_commit, (0, 2))
     if (cascade.notched_samples > 0) `JSH_SAMPLE(notch_stream, (1))
@@ -57,6 +61,10 @@ class jsh_notch_coverage;
     if (cascade.processed > cascade.notched_samples + cascade.bypassed_samples) begin
       `JSH_SAMPLE(notch_stream, (0))
     end
+  endfunction
+
+  function void sample_commits(int results[$]);
+    foreach (results[k]) `JSH_SAMPLE(notch_commit, (results[k], 0))
   endfunction
 
   function void report(string where);

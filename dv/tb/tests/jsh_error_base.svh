@@ -292,6 +292,7 @@ virtual class jsh_error_test extends jsh_test;
     jsh_check::expect_equal(value[0], 0, "record writer stopped");
     $display("ring: %0d records, %0d words; register accesses: %0d; core cycles: %0d",
              env.ring.records, env.ring.words, env.bus.accesses, env.core_vif.cycles);
+    env.sample_notch();
   endtask
 
   // Reset values of the registers, per the interface specification

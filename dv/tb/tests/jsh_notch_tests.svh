@@ -101,9 +101,8 @@ class jsh_notch_host;
   endtask
 
   function void sample_coverage(string name);
-    jsh_notch_coverage cov = new();
-    cov.sample_cascade(env.model.bands[band].notch, env.model.notch_results);
-    cov.report(name);
+    env.sample_notch();
+    env.notch_cov.report(name);
   endfunction
 endclass
 
