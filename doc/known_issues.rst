@@ -273,8 +273,10 @@ Covergroup bins not hit                         The bins in ``dv/coverage/unhit.
 Covergroup bin list from part of the tests      ``dv/coverage/unhit.txt`` was drawn up from 32 of the 157
                                                 top-level tests of the list and the reasons of the
                                                 Verification plan, because the whole list did not fit the
-                                                session. The first full ``make test`` and ``make
-                                                coverage`` name any bin that is listed there but hit
+                                                session. The samples of the 82 top-level tests that passed
+                                                in an interrupted ``make test`` hit the bins of six of its
+                                                entries, which were taken out. A full ``make test`` and
+                                                ``make coverage`` name any bin that is listed there but hit
                                                 (a note) or missing there and not hit (a failure)
 Tone search check under Verilator               The coverage run of the acquisition front's tone search
                                                 skips the sample check of ``acq_check.py``, because
@@ -335,10 +337,13 @@ Notch figures on the RTL                        The C/N0 loss and the suppressio
                                                 which the unit tests show bit-exact with the RTL. The tap
                                                 shows the suppression after the requantization only, 30.3 dB
                                                 at 2 bits with a 20 dB tone (``notch_figures``)
-Notch coverage of lines and branches            ``make coverage`` counts the notch files in the sample input
-                                                unit, but runs only the sample input testbench and the
-                                                top-level runs on them, not the notch testbench. Its cases
-                                                were measured by hand under Verilator (verification plan)
+Notch cases outside the coverage runs           ``make coverage`` runs eight cases of the notch testbench
+                                                under Verilator and counts the notch files in the sample
+                                                input unit. ``passthrough``, ``double_rise``,
+                                                ``convergence`` and ``figures`` run in the simulator only.
+                                                The last two did not pass in the Verilator build when they
+                                                were tried, and the first two were not tried there since
+                                                the tone pairs were added
 ``top_cal_batch40_small`` on seed 1             The test fails with a band 0 code residual of 1.718 ns on slot
                                                 5 (limit 1 ns), on the RTL of the main line before the last
                                                 timing round and with that round's changes alike. It is still

@@ -1082,9 +1082,8 @@ it in any instance of its module. The report gives lines and branches per
 unit and in total, prints the hits of every covergroup bin, and leaves the
 lines and branches not hit in ``uncovered.txt`` in its work folder. The
 target is 90% of the lines and 90% of the branches in every unit of the
-shipped RTL. A unit counts once a file of it exists, so the CW notch
-(``rtl/jsh_notch*.sv``) joins the report as its own unit when it lands, and
-its files join the sample input's build.
+shipped RTL. The CW notch files (``rtl/jsh_notch*.sv``) are built with the
+sample input and counted in its unit.
 
 The target fails when Verilator is missing, a build fails, a run fails or
 prints no PASS line, a coverage file has a line it cannot read, a file of
@@ -1119,6 +1118,14 @@ Run                             Testbench and arguments
 ``axi_master``
 ``sample_in_overrun``,          Sample input, ``overrun`` and ``regs``
 ``sample_in_regs``
+``notch_fixed``,                CW notch testbench against its model, one case a run
+``notch_adapt``,
+``notch_automatic``,
+``notch_saturation``,
+``notch_commit``,
+``notch_bypass``,
+``notch_break``,
+``notch_core_reset``
 ``acq_front_capture``,          Acquisition front, ``capture``, ``aborts``, ``refusals``,
 ``acq_front_aborts``,           ``resets`` and ``search_errors``, and the tone search
 ``acq_front_refusals``,         ``search_16_late`` with its stimulus script run first
@@ -1138,36 +1145,46 @@ case items of the generated constant tables (their ``default`` arms
 included), whose words a run reads as the signal decides. The logic around
 each table stays measured, and so does every other ``default`` arm.
 
-The figures below come from ``coverage.py`` with its whole run list on two
-jobs (``--jobs 2 --reuse --partial``), on a machine that other jobs kept at a
-load of 20 to 38 on 8 cores. It took 29 minutes of wall time. The small
-top-level build was kept from a first pass, where it took 9 minutes, and was
-compiled before the FIFO lemmas of the event merge proof were added, which
-moved no line of logic. The large top-level build took 8 minutes, the small
-build's ``random`` run 933 s beside the unit builds and 319 s alone, and the
-tone search 70 s. The covergroup part of the report read the samples of the
-32 top-level tests of Cover points (below), so ``--partial`` let it pass
-without the rest of the list.
+The figures below come from the script of ``make coverage`` with its whole
+run list on three jobs (``coverage.py --jobs 3 --reuse --partial``), on a
+machine shared with other jobs.
+The two top-level builds were kept from a first pass of the two top-level
+runs, where they took 7 and 8 minutes and the ``random`` run took 321 s, and
+the calibration and loop builds from a pass of ``cal_seq``, ``cal_gen`` and
+``loop_cal``, all on the same sources. The rest took 13 minutes of wall time,
+with the ``random`` run at 536 s beside the unit builds. The covergroup part
+of the report read the samples of the 82 top-level tests that passed in an
+interrupted ``make test``, so ``--partial`` let it pass without the rest of
+the list. It still fails on the 60 bins that only the tests not run would hit.
 
 =======================  ===================  ===================
 Unit                     Lines                Branches
 =======================  ===================  ===================
 Common library           150 of 151, 99.3%    62 of 62, 100%
-Sample input             293 of 298, 98.3%    98 of 100, 98.0%
-Lane scheduler           941 of 979, 96.1%    214 of 236, 90.7%
+Sample input             662 of 668, 99.1%    230 of 236, 97.5%
+Lane scheduler           942 of 980, 96.1%    215 of 238, 90.3%
 Correlator lane          319 of 319, 100%     114 of 114, 100%
-Slot NCO bank            248 of 257, 96.5%    91 of 100, 91.0%
-Loop processor           895 of 921, 97.2%    294 of 312, 94.2%
+Slot NCO bank            250 of 259, 96.5%    93 of 102, 91.2%
+Loop processor           907 of 932, 97.3%    311 of 324, 96.0%
 Meander and time mark    398 of 431, 92.3%    172 of 186, 92.5%
-Measurement              477 of 497, 96.0%    140 of 150, 93.3%
-Host interface           223 of 223, 100%     82 of 82, 100%
-Acquisition front        863 of 878, 98.3%    230 of 234, 98.3%
-FFT correlator           626 of 640, 97.8%    177 of 184, 96.2%
-Calibration              695 of 728, 95.5%    176 of 182, 96.7%
-Top and event chain      48 of 48, 100%       18 of 18, 100%
-Total                    6,176 of 6,370,      1,868 of 1,960,
-                         97.0%                95.3%
+Measurement              501 of 521, 96.2%    144 of 154, 93.5%
+Host interface           222 of 222, 100%     82 of 82, 100%
+Acquisition front        878 of 893, 98.3%    232 of 236, 98.3%
+FFT correlator           661 of 677, 97.6%    192 of 200, 96.0%
+Calibration              849 of 884, 96.0%    230 of 236, 97.5%
+Top and event chain      50 of 50, 100%       18 of 18, 100%
+Total                    6,789 of 6,987,      2,095 of 2,188,
+                         97.2%                95.7%
 =======================  ===================  ===================
+
+The sample input counts the notch files since they joined its build. An
+earlier partial run on the same test logs put calibration at 86.5% of its
+branches, with much of ``jsh_cal_config`` unhit. That run read
+``jsh_cal_config.sv`` while the file was being pipelined, so its coverage
+data and the source it was matched against came from different versions. On
+the pipelined RTL ``coverage.py cal_seq cal_gen loop_cal`` alone gives the
+calibration figures above, with every line and branch of ``jsh_cal_config``
+hit, so no calibration run was added.
 
 Every unit reaches 90%. The acquisition front read 82.8% and 77.8% before,
 because its runs only captured, aborted and refused, and the search path
@@ -1228,6 +1245,18 @@ created in the environment next to ``jsh_coverage``, and it is sampled through
 while any bin is neither hit, nor excluded as impossible, nor listed as a
 known issue. A ``sample()`` call in ``dv/tb`` outside the macro fails the
 target too, since its samples would never be counted.
+
+The CW notch covergroups (``dv/tb/jsh_notch_coverage.svh``) follow the same
+rule. The environment creates them with ``jsh_coverage`` in every top-level
+test, and at the end of the run it samples the cascade of every band as far as
+the model ran it, together with the model's judgement of every notch commit.
+A notch test samples at the end of its scenario, before its closing checks, and
+the closing checks then sample nothing more. Verilator lists the bins of a
+covergroup only once the covergroup is created, so while the notch tests alone
+created it the two top-level Verilator runs lacked all 31 notch bins and the
+comparison with the script failed. A tracking test without a notch now logs
+both sections in mode off and the stream passed through, and a test that reads
+no samples (``reg_back_to_back``) logs nothing of the notch.
 
 Bins that no test can hit stand in ``dv/coverage/exclusions.txt`` with the
 reason, and bins that a test could hit but none of the list does stand in
@@ -1355,8 +1384,8 @@ among the 32 (most of them configuration bins of the other ``constrained``
 seeds, then the large build's reset and time-base tests and the other
 calibration tests), 29 need a directed test that the list lacks, and 12 need
 more than the 20 ms of signal of a top-level test. ``make test`` followed by ``make coverage`` counts the whole list.
-On the small build's ``random`` run of ``make coverage`` the script's count
-of all 297 bins equalled Verilator's.
+On both top-level runs of ``make coverage`` the script's count of all 328
+bins, the 31 notch bins included, equalled Verilator's.
 
 Sampling through the log costs no wall time that could be measured. Each
 test was run before and after the change side by side on a machine with a
