@@ -955,33 +955,33 @@ Where neither closed, the property is checked by bounded model checking
 (``abc bmc3``) to the depth in the table, which means no counterexample exists
 within that many clock steps from reset, and nothing is claimed beyond it.
 
-=================  ======================================  ============================  ==========================
-Harness            Property                                Size                          Method and depth
-=================  ======================================  ============================  ==========================
-``sched_ring``     Blocks of a run dispatched once, in     2 channels, 2 lanes, 1 band   BMC, 25 steps
-                   order and complete in the ring, one
-                   lane per channel, a stop carries the
-                   first block not run
-``sched_ring``     A start only on an idle channel,        as above                      PDR, unbounded
-                   channel numbers inside the build
-``async_fifo``     Every word read is the next one         4 entries of 5 bits, two      BMC, 48 steps of the
-                   written since the last flush (nothing   free clocks, a reset of       global clock
-                   lost, repeated or reordered)            either side at any time
-``async_fifo``     as above                                as above                      k-induction, unbounded
-                                                                                         (depth 8)
-``event_merge``    Each source's events leave in the       Scheduler and one lane, 4     k-induction, unbounded
-                   order they were taken, and every        entries                       (depth 12)
-                   accepted event is in the FIFO until it
-                   leaves
-``cal_port_owner`` At most one owner, the owner keeps the  3 requesters                  PDR, unbounded
-                   port until its answer
-``acq_pingpong``   No block of the half being filled is    Small build, the front's      BMC, 120 steps
-                   streamed, and no RAM half is written    slot control and baseband
-                   and read in one cycle                   RAM
-``acq_pingpong``   as above, and every block streams       as above, with 16-sample      PDR, unbounded
-                   ``FFT_N`` samples with the last one     blocks
-                   flagged
-=================  ======================================  ============================  ==========================
+==================  ======================================  ============================  ==========================
+Harness             Property                                Size                          Method and depth
+==================  ======================================  ============================  ==========================
+``sched_ring``      Blocks of a run dispatched once, in     2 channels, 2 lanes, 1 band   BMC, 25 steps
+                    order and complete in the ring, one
+                    lane per channel, a stop carries the
+                    first block not run
+``sched_ring``      A start only on an idle channel,        as above                      PDR, unbounded
+                    channel numbers inside the build
+``async_fifo``      Every word read is the next one         4 entries of 5 bits, two      BMC, 48 steps of the
+                    written since the last flush (nothing   free clocks, a reset of       global clock
+                    lost, repeated or reordered)            either side at any time
+``async_fifo``      as above                                as above                      k-induction, unbounded
+                                                                                          (depth 8)
+``event_merge``     Each source's events leave in the       Scheduler and one lane, 4     k-induction, unbounded
+                    order they were taken, and every        entries                       (depth 12)
+                    accepted event is in the FIFO until it
+                    leaves
+``cal_port_owner``  At most one owner, the owner keeps the  3 requesters                  PDR, unbounded
+                    port until its answer
+``acq_pingpong``    No block of the half being filled is    Small build, the front's      BMC, 120 steps
+                    streamed, and no RAM half is written    slot control and baseband
+                    and read in one cycle                   RAM
+``acq_pingpong``    as above, and every block streams       as above, with 16-sample      PDR, unbounded
+                    ``FFT_N`` samples with the last one     blocks
+                    flagged
+==================  ======================================  ============================  ==========================
 
 The async FIFO harness runs both clocks as free inputs (``multiclock on``),
 so every ratio and phase of the two clocks is covered, and each side's reset
