@@ -793,7 +793,10 @@ nine runs Verilator counted 154 of 154 lines and 58 of 60 branches of
 coverage script. Of the cases with tone pairs, ``fixed``, ``adapt`` and
 ``automatic`` pass in the Verilator build (``python3 dv/coverage/coverage.py
 notch_fixed notch_adapt notch_automatic``) and leave no line of ``jsh_notch``
-unhit. The other cases were not run again in Verilator.
+unhit. ``make coverage`` runs eight notch cases in the Verilator build
+(``fixed``, ``adapt``, ``automatic``, ``saturation``, ``commit``, ``bypass``,
+``break`` and ``core_reset``), and ``passthrough``, ``double_rise``,
+``convergence`` and ``figures`` run only in the simulator.
 
 The top-level tests (``jsh_notch_tests.svh``) put CW tones into band 0 and
 track six satellites through its cascade, with every record and dump against
