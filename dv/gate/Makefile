@@ -1,6 +1,7 @@
 # Gate-level tests of a synthesized netlist, outside CI since each needs a
 # synthesis run first: make synth-small, then make -C dv/gate reset_x track
-# BUILD=small (the same for large)
+# BUILD=small (the same for large). The calibration tests that hold the input
+# FIFO (cal_late_marker, cal_late_marker_next) are not run at gate level.
 
 ROOT := $(abspath ../..)
 BUILD_DIR ?= $(ROOT)/build
@@ -19,8 +20,12 @@ CELLS = $(sort $(wildcard $(CELL_DIR)/asap7sc7p5t_*_RVT_*.v)) $(CELL_DIR)/empty.
 
 DEFINES_small := +define+JSH_SMALL
 DEFINES_large :=
+
+# The testbench leaves out its force on the input FIFO, a name inside the RTL
+GATE_DEFINES := +define+JSH_GATE
+
 PACKAGES = $(shell grep '_pkg\.sv' $(ROOT)/rtl/jsh_$(BUILD).f)
-GATE_SRC = $(DEFINES_$(BUILD)) $(PACKAGES) $(CELLS) -f rtl/sim_macros.f $(NETLIST)
+GATE_SRC = $(DEFINES_$(BUILD)) $(GATE_DEFINES) $(PACKAGES) $(CELLS) -f rtl/sim_macros.f $(NETLIST)
 
 .PHONY: all reset_x track netlist
 

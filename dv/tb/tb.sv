@@ -38,10 +38,16 @@ module tb;
     assign adc[b].dac_q = dac_q[b];
     initial adc_handles[b] = adc[b];
 
+`ifndef JSH_GATE
+    // The flat netlist has no such name, so a test that holds the FIFO stops
+    // at gate level rather than run without the hold
     always @(adc[b].hold_fifo) begin
       if (adc[b].hold_fifo) force dut.g_band[b].u_sample_in.fifo_rd_ready = 1'b0;
       else release dut.g_band[b].u_sample_in.fifo_rd_ready;
     end
+`else
+    always @(posedge adc[b].hold_fifo) $fatal(1, "the input FIFO hold needs the RTL, not a netlist");
+`endif
   end
 
   jsh_top dut (
