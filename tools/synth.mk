@@ -95,6 +95,9 @@ synth-equiv: synth-libraries
 EQUIV_CLOCKS_large := 'i_clk', 'i_adc_clk[0]', 'i_adc_clk[1]'
 EQUIV_CLOCKS_small := 'i_clk', 'i_adc_clk[0]'
 
+# Wall-clock budget of the proof, after which eqcheck stops without an answer
+EQUIV_BUDGET_S ?= 1800
+
 .PHONY: $(addprefix synth-equiv-,$(BUILDS))
 
 $(addprefix synth-equiv-,$(BUILDS)): synth-equiv-%: synth-libraries
@@ -121,7 +124,7 @@ $(addprefix synth-equiv-,$(BUILDS)): synth-equiv-%: synth-libraries
 	  echo "control_rule: off"; \
 	  echo "hints: ['work/stages']"; \
 	  echo "threads: $(SYNTH_THREADS)"; \
-	  echo "budget_wall_s: 1800"; \
+	  echo "budget_wall_s: $(EQUIV_BUDGET_S)"; \
 	} > $(SYNTH_DIR)/equiv/$*/job.yaml
 	cd $(SYNTH_DIR)/equiv/$* && eqcheck --config job.yaml > eqcheck.log 2>&1; \
 	status=$$?; grep -h 'Verdict' eqcheck.log || echo "synth-equiv-$*: eqcheck gave no verdict"; exit $$status
