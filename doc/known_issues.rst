@@ -316,16 +316,18 @@ Macro LEFs changed for layout                   The flow reads copies of the pla
                                                 and 722 in two runs of ``jsh_event_merge``). The macros are
                                                 fakes without GDS, so no layout check beyond the router's sees
                                                 them
-Gate-level tracking test                        ``make -C dv/gate track`` stops while compiling, because the
-                                                top-level testbench forces ``fifo_rd_ready`` inside
-                                                ``g_band[b].u_sample_in`` to hold the input FIFO for two
-                                                calibration tests, and the flat netlist has no such name. With
-                                                that force left out of a copy of the testbench, the same target
-                                                passed on the small netlist of the final RTL (11 records, 0
-                                                mismatches, 1,031,806 core cycles as in the RTL run, 3,247 s).
-                                                On the large netlist, which has 64% more cells, the run had
-                                                not finished after 74 minutes on a machine loaded by other
-                                                jobs when the time of the session ran out, and it was stopped
+Gate-level tracking test                        ``make -C dv/gate track`` builds on a netlist again, because
+                                                the gate-level build leaves out the testbench's force that
+                                                holds the input FIFO. The two calibration tests that use the
+                                                hold (``cal_late_marker`` and ``cal_late_marker_next``) are
+                                                therefore not run at gate level. The tracking test has not yet
+                                                run to its end with this build on a netlist of the final RTL.
+                                                Before the guard, on a copy of the testbench without the
+                                                force, it passed on the small netlist of commit 251f44d (11
+                                                records, 0 mismatches, 1,031,806 core cycles as in the RTL
+                                                run, 3,247 s), and on the large netlist, which has 64% more
+                                                cells, it was stopped unfinished after 74 minutes on a loaded
+                                                machine
 Equivalence of the final netlists               ``make synth-equiv-small`` on the final RTL of the notch round
                                                 gave no answer within its budget of 1,800 s on a loaded
                                                 machine, so the small netlist is not proved equal to the RTL.

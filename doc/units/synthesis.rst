@@ -1143,19 +1143,29 @@ record compared with the model) on the netlist.
    * - ``track BUILD=large``, testbench copy without the FIFO hold
      - large, final RTL of the notch round
      - not finished, stopped after 74 minutes on a loaded machine
+   * - ``reset_x BUILD=small``
+     - small, RTL of commit b318a05 with the testbench's gate-level guard
+     - pass, 20 data bits unknown at first, 4 s (``make synth-small
+       SYNTH_THREADS=2`` 111 s, same cells and slack as in the Results)
+   * - ``track BUILD=small``
+     - the same netlist
+     - compiles and starts ``one_channel``, stopped after 90 s as a check of
+       the build only
 
 In every ``reset_x`` run all 11 control outputs were known from the first
 cycle of the reset on. The netlists of the final RTL are those of ``make
 synth-small`` and ``make synth-large`` in the Results above, which miss the
 clock, and the tests run them at zero delay, so the miss does not show here.
 
-``make -C dv/gate track`` no longer compiles on a netlist. The top-level
-testbench now forces ``dut.g_band[b].u_sample_in.fifo_rd_ready`` low to hold
-the input FIFO for two calibration tests, and the flat netlist has no such
-name. To run the tracking test all the same, the four lines of that force
-were left out of a copy of the tree taken outside the repository, and the
-same target was run there on the same netlists. ``one_channel`` does not use
-the hold.
+The top-level testbench holds the input FIFO for two calibration tests
+(``cal_late_marker`` and ``cal_late_marker_next``) by forcing
+``fifo_rd_ready`` inside ``g_band[b].u_sample_in``, and the flat netlist has
+no such name. The gate-level makefile therefore defines ``JSH_GATE``, which
+leaves that force out of the testbench, so those two tests are not run at
+gate level. A test that raises the hold in such a build stops with an error
+instead of running without it. The runs above marked as a testbench copy were
+made before this guard, on a copy of the tree outside the repository with the
+force taken out by hand.
 
 Equivalence
 -----------
