@@ -1151,11 +1151,23 @@ record compared with the model) on the netlist.
      - the same netlist
      - compiles and starts ``one_channel``, stopped after 90 s as a check of
        the build only
+   * - ``reset_x BUILD=small``
+     - small, final RTL (commit 70a5bdb)
+     - pass, 20 data bits unknown at first, 5 s
+   * - ``reset_x BUILD=large``
+     - large, final RTL
+     - pass, 40 data bits unknown at first, 7 s
 
 In every ``reset_x`` run all 11 control outputs were known from the first
-cycle of the reset on. The netlists of the final RTL are those of ``make
-synth-small`` and ``make synth-large`` in the Results above, which miss the
-clock, and the tests run them at zero delay, so the miss does not show here.
+cycle of the reset on. The test samples on the falling clock edge, so on the
+final RTL, where these outputs come from registers cleared by the synchronous
+reset, the first rising edge has already cleared them. The netlists of the
+notch round are those of ``make synth-small`` and ``make synth-large`` in the
+Results above, which miss the clock. Those of the final RTL come from the
+same targets run for these tests (``SYNTH_THREADS=2``), which passed with a
+worst path slack of +30.0 ps (small) and +113.9 ps (large) and +33 ps and
++3 ps by the layout estimate. The tests run every netlist at zero delay, so
+timing does not show here.
 
 The top-level testbench holds the input FIFO for two calibration tests
 (``cal_late_marker`` and ``cal_late_marker_next``) by forcing
