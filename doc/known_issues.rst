@@ -328,11 +328,13 @@ Gate-level tracking test                        ``make -C dv/gate track`` builds
                                                 run, 3,247 s), and on the large netlist, which has 64% more
                                                 cells, it was stopped unfinished after 74 minutes on a loaded
                                                 machine
-Equivalence of the final netlists               ``make synth-equiv-small`` on the final RTL of the notch round
-                                                gave no answer within its budget of 1,800 s on a loaded
-                                                machine, so the small netlist is not proved equal to the RTL.
-                                                ``make synth-equiv-large`` proved the large netlist equal in
-                                                2,833 s. The small check was not repeated with a longer budget
+Equivalence of the final netlists               ``make synth-equiv-small EQUIV_BUDGET_S=7200`` proved the
+                                                small netlist of the final RTL (commit 70a5bdb) equal to the
+                                                RTL in 2,338 s, synthesis included. ``make synth-equiv-large``
+                                                has not yet given an answer on the final RTL. It proved the
+                                                large netlist of commit 251f44d equal in 2,833 s. Both checks
+                                                let an x of the RTL stand for any value and do not check
+                                                glitches or clock crossings (Synthesis, Equivalence)
 Notch flag of a late record                     The measurement unit keeps the notch flag of the last four
                                                 TICs of a band, by the low bits of the TIC number, so a
                                                 measurement record formed four TIC periods or more after its

@@ -1194,6 +1194,11 @@ single unit:
 * Glitches and clock crossings are not checked, because the design has more
   than one clock.
 
+The proof stops without an answer after ``EQUIV_BUDGET_S`` seconds of wall
+time (1,800 by default), and the target then fails. A whole build of the
+final RTL can need more than that on a loaded machine, so the runs of the
+final RTL below set a longer budget on the command line.
+
 ``make synth-equiv`` does the same for one unit alone (``EQUIV_UNIT`` and
 ``EQUIV_SOURCES``, ``jsh_tic_gen`` by default) against ``syn/unit.sdc``,
 without either exception. The check was shown to fail on a copy of the
@@ -1252,11 +1257,23 @@ without either exception. The check was shown to fail on a copy of the
      - large build, 541,283 cells, final RTL of the notch round
      - equal
      - 2,833 on a loaded machine
+   * - ``make synth-equiv-small SYNTH_THREADS=2 EQUIV_BUDGET_S=7200``
+     - small build, 332,574 cells, final RTL (commit 70a5bdb)
+     - equal
+     - 2,338 on a loaded machine
 
-The synthesis inside both runs on the final RTL gave the same cells and
-slacks as ``make synth``. The small check ran at a lower priority for about
-20 of its 30 minutes, to leave the machine to the gate-level tracking test, and the references of both builds have a constant x (``x
-Const``).
+The synthesis inside both runs on the final RTL of the notch round gave the
+same cells and slacks as ``make synth``. The small check ran at a lower
+priority for about 20 of its 30 minutes, to leave the machine to the
+gate-level tracking test, and the references of both builds have a constant
+x (``x Const``).
+
+On the final RTL the small check gave its answer after 2,112 s of proof,
+within the budget of 7,200 s, using 2,794 s of processor time on two threads
+and up to 10.9 GB of memory. Its synthesis took 224 s and wrote the same
+netlist, byte for byte, as the ``make synth-small`` run of the gate-level
+tests, so the netlist simulated there is the one proved here. The
+reference again has a constant x.
 
 The times include synthesis. The first two whole-build runs were made before
 the acquisition front, the FFT correlator and the calibration units were
