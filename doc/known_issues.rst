@@ -307,21 +307,23 @@ Macro LEFs changed for layout                   The flow reads copies of the pla
                                                 and 722 in two runs of ``jsh_event_merge``). The macros are
                                                 fakes without GDS, so no layout check beyond the router's sees
                                                 them
-Gate-level tracking test                        ``make -C dv/gate track`` stops while compiling, because the
-                                                top-level testbench forces ``fifo_rd_ready`` inside
-                                                ``g_band[b].u_sample_in`` to hold the input FIFO for two
-                                                calibration tests, and the flat netlist has no such name. With
-                                                that force left out of a copy of the testbench, the same target
-                                                passed on the small netlist of the final RTL (11 records, 0
-                                                mismatches, 1,031,806 core cycles as in the RTL run, 3,247 s).
-                                                On the large netlist, which has 64% more cells, the run had
-                                                not finished after 74 minutes on a machine loaded by other
-                                                jobs when the time of the session ran out, and it was stopped
-Equivalence of the final netlists               ``make synth-equiv-small`` on the final RTL of the notch round
-                                                gave no answer within its budget of 1,800 s on a loaded
-                                                machine, so the small netlist is not proved equal to the RTL.
-                                                ``make synth-equiv-large`` proved the large netlist equal in
-                                                2,833 s. The small check was not repeated with a longer budget
+Gate-level tracking test                        ``make -C dv/gate track`` builds on a netlist again, because
+                                                the gate-level build leaves out the testbench's force that
+                                                holds the input FIFO. The two calibration tests that use the
+                                                hold (``cal_late_marker`` and ``cal_late_marker_next``) are
+                                                therefore not run at gate level. On the small netlist of the
+                                                final RTL (commit 70a5bdb) the test passed with 11 records, 0
+                                                mismatches and 1,031,806 core cycles as in the RTL run, in
+                                                3,294 s. The run on the large netlist, which has 64% more
+                                                cells, has not yet finished. Before the guard it was stopped
+                                                unfinished after 74 minutes on a loaded machine
+Equivalence of the final netlists               ``make synth-equiv-small EQUIV_BUDGET_S=7200`` proved the
+                                                small netlist of the final RTL (commit 70a5bdb) equal to the
+                                                RTL in 2,338 s, synthesis included. ``make synth-equiv-large``
+                                                has not yet given an answer on the final RTL. It proved the
+                                                large netlist of commit 251f44d equal in 2,833 s. Both checks
+                                                let an x of the RTL stand for any value and do not check
+                                                glitches or clock crossings (Synthesis, Equivalence)
 Notch flag of a late record                     The measurement unit keeps the notch flag of the last four
                                                 TICs of a band, by the low bits of the TIC number, so a
                                                 measurement record formed four TIC periods or more after its

@@ -1201,19 +1201,45 @@ record compared with the model) on the netlist.
    * - ``track BUILD=large``, testbench copy without the FIFO hold
      - large, final RTL of the notch round
      - not finished, stopped after 74 minutes on a loaded machine
+   * - ``reset_x BUILD=small``
+     - small, RTL of commit b318a05 with the testbench's gate-level guard
+     - pass, 20 data bits unknown at first, 4 s (``make synth-small
+       SYNTH_THREADS=2`` 111 s, same cells and slack as in the Results)
+   * - ``track BUILD=small``
+     - the same netlist
+     - compiles and starts ``one_channel``, stopped after 90 s as a check of
+       the build only
+   * - ``reset_x BUILD=small``
+     - small, final RTL (commit 70a5bdb)
+     - pass, 20 data bits unknown at first, 5 s
+   * - ``reset_x BUILD=large``
+     - large, final RTL
+     - pass, 40 data bits unknown at first, 7 s
+   * - ``track BUILD=small``
+     - small, final RTL
+     - pass, 11 records, 0 mismatches, 1,031,806 core cycles as in the RTL
+       run, 3,294 s on a loaded machine
 
 In every ``reset_x`` run all 11 control outputs were known from the first
-cycle of the reset on. The netlists of the final RTL are those of ``make
-synth-small`` and ``make synth-large`` in the Results above, which miss the
-clock, and the tests run them at zero delay, so the miss does not show here.
+cycle of the reset on. The test samples on the falling clock edge, so on the
+final RTL, where these outputs come from registers cleared by the synchronous
+reset, the first rising edge has already cleared them. The netlists of the
+notch round are those of ``make synth-small`` and ``make synth-large`` in the
+Results above, which miss the clock. Those of the final RTL come from the
+same targets run for these tests (``SYNTH_THREADS=2``), which passed with a
+worst path slack of +30.0 ps (small) and +113.9 ps (large) and +33 ps and
++3 ps by the layout estimate. The tests run every netlist at zero delay, so
+timing does not show here.
 
-``make -C dv/gate track`` no longer compiles on a netlist. The top-level
-testbench now forces ``dut.g_band[b].u_sample_in.fifo_rd_ready`` low to hold
-the input FIFO for two calibration tests, and the flat netlist has no such
-name. To run the tracking test all the same, the four lines of that force
-were left out of a copy of the tree taken outside the repository, and the
-same target was run there on the same netlists. ``one_channel`` does not use
-the hold.
+The top-level testbench holds the input FIFO for two calibration tests
+(``cal_late_marker`` and ``cal_late_marker_next``) by forcing
+``fifo_rd_ready`` inside ``g_band[b].u_sample_in``, and the flat netlist has
+no such name. The gate-level makefile therefore defines ``JSH_GATE``, which
+leaves that force out of the testbench, so those two tests are not run at
+gate level. A test that raises the hold in such a build stops with an error
+instead of running without it. The runs above marked as a testbench copy were
+made before this guard, on a copy of the tree outside the repository with the
+force taken out by hand.
 
 Equivalence
 -----------
@@ -1229,6 +1255,11 @@ single unit:
   their end. The elaboration check now reports no such read.
 * Glitches and clock crossings are not checked, because the design has more
   than one clock.
+
+The proof stops without an answer after ``EQUIV_BUDGET_S`` seconds of wall
+time (1,800 by default), and the target then fails. A whole build of the
+final RTL can need more than that on a loaded machine, so the runs of the
+final RTL below set a longer budget on the command line.
 
 ``make synth-equiv`` does the same for one unit alone (``EQUIV_UNIT`` and
 ``EQUIV_SOURCES``, ``jsh_tic_gen`` by default) against ``syn/unit.sdc``,
@@ -1288,11 +1319,23 @@ without either exception. The check was shown to fail on a copy of the
      - large build, 541,283 cells, final RTL of the notch round
      - equal
      - 2,833 on a loaded machine
+   * - ``make synth-equiv-small SYNTH_THREADS=2 EQUIV_BUDGET_S=7200``
+     - small build, 332,574 cells, final RTL (commit 70a5bdb)
+     - equal
+     - 2,338 on a loaded machine
 
-The synthesis inside both runs on the final RTL gave the same cells and
-slacks as ``make synth``. The small check ran at a lower priority for about
-20 of its 30 minutes, to leave the machine to the gate-level tracking test, and the references of both builds have a constant x (``x
-Const``).
+The synthesis inside both runs on the final RTL of the notch round gave the
+same cells and slacks as ``make synth``. The small check ran at a lower
+priority for about 20 of its 30 minutes, to leave the machine to the
+gate-level tracking test, and the references of both builds have a constant
+x (``x Const``).
+
+On the final RTL the small check gave its answer after 2,112 s of proof,
+within the budget of 7,200 s, using 2,794 s of processor time on two threads
+and up to 10.9 GB of memory. Its synthesis took 224 s and wrote the same
+netlist, byte for byte, as the ``make synth-small`` run of the gate-level
+tests, so the netlist simulated there is the one proved here. The
+reference again has a constant x.
 
 The times include synthesis. The first two whole-build runs were made before
 the acquisition front, the FFT correlator and the calibration units were
