@@ -88,7 +88,9 @@ Item                                            Reason
                                                 interpolated point by up to about 0.3 dB
 ``top_cal_width1_small``, ``_large``,           Use case 3 at 1 bit (above)
 and ``_small_seed3``
-``top_cal_batch40_small_seed2``                 Use case 3 at 40 MS/s in batches on seed 2 (above)
+``top_cal_batch40_small`` and ``_seed2``        Use case 3 at 40 MS/s in batches (above). Seed 1 passed on one
+                                                design of the earlier round and has failed since its test signal
+                                                was held to sample index 512, which changed its noise draw
 ==============================================  ==============================================================
 
 Weaknesses
@@ -349,8 +351,4 @@ Notch cases outside the coverage runs           ``make coverage`` runs eight cas
                                                 The last two did not pass in the Verilator build when they
                                                 were tried, and the first two were not tried there since
                                                 the tone pairs were added
-``top_cal_batch40_small`` on seed 1             The test fails with a band 0 code residual of 1.718 ns on slot
-                                                5 (limit 1 ns), on the RTL of the main line before the last
-                                                timing round and with that round's changes alike. It is still
-                                                flagged ``ci`` in the test list
 ==============================================  ==============================================================
