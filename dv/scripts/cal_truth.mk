@@ -2,6 +2,7 @@
 # Each part runs one signal on one band over the ADC widths and seeds 1 to 3, and takes
 # about 20 minutes; the table is the parts one after the other.
 # The 2-bit variants of the chapter: make -j4 -f dv/scripts/cal_truth.mk cal_truth_variants
+# The same at 40 MS/s in two batches of 7: make -j4 -f dv/scripts/cal_truth.mk cal_truth_batch40
 
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 BUILD_DIR ?= $(ROOT)/build
@@ -40,3 +41,25 @@ $(VARIANTS):
 	mkdir -p $(TRUTH_DIR)
 	$(TRUTH) --table --signals offset --widths 2 --bands $(lastword $(subst _, ,$@)) \
 	  $(VARIANT_$(patsubst %_$(lastword $(subst _, ,$@)),%,$@)) > $(TRUTH_DIR)/variant_$@.txt
+
+# 40 MS/s, two batches of 7 slots with windows of 10 epochs, band 0
+BATCH40 := --rate 40e6 --count 7 --window 10
+BATCH40_samples1 := --half-samples 1
+BATCH40_samples2 :=
+BATCH40_samples3 := --half-samples 3
+BATCH40_samples1_margin := --half-samples 1 --sweep -5 25
+BATCH40_samples1_step := --half-samples 1 --sweep-step 0.5
+BATCH40_samples1_draws := --half-samples 1 --fit-draws 8
+BATCH40_samples1_wide := --half-samples 1 $(WIDE)
+BATCH40_PARTS := $(foreach name,samples1 samples2 samples3 samples1_margin samples1_step samples1_draws \
+  samples1_wide,batch40_$(name))
+
+.PHONY: cal_truth_batch40 $(BATCH40_PARTS)
+
+cal_truth_batch40: $(BATCH40_PARTS)
+	grep -H summary $(foreach part,$(BATCH40_PARTS),$(TRUTH_DIR)/$(part).txt)
+
+$(BATCH40_PARTS):
+	mkdir -p $(TRUTH_DIR)
+	$(TRUTH) --table --signals offset --widths 2 --bands 0 $(BATCH40) \
+	  $(BATCH40_$(patsubst batch40_%,%,$@)) > $(TRUTH_DIR)/$@.txt

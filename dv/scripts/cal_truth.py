@@ -167,10 +167,10 @@ class Band:
         self.step = STEPS[self.width] * np.sqrt(1.0 + sent_slots * amplitude ** 2 / 2.0)
 
     def half_spacing(self, args):
-        """The given half spacing, or the whole number of samples nearest 0.025 chip."""
+        """The given half spacing, else the given whole samples or those nearest 0.025 chip."""
         if args.half_spacing:
             return args.half_spacing
-        samples = max(1, round(0.025 * args.rate / (CODE_CHIPS * 1.0e3)))
+        samples = args.half_samples or max(1, round(0.025 * args.rate / (CODE_CHIPS * 1.0e3)))
         return (samples * self.chip_word + (1 << 15)) >> 16
 
     def quantize(self, x):
@@ -326,6 +326,9 @@ def main():
     parser.add_argument("--half-spacing", type=int, default=0,
                         help="half correlator spacing, units 2^-16 chip; 0 for the whole number of "
                         "samples nearest 0.025 chip")
+    parser.add_argument("--half-samples", type=int, default=0,
+                        help="half spacing of this many whole samples, in place of the nearest to "
+                        "0.025 chip; --half-spacing overrides it")
     parser.add_argument("--half-length", type=int, default=8,
                         help="taps of the delay filters on each side of the centre")
     parser.add_argument("--count", type=int, default=NUM_SLOTS,
