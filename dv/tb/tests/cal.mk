@@ -10,7 +10,11 @@ WIDTH ?= 2
 COUNT ?= 14
 WINDOW ?= 20
 CAL_DIR = $(WORK)/cal_$(BUILD)_$(SEED)_$(RATE)_$(WIDTH)_$(COUNT)_$(WINDOW)
-TRUTH_ARGS = --seed $(SEED) --rate $(RATE) --width $(WIDTH) --count $(COUNT) --window $(WINDOW)
+# The batched run at 40 MS/s takes a half spacing of one sample. The two samples nearest
+# 0.025 chip leave too much noise in windows of 10 epochs for 1 ns on every slot.
+CAL_SPACING_40e6_7_10 := --half-samples 1
+TRUTH_ARGS = --seed $(SEED) --rate $(RATE) --width $(WIDTH) --count $(COUNT) --window $(WINDOW) \
+  $(CAL_SPACING_$(RATE)_$(COUNT)_$(WINDOW))
 CAL_BANDS_small := 0
 CAL_BANDS_large := 0 1
 CAL_TRUTHS = $(foreach band,$(CAL_BANDS_$(BUILD)),+CAL_TRUTH$(band)=$(CAL_DIR)/truth$(band).txt)
