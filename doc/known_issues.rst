@@ -67,13 +67,15 @@ Use case 3, calibration residual                Missed at 1 bit, met at 2, 3 and
                                                 read 0.87 and 2.22 ns on the small build, and the truth's mean
                                                 alone exceeds 1 ns on one or two slots of four of its six
                                                 pairs of band and seed (up to 2.58 ns). The small
-                                                build at 40 MS/s in two batches of 10 epochs reads 1.39 ns on
-                                                seed 1 (slot 5, where the truth expects -0.29 ns with a spread
-                                                of 0.40 ns) and 1.22 ns on seed 2, beside noise bounds of 0.77
-                                                and 0.80 ns, and the same seed 1 run read 1.72 ns with the
-                                                earlier sweep of -25 to +25 ns, so ``top_cal_batch40_small``
-                                                fails with either sweep. The tables match the
-                                                model bit for bit
+                                                build at 40 MS/s in two batches of 10 epochs read 1.39 ns on
+                                                seed 1 and 1.22 ns on seed 2 at a half spacing of two samples
+                                                (1674), where the truth script gives a chance of 0.69 of 1 ns
+                                                on every slot (band 0, seeds 1 to 3). At one sample (837) it
+                                                gives 0.98 (``cal_truth_batch40`` of the truth makefile), and
+                                                ``top_cal_batch40_small`` and ``_seed2`` read 0.46 and 0.54
+                                                ns. That spacing of 0.026 chip is under the 0.05 chip that the
+                                                correlators are specified for. The tables match the model bit
+                                                for bit
 ==============================================  ==============================================================
 
 Failing tests
