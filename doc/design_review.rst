@@ -233,14 +233,13 @@ its current result is given in the verification plan.
        S0 and the 20-epoch window is aligned to generator epochs), but a
        top-level test covers at most 20 ms, so the acceptance case cannot be
        run.
-     - 14 rows of a 16 x 16 Hadamard matrix and a 16 ms window. A run needs
-       at most 17 ms after S0, and the noise rises from 0.25 to about 0.28 ns
-       rms (Bias calibration, Test signal and Sequence). The small build's
-       batched run at 40 MS/s still needs about 35 ms.
-     - ``top_cal_exact_small`` and ``top_cal_run_small`` complete within 20 ms.
-       The small build's batched run needs 34.0 ms now that a later batch's
-       window opens at its first whole epoch (``top_cal_batch40_small``, a
-       known issue)
+     - Windows of whole generator epochs inside 20 ms of signal, with the
+       reserved channels started in the ring's past so that their first whole
+       epoch opens the window (DR-37): one batch of 20 epochs, or two of 10
+       where admission needs batches (Bias calibration, Sequence).
+     - ``top_cal_exact_small`` and ``top_cal_run_small`` complete within 20
+       ms, and so does the small build's batched run at 40 MS/s
+       (``top_cal_batch40_small``)
    * - DR-18
      - High
      - A bias commit accepted after the writer passed its TIC mixes two

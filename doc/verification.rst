@@ -1521,8 +1521,8 @@ Small, 4 bits, seed 2   0.31                          0.0008           0.15 / 0.
 Small, 4 bits, seed 3   0.41                          0.0008           0.10 / 0.35     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=small WIDTH=4 SEED=3``
 Small, 3 bits, seed 2   0.45                          0.0008           0.18 / 0.44     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width3 BUILD=small WIDTH=3 SEED=2``
 Small, 3 bits, seed 3   0.39                          0.0007           0.16 / 0.45     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width3 BUILD=small WIDTH=3 SEED=3``
-Small, 40 MS/s, 2 bits  1.39                          0.0006           0.56 / 0.77     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_batch40 BUILD=small RATE=40e6 COUNT=7 WINDOW=10``
-Small, 40 MS/s, seed 2  1.22                          0.0008           0.38 / 0.80     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_batch40 BUILD=small RATE=40e6 COUNT=7 WINDOW=10 SEED=2``
+Small, 40 MS/s, 2 bits  0.46                          0.0006           0.22 / 0.52     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_batch40 BUILD=small RATE=40e6 COUNT=7 WINDOW=10``
+Small, 40 MS/s, seed 2  0.54                          0.0008           0.22 / 0.46     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_batch40 BUILD=small RATE=40e6 COUNT=7 WINDOW=10 SEED=2``
 Large, 20 MS/s, 1 bit   2.35           1.44           0.0030 / 0.0028  2.58 / 1.02     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width1 BUILD=large WIDTH=1``
 Large, 20 MS/s, 2 bits  0.60           0.78           0.0015 / 0.0014  0.35 / 0.59     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=large``
 Large, 20 MS/s, 3 bits  0.37           0.41           0.0010 / 0.0008  0.26 / 0.42     ``make -C dv/tb -f tests/cal.mk cal TEST=cal_width3 BUILD=large WIDTH=3``
@@ -1538,8 +1538,11 @@ Large, 4 bits, seed 3   0.29           0.31           0.0007 / 0.0008  0.10 / 0.
 Release 1.0 read 5.93, 3.45, 2.19 and 1.06 ns on seed 1 of the small build at
 1 to 4 bits. 1 ns on every slot is met at 2, 3 and 4 bits on every run at
 20 MS/s, and the carrier residual is within 0.0032 cycle at every width. At
-40 MS/s in two batches it is missed on both seeds, and seed 1 read 1.72 ns
-with the earlier sweep of -25 to +25 ns. At 1 bit the truth script's mean
+40 MS/s in two batches it is met on both seeds with a half spacing of one
+sample (837, 0.026 chip), where a spacing of two samples read 1.39 and
+1.22 ns. That spacing is below the 0.05 to 1 chip that the lane's random
+tests draw from, and only these two tests run it, with every table and
+record bit-exact with the model. At 1 bit the truth script's mean
 alone is above 1 ns on seeds 1 and 3 of the small build, and seed 2 passes
 with 0.87 ns. At 2 bits the truth script puts the chance that one run misses
 at 0.08 on L1 and 0.06 on L2, so the runs above do not prove every seed
