@@ -316,16 +316,6 @@ Macro LEFs changed for layout                   The flow reads copies of the pla
                                                 and 722 in two runs of ``jsh_event_merge``). The macros are
                                                 fakes without GDS, so no layout check beyond the router's sees
                                                 them
-Gate-level tracking test                        ``make -C dv/gate track`` builds on a netlist again, because
-                                                the gate-level build leaves out the testbench's force that
-                                                holds the input FIFO. The two calibration tests that use the
-                                                hold (``cal_late_marker`` and ``cal_late_marker_next``) are
-                                                therefore not run at gate level. On the small netlist of the
-                                                final RTL (commit 70a5bdb) the test passed with 11 records, 0
-                                                mismatches and 1,031,806 core cycles as in the RTL run, in
-                                                3,294 s. The run on the large netlist, which has 64% more
-                                                cells, has not yet finished. Before the guard it was stopped
-                                                unfinished after 74 minutes on a loaded machine
 Equivalence of the final netlists               ``make synth-equiv-small EQUIV_BUDGET_S=7200`` proved the
                                                 small netlist of the final RTL (commit 70a5bdb) equal to the
                                                 RTL in 2,338 s, synthesis included. ``make synth-equiv-large``

@@ -1161,6 +1161,10 @@ record compared with the model) on the netlist.
      - small, final RTL
      - pass, 11 records, 0 mismatches, 1,031,806 core cycles as in the RTL
        run, 3,294 s on a loaded machine
+   * - ``track BUILD=large``
+     - large, final RTL
+     - pass, 11 records, 0 mismatches, 1,031,806 core cycles as in the RTL
+       run, 4,254 s on a loaded machine
 
 In every ``reset_x`` run all 11 control outputs were known from the first
 cycle of the reset on. The test samples on the falling clock edge, so on the
