@@ -316,13 +316,6 @@ Macro LEFs changed for layout                   The flow reads copies of the pla
                                                 and 722 in two runs of ``jsh_event_merge``). The macros are
                                                 fakes without GDS, so no layout check beyond the router's sees
                                                 them
-Equivalence of the final netlists               ``make synth-equiv-small EQUIV_BUDGET_S=7200`` proved the
-                                                small netlist of the final RTL (commit 70a5bdb) equal to the
-                                                RTL in 2,338 s, synthesis included. ``make synth-equiv-large``
-                                                has not yet given an answer on the final RTL. It proved the
-                                                large netlist of commit 251f44d equal in 2,833 s. Both checks
-                                                let an x of the RTL stand for any value and do not check
-                                                glitches or clock crossings (Synthesis, Equivalence)
 Notch flag of a late record                     The measurement unit keeps the notch flag of the last four
                                                 TICs of a band, by the low bits of the TIC number, so a
                                                 measurement record formed four TIC periods or more after its

@@ -1269,6 +1269,10 @@ without either exception. The check was shown to fail on a copy of the
      - small build, 332,574 cells, final RTL (commit 70a5bdb)
      - equal
      - 2,338 on a loaded machine
+   * - ``make synth-equiv-large SYNTH_THREADS=2 EQUIV_BUDGET_S=6600``
+     - large build, 545,316 cells, final RTL
+     - equal
+     - 3,066 on a loaded machine
 
 The synthesis inside both runs on the final RTL of the notch round gave the
 same cells and slacks as ``make synth``. The small check ran at a lower
@@ -1276,12 +1280,13 @@ priority for about 20 of its 30 minutes, to leave the machine to the
 gate-level tracking test, and the references of both builds have a constant
 x (``x Const``).
 
-On the final RTL the small check gave its answer after 2,112 s of proof,
-within the budget of 7,200 s, using 2,794 s of processor time on two threads
-and up to 10.9 GB of memory. Its synthesis took 224 s and wrote the same
-netlist, byte for byte, as the ``make synth-small`` run of the gate-level
-tests, so the netlist simulated there is the one proved here. The
-reference again has a constant x.
+On the final RTL both builds are proved equal. The proof took 2,112 s of
+wall time for the small build and 2,752 s for the large one, with 2,794 s
+and 4,856 s of processor time on two threads and up to 10.9 GB and 12.0 GB
+of memory, and the synthesis before it took 224 s and 310 s. Each synthesis
+wrote the same netlist, byte for byte, as the ``make synth-small`` or ``make
+synth-large`` run of the gate-level tests, so the netlists simulated there
+are the ones proved here. The references again have a constant x.
 
 The times include synthesis. The first two whole-build runs were made before
 the acquisition front, the FFT correlator and the calibration units were
