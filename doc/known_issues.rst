@@ -90,9 +90,6 @@ Item                                            Reason
                                                 interpolated point by up to about 0.3 dB
 ``top_cal_width1_small``, ``_large``,           Use case 3 at 1 bit (above)
 and ``_small_seed3``
-``top_cal_batch40_small`` and ``_seed2``        Use case 3 at 40 MS/s in batches (above). Seed 1 passed on one
-                                                design of the earlier round and has failed since its test signal
-                                                was held to sample index 512, which changed its noise draw
 ==============================================  ==============================================================
 
 Weaknesses
