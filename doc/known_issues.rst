@@ -62,8 +62,8 @@ Use case 3, calibration residual                Missed at 1 bit, met at 2, 3 and
                                                 on every slot (band 0, seeds 1 to 3). At one sample (837) it
                                                 gives 0.98 (``cal_truth_batch40`` of the truth makefile), and
                                                 ``top_cal_batch40_small`` and ``_seed2`` read 0.46 and 0.54
-                                                ns. That spacing of 0.026 chip is under the 0.05 chip that the
-                                                correlators are specified for. The tables match the model bit
+                                                ns. That spacing of 0.026 chip is below the 0.05 to 1 chip of
+                                                the lane's random tests. The tables match the model bit
                                                 for bit
 ==============================================  ==============================================================
 
