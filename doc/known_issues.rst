@@ -26,15 +26,17 @@ Item                                            Reason
 ==============================================  ==============================================================
 Core clock margin of 150 ps                     Every endpoint should keep 150 ps of path slack, so that the
                                                 movement between runs and the layout cannot undo the clock. On
-                                                the final RTL (commit 70a5bdb, ``make synth``) both builds
-                                                meet 333 MHz, with +113.9 ps (large) and +30.0 ps (small), but
-                                                4 endpoints of the large build (the notch's cascade gain, the
-                                                lane scheduler's admission query at +138.3 ps, the calibration
-                                                run's end bound at +145.7 ps) and 16 of the small build (all
-                                                the frequency word of notch section 0) are under 150 ps. The
-                                                estimate of the layout is met by 3 ps in the large build, on a
-                                                path from the reset port into a sync FIFO count. Runs move by
-                                                100 ps and more on the same RTL
+                                                the final RTL (``make synth``) both builds meet 333 MHz, with
+                                                +128.6 ps (large) and +138.9 ps (small), but 1 endpoint of the
+                                                large build (the TIC generator's next TIC) and 2 of the small
+                                                build (a row sum of the FFT correlator's peak search at +138.9
+                                                ps and the record writer's free count at +142.5 ps) are under
+                                                150 ps. On commit 70a5bdb, whose RTL differs only in the notch
+                                                interrupt, the same targets left 4 and 16 (the notch's gain
+                                                and frequency word, down to +30.0 ps), so runs move by 100 ps
+                                                and more on the same RTL. The estimate of the layout is met by
+                                                20 and 11 ps, on paths from the reset port through its buffer
+                                                tree (to the record writer in the small build)
 Use case 3, calibration residual                Missed at 1 bit, met at 2, 3 and 4 bits in every run made, at
                                                 20 MS/s with the carrier-offset signal, windows of 20 epochs
                                                 and curves fitted over the front end's delays of 0 to 20 ns.

@@ -165,7 +165,7 @@ synth-small SYNTH_THREADS=2``.
      - Reset port to the AXI4-Lite outputs by the estimate (large),
        calibration configuration ``product_r`` (+5.0, small)
    * - AXI outputs straight from flops, calibration configuration term a
-       step ahead (final RTL, commit 70a5bdb)
+       step ahead (commit 70a5bdb)
      - +113.9, +3
      - +30.0, +33
      - Notch cascade gain ``gain_re_r`` (+113.9, large), frequency word
@@ -245,7 +245,7 @@ selected into ``term_r`` one step ahead, with the sign bit's term as the
 complement and a carry in, so the adder takes only flops. The configuration
 still takes the same number of cycles.
 
-.. list-table:: Whole design, final RTL, commit 70a5bdb (``make synth-large SYNTH_THREADS=2`` and ``make synth-small SYNTH_THREADS=2``)
+.. list-table:: Whole design, commit 70a5bdb (``make synth-large SYNTH_THREADS=2`` and ``make synth-small SYNTH_THREADS=2``)
    :header-rows: 1
 
    * - Figure
@@ -276,7 +276,7 @@ still takes the same number of cycles.
      - 446
      - 117
 
-Both targets pass on the final RTL. No endpoint of the calibration
+Both targets pass on that commit. No endpoint of the calibration
 configuration is under 150 ps in either build. The large build keeps 4
 endpoints under 150 ps: the notch's cascade gain (``gain_re_r``, 2 endpoints,
 +113.9 ps), the admission query of the lane scheduler
@@ -288,6 +288,49 @@ estimate's latest path in both builds now runs from ``i_rst_n`` into the
 count of a sync FIFO in the acquisition front (``ram_count_r`` of the
 readback and capture buffers, +3 ps in the large build), where the FIFO
 gates its RAM read with the reset.
+
+The final RTL adds one change to commit 70a5bdb, the notch cascade's single
+interrupt pulse per sample (four flops and an OR, commit 1b23507). Both
+builds were synthesized again on it:
+
+.. list-table:: Whole design, final RTL (``make synth-large SYNTH_THREADS=2`` and ``make synth-small SYNTH_THREADS=2``)
+   :header-rows: 1
+
+   * - Figure
+     - Large
+     - Small
+   * - Cells (macros included)
+     - 545,496
+     - 332,003
+   * - Registers
+     - 110,636
+     - 66,036
+   * - Area (um²)
+     - 121,710
+     - 89,126
+   * - Worst path slack, ``core_clk`` (ps)
+     - +128.6
+     - +138.9
+   * - Endpoints under 150 ps, failing endpoints
+     - 1, 0
+     - 2, 0
+   * - Setup slack by the layout estimate (ps)
+     - +20
+     - +11
+   * - Worst path slack, ``adc_clk0`` / ``adc_clk1`` (ps)
+     - +13,945 / +13,916
+     - +14,002
+   * - Run time with 2 threads on a loaded machine (s)
+     - 480
+     - 208
+
+Both targets pass on the final RTL. The endpoints under 150 ps have moved
+again with the run: the TIC generator's next TIC in the large build
+(``next_r``, +128.6 ps), and in the small build a row sum of the FFT
+correlator's peak search (``row_sum_r``, +138.9 ps) and the free count of
+the record writer (``free_r``, +142.5 ps). None of them is in the notch, and
+the notch's frequency word, 16 endpoints at +30.0 ps on commit 70a5bdb, is
+above 150 ps here, although its RTL is the same.
 
 .. list-table:: Whole design, merged RTL (``make synth SYNTH_THREADS=3``)
    :header-rows: 1
@@ -1210,30 +1253,33 @@ record compared with the model) on the netlist.
      - compiles and starts ``one_channel``, stopped after 90 s as a check of
        the build only
    * - ``reset_x BUILD=small``
-     - small, final RTL (commit 70a5bdb)
+     - small, commit 70a5bdb
      - pass, 20 data bits unknown at first, 5 s
    * - ``reset_x BUILD=large``
-     - large, final RTL
+     - large, commit 70a5bdb
      - pass, 40 data bits unknown at first, 7 s
    * - ``track BUILD=small``
-     - small, final RTL
+     - small, commit 70a5bdb
      - pass, 11 records, 0 mismatches, 1,031,806 core cycles as in the RTL
        run, 3,294 s on a loaded machine
    * - ``track BUILD=large``
-     - large, final RTL
+     - large, commit 70a5bdb
      - pass, 11 records, 0 mismatches, 1,031,806 core cycles as in the RTL
        run, 4,254 s on a loaded machine
 
 In every ``reset_x`` run all 11 control outputs were known from the first
 cycle of the reset on. The test samples on the falling clock edge, so on the
-final RTL, where these outputs come from registers cleared by the synchronous
-reset, the first rising edge has already cleared them. The netlists of the
-notch round are those of ``make synth-small`` and ``make synth-large`` in the
-Results above, which miss the clock. Those of the final RTL come from the
-same targets run for these tests (``SYNTH_THREADS=2``), which passed with a
+RTL of commit 70a5bdb, where these outputs come from registers cleared by the
+synchronous reset, the first rising edge has already cleared them. The
+netlists of the notch round are those of ``make synth-small`` and ``make
+synth-large`` in the Results above, which miss the clock. Those of commit
+70a5bdb come from the same targets run for these tests (``SYNTH_THREADS=2``), which passed with a
 worst path slack of +30.0 ps (small) and +113.9 ps (large) and +33 ps and
 +3 ps by the layout estimate. The tests run every netlist at zero delay, so
-timing does not show here.
+timing does not show here. Commit 70a5bdb is the final RTL but for the notch
+cascade's single interrupt pulse (commit 1b23507, four flops and an OR in the
+sample input, which ``one_channel`` leaves off). The gate-level runs and the
+equivalence proofs below were not repeated on the final RTL.
 
 The top-level testbench holds the input FIFO for two calibration tests
 (``cal_late_marker`` and ``cal_late_marker_next``) by forcing
@@ -1261,9 +1307,9 @@ single unit:
   than one clock.
 
 The proof stops without an answer after ``EQUIV_BUDGET_S`` seconds of wall
-time (1,800 by default), and the target then fails. A whole build of the
-final RTL can need more than that on a loaded machine, so the runs of the
-final RTL below set a longer budget on the command line.
+time (1,800 by default), and the target then fails. A whole build of
+commit 70a5bdb needed more than that on a loaded machine, so its runs below
+set a longer budget on the command line.
 
 ``make synth-equiv`` does the same for one unit alone (``EQUIV_UNIT`` and
 ``EQUIV_SOURCES``, ``jsh_tic_gen`` by default) against ``syn/unit.sdc``,
@@ -1324,11 +1370,11 @@ without either exception. The check was shown to fail on a copy of the
      - equal
      - 2,833 on a loaded machine
    * - ``make synth-equiv-small SYNTH_THREADS=2 EQUIV_BUDGET_S=7200``
-     - small build, 332,574 cells, final RTL (commit 70a5bdb)
+     - small build, 332,574 cells, commit 70a5bdb
      - equal
      - 2,338 on a loaded machine
    * - ``make synth-equiv-large SYNTH_THREADS=2 EQUIV_BUDGET_S=6600``
-     - large build, 545,316 cells, final RTL
+     - large build, 545,316 cells, commit 70a5bdb
      - equal
      - 3,066 on a loaded machine
 
@@ -1338,7 +1384,7 @@ priority for about 20 of its 30 minutes, to leave the machine to the
 gate-level tracking test, and the references of both builds have a constant
 x (``x Const``).
 
-On the final RTL both builds are proved equal. The proof took 2,112 s of
+On commit 70a5bdb both builds are proved equal. The proof took 2,112 s of
 wall time for the small build and 2,752 s for the large one, with 2,794 s
 and 4,856 s of processor time on two threads and up to 10.9 GB and 12.0 GB
 of memory, and the synthesis before it took 224 s and 310 s. Each synthesis
