@@ -268,22 +268,15 @@ Random draws in the second simulator            Verilator's solver takes the fir
                                                 ``constrained`` seed there draws a narrower spread than in the
                                                 simulator, and ``dist`` failed outright, which is why the
                                                 configuration classes weight through pick fields
-Covergroup bins not hit                         The bins in ``dv/coverage/unhit.txt`` are reachable but
-                                                no test of the list hits them, each listed with the test
-                                                that would. Among them: a host and a LOST stop on one
-                                                block, an OVERRUN stop, a saturated drop report, a full
-                                                symbol FIFO and string lock, which need more signal than
-                                                20 ms, the start and stop edges as the bins judge them,
-                                                which need a directed test, and three or four CFAR entries
-                                                in one result
-Covergroup bin list from part of the tests      ``dv/coverage/unhit.txt`` was drawn up from 32 of the 157
-                                                top-level tests of the list and the reasons of the
-                                                Verification plan, because the whole list did not fit the
-                                                session. The samples of the 82 top-level tests that passed
-                                                in an interrupted ``make test`` hit the bins of six of its
-                                                entries, which were taken out. A full ``make test`` and
-                                                ``make coverage`` name any bin that is listed there but hit
-                                                (a note) or missing there and not hit (a failure)
+Covergroup bins not hit                         A full ``make test`` and ``make coverage`` hit 276 of the 328
+                                                bins. Three cannot occur (the exclusion file gives why), and
+                                                49 are in ``dv/coverage/unhit.txt``, each reachable and listed
+                                                with the test that would hit it. Among
+                                                them: a host and a LOST stop on one block, an OVERRUN stop, a
+                                                saturated drop report, a full symbol FIFO and string lock,
+                                                which need more signal than 20 ms, the start and stop edges
+                                                as the bins judge them, which need a directed test, and three
+                                                CFAR entries in one result
 Tone search check under Verilator               The coverage run of the acquisition front's tone search
                                                 skips the sample check of ``acq_check.py``, because
                                                 Verilator prints the signed member ``i`` of
