@@ -299,9 +299,9 @@ Layout by unit                                  ``make pnr`` lays out each insta
 Gate level and equivalence of the final RTL     The gate-level tests and the whole-build equivalence proofs
                                                 ran on commit 70a5bdb. The final RTL adds the notch cascade's
                                                 single interrupt pulse (four flops and an OR in the sample
-                                                input), and only the reset from x was repeated on it. The
-                                                sample input itself was laid out and proved equal on the
-                                                final RTL
+                                                input), and only the reset from x of both builds and the
+                                                small tracking test were repeated on it. The sample input
+                                                itself was laid out and proved equal on the final RTL
 Macro LEFs changed for layout                   The flow reads copies of the platform's macro LEFs whose M4
                                                 supply rails start 0.120 um from the macro edges instead of
                                                 0.048 um (``syn/macro_lef.py``), since the router could not

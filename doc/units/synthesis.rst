@@ -1272,6 +1272,10 @@ record compared with the model) on the netlist.
    * - ``reset_x BUILD=large``
      - large, final RTL
      - pass, 40 data bits unknown at first
+   * - ``track BUILD=small``
+     - small, final RTL
+     - pass, 11 records, 0 mismatches, 1,031,806 core cycles as in the RTL
+       run, 3,652 s on a loaded machine
 
 In every ``reset_x`` run all 11 control outputs were known from the first
 cycle of the reset on. The test samples on the falling clock edge, so on the
@@ -1284,9 +1288,10 @@ worst path slack of +30.0 ps (small) and +113.9 ps (large) and +33 ps and
 +3 ps by the layout estimate. The tests run every netlist at zero delay, so
 timing does not show here. Commit 70a5bdb is the final RTL but for the notch
 cascade's single interrupt pulse (commit 1b23507, four flops and an OR in the
-sample input, which ``one_channel`` leaves off). On the final RTL only
-``reset_x`` was repeated, on the netlists of the final synthesis in the
-Results, and the equivalence proofs below were not.
+sample input, which ``one_channel`` leaves off). On the final RTL
+``reset_x`` of both builds and ``track`` of the small build were repeated, on
+the netlists of the final synthesis in the Results. The large tracking run and
+the equivalence proofs below were not.
 
 The top-level testbench holds the input FIFO for two calibration tests
 (``cal_late_marker`` and ``cal_late_marker_next``) by forcing
