@@ -42,21 +42,11 @@ module jsh_corr_lane
 );
 
   localparam int NUM_SLOTS_LANE = 2;
-  localparam int BLOCK_WORDS = BLOCK_SAMPLES / SAMPLES_PER_WORD;
-  localparam int WORD_IDX_W = $clog2(BLOCK_WORDS);
   localparam int SUB_IDX_W = $clog2(SAMPLES_PER_WORD);
-  localparam int RING_ADDR_W = $clog2(RING_WORDS);
-  localparam int RING_BLOCK_W = RING_ADDR_W - WORD_IDX_W;
   localparam int BUF_DEPTH = 4;
-  localparam int BUF_IDX_W = $clog2(BUF_DEPTH);
-  localparam int BUF_CNT_W = BUF_IDX_W + 1;
-  localparam int EV_DEPTH = 4;
-  localparam int EV_IDX_W = $clog2(EV_DEPTH);
-  localparam int EV_PTR_W = EV_IDX_W + 1;
-  localparam int EVENTS_PER_BLOCK = 2;
+  localparam int BUF_CNT_W = $clog2(BUF_DEPTH) + 1;
   localparam int START_WORDS = 2;
 
-  typedef logic [EV_PTR_W-1:0] ev_ptr_t;
   typedef logic [BUF_CNT_W-1:0] buf_cnt_t;
 
   function automatic int band_index(input logic [BAND_W-1:0] band);
@@ -71,8 +61,6 @@ module jsh_corr_lane
   logic [NUM_SLOTS_LANE-1:0] slot_abandon_r;
   logic [NUM_SLOTS_LANE-1:0] slot_dumped_r;
   logic [NUM_SLOTS_LANE-1:0] slot_tic_hit_r;
-  logic [1:0] slot_pushed_r[NUM_SLOTS_LANE];
-  ev_ptr_t slot_ev_left_r[NUM_SLOTS_LANE];
 
   ch_t slot_ch_r[NUM_SLOTS_LANE];
   block_t slot_block_r[NUM_SLOTS_LANE];
@@ -85,35 +73,23 @@ module jsh_corr_lane
   logic [BLOCK_SHIFT-1:0] slot_tic_offset_r[NUM_SLOTS_LANE];
   logic [TIC_NUM_W-1:0] slot_tic_num_r[NUM_SLOTS_LANE];
   latch_payload_t slot_latch_r[NUM_SLOTS_LANE];
+  logic [BAND_W-1:0] slot_band[NUM_SLOTS_LANE];
+  gen_t slot_gen[NUM_SLOTS_LANE];
+  ch_cfg_t slot_cfg[NUM_SLOTS_LANE];
 
   logic disp_slot_r;
   logic disp_fire;
 
-  // Ring requests and returns
-  logic rd_slot_r;
-  logic [WORD_IDX_W-1:0] rd_word_r;
-  logic req_valid_r;
-  logic [BAND_W-1:0] req_band_r;
-  logic [RING_ADDR_W-1:0] req_addr_r;
-  logic req_slot_r;
+  // Ring fetch and word buffer
+  logic fetched;
+  logic fetched_slot;
   logic req_accept;
   logic req_late;
-  logic req_load;
-  logic can_fetch;
-  buf_cnt_t fetch_occupancy;
-
-  logic [RING_RD_LATENCY-1:0] ret_valid_r;
-  logic [RING_RD_LATENCY-1:0] ret_bad_r;
-  logic [RING_RD_LATENCY-1:0][BAND_W-1:0] ret_band_r;
-  logic ret_push;
-  buf_cnt_t inflight;
-
-  // Word buffer
-  logic [RING_WORD_W-1:0] buf_data_r[BUF_DEPTH];
-  logic [BUF_DEPTH-1:0] buf_bad_r;
-  logic [BUF_IDX_W-1:0] buf_head_r;
-  logic [BUF_IDX_W-1:0] buf_tail_r;
-  buf_cnt_t buf_count_r;
+  logic req_slot;
+  logic [BAND_W-1:0] req_band;
+  buf_cnt_t buf_count;
+  logic [RING_WORD_W-1:0] buf_word;
+  logic buf_word_bad;
   logic buf_pop;
 
   // Block run
@@ -147,33 +123,12 @@ module jsh_corr_lane
   logic acc_save_r;
   logic acc_save_slot_r;
 
-  // Event queue
-  event_t ev_q_r[EV_DEPTH];
-  ev_ptr_t ev_wr_r;
-  ev_ptr_t ev_commit_r;
-  ev_ptr_t ev_rd_r;
-  logic [EV_PTR_W-1:0] ev_reserved_r;
-  ev_ptr_t ev_wr_nxt;
-  ev_ptr_t ev_commit_nxt;
-  ev_ptr_t ev_rd_nxt;
-  logic [EV_PTR_W-1:0] ev_reserved_nxt;
-  logic [EV_PTR_W:0] ev_free;
-  logic ev_pop;
+  // Events
+  logic ev_room;
   logic push_dump;
-  logic push_latch;
-  logic ev_push;
-  logic [1:0] ev_push_count;
   logic block_end;
-  logic [1:0] end_pushed;
-  event_t ev_common;
-  event_t ev_dump;
-  event_t ev_latch;
-  gen_t end_gen;
-  logic [BAND_W-1:0] end_band;
-  slot_idx_t end_nco_slot;
-  ch_mode_e end_mode;
-  logic [PROFILE_W-1:0] end_profile;
-  latch_payload_t end_latch_payload;
+  block_t dump_apply_block;
+  logic [NUM_SLOTS_LANE-1:0] slot_drained;
 
   // Write-back
   logic wb_slot_r;
@@ -184,96 +139,58 @@ module jsh_corr_lane
   assign o_disp_ready = !slot_valid_r[disp_slot_r];
   assign disp_fire = i_disp_valid && o_disp_ready;
 
-  // Ring request
-  assign can_fetch = slot_valid_r[rd_slot_r] && !slot_fetched_r[rd_slot_r];
-
+  // Slot fields for the fetch and the events
   always_comb begin
-    inflight = '0;
-    for (int stage = 0; stage < RING_RD_LATENCY; stage++) begin
-      inflight = inflight + buf_cnt_t'(ret_valid_r[stage]);
+    for (int slot = 0; slot < NUM_SLOTS_LANE; slot++) begin
+      slot_band[slot] = slot_ctx_r[slot].cfg.band;
+      slot_gen[slot]  = slot_ctx_r[slot].gen;
+      slot_cfg[slot]  = slot_ctx_r[slot].cfg;
     end
   end
 
-  assign fetch_occupancy = buf_count_r + inflight + buf_cnt_t'(req_valid_r);
-  assign req_accept = req_valid_r && i_rd_ready[band_index(req_band_r)];
-  assign req_late = i_writer_block[band_index(req_band_r)] >= slot_overwrite_r[req_slot_r];
-  assign req_load = (!req_valid_r || req_accept) && can_fetch && (fetch_occupancy < buf_cnt_t'(BUF_DEPTH));
+  // Ring fetch
+  assign buf_pop = issue && (offset_r[SUB_IDX_W-1:0] == SUB_IDX_W'(SAMPLES_PER_WORD - 1));
 
-  always_comb begin
-    for (int band = 0; band < NUM_BANDS; band++) begin
-      o_rd_valid[band] = req_valid_r && (band_index(req_band_r) == band);
-      o_rd_addr[band]  = req_addr_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      req_valid_r <= 1'b0;
-      rd_slot_r   <= 1'b0;
-      rd_word_r   <= '0;
-      ret_valid_r <= '0;
-    end else begin
-      if (req_load) begin
-        req_valid_r <= 1'b1;
-        rd_word_r   <= rd_word_r + 1'b1;
-        if (rd_word_r == WORD_IDX_W'(BLOCK_WORDS - 1)) begin
-          rd_slot_r <= !rd_slot_r;
-        end
-      end else if (req_accept) begin
-        req_valid_r <= 1'b0;
-      end
-      ret_valid_r <= {ret_valid_r[RING_RD_LATENCY-2:0], req_accept};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (req_load) begin
-      req_band_r <= slot_ctx_r[rd_slot_r].cfg.band;
-      req_addr_r <= {slot_block_r[rd_slot_r][RING_BLOCK_W-1:0], rd_word_r};
-      req_slot_r <= rd_slot_r;
-    end
-    ret_bad_r  <= {ret_bad_r[RING_RD_LATENCY-2:0], req_late};
-    ret_band_r <= {ret_band_r[RING_RD_LATENCY-2:0], req_band_r};
-  end
-
-  // Word buffer
-  assign ret_push = ret_valid_r[RING_RD_LATENCY-1];
-  assign buf_pop  = issue && (offset_r[SUB_IDX_W-1:0] == SUB_IDX_W'(SAMPLES_PER_WORD - 1));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      buf_head_r  <= '0;
-      buf_tail_r  <= '0;
-      buf_count_r <= '0;
-    end else begin
-      if (ret_push) begin
-        buf_tail_r <= buf_tail_r + 1'b1;
-      end
-      if (buf_pop) begin
-        buf_head_r <= buf_head_r + 1'b1;
-      end
-      buf_count_r <= buf_count_r + buf_cnt_t'(ret_push) - buf_cnt_t'(buf_pop);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (ret_push) begin
-      buf_data_r[buf_tail_r] <= i_rd_data[band_index(ret_band_r[RING_RD_LATENCY-1])];
-      buf_bad_r[buf_tail_r]  <= ret_bad_r[RING_RD_LATENCY-1];
-    end
-  end
+  jsh_lane_fetch #(
+      .LANE          (LANE),
+      .NUM_SLOTS_LANE(NUM_SLOTS_LANE),
+      .BUF_DEPTH     (BUF_DEPTH)
+  ) u_fetch (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_slot_valid    (slot_valid_r),
+      .i_slot_fetched  (slot_fetched_r),
+      .i_slot_band     (slot_band),
+      .i_slot_block    (slot_block_r),
+      .i_slot_overwrite(slot_overwrite_r),
+      .o_fetched       (fetched),
+      .o_fetched_slot  (fetched_slot),
+      .o_req_accept    (req_accept),
+      .o_req_late      (req_late),
+      .o_req_slot      (req_slot),
+      .o_req_band      (req_band),
+      .o_rd_valid      (o_rd_valid),
+      .o_rd_addr       (o_rd_addr),
+      .i_rd_ready      (i_rd_ready),
+      .i_rd_data_valid (i_rd_data_valid),
+      .i_rd_data       (i_rd_data),
+      .i_writer_block  (i_writer_block),
+      .i_pop           (buf_pop),
+      .o_count         (buf_count),
+      .o_word          (buf_word),
+      .o_word_bad      (buf_word_bad)
+  );
 
   // Block start and sample issue
-  assign ev_free = (EV_PTR_W + 1)'(EV_DEPTH) - (EV_PTR_W + 1)'(ev_wr_r - ev_rd_r) - (EV_PTR_W + 1)'(ev_reserved_r);
   assign start = !running_r && slot_valid_r[run_slot_r] && !slot_started_r[run_slot_r] &&
-      (buf_count_r >= buf_cnt_t'(START_WORDS)) && (ev_free >= (EV_PTR_W + 1)'(EVENTS_PER_BLOCK));
+      (buf_count >= buf_cnt_t'(START_WORDS)) && ev_room;
   assign start_tic = i_tic_next[band_index(slot_ctx_r[run_slot_r].cfg.band)];
 
-  assign issue = running_r && (buf_count_r != '0);
+  assign issue = running_r && (buf_count != '0);
   assign issue_first = (offset_r == '0);
   assign issue_last = (offset_r == '1);
   assign issue_latch = slot_tic_hit_r[run_slot_r] && (offset_r == slot_tic_offset_r[run_slot_r]);
-  assign issue_sample = buf_data_r[buf_head_r][offset_r[SUB_IDX_W-1:0]*SAMPLE_W+:SAMPLE_W];
+  assign issue_sample = buf_word[offset_r[SUB_IDX_W-1:0]*SAMPLE_W+:SAMPLE_W];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -317,7 +234,7 @@ module jsh_corr_lane
       .i_start_acc         (slot_ctx_r[run_slot_r].acc),
       .i_issue             (issue),
       .i_sample            (issue_sample),
-      .i_bad               (buf_bad_r[buf_head_r]),
+      .i_bad               (buf_word_bad),
       .i_offset            (offset_r),
       .i_first             (issue_first),
       .i_last              (issue_last),
@@ -338,101 +255,43 @@ module jsh_corr_lane
       .o_acc               (dp_acc)
   );
 
-  // Events of the sample leaving the datapath
-  assign push_dump = end_valid && !end_bad && end_dump;
-  assign push_latch = end_valid && !end_bad && end_latch;
-  assign ev_push = push_dump || push_latch;
-  assign ev_push_count = 2'(push_dump) + 2'(push_latch);
-  assign block_end = end_valid && end_last;
-  assign end_pushed = slot_pushed_r[end_slot] + ev_push_count;
-  assign end_gen = slot_ctx_r[end_slot].gen;
-  assign end_band = slot_ctx_r[end_slot].cfg.band;
-  assign end_nco_slot = slot_ctx_r[end_slot].cfg.slot;
-  assign end_mode = slot_ctx_r[end_slot].cfg.mode;
-  assign end_profile = slot_ctx_r[end_slot].cfg.profile;
-  assign end_latch_payload = slot_latch_r[end_slot];
-
-  always_comb begin
-    ev_common = '0;
-    ev_common.ch = slot_ch_r[end_slot];
-    ev_common.gen = end_gen;
-    ev_common.band = end_band;
-    ev_common.slot = end_nco_slot;
-    ev_common.mode = end_mode;
-    ev_common.profile = end_profile;
-    ev_common.reason = STOP_NONE;
-
-    ev_dump = ev_common;
-    ev_dump.kind = EV_DUMP;
-    ev_dump.epoch = end_epoch;
-    ev_dump.payload = end_dump_acc;
-    if (end_offset == '1) begin
-      ev_dump.sample = {slot_next_block_r[end_slot], {BLOCK_SHIFT{1'b0}}};
-      ev_dump.apply_block = slot_apply_next_r[end_slot];
-    end else begin
-      ev_dump.sample = {slot_block_r[end_slot], end_offset + 1'b1};
-      ev_dump.apply_block = slot_apply_same_r[end_slot];
-    end
-
-    ev_latch = ev_common;
-    ev_latch.kind = EV_LATCH;
-    ev_latch.epoch = end_latch_payload.epoch;
-    ev_latch.payload = {{LATCH_PAD_W{1'b0}}, end_latch_payload};
-    ev_latch.sample = {slot_block_r[end_slot], end_offset};
-  end
-
-  // Event queue with commit at block end
-  assign ev_pop = o_ev_valid && i_ev_ready;
-  assign ev_rd_nxt = ev_rd_r + ev_ptr_t'(ev_pop);
-
-  always_comb begin
-    ev_wr_nxt = ev_wr_r + ev_ptr_t'(ev_push_count);
-    ev_commit_nxt = ev_commit_r;
-    if (block_end) begin
-      if (slot_abandon_r[end_slot]) begin
-        ev_wr_nxt = ev_commit_r;
-      end else begin
-        ev_commit_nxt = ev_wr_nxt;
-      end
-    end
-  end
-
-  always_comb begin
-    ev_reserved_nxt = ev_reserved_r;
-    if (start) begin
-      ev_reserved_nxt = ev_reserved_nxt + EV_PTR_W'(EVENTS_PER_BLOCK);
-    end
-    ev_reserved_nxt = ev_reserved_nxt - EV_PTR_W'(ev_push_count);
-    if (block_end) begin
-      ev_reserved_nxt = ev_reserved_nxt - EV_PTR_W'(EVENTS_PER_BLOCK) + EV_PTR_W'(end_pushed);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ev_wr_r <= '0;
-      ev_commit_r <= '0;
-      ev_rd_r <= '0;
-      ev_reserved_r <= '0;
-    end else begin
-      ev_wr_r <= ev_wr_nxt;
-      ev_commit_r <= ev_commit_nxt;
-      ev_rd_r <= ev_rd_nxt;
-      ev_reserved_r <= ev_reserved_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (push_latch) begin
-      ev_q_r[ev_wr_r[EV_IDX_W-1:0]] <= ev_latch;
-    end
-    if (push_dump) begin
-      ev_q_r[ev_wr_r[EV_IDX_W-1:0]+EV_IDX_W'(push_latch)] <= ev_dump;
-    end
-  end
-
-  assign o_ev_valid = (ev_rd_r != ev_commit_r);
-  assign o_ev = ev_q_r[ev_rd_r[EV_IDX_W-1:0]];
+  jsh_lane_events #(
+      .LANE          (LANE),
+      .NUM_SLOTS_LANE(NUM_SLOTS_LANE)
+  ) u_events (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_disp_fire       (disp_fire),
+      .i_disp_slot       (disp_slot_r),
+      .i_start           (start),
+      .o_room            (ev_room),
+      .i_slot_ch         (slot_ch_r),
+      .i_slot_gen        (slot_gen),
+      .i_slot_cfg        (slot_cfg),
+      .i_slot_block      (slot_block_r),
+      .i_slot_next_block (slot_next_block_r),
+      .i_slot_apply_same (slot_apply_same_r),
+      .i_slot_apply_next (slot_apply_next_r),
+      .i_slot_latch      (slot_latch_r),
+      .i_slot_abandon    (slot_abandon_r),
+      .i_end_valid       (end_valid),
+      .i_end_bad         (end_bad),
+      .i_end_offset      (end_offset),
+      .i_end_first       (end_first),
+      .i_end_last        (end_last),
+      .i_end_latch       (end_latch),
+      .i_end_slot        (end_slot),
+      .i_end_dump        (end_dump),
+      .i_end_epoch       (end_epoch),
+      .i_end_dump_acc    (end_dump_acc),
+      .o_push_dump       (push_dump),
+      .o_block_end       (block_end),
+      .o_dump_apply_block(dump_apply_block),
+      .o_drained         (slot_drained),
+      .o_ev_valid        (o_ev_valid),
+      .o_ev              (o_ev),
+      .i_ev_ready        (i_ev_ready)
+  );
 
   // Slot control
   always_ff @(posedge i_clk) begin
@@ -446,17 +305,7 @@ module jsh_corr_lane
       slot_abandon_r <= '0;
       slot_dumped_r <= '0;
       slot_tic_hit_r <= '0;
-      for (int slot = 0; slot < NUM_SLOTS_LANE; slot++) begin
-        slot_pushed_r[slot]  <= '0;
-        slot_ev_left_r[slot] <= '0;
-      end
     end else begin
-      for (int slot = 0; slot < NUM_SLOTS_LANE; slot++) begin
-        if (ev_pop && slot_ev_left_r[slot] != '0) begin
-          slot_ev_left_r[slot] <= slot_ev_left_r[slot] - 1'b1;
-        end
-      end
-
       if (disp_fire) begin
         disp_slot_r <= !disp_slot_r;
         slot_valid_r[disp_slot_r] <= 1'b1;
@@ -466,16 +315,14 @@ module jsh_corr_lane
         slot_abandon_r[disp_slot_r] <= 1'b0;
         slot_dumped_r[disp_slot_r] <= 1'b0;
         slot_tic_hit_r[disp_slot_r] <= 1'b0;
-        slot_pushed_r[disp_slot_r] <= '0;
-        slot_ev_left_r[disp_slot_r] <= '0;
       end
 
-      if (req_load && rd_word_r == WORD_IDX_W'(BLOCK_WORDS - 1)) begin
-        slot_fetched_r[rd_slot_r] <= 1'b1;
+      if (fetched) begin
+        slot_fetched_r[fetched_slot] <= 1'b1;
       end
 
       if (req_accept && req_late) begin
-        slot_abandon_r[req_slot_r] <= 1'b1;
+        slot_abandon_r[req_slot] <= 1'b1;
       end
 
       if (start) begin
@@ -487,13 +334,8 @@ module jsh_corr_lane
         slot_dumped_r[end_slot] <= 1'b1;
       end
 
-      if (ev_push) begin
-        slot_pushed_r[end_slot] <= end_pushed;
-      end
-
       if (block_end) begin
         slot_done_r[end_slot] <= 1'b1;
-        slot_ev_left_r[end_slot] <= ev_commit_nxt - ev_rd_nxt;
       end
 
       if (wb_fire) begin
@@ -552,12 +394,12 @@ module jsh_corr_lane
     end
 
     if (push_dump) begin
-      slot_gate_block_r[end_slot] <= ev_dump.apply_block;
+      slot_gate_block_r[end_slot] <= dump_apply_block;
     end
   end
 
   // Write-back once every event of the block has left
-  assign o_wb_valid = slot_valid_r[wb_slot_r] && slot_done_r[wb_slot_r] && (slot_ev_left_r[wb_slot_r] == '0);
+  assign o_wb_valid = slot_valid_r[wb_slot_r] && slot_done_r[wb_slot_r] && slot_drained[wb_slot_r];
   assign wb_fire = o_wb_valid && i_wb_ready;
   always_comb begin
     wb_ctx = slot_ctx_r[wb_slot_r];
@@ -577,35 +419,23 @@ module jsh_corr_lane
 `ifndef SYNTHESIS
   logic [NUM_SLOTS_LANE-1:0] chk_late_read_r;
   logic [NUM_SLOTS_LANE-1:0] chk_wrapped_r;
-  sidx_t chk_last_sample_r;
-  logic chk_last_dump_r;
-  logic chk_have_event_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      chk_late_read_r  <= '0;
-      chk_wrapped_r    <= '0;
-      chk_have_event_r <= 1'b0;
+      chk_late_read_r <= '0;
+      chk_wrapped_r   <= '0;
     end else begin
       if (disp_fire) begin
         chk_late_read_r[disp_slot_r] <= 1'b0;
         chk_wrapped_r[disp_slot_r]   <= 1'b0;
       end
       if (req_accept && (i_writer_block[band_index(
-              req_band_r
-          )] - slot_block_r[req_slot_r] >= block_t'(RING_BLOCKS))) begin
-        chk_late_read_r[req_slot_r] <= 1'b1;
+              req_band
+          )] - slot_block_r[req_slot] >= block_t'(RING_BLOCKS))) begin
+        chk_late_read_r[req_slot] <= 1'b1;
       end
       if (issue && dp_wrap) begin
         chk_wrapped_r[run_slot_r] <= 1'b1;
-      end
-      if (end_valid && end_first) begin
-        chk_have_event_r <= 1'b0;
-      end
-      if (ev_push) begin
-        chk_have_event_r  <= 1'b1;
-        chk_last_sample_r <= push_dump ? ev_dump.sample : ev_latch.sample;
-        chk_last_dump_r   <= push_dump;
       end
     end
   end
@@ -624,16 +454,6 @@ module jsh_corr_lane
   assert property (p_one_epoch)
   else $error("lane %0d: two epochs in one block", LANE);
 
-  property p_event_order;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      ev_push && chk_have_event_r && !(end_valid && end_first) |->
-      (push_latch ? (ev_latch.sample > chk_last_sample_r || (ev_latch.sample == chk_last_sample_r && chk_last_dump_r))
-                  : ev_dump.sample > chk_last_sample_r);
-  endproperty
-  a_event_order :
-  assert property (p_event_order)
-  else $error("lane %0d: events out of sample order", LANE);
-
   property p_no_late_word;
     @(posedge i_clk) disable iff (!i_rst_n) o_wb_valid && !o_wb.abandoned |-> !chk_late_read_r[wb_slot_r];
   endproperty
@@ -650,20 +470,6 @@ module jsh_corr_lane
   assert property (p_acc_save_alone)
   else $error("lane %0d: slot reused while its accumulators are saved", LANE);
 
-  property p_ev_no_overflow;
-    @(posedge i_clk) disable iff (!i_rst_n) ev_push |-> (ev_wr_r - ev_rd_r) + ev_ptr_t'(ev_push_count) <= ev_ptr_t'(EV_DEPTH);
-  endproperty
-  a_ev_no_overflow :
-  assert property (p_ev_no_overflow)
-  else $error("lane %0d: event queue overflow", LANE);
-
-  property p_buf_no_overflow;
-    @(posedge i_clk) disable iff (!i_rst_n) ret_push |-> buf_count_r < buf_cnt_t'(BUF_DEPTH) || buf_pop;
-  endproperty
-  a_buf_no_overflow :
-  assert property (p_buf_no_overflow)
-  else $error("lane %0d: word buffer overflow", LANE);
-
   property p_dispatch_complete;
     @(posedge i_clk) disable iff (!i_rst_n) disp_fire |-> i_disp.block < i_writer_block[band_index(
         i_disp.ctx.cfg.band
@@ -673,15 +479,6 @@ module jsh_corr_lane
   assert property (p_dispatch_complete)
   else $error("lane %0d: dispatch of an incomplete block", LANE);
 
-  property p_ev_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) o_ev_valid && !i_ev_ready |=> o_ev_valid && $stable(
-        o_ev
-    );
-  endproperty
-  a_ev_stable :
-  assert property (p_ev_stable)
-  else $error("lane %0d: event changed before it was taken", LANE);
-
   property p_wb_stable;
     @(posedge i_clk) disable iff (!i_rst_n) o_wb_valid && !i_wb_ready |=> o_wb_valid && $stable(
         o_wb
@@ -690,26 +487,6 @@ module jsh_corr_lane
   a_wb_stable :
   assert property (p_wb_stable)
   else $error("lane %0d: write-back changed before it was taken", LANE);
-
-  for (genvar band = 0; band < NUM_BANDS; band++) begin : g_ring_checks
-    property p_rd_stable;
-      @(posedge i_clk) disable iff (!i_rst_n) o_rd_valid[band] && !i_rd_ready[band] |=> o_rd_valid[band] && $stable(
-          o_rd_addr[band]
-      );
-    endproperty
-    a_rd_stable :
-    assert property (p_rd_stable)
-    else $error("lane %0d: ring request dropped or changed before acceptance", LANE);
-
-    property p_rd_latency;
-      @(posedge i_clk) disable iff (!i_rst_n) i_rd_data_valid[band] == (ret_push && band_index(
-          ret_band_r[RING_RD_LATENCY-1]
-      ) == band);
-    endproperty
-    a_rd_latency :
-    assert property (p_rd_latency)
-    else $error("lane %0d: ring data not at the fixed read latency", LANE);
-  end
 `endif
 
 endmodule

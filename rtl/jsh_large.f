@@ -27,6 +27,8 @@ rtl/jsh_sched_chan.sv
 rtl/jsh_lane_sched.sv
 rtl/jsh_sincos_rom.sv
 rtl/jsh_lane_dp.sv
+rtl/jsh_lane_fetch.sv
+rtl/jsh_lane_events.sv
 rtl/jsh_corr_lane.sv
 rtl/jsh_event_merge.sv
 rtl/jsh_nco_words.sv
