@@ -103,20 +103,6 @@ module jsh_loop_proc
   logic coasted_r;
   logic send_upd_r;
 
-  // Shared unit results
-  logic cordic_out_valid;
-  logic mul_out_valid;
-  logic [MT_W-1:0] mul_out_tag;
-  logic signed [ACC48_W-1:0] mul_p;
-  logic signed [15:0] theta_p_r;
-  logic signed [15:0] theta_h_r;
-  logic signed [15:0] theta_s_r;
-  logic [MAG_W-1:0] mag_p_r;
-  logic [MAG_W-1:0] mag_e_r;
-  logic [MAG_W-1:0] mag_l_r;
-  logic [MAG_W-1:0] mag_n_r;
-  logic signed [17:0] ratio_r;
-
   // Output registers
   logic cev_valid_r;
   chain_event_t cev_r;
@@ -279,175 +265,37 @@ module jsh_loop_proc
   assign tracking = (st_r.trk != TRK_CAL) && (st_r.trk != TRK_LOST);
   assign calibrating = (st_r.trk == TRK_CAL);
 
-  // Calibration sums and solve
+  // Window calculation
   loop_state_t cal_summed;
   logic cal_close;
-  logic cal_cordic_valid;
-  logic cal_cordic_linear;
-  logic signed [MAG_W-1:0] cal_cordic_x;
-  logic signed [MAG_W-1:0] cal_cordic_y;
-  logic [CT_W-1:0] cal_cordic_tag;
-  logic cal_mul_valid;
-  logic signed [21:0] cal_mul_a;
-  logic [15:0] cal_mul_m;
-  logic [4:0] cal_mul_shift;
-  logic [MT_W-1:0] cal_mul_tag;
-
-  jsh_loop_cal u_cal (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_state        (st_r),
-      .i_dump         (dump_acc),
-      .i_epoch        (ev_r.epoch),
-      .i_ch           (ev_r.ch),
-      .i_first_odd    (i_cal_first_odd),
-      .i_c1           (i_cal_c1),
-      .i_c3           (i_cal_c3),
-      .i_calc         (seq_r == SQ_CALC && cal_calc_r),
-      .i_step         (step_r),
-      .i_theta_p      (theta_p_r),
-      .i_mag_e        (mag_e_r),
-      .i_mag_l        (mag_l_r),
-      .i_ratio        (ratio_r),
-      .i_mul_valid    (mul_out_valid),
-      .i_mul_tag      (mul_out_tag),
-      .i_mul_p        (mul_p),
-      .o_summed       (cal_summed),
-      .o_close        (cal_close),
-      .o_cordic_valid (cal_cordic_valid),
-      .o_cordic_linear(cal_cordic_linear),
-      .o_cordic_x     (cal_cordic_x),
-      .o_cordic_y     (cal_cordic_y),
-      .o_cordic_tag   (cal_cordic_tag),
-      .o_mul_valid    (cal_mul_valid),
-      .o_mul_a        (cal_mul_a),
-      .o_mul_m        (cal_mul_m),
-      .o_mul_shift    (cal_mul_shift),
-      .o_mul_tag      (cal_mul_tag),
-      .o_cal_valid    (o_cal_valid),
-      .o_cal_result   (o_cal_result)
-  );
-
-  // Loop filter and C/N0 steps
-  logic track_calc;
-  loop_state_t filter_state;
   loop_state_t calc_state;
-  logic filter_cordic_valid;
-  logic filter_cordic_linear;
-  logic signed [MAG_W-1:0] filter_cordic_x;
-  logic signed [MAG_W-1:0] filter_cordic_y;
-  logic [CT_W-1:0] filter_cordic_tag;
-  logic filter_mul_valid;
-  logic signed [21:0] filter_mul_a;
-  logic [15:0] filter_mul_m;
-  logic [4:0] filter_mul_shift;
-  logic [MT_W-1:0] filter_mul_tag;
-  logic cn0_mul_valid;
-  logic signed [21:0] cn0_mul_a;
-  logic [15:0] cn0_mul_m;
-  logic [4:0] cn0_mul_shift;
-  logic [MT_W-1:0] cn0_mul_tag;
+  logic calc_busy;
 
-  assign track_calc = (seq_r == SQ_CALC) && !cal_calc_r;
-
-  jsh_loop_filter u_filter (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_calc         (track_calc),
-      .i_step         (step_r),
-      .i_state        (st_r),
-      .i_dump         (dump_acc),
-      .i_nw           (nw_r),
-      .i_coef         (coef_r),
-      .i_plock        (plock_r),
-      .i_flock        (flock_r),
-      .i_theta_p      (theta_p_r),
-      .i_theta_h      (theta_h_r),
-      .i_theta_s      (theta_s_r),
-      .i_mag_e        (mag_e_r),
-      .i_mag_l        (mag_l_r),
-      .i_ratio        (ratio_r),
-      .i_mul_valid    (mul_out_valid),
-      .i_mul_tag      (mul_out_tag),
-      .i_mul_p        (mul_p),
-      .o_cordic_valid (filter_cordic_valid),
-      .o_cordic_linear(filter_cordic_linear),
-      .o_cordic_x     (filter_cordic_x),
-      .o_cordic_y     (filter_cordic_y),
-      .o_cordic_tag   (filter_cordic_tag),
-      .o_mul_valid    (filter_mul_valid),
-      .o_mul_a        (filter_mul_a),
-      .o_mul_m        (filter_mul_m),
-      .o_mul_shift    (filter_mul_shift),
-      .o_mul_tag      (filter_mul_tag),
-      .o_state        (filter_state)
-  );
-
-  // The C/N0 steps see the filter's updates of the same cycle. The two modules
-  // own disjoint fields, and the one they share (trk) changes at different steps.
-  jsh_loop_cn0 u_cn0 (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_calc     (track_calc),
-      .i_step     (step_r),
-      .i_state    (filter_state),
-      .i_nw       (nw_r),
-      .i_cn0_lost (cn0_lost_r),
-      .i_lost_ms  (lost_ms_r),
-      .i_mag_p    (mag_p_r),
-      .i_mag_n    (mag_n_r),
-      .i_mul_valid(mul_out_valid),
-      .i_mul_tag  (mul_out_tag),
-      .i_mul_p    (mul_p),
-      .o_mul_valid(cn0_mul_valid),
-      .o_mul_a    (cn0_mul_a),
-      .o_mul_m    (cn0_mul_m),
-      .o_mul_shift(cn0_mul_shift),
-      .o_mul_tag  (cn0_mul_tag),
-      .o_state    (calc_state)
-  );
-
-  // Shared CORDIC and multiplier
-  jsh_loop_units u_units (
-      .i_clk                 (i_clk),
-      .i_rst_n               (i_rst_n),
-      .i_filter_cordic_valid (filter_cordic_valid),
-      .i_filter_cordic_linear(filter_cordic_linear),
-      .i_filter_cordic_x     (filter_cordic_x),
-      .i_filter_cordic_y     (filter_cordic_y),
-      .i_filter_cordic_tag   (filter_cordic_tag),
-      .i_cal_cordic_valid    (cal_cordic_valid),
-      .i_cal_cordic_linear   (cal_cordic_linear),
-      .i_cal_cordic_x        (cal_cordic_x),
-      .i_cal_cordic_y        (cal_cordic_y),
-      .i_cal_cordic_tag      (cal_cordic_tag),
-      .i_filter_mul_valid    (filter_mul_valid),
-      .i_filter_mul_a        (filter_mul_a),
-      .i_filter_mul_m        (filter_mul_m),
-      .i_filter_mul_shift    (filter_mul_shift),
-      .i_filter_mul_tag      (filter_mul_tag),
-      .i_cn0_mul_valid       (cn0_mul_valid),
-      .i_cn0_mul_a           (cn0_mul_a),
-      .i_cn0_mul_m           (cn0_mul_m),
-      .i_cn0_mul_shift       (cn0_mul_shift),
-      .i_cn0_mul_tag         (cn0_mul_tag),
-      .i_cal_mul_valid       (cal_mul_valid),
-      .i_cal_mul_a           (cal_mul_a),
-      .i_cal_mul_m           (cal_mul_m),
-      .i_cal_mul_shift       (cal_mul_shift),
-      .i_cal_mul_tag         (cal_mul_tag),
-      .o_cordic_valid        (cordic_out_valid),
-      .o_theta_p             (theta_p_r),
-      .o_theta_h             (theta_h_r),
-      .o_theta_s             (theta_s_r),
-      .o_mag_p               (mag_p_r),
-      .o_mag_e               (mag_e_r),
-      .o_mag_l               (mag_l_r),
-      .o_mag_n               (mag_n_r),
-      .o_ratio               (ratio_r),
-      .o_mul_valid           (mul_out_valid),
-      .o_mul_tag             (mul_out_tag),
-      .o_mul_p               (mul_p)
+  jsh_loop_calc u_calc (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_calc      (seq_r == SQ_CALC),
+      .i_cal       (cal_calc_r),
+      .i_step      (step_r),
+      .i_state     (st_r),
+      .i_dump      (dump_acc),
+      .i_epoch     (ev_r.epoch),
+      .i_ch        (ev_r.ch),
+      .i_nw        (nw_r),
+      .i_coef      (coef_r),
+      .i_plock     (plock_r),
+      .i_flock     (flock_r),
+      .i_cn0_lost  (cn0_lost_r),
+      .i_lost_ms   (lost_ms_r),
+      .i_first_odd (i_cal_first_odd),
+      .i_c1        (i_cal_c1),
+      .i_c3        (i_cal_c3),
+      .o_cal_summed(cal_summed),
+      .o_cal_close (cal_close),
+      .o_state     (calc_state),
+      .o_busy      (calc_busy),
+      .o_cal_valid (o_cal_valid),
+      .o_cal_result(o_cal_result)
   );
 
   // State after the event, as written back and annotated
@@ -477,7 +325,7 @@ module jsh_loop_proc
 
     // A closed-loop channel that leaves PLL goes back to 1 ms windows, and its sync
     // switch waits at the next symbol for PLL again
-    rearm_coh  = st_final.coh;
+    rearm_coh = st_final.coh;
     sync_rearm = (seq_r == SQ_WRITE) && calc_r && pll_before_r && st_final.trk != TRK_PLL &&
         st_final.synced;
     if (sync_rearm) begin
@@ -597,16 +445,16 @@ module jsh_loop_proc
 
     // Start and dump
     if (seq_r == SQ_PREP) begin
-      coasted_r  <= 1'b0;
-      close_r    <= 1'b0;
-      calc_r     <= 1'b0;
-      cal_calc_r <= 1'b0;
-      sw_hit_r   <= 1'b0;
-      sw_defer_r <= 1'b0;
-      sw_drop_r  <= 1'b0;
+      coasted_r    <= 1'b0;
+      close_r      <= 1'b0;
+      calc_r       <= 1'b0;
+      cal_calc_r   <= 1'b0;
+      sw_hit_r     <= 1'b0;
+      sw_defer_r   <= 1'b0;
+      sw_drop_r    <= 1'b0;
       pll_before_r <= (st_r.trk == TRK_PLL) && (st_r.mode == MODE_CLOSED);
-      send_upd_r <= 1'b0;
-      nw_r       <= st_summed.count;
+      send_upd_r   <= 1'b0;
+      nw_r         <= st_summed.count;
       if (ev_r.kind == EV_START) begin
         st_r              <= '0;
         st_r.gen          <= ev_r.gen;
@@ -629,13 +477,13 @@ module jsh_loop_proc
       end else if (ev_r.kind == EV_DUMP && ev_ok) begin
         send_upd_r <= (st_r.mode == MODE_CLOSED);
         if (tracking) begin
-          coasted_r <= coast_hit;
-          st_r      <= st_summed;
+          coasted_r  <= coast_hit;
+          st_r       <= st_summed;
           sw_hit_r   <= sw_hit_now;
           sw_defer_r <= sw_defer_now;
           sw_drop_r  <= sw_drop_now;
-          close_r   <= close_now;
-          calc_r    <= close_now && !st_summed.win_coasted;
+          close_r    <= close_now;
+          calc_r     <= close_now && !st_summed.win_coasted;
         end else if (calibrating) begin
           st_r       <= cal_summed;
           cal_calc_r <= cal_close;
@@ -704,8 +552,7 @@ module jsh_loop_proc
                       o_upd.apply_block == o_cev.ev.apply_block);
 
   a_units_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      seq_r == SQ_WRITE |-> !cordic_out_valid && !mul_out_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) seq_r == SQ_WRITE |-> !calc_busy);
 
   a_cal_no_update :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_upd_valid |-> st_r.mode != MODE_CAL);

@@ -42,6 +42,7 @@ rtl/jsh_loop_cn0.sv
 rtl/jsh_loop_cal.sv
 rtl/jsh_loop_units.sv
 rtl/jsh_loop_window.sv
+rtl/jsh_loop_calc.sv
 rtl/jsh_loop_proc.sv
 rtl/jsh_mtm_sync.sv
 rtl/jsh_mtm_symbol.sv

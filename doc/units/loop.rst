@@ -11,9 +11,10 @@ annotation filled in. The arithmetic below is bit-exact, so the reference model
 can reproduce every update and annotation from the events alone.
 
 The unit is one sequencer (``jsh_loop_proc``) with the channel state RAM, a
-shared CORDIC and a shared multiplier. The two shared units sit in
-``jsh_loop_units``, which passes on the one request of each cycle and keeps the
-CORDIC results by tag. The pending symbol-sync switches and the calibration
+shared CORDIC and a shared multiplier. The window calculation sits in
+``jsh_loop_calc``, which holds the step modules below and the two shared units.
+The shared units sit in ``jsh_loop_units``, which passes on the one request of
+each cycle and keeps the CORDIC results by tag. The pending symbol-sync switches and the calibration
 intervals are held in flops by ``jsh_loop_window``, which tells the sequencer
 whether the event in hand closes, drops or coasts its window. The window steps
 live in three modules that run on the sequencer's step counter:

@@ -36,7 +36,7 @@ MACROS = ["-f", "rtl/sim_macros.f"]
 LOOP = ["rtl/jsh_pkg.sv", "rtl/jsh_loop_tables_pkg.sv", "rtl/jsh_cal_tables_pkg.sv", "rtl/jsh_loop_pkg.sv", "rtl/common/jsh_ram_1r1w.sv",
         "rtl/jsh_cordic.sv", "rtl/jsh_loop_mul.sv", "rtl/jsh_loop_regs.sv", "rtl/jsh_loop_filter.sv",
         "rtl/jsh_loop_cn0.sv", "rtl/jsh_loop_cal.sv", "rtl/jsh_loop_units.sv", "rtl/jsh_loop_window.sv",
-        "rtl/jsh_loop_proc.sv"]
+        "rtl/jsh_loop_calc.sv", "rtl/jsh_loop_proc.sv"]
 SCHED = ["rtl/jsh_pkg.sv", "rtl/common/jsh_ram_1r1w.sv", "rtl/jsh_code_state_rom.sv", "rtl/jsh_sched_regs.sv",
          "rtl/jsh_sched_admit.sv", "rtl/jsh_sched_cmd.sv", "rtl/jsh_sched_chan.sv", "rtl/jsh_lane_sched.sv"]
 MEANDER = ["rtl/jsh_pkg.sv", "rtl/jsh_mtm_pkg.sv", "rtl/common/jsh_sync_fifo.sv", "rtl/common/jsh_ram_1r1w.sv",
