@@ -1,0 +1,193 @@
+// Directed tests for command edges, input drops, acquisition corners and notch corners
+
+// Commands at the edges of the writer window, accepted and refused, an update refused with
+// BUSY and a start that the lag guard stops with OVERRUN. Polling stays off while commands
+// are judged, because every IN_INDEX_LO read moves the writer block the bins are judged against.
+class jsh_test_cmd_edges extends jsh_error_test;
+  localparam int BAND = 0;
+
+  function new(string name = "cmd_edges");
+    super.new(name);
+  endfunction
+
+  function void setup();
+    cfg.watchdog_cycles = 8_000_000;
+  endfunction
+
+  task stage_update(longint unsigned block);
+    env.stage_block(block);
+    env.bus.write_ok(sched_reg(REG_CMD_DOPPLER), 32'h0000_1000);
+    env.bus.write_ok(sched_reg(REG_CMD_CODE_CORR), 32'h0000_0040);
+  endtask
+
+  // Wait on the ADC side only, so no register read moves the writer block of the bins
+  task wait_writer_past(longint unsigned block);
+    while (env.monitor[BAND].count < (block + 1) * BLOCK_SAMPLES + 64) #(500ns);
+    #(1us);
+  endtask
+
+  // The host reads W, stages a block relative to it, and sends the command only once the
+  // writer has passed the staged block
+  task refused_after_writer(bit [3:0] op, int ch, longint offset, longint unsigned wait_block,
+                            int code, string what);
+    longint unsigned writer;
+    longint unsigned index;
+    longint unsigned index_after;
+    bit [31:0] result;
+    settled_writer(BAND, writer, index);
+    if (op == OP_UPDATE) stage_update(writer + offset);
+    else env.stage_block(writer + offset);
+    wait_writer_past(writer + wait_block - 1);
+    env.command(op, ch, result);
+    check_result(result, op, ch, code, $sformatf("%s (W %0d, block %0d)", what, writer,
+                                                 writer + offset));
+    index_now(BAND, index_after);
+    if (index_after / BLOCK_SAMPLES < writer + wait_block)
+      jsh_check::fail($sformatf("%s: writer at %0d, not past block %0d", what, index_after /
+                                BLOCK_SAMPLES, writer + wait_block - 1));
+  endtask
+
+  // A command judged in the block the host read; the index is settled well inside it
+  task judged_now(bit [3:0] op, int ch, longint offset, int code, string what);
+    longint unsigned writer;
+    longint unsigned index;
+    longint unsigned index_after;
+    bit [31:0] result;
+    settled_writer(BAND, writer, index);
+    if (op == OP_UPDATE) stage_update(writer + offset);
+    else env.stage_block(writer + offset);
+    env.command(op, ch, result);
+    index_now(BAND, index_after);
+    check_result(result, op, ch, code, $sformatf("%s (W %0d, block %0d)", what, writer,
+                                                 writer + offset));
+    if (index_after / BLOCK_SAMPLES != writer)
+      jsh_check::fail($sformatf("%s: the writer moved from %0d to %0d during the command", what,
+                                writer, index_after / BLOCK_SAMPLES));
+  endtask
+
+  task expect_state(int ch, int state, int reason, string what);
+    bit [31:0] value;
+    env.bus.read_ok(chan_reg(ch, REG_CH_STATE), value);
+    if (value[1:0] != 2'(state) || value[7:4] != 4'(reason))
+      jsh_check::fail($sformatf("%s: CH_STATE 0x%08h, expected state %0d reason %0d", what, value,
+                                state, reason));
+  endtask
+
+  // Channel 3 starts 14 blocks back late in a block, so the lane is still catching up when the
+  // writer passes the block of its update. A second update then finds that update pending.
+  task update_busy();
+    longint unsigned index;
+    longint unsigned writer;
+    bit [31:0] result;
+    do index_now(BAND, index); while (index % BLOCK_SAMPLES < 140 || index % BLOCK_SAMPLES > 170);
+    writer = index / BLOCK_SAMPLES;
+    stage_cfg(BAND, 4, MODE_OPEN);
+    env.stage_block(writer - 14);
+    expect_command(OP_START, 3, CMD_OK, "start of channel 3 at W - 14");
+    stage_update(writer);
+    expect_command(OP_UPDATE, 3, CMD_OK, "update of channel 3 at W");
+    stage_update(writer + 20);
+    do index_now(BAND, index); while (index < (writer + 1) * BLOCK_SAMPLES + 8);
+    expect_command(OP_UPDATE, 3, CMD_BUSY, "update while the last one waits for its lane");
+    run_ms(0.1);
+    judged_now(OP_UPDATE, 3, 3, CMD_OK, "update once the lane took the last one");
+  endtask
+
+  // A start at W - 14 whose first pick comes after the writer moved on. The lead before the
+  // block edge shrinks after a start that ran and grows after one judged late.
+  task overrun_stop();
+    longint unsigned index;
+    longint unsigned writer;
+    bit [31:0] result;
+    bit [31:0] value;
+    bit [31:0] block_lo;
+    int lead = 2;
+    int ch;
+    for (int attempt = 0; attempt < 24; attempt++) begin
+      ch = 4 + attempt % 8;
+      clear_irq(IRQ_CH_ERROR_STOP);
+      do index_now(BAND, index); while (index % BLOCK_SAMPLES > 100);
+      writer = index / BLOCK_SAMPLES;
+      stage_cfg(BAND, 5, MODE_OPEN);
+      env.stage_block(writer - 14);
+      do index_now(BAND, index); while (longint'(index) < longint'(writer + 1) * BLOCK_SAMPLES - lead);
+      env.command(OP_START, ch, result);
+      if (result[3:0] == CMD_START_LATE) begin
+        lead++;
+        continue;
+      end
+      check_result(result, OP_START, ch, CMD_OK, "start at W - 14 next to the block edge");
+      #(20us);
+      env.bus.read_ok(chan_reg(ch, REG_CH_STATE), value);
+      if (value[1:0] == CH_IDLE) begin
+        if (value[7:4] != STOP_OVERRUN)
+          jsh_check::fail($sformatf("channel %0d stopped with reason %0d, expected OVERRUN", ch,
+                                    value[7:4]));
+        env.bus.read_ok(chan_reg(ch, REG_CH_BLOCK_LO), block_lo);
+        if (longint'(block_lo) != writer - 14)
+          jsh_check::fail($sformatf("OVERRUN stop of channel %0d at block %0d, started at %0d", ch,
+                                    block_lo, writer - 14));
+        env.model.channels[ch].stop_at(longint'(block_lo), STOP_OVERRUN);
+        expect_irq(IRQ_CH_ERROR_STOP, 1, "OVERRUN stop");
+        $display("OVERRUN stop of channel %0d with the start %0d samples before the block edge",
+                 ch, lead);
+        return;
+      end
+      env.writer_block(BAND, writer);
+      stop_at(ch, writer + 1);
+      wait_idle(ch);
+      lead--;
+    end
+    jsh_check::fail("no start at W - 14 was stopped by the lag guard");
+  endtask
+
+  task scenario_body();
+    bit [31:0] refusal_before;
+    load_profile();
+    start_checked_polling();
+    run_ms(0.5);
+    pause_polling();
+
+    // Accepted at the edges
+    stage_cfg(BAND, 1, MODE_OPEN);
+    judged_now(OP_START, 0, -14, CMD_OK, "start 14 blocks below W");
+    stage_cfg(BAND, 2, MODE_OPEN);
+    judged_now(OP_START, 1, -6, CMD_OK, "start 6 blocks below W");
+    stage_cfg(BAND, 3, MODE_OPEN);
+    judged_now(OP_START, 2, 0, CMD_OK, "start at W");
+    judged_now(OP_STOP, 2, 0, CMD_OK, "stop at W");
+    wait_idle(2);
+    expect_state(0, CH_ACTIVE, STOP_NONE, "channel 0 after its start at W - 14");
+
+    // Refused once the writer has passed the staged block
+    stage_cfg(BAND, 3, MODE_OPEN);
+    refused_after_writer(OP_START, 2, -14, 1, CMD_START_LATE, "start at W - 14, sent at W + 1");
+    refused_after_writer(OP_START, 2, -5, 10, CMD_START_LATE, "start at W - 5, sent at W + 10");
+    refused_after_writer(OP_START, 2, 1, 16, CMD_START_LATE, "start at W + 1, sent at W + 16");
+    refused_after_writer(OP_STOP, 1, 0, 1, CMD_STOP_LATE, "stop at W, sent at W + 1");
+    refused_after_writer(OP_STOP, 1, 2, 3, CMD_STOP_LATE, "stop at W + 2, sent at W + 3");
+    refused_after_writer(OP_UPDATE, 1, 0, 1, CMD_UPDATE_LATE, "update at W, sent at W + 1");
+    refused_after_writer(OP_UPDATE, 1, 1, 2, CMD_UPDATE_LATE, "update at W + 1, sent at W + 2");
+
+    // A stop of an idle channel answers OKAY on the bus, so REFUSAL keeps its value
+    env.bus.read_ok(REG_REFUSAL, refusal_before);
+    judged_now(OP_STOP, 12, 4, CMD_NOT_ACTIVE, "stop of an idle channel");
+    expect_reg(REG_REFUSAL, refusal_before, "REFUSAL after a command refused with NOT_ACTIVE");
+
+    update_busy();
+    overrun_stop();
+
+    start_checked_polling();
+    run_ms(0.5);
+  endtask
+endclass
+
+function automatic jsh_test jsh_make_cover_test(string name);
+  case (name)
+    "cmd_edges": begin
+      jsh_test_cmd_edges test = new();
+      return test;
+    end
+    default: return null;
+  endcase
+endfunction
