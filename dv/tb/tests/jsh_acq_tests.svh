@@ -47,10 +47,7 @@ virtual class jsh_acq_test extends jsh_error_test;
     acq.check_snapshot();
   endtask
 
-  task search_ok();
-    bit [3:0] code;
-    int state;
-    int cause;
+  function void configure_search();
     acq.slot_mask = slot_mask;
     acq.nc_blocks = nc_blocks;
     acq.alpha = alpha;
@@ -58,6 +55,13 @@ virtual class jsh_acq_test extends jsh_error_test;
     acq.truth_cn0 = truth_cn0;
     acq.shift = shift;
     acq.rate = jsh_acq_agent::rate_word(cfg.bands[0].rate_hz);
+  endfunction
+
+  task search_ok();
+    bit [3:0] code;
+    int state;
+    int cause;
+    configure_search();
     acq.start_search(code);
     if (code != CMD_OK) jsh_check::fail($sformatf("search refused with %0d", code));
     acq.wait_search(state, cause);
@@ -297,6 +301,7 @@ endclass
 // ends aborted with cause 2, on a result write it ends at once with cause 1
 class jsh_test_acq_search_error extends jsh_acq_test;
   bit on_result;
+  bit [1:0] result_resp = 2'b10;
 
   function new(string name, bit on_result);
     super.new(name);
@@ -329,7 +334,7 @@ class jsh_test_acq_search_error extends jsh_acq_test;
     end
     if (on_result) begin
       env.mem.error_id = int'(AXI_ID_ACQ_RESULT);
-      env.mem.error_resp = 2'b10;
+      env.mem.error_resp = result_resp;
     end else begin
       env.mem.read_error_low = acq.snapshot_addr + 40'h800;
       env.mem.read_error_high = acq.snapshot_addr + 40'h8FF;

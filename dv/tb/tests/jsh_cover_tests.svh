@@ -182,10 +182,144 @@ class jsh_test_cmd_edges extends jsh_error_test;
   endtask
 endclass
 
+// A capture aborted by the host: the snapshot holds whole bursts of the samples taken, and an
+// abort with no capture is refused with NOT_ACTIVE before and after
+class jsh_test_acq_host_abort extends jsh_acq_test;
+  function new(string name = "acq_host_abort");
+    super.new(name);
+  endfunction
+
+  function void setup();
+    slot_mask = occupied_slots();
+  endfunction
+
+  // Written beats form whole 16-beat bursts below the samples taken, each as the model has it
+  task check_partial_snapshot(longint unsigned taken);
+    bit [63:0] want;
+    bit [AXI_ADDR_W-1:0] addr;
+    longint unsigned written = 0;
+    for (longint w = 0; w < (acq.length + 7) / 8; w++) begin
+      addr = acq.snapshot_addr + 8 * w;
+      if (!env.mem.words.exists(addr[AXI_ADDR_W-1:3])) continue;
+      written++;
+      if (8 * (w + 1) > taken) begin
+        jsh_check::fail($sformatf("snapshot beat %0d written with only %0d samples taken", w, taken));
+        continue;
+      end
+      want = '0;
+      for (int j = 0; j < 8; j++) want[8*j+:8] = env.model.bands[0].notched_sample(acq.start + 8 * w + j);
+      jsh_check::expect_equal(env.mem.read_word(addr), want, $sformatf("snapshot beat %0d", w));
+    end
+    $display("host abort: %0d samples taken, %0d beats written", taken, written);
+    if (written % 16 != 0) jsh_check::fail($sformatf("%0d beats written, not whole bursts", written));
+  endtask
+
+  task acq_body();
+    bit [3:0] code;
+    bit [31:0] value;
+    bit [31:0] taken;
+
+    acq.expect_refused(3, CMD_NOT_ACTIVE, "capture abort with no capture");
+    acq.start_capture(4, code);
+    if (code != CMD_OK) jsh_check::fail($sformatf("capture refused with %0d", code));
+    clear_irq(IRQ_ACQ_ERROR);
+    #(400us);
+    acq.status(value);
+    if (value[1:0] != 1) jsh_check::fail($sformatf("ACQ_STATUS 0x%08h before the abort", value));
+    acq.command(3, code);
+    if (code != CMD_OK) jsh_check::fail($sformatf("capture abort refused with %0d", code));
+    expect_abort('{5}, "host abort");
+
+    // Nothing is taken after the abort
+    env.bus.read_ok(WIN_ACQ + REG_ACQ_CAP_COUNT, taken);
+    #(50us);
+    expect_reg(WIN_ACQ + REG_ACQ_CAP_COUNT, taken, "ACQ_CAP_COUNT after the abort");
+    if (taken == 0 || taken >= acq.length)
+      jsh_check::fail($sformatf("%0d samples taken by a capture of %0d aborted halfway", taken,
+                                acq.length));
+    check_partial_snapshot(longint'(taken));
+    acq.expect_refused(3, CMD_NOT_ACTIVE, "capture abort after the abort");
+
+    capture_ok(2);
+    search_ok();
+  endtask
+endclass
+
+// DECERR on a capture burst aborts the capture with cause 4, and on a result burst it ends the
+// search with cause 1
+class jsh_test_acq_decerr extends jsh_test_acq_search_error;
+  function new(string name = "acq_decerr");
+    super.new(name, 1);
+    result_resp = 2'b11;
+  endfunction
+
+  task acq_body();
+    bit [3:0] code;
+    acq.start_capture(2, code);
+    if (code != CMD_OK) jsh_check::fail($sformatf("capture refused with %0d", code));
+    clear_irq(IRQ_ACQ_ERROR);
+    env.mem.error_id = int'(AXI_ID_CAPTURE);
+    env.mem.error_resp = 2'b11;
+    expect_abort('{4}, "capture answered DECERR");
+    env.mem.error_id = -1;
+    super.acq_body();
+  endtask
+endclass
+
+// Three satellites in one slot, all three in its record; ACQ_STATUS is read while the search
+// runs and IRQ_STATUS after it
+class jsh_test_acq_three extends jsh_test_acq_search;
+  localparam int SLOT_INDEX = 10;
+
+  function new(string name = "acq_three");
+    super.new(name, "acq_three.scn", 20.0e6, 4, 4, 1641, 44.0);
+  endfunction
+
+  task acq_body();
+    bit [3:0] code;
+    bit [31:0] value;
+    int state;
+    int cause;
+    int entries;
+
+    capture_ok(capture_ms);
+    configure_search();
+    acq.start_search(code);
+    if (code != CMD_OK) jsh_check::fail($sformatf("search refused with %0d", code));
+    acq.status(value);
+    if (value[9:8] != 1) jsh_check::fail($sformatf("ACQ_STATUS 0x%08h right after the search command", value));
+    acq.wait_search(state, cause);
+    if (state != 2 || cause != 0)
+      jsh_check::fail($sformatf("search ended in state %0d with cause %0d", state, cause));
+    irq_status(value);
+    if (!value[IRQ_ACQ_DONE] || value[IRQ_ACQ_ERROR])
+      jsh_check::fail($sformatf("IRQ_STATUS 0x%08h after the search", value));
+    acq.check_results();
+    acq.check_truth();
+    check_clipped();
+
+    entries = int'(env.mem.read_word(acq.result_addr + 64 * SLOT_INDEX + 8) >> 48) & 7;
+    $display("slot index %0d: %0d entries", SLOT_INDEX, entries);
+    if (entries != 3) jsh_check::fail($sformatf("slot index %0d has %0d entries, expected 3", SLOT_INDEX, entries));
+  endtask
+endclass
+
 function automatic jsh_test jsh_make_cover_test(string name);
   case (name)
     "cmd_edges": begin
       jsh_test_cmd_edges test = new();
+      return test;
+    end
+    "acq_host_abort": begin
+      jsh_test_acq_host_abort test = new();
+      return test;
+    end
+    "acq_decerr": begin
+      jsh_test_acq_decerr test = new();
+      return test;
+    end
+    "acq_three": begin
+      jsh_test_acq_three test = new();
       return test;
     end
     default: return null;
