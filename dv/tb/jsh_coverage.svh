@@ -23,6 +23,7 @@ class jsh_coverage;
   longint unsigned tic_count[MAX_BANDS];
   bit writer_stopped = 0;
   bit [31:0] dropped_before = 0;
+  bit [31:0] input_dropped[MAX_BANDS];
   int ring_size = 0;
 
   covergroup band_config with function sample(int rate_khz, bit whole_chips, int width,
@@ -435,6 +436,7 @@ class jsh_coverage;
       tic_period[b] = 0;
       tic_enable[b] = 0;
       tic_count[b] = 0;
+      input_dropped[b] = 0;
     end
     foreach (channel_band[c]) begin
       channel_band[c] = 0;
@@ -534,6 +536,10 @@ class jsh_coverage;
     if (in_band_window(addr, WIN_INPUT, INPUT_BAND_STRIDE, REG_IN_DROPPED, band)) begin
       if (data == 1) `JSH_SAMPLE(input_fifo, (1))
       else if (data > 1) `JSH_SAMPLE(input_fifo, (2))
+      // A report carries at most 65,535 drops, so a rise of exactly that between two reads
+      // is taken as a saturated report
+      if (data - input_dropped[band] == 65535) `JSH_SAMPLE(input_fifo, (3))
+      input_dropped[band] = data;
     end
     if (in_band_window(addr, WIN_MEAS, MEAS_BAND_STRIDE, REG_TIC_COUNT, band))
       tic_count[band] = data;

@@ -304,6 +304,109 @@ class jsh_test_acq_three extends jsh_test_acq_search;
   endtask
 endclass
 
+// One dropped sample, then a drop count that saturates while the FIFO is held for more than
+// 65,535 ADC cycles. No channel runs, so only the input registers and the TIC-free ring matter.
+class jsh_test_input_drops extends jsh_error_test;
+  localparam int BAND = 0;
+  localparam int SATURATED = 65535;
+  localparam int LONG_HOLD = 66000;
+
+  function new(string name = "input_drops");
+    super.new(name);
+  endfunction
+
+  function void setup();
+    cfg.watchdog_cycles = 8_000_000;
+    expect_overrun[BAND] = 0;
+    expect_dropped[BAND] = 1 + SATURATED;
+  endfunction
+
+  task hold(int cycles);
+    @(posedge env.adc_vif[BAND].clk);
+    env.adc_vif[BAND].hold_fifo = 1;
+    repeat (cycles) @(posedge env.adc_vif[BAND].clk);
+    env.adc_vif[BAND].hold_fifo = 0;
+    #(3us);
+  endtask
+
+  // Index with no sample on its way through the FIFO
+  task quiet_index(output longint unsigned index);
+    env.adc[BAND].enable = 0;
+    #(2us);
+    index_now(BAND, index);
+    env.adc[BAND].enable = 1;
+  endtask
+
+  task read_dropped(output longint unsigned dropped);
+    bit [31:0] value;
+    env.bus.read_ok(env.input_reg(BAND, REG_IN_DROPPED), value);
+    dropped = longint'(value);
+  endtask
+
+  // Overrun flag and generation after a report, then the flag cleared
+  task expect_break(bit [7:0] generation, string what);
+    bit [31:0] status;
+    env.bus.read_ok(env.input_reg(BAND, REG_IN_STATUS), status);
+    if (!status[0]) jsh_check::fail($sformatf("%s: overrun flag not set", what));
+    if (status[15:8] != generation)
+      jsh_check::fail($sformatf("%s: generation %0d, expected %0d", what, status[15:8], generation));
+    env.model.bands[BAND].tbgen = generation;
+    expect_irq(IRQ_TIMEBASE_B0 + BAND, 1, what);
+    clear_irq(IRQ_TIMEBASE_B0 + BAND);
+    env.bus.write_ok(env.input_reg(BAND, REG_IN_STATUS), 1);
+  endtask
+
+  task scenario_body();
+    longint unsigned dropped;
+    longint unsigned index;
+    longint unsigned first_sample;
+    longint unsigned short_by;
+    bit [7:0] generation;
+    int cycles;
+    int free_slots;
+
+    run_ms(0.3);
+    generation = env.model.bands[BAND].tbgen;
+
+    // The shortest hold that drops a sample drops exactly one
+    cycles = 2;
+    forever begin
+      hold(cycles);
+      read_dropped(dropped);
+      if (dropped != 0 || cycles > 64) break;
+      cycles++;
+    end
+    free_slots = cycles - 1;
+    $display("first drop after a hold of %0d ADC cycles", cycles);
+    jsh_check::expect_equal(dropped, 1, "IN_DROPPED after the shortest dropping hold");
+    quiet_index(index);
+    jsh_check::expect_equal(index, env.monitor[BAND].count, "index after one dropped sample");
+    expect_break(generation + 8'd1, "one dropped sample");
+
+    // More than a ring of clean samples, so the next report starts a new break
+    run_ms(0.3);
+    first_sample = env.monitor[BAND].count;
+    hold(LONG_HOLD);
+    read_dropped(dropped);
+    jsh_check::expect_equal(dropped, 1 + SATURATED, "IN_DROPPED after the saturated report");
+
+    // The index moves by the saturated count only, so it falls short by the drops above it
+    quiet_index(index);
+    short_by = env.monitor[BAND].count - index;
+    $display("saturated report: index short by %0d samples", short_by);
+    if (short_by + 1 < LONG_HOLD - free_slots - SATURATED ||
+        short_by > LONG_HOLD - free_slots - SATURATED + 1)
+      jsh_check::fail($sformatf("index short by %0d, expected %0d from the hold", short_by,
+                                LONG_HOLD - free_slots - SATURATED));
+    expect_break(generation + 8'd2, "saturated drop report");
+
+    // The model follows the design's index from here: the samples it lacks were dropped ones
+    repeat (short_by) env.model.bands[BAND].samples.delete(first_sample + free_slots + 1);
+    env.monitor[BAND].count -= short_by;
+    run_ms(0.2);
+  endtask
+endclass
+
 function automatic jsh_test jsh_make_cover_test(string name);
   case (name)
     "cmd_edges": begin
@@ -320,6 +423,10 @@ function automatic jsh_test jsh_make_cover_test(string name);
     end
     "acq_three": begin
       jsh_test_acq_three test = new();
+      return test;
+    end
+    "input_drops": begin
+      jsh_test_input_drops test = new();
       return test;
     end
     default: return null;
