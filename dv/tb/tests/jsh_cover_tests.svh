@@ -407,6 +407,94 @@ class jsh_test_input_drops extends jsh_error_test;
   endtask
 endclass
 
+// Both sections detect their tones and let go once the tones stop, then a commit that puts
+// section 0 in fixed mode lands on the first sample after an ADC reset
+class jsh_test_notch_corners extends jsh_notch_test;
+  function new(string name = "notch_corners");
+    super.new(name);
+  endfunction
+
+  function void setup();
+    setup_tracking(0);
+  endfunction
+
+  function void expect_detect(bit want, string what);
+    foreach (env.model.bands[band].notch.sections[s])
+      if (env.model.bands[band].notch.sections[s].detect != want)
+        jsh_check::fail($sformatf("%s: section %0d detect is %0b in the model", what, s, !want));
+  endfunction
+
+  task commit_at_break();
+    longint unsigned index;
+    bit [31:0] status;
+    bit [1:0] resp;
+    bit [7:0] old_gen;
+    pause_polling();
+    old_gen = env.model.bands[band].tbgen;
+    clear_irq(IRQ_TIMEBASE_B0 + band);
+    env.adc[band].enable = 0;
+    #(4us);
+    index_now(band, index);
+    if (index != env.monitor[band].count) jsh_check::fail("samples left in the FIFO before the reset");
+
+    // The commit names the sample that will follow the break
+    host.stage(0, host.ctrl_word(NOTCH_FIXED, 6), host.freq_word(host.slot_hz(1)));
+    host.stage(1, host.ctrl_word(NOTCH_OFF), 0);
+    host.write_at(index);
+    env.bus.write(env.input_reg(band, REG_NOTCH_COMMIT), 32'h1, resp);
+    if (resp != 2'b00) jsh_check::fail($sformatf("notch commit at the index answered %0d", resp));
+
+    @(posedge env.adc_vif[band].clk);
+    env.adc_vif[band].rst_n <= 0;
+    repeat (20) @(posedge env.adc_vif[band].clk);
+    env.adc_vif[band].rst_n <= 1;
+    #(3us);
+    env.bus.read_ok(env.input_reg(band, REG_IN_STATUS), status);
+    if (status[15:8] != old_gen + 8'd1)
+      jsh_check::fail($sformatf("generation %0d after the ADC reset, expected %0d", status[15:8],
+                                old_gen + 8'd1));
+    env.model.bands[band].tbgen = status[15:8];
+    expect_irq(IRQ_TIMEBASE_B0 + band, 1, "ADC reset");
+    env.adc[band].enable = 1;
+    start_checked_polling();
+  endtask
+
+  task scenario_body();
+    real first_hz;
+    real second_hz;
+    first_hz = host.slot_hz(-4) + 281.25e3;
+    second_hz = host.slot_hz(3) - 140.0e3;
+    env.adc[band].add_tone(first_hz, 15.0);
+    env.adc[band].add_tone(second_hz, 15.0);
+    load_profile();
+    start_checked_polling();
+    run_ms(0.5);
+    host.stage(0, host.ctrl_word(NOTCH_AUTOMATIC, 5, 3, 10, 200), host.freq_word(first_hz + 400.0e3));
+    host.stage(1, host.ctrl_word(NOTCH_AUTOMATIC, 5, 3, 10, 200), host.freq_word(second_hz - 300.0e3));
+    host.stage_gain(320);
+    host.commit_ahead(2000);
+    run_ms(3.0);
+    host.check_state("tones under detection");
+    expect_detect(1, "tones under detection");
+
+    env.adc[band].remove_tones();
+    run_ms(1.0);
+    host.check_state("tones stopped");
+    expect_detect(0, "tones stopped");
+    foreach (env.model.bands[band].notch.sections[s])
+      if (env.model.bands[band].notch.sections[s].falls == 0)
+        jsh_check::fail($sformatf("section %0d never let go of its tone", s));
+
+    commit_at_break();
+    run_ms(1.0);
+    host.check_state("fixed section after the break");
+    if (env.model.bands[band].notch.commits_with_break != 1)
+      jsh_check::fail($sformatf("%0d commits on the first sample after a break in the model",
+                                env.model.bands[band].notch.commits_with_break));
+    host.sample_coverage(name);
+  endtask
+endclass
+
 function automatic jsh_test jsh_make_cover_test(string name);
   case (name)
     "cmd_edges": begin
@@ -427,6 +515,10 @@ function automatic jsh_test jsh_make_cover_test(string name);
     end
     "input_drops": begin
       jsh_test_input_drops test = new();
+      return test;
+    end
+    "notch_corners": begin
+      jsh_test_notch_corners test = new();
       return test;
     end
     default: return null;
