@@ -266,6 +266,54 @@ class jsh_test_acq_decerr extends jsh_test_acq_search_error;
   endtask
 endclass
 
+// Two short overruns 100 us apart: the first steps the generation before the capture command,
+// the second falls inside the same break while the capture runs, so only the gap aborts it
+class jsh_test_acq_gap extends jsh_acq_test;
+  function new(string name = "acq_gap");
+    super.new(name);
+  endfunction
+
+  function void setup();
+    slot_mask = occupied_slots();
+    expect_overrun[0] = 0;
+    expect_dropped[0] = -1;
+  endfunction
+
+  task hold(int cycles);
+    @(posedge env.adc_vif[0].clk);
+    env.adc_vif[0].hold_fifo = 1;
+    repeat (cycles) @(posedge env.adc_vif[0].clk);
+    env.adc_vif[0].hold_fifo = 0;
+  endtask
+
+  task acq_body();
+    bit [3:0] code;
+    bit [31:0] status;
+    bit [7:0] generation;
+
+    generation = env.model.bands[0].tbgen;
+    hold(20);
+    #(3us);
+    env.bus.read_ok(env.input_reg(0, REG_IN_STATUS), status);
+    if (status[15:8] != generation + 8'd1)
+      jsh_check::fail($sformatf("generation %0d after the first overrun, expected %0d", status[15:8],
+                                generation + 8'd1));
+    env.model.bands[0].tbgen = status[15:8];
+
+    acq.start_capture(4, code, 10.0);
+    if (code != CMD_OK) jsh_check::fail($sformatf("capture refused with %0d", code));
+    clear_irq(IRQ_ACQ_ERROR);
+    #(40us);
+    hold(20);
+    expect_abort('{2}, "overrun inside the break");
+    expect_reg(env.input_reg(0, REG_IN_STATUS), {16'b0, status[15:8], 8'b1}, "IN_STATUS after the second overrun", 32'hFF01);
+    env.bus.write_ok(env.input_reg(0, REG_IN_STATUS), 1);
+
+    capture_ok(2);
+    search_ok();
+  endtask
+endclass
+
 // Three satellites in one slot, all three in its record; ACQ_STATUS is read while the search
 // runs and IRQ_STATUS after it
 class jsh_test_acq_three extends jsh_test_acq_search;
@@ -507,6 +555,10 @@ function automatic jsh_test jsh_make_cover_test(string name);
     end
     "acq_decerr": begin
       jsh_test_acq_decerr test = new();
+      return test;
+    end
+    "acq_gap": begin
+      jsh_test_acq_gap test = new();
       return test;
     end
     "acq_three": begin
