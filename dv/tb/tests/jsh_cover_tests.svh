@@ -543,6 +543,29 @@ class jsh_test_notch_corners extends jsh_notch_test;
   endtask
 endclass
 
+// The calibration run of notch_cal with a second commit that lands inside the interval
+class jsh_test_notch_cal_commit extends jsh_test_notch_cal;
+  function new(string name = "notch_cal_commit");
+    super.new(name);
+  endfunction
+
+  task scenario_body();
+    fork
+      begin
+        wait (host != null && loopback[0].s0_seen.size() > 0);
+        #(50us);
+        host.stage(0, jsh_notch_host::ctrl_word(NOTCH_ADAPTIVE, 4, 0, 10), host.freq_word(
+                   host.slot_hz(-3) + 500.0e3));
+        host.commit_ahead(2000);
+      end
+    join_none
+    super.scenario_body();
+    if (env.model.bands[0].notch.commits_in_bypass != 1)
+      jsh_check::fail($sformatf("%0d commits inside the calibration interval in the model",
+                                env.model.bands[0].notch.commits_in_bypass));
+  endtask
+endclass
+
 function automatic jsh_test jsh_make_cover_test(string name);
   case (name)
     "cmd_edges": begin
@@ -571,6 +594,10 @@ function automatic jsh_test jsh_make_cover_test(string name);
     end
     "notch_corners": begin
       jsh_test_notch_corners test = new();
+      return test;
+    end
+    "notch_cal_commit": begin
+      jsh_test_notch_cal_commit test = new();
       return test;
     end
     default: return null;
