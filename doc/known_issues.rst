@@ -269,14 +269,20 @@ Random draws in the second simulator            Verilator's solver takes the fir
                                                 simulator, and ``dist`` failed outright, which is why the
                                                 configuration classes weight through pick fields
 Covergroup bins not hit                         A full ``make test`` and ``make coverage`` hit 276 of the 328
-                                                bins. Three cannot occur (the exclusion file gives why), and
-                                                49 are in ``dv/coverage/unhit.txt``, each reachable and listed
-                                                with the test that would hit it. Among
-                                                them: a host and a LOST stop on one block, an OVERRUN stop, a
-                                                saturated drop report, a full symbol FIFO and string lock,
-                                                which need more signal than 20 ms, the start and stop edges
-                                                as the bins judge them, which need a directed test, and three
-                                                CFAR entries in one result
+                                                bins, with three that cannot occur (the exclusion file gives
+                                                why). The eight directed tests added since (``cmd_edges``,
+                                                ``input_drops``, ``acq_host_abort``, ``acq_decerr``,
+                                                ``acq_gap``, ``acq_three``, ``notch_corners``,
+                                                ``notch_cal_commit``) hit 31 of the 49 others, counted by the
+                                                coverage script from their own logs. The full run was not
+                                                repeated, so the expected figure of 307 is not a measurement.
+                                                Eighteen stay in ``dv/coverage/unhit.txt``: a host and a LOST
+                                                stop on one block, a LOST stop, string lock and the other time
+                                                mark events, a full symbol FIFO and its interrupt, and string
+                                                records, which need more signal than 20 ms, three calibration
+                                                bins, and three configuration bins of the ``constrained``
+                                                seeds. The unit testbenches that reach the first group cannot
+                                                create the top-level covergroup class, so nothing samples them
 Tone search check under Verilator               The coverage run of the acquisition front's tone search
                                                 skips the sample check of ``acq_check.py``, because
                                                 Verilator prints the signed member ``i`` of

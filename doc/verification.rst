@@ -241,6 +241,14 @@ Test                          Stimulus and checks
                               are counted, the index advances by exactly the count, the overrun flag and the
                               time-base generation are set, the band's channels stop with INPUT_LOST, the other
                               band runs on bit-exact, and new channels on later blocks are bit-exact.
+``cmd_edges``                 Starts at W - 14, W - 6 and W and a stop at W are accepted. Commands staged on or
+                              above W and sent once the writer has passed are refused as late. An update while
+                              the last one waits below W for its lane gets BUSY, a start at W - 14 at the block
+                              edge stops with OVERRUN at its start block, and a stop of an idle channel leaves
+                              ``REFUSAL`` alone.
+``input_drops``               The FIFO's read side is held until one sample drops (``IN_DROPPED`` 1, index
+                              exact), then for 66,000 ADC cycles: ``IN_DROPPED`` rises by exactly 65,535, the
+                              index falls short by the drops above that, and the generation steps each time.
 ``err_reset_adc``             An ADC reset of one band alone in mid-traffic. The band's channels stop with
                               INPUT_LOST, its generation increments with ``IRQ_TIMEBASE_Bb``, the index goes on
                               without a jump, a sample offered in the first cycle after the reset is not taken,
@@ -273,8 +281,9 @@ Some error cases cannot be reached at the top level within these rules:
   stop can occur. The top-level tests compare these fields as 0. C/N0, code
   lock and LOST are checked only by the loop processor testbench, and LOST
   stops near a TIC by neither.
-* A saturated drop count needs the core to read nothing for 65,535 ADC cycles,
-  which the testbench cannot arrange without stopping the core clock.
+* A saturated drop count needs the core to read nothing for 65,535 ADC cycles.
+  ``input_drops`` holds the FIFO's read side from the testbench for that
+  long, so it runs on the RTL only.
 * The testbench always writes with all byte strobes set, so the rule that other
   strobes act as a full write is not exercised at the top level.
 * ``o_irq`` is not observed at the top level. The tests read ``IRQ_STATUS``.
@@ -706,6 +715,17 @@ cell, the two satellites sharing a slot included, and the 48 channels of
 ``acq_tracking`` kept every record bit-exact through the capture and the
 search.
 
+Four more tests take the corners that the covergroups asked for, on the small
+build. ``acq_host_abort`` aborts a running capture from the host and checks
+cause 5, the count that stops moving and the whole bursts in memory, with
+NOT_ACTIVE in ``REFUSAL`` for an abort before and after. ``acq_decerr``
+answers DECERR first on the capture bursts (cause 4) and then on the result
+bursts (search cause 1). In ``acq_gap`` a short overrun steps the generation
+just before a capture command, and a second one within the same break drops
+samples while the capture runs (cause 2). ``acq_three`` puts three 46 dB-Hz
+satellites into one slot, reads ``ACQ_STATUS`` while the search runs and
+``IRQ_STATUS`` after it, and requires all three entries in the slot's record.
+
 =======================================================  ===============  ==========================================
 Figure                                                   Result           Measured by
 =======================================================  ===============  ==========================================
@@ -819,6 +839,11 @@ Test                        Stimulus and checks
                             at their reset values
 ``notch_cal``               A calibration run while the section adapts: the interval is bypassed,
                             the tables match the model, and the cascade notches afterwards
+``notch_corners``           Two tones under automatic sections until both detect, then the tones
+                            stop and both let go. A commit naming the first sample after an ADC
+                            reset puts section 0 in fixed mode at that sample. No channel runs
+``notch_cal_commit``        ``notch_cal`` with a second commit that lands inside the calibration
+                            interval
 ``notch_acq``               The tone of ``tone_clipped`` (13 dB over the baseband noise of a
                             45 dB-Hz satellite's slot) with the section adapting before the
                             capture: every satellite in its cell and no entry away from one
@@ -1334,7 +1359,9 @@ Covergroup              Sampled from
                         block of the last ``IN_INDEX_LO``
                         read, at ``CMD_RESULT``
 ``input_fifo``          ``IN_STATUS`` and ``IN_DROPPED``
-                        reads
+                        reads. A rise of exactly 65,535
+                        between two reads counts as a
+                        saturated report
 ``interrupt``           Set bits of ``IRQ_STATUS`` reads
 ``meander``             ``MTM_CH``, ``MTM_FIFO`` and
                         ``MTM_FIFO_STATUS`` reads
@@ -1365,9 +1392,8 @@ Three bins of ``command_block`` cannot occur and are excluded:
 ``below_x_accepted`` of updates. A command is judged against the writer block
 that the host read last, and the writer never moves back, so a block below
 that read is below the writer when the command arrives too. The refused
-crosses of the other blocks can occur, when the writer passes the staged
-block between the host's read and its command, and are listed as known
-issues.
+crosses of the other blocks occur when the writer passes the staged block
+between the host's read and its command, which ``cmd_edges`` arranges.
 
 The bins were counted over 32 top-level tests of the list, run with their
 commands of the list (``dv/run_tests`` with the test names) and then
