@@ -39,15 +39,19 @@ class jsh_test_cmd_edges extends jsh_error_test;
     else env.stage_block(writer + offset);
     wait_writer_past(writer + wait_block - 1);
     env.command(op, ch, result);
-    check_result(result, op, ch, code, $sformatf("%s (W %0d, block %0d)", what, writer,
-                                                 writer + offset));
+    check_result(result, op, ch, code, $sformatf(
+                 "%s (W %0d, block %0d)", what, writer, writer + offset));
     index_now(BAND, index_after);
     if (index_after / BLOCK_SAMPLES < writer + wait_block)
-      jsh_check::fail($sformatf("%s: writer at %0d, not past block %0d", what, index_after /
-                                BLOCK_SAMPLES, writer + wait_block - 1));
+      jsh_check::fail($sformatf(
+                      "%s: writer at %0d, not past block %0d",
+                      what,
+                      index_after / BLOCK_SAMPLES,
+                      writer + wait_block - 1
+                      ));
   endtask
 
-  // A command judged in the block the host read; the index is settled well inside it
+  // A command judged in the block the host read, with the index settled well inside it
   task judged_now(bit [3:0] op, int ch, longint offset, int code, string what);
     longint unsigned writer;
     longint unsigned index;
@@ -58,19 +62,24 @@ class jsh_test_cmd_edges extends jsh_error_test;
     else env.stage_block(writer + offset);
     env.command(op, ch, result);
     index_now(BAND, index_after);
-    check_result(result, op, ch, code, $sformatf("%s (W %0d, block %0d)", what, writer,
-                                                 writer + offset));
+    check_result(result, op, ch, code, $sformatf(
+                 "%s (W %0d, block %0d)", what, writer, writer + offset));
     if (index_after / BLOCK_SAMPLES != writer)
-      jsh_check::fail($sformatf("%s: the writer moved from %0d to %0d during the command", what,
-                                writer, index_after / BLOCK_SAMPLES));
+      jsh_check::fail($sformatf(
+                      "%s: the writer moved from %0d to %0d during the command",
+                      what,
+                      writer,
+                      index_after / BLOCK_SAMPLES
+                      ));
   endtask
 
   task expect_state(int ch, int state, int reason, string what);
     bit [31:0] value;
     env.bus.read_ok(chan_reg(ch, REG_CH_STATE), value);
     if (value[1:0] != 2'(state) || value[7:4] != 4'(reason))
-      jsh_check::fail($sformatf("%s: CH_STATE 0x%08h, expected state %0d reason %0d", what, value,
-                                state, reason));
+      jsh_check::fail(
+          $sformatf("%s: CH_STATE 0x%08h, expected state %0d reason %0d", what, value, state, reason
+          ));
   endtask
 
   // Channel 3 starts 14 blocks back late in a block, so the lane is still catching up when the
@@ -79,7 +88,9 @@ class jsh_test_cmd_edges extends jsh_error_test;
     longint unsigned index;
     longint unsigned writer;
     bit [31:0] result;
-    do index_now(BAND, index); while (index % BLOCK_SAMPLES < 140 || index % BLOCK_SAMPLES > 170);
+    do begin
+      index_now(BAND, index);
+    end while (index % BLOCK_SAMPLES < 140 || index % BLOCK_SAMPLES > 170);
     writer = index / BLOCK_SAMPLES;
     stage_cfg(BAND, 4, MODE_OPEN);
     env.stage_block(writer - 14);
@@ -87,7 +98,9 @@ class jsh_test_cmd_edges extends jsh_error_test;
     stage_update(writer);
     expect_command(OP_UPDATE, 3, CMD_OK, "update of channel 3 at W");
     stage_update(writer + 20);
-    do index_now(BAND, index); while (index < (writer + 1) * BLOCK_SAMPLES + 8);
+    do begin
+      index_now(BAND, index);
+    end while (index < (writer + 1) * BLOCK_SAMPLES + 8);
     expect_command(OP_UPDATE, 3, CMD_BUSY, "update while the last one waits for its lane");
     run_ms(0.1);
     judged_now(OP_UPDATE, 3, 3, CMD_OK, "update once the lane took the last one");
@@ -106,11 +119,15 @@ class jsh_test_cmd_edges extends jsh_error_test;
     for (int attempt = 0; attempt < 24; attempt++) begin
       ch = 4 + attempt % 8;
       clear_irq(IRQ_CH_ERROR_STOP);
-      do index_now(BAND, index); while (index % BLOCK_SAMPLES > 100);
+      do begin
+        index_now(BAND, index);
+      end while (index % BLOCK_SAMPLES > 100);
       writer = index / BLOCK_SAMPLES;
       stage_cfg(BAND, 5, MODE_OPEN);
       env.stage_block(writer - 14);
-      do index_now(BAND, index); while (longint'(index) < longint'(writer + 1) * BLOCK_SAMPLES - lead);
+      do begin
+        index_now(BAND, index);
+      end while (longint'(index) < longint'(writer + 1) * BLOCK_SAMPLES - lead);
       env.command(OP_START, ch, result);
       if (result[3:0] == CMD_START_LATE) begin
         lead++;
@@ -121,12 +138,14 @@ class jsh_test_cmd_edges extends jsh_error_test;
       env.bus.read_ok(chan_reg(ch, REG_CH_STATE), value);
       if (value[1:0] == CH_IDLE) begin
         if (value[7:4] != STOP_OVERRUN)
-          jsh_check::fail($sformatf("channel %0d stopped with reason %0d, expected OVERRUN", ch,
-                                    value[7:4]));
+          jsh_check::fail($sformatf(
+                          "channel %0d stopped with reason %0d, expected OVERRUN", ch, value[7:4]));
         env.bus.read_ok(chan_reg(ch, REG_CH_BLOCK_LO), block_lo);
         if (longint'(block_lo) != writer - 14)
-          jsh_check::fail($sformatf("OVERRUN stop of channel %0d at block %0d, started at %0d", ch,
-                                    block_lo, writer - 14));
+          jsh_check::fail(
+              $sformatf(
+              "OVERRUN stop of channel %0d at block %0d, started at %0d", ch, block_lo, writer - 14
+              ));
         env.model.channels[ch].stop_at(longint'(block_lo), STOP_OVERRUN);
         expect_irq(IRQ_CH_ERROR_STOP, 1, "OVERRUN stop");
         $display("OVERRUN stop of channel %0d with the start %0d samples before the block edge",
@@ -203,19 +222,23 @@ class jsh_test_acq_host_abort extends jsh_acq_test;
       if (!env.mem.words.exists(addr[AXI_ADDR_W-1:3])) continue;
       written++;
       if (8 * (w + 1) > taken) begin
-        jsh_check::fail($sformatf("snapshot beat %0d written with only %0d samples taken", w, taken));
+        jsh_check::fail($sformatf("snapshot beat %0d written with only %0d samples taken", w, taken
+                        ));
         continue;
       end
       want = '0;
-      for (int j = 0; j < 8; j++) want[8*j+:8] = env.model.bands[0].notched_sample(acq.start + 8 * w + j);
+      for (int j = 0; j < 8; j++) begin
+        want[8*j+:8] = env.model.bands[0].notched_sample(acq.start + 8 * w + j);
+      end
       jsh_check::expect_equal(env.mem.read_word(addr), want, $sformatf("snapshot beat %0d", w));
     end
     $display("host abort: %0d samples taken, %0d beats written", taken, written);
-    if (written % 16 != 0) jsh_check::fail($sformatf("%0d beats written, not whole bursts", written));
+    if (written % 16 != 0)
+      jsh_check::fail($sformatf("%0d beats written, not whole bursts", written));
   endtask
 
   task acq_body();
-    bit [3:0] code;
+    bit [ 3:0] code;
     bit [31:0] value;
     bit [31:0] taken;
 
@@ -235,8 +258,8 @@ class jsh_test_acq_host_abort extends jsh_acq_test;
     #(50us);
     expect_reg(WIN_ACQ + REG_ACQ_CAP_COUNT, taken, "ACQ_CAP_COUNT after the abort");
     if (taken == 0 || taken >= acq.length)
-      jsh_check::fail($sformatf("%0d samples taken by a capture of %0d aborted halfway", taken,
-                                acq.length));
+      jsh_check::fail($sformatf(
+                      "%0d samples taken by a capture of %0d aborted halfway", taken, acq.length));
     check_partial_snapshot(longint'(taken));
     acq.expect_refused(3, CMD_NOT_ACTIVE, "capture abort after the abort");
 
@@ -258,7 +281,7 @@ class jsh_test_acq_decerr extends jsh_test_acq_search_error;
     acq.start_capture(2, code);
     if (code != CMD_OK) jsh_check::fail($sformatf("capture refused with %0d", code));
     clear_irq(IRQ_ACQ_ERROR);
-    env.mem.error_id = int'(AXI_ID_CAPTURE);
+    env.mem.error_id   = int'(AXI_ID_CAPTURE);
     env.mem.error_resp = 2'b11;
     expect_abort('{4}, "capture answered DECERR");
     env.mem.error_id = -1;
@@ -266,8 +289,9 @@ class jsh_test_acq_decerr extends jsh_test_acq_search_error;
   endtask
 endclass
 
-// Two short overruns 100 us apart: the first steps the generation before the capture command,
-// the second falls inside the same break while the capture runs, so only the gap aborts it
+// Two short overruns about 50 us apart. The first steps the generation before the capture
+// command, and the second falls inside the same break while the capture runs, so only the gap
+// aborts it.
 class jsh_test_acq_gap extends jsh_acq_test;
   function new(string name = "acq_gap");
     super.new(name);
@@ -287,17 +311,18 @@ class jsh_test_acq_gap extends jsh_acq_test;
   endtask
 
   task acq_body();
-    bit [3:0] code;
+    bit [ 3:0] code;
     bit [31:0] status;
-    bit [7:0] generation;
+    bit [ 7:0] generation;
 
     generation = env.model.bands[0].tbgen;
     hold(20);
     #(3us);
     env.bus.read_ok(env.input_reg(0, REG_IN_STATUS), status);
     if (status[15:8] != generation + 8'd1)
-      jsh_check::fail($sformatf("generation %0d after the first overrun, expected %0d", status[15:8],
-                                generation + 8'd1));
+      jsh_check::fail(
+          $sformatf(
+          "generation %0d after the first overrun, expected %0d", status[15:8], generation + 8'd1));
     env.model.bands[0].tbgen = status[15:8];
 
     acq.start_capture(4, code, 10.0);
@@ -306,7 +331,8 @@ class jsh_test_acq_gap extends jsh_acq_test;
     #(40us);
     hold(20);
     expect_abort('{2}, "overrun inside the break");
-    expect_reg(env.input_reg(0, REG_IN_STATUS), {16'b0, status[15:8], 8'b1}, "IN_STATUS after the second overrun", 32'hFF01);
+    expect_reg(env.input_reg(0, REG_IN_STATUS), {16'b0, status[15:8], 8'b1},
+               "IN_STATUS after the second overrun", 32'hFF01);
     env.bus.write_ok(env.input_reg(0, REG_IN_STATUS), 1);
 
     capture_ok(2);
@@ -314,7 +340,7 @@ class jsh_test_acq_gap extends jsh_acq_test;
   endtask
 endclass
 
-// Three satellites in one slot, all three in its record; ACQ_STATUS is read while the search
+// Three satellites in one slot, all three in its record, with ACQ_STATUS read while the search
 // runs and IRQ_STATUS after it
 class jsh_test_acq_three extends jsh_test_acq_search;
   localparam int SLOT_INDEX = 10;
@@ -335,7 +361,8 @@ class jsh_test_acq_three extends jsh_test_acq_search;
     acq.start_search(code);
     if (code != CMD_OK) jsh_check::fail($sformatf("search refused with %0d", code));
     acq.status(value);
-    if (value[9:8] != 1) jsh_check::fail($sformatf("ACQ_STATUS 0x%08h right after the search command", value));
+    if (value[9:8] != 1)
+      jsh_check::fail($sformatf("ACQ_STATUS 0x%08h right after the search command", value));
     acq.wait_search(state, cause);
     if (state != 2 || cause != 0)
       jsh_check::fail($sformatf("search ended in state %0d with cause %0d", state, cause));
@@ -348,7 +375,8 @@ class jsh_test_acq_three extends jsh_test_acq_search;
 
     entries = int'(env.mem.read_word(acq.result_addr + 64 * SLOT_INDEX + 8) >> 48) & 7;
     $display("slot index %0d: %0d entries", SLOT_INDEX, entries);
-    if (entries != 3) jsh_check::fail($sformatf("slot index %0d has %0d entries, expected 3", SLOT_INDEX, entries));
+    if (entries != 3)
+      jsh_check::fail($sformatf("slot index %0d has %0d entries, expected 3", SLOT_INDEX, entries));
   endtask
 endclass
 
@@ -364,7 +392,7 @@ class jsh_test_input_drops extends jsh_error_test;
   endfunction
 
   function void setup();
-    cfg.watchdog_cycles = 8_000_000;
+    cfg.watchdog_cycles  = 8_000_000;
     expect_overrun[BAND] = 0;
     expect_dropped[BAND] = 1 + SATURATED;
   endfunction
@@ -397,7 +425,8 @@ class jsh_test_input_drops extends jsh_error_test;
     env.bus.read_ok(env.input_reg(BAND, REG_IN_STATUS), status);
     if (!status[0]) jsh_check::fail($sformatf("%s: overrun flag not set", what));
     if (status[15:8] != generation)
-      jsh_check::fail($sformatf("%s: generation %0d, expected %0d", what, status[15:8], generation));
+      jsh_check::fail($sformatf("%s: generation %0d, expected %0d", what, status[15:8], generation
+                      ));
     env.model.bands[BAND].tbgen = generation;
     expect_irq(IRQ_TIMEBASE_B0 + BAND, 1, what);
     clear_irq(IRQ_TIMEBASE_B0 + BAND);
@@ -444,11 +473,14 @@ class jsh_test_input_drops extends jsh_error_test;
     $display("saturated report: index short by %0d samples", short_by);
     if (short_by + 1 < LONG_HOLD - free_slots - SATURATED ||
         short_by > LONG_HOLD - free_slots - SATURATED + 1)
-      jsh_check::fail($sformatf("index short by %0d, expected %0d from the hold", short_by,
-                                LONG_HOLD - free_slots - SATURATED));
+      jsh_check::fail($sformatf(
+                      "index short by %0d, expected %0d from the hold",
+                      short_by,
+                      LONG_HOLD - free_slots - SATURATED
+                      ));
     expect_break(generation + 8'd2, "saturated drop report");
 
-    // The model follows the design's index from here: the samples it lacks were dropped ones
+    // The model follows the design's index from here, and the samples it drops were dropped ones
     repeat (short_by) env.model.bands[BAND].samples.delete(first_sample + free_slots + 1);
     env.monitor[BAND].count -= short_by;
     run_ms(0.2);
@@ -467,9 +499,10 @@ class jsh_test_notch_corners extends jsh_notch_test;
   endfunction
 
   function void expect_detect(bit want, string what);
-    foreach (env.model.bands[band].notch.sections[s])
+    foreach (env.model.bands[band].notch.sections[s]) begin
       if (env.model.bands[band].notch.sections[s].detect != want)
         jsh_check::fail($sformatf("%s: section %0d detect is %0b in the model", what, s, !want));
+    end
   endfunction
 
   task commit_at_break();
@@ -483,7 +516,8 @@ class jsh_test_notch_corners extends jsh_notch_test;
     env.adc[band].enable = 0;
     #(4us);
     index_now(band, index);
-    if (index != env.monitor[band].count) jsh_check::fail("samples left in the FIFO before the reset");
+    if (index != env.monitor[band].count)
+      jsh_check::fail("samples left in the FIFO before the reset");
 
     // The commit names the sample that will follow the break
     host.stage(0, host.ctrl_word(NOTCH_FIXED, 6), host.freq_word(host.slot_hz(1)));
@@ -499,8 +533,9 @@ class jsh_test_notch_corners extends jsh_notch_test;
     #(3us);
     env.bus.read_ok(env.input_reg(band, REG_IN_STATUS), status);
     if (status[15:8] != old_gen + 8'd1)
-      jsh_check::fail($sformatf("generation %0d after the ADC reset, expected %0d", status[15:8],
-                                old_gen + 8'd1));
+      jsh_check::fail(
+          $sformatf("generation %0d after the ADC reset, expected %0d", status[15:8], old_gen + 8'd1
+          ));
     env.model.bands[band].tbgen = status[15:8];
     expect_irq(IRQ_TIMEBASE_B0 + band, 1, "ADC reset");
     env.adc[band].enable = 1;
@@ -510,15 +545,17 @@ class jsh_test_notch_corners extends jsh_notch_test;
   task scenario_body();
     real first_hz;
     real second_hz;
-    first_hz = host.slot_hz(-4) + 281.25e3;
+    first_hz  = host.slot_hz(-4) + 281.25e3;
     second_hz = host.slot_hz(3) - 140.0e3;
     env.adc[band].add_tone(first_hz, 15.0);
     env.adc[band].add_tone(second_hz, 15.0);
     load_profile();
     start_checked_polling();
     run_ms(0.5);
-    host.stage(0, host.ctrl_word(NOTCH_AUTOMATIC, 5, 3, 10, 200), host.freq_word(first_hz + 400.0e3));
-    host.stage(1, host.ctrl_word(NOTCH_AUTOMATIC, 5, 3, 10, 200), host.freq_word(second_hz - 300.0e3));
+    host.stage(0, host.ctrl_word(NOTCH_AUTOMATIC, 5, 3, 10, 200), host.freq_word(first_hz + 400.0e3
+               ));
+    host.stage(1, host.ctrl_word(NOTCH_AUTOMATIC, 5, 3, 10, 200), host.freq_word(second_hz - 300.0e3
+               ));
     host.stage_gain(320);
     host.commit_ahead(2000);
     run_ms(3.0);
@@ -529,16 +566,19 @@ class jsh_test_notch_corners extends jsh_notch_test;
     run_ms(1.0);
     host.check_state("tones stopped");
     expect_detect(0, "tones stopped");
-    foreach (env.model.bands[band].notch.sections[s])
+    foreach (env.model.bands[band].notch.sections[s]) begin
       if (env.model.bands[band].notch.sections[s].falls == 0)
         jsh_check::fail($sformatf("section %0d never let go of its tone", s));
+    end
 
     commit_at_break();
     run_ms(1.0);
     host.check_state("fixed section after the break");
     if (env.model.bands[band].notch.commits_with_break != 1)
-      jsh_check::fail($sformatf("%0d commits on the first sample after a break in the model",
-                                env.model.bands[band].notch.commits_with_break));
+      jsh_check::fail($sformatf(
+                      "%0d commits on the first sample after a break in the model",
+                      env.model.bands[band].notch.commits_with_break
+                      ));
     host.sample_coverage(name);
   endtask
 endclass
@@ -561,8 +601,10 @@ class jsh_test_notch_cal_commit extends jsh_test_notch_cal;
     join_none
     super.scenario_body();
     if (env.model.bands[0].notch.commits_in_bypass != 1)
-      jsh_check::fail($sformatf("%0d commits inside the calibration interval in the model",
-                                env.model.bands[0].notch.commits_in_bypass));
+      jsh_check::fail($sformatf(
+                      "%0d commits inside the calibration interval in the model",
+                      env.model.bands[0].notch.commits_in_bypass
+                      ));
   endtask
 endclass
 
