@@ -255,6 +255,13 @@ Two calibration runs in one test                A complete run is ``NB x EW`` ep
                                                 within the 20 ms of a top-level test. ``cal_second_run``
                                                 aborts its second start before the enable, and
                                                 ``cal_second_commit`` commits after a start aborted that way
+Update replaced at a block edge                 The model decides whether a new update replaces a pending one
+                                                from the last ``IN_INDEX_LO`` read, while the design judges it
+                                                against the writer block, which trails the index by a few
+                                                samples. An update sent at the first sample of the next block
+                                                was accepted as a replacement by the design, and the model then
+                                                applied both words. ``cmd_edges`` waits 8 samples past the edge
+                                                before it expects BUSY, and the model was left as it is
 Model ahead of a design stop                    ``err_reset_adc``, ``err_fifo_overrun`` and
                                                 ``err_overrun_long`` let the model run every channel up to the
                                                 writer block before the break. The design may stop a channel
