@@ -255,6 +255,13 @@ Two calibration runs in one test                A complete run is ``NB x EW`` ep
                                                 within the 20 ms of a top-level test. ``cal_second_run``
                                                 aborts its second start before the enable, and
                                                 ``cal_second_commit`` commits after a start aborted that way
+Update replaced at a block edge                 The model decides whether a new update replaces a pending one
+                                                from the last ``IN_INDEX_LO`` read, while the design judges it
+                                                against the writer block, which trails the index by a few
+                                                samples. An update sent at the first sample of the next block
+                                                was accepted as a replacement by the design, and the model then
+                                                applied both words. ``cmd_edges`` waits 8 samples past the edge
+                                                before it expects BUSY, and the model was left as it is
 Model ahead of a design stop                    ``err_reset_adc``, ``err_fifo_overrun`` and
                                                 ``err_overrun_long`` let the model run every channel up to the
                                                 writer block before the break. The design may stop a channel
@@ -269,14 +276,20 @@ Random draws in the second simulator            Verilator's solver takes the fir
                                                 simulator, and ``dist`` failed outright, which is why the
                                                 configuration classes weight through pick fields
 Covergroup bins not hit                         A full ``make test`` and ``make coverage`` hit 276 of the 328
-                                                bins. Three cannot occur (the exclusion file gives why), and
-                                                49 are in ``dv/coverage/unhit.txt``, each reachable and listed
-                                                with the test that would hit it. Among
-                                                them: a host and a LOST stop on one block, an OVERRUN stop, a
-                                                saturated drop report, a full symbol FIFO and string lock,
-                                                which need more signal than 20 ms, the start and stop edges
-                                                as the bins judge them, which need a directed test, and three
-                                                CFAR entries in one result
+                                                bins, with three that cannot occur (the exclusion file gives
+                                                why). The eight directed tests added since (``cmd_edges``,
+                                                ``input_drops``, ``acq_host_abort``, ``acq_decerr``,
+                                                ``acq_gap``, ``acq_three``, ``notch_corners``,
+                                                ``notch_cal_commit``) hit 31 of the 49 others, counted by the
+                                                coverage script from their own logs. The full run was not
+                                                repeated, so the expected figure of 307 is not a measurement.
+                                                Eighteen stay in ``dv/coverage/unhit.txt``: a host and a LOST
+                                                stop on one block, a LOST stop, string lock and the other time
+                                                mark events, a full symbol FIFO and its interrupt, and string
+                                                records, which need more signal than 20 ms, three calibration
+                                                bins, and three configuration bins of the ``constrained``
+                                                seeds. The unit testbenches that reach the first group cannot
+                                                create the top-level covergroup class, so nothing samples them
 Tone search check under Verilator               The coverage run of the acquisition front's tone search
                                                 skips the sample check of ``acq_check.py``, because
                                                 Verilator prints the signed member ``i`` of
