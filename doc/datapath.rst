@@ -74,7 +74,8 @@ One sample
 
 For every sample n of a running channel, in order:
 
-1. Form wi and wq from the carrier phase before this sample.
+1. Form wi and wq from the carrier phase before this sample. For a sample
+   that the pulse blanker flagged, wi = wq = 0.
 2. Early chip: the next chip if ``code_frac`` + h >= 2^32, else the current
    chip, where h = half spacing x 2^16. Late chip: the previous chip if
    ``code_frac`` < h, else the current chip. Prompt: the current chip.
@@ -85,8 +86,12 @@ For every sample n of a running channel, in order:
    and both registers step once. Past 510 the chip index wraps to 0 and the
    epoch count increments.
 6. If the chip index stepped to 256, copy P into H.
-7. If the chip index wrapped to 0, emit a dump event with E, P, L, N and H,
-   sample n + 1 and the new epoch count, then clear all five accumulators.
+7. Count the sample, and count it as flagged if it is, in the first half
+   when H is still to be taken (the chip index was below 256 before step 5),
+   and in the second half otherwise.
+8. If the chip index wrapped to 0, emit a dump event with E, P, L, N and H,
+   the four counts, sample n + 1 and the new epoch count, then clear all five
+   accumulators and the counts.
 
 A code word below 2^32 steps the chip at most once a sample, which every rate
 of the specification meets (at least 15.6 samples per chip). H is the prompt

@@ -184,6 +184,8 @@ Bit  Name                    Set when
 12   ``BIAS_COMMITTED``      A bias table commit takes effect at its TIC
 13   ``NOTCH_B0``            A notch section of band 0 detects a tone
 14   ``NOTCH_B1``            A notch section of band 1 detects a tone
+15   ``BLANK_B0``            The pulse blanker of band 0 releases (Maximum length)
+16   ``BLANK_B1``            The pulse blanker of band 1 releases
 ===  ======================  ===================================================
 
 A status bit that is set in the same cycle as a write of one to it stays set.
@@ -219,11 +221,35 @@ Offset        Name                 Acc   Fields
 0x68 + 0x20s  ``NOTCH_W[s]``       RO    Frequency w in force in section s
 0x6C + 0x20s  ``NOTCH_PIN[s]``     RO    Mean input power of the last complete window, units 2^-8 of v^2
 0x70 + 0x20s  ``NOTCH_POUT[s]``    RO    Mean output power of the last complete window, same units
+0xA0          ``BLANK_CTRL``       RW    Staged blanker settings: [0] enable; [6:4] window L, 2 to 5; [12:8]
+                                         pre-blank P; [20:16] mean shift A, 4 to 16; [31:24] threshold
+                                         ratio R, units 1/16. Reset: off, L 4, P 15, A 16, R 40
+0xA4          ``BLANK_POST``       RW    [9:0] staged post-blank Q, reset 32
+0xA8          ``BLANK_MAXLEN``     RW    [15:0] staged maximum run length X, 1 to 65,535, reset 4,096
+0xAC          ``BLANK_MEAN``       RW    Mean m loaded by the first commit after a core reset, units 2^-22
+                                         of v^2, reset 0x0200_0000 (8.0)
+0xB0          ``BLANK_LEVEL``      RO    Mean m in force
+0xB4          ``BLANK_COUNT``      RO    Samples flagged, modulo 2^32
+0xB8          ``BLANK_PULSES``     RO    Detector rises, modulo 2^32
+0xBC          ``BLANK_STATUS``     RO    [0] enabled; [1] detector of the last sample judged; [2] flag of
+                                         the last sample out; [3] released (continuous interference)
 ============  ===================  ====  ===================================================================
 
 The AGC bins count the canonical magnitude m = (abs(v) - 1) / 2 in bins m = 0,
-m = 1, m = 2 to 3 and m = 4 to 7. They count the formatted input, ahead of the
-CW notch.
+m = 1, m = 2 to 3 and m = 4 to 7. They count the samples that leave the pulse
+blanker unflagged, ahead of the CW notch, and a window closes after
+``IN_AGC_WINDOW`` such samples.
+
+Pulse blanker. Each band has a pulse blanker between the format stage and the
+CW notch, specified in the Pulse blanker chapter. Its settings are staging
+registers committed by ``NOTCH_COMMIT`` with the notch settings. A value
+written outside the range of a field is stored as the nearest end of the
+range, and the register reads back what is stored. A ``NOTCH_COMMIT`` write
+is refused with CONFIG_REJECTED when ``BLANK_CTRL`` bit 0 is set and the
+band's width is 1 bit, after the BUSY and COMMIT_LATE checks. A write of
+``IN_CTRL`` with width 1 bit is refused with CONFIG_REJECTED while
+``BLANK_CTRL`` bit 0 is set, while a pending commit carries an enable, or
+while the blanker is enabled.
 
 CW notch. Each band has two notch sections (s = 0 and 1) between the format
 stage and the ring, specified in the CW notch chapter. A K below 2 written to
@@ -558,18 +584,28 @@ Bits        Field    Meaning
 [63:56]     type     1 TIC, 2 measurement, 3 dump, 4 string epoch, 5 status
 [55:48]     channel  Channel, 0xFF for a TIC record
 [47:44]     length   Words including the header
-[43:40]     flags    [0] band, [1] coasted in calibration, [2] start (status record), [3] notched at the TIC (measurement record)
+[43:40]     flags    [0] band, [1] coasted, [2] start (status record) or blanked (measurement and dump records), [3] notched at the TIC (measurement record)
 [39:32]     tbgen    Time-base generation of the band
 [31:0]      seq      Record sequence number
 ==========  =======  ====================================================
 
+Flag 1 (coasted) is set on the dump record of a dump that the loop processor
+coasted, in the calibration interval or for blanking. Flag 2 of a dump record
+is set when the dump was coasted for blanking, and flag 2 of a measurement
+record when the channel's last dump before the latch was (Loop processor,
+Coasting). Status and TIC records carry 0 in flags 1 and 3, and flag 2 only as
+the start bit of a status record.
+
 The sequence number counts every record formed, whether written or dropped,
 so a gap shows a drop. It starts at 0 after a core reset.
 
-TIC record (type 1, 5 words). Word 1 holds [31:0] the TIC number, [39:32]
+TIC record (type 1, 6 words). Word 1 holds [31:0] the TIC number, [39:32]
 band 0 generation and [47:40] band 1 generation. Words 2 and 3 hold the sample
 indices of band 0 and band 1 in [47:0], captured in the same core cycle. Word
-4 holds the TIC sample in [47:0]. It is formed when the band's writer passes
+4 holds the TIC sample in [47:0]. Word 5 holds in [31:0] the number of samples
+of the TIC's band that the pulse blanker flagged with an index from the
+previous TIC sample of the band (from the core reset for the first) up to this
+TIC sample, this one excluded, modulo 2^32. It is formed when the band's writer passes
 the TIC sample, so TIC records of one band reach the ring in TIC order. On the
 small build the band 1 fields are 0.
 
@@ -592,7 +628,9 @@ fraction. A borrow below chip 0 gives chip 510 of the previous epoch, and a
 carry past chip 510 gives chip 0 of the next.
 
 Dump record (type 3, 8 words), one per epoch when dump records are enabled:
-word 1 holds [63:32] epoch count and [15:8] generation, word 2 the epoch
+word 1 holds [63:32] epoch count, [31:16] the flagged samples of the epoch
+(the dump event's two half counts added, saturating at 65,535) and [15:8]
+generation, word 2 the epoch
 sample in [47:0], and words 3 to 7 the E, P, L, N and first-half P pairs with
 I in [63:32] and Q in [31:0], each sign-extended.
 
@@ -630,7 +668,11 @@ layout is ``event_t`` in the package.
   bits of the payload.
 * Dump: written by the lane when the chip index wraps to 0. The sample is the
   first sample of the new epoch, the epoch field its count, and the apply block
-  is the block of that sample plus 1 plus ``UPDATE_DELAY``.
+  is the block of that sample plus 1 plus ``UPDATE_DELAY``. Its ``blank``
+  field (``blank_counts_t``) holds the samples of the epoch and the flagged
+  samples among them, counted separately for the first half (the samples
+  whose prompt enters H) and the second half (the rest). The field is 0 in
+  other events.
 * Latch: written by the lane for the TIC sample of the channel's band, with
   the NCO state at the start of that sample.
 * Stop: written when the channel reaches its stop block, or at once for an
@@ -652,6 +694,12 @@ calibration generators are held off. The AXI ports present no valid and accept
 no transfer from the first clock edge at which ``i_rst_n`` is sampled low until
 the first edge at which it is sampled high. Before that first edge in reset
 they keep their last values.
+
+The pulse blanker of a band returns to its reset settings (disabled) on a
+core reset, with its window, delay line, counters and release cleared. An
+ADC reset is an input break for it (Pulse blanker, Segments), and it keeps
+its settings and mean. The samples in its delay line at a core reset are
+lost with the rest of the core pipeline.
 
 The CW notch cascade of a band returns to its reset settings (both sections
 off) on a core reset, and keeps its settings, frequencies and detector states
@@ -686,6 +734,11 @@ Requests that meet
 * A notch commit and the calibration interval on one sample: the commit takes
   effect and the sample is bypassed. A commit and an input break on one sample:
   both clear the sections, and the commit's settings apply.
+* A commit and an input break on one sample: both start a blanker segment,
+  and the commit's settings apply. A commit and the calibration interval on
+  one sample: the commit takes effect and the blanker passes the sample.
+* A ``NOTCH_COMMIT`` write that enables the blanker and an ``IN_CTRL`` write
+  of width 1 bit: the one judged second is refused with CONFIG_REJECTED.
 * A notch commit and the last sample of a detection window on one sample: the
   commit acts first, so the old window never closes and its powers are not
   published.

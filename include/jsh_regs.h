@@ -53,7 +53,9 @@
 #define JSH_IRQ_BIAS_COMMITTED  12
 #define JSH_IRQ_NOTCH_B0        13
 #define JSH_IRQ_NOTCH_B1        14
-#define JSH_NUM_IRQ             15
+#define JSH_IRQ_BLANK_B0        15
+#define JSH_IRQ_BLANK_B1        16
+#define JSH_NUM_IRQ             17
 
 /* Input window, one block per band */
 #define JSH_INPUT_BAND_STRIDE 0x0100u
@@ -77,6 +79,14 @@
 #define JSH_REG_NOTCH_W0        0x0068u
 #define JSH_REG_NOTCH_PIN0      0x006Cu
 #define JSH_REG_NOTCH_POUT0     0x0070u
+#define JSH_REG_BLANK_CTRL      0x00A0u
+#define JSH_REG_BLANK_POST      0x00A4u
+#define JSH_REG_BLANK_MAXLEN    0x00A8u
+#define JSH_REG_BLANK_MEAN      0x00ACu
+#define JSH_REG_BLANK_LEVEL     0x00B0u
+#define JSH_REG_BLANK_COUNT     0x00B4u
+#define JSH_REG_BLANK_PULSES    0x00B8u
+#define JSH_REG_BLANK_STATUS    0x00BCu
 #define JSH_REG_NOTCH_CTRL(s)   (JSH_REG_NOTCH_CTRL0 + JSH_NOTCH_SECTION_STRIDE * (s))
 #define JSH_REG_NOTCH_FREQ(s)   (JSH_REG_NOTCH_FREQ0 + JSH_NOTCH_SECTION_STRIDE * (s))
 #define JSH_REG_NOTCH_W(s)      (JSH_REG_NOTCH_W0 + JSH_NOTCH_SECTION_STRIDE * (s))
@@ -117,6 +127,24 @@
 #define JSH_NOTCH_MODE_FIXED     1
 #define JSH_NOTCH_MODE_ADAPTIVE  2
 #define JSH_NOTCH_MODE_AUTOMATIC 3
+
+/* Pulse blanker fields */
+#define JSH_BLANK_CTRL_ENABLE        0x00000001u
+#define JSH_BLANK_CTRL_L_SHIFT       4
+#define JSH_BLANK_CTRL_L_MASK        0x00000070u
+#define JSH_BLANK_CTRL_P_SHIFT       8
+#define JSH_BLANK_CTRL_P_MASK        0x00001F00u
+#define JSH_BLANK_CTRL_A_SHIFT       16
+#define JSH_BLANK_CTRL_A_MASK        0x001F0000u
+#define JSH_BLANK_CTRL_R_SHIFT       24
+#define JSH_BLANK_CTRL_R_MASK        0xFF000000u
+#define JSH_BLANK_POST_MASK          0x000003FFu
+#define JSH_BLANK_MAXLEN_MASK        0x0000FFFFu
+#define JSH_BLANK_MEAN_FRAC_BITS     22
+#define JSH_BLANK_STATUS_ENABLED     0x00000001u
+#define JSH_BLANK_STATUS_DETECT      0x00000002u
+#define JSH_BLANK_STATUS_FLAG        0x00000004u
+#define JSH_BLANK_STATUS_RELEASED    0x00000008u
 
 /* ADC encodings for IN_CTRL */
 #define JSH_ENC_SIGN_MAG 0
@@ -394,7 +422,7 @@
 #define JSH_REC_STRING 0x04u
 #define JSH_REC_STATUS 0x05u
 
-#define JSH_REC_TIC_WORDS    5
+#define JSH_REC_TIC_WORDS    6
 #define JSH_REC_MEAS_WORDS   8
 #define JSH_REC_DUMP_WORDS   8
 #define JSH_REC_STRING_WORDS 2
@@ -403,6 +431,7 @@
 #define JSH_REC_FLAG_BAND    0
 #define JSH_REC_FLAG_COASTED 1
 #define JSH_REC_FLAG_START   2
+#define JSH_REC_FLAG_BLANKED 2
 #define JSH_REC_FLAG_NOTCH   3
 
 #define JSH_REC_HDR_TYPE(word)   ((unsigned)(((word) >> 56) & 0xFFu))

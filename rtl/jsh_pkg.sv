@@ -176,6 +176,16 @@ package jsh_pkg;
     logic signed [ACC_W-1:0] h_q;
   } corr_acc_t;
 
+  // Samples and blank-flagged samples of the two half-epochs of one dump
+  localparam int BLANK_COUNT_W = 16;
+
+  typedef struct packed {
+    logic [BLANK_COUNT_W-1:0] first_samples;
+    logic [BLANK_COUNT_W-1:0] first_blanked;
+    logic [BLANK_COUNT_W-1:0] second_samples;
+    logic [BLANK_COUNT_W-1:0] second_blanked;
+  } blank_counts_t;
+
   // Channel context, stored in the scheduler context RAM
   typedef struct packed {
     ch_cfg_t cfg;
@@ -183,6 +193,7 @@ package jsh_pkg;
     nco_state_t nco;
     nco_words_t words;
     corr_acc_t acc;
+    blank_counts_t blank;
   } ch_ctx_t;
 
   localparam int CTX_W = $bits(ch_ctx_t);
@@ -230,6 +241,7 @@ package jsh_pkg;
     sidx_t sample;
     logic [EPOCH_W-1:0] epoch;
     block_t apply_block;
+    blank_counts_t blank;
     logic [PAYLOAD_W-1:0] payload;
   } event_t;
 
@@ -251,12 +263,21 @@ package jsh_pkg;
     block_t gate_block;
   } writeback_t;
 
-  // Measurement to lanes: the band's next TIC
+  // Measurement to lanes and sample inputs: the band's next TIC
   typedef struct packed {
     logic valid;
     logic [TIC_NUM_W-1:0] num;
     sidx_t sample;
   } tic_next_t;
+
+  // Sample input to measurement: blank-flagged samples up to a TIC sample
+  localparam int BLANK_TOTAL_W = 32;
+
+  typedef struct packed {
+    logic valid;
+    logic [TIC_NUM_W-1:0] num;
+    logic [BLANK_TOTAL_W-1:0] count;
+  } blank_tic_t;
 
   // Loop processor additions
   typedef enum logic [1:0] {
@@ -272,6 +293,7 @@ package jsh_pkg;
     logic freq_lock;
     logic code_lock;
     logic coasted;
+    logic blanked;
     logic [CN0_W-1:0] cn0;
     logic [FREQ_W-1:0] doppler;
     logic [3:0] coh_ms;
@@ -451,7 +473,7 @@ package jsh_pkg;
   localparam logic [7:0] REC_STRING = 8'h04;
   localparam logic [7:0] REC_STATUS = 8'h05;
 
-  localparam int REC_TIC_WORDS = 5;
+  localparam int REC_TIC_WORDS = 6;
   localparam int REC_MEAS_WORDS = 8;
   localparam int REC_DUMP_WORDS = 8;
   localparam int REC_STRING_WORDS = 2;
@@ -469,6 +491,7 @@ package jsh_pkg;
   localparam int REC_FLAG_BAND = 0;
   localparam int REC_FLAG_COASTED = 1;
   localparam int REC_FLAG_START = 2;
+  localparam int REC_FLAG_BLANKED = 2;
   localparam int REC_FLAG_NOTCH = 3;
 
   // AXI master sources
@@ -493,7 +516,9 @@ package jsh_pkg;
   localparam int IRQ_BIAS_COMMITTED = 12;
   localparam int IRQ_NOTCH_B0 = 13;
   localparam int IRQ_NOTCH_B1 = 14;
-  localparam int NUM_IRQ = 15;
+  localparam int IRQ_BLANK_B0 = 15;
+  localparam int IRQ_BLANK_B1 = 16;
+  localparam int NUM_IRQ = 17;
 
   // Register windows
   localparam logic [REG_ADDR_W-1:0] WIN_HOST = 16'h0000;
@@ -542,6 +567,16 @@ package jsh_pkg;
   localparam logic [REG_ADDR_W-1:0] REG_NOTCH_PIN0 = 16'h006C;
   localparam logic [REG_ADDR_W-1:0] REG_NOTCH_POUT0 = 16'h0070;
 
+  // Pulse blanker registers in the input window
+  localparam logic [REG_ADDR_W-1:0] REG_BLANK_CTRL = 16'h00A0;
+  localparam logic [REG_ADDR_W-1:0] REG_BLANK_POST = 16'h00A4;
+  localparam logic [REG_ADDR_W-1:0] REG_BLANK_MAXLEN = 16'h00A8;
+  localparam logic [REG_ADDR_W-1:0] REG_BLANK_MEAN = 16'h00AC;
+  localparam logic [REG_ADDR_W-1:0] REG_BLANK_LEVEL = 16'h00B0;
+  localparam logic [REG_ADDR_W-1:0] REG_BLANK_COUNT = 16'h00B4;
+  localparam logic [REG_ADDR_W-1:0] REG_BLANK_PULSES = 16'h00B8;
+  localparam logic [REG_ADDR_W-1:0] REG_BLANK_STATUS = 16'h00BC;
+
   // CW notch
   localparam int NOTCH_SECTIONS = 2;
   localparam int NOTCH_DATA_W = 18;
@@ -586,6 +621,55 @@ package jsh_pkg;
       reserved_3_2: '0,
       mode: NOTCH_OFF
   };
+
+  // Pulse blanker
+  localparam int BLANK_DELAY = 32;
+  localparam int BLANK_WINDOW_MAX_LOG2 = 5;
+  localparam int BLANK_MEAN_W = 32;
+  localparam int BLANK_MEAN_FRAC_W = 22;
+  localparam int BLANK_POWER_W = 9;
+  localparam int BLANK_POST_W = 10;
+  localparam int BLANK_MAXLEN_W = 16;
+  localparam int BLANK_L_MIN = 2;
+  localparam int BLANK_L_MAX = 5;
+  localparam int BLANK_A_MIN = 4;
+  localparam int BLANK_A_MAX = 16;
+  localparam logic [BLANK_MEAN_W-1:0] BLANK_MEAN_RESET = 32'h0200_0000;
+  localparam logic [BLANK_POST_W-1:0] BLANK_POST_RESET = 10'd32;
+  localparam logic [BLANK_MAXLEN_W-1:0] BLANK_MAXLEN_RESET = 16'd4096;
+
+  // BLANK_CTRL layout
+  typedef struct packed {
+    logic [7:0] ratio;
+    logic [2:0] reserved_23_21;
+    logic [4:0] mean_shift;
+    logic [2:0] reserved_15_13;
+    logic [4:0] pre_blank;
+    logic       reserved_7;
+    logic [2:0] window_log2;
+    logic [2:0] reserved_3_1;
+    logic       enable;
+  } blank_ctrl_t;
+
+  localparam blank_ctrl_t BLANK_CTRL_RESET = '{
+      ratio: 8'd40,
+      reserved_23_21: '0,
+      mean_shift: 5'd16,
+      reserved_15_13: '0,
+      pre_blank: 5'd15,
+      reserved_7: 1'b0,
+      window_log2: 3'd4,
+      reserved_3_1: '0,
+      enable: 1'b0
+  };
+
+  // Every blanker setting that a commit loads
+  typedef struct packed {
+    blank_ctrl_t ctrl;
+    logic [BLANK_POST_W-1:0] post_blank;
+    logic [BLANK_MAXLEN_W-1:0] max_length;
+    logic [BLANK_MEAN_W-1:0] mean;
+  } blank_cfg_t;
 
   // NCO window, per band at WIN_NCO + band * NCO_BAND_STRIDE
   localparam logic [REG_ADDR_W-1:0] NCO_BAND_STRIDE = 16'h0200;

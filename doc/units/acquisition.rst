@@ -79,15 +79,18 @@ is read when the command is accepted, so later writes only affect the next
 command.
 
 The snapshot of samples S to S + L - 1 is written to system memory from the
-128-byte aligned address A = ``ACQ_CAP_ADDR``. Sample S + m sits in byte
-A + m, with the canonical 4-bit I code in bits 3:0 and the Q code in bits 7:4
-(the ring's layout). In each 64-bit beat, sample 8k + j is in bits
-[8j+7:8j] of the beat written to A + 8k. When L is not a multiple of 8, the
-bytes of the last beat past the snapshot are written as 0. The writes are
-INCR bursts of 16 beats at A + 128j, and the last burst is shortened to the
-beats that are left, so a snapshot takes ceil(L/8) beats and no burst crosses
-4 KB. For example a 10 ms capture at 16,368 kHz is 163,680 samples in 20,460
-beats (1,278 full bursts and one of 12 beats).
+128-byte aligned address A = ``ACQ_CAP_ADDR`` in groups of 64 samples. Group
+g takes nine 64-bit beats at A + 72g: eight sample beats and one flag beat.
+Sample S + 64g + 8k + j sits in bits [8j+7:8j] of the beat at A + 72g + 8k,
+with the canonical 4-bit I code in bits 3:0 and the Q code in bits 7:4 (the
+ring's layout), and its blank flag (Pulse blanker) in bit 8k + j of the flag
+beat at A + 72g + 64. When L is not a multiple of 64, the last group is
+filled up with zero bytes and zero flags, so a snapshot takes 9 x ceil(L/64)
+beats in every case, with or without the blanker in use. The writes are INCR
+bursts of 16 beats at A + 128j, and the last burst is shortened to the beats
+that are left, so no burst crosses 4 KB. For example a 10 ms capture at
+16,368 kHz is 163,680 samples in 2,558 groups, 23,022 beats (1,438 full
+bursts and one of 14 beats).
 
 The tap of the band's sample input delivers every formatted sample with its
 index. The capture waits for the first tapped sample with index at least S,
@@ -189,7 +192,7 @@ front finishes the slot it is resampling before the search ends.
 Mixing
 ------
 
-The readback reads the ceil(L/8) beats of the snapshot in bursts of 16 beats
+The readback reads the 9 x ceil(L/64) beats of the snapshot in bursts of 16 beats
 (the last one shorter) on ID 3 and keeps up to 128 beats outstanding or
 buffered. It takes a beat every two cycles, so a read latency of up to about
 250 cycles costs little throughput.
@@ -197,7 +200,10 @@ The mixer and resampler take four samples per cycle. A beat is used as
 delivered, also when its response is not OKAY.
 
 For slot index i with slot word W = W_i, snapshot sample m (0 <= m < L) with
-canonical codes c_I and c_Q has the values v_I = 2c_I + 1 and v_Q = 2c_Q + 1.
+canonical codes c_I and c_Q has the values v_I = 2c_I + 1 and v_Q = 2c_Q + 1,
+or v_I = v_Q = 0 when its flag is set. A flag beat comes after the sample
+beats it describes, so the readback holds a group's sample beats until its
+flag beat has arrived.
 Its phase is phi_m = m x W modulo 2^32, so the phase origin is the first
 sample of the snapshot, and its table index is p = floor(phi_m / 2^24). The
 mixed sample is x_m = v x (C - jS):

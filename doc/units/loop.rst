@@ -122,6 +122,29 @@ results).
 Since Es moves by whole symbols and k closes a window, every later window
 still stays inside one symbol.
 
+Coasting for blanking
+~~~~~~~~~~~~~~~~~~~~~
+
+A dump that the pulse blanker has emptied would reach atan2(0, 0), a 0/0 DLL
+ratio and the logarithm of zero. With the dump event's counts (n1, b1 for the
+first half and n2, b2 for the second, Interface specification, Events) a dump
+of a tracking channel is *coasted for blanking* when
+
+* 2 (b1 + b2) > n1 + n2, so more than half of its samples were flagged, or
+* n1 > 0 and b1 = n1, or n2 > 0 and b2 = n2, so a half-epoch was wholly
+  flagged.
+
+Such a dump is coasted exactly as a dump in the calibration interval (below):
+it is summed and counted, its window is marked coasted, and the annotations
+``coasted`` and ``blanked`` are set on it. A latch event carries ``blanked``
+when the channel's last dump before it was coasted for blanking, and the
+measurement unit copies it into flag 2 of the record. Calibration channels
+are never coasted for blanking, because the blanker passes the calibration
+interval. Dumps with a smaller blanked share are processed as usual. The
+blanked samples lower the prompt and the noise arm alike, so the C/N0
+estimate of such dumps falls by about 10 log10(1 / (1 - b)) for a blanked
+share b.
+
 Coasting in calibration
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -542,7 +565,10 @@ Field           Value
 ``phase_lock``  Phase lock after this event
 ``freq_lock``   Frequency lock after this event
 ``code_lock``   Code lock after this event
-``coasted``     This dump is coasted (0 for other events)
+``coasted``     This dump is coasted, in calibration or for blanking (0 for other
+                events)
+``blanked``     This dump is coasted for blanking, or, on a latch, the channel's
+                last dump was (0 for other events)
 ``cn0``         Reported C/N0, 2^-8 dB-Hz, 0 until the first period ends
 ``doppler``     D after this event
 ``coh_ms``      Coherent length in force after this event

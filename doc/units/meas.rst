@@ -66,7 +66,7 @@ dump      dump record (type 3, 8 words)               ``MEAS_CTRL`` bit 1
 dump      string epoch record (type 4, 2 words)       ``string_epoch`` annotation set
 start     status record (type 5, 2 words), flag 2     ``MEAS_CTRL`` bit 2
 stop      status record (type 5, 2 words)             ``MEAS_CTRL`` bit 2
-TIC pass  TIC header (type 1, 5 words)                writer enabled
+TIC pass  TIC header (type 1, 6 words)                writer enabled
 ========  ==========================================  ================================
 
 Every stop event also raises ``o_released_valid`` with its channel one cycle
@@ -87,7 +87,11 @@ A few details that the interface chapter leaves open:
 * The latch payload (``latch_payload_t``) sits in the low bits of the event
   payload, and the dump payload is ``corr_acc_t`` as a whole.
 * Flag 1 (coasted) is copied from the loop processor's annotation for
-  measurement and dump records only. Status and TIC records carry 0.
+  measurement and dump records only, and flag 2 (blanked) from its
+  ``blanked`` annotation for the same records. Status and TIC records carry 0
+  in both, but for the start bit of a status record.
+* Word 5 of a TIC header is the band's ``blank_tic_t`` count from its sample
+  input, whose TIC number must equal the header's (assertion).
 * The header's tbgen is the band's time-base generation when the record is
   built. For a TIC header it is the generation of the TIC's band.
 * Word 1 of a status record for a start holds reason 0.

@@ -18,6 +18,7 @@ Module                 Contents
 ``jsh_sample_in``      ADC side, FIFO, index, time base, registers
 ``jsh_sample_fmt``     Raw code to canonical code, one component
 ``jsh_agc``            Magnitude histograms of one band
+``jsh_blanker``        Pulse blanker (Pulse blanker)
 ``jsh_notch*``         CW notch cascade, its sections and registers (CW notch)
 ``jsh_sample_ring``    Word assembly, write queue, access frame, two banks
 =====================  ========================================================
@@ -121,9 +122,9 @@ and a 3-bit sign-magnitude code 110 (v = -5) gives c = 1101. A write of
 AGC
 ---
 
-The AGC counts every sample that leaves the FIFO, in four bins of the
-canonical magnitude per component. A window closes on the sample that brings
-it to ``IN_AGC_WINDOW`` samples (or beyond, if the register was lowered in
+The AGC counts every sample that leaves the pulse blanker unflagged, in four
+bins of the canonical magnitude per component. A window closes on the sample
+that brings it to ``IN_AGC_WINDOW`` counted samples (or beyond, if the register was lowered in
 mid-window). The bins of that window, this sample included, are copied to
 ``IN_AGC_I0..3`` and ``IN_AGC_Q0..3``, and the next window starts from zero.
 A write of ``IN_AGC_WINDOW`` below 256 stores 256.
