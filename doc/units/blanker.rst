@@ -223,6 +223,65 @@ Acquisition capture         The snapshot carries one flag beat after every eight
 Acquisition readback        The sample's value is taken as 0 before mixing
 ==========================  ====================================================================
 
+Structure
+---------
+
+The blanker is ``jsh_blanker``, placed in the band's sample input between the
+four-cycle wait after the format stage and the CW notch cascade. Its staging
+registers, the clamps and the 1-bit refusals are in ``jsh_sample_in_regs``.
+The notch cascade judges ``NOTCH_COMMIT`` and hands the accepted commit and
+``NOTCH_AT`` to the blanker, which keeps a pending copy of its own. The
+cascade takes its copy at the same sample but later in time, so BUSY, judged
+against the cascade's pending commit, covers the blanker's as well.
+
+A sample takes five cycles from entry to output, and the next sample may
+enter four cycles after it. The arithmetic is spread over the slot so that
+every stage holds at most one 16 x 16 multiply or two 32-bit adds:
+
+=====  ===================================================================
+Cycle  Work
+=====  ===================================================================
+0      Entry: due commit, calibration interval, segment start, power p
+1      Window sum and history. R x m as two 8 x 16 halves. p 2^22 - m
+2      R x m from its halves. Candidate mean m + ((p 2^22 - m) >>> A)
+3      d = S > (R x m) >> (26 - L)
+4      Mean update, post-blank count, pre-blank marks, delay line shift,
+       run and release of the sample that leaves
+5      Output register: codes (0 when flagged), index and flag
+=====  ===================================================================
+
+The compare in cycle 3 is exact, because 16 S 2^22 has no bits below 2^26.
+A commit of the next sample lands on the same clock edge as the mean update
+of cycle 4 and wins, as step 1 of that sample follows step 5 of this one.
+
+The delay line is 32 entries of flops. Each entry holds the codes, index, gap
+and break bits, the segment start, the calibration bypass and the would-be
+flag. A count of the entries of the current segment (saturating at 31)
+limits the pre-blank marks to the segment, so no chain across the line is
+needed. The sample input counts the samples between its FIFO and the line
+and reserves ring queue entries for the samples that each pop pushes out of
+the line (Sample input, Data path).
+
+The sample input carries these ports for the blanker:
+
+=================  =====  ==================================================
+Port               Dir    Meaning
+=================  =====  ==================================================
+``o_rd_flags``     out    Flags of the word on ``o_rd_data``, bit j for
+                          sample j, valid with ``o_rd_data_valid``
+``o_tap_flag``     out    Blank flag of the sample on ``o_tap_sample``
+``i_tic_next``     in     The band's next TIC (``tic_next_t``), as the
+                          lanes get it
+``o_blank_tic``    out    Flagged samples from the previous latched TIC
+                          sample up to this one, with the TIC number
+                          (``blank_tic_t``), valid from the first latch on
+``o_blank_irq``    out    One-cycle pulse when the blanker releases
+=================  =====  ==================================================
+
+The TIC latch sits at the blanker's output. It takes ``BLANK_COUNT`` for the
+first sample out at or above the TIC sample and remembers that TIC sample,
+so a TIC that the view keeps showing is latched once.
+
 Figures
 -------
 
