@@ -7,7 +7,9 @@
 // frequency step for the next sample is taken when a sample starts, from the
 // gradient of the sample before it, so the new coefficient is ready for the
 // slot's product stage. A detection window is judged three cycles after its
-// last sample's slot, which is still ahead of the next sample's output.
+// last sample's slot, which is still ahead of the next sample's output. Next
+// to a u we form a xp, the section's own prediction of the next input, which
+// replaces the input of a sample that the pulse blanker flagged.
 module jsh_notch
   import jsh_pkg::*;
 (
@@ -16,6 +18,7 @@ module jsh_notch
 
     // Sample start. Its data is read one and two cycles later.
     input logic        i_start,
+    input logic        i_flag,
     input logic        i_bypass,
     input logic        i_clear,
     input logic        i_load,
@@ -62,6 +65,9 @@ module jsh_notch
   // close at 7
   logic        [4:1] phase_r;
   logic        [5:1] run_r;
+  logic        [5:1] flag_r;
+  logic              count_c2;
+  logic              count_c3;
   logic              clear_r;
   logic              load_r;
   logic              run_c0;
@@ -116,6 +122,8 @@ module jsh_notch
   logic signed [DW-1:0] p_im_next;
   logic signed [DW-1:0] x_re_r;
   logic signed [DW-1:0] x_im_r;
+  logic signed [DW-1:0] x_re_now;
+  logic signed [DW-1:0] x_im_now;
   logic signed [DW-1:0] y_re_r;
   logic signed [DW-1:0] y_im_r;
   logic signed [UW-1:0] u_re_next;
@@ -138,6 +146,15 @@ module jsh_notch
   logic signed [AW-1:0] coef_prod_r[4];
   logic signed [PW+1:0] sum_re;
   logic signed [PW+1:0] sum_im;
+
+  // Prediction a xp
+  logic signed [CW-1:0] hat_coef_r[4];
+  logic signed [DW-1:0] hat_data_r[4];
+  logic signed [AW-1:0] hat_prod_r[4];
+  logic signed [PW+1:0] hat_sum_re;
+  logic signed [PW+1:0] hat_sum_im;
+  logic signed [DW-1:0] hat_re_r;
+  logic signed [DW-1:0] hat_im_r;
 
   // Squares of y, in halves
   logic signed [LW-1:0] y_low_re_r;
@@ -175,11 +192,13 @@ module jsh_notch
     if (!i_rst_n) begin
       phase_r <= '0;
       run_r   <= '0;
+      flag_r  <= '0;
       clear_r <= 1'b0;
       load_r  <= 1'b0;
     end else begin
       phase_r <= {phase_r[3:1], i_start};
       run_r   <= {run_r[4:1], i_start && run_now};
+      flag_r  <= {flag_r[4:1], i_start && i_flag};
       if (i_start) begin
         clear_r <= i_clear || i_load;
         load_r  <= i_load;
@@ -266,14 +285,17 @@ module jsh_notch
   assign a_re_next = cos_x_r - 16'(sin_d_round >>> 24);
   assign a_im_next = sin_x_r + 16'(cos_d_round >>> 24);
 
-  // Phase 0: y = x + p
+  // Phase 0: y = x + p, with the prediction as x for a flagged sample
+
+  assign x_re_now = flag_r[2] ? hat_re_r : i_x_re;
+  assign x_im_now = flag_r[2] ? hat_im_r : i_x_im;
 
   always_ff @(posedge i_clk) begin
     if (phase_r[2]) begin
-      x_re_r <= i_x_re;
-      x_im_r <= i_x_im;
-      y_re_r <= saturate((DW + 1)'(i_x_re) + (DW + 1)'(p_re_r));
-      y_im_r <= saturate((DW + 1)'(i_x_im) + (DW + 1)'(p_im_r));
+      x_re_r <= x_re_now;
+      x_im_r <= x_im_now;
+      y_re_r <= saturate((DW + 1)'(x_re_now) + (DW + 1)'(p_re_r));
+      y_im_r <= saturate((DW + 1)'(x_im_now) + (DW + 1)'(p_im_r));
     end
   end
 
@@ -326,6 +348,29 @@ module jsh_notch
   always_ff @(posedge i_clk) begin
     for (int m = 0; m < 4; m++) begin
       coef_prod_r[m] <= AW'(coef_r[m]) * AW'(data_r[m]);
+    end
+  end
+
+  // Products of the prediction. Their operands load at phase 3 of every
+  // sample, an enable that no other register shares, so that synthesis keeps
+  // them apart from the operands of a u. Only a processed sample keeps the
+  // result.
+  always_ff @(posedge i_clk) begin
+    if (phase_r[3]) begin
+      hat_coef_r[0] <= a_re_next;
+      hat_data_r[0] <= x_re_r;
+      hat_coef_r[1] <= a_im_next;
+      hat_data_r[1] <= x_im_r;
+      hat_coef_r[2] <= a_re_next;
+      hat_data_r[2] <= x_im_r;
+      hat_coef_r[3] <= a_im_next;
+      hat_data_r[3] <= x_re_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int m = 0; m < 4; m++) begin
+      hat_prod_r[m] <= AW'(hat_coef_r[m]) * AW'(hat_data_r[m]);
     end
   end
 
@@ -383,7 +428,7 @@ module jsh_notch
     end else if (phase_r[1] && clear_r) begin
       step_r <= '0;
     end else if (run_c1) begin
-      step_r <= grad_step[31:0];
+      step_r <= flag_r[3] ? '0 : grad_step[31:0];
     end
   end
 
@@ -415,7 +460,27 @@ module jsh_notch
     end
   end
 
-  // Detection window
+  // The prediction for the next sample, rounded as p and cleared with it
+  assign hat_sum_re = (PW + 2)'(hat_prod_r[0]) - (PW + 2)'(hat_prod_r[1]) + (PW + 2)'(8192);
+  assign hat_sum_im = (PW + 2)'(hat_prod_r[2]) + (PW + 2)'(hat_prod_r[3]) + (PW + 2)'(8192);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hat_re_r <= '0;
+      hat_im_r <= '0;
+    end else if (phase_r[1] && clear_r) begin
+      hat_re_r <= '0;
+      hat_im_r <= '0;
+    end else if (run_c3) begin
+      hat_re_r <= DW'(hat_sum_re >>> 14);
+      hat_im_r <= DW'(hat_sum_im >>> 14);
+    end
+  end
+
+  // Detection window, which a flagged sample leaves alone
+  assign count_c2 = run_c2 && !flag_r[4];
+  assign count_c3 = run_c3 && !flag_r[5];
+
   always_ff @(posedge i_clk) begin
     if (run_c1) begin
       e_in_r <= EW'(x_power >>> NOTCH_FRAC_W);
@@ -438,14 +503,14 @@ module jsh_notch
       total_r <= 1'b0;
       judge_r <= 1'b0;
     end else begin
-      close_r <= run_c2 && (count_r == 16'((1 << ctrl_r.window_log2) - 1));
+      close_r <= count_c2 && (count_r == 16'((1 << ctrl_r.window_log2) - 1));
       total_r <= close_r;
       judge_r <= total_r;
-      if (run_c2) begin
+      if (count_c2) begin
         sum_in_r <= sum_in_r + SW'(e_in_r);
         count_r  <= count_r + 1'b1;
       end
-      if (run_c3) begin
+      if (count_c3) begin
         sum_out_r <= sum_out_r + SW'(e_out_r);
         sum_low_r <= sum_low_r + (TW - 4)'(e_scaled_low_r);
         sum_high_r <= sum_high_r + (TW - 4)'(e_scaled_high_r);
@@ -515,16 +580,27 @@ module jsh_notch
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_start && !i_load && !run_now |=> $stable(w_r));
 
-  // The window closes only on a processed sample
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) close_r |-> $past(run_c2));
+  // The window closes only on a processed sample that was not flagged
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) close_r |-> $past(count_c2));
+
+  // A flagged sample adds nothing to the window and leaves a zero gradient
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    run_c2 && flag_r[4] && !judge_r && !(phase_r[3] && clear_r) |=> $stable(sum_in_r) && $stable(count_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    run_c1 && flag_r[3] && !(phase_r[1] && clear_r) |=> step_r == '0);
+
+  // The prediction stays within 18 bits
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    run_c3 |-> ((hat_sum_re >>> 14) == (PW + 2)'(DW'(hat_sum_re >>> 14))) &&
+               ((hat_sum_im >>> 14) == (PW + 2)'(DW'(hat_sum_im >>> 14))));
 
   // y never saturates, u and p stay within 18 bits for every input the
   // cascade can give
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    run_c0 |-> (saturate((DW + 1)'(i_x_re) + (DW + 1)'(p_re_r)) ==
-                DW'((DW + 1)'(i_x_re) + (DW + 1)'(p_re_r))) &&
-               (saturate((DW + 1)'(i_x_im) + (DW + 1)'(p_im_r)) ==
-                DW'((DW + 1)'(i_x_im) + (DW + 1)'(p_im_r))));
+    run_c0 |-> (saturate((DW + 1)'(x_re_now) + (DW + 1)'(p_re_r)) ==
+                DW'((DW + 1)'(x_re_now) + (DW + 1)'(p_re_r))) &&
+               (saturate((DW + 1)'(x_im_now) + (DW + 1)'(p_im_r)) ==
+                DW'((DW + 1)'(x_im_now) + (DW + 1)'(p_im_r))));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     run_c1 |-> (u_re_next == UW'(DW'(u_re_next))) && (u_im_next == UW'(DW'(u_im_next))));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,27 +1,25 @@
 // CW notch cascade of one band: two sections, commit, bypass and requantization
 //
-// Every formatted sample enters here at least four cycles after its format
-// stage and leaves eleven cycles later. At entry we apply a due commit, mark
-// the first sample after an input break and test the calibration interval,
-// then section 0 and four cycles later section 1 take the sample. A sample
-// that some section applied to is scaled by the gain and requantized, any
-// other leaves with its formatted code.
+// Every sample enters here from the pulse blanker, which has already judged
+// the calibration interval, and leaves eleven cycles later. At entry we apply
+// a due commit and mark the first sample after an input break, then section 0
+// and four cycles later section 1 take the sample. A sample that some section
+// applied to is scaled by the gain and requantized, any other leaves with its
+// formatted code, and a flagged sample leaves with codes 0.
 module jsh_notch_cascade
   import jsh_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
 
-    // Formatted samples in index order, at least four cycles apart
+    // Blanker output in index order, at least four cycles apart
     input logic    i_valid,
     input sample_t i_sample,
     input sidx_t   i_index,
     input logic    i_gap,
     input logic    i_break,
-
-    input logic  i_cal_active,
-    input sidx_t i_cal_start,
-    input sidx_t i_cal_end,
+    input logic    i_bypass,
+    input logic    i_flag,
 
     // Register window slice, decoded by the sample input
     input  logic                  i_reg_take,
@@ -32,11 +30,14 @@ module jsh_notch_cascade
     output logic                  o_reg_mapped,
     output logic [REG_DATA_W-1:0] o_reg_rdata,
     output cmd_result_e           o_reg_refusal,
+    output logic                  o_commit_take,
+    output sidx_t                 o_commit_at,
 
     output logic    o_valid,
     output sample_t o_sample,
     output sidx_t   o_index,
     output logic    o_gap,
+    output logic    o_flag,
     output logic    o_notched,
     output logic    o_irq
 );
@@ -53,6 +54,7 @@ module jsh_notch_cascade
     sample_t         sample;
     sidx_t           index;
     logic            gap;
+    logic            flag;
     logic            bypass;
     logic            apply0;
     logic [GW-1:0]   gain;
@@ -106,10 +108,6 @@ module jsh_notch_cascade
   logic                                  commit_take;
 
   // Entry
-  logic                                  cal_seen_r;
-  sidx_t                                 cal_start_r;
-  sidx_t                                 cal_end_r;
-  logic                                  in_interval;
   logic                                  commit_now;
   tag_t                                  entry_tag;
   tag_t                                  tag_a_r;
@@ -121,6 +119,7 @@ module jsh_notch_cascade
 
   // Section 1 starts four cycles after section 0
   logic        [     4:1]                start1_r;
+  logic        [     4:1]                flag1_r;
   logic        [     4:1]                bypass1_r;
   logic        [     4:1]                clear1_r;
   logic        [     4:1]                load1_r;
@@ -147,6 +146,7 @@ module jsh_notch_cascade
   sample_t                               out_sample_r;
   sidx_t                                 out_index_r;
   logic                                  out_gap_r;
+  logic                                  out_flag_r;
   logic                                  out_notched_r;
   logic                                  out_bypass_r;
   logic        [    31:0]                saturated_r;
@@ -202,6 +202,8 @@ module jsh_notch_cascade
 
   assign o_reg_refusal = i_reg_write ? refusal : CMD_OK;
   assign commit_take = i_reg_take && i_reg_write && is_commit && (refusal == CMD_OK);
+  assign o_commit_take = commit_take;
+  assign o_commit_at = at_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -253,29 +255,13 @@ module jsh_notch_cascade
     end
   end
 
-  // Calibration interval. The sequencer holds S0 and E after a run, and they
-  // count from the first run on. We take them a cycle late, which the four
-  // cycles between the format stage and the entry allow.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cal_seen_r <= 1'b0;
-      cal_start_r <= '0;
-      cal_end_r <= '0;
-    end else begin
-      cal_seen_r <= cal_seen_r || i_cal_active;
-      cal_start_r <= i_cal_start;
-      cal_end_r <= i_cal_end;
-    end
-  end
-
-  assign in_interval = cal_seen_r && (i_index >= cal_start_r) && (i_index < cal_end_r);
-
   // Entry
   assign entry_tag = '{
           sample: i_sample,
           index: i_index,
           gap: i_gap,
-          bypass: in_interval,
+          flag: i_flag,
+          bypass: i_bypass,
           apply0: 1'b0,
           gain: commit_now ? pending_gain_r : gain_r
       };
@@ -307,12 +293,14 @@ module jsh_notch_cascade
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       start1_r  <= '0;
+      flag1_r   <= '0;
       bypass1_r <= '0;
       clear1_r  <= '0;
       load1_r   <= '0;
     end else begin
       start1_r  <= {start1_r[3:1], i_valid};
-      bypass1_r <= {bypass1_r[3:1], in_interval};
+      flag1_r   <= {flag1_r[3:1], i_flag};
+      bypass1_r <= {bypass1_r[3:1], i_bypass};
       clear1_r  <= {clear1_r[3:1], i_break};
       load1_r   <= {load1_r[3:1], commit_now};
     end
@@ -329,7 +317,8 @@ module jsh_notch_cascade
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_start    (i_valid),
-      .i_bypass   (in_interval),
+      .i_flag     (i_flag),
+      .i_bypass   (i_bypass),
       .i_clear    (i_break),
       .i_load     (commit_now),
       .i_ctrl     (pending_ctrl_r[0]),
@@ -350,6 +339,7 @@ module jsh_notch_cascade
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_start    (start1_r[4]),
+      .i_flag     (flag1_r[4]),
       .i_bypass   (bypass1_r[4]),
       .i_clear    (clear1_r[4]),
       .i_load     (load1_r[4]),
@@ -387,10 +377,18 @@ module jsh_notch_cascade
       out_sample_r <= '0;
       out_index_r  <= '0;
       out_gap_r    <= 1'b0;
+      out_flag_r   <= 1'b0;
     end else if (valid_r[10]) begin
-      out_sample_r <= notched_r ? '{q: code_q, i: code_i} : tag_c_r.sample;
-      out_index_r  <= tag_c_r.index;
-      out_gap_r    <= tag_c_r.gap;
+      if (tag_c_r.flag) begin
+        out_sample_r <= '0;
+      end else if (notched_r) begin
+        out_sample_r <= '{q: code_q, i: code_i};
+      end else begin
+        out_sample_r <= tag_c_r.sample;
+      end
+      out_index_r <= tag_c_r.index;
+      out_gap_r   <= tag_c_r.gap;
+      out_flag_r  <= tag_c_r.flag;
     end
   end
 
@@ -419,7 +417,7 @@ module jsh_notch_cascade
       if (valid_r[10]) begin
         out_notched_r <= notched_r;
         out_bypass_r  <= tag_c_r.bypass;
-        if (notched_r && (clamped_i || clamped_q) && saturated_r != '1) begin
+        if (notched_r && !tag_c_r.flag && (clamped_i || clamped_q) && saturated_r != '1) begin
           saturated_r <= saturated_r + 1'b1;
         end
       end
@@ -430,6 +428,7 @@ module jsh_notch_cascade
   assign o_sample = out_sample_r;
   assign o_index = out_index_r;
   assign o_gap = out_gap_r;
+  assign o_flag = out_flag_r;
   assign o_notched = out_notched_r;
   assign o_irq = irq_r;
 
@@ -450,20 +449,19 @@ module jsh_notch_cascade
   end
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && seen_r |-> i_index > last_index_r);
 
-  // The interval never moves behind a sample that already entered: a new S0
-  // or E lies above every index taken
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    seen_r && $changed(cal_start_r) |-> cal_start_r > last_index_r);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    seen_r && $changed(cal_end_r) |-> cal_end_r > last_index_r);
+  // The blanker passes the calibration interval unflagged
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && i_bypass |-> !i_flag);
 
   // A commit takes effect once, and never while a write is judged busy
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_now |-> !commit_take);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_take |=> pending_r);
 
-  // Only a notched sample is requantized
+  // Only a notched sample is requantized, and a flagged one leaves as 0
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid && !o_notched |-> o_sample == $past(tag_c_r.sample));
+    o_valid && !o_notched && !o_flag |-> o_sample == $past(tag_c_r.sample));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && o_flag |-> o_sample == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid && o_flag |-> saturated_r == $past(saturated_r));
 `endif
 
 endmodule
