@@ -5,7 +5,9 @@
 // frame, giving each lane one read slot and the writer one write slot and one
 // spare slot, so nobody arbitrates. A word with dropped positions is merged
 // with its old contents through the spare slot (read, merge, write), which
-// keeps the dropped positions unchanged.
+// keeps the dropped positions unchanged. The blank flags of a word sit in a
+// small array beside each bank, which takes the same address in the same
+// cycle, so flags and data always travel together.
 module jsh_sample_ring
   import jsh_pkg::*;
 #(
@@ -25,6 +27,7 @@ module jsh_sample_ring
     // Formatted samples in index order
     input  logic                  i_valid,
     input  sample_t               i_sample,
+    input  logic                  i_flag,
     input  sidx_t                 i_index,
     input  sidx_t                 i_next_index,
     input  logic                  i_gap,
@@ -36,6 +39,7 @@ module jsh_sample_ring
     output logic [NUM_LANES-1:0]                  o_rd_ready,
     output logic [NUM_LANES-1:0]                  o_rd_data_valid,
     output logic [NUM_LANES-1:0][RING_WORD_W-1:0] o_rd_data,
+    output logic [NUM_LANES-1:0][SAMPLES_PER_WORD-1:0] o_rd_flags,
 
     output block_t o_writer_block
 );
@@ -59,9 +63,15 @@ module jsh_sample_ring
   localparam logic [2:0] LANE_BASE_BANK0 = 3'd0;
   localparam logic [2:0] LANE_BASE_BANK1 = 3'd4;
 
+  // Data and flags of one word, as the banks store them
+  typedef struct packed {
+    logic [SAMPLES_PER_WORD-1:0] flags;
+    logic [RING_WORD_W-1:0]      data;
+  } word_t;
+
   typedef struct packed {
     logic [ADDR_W-1:0]           addr;
-    logic [RING_WORD_W-1:0]      data;
+    word_t                       word;
     logic [SAMPLES_PER_WORD-1:0] mask;
     block_t                      resolve_block;
   } entry_t;
@@ -95,8 +105,8 @@ module jsh_sample_ring
   logic                                                 buf_valid_nxt;
   logic         [      WORD_IDX_W-1:0]                  buf_word_r;
   logic         [      WORD_IDX_W-1:0]                  buf_word_nxt;
-  logic         [     RING_WORD_W-1:0]                  buf_data_r;
-  logic         [     RING_WORD_W-1:0]                  buf_data_nxt;
+  word_t                                                buf_data_r;
+  word_t                                                buf_data_nxt;
   logic         [SAMPLES_PER_WORD-1:0]                  buf_mask_r;
   logic         [SAMPLES_PER_WORD-1:0]                  buf_mask_nxt;
   logic         [      WORD_IDX_W-1:0]                  in_word;
@@ -120,8 +130,8 @@ module jsh_sample_ring
   logic                                                 head_full;
   logic                                                 head_empty;
   merge_state_e                                         merge_r;
-  logic         [     RING_WORD_W-1:0]                  old_r;
-  logic         [     RING_WORD_W-1:0]                  merged;
+  word_t                                                old_r;
+  word_t                                                merged;
   logic                                                 do_write;
   logic                                                 do_merge_read;
   block_t                                               writer_block_r;
@@ -129,14 +139,14 @@ module jsh_sample_ring
   logic         [       NUM_BANKS-1:0]                  bank_en;
   logic         [       NUM_BANKS-1:0]                  bank_we;
   logic         [       NUM_BANKS-1:0][BANK_ADDR_W-1:0] bank_addr;
-  logic         [       NUM_BANKS-1:0][RING_WORD_W-1:0] bank_wdata;
-  logic         [       NUM_BANKS-1:0][RING_WORD_W-1:0] bank_rdata;
+  word_t        [       NUM_BANKS-1:0]                  bank_wdata;
+  word_t        [       NUM_BANKS-1:0]                  bank_rdata;
 
   logic         [       NUM_LANES-1:0]                  lane_accept;
   logic         [       NUM_LANES-1:0]                  lane_issued_r;
   logic         [       NUM_LANES-1:0]                  lane_bank_r;
   logic         [       NUM_LANES-1:0]                  rd_data_valid_r;
-  logic         [       NUM_LANES-1:0][RING_WORD_W-1:0] rd_data_r;
+  word_t        [       NUM_LANES-1:0]                  rd_data_r;
 
   // Ports open the second cycle after reset. The frame starts at 7 so that
   // its slot 0 is the first open cycle.
@@ -172,7 +182,7 @@ module jsh_sample_ring
       if (!same_word && (buf_valid_r || i_gap)) begin
         push_first = 1'b1;
         first_entry.addr = buf_word_r[ADDR_W-1:0];
-        first_entry.data = buf_data_r;
+        first_entry.word = buf_data_r;
         first_entry.mask = buf_valid_r ? buf_mask_r : '0;
         first_entry.resolve_block = block_of_index(i_index);
       end
@@ -181,14 +191,15 @@ module jsh_sample_ring
         buf_word_nxt = in_word;
         buf_mask_nxt = '0;
       end
-      buf_data_nxt[SAMPLE_W*in_pos+:SAMPLE_W] = i_sample;
+      buf_data_nxt.data[SAMPLE_W*in_pos+:SAMPLE_W] = i_sample;
+      buf_data_nxt.flags[in_pos] = i_flag;
       buf_mask_nxt[in_pos] = 1'b1;
       buf_valid_nxt = 1'b1;
 
       if (in_pos == WORD_SHIFT'(SAMPLES_PER_WORD - 1)) begin
         push_second = 1'b1;
         second_entry.addr = in_word[ADDR_W-1:0];
-        second_entry.data = buf_data_nxt;
+        second_entry.word = buf_data_nxt;
         second_entry.mask = buf_mask_nxt;
         second_entry.resolve_block = block_of_index(i_next_index);
         buf_valid_nxt = 1'b0;
@@ -248,8 +259,9 @@ module jsh_sample_ring
 
   always_comb begin
     for (int pos = 0; pos < SAMPLES_PER_WORD; pos++) begin
-      merged[SAMPLE_W*pos+:SAMPLE_W] = head.mask[pos] ? head.data[SAMPLE_W*pos+:SAMPLE_W]
-                                                      : old_r[SAMPLE_W*pos+:SAMPLE_W];
+      merged.data[SAMPLE_W*pos+:SAMPLE_W] = head.mask[pos] ? head.word.data[SAMPLE_W*pos+:SAMPLE_W]
+                                                           : old_r.data[SAMPLE_W*pos+:SAMPLE_W];
+      merged.flags[pos] = head.mask[pos] ? head.word.flags[pos] : old_r.flags[pos];
     end
   end
 
@@ -305,7 +317,7 @@ module jsh_sample_ring
         bank_en[bank] = 1'b1;
         bank_we[bank] = do_write;
         bank_addr[bank] = head.addr[ADDR_W-1:1];
-        bank_wdata[bank] = head_full ? head.data : merged;
+        bank_wdata[bank] = head_full ? head.word : merged;
       end
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if (lane_accept[lane] && (i_rd_addr[lane][0] == 1'(bank))) begin
@@ -325,8 +337,20 @@ module jsh_sample_ring
         .i_en   (bank_en[bank]),
         .i_we   (bank_we[bank]),
         .i_addr (bank_addr[bank]),
-        .i_wdata(bank_wdata[bank]),
-        .o_rdata(bank_rdata[bank])
+        .i_wdata(bank_wdata[bank].data),
+        .o_rdata(bank_rdata[bank].data)
+    );
+
+    jsh_ram_sp #(
+        .DEPTH(BANK_WORDS),
+        .WIDTH(SAMPLES_PER_WORD)
+    ) u_flags (
+        .i_clk  (i_clk),
+        .i_en   (bank_en[bank]),
+        .i_we   (bank_we[bank]),
+        .i_addr (bank_addr[bank]),
+        .i_wdata(bank_wdata[bank].flags),
+        .o_rdata(bank_rdata[bank].flags)
     );
   end
 
@@ -353,7 +377,13 @@ module jsh_sample_ring
   end
 
   assign o_rd_data_valid = rd_data_valid_r;
-  assign o_rd_data = rd_data_r;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      o_rd_data[lane]  = rd_data_r[lane].data;
+      o_rd_flags[lane] = rd_data_r[lane].flags;
+    end
+  end
 
 `ifndef SYNTHESIS
   initial begin
@@ -384,6 +414,9 @@ module jsh_sample_ring
   ) && $onehot0(
       owners[1]
   ));
+
+  // A flagged sample arrives with codes 0
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && i_flag |-> i_sample == '0);
 
   // Samples arrive in index order, and only a gap leaves a word early
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
