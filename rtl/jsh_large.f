@@ -15,9 +15,11 @@ rtl/common/jsh_ram_1r1w.sv
 rtl/jsh_sample_fmt.sv
 rtl/jsh_agc.sv
 rtl/jsh_sample_ring.sv
+rtl/jsh_blanker.sv
 rtl/jsh_notch_rom.sv
 rtl/jsh_notch.sv
 rtl/jsh_notch_cascade.sv
+rtl/jsh_sample_in_regs.sv
 rtl/jsh_sample_in.sv
 rtl/jsh_code_state_rom.sv
 rtl/jsh_sched_regs.sv

@@ -3,8 +3,9 @@
 // The ADC side pushes raw codes into an async FIFO, or counts the sample when
 // the FIFO is full and sends the count along with the next sample. The core
 // side pops at most one sample every four cycles, advances the band's sample
-// index by that count, formats the codes and feeds the AGC and the marker
-// output. Four cycles later the sample goes through the CW notch cascade to
+// index by that count, formats the codes and feeds the marker output. Four
+// cycles later the sample enters the pulse blanker, and when it leaves the
+// blanker's delay line it goes to the AGC and through the CW notch cascade to
 // the acquisition tap and the ring. Every overrun and ADC reset tells the
 // scheduler to stop the band, and the first of a run of them steps the
 // time-base generation.
@@ -40,6 +41,7 @@ module jsh_sample_in
     output logic [NUM_LANES-1:0]                  o_rd_ready,
     output logic [NUM_LANES-1:0]                  o_rd_data_valid,
     output logic [NUM_LANES-1:0][RING_WORD_W-1:0] o_rd_data,
+    output logic [NUM_LANES-1:0][SAMPLES_PER_WORD-1:0] o_rd_flags,
 
     output block_t             o_writer_block,
     output sidx_t              o_sample_index,
@@ -51,6 +53,7 @@ module jsh_sample_in
     output logic    o_tap_valid,
     output sample_t o_tap_sample,
     output sidx_t   o_tap_index,
+    output logic    o_tap_flag,
 
     output logic  o_marker_valid,
     output sidx_t o_marker_index,
@@ -60,7 +63,12 @@ module jsh_sample_in
     input  sidx_t i_cal_start,
     input  sidx_t i_cal_end,
     output logic  o_notch_irq,
-    output logic  o_tap_notched
+    output logic  o_tap_notched,
+
+    // Pulse blanker
+    input  tic_next_t  i_tic_next,
+    output blank_tic_t o_blank_tic,
+    output logic       o_blank_irq
 );
 
   localparam int DROP_W = 16;
@@ -68,13 +76,9 @@ module jsh_sample_in
   localparam int AGC_W = 32;
   localparam int QUEUE_DEPTH = 4;
   localparam int LEVEL_W = $clog2(QUEUE_DEPTH + 1);
-  localparam int CASCADE_DELAY = 4;
-  localparam logic [7:0] NOTCH_FIRST = REG_NOTCH_GAIN[7:0];
-  localparam logic [7:0] NOTCH_END = REG_NOTCH_POUT0[7:0] + NOTCH_SECTION_STRIDE[7:0] + 8'd4;
-  localparam logic [AGC_W-1:0] AGC_WINDOW_RESET = 32'd65536;
-  localparam logic [AGC_W-1:0] AGC_WINDOW_MIN = 32'd256;
-  localparam logic [1:0] WIDTH_M1_RESET = 2'd1;
-  localparam logic [REG_ADDR_W-1:0] WINDOW_BASE = REG_ADDR_W'(int'(WIN_INPUT) + BAND * int'(INPUT_BAND_STRIDE));
+  localparam int BLANKER_DELAY = 4;
+  localparam int LEAVE_AHEAD = 3;
+  localparam int AHEAD_W = $clog2(LEAVE_AHEAD + 1);
   localparam int CLEAN_W = $clog2(RING_SAMPLES + 1);
   localparam logic [CLEAN_W-1:0] CLEAN_FULL = CLEAN_W'(RING_SAMPLES);
 
@@ -108,8 +112,8 @@ module jsh_sample_in
   logic      [   LEVEL_W-1:0]            queue_level;
   logic      [           3:0]            reserved_r;
   logic      [           3:0]            pop_need;
-  logic      [           3:0]            b_release;
   logic      [           3:0]            ring_need;
+  logic      [   AHEAD_W-1:0]            ahead_r;
   logic                                  room;
   logic                                  pop;
   logic      [           1:0]            pop_wait_r;
@@ -130,22 +134,42 @@ module jsh_sample_in
   code_t                                 code_i;
   code_t                                 code_q;
 
-  // Cascade
-  logic      [CASCADE_DELAY:1]           delay_valid_r;
+  // Blanker
+  logic      [BLANKER_DELAY:1]           delay_valid_r;
   sample_t                               delay_sample_r;
   sidx_t                                 delay_index_r;
   logic                                  delay_gap_r;
   logic                                  delay_break_r;
+  logic      [LEAVE_AHEAD-1:0][1:0]      leave_need;
+  logic                                  line_enter;
+  logic                                  blank_valid;
+  sample_t                               blank_sample;
+  sidx_t                                 blank_index;
+  logic                                  blank_gap;
+  logic                                  blank_break;
+  logic                                  blank_bypass;
+  logic                                  blank_flag;
+  blank_cfg_t                            blank_staged;
+  logic                                  blank_enabled;
+  logic                                  blank_pending_enable;
+  logic      [BLANK_MEAN_W-1:0]          blank_level;
+  logic      [          31:0]            blank_count;
+  logic      [          31:0]            blank_pulses;
+  logic      [           3:0]            blank_status;
+
+  // Cascade
   logic                                  ring_valid;
   sample_t                               ring_sample;
   sidx_t                                 ring_index;
   logic                                  ring_gap;
+  logic                                  ring_flag;
   logic                                  ring_notched;
-  logic                                  notch_window;
+  logic                                  notch_take;
   logic                                  notch_mapped;
   logic      [REG_DATA_W-1:0]            notch_rdata;
   cmd_result_e                           notch_refusal;
-  logic                                  reg_refused;
+  logic                                  commit_take;
+  sidx_t                                 commit_at;
 
   logic      [     GEN_W-1:0]            gen_r;
   logic      [   CLEAN_W-1:0]            clean_run_r;
@@ -157,25 +181,12 @@ module jsh_sample_in
   logic      [   TOTAL_W-1:0]            total_dropped_r;
   logic      [     TOTAL_W:0]            total_sum;
 
-  logic      [           1:0]            width_m1_r;
-  logic      [           1:0]            enc_r;
-  logic      [     AGC_W-1:0]            agc_window_r;
+  logic      [           1:0]            width_m1;
+  logic      [           1:0]            enc;
+  logic      [     AGC_W-1:0]            agc_window;
   logic      [           3:0][AGC_W-1:0] agc_counts_i;
   logic      [           3:0][AGC_W-1:0] agc_counts_q;
-
-  logic                                  reg_accept;
-  logic                                  reg_write;
-  logic      [           7:0]            reg_offset;
-  logic                                  reg_in_window;
-  logic      [REG_DATA_W-1:0]            reg_wdata;
   logic                                  clear_overrun;
-  logic                                  rsp_valid_r;
-  logic      [REG_DATA_W-1:0]            rsp_rdata_r;
-  logic                                  rsp_error_r;
-  logic                                  rsp_refused_r;
-  logic      [REG_DATA_W-1:0]            read_data;
-  logic                                  read_error;
-  logic      [          15:0]            index_hi_r;
 
   // ADC side. The FIFO holds its write side while either side is in reset or
   // flushing, and a sample refused then is dropped uncounted. Only a full
@@ -263,13 +274,15 @@ module jsh_sample_in
 
   assign o_adc_in_reset = !adc_live_core;
 
-  // Pop only with room in the ring queue for every sample in flight. A
-  // popped sample reserves two entries after a gap and one without, and once
-  // its index is known at the format stage it keeps only the entries it will
-  // push: one for a gap and one for the last sample of a word.
+  // Pop only with room in the ring queue for every sample that will reach
+  // it. A pop moves the blanker's delay line by one place when its sample
+  // enters, so it reserves the entries of the sample that it pushes out (one
+  // for a gap and one for the last sample of a word). Counting the samples
+  // in the line instead would hold more than the queue, and the line only
+  // moves on a pop. ahead_r counts the samples popped that have not yet
+  // entered the line, each of which pushes out one more.
   assign a_gap = (a_word_r.dropped != '0);
-  assign pop_need = (fifo_rd_data.dropped != '0) ? 4'd2 : 4'd1;
-  assign b_release = (b_index_r[2:0] == 3'd7) ? 4'd0 : 4'd1;
+  assign pop_need = 4'(leave_need[ahead_r]);
   assign ring_need = (ring_gap ? 4'd1 : 4'd0) + ((ring_index[2:0] == 3'd7) ? 4'd1 : 4'd0);
   assign room = (4'(queue_level) + reserved_r + pop_need) <= 4'(QUEUE_DEPTH);
   assign fifo_rd_ready = core_live_r && room && (pop_wait_r == '0);
@@ -279,15 +292,16 @@ module jsh_sample_in
     if (!i_rst_n) begin
       reserved_r <= '0;
       pop_wait_r <= '0;
+      ahead_r <= '0;
     end else begin
-      reserved_r <= reserved_r + (pop ? pop_need : 4'd0) - (b_valid_r ? b_release : 4'd0) -
-                    (ring_valid ? ring_need : 4'd0);
+      reserved_r <= reserved_r + (pop ? pop_need : 4'd0) - (ring_valid ? ring_need : 4'd0);
       pop_wait_r <= pop ? 2'(NOTCH_SLOT_CYCLES - 1) : pop_wait_r - 2'(pop_wait_r != '0);
+      ahead_r <= ahead_r + AHEAD_W'(pop) - AHEAD_W'(line_enter);
     end
   end
 
-  // The first sample popped after the flush of an ADC reset starts the
-  // cascade from cleared sections
+  // The first sample popped after the flush of an ADC reset starts a blanker
+  // segment and the cascade from cleared sections
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       a_valid_r <= 1'b0;
@@ -315,15 +329,15 @@ module jsh_sample_in
   // Format and stamp
   jsh_sample_fmt u_fmt_i (
       .i_raw     (a_word_r.i),
-      .i_width_m1(width_m1_r),
-      .i_enc     (enc_r),
+      .i_width_m1(width_m1),
+      .i_enc     (enc),
       .o_code    (code_i)
   );
 
   jsh_sample_fmt u_fmt_q (
       .i_raw     (a_word_r.q),
-      .i_width_m1(width_m1_r),
-      .i_enc     (enc_r),
+      .i_width_m1(width_m1),
+      .i_enc     (enc),
       .o_code    (code_q)
   );
 
@@ -359,13 +373,13 @@ module jsh_sample_in
   assign o_marker_valid = b_valid_r && b_marker_r;
   assign o_marker_index = b_index_r;
 
-  // CW notch. The sample waits four cycles after its format stage, so that
-  // the calibration interval that its marker opens or closes is in place.
+  // Pulse blanker. The sample waits four cycles after its format stage, so
+  // that the calibration interval that its marker opens or closes is in place.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       delay_valid_r <= '0;
     end else begin
-      delay_valid_r <= {delay_valid_r[CASCADE_DELAY-1:1], b_valid_r};
+      delay_valid_r <= {delay_valid_r[BLANKER_DELAY-1:1], b_valid_r};
     end
   end
 
@@ -378,29 +392,66 @@ module jsh_sample_in
     end
   end
 
+  jsh_blanker u_blanker (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_valid         (delay_valid_r[BLANKER_DELAY]),
+      .i_sample        (delay_sample_r),
+      .i_index         (delay_index_r),
+      .i_gap           (delay_gap_r),
+      .i_break         (delay_break_r),
+      .i_cal_active    (i_cal_active),
+      .i_cal_start     (i_cal_start),
+      .i_cal_end       (i_cal_end),
+      .i_commit        (commit_take),
+      .i_commit_at     (commit_at),
+      .i_staged        (blank_staged),
+      .o_valid         (blank_valid),
+      .o_sample        (blank_sample),
+      .o_index         (blank_index),
+      .o_gap           (blank_gap),
+      .o_break         (blank_break),
+      .o_bypass        (blank_bypass),
+      .o_flag          (blank_flag),
+      .o_leave_need    (leave_need),
+      .o_line_enter    (line_enter),
+      .i_tic_next      (i_tic_next),
+      .o_blank_tic     (o_blank_tic),
+      .o_enabled       (blank_enabled),
+      .o_pending_enable(blank_pending_enable),
+      .o_level         (blank_level),
+      .o_count         (blank_count),
+      .o_pulses        (blank_pulses),
+      .o_status        (blank_status),
+      .o_irq           (o_blank_irq)
+  );
+
+  // CW notch
   jsh_notch_cascade u_notch (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_valid      (delay_valid_r[CASCADE_DELAY]),
-      .i_sample     (delay_sample_r),
-      .i_index      (delay_index_r),
-      .i_gap        (delay_gap_r),
-      .i_break      (delay_break_r),
-      .i_cal_active (i_cal_active),
-      .i_cal_start  (i_cal_start),
-      .i_cal_end    (i_cal_end),
-      .i_reg_take   (reg_accept && reg_in_window && notch_window),
+      .i_valid      (blank_valid),
+      .i_sample     (blank_sample),
+      .i_index      (blank_index),
+      .i_gap        (blank_gap),
+      .i_break      (blank_break),
+      .i_bypass     (blank_bypass),
+      .i_flag       (blank_flag),
+      .i_reg_take   (notch_take),
       .i_reg_write  (i_reg_req.write),
-      .i_reg_offset (reg_offset),
-      .i_reg_wdata  (reg_wdata),
+      .i_reg_offset (i_reg_req.addr[7:0]),
+      .i_reg_wdata  (i_reg_req.wdata),
       .i_in_index   (index_r),
       .o_reg_mapped (notch_mapped),
       .o_reg_rdata  (notch_rdata),
       .o_reg_refusal(notch_refusal),
+      .o_commit_take(commit_take),
+      .o_commit_at  (commit_at),
       .o_valid      (ring_valid),
       .o_sample     (ring_sample),
       .o_index      (ring_index),
       .o_gap        (ring_gap),
+      .o_flag       (ring_flag),
       .o_notched    (ring_notched),
       .o_irq        (o_notch_irq)
   );
@@ -408,6 +459,7 @@ module jsh_sample_in
   assign o_tap_valid = ring_valid;
   assign o_tap_sample = ring_sample;
   assign o_tap_index = ring_index;
+  assign o_tap_flag = ring_flag;
   assign o_tap_notched = ring_notched;
 
   // Time base
@@ -449,15 +501,15 @@ module jsh_sample_in
   assign o_input_lost   = lost_r;
   assign o_timebase_irq = gen_step_r;
 
-  // AGC
+  // AGC, unflagged samples only
   jsh_agc #(
       .COUNT_W(AGC_W)
   ) u_agc (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_valid   (b_valid_r),
-      .i_sample  (b_sample_r),
-      .i_window  (agc_window_r),
+      .i_valid   (blank_valid && !blank_flag),
+      .i_sample  (blank_sample),
+      .i_window  (agc_window),
       .o_counts_i(agc_counts_i),
       .o_counts_q(agc_counts_q)
   );
@@ -472,6 +524,7 @@ module jsh_sample_in
       .i_rst_n        (i_rst_n),
       .i_valid        (ring_valid),
       .i_sample       (ring_sample),
+      .i_flag         (ring_flag),
       .i_index        (ring_index),
       .i_next_index   (ring_index + 1'b1),
       .i_gap          (ring_gap),
@@ -481,91 +534,44 @@ module jsh_sample_in
       .o_rd_ready     (o_rd_ready),
       .o_rd_data_valid(o_rd_data_valid),
       .o_rd_data      (o_rd_data),
+      .o_rd_flags     (o_rd_flags),
       .o_writer_block (o_writer_block)
   );
 
   // Registers
-  assign reg_accept = i_reg_req.valid && !rsp_valid_r && core_live_r;
-  assign reg_write = reg_accept && i_reg_req.write;
-  assign reg_offset = i_reg_req.addr[7:0];
-  assign reg_in_window = (i_reg_req.addr[REG_ADDR_W-1:8] == WINDOW_BASE[REG_ADDR_W-1:8]);
-  assign reg_wdata = i_reg_req.wdata;
-  assign clear_overrun = reg_write && reg_in_window && (reg_offset == REG_IN_STATUS[7:0]) &&
-                         reg_wdata[0];
-  assign notch_window = (reg_offset >= NOTCH_FIRST) && (reg_offset < NOTCH_END);
-  assign reg_refused = reg_write && reg_in_window && notch_window && notch_mapped &&
-                       (notch_refusal != CMD_OK);
-
-  always_comb begin
-    read_data  = '0;
-    read_error = 1'b0;
-    unique casez (reg_offset)
-      REG_IN_CTRL[7:0]: read_data = REG_DATA_W'({enc_r, width_m1_r});
-      REG_IN_INDEX_LO[7:0]: read_data = index_r[31:0];
-      REG_IN_INDEX_HI[7:0]: read_data = REG_DATA_W'(index_hi_r);
-      REG_IN_STATUS[7:0]: read_data = REG_DATA_W'({gen_r, 6'b0, !adc_live_core, overrun_r});
-      REG_IN_DROPPED[7:0]: read_data = total_dropped_r;
-      REG_IN_AGC_WINDOW[7:0]: read_data = agc_window_r;
-      8'b0010_??00: read_data = agc_counts_i[reg_offset[3:2]];
-      8'b0011_??00: read_data = agc_counts_q[reg_offset[3:2]];
-      default: begin
-        read_data  = notch_rdata;
-        read_error = !(notch_window && notch_mapped);
-      end
-    endcase
-    if (!reg_in_window) begin
-      read_data  = '0;
-      read_error = 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      width_m1_r <= WIDTH_M1_RESET;
-      enc_r <= ENC_SIGN_MAG;
-      agc_window_r <= AGC_WINDOW_RESET;
-      index_hi_r <= '0;
-    end else if (reg_accept && reg_in_window) begin
-      if (reg_write) begin
-        if (reg_offset == REG_IN_CTRL[7:0]) begin
-          width_m1_r <= reg_wdata[1:0];
-          enc_r <= reg_wdata[3:2];
-        end
-        if (reg_offset == REG_IN_AGC_WINDOW[7:0]) begin
-          agc_window_r <= (reg_wdata < AGC_WINDOW_MIN) ? AGC_WINDOW_MIN : reg_wdata;
-        end
-      end else if (reg_offset == REG_IN_INDEX_LO[7:0]) begin
-        index_hi_r <= index_r[SAMPLE_IDX_W-1:32];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rsp_valid_r <= 1'b0;
-      rsp_rdata_r <= '0;
-      rsp_error_r <= 1'b0;
-      rsp_refused_r <= 1'b0;
-    end else begin
-      rsp_valid_r <= reg_accept;
-      rsp_error_r <= reg_accept && read_error;
-      rsp_refused_r <= reg_accept && reg_refused;
-      if (reg_accept && !i_reg_req.write && !read_error) begin
-        rsp_rdata_r <= read_data;
-      end else if (reg_accept && reg_refused) begin
-        rsp_rdata_r <= REG_DATA_W'(notch_refusal);
-      end else begin
-        rsp_rdata_r <= '0;
-      end
-    end
-  end
-
-  assign o_reg_rsp = '{
-          valid: rsp_valid_r,
-          rdata: rsp_rdata_r,
-          error: rsp_error_r,
-          refused: rsp_refused_r
-      };
+  jsh_sample_in_regs #(
+      .BAND   (BAND),
+      .AGC_W  (AGC_W),
+      .TOTAL_W(TOTAL_W)
+  ) u_regs (
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_live                (core_live_r),
+      .i_reg_req             (i_reg_req),
+      .o_reg_rsp             (o_reg_rsp),
+      .i_index               (index_r),
+      .i_gen                 (gen_r),
+      .i_adc_in_reset        (!adc_live_core),
+      .i_overrun             (overrun_r),
+      .i_dropped             (total_dropped_r),
+      .i_agc_counts_i        (agc_counts_i),
+      .i_agc_counts_q        (agc_counts_q),
+      .o_width_m1            (width_m1),
+      .o_enc                 (enc),
+      .o_agc_window          (agc_window),
+      .o_clear_overrun       (clear_overrun),
+      .o_notch_take          (notch_take),
+      .i_notch_mapped        (notch_mapped),
+      .i_notch_rdata         (notch_rdata),
+      .i_notch_refusal       (notch_refusal),
+      .o_blank_staged        (blank_staged),
+      .i_blank_enabled       (blank_enabled),
+      .i_blank_pending_enable(blank_pending_enable),
+      .i_blank_level         (blank_level),
+      .i_blank_count         (blank_count),
+      .i_blank_pulses        (blank_pulses),
+      .i_blank_status        (blank_status)
+  );
 
 `ifndef SYNTHESIS
   // FIFO handshakes
@@ -596,14 +602,11 @@ module jsh_sample_in
   ) + 1'b1);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !break_start |=> $stable(gen_r));
 
-  // One response per accepted request, never in reset or the cycle after
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_valid_r |-> $past(reg_accept));
-  assert property (@(posedge i_clk) !core_live_r |-> !reg_accept && !fifo_rd_ready);
+  assert property (@(posedge i_clk) !core_live_r |-> !fifo_rd_ready);
 
-  // Valid drops for a cycle after each response, or a held request looks new
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_valid_r && i_reg_req.valid |=> !i_reg_req.valid);
-
-  // Pops never outrun the ring queue, and every ring push was reserved
+  // Pops never outrun the ring queue, every ring push was reserved, and no
+  // more samples are on their way to the line than it reports needs for
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> ahead_r < AHEAD_W'(LEAVE_AHEAD));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     4'(queue_level) + reserved_r <= 4'(QUEUE_DEPTH));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -613,10 +616,10 @@ module jsh_sample_in
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |=> !pop [* 3]);
 
   // The marker leaves at the format stage, four cycles before its sample
-  // reaches the cascade, and the sample keeps its index on the way
+  // reaches the blanker, and the sample keeps its index on the way
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_marker_valid |-> ##(CASCADE_DELAY) (delay_valid_r[CASCADE_DELAY] &&
-                                          delay_index_r == $past(o_marker_index, CASCADE_DELAY)));
+    o_marker_valid |-> ##(BLANKER_DELAY) (delay_valid_r[BLANKER_DELAY] &&
+                                          delay_index_r == $past(o_marker_index, BLANKER_DELAY)));
 `endif
 
 endmodule

@@ -4,24 +4,27 @@ Sample input
 Each band has one sample input (``jsh_sample_in``, parameter ``BAND``). It
 takes raw I and Q codes on the ADC clock, carries them into the core clock
 through an async FIFO, gives every sample its 48-bit band sample index,
-formats it to the canonical 4-bit code and writes it into the band's ring of
-4,096 samples, where the lanes read it. On the way it feeds the AGC
+formats it to the canonical 4-bit code, passes it through the pulse blanker
+and the CW notch cascade and writes it with its blank flag into the band's
+ring of 4,096 samples, where the lanes read it. On the way it feeds the AGC
 histograms, the acquisition tap and the calibration marker. It also owns the
 band's time base: the sample index, the writer block W and the time-base
 generation.
 
-The unit is split into four modules:
+The unit is split into these modules:
 
-=====================  ========================================================
-Module                 Contents
-=====================  ========================================================
-``jsh_sample_in``      ADC side, FIFO, index, time base, registers
-``jsh_sample_fmt``     Raw code to canonical code, one component
-``jsh_agc``            Magnitude histograms of one band
-``jsh_blanker``        Pulse blanker (Pulse blanker)
-``jsh_notch*``         CW notch cascade, its sections and registers (CW notch)
-``jsh_sample_ring``    Word assembly, write queue, access frame, two banks
-=====================  ========================================================
+=======================  ========================================================
+Module                   Contents
+=======================  ========================================================
+``jsh_sample_in``        ADC side, FIFO, index, time base, ring reservation
+``jsh_sample_in_regs``   Input window decode, own registers, blanker staging,
+                         refusals
+``jsh_sample_fmt``       Raw code to canonical code, one component
+``jsh_agc``              Magnitude histograms of one band
+``jsh_blanker``          Pulse blanker (Pulse blanker)
+``jsh_notch*``           CW notch cascade, its sections and registers (CW notch)
+``jsh_sample_ring``      Word assembly, write queue, access frame, two banks
+=======================  ========================================================
 
 Data path
 ---------
@@ -36,13 +39,24 @@ On the core side we pop one sample every four cycles at most, the rate of the
 CW notch sections. The first stage holds the raw word. The second stage
 formats both components and stamps the sample with ``index + count``, while
 the index moves on to ``index + count + 1``. The stamped sample goes to the
-marker output and the AGC in that cycle, and then through the CW notch
-cascade (CW notch) to the tap (``o_tap_*``) and the ring. It reaches the
-cascade at least four cycles after it was stamped, so the calibration
-interval that the sequencer derives from the marker is known by then.
-``o_sample_index`` and ``IN_INDEX`` give the index of the next sample that
-leaves the FIFO. The reservation of ring queue entries counts every sample
-between the FIFO and the ring, including those in the cascade.
+marker output in that cycle and enters the pulse blanker four cycles later,
+when the calibration interval that the sequencer derives from the marker is
+known. It leaves the blanker's delay line when the 32nd sample after it
+enters, five cycles after that sample, with its blank flag. From there it
+goes to the AGC (unflagged samples only) and through the CW notch cascade
+(CW notch) to the tap (``o_tap_*``) and the ring. ``o_sample_index`` and
+``IN_INDEX`` give the index of the next sample that leaves the FIFO, so they
+run 32 samples and the pipeline ahead of the tap.
+
+The reservation of ring queue entries counts every sample that will reach the
+ring without a further pop. The delay line moves only when a popped sample
+enters it, and then pushes out its oldest sample, so a pop reserves the
+entries of the sample that it will push out: one for a gap and one for the
+last sample of a word. The samples popped that have not yet entered the line
+(at most two, since a sample enters 10 cycles after its pop) each push out
+one more, so the blanker reports the needs of its three oldest entries.
+Reserving the samples in the line themselves would need about eight times
+the queue, because the line only drains as new samples arrive.
 
 Ring
 ----
@@ -50,7 +64,11 @@ Ring
 The ring holds ``RING_SAMPLES`` samples as words of eight. Sample 8k + j sits
 in bits [8j+7:8j] of word k mod 512, with Q in the high nibble. Even words are
 in bank 0 and odd words in bank 1, and each bank is a ``jsh_ram_sp`` of
-256 x 64 (one ``fakeram_256x64``). ``RING_SAMPLES`` and ``BLOCK_SAMPLES`` are
+256 x 64 (one ``fakeram_256x64``). Beside each bank sits a ``jsh_ram_sp`` of
+256 x 8 (flops) with the blank flags of the word, bit j for sample 8k + j. It
+takes the same enable, address and write as the data bank, so a lane gets
+the flags on ``o_rd_flags`` with its word, and a merge keeps the old flags of
+dropped positions as it keeps their old data. ``RING_SAMPLES`` and ``BLOCK_SAMPLES`` are
 parameters of both ``jsh_sample_in`` and ``jsh_sample_ring`` so that a proof
 can run on a small ring. A block must hold a whole number of words, and the
 ring an even number of blocks.

@@ -57,7 +57,8 @@ NOTCH = sorted((str(path.relative_to(ROOT)) for path in ROOT.glob("rtl/jsh_notch
                key=lambda name: (not name.endswith("_pkg.sv"), name))
 SAMPLE_IN = ["rtl/jsh_pkg.sv", "rtl/common/jsh_sync.sv", "rtl/common/jsh_reset_handshake.sv",
              "rtl/common/jsh_async_fifo.sv", "rtl/common/jsh_ram_sp.sv", "rtl/macros/fakeram_256x64.sv",
-             "rtl/jsh_sample_fmt.sv", "rtl/jsh_agc.sv", "rtl/jsh_sample_ring.sv", *NOTCH, "rtl/jsh_sample_in.sv"]
+             "rtl/jsh_sample_fmt.sv", "rtl/jsh_agc.sv", "rtl/jsh_sample_ring.sv", "rtl/jsh_blanker.sv", *NOTCH,
+             "rtl/jsh_sample_in_regs.sv", "rtl/jsh_sample_in.sv"]
 CAL = ["rtl/jsh_pkg.sv", "rtl/jsh_cal_tables_pkg.sv"]
 UNIT_LIB = ["+incdir+dv/unit/lib", "dv/unit/lib/jsh_reg_if.sv", "dv/unit/lib/jsh_axil_if.sv", "dv/unit/lib/jsh_wsrc_if.sv",
             "dv/unit/lib/jsh_unit_tb_pkg.sv"]

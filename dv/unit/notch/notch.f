@@ -7,7 +7,9 @@ rtl/macros/fakeram_256x64.sv
 rtl/jsh_sample_fmt.sv
 rtl/jsh_agc.sv
 rtl/jsh_sample_ring.sv
+rtl/jsh_blanker.sv
 rtl/jsh_notch_rom.sv
 rtl/jsh_notch.sv
 rtl/jsh_notch_cascade.sv
+rtl/jsh_sample_in_regs.sv
 rtl/jsh_sample_in.sv

@@ -7,9 +7,11 @@
 ../../../rtl/jsh_sample_fmt.sv
 ../../../rtl/jsh_agc.sv
 ../../../rtl/jsh_sample_ring.sv
+../../../rtl/jsh_blanker.sv
 ../../../rtl/jsh_notch_rom.sv
 ../../../rtl/jsh_notch.sv
 ../../../rtl/jsh_notch_cascade.sv
+../../../rtl/jsh_sample_in_regs.sv
 ../../../rtl/jsh_sample_in.sv
 ../lib/jsh_reg_if.sv
 ../lib/jsh_axil_if.sv
