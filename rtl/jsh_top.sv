@@ -93,6 +93,15 @@ module jsh_top
   logic [NUM_BANDS-1:0] tap_notched;
   logic [NUM_BANDS-1:0] notch_irq;
 
+  // Pulse blanker. The flags and TIC counts are for the lanes, the
+  // acquisition front and the measurement unit, which do not take them yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_BANDS-1:0][NUM_LANES-1:0][SAMPLES_PER_WORD-1:0] rd_flags;
+  logic [NUM_BANDS-1:0] tap_flag;
+  blank_tic_t [NUM_BANDS-1:0] blank_tic;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_BANDS-1:0] blank_irq;
+
   // Calibration
   logic [NUM_BANDS-1:0] cal_marker;
   logic [NUM_BANDS-1:0] cal_active_bits;
@@ -262,9 +271,11 @@ module jsh_top
     irq_set[IRQ_CAL_DONE] = cal_irq_done;
     irq_set[IRQ_CAL_ABORT] = cal_irq_abort;
     irq_set[IRQ_NOTCH_B0] = notch_irq[0];
+    irq_set[IRQ_BLANK_B0] = blank_irq[0];
     if (NUM_BANDS > 1) begin
       irq_set[IRQ_TIMEBASE_B1] = timebase_irq[NUM_BANDS-1];
       irq_set[IRQ_NOTCH_B1] = notch_irq[NUM_BANDS-1];
+      irq_set[IRQ_BLANK_B1] = blank_irq[NUM_BANDS-1];
     end
   end
 
@@ -288,6 +299,7 @@ module jsh_top
         .o_rd_ready     (ring_rd_ready[band]),
         .o_rd_data_valid(ring_rd_data_valid[band]),
         .o_rd_data      (ring_rd_data[band]),
+        .o_rd_flags     (rd_flags[band]),
         .o_writer_block (writer_block[band]),
         .o_sample_index (sample_index[band]),
         .o_timebase_gen (timebase_gen[band]),
@@ -297,13 +309,17 @@ module jsh_top
         .o_tap_valid    (tap_valid[band]),
         .o_tap_sample   (tap_sample[band]),
         .o_tap_index    (tap_index[band]),
+        .o_tap_flag     (tap_flag[band]),
         .o_marker_valid (marker_valid[band]),
         .o_marker_index (marker_index[band]),
         .i_cal_active   (cal_active_bits[band]),
         .i_cal_start    (cal_start[band]),
         .i_cal_end      (cal_end[band]),
         .o_notch_irq    (notch_irq[band]),
-        .o_tap_notched  (tap_notched[band])
+        .o_tap_notched  (tap_notched[band]),
+        .i_tic_next     (tic_next[band]),
+        .o_blank_tic    (blank_tic[band]),
+        .o_blank_irq    (blank_irq[band])
     );
 
     // Calibration generator
