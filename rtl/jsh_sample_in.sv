@@ -78,7 +78,7 @@ module jsh_sample_in
   localparam int LEVEL_W = $clog2(QUEUE_DEPTH + 1);
   localparam int BLANKER_DELAY = 4;
   localparam int LEAVE_AHEAD = 3;
-  localparam int AHEAD_W = $clog2(LEAVE_AHEAD + 1);
+  localparam int AHEAD_W = 2;
   localparam int CLEAN_W = $clog2(RING_SAMPLES + 1);
   localparam logic [CLEAN_W-1:0] CLEAN_FULL = CLEAN_W'(RING_SAMPLES);
 
@@ -282,7 +282,9 @@ module jsh_sample_in
   // moves on a pop. ahead_r counts the samples popped that have not yet
   // entered the line, each of which pushes out one more.
   assign a_gap = (a_word_r.dropped != '0);
-  assign pop_need = 4'(leave_need[ahead_r]);
+  // Never more than two samples are ahead of a pop, which the assertions
+  // check, so the fourth select reserves the most a sample can need
+  assign pop_need = (ahead_r < AHEAD_W'(LEAVE_AHEAD)) ? 4'(leave_need[ahead_r]) : 4'd2;
   assign ring_need = (ring_gap ? 4'd1 : 4'd0) + ((ring_index[2:0] == 3'd7) ? 4'd1 : 4'd0);
   assign room = (4'(queue_level) + reserved_r + pop_need) <= 4'(QUEUE_DEPTH);
   assign fifo_rd_ready = core_live_r && room && (pop_wait_r == '0);
