@@ -6,8 +6,6 @@
 // so a detection can flag the P samples ahead of it that are still in the
 // line, and Q samples after it through the post-blank count. A run of flags
 // longer than the maximum length releases the blanker until the run ends.
-// One sample takes five cycles from entry to output and the next may enter
-// four cycles after it.
 module jsh_blanker
   import jsh_pkg::*;
 #(
@@ -101,83 +99,83 @@ module jsh_blanker
   endfunction
 
   // Settings
-  logic                                 pending_r;
-  sidx_t                                pending_at_r;
-  blank_cfg_t                           pending_cfg_r;
+  logic                                                pending_r;
+  sidx_t                                               pending_at_r;
+  blank_cfg_t                                          pending_cfg_r;
   // The mean of the in-force set is never read, mean_r holds the mean
   /* verilator lint_off UNUSEDSIGNAL */
-  blank_cfg_t                           cfg_r;
+  blank_cfg_t                                          cfg_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                 mean_loaded_r;
-  logic                                 commit_now;
+  logic                                                mean_loaded_r;
+  logic                                                commit_now;
 
   // Entry
-  logic                                 cal_seen_r;
-  sidx_t                                cal_start_r;
-  sidx_t                                cal_end_r;
-  logic                                 in_interval;
-  logic       [                  4:1]   phase_r;
-  entry_t                               cur_r;
-  logic       [    BLANK_POWER_W-1:0]   power_r;
-  logic                                 active;
+  logic                                                cal_seen_r;
+  sidx_t                                               cal_start_r;
+  sidx_t                                               cal_end_r;
+  logic                                                in_interval;
+  logic        [               4:1]                    phase_r;
+  entry_t                                              cur_r;
+  logic        [ BLANK_POWER_W-1:0]                    power_r;
+  logic                                                active;
 
   // Window and detector
-  logic       [WINDOW_MAX-1:0][BLANK_POWER_W-1:0] history_r;
-  logic       [    BLANK_POWER_W-1:0]   power_out;
-  logic       [WINDOW_MAX-2:0][BLANK_POWER_W-1:0] history_kept;
-  logic       [            SUM_W-1:0]   sum_r;
-  logic       [            SUM_W-1:0]   sum_base;
-  logic       [   R_W+HALF_W-1:0]   ratio_low_r;
-  logic       [   R_W+HALF_W-1:0]   ratio_high_r;
-  logic       [        PRODUCT_W-1:0]   product_r;
-  logic       [        PRODUCT_W-1:0]   threshold;
-  logic signed[           DIFF_W-1:0]   diff_r;
+  logic        [    WINDOW_MAX-1:0][BLANK_POWER_W-1:0] history_r;
+  logic        [ BLANK_POWER_W-1:0]                    power_out;
+  logic        [    WINDOW_MAX-2:0][BLANK_POWER_W-1:0] history_kept;
+  logic        [         SUM_W-1:0]                    sum_r;
+  logic        [         SUM_W-1:0]                    sum_base;
+  logic        [    R_W+HALF_W-1:0]                    ratio_low_r;
+  logic        [    R_W+HALF_W-1:0]                    ratio_high_r;
+  logic        [     PRODUCT_W-1:0]                    product_r;
+  logic        [     PRODUCT_W-1:0]                    threshold;
+  logic signed [        DIFF_W-1:0]                    diff_r;
   // The mean steps modulo 2^32
   /* verilator lint_off UNUSEDSIGNAL */
-  logic signed[           DIFF_W-1:0]   diff_shifted;
+  logic signed [        DIFF_W-1:0]                    diff_shifted;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [     BLANK_MEAN_W-1:0]   mean_r;
-  logic       [     BLANK_MEAN_W-1:0]   mean_next_r;
-  logic                                 detect_r;
-  logic                                 update_mean;
+  logic        [  BLANK_MEAN_W-1:0]                    mean_r;
+  logic        [  BLANK_MEAN_W-1:0]                    mean_next_r;
+  logic                                                detect_r;
+  logic                                                update_mean;
 
   // Flags
-  logic                                 prev_detect_r;
-  logic                                 prev_base;
-  logic       [     BLANK_POST_W-1:0]   post_r;
-  logic       [     BLANK_POST_W-1:0]   post_base;
-  logic       [            AGE_W-1:0]   age_r;
-  logic       [            AGE_W-1:0]   age_base;
-  logic                                 would;
-  logic       [            DEPTH-1:0]   mark;
-  entry_t     [            DEPTH-1:0]   line_r;
-  entry_t                               leave;
-  logic                                 leaving;
-  logic       [   BLANK_MAXLEN_W-1:0]   run_r;
-  logic       [   BLANK_MAXLEN_W-1:0]   run_base;
-  logic       [   BLANK_MAXLEN_W-1:0]   run_next;
-  logic                                 released_r;
-  logic                                 released_base;
-  logic                                 released_next;
-  logic                                 flag;
+  logic                                                prev_detect_r;
+  logic                                                prev_base;
+  logic        [  BLANK_POST_W-1:0]                    post_r;
+  logic        [  BLANK_POST_W-1:0]                    post_base;
+  logic        [         AGE_W-1:0]                    age_r;
+  logic        [         AGE_W-1:0]                    age_base;
+  logic                                                would;
+  logic        [         DEPTH-1:0]                    mark;
+  entry_t      [         DEPTH-1:0]                    line_r;
+  entry_t                                              leave;
+  logic                                                leaving;
+  logic        [BLANK_MAXLEN_W-1:0]                    run_r;
+  logic        [BLANK_MAXLEN_W-1:0]                    run_base;
+  logic        [BLANK_MAXLEN_W-1:0]                    run_next;
+  logic                                                released_r;
+  logic                                                released_base;
+  logic                                                released_next;
+  logic                                                flag;
 
   // Output and counters
-  logic                                 out_valid_r;
-  sample_t                              out_sample_r;
-  sidx_t                                out_index_r;
-  logic                                 out_gap_r;
-  logic                                 out_break_r;
-  logic                                 out_bypass_r;
-  logic                                 out_flag_r;
-  logic       [                 31:0]   count_r;
-  logic       [                 31:0]   pulses_r;
-  logic                                 status_detect_r;
-  logic                                 irq_r;
-  logic                                 tic_have_r;
-  sidx_t                                tic_sample_r;
-  logic       [                 31:0]   tic_base_r;
-  logic                                 tic_latch;
-  blank_tic_t                           blank_tic_r;
+  logic                                                out_valid_r;
+  sample_t                                             out_sample_r;
+  sidx_t                                               out_index_r;
+  logic                                                out_gap_r;
+  logic                                                out_break_r;
+  logic                                                out_bypass_r;
+  logic                                                out_flag_r;
+  logic        [              31:0]                    count_r;
+  logic        [              31:0]                    pulses_r;
+  logic                                                status_detect_r;
+  logic                                                irq_r;
+  logic                                                tic_have_r;
+  sidx_t                                               tic_sample_r;
+  logic        [              31:0]                    tic_base_r;
+  logic                                                tic_latch;
+  blank_tic_t                                          blank_tic_r;
 
   // Pending commit. The register block judges BUSY against the notch's
   // pending commit, which the cascade takes after us, so ours is always free.
@@ -200,13 +198,13 @@ module jsh_blanker
   // Calibration interval, taken a cycle late as the cascade does
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cal_seen_r <= 1'b0;
+      cal_seen_r  <= 1'b0;
       cal_start_r <= '0;
-      cal_end_r <= '0;
+      cal_end_r   <= '0;
     end else begin
-      cal_seen_r <= cal_seen_r || i_cal_active;
+      cal_seen_r  <= cal_seen_r || i_cal_active;
       cal_start_r <= i_cal_start;
-      cal_end_r <= i_cal_end;
+      cal_end_r   <= i_cal_end;
     end
   end
 
@@ -230,7 +228,7 @@ module jsh_blanker
           gap: i_gap,
           brk: i_break,
           would: 1'b0,
-          sample: i_sample,
+          sample : i_sample,
           index: i_index
       };
       power_r <= square(i_sample.i) + square(i_sample.q);
@@ -273,7 +271,7 @@ module jsh_blanker
 
   always_ff @(posedge i_clk) begin
     if (phase_r[2]) begin
-      product_r <= {ratio_high_r, HALF_W'(0)} + PRODUCT_W'(ratio_low_r);
+      product_r   <= {ratio_high_r, HALF_W'(0)} + PRODUCT_W'(ratio_low_r);
       mean_next_r <= mean_r + BLANK_MEAN_W'(diff_shifted);
     end
   end
@@ -372,9 +370,8 @@ module jsh_blanker
 
   always_comb begin
     for (int ahead = 0; ahead < LEAVE_AHEAD; ahead++) begin
-      o_leave_need[ahead] = ring_need(
-          line_r[DEPTH-1-ahead].filled, line_r[DEPTH-1-ahead].gap, line_r[DEPTH-1-ahead].index[2:0]
-      );
+      o_leave_need[ahead] = ring_need(line_r[DEPTH-1-ahead].filled, line_r[DEPTH-1-ahead].gap,
+                                      line_r[DEPTH-1-ahead].index[2:0]);
     end
   end
 
@@ -460,15 +457,15 @@ module jsh_blanker
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tic_have_r <= 1'b0;
+      tic_have_r   <= 1'b0;
       tic_sample_r <= '0;
-      tic_base_r <= '0;
-      blank_tic_r <= '0;
+      tic_base_r   <= '0;
+      blank_tic_r  <= '0;
     end else if (tic_latch) begin
-      tic_have_r <= 1'b1;
+      tic_have_r   <= 1'b1;
       tic_sample_r <= i_tic_next.sample;
-      tic_base_r <= count_r;
-      blank_tic_r <= '{valid: 1'b1, num: i_tic_next.num, count: count_r - tic_base_r};
+      tic_base_r   <= count_r;
+      blank_tic_r  <= '{valid: 1'b1, num: i_tic_next.num, count: count_r - tic_base_r};
     end
   end
 
@@ -501,10 +498,12 @@ module jsh_blanker
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && seen_r |-> i_index > last_index_r);
 
   // The interval never moves behind a sample that already entered
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    seen_r && $changed(cal_start_r) |-> cal_start_r > last_index_r);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    seen_r && $changed(cal_end_r) |-> cal_end_r > last_index_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) seen_r && $changed(
+      cal_start_r
+  ) |-> cal_start_r > last_index_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) seen_r && $changed(
+      cal_end_r
+  ) |-> cal_end_r > last_index_r);
 
   // The line moves only when a sample enters, and a sample leaves only then
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !phase_r[4] |=> $stable(line_r));
@@ -531,15 +530,23 @@ module jsh_blanker
 
   // Flagged samples leave with codes 0 and are counted once
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && o_flag |-> o_sample == '0);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    count_r != $past(count_r) |-> $past(leaving && flag));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r != $past(
+      count_r
+  ) |-> $past(
+      leaving && flag
+  ));
 
   // A pulse rises only on a detection, and the mean never moves for a
   // detected sample while the blanker holds
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pulses_r != $past(
+      pulses_r
+  ) |-> $past(
+      phase_r[4] && detect_r
+  ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    pulses_r != $past(pulses_r) |-> $past(phase_r[4] && detect_r));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    phase_r[4] && detect_r && !released_r && !commit_now |=> $stable(mean_r));
+    phase_r[4] && detect_r && !released_r && !commit_now |=> $stable(
+      mean_r
+  ));
 
   // The window sum is the sum of its history
   logic [SUM_W+4:0] history_sum;

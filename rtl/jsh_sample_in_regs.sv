@@ -19,13 +19,13 @@ module jsh_sample_in_regs
     output reg_rsp_t o_reg_rsp,
 
     // Read-only state
-    input sidx_t                       i_index,
-    input logic     [       GEN_W-1:0] i_gen,
-    input logic                        i_adc_in_reset,
-    input logic                        i_overrun,
-    input logic     [     TOTAL_W-1:0] i_dropped,
-    input logic     [3:0][AGC_W-1:0]   i_agc_counts_i,
-    input logic     [3:0][AGC_W-1:0]   i_agc_counts_q,
+    input sidx_t                          i_index,
+    input logic  [  GEN_W-1:0]            i_gen,
+    input logic                           i_adc_in_reset,
+    input logic                           i_overrun,
+    input logic  [TOTAL_W-1:0]            i_dropped,
+    input logic  [        3:0][AGC_W-1:0] i_agc_counts_i,
+    input logic  [        3:0][AGC_W-1:0] i_agc_counts_q,
 
     // Settings
     output logic [      1:0] o_width_m1,
@@ -34,10 +34,10 @@ module jsh_sample_in_regs
     output logic             o_clear_overrun,
 
     // CW notch slice
-    output logic                  o_notch_take,
-    input  logic                  i_notch_mapped,
-    input  logic [REG_DATA_W-1:0] i_notch_rdata,
-    input  cmd_result_e           i_notch_refusal,
+    output logic                         o_notch_take,
+    input  logic                         i_notch_mapped,
+    input  logic        [REG_DATA_W-1:0] i_notch_rdata,
+    input  cmd_result_e                  i_notch_refusal,
 
     // Pulse blanker
     output blank_cfg_t                    o_blank_staged,
@@ -71,29 +71,29 @@ module jsh_sample_in_regs
     return ctrl;
   endfunction
 
-  logic                       reg_accept;
-  logic                       reg_write;
-  logic      [           7:0] reg_offset;
-  logic                       reg_in_window;
-  logic      [REG_DATA_W-1:0] reg_wdata;
-  logic                       notch_window;
-  logic                       one_bit_commit;
-  logic                       one_bit_ctrl;
-  cmd_result_e                refusal;
-  logic                       refused;
-  logic      [REG_DATA_W-1:0] read_data;
-  logic                       read_error;
+  logic                         reg_accept;
+  logic                         reg_write;
+  logic        [           7:0] reg_offset;
+  logic                         reg_in_window;
+  logic        [REG_DATA_W-1:0] reg_wdata;
+  logic                         notch_window;
+  logic                         one_bit_commit;
+  logic                         one_bit_ctrl;
+  cmd_result_e                  refusal;
+  logic                         refused;
+  logic        [REG_DATA_W-1:0] read_data;
+  logic                         read_error;
 
-  logic      [           1:0] width_m1_r;
-  logic      [           1:0] enc_r;
-  logic      [     AGC_W-1:0] agc_window_r;
-  logic      [          15:0] index_hi_r;
-  blank_cfg_t                 staged_r;
+  logic        [           1:0] width_m1_r;
+  logic        [           1:0] enc_r;
+  logic        [     AGC_W-1:0] agc_window_r;
+  logic        [          15:0] index_hi_r;
+  blank_cfg_t                   staged_r;
 
-  logic                       rsp_valid_r;
-  logic      [REG_DATA_W-1:0] rsp_rdata_r;
-  logic                       rsp_error_r;
-  logic                       rsp_refused_r;
+  logic                         rsp_valid_r;
+  logic        [REG_DATA_W-1:0] rsp_rdata_r;
+  logic                         rsp_error_r;
+  logic                         rsp_refused_r;
 
   // Decode
   assign reg_accept = i_reg_req.valid && !rsp_valid_r && i_live;
@@ -203,13 +203,13 @@ module jsh_sample_in_regs
   // Response
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rsp_valid_r <= 1'b0;
-      rsp_rdata_r <= '0;
-      rsp_error_r <= 1'b0;
+      rsp_valid_r   <= 1'b0;
+      rsp_rdata_r   <= '0;
+      rsp_error_r   <= 1'b0;
       rsp_refused_r <= 1'b0;
     end else begin
-      rsp_valid_r <= reg_accept;
-      rsp_error_r <= reg_accept && read_error;
+      rsp_valid_r   <= reg_accept;
+      rsp_error_r   <= reg_accept && read_error;
       rsp_refused_r <= refused;
       if (reg_accept && !i_reg_req.write && !read_error) begin
         rsp_rdata_r <= read_data;

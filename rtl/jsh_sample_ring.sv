@@ -34,11 +34,11 @@ module jsh_sample_ring
     output logic    [LEVEL_W-1:0] o_queue_level,
 
     // Lane reads
-    input  logic [NUM_LANES-1:0]                  i_rd_valid,
-    input  logic [NUM_LANES-1:0][     ADDR_W-1:0] i_rd_addr,
-    output logic [NUM_LANES-1:0]                  o_rd_ready,
-    output logic [NUM_LANES-1:0]                  o_rd_data_valid,
-    output logic [NUM_LANES-1:0][RING_WORD_W-1:0] o_rd_data,
+    input  logic [NUM_LANES-1:0]                       i_rd_valid,
+    input  logic [NUM_LANES-1:0][          ADDR_W-1:0] i_rd_addr,
+    output logic [NUM_LANES-1:0]                       o_rd_ready,
+    output logic [NUM_LANES-1:0]                       o_rd_data_valid,
+    output logic [NUM_LANES-1:0][     RING_WORD_W-1:0] o_rd_data,
     output logic [NUM_LANES-1:0][SAMPLES_PER_WORD-1:0] o_rd_flags,
 
     output block_t o_writer_block

@@ -10,31 +10,31 @@ module tb;
   logic rst_n = 1'b0;
   always #1500 clk = ~clk;
 
-  logic       valid = 1'b0;
-  sample_t    sample = '0;
-  sidx_t      index = '0;
-  logic       commit = 1'b0;
-  sidx_t      commit_at = '0;
-  blank_cfg_t staged;
-  tic_next_t  tic_next = '0;
+  logic                               valid = 1'b0;
+  sample_t                            sample = '0;
+  sidx_t                              index = '0;
+  logic                               commit = 1'b0;
+  sidx_t                              commit_at = '0;
+  blank_cfg_t                         staged;
+  tic_next_t                          tic_next = '0;
 
-  logic                                  out_valid;
-  sample_t                               out_sample;
-  sidx_t                                 out_index;
-  logic                                  out_flag;
-  logic                                  out_gap;
-  logic                                  out_break;
-  logic                                  out_bypass;
-  logic       [2:0][1:0]                 leave_need;
-  logic                                  line_enter;
-  blank_tic_t                            blank_tic;
-  logic                                  enabled;
-  logic                                  pending_enable;
-  logic       [BLANK_MEAN_W-1:0]         level;
-  logic       [31:0]                     count;
-  logic       [31:0]                     pulses;
-  logic       [3:0]                      status;
-  logic                                  irq;
+  logic                               out_valid;
+  sample_t                            out_sample;
+  sidx_t                              out_index;
+  logic                               out_flag;
+  logic                               out_gap;
+  logic                               out_break;
+  logic                               out_bypass;
+  logic       [             2:0][1:0] leave_need;
+  logic                               line_enter;
+  blank_tic_t                         blank_tic;
+  logic                               enabled;
+  logic                               pending_enable;
+  logic       [BLANK_MEAN_W-1:0]      level;
+  logic       [            31:0]      count;
+  logic       [            31:0]      pulses;
+  logic       [             3:0]      status;
+  logic                               irq;
 
   jsh_blanker dut (
       .i_clk           (clk),
@@ -108,7 +108,7 @@ module tb;
   // One sample every six cycles; noise codes -1 and 0 (v = -1, +1), pulses at code 7
   task automatic send(input code_t i, input code_t q);
     @(posedge clk);
-    valid <= 1'b1;
+    valid  <= 1'b1;
     sample <= '{q: q, i: i};
     in_of[longint'(index)] = '{q: q, i: i};
     @(posedge clk);
@@ -118,8 +118,8 @@ module tb;
   endtask
 
   task automatic noise(input int samples);
-    for (int k = 0; k < samples; k++) send(code_t'($urandom_range(1) ? 4'hF : 4'h0),
-                                             code_t'($urandom_range(1) ? 4'hF : 4'h0));
+    for (int k = 0; k < samples; k++)
+      send(code_t'($urandom_range(1) ? 4'hF : 4'h0), code_t'($urandom_range(1) ? 4'hF : 4'h0));
   endtask
 
   task automatic pulse(input int samples);
@@ -148,13 +148,15 @@ module tb;
     lo = first;
     hi = first + length - 1;
     for (longint n = first; n < first + length; n++)
-      if (!flag_of.exists(n) || !flag_of[n]) fail($sformatf("%s: pulse sample %0d not flagged", what, n));
+      if (!flag_of.exists(n) || !flag_of[n])
+        fail($sformatf("%s: pulse sample %0d not flagged", what, n));
     while (flag_of.exists(lo - 1) && flag_of[lo-1]) lo--;
     while (flag_of.exists(hi + 1) && flag_of[hi+1]) hi++;
     if (first - lo > 15) fail($sformatf("%s: %0d flags ahead of the pulse", what, first - lo));
     if (hi - (first + length - 1) < 20 || hi - (first + length - 1) > 20 + 16)
       fail($sformatf("%s: flags end %0d after the pulse", what, hi - (first + length - 1)));
-    $display("  %s: flags from %0d to %0d, pulse %0d to %0d", what, lo, hi, first, first + length - 1);
+    $display("  %s: flags from %0d to %0d, pulse %0d to %0d", what, lo, hi, first,
+             first + length - 1);
   endtask
 
   initial begin
@@ -206,8 +208,8 @@ module tb;
 
     // Every sample left in order, 32 behind the input
     foreach (out_order[k]) if (k > 0 && out_order[k] != out_order[k-1] + 1) fail("output order");
-    if (longint'(index) - out_order[$] != 33) fail($sformatf("line holds %0d samples",
-                                                          longint'(index) - out_order[$] - 1));
+    if (longint'(index) - out_order[$] != 33)
+      fail($sformatf("line holds %0d samples", longint'(index) - out_order[$] - 1));
     $display("  %0d samples out, %0d flagged, %0d rises, level 0x%08x", out_order.size(), count,
              pulses, level);
     if (errors == 0) begin

@@ -19,25 +19,25 @@ module tb;
   always #1500 clk = ~clk;
   always #25000 adc_clk = ~adc_clk;
 
-  logic                                  adc_valid = 1'b0;
-  logic     [ADC_W-1:0]                  adc_i = '0;
-  logic     [ADC_W-1:0]                  adc_q = '0;
+  logic             adc_valid = 1'b0;
+  logic [ADC_W-1:0] adc_i = '0;
+  logic [ADC_W-1:0] adc_q = '0;
   jsh_reg_if reg_bus (.clk(clk));
-  logic     [NUM_LANES-1:0]              rd_valid = '0;
-  logic     [NUM_LANES-1:0][ADDR_W-1:0]  rd_addr = '0;
-  logic     [NUM_LANES-1:0]              rd_ready;
-  logic     [NUM_LANES-1:0]              rd_data_valid;
-  logic     [NUM_LANES-1:0][RING_WORD_W-1:0] rd_data;
-  logic     [NUM_LANES-1:0][SAMPLES_PER_WORD-1:0] rd_flags;
-  block_t                                writer_block;
-  sidx_t                                 sample_index;
-  logic                                  tap_valid;
-  sample_t                               tap_sample;
-  sidx_t                                 tap_index;
-  logic                                  tap_flag;
-  tic_next_t                             tic_next = '0;
-  blank_tic_t                            blank_tic;
-  logic                                  blank_irq;
+  logic       [NUM_LANES-1:0]                       rd_valid = '0;
+  logic       [NUM_LANES-1:0][          ADDR_W-1:0] rd_addr = '0;
+  logic       [NUM_LANES-1:0]                       rd_ready;
+  logic       [NUM_LANES-1:0]                       rd_data_valid;
+  logic       [NUM_LANES-1:0][     RING_WORD_W-1:0] rd_data;
+  logic       [NUM_LANES-1:0][SAMPLES_PER_WORD-1:0] rd_flags;
+  block_t                                           writer_block;
+  sidx_t                                            sample_index;
+  logic                                             tap_valid;
+  sample_t                                          tap_sample;
+  sidx_t                                            tap_index;
+  logic                                             tap_flag;
+  tic_next_t                                        tic_next = '0;
+  blank_tic_t                                       blank_tic;
+  logic                                             blank_irq;
 
   jsh_sample_in #(
       .BAND(0)
@@ -144,11 +144,17 @@ module tb;
     reg_access(1'b1, offset, wdata, rsp);
     if (rsp.error) fail($sformatf("write to 0x%02x in error", offset));
     if (rsp.refused != (expected != CMD_OK) || (rsp.refused && rsp.rdata != 32'(expected)))
-      fail($sformatf("write to 0x%02x: refused %0b code %0d, expected %s", offset, rsp.refused,
-                     rsp.rdata, expected.name()));
+      fail($sformatf(
+           "write to 0x%02x: refused %0b code %0d, expected %s",
+           offset,
+           rsp.refused,
+           rsp.rdata,
+           expected.name()
+           ));
   endtask
 
-  task automatic reg_expect(input logic [7:0] offset, input logic [31:0] expected, input string what);
+  task automatic reg_expect(input logic [7:0] offset, input logic [31:0] expected,
+                            input string what);
     reg_rsp_t rsp;
     reg_access(1'b0, offset, '0, rsp);
     if (rsp.error) fail($sformatf("read of %s returned an error", what));
@@ -166,7 +172,7 @@ module tb;
   task automatic read_flags(input longint n, output logic [SAMPLES_PER_WORD-1:0] flags);
     @(posedge clk);
     rd_valid[0] <= 1'b1;
-    rd_addr[0] <= ADDR_W'(n / SAMPLES_PER_WORD);
+    rd_addr[0]  <= ADDR_W'(n / SAMPLES_PER_WORD);
     do @(posedge clk); while (!rd_ready[0]);
     rd_valid[0] <= 1'b0;
     do @(posedge clk); while (!rd_data_valid[0]);
@@ -225,7 +231,7 @@ module tb;
     committed_at = longint'(sample_index) + 50;
     commit(CMD_OK);
     reg_write(REG_IN_CTRL[7:0], 32'h0, CMD_CONFIG_REJECTED);
-    tic_next <= '{valid: 1'b1, num: TIC_NUM_W'(5), sample: sidx_t'(TIC_SAMPLE)};
+    tic_next <= '{valid: 1'b1, num: TIC_NUM_W'(5), sample : sidx_t'(TIC_SAMPLE)};
     while (taps < 8000) @(posedge clk);
     reg_write(REG_IN_CTRL[7:0], 32'h0, CMD_CONFIG_REJECTED);
     reg_expect(REG_BLANK_STATUS[7:0], 32'h1, "BLANK_STATUS enabled");
@@ -252,8 +258,13 @@ module tb;
 
     // TIC count
     if (!blank_tic.valid || blank_tic.num != TIC_NUM_W'(5) || blank_tic.count != 32'(before_tic))
-      fail($sformatf("TIC count valid %0b num %0d count %0d, expected 5 and %0d", blank_tic.valid,
-                     blank_tic.num, blank_tic.count, before_tic));
+      fail($sformatf(
+           "TIC count valid %0b num %0d count %0d, expected 5 and %0d",
+           blank_tic.valid,
+           blank_tic.num,
+           blank_tic.count,
+           before_tic
+           ));
 
     // Ring flags of the word where the last pulse's flags start
     ring_word = taps - 1;
@@ -262,7 +273,8 @@ module tb;
     ring_word -= ring_word % SAMPLES_PER_WORD;
     read_flags(ring_word, flags);
     for (int j = 0; j < SAMPLES_PER_WORD; j++)
-      if (flags[j] != flag_log[ring_word+j]) fail($sformatf("ring flag of sample %0d", ring_word + j));
+    if (flags[j] != flag_log[ring_word+j])
+      fail($sformatf("ring flag of sample %0d", ring_word + j));
     if (flags == '0 || flags == '1) fail("the ring word holds no flag edge");
     $display("  %0d taps, %0d flagged, %0d pulses, %0d flagged before the TIC", taps, flagged,
              pulses_seen, before_tic);
