@@ -234,9 +234,11 @@ The notch cascade judges ``NOTCH_COMMIT`` and hands the accepted commit and
 cascade takes its copy at the same sample but later in time, so BUSY, judged
 against the cascade's pending commit, covers the blanker's as well.
 
-A sample takes five cycles from entry to output, and the next sample may
-enter four cycles after it. The arithmetic is spread over the slot so that
-every stage holds at most one 16 x 16 multiply or two 32-bit adds:
+The steps of a sample run in the five cycles after it enters, and the next
+sample may enter four cycles after it. The sample that it pushes out of the
+delay line appears on the output in cycle 5. The arithmetic is spread over
+the slot so that every stage holds at most one 16 x 16 multiply or two 32-bit
+adds:
 
 =====  ===================================================================
 Cycle  Work
@@ -247,7 +249,7 @@ Cycle  Work
 3      d = S > (R x m) >> (26 - L)
 4      Mean update, post-blank count, pre-blank marks, delay line shift,
        run and release of the sample that leaves
-5      Output register: codes (0 when flagged), index and flag
+5      Output register: the sample pushed out, with codes 0 when flagged
 =====  ===================================================================
 
 The compare in cycle 3 is exact, because 16 S 2^22 has no bits below 2^26.
