@@ -231,7 +231,7 @@ Offset        Name                 Acc   Fields
 0xB0          ``BLANK_LEVEL``      RO    Mean m in force
 0xB4          ``BLANK_COUNT``      RO    Samples flagged, modulo 2^32
 0xB8          ``BLANK_PULSES``     RO    Detector rises, modulo 2^32
-0xBC          ``BLANK_STATUS``     RO    [0] enabled; [1] detector of the last sample judged; [2] flag of
+0xBC          ``BLANK_STATUS``     RO    [0] enabled; [1] detector d of the last sample in; [2] flag of
                                          the last sample out; [3] released (continuous interference)
 ============  ===================  ====  ===================================================================
 

@@ -45,7 +45,8 @@ clear, or while the blanker is released, every sample updates the mean, so a
 step in the input level or a new steady tone pulls the threshold up until the
 detector falls. The mean is kept across input breaks and commits. After a
 core reset it is loaded from the staged ``BLANK_MEAN`` by the band's first
-commit, and never from the register again.
+commit, and never from the register again. Until that first commit m is 8.0,
+the reset value of ``BLANK_MEAN``.
 
 At 2 bits a saturated sample has p = 18, while noise at the usual level gives
 a mean near 7, so R must stay below 40 for pulses to be seen at all. At 4 bits
@@ -70,13 +71,16 @@ into one run of would-be flags. A leading edge is covered when P is at least
 detector rises.
 
 Every sample passes a delay line of exactly 32 samples, which moves one place
-per sample and carries the sample's codes, index, calibration marker and
+per sample and carries the sample's codes, index, calibration bypass and
 would-be flag. Pre-blanking sets the flags of entries still in the line, and
 a sample leaves the line when the 32nd sample after it enters. The delay
 does not depend on the settings, so enabling or disabling the blanker never
 moves a sample in time. The delay line is part of the pipeline that the ring
 reservation counts (Sample input, Ring), and it moves only when a sample
-enters, so a stopped FIFO also stops it.
+enters, so a stopped FIFO also stops it. Note that the last 32 samples of a
+stream that stops therefore wait in the line until the stream goes on, and
+the notch, the ring and the tap see a band's samples only up to 32 below its
+sample index.
 
 Maximum length
 --------------
@@ -132,7 +136,8 @@ at most one every four core cycles. For sample n:
    in the calibration interval, it leaves with f = 0 and the run and release
    stay as they are. Otherwise, with g = 0 the run and the release clear and
    f = 0. With g = 1 and a run shorter than X, the run grows by one and
-   f = 1. With g = 1 and a run of X, the blanker releases and f = 0.
+   f = 1. With g = 1 and a run of X or more (X may have been lowered by a
+   commit), the blanker releases and f = 0.
 8. A sample that leaves with f = 1 counts in ``BLANK_COUNT`` and leaves with
    the blank flag and both codes 0 (v = +1). Its index and marker are kept.
 
