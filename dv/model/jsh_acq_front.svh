@@ -14,6 +14,9 @@ class jsh_acq_front_model;
   // Outputs of the last resampled slot whose I or Q part the clamp changed
   int clipped = 0;
 
+  // Blank flags of the snapshot; a flagged sample is mixed as 0
+  bit flags[$];
+
   function new();
     init();
   endfunction
@@ -41,6 +44,28 @@ class jsh_acq_front_model;
     for (int j = 0; j < 256; j++) taps[j] = round_away(511.0 * kernel((real'(j) - 127.5) / 64.0));
     for (int j = 0; j <= 512; j++) rot_sin[j] = round_away(127.0 * $sin(pi * real'(j) / 1024.0));
     ready = 1;
+  endfunction
+
+  // Snapshot image: groups of 64 samples in eight sample beats and one flag beat
+  static function longint unsigned snapshot_beats(longint unsigned length);
+    return 9 * ((length + 63) / 64);
+  endfunction
+
+  static function bit [63:0] snapshot_beat(byte unsigned codes[$], bit flagged[$],
+                                           longint unsigned beat);
+    bit [63:0] word;
+    longint unsigned first;
+    word = '0;
+    first = 64 * (beat / 9);
+    if (beat % 9 == 8) begin
+      for (int j = 0; j < 64; j++)
+        if (first + j < flagged.size()) word[j] = flagged[first+j];
+    end else begin
+      first += 8 * (beat % 9);
+      for (int j = 0; j < 8; j++)
+        if (first + j < codes.size()) word[8*j+:8] = codes[first+j];
+    end
+    return word;
   endfunction
 
   // Byte of sample m in the snapshot: Q code in bits 7:4, I code in bits 3:0
@@ -84,6 +109,10 @@ class jsh_acq_front_model;
     for (int m = 0; m < snapshot.size(); m++) begin
       v_i = odd_value(snapshot[m][3:0]);
       v_q = odd_value(snapshot[m][7:4]);
+      if (m < flags.size() && flags[m]) begin
+        v_i = 0;
+        v_q = 0;
+      end
       p = int'(phase[31:24]);
       x_i = v_i * mix_cos[p] + v_q * mix_sin[p];
       x_q = v_q * mix_cos[p] - v_i * mix_sin[p];

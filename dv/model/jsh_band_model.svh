@@ -43,6 +43,13 @@ class jsh_band_model;
   // CW notch. The cascade runs only when a sample is read, because commits and calibration
   // intervals become known here after the ADC monitor has added later samples.
   jsh_notch_cascade notch = new();
+  jsh_blanker_model blanker = new();
+  byte unsigned blanked[$];
+  bit blanked_flag[$];
+  bit blanked_break[$];
+  bit blanked_cal[$];
+  longint unsigned blanker_fed = 0;
+  int blank_irqs = 0;
   byte unsigned notched[$];
   bit notched_flag[$];
   longint unsigned break_samples[$];
@@ -104,6 +111,47 @@ class jsh_band_model;
     return covered;
   endfunction
 
+  // The blanker hands a sample on once 32 later samples have entered, or at once while it is off
+  function void take_blanked(jsh_blank_sample_t out);
+    if (out.index < longint'(blanked.size())) begin
+      if (blanked_flag[out.index] != out.flag || blanked[out.index] != {4'(out.code_q), 4'(out.code_i)})
+        jsh_check::fail($sformatf("band %0d: blanker changed sample %0d after handing it on", band,
+                                  out.index));
+      return;
+    end
+    if (out.index != longint'(blanked.size()))
+      jsh_check::fail($sformatf("band %0d: blanker sample %0d out of order", band, out.index));
+    blanked.push_back({4'(out.code_q), 4'(out.code_i)});
+    blanked_flag.push_back(out.flag);
+    blanked_break.push_back(out.first_after_break);
+    blanked_cal.push_back(out.in_cal);
+  endfunction
+
+  function bit run_blanker(longint unsigned limit);
+    while (longint'(blanked.size()) < limit) begin
+      jsh_blank_sample_t out;
+      bit irq;
+      longint unsigned n;
+      n = longint'(blanked.size());
+      if (blanker.settled(n, out)) begin
+        take_blanked(out);
+        continue;
+      end
+      if (blanker_fed >= longint'(samples.size())) begin
+        jsh_check::fail($sformatf("band %0d: sample %0d asked of the blanker, %0d entered", band, n,
+                                  blanker_fed));
+        return 0;
+      end
+      if (blanker.step(blanker_fed, int'($signed(samples[blanker_fed][3:0])),
+                       int'($signed(samples[blanker_fed][7:4])), first_after_break(blanker_fed),
+                       in_cal_interval(blanker_fed), out, irq))
+        take_blanked(out);
+      blank_irqs += irq;
+      blanker_fed++;
+    end
+    return 1;
+  endfunction
+
   function void run_notch(longint unsigned limit);
     while (longint'(notched.size()) < limit) begin
       longint unsigned n;
@@ -112,15 +160,37 @@ class jsh_band_model;
       bit flag;
       bit irq;
       n = longint'(notched.size());
-      if (n >= longint'(samples.size())) begin
-        jsh_check::fail($sformatf("band %0d: notch asked for sample %0d of %0d", band, n, samples.size()));
-        return;
-      end
-      notch.process(n, int'($signed(samples[n][3:0])), int'($signed(samples[n][7:4])),
-                    first_after_break(n), in_cal_interval(n), out_re, out_im, flag, irq);
+      if (!run_blanker(n + 1)) return;
+      notch.process(n, int'($signed(blanked[n][3:0])), int'($signed(blanked[n][7:4])),
+                    blanked_break[n], blanked_cal[n], out_re, out_im, flag, irq, blanked_flag[n]);
       notched.push_back({4'(out_im), 4'(out_re)});
       notched_flag.push_back(flag);
     end
+  endfunction
+
+  // Samples that a channel can take: the blanker holds back the last 32 while it is on
+  function longint unsigned ready_count();
+    longint unsigned n;
+    n = longint'(samples.size());
+    if (blanker.may_enable()) return (n > BLANK_DELAY) ? n - BLANK_DELAY : 0;
+    foreach (blanker.line[k])
+      if (blanker.line[k].would_flag) return (n > BLANK_DELAY) ? n - BLANK_DELAY : 0;
+    return n;
+  endfunction
+
+  function bit blanked_at(longint unsigned n);
+    run_notch(n + 1);
+    return blanked_flag[n];
+  endfunction
+
+  // Word 5 of a TIC record: samples flagged from the previous TIC sample up to this one
+  longint first_tic_counted = -1;
+
+  function bit [31:0] tic_blank_count(longint unsigned tic);
+    longint unsigned low;
+    if (first_tic_counted < 0) first_tic_counted = longint'(tic);
+    low = (tic <= first_tic_counted) ? 0 : tic_sample(tic - 1);
+    return 32'(blanker.flagged_below(tic_sample(tic)) - blanker.flagged_below(low));
   endfunction
 
   function byte unsigned notched_sample(longint unsigned n);
@@ -151,11 +221,12 @@ class jsh_band_model;
       REG_NOTCH_GAIN: notch.write_gain(data);
       REG_NOTCH_AT_LO: notch.write_at_lo(data);
       REG_NOTCH_AT_HI: notch.write_at_hi(data);
-      default: ;
+      default: void'(blanker.write(offset, data));
     endcase
   endfunction
 
-  // The result of a NOTCH_COMMIT write: 0 accepted, 7 COMMIT_LATE, 4 BUSY, -1 undecidable
+  // The result of a NOTCH_COMMIT write: 0 accepted, 7 COMMIT_LATE, 4 BUSY, 1 CONFIG_REJECTED,
+  // -1 undecidable
   function int notch_judge();
     longint unsigned at;
     at = longint'(notch.at);
@@ -166,8 +237,10 @@ class jsh_band_model;
     end
     if (at < index_seen) return 7;
     if (at < samples.size()) return -1;
+    if (blanker.commit_rejected(width)) return 1;
     notch_open_at = longint'(at);
     notch.accept();
+    blanker.accept(at);
     return 0;
   endfunction
 

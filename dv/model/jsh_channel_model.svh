@@ -70,6 +70,9 @@ class jsh_channel_model;
   jsh_cal_window cal_window;
   longint unsigned last_dump_sample;
   bit coasted_dump = 0;
+  // Half-epoch sample counts of the epoch in hand, and a dump coasted for blanking
+  blank_counts_t blank_counts = '0;
+  bit blanked_dump = 0;
   // Samples from here on wait until the stop that the sequencer chose is known
   longint unsigned hold_sample = '1;
   int update_delay = 2;
@@ -181,6 +184,8 @@ class jsh_channel_model;
     this.carr_word = carr_word;
     this.code_word = code_word;
     clear_acc();
+    blank_counts = '0;
+    blanked_dump = 0;
     pending.delete();
     history.gen = gen;
     history.band = int'(band);
@@ -273,9 +278,10 @@ class jsh_channel_model;
     jsh_record record = new();
     dumps++;
     if (!dump_records) return;
-    record.add(jsh_header(REC_DUMP, ch, REC_DUMP_WORDS, {2'b0, coasted_dump, band}, band_model.tbgen),
+    record.add(jsh_header(REC_DUMP, ch, REC_DUMP_WORDS,
+                          {1'b0, blanked_dump, coasted_dump | blanked_dump, band}, band_model.tbgen),
                JSH_HEADER_MASK);
-    record.add({epoch, 16'b0, gen, 8'b0}, 64'hFFFF_FFFF_0000_FF00);
+    record.add({epoch, epoch_flagged(), gen, 8'b0}, 64'hFFFF_FFFF_FFFF_FF00);
     record.add({16'b0, 48'(sample)}, 64'h0000_FFFF_FFFF_FFFF);
     record.add({sext_acc(acc_e_i), sext_acc(acc_e_q)});
     record.add({sext_acc(acc_p_i), sext_acc(acc_p_q)});
@@ -284,6 +290,12 @@ class jsh_channel_model;
     record.add({sext_acc(acc_h_i), sext_acc(acc_h_q)});
     record.sample = sample;
     expected.push_back(record);
+  endfunction
+
+  function bit [15:0] epoch_flagged();
+    int total;
+    total = int'(blank_counts.first_blanked) + int'(blank_counts.second_blanked);
+    return (total > 65535) ? 16'hFFFF : 16'(total);
   endfunction
 
   // Code phase minus a bias in 2^-32 chip, with borrow and carry across the epoch
@@ -319,7 +331,8 @@ class jsh_channel_model;
     carr_bias  = table_used.carr_bias[slot];
     raw_code   = {epoch[22:0], 9'(chip), code_frac};
     loop_mask  = 64'hFFFF_FFFF_FFFF_FFFF;
-    record.add(jsh_header(REC_MEAS, ch, REC_MEAS_WORDS, {band_model.notched_at(next_sample), 2'b0, band},
+    record.add(jsh_header(REC_MEAS, ch, REC_MEAS_WORDS,
+                          {band_model.notched_at(next_sample), loop.last_blanked, 1'b0, band},
                           band_model.tbgen),
                JSH_HEADER_MASK);
     record.add(
@@ -374,7 +387,8 @@ class jsh_channel_model;
     cev.ev.payload = acc;
     cev.loop.state = trk_state_e'(loop.state);
     cev.loop.phase_lock = loop.phase_lock;
-    cev.loop.coasted = coasted_dump;
+    cev.loop.coasted = coasted_dump | blanked_dump;
+    cev.loop.blanked = blanked_dump;
     outcome = mtm.take(cev);
     if (outcome.switched) begin
       mtm_switches++;
@@ -425,7 +439,8 @@ class jsh_channel_model;
         ),
         acc_value(
             acc_h_q),
-        coasted_dump
+        coasted_dump,
+        blanked_dump
     );
     if (mtm != null) meander_dump(sample);
     if (mode != MODE_CLOSED) return;
@@ -467,12 +482,14 @@ class jsh_channel_model;
     int late;
     int noise;
     bit wrapped;
+    bit flagged;
+    bit first_half;
 
     if (!running) return;
     end_sample = limit;
     if (stop_pending && stop_sample < end_sample) end_sample = stop_sample;
     if (!stop_pending && hold_sample < end_sample) end_sample = hold_sample;
-    if (end_sample > band_model.count()) end_sample = band_model.count();
+    if (end_sample > band_model.ready_count()) end_sample = band_model.ready_count();
     h = {half_spacing, 16'b0};
 
     next_tic = band_model.first_tic_from(next_sample);
@@ -495,8 +512,10 @@ class jsh_channel_model;
       // Correlate
       phase = int'(carr[31:26]);
       s = int'(band_model.notched_sample(next_sample));
-      wi = wipe_i[phase][s];
-      wq = wipe_q[phase][s];
+      flagged = band_model.blanked_at(next_sample);
+      wi = flagged ? 0 : wipe_i[phase][s];
+      wq = flagged ? 0 : wipe_q[phase][s];
+      first_half = chip < 256;
       prompt = lfsr_p[6] ? -1 : 1;
       early_sum = {1'b0, code_frac} + {1'b0, h};
       early = early_sum[32] ? (lfsr_p[5] ? -1 : 1) : prompt;
@@ -531,13 +550,22 @@ class jsh_channel_model;
         end
       end
       next_sample++;
+      if (first_half) begin
+        blank_counts.first_samples++;
+        blank_counts.first_blanked += flagged;
+      end else begin
+        blank_counts.second_samples++;
+        blank_counts.second_blanked += flagged;
+      end
 
       if (wrapped) begin
         coasted_dump = (mode != MODE_CAL) && band_model.cal.coasts(last_dump_sample, next_sample);
+        blanked_dump = (mode != MODE_CAL) && jsh_loop_channel::blank_coasts(blank_counts);
         last_dump_sample = next_sample;
         emit_dump(next_sample);
         close_epoch(next_sample);
         clear_acc();
+        blank_counts = '0;
       end
     end
 

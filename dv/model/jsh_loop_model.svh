@@ -157,6 +157,8 @@ class jsh_loop_channel;
   longint sum_e_i, sum_e_q, sum_p_i, sum_p_q, sum_l_i, sum_l_q, sum_n_i, sum_n_q;
   int count;
   bit window_coasted;
+  // The last dump was coasted for blanking, which its latches carry
+  bit last_blanked = 0;
   bit prev_valid;
   // Symbol sync comes from the meander unit's switch
   bit symbol_sync;
@@ -241,13 +243,25 @@ class jsh_loop_channel;
     window_coasted = 0;
   endfunction
 
+  // Coasting for blanking from the dump event's half-epoch counts
+  static function bit blank_coasts(blank_counts_t counts);
+    longint samples;
+    longint flagged;
+    samples = longint'(counts.first_samples) + longint'(counts.second_samples);
+    flagged = longint'(counts.first_blanked) + longint'(counts.second_blanked);
+    if (2 * flagged > samples) return 1;
+    if (counts.first_samples > 0 && counts.first_blanked == counts.first_samples) return 1;
+    return counts.second_samples > 0 && counts.second_blanked == counts.second_samples;
+  endfunction
+
   function bit [31:0] gain(jsh_gain_e which);
     return regs.profiles[profile].gains[which];
   endfunction
 
   // One dump with its accumulators; returns 1 when the update carries the stop flag
   function bit dump(longint e_i, longint e_q, longint p_i, longint p_q, longint l_i, longint l_q,
-                    longint n_i, longint n_q, longint h_i, longint h_q, bit coasted = 0);
+                    longint n_i, longint n_q, longint h_i, longint h_q, bit coasted = 0,
+                    bit blanked = 0);
     int theta_p;
     int theta_h;
     int theta_s;
@@ -278,6 +292,8 @@ class jsh_loop_channel;
     int kept_len;
 
     if (mode == MODE_CAL) return 0;
+    last_blanked = blanked;
+    if (blanked) coasted = 1;
     state_before = state;
     if (switch_pending && 32'(switch_epoch - dump_epoch) >= 32'h8000_0000) switch_pending = 0;
     switch_here = switch_pending && dump_epoch == switch_epoch;

@@ -8,6 +8,7 @@ package jsh_model_pkg;
   `include "jsh_loop_model.svh"
   `include "jsh_cal_math.svh"
   `include "jsh_notch_model.svh"
+  `include "jsh_blanker_model.svh"
   `include "jsh_band_model.svh"
   `include "jsh_cal_run.svh"
   `include "jsh_mtm_model.svh"

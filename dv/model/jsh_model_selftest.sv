@@ -3,6 +3,177 @@ module jsh_model_selftest;
   import jsh_pkg::*;
   import jsh_model_pkg::*;
 
+  // Blanker runs on noise of p = 2 (codes 0) with m0 = 2.0, so the mean stays put until a pulse
+  localparam bit [31:0] MEAN_TWO = 32'h0080_0000;
+
+  function automatic jsh_blanker_model blanker_with(int window_log2, int pre, int ratio, int post,
+                                                    int max_length, int shift = 16);
+    jsh_blanker_model blanker = new();
+    blank_ctrl_t c;
+    c = '0;
+    c.enable = 1'b1;
+    c.window_log2 = 3'(window_log2);
+    c.pre_blank = 5'(pre);
+    c.mean_shift = 5'(shift);
+    c.ratio = 8'(ratio);
+    blanker.write_ctrl(32'(c));
+    blanker.write_post(32'(post));
+    blanker.write_max_length(32'(max_length));
+    blanker.write_mean(MEAN_TWO);
+    blanker.accept(0);
+    return blanker;
+  endfunction
+
+  // Feeds samples 0 to count - 1, code (level, 0) inside [first, last] and 0 elsewhere, with a
+  // break before sample break_at, and returns the flags of the samples that left
+  function automatic void blanker_feed(jsh_blanker_model blanker, int count, int first, int last,
+                                       int level, int break_at, output bit flags[$],
+                                       output bit [31:0] means[$]);
+    jsh_blank_sample_t out;
+    bit irq;
+    flags.delete();
+    means.delete();
+    for (int n = 0; n < count; n++) begin
+      int code;
+      code = (n >= first && n <= last) ? level : 0;
+      if (blanker.step(n, code, 0, n == break_at, 0, out, irq)) begin
+        jsh_check::expect_equal(out.index, flags.size(), "blanker output order");
+        flags.push_back(out.flag);
+        if (out.flag && (out.code_i != 0 || out.code_q != 0))
+          jsh_check::fail($sformatf("flagged sample %0d keeps its codes", out.index));
+      end
+      means.push_back(blanker.mean);
+    end
+  endfunction
+
+  function automatic void expect_flags(bit flags[$], int first, int last, string what);
+    foreach (flags[n])
+      jsh_check::expect_equal(flags[n], (n >= first && n <= last), $sformatf("%s, flag of %0d", what, n));
+  endfunction
+
+  task automatic check_blanker_rules();
+    jsh_blanker_model blanker;
+    jsh_notch_section section;
+    bit flags[$];
+    bit [31:0] means[$];
+    longint o_re;
+    longint o_im;
+    bit applied;
+    bit rose;
+
+    // Leading edge, L = 2 and P = 3, R = 10, pulse of codes (2, 0) (p = 26) on 100 to 109. The threshold is S > 80, and S = 8 + 24k after k pulse samples, so k = 3 gives
+    // exactly 80 and the detector rises on 103. Samples 100 to 102 move m by 1,536, 1,535 and
+    // 1,535.
+    blanker = blanker_with(2, 3, 160, 2, 4096);
+    blanker_feed(blanker, 200, 100, 109, 2, -1, flags, means);
+    jsh_check::expect_equal(flags.size(), 168, "samples out of the line");
+    expect_flags(flags, 100, 111, "leading edge");
+    jsh_check::expect_equal(means[99], MEAN_TWO, "mean on noise");
+    jsh_check::expect_equal(means[100], 32'd8390144, "mean after one pulse sample");
+    jsh_check::expect_equal(means[102], 32'd8393214, "mean after the pulse head");
+    jsh_check::expect_equal(means[109], 32'd8393214, "mean held under the detector");
+    // -4,606 >>> 16 rounds to -1
+    jsh_check::expect_equal(means[110], 32'd8393213, "mean after the pulse");
+    jsh_check::expect_equal(means[111], 32'd8393212, "mean two after the pulse");
+    jsh_check::expect_equal(blanker.pulses, 1, "pulses of the leading edge");
+    jsh_check::expect_equal(blanker.flagged_count, 12, "flagged samples of the leading edge");
+    jsh_check::expect_equal(blanker.flagged_below(105), 5, "flagged below 105");
+
+    // Merging runs: a second pulse on 112 to 121 rises on 115 (m = 8,397,817 by then), and its
+    // pre-blank on 112 to 114 joins the post-blank of the first, one run of 24
+    blanker = blanker_with(2, 3, 160, 2, 4096);
+    begin
+      jsh_blank_sample_t out;
+      bit irq;
+      int irqs;
+      flags.delete();
+      irqs = 0;
+      for (int n = 0; n < 200; n++) begin
+        int code;
+        code = ((n >= 100 && n <= 109) || (n >= 112 && n <= 121)) ? 2 : 0;
+        if (blanker.step(n, code, 0, 0, 0, out, irq)) flags.push_back(out.flag);
+        irqs += irq;
+        if (n == 114) jsh_check::expect_equal(blanker.mean, 32'd8397817, "mean ahead of the second rise");
+      end
+      expect_flags(flags, 100, 123, "merged runs");
+      jsh_check::expect_equal(blanker.pulses, 2, "pulses of the merged runs");
+      jsh_check::expect_equal(irqs, 0, "releases of the merged runs");
+
+      // The same with X = 20: samples 120 to 123 leave released, one interrupt
+      blanker = blanker_with(2, 3, 160, 2, 20);
+      flags.delete();
+      for (int n = 0; n < 200; n++) begin
+        int code;
+        code = ((n >= 100 && n <= 109) || (n >= 112 && n <= 121)) ? 2 : 0;
+        if (blanker.step(n, code, 0, 0, 0, out, irq)) flags.push_back(out.flag);
+        irqs += irq;
+        // Sample 120 leaves as 152 enters, and 124 clears the release as 156 enters
+        if (n == 151) jsh_check::expect_equal(blanker.released, 0, "release before sample 120 leaves");
+        if (n == 152) jsh_check::expect_equal(blanker.status(), 32'h9, "status at the release");
+        if (n == 156) jsh_check::expect_equal(blanker.released, 0, "release after the run");
+      end
+      expect_flags(flags, 100, 119, "merged runs with X = 20");
+      jsh_check::expect_equal(irqs, 1, "releases with X = 20");
+      jsh_check::expect_equal(blanker.flagged_count, 20, "flagged samples with X = 20");
+    end
+
+    // Release after X while the pulse lasts: codes (7, 0) (p = 226) on 100 to 199, R = 2.5,
+    // X = 10. The run starts at 97 with the pre-blank, sample 107 leaves released as 139 enters,
+    // and the mean stays put up to 139 and moves from 140 by (226 x 2^22 - m) >>> 16.
+    blanker = blanker_with(2, 3, 40, 0, 10);
+    blanker_feed(blanker, 260, 100, 199, 7, -1, flags, means);
+    expect_flags(flags, 97, 106, "release after X");
+    jsh_check::expect_equal(means[139], MEAN_TWO, "mean up to the release");
+    jsh_check::expect_equal(means[140], MEAN_TWO + 32'd14336, "mean after the release");
+    jsh_check::expect_equal(blanker.releases, 1, "releases of the long run");
+    jsh_check::expect_equal(blanker.pulses, 1, "pulses of the long run");
+
+    // Break inside a run: p = 226 on 100 to 149, P = 3, Q = 5, X = 30 and a break before 120.
+    // The break starts a new run, so 97 to 119 and 120 to 149 are flagged and 150 to 154 leave
+    // released.
+    blanker = blanker_with(2, 3, 40, 5, 30);
+    blanker_feed(blanker, 260, 100, 149, 7, 120, flags, means);
+    expect_flags(flags, 97, 149, "break inside a run");
+    jsh_check::expect_equal(blanker.pulses, 2, "a rise on each side of the break");
+
+    // Break in the post-blank: the pulse on 100 to 109 with Q = 20 would flag up to 129, and the
+    // break before 115 ends blanking there
+    blanker = blanker_with(2, 3, 40, 20, 4096);
+    blanker_feed(blanker, 200, 100, 109, 7, 115, flags, means);
+    expect_flags(flags, 97, 114, "break in the post-blank");
+
+    // Staging clamps and the refusals at 1 bit
+    blanker = new();
+    blanker.write_ctrl(32'h0);
+    jsh_check::expect_equal(blanker.staged_ctrl, 32'h0004_0020, "BLANK_CTRL clamped up");
+    blanker.write_ctrl(32'hFFFF_FFFF);
+    jsh_check::expect_equal(blanker.staged_ctrl, 32'hFF10_1F51, "BLANK_CTRL clamped down");
+    blanker.write_max_length(0);
+    jsh_check::expect_equal(blanker.staged_max_length, 1, "BLANK_MAXLEN of zero");
+    blanker.write_post(32'hFFFF_FFFF);
+    jsh_check::expect_equal(blanker.staged_post, 32'h3FF, "BLANK_POST field");
+    jsh_check::expect_equal(blanker.commit_rejected(1), 1, "commit of an enable at 1 bit");
+    jsh_check::expect_equal(blanker.commit_rejected(2), 0, "commit of an enable at 2 bits");
+    blanker.write_ctrl(32'h0);
+    jsh_check::expect_equal(blanker.width_rejected(1), 0, "1 bit with the blanker off");
+    blanker.write_ctrl(32'h1);
+    blanker.accept(1000);
+    blanker.write_ctrl(32'h0);
+    jsh_check::expect_equal(blanker.width_rejected(1), 1, "1 bit with an enable pending");
+
+    // A flagged sample in a section at w = 0x4000_0000 (a = j): x-hat = j xp, no gradient, no
+    // window count
+    section = new();
+    section.load(32'(notch_ctrl_t'('{mode: NOTCH_FIXED, pole_shift: 4'd5, window_log2: 4'd8,
+                                     threshold: 8'd128, default: '0})), 32'h4000_0000);
+    section.process(256, 768, o_re, o_im, applied, rose);
+    section.process(0, 0, o_re, o_im, applied, rose, 1);
+    jsh_check::expect_equal(section.xp_re, -768, "prediction, real part");
+    jsh_check::expect_equal(section.xp_im, 256, "prediction, imaginary part");
+    jsh_check::expect_equal(section.grad, 0, "gradient of a flagged sample");
+    jsh_check::expect_equal(section.count, 1, "window count over a flagged sample");
+  endtask
+
   // Code registers against their recurrences
   task automatic check_codes();
     bit ranging[CODE_LEN + 9];
@@ -463,6 +634,7 @@ module jsh_model_selftest;
     check_engine_sums();
     check_engine_integral();
     check_correction();
+    check_blanker_rules();
     if (jsh_check::errors == 0) $display("PASS model self-test");
     else $display("FAIL model self-test: %0d errors", jsh_check::errors);
     $finish;

@@ -86,9 +86,11 @@ class jsh_notch_section;
     return value;
   endfunction
 
-  // One sample in: the output, whether the section applied and a rising detector
+  // One sample in: the output, whether the section applied and a rising detector. A flagged
+  // sample is replaced by the section's own prediction of its input.
   function void process(input longint x_re, input longint x_im, output longint o_re,
-                        output longint o_im, output bit applied, output bit rose);
+                        output longint o_im, output bit applied, output bit rose,
+                        input bit flagged = 0);
     longint a_re, a_im;
     longint u_re, u_im;
     longint p_re, p_im;
@@ -109,6 +111,10 @@ class jsh_notch_section;
 
     // Filter
     coefficient(w, a_re, a_im);
+    if (flagged) begin
+      x_re = (a_re * xp_re - a_im * xp_im + 8192) >>> 14;
+      x_im = (a_re * xp_im + a_im * xp_re + 8192) >>> 14;
+    end
     u_re = yp_re - (yp_re >>> k) - xp_re;
     u_im = yp_im - (yp_im >>> k) - xp_im;
     p_re = (a_re * u_re - a_im * u_im + 8192) >>> 14;
@@ -124,11 +130,15 @@ class jsh_notch_section;
       step = 64'(grad >>> m);
       w = w + step[31:0];
     end
-    grad = g;
+    grad = flagged ? 0 : g;
     xp_re = x_re;
     xp_im = x_im;
     yp_re = y_re;
     yp_im = y_im;
+
+    o_re = applied ? y_re : x_re;
+    o_im = applied ? y_im : x_im;
+    if (flagged) return;
 
     // Detection window
     sum_in = (sum_in + 64'((x_re * x_re + x_im * x_im) >> 8)) & POWER_MASK;
@@ -146,9 +156,6 @@ class jsh_notch_section;
       sum_out = 0;
       count = 0;
     end
-
-    o_re = applied ? y_re : x_re;
-    o_im = applied ? y_im : x_im;
   endfunction
 endclass
 
@@ -186,6 +193,7 @@ class jsh_notch_cascade;
   int commits_taken = 0;
   int commits_with_break = 0;
   int commits_in_bypass = 0;
+  longint flagged_samples = 0;
 
   function new();
     reset();
@@ -280,7 +288,8 @@ class jsh_notch_cascade;
   // One formatted sample (canonical codes) in index order
   function void process(input longint unsigned index, input int c_re, input int c_im,
                         input bit first_after_break, input bit in_cal, output int out_re,
-                        output int out_im, output bit out_notched, output bit irq);
+                        output int out_im, output bit out_notched, output bit irq,
+                        input bit flagged = 0);
     longint x_re, x_im;
     longint raw_re, raw_im;
     bit applied;
@@ -310,8 +319,9 @@ class jsh_notch_cascade;
 
     x_re = longint'(2 * c_re + 1) * 256;
     x_im = longint'(2 * c_im + 1) * 256;
+    if (flagged) flagged_samples++;
     foreach (sections[s]) begin
-      sections[s].process(x_re, x_im, x_re, x_im, applied, rose);
+      sections[s].process(x_re, x_im, x_re, x_im, applied, rose, flagged);
       notched |= applied;
       if (rose) begin
         irq = 1;
@@ -319,8 +329,13 @@ class jsh_notch_cascade;
       end
     end
     out_notched = notched;
+    if (flagged) begin
+      out_re = 0;
+      out_im = 0;
+    end
     if (!notched) return;
     notched_samples++;
+    if (flagged) return;
 
     raw_re = (x_re * longint'(gain)) >>> 17;
     raw_im = (x_im * longint'(gain)) >>> 17;

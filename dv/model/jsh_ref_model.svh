@@ -93,6 +93,12 @@ class jsh_ref_model;
       notch_commit(int'((addr - WIN_INPUT) / INPUT_BAND_STRIDE), resp);
       return;
     end
+    if (addr >= WIN_INPUT && addr < WIN_INPUT + NUM_BANDS * INPUT_BAND_STRIDE &&
+        (addr - WIN_INPUT) % INPUT_BAND_STRIDE == REG_IN_CTRL) begin
+      band = int'((addr - WIN_INPUT) / INPUT_BAND_STRIDE);
+      if (bands[band].blanker.width_rejected(int'(data[1:0]) + 1) != (resp != 2'b00))
+        jsh_check::fail($sformatf("band %0d: IN_CTRL write of 0x%0h answered %0d", band, data, resp));
+    end
     if (resp != 2'b00) return;
 
     if (addr >= WIN_INPUT && addr < WIN_INPUT + NUM_BANDS * INPUT_BAND_STRIDE) begin
