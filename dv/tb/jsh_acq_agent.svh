@@ -96,16 +96,20 @@ class jsh_acq_agent;
 
   // The snapshot in memory against the samples that entered the design
   function void check_snapshot();
+    byte unsigned codes[$];
+    bit flagged[$];
     bit [63:0] want;
     int errors = 0;
     if (env.model.bands[band].samples.size() < start + length) begin
       jsh_check::fail("the model has not seen every sample of the snapshot");
       return;
     end
-    for (longint w = 0; w < (length + 7) / 8; w++) begin
-      want = '0;
-      for (int j = 0; j < 8; j++)
-        if (8 * w + j < length) want[8*j+:8] = env.model.bands[band].notched_sample(start+8*w+j);
+    for (longint m = 0; m < length; m++) begin
+      codes.push_back(env.model.bands[band].notched_sample(start + m));
+      flagged.push_back(env.model.bands[band].blanked_at(start + m));
+    end
+    for (longint w = 0; w < jsh_acq_front_model::snapshot_beats(length); w++) begin
+      want = jsh_acq_front_model::snapshot_beat(codes, flagged, w);
       if (env.mem.read_word(snapshot_addr + 8 * w) != want && errors++ < 5)
         jsh_check::fail($sformatf("snapshot beat %0d is 0x%016h, expected 0x%016h", w,
                                   env.mem.read_word(snapshot_addr + 8 * w), want));
@@ -154,7 +158,11 @@ class jsh_acq_agent;
   function void run_model();
     byte unsigned snapshot[$];
     bit [31:0] words[NUM_SLOTS];
-    for (longint m = 0; m < length; m++) snapshot.push_back(env.model.bands[band].notched_sample(start+m));
+    model.front.flags.delete();
+    for (longint m = 0; m < length; m++) begin
+      snapshot.push_back(env.model.bands[band].notched_sample(start + m));
+      model.front.flags.push_back(env.model.bands[band].blanked_at(start + m));
+    end
     foreach (words[i]) words[i] = env.model.bands[band].slot_carrier(i);
     model.front.rate = rate;
     model.front.shift = shift;

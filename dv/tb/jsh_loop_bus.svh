@@ -64,6 +64,7 @@ class jsh_loop_bus extends jsh_axil_master;
         record.add(64'(mirror.bands[0].count()));
         record.add((NUM_BANDS == 2) ? 64'(mirror.bands[NUM_BANDS-1].count()) : 0);
         record.add(64'(tic_at));
+        record.add(64'(band.tic_blank_count(tics_written[b])));
         put_record(record);
         tics_written[b]++;
       end

@@ -76,6 +76,9 @@ class jsh_scoreboard;
                             ));
     jsh_check::expect_equal(record.words[4][47:0], band_model.tic_sample(tic), $sformatf(
                             "band %0d TIC %0d sample", band, tic));
+    band_model.run_notch(band_model.tic_sample(tic));
+    jsh_check::expect_equal(record.words[5], 64'(band_model.tic_blank_count(tic)), $sformatf(
+                            "band %0d TIC %0d flagged samples", band, tic));
     for (int b = 0; b < MAX_BANDS; b++) begin
       jsh_check::expect_equal(record.words[1][32+8*b+:8],
                               (b < NUM_BANDS) ? model.bands[b].tbgen : 0, $sformatf(
