@@ -91,11 +91,6 @@ module tb;
   longint watchdog_cycles = 2_000_000;
   string test_name;
 
-  function automatic void fail(input string message);
-    errors++;
-    if (errors <= 20) $display("ERROR %0t: %s", $time, message);
-  endfunction
-
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > watchdog_cycles) begin
@@ -125,24 +120,6 @@ module tb;
     real ref_im;
   } driven_t;
   driven_t adc_queue[$];
-
-  function automatic real gauss();
-    real u1;
-    real u2;
-    u1 = (real'($urandom()) + 1.0) / 4294967297.0;
-    u2 = real'($urandom()) / 4294967296.0;
-    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
-  endfunction
-
-  function automatic int level_of(input real x);
-    int top;
-    int level;
-    top = 1 << (width - 1);
-    level = int'($floor(x / 2.0));
-    if (level > top - 1) level = top - 1;
-    if (level < -top) level = -top;
-    return level;
-  endfunction
 
   function automatic void tone(input int k, input real db, input real cycles_per_sample);
     tone_amplitude[k] = (db <= -100.0) ? 0.0 :
@@ -211,10 +188,6 @@ module tb;
   real ref_im[$];
   bit [31:0] w_trace[$];
   bit [31:0] last_w_seen[NOTCH_SECTIONS];
-
-  function automatic bit in_cal(input longint unsigned index);
-    return cal_have && index >= cal_s0 && index < cal_e;
-  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -290,26 +263,6 @@ module tb;
   // Register access
   jsh_reg_driver bus = new(reg_bus, BASE);
 
-  task automatic reg_access(input bit write, input logic [7:0] offset, input logic [31:0] wdata,
-                            output reg_rsp_t rsp);
-    bus.access(write, REG_ADDR_W'(offset), wdata, rsp);
-    if (!rsp.valid) fail($sformatf("no response at offset 0x%02x", offset));
-  endtask
-
-  task automatic reg_write(input logic [7:0] offset, input logic [31:0] wdata);
-    reg_rsp_t rsp;
-    reg_access(1'b1, offset, wdata, rsp);
-    if (rsp.error || rsp.refused) fail($sformatf("write to 0x%02x refused or in error", offset));
-  endtask
-
-  task automatic reg_expect(input logic [7:0] offset, input logic [31:0] expected, input string what);
-    reg_rsp_t rsp;
-    reg_access(1'b0, offset, '0, rsp);
-    if (rsp.error) fail($sformatf("read of %s returned an error", what));
-    if (rsp.rdata !== expected)
-      fail($sformatf("%s: read 0x%08x, expected 0x%08x", what, rsp.rdata, expected));
-  endtask
-
   function automatic logic [7:0] section_reg(input logic [REG_ADDR_W-1:0] reg0, input int s);
     return 8'(int'(reg0) + s * int'(NOTCH_SECTION_STRIDE));
   endfunction
@@ -363,12 +316,6 @@ module tb;
     end
   endtask
 
-  task automatic run_samples(input longint count);
-    longint target;
-    target = taps + count;
-    while (taps < target) @(posedge clk);
-  endtask
-
   // Pause the ADC, let the pipeline drain and compare every register with the model
   task automatic pause_and_check(input string where);
     bit was_enabled;
@@ -401,28 +348,6 @@ module tb;
     if (irq_pulses != model_rise_samples)
       fail($sformatf("%s: %0d interrupt pulses, %0d samples with a rise in the model, %0d with two",
                      where, irq_pulses, model_rise_samples, double_rise_samples));
-  endtask
-
-  // Calibration interval as the sequencer hands it over; changes only ahead of the index
-  task automatic cal_begin(input longint unsigned s0);
-    @(posedge clk);
-    cal_start <= sidx_t'(s0);
-    cal_end <= '1;
-    cal_active <= 1'b1;
-    cal_have = 1'b1;
-    cal_s0 = s0;
-    cal_e = NO_END;
-  endtask
-
-  task automatic cal_set_end(input longint unsigned e);
-    @(posedge clk);
-    cal_end <= sidx_t'(e);
-    cal_e = e;
-  endtask
-
-  task automatic cal_idle();
-    @(posedge clk);
-    cal_active <= 1'b0;
   endtask
 
   // Resets and breaks, with the ADC paused so no sample is in flight
@@ -486,12 +411,6 @@ module tb;
     adc_enable = 1'b1;
   endtask
 
-  // The ADC side drops samples uncounted until its reset handshake is through
-  task automatic wait_adc_side();
-    while (adc_in_reset !== 1'b0) @(posedge clk);
-    repeat (10) @(posedge adc_clk);
-  endtask
-
   // Figures on the recorded stream
   function automatic real line_db(input real cycles_per_sample, input bit output_side, input int first);
     real acc_re;
@@ -513,13 +432,6 @@ module tb;
     end
     return 10.0 * $log10((acc_re * acc_re + acc_im * acc_im) / (real'(n) * real'(n)) + 1.0e-30);
   endfunction
-
-  task automatic record_samples(input longint count);
-    clear_stream();
-    record_stream = 1'b1;
-    run_samples(count);
-    record_stream = 1'b0;
-  endtask
 
   // Drop of a tone's line from the input to the tap, with the cascade gain taken out
   function automatic real tap_suppression(input real cycles_per_sample);
@@ -558,16 +470,12 @@ module tb;
     return last_out + 1;
   endfunction
 
-  function automatic bit [31:0] word_of(input real cycles_per_sample);
-    real x;
-    x = cycles_per_sample - $floor(cycles_per_sample);
-    return 32'(longint'($floor(x * 4294967296.0 + 0.5)) & 64'hFFFF_FFFF);
-  endfunction
-
   function automatic bit [31:0] ctrl_of(input int mode, input int k = 5, input int m = 3,
                                         input int l = 12, input int t = 128, input bit keep = 0);
     return 32'(mode | (k << 4) | (m << 8) | (int'(keep) << 16) | (l << 20) | (t << 24));
   endfunction
+
+  `include "jsh_sample_in_tasks.svh"
 
   // Cases and coverage
   `include "notch_cases.svh"
