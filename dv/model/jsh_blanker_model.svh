@@ -9,6 +9,7 @@ typedef struct {
   bit in_cal;
   bit segment_start;
   int segment;
+  bit judged;
   bit would_flag;
   bit flag;
 } jsh_blank_sample_t;
@@ -65,6 +66,7 @@ class jsh_blanker_model;
   int commits_with_break;
   int commits_in_bypass;
   int releases;
+  int runs_cut;
   longint released_samples;
   longint bypassed_samples;
 
@@ -100,6 +102,7 @@ class jsh_blanker_model;
     commits_with_break = 0;
     commits_in_bypass = 0;
     releases = 0;
+    runs_cut = 0;
     released_samples = 0;
     bypassed_samples = 0;
   endfunction
@@ -273,13 +276,14 @@ class jsh_blanker_model;
     s.in_cal = in_cal;
     s.segment_start = start;
     s.segment = segment;
+    s.judged = !in_cal && enable;
     s.would_flag = 0;
     s.flag = 0;
 
     // Detector, mean and would-be flags
     detect = 0;
     if (in_cal) bypassed_samples++;
-    if (!in_cal && enable) begin
+    if (s.judged) begin
       p = power(code_i, code_q);
       window.push_back(p);
       window_sum += p;
@@ -309,6 +313,7 @@ class jsh_blanker_model;
     if (line.size() <= BLANK_DELAY) return 0;
     out = line.pop_front();
     if (out.segment_start) begin
+      runs_cut += (run > 0);
       run = 0;
       released = 0;
     end

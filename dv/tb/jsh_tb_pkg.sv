@@ -11,6 +11,7 @@ package jsh_tb_pkg;
   `include "jsh_cover_log.svh"
   `include "jsh_coverage.svh"
   `include "jsh_notch_coverage.svh"
+  `include "jsh_blanker_coverage.svh"
   `include "jsh_axil_master.svh"
   `include "jsh_axi_mem.svh"
   `include "jsh_ring_reader.svh"
