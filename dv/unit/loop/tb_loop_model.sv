@@ -119,14 +119,15 @@ module tb_loop_model;
   chain_event_t cev_expect[NUM_CHANNELS][$];
   nco_update_t upd_expect[NUM_CHANNELS][$];
 
-  function automatic loop_ann_t model_ann(input int ch);
+  function automatic loop_ann_t model_ann(input int ch, input ev_kind_e kind);
     loop_ann_t ann;
     ann = '0;
     ann.state = trk_state_e'(model_channel[ch].state);
     ann.phase_lock = model_channel[ch].phase_lock;
     ann.freq_lock = model_channel[ch].freq_lock;
     ann.code_lock = model_channel[ch].code_lock;
-    ann.coasted = 1'b0;
+    ann.coasted = (kind == EV_DUMP) && model_channel[ch].last_blanked;
+    ann.blanked = (kind == EV_DUMP || kind == EV_LATCH) && model_channel[ch].last_blanked;
     ann.cn0 = CN0_W'(model_channel[ch].cn0);
     ann.doppler = FREQ_W'(model_channel[ch].doppler);
     ann.coh_ms = 4'd1;
@@ -147,6 +148,9 @@ module tb_loop_model;
   int lost_seen = 0;
   int cn0_nonzero = 0;
   int equal_period_ends = 0;
+  int blank_kinds[7] = '{0, 0, 0, 0, 0, 0, 0};
+  int blanked_dumps = 0;
+  int blanked_latches = 0;
 
   // Expected outputs of one event, in the order the unit handles them
   function automatic void expect_event(input event_t event_in, input style_e style);
@@ -191,7 +195,9 @@ module tb_loop_model;
         };
         was_pll = (model_channel[ch].state == TRK_PLL);
         stop = model_channel[ch].dump(arms[0], arms[1], arms[2], arms[3], arms[4], arms[5], arms[6],
-                                      arms[7], arms[8], arms[9]);
+                                      arms[7], arms[8], arms[9], 1'b0,
+                                      jsh_loop_channel::blank_coasts(event_in.blank));
+        blanked_dumps += model_channel[ch].last_blanked;
         if (style == STYLE_EQUAL && period_was_open && !model_channel[ch].period_open) begin
           equal_period_ends++;
         end
@@ -213,9 +219,10 @@ module tb_loop_model;
         if (model_channel[ch].state == TRK_LOST) lost_seen++;
         if (model_channel[ch].cn0 != 0) cn0_nonzero++;
       end
+      EV_LATCH: blanked_latches += model_channel[ch].last_blanked;
       default: ;
     endcase
-    forwarded.loop = model_ann(ch);
+    forwarded.loop = model_ann(ch, event_in.kind);
     cev_expect[ch].push_back(forwarded);
     if (event_in.kind == EV_STOP) running[ch] = 1'b0;
   endfunction
@@ -363,6 +370,53 @@ module tb_loop_model;
     return acc;
   endfunction
 
+  // Half-epoch counts of a dump: 0 none flagged, 1 a few, 2 exactly half, 3 just over half,
+  // 4 a whole first half, 5 a whole second half, 6 the whole epoch. A wholly blanked epoch has
+  // zero accumulators, as a lane gives it.
+  bit blank_stimulus = 1'b0;
+
+  function automatic blank_counts_t make_blank(inout corr_acc_t acc);
+    blank_counts_t counts;
+    int kind;
+    int n1;
+    int n2;
+    int total;
+    n1 = $urandom_range(0, 9) == 0 ? 0 : $urandom_range(100, 20000);
+    n2 = $urandom_range(100, 20000);
+    total = n1 + n2;
+    counts = '{first_samples: 16'(n1), first_blanked: '0, second_samples: 16'(n2), second_blanked: '0};
+    kind = ($urandom_range(2) == 0) ? $urandom_range(1, 6) : 0;
+    if (kind == 2 && total % 2 == 1) kind = 3;
+    case (kind)
+      1: begin
+        counts.first_blanked = 16'($urandom_range(0, n1 / 3));
+        counts.second_blanked = 16'($urandom_range(0, n2 / 3));
+      end
+      2, 3: begin
+        int flagged;
+        flagged = total / 2 + (kind == 3);
+        counts.first_blanked = 16'((n1 > flagged) ? flagged : ((n1 > 0) ? n1 - 1 : 0));
+        counts.second_blanked = 16'(flagged - int'(counts.first_blanked));
+      end
+      4: begin
+        counts.first_blanked = 16'(n1);
+        counts.second_blanked = 16'($urandom_range(0, n2 / 4));
+      end
+      5: begin
+        counts.first_blanked = 16'($urandom_range(0, n1 / 4));
+        counts.second_blanked = 16'(n2);
+      end
+      6: begin
+        counts.first_blanked = 16'(n1);
+        counts.second_blanked = 16'(n2);
+        acc = '0;
+      end
+      default: ;
+    endcase
+    blank_kinds[kind]++;
+    return counts;
+  endfunction
+
   function automatic int free_channel();
     int ch;
     bit taken;
@@ -442,9 +496,12 @@ module tb_loop_model;
       event_out.payload = PAYLOAD_W'({$urandom(), $urandom(), $urandom(), $urandom()});
       lane.events_left--;
     end else begin
+      corr_acc_t acc;
       event_out.kind = EV_DUMP;
       lane.epoch++;
-      event_out.payload = make_dump(lane);
+      acc = make_dump(lane);
+      if (blank_stimulus) event_out.blank = make_blank(acc);
+      event_out.payload = acc;
       lane.events_left--;
     end
     event_out.gen = channel_gen[lane.ch];
@@ -504,6 +561,7 @@ module tb_loop_model;
       end
     end
     model_regs = new();
+    blank_stimulus = $test$plusargs("BLANK");
     foreach (running[ch]) running[ch] = 1'b0;
     foreach (lanes[index]) begin
       lanes[index].ch   = -1;
@@ -550,6 +608,13 @@ module tb_loop_model;
     if (pll_seen == 0 || pll_left == 0 || freq_lock_seen == 0 || lost_seen == 0 || cn0_nonzero == 0 ||
         equal_period_ends == 0 || updates_checked < 500) begin
       fail("too little exercise");
+    end
+    if (blank_stimulus) begin
+      $display("blank counts: %0d none, %0d a few, %0d half, %0d over half, %0d first half, %0d second half, %0d whole epoch; %0d dumps and %0d latches blanked",
+               blank_kinds[0], blank_kinds[1], blank_kinds[2], blank_kinds[3], blank_kinds[4],
+               blank_kinds[5], blank_kinds[6], blanked_dumps, blanked_latches);
+      foreach (blank_kinds[k]) if (blank_kinds[k] == 0) fail($sformatf("no dump of blank kind %0d", k));
+      if (blanked_latches == 0) fail("no latch after a blanked dump");
     end
     if (errors == 0) begin
       $display("PASS: loop processor against the model");
