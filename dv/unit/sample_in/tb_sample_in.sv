@@ -700,7 +700,7 @@ module tb;
   task automatic run_regs();
     logic [31:0] rdata;
     bit error;
-    logic [7:0] unmapped[10] = '{8'h04, 8'h1C, 8'h58, 8'h5C, 8'h62, 8'h74, 8'h7C, 8'hA0, 8'hFC, 8'h02};
+    logic [7:0] unmapped[10] = '{8'h04, 8'h1C, 8'h58, 8'h5C, 8'h62, 8'h74, 8'h7C, 8'hC0, 8'hFC, 8'h02};
     reg_expect(REG_IN_CTRL[7:0], 32'h1, "IN_CTRL reset");
     reg_expect(REG_IN_STATUS[7:0], 32'h0, "IN_STATUS reset");
     reg_expect(REG_IN_DROPPED[7:0], 32'h0, "IN_DROPPED reset");
