@@ -168,7 +168,7 @@ module tb;
   longint unsigned cal_s0 = 0;
   longint unsigned cal_e = NO_END;
   bit resync = 1'b1;
-  bit break_pending = 1'b0;
+  longint unsigned break_index = NO_END;
   longint unsigned expected_next = 0;
 
   // Per-sample log of the last stretch, for the figures
@@ -225,8 +225,7 @@ module tb;
         end else begin
           for (longint k = 0; k <= jump; k++) d = adc_queue.pop_front();
         end
-        brk = (jump > 0) || break_pending;
-        break_pending = 1'b0;
+        brk = (jump > 0) || (index == break_index);
         expected_next = index + 1;
 
         rises_before = model.rises;
@@ -359,9 +358,9 @@ module tb;
     adc_rst_n <= 1'b1;
     repeat (200) @(posedge clk);
     wait_adc_side();
-    adc_queue.delete();
-    resync = 1'b1;
-    break_pending = 1'b1;
+    // The paused FIFO lost nothing, and the blanker still holds the last samples before the
+    // reset, so the break belongs to the next index and not to the next tap
+    break_index = longint'(sample_index);
   endtask
 
   task automatic overrun_burst(input int samples);
@@ -384,7 +383,7 @@ module tb;
     cal_active <= 1'b0;
     adc_queue.delete();
     resync = 1'b1;
-    break_pending = 1'b0;
+    break_index = NO_END;
     rst_n <= 1'b1;
     if (access_first_cycle) begin
       // A read issued in the first cycle after the release

@@ -668,27 +668,34 @@ module tb;
 
   // Scenarios
   task automatic run_format();
+    sample_t expected[$];
     adc_list_mode = 1'b1;
     adc_marker_every = 0;
     for (int width = 1; width <= 4; width++) begin
       for (int enc = 0; enc < 4; enc++) begin
-        int first;
         set_format(width, enc);
-        first = tap_index_log.size();
-        for (int raw = 0; raw < 256; raw++) adc_list.push_back(8'(raw));
-        adc_enable = 1'b1;
-        wait_taps(256);
-        drain();
         for (int raw = 0; raw < 256; raw++) begin
-          sample_t expected;
-          expected = format_sample(8'(raw), width, enc);
-          if (tap_value_log[first+raw] != expected)
-            fail($sformatf("width %0d encoding %0d raw 0x%02x: code 0x%02x, expected 0x%02x", width,
-                           enc, raw, tap_value_log[first+raw], expected));
-          if (tap_index_log[first+raw] != longint'(first + raw)) fail("index skipped in format run");
+          adc_list.push_back(8'(raw));
+          expected.push_back(format_sample(8'(raw), width, enc));
         end
+        adc_enable = 1'b1;
+        while (adc_list.size() > 0) @(posedge clk);
+        drain();
       end
     end
+
+    // The blanker's delay line keeps the last samples until later ones push them out
+    for (int k = 0; k < BLANK_DELAY; k++) adc_list.push_back(8'h00);
+    adc_enable = 1'b1;
+    wait_taps(expected.size() - tap_index_log.size());
+    drain();
+    foreach (expected[n]) begin
+      if (tap_index_log[n] != longint'(n)) fail($sformatf("tap %0d has index %0d", n, tap_index_log[n]));
+      else if (tap_value_log[n] != expected[n])
+        fail($sformatf("sample %0d (width %0d, encoding %0d, raw 0x%02x): code 0x%02x, expected 0x%02x",
+                       n, 1 + n / 1024, (n / 256) % 4, n % 256, tap_value_log[n], expected[n]));
+    end
+
     // Spot values from the encoding table
     if (format_model(4'b0000, 1, 0) != 0 || format_model(4'b0000, 1, 2) != -1 ||
         format_model(4'b0111, 4, 0) != 7 || format_model(4'b1111, 4, 0) != -8 ||
@@ -772,9 +779,10 @@ module tb;
     adc_enable = 1'b1;
     wait_taps(300);
     drain();
-    reg_expect(REG_IN_INDEX_LO[7:0], 32'(tap_index_log.size()), "IN_INDEX_LO after traffic");
+    // The last samples stay in the blanker's delay line
+    reg_expect(REG_IN_INDEX_LO[7:0], 32'(tap_index_log.size() + BLANK_DELAY), "IN_INDEX_LO after traffic");
     reg_expect(REG_IN_INDEX_HI[7:0], 32'h0, "IN_INDEX_HI after traffic");
-    if (sample_index != sidx_t'(tap_index_log.size())) fail("o_sample_index after traffic");
+    if (sample_index != sidx_t'(tap_index_log.size() + BLANK_DELAY)) fail("o_sample_index after traffic");
 
     // Notch commits: late, taken, busy while pending, taken at its sample
     reg_write(REG_NOTCH_AT_HI[7:0], 32'h0);
