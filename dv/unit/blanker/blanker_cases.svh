@@ -103,10 +103,10 @@ task automatic case_level_step();
   if (blanker.flagged_count - flagged_before < 3 * 50)
     fail($sformatf("only %0d samples flagged after the recovery", blanker.flagged_count - flagged_before));
 
-  // Back down, then a tone 3 dB over the noise
+  // Back down, then a tone 6 dB over the noise
   noise_sigma = 3.0;
   run_samples(8000);
-  tone(3.0, TONE_A);
+  tone(6.0, TONE_A);
   run_samples(12000);
   pause_and_check("after the tone");
   if (blanker.releases != 2) fail($sformatf("%0d releases after the tone", blanker.releases));
@@ -222,6 +222,7 @@ task automatic case_one_bit();
   start_adc(2, 1.0);
   stage_mean(NOISE_MEAN_2BIT);
   pulses(20.0, 40, 600, 200);
+  run_samples(500);
 
   // Enable staged first, then the width
   stage(1'b1, 4, 15, 12, 24, 16, 4096);

@@ -249,13 +249,21 @@ module tb;
 
   typedef struct {
     jsh_blank_sample_t s;
-    bit pulse;
+    int run;
     int out_re;
     int out_im;
     bit notched;
   } expected_t;
   expected_t expected[$];
-  driven_t entered_drive[$];
+
+  // Pulse runs within one segment, numbered as they enter. Only a run of at least 2^L samples
+  // is sure to raise the detector, so only samples of runs of 32 or more are judged.
+  int entered_run[$];
+  int run_length[int];
+  int run_id = 0;
+  bit run_open = 1'b0;
+  int run_segment = 0;
+  localparam int JUDGED_RUN = 32;
   longint unsigned last_out_index = 0;
   bit any_out = 1'b0;
   longint model_irqs = 0;
@@ -302,15 +310,26 @@ module tb;
     expected_t e;
     bit irq;
     bit notch_irq_unused;
+    bit have_out;
     st = stamped.pop_front();
-    entered_drive.push_back(st.d);
-    if (!blanker.step(st.index, st.d.re, st.d.im, st.first_after_break, in_cal(st.index), out, irq)) begin
-      model_irqs += irq;
-      return;
-    end
+    have_out = blanker.step(st.index, st.d.re, st.d.im, st.first_after_break, in_cal(st.index), out, irq);
     model_irqs += irq;
+    if (!st.d.pulse) begin
+      run_open = 1'b0;
+      entered_run.push_back(0);
+    end else begin
+      if (!run_open || run_segment != blanker.segment) begin
+        run_id++;
+        run_length[run_id] = 0;
+      end
+      run_open = 1'b1;
+      run_segment = blanker.segment;
+      run_length[run_id]++;
+      entered_run.push_back(run_id);
+    end
+    if (!have_out) return;
     e.s = out;
-    e.pulse = entered_drive.pop_front().pulse;
+    e.run = entered_run.pop_front();
     notch.process(out.index, out.code_i, out.code_q, out.first_after_break, out.in_cal, e.out_re,
                   e.out_im, e.notched, notch_irq_unused, out.flag);
     agc_take(out);
@@ -357,8 +376,13 @@ module tb;
     return tic_base + num * TIC_SPACING;
   endfunction
 
+  // The count is held until the next latch, so a new one shows as a new TIC number
+  blank_tic_t blank_tic_last = '0;
+
   always @(posedge clk) begin
-    if (rst_n && blank_tic.valid) begin
+    if (!rst_n) blank_tic_last <= '0;
+    else blank_tic_last <= blank_tic;
+    if (rst_n && blank_tic.valid && (!blank_tic_last.valid || blank_tic.num != blank_tic_last.num)) begin
       if (longint'(blank_tic.num) != tic_num)
         fail($sformatf("blank count of TIC %0d while TIC %0d is next", blank_tic.num, tic_num));
       tics_seen.push_back('{num: tic_num, count: longint'(blank_tic.count), sample: tic_sample_of(tic_num)});
@@ -371,7 +395,6 @@ module tb;
   longint taps = 0;
   longint taps_flagged = 0;
   longint taps_released = 0;
-  bit judge_pulses = 1'b1;
   longint pulse_samples = 0;
   longint pulse_missed = 0;
   longint irq_pulses = 0;
@@ -407,7 +430,7 @@ module tb;
           taps_flagged += e.s.flag;
           taps_released += (e.s.would_flag && !e.s.flag && !e.s.in_cal);
           // A pulse sample must carry a would-be flag where the blanker judged it
-          if (e.pulse && e.s.judged && judge_pulses) begin
+          if (e.run != 0 && run_length[e.run] >= JUDGED_RUN && e.s.judged) begin
             pulse_samples++;
             if (!e.s.would_flag) begin
               pulse_missed++;
@@ -556,11 +579,16 @@ module tb;
     if (guard >= 1_000_000) fail("commit never taken");
   endtask
 
-  // IN_CTRL with the model's refusal at 1 bit
+  // IN_CTRL with the model's refusal at 1 bit. The ADC pauses around it, so that no sample in
+  // flight is formatted with the other width.
   task automatic set_width(input int bits, input int expect_code = 0);
     reg_rsp_t rsp;
     int code;
     int seen;
+    bit was_enabled;
+    was_enabled = adc_enable;
+    adc_enable = 1'b0;
+    repeat (400) @(posedge clk);
     code = blanker.width_rejected(bits) ? int'(CMD_CONFIG_REJECTED) : 0;
     if (code != expect_code)
       fail($sformatf("model judges IN_CTRL of %0d bits as %0d, test expects %0d", bits, code,
@@ -575,6 +603,7 @@ module tb;
       model_width = bits;
       width = bits;
     end
+    adc_enable = was_enabled;
   endtask
 
   // Pause the ADC, let the pipeline drain, bring the model level and compare every register
@@ -668,7 +697,8 @@ module tb;
     adc_queue.delete();
     stamped.delete();
     expected.delete();
-    entered_drive.delete();
+    entered_run.delete();
+    run_open = 1'b0;
     tap_flag_of.delete();
     tap_code_of.delete();
     tics_seen.delete();
@@ -703,7 +733,6 @@ module tb;
   // The format changes with the ADC paused, so no sample in flight is formatted twice
   task automatic start_adc(input int bits, input real sigma);
     adc_enable = 1'b0;
-    repeat (400) @(posedge clk);
     noise_sigma = sigma;
     set_width(bits);
     repeat (20) @(posedge clk);
@@ -774,7 +803,7 @@ module tb;
     if (pulse_missed > 0) fail($sformatf("%0d of %0d pulse samples without a would-be flag", pulse_missed,
                                          pulse_samples));
     begin
-      jsh_blanker_coverage cov = new();
+      automatic jsh_blanker_coverage cov = new();
       cov.sample_blanker(blanker);
       foreach (commit_results[k]) cov.sample_result(0, commit_results[k]);
       foreach (width_results[k]) cov.sample_result(1, width_results[k]);
