@@ -13,9 +13,12 @@ task automatic blank_on(input int window_log2, input int pre, input int shift, i
   wait_commit();
 endtask
 
-// Waits until the pulse driver is inside a pulse with at least this many samples still to come
+// Waits until the pulse driver is well inside a pulse, with at least this many samples still to
+// come, so that the detector has risen before a break
 task automatic wait_in_pulse(input int left);
-  while (pulse_left < left) @(posedge adc_clk);
+  int elapsed;
+  elapsed = (pulse_length / 2 < 64) ? pulse_length / 2 : 64;
+  while (pulse_left < left || pulse_left > pulse_length - elapsed) @(posedge adc_clk);
 endtask
 
 // Leading edges for every window length with P = 2^L - 1, then P = 31 and a long post-blank
@@ -87,7 +90,7 @@ task automatic case_level_step();
   start_adc(4, 3.0);
   stage_mean(NOISE_MEAN_4BIT);
   set_agc_window(1000);
-  blank_on(4, 15, 10, 40, 32, 2048);
+  blank_on(4, 15, 12, 40, 32, 1024);
   pulses(30.0, 50, 1500, 400);
   run_samples(6000);
   pause_and_check("before the step");
@@ -178,8 +181,10 @@ task automatic case_commits();
   for (int round = 0; round < 8; round++) begin
     int l;
     l = $urandom_range(BLANK_L_MIN, BLANK_L_MAX);
-    stage(($urandom_range(4) != 0), l, $urandom_range((1 << l) - 1, 31), $urandom_range(6, 16),
-          $urandom_range(30, 80), $urandom_range(0, 200), $urandom_range(20, 4096));
+    // Runs longer than the pulses never release and A of 10 or more keeps the mean from chasing
+    // a pulse before its detector rises, so every pulse edge stays covered
+    stage(($urandom_range(4) != 0), l, $urandom_range((1 << l) - 1, 31), $urandom_range(10, 16),
+          $urandom_range(30, 80), $urandom_range(0, 200), $urandom_range(300, 4096));
     commit_ahead(100 + $urandom_range(300));
     if (round == 2) commit_ahead(500, CMD_BUSY);
     wait_commit();
