@@ -111,14 +111,8 @@ class jsh_band_model;
     return covered;
   endfunction
 
-  // The blanker hands a sample on once 32 later samples have entered, or at once while it is off
+  // The blanker hands a sample on once 32 later samples have entered
   function void take_blanked(jsh_blank_sample_t out);
-    if (out.index < longint'(blanked.size())) begin
-      if (blanked_flag[out.index] != out.flag || blanked[out.index] != {4'(out.code_q), 4'(out.code_i)})
-        jsh_check::fail($sformatf("band %0d: blanker changed sample %0d after handing it on", band,
-                                  out.index));
-      return;
-    end
     if (out.index != longint'(blanked.size()))
       jsh_check::fail($sformatf("band %0d: blanker sample %0d out of order", band, out.index));
     blanked.push_back({4'(out.code_q), 4'(out.code_i)});
@@ -133,10 +127,6 @@ class jsh_band_model;
       bit irq;
       longint unsigned n;
       n = longint'(blanked.size());
-      if (blanker.settled(n, out)) begin
-        take_blanked(out);
-        continue;
-      end
       if (blanker_fed >= longint'(samples.size())) begin
         jsh_check::fail($sformatf("band %0d: sample %0d asked of the blanker, %0d entered", band, n,
                                   blanker_fed));
@@ -168,14 +158,9 @@ class jsh_band_model;
     end
   endfunction
 
-  // Samples that a channel can take: the blanker holds back the last 32 while it is on
+  // Samples that a channel can take: the blanker holds back the last 32, also while it is off
   function longint unsigned ready_count();
-    longint unsigned n;
-    n = longint'(samples.size());
-    if (blanker.may_enable()) return (n > BLANK_DELAY) ? n - BLANK_DELAY : 0;
-    foreach (blanker.line[k])
-      if (blanker.line[k].would_flag) return (n > BLANK_DELAY) ? n - BLANK_DELAY : 0;
-    return n;
+    return (samples.size() > BLANK_DELAY) ? longint'(samples.size()) - BLANK_DELAY : 0;
   endfunction
 
   function bit blanked_at(longint unsigned n);

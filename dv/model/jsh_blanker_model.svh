@@ -345,19 +345,6 @@ class jsh_blanker_model;
     return 1;
   endfunction
 
-  // Entry k of the line, when its flag is already certain: its would-be flag is clear and no
-  // later sample of its segment can set it, because the blanker is off until the next commit
-  function bit settled(longint unsigned index, output jsh_blank_sample_t out);
-    if (enable) return 0;
-    foreach (line[k]) begin
-      if (line[k].index == index && !line[k].would_flag) begin
-        out = line[k];
-        return 1;
-      end
-    end
-    return 0;
-  endfunction
-
   // Flagged samples with an index below a limit, since the core reset
   function longint unsigned flagged_below(longint unsigned limit);
     int low;

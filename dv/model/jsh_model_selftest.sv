@@ -330,7 +330,8 @@ module jsh_model_selftest;
         for (int n = 0; n < 16; n++) band.samples.push_back(chip_bit ? 8'h0C : 8'h03);
       end
     end
-    band.samples.push_back(0);
+    // One more sample, and the blanker's delay line behind it
+    for (int n = 0; n <= BLANK_DELAY; n++) band.samples.push_back(0);
     channel.loop_regs = new();
     channel.start(0, 0, MODE_OPEN, 0, 16'h8000, 0, 0, 0, 32'h0, 32'h1000_0000, 0, 0, 0);
     channel.run_to(band.count());
@@ -384,7 +385,7 @@ module jsh_model_selftest;
       band = new(0);
       channel = new(0, band);
       samples = 40000 + $urandom_range(0, 5000);
-      for (longint unsigned n = 0; n < samples + 1; n++) band.samples.push_back(8'($urandom()));
+      for (longint unsigned n = 0; n < samples + 1 + BLANK_DELAY; n++) band.samples.push_back(8'($urandom()));
       carr_word = $urandom();
       code_word = $urandom_range(32'h0100_0000, 32'h1080_0000);
       carr_frac = $urandom();
