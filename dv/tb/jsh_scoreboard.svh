@@ -76,9 +76,8 @@ class jsh_scoreboard;
                             ));
     jsh_check::expect_equal(record.words[4][47:0], band_model.tic_sample(tic), $sformatf(
                             "band %0d TIC %0d sample", band, tic));
-    band_model.run_notch(band_model.tic_sample(tic));
-    jsh_check::expect_equal(record.words[5], 64'(band_model.tic_blank_count(tic)), $sformatf(
-                            "band %0d TIC %0d flagged samples", band, tic));
+    tic_counts.push_back('{band: band, tic: tic, word: record.words[5]});
+    check_tic_counts(0);
     for (int b = 0; b < MAX_BANDS; b++) begin
       jsh_check::expect_equal(record.words[1][32+8*b+:8],
                               (b < NUM_BANDS) ? model.bands[b].tbgen : 0, $sformatf(
@@ -111,9 +110,38 @@ class jsh_scoreboard;
     end
   endfunction
 
+  // Word 5 of a TIC record waits until the ADC monitor has handed the model the samples that
+  // push the TIC sample out of the blanker, which it can do a little after the design has them
+  typedef struct {
+    int band;
+    longint unsigned tic;
+    bit [63:0] word;
+  } tic_count_t;
+  tic_count_t tic_counts[$];
+
+  function void check_tic_counts(bit at_end);
+    while (tic_counts.size() > 0) begin
+      tic_count_t t;
+      jsh_band_model band_model;
+      t = tic_counts[0];
+      band_model = model.bands[t.band];
+      if (band_model.count() <= band_model.tic_sample(t.tic) + BLANK_DELAY) begin
+        if (!at_end) return;
+        jsh_check::fail($sformatf("band %0d TIC %0d: the model never had the samples to judge word 5",
+                                  t.band, t.tic));
+      end
+      void'(tic_counts.pop_front());
+      if (band_model.count() <= band_model.tic_sample(t.tic) + BLANK_DELAY) continue;
+      band_model.run_notch(band_model.tic_sample(t.tic));
+      jsh_check::expect_equal(t.word, 64'(band_model.tic_blank_count(t.tic)), $sformatf(
+                              "band %0d TIC %0d flagged samples", t.band, t.tic));
+    end
+  endfunction
+
   // Compare every seen record that the model has already produced
   function void compare_all();
     foreach (seen[c]) compare_channel(c);
+    check_tic_counts(0);
   endfunction
 
   function void compare_channel(int ch);
@@ -245,6 +273,7 @@ class jsh_scoreboard;
   function void final_check(longint unsigned final_index[NUM_BANDS]);
     longint unsigned tics;
     compare_all();
+    check_tic_counts(1);
     foreach (model.channels[c]) begin
       if (model.channels[c].running)
         jsh_check::fail($sformatf("channel %0d still runs in the model at the end", c));

@@ -63,7 +63,8 @@ class jsh_notch_host;
     test.expect_write_refused(env.input_reg(band, REG_NOTCH_COMMIT), 32'h1, 7, "late notch commit");
   endtask
 
-  // The cascade's registers against the model, with the band's samples all through the cascade
+  // The cascade's registers against the model, with the band's samples through the cascade but
+  // for the last ones, which stay in the blanker's delay line
   task check_state(string where);
     longint unsigned index;
     jsh_notch_cascade notch;
@@ -74,7 +75,7 @@ class jsh_notch_host;
     if (index != env.monitor[band].count)
       jsh_check::fail($sformatf("%s: index %0d with %0d samples driven", where, index,
                                 env.monitor[band].count));
-    env.model.bands[band].run_notch(index);
+    env.model.bands[band].run_notch((index > BLANK_DELAY) ? index - BLANK_DELAY : 0);
     notch = env.model.bands[band].notch;
     for (int s = 0; s < NOTCH_SECTIONS; s++) begin
       test.expect_reg(section_reg(REG_NOTCH_W0, s), notch.sections[s].w, $sformatf("%s NOTCH_W%0d",
@@ -299,7 +300,7 @@ class jsh_test_notch_adc_reset extends jsh_notch_test;
     #(4us);
     index_now(band, index);
     if (index != env.monitor[band].count) jsh_check::fail("samples left in the FIFO before the reset");
-    env.model.bands[band].run_notch(index);
+    env.model.bands[band].run_notch((index > BLANK_DELAY) ? index - BLANK_DELAY : 0);
     @(posedge env.adc_vif[band].clk);
     env.adc_vif[band].rst_n <= 0;
     repeat (20) @(posedge env.adc_vif[band].clk);
