@@ -29,6 +29,9 @@ Common library      FIFOs and RAM wrappers under random traffic with backpressur
                     access in the first cycle after it
 Sample input        Formatting of every width and encoding, AGC bins, ring banking, FIFO
                     overrun counting and the sample index
+Pulse blanker       Every tapped sample, ring flag, register and TIC count against the model,
+                    through pulse edges, merged runs, releases, level steps, breaks, resets,
+                    commits and the 1-bit refusals (Pulse blanker, below)
 Correlator lane     Dumps, first-half prompt and TIC latches of one channel against a
                     sample-by-sample model, for spacings from 0.05 to 1 chip
 Slot NCO bank       Word formulas, pending updates and their apply block, bias commits
@@ -879,6 +882,86 @@ but those next to a quarter or three quarters) and, when adapting, on
 ``NOTCH_W``. The notch therefore has four rows against its share of three,
 since drawn rows leave the table only when they no longer build or lose their
 line.
+
+Pulse blanker
+-------------
+
+The blanker model (``dv/model/jsh_blanker_model.svh``) follows the Order of
+the steps of the Pulse blanker chapter one step at a time, with its own
+32-entry delay line, segments, release, counters and pending commits. In the
+band model it runs ahead of the notch cascade, and a sample leaves it only
+when 32 later samples have entered, so a channel of the model never takes the
+last 32 samples of a band, just as a lane of the design cannot. The lanes of
+the model zero the wipe-off of a flagged sample and count the half-epochs,
+the loop model coasts for blanking and carries the ``blanked`` annotation,
+and the dump, measurement and TIC records and the snapshot image follow the
+interface chapter. The model self-test (``tb_model_selftest``) checks the
+blanker against values worked out by hand: a leading edge with P = 2^L - 1
+(the detector rises on the fourth pulse sample, one sample after a window sum
+equal to the threshold), two runs that merge into one of 24 samples, a
+release after X = 20 and after X = 10 inside a pulse (with the mean held up
+to the release and moved on the next sample), and a break inside a run and
+inside a post-blank.
+
+The unit testbench (``dv/unit/blanker``) drives ``jsh_sample_in`` with noise,
+tones and trains of pulses. It marks every ADC sample, so the marker output
+names each sample and its index at the format stage, and the model takes its
+input from there, with the drops of an overrun and the break after an ADC
+reset. Every tapped sample (codes, index, blank flag and notch flag) is
+compared with the model, lane 0 reads words of complete blocks and compares
+their codes and ``o_rd_flags`` with the taps, and each new count on
+``o_blank_tic`` is compared with the flagged samples between its TIC sample
+and the one before. With the ADC paused the testbench compares
+``BLANK_CTRL``, ``BLANK_POST``, ``BLANK_MAXLEN``, ``BLANK_MEAN``,
+``BLANK_LEVEL``, ``BLANK_COUNT``, ``BLANK_PULSES``, ``BLANK_STATUS``, the AGC
+bins, ``NOTCH_STATUS`` and the count of ``o_blank_irq`` pulses. The chapter
+leaves ``BLANK_LEVEL`` open before the first commit after a core reset, so it
+is compared only after one. Every pulse sample that belongs to a pulse of at
+least 32 samples within one segment must carry a would-be flag in the model,
+which checks the leading edges. ``jsh_blanker_coverage`` holds the
+covergroups of blanker states, refusals and meetings, sampled from the model
+at the end of each case and ready for the top-level tests.
+
+==========================  =====================================================================
+Test                        Stimulus and checks
+==========================  =====================================================================
+``blanker_edges``           30 dB pulses of 40 samples for L 2 to 5 with P = 2^L - 1, then P 31
+                            and Q 300
+``blanker_merge``           Pulse bursts that P and Q join into one run, released at X 300 with
+                            ``BLANK_STATUS`` read while released, the same below X, a second
+                            release at X 100
+``blanker_level_step``      A 6 dB step of the noise and later a tone 6 dB over the noise: one
+                            release each, recovery, and pulses flagged afterwards
+``blanker_breaks``          Three overruns and three ADC resets inside runs of 400-sample pulses
+``blanker_resets``          An ADC reset and a core reset in traffic, each with a read in the
+                            first cycle after it, and the mean loaded by the first commit only
+``blanker_commits``         Eight commits of random settings in traffic, BUSY, a late commit, a
+                            commit on the first sample after an ADC reset and one inside the
+                            calibration interval
+``blanker_one_bit``         ``IN_CTRL`` of 1 bit after a staged enable, a commit of an enable at
+                            1 bit, the width refused with an enable pending and in force,
+                            COMMIT_LATE and BUSY ahead of CONFIG_REJECTED
+``blanker_regs``            Reset values, field clamps and read-only writes
+``blanker_notch_pulses``    An adaptive notch section on an 8 dB tone, first alone, then with a
+                            train of 30 dB pulses of 80 samples (about 4% of the time) blanked
+``loop_model_blank``        The loop model check with blank counts in the dumps (none, a few,
+                            exactly half, just over half, a whole first or second half, a whole
+                            epoch with zero accumulators), every update and annotation against
+                            the model
+==========================  =====================================================================
+
+The blanker cases pass on the merged RTL on seeds 1 to 5, and ``edges``,
+``breaks``, ``commits``, ``merge``, ``one_bit`` and ``resets`` also on the
+small build (seed 1). ``loop_model_blank`` fails, because the loop processor
+does not yet coast for blanking (Known issues). The notch section keeps the
+tone out as well with the train blanked as without it:
+
+=========================================  ===========================  =======================================
+Figure                                     Result                       Measured by
+=========================================  ===========================  =======================================
+Tone suppression at the tap, 8 dB tone,    53.9 dB alone, 53.9 dB with  ``make -C dv/unit/blanker notch_pulses``
+4 bits, G 320, unflagged samples only      the pulse train blanked
+=========================================  ===========================  =======================================
 
 Invariants
 ----------
