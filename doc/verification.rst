@@ -944,13 +944,16 @@ Test                        Stimulus and checks
 ``blanker_regs``            Reset values, field clamps and read-only writes
 ``blanker_notch_pulses``    An adaptive notch section on an 8 dB tone, first alone, then with a
                             train of 30 dB pulses of 80 samples (about 4% of the time) blanked
+``blanker_bypass``          Calibration intervals that start and end inside pulses, and one
+                            across a release
 ``loop_model_blank``        The loop model check with blank counts in the dumps (none, a few,
                             exactly half, just over half, a whole first or second half, a whole
                             epoch with zero accumulators), every update and annotation against
                             the model
 ==========================  =====================================================================
 
-The blanker cases pass on the merged RTL on seeds 1 to 5, and ``edges``,
+The blanker cases pass on the merged RTL on seeds 1 to 5 (``bypass`` on
+seeds 1 to 3), and ``edges``,
 ``breaks``, ``commits``, ``merge``, ``one_bit`` and ``resets`` also on the
 small build (seed 1). ``loop_model_blank`` fails, because the loop processor
 does not yet coast for blanking (Known issues). The notch section keeps the

@@ -9,7 +9,7 @@ RTL ?= dv/unit/notch/notch.f
 SOURCES := +incdir+dv/unit/lib +incdir+$(HERE) +incdir+dv/tb -f $(RTL) -f dv/model/model.f \
   dv/unit/lib/jsh_reg_if.sv dv/unit/lib/jsh_axil_if.sv dv/unit/lib/jsh_wsrc_if.sv dv/unit/lib/jsh_unit_tb_pkg.sv \
   $(HERE)/tb_blanker.sv
-CASES := edges merge level_step breaks resets commits one_bit regs notch_pulses
+CASES := edges merge level_step breaks resets commits one_bit regs notch_pulses bypass
 
 .PHONY: all $(CASES) $(addsuffix _small,$(CASES))
 

@@ -350,6 +350,36 @@ task automatic case_notch_pulses();
   if (taps_flagged == 0) fail("no pulse flagged");
 endtask
 
+// Calibration intervals that start and end inside pulses and inside a release: the interval's
+// samples pass unflagged and change no state
+task automatic case_bypass();
+  start_adc(4, 3.0);
+  stage_mean(NOISE_MEAN_4BIT);
+  reader_enable = 1'b1;
+  blank_on(4, 15, 12, 40, 32, 4096);
+  pulses(30.0, 300, 700, 100);
+  for (int round = 0; round < 4; round++) begin
+    wait_in_pulse(100);
+    cal_begin(longint'(sample_index) + 40 + $urandom_range(60));
+    run_samples(150 + $urandom_range(300));
+    cal_set_end(longint'(sample_index) + 20 + $urandom_range(200));
+    cal_idle();
+    run_samples(1500);
+  end
+  pause_and_check("intervals inside pulses");
+
+  // An interval across a release
+  blank_on(4, 15, 12, 40, 32, 100);
+  wait_in_pulse(200);
+  cal_begin(longint'(sample_index) + 120);
+  run_samples(200);
+  cal_set_end(longint'(sample_index) + 50);
+  cal_idle();
+  run_samples(2000);
+  pause_and_check("interval across a release");
+  if (blanker.bypassed_samples < 400) fail($sformatf("only %0d samples bypassed", blanker.bypassed_samples));
+endtask
+
 task automatic run_case(input string name);
   case (name)
     "edges": case_edges();
@@ -363,6 +393,7 @@ task automatic run_case(input string name);
     "commits": case_commits();
     "one_bit": case_one_bit();
     "regs": case_regs();
+    "bypass": case_bypass();
     "notch_pulses": begin
       watchdog_cycles = 4_000_000;
       case_notch_pulses();
