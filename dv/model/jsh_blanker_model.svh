@@ -242,7 +242,7 @@ class jsh_blanker_model;
     bit detect;
     int p;
 
-    irq = 0;
+    irq   = 0;
     start = 0;
     entered++;
 
@@ -349,7 +349,7 @@ class jsh_blanker_model;
   function longint unsigned flagged_below(longint unsigned limit);
     int low;
     int high;
-    low = 0;
+    low  = 0;
     high = flagged_index.size();
     while (low < high) begin
       int middle;

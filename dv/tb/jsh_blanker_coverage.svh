@@ -2,44 +2,36 @@
 
 class jsh_blanker_coverage;
   // What the samples of a run went through: 0 passed, 1 flagged, 2 released, 3 bypassed
-  covergroup blank_state with function sample(int state);
+  covergroup blank_state with function sample (int state);
     option.per_instance = 1;
     blank_sample_state: coverpoint state {
-      bins passed = {0};
-      bins flagged = {1};
-      bins released = {2};
-      bins bypassed = {3};
+      bins passed = {0}; bins flagged = {1}; bins released = {2}; bins bypassed = {3};
     }
   endgroup
 
   // Answers to NOTCH_COMMIT and IN_CTRL writes as the interface codes them
-  covergroup blank_refusal with function sample(int register, int result);
+  covergroup blank_refusal with function sample (int register, int result);
     option.per_instance = 1;
     refused_register: coverpoint register {bins commit = {0}; bins width = {1};}
     refusal_result: coverpoint result {
-      bins accepted = {0};
-      bins rejected = {1};
-      bins busy = {4};
-      bins late = {7};
+      bins accepted = {0}; bins rejected = {1}; bins busy = {4}; bins late = {7};
     }
-    register_result: cross refused_register, refusal_result {
+    register_result: cross refused_register, refusal_result{
       ignore_bins width_busy = binsof (refused_register.width) && binsof (refusal_result.busy);
       ignore_bins width_late = binsof (refused_register.width) && binsof (refusal_result.late);
     }
   endgroup
 
   // Requests that meet on one sample: 0 commit on a break, 1 commit in bypass, 2 release
-  covergroup blank_meeting with function sample(int meeting);
+  covergroup blank_meeting with function sample (int meeting);
     option.per_instance = 1;
     blank_meets: coverpoint meeting {
-      bins commit_on_break = {0};
-      bins commit_in_bypass = {1};
-      bins run_released = {2};
+      bins commit_on_break = {0}; bins commit_in_bypass = {1}; bins run_released = {2};
     }
   endgroup
 
   function new();
-    blank_state = new();
+    blank_state   = new();
     blank_refusal = new();
     blank_meeting = new();
   endfunction

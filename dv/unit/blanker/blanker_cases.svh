@@ -104,7 +104,8 @@ task automatic case_level_step();
   run_samples(6000);
   pause_and_check("pulses after the step");
   if (blanker.flagged_count - flagged_before < 3 * 50)
-    fail($sformatf("only %0d samples flagged after the recovery", blanker.flagged_count - flagged_before));
+    fail($sformatf(
+         "only %0d samples flagged after the recovery", blanker.flagged_count - flagged_before));
 
   // Back down, then a tone 6 dB over the noise
   noise_sigma = 3.0;
@@ -118,7 +119,8 @@ task automatic case_level_step();
   run_samples(6000);
   pause_and_check("pulses with the tone");
   if (blanker.flagged_count - flagged_before < 3 * 50)
-    fail($sformatf("only %0d samples flagged with the tone", blanker.flagged_count - flagged_before));
+    fail($sformatf("only %0d samples flagged with the tone", blanker.flagged_count - flagged_before
+         ));
 endtask
 
 // Overruns and ADC resets inside runs
@@ -273,8 +275,14 @@ task automatic case_one_bit();
 endtask
 
 // Reset values, fields and clamps of the blanker registers
-logic [31:0] blank_ctrl_values[6] = '{32'h0, 32'hFFFF_FFFF, 32'h0011_0F71, 32'h1203_0031,
-                                      32'h8004_1F21, 32'h0000_0060};
+logic [31:0] blank_ctrl_values[6] = '{
+    32'h0,
+    32'hFFFF_FFFF,
+    32'h0011_0F71,
+    32'h1203_0031,
+    32'h8004_1F21,
+    32'h0000_0060
+};
 logic [31:0] blank_short_values[4] = '{32'h0, 32'hFFFF_FFFF, 32'h0001_0400, 32'd777};
 logic [7:0] blank_read_only[4] = '{8'hB0, 8'hB4, 8'hB8, 8'hBC};
 
@@ -291,8 +299,8 @@ task automatic case_regs();
   foreach (blank_ctrl_values[k]) begin
     reg_write(REG_BLANK_CTRL[7:0], blank_ctrl_values[k]);
     void'(blanker.write(REG_BLANK_CTRL, blank_ctrl_values[k]));
-    reg_expect(REG_BLANK_CTRL[7:0], blanker.staged_ctrl, $sformatf("BLANK_CTRL from 0x%08x",
-                                                                   blank_ctrl_values[k]));
+    reg_expect(REG_BLANK_CTRL[7:0], blanker.staged_ctrl, $sformatf(
+               "BLANK_CTRL from 0x%08x", blank_ctrl_values[k]));
   end
   foreach (blank_short_values[k]) begin
     reg_write(REG_BLANK_POST[7:0], blank_short_values[k]);
@@ -307,7 +315,8 @@ task automatic case_regs();
   // Read-only registers ignore writes without an error
   foreach (blank_read_only[k]) begin
     reg_access(1'b1, blank_read_only[k], 32'hFFFF_FFFF, rsp);
-    if (rsp.error || rsp.refused) fail($sformatf("write to read-only 0x%02x answered an error", blank_read_only[k]));
+    if (rsp.error || rsp.refused)
+      fail($sformatf("write to read-only 0x%02x answered an error", blank_read_only[k]));
   end
   check_registers("after the writes");
   stage(1'b0);
@@ -342,8 +351,9 @@ task automatic case_notch_pulses();
   pause_and_check("tone and pulses");
   reg_access(1'b0, REG_NOTCH_W0[7:0], '0, rsp);
   off = longint'($signed(rsp.rdata - word_of(TONE_A)));
-  $display("tone suppression at the tap, 4 bits, tone 8 dB, G 320: %.1f dB alone, %.1f dB with a pulse train blanked (%0d of %0d samples flagged)",
-           alone, blanked, taps_flagged, taps);
+  $display(
+      "tone suppression at the tap, 4 bits, tone 8 dB, G 320: %.1f dB alone, %.1f dB with a pulse train blanked (%0d of %0d samples flagged)",
+      alone, blanked, taps_flagged, taps);
   // 50 kHz at 20 MS/s, the notch chapter's measure of convergence
   if (off > 10737418 || off < -10737418)
     fail($sformatf("section 0 ended %.5f from its tone", real'(off) / 4294967296.0));
@@ -377,7 +387,8 @@ task automatic case_bypass();
   cal_idle();
   run_samples(2000);
   pause_and_check("interval across a release");
-  if (blanker.bypassed_samples < 400) fail($sformatf("only %0d samples bypassed", blanker.bypassed_samples));
+  if (blanker.bypassed_samples < 400)
+    fail($sformatf("only %0d samples bypassed", blanker.bypassed_samples));
 endtask
 
 task automatic run_case(input string name);

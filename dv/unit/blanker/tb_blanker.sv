@@ -24,36 +24,36 @@ module tb;
   always #(adc_period / 2) adc_clk = ~adc_clk;
 
   // DUT
-  logic                                        adc_valid = 1'b0;
-  logic     [ADC_W-1:0]                        adc_i = '0;
-  logic     [ADC_W-1:0]                        adc_q = '0;
+  logic             adc_valid = 1'b0;
+  logic [ADC_W-1:0] adc_i = '0;
+  logic [ADC_W-1:0] adc_q = '0;
   jsh_reg_if reg_bus (.clk(clk));
-  logic     [NUM_LANES-1:0]                    rd_valid = '0;
-  logic     [NUM_LANES-1:0][ADDR_W-1:0]        rd_addr = '0;
-  logic     [NUM_LANES-1:0]                    rd_ready;
-  logic     [NUM_LANES-1:0]                    rd_data_valid;
-  logic     [NUM_LANES-1:0][RING_WORD_W-1:0]   rd_data;
-  logic     [NUM_LANES-1:0][SAMPLES_PER_WORD-1:0] rd_flags;
-  block_t                                      writer_block;
-  sidx_t                                       sample_index;
-  logic     [GEN_W-1:0]                        timebase_gen;
-  logic                                        input_lost;
-  logic                                        timebase_irq;
-  logic                                        adc_in_reset;
-  logic                                        tap_valid;
-  sample_t                                     tap_sample;
-  sidx_t                                       tap_index;
-  logic                                        tap_flag;
-  logic                                        marker_valid;
-  sidx_t                                       marker_index;
-  logic                                        cal_active = 1'b0;
-  sidx_t                                       cal_start = '0;
-  sidx_t                                       cal_end = '1;
-  logic                                        notch_irq;
-  logic                                        tap_notched;
-  tic_next_t                                   tic_next = '0;
-  blank_tic_t                                  blank_tic;
-  logic                                        blank_irq;
+  logic       [NUM_LANES-1:0]                       rd_valid = '0;
+  logic       [NUM_LANES-1:0][          ADDR_W-1:0] rd_addr = '0;
+  logic       [NUM_LANES-1:0]                       rd_ready;
+  logic       [NUM_LANES-1:0]                       rd_data_valid;
+  logic       [NUM_LANES-1:0][     RING_WORD_W-1:0] rd_data;
+  logic       [NUM_LANES-1:0][SAMPLES_PER_WORD-1:0] rd_flags;
+  block_t                                           writer_block;
+  sidx_t                                            sample_index;
+  logic       [    GEN_W-1:0]                       timebase_gen;
+  logic                                             input_lost;
+  logic                                             timebase_irq;
+  logic                                             adc_in_reset;
+  logic                                             tap_valid;
+  sample_t                                          tap_sample;
+  sidx_t                                            tap_index;
+  logic                                             tap_flag;
+  logic                                             marker_valid;
+  sidx_t                                            marker_index;
+  logic                                             cal_active = 1'b0;
+  sidx_t                                            cal_start = '0;
+  sidx_t                                            cal_end = '1;
+  logic                                             notch_irq;
+  logic                                             tap_notched;
+  tic_next_t                                        tic_next = '0;
+  blank_tic_t                                       blank_tic;
+  logic                                             blank_irq;
 
   jsh_sample_in #(
       .BAND(0)
@@ -111,19 +111,19 @@ module tb;
   end
 
   // ADC synthesis: noise, a tone and a pulse train, quantized to the band's width
-  bit adc_enable = 1'b0;
-  int width = 4;
+  bit  adc_enable = 1'b0;
+  int  width = 4;
   real noise_sigma = 3.0;
   real tone_amplitude = 0.0;
   real tone_step = 0.0;
   real tone_phase = 0.0;
   real pulse_amplitude = 0.0;
-  int pulse_period = 0;
-  int pulse_length = 0;
-  int pulse_jitter = 0;
-  int pulse_count = 0;
-  int pulse_left = 0;
-  int pulse_gap = 0;
+  int  pulse_period = 0;
+  int  pulse_length = 0;
+  int  pulse_jitter = 0;
+  int  pulse_count = 0;
+  int  pulse_left = 0;
+  int  pulse_gap = 0;
   real pulse_phase = 0.0;
 
   typedef struct {
@@ -140,7 +140,8 @@ module tb;
   endfunction
 
   // Pulses of a fixed length, db over the noise, starting every period samples plus a jitter
-  function automatic void pulses(input real db, input int length, input int period, input int jitter = 0);
+  function automatic void pulses(input real db, input int length, input int period,
+                                 input int jitter = 0);
     pulse_amplitude = $sqrt(2.0 * noise_sigma * noise_sigma * (10.0 ** (db / 10.0)));
     pulse_length = length;
     pulse_period = period;
@@ -151,7 +152,7 @@ module tb;
 
   function automatic void pulses_off();
     pulse_period = 0;
-    pulse_left = 0;
+    pulse_left   = 0;
   endfunction
 
   function automatic driven_t synthesize();
@@ -166,7 +167,7 @@ module tb;
     if (pulse_period > 0) begin
       if (pulse_left == 0 && pulse_gap == 0) begin
         pulse_left = pulse_length;
-        pulse_gap = pulse_period - pulse_length + int'($urandom_range(pulse_jitter));
+        pulse_gap  = pulse_period - pulse_length + int'($urandom_range(pulse_jitter));
         pulse_count++;
       end
       if (pulse_left > 0) begin
@@ -213,7 +214,7 @@ module tb;
   always @(posedge clk) begin
     if (rst_n && marker_valid) begin
       stamped_t s;
-      longint jump;
+      longint   jump;
       s.index = longint'(marker_index);
       if (resync) begin
         expected_next = s.index;
@@ -298,7 +299,7 @@ module tb;
       agc_bins[c][b] = 0;
       agc_published[c][b] = 0;
     end
-    agc_count = 0;
+    agc_count  = 0;
     agc_window = 65536;
   endfunction
 
@@ -312,7 +313,8 @@ module tb;
     bit notch_irq_unused;
     bit have_out;
     st = stamped.pop_front();
-    have_out = blanker.step(st.index, st.d.re, st.d.im, st.first_after_break, in_cal(st.index), out, irq);
+    have_out =
+        blanker.step(st.index, st.d.re, st.d.im, st.first_after_break, in_cal(st.index), out, irq);
     model_irqs += irq;
     if (!st.d.pulse) begin
       run_open = 1'b0;
@@ -328,7 +330,7 @@ module tb;
       entered_run.push_back(run_id);
     end
     if (!have_out) return;
-    e.s = out;
+    e.s   = out;
     e.run = entered_run.pop_front();
     notch.process(out.index, out.code_i, out.code_q, out.first_after_break, out.in_cal, e.out_re,
                   e.out_im, e.notched, notch_irq_unused, out.flag);
@@ -340,7 +342,8 @@ module tb;
   endfunction
 
   function automatic void model_until(input longint unsigned index);
-    while ((expected.size() == 0 || expected[$].s.index < index) && stamped.size() > 0) model_step();
+    while ((expected.size() == 0 || expected[$].s.index < index) && stamped.size() > 0)
+    model_step();
   endfunction
 
   function automatic void model_all();
@@ -366,7 +369,8 @@ module tb;
       t = tics_seen.pop_front();
       want = blanker.flagged_below(t.sample) - blanker.flagged_below(tic_previous);
       if (t.count != (want & 64'hFFFF_FFFF))
-        fail($sformatf("TIC %0d at %0d: %0d flagged samples, model %0d", t.num, t.sample, t.count, want));
+        fail($sformatf(
+             "TIC %0d at %0d: %0d flagged samples, model %0d", t.num, t.sample, t.count, want));
       tic_previous = t.sample;
       tics_checked++;
     end
@@ -385,9 +389,14 @@ module tb;
     if (rst_n && blank_tic.valid && (!blank_tic_last.valid || blank_tic.num != blank_tic_last.num)) begin
       if (longint'(blank_tic.num) != tic_num)
         fail($sformatf("blank count of TIC %0d while TIC %0d is next", blank_tic.num, tic_num));
-      tics_seen.push_back('{num: tic_num, count: longint'(blank_tic.count), sample: tic_sample_of(tic_num)});
+      tics_seen.push_back('{num: tic_num, count: longint'(blank_tic.count),
+                          sample : tic_sample_of(tic_num)});
       tic_num++;
-      tic_next <= '{valid: 1'b1, num: TIC_NUM_W'(tic_num), sample: sidx_t'(tic_sample_of(tic_num))};
+      tic_next <= '{
+          valid: 1'b1,
+          num: TIC_NUM_W'(tic_num),
+          sample : sidx_t'(tic_sample_of(tic_num))
+      };
     end
   end
 
@@ -423,9 +432,18 @@ module tb;
             fail($sformatf("tap of sample %0d, the model hands on %0d", index, e.s.index));
           if (int'(tap_sample.i) != e.out_re || int'(tap_sample.q) != e.out_im || tap_flag !== e.s.flag ||
               tap_notched !== e.notched)
-            fail($sformatf("sample %0d: out %0d %0d flag %0b notched %0b, model %0d %0d flag %0b notched %0b",
-                           index, tap_sample.i, tap_sample.q, tap_flag, tap_notched, e.out_re, e.out_im,
-                           e.s.flag, e.notched));
+            fail($sformatf(
+                 "sample %0d: out %0d %0d flag %0b notched %0b, model %0d %0d flag %0b notched %0b",
+                 index,
+                 tap_sample.i,
+                 tap_sample.q,
+                 tap_flag,
+                 tap_notched,
+                 e.out_re,
+                 e.out_im,
+                 e.s.flag,
+                 e.notched
+                 ));
           taps++;
           taps_flagged += e.s.flag;
           taps_released += (e.s.would_flag && !e.s.flag && !e.s.in_cal);
@@ -434,7 +452,8 @@ module tb;
             pulse_samples++;
             if (!e.s.would_flag) begin
               pulse_missed++;
-              if (pulse_missed <= 5) fail($sformatf("pulse sample %0d without a would-be flag", index));
+              if (pulse_missed <= 5)
+                fail($sformatf("pulse sample %0d without a would-be flag", index));
             end
           end
           tap_flag_of[index] = tap_flag;
@@ -465,9 +484,9 @@ module tb;
       @(posedge clk);
       if (!reader_enable || !rst_n || longint'(writer_block) < 4) continue;
       block = longint'(writer_block) - 1 - longint'($urandom_range(2));
-      word = $urandom_range(BLOCK_SAMPLES / SAMPLES_PER_WORD - 1);
+      word  = $urandom_range(BLOCK_SAMPLES / SAMPLES_PER_WORD - 1);
       first = longint'(block) * BLOCK_SAMPLES + SAMPLES_PER_WORD * word;
-      rd_addr[0] <= ADDR_W'((first / SAMPLES_PER_WORD) % RING_WORDS);
+      rd_addr[0]  <= ADDR_W'((first / SAMPLES_PER_WORD) % RING_WORDS);
       rd_valid[0] <= 1'b1;
       do @(posedge clk); while (!rd_ready[0] && rst_n);
       rd_valid[0] <= 1'b0;
@@ -486,9 +505,14 @@ module tb;
         reader_flags_set += tap_flag_of[n];
         if (rd_flags[0][j] !== tap_flag_of[n][0] ||
             rd_data[0][SAMPLE_W*j+:SAMPLE_W] !== tap_code_of[n])
-          fail($sformatf("ring sample %0d: code 0x%02x flag %0b, tapped 0x%02x flag %0b", n,
-                         rd_data[0][SAMPLE_W*j+:SAMPLE_W], rd_flags[0][j], tap_code_of[n],
-                         tap_flag_of[n]));
+          fail($sformatf(
+               "ring sample %0d: code 0x%02x flag %0b, tapped 0x%02x flag %0b",
+               n,
+               rd_data[0][SAMPLE_W*j+:SAMPLE_W],
+               rd_flags[0][j],
+               tap_code_of[n],
+               tap_flag_of[n]
+               ));
       end
     end
   end
@@ -554,14 +578,19 @@ module tb;
     notch.write_at_hi(32'(at >> 32));
     code = judge_commit(at, longint'(sample_index));
     if (code != expect_code)
-      fail($sformatf("model judges the commit at %0d as %0d with the index at %0d, test expects %0d",
-                     at, code, sample_index, expect_code));
+      fail($sformatf(
+           "model judges the commit at %0d as %0d with the index at %0d, test expects %0d",
+           at,
+           code,
+           sample_index,
+           expect_code
+           ));
     reg_access(1'b1, REG_NOTCH_COMMIT[7:0], 32'h1, rsp);
     seen = rsp.refused ? int'(rsp.rdata[3:0]) : 0;
     commit_results.push_back(code);
     if (seen != code || rsp.error)
-      fail($sformatf("commit at %0d: result %0d (refused %0b), expected %0d", at, seen, rsp.refused,
-                     code));
+      fail($sformatf(
+           "commit at %0d: result %0d (refused %0b), expected %0d", at, seen, rsp.refused, code));
   endtask
 
   task automatic commit_ahead(input int samples, input int expect_code = 0);
@@ -587,18 +616,23 @@ module tb;
     int seen;
     bit was_enabled;
     was_enabled = adc_enable;
-    adc_enable = 1'b0;
+    adc_enable  = 1'b0;
     repeat (400) @(posedge clk);
     code = blanker.width_rejected(bits) ? int'(CMD_CONFIG_REJECTED) : 0;
     if (code != expect_code)
-      fail($sformatf("model judges IN_CTRL of %0d bits as %0d, test expects %0d", bits, code,
-                     expect_code));
+      fail($sformatf(
+           "model judges IN_CTRL of %0d bits as %0d, test expects %0d", bits, code, expect_code));
     reg_access(1'b1, REG_IN_CTRL[7:0], 32'((1 << 2) | (bits - 1)), rsp);
     seen = rsp.refused ? int'(rsp.rdata[3:0]) : 0;
     width_results.push_back(code);
     if (seen != code || rsp.error)
-      fail($sformatf("IN_CTRL of %0d bits: result %0d (refused %0b), expected %0d", bits, seen,
-                     rsp.refused, code));
+      fail($sformatf(
+           "IN_CTRL of %0d bits: result %0d (refused %0b), expected %0d",
+           bits,
+           seen,
+           rsp.refused,
+           code
+           ));
     if (code == 0) begin
       model_width = bits;
       width = bits;
@@ -610,7 +644,7 @@ module tb;
   task automatic pause_and_check(input string where);
     bit was_enabled;
     was_enabled = adc_enable;
-    adc_enable = 1'b0;
+    adc_enable  = 1'b0;
     repeat (400) @(posedge clk);
     model_all();
     check_registers(where);
@@ -623,17 +657,21 @@ module tb;
     reg_expect(REG_BLANK_MAXLEN[7:0], blanker.staged_max_length, {where, " BLANK_MAXLEN"});
     reg_expect(REG_BLANK_MEAN[7:0], blanker.staged_mean, {where, " BLANK_MEAN"});
     // The mean before the first commit after a core reset is not specified
-    if (blanker.mean_loaded) reg_expect(REG_BLANK_LEVEL[7:0], blanker.mean, {where, " BLANK_LEVEL"});
+    if (blanker.mean_loaded)
+      reg_expect(REG_BLANK_LEVEL[7:0], blanker.mean, {where, " BLANK_LEVEL"});
     reg_expect(REG_BLANK_COUNT[7:0], blanker.flagged_count, {where, " BLANK_COUNT"});
     reg_expect(REG_BLANK_PULSES[7:0], blanker.pulses, {where, " BLANK_PULSES"});
     reg_expect(REG_BLANK_STATUS[7:0], blanker.status(), {where, " BLANK_STATUS"});
     for (int b = 0; b < 4; b++) begin
-      reg_expect(8'(REG_IN_AGC_I0 + 4 * b), 32'(agc_published[0][b]), $sformatf("%s AGC I%0d", where, b));
-      reg_expect(8'(REG_IN_AGC_Q0 + 4 * b), 32'(agc_published[1][b]), $sformatf("%s AGC Q%0d", where, b));
+      reg_expect(8'(REG_IN_AGC_I0 + 4 * b), 32'(agc_published[0][b]), $sformatf(
+                 "%s AGC I%0d", where, b));
+      reg_expect(8'(REG_IN_AGC_Q0 + 4 * b), 32'(agc_published[1][b]), $sformatf(
+                 "%s AGC Q%0d", where, b));
     end
     reg_expect(REG_NOTCH_STATUS[7:0], notch.status(), {where, " NOTCH_STATUS"});
     if (irq_pulses != model_irqs)
-      fail($sformatf("%s: %0d release interrupts, the model has %0d", where, irq_pulses, model_irqs));
+      fail($sformatf("%s: %0d release interrupts, the model has %0d", where, irq_pulses, model_irqs
+           ));
     if (expected.size() != 0)
       fail($sformatf("%s: %0d samples of the model never tapped", where, expected.size()));
   endtask
@@ -705,7 +743,7 @@ module tb;
     any_out = 1'b0;
     tic_previous = 0;
     tic_num = 0;
-    tic_next <= '{valid: 1'b1, num: '0, sample: sidx_t'(tic_sample_of(0))};
+    tic_next <= '{valid: 1'b1, num: '0, sample : sidx_t'(tic_sample_of(0))};
     irq_pulses = 0;
     model_irqs = 0;
     resync = 1'b1;
@@ -715,7 +753,8 @@ module tb;
     reg_bus.req <= '{valid: 1'b1, write: 1'b0, addr: BASE + REG_BLANK_CTRL, wdata: '0};
     for (int edge_count = 1; edge_count <= 3; edge_count++) begin
       @(posedge clk);
-      if (edge_count < 3 && reg_bus.rsp.valid) fail("register answered in or just after the core reset");
+      if (edge_count < 3 && reg_bus.rsp.valid)
+        fail("register answered in or just after the core reset");
       if (edge_count == 3) begin
         if (!reg_bus.rsp.valid) fail("register response missing after the core reset");
         else if (reg_bus.rsp.rdata !== 32'(BLANK_CTRL_RESET))
@@ -732,7 +771,7 @@ module tb;
 
   // The format changes with the ADC paused, so no sample in flight is formatted twice
   task automatic start_adc(input int bits, input real sigma);
-    adc_enable = 1'b0;
+    adc_enable  = 1'b0;
     noise_sigma = sigma;
     set_width(bits);
     repeat (20) @(posedge clk);
@@ -747,7 +786,7 @@ module tb;
     real phase;
     real value_re;
     real value_im;
-    int n;
+    int  n;
     acc_re = 0.0;
     acc_im = 0.0;
     n = 0;
@@ -791,7 +830,7 @@ module tb;
     adc_rst_n <= 1'b1;
     repeat (10) @(posedge clk);
     rst_n <= 1'b1;
-    tic_next <= '{valid: 1'b1, num: '0, sample: sidx_t'(tic_sample_of(0))};
+    tic_next <= '{valid: 1'b1, num: '0, sample : sidx_t'(tic_sample_of(0))};
     repeat (50) @(posedge clk);
     wait_adc_side();
     run_case(test_name);
@@ -800,8 +839,9 @@ module tb;
     model_all();
     check_registers("end");
     if (taps == 0) fail("no sample reached the tap");
-    if (pulse_missed > 0) fail($sformatf("%0d of %0d pulse samples without a would-be flag", pulse_missed,
-                                         pulse_samples));
+    if (pulse_missed > 0)
+      fail($sformatf("%0d of %0d pulse samples without a would-be flag", pulse_missed, pulse_samples
+           ));
     begin
       automatic jsh_blanker_coverage cov = new();
       cov.sample_blanker(blanker);
@@ -809,9 +849,10 @@ module tb;
       foreach (width_results[k]) cov.sample_result(1, width_results[k]);
       cov.report(test_name);
     end
-    $display("%0d taps, %0d flagged, %0d released, %0d pulses driven, %0d pulse samples judged, %0d TIC counts, %0d ring words (%0d flags, %0d set), %0d breaks, %0d interrupts",
-             taps, taps_flagged, taps_released, pulse_count, pulse_samples, tics_checked, reader_words,
-             reader_flags_checked, reader_flags_set, stamped_breaks, irq_pulses);
+    $display(
+        "%0d taps, %0d flagged, %0d released, %0d pulses driven, %0d pulse samples judged, %0d TIC counts, %0d ring words (%0d flags, %0d set), %0d breaks, %0d interrupts",
+        taps, taps_flagged, taps_released, pulse_count, pulse_samples, tics_checked, reader_words,
+        reader_flags_checked, reader_flags_set, stamped_breaks, irq_pulses);
     if (errors != 0) begin
       $display("FAIL %s: %0d errors over %0d samples", test_name, errors, taps);
       $fatal(1);

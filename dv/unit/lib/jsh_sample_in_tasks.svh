@@ -16,7 +16,7 @@ endfunction
 function automatic int level_of(input real x);
   int top;
   int level;
-  top = 1 << (width - 1);
+  top   = 1 << (width - 1);
   level = int'($floor(x / 2.0));
   if (level > top - 1) level = top - 1;
   if (level < -top) level = -top;
