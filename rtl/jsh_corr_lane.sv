@@ -29,6 +29,7 @@ module jsh_corr_lane
     input  logic [NUM_BANDS-1:0]                         i_rd_ready,
     input  logic [NUM_BANDS-1:0]                         i_rd_data_valid,
     input  logic [NUM_BANDS-1:0][       RING_WORD_W-1:0] i_rd_data,
+    input  logic [NUM_BANDS-1:0][  SAMPLES_PER_WORD-1:0] i_rd_flags,
 
     // Band time
     input block_t    [     NUM_BANDS-1:0] i_writer_block,
@@ -89,6 +90,7 @@ module jsh_corr_lane
   logic [BAND_W-1:0] req_band;
   buf_cnt_t buf_count;
   logic [RING_WORD_W-1:0] buf_word;
+  logic [SAMPLES_PER_WORD-1:0] buf_word_flags;
   logic buf_word_bad;
   logic buf_pop;
 
@@ -102,6 +104,7 @@ module jsh_corr_lane
   logic issue_last;
   logic issue_latch;
   sample_t issue_sample;
+  logic issue_flag;
   tic_next_t start_tic;
 
   // Datapath outputs
@@ -119,7 +122,9 @@ module jsh_corr_lane
   logic end_dump;
   logic [EPOCH_W-1:0] end_epoch;
   corr_acc_t end_dump_acc;
+  blank_counts_t end_dump_blank;
   corr_acc_t dp_acc;
+  blank_counts_t dp_blank;
   logic acc_save_r;
   logic acc_save_slot_r;
 
@@ -174,10 +179,12 @@ module jsh_corr_lane
       .i_rd_ready      (i_rd_ready),
       .i_rd_data_valid (i_rd_data_valid),
       .i_rd_data       (i_rd_data),
+      .i_rd_flags      (i_rd_flags),
       .i_writer_block  (i_writer_block),
       .i_pop           (buf_pop),
       .o_count         (buf_count),
       .o_word          (buf_word),
+      .o_word_flags    (buf_word_flags),
       .o_word_bad      (buf_word_bad)
   );
 
@@ -191,6 +198,7 @@ module jsh_corr_lane
   assign issue_last = (offset_r == '1);
   assign issue_latch = slot_tic_hit_r[run_slot_r] && (offset_r == slot_tic_offset_r[run_slot_r]);
   assign issue_sample = buf_word[offset_r[SUB_IDX_W-1:0]*SAMPLE_W+:SAMPLE_W];
+  assign issue_flag = buf_word_flags[offset_r[SUB_IDX_W-1:0]];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -232,8 +240,10 @@ module jsh_corr_lane
       .i_start_words       (slot_ctx_r[run_slot_r].words),
       .i_start_half_spacing(slot_ctx_r[run_slot_r].cfg.half_spacing),
       .i_start_acc         (slot_ctx_r[run_slot_r].acc),
+      .i_start_blank       (slot_ctx_r[run_slot_r].blank),
       .i_issue             (issue),
       .i_sample            (issue_sample),
+      .i_flag              (issue_flag),
       .i_bad               (buf_word_bad),
       .i_offset            (offset_r),
       .i_first             (issue_first),
@@ -252,7 +262,9 @@ module jsh_corr_lane
       .o_end_dump          (end_dump),
       .o_end_epoch         (end_epoch),
       .o_end_dump_acc      (end_dump_acc),
-      .o_acc               (dp_acc)
+      .o_end_dump_blank    (end_dump_blank),
+      .o_acc               (dp_acc),
+      .o_blank             (dp_blank)
   );
 
   jsh_lane_events #(
@@ -284,6 +296,7 @@ module jsh_corr_lane
       .i_end_dump        (end_dump),
       .i_end_epoch       (end_epoch),
       .i_end_dump_acc    (end_dump_acc),
+      .i_end_dump_blank  (end_dump_blank),
       .o_push_dump       (push_dump),
       .o_block_end       (block_end),
       .o_dump_apply_block(dump_apply_block),
@@ -390,7 +403,8 @@ module jsh_corr_lane
     end
 
     if (acc_save_r) begin
-      slot_ctx_r[acc_save_slot_r].acc <= dp_acc;
+      slot_ctx_r[acc_save_slot_r].acc   <= dp_acc;
+      slot_ctx_r[acc_save_slot_r].blank <= dp_blank;
     end
 
     if (push_dump) begin
@@ -403,7 +417,10 @@ module jsh_corr_lane
   assign wb_fire = o_wb_valid && i_wb_ready;
   always_comb begin
     wb_ctx = slot_ctx_r[wb_slot_r];
-    if (acc_save_r && acc_save_slot_r == wb_slot_r) wb_ctx.acc = dp_acc;
+    if (acc_save_r && acc_save_slot_r == wb_slot_r) begin
+      wb_ctx.acc   = dp_acc;
+      wb_ctx.blank = dp_blank;
+    end
   end
 
   always_comb begin

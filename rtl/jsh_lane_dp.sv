@@ -6,7 +6,9 @@
 // exact state is the registers plus that pending step. The wiped and despread
 // sample then flows through three more stages into the E, P, L, N and H
 // accumulators, which take their seed from the context on the first sample of
-// a block and report the dump and final values on the last stage.
+// a block and report the dump and final values on the last stage. A sample
+// that the pulse blanker flagged wipes to zero, and the samples and flagged
+// samples of each half-epoch are counted beside the accumulators.
 module jsh_lane_dp
   import jsh_pkg::*;
 (
@@ -19,10 +21,12 @@ module jsh_lane_dp
     input nco_words_t                      i_start_words,
     input logic       [HALF_SPACING_W-1:0] i_start_half_spacing,
     input corr_acc_t                       i_start_acc,
+    input blank_counts_t                   i_start_blank,
 
     // Sample issue
     input logic                      i_issue,
     input sample_t                   i_sample,
+    input logic                      i_flag,
     input logic                      i_bad,
     input logic    [BLOCK_SHIFT-1:0] i_offset,
     input logic                      i_first,
@@ -45,7 +49,9 @@ module jsh_lane_dp
     output logic                        o_end_dump,
     output logic      [    EPOCH_W-1:0] o_end_epoch,
     output corr_acc_t                   o_end_dump_acc,
-    output corr_acc_t                   o_acc
+    output blank_counts_t               o_end_dump_blank,
+    output corr_acc_t                   o_acc,
+    output blank_counts_t               o_blank
 );
 
   localparam logic [CHIP_IDX_W-1:0] LAST_CHIP = CHIP_IDX_W'(CODE_LEN - 1);
@@ -67,6 +73,8 @@ module jsh_lane_dp
     logic slot;
     logic wrap;
     logic half;
+    logic first_half;
+    logic flag;
     logic [EPOCH_W-1:0] epoch;
     logic early;
     logic prompt;
@@ -137,6 +145,13 @@ module jsh_lane_dp
   corr_acc_t acc_sum;
   corr_acc_t acc_nxt;
 
+  // Half-epoch counts
+  blank_counts_t blank_r;
+  blank_counts_t blank_seed_r;
+  blank_counts_t blank_base;
+  blank_counts_t blank_sum;
+  blank_counts_t blank_nxt;
+
   // NCO step
   // The pending step is the carry out of the fraction less the sign of the
   // word, so it lies in -1 to +1. The count one up and one down is formed
@@ -191,6 +206,7 @@ module jsh_lane_dp
       code_word_r <= i_start_words.code_word;
       half_r <= {i_start_half_spacing, {(PHASE_W - HALF_SPACING_W) {1'b0}}};
       seed_r <= i_start_acc;
+      blank_seed_r <= i_start_blank;
     end else if (i_issue) begin
       carr_cycles_r <= carr_cycles;
       carr_step_r   <= carr_step;
@@ -226,6 +242,8 @@ module jsh_lane_dp
       s1_tag_r.slot <= i_slot;
       s1_tag_r.wrap <= step_wrap;
       s1_tag_r.half <= step_half;
+      s1_tag_r.first_half <= chip_r < MID_CHIP;
+      s1_tag_r.flag <= i_flag;
       s1_tag_r.epoch <= epoch_step;
       s1_tag_r.early <= early_next ? lfsr_p_r[5] : lfsr_p_r[6];
       s1_tag_r.prompt <= lfsr_p_r[6];
@@ -280,8 +298,8 @@ module jsh_lane_dp
   always_ff @(posedge i_clk) begin
     if (s2_valid_r) begin
       s3_tag_r <= s2_tag_r;
-      s3_wi_r  <= wipe_i;
-      s3_wq_r  <= wipe_q;
+      s3_wi_r  <= s2_tag_r.flag ? '0 : wipe_i;
+      s3_wq_r  <= s2_tag_r.flag ? '0 : wipe_q;
     end
   end
 
@@ -314,9 +332,28 @@ module jsh_lane_dp
 
   assign acc_nxt = s3_tag_r.wrap ? '0 : acc_sum;
 
+  // Count the sample in its half-epoch
+  assign blank_base = s3_tag_r.first ? blank_seed_r : blank_r;
+
+  always_comb begin
+    blank_sum = blank_base;
+    if (!s3_tag_r.bad) begin
+      if (s3_tag_r.first_half) begin
+        blank_sum.first_samples = blank_base.first_samples + 1'b1;
+        blank_sum.first_blanked = blank_base.first_blanked + BLANK_COUNT_W'(s3_tag_r.flag);
+      end else begin
+        blank_sum.second_samples = blank_base.second_samples + 1'b1;
+        blank_sum.second_blanked = blank_base.second_blanked + BLANK_COUNT_W'(s3_tag_r.flag);
+      end
+    end
+  end
+
+  assign blank_nxt = s3_tag_r.wrap ? '0 : blank_sum;
+
   always_ff @(posedge i_clk) begin
     if (s3_valid_r) begin
-      acc_r <= acc_nxt;
+      acc_r   <= acc_nxt;
+      blank_r <= blank_nxt;
     end
   end
 
@@ -330,7 +367,9 @@ module jsh_lane_dp
   assign o_end_dump = s3_tag_r.wrap;
   assign o_end_epoch = s3_tag_r.epoch;
   assign o_end_dump_acc = acc_sum;
+  assign o_end_dump_blank = blank_sum;
   assign o_acc = acc_r;
+  assign o_blank = blank_r;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -356,6 +395,22 @@ module jsh_lane_dp
   a_first_seeds :
   assert property (p_first_seeds)
   else $error("first sample of a block not right after its start");
+
+  property p_flag_wipes_zero;
+    @(posedge i_clk) disable iff (!i_rst_n) s3_valid_r && s3_tag_r.flag |-> s3_wi_r == '0 && s3_wq_r == '0;
+  endproperty
+  a_flag_wipes_zero :
+  assert property (p_flag_wipes_zero)
+  else $error("flagged sample reached the accumulators");
+
+  property p_blanked_within_samples;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        s3_valid_r |-> blank_sum.first_blanked <= blank_sum.first_samples &&
+        blank_sum.second_blanked <= blank_sum.second_samples;
+  endproperty
+  a_blanked_within_samples :
+  assert property (p_blanked_within_samples)
+  else $error("more flagged samples than samples in a half-epoch");
 `endif
 
 endmodule

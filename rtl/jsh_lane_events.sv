@@ -45,6 +45,7 @@ module jsh_lane_events
     input logic                        i_end_dump,
     input logic      [    EPOCH_W-1:0] i_end_epoch,
     input corr_acc_t                   i_end_dump_acc,
+    input blank_counts_t               i_end_dump_blank,
 
     // Block results per slot
     output logic                        o_push_dump,
@@ -128,6 +129,7 @@ module jsh_lane_events
     ev_dump.kind = EV_DUMP;
     ev_dump.epoch = i_end_epoch;
     ev_dump.payload = i_end_dump_acc;
+    ev_dump.blank = i_end_dump_blank;
     if (i_end_offset == '1) begin
       ev_dump.sample = {i_slot_next_block[i_end_slot], {BLOCK_SHIFT{1'b0}}};
       ev_dump.apply_block = i_slot_apply_next[i_end_slot];

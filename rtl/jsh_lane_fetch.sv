@@ -3,7 +3,8 @@
 // The fetch reads the ring words of each block in slot order, as soon as a
 // slot holds a context and the word buffer has room for the words in flight.
 // A word read once the band's writer has reached the block's overwrite point
-// comes back marked bad, and the lane abandons that block.
+// comes back marked bad, and the lane abandons that block. Each word keeps
+// the blank flags of its samples beside it.
 module jsh_lane_fetch
   import jsh_pkg::*;
 #(
@@ -35,12 +36,14 @@ module jsh_lane_fetch
     input  logic   [NUM_BANDS-1:0]                         i_rd_ready,
     input  logic   [NUM_BANDS-1:0]                         i_rd_data_valid,
     input  logic   [NUM_BANDS-1:0][       RING_WORD_W-1:0] i_rd_data,
+    input  logic   [NUM_BANDS-1:0][  SAMPLES_PER_WORD-1:0] i_rd_flags,
     input  block_t [NUM_BANDS-1:0]                         i_writer_block,
 
     // Word buffer
     input  logic                       i_pop,
     output logic [$clog2(BUF_DEPTH):0] o_count,
     output logic [    RING_WORD_W-1:0] o_word,
+    output logic [SAMPLES_PER_WORD-1:0] o_word_flags,
     output logic                       o_word_bad
 );
 
@@ -78,6 +81,7 @@ module jsh_lane_fetch
 
   // Word buffer
   logic [RING_WORD_W-1:0] buf_data_r[BUF_DEPTH];
+  logic [SAMPLES_PER_WORD-1:0] buf_flags_r[BUF_DEPTH];
   logic [BUF_DEPTH-1:0] buf_bad_r;
   logic [BUF_IDX_W-1:0] buf_head_r;
   logic [BUF_IDX_W-1:0] buf_tail_r;
@@ -164,12 +168,14 @@ module jsh_lane_fetch
   always_ff @(posedge i_clk) begin
     if (ret_push) begin
       buf_data_r[buf_tail_r] <= i_rd_data[band_index(ret_band_r[RING_RD_LATENCY-1])];
+      buf_flags_r[buf_tail_r] <= i_rd_flags[band_index(ret_band_r[RING_RD_LATENCY-1])];
       buf_bad_r[buf_tail_r]  <= ret_bad_r[RING_RD_LATENCY-1];
     end
   end
 
   assign o_count = buf_count_r;
   assign o_word = buf_data_r[buf_head_r];
+  assign o_word_flags = buf_flags_r[buf_head_r];
   assign o_word_bad = buf_bad_r[buf_head_r];
 
   // Assertions

@@ -42,6 +42,24 @@ package lane_ref_pkg;
     return mix[7:0];
   endfunction
 
+  // Blank flags of a band: short runs of up to 65 samples in about one
+  // stretch of 64 in eight, and one flagged stretch of 16,384 samples in every
+  // 65,536, long enough to cover a half-epoch at up to 32 MS/s
+  function automatic bit sample_flag(int band, longint unsigned index);
+    logic [7:0] run_hash;
+    if (((index >> 14) & 3) == 1) return 1;
+    run_hash = sample_code(band + 2, index >> 6);
+    return run_hash < 8'd32 && (index & 63) <= longint'(run_hash[5:0]) + 1;
+  endfunction
+
+  function automatic logic [SAMPLES_PER_WORD-1:0] ring_flags(int band, longint unsigned block, int word);
+    logic [SAMPLES_PER_WORD-1:0] value;
+    for (int j = 0; j < SAMPLES_PER_WORD; j++) begin
+      value[j] = sample_flag(band, block * BLOCK_SAMPLES + longint'(word * SAMPLES_PER_WORD + j));
+    end
+    return value;
+  endfunction
+
   function automatic logic [RING_WORD_W-1:0] ring_word(int band, longint unsigned block, int word);
     logic [RING_WORD_W-1:0] value;
     for (int j = 0; j < SAMPLES_PER_WORD; j++) begin
@@ -94,6 +112,7 @@ package lane_ref_pkg;
     logic [8:0] lfsr_p;
     logic [8:0] lfsr_n;
     int acc[10];
+    int blank[4];
 
     function new(ch_t ch, gen_t gen, ch_cfg_t cfg, longint unsigned carr_frac, int chip, longint unsigned code_frac);
       if (!tables_ready) build_tables();
@@ -107,6 +126,7 @@ package lane_ref_pkg;
       this.lfsr_p = lfsr_after(chip, 0);
       this.lfsr_n = lfsr_after(chip, 1);
       foreach (acc[k]) acc[k] = 0;
+      foreach (blank[k]) blank[k] = 0;
     endfunction
 
     function event_t base_event(ev_kind_e kind, longint unsigned sample);
@@ -135,6 +155,15 @@ package lane_ref_pkg;
       value.n_q = acc[7];
       value.h_i = acc[8];
       value.h_q = acc[9];
+      return value;
+    endfunction
+
+    function blank_counts_t blank_struct();
+      blank_counts_t value;
+      value.first_samples = blank[0][BLANK_COUNT_W-1:0];
+      value.first_blanked = blank[1][BLANK_COUNT_W-1:0];
+      value.second_samples = blank[2][BLANK_COUNT_W-1:0];
+      value.second_blanked = blank[3][BLANK_COUNT_W-1:0];
       return value;
     endfunction
 
@@ -173,6 +202,8 @@ package lane_ref_pkg;
         int chips[4];
         bit early_next;
         bit late_prev;
+        bit flag;
+        int half_base;
 
         if (tic_here && tic_sample == sample) begin
           event_t ev = base_event(EV_LATCH, sample);
@@ -195,6 +226,14 @@ package lane_ref_pkg;
         index = int'(carr[31:26]);
         wi = vi * cos_table[index] + vq * sin_table[index];
         wq = vq * cos_table[index] - vi * sin_table[index];
+        flag = sample_flag(cfg.band, sample);
+        if (flag) begin
+          wi = 0;
+          wq = 0;
+        end
+        half_base = (chip < 256) ? 0 : 2;
+        blank[half_base]++;
+        if (flag) blank[half_base+1]++;
 
         early_next = (code_frac + half) >= FRAC_ONE;
         late_prev = code_frac < half;
@@ -228,8 +267,10 @@ package lane_ref_pkg;
             ev.epoch = epoch[31:0];
             ev.apply_block = ((sample + 1) >> BLOCK_SHIFT) + 1 + update_delay;
             ev.payload = acc_struct();
+            ev.blank = blank_struct();
             events.push_back(ev);
             foreach (acc[k]) acc[k] = 0;
+            foreach (blank[k]) blank[k] = 0;
           end
         end
       end

@@ -26,6 +26,7 @@ module tb_lane;
   logic [NUM_BANDS-1:0] rd_ready;
   logic [NUM_BANDS-1:0] rd_data_valid;
   logic [NUM_BANDS-1:0][RING_WORD_W-1:0] rd_data;
+  logic [NUM_BANDS-1:0][SAMPLES_PER_WORD-1:0] rd_flags;
   block_t [NUM_BANDS-1:0] writer_block;
   tic_next_t [NUM_BANDS-1:0] tic_next;
   logic [UPDATE_DELAY_W-1:0] update_delay;
@@ -49,6 +50,7 @@ module tb_lane;
       .i_rd_ready     (rd_ready),
       .i_rd_data_valid(rd_data_valid),
       .i_rd_data      (rd_data),
+      .i_rd_flags     (rd_flags),
       .i_writer_block (writer_block),
       .i_tic_next     (tic_next),
       .i_update_delay (update_delay),
@@ -67,12 +69,14 @@ module tb_lane;
 
   // Ring of each band: frame position of the lane's slot in each bank
   logic [RING_WORD_W-1:0] ring_mem[NUM_BANDS][RING_WORDS];
+  logic [SAMPLES_PER_WORD-1:0] ring_flag_mem[NUM_BANDS][RING_WORDS];
   int frame = 0;
   int bank_slot[NUM_BANDS][2];
 
   typedef struct packed {
     logic valid;
     logic [RING_WORD_W-1:0] data;
+    logic [SAMPLES_PER_WORD-1:0] flags;
   } ring_return_t;
 
   ring_return_t ring_pipe[NUM_BANDS][RING_RD_LATENCY];
@@ -129,6 +133,8 @@ module tb_lane;
   int dumps_at_offset[int];
   int latches_at_offset[int];
   int ties = 0;
+  int blanked_dumps = 0;
+  int blanked_halves = 0;
   longint wb_cycles[$];
   event_t last_event_of_chan[MAX_CHANNELS];
   bit have_last_event[MAX_CHANNELS];
@@ -189,6 +195,7 @@ module tb_lane;
     chans[id].ctx.gen = gen;
     chans[id].ctx.nco = models[id].nco_struct();
     chans[id].ctx.acc = '0;
+    chans[id].ctx.blank = '0;
     chans[id].carr_total = carr_frac;
     chans[id].code_total = (128'(chip) << 32) + 128'(code_frac);
     have_last_event[id] = 0;
@@ -199,6 +206,7 @@ module tb_lane;
     block_t next = writer_block[band] + 1'b1;
     for (int word = 0; word < BLOCK_WORDS; word++) begin
       ring_mem[band][int'(next[3:0])*BLOCK_WORDS+word] <= ring_word(band, longint'(next), word);
+      ring_flag_mem[band][int'(next[3:0])*BLOCK_WORDS+word] <= ring_flags(band, longint'(next), word);
     end
     writer_block[band] <= next;
   endtask
@@ -207,6 +215,7 @@ module tb_lane;
     for (longint block = longint'(start) - RING_BLOCKS + 1; block <= longint'(start); block++) begin
       for (int word = 0; word < BLOCK_WORDS; word++) begin
         ring_mem[band][int'(block%RING_BLOCKS)*BLOCK_WORDS+word] = ring_word(band, block, word);
+        ring_flag_mem[band][int'(block%RING_BLOCKS)*BLOCK_WORDS+word] = ring_flags(band, block, word);
       end
     end
     writer_block[band] = start;
@@ -234,6 +243,7 @@ module tb_lane;
       rd_ready[band] = (frame == bank_slot[band][rd_addr[band][0]]);
       rd_data_valid[band] = ring_pipe[band][RING_RD_LATENCY-1].valid;
       rd_data[band] = ring_pipe[band][RING_RD_LATENCY-1].data;
+      rd_flags[band] = ring_pipe[band][RING_RD_LATENCY-1].flags;
     end
   end
 
@@ -247,6 +257,7 @@ module tb_lane;
       end
       ring_pipe[band][0].valid <= rst_n && rd_valid[band] && rd_ready[band];
       ring_pipe[band][0].data  <= ring_mem[band][rd_addr[band]];
+      ring_pipe[band][0].flags <= ring_flag_mem[band][rd_addr[band]];
     end
     if (cycle > WATCHDOG_CYCLES) begin
       $display("FAIL: watchdog after %0d cycles", cycle);
@@ -304,9 +315,15 @@ module tb_lane;
                          ev.kind, ev.ch, ev.sample, ev.epoch, ev.apply_block, expect_ev.ev.kind,
                          expect_ev.ev.ch, expect_ev.ev.sample, expect_ev.ev.epoch, expect_ev.ev.apply_block));
           if (ev.payload !== expect_ev.ev.payload) $display("  payload got %h\n  expected    %h", ev.payload, expect_ev.ev.payload);
+          if (ev.blank !== expect_ev.ev.blank) $display("  blank got %p\n  expected %p", ev.blank, expect_ev.ev.blank);
         end else begin
           automatic int id = int'(ev.ch) - 3;
           if (ev.kind == EV_DUMP) dumps_at_offset[int'(ev.sample[7:0])]++;
+          if (ev.kind == EV_DUMP && (ev.blank.first_blanked != 0 || ev.blank.second_blanked != 0)) blanked_dumps++;
+          if (ev.kind == EV_DUMP && ((ev.blank.first_samples != 0 && ev.blank.first_blanked == ev.blank.first_samples) ||
+              (ev.blank.second_samples != 0 && ev.blank.second_blanked == ev.blank.second_samples))) begin
+            blanked_halves++;
+          end
           if (ev.kind == EV_LATCH) latches_at_offset[int'(ev.sample[7:0])]++;
           if (have_last_event[id] && last_event_of_chan[id].sample == ev.sample &&
               last_event_of_chan[id].kind == EV_DUMP && ev.kind == EV_LATCH) begin
@@ -359,6 +376,7 @@ module tb_lane;
             fail($sformatf("write-back context of ch %0d block %0d differs from the model", wb.ch, wb.block));
             $display("  nco got %p\n  expected %p", wb.ctx.nco, rec.expect_ctx.nco);
             $display("  acc got %p\n  expected %p", wb.ctx.acc, rec.expect_ctx.acc);
+            $display("  blank got %p\n  expected %p", wb.ctx.blank, rec.expect_ctx.blank);
           end
           if (wb.gate_arm != gate_expect || (gate_expect && wb.gate_block != rec.expect_gate_block)) begin
             fail($sformatf("gate arm %0d block %0d, expected %0d block %0d", wb.gate_arm, wb.gate_block,
@@ -435,6 +453,7 @@ module tb_lane;
     rec.expect_ctx = ctx;
     rec.expect_ctx.nco = models[id].nco_struct();
     rec.expect_ctx.acc = models[id].acc_struct();
+    rec.expect_ctx.blank = models[id].blank_struct();
     rec.expect_dump = 0;
     rec.expect_gate_block = '0;
     rec.dispatch_cycle = cycle;
@@ -580,8 +599,11 @@ module tb_lane;
     wait_idle(40000);
     check_drained();
     if (lag_stops != 0) fail($sformatf("%0d channels fell behind the lag guard", lag_stops));
+    if (blanked_dumps == 0) fail("no dump with flagged samples");
+    if (blanked_halves == 0) fail("no dump with a wholly flagged half-epoch");
     $display("random: %0d blocks, %0d events, %0d abandons, frame slots %0d/%0d, sample rate %0.3f MHz",
              wb_count, ev_count, abandons, bank_slot[0][0], bank_slot[0][1], sample_rate_hz[0] / 1.0e6);
+    $display("random: %0d dumps with flagged samples, %0d with a wholly flagged half", blanked_dumps, blanked_halves);
   endtask
 
   // Epochs and TICs on block edges
