@@ -150,6 +150,7 @@ package jsh_loop_pkg;
     logic [3:0] coh;
     logic [3:0] count;
     logic win_coasted;
+    logic last_blanked;
     logic prev_valid;
     logic signed [15:0] theta_prev;
     logic signed [SUM_W-1:0] e_i;

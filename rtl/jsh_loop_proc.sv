@@ -5,7 +5,9 @@
 // channel), and when a window closes a fixed schedule of steps drives the shared
 // CORDIC, the shared multiplier and the step modules (loop filter, C/N0, or the
 // calibration solve). The state is written back, the event leaves with its
-// annotation and a closed-loop dump leaves its one NCO update.
+// annotation and a closed-loop dump leaves its one NCO update. A dump that the
+// pulse blanker emptied too far is coasted like one in the calibration
+// interval, and the channel remembers it for the annotation of its next latch.
 module jsh_loop_proc
   import jsh_pkg::*;
   import jsh_loop_pkg::*;
@@ -101,6 +103,7 @@ module jsh_loop_proc
   logic calc_r;
   logic cal_calc_r;
   logic coasted_r;
+  logic blanked_r;
   logic send_upd_r;
 
   // Output registers
@@ -225,6 +228,35 @@ module jsh_loop_proc
       .o_cal_epoch0   (cal_epoch0)
   );
 
+  // Blanked share of a dump, judged from the registered event in the read
+  // cycle so that the adds and compares stay off the decision path
+  logic tracking;
+  logic blank_heavy;
+  logic blank_half;
+  logic blank_cut_r;
+  logic blank_coast;
+  logic coast;
+
+  blank_counts_t dump_blank;
+  logic [BLANK_COUNT_W:0] blanked_total;
+  logic [BLANK_COUNT_W:0] samples_total;
+
+  assign dump_blank = ev_r.blank;
+  assign blanked_total = {1'b0, dump_blank.first_blanked} + {1'b0, dump_blank.second_blanked};
+  assign samples_total = {1'b0, dump_blank.first_samples} + {1'b0, dump_blank.second_samples};
+  assign blank_heavy = {blanked_total, 1'b0} > {1'b0, samples_total};
+  assign blank_half = (dump_blank.first_samples != '0 && dump_blank.first_blanked == dump_blank.first_samples) ||
+      (dump_blank.second_samples != '0 && dump_blank.second_blanked == dump_blank.second_samples);
+
+  always_ff @(posedge i_clk) begin
+    if (seq_r == SQ_READ) begin
+      blank_cut_r <= (ev_r.kind == EV_DUMP) && (blank_heavy || blank_half);
+    end
+  end
+
+  assign blank_coast = blank_cut_r && tracking;
+  assign coast = coast_hit || blank_coast;
+
   // Running flag of the event channel, read through a decode to stay inside
   // the array
   logic [NUM_CHANNELS-1:0] ev_hot;
@@ -241,7 +273,6 @@ module jsh_loop_proc
   // Dump sums and window close
   logic close_now;
   logic ev_ok;
-  logic tracking;
   logic calibrating;
   loop_state_t st_summed;
 
@@ -256,7 +287,8 @@ module jsh_loop_proc
     st_summed.n_i = st_r.n_i + SUM_W'(dump_acc.n_i);
     st_summed.n_q = st_r.n_q + SUM_W'(dump_acc.n_q);
     st_summed.count = st_r.count + 4'd1;
-    st_summed.win_coasted = st_r.win_coasted | coast_hit;
+    st_summed.win_coasted = st_r.win_coasted | coast;
+    st_summed.last_blanked = blank_coast;
     st_summed.prev_sample = ev_r.sample;
   end
 
@@ -342,6 +374,7 @@ module jsh_loop_proc
     ann.freq_lock  = st_final.freq_lock;
     ann.code_lock  = st_final.code_lock;
     ann.coasted    = coasted_r;
+    ann.blanked    = (ev_r.kind == EV_LATCH) ? st_r.last_blanked : blanked_r;
     ann.cn0        = st_final.cn0;
     ann.doppler    = st_final.doppler;
     ann.coh_ms     = st_final.coh;
@@ -446,6 +479,7 @@ module jsh_loop_proc
     // Start and dump
     if (seq_r == SQ_PREP) begin
       coasted_r    <= 1'b0;
+      blanked_r    <= 1'b0;
       close_r      <= 1'b0;
       calc_r       <= 1'b0;
       cal_calc_r   <= 1'b0;
@@ -476,8 +510,10 @@ module jsh_loop_proc
         st_r.cal_epoch0   <= cal_epoch0;
       end else if (ev_r.kind == EV_DUMP && ev_ok) begin
         send_upd_r <= (st_r.mode == MODE_CLOSED);
+        st_r.last_blanked <= 1'b0;
         if (tracking) begin
-          coasted_r  <= coast_hit;
+          coasted_r  <= coast;
+          blanked_r  <= blank_coast;
           st_r       <= st_summed;
           sw_hit_r   <= sw_hit_now;
           sw_defer_r <= sw_defer_now;
@@ -553,6 +589,14 @@ module jsh_loop_proc
 
   a_units_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) seq_r == SQ_WRITE |-> !calc_busy);
+
+  a_blanked_is_coasted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cev_valid && o_cev.ev.kind == EV_DUMP && o_cev.loop.blanked |-> o_cev.loop.coasted);
+
+  a_blanked_only_dump_latch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cev_valid && o_cev.loop.blanked |-> o_cev.ev.kind == EV_DUMP || o_cev.ev.kind == EV_LATCH);
 
   a_cal_no_update :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_upd_valid |-> st_r.mode != MODE_CAL);

@@ -16,7 +16,10 @@ shared CORDIC and a shared multiplier. The window calculation sits in
 The shared units sit in ``jsh_loop_units``, which passes on the one request of
 each cycle and keeps the CORDIC results by tag. The pending symbol-sync switches and the calibration
 intervals are held in flops by ``jsh_loop_window``, which tells the sequencer
-whether the event in hand closes, drops or coasts its window. The window steps
+whether the event in hand closes, drops or coasts its window. The sequencer
+itself judges a dump's blanked share from its counts while it reads the
+channel state, and keeps the blanked state of the channel's last
+dump in the state RAM beside the window sums. The window steps
 live in three modules that run on the sequencer's step counter:
 ``jsh_loop_filter`` (discriminators, loop filters, phase and frequency lock),
 ``jsh_loop_cn0`` (C/N0, code lock and LOST) and ``jsh_loop_cal`` (calibration
@@ -785,6 +788,12 @@ windows again at a symbol end once it is back in PLL. The step is one cycle per
 channel left PLL 1360 and 1740 ms after it. It was back in PLL with 10 ms
 windows 130 and 140 ms later. ``LOST_MS`` is at its largest for this test,
 because with the reset value of 500 the channel goes LOST first.
+
+The smoke test also sends dumps with blank counts on both sides of each
+coasting limit (a flagged share of exactly one half and one sample more, a
+wholly flagged half of 100 samples, an empty half, counts whose sums pass 16
+bits) and checks the ``coasted`` and ``blanked`` annotations of the dump, of
+the next latch and of the dumps after it.
 
 The 30 dB-Hz row uses the weak-signal profile of ``loop_pullin_30``. The three
 trials at 35 dB-Hz that did not lock entered PLL once and held it with 10 ms

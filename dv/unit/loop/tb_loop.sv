@@ -320,6 +320,7 @@ module tb;
   nco_update_t last_upd;
   logic got_upd;
   int coasted_seen;
+  blank_counts_t next_blank = '0;
 
   task automatic send_event(input event_t event_in, input logic expect_upd);
     logic got_cev;
@@ -384,6 +385,7 @@ module tb;
     event_in.epoch = 32'(epoch_count);
     event_in.apply_block = block_t'((next_sample >> 8) + 1 + UPDATE_DELAY);
     event_in.payload = acc;
+    event_in.blank = next_blank;
     send_event(event_in, 1'b1);
     last_prompt_i = $itor(acc.p_i);
     last_prompt_q = $itor(acc.p_q);
@@ -1058,6 +1060,71 @@ module tb;
     reg_write(WIN_LOOP + REG_LOOP_LOST_MS, 32'd500);
   endtask
 
+  // Dumps with flagged samples: coasted exactly when more than half of the
+  // epoch or a whole half-epoch was flagged, and the next latch says so
+  task automatic send_latch(output loop_ann_t ann);
+    event_t event_in;
+    event_in = '0;
+    event_in.kind = EV_LATCH;
+    event_in.ch = 6'd3;
+    event_in.gen = gen;
+    event_in.sample = sidx_t'(epoch_count * epoch_samples + 7);
+    event_in.epoch = 32'(epoch_count);
+    send_event(event_in, 1'b0);
+    ann = last_ann;
+  endtask
+
+  task automatic test_blank_coast();
+    typedef struct {
+      int n1;
+      int b1;
+      int n2;
+      int b2;
+      bit coast;
+    } blank_case_t;
+    blank_case_t cases[] = '{
+        '{8184, 4092, 8184, 4092, 0},
+        '{8184, 4093, 8184, 4092, 1},
+        '{8184, 0, 8184, 8184, 1},
+        '{100, 100, 16268, 0, 1},
+        '{8184, 8183, 8184, 0, 0},
+        '{0, 0, 16368, 7000, 0},
+        '{16368, 16368, 0, 0, 1},
+        '{8184, 1, 8184, 1, 0},
+        '{65535, 65534, 65535, 0, 0},
+        '{65535, 40000, 65535, 40000, 1}
+    };
+    logic [31:0] doppler_before;
+    loop_ann_t ann;
+    set_profile(0, 15.0, 10.0, 1.0);
+    new_scenario(45.0, 2.0, 0.0);
+    start_channel(1500.0, 2'd0);
+    for (int k = 0; k < 300; k++) run_epoch();
+    foreach (cases[c]) begin
+      doppler_before = last_upd.doppler;
+      next_blank.first_samples = 16'(cases[c].n1);
+      next_blank.first_blanked = 16'(cases[c].b1);
+      next_blank.second_samples = 16'(cases[c].n2);
+      next_blank.second_blanked = 16'(cases[c].b2);
+      run_epoch();
+      next_blank = '0;
+      if (last_ann.coasted != cases[c].coast || last_ann.blanked != cases[c].coast) begin
+        fail($sformatf("blank case %0d: coasted %0d blanked %0d, expected %0d", c, last_ann.coasted,
+                       last_ann.blanked, cases[c].coast));
+      end
+      if (cases[c].coast && last_upd.doppler != doppler_before) fail("blanked dump changed the Doppler");
+      send_latch(ann);
+      if (ann.blanked != cases[c].coast) fail($sformatf("blank case %0d: latch blanked %0d", c, ann.blanked));
+      if (ann.coasted) fail("latch marked coasted");
+      for (int k = 0; k < 20; k++) run_epoch();
+      if (last_ann.blanked) fail("blanked after clean dumps");
+      send_latch(ann);
+      if (ann.blanked) fail("latch blanked after a clean dump");
+    end
+    $display("BLANK %0d cases", cases.size());
+    stop_channel();
+  endtask
+
   task automatic test_coast_and_switch();
     logic [31:0] doppler_before;
     int windows;
@@ -1578,6 +1645,7 @@ module tb;
         test_registers();
         test_pull_in(250.0);
         test_coast_and_switch();
+        test_blank_coast();
         test_lost();
         test_switch_wait();
       end
