@@ -26,6 +26,7 @@ module jsh_meas
     input  logic      [NUM_BANDS-1:0]                i_tap_valid,
     input  sidx_t     [NUM_BANDS-1:0]                i_tap_index,
     input  logic      [NUM_BANDS-1:0]                i_tap_notched,
+    input  blank_tic_t [NUM_BANDS-1:0]               i_blank_tic,
     input  logic      [NUM_BANDS-1:0][    GEN_W-1:0] i_timebase_gen,
     output tic_next_t [NUM_BANDS-1:0]                o_tic_next,
     output logic      [NUM_BANDS-1:0][TIC_NUM_W-1:0] o_tic_count,
@@ -54,6 +55,7 @@ module jsh_meas
   localparam int PTR_W = 22;
   localparam int FIFO_WORDS = 512;
   localparam int ROOM_W = $clog2(FIFO_WORDS) + 1;
+  localparam int TIC_BURST_WORDS = NUM_CHANNELS * REC_MEAS_WORDS + NUM_BANDS * REC_TIC_WORDS;
   localparam logic [31:0] TIC_PERIOD_MIN = 32'((RING_BLOCKS + 1) * BLOCK_SAMPLES);
   localparam logic [31:0] RING_SIZE_MAX = 32'h0100_0000;
 
@@ -376,6 +378,7 @@ module jsh_meas
       .i_tic_pass_num   (tic_pass_num),
       .i_tic_pass_sample(tic_pass_sample),
       .i_tic_notched    (tic_notched),
+      .i_blank_tic      (i_blank_tic),
       .o_slot_free      (slot_free),
       .i_sample_index   (i_sample_index),
       .i_timebase_gen   (i_timebase_gen),
@@ -466,6 +469,12 @@ module jsh_meas
 
   // Assertions
 `ifndef SYNTHESIS
+  // Every channel's measurement record and both TIC headers fit with the
+  // memory stalled
+  if (TIC_BURST_WORDS > FIFO_WORDS) begin : g_fifo_too_small
+    $error("record FIFO of %0d words below a TIC burst of %0d", FIFO_WORDS, TIC_BURST_WORDS);
+  end
+
   property p_response_once;
     @(posedge i_clk) disable iff (!i_rst_n) o_reg_rsp.valid |-> i_reg_req.valid && !$past(
         o_reg_rsp.valid

@@ -1,6 +1,7 @@
 // Record former of the measurement unit
 //
-// A TIC pass parks a header with both bands' indices in its band's slot. The
+// A TIC pass parks a header with both bands' indices and the band's blanked
+// sample count in its band's slot. The
 // former takes parked headers first, then events from the end of the chain,
 // and builds one record at a time (looking up the biases for a latch). It then
 // either pushes the record whole into the writer's FIFO or drops it, so the
@@ -22,6 +23,7 @@ module jsh_rec_former
     input  logic  [NUM_BANDS-1:0][TIC_NUM_W-1:0] i_tic_pass_num,
     input  sidx_t [NUM_BANDS-1:0]                i_tic_pass_sample,
     input  logic  [NUM_BANDS-1:0][          3:0] i_tic_notched,
+    input  blank_tic_t [NUM_BANDS-1:0]           i_blank_tic,
     output logic  [NUM_BANDS-1:0]                o_slot_free,
     input  sidx_t [NUM_BANDS-1:0]                i_sample_index,
     input  logic  [NUM_BANDS-1:0][    GEN_W-1:0] i_timebase_gen,
@@ -57,6 +59,7 @@ module jsh_rec_former
   sidx_t [NUM_BANDS-1:0]                           park_sample_r;
   sidx_t [NUM_BANDS-1:0][MAX_BANDS-1:0]            park_index_r;
   logic  [NUM_BANDS-1:0][MAX_BANDS-1:0][GEN_W-1:0] park_gen_r;
+  logic  [NUM_BANDS-1:0][BLANK_TOTAL_W-1:0]        park_blanked_r;
   logic  [NUM_BANDS-1:0]                           park_take;
 
   assign o_slot_free = ~park_valid_r;
@@ -69,12 +72,14 @@ module jsh_rec_former
       park_sample_r <= '0;
       park_index_r <= '0;
       park_gen_r <= '0;
+      park_blanked_r <= '0;
     end else begin
       for (int band = 0; band < NUM_BANDS; band++) begin
         if (i_tic_pass[band]) begin
           park_valid_r[band] <= 1'b1;
           park_num_r[band] <= i_tic_pass_num[band];
           park_sample_r[band] <= i_tic_pass_sample[band];
+          park_blanked_r[band] <= i_blank_tic[band].count;
           for (int other = 0; other < NUM_BANDS; other++) begin
             park_index_r[band][other] <= i_sample_index[other];
             park_gen_r[band][other]   <= i_timebase_gen[other];
@@ -209,6 +214,9 @@ module jsh_rec_former
   sidx_t                                   tic_park_sample;
   sidx_t    [    MAX_BANDS-1:0]            tic_park_index;
   logic     [    MAX_BANDS-1:0][GEN_W-1:0] tic_park_gen;
+  logic     [BLANK_TOTAL_W-1:0]            tic_park_blanked;
+  logic     [  BLANK_COUNT_W:0]            dump_blanked_sum;
+  logic     [BLANK_COUNT_W-1:0]            dump_blanked;
   logic     [        GEN_W-1:0]            tic_gen_sel;
   logic     [        GEN_W-1:0]            ev_gen_sel;
   logic     [              3:0]            ev_notched_sel;
@@ -218,6 +226,7 @@ module jsh_rec_former
     tic_park_sample = '0;
     tic_park_index = '0;
     tic_park_gen = '0;
+    tic_park_blanked = '0;
     tic_gen_sel = '0;
     ev_gen_sel = '0;
     ev_notched_sel = '0;
@@ -227,6 +236,7 @@ module jsh_rec_former
         tic_park_sample = park_sample_r[band];
         tic_park_index = park_index_r[band];
         tic_park_gen = park_gen_r[band];
+        tic_park_blanked = park_blanked_r[band];
         tic_gen_sel = i_timebase_gen[band];
       end
       if (ev_band == BAND_W'(band)) begin
@@ -240,6 +250,10 @@ module jsh_rec_former
                                                 input logic signed [ACC_W-1:0] q_part);
     return {32'(i_part), 32'(q_part)};
   endfunction
+
+  // Flagged samples of a dump, saturating
+  assign dump_blanked_sum = {1'b0, ev_r.ev.blank.first_blanked} + {1'b0, ev_r.ev.blank.second_blanked};
+  assign dump_blanked = dump_blanked_sum[BLANK_COUNT_W] ? '1 : dump_blanked_sum[BLANK_COUNT_W-1:0];
 
   always_comb begin
     words = '0;
@@ -257,10 +271,13 @@ module jsh_rec_former
       words[2] = {16'd0, tic_park_index[0]};
       words[3] = {16'd0, tic_park_index[1]};
       words[4] = {16'd0, tic_park_sample};
+      words[5] = {32'd0, tic_park_blanked};
     end else begin
       rch = 8'(ev_r.ev.ch);
       rflags[REC_FLAG_BAND] = ev_r.ev.band;
       rflags[REC_FLAG_COASTED] = ev_r.loop.coasted && !string_r &&
+          (ev_r.ev.kind == EV_LATCH || ev_r.ev.kind == EV_DUMP);
+      rflags[REC_FLAG_BLANKED] = ev_r.loop.blanked && !string_r &&
           (ev_r.ev.kind == EV_LATCH || ev_r.ev.kind == EV_DUMP);
       rtbgen = ev_gen_sel;
       unique case (ev_r.ev.kind)
@@ -287,7 +304,7 @@ module jsh_rec_former
         EV_DUMP: begin
           rtype = REC_DUMP;
           rlen = 4'(REC_DUMP_WORDS);
-          words[1] = {ev_r.ev.epoch, 16'd0, ev_r.ev.gen, 8'd0};
+          words[1] = {ev_r.ev.epoch, dump_blanked, ev_r.ev.gen, 8'd0};
           words[2] = {16'd0, ev_r.ev.sample};
           words[3] = acc_pair(acc.e_i, acc.e_q);
           words[4] = acc_pair(acc.p_i, acc.p_q);
@@ -448,6 +465,7 @@ module jsh_rec_former
   // Unused fields of the chain event
   logic unused_fields;
   assign unused_fields = ^{ev_r.ev.mode, ev_r.ev.profile, ev_r.ev.apply_block, ev_r.loop.freq_lock,
+                           ev_r.ev.blank.first_samples, ev_r.ev.blank.second_samples,
                            ev_r.loop.doppler, ev_r.loop.coh_ms, ev_r.mtm.symbol_sync,
                            ev_r.mtm.string_epoch, ev_r.mtm.string_epoch_count};
 
@@ -476,6 +494,15 @@ module jsh_rec_former
   endproperty
   a_tic_slot_order :
   assert property (p_tic_slot_order);
+
+  // The sample input's count must belong to the TIC being parked
+  for (genvar band = 0; band < NUM_BANDS; band++) begin : g_blank_checks
+    a_blank_tic_num :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_tic_pass[band] && i_blank_tic[band].valid |-> i_blank_tic[band].num == i_tic_pass_num[band])
+    else $error("band %0d: blanked count of TIC %0d at the pass of TIC %0d", band, i_blank_tic[band].num,
+                i_tic_pass_num[band]);
+  end
 `endif
 
 endmodule

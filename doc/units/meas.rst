@@ -14,7 +14,7 @@ holds the register window and the drop count:
 * ``jsh_rec_writer``, which holds the record FIFO and writes the ring.
 
 The chain is only held while a record is being built, which takes 12 cycles
-for a measurement record and 7 for a TIC header. Nothing the memory does can
+for a measurement record and 8 for a TIC header. Nothing the memory does can
 hold the chain.
 A stalled or failing memory costs records, never tracking.
 
@@ -41,7 +41,8 @@ lanes see TIC 3 until W reaches block 71 and TIC 4 (sample 18652, block 72)
 two cycles after that.
 
 When the writer passes a TIC, both bands' sample indices and time-base
-generations are taken in that same cycle and parked in the band's TIC slot
+generations and the count of the band's ``i_blank_tic`` are taken in that same
+cycle and parked in the band's TIC slot
 until the former builds the TIC header record. The index of the TIC's own band
 in the header is therefore above the TIC sample by at most a few samples (at
 most 8 in the unit test at one sample every three core cycles). A jump of the
@@ -109,7 +110,7 @@ Record FIFO and ring writer
 ---------------------------
 
 The record FIFO holds 512 words, enough for a TIC burst of every channel of
-the large build (48 measurement records and a header, 389 words) with the
+the large build (48 measurement records and a header, 390 words) with the
 memory stalled. A second queue holds the length of every record in the FIFO.
 
 The writer admits one record at a time when the ring has room for it with one
@@ -185,6 +186,7 @@ Port                     Dir   Meaning
 ``o_released_ch``        out   Its channel
 ``i_sample_index[b]``    in    Next sample to be written by band b
 ``i_timebase_gen[b]``    in    Time-base generation of band b
+``i_blank_tic[b]``       in    Flagged samples of band b up to its last TIC (``blank_tic_t``)
 ``o_tic_next[b]``        out   TIC of band b at or after block W - 16
 ``o_tic_count[b]``       out   ``TIC_COUNT`` of band b
 ``o_tic_enabled[b]``     out   ``TIC_CTRL`` bit 0 of band b
@@ -208,12 +210,15 @@ Verification
 The unit testbench (``dv/unit/meas``, run by ``make test`` as ``meas`` and
 ``meas_small``) drives random chain events, two sample indices, a bias table
 stand-in and a memory slave with random ready and response delay, and reads
-the ring as software would. Every record read is compared word for word with
+the ring as software would. A stand-in for the sample inputs latches a
+blanked count for each TIC that ``o_tic_next`` offers, 16 samples ahead of
+the writer. Every record read is compared word for word with
 a model written from the interface chapter. It runs through normal traffic on
 a 3264-byte ring that is not 4 KB aligned (so bursts wrap and split), a TIC
 burst of every channel with the memory stalled (no drop), an 8000-cycle
 address stall under heavy traffic, a full ring, an error response with
-recovery, a jump of the sample index over three TICs, a threshold hit exactly
+recovery, a jump of the sample index over three TICs (whose headers are not
+checked for word 5), a threshold hit exactly
 and an 8-word record that must wait while the ring has only 8 free words and
 go out once ``RING_RD`` leaves it 9. At the end the records missing from the ring, the gaps in the
 sequence numbers and ``REC_DROPPED`` must all agree. It also checks

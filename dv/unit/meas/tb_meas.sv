@@ -30,6 +30,7 @@ module tb_meas;
   sidx_t [NUM_BANDS-1:0] sample_index = '0;
   logic [NUM_BANDS-1:0][GEN_W-1:0] timebase_gen = '0;
   tic_next_t [NUM_BANDS-1:0] tic_next;
+  blank_tic_t [NUM_BANDS-1:0] blank_tic = '0;
   logic [NUM_BANDS-1:0][TIC_NUM_W-1:0] tic_count;
   logic [NUM_BANDS-1:0] tic_enabled;
   bias_req_t bias_req;
@@ -52,6 +53,7 @@ module tb_meas;
       .i_tap_valid        ('0),
       .i_tap_index        ('0),
       .i_tap_notched      ('0),
+      .i_blank_tic        (blank_tic),
       .i_timebase_gen     (timebase_gen),
       .o_tic_next         (tic_next),
       .o_tic_count        (tic_count),
@@ -221,6 +223,7 @@ module tb_meas;
     bias_rsp_t bias;
     logic [3:0] flags;
     logic [7:0] tbgen;
+    int blanked;
     record = {};
     if (!model_ctrl[0]) return;
     latch = latch_payload_t'(event_in.ev.payload[$bits(latch_payload_t)-1:0]);
@@ -235,6 +238,7 @@ module tb_meas;
         request.tic = latch.tic;
         bias = bias_of(request);
         flags[REC_FLAG_COASTED] = event_in.loop.coasted;
+        flags[REC_FLAG_BLANKED] = event_in.loop.blanked;
         record.push_back(header_of(REC_MEAS, 8'(event_in.ev.ch), 8, flags, tbgen));
         record.push_back({
                          latch.tic,
@@ -256,8 +260,11 @@ module tb_meas;
       EV_DUMP: begin
         if (!model_ctrl[1]) return;
         flags[REC_FLAG_COASTED] = event_in.loop.coasted;
+        flags[REC_FLAG_BLANKED] = event_in.loop.blanked;
+        blanked = int'(event_in.ev.blank.first_blanked) + int'(event_in.ev.blank.second_blanked);
+        if (blanked > 65535) blanked = 65535;
         record.push_back(header_of(REC_DUMP, 8'(event_in.ev.ch), 8, flags, tbgen));
-        record.push_back({event_in.ev.epoch, 16'd0, event_in.ev.gen, 8'd0});
+        record.push_back({event_in.ev.epoch, 16'(blanked), event_in.ev.gen, 8'd0});
         record.push_back({16'd0, event_in.ev.sample});
         record.push_back(pair(acc.e_i, acc.e_q));
         record.push_back(pair(acc.p_i, acc.p_q));
@@ -290,6 +297,35 @@ module tb_meas;
   longint model_tic_num[NUM_BANDS];
   bit tic_jump_window[NUM_BANDS];
   bit tic_check[NUM_BANDS];
+
+  // Blanked count of each TIC, latched a little ahead of the writer as the
+  // sample input does, from the TIC the unit offers. An index jump over
+  // several TICs leaves no count, because the rules give none for the TICs
+  // that a jump passes.
+  localparam int BLANK_LEAD = 16;
+
+  function automatic logic [BLANK_TOTAL_W-1:0] blanked_of_tic(input int band, input logic [TIC_NUM_W-1:0] num);
+    logic [31:0] mix;
+    mix = (num + 32'(band)) * 32'h9E37_79B1;
+    return BLANK_TOTAL_W'(mix ^ (mix >> 15));
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      blank_tic <= '0;
+    end else begin
+      for (int band = 0; band < NUM_BANDS; band++) begin
+        if (tic_jump_window[band]) begin
+          blank_tic[band].valid <= 1'b0;
+        end else if (tic_next[band].valid && longint'(sample_index[band]) + BLANK_LEAD >= longint'(tic_next[band].sample) &&
+            !(blank_tic[band].valid && blank_tic[band].num == tic_next[band].num)) begin
+          blank_tic[band].valid <= 1'b1;
+          blank_tic[band].num   <= tic_next[band].num;
+          blank_tic[band].count <= blanked_of_tic(band, tic_next[band].num);
+        end
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -458,12 +494,19 @@ module tb_meas;
       acc.h_i = ACC_W'($urandom);
       acc.h_q = ACC_W'($urandom);
       event_out.ev.payload = acc;
+      case ($urandom_range(0, 3))
+        0: event_out.ev.blank = '0;
+        1: event_out.ev.blank = {16'($urandom_range(20000, 32767)), 16'($urandom_range(32768, 65535)),
+                                 16'($urandom_range(20000, 32767)), 16'($urandom_range(32768, 65535))};
+        default: event_out.ev.blank = {$urandom, $urandom};
+      endcase
     end
     event_out.loop.state = trk_state_e'($urandom);
     event_out.loop.phase_lock = 1'($urandom);
     event_out.loop.freq_lock = 1'($urandom);
     event_out.loop.code_lock = 1'($urandom);
     event_out.loop.coasted = 1'($urandom);
+    event_out.loop.blanked = 1'($urandom);
     event_out.loop.cn0 = 16'($urandom);
     event_out.loop.doppler = $urandom;
     event_out.loop.coh_ms = 4'($urandom);
@@ -598,13 +641,16 @@ module tb_meas;
       if (tic.num == record[1][31:0]) break;
       records_skipped++;
     end
-    if (record[0][63:40] != {REC_TIC, 8'hFF, 4'd5, 4'(band)} || record[0][39:32] != tic.gens[band]) begin
+    if (record[0][63:40] != {REC_TIC, 8'hFF, 4'(REC_TIC_WORDS), 4'(band)} || record[0][39:32] != tic.gens[band]) begin
       fail($sformatf("TIC header %h", record[0]));
     end
     if (record[1] != {16'd0, tic.gens[1], tic.gens[0], tic.num})
       fail($sformatf("TIC word 1 %h", record[1]));
     if (record[4] != {16'd0, tic.sample})
       fail($sformatf("TIC word 4 %h, sample %h", record[4], tic.sample));
+    if (record.size() != REC_TIC_WORDS) fail($sformatf("TIC record of %0d words", record.size()));
+    else if (!tic.jumped && record[5] != {32'd0, blanked_of_tic(band, tic.num)})
+      fail($sformatf("TIC word 5 %h, blanked count %h", record[5], blanked_of_tic(band, tic.num)));
     if (record[2][63:48] != 0 || record[3][63:48] != 0) fail("TIC index words have high bits set");
     index0 = longint'(record[2][47:0]);
     index1 = longint'(record[3][47:0]);
