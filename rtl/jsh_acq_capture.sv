@@ -1,9 +1,11 @@
 // Snapshot capture: tap of one band into a beat buffer and write bursts on ID 0
 //
 // We wait for the start sample on the band's tap, pack eight samples into a
-// beat and push every beat into a 512-beat buffer. A burst address goes out
-// only when all its beats are in the buffer, so accepted bursts never wait for
-// samples, and after an abort we still send them and collect their responses.
+// beat and push every beat into a 512-beat buffer. Every eight sample beats
+// are followed by a beat with the blank flags of their 64 samples, and the
+// last group is filled up with zero beats. A burst address goes out only when
+// all its beats are in the buffer, so accepted bursts never wait for samples,
+// and after an abort we still send them and collect their responses.
 module jsh_acq_capture
   import jsh_pkg::*;
   import jsh_acq_pkg::*;
@@ -18,6 +20,7 @@ module jsh_acq_capture
     // Taps and time base of every band
     input logic    [NUM_BANDS-1:0]            i_tap_valid,
     input sample_t [NUM_BANDS-1:0]            i_tap_sample,
+    input logic    [NUM_BANDS-1:0]            i_tap_flag,
     input sidx_t   [NUM_BANDS-1:0]            i_tap_index,
     input logic    [NUM_BANDS-1:0][GEN_W-1:0] i_timebase_gen,
 
@@ -44,9 +47,13 @@ module jsh_acq_capture
 
   localparam int BUFFER_BEATS = 512;
   localparam int BURST_BEATS = 16;
-  localparam int BEAT_W = CAP_LEN_W - 3 + 1;
+  localparam int BEAT_W = SNAP_BEAT_W;
   localparam int BURST_W = BEAT_W - 4 + 1;
   localparam int FILL_W = 3;
+  localparam int GROUP_BEATS = SNAP_GROUP_BEATS;
+  localparam int GROUP_SAMPLES = SNAP_GROUP_SAMPLES;
+  localparam int GROUP_IDX_W = $clog2(GROUP_BEATS);
+  localparam int PAD_W = GROUP_IDX_W + 1;
   localparam int COUNT_W = $clog2(BUFFER_BEATS + 1);
   localparam logic [1:0] RESP_OKAY = 2'b00;
 
@@ -70,6 +77,7 @@ module jsh_acq_capture
   // generation against the registered tap and both events land in one cycle.
   logic                     tap_valid_r;
   sample_t                  tap_sample_r;
+  logic                     tap_flag_r;
   sidx_t                    tap_index_r;
   logic    [    BAND_W-1:0] tap_band;
   logic    [     GEN_W-1:0] live_gen;
@@ -130,6 +138,7 @@ module jsh_acq_capture
     if (!i_rst_n) begin
       tap_valid_r    <= 1'b0;
       tap_sample_r   <= '0;
+      tap_flag_r     <= 1'b0;
       tap_index_r    <= '0;
       tap_at_next_r  <= 1'b1;
       tap_at_least_r <= 1'b1;
@@ -139,6 +148,7 @@ module jsh_acq_capture
         if (tap_band == BAND_W'(band)) begin
           tap_valid_r    <= i_tap_valid[band];
           tap_sample_r   <= i_tap_sample[band];
+          tap_flag_r     <= i_tap_flag[band];
           tap_index_r    <= i_tap_index[band];
           tap_at_next_r  <= at_next[band];
           tap_at_least_r <= at_least[band];
@@ -164,7 +174,20 @@ module jsh_acq_capture
   logic       [AXI_DATA_W-1:0] beat_nxt;
   logic                        buffer_push;
   logic                        buffer_ready;
+  logic       [AXI_DATA_W-1:0] buffer_in;
   logic                        taking;
+
+  // Flag beats and the padding of the last group
+  logic       [ GROUP_IDX_W-1:0] group_beat_r;
+  logic       [GROUP_SAMPLES-1:0] group_flags_r;
+  logic       [GROUP_SAMPLES-1:0] group_flags_nxt;
+  logic       [GROUP_SAMPLES-1:0] flag_beat_r;
+  logic                          flag_due_r;
+  logic       [       PAD_W-1:0] pad_left_r;
+  logic                          extra_due;
+  logic                          extra_push;
+  logic                          sample_push;
+  logic                          group_done;
 
   // Events that abort
   logic                        full_event;
@@ -191,7 +214,17 @@ module jsh_acq_capture
     end
   end
 
-  assign full_event = beat_done && !buffer_ready;
+  always_comb begin
+    group_flags_nxt = group_flags_r;
+    group_flags_nxt[{group_beat_r, fill_r}] = tap_flag_r;
+  end
+
+  assign group_done = beat_done && (group_beat_r == GROUP_IDX_W'(GROUP_BEATS - 1));
+
+  // A flag or padding beat still waiting for room keeps the next sample beat
+  // out, so the beats stay in order and that sample beat finds the buffer full
+  assign extra_due = (pad_left_r != '0) || flag_due_r;
+  assign full_event = beat_done && (!buffer_ready || extra_due);
   assign gap_event = sample_gap;
   assign timebase_event = taking && (live_gen != gen_r);
   assign error_event = i_b_valid && (i_b_resp != RESP_OKAY);
@@ -213,8 +246,11 @@ module jsh_acq_capture
     end
   end
 
-  assign abort_now   = (abort_cause != CAUSE_NONE);
-  assign buffer_push = beat_done && buffer_ready && !abort_now;
+  assign abort_now = (abort_cause != CAUSE_NONE);
+  assign sample_push = beat_done && buffer_ready && !extra_due && !abort_now;
+  assign extra_push = extra_due && buffer_ready && (state_r == CAP_RUNNING) && !abort_now;
+  assign buffer_push = sample_push || extra_push;
+  assign buffer_in = !extra_push ? beat_nxt : (pad_left_r != '0) ? '0 : AXI_DATA_W'(flag_beat_r);
   assign advance     = !i_start && !abort_now && sample_hit;
 
   always_ff @(posedge i_clk) begin
@@ -230,6 +266,11 @@ module jsh_acq_capture
       addr_r <= '0;
       gen_r <= '0;
       total_beats_r <= '0;
+      group_beat_r <= '0;
+      group_flags_r <= '0;
+      flag_beat_r <= '0;
+      flag_due_r <= 1'b0;
+      pad_left_r <= '0;
     end else if (i_start) begin
       take_r <= TAKE_WAIT;
       taken_r <= '0;
@@ -241,16 +282,46 @@ module jsh_acq_capture
       next_plus_r <= i_cmd.start + 1'b1;
       addr_r <= i_cmd.addr;
       gen_r <= start_gen;
-      total_beats_r <= BEAT_W'((i_cmd.len + CAP_LEN_W'(7)) >> 3);
+      total_beats_r <= snapshot_beats(i_cmd.len);
+      group_beat_r <= '0;
+      group_flags_r <= '0;
+      flag_due_r <= 1'b0;
+      pad_left_r <= '0;
     end else if (abort_now) begin
       take_r <= TAKE_IDLE;
-    end else if (sample_hit) begin
-      take_r <= sample_last ? TAKE_DONE : TAKE_RUN;
-      taken_r <= taken_r + 1'b1;
-      next_index_r <= next_plus_r;
-      next_plus_r <= next_plus_r + 1'b1;
-      fill_r <= fill_r + 1'b1;
-      beat_r <= beat_done ? '0 : beat_nxt;
+      flag_due_r <= 1'b0;
+      pad_left_r <= '0;
+    end else begin
+      if (sample_hit) begin
+        take_r <= sample_last ? TAKE_DONE : TAKE_RUN;
+        taken_r <= taken_r + 1'b1;
+        next_index_r <= next_plus_r;
+        next_plus_r <= next_plus_r + 1'b1;
+        fill_r <= fill_r + 1'b1;
+        beat_r <= beat_done ? '0 : beat_nxt;
+        group_flags_r <= group_done ? '0 : group_flags_nxt;
+      end
+
+      // The flag beat follows the eighth sample beat, or the padding when the
+      // snapshot ends inside a group
+      if (sample_push) begin
+        group_beat_r <= group_beat_r + 1'b1;
+        if (group_done || sample_last) begin
+          flag_beat_r <= group_flags_nxt;
+          flag_due_r  <= 1'b1;
+        end
+        if (!group_done && sample_last) begin
+          pad_left_r <= PAD_W'(GROUP_BEATS - 1) - PAD_W'(group_beat_r);
+        end
+      end
+
+      if (extra_push) begin
+        if (pad_left_r != '0) begin
+          pad_left_r <= pad_left_r - 1'b1;
+        end else begin
+          flag_due_r <= 1'b0;
+        end
+      end
     end
   end
 
@@ -268,7 +339,7 @@ module jsh_acq_capture
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(buffer_push),
-      .i_data (beat_nxt),
+      .i_data (buffer_in),
       .o_ready(buffer_ready),
       .o_valid(buffer_valid),
       .o_data (buffer_data),
@@ -443,6 +514,13 @@ module jsh_acq_capture
 
   a_quiet_after_reset :
   assert property (@(posedge i_clk) $rose(i_rst_n) |-> !o_aw_valid && !o_w_valid);
+
+  a_push_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(sample_push && extra_push));
+
+  a_whole_groups :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_start |=> total_beats_r % (GROUP_BEATS + 1) == 0);
 
   a_tap_compare :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -18,6 +18,7 @@ module jsh_acq_front
     // Sample inputs and slot tables
     input logic      [NUM_BANDS-1:0]            i_tap_valid,
     input sample_t   [NUM_BANDS-1:0]            i_tap_sample,
+    input logic      [NUM_BANDS-1:0]            i_tap_flag,
     input sidx_t     [NUM_BANDS-1:0]            i_tap_index,
     input sidx_t     [NUM_BANDS-1:0]            i_sample_index,
     input logic      [NUM_BANDS-1:0][GEN_W-1:0] i_timebase_gen,
@@ -121,6 +122,7 @@ module jsh_acq_front
       .i_abort       (cap_abort),
       .i_tap_valid   (i_tap_valid),
       .i_tap_sample  (i_tap_sample),
+      .i_tap_flag    (i_tap_flag),
       .i_tap_index   (i_tap_index),
       .i_timebase_gen(i_timebase_gen),
       .o_aw_valid    (o_aw_valid),

@@ -73,6 +73,19 @@ package jsh_acq_pkg;
   localparam int SHIFT_W = 5;
   localparam int BB_MAX = 127;
 
+  // Snapshot layout: eight sample beats and one flag beat per 64 samples
+  localparam int SNAP_GROUP_BEATS = 8;
+  localparam int SNAP_GROUP_SAMPLES = 64;
+  localparam int SNAP_BEAT_W = CAP_LEN_W - 3 + 1;
+
+  function automatic logic [SNAP_BEAT_W-1:0] snapshot_beats(input logic [CAP_LEN_W-1:0] len);
+    logic [CAP_LEN_W-1:0] rounded;
+    logic [CAP_LEN_W-7:0] groups;
+    rounded = len + CAP_LEN_W'(SNAP_GROUP_SAMPLES - 1);
+    groups = rounded[CAP_LEN_W-1:6];
+    return SNAP_BEAT_W'({groups, 3'b000}) + SNAP_BEAT_W'(groups);
+  endfunction
+
   typedef enum logic [1:0] {
     CAP_IDLE = 2'd0,
     CAP_RUNNING = 2'd1,

@@ -1,9 +1,12 @@
 // Snapshot readback on ID 3, delivered as groups of four samples
 //
 // Read bursts are issued only against room in the read buffer, so read data
-// is always taken and up to 128 beats can be outstanding. Each beat leaves as
-// two groups of four samples with a mask of the samples inside the snapshot,
-// and once the snapshot is used up we send empty groups until the run ends.
+// is always taken and up to 128 beats can be outstanding. The ninth beat of
+// every group of 64 samples holds their blank flags and goes to a small flag
+// queue, and the sample beats of a group wait at the buffer head until it
+// has arrived. Each sample beat leaves as two groups of four samples with a
+// mask of the unflagged samples inside the snapshot, and once the snapshot
+// is used up we send empty groups until the run ends.
 module jsh_acq_readback
   import jsh_pkg::*;
   import jsh_acq_pkg::*;
@@ -37,11 +40,21 @@ module jsh_acq_readback
 
   localparam int BUFFER_BEATS = 128;
   localparam int BURST_BEATS = 16;
-  localparam int BEAT_W = CAP_LEN_W - 3 + 1;
+  localparam int BEAT_W = SNAP_BEAT_W;
+  localparam int FLAG_DEPTH = 16;
+  localparam int POS_W = $clog2(SNAP_GROUP_BEATS + 1);
+  localparam int LANE_GROUPS_W = $clog2(SNAP_GROUP_SAMPLES / ACQ_LANES);
   localparam int GROUP_W = CAP_LEN_W - 2 + 1;
   localparam int COUNT_W = $clog2(BUFFER_BEATS + 1);
   localparam int CREDIT_W = COUNT_W + 1;
   localparam logic [1:0] RESP_OKAY = 2'b00;
+
+  // Four-sample groups of the snapshot, 16 per group of 64 samples
+  function automatic logic [GROUP_W-1:0] data_groups_of(input logic [CAP_LEN_W-1:0] len);
+    logic [CAP_LEN_W-1:0] rounded;
+    rounded = len + CAP_LEN_W'(SNAP_GROUP_SAMPLES - 1);
+    return GROUP_W'({rounded[CAP_LEN_W-1:6], 4'b0000});
+  endfunction
 
   // Ports open one cycle after reset
   logic live_r;
@@ -58,6 +71,7 @@ module jsh_acq_readback
   logic     [AXI_ADDR_W-1:0] addr_r;
   logic     [ CAP_LEN_W-1:0] len_r;
   logic     [    BEAT_W-1:0] total_beats_r;
+  logic     [   GROUP_W-1:0] data_groups_r;
   logic     [    BEAT_W-1:0] requested_r;
   logic     [  CREDIT_W-1:0] reserved_r;
   logic     [  CREDIT_W-1:0] outstanding_r;
@@ -82,13 +96,15 @@ module jsh_acq_readback
       addr_r <= '0;
       len_r <= '0;
       total_beats_r <= '0;
+      data_groups_r <= '0;
       requested_r <= '0;
       ar_valid_r <= 1'b0;
       ar_r <= '0;
     end else if (i_start) begin
       addr_r <= i_addr;
       len_r <= i_len;
-      total_beats_r <= BEAT_W'((i_len + CAP_LEN_W'(7)) >> 3);
+      total_beats_r <= snapshot_beats(i_len);
+      data_groups_r <= data_groups_of(i_len);
       requested_r <= '0;
     end else if (ar_want) begin
       ar_valid_r <= 1'b1;
@@ -102,13 +118,17 @@ module jsh_acq_readback
     end
   end
 
-  // Credits: beats requested and not yet popped from the buffer
+  // Credits: beats requested and not yet popped from the buffer or the flag
+  // queue
+  logic flag_pop;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       reserved_r <= '0;
       outstanding_r <= '0;
     end else begin
-      reserved_r <= reserved_r + (ar_want ? CREDIT_W'(burst_beats) : '0) - CREDIT_W'(buffer_pop);
+      reserved_r <= reserved_r + (ar_want ? CREDIT_W'(burst_beats) : '0) - CREDIT_W'(buffer_pop) -
+          CREDIT_W'(flag_pop);
       outstanding_r <= outstanding_r + (ar_want ? CREDIT_W'(burst_beats) : '0) - CREDIT_W'(r_fire);
     end
   end
@@ -116,6 +136,42 @@ module jsh_acq_readback
   assign o_ar_valid = i_rst_n && ar_valid_r;
   assign o_ar = ar_r;
   assign o_r_ready = live_r;
+
+  // Sample beats to the read buffer, flag beats to the flag queue
+  logic [POS_W-1:0] recv_pos_r;
+  logic             recv_flag;
+
+  assign recv_flag = (recv_pos_r == POS_W'(SNAP_GROUP_BEATS));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      recv_pos_r <= '0;
+    end else if (i_start) begin
+      recv_pos_r <= '0;
+    end else if (r_fire) begin
+      recv_pos_r <= recv_flag ? '0 : recv_pos_r + 1'b1;
+    end
+  end
+
+  logic                               flag_valid;
+  logic [     SNAP_GROUP_SAMPLES-1:0] flag_data;
+  logic                               flag_ready;
+  logic [$clog2(FLAG_DEPTH + 1)-1:0] flag_count;
+
+  jsh_sync_fifo #(
+      .DEPTH(FLAG_DEPTH),
+      .WIDTH(SNAP_GROUP_SAMPLES)
+  ) u_flags (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(r_fire && recv_flag),
+      .i_data (i_r_data[SNAP_GROUP_SAMPLES-1:0]),
+      .o_ready(flag_ready),
+      .o_valid(flag_valid),
+      .o_data (flag_data),
+      .i_ready(flag_pop),
+      .o_count(flag_count)
+  );
 
   // Read buffer
   logic                  buffer_valid;
@@ -130,7 +186,7 @@ module jsh_acq_readback
   ) u_buffer (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(r_fire),
+      .i_valid(r_fire && !recv_flag),
       .i_data (i_r_data),
       .o_ready(buffer_ready),
       .o_valid(buffer_valid),
@@ -149,16 +205,20 @@ module jsh_acq_readback
   logic [ACQ_LANES-1:0] mask;
   sample_t [ACQ_LANES-1:0] samples;
 
-  assign data_groups = GROUP_W'({total_beats_r, 1'b0});
+  assign data_groups = data_groups_r;
   assign data_left = (group_r < data_groups);
-  assign emit = i_run && !i_start && (data_left ? buffer_valid : 1'b1);
+  assign emit = i_run && !i_start && (data_left ? buffer_valid && flag_valid : 1'b1);
   assign buffer_pop = buffer_valid && (emit ? (data_left && high_r) : !i_run);
+  assign flag_pop = flag_valid &&
+      (emit ? (data_left && group_r[LANE_GROUPS_W-1:0] == '1) : !i_run);
 
+  // A flagged sample leaves masked, which the mixer takes as the value 0
   always_comb begin
     for (int lane = 0; lane < ACQ_LANES; lane++) begin
       samples[lane] = data_left ?
           buffer_data[(int'(high_r) * ACQ_LANES + lane) * SAMPLE_W +: SAMPLE_W] : '0;
-      mask[lane] = ({group_r, 2'(lane)} < (GROUP_W + 2)'(len_r));
+      mask[lane] = ({group_r, 2'(lane)} < (GROUP_W + 2)'(len_r)) &&
+          !(data_left && flag_data[{group_r[LANE_GROUPS_W-1:0], 2'(lane)}]);
     end
   end
 
@@ -204,7 +264,7 @@ module jsh_acq_readback
   assign o_mask = mask_r;
   assign o_read_error = error_r;
   assign o_idle = !ar_valid_r && (outstanding_r == '0) && !buffer_valid && (buffer_count == '0) &&
-      (reserved_r == '0);
+      !flag_valid && (flag_count == '0) && (reserved_r == '0);
 
   // The last flag is implied by the burst length
   logic unused_last;
@@ -218,7 +278,11 @@ module jsh_acq_readback
   ));
 
   a_read_has_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_fire |-> buffer_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_fire |-> (recv_flag ? flag_ready : buffer_ready));
+
+  a_group_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      flag_pop && emit |-> buffer_pop);
 
   a_read_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_r_valid |-> (outstanding_r != '0));

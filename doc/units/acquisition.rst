@@ -21,8 +21,10 @@ Module                    Contents
 ========================  ==========================================================
 ``jsh_acq_front``         Search sequencing, slot words, buffer halves, wiring
 ``jsh_acq_regs``          Register window, command checks, status, interrupts
-``jsh_acq_capture``       Tap to capture buffer, write bursts on ID 0, aborts
-``jsh_acq_readback``      Read bursts on ID 3, read buffer, groups of four samples
+``jsh_acq_capture``       Tap to capture buffer with flag and padding beats, write bursts
+                          on ID 0, aborts
+``jsh_acq_readback``      Read bursts on ID 3, read buffer and flag queue, groups of four
+                          samples
 ``jsh_acq_mixer``         Phase accumulator, sine table, complex mix
 ``jsh_acq_resampler``     Rate accumulator, tap table, four output accumulators
 ``jsh_acq_bb_ram``        Baseband RAM, block reads, half-bin rotation
@@ -40,6 +42,7 @@ Port                        Dir   Type                      Meaning
 ``i_tap_valid[b]``          in    NUM_BANDS                 Snapshot tap of band b (``o_tap_*`` of the
 ``i_tap_sample[b]``         in    ``sample_t``              sample input)
 ``i_tap_index[b]``          in    ``sidx_t``
+``i_tap_flag[b]``           in    1                         Blank flag of the tapped sample
 ``i_sample_index[b]``       in    ``sidx_t``                Next sample index of band b
 ``i_timebase_gen[b]``       in    8                         Time-base generation of band b
 ``i_slot_cfg[b]``           in    ``slot_cfg_t``            Slot table of band b from the NCO bank
@@ -124,11 +127,19 @@ Cause       Event
 ==========  =========================================================================
 
 When several causes meet in one cycle the lowest number is recorded. Note that
-the tap follows the CW notch cascade, so it delivers the sample that follows a
-gap 14 cycles after the band's generation has stepped for that gap. An overrun
-inside a running capture therefore reports cause 3 when it starts a break of
-the time base, and cause 2 when it falls within the break of an earlier
-report and leaves the generation alone. The start sample is judged against
+the tap follows the pulse blanker and the CW notch cascade. The blanker's
+delay line holds 32 samples and moves only when a sample enters, so the
+sample that follows a gap reaches the tap 32 sample periods (plus the
+pipeline of the blanker and the notch cascade) after the band's generation
+has stepped for that gap, and the last 32 samples ahead of the gap reach it
+only after the step. An overrun inside a running capture therefore reports
+cause 3 when it starts a break of the time base, and cause 2 when it falls
+within the break of an earlier report and leaves the generation alone. A
+capture whose remaining samples all lie ahead of the gap is aborted with
+cause 3 too, although none of them is lost, when the overrun comes within 32
+samples after its last sample entered the sample input. For the same reason
+a capture completes no earlier than 32 sample periods after its last sample
+entered. The start sample is judged against
 ``IN_INDEX`` in the cycle the command is taken, and a sample S that leaves the
 FIFO in that cycle is still captured. At an abort the capture state becomes
 aborted with its cause, ``IRQ_ACQ_ERROR`` is raised, and no new sample or
@@ -194,8 +205,12 @@ Mixing
 
 The readback reads the 9 x ceil(L/64) beats of the snapshot in bursts of 16 beats
 (the last one shorter) on ID 3 and keeps up to 128 beats outstanding or
-buffered. It takes a beat every two cycles, so a read latency of up to about
-250 cycles costs little throughput.
+buffered. Flag beats go to a flag queue of 16 entries beside the read
+buffer, and a group's first sample beat waits at the head of the buffer until
+the queue holds its flag beat. A flagged sample leaves the readback masked,
+which the mixer takes as the value 0. The readback takes a sample beat every
+two cycles, or nine beats in 16 cycles, so a read latency of up to about 250
+cycles costs little throughput.
 The mixer and resampler take four samples per cycle. A beat is used as
 delivered, also when its response is not OKAY.
 

@@ -18,7 +18,7 @@ CORR := rtl/jsh_fft_corr_pkg.sv rtl/jsh_fft_corr_code_rom.sv rtl/jsh_fft_corr_co
 	rtl/jsh_fft_corr_acc.sv rtl/jsh_fft_corr_peak.sv rtl/jsh_fft_corr_merge.sv rtl/jsh_fft_corr_writer.sv \
 	rtl/jsh_fft_corr.sv rtl/jsh_fft_twiddle_rom.sv rtl/jsh_fft_bf.sv rtl/jsh_fft_twiddle.sv rtl/jsh_fft.sv
 
-.PHONY: capture aborts refusals resets search_errors integration budget search_8 search_16 search_40 search_long search_max search_fast search_clipped search_16_late search_16_later response small
+.PHONY: capture aborts refusals resets search_errors integration budget search_8 search_16 search_40 search_long search_max search_fast search_clipped search_16_late search_16_later search_16_blanked response small
 
 capture aborts refusals resets search_errors:
 	cd $(ROOT) && $(call sim_run,$(SRC) +TEST=$@,tb_acq_front,$(SEED))
@@ -46,6 +46,9 @@ search_16_late:
 	$(MAKE) tone KHZ=16368 MS=1 MASK=000c NAME=$@ SIM_ARGS="+READ_LATENCY_MIN=200 +READ_LATENCY_MAX=250"
 search_16_later:
 	$(MAKE) tone KHZ=16368 MS=1 MASK=000c NAME=$@ SIM_ARGS="+READ_LATENCY_MIN=400 +READ_LATENCY_MAX=450"
+# The same with pulses blanked in about 5% of the samples
+search_16_blanked:
+	$(MAKE) tone KHZ=16368 MS=1 MASK=000c BLANK_DUTY=0.05 NAME=$@
 search_40:
 	$(MAKE) tone KHZ=40000 MS=1 MASK=0080 FIRST=3 NAME=$@
 search_long:
@@ -63,12 +66,13 @@ search_fast:
 FIRST ?= -7
 RATE_SCALE ?= 1
 LOUDER ?= 0
+BLANK_DUTY ?= 0
 SIM_ARGS ?=
 
 tone:
 	mkdir -p $(WORK)
 	cd $(ROOT) && python3 $(HERE)/acq_check.py stimulus --khz $(KHZ) --ms $(MS) --mask $(MASK) \
-	  --first $(FIRST) --rate-scale $(RATE_SCALE) --louder $(LOUDER) --out $(WORK)/$(NAME) > $(WORK)/$(NAME).args
+	  --first $(FIRST) --rate-scale $(RATE_SCALE) --louder $(LOUDER) --blank-duty $(BLANK_DUTY) --out $(WORK)/$(NAME) > $(WORK)/$(NAME).args
 	cd $(ROOT) && $(call sim_run,$(SRC) +TEST=search +STIM=$(WORK)/$(NAME).stim \
 	  +OUT=$(WORK)/$(NAME).out $(SIM_ARGS) $$(cat $(WORK)/$(NAME).args),tb_acq_front,$(SEED))
 	cd $(ROOT) && python3 $(HERE)/acq_check.py check --out $(WORK)/$(NAME)

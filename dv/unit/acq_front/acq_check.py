@@ -48,12 +48,12 @@ def slot_word(slot_index, khz, first=FIRST_SLOT):
     return base, spacing, (base + (first + slot_index) * spacing) % 2**32
 
 
-def accumulate(codes, word, rate, count):
+def accumulate(codes, flags, word, rate, count):
     """Exact tap sums acc_n of the chapter for n = 0 to count - 1."""
     code_i = np.where(codes & 0x8, (codes & 0xF) - 16, codes & 0xF).astype(np.int64)
     code_q = np.where(codes & 0x80, ((codes >> 4) & 0xF) - 16, (codes >> 4) & 0xF).astype(np.int64)
-    value_i = 2 * code_i + 1
-    value_q = 2 * code_q + 1
+    value_i = np.where(flags, 0, 2 * code_i + 1)
+    value_q = np.where(flags, 0, 2 * code_q + 1)
     m = np.arange(len(codes), dtype=np.int64)
     phase = (m * word) % 2**32
     index = phase >> 24
@@ -101,6 +101,19 @@ def rotate(block_i, block_q):
     return out_i, out_q
 
 
+def blank_flags(rng, length, duty):
+    """Blank flags of pulses 40 to 400 samples long covering about duty of the samples."""
+    flags = np.zeros(length, dtype=np.int64)
+    if duty <= 0:
+        return flags
+    position = int(rng.integers(0, 400))
+    while position < length:
+        width = int(rng.integers(40, 401))
+        flags[position:position + width] = 1
+        position += width + int(rng.integers(1, 2 * round(width / duty)))
+    return flags
+
+
 def stimulus(args):
     rng = np.random.default_rng(SEED)
     khz, ms = args.khz, args.ms
@@ -116,11 +129,13 @@ def stimulus(args):
     code_i = np.clip(np.floor(signal.real / 2), -8, 7).astype(np.int64)
     code_q = np.clip(np.floor(signal.imag / 2), -8, 7).astype(np.int64)
     codes = ((code_q & 0xF) << 4) | (code_i & 0xF)
+    flags = blank_flags(rng, length, args.blank_duty)
+    codes = np.where(flags, 0, codes)
     rate = round(2**32 * 1024e3 / fs * args.rate_scale)
-    acc_i, _ = accumulate(codes, word, rate, BLOCK * ms)
+    acc_i, _ = accumulate(codes, flags, word, rate, BLOCK * ms)
     shift = max(0, round(math.log2(np.sqrt(np.mean(acc_i.astype(np.float64)**2)) / OUTPUT_RMS)) - args.louder)
     with open(args.out + ".stim", "w") as handle:
-        handle.write("\n".join(f"{c:02x}" for c in codes) + "\n")
+        handle.write("\n".join(f"{(f << 8) | c:03x}" for c, f in zip(codes, flags)) + "\n")
     params = dict(khz=khz, ms=ms, mask=mask, rate=rate, shift=shift, base=base, spacing=spacing, slots=slots,
                   first=args.first, rate_scale=args.rate_scale)
     with open(args.out + ".json", "w") as handle:
@@ -133,7 +148,8 @@ def check(args):
     with open(args.out + ".json") as handle:
         params = json.load(handle)
     with open(args.out + ".stim") as handle:
-        codes = np.array([int(line, 16) for line in handle if line.strip()], dtype=np.int64)
+        words = np.array([int(line, 16) for line in handle if line.strip()], dtype=np.int64)
+    codes, flags = words & 0xFF, (words >> 8) & 1
     got = {}
     clipped_got = {}
     with open(args.out + ".out") as handle:
@@ -149,7 +165,7 @@ def check(args):
     compared = 0
     for slot in params["slots"]:
         _, _, word = slot_word(slot, params["khz"], params["first"])
-        acc_i, acc_q = accumulate(codes, word, params["rate"], BLOCK * ms)
+        acc_i, acc_q = accumulate(codes, flags, word, params["rate"], BLOCK * ms)
         out_i, out_q = shift_round(acc_i, params["shift"]), shift_round(acc_q, params["shift"])
         want = clipped_count(acc_i, acc_q, params["shift"])
         if clipped_got.get(slot) != want:
@@ -190,7 +206,8 @@ def check(args):
             failures += 1
         else:
             print(f"slot {slot} block {block}: tone in bin 3, {ratio:.1f} dB above the next bin")
-    print(f"{compared} samples compared, shift {params['shift']}, rate 0x{params['rate']:08x}")
+    print(f"{compared} samples compared, {int(flags.sum())} input samples flagged, shift {params['shift']}, "
+          f"rate 0x{params['rate']:08x}")
     if compared == 0:
         failures += 1
     print("PASS" if failures == 0 else f"FAIL: {failures} mismatching blocks or counts")
@@ -207,6 +224,7 @@ def main():
     make.add_argument("--first", type=int, default=FIRST_SLOT)
     make.add_argument("--rate-scale", type=float, default=1.0)
     make.add_argument("--louder", type=int, default=0, help="shift steps below the one for the nominal level")
+    make.add_argument("--blank-duty", type=float, default=0.0, help="share of samples flagged by the blanker")
     make.add_argument("--out", required=True)
     test = sub.add_parser("check")
     test.add_argument("--out", required=True)

@@ -1,15 +1,16 @@
 // Test bodies of the acquisition front testbench
 
-// Capture layout: whole and partial last beats, random write backpressure
+// Capture layout: whole and partial last groups and beats, random write
+// backpressure
 task automatic test_capture();
   logic [31:0] value;
   sidx_t start;
-  int lengths[2] = '{8000, 8003};
+  int lengths[3] = '{8000, 8003, 8056};
   fill_random_stimulus();
   tap_enable = 1'b1;
-  for (int run = 0; run < 2; run++) begin
+  for (int run = 0; run < 3; run++) begin
     int length = lengths[run];
-    logic [AXI_ADDR_W-1:0] addr = run == 0 ? SNAP_ADDR : SNAP_ADDR_B;
+    logic [AXI_ADDR_W-1:0] addr = run == 1 ? SNAP_ADDR_B : SNAP_ADDR;
     aw_ready_pct = run == 0 ? 100 : 40;
     w_ready_pct = run == 0 ? 100 : 50;
     start = next_index + 300;
@@ -35,7 +36,7 @@ task automatic test_capture();
     check(u_dut.cap_state == CAP_COMPLETE, "capture of band 1 complete");
     check(snapshot_matches(start, 8000, SNAP_ADDR, 1'b1), "snapshot of band 1");
   end
-  check(done_irqs == 1 + NUM_BANDS && error_irqs == 0,
+  check(done_irqs == 2 + NUM_BANDS && error_irqs == 0,
         $sformatf("one done interrupt per capture, %0d done and %0d error", done_irqs, error_irqs));
   check(max_burst_beats == 16, "full bursts of 16 beats");
 endtask
@@ -301,6 +302,7 @@ task automatic test_search();
   check(handle != 0, "stimulus file opens");
   while (count < SAMPLES_MAX && $fscanf(handle, "%h", value) == 1) begin
     stimulus[count] = sample_t'(value);
+    stimulus_flag[count] = value[8];
     count++;
   end
   $fclose(handle);

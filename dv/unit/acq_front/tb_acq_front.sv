@@ -47,6 +47,7 @@ module tb_acq_front;
   jsh_reg_if reg_bus (.clk(clk));
   logic [NUM_BANDS-1:0] tap_valid;
   sample_t [NUM_BANDS-1:0] tap_sample;
+  logic [NUM_BANDS-1:0] tap_flag;
   sidx_t [NUM_BANDS-1:0] tap_index;
   sidx_t [NUM_BANDS-1:0] sample_index;
   logic [NUM_BANDS-1:0][GEN_W-1:0] timebase_gen;
@@ -92,6 +93,7 @@ module tb_acq_front;
       .o_reg_rsp     (reg_bus.rsp),
       .i_tap_valid   (tap_valid),
       .i_tap_sample  (tap_sample),
+      .i_tap_flag    (tap_flag),
       .i_tap_index   (tap_index),
       .i_sample_index(sample_index),
       .i_timebase_gen(timebase_gen),
@@ -430,6 +432,7 @@ module tb_acq_front;
 
   // Tap of band 0: samples from the stimulus, one every tap_gap cycles
   sample_t stimulus[SAMPLES_MAX];
+  bit stimulus_flag[SAMPLES_MAX];
   int stimulus_count = 0;
   int tap_gap = 2;
   sidx_t next_index = 0;
@@ -456,6 +459,7 @@ module tb_acq_front;
           tap_valid[band] <= 1'b1;
           tap_index[band] <= next_index;
           tap_sample[band] <= stimulus[int'(next_index % sidx_t'(SAMPLES_MAX))] ^ {SAMPLE_W{band[0]}};
+          tap_flag[band] <= stimulus_flag[int'(next_index % sidx_t'(SAMPLES_MAX))];
         end
         next_index++;
       end
@@ -491,19 +495,26 @@ module tb_acq_front;
     repeat (2) @(posedge clk);
   endtask
 
+  // Groups of 64 samples: eight sample beats, then the flag beat
   function automatic bit snapshot_matches(input sidx_t start, input int length, input logic [AXI_ADDR_W-1:0] addr,
                                           input bit band = 1'b0);
-    for (int beat = 0; beat < (length + 7) / 8; beat++) begin
+    int groups = (length + 63) / 64;
+    for (int beat = 0; beat < 9 * groups; beat++) begin
       logic [AXI_ADDR_W-1:0] beat_addr;
       logic [63:0] word;
       logic [63:0] expected;
+      int group = beat / 9;
+      int k = beat % 9;
       beat_addr = addr + AXI_ADDR_W'(8 * beat);
       word = mem.exists(beat_addr[AXI_ADDR_W-1:3]) ? mem[beat_addr[AXI_ADDR_W-1:3]] : 'x;
       expected = '0;
-      for (int j = 0; j < 8; j++) begin
-        if (8 * beat + j < length) begin
-          expected[8*j+:8] = stimulus[int'((start + sidx_t'(8 * beat + j)) % sidx_t'(SAMPLES_MAX))] ^
-              {8{band}};
+      for (int j = 0; j < 64; j++) begin
+        int m = 64 * group + (k < 8 ? 8 * k + j : j);
+        if (m >= length || (k < 8 && j >= 8)) continue;
+        if (k < 8) begin
+          expected[8*j+:8] = stimulus[int'((start + sidx_t'(m)) % sidx_t'(SAMPLES_MAX))] ^ {8{band}};
+        end else begin
+          expected[j] = stimulus_flag[int'((start + sidx_t'(m)) % sidx_t'(SAMPLES_MAX))];
         end
       end
       if (word !== expected) begin
@@ -517,6 +528,7 @@ module tb_acq_front;
   task automatic fill_random_stimulus();
     for (int i = 0; i < SAMPLES_MAX; i++) begin
       stimulus[i] = sample_t'($urandom());
+      stimulus_flag[i] = ($urandom_range(15) == 0);
     end
     stimulus_count = SAMPLES_MAX;
   endtask
@@ -534,6 +546,7 @@ module tb_acq_front;
     bus.sample_on_falling = 1;
     tap_valid = '0;
     tap_sample = '0;
+    tap_flag = '0;
     tap_index = '0;
     timebase_gen = '0;
     slot_cfg = '0;
