@@ -93,6 +93,16 @@ module jsh_top
   logic [NUM_BANDS-1:0] tap_notched;
   logic [NUM_BANDS-1:0] notch_irq;
 
+  // Blank flags and counts stay zero until the sample input has its pulse
+  // blanker
+  logic [NUM_BANDS-1:0][NUM_LANES-1:0][SAMPLES_PER_WORD-1:0] rd_flags;
+  logic [NUM_BANDS-1:0] tap_flag;
+  blank_tic_t [NUM_BANDS-1:0] blank_tic;
+
+  assign rd_flags  = '0;
+  assign tap_flag  = '0;
+  assign blank_tic = '0;
+
   // Calibration
   logic [NUM_BANDS-1:0] cal_marker;
   logic [NUM_BANDS-1:0] cal_active_bits;
