@@ -520,7 +520,7 @@ module jsh_acq_capture
 
   a_whole_groups :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_start |=> total_beats_r % (GROUP_BEATS + 1) == 0);
+      i_start |=> int'(total_beats_r) % (GROUP_BEATS + 1) == 0);
 
   a_tap_compare :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -78,11 +78,15 @@ package jsh_acq_pkg;
   localparam int SNAP_GROUP_SAMPLES = 64;
   localparam int SNAP_BEAT_W = CAP_LEN_W - 3 + 1;
 
+  localparam int SNAP_GROUP_W = CAP_LEN_W - 6;
+
+  function automatic logic [SNAP_GROUP_W-1:0] snapshot_groups(input logic [CAP_LEN_W-1:0] len);
+    return SNAP_GROUP_W'((len + CAP_LEN_W'(SNAP_GROUP_SAMPLES - 1)) >> 6);
+  endfunction
+
   function automatic logic [SNAP_BEAT_W-1:0] snapshot_beats(input logic [CAP_LEN_W-1:0] len);
-    logic [CAP_LEN_W-1:0] rounded;
-    logic [CAP_LEN_W-7:0] groups;
-    rounded = len + CAP_LEN_W'(SNAP_GROUP_SAMPLES - 1);
-    groups = rounded[CAP_LEN_W-1:6];
+    logic [SNAP_GROUP_W-1:0] groups;
+    groups = snapshot_groups(len);
     return SNAP_BEAT_W'({groups, 3'b000}) + SNAP_BEAT_W'(groups);
   endfunction
 

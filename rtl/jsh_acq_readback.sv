@@ -49,13 +49,6 @@ module jsh_acq_readback
   localparam int CREDIT_W = COUNT_W + 1;
   localparam logic [1:0] RESP_OKAY = 2'b00;
 
-  // Four-sample groups of the snapshot, 16 per group of 64 samples
-  function automatic logic [GROUP_W-1:0] data_groups_of(input logic [CAP_LEN_W-1:0] len);
-    logic [CAP_LEN_W-1:0] rounded;
-    rounded = len + CAP_LEN_W'(SNAP_GROUP_SAMPLES - 1);
-    return GROUP_W'({rounded[CAP_LEN_W-1:6], 4'b0000});
-  endfunction
-
   // Ports open one cycle after reset
   logic live_r;
 
@@ -104,7 +97,7 @@ module jsh_acq_readback
       addr_r <= i_addr;
       len_r <= i_len;
       total_beats_r <= snapshot_beats(i_len);
-      data_groups_r <= data_groups_of(i_len);
+      data_groups_r <= GROUP_W'({snapshot_groups(i_len), 4'b0000});
       requested_r <= '0;
     end else if (ar_want) begin
       ar_valid_r <= 1'b1;
