@@ -428,6 +428,7 @@ module jsh_top
     logic [NUM_BANDS-1:0]                         lane_rd_ready;
     logic [NUM_BANDS-1:0]                         lane_rd_data_valid;
     logic [NUM_BANDS-1:0][       RING_WORD_W-1:0] lane_rd_data;
+    logic [NUM_BANDS-1:0][  SAMPLES_PER_WORD-1:0] lane_rd_flags;
 
     for (genvar band = 0; band < NUM_BANDS; band++) begin : g_ring_port
       assign ring_rd_valid[band][lane] = lane_rd_valid[band];
@@ -435,6 +436,7 @@ module jsh_top
       assign lane_rd_ready[band] = ring_rd_ready[band][lane];
       assign lane_rd_data_valid[band] = ring_rd_data_valid[band][lane];
       assign lane_rd_data[band] = ring_rd_data[band][lane];
+      assign lane_rd_flags[band] = rd_flags[band][lane];
     end
 
     jsh_corr_lane #(
@@ -453,6 +455,7 @@ module jsh_top
         .i_rd_ready     (lane_rd_ready),
         .i_rd_data_valid(lane_rd_data_valid),
         .i_rd_data      (lane_rd_data),
+        .i_rd_flags     (lane_rd_flags),
         .i_writer_block (writer_block),
         .i_tic_next     (tic_next),
         .i_update_delay (update_delay),
@@ -635,6 +638,7 @@ module jsh_top
       .i_tap_valid        (tap_valid),
       .i_tap_index        (tap_index),
       .i_tap_notched      (tap_notched),
+      .i_blank_tic        (blank_tic),
       .i_timebase_gen     (timebase_gen),
       .o_tic_next         (tic_next),
       .o_tic_count        (tic_count),
@@ -663,6 +667,7 @@ module jsh_top
       .o_reg_rsp     (reg_rsp[RU_ACQ]),
       .i_tap_valid   (tap_valid),
       .i_tap_sample  (tap_sample),
+      .i_tap_flag    (tap_flag),
       .i_tap_index   (tap_index),
       .i_sample_index(sample_index),
       .i_timebase_gen(timebase_gen),
