@@ -102,13 +102,26 @@ class jsh_acq_agent;
       jsh_check::fail("the model has not seen every sample of the snapshot");
       return;
     end
-    for (longint w = 0; w < (length + 7) / 8; w++) begin
+    // Groups of 64 samples in eight sample beats and a flag beat. Only the
+    // flags of the filling after the last sample are checked here, because
+    // the model has no blank flags.
+    for (longint w = 0; w < 9 * ((length + 63) / 64); w++) begin
+      bit [63:0] got;
+      bit [63:0] care;
+      longint group = w / 9;
+      longint k = w % 9;
       want = '0;
-      for (int j = 0; j < 8; j++)
-        if (8 * w + j < length) want[8*j+:8] = env.model.bands[band].notched_sample(start+8*w+j);
-      if (env.mem.read_word(snapshot_addr + 8 * w) != want && errors++ < 5)
-        jsh_check::fail($sformatf("snapshot beat %0d is 0x%016h, expected 0x%016h", w,
-                                  env.mem.read_word(snapshot_addr + 8 * w), want));
+      care = '1;
+      got  = env.mem.read_word(snapshot_addr + 8 * w);
+      if (k < 8) begin
+        for (int j = 0; j < 8; j++)
+          if (64 * group + 8 * k + j < length)
+            want[8*j+:8] = env.model.bands[band].notched_sample(start + 64 * group + 8 * k + j);
+      end else begin
+        for (int j = 0; j < 64; j++) care[j] = (64 * group + j >= length);
+      end
+      if ((got & care) != want && errors++ < 5)
+        jsh_check::fail($sformatf("snapshot beat %0d is 0x%016h, expected 0x%016h", w, got, want));
     end
     $display("snapshot of %0d samples from %0d checked, %0d beats wrong", length, start, errors);
   endfunction
