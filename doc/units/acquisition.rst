@@ -1110,11 +1110,12 @@ target is one line of the test list:
 ====================  =========================================================================
 Target                Checks
 ====================  =========================================================================
-``capture``           Two captures of 8,000 and 8,003 samples, the second with heavy write
-                      backpressure, and on the large build a third of band 1 while band 0
-                      taps other codes: every byte in memory, the zeroed tail of the last
-                      beat, 16-beat bursts, ``ACQ_CAP_COUNT``, status and ``IRQ_ACQ_DONE``
-                      (``small`` runs it on the small build too)
+``capture``           Captures of 8,000, 8,003 and 8,056 samples with random flags on one
+                      sample in 16, the last two with heavy write backpressure, and on the
+                      large build one more of band 1 while band 0 taps other codes: every
+                      byte and flag in memory, the zeroed filling of the last group, 16-beat
+                      bursts, ``ACQ_CAP_COUNT``, status and ``IRQ_ACQ_DONE`` (``small`` runs
+                      it on the small build too)
 ``aborts``            Each abort cause 1 to 5 in a running capture (a write stall, an index
                       jump, a generation step, an SLVERR burst, op 3) and cause 3 while
                       waiting: status, draining, one ``IRQ_ACQ_ERROR``, search refused, and a
@@ -1132,6 +1133,9 @@ Target                Checks
 ``search_16``         16.368 MS/s, 1 ms, slots 2 and 3
 ``search_16_late``    The same with read data 200 to 250 cycles after the address
 ``search_16_later``   The same with read data 400 to 450 cycles after the address
+``search_16_blanked`` The same with pulses of 40 to 400 flagged samples in about 5% of the
+                      time (9% in the seed used), whose codes are 0 as the blanker leaves
+                      them, and the model taking them as the value 0
 ``search_40``         40 MS/s, 1 ms, slot 7, first slot number +3
 ``search_long``       8 MS/s, 11 ms in the whole RAM, slot 1
 ``search_max``        40 MS/s, 20 ms (800,000 samples) in the whole RAM, slot 12, first slot
@@ -1160,13 +1164,14 @@ slot order, halves, block counts and ``last``, the latency of 6 cycles from
 an idle stream, ``o_bb_last`` and that queued blocks stream without a gap.
 
 The time from one slot offer to the next is the resampling time of a slot.
-It was 4,112 to 4,144 cycles for 16,000 samples (``search_8``), against 4,000
-at four samples per cycle. For 16,368 samples it was 4,197 cycles with reads
-answered after 40 to 120 cycles (``search_16``), 4,626 cycles after 200 to 250
-(``search_16_late``) and 7,819 cycles after 400 to 450 (``search_16_later``),
-where the 128 beats in flight limit the rate. A 10 ms snapshot at 20 MS/s thus
-takes about 0.15 ms per slot with a fast memory. The full search of the
-``budget`` target took 3,062,995 cycles (9.20 ms at 333 MHz) from the search
+It was 4,123 to 4,144 cycles for 16,000 samples (``search_8``), against 4,000
+at four samples per cycle. For 16,368 samples it was 4,209 cycles with reads
+answered after 40 to 120 cycles (``search_16`` and ``search_16_blanked``),
+5,404 cycles after 200 to 250 (``search_16_late``) and 9,368 cycles after 400
+to 450 (``search_16_later``), where the 128 beats in flight limit the rate and
+a group's sample beats wait for its flag beat. A 10 ms snapshot at 20 MS/s
+thus takes about 0.15 ms per slot with a fast memory. The full search of the
+``budget`` target took 3,062,941 cycles (9.20 ms at 333 MHz) from the search
 command to its end (``make -C dv/unit/acq_front budget``).
 
 ``refusals`` also checks the rate rule at 8,000 kHz: 0x20000000 and the two
