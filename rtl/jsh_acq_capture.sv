@@ -158,44 +158,44 @@ module jsh_acq_capture
   end
 
   // Sample taking
-  take_e                       take_r;
-  logic       [ CAP_LEN_W-1:0] taken_r;
-  logic       [AXI_DATA_W-1:0] beat_r;
-  logic       [    FILL_W-1:0] fill_r;
-  logic                        aborted_r;
-  cap_cause_e                  cause_r;
-  cap_state_e                  state_r;
+  take_e                          take_r;
+  logic       [    CAP_LEN_W-1:0] taken_r;
+  logic       [   AXI_DATA_W-1:0] beat_r;
+  logic       [       FILL_W-1:0] fill_r;
+  logic                           aborted_r;
+  cap_cause_e                     cause_r;
+  cap_state_e                     state_r;
 
-  logic                        sample_in_range;
-  logic                        sample_hit;
-  logic                        sample_gap;
-  logic                        sample_last;
-  logic                        beat_done;
-  logic       [AXI_DATA_W-1:0] beat_nxt;
-  logic                        buffer_push;
-  logic                        buffer_ready;
-  logic       [AXI_DATA_W-1:0] buffer_in;
-  logic                        taking;
+  logic                           sample_in_range;
+  logic                           sample_hit;
+  logic                           sample_gap;
+  logic                           sample_last;
+  logic                           beat_done;
+  logic       [   AXI_DATA_W-1:0] beat_nxt;
+  logic                           buffer_push;
+  logic                           buffer_ready;
+  logic       [   AXI_DATA_W-1:0] buffer_in;
+  logic                           taking;
 
   // Flag beats and the padding of the last group
-  logic       [ GROUP_IDX_W-1:0] group_beat_r;
+  logic       [  GROUP_IDX_W-1:0] group_beat_r;
   logic       [GROUP_SAMPLES-1:0] group_flags_r;
   logic       [GROUP_SAMPLES-1:0] group_flags_nxt;
   logic       [GROUP_SAMPLES-1:0] flag_beat_r;
-  logic                          flag_due_r;
-  logic       [       PAD_W-1:0] pad_left_r;
-  logic                          extra_due;
-  logic                          extra_push;
-  logic                          sample_push;
-  logic                          group_done;
+  logic                           flag_due_r;
+  logic       [        PAD_W-1:0] pad_left_r;
+  logic                           extra_due;
+  logic                           extra_push;
+  logic                           sample_push;
+  logic                           group_done;
 
   // Events that abort
-  logic                        full_event;
-  logic                        gap_event;
-  logic                        timebase_event;
-  logic                        error_event;
-  cap_cause_e                  abort_cause;
-  logic                        abort_now;
+  logic                           full_event;
+  logic                           gap_event;
+  logic                           timebase_event;
+  logic                           error_event;
+  cap_cause_e                     abort_cause;
+  logic                           abort_now;
 
   assign taking = (take_r == TAKE_WAIT) || (take_r == TAKE_RUN);
   assign sample_in_range = tap_valid_r && tap_at_least_r;
@@ -246,11 +246,11 @@ module jsh_acq_capture
     end
   end
 
-  assign abort_now = (abort_cause != CAUSE_NONE);
+  assign abort_now   = (abort_cause != CAUSE_NONE);
   assign sample_push = beat_done && buffer_ready && !extra_due && !abort_now;
-  assign extra_push = extra_due && buffer_ready && (state_r == CAP_RUNNING) && !abort_now;
+  assign extra_push  = extra_due && buffer_ready && (state_r == CAP_RUNNING) && !abort_now;
   assign buffer_push = sample_push || extra_push;
-  assign buffer_in = !extra_push ? beat_nxt : (pad_left_r != '0) ? '0 : AXI_DATA_W'(flag_beat_r);
+  assign buffer_in   = !extra_push ? beat_nxt : (pad_left_r != '0) ? '0 : AXI_DATA_W'(flag_beat_r);
   assign advance     = !i_start && !abort_now && sample_hit;
 
   always_ff @(posedge i_clk) begin

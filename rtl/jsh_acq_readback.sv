@@ -146,9 +146,9 @@ module jsh_acq_readback
     end
   end
 
-  logic                               flag_valid;
-  logic [     SNAP_GROUP_SAMPLES-1:0] flag_data;
-  logic                               flag_ready;
+  logic                              flag_valid;
+  logic [    SNAP_GROUP_SAMPLES-1:0] flag_data;
+  logic                              flag_ready;
   logic [$clog2(FLAG_DEPTH + 1)-1:0] flag_count;
 
   jsh_sync_fifo #(
@@ -202,8 +202,7 @@ module jsh_acq_readback
   assign data_left = (group_r < data_groups);
   assign emit = i_run && !i_start && (data_left ? buffer_valid && flag_valid : 1'b1);
   assign buffer_pop = buffer_valid && (emit ? (data_left && high_r) : !i_run);
-  assign flag_pop = flag_valid &&
-      (emit ? (data_left && group_r[LANE_GROUPS_W-1:0] == '1) : !i_run);
+  assign flag_pop = flag_valid && (emit ? (data_left && group_r[LANE_GROUPS_W-1:0] == '1) : !i_run);
 
   // A flagged sample leaves masked, which the mixer takes as the value 0
   always_comb begin
@@ -274,8 +273,7 @@ module jsh_acq_readback
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r_fire |-> (recv_flag ? flag_ready : buffer_ready));
 
   a_group_in_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      flag_pop && emit |-> buffer_pop);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flag_pop && emit |-> buffer_pop);
 
   a_read_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_r_valid |-> (outstanding_r != '0));

@@ -16,12 +16,12 @@ module jsh_lane_dp
     input logic i_rst_n,
 
     // Block start
-    input logic                            i_start,
-    input nco_state_t                      i_start_nco,
-    input nco_words_t                      i_start_words,
-    input logic       [HALF_SPACING_W-1:0] i_start_half_spacing,
-    input corr_acc_t                       i_start_acc,
-    input blank_counts_t                   i_start_blank,
+    input logic                               i_start,
+    input nco_state_t                         i_start_nco,
+    input nco_words_t                         i_start_words,
+    input logic          [HALF_SPACING_W-1:0] i_start_half_spacing,
+    input corr_acc_t                          i_start_acc,
+    input blank_counts_t                      i_start_blank,
 
     // Sample issue
     input logic                      i_issue,
@@ -39,19 +39,19 @@ module jsh_lane_dp
     output logic       o_wrap,
 
     // Accumulator stage
-    output logic                        o_end_valid,
-    output logic                        o_end_bad,
-    output logic      [BLOCK_SHIFT-1:0] o_end_offset,
-    output logic                        o_end_first,
-    output logic                        o_end_last,
-    output logic                        o_end_latch,
-    output logic                        o_end_slot,
-    output logic                        o_end_dump,
-    output logic      [    EPOCH_W-1:0] o_end_epoch,
-    output corr_acc_t                   o_end_dump_acc,
-    output blank_counts_t               o_end_dump_blank,
-    output corr_acc_t                   o_acc,
-    output blank_counts_t               o_blank
+    output logic                            o_end_valid,
+    output logic                            o_end_bad,
+    output logic          [BLOCK_SHIFT-1:0] o_end_offset,
+    output logic                            o_end_first,
+    output logic                            o_end_last,
+    output logic                            o_end_latch,
+    output logic                            o_end_slot,
+    output logic                            o_end_dump,
+    output logic          [    EPOCH_W-1:0] o_end_epoch,
+    output corr_acc_t                       o_end_dump_acc,
+    output blank_counts_t                   o_end_dump_blank,
+    output corr_acc_t                       o_acc,
+    output blank_counts_t                   o_blank
 );
 
   localparam logic [CHIP_IDX_W-1:0] LAST_CHIP = CHIP_IDX_W'(CODE_LEN - 1);

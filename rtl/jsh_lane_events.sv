@@ -35,17 +35,17 @@ module jsh_lane_events
     input logic           [NUM_SLOTS_LANE-1:0] i_slot_abandon,
 
     // Sample leaving the datapath
-    input logic                        i_end_valid,
-    input logic                        i_end_bad,
-    input logic      [BLOCK_SHIFT-1:0] i_end_offset,
-    input logic                        i_end_first,
-    input logic                        i_end_last,
-    input logic                        i_end_latch,
-    input logic                        i_end_slot,
-    input logic                        i_end_dump,
-    input logic      [    EPOCH_W-1:0] i_end_epoch,
-    input corr_acc_t                   i_end_dump_acc,
-    input blank_counts_t               i_end_dump_blank,
+    input logic                            i_end_valid,
+    input logic                            i_end_bad,
+    input logic          [BLOCK_SHIFT-1:0] i_end_offset,
+    input logic                            i_end_first,
+    input logic                            i_end_last,
+    input logic                            i_end_latch,
+    input logic                            i_end_slot,
+    input logic                            i_end_dump,
+    input logic          [    EPOCH_W-1:0] i_end_epoch,
+    input corr_acc_t                       i_end_dump_acc,
+    input blank_counts_t                   i_end_dump_blank,
 
     // Block results per slot
     output logic                        o_push_dump,

@@ -40,11 +40,11 @@ module jsh_lane_fetch
     input  block_t [NUM_BANDS-1:0]                         i_writer_block,
 
     // Word buffer
-    input  logic                       i_pop,
-    output logic [$clog2(BUF_DEPTH):0] o_count,
-    output logic [    RING_WORD_W-1:0] o_word,
+    input  logic                        i_pop,
+    output logic [ $clog2(BUF_DEPTH):0] o_count,
+    output logic [     RING_WORD_W-1:0] o_word,
     output logic [SAMPLES_PER_WORD-1:0] o_word_flags,
-    output logic                       o_word_bad
+    output logic                        o_word_bad
 );
 
   localparam int BLOCK_WORDS = BLOCK_SAMPLES / SAMPLES_PER_WORD;
@@ -167,9 +167,9 @@ module jsh_lane_fetch
 
   always_ff @(posedge i_clk) begin
     if (ret_push) begin
-      buf_data_r[buf_tail_r] <= i_rd_data[band_index(ret_band_r[RING_RD_LATENCY-1])];
+      buf_data_r[buf_tail_r]  <= i_rd_data[band_index(ret_band_r[RING_RD_LATENCY-1])];
       buf_flags_r[buf_tail_r] <= i_rd_flags[band_index(ret_band_r[RING_RD_LATENCY-1])];
-      buf_bad_r[buf_tail_r]  <= ret_bad_r[RING_RD_LATENCY-1];
+      buf_bad_r[buf_tail_r]   <= ret_bad_r[RING_RD_LATENCY-1];
     end
   end
 

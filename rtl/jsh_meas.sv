@@ -22,15 +22,15 @@ module jsh_meas
     output ch_t          o_released_ch,
 
     // Time base
-    input  sidx_t     [NUM_BANDS-1:0]                i_sample_index,
-    input  logic      [NUM_BANDS-1:0]                i_tap_valid,
-    input  sidx_t     [NUM_BANDS-1:0]                i_tap_index,
-    input  logic      [NUM_BANDS-1:0]                i_tap_notched,
-    input  blank_tic_t [NUM_BANDS-1:0]               i_blank_tic,
-    input  logic      [NUM_BANDS-1:0][    GEN_W-1:0] i_timebase_gen,
-    output tic_next_t [NUM_BANDS-1:0]                o_tic_next,
-    output logic      [NUM_BANDS-1:0][TIC_NUM_W-1:0] o_tic_count,
-    output logic      [NUM_BANDS-1:0]                o_tic_enabled,
+    input  sidx_t      [NUM_BANDS-1:0]                i_sample_index,
+    input  logic       [NUM_BANDS-1:0]                i_tap_valid,
+    input  sidx_t      [NUM_BANDS-1:0]                i_tap_index,
+    input  logic       [NUM_BANDS-1:0]                i_tap_notched,
+    input  blank_tic_t [NUM_BANDS-1:0]                i_blank_tic,
+    input  logic       [NUM_BANDS-1:0][    GEN_W-1:0] i_timebase_gen,
+    output tic_next_t  [NUM_BANDS-1:0]                o_tic_next,
+    output logic       [NUM_BANDS-1:0][TIC_NUM_W-1:0] o_tic_count,
+    output logic       [NUM_BANDS-1:0]                o_tic_enabled,
 
     // Bias lookup, answered in the next cycle
     output bias_req_t o_bias_req,

@@ -19,14 +19,14 @@ module jsh_rec_former
     input logic i_status_enable,
 
     // TIC passes and the time base
-    input  logic  [NUM_BANDS-1:0]                i_tic_pass,
-    input  logic  [NUM_BANDS-1:0][TIC_NUM_W-1:0] i_tic_pass_num,
-    input  sidx_t [NUM_BANDS-1:0]                i_tic_pass_sample,
-    input  logic  [NUM_BANDS-1:0][          3:0] i_tic_notched,
-    input  blank_tic_t [NUM_BANDS-1:0]           i_blank_tic,
-    output logic  [NUM_BANDS-1:0]                o_slot_free,
-    input  sidx_t [NUM_BANDS-1:0]                i_sample_index,
-    input  logic  [NUM_BANDS-1:0][    GEN_W-1:0] i_timebase_gen,
+    input  logic       [NUM_BANDS-1:0]                i_tic_pass,
+    input  logic       [NUM_BANDS-1:0][TIC_NUM_W-1:0] i_tic_pass_num,
+    input  sidx_t      [NUM_BANDS-1:0]                i_tic_pass_sample,
+    input  logic       [NUM_BANDS-1:0][          3:0] i_tic_notched,
+    input  blank_tic_t [NUM_BANDS-1:0]                i_blank_tic,
+    output logic       [NUM_BANDS-1:0]                o_slot_free,
+    input  sidx_t      [NUM_BANDS-1:0]                i_sample_index,
+    input  logic       [NUM_BANDS-1:0][    GEN_W-1:0] i_timebase_gen,
 
     // End of the event chain
     input  logic         i_cev_valid,
@@ -54,13 +54,13 @@ module jsh_rec_former
   localparam int MAX_REC_WORDS = 8;
 
   // One parked TIC header per band
-  logic  [NUM_BANDS-1:0]                           park_valid_r;
-  logic  [NUM_BANDS-1:0][TIC_NUM_W-1:0]            park_num_r;
-  sidx_t [NUM_BANDS-1:0]                           park_sample_r;
-  sidx_t [NUM_BANDS-1:0][MAX_BANDS-1:0]            park_index_r;
-  logic  [NUM_BANDS-1:0][MAX_BANDS-1:0][GEN_W-1:0] park_gen_r;
-  logic  [NUM_BANDS-1:0][BLANK_TOTAL_W-1:0]        park_blanked_r;
-  logic  [NUM_BANDS-1:0]                           park_take;
+  logic  [NUM_BANDS-1:0]                               park_valid_r;
+  logic  [NUM_BANDS-1:0][    TIC_NUM_W-1:0]            park_num_r;
+  sidx_t [NUM_BANDS-1:0]                               park_sample_r;
+  sidx_t [NUM_BANDS-1:0][    MAX_BANDS-1:0]            park_index_r;
+  logic  [NUM_BANDS-1:0][    MAX_BANDS-1:0][GEN_W-1:0] park_gen_r;
+  logic  [NUM_BANDS-1:0][BLANK_TOTAL_W-1:0]            park_blanked_r;
+  logic  [NUM_BANDS-1:0]                               park_take;
 
   assign o_slot_free = ~park_valid_r;
 
@@ -500,8 +500,13 @@ module jsh_rec_former
     a_blank_tic_num :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_tic_pass[band] && i_blank_tic[band].valid |-> i_blank_tic[band].num == i_tic_pass_num[band])
-    else $error("band %0d: blanked count of TIC %0d at the pass of TIC %0d", band, i_blank_tic[band].num,
-                i_tic_pass_num[band]);
+    else
+      $error(
+          "band %0d: blanked count of TIC %0d at the pass of TIC %0d",
+          band,
+          i_blank_tic[band].num,
+          i_tic_pass_num[band]
+      );
   end
 `endif
 
