@@ -334,4 +334,21 @@ Notch cases outside the coverage runs           ``make coverage`` runs eight cas
                                                 The last two did not pass in the Verilator build when they
                                                 were tried, and the first two were not tried there since
                                                 the tone pairs were added
+Blanked count of TICs passed in one jump        An overrun can move the sample index past several TICs, which
+                                                the measurement unit then passes one by one (Measurement
+                                                unit), but the sample input latches a blanked count only for
+                                                the TIC it offers at the first sample past it. The rules give
+                                                no count for the others, and the record former's assertion
+                                                that the count belongs to the TIC being parked fails if the
+                                                sample input still holds an older count then. The ``meas``
+                                                test offers no count during its jump and skips word 5 of
+                                                those headers
+Flag beat against a full capture buffer         A flag or filling beat that finds the capture buffer full
+                                                waits, and a sample beat completed while it waits aborts the
+                                                capture with cause 1, also in the one cycle in which the
+                                                buffer has just got a place back. No test reaches this case
+Lane flags only against the lane model          The lane's flag handling and half-epoch counts are checked
+                                                against the lane testbench's own model, written with the RTL.
+                                                The top-level tests run with the blank flags held at zero
+                                                until the sample input has its blanker
 ==============================================  ==============================================================
