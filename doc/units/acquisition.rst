@@ -21,8 +21,10 @@ Module                    Contents
 ========================  ==========================================================
 ``jsh_acq_front``         Search sequencing, slot words, buffer halves, wiring
 ``jsh_acq_regs``          Register window, command checks, status, interrupts
-``jsh_acq_capture``       Tap to capture buffer, write bursts on ID 0, aborts
-``jsh_acq_readback``      Read bursts on ID 3, read buffer, groups of four samples
+``jsh_acq_capture``       Tap to capture buffer with flag and padding beats, write bursts
+                          on ID 0, aborts
+``jsh_acq_readback``      Read bursts on ID 3, read buffer and flag queue, groups of four
+                          samples
 ``jsh_acq_mixer``         Phase accumulator, sine table, complex mix
 ``jsh_acq_resampler``     Rate accumulator, tap table, four output accumulators
 ``jsh_acq_bb_ram``        Baseband RAM, block reads, half-bin rotation
@@ -40,6 +42,7 @@ Port                        Dir   Type                      Meaning
 ``i_tap_valid[b]``          in    NUM_BANDS                 Snapshot tap of band b (``o_tap_*`` of the
 ``i_tap_sample[b]``         in    ``sample_t``              sample input)
 ``i_tap_index[b]``          in    ``sidx_t``
+``i_tap_flag[b]``           in    1                         Blank flag of the tapped sample
 ``i_sample_index[b]``       in    ``sidx_t``                Next sample index of band b
 ``i_timebase_gen[b]``       in    8                         Time-base generation of band b
 ``i_slot_cfg[b]``           in    ``slot_cfg_t``            Slot table of band b from the NCO bank
@@ -124,11 +127,19 @@ Cause       Event
 ==========  =========================================================================
 
 When several causes meet in one cycle the lowest number is recorded. Note that
-the tap follows the CW notch cascade, so it delivers the sample that follows a
-gap 14 cycles after the band's generation has stepped for that gap. An overrun
-inside a running capture therefore reports cause 3 when it starts a break of
-the time base, and cause 2 when it falls within the break of an earlier
-report and leaves the generation alone. The start sample is judged against
+the tap follows the pulse blanker and the CW notch cascade. The blanker's
+delay line holds 32 samples and moves only when a sample enters, so the
+sample that follows a gap reaches the tap 32 sample periods (plus the
+pipeline of the blanker and the notch cascade) after the band's generation
+has stepped for that gap, and the last 32 samples ahead of the gap reach it
+only after the step. An overrun inside a running capture therefore reports
+cause 3 when it starts a break of the time base, and cause 2 when it falls
+within the break of an earlier report and leaves the generation alone. A
+capture whose remaining samples all lie ahead of the gap is aborted with
+cause 3 too, although none of them is lost, when the overrun comes within 32
+samples after its last sample entered the sample input. For the same reason
+a capture completes no earlier than 32 sample periods after its last sample
+entered. The start sample is judged against
 ``IN_INDEX`` in the cycle the command is taken, and a sample S that leaves the
 FIFO in that cycle is still captured. At an abort the capture state becomes
 aborted with its cause, ``IRQ_ACQ_ERROR`` is raised, and no new sample or
@@ -194,8 +205,12 @@ Mixing
 
 The readback reads the 9 x ceil(L/64) beats of the snapshot in bursts of 16 beats
 (the last one shorter) on ID 3 and keeps up to 128 beats outstanding or
-buffered. It takes a beat every two cycles, so a read latency of up to about
-250 cycles costs little throughput.
+buffered. Flag beats go to a flag queue of 16 entries beside the read
+buffer, and a group's first sample beat waits at the head of the buffer until
+the queue holds its flag beat. A flagged sample leaves the readback masked,
+which the mixer takes as the value 0. The readback takes a sample beat every
+two cycles, or nine beats in 16 cycles, so a read latency of up to about 250
+cycles costs little throughput.
 The mixer and resampler take four samples per cycle. A beat is used as
 delivered, also when its response is not OKAY.
 
@@ -1095,11 +1110,12 @@ target is one line of the test list:
 ====================  =========================================================================
 Target                Checks
 ====================  =========================================================================
-``capture``           Two captures of 8,000 and 8,003 samples, the second with heavy write
-                      backpressure, and on the large build a third of band 1 while band 0
-                      taps other codes: every byte in memory, the zeroed tail of the last
-                      beat, 16-beat bursts, ``ACQ_CAP_COUNT``, status and ``IRQ_ACQ_DONE``
-                      (``small`` runs it on the small build too)
+``capture``           Captures of 8,000, 8,003 and 8,056 samples with random flags on one
+                      sample in 16, the last two with heavy write backpressure, and on the
+                      large build one more of band 1 while band 0 taps other codes: every
+                      byte and flag in memory, the zeroed filling of the last group, 16-beat
+                      bursts, ``ACQ_CAP_COUNT``, status and ``IRQ_ACQ_DONE`` (``small`` runs
+                      it on the small build too)
 ``aborts``            Each abort cause 1 to 5 in a running capture (a write stall, an index
                       jump, a generation step, an SLVERR burst, op 3) and cause 3 while
                       waiting: status, draining, one ``IRQ_ACQ_ERROR``, search refused, and a
@@ -1117,6 +1133,9 @@ Target                Checks
 ``search_16``         16.368 MS/s, 1 ms, slots 2 and 3
 ``search_16_late``    The same with read data 200 to 250 cycles after the address
 ``search_16_later``   The same with read data 400 to 450 cycles after the address
+``search_16_blanked`` The same with pulses of 40 to 400 flagged samples in about 5% of the
+                      time (9% in the seed used), whose codes are 0 as the blanker leaves
+                      them, and the model taking them as the value 0
 ``search_40``         40 MS/s, 1 ms, slot 7, first slot number +3
 ``search_long``       8 MS/s, 11 ms in the whole RAM, slot 1
 ``search_max``        40 MS/s, 20 ms (800,000 samples) in the whole RAM, slot 12, first slot
@@ -1145,13 +1164,14 @@ slot order, halves, block counts and ``last``, the latency of 6 cycles from
 an idle stream, ``o_bb_last`` and that queued blocks stream without a gap.
 
 The time from one slot offer to the next is the resampling time of a slot.
-It was 4,112 to 4,144 cycles for 16,000 samples (``search_8``), against 4,000
-at four samples per cycle. For 16,368 samples it was 4,197 cycles with reads
-answered after 40 to 120 cycles (``search_16``), 4,626 cycles after 200 to 250
-(``search_16_late``) and 7,819 cycles after 400 to 450 (``search_16_later``),
-where the 128 beats in flight limit the rate. A 10 ms snapshot at 20 MS/s thus
-takes about 0.15 ms per slot with a fast memory. The full search of the
-``budget`` target took 3,062,995 cycles (9.20 ms at 333 MHz) from the search
+It was 4,123 to 4,144 cycles for 16,000 samples (``search_8``), against 4,000
+at four samples per cycle. For 16,368 samples it was 4,209 cycles with reads
+answered after 40 to 120 cycles (``search_16`` and ``search_16_blanked``),
+5,404 cycles after 200 to 250 (``search_16_late``) and 9,368 cycles after 400
+to 450 (``search_16_later``), where the 128 beats in flight limit the rate and
+a group's sample beats wait for its flag beat. A 10 ms snapshot at 20 MS/s
+thus takes about 0.15 ms per slot with a fast memory. The full search of the
+``budget`` target took 3,062,941 cycles (9.20 ms at 333 MHz) from the search
 command to its end (``make -C dv/unit/acq_front budget``).
 
 ``refusals`` also checks the rate rule at 8,000 kHz: 0x20000000 and the two
