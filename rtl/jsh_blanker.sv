@@ -172,6 +172,7 @@ module jsh_blanker
   logic                                                status_detect_r;
   logic                                                irq_r;
   logic                                                tic_have_r;
+  logic                                                out_seen_r;
   sidx_t                                               tic_sample_r;
   logic        [              31:0]                    tic_base_r;
   logic                                                tic_latch;
@@ -422,10 +423,12 @@ module jsh_blanker
       out_gap_r <= 1'b0;
       out_break_r <= 1'b0;
       out_bypass_r <= 1'b0;
+      out_seen_r <= 1'b0;
       count_r <= '0;
     end else begin
       out_valid_r <= leaving;
       if (leaving) begin
+        out_seen_r <= 1'b1;
         out_flag_r <= flag;
         out_gap_r <= leave.gap;
         out_break_r <= leave.brk;
@@ -452,7 +455,11 @@ module jsh_blanker
 
   // TIC latch: the count before the first sample out at or above the TIC
   // sample. A TIC is latched once, however long the view keeps showing it.
+  // Only a step of the output index across the TIC sample latches, so a TIC
+  // that a gap has already passed when the view shows it is never latched
+  // and its record counts 0.
   assign tic_latch = leaving && i_tic_next.valid && (leave.index >= i_tic_next.sample) &&
+                     (!out_seen_r || (out_index_r < i_tic_next.sample)) &&
                      !(tic_have_r && (tic_sample_r == i_tic_next.sample));
 
   always_ff @(posedge i_clk) begin

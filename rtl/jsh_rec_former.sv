@@ -79,7 +79,9 @@ module jsh_rec_former
           park_valid_r[band] <= 1'b1;
           park_num_r[band] <= i_tic_pass_num[band];
           park_sample_r[band] <= i_tic_pass_sample[band];
-          park_blanked_r[band] <= i_blank_tic[band].count;
+          park_blanked_r[band] <= (i_blank_tic[band].valid &&
+                                   (i_blank_tic[band].num == i_tic_pass_num[band])) ?
+              i_blank_tic[band].count : '0;
           for (int other = 0; other < NUM_BANDS; other++) begin
             park_index_r[band][other] <= i_sample_index[other];
             park_gen_r[band][other]   <= i_timebase_gen[other];
@@ -495,11 +497,12 @@ module jsh_rec_former
   a_tic_slot_order :
   assert property (p_tic_slot_order);
 
-  // The sample input's count must belong to the TIC being parked
+  // The sample input's count never belongs to a later TIC. An earlier number
+  // means that the TIC lay in an input gap and has no count of its own.
   for (genvar band = 0; band < NUM_BANDS; band++) begin : g_blank_checks
     a_blank_tic_num :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_tic_pass[band] && i_blank_tic[band].valid |-> i_blank_tic[band].num == i_tic_pass_num[band])
+        i_tic_pass[band] && i_blank_tic[band].valid |-> i_blank_tic[band].num <= i_tic_pass_num[band])
     else
       $error(
           "band %0d: blanked count of TIC %0d at the pass of TIC %0d",

@@ -197,12 +197,21 @@ TIC record of a band carries the number of flagged samples whose index lies
 between the previous TIC sample of that band and this one (Interface
 specification, Records). The sample input takes the band's next TIC from
 the measurement unit (the ``tic_next_t`` that the lanes get) and latches
-``BLANK_COUNT`` at the first sample leaving the blanker whose index is at or
-above the TIC sample, before that sample is counted. It hands the measurement
+``BLANK_COUNT`` when the index of the samples leaving the blanker steps from
+below the TIC sample to at or above it, before the sample of that step is
+counted. It hands the measurement
 unit the difference from its previous latch with the TIC number
 (``blank_tic_t``), and the TIC record of that TIC carries it. The first TIC
-after a core reset counts from the reset. TICs lie at least 8,000 samples
-apart, and the writer passes a TIC sample only after the blanker has, so the
+after a core reset counts from the reset. An overrun can drop the samples of
+one or more TICs. Such a TIC is latched by the first sample after the gap when
+the measurement unit's view has reached it by then (the view follows the
+writer block and trails it by 16 blocks). A TIC that the view shows only after
+the gap is never latched, its record carries 0, and its flagged samples are
+counted in the next record that is latched, so the sum over the records stays
+exact. An overrun of that size steps the time-base generation and stops the
+band's channels anyway. An ADC reset leaves no gap in the index, so it moves
+no count. TICs lie at least 4,352 samples
+apart (17 blocks), and the writer passes a TIC sample only after the blanker has, so the
 latch is always ready when the TIC record is formed.
 
 Downstream of the blanker

@@ -92,7 +92,8 @@ A few details that the interface chapter leaves open:
   ``blanked`` annotation for the same records. Status and TIC records carry 0
   in both, but for the start bit of a status record.
 * Word 5 of a TIC header is the band's ``blank_tic_t`` count from its sample
-  input, whose TIC number must equal the header's (assertion).
+  input when its TIC number equals the header's, and 0 when it is lower
+  (a TIC in an input gap, Pulse blanker). It is never higher (assertion).
 * The header's tbgen is the band's time-base generation when the record is
   built. For a TIC header it is the generation of the TIC's band.
 * Word 1 of a status record for a start holds reason 0.
