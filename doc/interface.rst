@@ -605,8 +605,10 @@ indices of band 0 and band 1 in [47:0], captured in the same core cycle. Word
 4 holds the TIC sample in [47:0]. Word 5 holds in [31:0] the number of samples
 of the TIC's band that the pulse blanker flagged with an index from the
 previous TIC sample of the band (from the core reset for the first) up to this
-TIC sample, this one excluded, modulo 2^32. It is formed when the band's writer passes
-the TIC sample, so TIC records of one band reach the ring in TIC order. On the
+TIC sample, this one excluded, modulo 2^32 (Pulse blanker, Counters and
+status). It is formed once the band's writer has passed the TIC sample and
+the count of word 5 is known, so TIC records of one band reach the ring in TIC
+order. On the
 small build the band 1 fields are 0.
 
 Measurement record (type 2, 8 words), one per active channel and TIC:

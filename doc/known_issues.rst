@@ -335,13 +335,13 @@ Macro LEFs changed for layout                   The flow reads copies of the pla
                                                 and 722 in two runs of ``jsh_event_merge``). The macros are
                                                 fakes without GDS, so no layout check beyond the router's sees
                                                 them
-Blanked count of a TIC dropped by an overrun    A TIC whose sample an overrun drops is latched by the sample
-                                                input only when the measurement unit's view of the next TIC
-                                                (16 blocks behind the writer) has reached it at the first
-                                                sample after the gap. Otherwise its TIC record carries 0 in
-                                                word 5 and its flagged samples are counted in the next record
-                                                (Pulse blanker, Counters and status). The model has no FIFO
-                                                overruns, so no test compares word 5 across one
+Blanked count of TICs dropped by an overrun     The measurement unit takes the blanked count of each TIC one
+                                                core cycle after the other. An overrun that drops five or more
+                                                TIC samples at once at 40 MS/s can let the next tapped sample
+                                                arrive first, and its flag then counts for the last dropped TIC
+                                                instead of the next one (Pulse blanker, Counters and status).
+                                                The model has no FIFO overruns, so no test compares word 5
+                                                across one
 Notch flag of a late record                     The measurement unit keeps the notch flag of the last four
                                                 TICs of a band, by the low bits of the TIC number, so a
                                                 measurement record formed four TIC periods or more after its

@@ -195,24 +195,19 @@ Counters and status
 counts detector rises, both modulo 2^32, so software takes differences. The
 TIC record of a band carries the number of flagged samples whose index lies
 between the previous TIC sample of that band and this one (Interface
-specification, Records). The sample input takes the band's next TIC from
-the measurement unit (the ``tic_next_t`` that the lanes get) and latches
-``BLANK_COUNT`` when the index of the samples leaving the blanker steps from
-below the TIC sample to at or above it, before the sample of that step is
-counted. It hands the measurement
-unit the difference from its previous latch with the TIC number
-(``blank_tic_t``), and the TIC record of that TIC carries it. The first TIC
-after a core reset counts from the reset. An overrun can drop the samples of
-one or more TICs. Such a TIC is latched by the first sample after the gap when
-the measurement unit's view has reached it by then (the view follows the
-writer block and trails it by 16 blocks). A TIC that the view shows only after
-the gap is never latched, its record carries 0, and its flagged samples are
-counted in the next record that is latched, so the sum over the records stays
-exact. An overrun of that size steps the time-base generation and stops the
-band's channels anyway. An ADC reset leaves no gap in the index, so it moves
-no count. TICs lie at least 4,352 samples
-apart (17 blocks), and the writer passes a TIC sample only after the blanker has, so the
-latch is always ready when the TIC record is formed.
+specification, Records), counted from the core reset for the first TIC. The
+measurement unit counts the flags of the samples that the band's tap delivers
+(the tap follows the cascade, so it sees every sample that leaves the
+blanker) and takes the count at the first tapped sample at or above each TIC
+sample, before that sample is counted. It steps through the TICs in order,
+one a core cycle, so an overrun that drops the samples of several TICs gives
+the first of them the count and the others 0, which is what the rule gives.
+Only an overrun that drops five or more TIC samples at once at 40 MS/s can
+let the next tapped sample arrive before the last of them is taken, and that
+sample's flag then counts for the last of them instead of the TIC after it.
+The TIC record waits until its count is taken, which is at least 32 samples
+after the band's sample index passes the TIC sample, because the tap trails
+the index by the delay line.
 
 Downstream of the blanker
 -------------------------
@@ -286,17 +281,8 @@ Port               Dir    Meaning
 ``o_rd_flags``     out    Flags of the word on ``o_rd_data``, bit j for
                           sample j, valid with ``o_rd_data_valid``
 ``o_tap_flag``     out    Blank flag of the sample on ``o_tap_sample``
-``i_tic_next``     in     The band's next TIC (``tic_next_t``), as the
-                          lanes get it
-``o_blank_tic``    out    Flagged samples from the previous latched TIC
-                          sample up to this one, with the TIC number
-                          (``blank_tic_t``), valid from the first latch on
 ``o_blank_irq``    out    One-cycle pulse when the blanker releases
 =================  =====  ==================================================
-
-The TIC latch sits at the blanker's output. It takes ``BLANK_COUNT`` for the
-first sample out at or above the TIC sample and remembers that TIC sample,
-so a TIC that the view keeps showing is latched once.
 
 Figures
 -------

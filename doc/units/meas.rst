@@ -41,9 +41,10 @@ lanes see TIC 3 until W reaches block 71 and TIC 4 (sample 18652, block 72)
 two cycles after that.
 
 When the writer passes a TIC, both bands' sample indices and time-base
-generations and the count of the band's ``i_blank_tic`` are taken in that same
-cycle and parked in the band's TIC slot
-until the former builds the TIC header record. The index of the TIC's own band
+generations are taken in that same cycle and parked in the band's TIC slot
+until the former builds the TIC header record. The former builds it only once
+the band's blanked count up to the TIC sample has been taken from the tap
+(Pulse blanker, Counters and status). The index of the TIC's own band
 in the header is therefore above the TIC sample by at most a few samples (at
 most 8 in the unit test at one sample every three core cycles). A jump of the
 index after an overrun can pass several TICs at once. They are then taken one
@@ -91,9 +92,8 @@ A few details that the interface chapter leaves open:
   measurement and dump records only, and flag 2 (blanked) from its
   ``blanked`` annotation for the same records. Status and TIC records carry 0
   in both, but for the start bit of a status record.
-* Word 5 of a TIC header is the band's ``blank_tic_t`` count from its sample
-  input when its TIC number equals the header's, and 0 when it is lower
-  (a TIC in an input gap, Pulse blanker). It is never higher (assertion).
+* Word 5 of a TIC header is the band's blanked count of that TIC, taken from
+  the flags of the tapped samples (Pulse blanker, Counters and status).
 * The header's tbgen is the band's time-base generation when the record is
   built. For a TIC header it is the generation of the TIC's band.
 * Word 1 of a status record for a start holds reason 0.
