@@ -14,15 +14,6 @@ Item                                            Reason
 ==============================================  ==============================================================
 L1OC and L3OC CDMA channels                     Later work of the requirements, after the CW notch
 GPS L1 C/A and Galileo E1 channels              Later work of the requirements, after the CW notch
-Pulse blanking downstream of the sample input   The blanker, the notch's flagged samples and the ring's flags
-                                                are built, and the lanes, the loop processor, the measurement
-                                                unit and the acquisition capture are not changed yet. The loop
-                                                processor does not coast for blanking (``loop_model_blank``),
-                                                and the capture writes the snapshot without flag beats, so the
-                                                snapshot check of the top-level acquisition tests fails
-                                                (``top_notch_acq_small``). The lanes' zeroing and half-epoch
-                                                counts and the new record fields have no test on the design
-                                                yet, since no top-level test runs with the blanker on
 Multipath-mitigating correlator shapes          Later work of the requirements, after the CW notch
 ==============================================  ==============================================================
 
@@ -100,11 +91,6 @@ Item                                            Reason
                                                 interpolated point by up to about 0.3 dB
 ``top_cal_width1_small``, ``_large``,           Use case 3 at 1 bit (above)
 and ``_small_seed3``
-``loop_model_blank``, ``_small``                The loop processor does not yet coast for blanking and leaves
-                                                the ``blanked`` annotation undriven. A dump with more than half
-                                                of its samples flagged is tracked as usual, so its update
-                                                differs from the model's (seed 1, channel 19: Doppler
-                                                0xA3F4B8D2 against the coasted 0xA3F4BFF8)
 ==============================================  ==============================================================
 
 Weaknesses

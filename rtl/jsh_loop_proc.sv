@@ -254,7 +254,7 @@ module jsh_loop_proc
     end
   end
 
-  assign blank_coast = blank_cut_r && tracking;
+  assign blank_coast = blank_cut_r && !calibrating;
   assign coast = coast_hit || blank_coast;
 
   // Running flag of the event channel, read through a decode to stay inside
@@ -523,6 +523,10 @@ module jsh_loop_proc
         end else if (calibrating) begin
           st_r       <= cal_summed;
           cal_calc_r <= cal_close;
+        end else begin
+          coasted_r         <= coast;
+          blanked_r         <= blank_coast;
+          st_r.last_blanked <= blank_coast;
         end
       end
     end
