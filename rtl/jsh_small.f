@@ -76,6 +76,11 @@ rtl/jsh_cal_phase.sv
 rtl/jsh_cal_port_owner.sv
 rtl/jsh_cal_config.sv
 rtl/jsh_cal_results.sv
+rtl/jsh_cal_markers.sv
+rtl/jsh_cal_batch.sv
+rtl/jsh_cal_outcome.sv
+rtl/jsh_cal_commit.sv
+rtl/jsh_cal_requests.sv
 rtl/jsh_cal_run.sv
 rtl/jsh_cal_seq.sv
 rtl/jsh_host_regs.sv
