@@ -92,11 +92,7 @@ module jsh_lane_sched
 
   // Channel selection
   logic [NUM_CH-1:0] pick_mask_r;
-  logic [NUM_CH-1:0] stop_mask_r;
-  logic [NUM_CH-1:0] stop_select_r;
-  logic [NUM_CH-1:0] stop_above_r;
   logic [NUM_CH-1:0] pick_above;
-  logic [NUM_CH-1:0] stop_above;
   logic [NUM_CH-1:0] pick_onehot;
   logic [NUM_CH-1:0] pick_select;
   logic [CH_IDX_W-1:0] pick_index;
@@ -106,10 +102,7 @@ module jsh_lane_sched
   logic [BAND_W-1:0] p_band;
   logic p_apply;
   nco_words_t p_words;
-  logic [NUM_CH-1:0] stop_select;
   logic [NUM_CH-1:0] stop_onehot;
-  logic stop_found;
-  logic stop_fire;
 
   // Lanes
   logic [NUM_LN-1:0] lane_free;
@@ -149,26 +142,16 @@ module jsh_lane_sched
   word_rsp_t wrsp_r;
 
   // Events
-  logic ev_valid_r;
-  event_t ev_r;
-  logic ev_free;
   logic start_ev_load;
   logic start_ev_done;
-  event_t stop_event;
   stop_reason_e stop_reason;
-  block_t stop_block;
-  logic irq_error_stop_r;
 
   // Lag samples
   logic dispatch_lag_valid_r;
   block_t dispatch_lag_r;
   block_t r_writer_r;
-  logic stop_lag_pending_r;
-  block_t stop_lag_block_r;
-  block_t stop_lag_writer_r;
-  block_t stop_writer;
-  logic stop_lag_valid_r;
-  block_t stop_lag_r;
+  logic stop_lag_valid;
+  block_t stop_lag;
   logic lag_valid;
   block_t lag_value;
 
@@ -201,55 +184,6 @@ module jsh_lane_sched
       if (onehot[channel]) index = index | CH_IDX_W'(unsigned'(channel));
     end
     return index;
-  endfunction
-
-  // Round-robin: the lowest request above the last one taken, else the lowest.
-  // The mask holds the channels above the last one taken. The requests go
-  // twice into one word, masked below, and the lowest set bit of that word is
-  // the pick. The bits above it give the next mask. We find it in groups of
-  // eight with a look-ahead over the groups, because a search over the whole
-  // word, as a loop or as v & -v, came out as a ripple of some 40 gates and
-  // the latest path of the scheduler.
-  localparam int RR_GROUP = 8;
-  localparam int RR_GROUPS = (2 * NUM_CH + RR_GROUP - 1) / RR_GROUP;
-  localparam int RR_W = RR_GROUPS * RR_GROUP;
-
-  typedef struct packed {
-    logic [NUM_CH-1:0] select;
-    logic [NUM_CH-1:0] above;
-  } pick_t;
-
-  function automatic pick_t round_robin(input logic [NUM_CH-1:0] request,
-                                        input logic [NUM_CH-1:0] mask);
-    logic [RR_W-1:0] doubled;
-    logic [RR_GROUPS-1:0] group_any;
-    logic [RR_GROUPS-1:0] group_below;
-    // Padding above twice the channel count never holds a request.
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [RR_W-1:0] lowest;
-    logic [RR_W-1:0] higher;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic seen;
-    pick_t result;
-    doubled = RR_W'({request, request & mask});
-    for (int group = 0; group < RR_GROUPS; group++) begin
-      group_any[group] = |doubled[group*RR_GROUP+:RR_GROUP];
-    end
-    group_below[0] = 1'b0;
-    for (int group = 1; group < RR_GROUPS; group++) begin
-      group_below[group] = group_below[group-1] || group_any[group-1];
-    end
-    for (int group = 0; group < RR_GROUPS; group++) begin
-      seen = 1'b0;
-      for (int position = group * RR_GROUP; position < (group + 1) * RR_GROUP; position++) begin
-        lowest[position] = doubled[position] && !seen && !group_below[group];
-        higher[position] = seen || group_below[group];
-        seen = seen || doubled[position];
-      end
-    end
-    result.select = lowest[NUM_CH-1:0] | lowest[2*NUM_CH-1:NUM_CH];
-    result.above  = (|(request & mask)) ? higher[NUM_CH-1:0] : higher[2*NUM_CH-1:NUM_CH];
-    return result;
   endfunction
 
   // Writer block and lag guard limit per band
@@ -286,7 +220,7 @@ module jsh_lane_sched
       .i_stop            (stop_onehot),
       .i_stop_reason     (stop_reason),
       .i_start_ev_done   (start_ev_done),
-      .i_start_ev_ch     (ev_r.ch),
+      .i_start_ev_ch     (o_ev.ch),
       .i_released_valid  (i_released_valid),
       .i_released_ch     (i_released_ch),
       .i_accept_valid    (cmd_accept_valid),
@@ -344,20 +278,19 @@ module jsh_lane_sched
   end
 
   // Picks
-  always_comb begin
-    pick_found = |eligible;
-    {pick_select, pick_above} = round_robin(eligible, pick_mask_r);
-    pick_index = onehot_index(pick_select);
-    pick_valid = pick_found && lane_found;
-    pick_onehot = pick_valid ? pick_select : '0;
+  jsh_sched_rr #(
+      .NUM_CH(NUM_CH)
+  ) u_pick_rr (
+      .i_request(eligible),
+      .i_mask   (pick_mask_r),
+      .o_select (pick_select),
+      .o_above  (pick_above)
+  );
 
-    // A stop is chosen a cycle ahead and fires only if its channel is still
-    // due, so that the choice and the stop event's fields are not in one cycle
-    stop_found = |(stop_select_r & stop_due);
-    {stop_select, stop_above} = round_robin(stop_due, stop_mask_r);
-  end
-
-  assign stop_onehot = stop_fire ? stop_select_r : '0;
+  assign pick_found = |eligible;
+  assign pick_index = onehot_index(pick_select);
+  assign pick_valid = pick_found && lane_found;
+  assign pick_onehot = pick_valid ? pick_select : '0;
 
   // The picked channel and its fields are taken in the cycle after the pick,
   // through its registered one-hot select, so that no read can pass the end
@@ -393,81 +326,32 @@ module jsh_lane_sched
     {p_block, p_band, p_apply, p_words} = picked_fields(p_onehot_r);
   end
 
-  // Writer block of the stopped channel's band. We take it from the input,
-  // which writer_r holds one cycle later, so that the lag subtract starts from
-  // a register instead of behind a band select.
-  always_comb begin
-    stop_writer = '0;
-    for (int band = 0; band < NUM_BD; band++) begin
-      if (NUM_BD == 1 || int'(stop_event.band) == band) begin
-        stop_writer = i_writer_block[band];
-      end
-    end
-  end
-
-  // Event slot: start events first, then stops
-  // A new event waits for the slot to be empty rather than taking it in the
-  // cycle the old one leaves. The ready of the event chain is gated by the
-  // reset port, whose input delay left that path within 10 ps of the clock,
-  // and events are rare enough that the idle cycle costs nothing.
-  assign ev_free = !ev_valid_r;
-  assign start_ev_load = start_ev_valid && ev_free;
-  assign stop_fire = stop_found && ev_free && !start_ev_valid;
-  assign start_ev_done = ev_valid_r && i_ev_ready && ev_r.kind == EV_START;
-
-  always_comb begin
-    stop_reason = STOP_HOST;
-    stop_block = '0;
-    stop_event = '0;
-    stop_event.kind = EV_STOP;
-    for (int channel = 0; channel < NUM_CH; channel++) begin
-      if (stop_select_r[channel]) begin
-        stop_reason = ch_stop_reason[channel];
-        stop_block = ch_next_block[channel];
-        stop_event.ch = ch_t'(channel);
-        stop_event.gen = ch_gen[channel];
-        stop_event.band = ch_cfg[channel].band;
-        stop_event.slot = ch_cfg[channel].slot;
-        stop_event.mode = ch_cfg[channel].mode;
-        stop_event.profile = ch_cfg[channel].profile;
-      end
-    end
-    stop_event.reason = stop_reason;
-    stop_event.sample = {stop_block, BLOCK_SHIFT'(0)};
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ev_valid_r <= 1'b0;
-      ev_r <= '0;
-      irq_error_stop_r <= 1'b0;
-      stop_lag_pending_r <= 1'b0;
-      stop_lag_block_r <= '0;
-      stop_lag_writer_r <= '0;
-    end else begin
-      irq_error_stop_r   <= 1'b0;
-      stop_lag_pending_r <= 1'b0;
-      if (ev_valid_r && i_ev_ready) begin
-        ev_valid_r <= 1'b0;
-      end
-      if (start_ev_load) begin
-        ev_valid_r <= 1'b1;
-        ev_r <= start_ev;
-      end else if (stop_fire) begin
-        ev_valid_r <= 1'b1;
-        ev_r <= stop_event;
-        irq_error_stop_r <= stop_reason == STOP_LOST || stop_reason == STOP_OVERRUN ||
-            stop_reason == STOP_INPUT_LOST;
-        stop_lag_pending_r <= stop_reason == STOP_OVERRUN;
-        stop_lag_block_r <= stop_block;
-        stop_lag_writer_r <= stop_writer;
-      end
-    end
-  end
-
-  assign o_ev_valid = ev_valid_r;
-  assign o_ev = ev_r;
-  assign o_irq_error_stop = irq_error_stop_r;
+  // Event slot and stops
+  jsh_sched_events #(
+      .NUM_CH(NUM_CH),
+      .NUM_BD(NUM_BD)
+  ) u_events (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_writer_block  (i_writer_block),
+      .i_stop_due      (stop_due),
+      .i_ch_stop_reason(ch_stop_reason),
+      .i_ch_next_block (ch_next_block),
+      .i_ch_gen        (ch_gen),
+      .i_ch_cfg        (ch_cfg),
+      .i_start_ev_valid(start_ev_valid),
+      .i_start_ev      (start_ev),
+      .o_start_ev_load (start_ev_load),
+      .o_start_ev_done (start_ev_done),
+      .o_stop          (stop_onehot),
+      .o_stop_reason   (stop_reason),
+      .o_ev_valid      (o_ev_valid),
+      .o_ev            (o_ev),
+      .i_ev_ready      (i_ev_ready),
+      .o_stop_lag_valid(stop_lag_valid),
+      .o_stop_lag      (stop_lag),
+      .o_irq_error_stop(o_irq_error_stop)
+  );
 
   // Write-back grant, one lane a cycle: the lowest offer at or above the
   // pointer, else the lowest
@@ -504,9 +388,6 @@ module jsh_lane_sched
       wrsp_hit_r <= '0;
       wrsp_r <= '0;
       pick_mask_r <= '1;
-      stop_mask_r <= '1;
-      stop_select_r <= '0;
-      stop_above_r <= '0;
     end else begin
       wb_valid_r <= wb_grant_valid;
       if (wb_grant_valid) begin
@@ -522,11 +403,6 @@ module jsh_lane_sched
       end
       if (pick_valid) begin
         pick_mask_r <= pick_above;
-      end
-      stop_select_r <= stop_select;
-      stop_above_r  <= stop_above;
-      if (stop_fire) begin
-        stop_mask_r <= stop_above_r;
       end
     end
   end
@@ -625,24 +501,12 @@ module jsh_lane_sched
     end
   end
 
-  // Lag of an OVERRUN stop, one cycle after the stop
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stop_lag_valid_r <= 1'b0;
-      stop_lag_r <= '0;
-    end else begin
-      stop_lag_valid_r <= stop_lag_pending_r;
-      if (stop_lag_pending_r) begin
-        stop_lag_r <= stop_lag_writer_r - stop_lag_block_r;
-      end
-    end
-  end
-
+  // Larger of the dispatch lag and the lag of an OVERRUN stop
   always_comb begin
-    lag_valid = dispatch_lag_valid_r || stop_lag_valid_r;
+    lag_valid = dispatch_lag_valid_r || stop_lag_valid;
     lag_value = dispatch_lag_r;
-    if (stop_lag_valid_r && (!dispatch_lag_valid_r || stop_lag_r > dispatch_lag_r)) begin
-      lag_value = stop_lag_r;
+    if (stop_lag_valid && (!dispatch_lag_valid_r || stop_lag > dispatch_lag_r)) begin
+      lag_value = stop_lag;
     end
   end
 
@@ -773,20 +637,6 @@ module jsh_lane_sched
       assert property (p_one_offer);
     end
   end
-
-  property p_ev_held;
-    @(posedge i_clk) disable iff (!i_rst_n) o_ev_valid && !i_ev_ready |=> o_ev_valid && $stable(
-        o_ev
-    );
-  endproperty
-  a_ev_held :
-  assert property (p_ev_held);
-
-  property p_ev_channel_range;
-    @(posedge i_clk) disable iff (!i_rst_n) o_ev_valid |-> int'(o_ev.ch) < NUM_CH;
-  endproperty
-  a_ev_channel_range :
-  assert property (p_ev_channel_range);
 
   // A stop event carries the first block not run of a draining channel
   property p_stop_event_block;

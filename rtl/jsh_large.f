@@ -22,8 +22,12 @@ rtl/jsh_sample_in.sv
 rtl/jsh_code_state_rom.sv
 rtl/jsh_sched_regs.sv
 rtl/jsh_sched_admit.sv
+rtl/jsh_sched_snapshot.sv
+rtl/jsh_sched_start.sv
 rtl/jsh_sched_cmd.sv
 rtl/jsh_sched_chan.sv
+rtl/jsh_sched_rr.sv
+rtl/jsh_sched_events.sv
 rtl/jsh_lane_sched.sv
 rtl/jsh_sincos_rom.sv
 rtl/jsh_lane_dp.sv

@@ -142,15 +142,19 @@ module jsh_sched_cmd
   kind_e kind_r;
   cmd_op_e op_r;
   ch_t cmd_ch_r;
-  ch_t ch_r;
-  logic [NUM_CH-1:0] ch_select_r;
-  logic ch_bad_r;
-  logic [BAND_W-1:0] band_r;
-  ch_state_e ch_state_r;
-  gen_t ch_gen_r;
-  ch_mode_e ch_mode_r;
-  logic pend_valid_r;
-  block_t pend_apply_r;
+  ch_t ch;
+  logic ch_bad;
+  logic [BAND_W-1:0] judged_band;
+  ch_state_e ch_state;
+  gen_t ch_gen;
+  ch_mode_e ch_mode;
+  logic pend_valid;
+  block_t pend_apply;
+  block_t band_writer;
+  slot_idx_t row_slot;
+  logic channel_moved;
+  logic rejudge;
+  logic deciding;
   block_t writer_r;
   logic [REG_DATA_W-1:0] new_value_r;
   logic [BAND_W-1:0] reg_band_r;
@@ -172,89 +176,15 @@ module jsh_sched_cmd
 
   // Start assembly
   nco_words_t words_r;
-  logic [LFSR_W-1:0] rom_lfsr_p;
-  logic [LFSR_W-1:0] rom_lfsr_n;
   gen_t new_gen_r;
+  ch_cfg_t cmd_cfg;
+  block_t cmd_block;
+  logic [CHIP_IDX_W-1:0] cmd_chip;
 
   // Held request accepted once; the unit answers one pulse later at the
   // earliest and samples a new request only after that pulse.
   assign accept_cal = i_cal_cmd_valid && !busy_r && state_r == S_IDLE;
   assign accept_req = i_reg_req.valid && !busy_r && state_r == S_IDLE && !accept_cal;
-
-  // Channel row of the command. We take it by a loop over the channels instead
-  // of by index, so that no read passes the end of the channel arrays, and a
-  // row past the build reads as an idle channel.
-  ch_state_e cmd_row_state;
-  gen_t cmd_row_gen;
-  ch_mode_e cmd_row_mode;
-  logic [BAND_W-1:0] cmd_row_band;
-  slot_idx_t cmd_row_slot;
-  logic cmd_row_pend_valid;
-  block_t cmd_row_pend_apply;
-
-  always_comb begin
-    cmd_row_state = CH_IDLE;
-    cmd_row_gen = '0;
-    cmd_row_mode = MODE_CLOSED;
-    cmd_row_band = '0;
-    cmd_row_slot = '0;
-    cmd_row_pend_valid = 1'b0;
-    cmd_row_pend_apply = '0;
-    for (int channel = 0; channel < NUM_CH; channel++) begin
-      if (int'(cmd_ch_r) == channel) begin
-        cmd_row_state = i_ch_state[channel];
-        cmd_row_gen = i_ch_gen[channel];
-        cmd_row_mode = i_ch_cfg[channel].mode;
-        cmd_row_band = i_ch_cfg[channel].band;
-        cmd_row_slot = i_ch_cfg[channel].slot;
-        cmd_row_pend_valid = i_ch_pend_valid[channel];
-        cmd_row_pend_apply = i_ch_pend_apply[channel];
-      end
-    end
-  end
-
-  // The judged channel as it is now. Its generation and configuration change
-  // only with an accepted start, which cannot happen during a judgement.
-  ch_state_e live_state;
-  logic live_pend_valid;
-  block_t live_pend_apply;
-  logic channel_moved;
-  logic rejudge;
-  logic deciding;
-
-  always_comb begin
-    logic [1:0] state_bits;
-    state_bits = '0;
-    live_pend_valid = 1'b0;
-    live_pend_apply = '0;
-    for (int channel = 0; channel < NUM_CH; channel++) begin
-      state_bits = state_bits | ({2{ch_select_r[channel]}} & i_ch_state[channel]);
-      live_pend_valid = live_pend_valid | (ch_select_r[channel] & i_ch_pend_valid[channel]);
-      live_pend_apply = live_pend_apply |
-          ({BLOCK_W{ch_select_r[channel]}} & i_ch_pend_apply[channel]);
-    end
-    live_state = ch_state_e'(state_bits);
-    channel_moved = live_state != ch_state_r;
-    if (kind_r == K_UPDATE && live_pend_valid != pend_valid_r) begin
-      channel_moved = 1'b1;
-    end
-    if (kind_r == K_UPDATE && live_pend_valid && live_pend_apply != pend_apply_r) begin
-      channel_moved = 1'b1;
-    end
-  end
-
-  // Writer block of the command band, taken the same way; a band past the
-  // build reads zero
-  block_t band_writer;
-
-  always_comb begin
-    band_writer = '0;
-    for (int band = 0; band < NUM_BD; band++) begin
-      if (int'(band_r) == band) begin
-        band_writer = i_writer_block[band];
-      end
-    end
-  end
 
   // Register windows
   jsh_sched_regs #(
@@ -291,30 +221,71 @@ module jsh_sched_cmd
       .o_update_delay    (o_update_delay)
   );
 
-  // Fields of the command under judgement: the staging registers, or the
-  // sequencer's own copy, which it holds until the answer
-  ch_cfg_t cmd_cfg;
-  block_t cmd_block;
-  logic [FREQ_W-1:0] cmd_doppler;
-  logic [FREQ_W-1:0] cmd_code_corr;
-  logic [CHIP_IDX_W-1:0] cmd_chip;
-  logic [PHASE_W-1:0] cmd_code_frac;
-  logic [PHASE_W-1:0] cmd_carr_frac;
+  // Command fields, word request, start context and start event
+  jsh_sched_start u_start (
+      .i_clk             (i_clk),
+      .i_src_cal         (src_cal_r),
+      .i_cal_cmd         (i_cal_cmd),
+      .i_staged_cfg      (staged_cfg),
+      .i_staged_block    (staged_block),
+      .i_staged_doppler  (staged_doppler),
+      .i_staged_code_corr(staged_code_corr),
+      .i_staged_chip     (staged_chip),
+      .i_staged_code_frac(staged_code_frac),
+      .i_staged_carr_frac(staged_carr_frac),
+      .o_cfg             (cmd_cfg),
+      .o_block           (cmd_block),
+      .o_chip            (cmd_chip),
+      .i_start           (kind_r == K_START),
+      .i_wreq            (state_r == S_WREQ),
+      .i_ctx             (state_r == S_CTX),
+      .i_event           (state_r == S_EVENT),
+      .i_word_src        (word_src),
+      .i_ch              (ch),
+      .i_gen             (ch_gen),
+      .i_new_gen         (new_gen_r),
+      .i_band            (judged_band),
+      .i_row_slot        (row_slot),
+      .i_words           (words_r),
+      .o_wreq_valid      (o_wreq_valid),
+      .o_wreq            (o_wreq),
+      .o_start_ctx_valid (o_start_ctx_valid),
+      .o_start_ctx_ch    (o_start_ctx_ch),
+      .o_start_ctx       (o_start_ctx),
+      .o_start_ev_valid  (o_start_ev_valid),
+      .o_start_ev        (o_start_ev)
+  );
 
-  assign cmd_cfg = src_cal_r ? i_cal_cmd.cfg : staged_cfg;
-  assign cmd_block = src_cal_r ? i_cal_cmd.block : staged_block;
-  assign cmd_doppler = src_cal_r ? i_cal_cmd.doppler : staged_doppler;
-  assign cmd_code_corr = src_cal_r ? '0 : staged_code_corr;
-  assign cmd_chip = src_cal_r ? i_cal_cmd.chip : staged_chip;
-  assign cmd_code_frac = src_cal_r ? i_cal_cmd.code_frac : staged_code_frac;
-  assign cmd_carr_frac = src_cal_r ? i_cal_cmd.carr_frac : staged_carr_frac;
+  // Channel snapshot
 
-  // Code register state for the staged chip index
-  jsh_code_state_rom u_code_state_rom (
-      .i_clk   (i_clk),
-      .i_chip  (cmd_chip),
-      .o_lfsr_p(rom_lfsr_p),
-      .o_lfsr_n(rom_lfsr_n)
+  jsh_sched_snapshot #(
+      .NUM_CH(NUM_CH),
+      .NUM_BD(NUM_BD)
+  ) u_snapshot (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_ch_state     (i_ch_state),
+      .i_ch_gen       (i_ch_gen),
+      .i_ch_cfg       (i_ch_cfg),
+      .i_ch_pend_valid(i_ch_pend_valid),
+      .i_ch_pend_apply(i_ch_pend_apply),
+      .i_writer_block (i_writer_block),
+      .i_capture      (state_r == S_CAPTURE),
+      .i_cmd_ch       (cmd_ch_r),
+      .i_start        (kind_r == K_START),
+      .i_update       (kind_r == K_UPDATE),
+      .i_start_band   (cmd_cfg.band),
+      .o_row_slot     (row_slot),
+      .o_ch           (ch),
+      .o_ch_bad       (ch_bad),
+      .o_band         (judged_band),
+      .o_state        (ch_state),
+      .o_gen          (ch_gen),
+      .o_mode         (ch_mode),
+      .o_pend_valid   (pend_valid),
+      .o_pend_apply   (pend_apply),
+      .o_band_writer  (band_writer),
+      .o_moved        (channel_moved)
   );
 
   // Admission arithmetic
@@ -334,7 +305,7 @@ module jsh_sched_cmd
       .i_is_start   (kind_r == K_START),
       .i_is_band    (kind_r == K_BAND),
       .i_is_core    (kind_r == K_CORE),
-      .i_band       (band_r),
+      .i_band       (judged_band),
       .i_reg_band   (reg_band_r),
       .i_new_value  (new_value_r),
       .i_commit     (rate_commit),
@@ -363,15 +334,6 @@ module jsh_sched_cmd
       kind_r <= K_BAD_OP;
       op_r <= OP_NONE;
       cmd_ch_r <= '0;
-      ch_r <= '0;
-      ch_select_r <= '0;
-      ch_bad_r <= 1'b0;
-      band_r <= '0;
-      ch_state_r <= CH_IDLE;
-      ch_gen_r <= '0;
-      ch_mode_r <= MODE_CLOSED;
-      pend_valid_r <= 1'b0;
-      pend_apply_r <= '0;
       writer_r <= '0;
       new_value_r <= '0;
       reg_band_r <= '0;
@@ -460,23 +422,6 @@ module jsh_sched_cmd
         // Channel and band snapshot
         S_CAPTURE: begin
           state_r <= S_ADM_A;
-          ch_r <= cmd_ch_r;
-          for (int channel = 0; channel < NUM_CH; channel++) begin
-            ch_select_r[channel] <= int'(cmd_ch_r) == channel;
-          end
-          ch_bad_r <= int'(cmd_ch_r) >= NUM_CH;
-          ch_state_r <= cmd_row_state;
-          ch_gen_r <= cmd_row_gen;
-          ch_mode_r <= cmd_row_mode;
-          pend_valid_r <= cmd_row_pend_valid;
-          pend_apply_r <= cmd_row_pend_apply;
-          if (int'(cmd_ch_r) >= NUM_CH) begin
-            band_r <= '0;
-          end else if (kind_r == K_START) begin
-            band_r <= cmd_cfg.band;
-          end else begin
-            band_r <= cmd_row_band;
-          end
           if ((kind_r == K_STOP || kind_r == K_UPDATE) && int'(cmd_ch_r) < NUM_CH) begin
             o_hold_valid <= 1'b1;
             o_hold_ch <= cmd_ch_r;
@@ -490,12 +435,11 @@ module jsh_sched_cmd
           late_sum_r <= {1'b0, cmd_block} + {1'b0, guard_blocks};
           case (kind_r)
             K_START:
-            bad_arg_r <= ch_bad_r || int'(cmd_cfg.band) >= NUM_BD ||
+            bad_arg_r <= ch_bad || int'(cmd_cfg.band) >= NUM_BD ||
                 int'(cmd_cfg.slot) > MAX_SLOT || cmd_cfg.mode > MODE_CAL ||
                 int'(cmd_chip) > MAX_CHIP;
-            K_STOP: bad_arg_r <= ch_bad_r;
-            K_UPDATE:
-            bad_arg_r <= ch_bad_r || (ch_state_r == CH_ACTIVE && ch_mode_r == MODE_CLOSED);
+            K_STOP: bad_arg_r <= ch_bad;
+            K_UPDATE: bad_arg_r <= ch_bad || (ch_state == CH_ACTIVE && ch_mode == MODE_CLOSED);
             default: bad_arg_r <= 1'b1;
           endcase
         end
@@ -505,7 +449,7 @@ module jsh_sched_cmd
           state_r <= S_ADM_C;
           start_late_r <= late_sum_r < {1'b0, writer_r};
           block_late_r <= cmd_block < writer_r;
-          pend_settled_r <= pend_valid_r && pend_apply_r < writer_r;
+          pend_settled_r <= pend_valid && pend_apply < writer_r;
         end
 
         S_ADM_C: state_r <= S_DECIDE;
@@ -520,18 +464,18 @@ module jsh_sched_cmd
               if (bad_arg_r) code = CMD_BAD_ARG;
               else if (over) code = CMD_CONFIG_REJECTED;
               else if (start_late_r) code = CMD_START_LATE;
-              else if (ch_state_r != CH_IDLE) code = CMD_BUSY;
+              else if (ch_state != CH_IDLE) code = CMD_BUSY;
             end
             K_STOP: begin
               if (bad_arg_r) code = CMD_BAD_ARG;
               else if (block_late_r) code = CMD_STOP_LATE;
-              else if (ch_state_r != CH_ACTIVE) code = CMD_NOT_ACTIVE;
+              else if (ch_state != CH_ACTIVE) code = CMD_NOT_ACTIVE;
             end
             K_UPDATE: begin
               if (bad_arg_r) code = CMD_BAD_ARG;
               else if (pend_settled_r) code = CMD_BUSY;
               else if (block_late_r) code = CMD_UPDATE_LATE;
-              else if (ch_state_r != CH_ACTIVE) code = CMD_NOT_ACTIVE;
+              else if (ch_state != CH_ACTIVE) code = CMD_NOT_ACTIVE;
             end
             K_BAND, K_CORE: begin
               if (over) code = CMD_CONFIG_REJECTED;
@@ -539,7 +483,7 @@ module jsh_sched_cmd
             default: code = CMD_BAD_ARG;
           endcase
           result_code_r <= code;
-          new_gen_r <= ch_gen_r + 1'b1;
+          new_gen_r <= ch_gen + 1'b1;
 
           if (rejudge) begin
             state_r <= S_CAPTURE;
@@ -553,7 +497,7 @@ module jsh_sched_cmd
               result_r[3:0] <= code;
               result_r[7:4] <= op_r;
               result_r[13:8] <= cmd_ch_r;
-              result_r[23:16] <= (code == CMD_OK && kind_r == K_START) ? ch_gen_r + 1'b1 : ch_gen_r;
+              result_r[23:16] <= (code == CMD_OK && kind_r == K_START) ? ch_gen + 1'b1 : ch_gen;
             end
             if (code == CMD_OK && (kind_r == K_START || kind_r == K_UPDATE)) begin
               state_r <= S_WREQ;
@@ -572,8 +516,7 @@ module jsh_sched_cmd
         // Words from the NCO bank; an update is stored by the scheduler as
         // the pending update in the cycle after this one
         S_WORDS: begin
-          if (i_wrsp_valid && i_wrsp.ch == ch_r &&
-              i_wrsp.src == word_src) begin
+          if (i_wrsp_valid && i_wrsp.ch == ch && i_wrsp.src == word_src) begin
             words_r <= i_wrsp.words;
             state_r <= (kind_r == K_START) ? S_CTX : S_RESPOND;
           end
@@ -621,15 +564,15 @@ module jsh_sched_cmd
   assign deciding = state_r == S_DECIDE && !rejudge;
 
   assign o_accept_valid = deciding && kind_r == K_START && !bad_arg_r &&
-      !over && !start_late_r && ch_state_r == CH_IDLE;
-  assign o_accept_ch = ch_r;
+      !over && !start_late_r && ch_state == CH_IDLE;
+  assign o_accept_ch = ch;
   assign o_accept_cfg = cmd_cfg;
-  assign o_accept_gen = ch_gen_r + 1'b1;
+  assign o_accept_gen = ch_gen + 1'b1;
   assign o_accept_block = cmd_block;
 
   assign o_stop_valid = deciding && kind_r == K_STOP && !bad_arg_r &&
-      !block_late_r && ch_state_r == CH_ACTIVE;
-  assign o_stop_ch = ch_r;
+      !block_late_r && ch_state == CH_ACTIVE;
+  assign o_stop_ch = ch;
   assign o_stop_block = cmd_block;
   assign o_stop_reason = src_cal_r ? i_cal_cmd.reason : STOP_HOST;
 
@@ -640,64 +583,11 @@ module jsh_sched_cmd
   // A host update clears the pending one when it is judged; the new words
   // land later, and the hold keeps the channel off the lanes meanwhile.
   assign o_pend_clear_valid = deciding && kind_r == K_UPDATE && !bad_arg_r &&
-      !pend_settled_r && !block_late_r && ch_state_r == CH_ACTIVE;
+      !pend_settled_r && !block_late_r && ch_state == CH_ACTIVE;
 
   // Word request. A start of the calibration sequencer asks for its words
   // without code aiding, because its Doppler is the test signal's carrier offset.
   assign word_src = (kind_r != K_START) ? WSRC_HOST : src_cal_r ? WSRC_CAL : WSRC_START;
-
-  always_comb begin
-    o_wreq_valid = state_r == S_WREQ;
-    o_wreq = '0;
-    o_wreq.src = word_src;
-    o_wreq.upd.ch = ch_r;
-    o_wreq.upd.gen = (kind_r == K_START) ? new_gen_r : ch_gen_r;
-    o_wreq.upd.band = band_r;
-    o_wreq.upd.slot = (kind_r == K_START) ? cmd_cfg.slot : cmd_row_slot;
-    o_wreq.upd.doppler = cmd_doppler;
-    o_wreq.upd.code_corr = cmd_code_corr;
-    o_wreq.upd.apply_block = cmd_block;
-    o_wreq.upd.stop = 1'b0;
-  end
-
-  // Start context and start event
-  start_payload_t start_payload;
-
-  always_comb begin
-    o_start_ctx_valid = state_r == S_CTX;
-    o_start_ctx_ch = ch_r;
-    o_start_ctx = '0;
-    o_start_ctx.cfg = cmd_cfg;
-    o_start_ctx.gen = new_gen_r;
-    o_start_ctx.nco.carr_cycles = '0;
-    o_start_ctx.nco.carr_frac = cmd_carr_frac;
-    o_start_ctx.nco.epoch = '0;
-    o_start_ctx.nco.chip = cmd_chip;
-    o_start_ctx.nco.code_frac = cmd_code_frac;
-    o_start_ctx.nco.lfsr_p = rom_lfsr_p;
-    o_start_ctx.nco.lfsr_n = rom_lfsr_n;
-    o_start_ctx.words = words_r;
-    o_start_ctx.acc = '0;
-
-    start_payload.doppler = cmd_doppler;
-    start_payload.code_corr = cmd_code_corr;
-    start_payload.words = words_r;
-    start_payload.half_spacing = cmd_cfg.half_spacing;
-
-    o_start_ev_valid = state_r == S_EVENT;
-    o_start_ev = '0;
-    o_start_ev.kind = EV_START;
-    o_start_ev.ch = ch_r;
-    o_start_ev.gen = new_gen_r;
-    o_start_ev.band = cmd_cfg.band;
-    o_start_ev.slot = cmd_cfg.slot;
-    o_start_ev.mode = cmd_cfg.mode;
-    o_start_ev.profile = cmd_cfg.profile;
-    o_start_ev.reason = STOP_NONE;
-    o_start_ev.sample = {cmd_block, BLOCK_SHIFT'(0)};
-    o_start_ev.apply_block = cmd_block;
-    o_start_ev.payload = PAYLOAD_W'(start_payload);
-  end
 
   // Assertions
 `ifndef SYNTHESIS

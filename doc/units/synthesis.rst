@@ -619,7 +619,7 @@ given as better than the last one listed (+254 ps large, +281 ps small).
      - Round robin in groups of eight with a look-ahead over the groups,
        fields selected a cycle after the pick
      - above +254 / above +281
-   * - ``jsh_lane_sched`` ``stop_lag_writer_r``, ``jsh_sched_chan``
+   * - ``jsh_sched_events`` ``stop_lag_writer_r``, ``jsh_sched_chan``
        ``last_reason_r``
      - +8.6, then -86.4 and -23.2 / above +240
      - Event slot waits until empty, off the reset-gated ready of the chain,

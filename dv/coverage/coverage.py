@@ -38,7 +38,8 @@ LOOP = ["rtl/jsh_pkg.sv", "rtl/jsh_loop_tables_pkg.sv", "rtl/jsh_cal_tables_pkg.
         "rtl/jsh_loop_cn0.sv", "rtl/jsh_loop_cal.sv", "rtl/jsh_loop_units.sv", "rtl/jsh_loop_window.sv",
         "rtl/jsh_loop_proc.sv"]
 SCHED = ["rtl/jsh_pkg.sv", "rtl/common/jsh_ram_1r1w.sv", "rtl/jsh_code_state_rom.sv", "rtl/jsh_sched_regs.sv",
-         "rtl/jsh_sched_admit.sv", "rtl/jsh_sched_cmd.sv", "rtl/jsh_sched_chan.sv", "rtl/jsh_lane_sched.sv"]
+         "rtl/jsh_sched_admit.sv", "rtl/jsh_sched_snapshot.sv", "rtl/jsh_sched_start.sv", "rtl/jsh_sched_cmd.sv",
+         "rtl/jsh_sched_chan.sv", "rtl/jsh_sched_rr.sv", "rtl/jsh_sched_events.sv", "rtl/jsh_lane_sched.sv"]
 MEANDER = ["rtl/jsh_pkg.sv", "rtl/jsh_mtm_pkg.sv", "rtl/common/jsh_sync_fifo.sv", "rtl/common/jsh_ram_1r1w.sv",
            "rtl/jsh_mtm_sync.sv", "rtl/jsh_mtm_symbol.sv", "rtl/jsh_mtm_regs.sv", "rtl/jsh_meander.sv"]
 LIBRARY = ["rtl/jsh_pkg.sv", "rtl/common/jsh_sync_fifo.sv", "rtl/common/jsh_ram_1r1w.sv"]
