@@ -38,7 +38,8 @@ LOOP = ["rtl/jsh_pkg.sv", "rtl/jsh_loop_tables_pkg.sv", "rtl/jsh_cal_tables_pkg.
         "rtl/jsh_loop_cn0.sv", "rtl/jsh_loop_cal.sv", "rtl/jsh_loop_units.sv", "rtl/jsh_loop_window.sv",
         "rtl/jsh_loop_calc.sv", "rtl/jsh_loop_proc.sv"]
 SCHED = ["rtl/jsh_pkg.sv", "rtl/common/jsh_ram_1r1w.sv", "rtl/jsh_code_state_rom.sv", "rtl/jsh_sched_regs.sv",
-         "rtl/jsh_sched_admit.sv", "rtl/jsh_sched_cmd.sv", "rtl/jsh_sched_chan.sv", "rtl/jsh_lane_sched.sv"]
+         "rtl/jsh_sched_admit.sv", "rtl/jsh_sched_snapshot.sv", "rtl/jsh_sched_start.sv", "rtl/jsh_sched_cmd.sv",
+         "rtl/jsh_sched_chan.sv", "rtl/jsh_sched_rr.sv", "rtl/jsh_sched_events.sv", "rtl/jsh_lane_sched.sv"]
 MEANDER = ["rtl/jsh_pkg.sv", "rtl/jsh_mtm_pkg.sv", "rtl/common/jsh_sync_fifo.sv", "rtl/common/jsh_ram_1r1w.sv",
            "rtl/jsh_mtm_sync.sv", "rtl/jsh_mtm_symbol.sv", "rtl/jsh_mtm_regs.sv", "rtl/jsh_meander.sv"]
 LIBRARY = ["rtl/jsh_pkg.sv", "rtl/common/jsh_sync_fifo.sv", "rtl/common/jsh_ram_1r1w.sv"]
@@ -87,7 +88,9 @@ BUILDS = {
     "acq_front": ("tb_acq_front", MACROS + ACQ + UNIT_LIB + ["+incdir+dv/unit/acq_front", "dv/unit/acq_front/tb_acq_front.sv"]),
     "fft_corr": ("tb_fft_corr", MACROS + CORR + UNIT_LIB + ["dv/unit/fft_corr/tb_fft_corr.sv"]),
     "cal_seq": ("tb_cal_seq", CAL + ["rtl/jsh_cal_phase.sv", "rtl/jsh_cal_port_owner.sv", "rtl/jsh_cal_config.sv",
-                                     "rtl/jsh_cal_results.sv", "rtl/jsh_cal_run.sv",
+                                     "rtl/jsh_cal_results.sv", "rtl/jsh_cal_markers.sv", "rtl/jsh_cal_batch.sv",
+                                     "rtl/jsh_cal_outcome.sv", "rtl/jsh_cal_commit.sv",
+                                     "rtl/jsh_cal_requests.sv", "rtl/jsh_cal_run.sv",
                                      "rtl/jsh_cal_seq.sv", *UNIT_LIB, "dv/unit/cal/tb_cal_seq.sv"]),
     "cal_gen": ("tb_cal_gen", CAL + ["rtl/jsh_cal_sine_rom.sv", "rtl/common/jsh_sync.sv", "rtl/jsh_cal_gen.sv",
                                      "dv/unit/cal/tb_cal_gen.sv"]),
