@@ -17,7 +17,7 @@ include syn/layout.mk
 
 export BUILD_DIR := $(abspath $(BUILD_DIR))
 
-.PHONY: all lint test elab mutants formal coverage versions $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint test test-full elab mutants formal coverage versions $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
 
@@ -28,9 +28,12 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	verilator --lint-only -Wall --top-module $(TOP) $(DEFINES_$*) -f rtl/sim_macros.f -f $(FLIST_$*)
 	slang --quiet -Werror --top $(TOP) $(DEFINES_$*) -f rtl/sim_macros.f -f $(FLIST_$*)
 
-# Tests: every line of dv/tests.list
+# Tests: the ci and known-issue lines of dv/tests.list, and with test-full the full lines too
 test:
 	dv/run_tests
+
+test-full:
+	dv/run_tests --full
 
 # Elaboration: synthesis reads each build and refuses latches, loops and bad nets
 elab: $(addprefix elab-,$(BUILDS))
