@@ -268,7 +268,7 @@ Random draws in the second simulator            Verilator's solver takes the fir
                                                 ``constrained`` seed there draws a narrower spread than in the
                                                 simulator, and ``dist`` failed outright, which is why the
                                                 configuration classes weight through pick fields
-Covergroup bins not hit                         A full ``make test`` and ``make coverage`` hit 276 of the 328
+Covergroup bins not hit                         ``make test-full`` and ``make coverage`` hit 276 of the 328
                                                 bins. Three cannot occur (the exclusion file gives why), and
                                                 49 are in ``dv/coverage/unhit.txt``, each reachable and listed
                                                 with the test that would hit it. Among
@@ -334,4 +334,15 @@ Notch cases outside the coverage runs           ``make coverage`` runs eight cas
                                                 The last two did not pass in the Verilator build when they
                                                 were tried, and the first two were not tried there since
                                                 the tone pairs were added
+Entries outside CI                              ``make test`` leaves out the 68 entries flagged ``full``
+                                                (Verification plan, Test list), among them 34 seeds of
+                                                ``constrained``, 23 calibration runs and 8 large-build notch
+                                                tests. A fault that only one of them shows is found only by
+                                                ``make test-full``
+Coverage after ``make test``                    The coverage script counts the covergroup samples of every
+                                                top-level entry of the list and fails when one has not run.
+                                                After ``make test`` the entries flagged ``full`` have not,
+                                                so ``make coverage`` in CI fails until the script leaves
+                                                them out, and the bins that only they hit then count as
+                                                unhit
 ==============================================  ==============================================================

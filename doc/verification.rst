@@ -14,9 +14,57 @@ their own.
 Every test prints PASS or FAIL, exits nonzero on failure and has a cycle
 watchdog that fails it when it stops making progress. Each test runs on fixed
 seeds, so a failure can be replayed, and covers at most 20 ms of signal.
-``make test`` runs every entry of the test list. An entry marked as a known
-issue runs and is reported but does not fail the target, and the known-issues
-list gives its reason.
+``make test``, which CI runs, takes the entries of the test list flagged
+``ci`` and ``known-issue``, and ``make test-full`` takes every entry. An entry
+marked as a known issue runs and is reported but fails neither target, and the
+known-issues list gives its reason.
+
+Test list
+---------
+
+Each entry of ``dv/tests.list`` gives a test's name, its flag, a wall-clock
+limit in seconds and the command. A third flag, ``full``, marks extra seeds,
+long statistical sweeps, figure runs and large-build repeats of small-build
+tests. These must pass like a ``ci`` entry, but only ``make test-full`` runs
+them. Together they take nearly half of the list's simulation time, and they
+add seeds, figures and a second build to what the ``ci`` entries already
+check. We keep in ``make test`` at least one top-level test of every feature,
+at least one unit test of every unit, every test that the Design review names
+for a fault, and every test that guards a fault found and fixed. No entry
+leaves the list. The runner starts the entries with the longest limit first,
+so that a long test does not start near the end and hold up the run.
+
+=========================================  =====================================================
+Entries flagged ``full``                   Why they run only in ``make test-full``
+=========================================  =====================================================
+``top_constrained_small_5`` to ``_24``,    More seeds of ``constrained``. ``make test`` keeps
+``top_constrained_large_3`` to ``_16``     seeds 1 to 4 of the small build and 1 and 2 of the
+                                           large one, seed 2 because it showed the fixed
+                                           prompt-power threshold
+``top_cal_*_seed2`` and ``_seed3`` at 2,   Use case 3 on seeds 2 and 3, figure runs of the
+3 and 4 bits on both builds, and           residual table below. Seed 1 of every width stays,
+``top_cal_width1_small_seed2``             and ``top_cal_width1_small_seed3`` stays a known issue
+``top_cal_width3_large``,                  The large build's residuals at 3 and 4 bits.
+``top_cal_width4_large``                   ``top_cal_run_large`` keeps the large build's
+                                           calibration in ``make test``
+``top_cal_batch40_small_seed2``            Second seed of the batched run at 40 MS/s
+``loop_jitter_seeds``                      Seeds 3 to 16 of the jitter runs, a figure run of use
+                                           case 5. ``loop_jitter`` runs seeds 1 and 2
+``meander_uc4_dumps_seeds``                Dump-level string-time figures over seeds 1 to 8.
+                                           ``meander_uc4_dumps`` and ``_small`` stay
+``notch_figures``                          Suppression and convergence figures on the RTL.
+                                           ``notch_convergence`` judges the convergence
+``top_cal_abort_timeout_large``,           Large-build repeats of calibration tests whose
+``_abort_adc_reset_large``,                small-build runs stay. The large build keeps
+``_abort_overrun_large``,                  ``cal_exact``, ``cal_tracking``, ``cal_run``,
+``_commit_late_large``,                    ``cal_abort_channel``, ``cal_abort_band``,
+``_reset_start_large``,                    ``cal_refused`` and ``cal_late_marker_next``, so
+``_late_marker_large`` and                 both bands still calibrate side by side in
+``_regs_large``                            ``make test``
+``top_notch_*_large`` but                  Large-build repeats of the notch tests. The large
+``top_notch_commit_large``                 build keeps ``top_notch_commit_large``, which the
+                                           Design review names
+=========================================  =====================================================
 
 Unit tests
 ----------
@@ -159,8 +207,10 @@ the channel reaches with probability 1 - 10^-5
 (``dv/scripts/power_check.py``): 0.46 for one dump, 2.66 for four and 6.01 for
 sixteen or more.
 
-CI runs seeds 1 to 24 on the small build and 1 to 16 on the large build
-(``top_constrained_small_N`` and ``top_constrained_large_N``). A seed that
+The test list holds seeds 1 to 24 of the small build and 1 to 16 of the large
+build (``top_constrained_small_N`` and ``top_constrained_large_N``).
+``make test`` runs seeds 1 to 4 and 1 and 2 of them, and ``make test-full``
+runs all. A seed that
 fails stays in the list as a known issue until the fault is fixed. All 40
 passed. Run two at a time on a loaded machine with the test list's commands,
 compile included, they took 3,922 s in all: 2,026 s for the small build (84 s
@@ -350,10 +400,10 @@ C/N0    Sync within (ms)  Expected   Found  False  False epochs per        Symbo
 That is 445 of 445 string epochs and no false one in 458 tracked strings
 (bounds 0.0068 and 0.0066), and no channel returned to bit sync.
 
-CI runs seeds 1 to 4 of the sweep (``meander_uc4``), seed 1 of the dump-level
-source on the large build and seed 9 on the small one
-(``meander_uc4_dumps``, ``meander_uc4_dumps_small``) and the eight dump-level
-seeds (``meander_uc4_dumps_seeds``). It also runs the corner cases of the
+CI runs seeds 1 to 4 of the sweep (``meander_uc4``) and seed 1 of the
+dump-level source on the large build and seed 9 on the small one
+(``meander_uc4_dumps``, ``meander_uc4_dumps_small``), and ``make test-full``
+adds the eight dump-level seeds (``meander_uc4_dumps_seeds``). CI also runs the corner cases of the
 README: a data transition on every meander edge, a flipped mark symbol at
 tolerance 3 and 0, inverted prompts, a restart in mid-string, misses in lock,
 coasted, LOST and calibration dumps, FIFO overflow, epochs near 2^32 with the
@@ -1389,7 +1439,7 @@ hit and in all equalled the simulator's for every covergroup of every test,
 among the 32 (most of them configuration bins of the other ``constrained``
 seeds, then the large build's reset and time-base tests and the other
 calibration tests), 29 need a directed test that the list lacks, and 12 need
-more than the 20 ms of signal of a top-level test. ``make test`` followed by ``make coverage`` counts the whole list.
+more than the 20 ms of signal of a top-level test. ``make test-full`` followed by ``make coverage`` counts the whole list.
 On both top-level runs of ``make coverage`` the script's count of all 328
 bins, the 31 notch bins included, equalled Verilator's.
 
@@ -1428,7 +1478,8 @@ tests pass.
 Status
 ------
 
-Every entry of the test list runs with ``make test``. The unit tests of the
+Every entry of the test list runs with ``make test-full``, and every entry
+but those flagged ``full`` with ``make test`` (Test list, above). The unit tests of the
 common library, the sample input, the correlator lane, the lane scheduler, the
 slot NCO bank, the loop processor, the measurement unit and the host interface
 pass. ``loop_jitter_short`` is a listed known issue and passes on its two seeds.
