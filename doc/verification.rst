@@ -34,16 +34,6 @@ for a fault, and every test that guards a fault found and fixed. No entry
 leaves the list. The runner starts the entries with the longest limit first,
 so that a long test does not start near the end and hold up the run.
 
-CI starts the proofs and the mutants first and runs them beside lint, the
-tests, elaboration and coverage. Pinned to two cores of a machine with a load
-of about 35 on 8 cores, ``make formal`` took 21 minutes. Its longest task is
-the cover task of ``sched_ring`` (21 minutes, smtbmc to depth 25), ahead of
-the BMC of ``acq_pingpong`` (12 minutes) and that of ``sched_ring`` (11
-minutes), and by sby's count its tasks used 34 minutes of CPU. On the same two
-cores ``make lint`` took 87 s and ``make elab`` 7 s. ``make mutants`` took
-393 s on one core before M33 named ``fft_corr_near``, which saved about 160 s
-of it.
-
 =========================================  =====================================================
 Entries flagged ``full``                   Why they run only in ``make test-full``
 =========================================  =====================================================
@@ -75,6 +65,16 @@ Entries flagged ``full``                   Why they run only in ``make test-full
 ``top_notch_commit_large``                 build keeps ``top_notch_commit_large``, which the
                                            Design review names
 =========================================  =====================================================
+
+CI starts the proofs and the mutants first and runs them beside lint, the
+tests, elaboration and coverage. Pinned to two cores of a shared machine under
+a load of 13 to 38 on 8 cores, ``make formal`` took 21 minutes. Its longest
+task is the cover task of ``sched_ring`` (21 minutes, smtbmc to depth 25),
+ahead of the BMC of ``acq_pingpong`` (12 minutes) and that of ``sched_ring``
+(11 minutes), and by sby's count its tasks used 34 minutes of CPU. On the same
+two cores ``make lint`` took 87 s and ``make elab`` 7 s. ``make mutants``,
+one mutant at a time, took 393 s before M33 named ``fft_corr_near``, which
+saves about 160 s of it.
 
 Unit tests
 ----------
