@@ -42,9 +42,6 @@ module jsh_blanker
     output logic [LEAVE_AHEAD-1:0][1:0] o_leave_need,
     output logic                        o_line_enter,
 
-    input  tic_next_t  i_tic_next,
-    output blank_tic_t o_blank_tic,
-
     output logic                    o_enabled,
     output logic                    o_pending_enable,
     output logic [BLANK_MEAN_W-1:0] o_level,
@@ -171,12 +168,6 @@ module jsh_blanker
   logic        [              31:0]                    pulses_r;
   logic                                                status_detect_r;
   logic                                                irq_r;
-  logic                                                tic_have_r;
-  logic                                                out_seen_r;
-  sidx_t                                               tic_sample_r;
-  logic        [              31:0]                    tic_base_r;
-  logic                                                tic_latch;
-  blank_tic_t                                          blank_tic_r;
 
   // Pending commit. The register block judges BUSY against the notch's
   // pending commit, which the cascade takes after us, so ours is always free.
@@ -423,12 +414,10 @@ module jsh_blanker
       out_gap_r <= 1'b0;
       out_break_r <= 1'b0;
       out_bypass_r <= 1'b0;
-      out_seen_r <= 1'b0;
       count_r <= '0;
     end else begin
       out_valid_r <= leaving;
       if (leaving) begin
-        out_seen_r <= 1'b1;
         out_flag_r <= flag;
         out_gap_r <= leave.gap;
         out_break_r <= leave.brk;
@@ -452,31 +441,6 @@ module jsh_blanker
   assign o_break = out_break_r;
   assign o_bypass = out_bypass_r;
   assign o_flag = out_flag_r;
-
-  // TIC latch: the count before the first sample out at or above the TIC
-  // sample. A TIC is latched once, however long the view keeps showing it.
-  // Only a step of the output index across the TIC sample latches, so a TIC
-  // that a gap has already passed when the view shows it is never latched
-  // and its record counts 0.
-  assign tic_latch = leaving && i_tic_next.valid && (leave.index >= i_tic_next.sample) &&
-                     (!out_seen_r || (out_index_r < i_tic_next.sample)) &&
-                     !(tic_have_r && (tic_sample_r == i_tic_next.sample));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tic_have_r   <= 1'b0;
-      tic_sample_r <= '0;
-      tic_base_r   <= '0;
-      blank_tic_r  <= '0;
-    end else if (tic_latch) begin
-      tic_have_r   <= 1'b1;
-      tic_sample_r <= i_tic_next.sample;
-      tic_base_r   <= count_r;
-      blank_tic_r  <= '{valid: 1'b1, num: i_tic_next.num, count: count_r - tic_base_r};
-    end
-  end
-
-  assign o_blank_tic = blank_tic_r;
 
   // Status
   assign o_enabled = cfg_r.ctrl.enable;

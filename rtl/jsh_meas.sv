@@ -22,15 +22,15 @@ module jsh_meas
     output ch_t          o_released_ch,
 
     // Time base
-    input  sidx_t      [NUM_BANDS-1:0]                i_sample_index,
-    input  logic       [NUM_BANDS-1:0]                i_tap_valid,
-    input  sidx_t      [NUM_BANDS-1:0]                i_tap_index,
-    input  logic       [NUM_BANDS-1:0]                i_tap_notched,
-    input  blank_tic_t [NUM_BANDS-1:0]                i_blank_tic,
-    input  logic       [NUM_BANDS-1:0][    GEN_W-1:0] i_timebase_gen,
-    output tic_next_t  [NUM_BANDS-1:0]                o_tic_next,
-    output logic       [NUM_BANDS-1:0][TIC_NUM_W-1:0] o_tic_count,
-    output logic       [NUM_BANDS-1:0]                o_tic_enabled,
+    input  sidx_t     [NUM_BANDS-1:0]                i_sample_index,
+    input  logic      [NUM_BANDS-1:0]                i_tap_valid,
+    input  sidx_t     [NUM_BANDS-1:0]                i_tap_index,
+    input  logic      [NUM_BANDS-1:0]                i_tap_notched,
+    input  logic      [NUM_BANDS-1:0]                i_tap_flag,
+    input  logic      [NUM_BANDS-1:0][    GEN_W-1:0] i_timebase_gen,
+    output tic_next_t [NUM_BANDS-1:0]                o_tic_next,
+    output logic      [NUM_BANDS-1:0][TIC_NUM_W-1:0] o_tic_count,
+    output logic      [NUM_BANDS-1:0]                o_tic_enabled,
 
     // Bias lookup, answered in the next cycle
     output bias_req_t o_bias_req,
@@ -324,11 +324,13 @@ module jsh_meas
 
   // TICs
 
-  logic  [NUM_BANDS-1:0]                slot_free;
-  logic  [NUM_BANDS-1:0]                tic_pass;
-  logic  [NUM_BANDS-1:0][          3:0] tic_notched;
-  logic  [NUM_BANDS-1:0][TIC_NUM_W-1:0] tic_pass_num;
-  sidx_t [NUM_BANDS-1:0]                tic_pass_sample;
+  logic  [NUM_BANDS-1:0]                                    slot_free;
+  logic  [NUM_BANDS-1:0]                                    tic_pass;
+  logic  [NUM_BANDS-1:0][           3:0]                    tic_notched;
+  logic  [NUM_BANDS-1:0][ TIC_NUM_W-1:0]                    tic_pass_num;
+  sidx_t [NUM_BANDS-1:0]                                    tic_pass_sample;
+  logic  [NUM_BANDS-1:0][BLANK_TICS-1:0][BLANK_TOTAL_W-1:0] tic_blanked;
+  logic  [NUM_BANDS-1:0][ TIC_NUM_W-1:0]                    blank_steps;
 
   for (genvar band = 0; band < NUM_BANDS; band++) begin : g_tic
     jsh_tic_gen u_tic_gen (
@@ -342,7 +344,10 @@ module jsh_meas
         .i_tap_valid   (i_tap_valid[band]),
         .i_tap_index   (i_tap_index[band]),
         .i_tap_notched (i_tap_notched[band]),
+        .i_tap_flag    (i_tap_flag[band]),
         .o_notched     (tic_notched[band]),
+        .o_blanked     (tic_blanked[band]),
+        .o_blank_steps (blank_steps[band]),
         .i_slot_free   (slot_free[band]),
         .o_pass        (tic_pass[band]),
         .o_pass_num    (tic_pass_num[band]),
@@ -378,7 +383,8 @@ module jsh_meas
       .i_tic_pass_num   (tic_pass_num),
       .i_tic_pass_sample(tic_pass_sample),
       .i_tic_notched    (tic_notched),
-      .i_blank_tic      (i_blank_tic),
+      .i_blanked        (tic_blanked),
+      .i_blank_steps    (blank_steps),
       .o_slot_free      (slot_free),
       .i_sample_index   (i_sample_index),
       .i_timebase_gen   (i_timebase_gen),

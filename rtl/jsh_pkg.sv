@@ -270,14 +270,11 @@ package jsh_pkg;
     sidx_t sample;
   } tic_next_t;
 
-  // Sample input to measurement: blank-flagged samples up to a TIC sample
+  // Blanked counts of the TICs a measurement unit keeps per band. One overrun
+  // drops at most 65,535 samples, so it can pass 16 TICs of the shortest
+  // period before their headers are built.
   localparam int BLANK_TOTAL_W = 32;
-
-  typedef struct packed {
-    logic valid;
-    logic [TIC_NUM_W-1:0] num;
-    logic [BLANK_TOTAL_W-1:0] count;
-  } blank_tic_t;
+  localparam int BLANK_TICS = 16;
 
   // Loop processor additions
   typedef enum logic [1:0] {

@@ -1,9 +1,9 @@
 // Record former of the measurement unit
 //
-// A TIC pass parks a header with both bands' indices and the band's blanked
-// sample count in its band's slot. The
-// former takes parked headers first, then events from the end of the chain,
-// and builds one record at a time (looking up the biases for a latch). It then
+// A TIC pass parks a header with both bands' indices in its band's slot, and
+// the header waits there until the band's tap sequence has taken its blanked
+// count. The former takes ready headers first, then events from the end of
+// the chain, and builds one record at a time (looking up the biases for a latch). It then
 // either pushes the record whole into the writer's FIFO or drops it, so the
 // chain is held only while a record is being built.
 module jsh_rec_former
@@ -19,14 +19,18 @@ module jsh_rec_former
     input logic i_status_enable,
 
     // TIC passes and the time base
-    input  logic       [NUM_BANDS-1:0]                i_tic_pass,
-    input  logic       [NUM_BANDS-1:0][TIC_NUM_W-1:0] i_tic_pass_num,
-    input  sidx_t      [NUM_BANDS-1:0]                i_tic_pass_sample,
-    input  logic       [NUM_BANDS-1:0][          3:0] i_tic_notched,
-    input  blank_tic_t [NUM_BANDS-1:0]                i_blank_tic,
-    output logic       [NUM_BANDS-1:0]                o_slot_free,
-    input  sidx_t      [NUM_BANDS-1:0]                i_sample_index,
-    input  logic       [NUM_BANDS-1:0][    GEN_W-1:0] i_timebase_gen,
+    input  logic  [NUM_BANDS-1:0]                i_tic_pass,
+    input  logic  [NUM_BANDS-1:0][TIC_NUM_W-1:0] i_tic_pass_num,
+    input  sidx_t [NUM_BANDS-1:0]                i_tic_pass_sample,
+    input  logic  [NUM_BANDS-1:0][          3:0] i_tic_notched,
+    output logic  [NUM_BANDS-1:0]                o_slot_free,
+    input  sidx_t [NUM_BANDS-1:0]                i_sample_index,
+    input  logic  [NUM_BANDS-1:0][    GEN_W-1:0] i_timebase_gen,
+
+    // Blanked counts of the last TICs by the low bits of their number, and
+    // the number of TICs counted
+    input logic [NUM_BANDS-1:0][BLANK_TICS-1:0][BLANK_TOTAL_W-1:0] i_blanked,
+    input logic [NUM_BANDS-1:0][ TIC_NUM_W-1:0]                    i_blank_steps,
 
     // End of the event chain
     input  logic         i_cev_valid,
@@ -60,9 +64,14 @@ module jsh_rec_former
   sidx_t [NUM_BANDS-1:0][    MAX_BANDS-1:0]            park_index_r;
   logic  [NUM_BANDS-1:0][    MAX_BANDS-1:0][GEN_W-1:0] park_gen_r;
   logic  [NUM_BANDS-1:0][BLANK_TOTAL_W-1:0]            park_blanked_r;
+  logic  [NUM_BANDS-1:0]                               park_counted_r;
+  logic  [NUM_BANDS-1:0]                               park_ready;
   logic  [NUM_BANDS-1:0]                               park_take;
 
+  localparam int BLANK_SLOT_W = $clog2(BLANK_TICS);
+
   assign o_slot_free = ~park_valid_r;
+  assign park_ready  = park_valid_r & park_counted_r;
 
   // Both bands' indices are taken in the cycle the TIC is passed
   always_ff @(posedge i_clk) begin
@@ -72,16 +81,12 @@ module jsh_rec_former
       park_sample_r <= '0;
       park_index_r <= '0;
       park_gen_r <= '0;
-      park_blanked_r <= '0;
     end else begin
       for (int band = 0; band < NUM_BANDS; band++) begin
         if (i_tic_pass[band]) begin
           park_valid_r[band] <= 1'b1;
           park_num_r[band] <= i_tic_pass_num[band];
           park_sample_r[band] <= i_tic_pass_sample[band];
-          park_blanked_r[band] <= (i_blank_tic[band].valid &&
-                                   (i_blank_tic[band].num == i_tic_pass_num[band])) ?
-              i_blank_tic[band].count : '0;
           for (int other = 0; other < NUM_BANDS; other++) begin
             park_index_r[band][other] <= i_sample_index[other];
             park_gen_r[band][other]   <= i_timebase_gen[other];
@@ -89,6 +94,22 @@ module jsh_rec_former
         end else if (park_take[band]) begin
           park_valid_r[band] <= 1'b0;
         end
+      end
+    end
+  end
+
+  // Blanked count of the parked TIC. The compare and the table read are
+  // registered ahead of the former, so the slot reads ready two cycles after
+  // the pass at the earliest, and the count is read again every cycle while
+  // it waits.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      park_counted_r <= '0;
+      park_blanked_r <= '0;
+    end else begin
+      for (int band = 0; band < NUM_BANDS; band++) begin
+        park_counted_r[band] <= park_valid_r[band] && (i_blank_steps[band] > park_num_r[band]);
+        park_blanked_r[band] <= i_blanked[band][park_num_r[band][BLANK_SLOT_W-1:0]];
       end
     end
   end
@@ -120,10 +141,10 @@ module jsh_rec_former
   assign ev_band = (NUM_BANDS > 1) ? ev_r.ev.band : '0;
 
   always_comb begin
-    tic_waiting = |park_valid_r;
+    tic_waiting = |park_ready;
     tic_pick = '0;
     for (int band = NUM_BANDS - 1; band >= 0; band--) begin
-      if (park_valid_r[band]) begin
+      if (park_ready[band]) begin
         tic_pick = BAND_W'(band);
       end
     end
@@ -497,18 +518,33 @@ module jsh_rec_former
   a_tic_slot_order :
   assert property (p_tic_slot_order);
 
-  // The sample input's count never belongs to a later TIC. An earlier number
-  // means that the TIC lay in an input gap and has no count of its own.
+  // A TIC header is built only after its count was taken, and before a later
+  // TIC of its band takes the same table entry
+  logic [TIC_NUM_W-1:0] build_steps;
+  always_comb begin
+    build_steps = '0;
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      if (tic_band_r == BAND_W'(band)) build_steps = i_blank_steps[band];
+    end
+  end
+
+  a_tic_count_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == F_COMPOSE && ev_is_tic_r |->
+      build_steps > tic_park_num && build_steps <= tic_park_num + TIC_NUM_W'(BLANK_TICS))
+  else $error("TIC %0d header built after %0d counted TICs", tic_park_num, build_steps);
+
   for (genvar band = 0; band < NUM_BANDS; band++) begin : g_blank_checks
-    a_blank_tic_num :
+    a_blank_entry_kept :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_tic_pass[band] && i_blank_tic[band].valid |-> i_blank_tic[band].num <= i_tic_pass_num[band])
+        park_valid_r[band] |->
+        {1'b0, i_blank_steps[band]} <= {1'b0, park_num_r[band]} + (TIC_NUM_W + 1)'(BLANK_TICS))
     else
       $error(
-          "band %0d: blanked count of TIC %0d at the pass of TIC %0d",
+          "band %0d: blanked count of parked TIC %0d overwritten after %0d counted TICs",
           band,
-          i_blank_tic[band].num,
-          i_tic_pass_num[band]
+          park_num_r[band],
+          i_blank_steps[band]
       );
   end
 `endif

@@ -66,8 +66,6 @@ module jsh_sample_in
     output logic  o_tap_notched,
 
     // Pulse blanker
-    input  tic_next_t  i_tic_next,
-    output blank_tic_t o_blank_tic,
     output logic       o_blank_irq
 );
 
@@ -417,8 +415,6 @@ module jsh_sample_in
       .o_flag          (blank_flag),
       .o_leave_need    (leave_need),
       .o_line_enter    (line_enter),
-      .i_tic_next      (i_tic_next),
-      .o_blank_tic     (o_blank_tic),
       .o_enabled       (blank_enabled),
       .o_pending_enable(blank_pending_enable),
       .o_level         (blank_level),

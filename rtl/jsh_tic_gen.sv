@@ -4,7 +4,9 @@
 // that the writer has not yet passed and add the period each time the band's
 // sample index goes past it, so no multiplier is needed. Because the period is
 // at least 17 blocks, at most one TIC lies between block W - 16 and the writer,
-// and the lanes are shown either the last passed TIC or the next one.
+// and the lanes are shown either the last passed TIC or the next one. A second
+// sequence follows the band's tap and takes the notch flag and the blanked
+// count of each TIC there, which the record former waits for.
 module jsh_tic_gen
   import jsh_pkg::*;
 #(
@@ -19,12 +21,15 @@ module jsh_tic_gen
     input logic  [31:0] i_period,
     input sidx_t        i_sample_index,
 
-    // Samples leaving the band's CW notch, and whether the last four TICs
-    // were notched, by the low bits of their number
-    input  logic                     i_tap_valid,
-    input  sidx_t                    i_tap_index,
-    input  logic                     i_tap_notched,
-    output logic  [NOTCH_FLAGS-1:0]  o_notched,
+    // Samples leaving the band's cascade, and per TIC (by the low bits of its
+    // number) the notch flag and the flagged samples since the previous TIC
+    input  logic                                       i_tap_valid,
+    input  sidx_t                                      i_tap_index,
+    input  logic                                       i_tap_notched,
+    input  logic                                       i_tap_flag,
+    output logic  [NOTCH_FLAGS-1:0]                    o_notched,
+    output logic  [ BLANK_TICS-1:0][BLANK_TOTAL_W-1:0] o_blanked,
+    output logic  [  TIC_NUM_W-1:0]                    o_blank_steps,
 
     // TIC header request, taken when the band's record slot is free
     input  logic                  i_slot_free,
@@ -112,50 +117,70 @@ module jsh_tic_gen
 
   assign o_tic_next = tic_next_r;
 
-  // Notch flags. A second TIC sequence follows the notch output, which is
-  // behind the sample index, and takes the flag of the first sample at or
-  // above each TIC sample. It steps once a cycle, so a tapped sample settles
-  // up to four TICs before the next one comes.
+  // Tap sequence. It follows the tap, which is behind the sample index, and
+  // takes the notch flag of the first sample at or above each TIC sample and
+  // the flagged samples before it. It steps once a cycle, so a tapped sample
+  // settles up to four TICs before the next one comes. It also runs on after
+  // the TIC is disabled until it has counted every TIC passed, because the
+  // former holds a TIC header until then.
   localparam int FLAG_W = $clog2(NOTCH_FLAGS);
+  localparam int BLANK_SLOT_W = $clog2(BLANK_TICS);
 
-  sidx_t                   flag_next_r;
-  logic  [FLAG_W-1:0]      flag_num_r;
-  logic  [NOTCH_FLAGS-1:0] notched_r;
-  logic                    tap_seen_r;
-  sidx_t                   tap_index_r;
-  logic                    tap_notched_r;
-  logic                    flag_step;
+  sidx_t                                        flag_next_r;
+  logic  [    TIC_NUM_W-1:0]                    steps_r;
+  logic  [  NOTCH_FLAGS-1:0]                    notched_r;
+  logic                                         tap_seen_r;
+  sidx_t                                        tap_index_r;
+  logic                                         tap_notched_r;
+  logic                                         tap_flag_r;
+  logic  [BLANK_TOTAL_W-1:0]                    tap_before_r;
+  logic  [BLANK_TOTAL_W-1:0]                    step_before_r;
+  logic  [   BLANK_TICS-1:0][BLANK_TOTAL_W-1:0] blanked_r;
+  logic                                         flag_step;
 
-  assign flag_step = i_enable && tap_seen_r && (tap_index_r >= flag_next_r);
+  assign flag_step = (i_enable || (steps_r < count_r)) && tap_seen_r && (tap_index_r >= flag_next_r);
 
+  // Flagged tapped samples before the held one
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tap_seen_r <= 1'b0;
       tap_index_r <= '0;
       tap_notched_r <= 1'b0;
+      tap_flag_r <= 1'b0;
+      tap_before_r <= '0;
     end else if (i_tap_valid) begin
       tap_seen_r <= 1'b1;
       tap_index_r <= i_tap_index;
       tap_notched_r <= i_tap_notched;
+      tap_flag_r <= i_tap_flag;
+      tap_before_r <= tap_before_r + BLANK_TOTAL_W'(tap_flag_r);
     end
   end
 
+  // A restart keeps the count at the last step, so the first TIC after it
+  // counts from the last TIC before it
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       flag_next_r <= '0;
-      flag_num_r <= '0;
+      steps_r <= '0;
       notched_r <= '0;
+      step_before_r <= '0;
+      blanked_r <= '0;
     end else if (i_start) begin
       flag_next_r <= i_base;
-      flag_num_r <= '0;
+      steps_r <= '0;
     end else if (flag_step) begin
-      notched_r[flag_num_r] <= tap_notched_r;
-      flag_num_r <= flag_num_r + 1'b1;
+      notched_r[steps_r[FLAG_W-1:0]] <= tap_notched_r;
+      blanked_r[steps_r[BLANK_SLOT_W-1:0]] <= tap_before_r - step_before_r;
+      step_before_r <= tap_before_r;
+      steps_r <= steps_r + 1'b1;
       flag_next_r <= flag_next_r + SAMPLE_IDX_W'(i_period);
     end
   end
 
   assign o_notched = notched_r;
+  assign o_blanked = blanked_r;
+  assign o_blank_steps = steps_r;
 
   // Assertions
 `ifndef SYNTHESIS

@@ -93,10 +93,9 @@ module jsh_top
   logic [NUM_BANDS-1:0] tap_notched;
   logic [NUM_BANDS-1:0] notch_irq;
 
-  // Pulse blanker flags and TIC counts
+  // Pulse blanker flags
   logic [NUM_BANDS-1:0][NUM_LANES-1:0][SAMPLES_PER_WORD-1:0] rd_flags;
   logic [NUM_BANDS-1:0] tap_flag;
-  blank_tic_t [NUM_BANDS-1:0] blank_tic;
   logic [NUM_BANDS-1:0] blank_irq;
 
   // Calibration
@@ -314,8 +313,6 @@ module jsh_top
         .i_cal_end      (cal_end[band]),
         .o_notch_irq    (notch_irq[band]),
         .o_tap_notched  (tap_notched[band]),
-        .i_tic_next     (tic_next[band]),
-        .o_blank_tic    (blank_tic[band]),
         .o_blank_irq    (blank_irq[band])
     );
 
@@ -641,7 +638,7 @@ module jsh_top
       .i_tap_valid        (tap_valid),
       .i_tap_index        (tap_index),
       .i_tap_notched      (tap_notched),
-      .i_blank_tic        (blank_tic),
+      .i_tap_flag         (tap_flag),
       .i_timebase_gen     (timebase_gen),
       .o_tic_next         (tic_next),
       .o_tic_count        (tic_count),

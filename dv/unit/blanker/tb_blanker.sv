@@ -11,7 +11,6 @@ module tb;
   localparam logic [15:0] BASE = WIN_INPUT;
   localparam real PI = 3.14159265358979323846;
   localparam longint unsigned NO_END = (64'd1 << SAMPLE_IDX_W) - 1;
-  localparam int TIC_SPACING = 8000;
 
   // Clocks and resets
   logic clk = 1'b0;
@@ -51,8 +50,6 @@ module tb;
   sidx_t                                            cal_end = '1;
   logic                                             notch_irq;
   logic                                             tap_notched;
-  tic_next_t                                        tic_next = '0;
-  blank_tic_t                                       blank_tic;
   logic                                             blank_irq;
 
   jsh_sample_in #(
@@ -91,8 +88,6 @@ module tb;
       .i_cal_end      (cal_end),
       .o_notch_irq    (notch_irq),
       .o_tap_notched  (tap_notched),
-      .i_tic_next     (tic_next),
-      .o_blank_tic    (blank_tic),
       .o_blank_irq    (blank_irq)
   );
 
@@ -265,8 +260,6 @@ module tb;
   bit run_open = 1'b0;
   int run_segment = 0;
   localparam int JUDGED_RUN = 32;
-  longint unsigned last_out_index = 0;
-  bit any_out = 1'b0;
   longint model_irqs = 0;
 
   int agc_window = 65536;
@@ -336,9 +329,6 @@ module tb;
                   e.out_im, e.notched, notch_irq_unused, out.flag);
     agc_take(out);
     expected.push_back(e);
-    last_out_index = out.index;
-    any_out = 1'b1;
-    check_tics();
   endfunction
 
   function automatic void model_until(input longint unsigned index);
@@ -349,56 +339,6 @@ module tb;
   function automatic void model_all();
     while (stamped.size() > 0) model_step();
   endfunction
-
-  // TIC counts from the sample input, judged once the model has passed the TIC sample
-  typedef struct {
-    longint unsigned num;
-    longint unsigned count;
-    longint unsigned sample;
-  } tic_seen_t;
-  tic_seen_t tics_seen[$];
-  longint unsigned tic_base = TIC_SPACING;
-  longint unsigned tic_num = 0;
-  longint unsigned tic_previous = 0;
-  int tics_checked = 0;
-
-  function automatic void check_tics();
-    while (tics_seen.size() > 0 && any_out && last_out_index >= tics_seen[0].sample) begin
-      tic_seen_t t;
-      longint unsigned want;
-      t = tics_seen.pop_front();
-      want = blanker.flagged_below(t.sample) - blanker.flagged_below(tic_previous);
-      if (t.count != (want & 64'hFFFF_FFFF))
-        fail($sformatf(
-             "TIC %0d at %0d: %0d flagged samples, model %0d", t.num, t.sample, t.count, want));
-      tic_previous = t.sample;
-      tics_checked++;
-    end
-  endfunction
-
-  function automatic longint unsigned tic_sample_of(input longint unsigned num);
-    return tic_base + num * TIC_SPACING;
-  endfunction
-
-  // The count is held until the next latch, so a new one shows as a new TIC number
-  blank_tic_t blank_tic_last = '0;
-
-  always @(posedge clk) begin
-    if (!rst_n) blank_tic_last <= '0;
-    else blank_tic_last <= blank_tic;
-    if (rst_n && blank_tic.valid && (!blank_tic_last.valid || blank_tic.num != blank_tic_last.num)) begin
-      if (longint'(blank_tic.num) != tic_num)
-        fail($sformatf("blank count of TIC %0d while TIC %0d is next", blank_tic.num, tic_num));
-      tics_seen.push_back('{num: tic_num, count: longint'(blank_tic.count),
-                          sample : tic_sample_of(tic_num)});
-      tic_num++;
-      tic_next <= '{
-          valid: 1'b1,
-          num: TIC_NUM_W'(tic_num),
-          sample : sidx_t'(tic_sample_of(tic_num))
-      };
-    end
-  end
 
   // Tap checks against the model
   longint taps = 0;
@@ -739,11 +679,6 @@ module tb;
     run_open = 1'b0;
     tap_flag_of.delete();
     tap_code_of.delete();
-    tics_seen.delete();
-    any_out = 1'b0;
-    tic_previous = 0;
-    tic_num = 0;
-    tic_next <= '{valid: 1'b1, num: '0, sample : sidx_t'(tic_sample_of(0))};
     irq_pulses = 0;
     model_irqs = 0;
     resync = 1'b1;
@@ -830,7 +765,6 @@ module tb;
     adc_rst_n <= 1'b1;
     repeat (10) @(posedge clk);
     rst_n <= 1'b1;
-    tic_next <= '{valid: 1'b1, num: '0, sample : sidx_t'(tic_sample_of(0))};
     repeat (50) @(posedge clk);
     wait_adc_side();
     run_case(test_name);
@@ -850,8 +784,8 @@ module tb;
       cov.report(test_name);
     end
     $display(
-        "%0d taps, %0d flagged, %0d released, %0d pulses driven, %0d pulse samples judged, %0d TIC counts, %0d ring words (%0d flags, %0d set), %0d breaks, %0d interrupts",
-        taps, taps_flagged, taps_released, pulse_count, pulse_samples, tics_checked, reader_words,
+        "%0d taps, %0d flagged, %0d released, %0d pulses driven, %0d pulse samples judged, %0d ring words (%0d flags, %0d set), %0d breaks, %0d interrupts",
+        taps, taps_flagged, taps_released, pulse_count, pulse_samples, reader_words,
         reader_flags_checked, reader_flags_set, stamped_breaks, irq_pulses);
     if (errors != 0) begin
       $display("FAIL %s: %0d errors over %0d samples", test_name, errors, taps);

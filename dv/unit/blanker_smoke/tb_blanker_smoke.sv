@@ -16,7 +16,6 @@ module tb;
   logic                               commit = 1'b0;
   sidx_t                              commit_at = '0;
   blank_cfg_t                         staged;
-  tic_next_t                          tic_next = '0;
 
   logic                               out_valid;
   sample_t                            out_sample;
@@ -27,7 +26,6 @@ module tb;
   logic                               out_bypass;
   logic       [             2:0][1:0] leave_need;
   logic                               line_enter;
-  blank_tic_t                         blank_tic;
   logic                               enabled;
   logic                               pending_enable;
   logic       [BLANK_MEAN_W-1:0]      level;
@@ -59,8 +57,6 @@ module tb;
       .o_flag          (out_flag),
       .o_leave_need    (leave_need),
       .o_line_enter    (line_enter),
-      .i_tic_next      (tic_next),
-      .o_blank_tic     (blank_tic),
       .o_enabled       (enabled),
       .o_pending_enable(pending_enable),
       .o_level         (level),

@@ -1,5 +1,5 @@
 // Directed smoke test of the blanker inside the sample input: registers,
-// refusals, flags at the tap and in the ring, TIC count
+// refusals, flags at the tap and in the ring
 module tb;
   timeunit 1ps; timeprecision 1ps;
 
@@ -10,7 +10,6 @@ module tb;
   localparam int WATCHDOG_CYCLES = 3_000_000;
   localparam int PULSE_EVERY = 700;
   localparam int PULSE_LENGTH = 20;
-  localparam longint TIC_SAMPLE = 5000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -35,8 +34,6 @@ module tb;
   sample_t                                          tap_sample;
   sidx_t                                            tap_index;
   logic                                             tap_flag;
-  tic_next_t                                        tic_next = '0;
-  blank_tic_t                                       blank_tic;
   logic                                             blank_irq;
 
   jsh_sample_in #(
@@ -75,8 +72,6 @@ module tb;
       .i_cal_end      ('1),
       .o_notch_irq    (),
       .o_tap_notched  (),
-      .i_tic_next     (tic_next),
-      .o_blank_tic    (blank_tic),
       .o_blank_irq    (blank_irq)
   );
 
@@ -181,7 +176,6 @@ module tb;
 
   initial begin
     longint flagged;
-    longint before_tic;
     int pulses_seen;
     longint committed_at;
     longint ring_word;
@@ -231,7 +225,6 @@ module tb;
     committed_at = longint'(sample_index) + 50;
     commit(CMD_OK);
     reg_write(REG_IN_CTRL[7:0], 32'h0, CMD_CONFIG_REJECTED);
-    tic_next <= '{valid: 1'b1, num: TIC_NUM_W'(5), sample : sidx_t'(TIC_SAMPLE)};
     while (taps < 8000) @(posedge clk);
     reg_write(REG_IN_CTRL[7:0], 32'h0, CMD_CONFIG_REJECTED);
     reg_expect(REG_BLANK_STATUS[7:0], 32'h1, "BLANK_STATUS enabled");
@@ -240,11 +233,9 @@ module tb;
     adc_enable = 1'b0;
     repeat (600) @(posedge clk);
     flagged = 0;
-    before_tic = 0;
     pulses_seen = 0;
     foreach (flag_log[n]) begin
       flagged += flag_log[n];
-      if (n < TIC_SAMPLE) before_tic += flag_log[n];
       if (n >= committed_at + PULSE_LENGTH && in_pulse(n)) begin
         if (!flag_log[n]) fail($sformatf("pulse sample %0d not flagged", n));
         if ((n % PULSE_EVERY) == PULSE_EVERY - PULSE_LENGTH) pulses_seen++;
@@ -256,16 +247,6 @@ module tb;
       fail($sformatf("%0d flags for %0d pulses", flagged, pulses_seen));
     if (irq_pulses != 0) fail("release on short pulses");
 
-    // TIC count
-    if (!blank_tic.valid || blank_tic.num != TIC_NUM_W'(5) || blank_tic.count != 32'(before_tic))
-      fail($sformatf(
-           "TIC count valid %0b num %0d count %0d, expected 5 and %0d",
-           blank_tic.valid,
-           blank_tic.num,
-           blank_tic.count,
-           before_tic
-           ));
-
     // Ring flags of the word where the last pulse's flags start
     ring_word = taps - 1;
     while (!flag_log[ring_word]) ring_word--;
@@ -276,8 +257,7 @@ module tb;
     if (flags[j] != flag_log[ring_word+j])
       fail($sformatf("ring flag of sample %0d", ring_word + j));
     if (flags == '0 || flags == '1) fail("the ring word holds no flag edge");
-    $display("  %0d taps, %0d flagged, %0d pulses, %0d flagged before the TIC", taps, flagged,
-             pulses_seen, before_tic);
+    $display("  %0d taps, %0d flagged, %0d pulses", taps, flagged, pulses_seen);
 
     if (errors == 0) begin
       $display("PASS sample_in_blank");

@@ -53,6 +53,8 @@ module tb_string_record;
       .o_slot_free      (slot_free),
       .i_sample_index   (sample_index),
       .i_timebase_gen   (timebase_gen),
+      .i_blanked        ('0),
+      .i_blank_steps    ('0),
       .i_cev_valid      (cev_valid),
       .i_cev            (cev),
       .o_cev_ready      (cev_ready),

@@ -30,7 +30,9 @@ module tb_meas;
   sidx_t [NUM_BANDS-1:0] sample_index = '0;
   logic [NUM_BANDS-1:0][GEN_W-1:0] timebase_gen = '0;
   tic_next_t [NUM_BANDS-1:0] tic_next;
-  blank_tic_t [NUM_BANDS-1:0] blank_tic = '0;
+  logic [NUM_BANDS-1:0] tap_valid = '0;
+  sidx_t [NUM_BANDS-1:0] tap_index = '0;
+  logic [NUM_BANDS-1:0] tap_flag = '0;
   logic [NUM_BANDS-1:0][TIC_NUM_W-1:0] tic_count;
   logic [NUM_BANDS-1:0] tic_enabled;
   bias_req_t bias_req;
@@ -50,10 +52,10 @@ module tb_meas;
       .o_released_valid   (released_valid),
       .o_released_ch      (released_ch),
       .i_sample_index     (sample_index),
-      .i_tap_valid        ('0),
-      .i_tap_index        ('0),
+      .i_tap_valid        (tap_valid),
+      .i_tap_index        (tap_index),
       .i_tap_notched      ('0),
-      .i_blank_tic        (blank_tic),
+      .i_tap_flag         (tap_flag),
       .i_timebase_gen     (timebase_gen),
       .o_tic_next         (tic_next),
       .o_tic_count        (tic_count),
@@ -298,34 +300,62 @@ module tb_meas;
   bit tic_jump_window[NUM_BANDS];
   bit tic_check[NUM_BANDS];
 
-  // Blanked count of each TIC, latched a little ahead of the writer as the
-  // sample input does, from the TIC the unit offers. An index jump over
-  // several TICs leaves no count, because the rules give none for the TICs
-  // that a jump passes.
-  localparam int BLANK_LEAD = 16;
+  // Tap: every sample written comes out again TAP_LAG samples behind the
+  // index, at most one every SAMPLE_CYCLES cycles, with a random blank flag.
+  // Samples that an index jump passes are never written, so they are never
+  // tapped. The flagged tapped indices are kept for the word 5 check.
+  localparam int TAP_LAG = 33;
+  localparam int TAP_LAG_STEP = 7;
 
-  function automatic logic [BLANK_TOTAL_W-1:0] blanked_of_tic(input int band, input logic [TIC_NUM_W-1:0] num);
-    logic [31:0] mix;
-    mix = (num + 32'(band)) * 32'h9E37_79B1;
-    return BLANK_TOTAL_W'(mix ^ (mix >> 15));
-  endfunction
+  longint tap_queue[NUM_BANDS][$];
+  longint flagged_taps[NUM_BANDS][$];
+  sidx_t index_seen[NUM_BANDS];
+  int tap_wait[NUM_BANDS];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      blank_tic <= '0;
+      for (int band = 0; band < NUM_BANDS; band++) begin
+        index_seen[band] = '0;
+        tap_wait[band] = 0;
+      end
+      tap_valid <= '0;
     end else begin
       for (int band = 0; band < NUM_BANDS; band++) begin
-        if (tic_jump_window[band]) begin
-          blank_tic[band].valid <= 1'b0;
-        end else if (tic_next[band].valid && longint'(sample_index[band]) + BLANK_LEAD >= longint'(tic_next[band].sample) &&
-            !(blank_tic[band].valid && blank_tic[band].num == tic_next[band].num)) begin
-          blank_tic[band].valid <= 1'b1;
-          blank_tic[band].num   <= tic_next[band].num;
-          blank_tic[band].count <= blanked_of_tic(band, tic_next[band].num);
+        if (sample_index[band] == index_seen[band] + 1'b1)
+          tap_queue[band].push_back(longint'(index_seen[band]));
+        index_seen[band] = sample_index[band];
+        tap_valid[band] <= 1'b0;
+        if (tap_wait[band] > 0) tap_wait[band]--;
+        if (tap_wait[band] == 0 && tap_queue[band].size() > 0 &&
+            tap_queue[band][0] + TAP_LAG + TAP_LAG_STEP * band < longint'(sample_index[band])) begin
+          longint index;
+          bit flag;
+          index = tap_queue[band].pop_front();
+          flag = ($urandom % 3) == 0;
+          tap_valid[band] <= 1'b1;
+          tap_index[band] <= SAMPLE_IDX_W'(index);
+          tap_flag[band] <= flag;
+          if (flag) flagged_taps[band].push_back(index);
+          tap_wait[band] = SAMPLE_CYCLES;
         end
       end
     end
   end
+
+  // Flagged tapped samples from the previous TIC sample (from the reset for
+  // TIC 0) up to this one, this one excluded. Records come in TIC order, so
+  // the samples below the previous TIC are dropped as we go.
+  function automatic logic [BLANK_TOTAL_W-1:0] blanked_of_tic(input int band, input longint num);
+    longint low;
+    longint high;
+    longint count;
+    low  = (num == 0) ? 0 : model_tic_base[band] + (num - 1) * longint'(TIC_PERIOD);
+    high = model_tic_base[band] + num * longint'(TIC_PERIOD);
+    while (flagged_taps[band].size() > 0 && flagged_taps[band][0] < low) void'(flagged_taps[band].pop_front());
+    count = 0;
+    while (count < flagged_taps[band].size() && flagged_taps[band][count] < high) count++;
+    return BLANK_TOTAL_W'(count);
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -619,6 +649,7 @@ module tb_meas;
   longint last_seq = -1;
   int seq_gaps = 0;
   int count_by_type[8];
+  int tics_blanked = 0;
   logic [31:0] host_rd = '0;
 
   function automatic void check_tic_record(input record_t record);
@@ -649,8 +680,12 @@ module tb_meas;
     if (record[4] != {16'd0, tic.sample})
       fail($sformatf("TIC word 4 %h, sample %h", record[4], tic.sample));
     if (record.size() != REC_TIC_WORDS) fail($sformatf("TIC record of %0d words", record.size()));
-    else if (!tic.jumped && record[5] != {32'd0, blanked_of_tic(band, tic.num)})
-      fail($sformatf("TIC word 5 %h, blanked count %h", record[5], blanked_of_tic(band, tic.num)));
+    else begin
+      logic [BLANK_TOTAL_W-1:0] blanked;
+      blanked = blanked_of_tic(band, longint'(tic.num));
+      if (record[5] != {32'd0, blanked}) fail($sformatf("TIC %0d word 5 %h, blanked count %h", tic.num, record[5], blanked));
+      if (blanked != 0) tics_blanked++;
+    end
     if (record[2][63:48] != 0 || record[3][63:48] != 0) fail("TIC index words have high bits set");
     index0 = longint'(record[2][47:0]);
     index1 = longint'(record[3][47:0]);
@@ -1020,6 +1055,7 @@ module tb_meas;
     end
     if (memory.errors != 0) fail($sformatf("%0d write protocol errors at the memory", memory.errors));
     if (bursts_split == 0) fail("no burst ended at a 4 KB boundary");
+    if (tics_blanked == 0) fail("no TIC record with flagged samples");
     if (burst_beats_max < 9) fail("no burst carried more than one record");
     for (int kind = 1; kind <= 5; kind++) begin
       if (kind != 4 && count_by_type[kind] == 0)
@@ -1027,8 +1063,8 @@ module tb_meas;
     end
 
     $display(
-        "records read %0d, dropped %0d, events %0d, bursts %0d (longest %0d beats), chain held at most %0d cycles",
-        records_read, dropped, events_sent, bursts_total, burst_beats_max, chain_wait_max);
+        "records read %0d, dropped %0d, events %0d, bursts %0d (longest %0d beats), chain held at most %0d cycles, %0d TIC records with flagged samples",
+        records_read, dropped, events_sent, bursts_total, burst_beats_max, chain_wait_max, tics_blanked);
     if (errors == 0) begin
       $display("PASS");
       $finish;
