@@ -340,8 +340,16 @@ Blanked count of TICs dropped by an overrun     The measurement unit takes the b
                                                 TIC samples at once at 40 MS/s can let the next tapped sample
                                                 arrive first, and its flag then counts for the last dropped TIC
                                                 instead of the next one (Pulse blanker, Counters and status).
-                                                The model has no FIFO overruns, so no test compares word 5
-                                                across one
+                                                The model has no FIFO overruns, so word 5 is compared across a
+                                                gap only in the ``meas`` test, whose index jump passes three
+                                                TICs
+TIC restart while a header waits                A TIC header waits until the tap has reached its TIC sample, at
+                                                least 32 samples after the pass. Writing 0 and then 1 to
+                                                ``TIC_CTRL`` within that time sets the step count back to 0
+                                                while the header waits. The header is then built only once the
+                                                new sequence has counted as many TICs, with one of their counts
+                                                in word 5, and the passes of the new sequence wait for it. No
+                                                assertion sees this, and no test restarts a TIC that soon
 Notch flag of a late record                     The measurement unit keeps the notch flag of the last four
                                                 TICs of a band, by the low bits of the TIC number, so a
                                                 measurement record formed four TIC periods or more after its
@@ -367,15 +375,6 @@ Notch cases outside the coverage runs           ``make coverage`` runs eight cas
                                                 The last two did not pass in the Verilator build when they
                                                 were tried, and the first two were not tried there since
                                                 the tone pairs were added
-Blanked count of TICs passed in one jump        An overrun can move the sample index past several TICs, which
-                                                the measurement unit then passes one by one (Measurement
-                                                unit), but the sample input latches a blanked count only for
-                                                the TIC it offers at the first sample past it. The rules give
-                                                no count for the others, and the record former's assertion
-                                                that the count belongs to the TIC being parked fails if the
-                                                sample input still holds an older count then. The ``meas``
-                                                test offers no count during its jump and skips word 5 of
-                                                those headers
 Flag beat against a full capture buffer         A flag or filling beat that finds the capture buffer full
                                                 waits, and a sample beat completed while it waits aborts the
                                                 capture with cause 1, also in the one cycle in which the

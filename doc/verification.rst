@@ -29,7 +29,7 @@ Common library      FIFOs and RAM wrappers under random traffic with backpressur
                     access in the first cycle after it
 Sample input        Formatting of every width and encoding, AGC bins, ring banking, FIFO
                     overrun counting and the sample index
-Pulse blanker       Every tapped sample, ring flag, register and TIC count against the model,
+Pulse blanker       Every tapped sample, ring flag and register against the model,
                     through pulse edges, merged runs, releases, level steps, breaks, resets,
                     commits and the 1-bit refusals (Pulse blanker, below)
 Correlator lane     Dumps, first-half prompt and TIC latches of one channel against a
@@ -934,9 +934,9 @@ names each sample and its index at the format stage, and the model takes its
 input from there, with the drops of an overrun and the break after an ADC
 reset. Every tapped sample (codes, index, blank flag and notch flag) is
 compared with the model, lane 0 reads words of complete blocks and compares
-their codes and ``o_rd_flags`` with the taps, and each new count on
-``o_blank_tic`` is compared with the flagged samples between its TIC sample
-and the one before. With the ADC paused the testbench compares
+their codes and ``o_rd_flags`` with the taps. The blanked counts of the TIC
+records are taken by the measurement unit from the tap flags, so they are
+checked in the measurement testbench and at the top level. With the ADC paused the testbench compares
 ``BLANK_CTRL``, ``BLANK_POST``, ``BLANK_MAXLEN``, ``BLANK_MEAN``,
 ``BLANK_LEVEL``, ``BLANK_COUNT``, ``BLANK_PULSES``, ``BLANK_STATUS``, the AGC
 bins, ``NOTCH_STATUS`` and the count of ``o_blank_irq`` pulses. The chapter

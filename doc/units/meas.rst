@@ -48,8 +48,24 @@ the band's blanked count up to the TIC sample has been taken from the tap
 in the header is therefore above the TIC sample by at most a few samples (at
 most 8 in the unit test at one sample every three core cycles). A jump of the
 index after an overrun can pass several TICs at once. They are then taken one
-by one, every third cycle, and their headers hold the indices of the cycle in
-which each was taken.
+by one, each once the header of the one before has been built, and their
+headers hold the indices of the cycle in which each was taken.
+
+The blanked counts come from a second TIC sequence in ``jsh_tic_gen`` that
+follows the band's tap (``i_tap_*``) and steps once a cycle. It also takes
+the notch flag of each TIC. We add up the blank flags of the tapped samples
+modulo 2^32, and at each step write the difference from the sum at the step
+before into a table of 16 entries, by the low four bits of the TIC number.
+One overrun drops at most 65,535 samples, so it can pass no more than 16 TICs
+of the shortest period before their headers are built. The step count
+(``o_blank_steps``, full width) tells the former that TIC n is counted once it
+is above n. After ``TIC_CTRL`` is cleared the sequence runs on until it has
+counted every TIC passed, so no header is left waiting. A restart sets the
+step count back to 0 but keeps the sum, so the first TIC after it counts from
+the last TIC before it. For example, with TIC 7 on sample 32641 and the tap
+32 samples behind the index, the former parks TIC 7's header when the index
+reaches 32642 and builds it once the tap delivers sample 32641, with the sum
+before that sample minus the sum taken for TIC 6 in word 5.
 
 Record former
 -------------
@@ -187,7 +203,10 @@ Port                     Dir   Meaning
 ``o_released_ch``        out   Its channel
 ``i_sample_index[b]``    in    Next sample to be written by band b
 ``i_timebase_gen[b]``    in    Time-base generation of band b
-``i_blank_tic[b]``       in    Flagged samples of band b up to its last TIC (``blank_tic_t``)
+``i_tap_valid[b]``       in    A sample of band b leaves its cascade at the tap
+``i_tap_index[b]``       in    Its index
+``i_tap_notched[b]``     in    Its notch flag
+``i_tap_flag[b]``        in    Its blank flag
 ``o_tic_next[b]``        out   TIC of band b at or after block W - 16
 ``o_tic_count[b]``       out   ``TIC_COUNT`` of band b
 ``o_tic_enabled[b]``     out   ``TIC_CTRL`` bit 0 of band b
@@ -211,21 +230,22 @@ Verification
 The unit testbench (``dv/unit/meas``, run by ``make test`` as ``meas`` and
 ``meas_small``) drives random chain events, two sample indices, a bias table
 stand-in and a memory slave with random ready and response delay, and reads
-the ring as software would. A stand-in for the sample inputs latches a
-blanked count for each TIC that ``o_tic_next`` offers, 16 samples ahead of
-the writer. Every record read is compared word for word with
+the ring as software would. A tap stand-in delivers every sample written
+33 samples (band 0) or 40 samples (band 1) behind the index, with a random
+blank flag for one sample in three, and word 5 of every TIC header is
+compared with the flagged tapped samples from the TIC sample before up to
+this one. Every record read is compared word for word with
 a model written from the interface chapter. It runs through normal traffic on
 a 3264-byte ring that is not 4 KB aligned (so bursts wrap and split), a TIC
 burst of every channel with the memory stalled (no drop), an 8000-cycle
 address stall under heavy traffic, a full ring, an error response with
-recovery, a jump of the sample index over three TICs (whose headers are not
-checked for word 5), a threshold hit exactly
+recovery, a jump of the sample index over three TICs, a threshold hit exactly
 and an 8-word record that must wait while the ring has only 8 free words and
 go out once ``RING_RD`` leaves it 9. At the end the records missing from the ring, the gaps in the
 sequence numbers and ``REC_DROPPED`` must all agree. It also checks
 ``TIC_COUNT`` and ``o_tic_next`` every cycle and the release pulses. The
 expected ``o_tic_next`` is computed from the sample index of two edges before,
 exactly as the writer block register sees it, so a view one cycle early or
-late fails the test. On seed 1
-the chain was held for at most 18 cycles (limit 40 in the testbench and in an
+late fails the test. On seed 1 (``meas``)
+the chain was held for at most 19 cycles (limit 40 in the testbench and in an
 assertion).
