@@ -314,16 +314,20 @@ class jsh_scoreboard;
       end
     end
 
+    // The last BLANK_DELAY samples stay in the blanker's line once the ADC
+    // stops, so a TIC among them has no count and no record yet
     foreach (model.bands[b]) begin
-      tics = (model.bands[b].first_tic_from(final_index[b]) < 0) ? 0 :
-          model.bands[b].first_tic_from(final_index[b]);
+      longint unsigned tapped_end;
+      tapped_end = (final_index[b] > BLANK_DELAY) ? final_index[b] - BLANK_DELAY : 0;
+      tics = (model.bands[b].first_tic_from(tapped_end) < 0) ? 0 :
+          model.bands[b].first_tic_from(tapped_end);
       if (next_tic[b] != tics)
         jsh_check::fail($sformatf(
-                        "band %0d: %0d TIC records for %0d TIC samples below index %0d",
+                        "band %0d: %0d TIC records for %0d TIC samples below tapped index %0d",
                         b,
                         next_tic[b],
                         tics,
-                        final_index[b]
+                        tapped_end
                         ));
     end
     foreach (on_signal[c]) begin

@@ -177,8 +177,10 @@ class jsh_error_checker;
                         seen[c][0].sprint()
                         ));
     end
+    // A TIC among the last BLANK_DELAY samples has no count and no record yet
     foreach (env.model.bands[b]) begin
-      tics = env.model.bands[b].first_tic_from(final_index[b]);
+      tics = env.model.bands[b].first_tic_from((final_index[b] > BLANK_DELAY) ?
+                                                final_index[b] - BLANK_DELAY : 0);
       if (tics < 0) tics = 0;
       if (tic_records[b] > longint'(tics))
         jsh_check::fail($sformatf("band %0d: %0d TIC records for %0d TICs", b, tic_records[b], tics
