@@ -329,13 +329,10 @@ Blanked count of TICs dropped by an overrun     The measurement unit takes the b
                                                 The model has no FIFO overruns, so word 5 is compared across a
                                                 gap only in the ``meas`` test, whose index jump passes three
                                                 TICs
-TIC restart while a header waits                A TIC header waits until the tap has reached its TIC sample, at
-                                                least 32 samples after the pass. Writing 0 and then 1 to
-                                                ``TIC_CTRL`` within that time sets the step count back to 0
-                                                while the header waits. The header is then built only once the
-                                                new sequence has counted as many TICs, with one of their counts
-                                                in word 5, and the passes of the new sequence wait for it. No
-                                                assertion sees this, and no test restarts a TIC that soon
+TIC restart right after a pass                  A restart of ``TIC_CTRL`` within about 32 samples of a pass
+                                                waits until the old sequence has counted the TICs it passed
+                                                (Measurement unit, Tap sequence). No test restarts a TIC that
+                                                soon, so this rule has been read and built but not run
 Notch flag of a late record                     The measurement unit keeps the notch flag of the last four
                                                 TICs of a band, by the low bits of the TIC number, so a
                                                 measurement record formed four TIC periods or more after its

@@ -137,8 +137,17 @@ module jsh_tic_gen
   logic  [BLANK_TOTAL_W-1:0]                    step_before_r;
   logic  [   BLANK_TICS-1:0][BLANK_TOTAL_W-1:0] blanked_r;
   logic                                         flag_step;
+  logic                                         restart_pending_r;
+  sidx_t                                        restart_base_r;
+  logic  [    TIC_NUM_W-1:0]                    restart_target_r;
+  logic                                         restart_now;
+  logic                                         step_wanted;
 
-  assign flag_step = (i_enable || (steps_r < count_r)) && tap_seen_r && (tap_index_r >= flag_next_r);
+  // A restart waits until the TICs passed before it are counted, since a
+  // header of the old sequence may still be parked for its count
+  assign restart_now = restart_pending_r && (steps_r == restart_target_r);
+  assign step_wanted = restart_pending_r ? (steps_r < restart_target_r) : (i_enable || (steps_r < count_r));
+  assign flag_step = step_wanted && tap_seen_r && (tap_index_r >= flag_next_r);
 
   // Flagged tapped samples before the held one
   always_ff @(posedge i_clk) begin
@@ -166,8 +175,8 @@ module jsh_tic_gen
       notched_r <= '0;
       step_before_r <= '0;
       blanked_r <= '0;
-    end else if (i_start) begin
-      flag_next_r <= i_base;
+    end else if ((i_start && !restart_pending_r && (steps_r >= count_r)) || restart_now) begin
+      flag_next_r <= (restart_now && !i_start) ? restart_base_r : i_base;
       steps_r <= '0;
     end else if (flag_step) begin
       notched_r[steps_r[FLAG_W-1:0]] <= tap_notched_r;
@@ -175,6 +184,20 @@ module jsh_tic_gen
       step_before_r <= tap_before_r;
       steps_r <= steps_r + 1'b1;
       flag_next_r <= flag_next_r + SAMPLE_IDX_W'(i_period);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      restart_pending_r <= 1'b0;
+      restart_base_r <= '0;
+      restart_target_r <= '0;
+    end else if (restart_now) begin
+      restart_pending_r <= 1'b0;
+    end else if (i_start && (restart_pending_r || (steps_r < count_r))) begin
+      restart_pending_r <= 1'b1;
+      restart_base_r <= i_base;
+      if (!restart_pending_r) restart_target_r <= count_r;
     end
   end
 

@@ -60,9 +60,11 @@ One overrun drops at most 65,535 samples, so it can pass no more than 16 TICs
 of the shortest period before their headers are built. The step count
 (``o_blank_steps``, full width) tells the former that TIC n is counted once it
 is above n. After ``TIC_CTRL`` is cleared the sequence runs on until it has
-counted every TIC passed, so no header is left waiting. A restart sets the
-step count back to 0 but keeps the sum, so the first TIC after it counts from
-the last TIC before it. For example, with TIC 7 on sample 32641 and the tap
+counted every TIC passed, so no header is left waiting. A restart that comes
+while TICs passed before it are still to be counted waits until they are,
+because a header of the old sequence may be parked for its count. It then
+sets the step count back to 0 but keeps the sum, so the first TIC after it
+counts from the last TIC before it. For example, with TIC 7 on sample 32641 and the tap
 32 samples behind the index, the former parks TIC 7's header when the index
 reaches 32642 and builds it once the tap delivers sample 32641, with the sum
 before that sample minus the sum taken for TIC 6 in word 5.
