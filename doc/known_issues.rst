@@ -331,7 +331,7 @@ Blanked count of TICs dropped by an overrun     The measurement unit takes the b
                                                 TICs
 TIC restart right after a pass                  A restart of ``TIC_CTRL`` within about 32 samples of a pass
                                                 waits until the old sequence has counted the TICs it passed
-                                                (Measurement, TIC sequence). No test restarts a TIC that
+                                                (Measurement unit, TIC sequence). No test restarts a TIC that
                                                 soon, so this rule has been read and built but not run
 Notch flag of a late record                     The measurement unit keeps the notch flag of the last four
                                                 TICs of a band, by the low bits of the TIC number, so a
