@@ -52,6 +52,28 @@ def satellite(rng, args, band, slot, index):
     }
 
 
+def pulse_train(rng, text):
+    """A train given as BAND:WIDTH_US:PERIOD_US:POWER_DB:JITTER_US, with its first pulse and
+    carrier drawn from the seed."""
+    fields = text.split(":")
+    if len(fields) != 5:
+        raise SystemExit(f"--pulses {text}: expected BAND:WIDTH_US:PERIOD_US:POWER_DB:JITTER_US")
+    band = int(fields[0])
+    width_us, period_us, power_db, jitter_us = (float(f) for f in fields[1:])
+    if band not in (0, 1) or width_us <= 0 or period_us <= width_us + 2 * jitter_us:
+        raise SystemExit(f"--pulses {text}: pulses must not overlap")
+    return {
+        "band": band,
+        "width_us": width_us,
+        "period_us": period_us,
+        "power_db": power_db,
+        "jitter_us": jitter_us,
+        "first_us": float(rng.uniform(0, period_us)),
+        # Carrier of the pulses within +-3 MHz of the band's zero IF
+        "offset_hz": float(rng.uniform(-3.0e6, 3.0e6)),
+    }
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, required=True)
@@ -69,6 +91,9 @@ def main():
                         help="run into the time mark of the first string")
     parser.add_argument("--flip-mark", action="store_true",
                         help="flip one symbol of every time mark")
+    parser.add_argument("--pulses", action="append", default=[],
+                        metavar="BAND:WIDTH_US:PERIOD_US:POWER_DB:JITTER_US",
+                        help="a pulse train on a band, power over the noise; may repeat")
     parser.add_argument("-o", "--output", required=True)
     args = parser.parse_args()
 
@@ -81,6 +106,8 @@ def main():
         if args.shared_slot:
             twin = satellite(rng, args, band, sats[-args.per_band]["slot"], len(sats))
             sats.append(twin)
+    # Drawn after the satellites, so that a seed keeps its satellites with or without pulses
+    trains = [pulse_train(rng, text) for text in args.pulses]
 
     with open(args.output, "w", encoding="ascii") as out:
         options = []
@@ -98,6 +125,12 @@ def main():
             out.write(f"sat {s['id']} {s['band']} {s['slot']} {s['code_chips']:.6f} "
                       f"{s['doppler_hz']:.3f} {s['rate_hz_s']:.3f} {s['cn0_dbhz']:.2f} "
                       f"{s['carrier_cycles']:.6f} {s['epoch_in_symbol']} {s['symbols']}\n")
+        if trains:
+            out.write("# band width_us period_us power_db jitter_us first_us offset_hz\n")
+        for t in trains:
+            out.write(f"pulse {t['band']} {t['width_us']:.3f} {t['period_us']:.3f} "
+                      f"{t['power_db']:.2f} {t['jitter_us']:.3f} {t['first_us']:.3f} "
+                      f"{t['offset_hz']:.1f}\n")
 
 
 if __name__ == "__main__":

@@ -23,6 +23,8 @@ class jsh_adc_driver;
   real tone_rate[$];
   real tone_phase[$];
 
+  jsh_pulse_train trains[$];
+
   function new(virtual jsh_adc_if vif, int band, jsh_band_cfg cfg);
     this.vif  = vif;
     this.band = band;
@@ -47,6 +49,16 @@ class jsh_adc_driver;
     tone_amplitude.push_back($sqrt(2.0 * (10.0 ** (db / 10.0))));
     tone_rate.push_back(hz / cfg.rate_hz);
     tone_phase.push_back(real'($urandom_range(999)) / 1000.0);
+  endfunction
+
+  // Pulse times of a train count from a sample of the band, by default the next one driven
+  function void add_pulses(jsh_pulse_train train, longint origin = -1);
+    train.prepare(cfg.rate_hz, (origin < 0) ? driven : longint'(origin));
+    trains.push_back(train);
+  endfunction
+
+  function void remove_pulses();
+    trains.delete();
   endfunction
 
   function void remove_tones();
@@ -142,6 +154,8 @@ class jsh_adc_driver;
       tone_phase[k] += tone_rate[k];
       tone_phase[k] -= $floor(tone_phase[k]);
     end
+
+    foreach (trains[k]) trains[k].add(driven, x_i, x_q);
 
     t = real'(driven) / cfg.rate_hz;
     foreach (sats[k]) begin

@@ -58,6 +58,7 @@ class jsh_env;
       adc[b] = new(adc_vif[b], b, cfg.bands[b]);
       monitor[b] = new(adc_vif[b], b, model);
       foreach (scenario.sats[k]) if (scenario.sats[k].band == b) adc[b].add_sat(scenario.sats[k]);
+      foreach (scenario.trains[k]) if (scenario.trains[k].band == b) adc[b].add_pulses(scenario.trains[k], 0);
     end
   endfunction
 

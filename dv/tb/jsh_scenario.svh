@@ -1,4 +1,6 @@
-// Satellites of a scenario file written by gen_scenario.py
+// Satellites and pulse trains of a scenario file written by gen_scenario.py
+
+typedef class jsh_pulse_train;
 
 class jsh_sat;
   int id;
@@ -20,6 +22,7 @@ endclass
 
 class jsh_scenario;
   jsh_sat sats[$];
+  jsh_pulse_train trains[$];
   int duration_ms = 0;
 
   function void load(string path);
@@ -28,6 +31,7 @@ class jsh_scenario;
     string line;
     string word;
     jsh_sat sat;
+    jsh_pulse_train train;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       jsh_check::fail($sformatf("cannot open scenario %s", path));
@@ -59,6 +63,13 @@ class jsh_scenario;
         );
         if (fields != 11) jsh_check::fail($sformatf("bad scenario line: %s", line));
         else sats.push_back(sat);
+      end else if (word == "pulse") begin
+        train = new();
+        fields = $sscanf(line, "%s %d %f %f %f %f %f %f", word, train.band, train.width_us,
+                         train.period_us, train.power_db, train.jitter_us, train.first_us,
+                         train.offset_hz);
+        if (fields != 8) jsh_check::fail($sformatf("bad scenario line: %s", line));
+        else trains.push_back(train);
       end else begin
         jsh_check::fail($sformatf("unknown scenario line: %s", line));
       end
