@@ -98,6 +98,7 @@ class jsh_ref_model;
       band = int'((addr - WIN_INPUT) / INPUT_BAND_STRIDE);
       if (bands[band].blanker.width_rejected(int'(data[1:0]) + 1) != (resp != 2'b00))
         jsh_check::fail($sformatf("band %0d: IN_CTRL write of 0x%0h answered %0d", band, data, resp));
+      width_results.push_back((resp != 2'b00) ? 1 : 0);
     end
     if (resp != 2'b00) return;
 
@@ -182,6 +183,8 @@ class jsh_ref_model;
 
   // The model judges a notch commit on its own and checks the answer against it
   int notch_results[$];
+  // IN_CTRL answers: 0 accepted, 1 CONFIG_REJECTED
+  int width_results[$];
 
   function void notch_commit(int band, bit [1:0] resp);
     int result;

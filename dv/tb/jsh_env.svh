@@ -11,6 +11,7 @@ class jsh_env;
   jsh_scoreboard scoreboard;
   jsh_coverage cov;
   jsh_notch_coverage notch_cov;
+  jsh_blanker_coverage blank_cov;
   bit notch_sampled = 0;
   jsh_axil_master bus;
   jsh_axi_mem mem;
@@ -48,6 +49,7 @@ class jsh_env;
     ring = new(bus, mem);
     cov = new();
     notch_cov = new();
+    blank_cov = new();
     bus.cov = cov;
     mem.cov = cov;
     ring.cov = cov;
@@ -354,11 +356,16 @@ class jsh_env;
     sample_notch();
   endtask
 
-  // Every band's cascade as far as the model ran it, once a run
+  // Every band's cascade and blanker as far as the model ran them, once a run
   function void sample_notch();
     if (notch_sampled) return;
     notch_sampled = 1;
-    foreach (model.bands[b]) notch_cov.sample_sections(model.bands[b].notch);
+    foreach (model.bands[b]) begin
+      notch_cov.sample_sections(model.bands[b].notch);
+      blank_cov.sample_blanker(model.bands[b].blanker);
+    end
     notch_cov.sample_commits(model.notch_results);
+    foreach (model.notch_results[k]) blank_cov.sample_result(0, model.notch_results[k]);
+    foreach (model.width_results[k]) blank_cov.sample_result(1, model.width_results[k]);
   endfunction
 endclass
