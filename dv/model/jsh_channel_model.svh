@@ -73,6 +73,11 @@ class jsh_channel_model;
   // Half-epoch sample counts of the epoch in hand, and a dump coasted for blanking
   blank_counts_t blank_counts = '0;
   bit blanked_dump = 0;
+  // Tracking dumps by their flagged samples: some but not coasted, coasted with both halves
+  // wholly flagged, coasted with one half wholly flagged and the other not
+  int dumps_partly_blanked = 0;
+  int dumps_wholly_blanked = 0;
+  int dumps_half_blanked = 0;
   // Samples from here on wait until the stop that the sequencer chose is known
   longint unsigned hold_sample = '1;
   int update_delay = 2;
@@ -272,6 +277,18 @@ class jsh_channel_model;
     record.add({4'(reason), 12'b0, 48'(sample)}, 64'hF000_FFFF_FFFF_FFFF);
     record.sample = sample;
     expected.push_back(record);
+  endfunction
+
+  function void count_blanked_dump();
+    bit first_whole;
+    bit second_whole;
+    first_whole = blank_counts.first_samples > 0 &&
+        blank_counts.first_blanked == blank_counts.first_samples;
+    second_whole = blank_counts.second_samples > 0 &&
+        blank_counts.second_blanked == blank_counts.second_samples;
+    if (first_whole && second_whole) dumps_wholly_blanked++;
+    else if (first_whole || second_whole) dumps_half_blanked++;
+    else if (blank_counts.first_blanked + blank_counts.second_blanked > 0) dumps_partly_blanked++;
   endfunction
 
   function void emit_dump(longint unsigned sample);
@@ -561,6 +578,7 @@ class jsh_channel_model;
       if (wrapped) begin
         coasted_dump = (mode != MODE_CAL) && band_model.cal.coasts(last_dump_sample, next_sample);
         blanked_dump = (mode != MODE_CAL) && jsh_loop_channel::blank_coasts(blank_counts);
+        if (mode != MODE_CAL) count_blanked_dump();
         last_dump_sample = next_sample;
         emit_dump(next_sample);
         close_epoch(next_sample);
