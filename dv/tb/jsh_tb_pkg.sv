@@ -30,6 +30,7 @@ package jsh_tb_pkg;
   `include "tests/jsh_acq_tests.svh"
   `include "tests/jsh_random_tests.svh"
   `include "tests/jsh_notch_tests.svh"
+  `include "tests/jsh_blanker_tests.svh"
   `include "tests/jsh_cover_tests.svh"
   `include "tests/jsh_test_list.svh"
 endpackage

@@ -120,6 +120,7 @@ function automatic jsh_test jsh_make_test(string name);
       jsh_test test = jsh_make_cal_test(name);
       if (test == null) test = jsh_make_acq_test(name);
       if (test == null) test = jsh_make_notch_test(name);
+      if (test == null) test = jsh_make_blanker_test(name);
       if (test == null) test = jsh_make_cover_test(name);
       return test;
     end
