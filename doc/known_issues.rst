@@ -91,6 +91,12 @@ Item                                            Reason
                                                 interpolated point by up to about 0.3 dB
 ``top_cal_width1_small``, ``_large``,           Use case 3 at 1 bit (above)
 and ``_small_seed3``
+``top_blank_train_small``, ``_large``,          Word 5 of every TIC record is 0 with the blanker flagging
+``top_blank_burst_small``,                      samples. In ``blank_burst`` (seed 1) the model has 0x4C33,
+``top_blank_notch_small``,                      0x4E20 and 0x229 for TICs 4 to 6 under a 2 ms burst, and the
+``top_blank_cal_small``,                        design writes 0 for each. BLANK_COUNT and the dumps of the same
+``top_blank_release_small``                     runs match the model, so the flags reach the lanes but not the
+                                                count. Every other check of these tests passes
 ==============================================  ==============================================================
 
 Weaknesses
@@ -367,7 +373,12 @@ Flag beat against a full capture buffer         A flag or filling beat that find
                                                 capture with cause 1, also in the one cycle in which the
                                                 buffer has just got a place back. No test reaches this case
 Lane flags only against the lane model          The lane's flag handling and half-epoch counts are checked
-                                                against the lane testbench's own model, written with the RTL.
-                                                The top-level tests run with the blank flags held at zero
-                                                until the sample input has its blanker
+                                                against the lane testbench's own model, written with the RTL,
+                                                and at the top level only through the dump records of the
+                                                blanker tests, which carry the flagged samples of each epoch
+                                                but not its half counts
+Locks through a burst                           ``blank_burst`` starts its burst 3 ms after the channels start,
+                                                when no loop has set phase or code lock yet, so it judges the
+                                                tracking state and the Doppler after the burst, and a lock
+                                                only as not lost
 ==============================================  ==============================================================

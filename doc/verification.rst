@@ -991,6 +991,60 @@ Tone suppression at the tap, 8 dB tone,    53.9 dB alone, 53.9 dB with  ``make -
 4 bits, G 320, unflagged samples only      the pulse train blanked
 =========================================  ===========================  =======================================
 
+Top-level blanker tests
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The top-level tests run the blanker in the whole design, with pulse trains
+from the scenario generator (``--pulses``) or added by the test. Every record
+is compared with the model, including word 5 of each TIC record, and the test
+reads ``BLANK_LEVEL``, ``BLANK_COUNT``, ``BLANK_PULSES``, ``BLANK_STATUS`` and
+``IRQ_BLANK_Bb`` with the ADC held and compares them with the model, in
+mid-run and at the end. Pulses are 30 dB over the noise, which saturates the
+ADC, and the first commit loads ``BLANK_MEAN`` with the noise level of the
+band. Every top-level test samples the blanker covergroups from the model at
+its end, as it does the notch covergroups.
+
+========================  ==================================================================
+Test                      Stimulus and checks
+========================  ==================================================================
+``blank_train``           Small build: L1 at 4 bits with 2 us pulses every 40 us and 10 us
+                          pulses every 200 us (jitter 4 and 20 us), 4 channels, 2 of them
+                          closed loop. Large build: L1 at 2 bits with 2 us every 50 us, and
+                          L2 at 4 bits with radar trains of 5 us every 100 us and 20 us
+                          every 400 us, 6 channels. Each pulse driven after the commit
+                          gives one detector rise (overlapping pulses of two trains one)
+``blank_burst``           A 2 ms burst with X = 65,535 over 4 channels, 3 ms after the starts:
+                          dumps with both halves and with one half flagged, coasted with flags
+                          1 and 2, measurement records with flag 2, no release, and the
+                          closed loops keep their state and locks and end within 30 Hz of the
+                          satellite's Doppler
+``blank_notch``           4 us pulses every 80 us over an 8 dB tone that an adaptive section
+                          holds, the cascade's registers against the model as well
+``blank_cal``             3 us pulses every 60 us through a calibration run: no sample
+                          flagged inside the interval, pulses flagged before and after it,
+                          the tables against the model
+``blank_acq``             10 us pulses every 200 us through a 4 ms capture: the snapshot's
+                          flag beats, a search that finds every satellite
+``blank_release``         400 us of interference against X = 2,000: ``BLANK_STATUS`` bit 3
+                          read while released, ``IRQ_BLANK_B0`` raised once, then a train of
+                          5 us pulses blanked after the release ends
+========================  ==================================================================
+
+On seed 1 ``blank_acq`` passes. The other six fail only on word 5 of the
+TIC records, which the design writes as 0 while the model counts the flagged
+samples (Known issues). In all of them every other record matches the
+model, as do the blanker registers, the notch registers and the calibration
+tables. In ``blank_burst`` the model counts 4 dumps with both halves flagged
+and 4 with one half, and the 8 dump records coasted for blanking carry flags
+1 and 2. In ``blank_train`` 113 of 119 pulses on the small build and 78 of
+78 (L1) and 47 of 48 (L2) on the large build raised the detector. Both bands
+short of a rise carry two trains, whose overlapping pulses rise once, and the
+test allows 20% fewer rises for that without counting the overlaps.
+``blank_cal`` flags 1,767 samples before the interval and 2,708 after it,
+none inside, and ``blank_release`` reads ``BLANK_STATUS`` 0xB 280 us into
+the interference. Run two at a time with the test list's commands, compile
+included, the seven took 30 s to 195 s each.
+
 Invariants
 ----------
 
