@@ -945,7 +945,7 @@ is compared only after one. Every pulse sample that belongs to a pulse of at
 least 32 samples within one segment must carry a would-be flag in the model,
 which checks the leading edges. ``jsh_blanker_coverage`` holds the
 covergroups of blanker states, refusals and meetings, sampled from the model
-at the end of each case and ready for the top-level tests.
+at the end of each case and of every top-level test.
 
 ==========================  =====================================================================
 Test                        Stimulus and checks
@@ -1428,6 +1428,12 @@ created it the two top-level Verilator runs lacked all 31 notch bins and the
 comparison with the script failed. A tracking test without a notch now logs
 both sections in mode off and the stream passed through, and a test that reads
 no samples (``reg_back_to_back``) logs nothing of the notch.
+
+The blanker covergroups (``dv/tb/jsh_blanker_coverage.svh``) are sampled in
+the same place, from every band's blanker model and the model's answers to
+``NOTCH_COMMIT`` and ``IN_CTRL``. The refusal group has one coverpoint over
+the register and its answer instead of a cross with ignored bins, because the
+script does not count cross bins and stopped at that declaration.
 
 Bins that no test can hit stand in ``dv/coverage/exclusions.txt`` with the
 reason, and bins that a test could hit but none of the list does stand in

@@ -9,16 +9,18 @@ class jsh_blanker_coverage;
     }
   endgroup
 
-  // Answers to NOTCH_COMMIT and IN_CTRL writes as the interface codes them
+  // Answers to NOTCH_COMMIT and IN_CTRL writes as the interface codes them, one bin for each
+  // answer a register can give. A cross would say the same, but the coverage script does not
+  // count cross bins.
   covergroup blank_refusal with function sample (int register, int result);
     option.per_instance = 1;
-    refused_register: coverpoint register {bins commit = {0}; bins width = {1};}
-    refusal_result: coverpoint result {
-      bins accepted = {0}; bins rejected = {1}; bins busy = {4}; bins late = {7};
-    }
-    register_result: cross refused_register, refusal_result{
-      ignore_bins width_busy = binsof (refused_register.width) && binsof (refusal_result.busy);
-      ignore_bins width_late = binsof (refused_register.width) && binsof (refusal_result.late);
+    register_result: coverpoint register * 8 + result {
+      bins commit_accepted = {0};
+      bins commit_rejected = {1};
+      bins commit_busy = {4};
+      bins commit_late = {7};
+      bins width_accepted = {8};
+      bins width_rejected = {9};
     }
   endgroup
 
