@@ -231,6 +231,7 @@ module jsh_loop_proc
   // Blanked share of a dump, judged from the registered event in the read
   // cycle so that the adds and compares stay off the decision path
   logic tracking;
+  logic calibrating;
   logic blank_heavy;
   logic blank_half;
   logic blank_cut_r;
@@ -273,7 +274,6 @@ module jsh_loop_proc
   // Dump sums and window close
   logic close_now;
   logic ev_ok;
-  logic calibrating;
   loop_state_t st_summed;
 
   always_comb begin
