@@ -9,6 +9,9 @@ import sys
 TAP_SCALE = 511
 TAP_PHASES = 64
 TAP_SPAN = 4
+# Sinc stretch and Kaiser window of the resampler kernel
+TAP_STRETCH = 1.05
+TAP_BETA = 3.0
 MIX_SCALE = 127
 MIX_ENTRIES = 256
 ROT_SCALE = 127
@@ -26,12 +29,23 @@ def checked_round(value):
     return round_away(value)
 
 
+def bessel_i0(x):
+    total = 1.0
+    term = 1.0
+    for k in range(1, 40):
+        term *= (x / (2 * k)) ** 2
+        total += term
+    return total
+
+
 def kernel(d):
-    """Hann-windowed sinc over four output samples, d in output samples."""
+    """Kaiser-windowed sinc over four output samples, d in output samples."""
     if abs(d) >= TAP_SPAN / 2:
         return 0.0
-    sinc = 1.0 if d == 0 else math.sin(math.pi * d) / (math.pi * d)
-    return sinc * (0.5 + 0.5 * math.cos(math.pi * d / (TAP_SPAN / 2)))
+    x = math.pi * TAP_STRETCH * d
+    sinc = 1.0 if d == 0 else math.sin(x) / x
+    edge = d / (TAP_SPAN / 2)
+    return sinc * bessel_i0(TAP_BETA * math.sqrt(1.0 - edge * edge)) / bessel_i0(TAP_BETA)
 
 
 def taps():
@@ -57,21 +71,28 @@ def table(name, width, values):
 
 
 def response():
-    """Response of the tap table at a rate of 20 MS/s, relative to 0 Hz."""
+    """Response of the tap table at a rate of 20 MS/s, relative to 0 Hz.
+
+    The power is averaged over 16 placements of the inputs between two outputs.
+    """
     values = taps()
     step = 1024e3 / 20e6
-    def gain(freq):
+    placements = 16
+    def power(freq, start):
         total = 0j
-        position = -TAP_SPAN / 2
+        position = start
         while position < TAP_SPAN / 2:
             index = int(math.floor((position + TAP_SPAN / 2) * TAP_PHASES))
-            total += values[index] * complex(math.cos(2 * math.pi * freq * position / 1024e3),
-                                             -math.sin(2 * math.pi * freq * position / 1024e3))
+            angle = 2 * math.pi * freq * position / 1024e3
+            total += values[index] * complex(math.cos(angle), -math.sin(angle))
             position += step
-        return abs(total)
+        return abs(total) ** 2
+    def gain(freq):
+        starts = [-TAP_SPAN / 2 + step * k / placements for k in range(placements)]
+        return sum(power(freq, start) for start in starts) / placements
     reference = gain(0.0)
     for freq in (128e3, 256e3, 384e3, 511e3, 640e3, 768e3, 1024e3, 1280e3, 1535e3):
-        print(f"{freq / 1e3:7.0f} kHz {20 * math.log10(gain(freq) / reference + 1e-15):7.2f} dB")
+        print(f"{freq / 1e3:7.0f} kHz {10 * math.log10(gain(freq) / reference + 1e-15):7.2f} dB")
 
 
 def main(path):
