@@ -23,12 +23,25 @@ class jsh_acq_front_model;
     return -int'($floor(-x + 0.5));
   endfunction
 
+  static function real bessel_i0(real x);
+    real total = 1.0;
+    real term = 1.0;
+    for (int k = 1; k < 40; k++) begin
+      term = term * (x / (2.0 * k)) * (x / (2.0 * k));
+      total += term;
+    end
+    return total;
+  endfunction
+
+  // Kaiser-windowed sinc, d in output samples
   static function real kernel(real d);
     real pi = 3.14159265358979323846;
+    real x;
     real sinc;
     if (d <= -2.0 || d >= 2.0) return 0.0;
-    sinc = (d == 0.0) ? 1.0 : $sin(pi * d) / (pi * d);
-    return sinc * (0.5 + 0.5 * $cos(pi * d / 2.0));
+    x = pi * 1.05 * d;
+    sinc = (d == 0.0) ? 1.0 : $sin(x) / x;
+    return sinc * bessel_i0(3.0 * $sqrt(1.0 - d * d / 4.0)) / bessel_i0(3.0);
   endfunction
 
   static function void init();
