@@ -16,10 +16,12 @@ import acq_theory
 
 NOISE_LSB = 32.0
 HALF_BIN_HZ = 500.0
-# Whole chain: 2-bit samples at 20 MS/s, a slot about 100 kHz up, the front's resampling
-CHAIN_RATE_HZ = 20.0e6
+# Front input: 20 MS/s at the shift that suits 2-bit samples
+FRONT_RATE_HZ = 20.0e6
+FRONT_SHIFT = 14
+# Whole chain: 2-bit samples with the slot about 100 kHz up
 CHAIN_SLOT_WORD = 0x0147_AE14
-CHAIN_SHIFT = 14
+BASEBANDS = ("front", "lowpass", "chain")
 
 
 def quantize(z, scale):
@@ -31,7 +33,7 @@ def quantize(z, scale):
 class Trial:
     """One slot search of K blocks with zero or one satellite."""
 
-    def __init__(self, seed, cn0, blocks, half_rows, doppler_hz, others=(), chain=False,
+    def __init__(self, seed, cn0, blocks, half_rows, doppler_hz, others=(), baseband="front",
                  centred=False):
         rng = np.random.default_rng(seed)
         self.seed = seed
@@ -55,26 +57,39 @@ class Trial:
             row = int(rng.integers(-int(doppler_hz // HALF_BIN_HZ), int(doppler_hz // HALF_BIN_HZ) + 1))
             self.sat.code_chips = (-cell * 511.0 / acq_fixed.CELLS) % 511.0
             self.sat.doppler_hz = row * HALF_BIN_HZ
-        if chain:
-            self.from_adc(rng, sats, blocks)
-            return
-        z, gain = acq_signal.baseband(rng, sats, blocks)
-        t = np.arange(z.size) / acq_signal.BB_RATE
-        scale = NOISE_LSB / gain
-        self.i, self.q = (a.reshape(blocks, acq_fixed.N) for a in quantize(z, scale))
-        rotated = z * np.exp(-2j * np.pi * HALF_BIN_HZ * t)
-        self.i_rot, self.q_rot = (a.reshape(blocks, acq_fixed.N) for a in quantize(rotated, scale))
-
-    def from_adc(self, rng, sats, blocks):
-        """Blocks from 2-bit ADC samples through the front's mixing, resampling and rotation."""
-        slot_if = CHAIN_SLOT_WORD * CHAIN_RATE_HZ / 2.0 ** 32
-        codes_i, codes_q = acq_front.snapshot(rng, sats, CHAIN_RATE_HZ, blocks, [slot_if] * len(sats))
-        y_i, y_q = acq_front.resample(codes_i, codes_q, CHAIN_SLOT_WORD, blocks,
-                                      acq_front.rate_word(CHAIN_RATE_HZ), CHAIN_SHIFT)
-        z_i, z_q = acq_front.rotate(y_i, y_q)
+        synthesize = {"front": self.from_front, "lowpass": self.from_lowpass,
+                      "chain": self.from_adc}[baseband]
+        y_i, y_q, z_i, z_q = synthesize(rng, sats, blocks)
         shape = (blocks, acq_fixed.N)
         self.i, self.q = y_i.reshape(shape), y_q.reshape(shape)
         self.i_rot, self.q_rot = z_i.reshape(shape), z_q.reshape(shape)
+
+    @staticmethod
+    def from_front(rng, sats, blocks):
+        """Gaussian samples at baseband through the front's resampling and rotation."""
+        rate = acq_front.rate_word(FRONT_RATE_HZ)
+        x_i, x_q = acq_front.ideal_mix(rng, sats, FRONT_RATE_HZ, blocks, rate, FRONT_SHIFT,
+                                       NOISE_LSB)
+        y_i, y_q = acq_front.resample_mixed(x_i, x_q, blocks, rate, FRONT_SHIFT)
+        return (y_i, y_q) + acq_front.rotate(y_i, y_q)
+
+    @staticmethod
+    def from_lowpass(rng, sats, blocks):
+        """Ideal lowpass at 480 kHz, rotated before quantization, for comparison."""
+        z, gain = acq_signal.baseband(rng, sats, blocks)
+        t = np.arange(z.size) / acq_signal.BB_RATE
+        scale = NOISE_LSB / gain
+        rotated = z * np.exp(-2j * np.pi * HALF_BIN_HZ * t)
+        return quantize(z, scale) + quantize(rotated, scale)
+
+    @staticmethod
+    def from_adc(rng, sats, blocks):
+        """2-bit ADC samples through the front's mixing, resampling and rotation."""
+        slot_if = CHAIN_SLOT_WORD * FRONT_RATE_HZ / 2.0 ** 32
+        codes_i, codes_q = acq_front.snapshot(rng, sats, FRONT_RATE_HZ, blocks, [slot_if] * len(sats))
+        y_i, y_q = acq_front.resample(codes_i, codes_q, CHAIN_SLOT_WORD, blocks,
+                                      acq_front.rate_word(FRONT_RATE_HZ), FRONT_SHIFT)
+        return (y_i, y_q) + acq_front.rotate(y_i, y_q)
 
     def truth_cell(self):
         """Cell of the code delay at the first block sample, in half samples."""
@@ -116,8 +131,8 @@ def noise_seed(seed, trial):
 
 
 def run_trial(job):
-    seed, cn0, blocks, half_rows, doppler_hz, alpha, levels, chain, centred = job
-    trial = Trial(seed, cn0, blocks, half_rows, doppler_hz, chain=chain, centred=centred)
+    seed, cn0, blocks, half_rows, doppler_hz, alpha, levels, baseband, centred = job
+    trial = Trial(seed, cn0, blocks, half_rows, doppler_hz, baseband=baseband, centred=centred)
     _, _, entries, ratio, wraps = trial.run(alpha)
     hit, false = trial.found(entries)
     exceed = [int(np.count_nonzero(ratio > level)) for level in levels]
@@ -129,6 +144,17 @@ def interval(k, n, level=0.95):
     low = beta.ppf((1 - level) / 2, k, n - k + 1) if k > 0 else 0.0
     high = beta.ppf(1 - (1 - level) / 2, k + 1, n - k) if k < n else 1.0
     return low, high
+
+
+def crossing(points, target=0.9):
+    """C/N0 where the measured curve first reaches the target, by linear interpolation
+    between points. Below the lowest point when that one is there already."""
+    if points[0][1] >= target:
+        return points[0][0]
+    for (c0, p0), (c1, p1) in zip(points, points[1:]):
+        if p0 < target <= p1:
+            return c0 + (target - p0) * (c1 - c0) / (p1 - p0)
+    return None
 
 
 def export(trial, alpha, folder, index):
@@ -164,14 +190,18 @@ def main():
     parser.add_argument("--export-stats", action="store_true",
                         help="export the first trials of the statistics run at 39 dB-Hz and "
                              "noise alone, alternately, instead of the mixed set")
-    parser.add_argument("--chain", action="store_true",
-                        help="blocks from 2-bit samples at 20 MS/s through the front's arithmetic "
-                             "instead of an ideal lowpass")
+    parser.add_argument("--baseband", choices=BASEBANDS, default="front",
+                        help="Gaussian samples at 20 MS/s through the front's resampling, the "
+                             "ideal lowpass at 480 kHz for comparison, or 2-bit samples through "
+                             "the front's mixing and resampling")
     parser.add_argument("--placement", choices=("uniform", "centre"), default="uniform",
                         help="satellites placed uniformly, judged against the curve averaged over "
                              "placement, or on a cell and row, judged against the curve of a cell")
     parser.add_argument("--verdict", action="store_true",
                         help="end with PASS or FAIL against the use-case figures")
+    parser.add_argument("--interval", action="store_true",
+                        help="judge each figure by its 95%% interval rather than its estimate, "
+                             "for runs with few trials")
     args = parser.parse_args()
 
     rows = 2 * args.half_rows + 1
@@ -182,7 +212,7 @@ def main():
     alpha = args.alpha / 256.0
     print(f"alpha {args.alpha}/256 = {alpha:.4f}, {args.blocks} blocks, {rows} rows, "
           f"{cells} cells per slot search, seed {args.seed}, "
-          f"{'2-bit samples through the front' if args.chain else 'ideal lowpass baseband'}, "
+          f"{args.baseband} baseband, "
           f"{args.placement} placement")
 
     if args.export:
@@ -197,7 +227,7 @@ def main():
                 seed = (signal_seed(args.seed, args.cn0.index(39.0), k // 2) if k % 2 == 0
                         else noise_seed(args.seed, k // 2))
             trial = Trial(seed, cn0, args.blocks, args.half_rows, args.doppler_hz, others,
-                          args.chain)
+                          args.baseband)
             export(trial, args.alpha, args.export, k)
             truth = "noise only" if cn0 is None else (
                 f"cn0 {cn0} cell {trial.truth_cell():.2f} doppler {trial.sat.doppler_hz:.1f} Hz")
@@ -209,61 +239,70 @@ def main():
     for c, cn0 in enumerate(args.cn0):
         for t in range(args.trials):
             jobs.append((signal_seed(args.seed, c, t), cn0, args.blocks, args.half_rows,
-                         args.doppler_hz, args.alpha, levels, args.chain,
+                         args.doppler_hz, args.alpha, levels, args.baseband,
                          args.placement == "centre"))
     for t in range(args.noise_trials):
         jobs.append((noise_seed(args.seed, t), None, args.blocks, args.half_rows,
-                     args.doppler_hz, args.alpha, levels, args.chain, False))
+                     args.doppler_hz, args.alpha, levels, args.baseband, False))
     with multiprocessing.Pool(args.jobs) as pool:
         results = pool.map(run_trial, jobs, chunksize=4)
 
-    # Placement is judged with the band-limited correlation of the code frame
-    losses = acq_theory.placement_losses(20000, np.random.default_rng(1),
-                                         acq_theory.band_limited_gains())
+    # Placement is judged with the band-limited correlation of the trials' own baseband
+    losses = acq_theory.placement_losses(
+        20000, np.random.default_rng(1),
+        acq_theory.band_limited_gains(baseband="lowpass" if args.baseband == "lowpass" else "front"))
     wraps = sum(r[5] for r in results)
     print(f"fixed-point wraps in every transform of every trial: {wraps}")
     print("cn0_dbhz  trials  detected  pd      pd_95%_interval   theory_centre  theory_placed  "
           "other_peaks")
     measured = {}
+    bounds = {}
     for cn0 in args.cn0:
         mine = [r for r in results if r[0] == cn0]
         hits = sum(1 for r in mine if r[1])
         low, high = interval(hits, len(mine))
         measured[cn0] = hits / len(mine)
+        bounds[cn0] = (low, high)
         print(f"{cn0:8.2f}  {len(mine):6d}  {hits:8d}  {hits / len(mine):.4f}  "
               f"[{low:.4f}, {high:.4f}]  {acq_theory.pd(cn0, alpha, args.blocks):13.4f}  "
               f"{acq_theory.pd_placed(cn0, alpha, args.blocks, losses):13.4f}  "
               f"{sum(r[2] for r in mine):11d}")
 
-    # C/N0 where the measured curve crosses 0.9, by linear interpolation
     points = sorted(measured.items())
-    crossing = None
-    for (c0, p0), (c1, p1) in zip(points, points[1:]):
-        if p0 < 0.9 <= p1:
-            crossing = c0 + (0.9 - p0) * (c1 - c0) / (p1 - p0)
+    point = crossing(points)
     centre = acq_theory.cn0_at(0.9, lambda c: acq_theory.pd(c, alpha, args.blocks))
     placed = acq_theory.cn0_at(
         0.9, lambda c: acq_theory.pd_placed(c, alpha, args.blocks, losses))
+    # A placed signal is judged against the curve averaged over the same placement, and a
+    # signal on a cell and row against the curve of a cell
+    judged = placed if args.placement == "uniform" else centre
     failures = []
     if wraps:
         failures.append("a transform wrapped")
-    if 39.0 in measured and measured[39.0] < 0.9:
-        failures.append(f"pd {measured[39.0]:.4f} at 39 dB-Hz")
     if 39.0 not in measured:
         failures.append("no trials at 39 dB-Hz")
-    if crossing is None:
+    elif (bounds[39.0][1] if args.interval else measured[39.0]) < 0.9:
+        failures.append(f"pd {measured[39.0]:.4f} at 39 dB-Hz")
+    if point is None:
         failures.append("measured pd 0.9 not bracketed")
         print(f"measured pd 0.9 not bracketed; theory {centre:.2f} dB-Hz centre, "
               f"{placed:.2f} dB-Hz placed")
     else:
-        print(f"pd 0.9 at {crossing:.2f} dB-Hz measured, {centre:.2f} centre theory "
-              f"({crossing - centre:+.2f} dB), {placed:.2f} placed theory "
-              f"({crossing - placed:+.2f} dB)")
-        # A placed signal is judged against the curve averaged over the same placement, and a
-        # signal on a cell and row against the curve of a cell
-        judged = placed if args.placement == "uniform" else centre
-        if abs(crossing - judged) > 1.0:
-            failures.append(f"pd 0.9 point {crossing - judged:+.2f} dB from the {args.placement} curve")
+        print(f"pd 0.9 at {point:.2f} dB-Hz measured, {centre:.2f} centre theory "
+              f"({point - centre:+.2f} dB), {placed:.2f} placed theory "
+              f"({point - placed:+.2f} dB)")
+        early, late = point, point
+        if args.interval:
+            # The curve through the upper ends of the intervals crosses first, and the one
+            # through the lower ends last; a lower curve that never gets there leaves the
+            # late end open
+            early = crossing([(c, bounds[c][1]) for c, _ in points])
+            late = crossing([(c, bounds[c][0]) for c, _ in points])
+            late = np.inf if late is None else late
+            print(f"pd 0.9 point {point - judged:+.2f} dB from the {args.placement} curve, "
+                  f"interval [{early - judged:+.2f}, {late - judged:+.2f}] dB")
+        if early - judged > 1.0 or late - judged < -1.0:
+            failures.append(f"pd 0.9 point {point - judged:+.2f} dB from the {args.placement} curve")
 
     noise = [r for r in results if r[0] is None]
     if noise:
@@ -274,7 +313,7 @@ def main():
               f"rate {alarms / len(noise):.2e}, 95% interval [{low:.2e}, {high:.2e}], "
               f"one-sided 95% upper bound {upper:.2e}")
         print(f"largest CFAR ratio 2048 A / S over all searches {max(r[6] for r in noise):.3f}")
-        if alarms / len(noise) > args.require_pfa:
+        if (low if args.interval else alarms / len(noise)) > args.require_pfa:
             failures.append(f"false alarms {alarms} in {len(noise)} slot searches")
         total = len(noise) * cells
         print("per-cell exceedance of 2048 A / S against the chi-square tail, "

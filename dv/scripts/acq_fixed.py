@@ -7,6 +7,8 @@ each other on the trials that also run on the design.
 
 import numpy as np
 
+from acq_front import TAPS
+
 N = 1024
 CELLS = 2 * N
 PEAKS = 4
@@ -155,16 +157,6 @@ def code_chip_bits():
         bits[k] = (state >> 6) & 1
         state = ((state << 1) & 0x1FF) | (((state >> 4) ^ (state >> 8)) & 1)
     return bits
-
-
-def kernel(d):
-    """Hann-windowed sinc of the resampler, d in output samples."""
-    inside = np.abs(d) < 2.0
-    return np.where(inside, np.sinc(d) * (0.5 + 0.5 * np.cos(np.pi * d / 2.0)), 0.0)
-
-
-# Resampler taps of the front, ACQ_TAPS
-TAPS = round_away(511.0 * kernel((np.arange(256) - 127.5) / 64.0))
 
 
 def code_frame():

@@ -14,10 +14,19 @@ def round_away(x):
 
 
 P = np.arange(256)
+MIX_MAX = 4095
 MIX_COS = round_away(127.0 * np.cos(2.0 * np.pi * (P + 0.5) / 256.0))
 MIX_SIN = round_away(127.0 * np.sin(2.0 * np.pi * (P + 0.5) / 256.0))
-D = (np.arange(256) - 127.5) / 64.0
-TAPS = round_away(511.0 * np.sinc(D) * (0.5 + 0.5 * np.cos(np.pi * D / 2.0)))
+
+
+def kernel(d):
+    """Kaiser-windowed sinc of the resampler, d in output samples."""
+    edge = np.clip(1.0 - (d / 2.0) ** 2, 0.0, None)
+    shape = np.sinc(1.05 * d) * np.i0(3.0 * np.sqrt(edge)) / np.i0(3.0)
+    return np.where(np.abs(d) < 2.0, shape, 0.0)
+
+
+TAPS = round_away(511.0 * kernel((np.arange(256) - 127.5) / 64.0))
 ROT_SIN = round_away(127.0 * np.sin(np.pi * np.arange(513) / 1024.0))
 
 
@@ -25,32 +34,65 @@ def rate_word(rate_hz):
     return int(round(2.0 ** 32 * 1.024e6 / rate_hz))
 
 
-def resample(codes_i, codes_q, slot_word, capture_ms, rate, shift):
-    """Baseband of one slot from canonical 4-bit codes (signed, -8 to 7)."""
+def mix(codes_i, codes_q, slot_word):
+    """Mixed samples of one slot from canonical 4-bit codes (signed, -8 to 7)."""
     m = np.arange(codes_i.size, dtype=np.int64)
     v_i = 2 * codes_i.astype(np.int64) + 1
     v_q = 2 * codes_q.astype(np.int64) + 1
     p = ((m * slot_word) & 0xFFFFFFFF) >> 24
-    x_i = v_i * MIX_COS[p] + v_q * MIX_SIN[p]
-    x_q = v_q * MIX_COS[p] - v_i * MIX_SIN[p]
-    t = m * rate
+    return v_i * MIX_COS[p] + v_q * MIX_SIN[p], v_q * MIX_COS[p] - v_i * MIX_SIN[p]
+
+
+def accumulate(x, count, rate, taps=TAPS):
+    """Tap sums of outputs 0 to count - 1 over the inputs x, exact for integer inputs."""
+    t = np.arange(x.size, dtype=np.int64) * rate
     whole = t >> 32
     phase = (t & 0xFFFFFFFF) >> 26
-    count = 1024 * capture_ms
-    acc_i = np.zeros(count + 8, dtype=np.int64)
-    acc_q = np.zeros(count + 8, dtype=np.int64)
+    acc = np.zeros(count)
     for offset in range(-1, 3):
         n = whole + offset
-        tap = TAPS[64 * (2 - offset) + phase]
         keep = (n >= 0) & (n < count)
-        np.add.at(acc_i, n[keep], tap[keep] * x_i[keep])
-        np.add.at(acc_q, n[keep], tap[keep] * x_q[keep])
-    acc_i = acc_i[:count]
-    acc_q = acc_q[:count]
+        weights = taps[64 * (2 - offset) + phase[keep]] * x[keep]
+        acc += np.bincount(n[keep], weights=weights, minlength=count)
+    return acc
+
+
+def spread(local, inputs, rate, taps=TAPS):
+    """Weight of each input in the sum of the outputs times local, over one period of
+    len(local) outputs: the correlation with local seen from the input side."""
+    t = np.arange(inputs, dtype=np.int64) * rate
+    whole = t >> 32
+    phase = (t & 0xFFFFFFFF) >> 26
+    weight = np.zeros(inputs)
+    for offset in range(-1, 3):
+        weight += taps[64 * (2 - offset) + phase] * local[(whole + offset) % local.size]
+    return weight
+
+
+def shift_clamp(acc, shift):
+    acc = np.rint(acc).astype(np.int64)
     if shift:
-        acc_i = (acc_i + (1 << (shift - 1))) >> shift
-        acc_q = (acc_q + (1 << (shift - 1))) >> shift
-    return np.clip(acc_i, -127, 127), np.clip(acc_q, -127, 127)
+        acc = (acc + (1 << (shift - 1))) >> shift
+    return np.clip(acc, -127, 127)
+
+
+def resample_mixed(x_i, x_q, capture_ms, rate, shift):
+    """Baseband of one slot from mixed samples: taps, shift and clamp."""
+    count = 1024 * capture_ms
+    return (shift_clamp(accumulate(x_i, count, rate), shift),
+            shift_clamp(accumulate(x_q, count, rate), shift))
+
+
+def resample(codes_i, codes_q, slot_word, capture_ms, rate, shift):
+    """Baseband of one slot from canonical 4-bit codes (signed, -8 to 7)."""
+    x_i, x_q = mix(codes_i, codes_q, slot_word)
+    return resample_mixed(x_i, x_q, capture_ms, rate, shift)
+
+
+def noise_gain(rate):
+    """Rms of an output over the rms of white inputs, averaged over the tap phases."""
+    per_phase = np.sum(TAPS.reshape(4, 64).astype(float) ** 2, axis=0)
+    return np.sqrt(np.mean(per_phase) * 2.0 ** 32 / rate)
 
 
 def rotate(y_i, y_q):
@@ -73,6 +115,20 @@ def snapshot(rng, sats, rate_hz, ms, if_hz, step=1.0):
     def level(v):
         return np.clip(np.floor(v / step), -2, 1).astype(np.int64)
     return level(x.real), level(x.imag)
+
+
+def ideal_mix(rng, sats, rate_hz, ms, rate, shift, rms):
+    """Mixed samples of a slot with its satellites at baseband: complex Gaussian noise
+    scaled so that the baseband noise is rms LSB per part, rounded to integers."""
+    count = int(round(ms * 1.0e-3 * rate_hz))
+    t = np.arange(count) / rate_hz
+    x = rng.standard_normal(count) + 1j * rng.standard_normal(count)
+    for sat in sats:
+        x += np.sqrt(2.0 * 10.0 ** (sat.cn0_dbhz / 10.0) / rate_hz) * sat.waveform(t)
+    scale = rms * 2.0 ** shift / noise_gain(rate)
+    def part(v):
+        return np.clip(np.rint(v * scale), -MIX_MAX, MIX_MAX).astype(np.int64)
+    return part(x.real), part(x.imag)
 
 
 def main():

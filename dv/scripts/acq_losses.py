@@ -7,8 +7,15 @@ import numpy as np
 
 import acq_detect
 import acq_fixed
+import acq_front
 import acq_signal
 import acq_theory
+
+
+def hann_taps():
+    """The front's earlier kernel, a Hann-windowed sinc with its first zeros at 512 kHz."""
+    d = (np.arange(256) - 127.5) / 64.0
+    return acq_front.round_away(511.0 * np.sinc(d) * (0.5 + 0.5 * np.cos(np.pi * d / 2.0)))
 
 
 def whole_chips():
@@ -27,13 +34,20 @@ def noise_spectrum(h):
 
 
 def snr_loss_db(received, local, spectrum):
-    """Post-correlation SNR at lag 0 against 2 C T / N0, in dB."""
+    """Post-correlation SNR at lag 0 against 2 C T / N0, in dB, behind the ideal lowpass."""
     ideal = acq_signal.BB_RATE * acq_theory.OVERSAMPLE * 1.0e-3
     noise = np.sum(np.abs(np.fft.fft(local)) ** 2 * spectrum) / acq_fixed.N
     return -10.0 * np.log10(np.abs(np.sum(received * local)) ** 2 / noise / ideal)
 
 
-def centre_ratio(seed, cn0, blocks, data, excise):
+def front_loss_db(received, local, taps=acq_front.TAPS):
+    """The same behind the front's taps at 20 MS/s, from the weight of every input sample."""
+    inputs = int(round(acq_theory.FRONT_RATE_HZ * acq_theory.BLOCK_S))
+    weight = acq_front.spread(local, inputs, acq_front.rate_word(acq_theory.FRONT_RATE_HZ), taps)
+    return -10.0 * np.log10(np.abs(np.sum(received * local)) ** 2 / np.sum(weight ** 2) / inputs)
+
+
+def centre_ratio(seed, cn0, blocks, data, excise, baseband):
     """Cell power over the mean noise cell, one search row on a cell with Doppler 0."""
     rng = np.random.default_rng(seed)
     cell = int(rng.integers(0, acq_fixed.CELLS))
@@ -45,8 +59,8 @@ def centre_ratio(seed, cn0, blocks, data, excise):
     sat = acq_signal.Satellite((-cell * 511.0 / acq_fixed.CELLS) % 511.0, 0.0, cn0,
                                carrier_cycles=rng.uniform(0.0, 1.0), symbols=symbols,
                                epoch_in_symbol=epoch)
-    z, gain = acq_signal.baseband(rng, [sat], blocks)
-    i, q = (a.reshape(blocks, acq_fixed.N) for a in acq_detect.quantize(z, acq_detect.NOISE_LSB / gain))
+    synthesize = acq_detect.Trial.from_lowpass if baseband == "lowpass" else acq_detect.Trial.from_front
+    i, q = (a.reshape(blocks, acq_fixed.N) for a in synthesize(rng, [sat], blocks)[:2])
     acq_fixed.EXCISE = excise
     acc, _, _ = acq_fixed.accumulate(i, q, i, q, 0, 0)
     power = acc[0].astype(float)
@@ -72,32 +86,46 @@ def main():
     parser.add_argument("--alpha", type=int, default=1042, help="CFAR factor in units of 2^-8")
     parser.add_argument("--points", type=float, nargs="*", default=[36.0, 37.0, 38.0, 39.0],
                         help="C/N0 of the detection points, for the interpolation bias")
+    parser.add_argument("--baseband", choices=("front", "lowpass"), default="front",
+                        help="baseband of the fixed-point trials")
     args = parser.parse_args()
 
     # By calculation, in floating point
-    received, h = acq_theory.filtered_code()
-    spectrum = noise_spectrum(h)
-    band = snr_loss_db(received, received, spectrum)
-    table = snr_loss_db(received, acq_fixed.code_frame().astype(float), spectrum)
-    chips = snr_loss_db(received, whole_chips(), spectrum)
+    frame = acq_fixed.code_frame().astype(float)
+    received = acq_theory.filtered_code().real
+    band = front_loss_db(received, received)
+    table = front_loss_db(received, frame)
+    chips = front_loss_db(received, whole_chips())
+    earlier = acq_theory.filtered_code(taps=hann_taps()).real
+    hann = front_loss_db(earlier, earlier, hann_taps())
+    cut = acq_theory.filtered_code("lowpass")
+    spectrum = noise_spectrum(acq_signal.lowpass(acq_theory.TAPS,
+                                                 acq_theory.CUTOFF_HZ / acq_signal.BB_RATE
+                                                 / acq_theory.OVERSAMPLE))
+    lowpass = snr_loss_db(cut, cut, spectrum)
+    lowpass_frame = snr_loss_db(cut, frame, spectrum)
     gains = acq_theory.band_limited_gains()
     print("by calculation over one code period, in floating point")
-    print(f"  baseband of 1,024 samples per ms, matched local code    {band:5.2f} dB")
+    print(f"  baseband through the front, matched local code           {band:5.2f} dB")
     print(f"  code frame of the correlator, added                      {table - band:5.2f} dB")
     print(f"  local code from whole chips instead, added               {chips - band:5.2f} dB")
+    print(f"  earlier Hann kernel instead, matched local code          {hann:5.2f} dB")
+    print(f"  ideal lowpass at 480 kHz instead, matched local code     {lowpass:5.2f} dB")
+    print(f"  ideal lowpass with the code frame of the correlator      {lowpass_frame:5.2f} dB")
     print(f"  code offset of a quarter sample (half a cell)            "
           f"{-10.0 * np.log10(gains(0.25)):5.2f} dB, sharp triangle "
           f"{-10.0 * np.log10((1.0 - 0.25 * 511.0 / 1024.0) ** 2):5.2f} dB")
 
     # Fixed point on the same seeds
-    print(f"fixed point, one row on a cell at {args.cn0:.1f} dB-Hz, {args.blocks} blocks, "
-          f"{args.trials} trials each")
+    print(f"fixed point, {args.baseband} baseband, one row on a cell at {args.cn0:.1f} dB-Hz, "
+          f"{args.blocks} blocks, {args.trials} trials each")
     variants = [("bin excision, no data", False, True),
                 ("no excision, no data", False, False),
                 ("bin excision, data and meander", True, True)]
     losses = {}
     for name, data, excise in variants:
-        ratios = [centre_ratio(1000 + t, args.cn0, args.blocks, data, excise) for t in range(args.trials)]
+        ratios = [centre_ratio(1000 + t, args.cn0, args.blocks, data, excise, args.baseband)
+                  for t in range(args.trials)]
         losses[name], spread = deflection_loss_db(ratios, args.cn0)
         print(f"  {name:40s} {losses[name]:5.2f} dB (+/- {spread:.2f})")
     acq_fixed.EXCISE = True

@@ -7,14 +7,17 @@ import numpy as np
 from scipy.stats import chi2, ncx2
 
 import acq_fixed
+import acq_front
 import acq_signal
 
 CELLS_PER_ROW = 2048
 BLOCK_S = 1.0e-3
-# Baseband of the detection trials: 16 times oversampled, 255 taps, cut off at 480 kHz
+# Ideal lowpass of the comparison trials: 16 times oversampled, 255 taps, cut off at 480 kHz
 OVERSAMPLE = 16
 TAPS = 255
 CUTOFF_HZ = 480.0e3
+# Input rate of the trials through the front
+FRONT_RATE_HZ = 20.0e6
 
 
 def cell_threshold(alpha, blocks):
@@ -62,14 +65,22 @@ def placement_losses(samples, rng, code_gains=None):
     return -10.0 * np.log10(code_gain * freq_gain)
 
 
-def filtered_code():
-    """One code period of the noise-free baseband of acq_signal, unit amplitude, lag 0."""
-    rate = acq_signal.BB_RATE * OVERSAMPLE
+def filtered_code(baseband="front", taps=acq_front.TAPS):
+    """One code period of the noise-free baseband of the trials, unit amplitude, lag 0:
+    through the front's taps at 20 MS/s, or through the ideal lowpass."""
     sat = acq_signal.Satellite(0.0, 0.0, 0.0)
-    t = np.arange(3 * acq_fixed.N * OVERSAMPLE + TAPS - 1) / rate
-    h = acq_signal.lowpass(TAPS, CUTOFF_HZ / rate)
-    y = np.convolve(sat.waveform(t - (TAPS - 1) / 2.0 / rate - 1.0e-3), h, "valid")[::OVERSAMPLE]
-    return y[acq_fixed.N:2 * acq_fixed.N], h
+    if baseband == "lowpass":
+        rate = acq_signal.BB_RATE * OVERSAMPLE
+        t = np.arange(3 * acq_fixed.N * OVERSAMPLE + TAPS - 1) / rate
+        h = acq_signal.lowpass(TAPS, CUTOFF_HZ / rate)
+        y = np.convolve(sat.waveform(t - (TAPS - 1) / 2.0 / rate - 1.0e-3), h, "valid")[::OVERSAMPLE]
+        return y[acq_fixed.N:2 * acq_fixed.N]
+    count = 3 * int(round(FRONT_RATE_HZ * BLOCK_S))
+    wave = sat.waveform(np.arange(count) / FRONT_RATE_HZ - BLOCK_S)
+    rate = acq_front.rate_word(FRONT_RATE_HZ)
+    y = (acq_front.accumulate(wave.real, 3 * acq_fixed.N, rate, taps)
+         + 1j * acq_front.accumulate(wave.imag, 3 * acq_fixed.N, rate, taps))
+    return y[acq_fixed.N:2 * acq_fixed.N]
 
 
 def delayed(received, samples):
@@ -77,10 +88,10 @@ def delayed(received, samples):
     return np.fft.ifft(np.fft.fft(received) * turn)
 
 
-def band_limited_gains(local=None):
+def band_limited_gains(local=None, baseband="front"):
     """Power of the band-limited signal offset from a cell, relative to on the cell, as a
     function of the offset in samples, against the correlator's code frame by default."""
-    received, _ = filtered_code()
+    received = filtered_code(baseband)
     if local is None:
         local = acq_fixed.code_frame().astype(float)
     peak = np.abs(np.sum(received * local)) ** 2
@@ -119,12 +130,14 @@ def main():
     per_cell = pfa_cell(alpha, args.blocks)
     sharp = placement_losses(20000, np.random.default_rng(1))
     losses = placement_losses(20000, np.random.default_rng(1), band_limited_gains())
+    lowpass = placement_losses(20000, np.random.default_rng(1), band_limited_gains(baseband="lowpass"))
 
     print(f"blocks {args.blocks}, rows {args.rows}, cells per slot search {cells}")
     print(f"alpha {alpha:.4f}, threshold {cell_threshold(alpha, args.blocks):.3f} noise variances")
     print(f"false alarms per cell {per_cell:.3e}, per slot search at most {per_cell * cells:.3e}")
-    print(f"placement loss, band-limited: mean {np.mean(losses):.2f} dB, worst {np.max(losses):.2f} dB; "
-          f"sharp triangle: mean {np.mean(sharp):.2f} dB")
+    print(f"placement loss through the front: mean {np.mean(losses):.2f} dB, worst "
+          f"{np.max(losses):.2f} dB; ideal lowpass: mean {np.mean(lowpass):.2f} dB; sharp triangle: "
+          f"mean {np.mean(sharp):.2f} dB")
     print("cn0_dbhz  pd_centre  pd_placed  pd_placed_sharp")
     for cn0 in args.cn0:
         print(f"{cn0:8.2f}  {pd(cn0, alpha, args.blocks):9.4f}  "

@@ -34,7 +34,8 @@ def mixer_tables():
 
 def tap_table():
     d = (np.arange(256) - 127.5) / 64
-    return round_away(511 * np.sinc(d) * (0.5 + 0.5 * np.cos(np.pi * d / 2)))
+    window = np.i0(3.0 * np.sqrt(1 - (d / 2) ** 2)) / np.i0(3.0)
+    return round_away(511 * np.sinc(1.05 * d) * window)
 
 
 def rotation_table():

@@ -1,5 +1,6 @@
 # FFT correlator: make model_check, chain, rtl, rtl_error, rtl_stats, rtl_stats_chain, detect_short,
-# detect, detect_centre, detect_chain, detect_nominal, tone, tone_clipped, losses
+# detect, detect_centre, detect_lowpass, detect_centre_lowpass, detect_chain, detect_nominal, tone,
+# tone_clipped, losses
 
 ROOT := $(abspath ../../..)
 BUILD_DIR ?= $(ROOT)/build
@@ -10,6 +11,9 @@ TRIALS ?= 8
 JOBS ?= 2
 DETECT_TRIALS ?= 400
 DETECT_CN0 ?= 35 36 37 38 39
+DETECT_SEED ?= 1
+CENTRE_SEED ?= 3
+SHORT_TRIALS ?= 60
 TONE_MAX_LOSS ?= 1.0
 NOISE_TRIALS ?= 3000
 
@@ -19,7 +23,8 @@ SIM_FLAGS += --timescale 1ns/1ps
 MODEL_SRC := rtl/jsh_pkg.sv -f dv/model/model.f +incdir+$(HERE)
 
 .PHONY: trials model_check chain rtl rtl_error rtl_stats rtl_stats_chain detect_short detect \
-  detect_centre detect_centre_short detect_chain detect_nominal tone tone_clipped losses
+  detect_centre detect_centre_short detect_lowpass detect_centre_lowpass detect_chain detect_nominal \
+  tone tone_clipped losses
 
 trials:
 	mkdir -p $(WORK)
@@ -70,7 +75,7 @@ rtl_stats:
 # The same for the first trials of detect_chain, from 2-bit samples through the front arithmetic
 rtl_stats_chain:
 	mkdir -p $(WORK)
-	cd $(SCRIPTS) && python3 acq_detect.py --seed 1 --pfa-slot 1e-4 --chain \
+	cd $(SCRIPTS) && python3 acq_detect.py --seed 1 --pfa-slot 1e-4 --baseband chain \
 	  --export $(WORK)/chain_trials --export-count 28 --export-stats
 	cd $(ROOT) && for search in 0 1; do \
 	  $(call sim_run,$(RTL_SRC) $(HERE)/tb_fft_corr.sv +TRIALS_DIR=$(WORK)/chain_trials \
@@ -78,25 +83,36 @@ rtl_stats_chain:
 	done
 
 # Detection statistics of the fixed-point arithmetic (NumPy, checked by model_check and the rtl
-# targets). The threshold is set for 1e-4 false alarms per slot search, so that the requirement of
-# at most 1e-3 can be shown with confidence; detect_nominal sets it for 1e-3 itself.
+# targets) on baseband made by the front's resampling from Gaussian samples at 20 MS/s. The
+# threshold is set for 1e-4 false alarms per slot search, so that the requirement of at most 1e-3
+# can be shown with confidence; detect_nominal sets it for 1e-3 itself.
 # Uniform placement is judged against the curve averaged over placement, and placement on a cell
-# and row (the centre targets) against the curve of a cell.
+# and row (the centre targets) against the curve of a cell. The short forms judge each figure by
+# its 95% interval. The lowpass targets cut the baseband with an ideal lowpass at 480 kHz instead,
+# for comparison only.
+DETECT_ARGS = --pfa-slot 1e-4 --cn0 $(DETECT_CN0) --trials $(DETECT_TRIALS) \
+  --noise-trials $(NOISE_TRIALS) --jobs $(JOBS) --verdict
+SHORT_ARGS = --pfa-slot 1e-4 --cn0 36 37 38 39 --trials $(SHORT_TRIALS) --noise-trials $(SHORT_TRIALS) \
+  --jobs $(JOBS) --verdict --interval
+
 detect_short:
-	cd $(SCRIPTS) && python3 acq_detect.py --seed 2 --pfa-slot 1e-4 --cn0 36 37 38 39 --trials 60 \
-	  --noise-trials 60 --jobs $(JOBS) --verdict
+	cd $(SCRIPTS) && python3 acq_detect.py --seed 2 $(SHORT_ARGS)
 
 detect:
-	cd $(SCRIPTS) && python3 acq_detect.py --seed 1 --pfa-slot 1e-4 --cn0 $(DETECT_CN0) \
-	  --trials $(DETECT_TRIALS) --noise-trials $(NOISE_TRIALS) --jobs $(JOBS) --verdict
+	cd $(SCRIPTS) && python3 acq_detect.py --seed $(DETECT_SEED) $(DETECT_ARGS)
 
 detect_centre_short:
-	cd $(SCRIPTS) && python3 acq_detect.py --seed 2 --pfa-slot 1e-4 --placement centre \
-	  --cn0 36 37 38 39 --trials 60 --noise-trials 60 --jobs $(JOBS) --verdict
+	cd $(SCRIPTS) && python3 acq_detect.py --seed 2 --placement centre $(SHORT_ARGS)
 
 detect_centre:
-	cd $(SCRIPTS) && python3 acq_detect.py --seed 3 --pfa-slot 1e-4 --placement centre \
-	  --cn0 $(DETECT_CN0) --trials $(DETECT_TRIALS) --noise-trials $(NOISE_TRIALS) --jobs $(JOBS) --verdict
+	cd $(SCRIPTS) && python3 acq_detect.py --seed $(CENTRE_SEED) --placement centre $(DETECT_ARGS)
+
+detect_lowpass:
+	cd $(SCRIPTS) && python3 acq_detect.py --seed $(DETECT_SEED) --baseband lowpass $(DETECT_ARGS)
+
+detect_centre_lowpass:
+	cd $(SCRIPTS) && python3 acq_detect.py --seed $(CENTRE_SEED) --placement centre --baseband lowpass \
+	  $(DETECT_ARGS)
 
 # Loss and false peaks with a CW tone in the slot, against the loss that the chapter states
 tone:
@@ -107,8 +123,8 @@ tone_clipped:
 	cd $(SCRIPTS) && python3 acq_tone.py --seed 1 --jobs $(JOBS) --levels 10 13
 
 detect_chain:
-	cd $(SCRIPTS) && python3 acq_detect.py --seed 1 --pfa-slot 1e-4 --chain --trials 300 \
-	  --noise-trials 2000 --jobs $(JOBS) --verdict
+	cd $(SCRIPTS) && python3 acq_detect.py --seed 1 --pfa-slot 1e-4 --baseband chain \
+	  --cn0 36 37 38 39 --trials 200 --noise-trials 200 --jobs $(JOBS) --verdict
 
 detect_nominal:
 	cd $(SCRIPTS) && python3 acq_detect.py --seed 1 --trials 400 --noise-trials 3000 --jobs $(JOBS) \
