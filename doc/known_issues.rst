@@ -26,17 +26,33 @@ Item                                            Reason
 ==============================================  ==============================================================
 Core clock margin of 150 ps                     Every endpoint should keep 150 ps of path slack, so that the
                                                 movement between runs and the layout cannot undo the clock. On
-                                                the final RTL (``make synth``) both builds meet 333 MHz, with
-                                                +128.6 ps (large) and +138.9 ps (small), but 1 endpoint of the
-                                                large build (the TIC generator's next TIC) and 2 of the small
-                                                build (a row sum of the FFT correlator's peak search at +138.9
-                                                ps and the record writer's free count at +142.5 ps) are under
-                                                150 ps. On commit 70a5bdb, whose RTL differs only in the notch
-                                                interrupt, the same targets left 4 and 16 (the notch's gain
-                                                and frequency word, down to +30.0 ps), so runs move by 100 ps
-                                                and more on the same RTL. The estimate of the layout is met by
-                                                20 and 11 ps, on paths from the reset port through its buffer
-                                                tree (to the record writer in the small build)
+                                                the final RTL (``make synth-large`` and ``make synth-small``)
+                                                both builds meet 333 MHz, with +106.7 ps (large) and +3.6 ps
+                                                (small), but 5 endpoints of the large build (the record
+                                                writer, the loop processor and the TIC generator) and 31 of
+                                                the small build (the notch's gain down to +3.6 ps, the
+                                                measurement thresholds and the record writer) are under 150
+                                                ps. None of them lies in the acquisition front or the FFT
+                                                correlator. On the RTL before the present resampler taps and
+                                                code frame, which changed only those two tables, the same
+                                                targets gave +128.6 ps and +138.9 ps with 1 and 2 endpoints
+                                                under 150 ps, and commit 70a5bdb left 4 and 16 (the notch's
+                                                gain and frequency word, down to +30.0 ps), so runs move by
+                                                100 ps and more on nearly the same RTL. The estimate of the
+                                                layout is met by 15 and 19 ps
+Use case 2, Pd 0.9 point on a cell              Through the front, ``detect_centre`` read +0.77 dB (seed 3)
+                                                and +1.10 dB (seed 5) from the curve of a cell at 200 trials a
+                                                point, and +0.97 dB on both seeds together. The loss breakdown
+                                                puts the arithmetic itself at +0.91 dB, and the linear
+                                                interpolation between whole dB-Hz points reads 0.13 dB late on
+                                                average, so about every other seed can read past the 1 dB.
+                                                With uniform placement ``detect`` read +0.83 dB (seed 1) and
+                                                +0.78 dB (seed 5) from the placed curve. The kernel was chosen
+                                                for a margin of 0.2 dB, +0.8 dB on two seeds, which one seed of
+                                                each placement met. The front's band costs 0.46 dB, where an
+                                                ideal lowpass at 480 kHz costs 0.45 dB, and the rest is the
+                                                data and meander of the trials (0.41 dB) and the excision
+                                                (0.05 dB)
 Use case 3, calibration residual                Missed at 1 bit, met at 2, 3 and 4 bits in every run made, at
                                                 20 MS/s with the carrier-offset signal, windows of 20 epochs
                                                 and curves fitted over the front end's delays of 0 to 20 ns.
@@ -84,12 +100,6 @@ Item                                            Reason
                                                 since the spread gate of the frequency lock the run passes
                                                 (1.098 at most), only because its pull-in changed. The 30 s
                                                 runs of ``loop_jitter`` and ``loop_jitter_seeds`` pass
-``acq_detect_centre_short``                     Fails on the 1 dB distance to the curve of a cell: with 60
-                                                trials a point (seed 2) the Pd 0.9 point reads 37.40 dB-Hz,
-                                                +1.07 dB. ``detect_centre`` with 200 trials a point (seed 3)
-                                                reads +0.90 dB, and the Pd of a whole-dB point at 60 trials
-                                                has a 95% interval of about +/-0.1, which moves the
-                                                interpolated point by up to about 0.3 dB
 ``top_cal_width1_small``, ``_large``,           Use case 3 at 1 bit (above)
 and ``_small_seed3``
 ==============================================  ==============================================================
@@ -171,19 +181,22 @@ Tones that clip the baseband                    A CW tone more than about 5 dB a
                                                 the clipped outputs of the slot, and software must raise
                                                 ``ACQ_SHIFT`` for such a slot and search it again
 Satellites far above 60 dB-Hz in the search     At the nominal baseband level their strongest bins reach the
-                                                excision cap from about 61 dB-Hz and are excised in most blocks
-                                                from about 65 dB-Hz, so they lose power and their correlation
-                                                gains sidelobes. A noise-free code at the full 8-bit scale
+                                                excision cap from about 61.5 dB-Hz and are excised in most
+                                                blocks from about 65.5 dB-Hz, so they lose power and their
+                                                correlation gains sidelobes. A noise-free code at the full 8-bit scale
                                                 (about 72 dB-Hz) loses most bins of its own row and is found
                                                 one row off in its cell (``fft_corr_full_scale``)
-Detection trials and the front's band           The detection trials cut their baseband with an ideal lowpass
-                                                at 480 kHz. A probe that synthesized it through the resampler's
-                                                own kernel instead (30 trials in one row at 45 dB-Hz) lost
-                                                0.22 dB more on a cell, from noise that the kernel's wide
-                                                transition folds into the band, which would bring the on-cell
-                                                figure to about +1.1 dB, past the 1 dB. ``detect_chain``, which
-                                                runs 2-bit samples through the front's arithmetic, was not
-                                                repeated on this arithmetic
+Detection through the whole chain               ``detect_chain`` (2-bit samples at 20 MS/s through the front's
+                                                mixing and resampling, seed 1, 200 trials a point) read Pd
+                                                0.975 at 39 dB-Hz and put the Pd 0.9 point at 37.97 dB-Hz,
+                                                +1.20 dB from the placed curve, so it prints FAIL on the 1 dB.
+                                                Its curve takes no loss for the 2-bit samples, which cost
+                                                about 0.55 dB at a threshold of one sigma. No false alarm in
+                                                200 noise-only searches
+Tone trials and the front's band                ``acq_tone`` and ``tone_clipped`` still cut their baseband with
+                                                the ideal lowpass at 480 kHz, so the tone losses of the
+                                                Acquisition chapter were not measured through the front's
+                                                kernel
 Tones and wrong entries                         ``acq_tone`` runs 8 trials a point. Without the test on bins
                                                 loud in two blocks in a row, one entry at a wrong cell passed
                                                 CFAR by 6% with a tone 5 dB above the noise, so the false-alarm

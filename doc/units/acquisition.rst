@@ -265,36 +265,51 @@ record, so software can see a tone that overdrives the 8-bit baseband and
 raise ``ACQ_SHIFT``. At the nominal level of 32 LSB rms per part, noise alone
 clips about one output in 7,000.
 
-The 256 taps sample a Hann-windowed sinc four output samples long, at the
+The 256 taps sample a Kaiser-windowed sinc four output samples long, at the
 middle of each of 64 phases per output sample:
 
 .. code-block:: text
 
    ACQ_TAPS[j] = round(511 k((j - 127.5) / 64))
-   k(d) = sinc(d) (0.5 + 0.5 cos(pi d / 2))   for |d| < 2
+   k(d) = sinc(1.05 d) I0(3 sqrt(1 - d^2 / 4)) / I0(3)   for |d| < 2
 
-No table value lies on a half, so the rounding rule does not matter. The tap
-sum of an output grows with the number of inputs per output, which is why the
-shift is a register. At 20 MS/s with 2-bit samples ``ACQ_SHIFT`` = 14 is a
-good setting, and one more step is needed for every factor of four in rate.
+Here sinc(x) = sin(pi x) / (pi x), and I0 is the modified Bessel function of
+the first kind and order zero. The taps lie between -62 and 511 and sum to
+30,634. No table value lies on a half, so the rounding rule does not matter.
+The tap sum of an output grows with the number of inputs per output, which is
+why the shift is a register. At 20 MS/s with 2-bit samples ``ACQ_SHIFT`` = 14
+is a good setting, and one more step is needed for every factor of four in
+rate.
 
-The response of the filter at 20 MS/s, relative to 0 Hz, is given below
-(``make -C dv/unit/acq_front response``). A component at f aliases to f - 1,024
-kHz. The edge of the code main lobe at 511 kHz therefore lands on the other
-edge, and the first code sidelobes (768 kHz and up) come back at -21 dB or
-less, on top of their own -13 dB.
+The kernel is chosen for the noise that the resampler folds into the band.
+Everything between 512 kHz and about 800 kHz lands on the other edge of the
+band, where the code has little power left, so a slow transition adds noise
+there without adding signal. The stretched sinc puts the -6 dB point near
+540 kHz, and the Kaiser window tapers less than the Hann window of earlier
+versions, which narrows the transition for the same four output samples. Against a matched local code a satellite on a cell loses
+0.46 dB through the front at 20 MS/s, where the Hann kernel lost 0.51 dB and
+an ideal lowpass at 480 kHz loses 0.45 dB (``make -C dv/unit/fft_detect
+losses``). A longer kernel would need more accumulators and products, and the
+little that is left to gain did not justify them.
+
+The response of the filter at 20 MS/s, relative to 0 Hz and averaged over the
+placement of the inputs between the outputs, is given below (``make -C
+dv/unit/acq_front response``). A component at f aliases to f - 1,024 kHz. The
+edge of the code main lobe at 511 kHz therefore lands on the other edge, and
+everything from 768 kHz up, where the first code sidelobes start, comes back
+at -27.8 dB or less, on top of their own -13 dB.
 
 =========  =========
 Frequency  Response
 =========  =========
-128 kHz    -0.2 dB
-256 kHz    -1.0 dB
-384 kHz    -2.8 dB
-511 kHz    -6.1 dB
-640 kHz    -11.7 dB
-768 kHz    -20.8 dB
-1,024 kHz  -44.3 dB
-1,280 kHz  -53.1 dB
+128 kHz    +0.2 dB
+256 kHz    +0.2 dB
+384 kHz    -1.2 dB
+511 kHz    -4.8 dB
+640 kHz    -12.2 dB
+768 kHz    -27.8 dB
+1,024 kHz  -61.1 dB
+1,280 kHz  -56.7 dB
 =========  =========
 
 The rate accumulator steps by at most R x 4 per cycle, and R at most 2^30
@@ -365,7 +380,8 @@ the early taps in stage 5, so stage 6 holds a single add. In the synthesis
 of both builds at the slow corner (``make synth-large`` and ``make
 synth-small``) every register path of the front had at least 150 ps of
 slack, but a second large run put the resampler's stage 4 at +109.5 ps and
-the capture buffer at +135.4 ps (Known issues).
+the capture buffer at +135.4 ps (Known issues). With the present taps both
+builds again left every path of the front at 150 ps or more.
 
 Resets
 ------
@@ -734,32 +750,32 @@ The code samples are the noise-free baseband that the front makes of the
 code. Each chip is weighted by the resampler taps as if the code arrived at
 64 input samples per output sample, one in the middle of each tap phase, so
 the correlator is matched to the band the resampler passes rather than to
-whole chips. The tap sum is 33,126, which is even, so every L[n] is an exact
-integer. A run of equal chips gives L = +/-16,563, and the samples lie
-within -18,215 and 18,209. ``rtl/gen/gen_fft_corr_code.py`` writes the 1,024
+whole chips. The tap sum is 30,634, which is even, so every L[n] is an exact
+integer. A run of equal chips gives L = +/-15,317, and the samples lie
+within -19,656 and 19,656. ``rtl/gen/gen_fft_corr_code.py`` writes the 1,024
 samples into ``jsh_fft_corr_code_rom``. Their spectrum has a modulus of at
-most 737 (at k = 1,023), 2.46 times the mean power of C.
+most 682 (at k = 1,023), 2.20 times the mean power of C.
 
 Every FFT input stays inside the FFT's overflow contract (a modulus of at
-most 32,750). Block samples reach 23,170 at most and code samples 18,215. A
+most 32,750). Block samples reach 23,170 at most and code samples 19,656. A
 bin that survives the excision has a modulus of at most 512, so the parts of
-P are at most 512 x 737 / 64 + 0.5 = 5,897 in magnitude, and Q, which turns P
-by a phase of unit modulus and rounds, stays below 5,898. Nothing in P or Q
+P are at most 512 x 682 / 64 + 0.5 = 5,456 in magnitude, and Q, which turns P
+by a phase of unit modulus and rounds, stays below 5,457. Nothing in P or Q
 is ever clamped or blanked. We round P by 6 bits, which leaves white noise of
-32 LSB rms per component in the 8-bit block at about 1,330 rms in modulus in
-P and 42 rms at the inverse output, well above the FFT's rounding error of
+32 LSB rms per component in the 8-bit block at about 1,300 rms in modulus in
+P and 41 rms at the inverse output, well above the FFT's rounding error of
 about 1.
 
 The power path is sized by the excision. An inverse output is at most
-5,898 x 1.0001 + 15.5 = 5,914 in modulus, the second term being the FFT's
-error bound. A cell power is then at most 3.5 x 10^7 per block, and A stays
-below 7.0 x 10^8 after the 20 blocks of the longest snapshot, 16% of the
+5,457 x 1.0001 + 15.5 = 5,473 in modulus, the second term being the FFT's
+error bound. A cell power is then at most 3.0 x 10^7 per block, and A stays
+below 6.0 x 10^8 after the 20 blocks of the longest snapshot, 14% of the
 32-bit range. The saturation of the accumulation is therefore never reached,
 whatever the input, and ``jsh_fft_corr_acc`` asserts it
-(``a_no_saturation``). A 60 dB-Hz satellite over 20 blocks peaks at 2.3 x
+(``a_no_saturation``). A 60 dB-Hz satellite over 20 blocks peaks at 2.2 x
 10^7 (``make -C dv/unit/fft_corr strong``). A noise-free code at the full
 8-bit scale loses most bins of its own row to the excision and peaks at
-2.7 x 10^5, one row off (``make -C dv/unit/fft_corr full_scale``).
+2.8 x 10^5, one row off (``make -C dv/unit/fft_corr full_scale``).
 
 Narrowband interference
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -790,9 +806,10 @@ in 3,000 loud twice in a row, which costs about 0.01 dB more. The loss
 breakdown of the Verification plan measured 0.05 dB for the excision as a
 whole. Note that noise above the nominal level pays for the cap: at 3 dB
 above it about 3% of the bins are excised and the loss is about 0.6 dB by
-calculation, which the clipped count of the record helps to catch. Because the code spectrum peaks at 2.46 times its
-mean power, the strongest bins of a satellite start to reach the cap at about
-61 dB-Hz and are excised in most blocks from about 65 dB-Hz. Such a satellite
+calculation, which the clipped count of the record helps to catch. Because
+the code spectrum peaks at 2.20 times its mean power, the strongest bins of a
+satellite start to reach the cap at about 61.5 dB-Hz and are excised in most
+blocks from about 65.5 dB-Hz. Such a satellite
 loses some power and keeps its cell, although its correlation gains
 sidelobes (Known issues).
 
@@ -801,14 +818,15 @@ satellite on a cell and row at 45 dB-Hz, 10 blocks and 21 rows, and a tone
 100 kHz plus an offset from the slot's centre, at three levels over the
 noise power of the baseband (``make -C dv/unit/fft_detect tone``, 8 trials per
 point). The loss is the drop of the satellite's cell over the row mean, taken
-as a change of C/N0.
+as a change of C/N0. These trials still cut their baseband with the ideal
+lowpass at 480 kHz rather than the front's taps (Known issues).
 
 ===============  ========  ============  =============  ============
 Tone over noise  On a bin  0.1 bin off   0.25 bin off   0.5 bin off
 ===============  ========  ============  =============  ============
--10 dB           0.00 dB   0.03 dB       0.10 dB        0.12 dB
-0 dB             0.00 dB   0.14 dB       0.32 dB        0.41 dB
-+5 dB            0.02 dB   0.29 dB       0.54 dB        0.72 dB
+-10 dB           -0.01 dB  0.04 dB       0.10 dB        0.12 dB
+0 dB             0.00 dB   0.14 dB       0.31 dB        0.39 dB
++5 dB            0.02 dB   0.28 dB       0.52 dB        0.70 dB
 ===============  ========  ============  =============  ============
 
 A tone up to 5 dB above the noise of the baseband costs a slot less than
@@ -1033,26 +1051,29 @@ Detection
 ~~~~~~~~~
 
 Against the noncentral chi-square curve for the same cells and threshold (10
-blocks, 21 rows, ``cfar_alpha`` = 1,042), the Pd 0.9 point of this arithmetic
-lies as follows, at 200 trials a point on a cell and 100 with uniform
-placement (Verification plan, Detection statistics, where the runs and the
-losses are given):
+blocks, 21 rows, ``cfar_alpha`` = 1,042), the Pd 0.9 point of the front and
+the correlator lies as follows. The trials make their baseband through the
+front's taps, shift and clamp from Gaussian samples at 20 MS/s, with 200
+trials a point on two seeds (Verification plan, Detection statistics, where
+the runs and the losses are given):
 
-=================================  ==========================  =============  ========
-Satellites                         Curve                       Pd 0.9 point   Distance
-=================================  ==========================  =============  ========
-On a cell and row                  Curve of a cell, 36.33      37.22 dB-Hz    +0.90 dB
-Uniform in code and Doppler        Placed curve, 36.76         37.58 dB-Hz    +0.82 dB
-Uniform in code and Doppler        Curve of a cell, 36.33      37.58 dB-Hz    +1.25 dB
-=================================  ==========================  =============  ========
+=================================  ==========================  ==================  ===================
+Satellites                         Curve                       Distance, seeds     Both seeds together
+=================================  ==========================  ==================  ===================
+On a cell and row                  Curve of a cell, 36.33      +0.77 and +1.10 dB  +0.97 dB
+Uniform in code and Doppler        Placed curve, 36.77         +0.83 and +0.78 dB  +0.81 dB
+Uniform in code and Doppler        Curve of a cell, 36.33      +1.27 and +1.22 dB  +1.25 dB
+=================================  ==========================  ==================  ===================
 
-Both meet the 1 dB of the requirement, the first with little margin. The
-placed curve takes the
-band-limited correlation of the code frame, and the last row is the distance
-to the unshifted ideal curve. With a code frame of whole chips and the
-product blanked past 13 bits, as before, the loss of a satellite on a cell
-was 1.47 dB, and with the band-limited code frame and the excision it is
-0.90 dB.
+The placed curve takes the band-limited correlation of the baseband through
+the front with the code frame, and the last row is the distance to the
+unshifted ideal curve. A satellite on a cell loses 0.92 dB in all, of which
+0.46 dB is the band of the front and 0.41 dB the data and meander of the
+trials, so the arithmetic itself reaches Pd 0.9 at +0.91 dB. The readings sit
+about 0.13 dB higher on average, because they interpolate linearly between
+whole dB-Hz points, and one of the two seeds on a cell reads past the 1 dB of
+the requirement (Known issues). The Hann kernel of earlier versions lost
+0.05 dB more than the present one in the band of the front.
 
 Status
 ------

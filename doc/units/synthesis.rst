@@ -332,6 +332,48 @@ the record writer (``free_r``, +142.5 ps). None of them is in the notch, and
 the notch's frequency word, 16 endpoints at +30.0 ps on commit 70a5bdb, is
 above 150 ps here, although its RTL is the same.
 
+The resampler's Kaiser taps and the code frame made from them change two
+constant tables of the acquisition front and the FFT correlator, and nothing
+else. Both builds were synthesized again with them:
+
+.. list-table:: Whole design, present taps (``make synth-large SYNTH_THREADS=2`` and ``make synth-small SYNTH_THREADS=2``)
+   :header-rows: 1
+
+   * - Figure
+     - Large
+     - Small
+   * - Cells (macros included)
+     - 545,145
+     - 332,382
+   * - Registers
+     - 110,636
+     - 66,174
+   * - Area (um²)
+     - 121,705
+     - 89,184
+   * - Worst path slack, ``core_clk`` (ps)
+     - +106.7
+     - +3.6
+   * - Endpoints under 150 ps, failing endpoints
+     - 5, 0
+     - 31, 0
+   * - Setup slack by the layout estimate (ps)
+     - +15
+     - +19
+   * - Worst path slack, ``adc_clk0`` / ``adc_clk1`` (ps)
+     - +13,970 / +13,998
+     - +14,160
+   * - Run time with 2 threads on a loaded machine (s)
+     - 560
+     - 473
+
+Both targets pass. No endpoint of the acquisition front or the correlator is
+under 150 ps in either build. The large build's are the record writer, the
+loop processor and the TIC generator (down to +106.7 ps), and the small
+build's the notch's gain words (5 endpoints, down to +3.6 ps), the
+measurement unit's thresholds (25) and the record writer (1). The notch's
+RTL is the same as in the run above, where it was above 150 ps.
+
 .. list-table:: Whole design, merged RTL (``make synth SYNTH_THREADS=3``)
    :header-rows: 1
 
