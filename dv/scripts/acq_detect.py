@@ -294,9 +294,9 @@ def main():
         early, late = point, point
         if args.interval:
             # The curve through the upper ends of the intervals crosses first, and the one
-            # through the lower ends last; a lower curve that never gets there leaves the
-            # late end open
+            # through the lower ends last. A curve that never gets there leaves its end open.
             early = crossing([(c, bounds[c][1]) for c, _ in points])
+            early = np.inf if early is None else early
             late = crossing([(c, bounds[c][0]) for c, _ in points])
             late = np.inf if late is None else late
             print(f"pd 0.9 point {point - judged:+.2f} dB from the {args.placement} curve, "
