@@ -663,6 +663,9 @@ front                                          at 37.97 dB-Hz, +1.20 dB from  (s
 On a cell, ideal lowpass at 480 kHz, for       0.610, 0.870, 0.970, 1.000,    ``make -C dv/unit/fft_detect detect_centre_lowpass``
 comparison                                     Pd 0.9 at 37.30 dB-Hz, +0.97   as above, seed 3
                                                dB
+Uniform, ideal lowpass at 480 kHz, for         0.465, 0.810, 0.970, 1.000,    ``make -C dv/unit/fft_detect detect_lowpass``
+comparison                                     Pd 0.9 at 37.56 dB-Hz, +0.79   as above, seed 1
+                                               dB from its placed curve
 Short run, uniform (60 trials a point)         +0.61 dB, interval [+0.11,     ``acq_detect_short`` (passes)
                                                +1.17] dB
 Short run, on a cell (60 trials a point)       +1.12 dB, interval [+0.62,     ``acq_detect_centre_short`` (passes)
@@ -671,9 +674,10 @@ Short run, on a cell (60 trials a point)       +1.12 dB, interval [+0.62,     ``
 
 The two seeds on a cell lie 0.33 dB apart, which shows how far a reading at
 200 trials a point can move from seed to seed. The comparison run with the
-ideal lowpass read +0.97 dB on seed 3, where the front read +0.77 dB. The
-two runs place the same satellites in different noise, so the difference
-lies within that spread, and the loss breakdown below compares the two bands
+ideal lowpass read +0.97 dB on seed 3, where the front read +0.77 dB, and
++0.79 dB on seed 1 with uniform placement, where the front read +0.83 dB.
+Each pair places the same satellites in different noise, so the differences
+lie within that spread, and the loss breakdown below compares the two bands
 more closely. The per-cell tail of the noise-only searches of ``detect`` on
 seed 1 lies within 5% of the chi-square tail down to 3e-4 per cell and below
 it further out (22% below at 1.1e-5, from 48 cells). The 300 searches cannot

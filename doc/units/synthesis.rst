@@ -1091,7 +1091,16 @@ cells and the clock tree included, fill and tap cells not). Every unit in the
 table has every net routed, no router DRC violation and no negative setup or
 hold slack at either corner.
 
-.. list-table:: Layouts proved equal to the final RTL (``make pnr-<unit>``)
+The resampler's Kaiser taps and the code frame made from them changed two
+constant tables after that. The acquisition front was laid out again on
+commit 0baca10, which holds both tables, with ``make pnr-acq_front``. Its
+setup slack at the slow corner fell from +121.1 ps to +21.6 ps, on a path
+from the reset port through its buffer tree into the capture's tap
+comparison (``tap_at_least_r``), which the tables do not touch.
+The FFT correlator, which holds the code frame, was not laid out again, and
+its row below is of commit 251f44d.
+
+.. list-table:: Layouts proved equal to the RTL of the commit named (``make pnr-<unit>``)
    :header-rows: 1
 
    * - Unit
@@ -1173,11 +1182,11 @@ hold slack at either corner.
      - +21.2 / +11.7
    * - ``jsh_acq_front``
      - large
-     - 70a5bdb
-     - 32,668 / 40,283
+     - 0baca10
+     - 32,839 / 41,061
      - 11
-     - +121.1 / +389.3
-     - +57.2 / +15.5
+     - +21.6 / +338.5
+     - +53.9 / +15.1
    * - ``jsh_loop_proc``
      - large
      - 251f44d
