@@ -1063,8 +1063,9 @@ final extraction. A missing report or figure fails the unit.
 Layout results
 ~~~~~~~~~~~~~~
 
-Every unit of ``make pnr`` was laid out and proved equal to the RTL it
-ships with. The last timing round (Results, Whole design) changed the register
+Every unit of ``make pnr`` but the FFT correlator was laid out and proved
+equal to the RTL it ships with. The correlator's layout is of its RTL before
+the present code frame (below). The last timing round (Results, Whole design) changed the register
 slave, the AXI master, the acquisition front (its readback's ``RREADY``) and
 the calibration sequencer (its configuration), so these four were laid out
 again. ``jsh_host_regs`` and ``jsh_axi_master`` were laid out on commit
