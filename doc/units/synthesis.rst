@@ -1063,9 +1063,8 @@ final extraction. A missing report or figure fails the unit.
 Layout results
 ~~~~~~~~~~~~~~
 
-Every unit of ``make pnr`` but the FFT correlator was laid out and proved
-equal to the RTL it ships with. The correlator's layout is of its RTL before
-the present code frame (below). The last timing round (Results, Whole design) changed the register
+Every unit of ``make pnr`` was laid out and proved equal to the RTL it
+ships with. The last timing round (Results, Whole design) changed the register
 slave, the AXI master, the acquisition front (its readback's ``RREADY``) and
 the calibration sequencer (its configuration), so these four were laid out
 again. ``jsh_host_regs`` and ``jsh_axi_master`` were laid out on commit
@@ -1098,10 +1097,10 @@ commit 0baca10, which holds both tables, with ``make pnr-acq_front``. Its
 setup slack at the slow corner fell from +121.1 ps to +21.6 ps, on a path
 from the reset port through its buffer tree into the capture's tap
 comparison (``tap_at_least_r``), which the tables do not touch.
-The FFT correlator, which holds the code frame, was not laid out again, and
-its row below is of commit 251f44d.
+The FFT correlator, which holds the code frame, was laid out again on the
+same commit with ``make pnr-fft_corr SYNTH_THREADS=2`` at the small sizes.
 
-.. list-table:: Layouts proved equal to the RTL of the commit named (``make pnr-<unit>``)
+.. list-table:: Layouts proved equal to the final RTL (``make pnr-<unit>``)
    :header-rows: 1
 
    * - Unit
@@ -1204,11 +1203,11 @@ its row below is of commit 251f44d.
      - +18.3 / +15.7
    * - ``jsh_fft_corr``
      - small
-     - 251f44d
-     - 93,030 / 103,489
+     - 0baca10
+     - 92,937 / 103,172
      - 34
-     - +117.5 / +368.0
-     - +46.9 / +11.8
+     - +120.8 / +356.7
+     - +45.6 / +7.4
 
 The FFT correlator and the lane scheduler are laid out at the small build's
 sizes (``JSH_SMALL``), as before. The FFT correlator grew from 75,800 cells
