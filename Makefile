@@ -58,12 +58,12 @@ formal:
 	  [ "$$(cat $(BUILD_DIR)/formal/$$proof.status 2>/dev/null)" = 0 ] || { echo "$$proof: FAIL"; failed=1; }; \
 	done; [ $$failed -eq 0 ]
 
-# Coverage: line and branch coverage of the RTL under Verilator, and the covergroup bins that
-# the top-level tests of make test sampled in the simulator, so it runs after make test
+# Coverage: line and branch coverage of the RTL and the covergroup bins, all from Verilator's
+# own coverage data of the runs in dv/coverage/coverage.py
 COVERAGE_JOBS ?= $(shell nproc)
 
 coverage:
-	python3 dv/coverage/coverage.py --work $(BUILD_DIR)/coverage --tests $(BUILD_DIR) --jobs $(COVERAGE_JOBS)
+	python3 dv/coverage/coverage.py --work $(BUILD_DIR)/coverage --jobs $(COVERAGE_JOBS)
 
 versions:
 	@$(TOOL_VERSIONS)

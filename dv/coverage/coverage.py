@@ -13,9 +13,6 @@ import time
 from collections import defaultdict
 from pathlib import Path
 
-sys.path.insert(0, str(Path(__file__).resolve().parent))
-import covergroups  # noqa: E402
-
 ROOT = Path(__file__).resolve().parents[2]
 HERE = Path(__file__).resolve().parent
 EXCLUSIONS = HERE / "exclusions.txt"
@@ -99,10 +96,8 @@ BUILDS = {
 # Runs: name, build, plus arguments, time limit in seconds, and the commands that prepare the inputs
 # and check the outputs where the testbench leaves that to a script
 RUNS = [
-    ("top_random_small", "top_small", ["+TEST=random", "+SEED=7", "+SIGNAL_MS=2",
-                                       "+COVER_FILE={work}/top_random_small.cover"], 1800, None, None),
-    ("top_registers_large", "top_large", ["+TEST=reg_back_to_back", "+SEED=1",
-                                          "+COVER_FILE={work}/top_registers_large.cover"], 300, None, None),
+    ("top_random_small", "top_small", ["+TEST=random", "+SEED=7", "+SIGNAL_MS=2"], 1800, None, None),
+    ("top_registers_large", "top_large", ["+TEST=reg_back_to_back", "+SEED=1"], 300, None, None),
     ("sched", "sched", [], 600, None, None),
     ("loop_smoke", "loop", ["+test=smoke", "+seed=1"], 600, None, None),
     ("loop_cal", "loop", ["+test=cal", "+seed=1"], 600, None, None),
@@ -276,12 +271,12 @@ def run(name, build_name, arguments, limit, prepare, check, work):
     if not data.exists():
         say(f"run {name}: FAIL, no coverage data written")
         return None
-    say(f"run {name}: pass in {seconds:.0f} s")
+    cpu = re.search(r"^- Verilator: cpu ([\d.]+) s", text, re.M)
+    say(f"run {name}: pass in {seconds:.0f} s" + (f", {float(cpu.group(1)):.0f} s of CPU" if cpu else ""))
     return data
 
 
-def run_all(work, jobs, selected, reuse):
-    runs = [entry for entry in RUNS if not selected or entry[0] in selected]
+def run_all(work, jobs, runs, reuse):
     builds = sorted({entry[1] for entry in runs}, key=lambda name: not name.startswith("top"))
     results = {}
     failed = []
@@ -367,9 +362,10 @@ def normal_path(path):
 
 
 def read_data(files):
-    """Points merged over runs and instances: (file, line, column, type, kind) -> hits, lines spanned."""
+    """Points merged over runs and instances: (file, line, column, type, kind) -> hits, lines spanned,
+    and covergroup bins: (group, point.bin) -> hits, kind of bin."""
     points = defaultdict(lambda: [0, set()])
-    bins = defaultdict(int)
+    bins = defaultdict(lambda: [0, ""])
     users = defaultdict(int)
     for path in files:
         with open(path, encoding="utf-8", errors="strict") as data:
@@ -395,11 +391,17 @@ def read_data(files):
                 entry[1].update(spanned(fields.get("S", str(first))))
             elif kind == "covergroup":
                 page = fields.get("page", "")
-                if not page.startswith("v_covergroup/") or "h" not in fields:
+                name = fields.get("h", "")
+                if not page.startswith("v_covergroup/") or not name:
                     raise ReadError(f"{path}:{number}: covergroup bin without a name")
                 # A covergroup declared in a class is named __vlAnonCG_<name> in the data
                 group = page.split("/", 1)[1].replace(ANON, "")
-                bins[(group, fields["h"].replace(ANON, ""))] += hits
+                name = name.replace(ANON, "")
+                if not name.startswith(group + "."):
+                    raise ReadError(f"{path}:{number}: bin {name} outside its covergroup {group}")
+                entry = bins[(group, name[len(group) + 1:])]
+                entry[0] += hits
+                entry[1] = fields.get("bin_type", "")
             elif kind == "user":
                 users[(normal_path(fields.get("f", "?")), fields.get("h", "?"))] += hits
             elif kind == "toggle":
@@ -527,7 +529,7 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def report(points, users, rules, missing_units_ok, tests_dir, partial, verilator_runs):
+def report(points, bins, users, rules, subset, work, builds):
     excluder = Excluder(rules)
     lines = defaultdict(lambda: defaultdict(int))
     branches = defaultdict(lambda: [0, 0])
@@ -584,7 +586,7 @@ def report(points, users, rules, missing_units_ok, tests_dir, partial, verilator
         branch_hit, branch_total = branches[unit]
         if line_total == 0 and branch_total == 0:
             # The packages may hold nothing but types and constants, and a unit may not exist yet
-            if not missing_units_ok and unit != "Packages" and unit_files(unit):
+            if not subset and unit != "Packages" and unit_files(unit):
                 print(f"{unit:24} no coverage data")
                 ok = False
             continue
@@ -610,7 +612,7 @@ def report(points, users, rules, missing_units_ok, tests_dir, partial, verilator
     measured = {file for file, _ in lines} | {file for file, _, _, _, _ in points}
     unmeasured = [file for file in build_files() if file not in measured and not excluder.file_rule(file)
                   and not file.endswith("_pkg.sv")]
-    if unmeasured and not missing_units_ok:
+    if unmeasured and not subset:
         print("FAIL: files of the builds without coverage data: " + ", ".join(unmeasured))
         ok = False
 
@@ -619,7 +621,7 @@ def report(points, users, rules, missing_units_ok, tests_dir, partial, verilator
             for item in uncovered[file]:
                 out.write(f"{file}:{item}\n")
 
-    ok = cover_points(tests_dir, partial, rules, users, verilator_runs) and ok
+    ok = cover_points(bins, rules, users, work, builds, subset) and ok
     for rule in rules:
         if not rule["used"]:
             print(f"exclusion on line {rule['line']} matches nothing: {rule['files']} | {rule['what']}")
@@ -636,145 +638,89 @@ def report(points, users, rules, missing_units_ok, tests_dir, partial, verilator
     return ok
 
 
-# Cover points --------------------------------------------------------------
+# Covergroup bins ------------------------------------------------------------
 
-TOP_TARGETS = {"run", "cal", "random_start"}
-
-
-def top_tests():
-    """Entries of the test list that run the top-level testbench in the simulator."""
-    tests = []
-    for line in (ROOT / "dv" / "tests.list").read_text().splitlines():
-        words = line.split()
-        if len(words) < 4 or words[0].startswith("#"):
-            continue
-        name, flag, command = words[0], words[1], words[3:]
-        if command[:3] != ["make", "-C", "dv/tb"]:
-            continue
-        rest = command[3:]
-        target = None
-        while rest:
-            word = rest.pop(0)
-            if word == "-f":
-                rest.pop(0)
-            elif "=" not in word and not word.startswith("-"):
-                target = word
-                break
-        if target in TOP_TARGETS:
-            tests.append((name, flag))
-    return tests
-
-
-def unsampled_calls():
-    """Covergroup samples that bypass the log and so would never be counted."""
-    calls = []
-    for path in sorted((ROOT / "dv" / "tb").rglob("*.sv*")):
-        for number, line in enumerate(path.read_text(errors="replace").splitlines(), 1):
-            code = line.split("//", 1)[0]
-            if re.search(r"\b\w+\s*\.\s*sample\s*\(", code) and "`define" not in code:
-                calls.append(f"{path.relative_to(ROOT)}:{number}")
-    return calls
+# Kinds of bin in the data that are not coverage goals
+NOT_GOALS = {"ignore", "illegal", "default"}
 
 
 def read_unhit():
-    """Bins that a test could hit but no test of the list does: bin pattern | test that would hit it."""
+    """Bins that a test could hit but no run of the list does: bin pattern | reason."""
     entries = []
     for number, line in enumerate(UNHIT.read_text().splitlines(), 1):
         if not line.strip() or line.lstrip().startswith("#"):
             continue
         parts = [part.strip() for part in line.split(" | ")]
         if len(parts) != 2 or not all(parts):
-            raise ReadError(f"{UNHIT.name}:{number}: needs a bin pattern and the test that would hit it")
-        entries.append({"what": parts[0], "reason": parts[1], "line": number, "used": 0})
+            raise ReadError(f"{UNHIT.name}:{number}: needs a bin pattern and a reason")
+        entries.append({"what": parts[0], "reason": parts[1], "line": number, "used": 0, "hit": []})
     return entries
 
 
-def new_counter():
-    sources = sorted((ROOT / "dv" / "tb").rglob("*.sv*"))
-    groups = covergroups.read_covergroups(sources, ROOT)
-    packages = sorted((ROOT / "rtl").glob("*_pkg.sv")) + sources
-    return covergroups.Counter(groups, covergroups.Constants(packages))
+def declared_covergroups():
+    """Covergroup names of the testbench sources, with those that set at_least."""
+    names = {}
+    for path in sorted((ROOT / "dv").rglob("*.sv*")):
+        text = re.sub(r"//[^\n]*", "", path.read_text(errors="replace"))
+        for match in re.finditer(r"\bcovergroup\s+(\w+)(.*?)\bendgroup\b", text, re.S):
+            names.setdefault(match.group(1), []).append(
+                (str(path.relative_to(ROOT)), "at_least" in match.group(2)))
+    return names
 
 
-def check_against_verilator(runs):
-    """Bins that the script counts from a Verilator run's log must equal Verilator's own."""
-    ok = True
-    for name, data, log in runs:
-        counter = new_counter()
-        covergroups.read_log(log, counter)
-        _, native, _ = read_data([data])
-        checked = 0
-        for (group, bin_name), hits in native.items():
-            if bin_name not in counter.hits:
-                print(f"FAIL: {name}: Verilator counts bin {bin_name}, which the script does not know")
-                ok = False
-            elif counter.hits[bin_name] != hits:
-                print(f"FAIL: {name}: bin {bin_name} hit {hits} times in Verilator and "
-                      f"{counter.hits[bin_name]} times by the script")
-                ok = False
-            checked += 1
-        missing = set(counter.hits) - {bin_name for _, bin_name in native}
-        if missing:
-            print(f"FAIL: {name}: Verilator counts none of {len(missing)} bins, such as {sorted(missing)[0]}")
-            ok = False
-        if ok:
-            print(f"bins counted by the script agree with Verilator on {name}: {checked} bins")
-    return ok
+def ignored_constructs(work, builds):
+    """Covergroup parts that Verilator warned it leaves out, from the build logs."""
+    found = []
+    for name in builds:
+        log = work / f"{name}.build.log"
+        if not log.exists():
+            found.append(f"{name}: no build log")
+            continue
+        for line in log.read_text(errors="replace").splitlines():
+            if line.startswith("%Warning-COVERIGN"):
+                found.append(line.split(": ", 1)[-1].strip())
+    return sorted(set(found))
 
 
-def cover_points(tests_dir, partial, rules, users, verilator_runs):
+def cover_points(bins, rules, users, work, builds, subset):
     print()
     ok = True
-    calls = unsampled_calls()
-    if calls:
-        print("FAIL: covergroup samples outside `JSH_SAMPLE, which no log would hold: " + ", ".join(calls))
+
+    # A construct that Verilator skips leaves bins in the data that the declaration does not have
+    for item in ignored_constructs(work, builds):
+        print(f"FAIL: Verilator left out part of a covergroup, so its bins are not the declared ones: {item}")
         ok = False
-    counter = new_counter()
-    unhit = read_unhit()
-    counted = []
-    for name, flag in top_tests():
-        result_file = tests_dir / "tests" / f"{name}.result"
-        log = tests_dir / "work" / name / "cover.txt"
-        result = result_file.read_text().strip() if result_file.exists() else "not run"
-        if result != "pass":
-            if flag == "known-issue":
-                print(f"samples of {name} not counted: {result} (known issue)")
-            else:
-                print(f"samples of {name} not counted: {result}")
-                ok = ok and partial
-            continue
-        if not log.exists():
-            print(f"FAIL: {name} passed but left no covergroup samples in {log}")
+
+    seen = {group for group, _ in bins}
+    for group, places in sorted(declared_covergroups().items()):
+        where = ", ".join(sorted({path for path, _ in places}))
+        if any(at_least for _, at_least in places):
+            print(f"FAIL: covergroup {group} ({where}) sets at_least, which the coverage data does not hold")
             ok = False
-            continue
-        simulator, samples, run = covergroups.read_log(log, counter)
-        for group in samples:
-            covered = counter.covered(group, run)
-            if group not in simulator or simulator[group][1] == 0:
-                print(f"FAIL: {name}: the simulator counted no bins of {group}")
-                ok = False
-            elif simulator[group] != covered:
-                print(f"FAIL: {name}: {group} has {simulator[group][0]} of {simulator[group][1]} bins hit "
-                      f"in the simulator and {covered[0]} of {covered[1]} by the script")
-                ok = False
-        counted.append(name)
-    print(f"covergroup samples of {len(counted)} top-level tests, each checked against the simulator's own "
-          f"count of its bins")
-    if not counted:
-        print("FAIL: no top-level test left covergroup samples")
-        ok = False
-    if verilator_runs:
-        ok = check_against_verilator(verilator_runs) and ok
+        if group not in seen and not subset:
+            print(f"FAIL: covergroup {group} ({where}) is in no run's data, because no run created it")
+            ok = False
 
     waived = [rule for rule in rules if rule["files"] == "covergroup"]
+    unhit = read_unhit()
+    goals = 0
     hit = 0
-    for bin_name, hits in sorted(counter.hits.items()):
+    for (group, name), (hits, kind) in sorted(bins.items()):
+        full = f"{group}.{name}"
+        known = next((entry for entry in unhit if fnmatch.fnmatchcase(full, entry["what"])), None)
+        if kind in NOT_GOALS:
+            if kind == "illegal" and hits:
+                print(f"FAIL: illegal bin {full} hit {hits} times")
+                ok = False
+            continue
+        goals += 1
         status = ""
         if hits:
             hit += 1
+            if known:
+                known["hit"].append(full)
         else:
-            rule = next((rule for rule in waived if fnmatch.fnmatchcase(bin_name, rule["what"])), None)
-            known = next((entry for entry in unhit if fnmatch.fnmatchcase(bin_name, entry["what"])), None)
+            rule = next((rule for rule in waived if fnmatch.fnmatchcase(full, rule["what"])), None)
             if rule:
                 rule["used"] += 1
                 status = f"  cannot occur: {rule['reason']}"
@@ -783,14 +729,21 @@ def cover_points(tests_dir, partial, rules, users, verilator_runs):
                 status = f"  not hit, known issue: {known['reason']}"
             else:
                 status = "  NOT HIT"
-                ok = False
-        print(f"bin {bin_name:64} {hits:9}{status}")
+                ok = ok and subset
+        print(f"bin {full:64} {hits:9}{status}")
     for entry in unhit:
-        if not entry["used"]:
-            print(f"{UNHIT.name} line {entry['line']} matches no bin left unhit: {entry['what']}")
+        for full in entry["hit"]:
+            print(f"{UNHIT.name} line {entry['line']} lists {full}, which the runs hit")
+        if not entry["used"] and not entry["hit"]:
+            print(f"{UNHIT.name} line {entry['line']} matches no bin: {entry['what']}")
     for (file, name), hits in sorted(users.items()):
         print(f"cover {name:62} {hits:9}{'' if hits else '  not hit'}")
-    print(f"covergroup bins hit: {hit} of {len(counter.hits)}")
+    print(f"covergroup bins hit: {hit} of {goals}")
+    if subset:
+        print("bins left at 0 not judged, because only some runs were read")
+    elif not goals:
+        print("FAIL: the runs recorded no covergroup bin")
+        ok = False
     return ok
 
 
@@ -804,11 +757,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--report-only", action="store_true", help="read the data of an earlier run")
     parser.add_argument("--reuse", action="store_true", help="keep the builds of an earlier run")
-    parser.add_argument("--tests", default=os.environ.get("BUILD_DIR", str(ROOT / "build")),
-                        help="build folder of make test, whose top-level tests left their covergroup samples")
-    parser.add_argument("--partial", action="store_true",
-                        help="count the samples of the top-level tests that ran, without failing on the rest")
-    parser.add_argument("runs", nargs="*", help="only these runs (the report then skips missing units)")
+    parser.add_argument("runs", nargs="*",
+                        help="only these runs (the report then skips missing units and judges no bin)")
     options = parser.parse_args()
 
     work = Path(options.work)
@@ -816,23 +766,26 @@ def main():
     REPORT_DIR = work
     start = time.monotonic()
 
+    runs = RUNS
+    unknown = set(options.runs) - {entry[0] for entry in runs}
+    if unknown:
+        print("FAIL: no such run: " + ", ".join(sorted(unknown)))
+        return 1
+    selected = [entry for entry in runs if not options.runs or entry[0] in options.runs]
+    builds = sorted({entry[1] for entry in selected})
     if options.report_only:
-        files = sorted(work.glob("*.dat"))
-        failed = [] if files else ["no coverage data"]
+        files = [work / f"{entry[0]}.dat" for entry in selected if (work / f"{entry[0]}.dat").exists()]
+        failed = [f"no data of run {entry[0]}" for entry in selected if not (work / f"{entry[0]}.dat").exists()]
     else:
-        results, failed = run_all(work, options.jobs, set(options.runs), options.reuse)
+        results, failed = run_all(work, options.jobs, selected, options.reuse)
         files = sorted(results.values())
         print(f"runs done in {time.monotonic() - start:.0f} s on {options.jobs} jobs")
 
     try:
         rules = read_exclusions()
-        points, _, users = read_data(files)
-        verilator_runs = [(name, work / f"{name}.dat", work / f"{name}.cover") for name, build_name, *_ in RUNS
-                          if build_name.startswith("top") and (work / f"{name}.cover").exists()
-                          and (work / f"{name}.dat") in files]
-        ok = report(points, users, rules, bool(options.runs), Path(options.tests), options.partial,
-                    verilator_runs)
-    except (ReadError, covergroups.CoverError, OSError, UnicodeDecodeError) as error:
+        points, bins, users = read_data(files)
+        ok = report(points, bins, users, rules, bool(options.runs), work, builds)
+    except (ReadError, OSError, UnicodeDecodeError) as error:
         print(f"FAIL: {error}")
         return 1
 
