@@ -6,6 +6,7 @@ import fnmatch
 import os
 import queue
 import re
+import shlex
 import subprocess
 import sys
 import threading
@@ -136,6 +137,46 @@ RUNS = [
     ("sync_fifo", "sync_fifo", [], 300, None, None),
 ]
 
+# Top-level tests of the test list, each run with the arguments of its entry there. A top-level run
+# takes 5 to 9 minutes of CPU time, so a test joins only for bins that no other run reaches.
+TOP_TESTS = [
+    "top_constrained_small_1",
+    "err_cmd_results_small",
+    "err_admission_small",
+]
+TOP_LIMIT = 1800
+
+
+def top_run(name):
+    """A run of the top-level testbench from a test list entry: make -C dv/tb [-f tests/cal.mk]
+    run or cal, with BUILD, TEST, SEED, PLUSARGS and the calibration settings."""
+    entry = None
+    for line in (ROOT / "dv" / "tests.list").read_text().splitlines():
+        if line.split()[:1] == [name]:
+            entry = line.split(None, 3)
+    if entry is None or len(entry) < 4:
+        raise ReadError(f"top-level test {name} is not in the test list")
+    words = shlex.split(entry[3])
+    calibration = words[:5] == ["make", "-C", "dv/tb", "-f", "tests/cal.mk"] and words[5:6] == ["cal"]
+    if not calibration and words[:4] != ["make", "-C", "dv/tb", "run"]:
+        raise ReadError(f"top-level test {name}: cannot run {entry[3]!r} in Verilator")
+    first = 6 if calibration else 4
+    if any("=" not in word for word in words[first:]):
+        raise ReadError(f"top-level test {name}: cannot read {entry[3]!r}")
+    settings = dict(word.split("=", 1) for word in words[first:])
+    build = settings.get("BUILD", "small")
+    if build not in ("small", "large"):
+        raise ReadError(f"top-level test {name}: no build {build}")
+    arguments = [f"+TEST={settings.get('TEST', 'one_channel')}", f"+SEED={settings.get('SEED', '1')}",
+                 *settings.get("PLUSARGS", "").split()]
+    prepare = None
+    if calibration:
+        arguments.append("{prepared}")
+        prepare = ["make", "-s", "-C", "dv/tb", "-f", "tests/cal.mk", "cal_truth", "BUILD_DIR={work}",
+                   *(word for word in words[first:] if not word.startswith("PLUSARGS="))]
+    return (name, f"top_{build}", arguments, TOP_LIMIT, prepare, None)
+
+
 # Units of the report, by file name
 UNITS = [
     ("Common library", "rtl/common/*"),
@@ -244,7 +285,7 @@ def run(name, build_name, arguments, limit, prepare, check, work):
                 if prepared.returncode != 0:
                     say(f"run {name}: FAIL (preparation exit {prepared.returncode}), see {log}")
                     return None
-                printed = [word for word in prepared.stdout.split() if word.startswith("+")]
+                printed = [word for word in prepared.stdout.split() if re.match(r"\+[A-Za-z_]", word)]
             expanded = []
             for argument in arguments:
                 expanded += printed if argument == "{prepared}" else [argument.format(work=work)]
@@ -766,7 +807,11 @@ def main():
     REPORT_DIR = work
     start = time.monotonic()
 
-    runs = RUNS
+    try:
+        runs = RUNS + [top_run(name) for name in TOP_TESTS]
+    except (ReadError, OSError) as error:
+        print(f"FAIL: {error}")
+        return 1
     unknown = set(options.runs) - {entry[0] for entry in runs}
     if unknown:
         print("FAIL: no such run: " + ", ".join(sorted(unknown)))

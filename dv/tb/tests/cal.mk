@@ -19,14 +19,18 @@ CAL_BANDS_small := 0
 CAL_BANDS_large := 0 1
 CAL_TRUTHS = $(foreach band,$(CAL_BANDS_$(BUILD)),+CAL_TRUTH$(band)=$(CAL_DIR)/truth$(band).txt)
 
-.PHONY: cal
+.PHONY: cal cal_truth
 
-cal:
+# The truth files alone, and last the plus arguments that name them
+cal_truth:
 	mkdir -p $(CAL_DIR)
 	for band in $(CAL_BANDS_$(BUILD)); do \
 	  python3 $(ROOT)/dv/scripts/cal_truth.py $(TRUTH_ARGS) --band $$band \
 	    -o $(CAL_DIR)/truth$$band.txt || exit 1; \
 	done
+	@echo $(CAL_TRUTHS)
+
+cal: cal_truth
 	cd $(ROOT) && $(call sim_run,$(SRC) +TEST=$(TEST) +SEED=$(SEED) $(COVER_ARGS) $(CAL_TRUTHS) $(PLUSARGS),tb,$(SEED))
 
 # The model alone on the loopback's samples, one batch: make -C dv/tb -f tests/cal.mk cal_model [RATE=hz WIDTH=n]
