@@ -16,15 +16,13 @@ PLUSARGS ?=
 DEFINES_small := +define+JSH_SMALL
 DEFINES_large :=
 SRC = $(DEFINES_$(BUILD)) -f rtl/jsh_$(BUILD).f -f rtl/sim_macros.f -f dv/tb/tb.f
-# Each run leaves its covergroup samples in its build folder for make coverage
-COVER_ARGS = +COVER_FILE=$(BUILD_DIR)/cover.txt
 MODEL_SRC := rtl/jsh_pkg.sv -f dv/model/model.f dv/model/jsh_model_selftest.sv
 
 .PHONY: run model_selftest verilate verilate_run
 
 run:
 	mkdir -p $(BUILD_DIR)
-	cd $(ROOT) && $(call sim_run,$(SRC) +TEST=$(TEST) +SEED=$(SEED) $(COVER_ARGS) $(PLUSARGS),tb,$(SEED))
+	cd $(ROOT) && $(call sim_run,$(SRC) +TEST=$(TEST) +SEED=$(SEED) $(PLUSARGS),tb,$(SEED))
 
 model_selftest:
 	cd $(ROOT) && $(call sim_run,$(MODEL_SRC),jsh_model_selftest,$(SEED))

@@ -451,18 +451,18 @@ class jsh_coverage;
   function void sample_run(jsh_run_cfg cfg);
     foreach (cfg.bands[b]) begin
       if (!cfg.bands[b].used) continue;
-      `JSH_SAMPLE(band_config, (cfg.bands[b].rate_khz, cfg.bands[b].rate_khz % 511 == 0,
-                                cfg.bands[b].width, cfg.bands[b].encoding,
-                                cfg.bands[b].if_offset_khz, cfg.bands[b].first_slot,
-                                cfg.bands[b].doppler_khz, b))
+      band_config.sample(cfg.bands[b].rate_khz, cfg.bands[b].rate_khz % 511 == 0,
+                         cfg.bands[b].width, cfg.bands[b].encoding,
+                         cfg.bands[b].if_offset_khz, cfg.bands[b].first_slot,
+                         cfg.bands[b].doppler_khz, b);
     end
-    `JSH_SAMPLE(run_config, (cfg.core_khz, cfg.tic_us, cfg.dump_records, cfg.status_records,
-                             cfg.aw_ready_pct, cfg.w_ready_pct, cfg.b_delay_max, int'(cfg.fault),
-                             cfg.load_choice, cfg.sync_minimum, cfg.long_run))
+    run_config.sample(cfg.core_khz, cfg.tic_us, cfg.dump_records, cfg.status_records,
+                      cfg.aw_ready_pct, cfg.w_ready_pct, cfg.b_delay_max, int'(cfg.fault),
+                      cfg.load_choice, cfg.sync_minimum, cfg.long_run);
     foreach (cfg.plans[p])
-      `JSH_SAMPLE(channel_config, (cfg.plans[p].mode, cfg.plans[p].profile,
-                                   cfg.plans[p].half_spacing,
-                                   cfg.plans[p].code_offset_quarters != 0))
+      channel_config.sample(cfg.plans[p].mode, cfg.plans[p].profile,
+                            cfg.plans[p].half_spacing,
+                            cfg.plans[p].code_offset_quarters != 0);
   endfunction
 
   function int window_of(bit [15:0] addr);
@@ -497,9 +497,9 @@ class jsh_coverage;
       return;
     end
     if (in_band_window(addr, WIN_NCO, NCO_BAND_STRIDE, REG_NCO_COMMIT, band)) begin
-      if (!tic_enable[band]) `JSH_SAMPLE(bias_commit, (3))
-      else if (resp == 2'b00 && longint'(data) == tic_count[band]) `JSH_SAMPLE(bias_commit, (0))
-      else if (resp != 2'b00 && longint'(data) + 1 == tic_count[band]) `JSH_SAMPLE(bias_commit, (1))
+      if (!tic_enable[band]) bias_commit.sample(3);
+      else if (resp == 2'b00 && longint'(data) == tic_count[band]) bias_commit.sample(0);
+      else if (resp != 2'b00 && longint'(data) + 1 == tic_count[band]) bias_commit.sample(1);
       return;
     end
     if (resp != 2'b00) return;
@@ -528,56 +528,56 @@ class jsh_coverage;
     if (in_band_window(addr, WIN_INPUT, INPUT_BAND_STRIDE, REG_IN_INDEX_LO, band))
       writer_seen[band] = longint'(data) / BLOCK_SAMPLES;
     if (in_band_window(addr, WIN_INPUT, INPUT_BAND_STRIDE, REG_IN_STATUS, band)) begin
-      if (data[0]) `JSH_SAMPLE(input_fifo, (0))
-      if (data[15:8] != 0) `JSH_SAMPLE(input_fifo, (4))
+      if (data[0]) input_fifo.sample(0);
+      if (data[15:8] != 0) input_fifo.sample(4);
     end
     if (in_band_window(addr, WIN_INPUT, INPUT_BAND_STRIDE, REG_IN_DROPPED, band)) begin
-      if (data == 1) `JSH_SAMPLE(input_fifo, (1))
-      else if (data > 1) `JSH_SAMPLE(input_fifo, (2))
+      if (data == 1) input_fifo.sample(1);
+      else if (data > 1) input_fifo.sample(2);
     end
     if (in_band_window(addr, WIN_MEAS, MEAS_BAND_STRIDE, REG_TIC_COUNT, band))
       tic_count[band] = data;
     if (in_band_window(addr, WIN_CAL, CAL_BAND_STRIDE, REG_CAL_STATUS, band))
-      `JSH_SAMPLE(cal_status, (int'(data[2:0]), int'(data[7:4]), int'(data[11:8]), data[3]))
+      cal_status.sample(int'(data[2:0]), int'(data[7:4]), int'(data[11:8]), data[3]);
     if (addr >= WIN_MTM + REG_MTM_CH0 && addr < WIN_MTM + REG_MTM_CH0 + 16'(4 * NUM_CHANNELS))
       on_meander_channel(int'(addr - WIN_MTM - REG_MTM_CH0) / 4, data);
 
     case (addr)
       REG_IRQ_STATUS: begin
-        for (int k = 0; k < NUM_IRQ; k++) if (data[k]) `JSH_SAMPLE(interrupt, (k))
-        if (data[IRQ_REC_THRESHOLD]) `JSH_SAMPLE(record_path, (4))
+        for (int k = 0; k < NUM_IRQ; k++) if (data[k]) interrupt.sample(k);
+        if (data[IRQ_REC_THRESHOLD]) record_path.sample(4);
       end
       REG_REFUSAL: on_refusal(data);
       WIN_SCHED + REG_CMD_RESULT: on_result(data);
       WIN_SCHED + REG_LOAD_KHZ: on_load(longint'(data));
       WIN_MEAS + REG_REC_STATUS: begin
         writer_stopped = data[0];
-        if (data[0] && data[3:2] == 2'b10) `JSH_SAMPLE(record_path, (5))
-        if (data[0] && data[3:2] == 2'b11) `JSH_SAMPLE(record_path, (6))
+        if (data[0] && data[3:2] == 2'b10) record_path.sample(5);
+        if (data[0] && data[3:2] == 2'b11) record_path.sample(6);
       end
       WIN_MEAS + REG_REC_DROPPED: begin
-        if (data > dropped_before) `JSH_SAMPLE(record_path, (writer_stopped ? 1 : 0))
+        if (data > dropped_before) record_path.sample(writer_stopped ? 1 : 0);
         dropped_before = data;
       end
       WIN_ACQ + REG_ACQ_STATUS:
-      `JSH_SAMPLE(acq_status, (int'(data[1:0]), int'(data[6:4]), int'(data[9:8]),
-                               int'(data[13:12]), data[2]))
-      WIN_MTM + REG_MTM_FIFO: if (data != 0) `JSH_SAMPLE(meander, (5))
+      acq_status.sample(int'(data[1:0]), int'(data[6:4]), int'(data[9:8]),
+                        int'(data[13:12]), data[2]);
+      WIN_MTM + REG_MTM_FIFO: if (data != 0) meander.sample(5);
       WIN_MTM + REG_MTM_FIFO_STATUS: begin
-        if (data[8:0] >= 256) `JSH_SAMPLE(meander, (6))
-        if (data[16]) `JSH_SAMPLE(meander, (7))
+        if (data[8:0] >= 256) meander.sample(6);
+        if (data[16]) meander.sample(7);
       end
       default: ;
     endcase
   endfunction
 
   function void on_meander_channel(int ch, bit [31:0] data);
-    if (data[0] && !sync_seen[ch]) `JSH_SAMPLE(window_switch, (coherent_ms[channel_profile[ch]]))
-    if (data[0]) `JSH_SAMPLE(meander, (0))
-    if (data[1]) `JSH_SAMPLE(meander, (1))
-    if (lock_seen[ch] && !data[1] && data[0]) `JSH_SAMPLE(meander, (2))
-    if (data[2]) `JSH_SAMPLE(meander, (3))
-    if (data[3]) `JSH_SAMPLE(meander, (4))
+    if (data[0] && !sync_seen[ch]) window_switch.sample(coherent_ms[channel_profile[ch]]);
+    if (data[0]) meander.sample(0);
+    if (data[1]) meander.sample(1);
+    if (lock_seen[ch] && !data[1] && data[0]) meander.sample(2);
+    if (data[2]) meander.sample(3);
+    if (data[3]) meander.sample(4);
     sync_seen[ch] = data[0];
     lock_seen[ch] = data[1];
   endfunction
@@ -585,11 +585,11 @@ class jsh_coverage;
   function void on_refusal(bit [31:0] data);
     bit [15:0] addr;
     addr = data[31:16];
-    `JSH_SAMPLE(refusal, (int'(data[3:0]), window_of(addr)))
+    refusal.sample(int'(data[3:0]), window_of(addr));
     if (data[3:0] == CMD_CONFIG_REJECTED && addr == WIN_SCHED + REG_CORE_KHZ)
-      `JSH_SAMPLE(admission, (3))
-    else if (data[3:0] == CMD_CONFIG_REJECTED && window_of(addr) == 4) `JSH_SAMPLE(admission, (2))
-    if (data[3:0] == CMD_BUSY && window_of(addr) == 2) `JSH_SAMPLE(bias_commit, (2))
+      admission.sample(3);
+    else if (data[3:0] == CMD_CONFIG_REJECTED && window_of(addr) == 4) admission.sample(2);
+    if (data[3:0] == CMD_BUSY && window_of(addr) == 2) bias_commit.sample(2);
   endfunction
 
   // Admitted load after an accepted start: one more channel of that band would be refused
@@ -598,7 +598,7 @@ class jsh_coverage;
     if (cmd_word[3:0] != OP_START) return;
     band = channel_band[cmd_word[13:8] % NUM_CHANNELS];
     if (10 * (load + band_khz[band]) > 9 * longint'(NUM_LANES) * core_khz && load > 0)
-      `JSH_SAMPLE(admission, (1))
+      admission.sample(1);
   endfunction
 
   function void on_result(bit [31:0] data);
@@ -616,19 +616,19 @@ class jsh_coverage;
     if (band >= NUM_BANDS) band = 0;
     delta = longint'(staged_block) - longint'(writer_seen[band]);
     case (op)
-      OP_START: `JSH_SAMPLE(start_result, (code))
-      OP_STOP: `JSH_SAMPLE(stop_result, (code))
-      OP_UPDATE: `JSH_SAMPLE(update_result, (code))
+      OP_START: start_result.sample(code);
+      OP_STOP: stop_result.sample(code);
+      OP_UPDATE: update_result.sample(code);
       default: ;
     endcase
     if (code == CMD_OK || code == CMD_START_LATE || code == CMD_STOP_LATE ||
         code == CMD_UPDATE_LATE)
-      `JSH_SAMPLE(command_block, (op, int'(delta), code == CMD_OK))
-    if (op == OP_START && code == CMD_CONFIG_REJECTED) `JSH_SAMPLE(admission, (0))
+      command_block.sample(op, int'(delta), code == CMD_OK);
+    if (op == OP_START && code == CMD_CONFIG_REJECTED) admission.sample(0);
     if (ch >= NUM_CHANNELS) return;
     if (op == OP_START && code == CMD_BUSY) busy_seen[ch] = 1;
     if (op == OP_START && code == CMD_OK) begin
-      if (busy_seen[ch]) `JSH_SAMPLE(channel_events, (0))
+      if (busy_seen[ch]) channel_events.sample(0);
       busy_seen[ch] = 0;
       channel_band[ch] = int'(staged_cfg[0]);
       channel_profile[ch] = int'(staged_cfg[9:8]);
@@ -652,9 +652,9 @@ class jsh_coverage;
     if (first <= tic_base[band]) tic = tic_base[band];
     else tic = tic_base[band] + (first - tic_base[band] + tic_period[band] - 1) / tic_period[band] *
         tic_period[band];
-    if (tic / BLOCK_SAMPLES + 1 == block) `JSH_SAMPLE(channel_events, (1))
-    else if (tic / BLOCK_SAMPLES == block) `JSH_SAMPLE(channel_events, (2))
-    else if (tic / BLOCK_SAMPLES == block + 1) `JSH_SAMPLE(channel_events, (3))
+    if (tic / BLOCK_SAMPLES + 1 == block) channel_events.sample(1);
+    else if (tic / BLOCK_SAMPLES == block) channel_events.sample(2);
+    else if (tic / BLOCK_SAMPLES == block + 1) channel_events.sample(3);
   endfunction
 
   function bit on_tic(int band, longint unsigned sample);
@@ -671,24 +671,24 @@ class jsh_coverage;
     rtype = int'(rec.words[0][63:56]);
     band = int'(rec.words[0][40]);
     ch = int'(rec.words[0][55:48]);
-    `JSH_SAMPLE(record, (rtype, band, -1))
-    if (wrapped) `JSH_SAMPLE(record_path, (3))
-    if (rec.words[0][39:32] != 0) `JSH_SAMPLE(record, (rtype, band, 17))
+    record.sample(rtype, band, -1);
+    if (wrapped) record_path.sample(3);
+    if (rec.words[0][39:32] != 0) record.sample(rtype, band, 17);
     if (rtype == REC_STATUS && rec.words.size() > 1) begin
-      if (rec.words[0][42]) `JSH_SAMPLE(record, (rtype, band, 0))
-      else `JSH_SAMPLE(record, (rtype, band, int'(rec.words[1][63:60])))
+      if (rec.words[0][42]) record.sample(rtype, band, 0);
+      else record.sample(rtype, band, int'(rec.words[1][63:60]));
     end
     if (rtype == REC_DUMP && rec.words.size() > 2) begin
       sample = rec.words[2][47:0];
-      if (rec.words[0][41]) `JSH_SAMPLE(record, (rtype, band, 16))
-      if (on_tic(band, sample)) `JSH_SAMPLE(record, (rtype, band, 18))
+      if (rec.words[0][41]) record.sample(rtype, band, 16);
+      if (on_tic(band, sample)) record.sample(rtype, band, 18);
       if (ch < NUM_CHANNELS && update_open[ch] && sample / BLOCK_SAMPLES == update_block[ch])
-        `JSH_SAMPLE(record, (rtype, band, 19))
+        record.sample(rtype, band, 19);
     end
   endfunction
 
   function void on_ring_fill(int fill);
-    if (ring_size > 0 && fill >= ring_size - 128) `JSH_SAMPLE(record_path, (2))
+    if (ring_size > 0 && fill >= ring_size - 128) record_path.sample(2);
   endfunction
 
   // A write burst with its response, and the data of an acquisition result record
@@ -697,7 +697,7 @@ class jsh_coverage;
     bit adjacent;
     int count;
     int code_distance;
-    `JSH_SAMPLE(axi_write, (id, resp, 0))
+    axi_write.sample(id, resp, 0);
     if (id != AXI_ID_ACQ_RESULT || data.size() != 8) return;
     count = int'(data[1][50:48]);
     same_row = 0;
@@ -713,11 +713,11 @@ class jsh_coverage;
           adjacent = 1;
       end
     end
-    `JSH_SAMPLE(acq_result, (count, same_row, adjacent))
+    acq_result.sample(count, same_row, adjacent);
   endfunction
 
   function void on_aw_stall();
-    `JSH_SAMPLE(axi_write, (AXI_ID_RECORD, 0, 1))
+    axi_write.sample(AXI_ID_RECORD, 0, 1);
   endfunction
 
   // Resets seen at the ports, and what is offered in the first cycle after each
@@ -743,10 +743,10 @@ class jsh_coverage;
     started = 0;
     forever begin
       @(posedge core_vif.clk);
-      if (core_vif.rst_n === 1'b0 && !was_low && started) `JSH_SAMPLE(reset_in_traffic, (0))
+      if (core_vif.rst_n === 1'b0 && !was_low && started) reset_in_traffic.sample(0);
       if (core_vif.rst_n === 1'b1 && was_low && started &&
           (axil_vif.arvalid === 1'b1 || axil_vif.awvalid === 1'b1))
-        `JSH_SAMPLE(reset_in_traffic, (3))
+        reset_in_traffic.sample(3);
       if (core_vif.rst_n === 1'b1) started = 1;
       was_low = (core_vif.rst_n !== 1'b1);
     end
@@ -759,9 +759,9 @@ class jsh_coverage;
     traffic = 0;
     forever begin
       @(posedge vif.clk);
-      if (vif.rst_n === 1'b0 && !was_low && traffic) `JSH_SAMPLE(reset_in_traffic, (1 + band))
+      if (vif.rst_n === 1'b0 && !was_low && traffic) reset_in_traffic.sample(1 + band);
       if (vif.rst_n === 1'b1 && was_low && traffic && vif.valid === 1'b1)
-        `JSH_SAMPLE(reset_in_traffic, (4 + band))
+        reset_in_traffic.sample(4 + band);
       if (vif.valid === 1'b1 && vif.rst_n === 1'b1) traffic = 1;
       was_low = (vif.rst_n !== 1'b1);
     end

@@ -49,22 +49,22 @@ class jsh_notch_coverage;
   function void sample_sections(jsh_notch_cascade cascade);
     foreach (cascade.sections[s]) begin
       for (int m = 0; m < 4; m++) begin
-        if (cascade.sections[s].mode_samples[m] > 0) `JSH_SAMPLE(notch_mode, (s, m))
+        if (cascade.sections[s].mode_samples[m] > 0) notch_mode.sample(s, m);
       end
-      if (cascade.sections[s].rises > 0) `JSH_SAMPLE(notch_detect, (s, 1))
-      if (cascade.sections[s].falls > 0) `JSH_SAMPLE(notch_detect, (s, 2))
+      if (cascade.sections[s].rises > 0) notch_detect.sample(s, 1);
+      if (cascade.sections[s].falls > 0) notch_detect.sample(s, 2);
     end
-    if (cascade.commits_with_break > 0) `JSH_SAMPLE(notch_commit, (0, 1))
-    if (cascade.commits_in_bypass > 0) `JSH_SAMPLE(notch_commit, (0, 2))
-    if (cascade.notched_samples > 0) `JSH_SAMPLE(notch_stream, (1))
-    if (cascade.bypassed_samples > 0) `JSH_SAMPLE(notch_stream, (2))
+    if (cascade.commits_with_break > 0) notch_commit.sample(0, 1);
+    if (cascade.commits_in_bypass > 0) notch_commit.sample(0, 2);
+    if (cascade.notched_samples > 0) notch_stream.sample(1);
+    if (cascade.bypassed_samples > 0) notch_stream.sample(2);
     if (cascade.processed > cascade.notched_samples + cascade.bypassed_samples) begin
-      `JSH_SAMPLE(notch_stream, (0))
+      notch_stream.sample(0);
     end
   endfunction
 
   function void sample_commits(int results[$]);
-    foreach (results[k]) `JSH_SAMPLE(notch_commit, (results[k], 0))
+    foreach (results[k]) notch_commit.sample(results[k], 0);
   endfunction
 
   function void report(string where);

@@ -8,7 +8,6 @@ package jsh_tb_pkg;
   `include "jsh_frontend.svh"
   `include "jsh_adc_agent.svh"
   `include "jsh_cal_frontend.svh"
-  `include "jsh_cover_log.svh"
   `include "jsh_coverage.svh"
   `include "jsh_notch_coverage.svh"
   `include "jsh_axil_master.svh"

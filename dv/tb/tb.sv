@@ -126,9 +126,6 @@ module tb;
     end
   end
 
-  // Every end of the run passes here, a test's own $finish included
-  final jsh_cover_log::write();
-
   initial begin
     string name;
     int seed;

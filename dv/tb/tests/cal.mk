@@ -31,7 +31,7 @@ cal_truth:
 	@echo $(CAL_TRUTHS)
 
 cal: cal_truth
-	cd $(ROOT) && $(call sim_run,$(SRC) +TEST=$(TEST) +SEED=$(SEED) $(COVER_ARGS) $(CAL_TRUTHS) $(PLUSARGS),tb,$(SEED))
+	cd $(ROOT) && $(call sim_run,$(SRC) +TEST=$(TEST) +SEED=$(SEED) $(CAL_TRUTHS) $(PLUSARGS),tb,$(SEED))
 
 # The model alone on the loopback's samples, one batch: make -C dv/tb -f tests/cal.mk cal_model [RATE=hz WIDTH=n]
 CAL_MODEL_SRC := +define+JSH_SMALL rtl/jsh_pkg.sv -f dv/model/model.f +incdir+dv/tb \

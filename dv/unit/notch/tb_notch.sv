@@ -571,7 +571,6 @@ module tb;
 
   // Cases and coverage
   `include "notch_cases.svh"
-  `include "jsh_cover_log.svh"
   `include "jsh_notch_coverage.svh"
 
   initial begin
