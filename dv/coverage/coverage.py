@@ -137,12 +137,14 @@ RUNS = [
     ("sync_fifo", "sync_fifo", [], 300, None, None),
 ]
 
-# Top-level tests of the test list, each run with the arguments of its entry there. A top-level run
+# Top-level tests of the test list, each run with the arguments of its entry there. One of these
 # takes 5 to 9 minutes of CPU time, so a test joins only for bins that no other run reaches.
 TOP_TESTS = [
     "top_constrained_small_1",
     "err_cmd_results_small",
     "err_admission_small",
+    "err_record_slverr_small",
+    "top_acq_abort_write_error_small",
 ]
 TOP_LIMIT = 1800
 
