@@ -268,15 +268,20 @@ Random draws in the second simulator            Verilator's solver takes the fir
                                                 ``constrained`` seed there draws a narrower spread than in the
                                                 simulator, and ``dist`` failed outright, which is why the
                                                 configuration classes weight through pick fields
-Covergroup bins not hit                         A full ``make test`` and ``make coverage`` hit 276 of the 328
-                                                bins. Three cannot occur (the exclusion file gives why), and
-                                                49 are in ``dv/coverage/unhit.txt``, each reachable and listed
-                                                with the test that would hit it. Among
-                                                them: a host and a LOST stop on one block, an OVERRUN stop, a
-                                                saturated drop report, a full symbol FIFO and string lock,
-                                                which need more signal than 20 ms, the start and stop edges
-                                                as the bins judge them, which need a directed test, and three
-                                                CFAR entries in one result
+Covergroup bins not hit                         ``make coverage`` counts the bins of its own Verilator runs
+                                                alone, and they hit 154 of the 328 bins.
+                                                Three cannot occur (the exclusion file
+                                                gives why), and 171 are in ``dv/coverage/unhit.txt``
+                                                with their reasons. Among them are 75 bins that
+                                                ``make test`` hits in the simulator but that no
+                                                coverage run reaches, because a top-level test
+                                                takes 5 to 9 minutes of CPU time under Verilator and
+                                                the target's budget holds five: calibration, most
+                                                acquisition searches, the second band, the meander
+                                                and the record path. The others need more than
+                                                20 ms of signal or a directed test that the list
+                                                lacks, or are configuration draws of other
+                                                ``constrained`` seeds
 Tone search check under Verilator               The coverage run of the acquisition front's tone search
                                                 skips the sample check of ``acq_check.py``, because
                                                 Verilator prints the signed member ``i`` of

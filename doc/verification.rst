@@ -1081,10 +1081,13 @@ Coverage
 
 ``make coverage`` builds the top-level testbench of each build and the unit
 testbenches below in Verilator with line and branch coverage
-(``--coverage-line``) and the user cover points (``--coverage-user``), runs
-them side by side, and reads the coverage data of every run
-(``dv/coverage/coverage.py``). A line or branch counts as hit when any run hit
-it in any instance of its module. The report gives lines and branches per
+(``--coverage-line``) and the user cover points and covergroups
+(``--coverage-user``), runs them side by side on ``COVERAGE_JOBS`` jobs (all
+cores by default), and reads the coverage data that Verilator writes for
+every run (``dv/coverage/coverage.py``). Lines, branches and covergroup bins
+all come from that data, so the target needs nothing from ``make test`` and
+can run before it or beside it. A line or branch counts as hit when any run
+hit it in any instance of its module. The report gives lines and branches per
 unit and in total, prints the hits of every covergroup bin, and leaves the
 lines and branches not hit in ``uncovered.txt`` in its work folder. The
 target is 90% of the lines and 90% of the branches in every unit of the
@@ -1094,55 +1097,98 @@ sample input and counted in its unit.
 The target fails when Verilator is missing, a build fails, a run fails or
 prints no PASS line, a coverage file has a line it cannot read, a file of
 either build's file list has no coverage data, a unit or the total is below
-90%, or the cover points fail (Cover points, below).
+90%, or the covergroup bins fail (Cover points, below).
 
-The runs are short, because Verilator with coverage runs the top-level
-testbench far slower than the simulator of ``make test``. In Verilator
-``one_channel`` (3 ms of signal) took 417 s of CPU time, and ``random`` with
-seed 7 took 28 s in the simulator. The units therefore come mostly from their
-own testbenches. The small build's top-level run stops 2 ms after the first
-channel starts (1 ms is too short for ``random`` to weigh a full epoch), and
-the large build runs only the register test, which reaches the second band's
-windows in a few seconds. The C++ is compiled without optimization to keep
-the top-level builds short. A run passes under the same rule as in the test
-list (exit 0, a PASS line and no FAIL line).
+The C++ is compiled without optimization. The unoptimized top-level builds
+take 190 s (small) and 283 s (large) of CPU time, while with Verilator's
+default optimization the compiler had not finished the testbench's class file
+of the small build after 9 minutes. A run passes under the same rule as in
+the test list (exit 0, a PASS line and no FAIL line).
 
-==============================  ==========================================================
-Run                             Testbench and arguments
-==============================  ==========================================================
-``top_random_small``            Top level, small build, ``random``, seed 7, 2 ms of signal
-``top_registers_large``         Top level, large build, ``reg_back_to_back``, seed 1
-``sched``                       Lane scheduler, large build
-``loop_smoke``,                 Loop processor, ``smoke`` and ``cal``, seed 1
+The runs are listed in ``coverage.py``. A unit run names its build and its
+plus arguments (``RUNS``), and a top-level test is named as it stands in the
+test list (``TOP_TESTS``), so adding one is one line. The script takes the
+build, test, seed and plus arguments from the test's entry, and for a
+calibration test it first has ``tests/cal.mk`` write the truth files
+(target ``cal_truth``). A test that needs the simulator's random start state
+(``tests/errors.mk``) cannot run this way and is refused.
+
+=====================================  ==========================================================
+Run                                    Testbench and arguments
+=====================================  ==========================================================
+``top_random_small``                   Top level, small build, ``random``, seed 7, 2 ms of signal
+``top_registers_large``                Top level, large build, ``reg_back_to_back``, seed 1
+``top_constrained_small_1``,           Top-level tests of the test list, each with the build,
+``err_cmd_results_small``,             seed and plus arguments of its entry there
+``err_admission_small``,
+``err_record_slverr_small``,
+``top_acq_abort_write_error_small``,
+``top_meander_switch_small``
+``sched``                              Lane scheduler, large build
+``loop_smoke``,                        Loop processor, ``smoke`` and ``cal``, seed 1
 ``loop_cal``
-``meander_random``              Meander and time-mark unit, ``random``, seed 2
-``lane_edges``,                 Correlator lane, ``edges`` and ``abandon``
+``meander_random``                     Meander and time-mark unit, ``random``, seed 2
+``lane_edges``,                        Correlator lane, ``edges`` and ``abandon``
 ``lane_abandon``
-``nco``                         Slot NCO bank
-``meas``                        Measurement unit
-``host_regs``,                  Register slave and AXI master
+``nco``                                Slot NCO bank
+``meas``                               Measurement unit
+``host_regs``,                         Register slave and AXI master
 ``axi_master``
-``sample_in_overrun``,          Sample input, ``overrun`` and ``regs``
+``sample_in_overrun``,                 Sample input, ``overrun`` and ``regs``
 ``sample_in_regs``
-``notch_fixed``,                CW notch testbench against its model, one case a run
-``notch_adapt``,
+``notch_fixed``,                       CW notch testbench against its model, one case a run.
+``notch_adapt``,                       It samples the notch covergroups as the top level does
 ``notch_automatic``,
 ``notch_saturation``,
 ``notch_commit``,
 ``notch_bypass``,
 ``notch_break``,
 ``notch_core_reset``
-``acq_front_capture``,          Acquisition front, ``capture``, ``aborts``, ``refusals``,
-``acq_front_aborts``,           ``resets`` and ``search_errors``, and the tone search
-``acq_front_refusals``,         ``search_16_late`` with its stimulus script run first
+``acq_front_capture``,                 Acquisition front, ``capture``, ``aborts``, ``refusals``,
+``acq_front_aborts``,                  ``resets`` and ``search_errors``, and the tone search
+``acq_front_refusals``,                ``search_16_late`` with its stimulus script run first
 ``acq_front_resets``,
 ``acq_front_search_errors``,
 ``acq_front_search_16_late``
-``fft_corr_found``              FFT correlator, case ``found``, checked by its script
-``cal_seq``, ``cal_gen``        Calibration sequencer, and generator checked by its script
-``async_fifo``,                 Common library FIFOs
+``fft_corr_found``                     FFT correlator, case ``found``, checked by its script
+``cal_seq``, ``cal_gen``               Calibration sequencer, and generator checked by its script
+``async_fifo``,                        Common library FIFOs
 ``sync_fifo``
-==============================  ==========================================================
+=====================================  ==========================================================
+
+The five top-level tests were chosen for the bins that only they reach, and
+each top-level test costs 5 to 9 minutes of CPU time under Verilator, so the
+list stops there. ``top_meander_switch_small`` was tried and left out after
+it had taken 13.5 minutes of CPU time without finishing. The target could not
+be timed on an idle machine, because the machine was shared with other jobs
+(a load of 30 to 40 on 8 cores). We measured the CPU time of every step
+instead and add them up:
+
+========================================  ================================================
+Step                                      CPU time
+========================================  ================================================
+Top-level builds, small and large         190 s and 283 s, measured on one job each
+15 unit builds                            about 1,100 s, from their wall time of 1,518 s
+                                          on one job under load, scaled by the ratio of
+                                          CPU to wall time of three builds timed the same
+                                          way (0.65 to 0.75)
+Five top-level tests of the list          518 s (``constrained``), 479 s, 444 s, 370 s,
+                                          281 s
+``top_random_small``,                     342 s and 14 s
+``top_registers_large``
+31 unit runs                              253 s
+Total                                     about 4,300 s (72 minutes)
+========================================  ================================================
+
+On 8 idle cores the longest chain is the small top-level build (about a
+minute on four jobs) followed by the ``constrained`` run (about 9 minutes),
+while the rest runs beside it, so ``make coverage`` should take about 10 to
+11 minutes. On 2 cores the total divided by two gives about 36 minutes, and
+about 40 with the gaps of the schedule. On this machine with ``make
+coverage``'s script on two jobs (``coverage.py --jobs 2 --reuse``, the builds
+kept from the timing above) the runs took 44 minutes of wall time, 13.5
+minutes of CPU time of which went to the meander run that was then left out.
+
 
 Every exclusion stands in ``dv/coverage/exclusions.txt`` with its reason. It
 excludes the simulation models of the PDK macros, the assertion blocks
@@ -1151,40 +1197,32 @@ case items of the generated constant tables (their ``default`` arms
 included), whose words a run reads as the signal decides. The logic around
 each table stays measured, and so does every other ``default`` arm.
 
-The figures below come from the script of ``make coverage`` with its whole
-run list on three jobs (``coverage.py --jobs 3 --reuse --partial``), on a
-machine shared with other jobs.
-The two top-level builds were kept from a first pass of the two top-level
-runs, where they took 7 and 8 minutes and the ``random`` run took 321 s, and
-the calibration and loop builds from a pass of ``cal_seq``, ``cal_gen`` and
-``loop_cal``, all on the same sources. The rest took 13 minutes of wall time,
-with the ``random`` run at 536 s beside the unit builds. The covergroup part
-of the report read the samples of the 82 top-level tests that passed in an
-interrupted ``make test``, so ``--partial`` let it pass without the rest of
-the list. It still fails on the 60 bins that only the tests not run would hit.
+The figures below come from that run of the script, with the report read
+again from its coverage files once the meander run was left out
+(``coverage.py --report-only``), which passed.
 
 =======================  ===================  ===================
 Unit                     Lines                Branches
 =======================  ===================  ===================
 Common library           150 of 151, 99.3%    62 of 62, 100%
-Sample input             662 of 668, 99.1%    230 of 236, 97.5%
-Lane scheduler           942 of 980, 96.1%    215 of 238, 90.3%
+Sample input             667 of 668, 99.9%    230 of 236, 97.5%
+Lane scheduler           950 of 980, 96.9%    217 of 238, 91.2%
 Correlator lane          319 of 319, 100%     114 of 114, 100%
 Slot NCO bank            250 of 259, 96.5%    93 of 102, 91.2%
 Loop processor           907 of 932, 97.3%    311 of 324, 96.0%
-Meander and time mark    398 of 431, 92.3%    172 of 186, 92.5%
-Measurement              501 of 521, 96.2%    144 of 154, 93.5%
+Meander and time mark    403 of 431, 93.5%    174 of 186, 93.5%
+Measurement              507 of 521, 97.3%    148 of 154, 96.1%
 Host interface           222 of 222, 100%     82 of 82, 100%
-Acquisition front        878 of 893, 98.3%    232 of 236, 98.3%
+Acquisition front        882 of 893, 98.8%    232 of 236, 98.3%
 FFT correlator           661 of 677, 97.6%    192 of 200, 96.0%
 Calibration              849 of 884, 96.0%    230 of 236, 97.5%
 Top and event chain      50 of 50, 100%       18 of 18, 100%
-Total                    6,789 of 6,987,      2,095 of 2,188,
-                         97.2%                95.7%
+Total                    6,817 of 6,987,      2,103 of 2,188,
+                         97.6%                96.1%
 =======================  ===================  ===================
 
 The sample input counts the notch files since they joined its build. An
-earlier partial run on the same test logs put calibration at 86.5% of its
+earlier partial run put calibration at 86.5% of its
 branches, with much of ``jsh_cal_config`` unhit. That run read
 ``jsh_cal_config.sv`` while the file was being pipelined, so its coverage
 data and the source it was matched against came from different versions. On
@@ -1199,9 +1237,8 @@ now also take the resets, the search errors and one tone search, whose
 stimulus script runs before the simulation and whose plus arguments it
 prints. Without the tone search the front reads 93.4% and 93.2%, and each of
 four tone searches tried added the same lines, so one is kept. No top-level
-test was added to the run list: the front's unit runs reach the figure above,
-and a top-level run under Verilator costs about 5 to 15 minutes per 2 ms of
-signal on such a machine. The tone search runs without the sample comparison
+test was added to the run list for these lines, because the front's unit runs
+reach the figure above. The tone search runs without the sample comparison
 of ``acq_check.py``, since Verilator prints the signed member ``i`` of
 ``bb_sample_t`` with the bits of ``q`` above it (788 for a sample of 20 with
 ``q`` of 3). The testbench's own checks of the search still run, and ``make
@@ -1221,53 +1258,71 @@ command whose staged block had that relation when the host decided it. The
 configuration covergroups are sampled only by ``constrained``. Every cross is
 a plain cross of two coverpoints.
 
-Every top-level test of ``make test`` samples these covergroups in the
-simulator. The simulator reports how many bins of a covergroup are hit but not
-which ones, so the testbench keeps its own count. Each covergroup is sampled
-through the macro ```JSH_SAMPLE(group, (arguments))`` (``dv/tb/jsh_cover_log.svh``),
-which calls ``sample()`` and notes the argument values with the number of
-times each set was seen, together with the bins hit and in all that
-``get_inst_coverage()`` returns. At the end of the run a ``final`` block writes
-these notes to the file named by ``+COVER_FILE``, which the top-level make
-targets set to ``cover.txt`` in the test's build folder.
+The bins are counted by Verilator alone. The simulator of ``make test`` runs
+the same covergroups but reports only how many bins of a covergroup are hit,
+so its runs count for no bin. Every coverage run writes its own coverage
+file, and the script reads each covergroup bin there and sums its hits over
+the runs. Verilator 5.052 records the covergroups as follows, which we found
+on a small covergroup of every construct below before relying on it:
 
-``make coverage`` then reads the covergroup declarations of ``dv/tb``
-(``dv/coverage/covergroups.py``) and bins the logged samples as the
-declarations say: value sets and ranges, array bins, ``iff`` conditions,
-``ignore_bins`` and crosses, with the constants taken from the packages and
-the testbench. A construct outside that set is refused, and so is a
-covergroup without sample arguments. For every test and covergroup the bins
-hit and in all must equal the simulator's own figures, and on the top-level
-Verilator runs every bin must equal Verilator's coverage data, so the
-script's binning is checked against both simulators on every CI run. The
-hits of all passing top-level tests of the list are summed. A test of the
-list that did not pass or left no file fails the target, except a known
-issue, which is named in the report and not counted.
+===============================  ===========================================  ====================================
+Construct                        In Verilator's coverage file                 In ``make coverage``
+===============================  ===========================================  ====================================
+Bin of values, ranges,           One point per bin (``t=covergroup``), named  A goal, hit at one hit or more
+wildcards or a transition        ``group.point.bin``
+Array bins (``bits[]``)          One point per value, named by index          A goal each
+                                 (``bits[0]``)
+Cross of coverpoints             One point per pair of bins, the names        A goal each
+                                 joined by ``_x_`` (``late_x_refused``)
+``iff`` on a coverpoint or       Applied                                      As recorded
+cross
+Instances of one covergroup      One point per bin of the type, the hits of   As recorded
+                                 all instances summed (``per_instance``
+                                 has no effect)
+Covergroup in a class            Prefix ``__vlAnonCG_`` on the group name     Prefix dropped
+``ignore_bins``,                 Recorded with ``bin_type`` ``ignore``,       Not goals, and a hit of an illegal
+``illegal_bins``, ``default``    ``illegal`` or ``default``                   bin fails the target
+Automatic bins                   ``auto_0`` to ``auto_63`` of an integer,     Goals, so an enum coverpoint needs
+                                 and of an enum one per value of its width,   explicit bins
+                                 named or not
+Cross bins or ``binsof``         Ignored with a ``COVERIGN`` warning, the     Fails the target
+                                 cross left plain
+Array bins of a fixed count      Ignored with a ``COVERIGN`` warning, one     Fails the target
+(``b[4]``)                       bin per value instead
+``option.at_least``              Not recorded, so one hit counts              Fails the target
+Covergroup that no run creates   Not in the file at all                       Fails the target
+``get_coverage()``               Returns 0                                    Not used
+===============================  ===========================================  ====================================
+
+The script therefore reads the ``COVERIGN`` warnings of every build log and
+fails on each one, since the bins in the data would then differ from the
+declaration. It also lists the covergroups declared in ``dv`` and fails on
+one that no run created or that sets ``at_least``. These checks are on names
+and warnings only, and every hit comes from Verilator.
 
 A new covergroup is counted without a change to the script. It is declared
-with ``with function sample(...)`` in a file of ``dv/tb``, its class is
-created in the environment next to ``jsh_coverage``, and it is sampled through
-```JSH_SAMPLE``. The script finds the declaration, lists its bins, and fails
-while any bin is neither hit, nor excluded as impossible, nor listed as a
-known issue. A ``sample()`` call in ``dv/tb`` outside the macro fails the
-target too, since its samples would never be counted.
+in a file of ``dv``, created by the environment or a unit testbench that one
+of the runs builds, and sampled with ``sample()``. Its bins then appear in the
+coverage data, and the target fails while any of them is neither hit, nor
+excluded as impossible, nor listed in ``dv/coverage/unhit.txt``.
 
 The CW notch covergroups (``dv/tb/jsh_notch_coverage.svh``) follow the same
 rule. The environment creates them with ``jsh_coverage`` in every top-level
-test, and at the end of the run it samples the cascade of every band as far as
-the model ran it, together with the model's judgement of every notch commit.
-A notch test samples at the end of its scenario, before its closing checks, and
-the closing checks then sample nothing more. Verilator lists the bins of a
-covergroup only once the covergroup is created, so while the notch tests alone
-created it the two top-level Verilator runs lacked all 31 notch bins and the
-comparison with the script failed. A tracking test without a notch now logs
-both sections in mode off and the stream passed through, and a test that reads
-no samples (``reg_back_to_back``) logs nothing of the notch.
+test, and at the end of the run it samples the cascade of every band as far
+as the model ran it, together with the model's judgement of every notch
+commit. The notch unit testbench creates and samples the same class at the
+end of each case, so its eight coverage runs count for these bins too. A
+notch test samples at the end of its scenario, before its closing checks,
+and the closing checks then sample nothing more. A tracking test without a
+notch samples both sections in mode off and the stream passed through, and a
+test that reads no samples (``reg_back_to_back``) samples nothing of the
+notch.
 
 Bins that no test can hit stand in ``dv/coverage/exclusions.txt`` with the
-reason, and bins that a test could hit but none of the list does stand in
-``dv/coverage/unhit.txt`` with the test that would hit them. Any other bin
-left at 0 fails the target.
+reason, and bins that a run could hit but no run of ``make coverage`` does
+stand in ``dv/coverage/unhit.txt`` with the reason (bin pattern | reason).
+Any other bin left at 0 fails the target, and an entry of ``unhit.txt`` whose
+bins the runs do hit is named in the report.
 
 The cover points of the plan map to covergroups as follows, and the new ones
 cover the acquisition front, the FFT correlator, calibration and the meander
@@ -1369,46 +1424,21 @@ crosses of the other blocks can occur, when the writer passes the staged
 block between the host's read and its command, and are listed as known
 issues.
 
-The bins were counted over 32 top-level tests of the list, run with their
-commands of the list (``dv/run_tests`` with the test names) and then
-``coverage.py --report-only --partial``: seed 1 of ``err_cmd_results``,
-``err_admission``, ``err_update_late``, ``err_bias_commit``,
-``err_record_slverr``, ``err_record_stall``, ``err_ring_full``,
-``err_restart``, ``err_stop_tic``, ``err_fifo_overrun``, ``err_reset_adc``,
-``err_reset_core`` and ``err_overrun_long``, ``acq_slots``,
-``acq_antipodal``, ``acq_abort_stall``, ``acq_abort_adc_reset``,
-``acq_result_error`` and ``acq_read_error``, ``cal_exact``,
-``cal_abort_channel``, ``cal_refused`` and ``cal_abort_timeout``,
-``meander_window`` and ``meander_switch``, all on the small build,
-``constrained`` seeds 1 to 3 of the small build and seed 1 of the large one,
-and ``cal_abort_band``, ``reg_back_to_back`` and ``one_channel`` of the large
-build. All passed. They hit 207 of the 297 bins, the script's count of bins
-hit and in all equalled the simulator's for every covergroup of every test,
-3 bins are excluded as impossible, and the other 87 are listed in
-``dv/coverage/unhit.txt``. Of those, 46 name tests of the list that were not
-among the 32 (most of them configuration bins of the other ``constrained``
-seeds, then the large build's reset and time-base tests and the other
-calibration tests), 29 need a directed test that the list lacks, and 12 need
-more than the 20 ms of signal of a top-level test. ``make test`` followed by ``make coverage`` counts the whole list.
-On both top-level runs of ``make coverage`` the script's count of all 328
-bins, the 31 notch bins included, equalled Verilator's.
-
-Sampling through the log costs no wall time that could be measured. Each
-test was run before and after the change side by side on a machine with a
-load of about 38 on 8 cores:
-
-===============================  ======================  ======================
-Test (small build, seed 1)       Before: wall, CPU       After: wall, CPU
-===============================  ======================  ======================
-``constrained``                  50.0 s, 35.2 s          50.9 s, 34.7 s
-``err_record_stall``             44.4 s, 35.6 s          43.0 s, 39.9 s
-``err_record_stall`` again       62.7 s, 35.6 s          63.8 s, 40.4 s
-===============================  ======================  ======================
-
-These runs logged 541 and 323 samples. The CPU time of ``err_record_stall``
-rose by 4 to 5 s with the same wall time, while that of ``constrained`` fell,
-so the difference lies within what the load moves, and it was not measured on
-an idle machine.
+The five top-level tests, the two top-level runs for lines and the eight notch
+cases hit 154 of the 328 bins (``make coverage``). Three cannot occur, and
+the other 171 are listed in ``dv/coverage/unhit.txt`` with their reasons. Of
+these, 42 are bins that the list held before as hit by no test, 54 are bins
+of ``band_config`` and ``run_config``, which only the ``constrained`` seeds
+draw, and 75 are bins that ``make test`` hits in the simulator (276 bins in
+all) but no coverage run reaches, each with the tests of the list that aim at
+it. The tests named there were picked from what each test sets out to do,
+because the simulator gives no per-bin hits for a single test. Most of these
+bins belong to calibration, the acquisition searches, the second band of the
+large build and the meander, whose tests run 10 to 20 ms of signal. The eight notch
+cases hit 30 of the 31 notch bins. Before, only top-level tests counted for
+these bins, so four entries of the list that named the notch unit cases left
+it, and ``commit_meets.with_break`` stays, because ``notch_break`` does not
+reach it in its Verilator run.
 
 Mutants
 -------
