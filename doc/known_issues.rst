@@ -288,21 +288,20 @@ Random draws in the second simulator            Verilator's solver takes the fir
                                                 ``constrained`` seed there draws a narrower spread than in the
                                                 simulator, and ``dist`` failed outright, which is why the
                                                 configuration classes weight through pick fields
-Covergroup bins not hit                         A full ``make test`` and ``make coverage`` hit 276 of the 328
-                                                bins, with three that cannot occur (the exclusion file gives
-                                                why). The eight directed tests added since (``cmd_edges``,
-                                                ``input_drops``, ``acq_host_abort``, ``acq_decerr``,
-                                                ``acq_gap``, ``acq_three``, ``notch_corners``,
-                                                ``notch_cal_commit``) hit 31 of the 49 others, counted by the
-                                                coverage script from their own logs. The full run was not
-                                                repeated, so the expected figure of 307 is not a measurement.
-                                                Eighteen stay in ``dv/coverage/unhit.txt``: a host and a LOST
-                                                stop on one block, a LOST stop, string lock and the other time
-                                                mark events, a full symbol FIFO and its interrupt, and string
-                                                records, which need more signal than 20 ms, three calibration
-                                                bins, and three configuration bins of the ``constrained``
-                                                seeds. The unit testbenches that reach the first group cannot
-                                                create the top-level covergroup class, so nothing samples them
+Covergroup bins not hit                         ``make coverage`` counts the bins of its own Verilator runs
+                                                alone, and they hit 154 of the 328 bins.
+                                                Three cannot occur (the exclusion file
+                                                gives why), and 171 are in ``dv/coverage/unhit.txt``
+                                                with their reasons. Among them are 75 bins that
+                                                ``make test`` hits in the simulator but that no
+                                                coverage run reaches, because a top-level test
+                                                takes 5 to 9 minutes of CPU time under Verilator and
+                                                the target's budget holds five: calibration, most
+                                                acquisition searches, the second band, the meander
+                                                and the record path. The others need more than
+                                                20 ms of signal or a directed test that the list
+                                                lacks, or are configuration draws of other
+                                                ``constrained`` seeds
 Tone search check under Verilator               The coverage run of the acquisition front's tone search
                                                 skips the sample check of ``acq_check.py``, because
                                                 Verilator prints the signed member ``i`` of
