@@ -40,18 +40,18 @@ class jsh_blanker_coverage;
 
   function void sample_blanker(jsh_blanker_model blanker);
     if (blanker.entered > blanker.flagged_index.size() + blanker.released_samples)
-      `JSH_SAMPLE(blank_state, (0))
-    if (blanker.flagged_index.size() > 0) `JSH_SAMPLE(blank_state, (1))
-    if (blanker.released_samples > 0) `JSH_SAMPLE(blank_state, (2))
-    if (blanker.bypassed_samples > 0) `JSH_SAMPLE(blank_state, (3))
-    if (blanker.commits_with_break > 0) `JSH_SAMPLE(blank_meeting, (0))
-    if (blanker.commits_in_bypass > 0) `JSH_SAMPLE(blank_meeting, (1))
-    if (blanker.releases > 0) `JSH_SAMPLE(blank_meeting, (2))
+      blank_state.sample(0);
+    if (blanker.flagged_index.size() > 0) blank_state.sample(1);
+    if (blanker.released_samples > 0) blank_state.sample(2);
+    if (blanker.bypassed_samples > 0) blank_state.sample(3);
+    if (blanker.commits_with_break > 0) blank_meeting.sample(0);
+    if (blanker.commits_in_bypass > 0) blank_meeting.sample(1);
+    if (blanker.releases > 0) blank_meeting.sample(2);
   endfunction
 
   // Register 0 is NOTCH_COMMIT and 1 is IN_CTRL
   function void sample_result(int register, int result);
-    `JSH_SAMPLE(blank_refusal, (register, result))
+    blank_refusal.sample(register, result);
   endfunction
 
   function void report(string where);

@@ -754,7 +754,6 @@ module tb;
 
   // Cases and coverage
   `include "blanker_cases.svh"
-  `include "jsh_cover_log.svh"
   `include "jsh_blanker_coverage.svh"
 
   initial begin
