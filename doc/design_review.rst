@@ -7,7 +7,8 @@ show, with the fix now in the specification and the test or run that covers
 it. Rows DR-13 to DR-18 come from a second pass over the same material, and
 rows from DR-19 on are faults that showed up while the units were built and
 tested, each with the case that showed it. Rows from DR-37 on come from the
-review of the redesigned calibration signal and of the CW notch. A
+review of the redesigned calibration signal and of the CW notch, and rows
+from DR-42 on from the review of the pulse blanker. A
 top-level test named here runs in the test list on the small build and, where
 it matters, the large one (entries ending in ``_small`` and ``_large``), and
 its current result is given in the verification plan.
@@ -491,3 +492,58 @@ its current result is given in the verification plan.
        copies that delay (CW notch, Adaptation).
      - ``notch_adapt`` (unit, against the model), ``make synth`` with the
        notch in both builds
+   * - DR-42
+     - High
+     - An overrun restarts the mean from its register value set 4 dB below
+       the real level. The window sum of plain noise passes the threshold, the
+       mean freezes while blanking, the blanker releases after the maximum
+       length with the mean still frozen, and the detector never falls again,
+       so no pulse is blanked until the host acts. A steady tone that switches
+       on does the same.
+     - The mean follows every sample while the blanker is released and is
+       kept across input breaks and commits, and the register value is loaded
+       only by the first commit after a core reset (Pulse blanker, Detector).
+     - ``blanker_level_step`` (unit, against the model, a 6 dB step and a tone
+       switched on, release, recovery and later pulses blanked),
+       ``top_blank_release_small``
+   * - DR-43
+     - High
+     - A section locked on a 20 dB tone (K = 8) is fed zeros over 460-sample
+       blanked runs at 2,500 pulses a second. Its memory decays, the tone leaks
+       back after every pulse and the notch depth falls to about 20 dB.
+     - A flagged sample enters each section as its own prediction a xp,
+       rounded as p, adds no gradient and no detection power, and keeps its
+       flag (CW notch, Flagged samples).
+     - ``blanker_notch_pulses`` (unit, bit-exact against the model, 53.9 dB
+       with a 4% train against 53.9 dB for the tone alone),
+       ``top_blank_notch_small``
+   * - DR-44
+     - Medium
+     - A 2 ms burst blanks a whole epoch. E = P = L = N = 0 reach the FLL as
+       atan2(0, 0), the DLL as 0/0 and C/N0 as log2(0), and phase lock drops.
+     - Lanes count samples and flagged samples per half-epoch, the counts
+       travel in the dump event, and a dump with more than half of its samples
+       flagged, or a wholly flagged half, is coasted as in calibration, with
+       flag 2 in its records (Loop processor, Coasting for blanking).
+     - ``loop_model_blank`` and ``_small`` (every update and annotation against
+       the model), ``top_blank_burst_small``
+   * - DR-45
+     - Medium
+     - At 8 MS/s with P = 16 and Q = 200, 2 us pulses at 10% duty merge into
+       one blanked run while the detector is high a fifth of the time, so a
+       maximum length on the detector's run never expires and the band stays
+       blanked for as long as the train lasts.
+     - The maximum length applies to the run of would-be flags, so merged
+       pulses count as one run, and the release holds until that run ends
+       (Pulse blanker, Maximum length).
+     - ``blanker_merge`` (unit, release, status bit and interrupt against the
+       model), ``top_blank_release_small``
+   * - DR-46
+     - Medium
+     - A blanker enable committed for a future sample is accepted at 2 bits,
+       then the format is set to 1 bit before that sample, which a check on an
+       enabled blanker alone lets through.
+     - A commit that enables the blanker at 1 bit and an ``IN_CTRL`` write of
+       1 bit while an enable is staged, pending or in force are both refused
+       with CONFIG_REJECTED (Pulse blanker, Settings and commit).
+     - ``blanker_one_bit`` (unit, both orders and the commit at 1 bit)
