@@ -33,7 +33,7 @@ TESTS := +test=smoke +test=pullin
 .PHONY: all lint loop loop_small loop_cal loop_cal_small loop_cn0 loop_jitter loop_jitter_short \
   loop_jitter_seeds loop_pullin loop_pullin_sweep loop_pullin_30 loop_pullin_profiles \
   loop_pullin_profiles_short loop_pullin_switch loop_pullin_switch_30 loop_false_lock \
-  loop_false_lock_long loop_unlock \
+  loop_false_lock_long loop_unlock loop_blank_burst loop_blank_burst_sweep \
   verilator_large verilator_small
 
 all: lint loop loop_small loop_cal loop_cal_small loop_jitter loop_jitter_short loop_cn0 loop_pullin \
@@ -137,6 +137,21 @@ loop_pullin_profiles:
 
 loop_pullin_profiles_short:
 	$(MAKE) loop_pullin_profiles PROFILE_TRIALS=100 PROFILE_CN0=35 PROFILE_TAG=short
+
+# Blanking bursts on channels in PLL at 40 and 35 dB-Hz: whole epochs, half-epochs and
+# 10% and 60% pulse trains
+BURST_SEEDS ?= 1 2 3
+BURST_SWEEP_SEEDS ?= 4 5 6 7 8 9 10 11 12 13 14 15 16 17 18 19
+BURST_ARGS ?=
+
+loop_blank_burst:
+	cd $(ROOT) && failed=0; for seed in $(BURST_SEEDS); do \
+	  echo "seed $$seed"; \
+	  $(call sim_run,$(SRC) +test=blank_burst $(BURST_ARGS),tb,$$seed) || failed=1; \
+	done; [ $$failed -eq 0 ]
+
+loop_blank_burst_sweep:
+	$(MAKE) loop_blank_burst BURST_SEEDS="$(BURST_SWEEP_SEEDS)" BURST_ARGS="+train_ms=1000"
 
 # 100 Hz steps at 35 dB-Hz in PLL, UNLOCK_STEPS of them per seed
 UNLOCK_STEPS ?= 100

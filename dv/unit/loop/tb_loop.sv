@@ -227,7 +227,49 @@ module tb;
     return c / 511.0 / (triangle(tau) + 1.0e-9);
   endfunction
 
-  // One epoch of correlator sums: E, P, L, N, H as the lane would dump them
+  // Blanked samples as pulse trains: width samples flagged every period samples from start
+  // until stop. Trains must not overlap, because their flags are summed.
+  typedef struct {
+    longint start;
+    longint stop;
+    longint period;
+    longint width;
+  } train_t;
+
+  train_t trains[$];
+  logic lane_counts = 1'b0;
+  blank_counts_t epoch_blank;
+
+  function automatic longint flagged_in(input longint first, input longint last);
+    longint count;
+    longint skip;
+    longint low;
+    longint high;
+    count = 0;
+    foreach (trains[t]) begin
+      skip = (first > trains[t].start) ? (first - trains[t].start) / trains[t].period : 0;
+      for (
+          longint pulse = trains[t].start + skip * trains[t].period;
+          pulse < last && pulse < trains[t].stop;
+          pulse += trains[t].period
+      ) begin
+        low = (pulse > first) ? pulse : first;
+        high = pulse + trains[t].width;
+        if (high > trains[t].stop) high = trains[t].stop;
+        if (high > last) high = last;
+        if (high > low) count += high - low;
+      end
+    end
+    return count;
+  endfunction
+
+  // Samples of the first half-epoch, those below chip 256
+  function automatic int first_half_samples();
+    return (epoch_samples * 256 + 510) / 511;
+  endfunction
+
+  // One epoch of correlator sums: E, P, L, N, H as the lane would dump them. Flagged samples
+  // add neither signal nor noise.
   task automatic make_dump(output corr_acc_t acc);
     real amp;
     real sum_i[2];
@@ -251,6 +293,10 @@ module tb;
     real noise_q;
     real noise_half_i;
     real noise_half_q;
+    real kept;
+    longint sub_end;
+    longint epoch_start;
+    longint flagged_half[2];
 
     amp = signal_on ? $sqrt(2.0 * SIGMA_SAMPLE * SIGMA_SAMPLE * (10.0 ** (cn0_dbhz / 10.0)) / fs) :
         0.0;
@@ -258,11 +304,19 @@ module tb;
     dt = sub_samples / fs;
     t0 = epoch_count * (epoch_samples / fs);
     sign = data_sign(epoch_count);
+    epoch_start = epoch_count * epoch_samples;
     for (int half = 0; half < 2; half++) begin
       sum_i[half] = 0.0;
       sum_q[half] = 0.0;
+      flagged_half[half] = 0;
       for (int k = 0; k < SUBSTEPS; k++) begin
-        sub_start = epoch_count * epoch_samples + longint'((half * SUBSTEPS + k) * sub_samples);
+        sub_start = epoch_start + longint'((half * SUBSTEPS + k) * sub_samples);
+        sub_end = epoch_start + longint'((half * SUBSTEPS + k + 1) * sub_samples);
+        kept = 1.0;
+        if (trains.size() > 0) begin
+          flagged_half[half] += flagged_in(sub_start, sub_end);
+          kept = 1.0 - $itor(flagged_in(sub_start, sub_end)) / $itor(sub_end - sub_start);
+        end
         while (pending_sample.size() > 0 && pending_sample[0] <= sub_start) begin
           rep_freq = pending_freq.pop_front();
           rep_code_corr_hz = pending_corr.pop_front();
@@ -271,8 +325,8 @@ module tb;
         t_mid = t0 + (half * SUBSTEPS + k + 0.5) * dt;
         err   = true_phase(t_mid) - (rep_phase + rep_freq * dt * 0.5);
         if (half == 1 && k == 0) mid_error = err;
-        sum_i[half] += amp * sub_samples * $cos(2.0 * PI * err);
-        sum_q[half] += amp * sub_samples * $sin(2.0 * PI * err);
+        sum_i[half] += kept * amp * sub_samples * $cos(2.0 * PI * err);
+        sum_q[half] += kept * amp * sub_samples * $sin(2.0 * PI * err);
         rep_phase += rep_freq * dt;
         rep_code += (CHIP_RATE * (1.0 + rep_freq / CARRIER_HZ) + rep_code_corr_hz) * dt;
       end
@@ -285,11 +339,11 @@ module tb;
     code_error_mid = tau;
     prompt_power_ratio = signal_on ? triangle(tau) ** 2 * (
         (sum_i[0] + sum_i[1]) ** 2 + (sum_q[0] + sum_q[1]) ** 2) / (amp * epoch_samples) ** 2 : 0.0;
-    sigma_half = SIGMA_SAMPLE * $sqrt(epoch_samples / 2.0);
-    sigma_epoch = SIGMA_SAMPLE * $sqrt(1.0 * epoch_samples);
+    sigma_epoch = SIGMA_SAMPLE * $sqrt(epoch_samples - 1.0 * (flagged_half[0] + flagged_half[1]));
     noise_i = 0.0;
     noise_q = 0.0;
     for (int half = 0; half < 2; half++) begin
+      sigma_half = SIGMA_SAMPLE * $sqrt(epoch_samples / 2.0 - flagged_half[half]);
       noise_half_i = sigma_half * gauss();
       noise_half_q = sigma_half * gauss();
       sum_i[half] = sign * triangle(tau) * sum_i[half] + noise_half_i;
@@ -311,6 +365,13 @@ module tb;
     acc.l_q = to_acc(l_q + 0.5 * sigma_epoch * gauss());
     acc.n_i = to_acc(noise_leak(tau) * (sum_i[0] + sum_i[1] - noise_i) + sigma_epoch * gauss());
     acc.n_q = to_acc(noise_leak(tau) * (sum_q[0] + sum_q[1] - noise_q) + sigma_epoch * gauss());
+
+    // Half-epoch counts as the lane gives them
+    epoch_blank.first_samples = 16'(first_half_samples());
+    epoch_blank.first_blanked = 16'(flagged_in(epoch_start, epoch_start + first_half_samples()));
+    epoch_blank.second_samples = 16'(epoch_samples - first_half_samples());
+    epoch_blank.second_blanked =
+        16'(flagged_in(epoch_start + first_half_samples(), epoch_start + epoch_samples));
   endtask
 
   // Event driving
@@ -385,7 +446,7 @@ module tb;
     event_in.epoch = 32'(epoch_count);
     event_in.apply_block = block_t'((next_sample >> 8) + 1 + UPDATE_DELAY);
     event_in.payload = acc;
-    event_in.blank = next_blank;
+    event_in.blank = lane_counts ? epoch_blank : next_blank;
     send_event(event_in, 1'b1);
     last_prompt_i = $itor(acc.p_i);
     last_prompt_q = $itor(acc.p_q);
@@ -1125,6 +1186,158 @@ module tb;
     stop_channel();
   endtask
 
+  // Bursts of blanked samples on a channel in PLL. Each burst is followed by BURST_AFTER_MS of
+  // clean dumps, and the largest true phase error over them must stay within
+  // BURST_PHASE_BOUND cycle.
+  localparam int BURST_AFTER_MS = 300;
+  localparam real BURST_PHASE_BOUND = 0.1;
+
+  int burst_train_ms = 200;
+  int burst_dense_ms = 20;
+
+  function automatic logic coast_rule(input blank_counts_t counts);
+    int flagged;
+    int samples;
+    flagged = int'(counts.first_blanked) + int'(counts.second_blanked);
+    samples = int'(counts.first_samples) + int'(counts.second_samples);
+    return (2 * flagged > samples) ||
+        (counts.first_samples != 0 && counts.first_blanked == counts.first_samples) ||
+        (counts.second_samples != 0 && counts.second_blanked == counts.second_samples);
+  endfunction
+
+  function automatic real folded_phase_error();
+    real e;
+    e = phase_error_mid - $floor(phase_error_mid + 0.5);
+    if (e >= 0.25) e -= 0.5;
+    if (e < -0.25) e += 0.5;
+    return e;
+  endfunction
+
+  // Runs the dumps of the trains in hand until their last flagged sample, then the clean dumps
+  task automatic burst_run(input string name, input real cn0);
+    longint burst_end;
+    logic [31:0] doppler_before;
+    int dumps;
+    int coasted;
+    int wrong_coast;
+    int lock_drops;
+    int doppler_moves;
+    real e;
+    real largest;
+    loop_ann_t ann;
+    logic expect_coast;
+    burst_end = 0;
+    foreach (trains[t]) if (trains[t].stop > burst_end) burst_end = trains[t].stop;
+    dumps = 0;
+    coasted = 0;
+    wrong_coast = 0;
+    lock_drops = 0;
+    doppler_moves = 0;
+    largest = 0.0;
+
+    while (epoch_count * epoch_samples < burst_end + BURST_AFTER_MS * epoch_samples) begin
+      doppler_before = last_upd.doppler;
+      run_epoch();
+      expect_coast = coast_rule(epoch_blank);
+      if (last_ann.coasted != expect_coast || last_ann.blanked != expect_coast) begin
+        wrong_coast++;
+        fail($sformatf("%s: dump %0d with counts %0d/%0d %0d/%0d coasted %0d blanked %0d", name,
+                       epoch_count, epoch_blank.first_blanked, epoch_blank.first_samples,
+                       epoch_blank.second_blanked, epoch_blank.second_samples, last_ann.coasted,
+                       last_ann.blanked));
+      end
+      if (last_ann.coasted) begin
+        coasted++;
+        if (last_upd.doppler != doppler_before) doppler_moves++;
+      end
+      if (last_ann.state != TRK_PLL || !last_ann.phase_lock || !last_ann.freq_lock ||
+          !last_ann.code_lock || last_upd.stop) begin
+        lock_drops++;
+      end
+      if ((epoch_count - 1) * epoch_samples < burst_end) begin
+        dumps++;
+      end else begin
+        e = folded_phase_error();
+        if (e < 0.0) e = -e;
+        if (e > largest) largest = e;
+      end
+      if (epoch_count * epoch_samples == burst_end) begin
+        send_latch(ann);
+        if (ann.blanked != expect_coast || ann.coasted) begin
+          fail($sformatf("%s: latch after the burst blanked %0d coasted %0d", name, ann.blanked,
+                         ann.coasted));
+        end
+      end
+    end
+    trains.delete();
+
+    $display(
+        "BURST %s at %0.0f dB-Hz: %0d dumps, %0d coasted, %0d against the rule, %0d out of lock, largest phase error after %0.4f cycle",
+        name, cn0, dumps, coasted, wrong_coast, lock_drops, largest);
+    if (lock_drops != 0) fail($sformatf("%s: %0d dumps out of PLL or a lock", name, lock_drops));
+    if (doppler_moves != 0) begin
+      fail($sformatf("%s: %0d coasted dumps moved the Doppler", name, doppler_moves));
+    end
+    if (largest > BURST_PHASE_BOUND) begin
+      fail($sformatf("%s: phase error %0.4f cycle after the burst", name, largest));
+    end
+  endtask
+
+  task automatic burst_case(input real cn0);
+    int held;
+    longint now;
+    longint period;
+    set_profile(0, 15.0, 10.0, 1.0);
+    new_scenario(cn0, 2.0, 0.05);
+    lane_counts = 1'b1;
+    start_channel(1500.0, 2'd0);
+
+    // PLL with every lock for 500 ms
+    held = 0;
+    for (int k = 0; k < 5000 && held < 500; k++) begin
+      run_epoch();
+      if (last_ann.state == TRK_PLL && last_ann.phase_lock && last_ann.freq_lock &&
+          last_ann.code_lock) begin
+        held++;
+      end else begin
+        held = 0;
+      end
+    end
+    $display("BURST pull-in at %0.0f dB-Hz: locked by %0d ms", cn0, epoch_count);
+    if (held < 500) begin
+      fail($sformatf("no steady lock at %0.0f dB-Hz before the bursts", cn0));
+      lane_counts = 1'b0;
+      stop_channel();
+      return;
+    end
+
+    // Two whole epochs
+    now = epoch_count * epoch_samples;
+    trains.push_back('{now, now + 2 * epoch_samples, 2 * epoch_samples, 2 * epoch_samples});
+    burst_run("whole", cn0);
+
+    // Second halves of four epochs, then first halves of four
+    now = epoch_count * epoch_samples;
+    trains.push_back('{now + first_half_samples(), now + 4 * epoch_samples, epoch_samples,
+                       epoch_samples - first_half_samples()});
+    now += 4 * epoch_samples;
+    trains.push_back('{now, now + 4 * epoch_samples, epoch_samples, first_half_samples()});
+    burst_run("halves", cn0);
+
+    // Pulse trains at 10% and 60% duty, five pulses an epoch from a random offset
+    period = epoch_samples / 5;
+    now = epoch_count * epoch_samples + $urandom_range(int'(period) - 1);
+    trains.push_back('{now, now + burst_train_ms * epoch_samples, period, period / 10});
+    burst_run("duty10", cn0);
+
+    now = epoch_count * epoch_samples + $urandom_range(int'(period) - 1);
+    trains.push_back('{now, now + burst_dense_ms * epoch_samples, period, 6 * period / 10});
+    burst_run("duty60", cn0);
+
+    lane_counts = 1'b0;
+    stop_channel();
+  endtask
+
   task automatic test_coast_and_switch();
     logic [31:0] doppler_before;
     int windows;
@@ -1685,6 +1898,14 @@ module tb;
       "jitter": begin
         cycle_limit = 64'(4 * (seconds + 7)) * 1000 * CYCLES_PER_EPOCH;
         test_jitter(seconds);
+      end
+      "blank_burst": begin
+        void'($value$plusargs("train_ms=%d", burst_train_ms));
+        void'($value$plusargs("dense_ms=%d", burst_dense_ms));
+        cycle_limit = 64'(2 * (5000 + 4 * BURST_AFTER_MS + 10 + burst_train_ms + burst_dense_ms)) *
+            CYCLES_PER_EPOCH;
+        burst_case(40.0);
+        burst_case(35.0);
       end
       "cal": begin
         cycle_limit = 4000000;
