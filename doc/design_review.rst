@@ -526,7 +526,9 @@ its current result is given in the verification plan.
        flagged, or a wholly flagged half, is coasted as in calibration, with
        flag 2 in its records (Loop processor, Coasting for blanking).
      - ``loop_model_blank`` and ``_small`` (every update and annotation against
-       the model), ``top_blank_burst_small``
+       the model), ``top_blank_burst_small``, ``loop_blank_burst`` (locks kept
+       in PLL at 40 and 35 dB-Hz through whole-epoch, half-epoch, 10% and 60%
+       bursts) and ``loop_blank_burst_sweep`` (a known issue)
    * - DR-45
      - Medium
      - At 8 MS/s with P = 16 and Q = 200, 2 us pulses at 10% duty merge into

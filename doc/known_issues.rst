@@ -99,6 +99,13 @@ Item                                            Reason
                                                 since the spread gate of the frequency lock the run passes
                                                 (1.098 at most), only because its pull-in changed. The 30 s
                                                 runs of ``loop_jitter`` and ``loop_jitter_seeds`` pass
+``loop_blank_burst_sweep``                      After 20 ms of a 60% pulse train at 35 dB-Hz the phase error
+                                                reached 0.106, 0.132 and 0.190 cycle on seeds 6, 8 and 18,
+                                                against the bound of 0.1 cycle. A coasted window repeats D,
+                                                which holds the proportional term of the last window's phi, so
+                                                the NCO runs on that term for the whole coast (4.6 Hz off on
+                                                seed 6, 0.092 cycle in 20 ms). Every lock was kept and every
+                                                other case and seed stayed within the bound
 ``top_cal_width1_small``, ``_large``,           Use case 3 at 1 bit (above)
 and ``_small_seed3``
 ``top_blank_train_small``, ``_large``,          Word 5 of every TIC record is 0 with the blanker flagging

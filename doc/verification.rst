@@ -100,7 +100,9 @@ Loop processor      Pull-in from 250 Hz and 400 Hz with data and meander on, PLL
                     35 and 45 dB-Hz against the thermal-noise formula, pull-in from
                     acquisition errors at 30 to 39 dB-Hz, over several profiles and through
                     the switch to 10 ms windows, loss of lock after a 100 Hz step, C/N0 from
-                    30 to 60 dB-Hz, and the frequency and phase lock on noise alone
+                    30 to 60 dB-Hz, the frequency and phase lock on noise alone, and
+                    blanking bursts on a channel in PLL at 40 and 35 dB-Hz (Loop processor,
+                    Blanking bursts)
 Measurement, host   Records of every type, record FIFO drops, ring wrap, TIC generation,
                     interrupts and the register slave
 Acquisition front   Snapshot layout, every abort cause and refusal, resets, and tone searches
@@ -1078,6 +1080,11 @@ Test                        Stimulus and checks
                             exactly half, just over half, a whole first or second half, a whole
                             epoch with zero accumulators), every update and annotation against
                             the model
+``loop_blank_burst``        A closed loop in PLL at 40 and 35 dB-Hz through two wholly flagged
+                            epochs, eight half-flagged epochs and 10% and 60% pulse trains, with
+                            the coasting rule, the locks and the phase error after each burst
+                            checked (seeds 1 to 3). ``loop_blank_burst_sweep`` runs seeds 4 to
+                            19 with a 1 s train at 10%
 ==========================  =====================================================================
 
 The blanker cases pass on the merged RTL on seeds 1 to 5 (``bypass`` on

@@ -806,6 +806,59 @@ whatever the lock left 27 of 1000 trials at 35 dB-Hz and 1 of 1000 at
 39 dB-Hz 25 or 50 Hz off, and with the lock detector before the loss count 33
 of 1000 at 35 dB-Hz.
 
+Blanking bursts
+~~~~~~~~~~~~~~~
+
+``loop_blank_burst`` pulls a channel in at 40 dB-Hz and then at 35 dB-Hz with
+the standard profile, waits until it has held PLL with phase, frequency and
+code lock for 500 ms, and then sends four bursts of flagged samples, each
+followed by 300 ms of clean dumps. Every dump carries the half-epoch counts
+of the lane (10,020 and 9,980 samples at 20 MS/s), and the flagged samples add
+neither signal nor noise to the sums. The bursts are:
+
+* two whole epochs, both halves of each wholly flagged,
+* the second halves of four epochs and then the first halves of four,
+* a train that flags 10% of every epoch (five pulses of 20 us an epoch at a
+  random offset) for 200 ms, and
+* a train that flags 60% of every epoch in the same way for 20 ms.
+
+Every dump must be coasted, with ``coasted`` and ``blanked`` set, exactly when
+its counts meet the coasting rule, a coasted dump must leave D as it was, and
+the latch after a burst that ends on an epoch edge must carry ``blanked``. The
+channel must stay in PLL with all three locks and never go LOST from the first
+dump of a burst to the end of its clean dumps. The true phase error at
+mid-epoch, folded to half a cycle, must stay within 0.1 cycle over the clean
+dumps. That bound sits just below the loss reference of ``PLOCK`` (6912, or
+0.105 cycle) and is about seven times the thermal jitter of the 15 Hz loop at
+35 dB-Hz (0.0118 cycle by the formula, 0.0134 cycle with the largest ratio of
+the jitter table). ``loop_blank_burst`` runs seeds 1 to 3 in CI, and
+``loop_blank_burst_sweep`` runs seeds 4 to 19 with the 10% train lasting 1 s.
+
+==========  ========  =============  =========================  ===========================
+Burst       C/N0      Dumps coasted  Largest phase error after  Largest phase error after,
+                                     (seeds 1 to 3)             seeds 4 to 19
+==========  ========  =============  =========================  ===========================
+Whole       40 dB-Hz  2 of 2         0.022 cycle                0.022 cycle
+Whole       35 dB-Hz  2 of 2         0.034 cycle                0.046 cycle
+Halves      40 dB-Hz  8 of 8         0.021 cycle                0.024 cycle
+Halves      35 dB-Hz  8 of 8         0.031 cycle                0.056 cycle
+10%         40 dB-Hz  0              0.016 cycle                0.022 cycle
+10%         35 dB-Hz  0              0.037 cycle                0.046 cycle
+60%         40 dB-Hz  20 of 21       0.054 cycle                0.070 cycle
+60%         35 dB-Hz  20 of 21       0.068 cycle                0.190 cycle
+==========  ========  =============  =========================  ===========================
+
+Every dump followed the coasting rule and no lock dropped on any seed. The
+60% train covers 21 dumps because its offset splits the first and last epoch,
+and the last one holds less than half of its samples flagged. At 35 dB-Hz the
+sweep exceeded the bound on seeds 6, 8 and 18 (0.106, 0.132 and 0.190 cycle),
+so ``loop_blank_burst_sweep`` is a known issue. A coasted window repeats D,
+and D holds the proportional term of the last window's phi, which at 35 dB-Hz
+is a few hertz (4.6 Hz on seed 6). The phase then drifts through the whole
+coast. With 300 ms of 60% blanking (``+dense_ms=300``, seed 1) the channel
+was out of PLL or a lock on 239 dumps at 35 dB-Hz, and reached 0.19 cycle
+at 40 dB-Hz with every lock kept.
+
 False lock on noise
 ~~~~~~~~~~~~~~~~~~~
 
