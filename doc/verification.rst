@@ -1730,7 +1730,7 @@ reach it in its Verilator run.
 Mutants
 -------
 
-``dv/mutants/mutants.py`` draws one-line faults across the units' RTL (48 rows today),
+``dv/mutants/mutants.py`` draws one-line faults across the units' RTL (51 rows today),
 half in control logic, on lines picked with ``shuf`` from a fixed seed. Each
 fault comes from a fixed list of operators (invert a condition, swap == and
 !=, swap < and <=, swap + and -, drop a term, stuck reset value, off-by-one
@@ -1795,6 +1795,35 @@ never reaches the baseband RAM. A proof of that on the resampler decided the
 valid, index and done outputs but not the sample within 12 minutes, so this
 waiver rests on the reasoning. M13 left the table when a change of the RAM
 wrapper removed its line.
+
+The pulse blanker drew its share of three once its unit tests passed, from
+``jsh_blanker`` and from ``jsh_sample_in_regs``, which holds the blanker's
+staging registers and its 1-bit refusals. Each row now names the test that
+killed it in its first run:
+
+=====  ==============================  =====================================  ===================
+Row    Line                            Fault                                  Killed by
+=====  ==============================  =====================================  ===================
+M52    ``jsh_blanker.sv`` 304          No commit ever loads the mean from     ``blanker_edges``
+                                       ``BLANK_MEAN``
+M53    ``jsh_sample_in_regs.sv`` 214   Every read answered with 0, and the    ``blanker_regs``
+                                       refusal code lost
+M54    ``jsh_blanker.sv`` 390          The blanker never releases             ``blanker_merge``
+=====  ==============================  =====================================  ===================
+
+M54 passes ``blanker_edges``, because no run of flags there reaches the
+maximum length, and ``blanker_merge`` catches it at its release at X 300.
+
+The RTL changes of the blanker's round moved the lines of M01, M02 and M04
+(ring) and M48 to M51 (notch) but removed none, so these rows took their new
+line numbers only and no row left the table.
+Every row of the units whose files changed (input, lane, loop, meas, notch,
+acq_front and blanker, 27 rows) was run again with ``mutants.py run``, and
+every one is killed except M41, which survives as waived. M48 is
+still killed by the assertion of ``jsh_notch`` alone. A run of
+``make mutants`` on the table of 51 rows then killed 49, and M10 and M41
+survived as waived. It took 209 s with one mutant at a time, under a load of
+about 33 on 8 cores.
 
 ``loop_model_full`` is the same comparison with the frequency lock included.
 It passes, since the metric step of the frequency lock takes the metric and
