@@ -236,6 +236,7 @@ module jsh_loop_proc
   logic blank_cut_r;
   logic blank_coast;
   logic coast;
+  logic calibrating;
 
   blank_counts_t dump_blank;
   logic [BLANK_COUNT_W:0] blanked_total;
@@ -273,7 +274,6 @@ module jsh_loop_proc
   // Dump sums and window close
   logic close_now;
   logic ev_ok;
-  logic calibrating;
   loop_state_t st_summed;
 
   always_comb begin
