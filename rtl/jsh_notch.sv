@@ -150,7 +150,8 @@ module jsh_notch
   // Prediction a xp
   logic signed [CW-1:0] hat_coef_r[4];
   logic signed [DW-1:0] hat_data_r[4];
-  logic signed [AW-1:0] hat_prod_r[4];
+  logic signed [CW+9:0] hat_low_r[4];
+  logic signed [CW+8:0] hat_high_r[4];
   logic signed [PW+1:0] hat_sum_re;
   logic signed [PW+1:0] hat_sum_im;
   logic signed [DW-1:0] hat_re_r;
@@ -351,10 +352,11 @@ module jsh_notch
     end
   end
 
-  // Products of the prediction. Their operands load at phase 3 of every
-  // sample, an enable that no other register shares, so that synthesis keeps
-  // them apart from the operands of a u. Only a processed sample keeps the
-  // result.
+  // Products of the prediction, in halves like those of x, because whole
+  // 16 x 18 products missed the clock here. Their operands load at phase 3 of
+  // every sample, an enable that no other register shares, so that synthesis
+  // keeps them apart from the operands of a u. Only a processed sample keeps
+  // the result.
   always_ff @(posedge i_clk) begin
     if (phase_r[3]) begin
       hat_coef_r[0] <= a_re_next;
@@ -370,7 +372,8 @@ module jsh_notch
 
   always_ff @(posedge i_clk) begin
     for (int m = 0; m < 4; m++) begin
-      hat_prod_r[m] <= AW'(hat_coef_r[m]) * AW'(hat_data_r[m]);
+      hat_low_r[m]  <= (CW + 10)'(hat_coef_r[m]) * (CW + 10)'($signed({1'b0, hat_data_r[m][8:0]}));
+      hat_high_r[m] <= (CW + 9)'(hat_coef_r[m]) * (CW + 9)'($signed(hat_data_r[m][DW-1:9]));
     end
   end
 
@@ -461,8 +464,10 @@ module jsh_notch
   end
 
   // The prediction for the next sample, rounded as p and cleared with it
-  assign hat_sum_re = (PW + 2)'(hat_prod_r[0]) - (PW + 2)'(hat_prod_r[1]) + (PW + 2)'(8192);
-  assign hat_sum_im = (PW + 2)'(hat_prod_r[2]) + (PW + 2)'(hat_prod_r[3]) + (PW + 2)'(8192);
+  assign hat_sum_re = (((PW + 2)'(hat_high_r[0]) - (PW + 2)'(hat_high_r[1])) <<< 9) +
+                      ((PW + 2)'(hat_low_r[0]) - (PW + 2)'(hat_low_r[1])) + (PW + 2)'(8192);
+  assign hat_sum_im = (((PW + 2)'(hat_high_r[2]) + (PW + 2)'(hat_high_r[3])) <<< 9) +
+                      ((PW + 2)'(hat_low_r[2]) + (PW + 2)'(hat_low_r[3])) + (PW + 2)'(8192);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -616,6 +621,12 @@ module jsh_notch
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     run_c2 |-> (y_power == (PW + 2)'(y_re_r) * (PW + 2)'(y_re_r) +
                            (PW + 2)'(y_im_r) * (PW + 2)'(y_im_r)));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    run_c3 |-> (hat_sum_re == (PW + 2)'(hat_coef_r[0]) * (PW + 2)'(hat_data_r[0]) -
+                              (PW + 2)'(hat_coef_r[1]) * (PW + 2)'(hat_data_r[1]) + (PW + 2)'(8192)) &&
+               (hat_sum_im == (PW + 2)'(hat_coef_r[2]) * (PW + 2)'(hat_data_r[2]) +
+                              (PW + 2)'(hat_coef_r[3]) * (PW + 2)'(hat_data_r[3]) + (PW + 2)'(8192)));
 
   // The free-running operands agree with the loaded ones when they are used
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
