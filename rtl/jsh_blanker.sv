@@ -129,7 +129,7 @@ module jsh_blanker
   logic signed [        DIFF_W-1:0]                    diff_r;
   // The mean steps modulo 2^32
   /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [        DIFF_W-1:0]                    diff_shifted;
+  logic signed [        DIFF_W-1:0]                    diff_shifted_r;
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [  BLANK_MEAN_W-1:0]                    mean_r;
   logic        [  BLANK_MEAN_W-1:0]                    mean_next_r;
@@ -258,13 +258,19 @@ module jsh_blanker
     end
   end
 
-  // Cycle 2: R x m and the candidate mean
-  assign diff_shifted = diff_r >>> cfg_r.ctrl.mean_shift;
-
+  // Cycle 2: R x m and the shifted difference
   always_ff @(posedge i_clk) begin
     if (phase_r[2]) begin
-      product_r   <= {ratio_high_r, HALF_W'(0)} + PRODUCT_W'(ratio_low_r);
-      mean_next_r <= mean_r + BLANK_MEAN_W'(diff_shifted);
+      product_r      <= {ratio_high_r, HALF_W'(0)} + PRODUCT_W'(ratio_low_r);
+      diff_shifted_r <= diff_r >>> cfg_r.ctrl.mean_shift;
+    end
+  end
+
+  // Cycle 3: the candidate mean, a stage after the shift because shift and
+  // add together missed the clock
+  always_ff @(posedge i_clk) begin
+    if (phase_r[3]) begin
+      mean_next_r <= mean_r + BLANK_MEAN_W'(diff_shifted_r);
     end
   end
 
@@ -516,6 +522,11 @@ module jsh_blanker
   ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     phase_r[4] && detect_r && !released_r && !commit_now |=> $stable(
+      mean_r
+  ));
+
+  // m holds from the difference in cycle 1 to the candidate in cycle 3
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r[1] || phase_r[2] |=> $stable(
       mean_r
   ));
 

@@ -254,14 +254,17 @@ Cycle  Work
 =====  ===================================================================
 0      Entry: due commit, calibration interval, segment start, power p
 1      Window sum and history. R x m as two 8 x 16 halves. p 2^22 - m
-2      R x m from its halves. Candidate mean m + ((p 2^22 - m) >>> A)
-3      d = S > (R x m) >> (26 - L)
+2      R x m from its halves. (p 2^22 - m) >>> A
+3      d = S > (R x m) >> (26 - L). Candidate mean m + ((p 2^22 - m) >>> A)
 4      Mean update, post-blank count, pre-blank marks, delay line shift,
        run and release of the sample that leaves
 5      Output register: the sample pushed out, with codes 0 when flagged
 =====  ===================================================================
 
 The compare in cycle 3 is exact, because 16 S 2^22 has no bits below 2^26.
+The shift of the mean step and its add are a cycle apart, since the two
+together missed the clock. Neither m nor A can change between cycle 1 and
+cycle 4, so the candidate is the same as in a single stage.
 A commit of the next sample lands on the same clock edge as the mean update
 of cycle 4 and wins, as step 1 of that sample follows step 5 of this one.
 
