@@ -55,7 +55,7 @@ module jsh_blanker
   localparam int WINDOW_MAX = 1 << BLANK_WINDOW_MAX_LOG2;
   localparam int SUM_W = BLANK_POWER_W + BLANK_WINDOW_MAX_LOG2;
   localparam int R_W = 8;
-  localparam int HALF_W = BLANK_MEAN_W / 2;
+  localparam int PART_W = BLANK_MEAN_W / 4;
   localparam int PRODUCT_W = BLANK_MEAN_W + R_W;
   localparam int DIFF_W = BLANK_MEAN_W + 1;
   localparam int AGE_W = $clog2(DEPTH);
@@ -122,8 +122,7 @@ module jsh_blanker
   logic        [    WINDOW_MAX-2:0][BLANK_POWER_W-1:0] history_kept;
   logic        [         SUM_W-1:0]                    sum_r;
   logic        [         SUM_W-1:0]                    sum_base;
-  logic        [    R_W+HALF_W-1:0]                    ratio_low_r;
-  logic        [    R_W+HALF_W-1:0]                    ratio_high_r;
+  logic        [               3:0][   R_W+PART_W-1:0] ratio_part_r;
   logic        [     PRODUCT_W-1:0]                    product_r;
   logic        [     PRODUCT_W-1:0]                    threshold;
   logic signed [        DIFF_W-1:0]                    diff_r;
@@ -229,7 +228,8 @@ module jsh_blanker
 
   assign active = cfg_r.ctrl.enable && !cur_r.bypass;
 
-  // Cycle 1: window, the two halves of R x m and the mean difference
+  // Cycle 1: window, R times each byte of m and the mean difference. Halves
+  // of 8 x 16 missed the clock in the large build.
   assign power_out = window_end(history_r, cfg_r.ctrl.window_log2);
   assign history_kept = cur_r.segment ? '0 : history_r[WINDOW_MAX-2:0];
   assign sum_base = cur_r.segment ? '0 : sum_r - SUM_W'(power_out);
@@ -251,17 +251,21 @@ module jsh_blanker
 
   always_ff @(posedge i_clk) begin
     if (phase_r[1]) begin
-      ratio_low_r <= (R_W + HALF_W)'(cfg_r.ctrl.ratio) * (R_W + HALF_W)'(mean_r[HALF_W-1:0]);
-      ratio_high_r <= (R_W + HALF_W)'(cfg_r.ctrl.ratio) *
-                      (R_W + HALF_W)'(mean_r[BLANK_MEAN_W-1:HALF_W]);
+      for (int part = 0; part < 4; part++) begin
+        ratio_part_r[part] <= (R_W + PART_W)'(cfg_r.ctrl.ratio) *
+                              (R_W + PART_W)'(mean_r[part*PART_W+:PART_W]);
+      end
       diff_r <= $signed({1'b0, power_r, BLANK_MEAN_FRAC_W'(0)}) - $signed({1'b0, mean_r});
     end
   end
 
-  // Cycle 2: R x m and the shifted difference
+  // Cycle 2: R x m and the shifted difference. The products of the even
+  // bytes do not overlap, nor do those of the odd ones, so one add joins all
+  // four.
   always_ff @(posedge i_clk) begin
     if (phase_r[2]) begin
-      product_r      <= {ratio_high_r, HALF_W'(0)} + PRODUCT_W'(ratio_low_r);
+      product_r      <= {ratio_part_r[3], ratio_part_r[1], PART_W'(0)} +
+                        PRODUCT_W'({ratio_part_r[2], ratio_part_r[0]});
       diff_shifted_r <= diff_r >>> cfg_r.ctrl.mean_shift;
     end
   end
@@ -524,6 +528,10 @@ module jsh_blanker
     phase_r[4] && detect_r && !released_r && !commit_now |=> $stable(
       mean_r
   ));
+
+  // The byte products add up to R x m, since R is as wide as a byte of m
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    phase_r[3] |-> product_r == PRODUCT_W'(cfg_r.ctrl.ratio) * PRODUCT_W'(mean_r));
 
   // m holds from the difference in cycle 1 to the candidate in cycle 3
   assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r[1] || phase_r[2] |=> $stable(

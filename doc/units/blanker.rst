@@ -253,8 +253,8 @@ adds:
 Cycle  Work
 =====  ===================================================================
 0      Entry: due commit, calibration interval, segment start, power p
-1      Window sum and history. R x m as two 8 x 16 halves. p 2^22 - m
-2      R x m from its halves. (p 2^22 - m) >>> A
+1      Window sum and history. R times each byte of m. p 2^22 - m
+2      R x m from the byte products. (p 2^22 - m) >>> A
 3      d = S > (R x m) >> (26 - L). Candidate mean m + ((p 2^22 - m) >>> A)
 4      Mean update, post-blank count, pre-blank marks, delay line shift,
        run and release of the sample that leaves
@@ -262,6 +262,9 @@ Cycle  Work
 =====  ===================================================================
 
 The compare in cycle 3 is exact, because 16 S 2^22 has no bits below 2^26.
+R is 8 bits wide, like a byte of m, so the products of bytes 0 and 2 do not
+overlap, nor do those of bytes 1 and 3, and a single add in cycle 2 joins
+the two pairs.
 The shift of the mean step and its add are a cycle apart, since the two
 together missed the clock. Neither m nor A can change between cycle 1 and
 cycle 4, so the candidate is the same as in a single stage.
