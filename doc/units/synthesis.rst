@@ -170,6 +170,24 @@ synth-small SYNTH_THREADS=2``.
      - +30.0, +33
      - Notch cascade gain ``gain_re_r`` (+113.9, large), frequency word
        ``w_r`` of notch section 0 (+30.0, small)
+   * - Pulse blanker merged, before the last change of the measurement
+       unit
+     - -103.7, +14
+     - -116.6, +13
+     - Prediction products of the notch sections (``hat_prod_r``), R x m
+       of the blanker (``ratio_high_r``, -4.6 large) and its candidate mean
+       (``mean_next_r``, -18.7 small)
+   * - Prediction products in halves, mean step shifted a cycle before its
+       add
+     - -12.6, +5
+     - +131.7, +15
+     - Blanker ``ratio_high_r`` (-12.6, large), measurement unit's
+       ``tic_period_r`` (+131.7, small)
+   * - R x m from four byte products (final RTL of the blanker round)
+     - +79.8, +23
+     - +163.2, +14
+     - Products of a u in the notch sections (``coef_prod_r``, +79.8,
+       large), none under 150 ps in the small build
 
 .. list-table:: Whole design, final RTL of the notch round, commit 251f44d (``make synth-large SYNTH_THREADS=2`` and ``make synth-small SYNTH_THREADS=2``)
    :header-rows: 1
@@ -331,6 +349,75 @@ correlator's peak search (``row_sum_r``, +138.9 ps) and the free count of
 the record writer (``free_r``, +142.5 ps). None of them is in the notch, and
 the notch's frequency word, 16 endpoints at +30.0 ps on commit 70a5bdb, is
 above 150 ps here, although its RTL is the same.
+
+Pulse blanker
+~~~~~~~~~~~~~
+
+The pulse blanker adds a detector and a 32-sample delay line to each band's
+sample input, a blank flag beside every ring word, and a prediction a xp to
+each CW notch section. As merged, and before the last change of the
+measurement unit, it made both builds miss the core clock in the path
+timing of ``make synth-large`` and ``make synth-small``, by 103.7 ps (large, 34 failing endpoints, total -2,385 ps) and by
+116.6 ps (small, 16 failing endpoints, total -743 ps). Every failing
+endpoint was new logic of the blanker work:
+
+* The prediction products of the notch sections (``hat_prod_r``, 16 x 18
+  bits, written every cycle from operands loaded at phase 3). The products of
+  a u have the same widths and passed in the same runs.
+* The candidate mean of the blanker (``mean_next_r``), where the shift by A
+  and the 32-bit add sat in one cycle (-18.7 ps, small).
+* R x m of the blanker (``ratio_high_r``), an 8 x 16 product behind the
+  settings register (-4.6 ps as merged and -12.6 ps after the first round,
+  large).
+
+We fixed them in the RTL without changing a result bit. The notch sections
+now take the prediction products as two halves of xp, as they already did
+for the products of x, and the rounding stage adds the halves. The blanker
+shifts the mean step in cycle 2 and adds it in cycle 3, and it forms R x m
+from four 8 x 8 byte products in cycle 1 (Pulse blanker, Structure).
+
+.. list-table:: Whole design with the pulse blanker, final RTL of the blanker round (``make synth-large SYNTH_THREADS=2`` and ``make synth-small SYNTH_THREADS=2``)
+   :header-rows: 1
+
+   * - Figure
+     - Large
+     - Small
+   * - Cells (macros included)
+     - 629,197
+     - 375,299
+   * - Registers
+     - 131,714
+     - 76,712
+   * - Area (um²)
+     - 134,452
+     - 95,870
+   * - Worst path slack, ``core_clk`` (ps)
+     - +79.8
+     - +163.2
+   * - Endpoints under 150 ps, failing endpoints
+     - 17, 0
+     - 0, 0
+   * - Setup slack by the layout estimate (ps)
+     - +23
+     - +14
+   * - Worst path slack, ``adc_clk0`` / ``adc_clk1`` (ps)
+     - +13,922 / +14,149
+     - +14,341
+   * - Run time with 2 threads on a loaded machine (s)
+     - 436
+     - 168
+
+Both targets pass on that RTL. None of the endpoints under 150 ps is in the
+blanker or in the prediction of the notch. In the large build 12 are the
+products of a u in the notch sections (``coef_prod_r``, +79.8 ps), whose RTL
+the blanker round did not change, 4 are the calibration run's phase
+products (``u_phase``, +108.1 ps) and one is a pair sum of the FFT
+correlator's peak search (``pair_sum_r``, +148.5 ps). The small build has
+none, and its worst endpoint is the admission query of the lane scheduler
+(``u_admit.query_low_r``, +163.2 ps). In the run between the two blanker
+fixes the small build's 29 endpoints under 150 ps were all the TIC period of
+the measurement unit (``tic_period_r``, +131.7 ps), which is above 150 ps on
+the final RTL.
 
 .. list-table:: Whole design, merged RTL (``make synth SYNTH_THREADS=3``)
    :header-rows: 1
