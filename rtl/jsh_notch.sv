@@ -624,9 +624,11 @@ module jsh_notch
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     run_c3 |-> (hat_sum_re == (PW + 2)'(hat_coef_r[0]) * (PW + 2)'(hat_data_r[0]) -
-                              (PW + 2)'(hat_coef_r[1]) * (PW + 2)'(hat_data_r[1]) + (PW + 2)'(8192)) &&
+                              (PW + 2)'(hat_coef_r[1]) * (PW + 2)'(hat_data_r[1]) +
+                              (PW + 2)'(8192)) &&
                (hat_sum_im == (PW + 2)'(hat_coef_r[2]) * (PW + 2)'(hat_data_r[2]) +
-                              (PW + 2)'(hat_coef_r[3]) * (PW + 2)'(hat_data_r[3]) + (PW + 2)'(8192)));
+                              (PW + 2)'(hat_coef_r[3]) * (PW + 2)'(hat_data_r[3]) +
+                              (PW + 2)'(8192)));
 
   // The free-running operands agree with the loaded ones when they are used
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
