@@ -237,7 +237,6 @@ module jsh_loop_proc
   logic blank_cut_r;
   logic blank_coast;
   logic coast;
-  logic calibrating;
 
   blank_counts_t dump_blank;
   logic [BLANK_COUNT_W:0] blanked_total;
