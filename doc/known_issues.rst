@@ -12,9 +12,9 @@ Features not built
 ==============================================  ==============================================================
 Item                                            Reason
 ==============================================  ==============================================================
-L1OC and L3OC CDMA channels                     Later work of the requirements, after the CW notch
-GPS L1 C/A and Galileo E1 channels              Later work of the requirements, after the CW notch
-Multipath-mitigating correlator shapes          Later work of the requirements, after the CW notch
+L1OC and L3OC CDMA channels                     Later work of the requirements, after the pulse blanker
+GPS L1 C/A and Galileo E1 channels              Later work of the requirements, after the pulse blanker
+Multipath-mitigating correlator shapes          Later work of the requirements, after the pulse blanker
 ==============================================  ==============================================================
 
 Targets not met

@@ -2,7 +2,7 @@ Design overview
 ===============
 
 Jinsha-GNSS tracks GLONASS L1OF and L2OF FDMA signals. Samples of each band
-pass an adaptive CW notch and enter a ring in SRAM, and time-shared correlator lanes walk every active
+pass a pulse blanker and an adaptive CW notch and enter a ring in SRAM, and time-shared correlator lanes walk every active
 channel through that ring in blocks of 256 samples. Each lane turns a block of
 one channel into correlator sums and, at the channel's code epochs, into dump
 events. The dumps flow through one ordered event chain (loop processor, then
@@ -11,8 +11,8 @@ loops and writes records to system memory.
 
 .. code-block:: text
 
-   ADC b --> sample input b --> CW notch b --> ring b ----+
-   (async FIFO, format, AGC, index)                       |  blocks of 256 samples
+   ADC b --> sample input b --> pulse blanker b --> CW notch b --> ring b ----+
+   (async FIFO, format, index)  (AGC, blank flags)                (flags)     |  blocks of 256 samples
                                            v
    host cmds --> lane scheduler ----> correlator lanes (NUM_LANES)
                   ^  context RAM          |  dumps, TIC latches
@@ -32,6 +32,8 @@ Units
 Unit                        Module                   Job
 ==========================  =======================  ================================================
 Sample input                ``jsh_sample_in``        Async FIFO, formatting, AGC counters, ring, index
+Pulse blanker               ``jsh_blanker``          Pulse detection, pre- and post-blanking, blank
+                                                     flags, in the sample input
 CW notch                    ``jsh_notch_cascade``    Two adaptive notch sections per band, in the
                                                      sample input
 Lane scheduler              ``jsh_lane_sched``       Commands, admission, context RAM, dispatch
