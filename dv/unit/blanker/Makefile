@@ -11,7 +11,7 @@ SOURCES := +incdir+dv/unit/lib +incdir+$(HERE) +incdir+dv/tb -f $(RTL) -f dv/mod
   $(HERE)/tb_blanker.sv
 CASES := edges merge level_step breaks resets commits one_bit regs notch_pulses bypass
 
-.PHONY: all $(CASES) $(addsuffix _small,$(CASES))
+.PHONY: all noise $(CASES) $(addsuffix _small,$(CASES))
 
 all: $(CASES)
 
@@ -20,3 +20,10 @@ $(CASES):
 
 $(addsuffix _small,$(CASES)): %_small:
 	cd $(ROOT) && $(call sim_run,-DJSH_SMALL $(SOURCES) +TEST=$*,tb,$(SEED))
+
+# Blanked fraction on noise alone: make -C dv/unit/blanker noise WIDTH=2|3|4 [SAMPLES=N]
+WIDTH ?= 4
+SAMPLES ?= 4000000
+
+noise:
+	cd $(ROOT) && $(call sim_run,$(SOURCES) +TEST=noise +WIDTH=$(WIDTH) +SAMPLES=$(SAMPLES),tb,$(SEED))

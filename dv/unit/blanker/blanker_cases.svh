@@ -391,6 +391,103 @@ task automatic case_bypass();
     fail($sformatf("only %0d samples bypassed", blanker.bypassed_samples));
 endtask
 
+// Poisson mean that k or fewer events reach with a chance of 5%, by bisection
+function automatic real poisson_upper(input longint k);
+  real low;
+  real high;
+  low  = 0.0;
+  high = 10.0 + 4.0 * real'(k);
+  repeat (60) begin
+    real middle;
+    real term;
+    real total;
+    middle = (low + high) / 2.0;
+    term   = $exp(-middle);
+    total  = term;
+    for (longint j = 1; j <= k; j++) begin
+      term = term * middle / real'(j);
+      total += term;
+    end
+    if (total > 0.05) low = middle;
+    else high = middle;
+  end
+  return high;
+endfunction
+
+// Blanked fraction on noise alone at the reset settings with the enable set. The first commit
+// loads the mean of the quantized noise, and the count starts after two time constants, so the
+// figure holds no start-up transient.
+task automatic case_noise();
+  int bits;
+  longint samples;
+  real sigma;
+  real mean_power;
+  reg_rsp_t rsp;
+  longint count_start;
+  longint pulses_start;
+  longint taps_start;
+  longint flagged;
+  longint events;
+  longint counted;
+  real fraction;
+  real upper;
+  real run_length;
+  if (!$value$plusargs("WIDTH=%d", bits)) bits = 4;
+  if (!$value$plusargs("SAMPLES=%d", samples)) samples = 4_000_000;
+  // Noise per component (v units) and the mean power of its quantized samples
+  case (bits)
+    2: begin
+      sigma = 1.0;
+      mean_power = 2.728;
+    end
+    3: begin
+      sigma = 2.0;
+      mean_power = 8.663;
+    end
+    default: begin
+      bits = 4;
+      sigma = 3.0;
+      mean_power = 18.667;
+    end
+  endcase
+  watchdog_cycles = 8 * (samples + 400_000);
+  adc_period = 15_000;
+  start_adc(bits, sigma);
+  stage_mean(mean_power);
+  reg_write(REG_BLANK_CTRL[7:0], 32'(BLANK_CTRL_RESET) | 32'h1);
+  void'(blanker.write(REG_BLANK_CTRL, 32'(BLANK_CTRL_RESET) | 32'h1));
+  commit_ahead(150);
+  wait_commit();
+  run_samples(1 << (BLANK_A_MAX + 1));
+  pause_and_check("settled");
+  reg_access(1'b0, REG_BLANK_COUNT[7:0], '0, rsp);
+  count_start = longint'(rsp.rdata);
+  reg_access(1'b0, REG_BLANK_PULSES[7:0], '0, rsp);
+  pulses_start = longint'(rsp.rdata);
+  taps_start   = taps;
+
+  adc_enable   = 1'b1;
+  run_samples(samples);
+  pause_and_check("noise");
+  reg_access(1'b0, REG_BLANK_COUNT[7:0], '0, rsp);
+  flagged = longint'(rsp.rdata) - count_start;
+  reg_access(1'b0, REG_BLANK_PULSES[7:0], '0, rsp);
+  events = longint'(rsp.rdata) - pulses_start;
+  counted = taps - taps_start;
+
+  // Flags come in runs of one detection each, so the bound is taken over detections. Without
+  // one, a run is taken as P + 2^L + Q samples.
+  fraction = real'(flagged) / real'(counted);
+  run_length = (events > 0) ? real'(flagged) / real'(events) : real'(15 + 16 + 32);
+  upper = poisson_upper(events) * run_length / real'(counted);
+  $display(
+      "blanked on noise, %0d bits, noise %.0f per component: %0d of %0d samples (%.2e), %0d detections, 95%% upper bound %.2e",
+      bits, sigma, flagged, counted, fraction, events, upper);
+  if (blanker.releases != 0) fail($sformatf("%0d releases on noise", blanker.releases));
+  if (upper > 1.0e-4)
+    fail($sformatf("blanked fraction %.2e, upper bound %.2e, target 1e-4", fraction, upper));
+endtask
+
 task automatic run_case(input string name);
   case (name)
     "edges": case_edges();
@@ -405,6 +502,7 @@ task automatic run_case(input string name);
     "one_bit": case_one_bit();
     "regs": case_regs();
     "bypass": case_bypass();
+    "noise": case_noise();
     "notch_pulses": begin
       watchdog_cycles = 4_000_000;
       case_notch_pulses();

@@ -400,7 +400,8 @@ module tb;
     end
   end
 
-  // Tap checks against the model
+  // Tap checks against the model. The ring reader's lookups are kept only while it runs.
+  bit reader_enable = 1'b0;
   longint taps = 0;
   longint taps_flagged = 0;
   longint taps_released = 0;
@@ -456,8 +457,10 @@ module tb;
                 fail($sformatf("pulse sample %0d without a would-be flag", index));
             end
           end
-          tap_flag_of[index] = tap_flag;
-          tap_code_of[index] = tap_sample;
+          if (reader_enable) begin
+            tap_flag_of[index] = tap_flag;
+            tap_code_of[index] = tap_sample;
+          end
           if (record_stream) begin
             in_re.push_back(e.s.flag ? 0 : int'($signed(4'(e.s.code_i))));
             in_im.push_back(e.s.flag ? 0 : int'($signed(4'(e.s.code_q))));
@@ -471,7 +474,6 @@ module tb;
   end
 
   // Lane 0 reads words of complete blocks and checks codes and flags against the taps
-  bit reader_enable = 1'b0;
   longint reader_words = 0;
   longint reader_flags_checked = 0;
   longint reader_flags_set = 0;
