@@ -23,6 +23,8 @@ class jsh_adc_driver;
   real tone_rate[$];
   real tone_phase[$];
 
+  jsh_pulse_train pulses;
+
   function new(virtual jsh_adc_if vif, int band, jsh_band_cfg cfg);
     this.vif  = vif;
     this.band = band;
@@ -142,6 +144,8 @@ class jsh_adc_driver;
       tone_phase[k] += tone_rate[k];
       tone_phase[k] -= $floor(tone_phase[k]);
     end
+
+    if (pulses != null) pulses.add(driven, x_i, x_q);
 
     t = real'(driven) / cfg.rate_hz;
     foreach (sats[k]) begin

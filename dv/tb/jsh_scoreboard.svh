@@ -20,6 +20,8 @@ class jsh_scoreboard;
   real prompt_power[NUM_CHANNELS];
   real noise_power[NUM_CHANNELS];
   int power_dumps[NUM_CHANNELS];
+  // Every dump record, one line each, when a file is open
+  int dump_file = 0;
 
   function new(jsh_ref_model model);
     this.model = model;
@@ -180,6 +182,7 @@ class jsh_scoreboard;
       end
       // The first epoch of a run is partial, so only later ones are weighed
       if (got.rtype() == REC_DUMP && on_signal[ch] && got.words[1][63:32] >= 2) add_power(ch, got);
+      if (got.rtype() == REC_DUMP && dump_file != 0) write_dump(ch, got);
     end
   endfunction
 
@@ -252,6 +255,13 @@ class jsh_scoreboard;
     value_q = real'($signed(got.words[6][31:0]));
     noise_power[ch] += value_i * value_i + value_q * value_q;
     power_dumps[ch]++;
+  endfunction
+
+  function void write_dump(int ch, jsh_record got);
+    $fdisplay(dump_file, "dump %0d %0d %0d %0d %0d %0d %0d %0d", ch, got.words[1][63:32],
+              got.words[2][47:0], got.words[1][31:16], $signed(got.words[4][63:32]),
+              $signed(got.words[4][31:0]), $signed(got.words[6][63:32]),
+              $signed(got.words[6][31:0]));
   endfunction
 
   // Lowest summed prompt to noise-arm power that a channel on a 44 dB-Hz satellite of a 1-bit

@@ -6,6 +6,7 @@ package jsh_tb_pkg;
   `include "jsh_scenario.svh"
   `include "jsh_tb_cfg.svh"
   `include "jsh_frontend.svh"
+  `include "jsh_pulse_train.svh"
   `include "jsh_adc_agent.svh"
   `include "jsh_cal_frontend.svh"
   `include "jsh_cover_log.svh"
@@ -31,5 +32,6 @@ package jsh_tb_pkg;
   `include "tests/jsh_random_tests.svh"
   `include "tests/jsh_notch_tests.svh"
   `include "tests/jsh_cover_tests.svh"
+  `include "tests/jsh_blank_figure_tests.svh"
   `include "tests/jsh_test_list.svh"
 endpackage

@@ -121,6 +121,7 @@ function automatic jsh_test jsh_make_test(string name);
       if (test == null) test = jsh_make_acq_test(name);
       if (test == null) test = jsh_make_notch_test(name);
       if (test == null) test = jsh_make_cover_test(name);
+      if (test == null) test = jsh_make_blank_figure_test(name);
       return test;
     end
   endcase
