@@ -129,6 +129,8 @@ class jsh_error_checker;
         void'(seen[ch].pop_front());
         matched++;
         env.scoreboard.check_integral(ch, got);
+        if (got.rtype() == REC_DUMP && env.scoreboard.dump_file != 0)
+          env.scoreboard.write_dump(ch, got);
       end else if (lossy && skipped < gaps) begin
         // The expected record was dropped, so the next one must match
         void'(env.model.channels[ch].expected.pop_front());
