@@ -32,7 +32,7 @@ class Trial:
     """One slot search of K blocks with zero or one satellite."""
 
     def __init__(self, seed, cn0, blocks, half_rows, doppler_hz, others=(), chain=False,
-                 centred=False):
+                 centred=False, pulse_duty=0.0):
         rng = np.random.default_rng(seed)
         self.seed = seed
         self.blocks = blocks
@@ -56,7 +56,7 @@ class Trial:
             self.sat.code_chips = (-cell * 511.0 / acq_fixed.CELLS) % 511.0
             self.sat.doppler_hz = row * HALF_BIN_HZ
         if chain:
-            self.from_adc(rng, sats, blocks)
+            self.from_adc(rng, sats, blocks, pulse_duty)
             return
         z, gain = acq_signal.baseband(rng, sats, blocks)
         t = np.arange(z.size) / acq_signal.BB_RATE
@@ -65,12 +65,15 @@ class Trial:
         rotated = z * np.exp(-2j * np.pi * HALF_BIN_HZ * t)
         self.i_rot, self.q_rot = (a.reshape(blocks, acq_fixed.N) for a in quantize(rotated, scale))
 
-    def from_adc(self, rng, sats, blocks):
+    def from_adc(self, rng, sats, blocks, pulse_duty):
         """Blocks from 2-bit ADC samples through the front's mixing, resampling and rotation."""
         slot_if = CHAIN_SLOT_WORD * CHAIN_RATE_HZ / 2.0 ** 32
         codes_i, codes_q = acq_front.snapshot(rng, sats, CHAIN_RATE_HZ, blocks, [slot_if] * len(sats))
+        flags = None
+        if pulse_duty > 0.0:
+            flags = pulse_flags(np.random.default_rng([self.seed, 1]), codes_i.size, pulse_duty)
         y_i, y_q = acq_front.resample(codes_i, codes_q, CHAIN_SLOT_WORD, blocks,
-                                      acq_front.rate_word(CHAIN_RATE_HZ), CHAIN_SHIFT)
+                                      acq_front.rate_word(CHAIN_RATE_HZ), CHAIN_SHIFT, flags)
         z_i, z_q = acq_front.rotate(y_i, y_q)
         shape = (blocks, acq_fixed.N)
         self.i, self.q = y_i.reshape(shape), y_q.reshape(shape)
@@ -107,6 +110,17 @@ class Trial:
         return hit, false
 
 
+def pulse_flags(rng, count, duty):
+    """Blank flags of a pulse train of 2 to 20 us at the chain's rate, flagging a share duty."""
+    flags = np.zeros(count, dtype=bool)
+    sample = int(rng.integers(0, int(20e-6 * CHAIN_RATE_HZ / duty)))
+    while sample < count:
+        length = int(round(rng.uniform(2e-6, 20e-6) * CHAIN_RATE_HZ))
+        flags[sample:sample + length] = True
+        sample += length + int(round(length * (1.0 / duty - 1.0) * rng.uniform(0.5, 1.5)))
+    return flags
+
+
 def signal_seed(seed, point, trial):
     return seed * 7919 + 100000 * (point + 1) + trial
 
@@ -116,8 +130,9 @@ def noise_seed(seed, trial):
 
 
 def run_trial(job):
-    seed, cn0, blocks, half_rows, doppler_hz, alpha, levels, chain, centred = job
-    trial = Trial(seed, cn0, blocks, half_rows, doppler_hz, chain=chain, centred=centred)
+    seed, cn0, blocks, half_rows, doppler_hz, alpha, levels, chain, centred, pulse_duty = job
+    trial = Trial(seed, cn0, blocks, half_rows, doppler_hz, chain=chain, centred=centred,
+                  pulse_duty=pulse_duty)
     _, _, entries, ratio, wraps = trial.run(alpha)
     hit, false = trial.found(entries)
     exceed = [int(np.count_nonzero(ratio > level)) for level in levels]
@@ -167,11 +182,16 @@ def main():
     parser.add_argument("--chain", action="store_true",
                         help="blocks from 2-bit samples at 20 MS/s through the front's arithmetic "
                              "instead of an ideal lowpass")
+    parser.add_argument("--pulse-duty", type=float, default=0.0,
+                        help="with --chain, zero this share of the samples before mixing, in "
+                             "flagged runs of 2 to 20 us")
     parser.add_argument("--placement", choices=("uniform", "centre"), default="uniform",
                         help="satellites placed uniformly, judged against the curve averaged over "
                              "placement, or on a cell and row, judged against the curve of a cell")
     parser.add_argument("--verdict", action="store_true",
                         help="end with PASS or FAIL against the use-case figures")
+    parser.add_argument("--pd-only", action="store_true",
+                        help="judge Pd at 39 dB-Hz, wraps and false alarms, not the Pd 0.9 point")
     args = parser.parse_args()
 
     rows = 2 * args.half_rows + 1
@@ -183,7 +203,9 @@ def main():
     print(f"alpha {args.alpha}/256 = {alpha:.4f}, {args.blocks} blocks, {rows} rows, "
           f"{cells} cells per slot search, seed {args.seed}, "
           f"{'2-bit samples through the front' if args.chain else 'ideal lowpass baseband'}, "
-          f"{args.placement} placement")
+          f"{args.placement} placement, {args.pulse_duty:g} of the samples flagged")
+    if args.pulse_duty > 0.0 and not args.chain:
+        parser.error("--pulse-duty needs --chain")
 
     if args.export:
         os.makedirs(args.export, exist_ok=True)
@@ -197,7 +219,7 @@ def main():
                 seed = (signal_seed(args.seed, args.cn0.index(39.0), k // 2) if k % 2 == 0
                         else noise_seed(args.seed, k // 2))
             trial = Trial(seed, cn0, args.blocks, args.half_rows, args.doppler_hz, others,
-                          args.chain)
+                          args.chain, pulse_duty=args.pulse_duty)
             export(trial, args.alpha, args.export, k)
             truth = "noise only" if cn0 is None else (
                 f"cn0 {cn0} cell {trial.truth_cell():.2f} doppler {trial.sat.doppler_hz:.1f} Hz")
@@ -210,10 +232,10 @@ def main():
         for t in range(args.trials):
             jobs.append((signal_seed(args.seed, c, t), cn0, args.blocks, args.half_rows,
                          args.doppler_hz, args.alpha, levels, args.chain,
-                         args.placement == "centre"))
+                         args.placement == "centre", args.pulse_duty))
     for t in range(args.noise_trials):
         jobs.append((noise_seed(args.seed, t), None, args.blocks, args.half_rows,
-                     args.doppler_hz, args.alpha, levels, args.chain, False))
+                     args.doppler_hz, args.alpha, levels, args.chain, False, args.pulse_duty))
     with multiprocessing.Pool(args.jobs) as pool:
         results = pool.map(run_trial, jobs, chunksize=4)
 
@@ -252,7 +274,8 @@ def main():
     if 39.0 not in measured:
         failures.append("no trials at 39 dB-Hz")
     if crossing is None:
-        failures.append("measured pd 0.9 not bracketed")
+        if not args.pd_only:
+            failures.append("measured pd 0.9 not bracketed")
         print(f"measured pd 0.9 not bracketed; theory {centre:.2f} dB-Hz centre, "
               f"{placed:.2f} dB-Hz placed")
     else:
@@ -262,7 +285,7 @@ def main():
         # A placed signal is judged against the curve averaged over the same placement, and a
         # signal on a cell and row against the curve of a cell
         judged = placed if args.placement == "uniform" else centre
-        if abs(crossing - judged) > 1.0:
+        if abs(crossing - judged) > 1.0 and not args.pd_only:
             failures.append(f"pd 0.9 point {crossing - judged:+.2f} dB from the {args.placement} curve")
 
     noise = [r for r in results if r[0] is None]

@@ -25,11 +25,14 @@ def rate_word(rate_hz):
     return int(round(2.0 ** 32 * 1.024e6 / rate_hz))
 
 
-def resample(codes_i, codes_q, slot_word, capture_ms, rate, shift):
-    """Baseband of one slot from canonical 4-bit codes (signed, -8 to 7)."""
+def resample(codes_i, codes_q, slot_word, capture_ms, rate, shift, flags=None):
+    """Baseband of one slot from canonical 4-bit codes (signed, -8 to 7), flagged samples as 0."""
     m = np.arange(codes_i.size, dtype=np.int64)
     v_i = 2 * codes_i.astype(np.int64) + 1
     v_q = 2 * codes_q.astype(np.int64) + 1
+    if flags is not None:
+        v_i = np.where(flags, 0, v_i)
+        v_q = np.where(flags, 0, v_q)
     p = ((m * slot_word) & 0xFFFFFFFF) >> 24
     x_i = v_i * MIX_COS[p] + v_q * MIX_SIN[p]
     x_q = v_q * MIX_COS[p] - v_i * MIX_SIN[p]

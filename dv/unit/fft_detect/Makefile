@@ -1,5 +1,6 @@
 # FFT correlator: make model_check, chain, rtl, rtl_error, rtl_stats, rtl_stats_chain, detect_short,
-# detect, detect_centre, detect_chain, detect_nominal, tone, tone_clipped, losses
+# detect, detect_centre, detect_chain, detect_blanked, rtl_stats_blanked, detect_nominal, tone,
+# tone_clipped, losses
 
 ROOT := $(abspath ../../..)
 BUILD_DIR ?= $(ROOT)/build
@@ -19,7 +20,8 @@ SIM_FLAGS += --timescale 1ns/1ps
 MODEL_SRC := rtl/jsh_pkg.sv -f dv/model/model.f +incdir+$(HERE)
 
 .PHONY: trials model_check chain rtl rtl_error rtl_stats rtl_stats_chain detect_short detect \
-  detect_centre detect_centre_short detect_chain detect_nominal tone tone_clipped losses
+  detect_centre detect_centre_short detect_chain detect_blanked rtl_stats_blanked detect_nominal \
+  tone tone_clipped losses
 
 trials:
 	mkdir -p $(WORK)
@@ -109,6 +111,23 @@ tone_clipped:
 detect_chain:
 	cd $(SCRIPTS) && python3 acq_detect.py --seed 1 --pfa-slot 1e-4 --chain --trials 300 \
 	  --noise-trials 2000 --jobs $(JOBS) --verdict
+
+# Pd at 39 dB-Hz with 5% of the snapshot flagged in pulses of 2 to 20 us, the flagged samples
+# taken as 0 before mixing, and the first of those trials on the design
+BLANKED_TRIALS ?= 300
+
+detect_blanked:
+	cd $(SCRIPTS) && python3 acq_detect.py --seed 1 --pfa-slot 1e-4 --chain --pulse-duty 0.05 \
+	  --cn0 38 39 --trials $(BLANKED_TRIALS) --noise-trials 200 --jobs $(JOBS) --verdict --pd-only
+
+rtl_stats_blanked:
+	mkdir -p $(WORK)
+	cd $(SCRIPTS) && python3 acq_detect.py --seed 1 --pfa-slot 1e-4 --chain --pulse-duty 0.05 \
+	  --cn0 38 39 --export $(WORK)/blanked_trials --export-count 28 --export-stats
+	cd $(ROOT) && for search in 0 1; do \
+	  $(call sim_run,$(RTL_SRC) $(HERE)/tb_fft_corr.sv +TRIALS_DIR=$(WORK)/blanked_trials \
+	    +TRIALS=14 +FIRST=$$(( 14 * search )) +ALPHA=1042,tb_fft_corr,4) || exit 1; \
+	done
 
 detect_nominal:
 	cd $(SCRIPTS) && python3 acq_detect.py --seed 1 --trials 400 --noise-trials 3000 --jobs $(JOBS) \
