@@ -66,6 +66,12 @@ Use case 3, calibration residual                Missed at 1 bit, met at 2, 3 and
                                                 ns. That spacing of 0.026 chip is below the 0.05 to 1 chip of
                                                 the lane's random tests. The tables match the model bit
                                                 for bit
+Blanked share on noise alone at 4 bits          At the reset settings, 4 bits and noise of 3 (v units) per
+                                                component, 1.11e-4 of 16 million samples were flagged (41
+                                                detections, 95% bound 1.44e-4), against at most 1e-4. A window of
+                                                16 samples passes 2.5 times the mean with a chance of 5.1e-6,
+                                                not the 3e-7 that the chapter estimates, and each detection
+                                                flags about 43 samples. 2 and 3 bits meet the target
 ==============================================  ==============================================================
 
 Failing tests
@@ -91,6 +97,8 @@ Item                                            Reason
                                                 interpolated point by up to about 0.3 dB
 ``top_cal_width1_small``, ``_large``,           Use case 3 at 1 bit (above)
 and ``_small_seed3``
+``blanker_noise_4bit``                          The blanked share on noise at 4 bits (above): 1.09e-4 over 4
+                                                million samples, 95% bound 1.91e-4
 ==============================================  ==============================================================
 
 Weaknesses
@@ -370,4 +378,13 @@ Lane flags only against the lane model          The lane's flag handling and hal
                                                 against the lane testbench's own model, written with the RTL.
                                                 The top-level tests run with the blank flags held at zero
                                                 until the sample input has its blanker
+Blanked counts of TIC records, blanker on       With the blanker on at the top level (the ``blank_loss`` runs of
+                                                ``make -C dv/tb -f tests/blank.mk loss``, small build, pulse
+                                                train from 1 ms, TIC every 1 ms) word 5 of every TIC record
+                                                reads 0, where the model counts the flagged samples (0x237 for
+                                                TIC 1 of seed 1). Before the sample input's latch was changed
+                                                to take a count only where the output index steps across the
+                                                TIC, the same runs read each count one TIC late, and the record
+                                                former's assertion on the TIC number of the count failed. The
+                                                dump and measurement records of these runs equal the model
 ==============================================  ==============================================================

@@ -971,6 +971,9 @@ Test                        Stimulus and checks
                             train of 30 dB pulses of 80 samples (about 4% of the time) blanked
 ``blanker_bypass``          Calibration intervals that start and end inside pulses, and one
                             across a release
+``blanker_noise_2bit``,    Noise alone at 2, 3 and 4 bits, 4 million samples each, reset
+``_3bit``, ``_4bit``        settings with the enable set: blanked share at most 1e-4 (Blanker
+                            figures, below)
 ``loop_model_blank``        The loop model check with blank counts in the dumps (none, a few,
                             exactly half, just over half, a whole first or second half, a whole
                             epoch with zero accumulators), every update and annotation against
@@ -990,6 +993,110 @@ Figure                                     Result                       Measured
 Tone suppression at the tap, 8 dB tone,    53.9 dB alone, 53.9 dB with  ``make -C dv/unit/blanker notch_pulses``
 4 bits, G 320, unflagged samples only      the pulse train blanked
 =========================================  ===========================  =======================================
+
+Blanker figures
+~~~~~~~~~~~~~~~
+
+The figures of the Pulse blanker chapter come from runs of their own. Only
+the noise runs at 4 million samples are in the test list, since the others
+take 10 to 20 minutes.
+
+For the blanked share on noise alone, the ``noise`` case of the blanker
+testbench drives complex Gaussian noise quantized at 4 bits with 3 (v units)
+per component, at 3 bits with 2 and at 2 bits with 1, so that the outer
+levels of each width are used about as often. ``BLANK_CTRL``, ``BLANK_POST``
+and ``BLANK_MAXLEN`` keep their reset values with the enable set.
+``BLANK_MEAN`` is staged at the mean power of the quantized noise (18.667,
+8.663 and 2.728), so the first commit starts the mean where it would settle
+anyway. After 2^17 samples (two time constants) the case reads
+``BLANK_COUNT`` and ``BLANK_PULSES``, runs the samples asked for, reads both
+again and divides the difference by the samples tapped in between. Every
+sample is compared with the model as in the other cases. The flags come in
+runs of one detection each (P + Q and the detector's own samples, 40 to 50),
+so they are not independent, and the 95% upper bound is the one-sided
+Poisson bound on the detections times the mean run. The case fails when that
+bound is above 1e-4. We used the event-driven simulator, as for every unit
+test. A run of 16 million samples takes about 2 minutes.
+
+=====  ===========  ===========  =======  ==========  =========  ===========  ================================================================
+Width  Noise        Samples      Flagged  Detections  Fraction   95% bound    Measured by
+=====  ===========  ===========  =======  ==========  =========  ===========  ================================================================
+4      3 v          16,000,006   1,770    41          1.11e-4    1.44e-4      ``make -C dv/unit/blanker noise WIDTH=4 SAMPLES=16000000``
+3      2 v          16,000,006   751      19          4.69e-5    6.89e-5      ``make -C dv/unit/blanker noise WIDTH=3 SAMPLES=16000000``
+2      1 v          16,000,006   198      4           1.24e-5    2.83e-5      ``make -C dv/unit/blanker noise WIDTH=2 SAMPLES=16000000``
+=====  ===========  ===========  =======  ==========  =========  ===========  ================================================================
+
+The 4-bit share misses the target of 1e-4 (Known issues). The counts agree
+with the statistics of the detector: the chance that the sum of 16 quantized
+noise powers passes 2.5 times their mean is 5.1e-6 at 4 bits, 3.0e-6 at 3
+bits and 9.7e-7 at 2 bits (the distribution of p convolved 16 times), and
+neighbouring windows pass together, about two to a detection. The chapter's
+estimate of 3e-7 at 4 bits is too low. The test list runs the same case at 4
+million samples (``blanker_noise_2bit``, ``_3bit`` and ``_4bit``), which read
+1.2e-5, 2.5e-5 and 1.09e-4 on seed 1.
+
+The C/N0 loss is measured at the top level by ``make -C dv/tb -f
+tests/blank.mk loss SEEDS="1 2 3 4"``. Each seed runs the ``blank_loss`` test
+three times on the small build with the same scenario and the same noise: 14
+open-loop channels on the truth of 40 dB-Hz satellites, 4 bits at 20 MS/s
+with 3 (v units) of noise per component, 20 ms of signal and dump records on.
+The first run has no pulses and the blanker off, the second a pulse train and
+the blanker on, the third the same train and the blanker off. The blanker
+runs at its reset settings with the enable set and ``BLANK_MEAN`` at 18.667.
+``dv/scripts/pulse_train.py`` draws the train from the seed: pulses of 2 to
+20 us of uniform length, each a tone of random frequency and phase 30 dB over
+the noise power per sample (it saturates the ADC), gaps that keep the duty at
+10% on average, and the first pulse at 1 ms. The testbench writes every dump
+record that matched the model to a file, and ``dv/scripts/blank_loss.py``
+takes the epochs that lie wholly inside the train, the same in all three runs
+(18 per channel), and estimates each channel's C/N0 as 10 log10((PS - NS) /
+NS x 1000) from the prompt power PS and noise-arm power NS summed over them.
+The loss is the estimate of the first run less that of the others. b is
+``BLANK_COUNT`` at the end of the blanker run over the samples from the first
+pulse to the index at that moment. b is above the duty because P and Q add
+47 samples to each pulse.
+
+====  ============  ===========  =========================  ====================
+Seed  b             Predicted    Loss with the blanker      Loss without
+====  ============  ===========  =========================  ====================
+1     0.1244        0.58 dB      0.43 dB                    5.27 dB
+2     0.1302        0.61 dB      0.60 dB                    5.96 dB
+3     0.1324        0.62 dB      0.22 dB                    7.95 dB (13 channels)
+4     0.1268        0.59 dB      0.88 dB                    6.64 dB
+Mean  0.1285        0.60 dB      0.53 dB (standard error    6.43 dB
+                                 0.09 dB over 56 channels)
+====  ============  ===========  =========================  ====================
+
+The mean loss with the blanker lies 0.07 dB below 10 log10(1 / (1 - b)), well
+within the target of 0.5 dB. Without the blanker, channel 6 of seed 3 has no
+prompt power left over its noise arm and is left out of that mean, so the
+loss without blanking is at least the figure shown. Every dump record of
+these runs equals the model, but the three blanker runs fail on word 5 of the
+TIC records (Known issues), so the target ends with FAIL although the figure
+itself is met.
+
+For Pd through the snapshot's flags, ``make -C dv/unit/fft_detect
+detect_blanked`` runs the detection trials of ``detect_chain`` (2-bit samples
+at 20 MS/s through the front's arithmetic) with 5% of the snapshot flagged in
+runs of 2 to 20 us, drawn per trial from its seed. A flagged sample is taken as
+v = 0 before mixing (Acquisition, Mixing). The run is judged on Pd at 39 dB-Hz,
+on wraps and on false alarms, and the Pd 0.9 point is reported only. These
+trials use the scripts of the acquisition testbench as they stand, before the
+rework of the detection trials through the front's resampler.
+``make -C dv/unit/fft_detect rtl_stats_blanked`` passes the first 14 trials
+at 39 dB-Hz and 14 noise-only trials of that run through ``jsh_fft_corr``,
+and every record word equals the model and NumPy.
+
+=========================================  =====================================  ==========================================
+Figure                                     Result                                 Measured by
+=========================================  =====================================  ==========================================
+Pd at 39 dB-Hz, 5% of the samples flagged  0.987 (296 of 300), 95% interval       ``make -C dv/unit/fft_detect detect_blanked``
+                                           0.966 to 0.996
+Pd at 38 dB-Hz, the same                   0.850 (255 of 300)                     the same
+Pd 0.9 point, the same                     38.37 dB-Hz, +1.60 dB from the         the same
+                                           placed curve without flags
+False alarms per slot search, the same     0 of 200                               the same
+=========================================  =====================================  ==========================================
 
 Invariants
 ----------

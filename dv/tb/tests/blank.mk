@@ -15,7 +15,7 @@ LOSS_ARGS_off = +BLANK=0 +PULSES=$(LOSS_DIR)/pulses_$(1).txt
 
 .PHONY: loss loss_runs
 
-# Every run goes to the end, and the script refuses a seed with a failed run
+# Every run goes to the end, and the script fails when any of them failed
 loss:
 	$(MAKE) -f tests/blank.mk -j $(JOBS) loss_runs
 	python3 $(ROOT)/dv/scripts/blank_loss.py --dir $(LOSS_DIR) --seeds $(SEEDS)
