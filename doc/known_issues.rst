@@ -334,8 +334,16 @@ Blanked count of TICs dropped by an overrun     The measurement unit takes the b
                                                 TIC samples at once at 40 MS/s can let the next tapped sample
                                                 arrive first, and its flag then counts for the last dropped TIC
                                                 instead of the next one (Pulse blanker, Counters and status).
-                                                The model has no FIFO overruns, so no test compares word 5
-                                                across one
+                                                The model has no FIFO overruns, so word 5 is compared across a
+                                                gap only in the ``meas`` test, whose index jump passes three
+                                                TICs
+TIC restart while a header waits                A TIC header waits until the tap has reached its TIC sample, at
+                                                least 32 samples after the pass. Writing 0 and then 1 to
+                                                ``TIC_CTRL`` within that time sets the step count back to 0
+                                                while the header waits. The header is then built only once the
+                                                new sequence has counted as many TICs, with one of their counts
+                                                in word 5, and the passes of the new sequence wait for it. No
+                                                assertion sees this, and no test restarts a TIC that soon
 Notch flag of a late record                     The measurement unit keeps the notch flag of the last four
                                                 TICs of a band, by the low bits of the TIC number, so a
                                                 measurement record formed four TIC periods or more after its
@@ -361,23 +369,21 @@ Notch cases outside the coverage runs           ``make coverage`` runs eight cas
                                                 The last two did not pass in the Verilator build when they
                                                 were tried, and the first two were not tried there since
                                                 the tone pairs were added
-Blanked count of TICs passed in one jump        An overrun can move the sample index past several TICs, which
-                                                the measurement unit then passes one by one (Measurement
-                                                unit), but the sample input latches a blanked count only for
-                                                the TIC it offers at the first sample past it. The rules give
-                                                no count for the others, and the record former's assertion
-                                                that the count belongs to the TIC being parked fails if the
-                                                sample input still holds an older count then. The ``meas``
-                                                test offers no count during its jump and skips word 5 of
-                                                those headers
 Flag beat against a full capture buffer         A flag or filling beat that finds the capture buffer full
                                                 waits, and a sample beat completed while it waits aborts the
                                                 capture with cause 1, also in the one cycle in which the
                                                 buffer has just got a place back. No test reaches this case
-Lane flags only against the lane model          The lane's flag handling and half-epoch counts are checked
-                                                against the lane testbench's own model, written with the RTL.
-                                                The top-level tests run with the blank flags held at zero
-                                                until the sample input has its blanker
+Entries outside CI                              ``make test`` leaves out the 68 entries flagged ``full``
+                                                (Verification plan, Test list), among them 34 seeds of
+                                                ``constrained``, 23 calibration runs and 8 large-build notch
+                                                tests. A fault that only one of them shows is found only by
+                                                ``make test-full``
+Coverage after ``make test``                    The coverage script counts the covergroup samples of every
+                                                top-level entry of the list and fails when one has not run.
+                                                After ``make test`` the entries flagged ``full`` have not,
+                                                so ``make coverage`` in CI fails until the script leaves
+                                                them out, and the bins that only they hit then count as
+                                                unhit
 Blanked counts of TIC records, blanker on       With the blanker on at the top level (the ``blank_loss`` runs of
                                                 ``make -C dv/tb -f tests/blank.mk loss``, small build, pulse
                                                 train from 1 ms, TIC every 1 ms) word 5 of every TIC record

@@ -24,8 +24,12 @@ rtl/jsh_sample_in.sv
 rtl/jsh_code_state_rom.sv
 rtl/jsh_sched_regs.sv
 rtl/jsh_sched_admit.sv
+rtl/jsh_sched_snapshot.sv
+rtl/jsh_sched_start.sv
 rtl/jsh_sched_cmd.sv
 rtl/jsh_sched_chan.sv
+rtl/jsh_sched_rr.sv
+rtl/jsh_sched_events.sv
 rtl/jsh_lane_sched.sv
 rtl/jsh_sincos_rom.sv
 rtl/jsh_lane_dp.sv
@@ -81,6 +85,11 @@ rtl/jsh_cal_phase.sv
 rtl/jsh_cal_port_owner.sv
 rtl/jsh_cal_config.sv
 rtl/jsh_cal_results.sv
+rtl/jsh_cal_markers.sv
+rtl/jsh_cal_batch.sv
+rtl/jsh_cal_outcome.sv
+rtl/jsh_cal_commit.sv
+rtl/jsh_cal_requests.sv
 rtl/jsh_cal_run.sv
 rtl/jsh_cal_seq.sv
 rtl/jsh_host_regs.sv
