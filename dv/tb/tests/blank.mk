@@ -17,6 +17,7 @@ LOSS_ARGS_off = +BLANK=0 +PULSES=$(LOSS_DIR)/pulses_$(1).txt
 
 # Every run goes to the end, and the script fails when any of them failed
 loss:
+	rm -rf $(LOSS_DIR)
 	$(MAKE) -f tests/blank.mk -j $(JOBS) loss_runs
 	python3 $(ROOT)/dv/scripts/blank_loss.py --dir $(LOSS_DIR) --seeds $(SEEDS)
 
