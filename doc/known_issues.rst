@@ -97,8 +97,7 @@ Item                                            Reason
                                                 interpolated point by up to about 0.3 dB
 ``top_cal_width1_small``, ``_large``,           Use case 3 at 1 bit (above)
 and ``_small_seed3``
-``blanker_noise_4bit``                          The blanked share on noise at 4 bits (above): 1.09e-4 over 4
-                                                million samples, 95% bound 1.91e-4
+``blanker_noise_4bit``                          The blanked share on noise at 4 bits (above)
 ==============================================  ==============================================================
 
 Weaknesses
@@ -384,13 +383,4 @@ Coverage after ``make test``                    The coverage script counts the c
                                                 so ``make coverage`` in CI fails until the script leaves
                                                 them out, and the bins that only they hit then count as
                                                 unhit
-Blanked counts of TIC records, blanker on       With the blanker on at the top level (the ``blank_loss`` runs of
-                                                ``make -C dv/tb -f tests/blank.mk loss``, small build, pulse
-                                                train from 1 ms, TIC every 1 ms) word 5 of every TIC record
-                                                reads 0, where the model counts the flagged samples (0x237 for
-                                                TIC 1 of seed 1). Before the sample input's latch was changed
-                                                to take a count only where the output index steps across the
-                                                TIC, the same runs read each count one TIC late, and the record
-                                                former's assertion on the TIC number of the count failed. The
-                                                dump and measurement records of these runs equal the model
 ==============================================  ==============================================================

@@ -64,6 +64,10 @@ Entries flagged ``full``                   Why they run only in ``make test-full
 ``top_notch_*_large`` but                  Large-build repeats of the notch tests. The large
 ``top_notch_commit_large``                 build keeps ``top_notch_commit_large``, which the
                                            Design review names
+``blanker_noise_2bit``, ``_3bit``,         Pulse blanker figure runs of 2 to 20 minutes each.
+``top_blank_loss_small``,                  The blanker cases in ``make test`` check the same
+``acq_detect_blanked``,                    paths on shorter runs
+``acq_corr_rtl_blanked``
 =========================================  =====================================================
 
 CI starts the proofs and the mutants first and runs them beside lint, the
@@ -1031,8 +1035,8 @@ Test                        Stimulus and checks
                             train of 30 dB pulses of 80 samples (about 4% of the time) blanked
 ``blanker_bypass``          Calibration intervals that start and end inside pulses, and one
                             across a release
-``blanker_noise_2bit``,    Noise alone at 2, 3 and 4 bits, 4 million samples each, reset
-``_3bit``, ``_4bit``        settings with the enable set: blanked share at most 1e-4 (Blanker
+``blanker_noise_*``         Noise alone at 2, 3 and 4 bits, 16 million samples each, reset
+                            settings with the enable set: blanked share at most 1e-4 (Blanker
                             figures, below)
 ``loop_model_blank``        The loop model check with blank counts in the dumps (none, a few,
                             exactly half, just over half, a whole first or second half, a whole
@@ -1057,9 +1061,9 @@ Tone suppression at the tap, 8 dB tone,    53.9 dB alone, 53.9 dB with  ``make -
 Blanker figures
 ~~~~~~~~~~~~~~~
 
-The figures of the Pulse blanker chapter come from runs of their own. Only
-the noise runs at 4 million samples are in the test list, since the others
-take 10 to 20 minutes.
+The figures of the Pulse blanker chapter come from runs of their own, which
+the test list flags ``full`` (the 4-bit noise run ``known-issue``, since it
+misses its target).
 
 For the blanked share on noise alone, the ``noise`` case of the blanker
 testbench drives complex Gaussian noise quantized at 4 bits with 3 (v units)
@@ -1075,8 +1079,11 @@ sample is compared with the model as in the other cases. The flags come in
 runs of one detection each (P + Q and the detector's own samples, 40 to 50),
 so they are not independent, and the 95% upper bound is the one-sided
 Poisson bound on the detections times the mean run. The case fails when that
-bound is above 1e-4. We used the event-driven simulator, as for every unit
-test. A run of 16 million samples takes about 2 minutes.
+bound is above 1e-4. The simulator of the unit tests is the fastest build
+that runs the case: 2 million samples took 17 s there with the compile,
+against 73 s of CPU time for the run alone in a Verilator build of the same
+testbench (default optimization, 10 minutes to build), and a thread limit of
+one changed nothing. A run of 16 million samples takes about 2 minutes.
 
 =====  ===========  ===========  =======  ==========  =========  ===========  ================================================================
 Width  Noise        Samples      Flagged  Detections  Fraction   95% bound    Measured by
@@ -1091,9 +1098,7 @@ with the statistics of the detector: the chance that the sum of 16 quantized
 noise powers passes 2.5 times their mean is 5.1e-6 at 4 bits, 3.0e-6 at 3
 bits and 9.7e-7 at 2 bits (the distribution of p convolved 16 times), and
 neighbouring windows pass together, about two to a detection. The chapter's
-estimate of 3e-7 at 4 bits is too low. The test list runs the same case at 4
-million samples (``blanker_noise_2bit``, ``_3bit`` and ``_4bit``), which read
-1.2e-5, 2.5e-5 and 1.09e-4 on seed 1.
+estimate of 3e-7 at 4 bits is too low.
 
 The C/N0 loss is measured at the top level by ``make -C dv/tb -f
 tests/blank.mk loss SEEDS="1 2 3 4"``. Each seed runs the ``blank_loss`` test
@@ -1130,10 +1135,8 @@ Mean  0.1285        0.60 dB      0.53 dB (standard error    6.43 dB
 The mean loss with the blanker lies 0.07 dB below 10 log10(1 / (1 - b)), well
 within the target of 0.5 dB. Without the blanker, channel 6 of seed 3 has no
 prompt power left over its noise arm and is left out of that mean, so the
-loss without blanking is at least the figure shown. Every dump record of
-these runs equals the model, but the three blanker runs fail on word 5 of the
-TIC records (Known issues), so the target ends with FAIL although the figure
-itself is met.
+loss without blanking is at least the figure shown. Every record of these
+runs equals the model, word 5 of the TIC records included.
 
 For Pd through the snapshot's flags, ``make -C dv/unit/fft_detect
 detect_blanked`` runs the detection trials of ``detect_chain`` (2-bit samples
