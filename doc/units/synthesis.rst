@@ -332,6 +332,48 @@ the record writer (``free_r``, +142.5 ps). None of them is in the notch, and
 the notch's frequency word, 16 endpoints at +30.0 ps on commit 70a5bdb, is
 above 150 ps here, although its RTL is the same.
 
+The resampler's Kaiser taps and the code frame made from them change two
+constant tables of the acquisition front and the FFT correlator, and nothing
+else. Both builds were synthesized again with them:
+
+.. list-table:: Whole design, present taps (``make synth-large SYNTH_THREADS=2`` and ``make synth-small SYNTH_THREADS=2``)
+   :header-rows: 1
+
+   * - Figure
+     - Large
+     - Small
+   * - Cells (macros included)
+     - 545,145
+     - 332,382
+   * - Registers
+     - 110,636
+     - 66,174
+   * - Area (um²)
+     - 121,705
+     - 89,184
+   * - Worst path slack, ``core_clk`` (ps)
+     - +106.7
+     - +3.6
+   * - Endpoints under 150 ps, failing endpoints
+     - 5, 0
+     - 31, 0
+   * - Setup slack by the layout estimate (ps)
+     - +15
+     - +19
+   * - Worst path slack, ``adc_clk0`` / ``adc_clk1`` (ps)
+     - +13,970 / +13,998
+     - +14,160
+   * - Run time with 2 threads on a loaded machine (s)
+     - 560
+     - 473
+
+Both targets pass. No endpoint of the acquisition front or the correlator is
+under 150 ps in either build. The large build's are the record writer, the
+loop processor and the TIC generator (down to +106.7 ps), and the small
+build's the notch's gain words (5 endpoints, down to +3.6 ps), the
+measurement unit's thresholds (25) and the record writer (1). The notch's
+RTL is the same as in the run above, where it was above 150 ps.
+
 .. list-table:: Whole design, merged RTL (``make synth SYNTH_THREADS=3``)
    :header-rows: 1
 
@@ -1049,6 +1091,15 @@ cells and the clock tree included, fill and tap cells not). Every unit in the
 table has every net routed, no router DRC violation and no negative setup or
 hold slack at either corner.
 
+The resampler's Kaiser taps and the code frame made from them changed two
+constant tables after that. The acquisition front was laid out again on
+commit 0baca10, which holds both tables, with ``make pnr-acq_front``. Its
+setup slack at the slow corner fell from +121.1 ps to +21.6 ps, on a path
+from the reset port through its buffer tree into the capture's tap
+comparison (``tap_at_least_r``), which the tables do not touch.
+The FFT correlator, which holds the code frame, was laid out again on the
+same commit with ``make pnr-fft_corr SYNTH_THREADS=2`` at the small sizes.
+
 .. list-table:: Layouts proved equal to the final RTL (``make pnr-<unit>``)
    :header-rows: 1
 
@@ -1131,11 +1182,11 @@ hold slack at either corner.
      - +21.2 / +11.7
    * - ``jsh_acq_front``
      - large
-     - 70a5bdb
-     - 32,668 / 40,283
+     - 0baca10
+     - 32,839 / 41,061
      - 11
-     - +121.1 / +389.3
-     - +57.2 / +15.5
+     - +21.6 / +338.5
+     - +53.9 / +15.1
    * - ``jsh_loop_proc``
      - large
      - 251f44d
@@ -1152,11 +1203,11 @@ hold slack at either corner.
      - +18.3 / +15.7
    * - ``jsh_fft_corr``
      - small
-     - 251f44d
-     - 93,030 / 103,489
+     - 0baca10
+     - 92,937 / 103,172
      - 34
-     - +117.5 / +368.0
-     - +46.9 / +11.8
+     - +120.8 / +356.7
+     - +45.6 / +7.4
 
 The FFT correlator and the lane scheduler are laid out at the small build's
 sizes (``JSH_SMALL``), as before. The FFT correlator grew from 75,800 cells

@@ -9,16 +9,18 @@ class jsh_blanker_coverage;
     }
   endgroup
 
-  // Answers to NOTCH_COMMIT and IN_CTRL writes as the interface codes them
+  // Answers to NOTCH_COMMIT and IN_CTRL writes as the interface codes them, one bin for each
+  // answer a register can give. A cross would say the same, but the coverage script does not
+  // count cross bins.
   covergroup blank_refusal with function sample (int register, int result);
     option.per_instance = 1;
-    refused_register: coverpoint register {bins commit = {0}; bins width = {1};}
-    refusal_result: coverpoint result {
-      bins accepted = {0}; bins rejected = {1}; bins busy = {4}; bins late = {7};
-    }
-    register_result: cross refused_register, refusal_result{
-      ignore_bins width_busy = binsof (refused_register.width) && binsof (refusal_result.busy);
-      ignore_bins width_late = binsof (refused_register.width) && binsof (refusal_result.late);
+    register_result: coverpoint register * 8 + result {
+      bins commit_accepted = {0};
+      bins commit_rejected = {1};
+      bins commit_busy = {4};
+      bins commit_late = {7};
+      bins width_accepted = {8};
+      bins width_rejected = {9};
     }
   endgroup
 
@@ -38,18 +40,18 @@ class jsh_blanker_coverage;
 
   function void sample_blanker(jsh_blanker_model blanker);
     if (blanker.entered > blanker.flagged_index.size() + blanker.released_samples)
-      `JSH_SAMPLE(blank_state, (0))
-    if (blanker.flagged_index.size() > 0) `JSH_SAMPLE(blank_state, (1))
-    if (blanker.released_samples > 0) `JSH_SAMPLE(blank_state, (2))
-    if (blanker.bypassed_samples > 0) `JSH_SAMPLE(blank_state, (3))
-    if (blanker.commits_with_break > 0) `JSH_SAMPLE(blank_meeting, (0))
-    if (blanker.commits_in_bypass > 0) `JSH_SAMPLE(blank_meeting, (1))
-    if (blanker.releases > 0) `JSH_SAMPLE(blank_meeting, (2))
+      blank_state.sample(0);
+    if (blanker.flagged_index.size() > 0) blank_state.sample(1);
+    if (blanker.released_samples > 0) blank_state.sample(2);
+    if (blanker.bypassed_samples > 0) blank_state.sample(3);
+    if (blanker.commits_with_break > 0) blank_meeting.sample(0);
+    if (blanker.commits_in_bypass > 0) blank_meeting.sample(1);
+    if (blanker.releases > 0) blank_meeting.sample(2);
   endfunction
 
   // Register 0 is NOTCH_COMMIT and 1 is IN_CTRL
   function void sample_result(int register, int result);
-    `JSH_SAMPLE(blank_refusal, (register, result))
+    blank_refusal.sample(register, result);
   endfunction
 
   function void report(string where);

@@ -36,7 +36,7 @@ class jsh_test_blank_loss extends jsh_notch_test;
     string pulse_path;
     string dump_path;
     int blank;
-    jsh_pulse_train train;
+    jsh_pulse_list train;
     longint unsigned index;
     longint unsigned first;
     bit [31:0] count;
@@ -57,7 +57,7 @@ class jsh_test_blank_loss extends jsh_notch_test;
         jsh_check::fail($sformatf(
                         "pulse train starts at %0d, before sample %0d", train.start[0], first));
       if (train.start.size() > 0) first = train.start[0];
-      env.adc[band].pulses = train;
+      env.adc[band].pulse_list = train;
     end
 
     // Reset settings with the enable as asked, and the mean of the noise for the first commit

@@ -1,6 +1,6 @@
-// Pulse train added to a band's samples, read from a file of dv/scripts/pulse_train.py
+// Pulses of a file of dv/scripts/pulse_train.py, each its own length, added to a band's samples
 
-class jsh_pulse_train;
+class jsh_pulse_list;
   longint unsigned start[$];
   longint unsigned length[$];
   real rate[$];
