@@ -1218,43 +1218,45 @@ The loss is the estimate of the first run less that of the others. b is
 pulse to the index at that moment. b is above the duty because P and Q add
 47 samples to each pulse.
 
-====  ============  ===========  =========================  ====================
+====  ============  ===========  =========================  ============
 Seed  b             Predicted    Loss with the blanker      Loss without
-====  ============  ===========  =========================  ====================
-1     0.1244        0.58 dB      0.43 dB                    5.27 dB
-2     0.1302        0.61 dB      0.60 dB                    5.96 dB
-3     0.1324        0.62 dB      0.22 dB                    7.95 dB (13 channels)
-4     0.1268        0.59 dB      0.88 dB                    6.64 dB
-Mean  0.1285        0.60 dB      0.53 dB (standard error    6.43 dB
+====  ============  ===========  =========================  ============
+1     0.1244        0.58 dB      0.63 dB                    5.15 dB
+2     0.1302        0.61 dB      0.59 dB                    6.00 dB
+3     0.1324        0.62 dB      0.84 dB                    8.39 dB
+4     0.1269        0.59 dB      0.52 dB                    6.83 dB
+Mean  0.1285        0.60 dB      0.64 dB (standard error    6.59 dB
                                  0.09 dB over 56 channels)
-====  ============  ===========  =========================  ====================
+====  ============  ===========  =========================  ============
 
-The mean loss with the blanker lies 0.07 dB below 10 log10(1 / (1 - b)), well
-within the target of 0.5 dB. Without the blanker, channel 6 of seed 3 has no
-prompt power left over its noise arm and is left out of that mean, so the
-loss without blanking is at least the figure shown. Every record of these
-runs equals the model, word 5 of the TIC records included.
+The mean loss with the blanker lies 0.04 dB above 10 log10(1 / (1 - b)),
+well within the target of 0.5 dB. Every record of these runs equals the
+model, word 5 of the TIC records included. The same target on the tree before
+the last merge from integration, whose testbench drew its noise differently,
+read 0.43, 0.60, 0.22 and 0.88 dB (mean 0.53 dB), so a seed moves by a few
+tenths of a dB and the mean of four by about 0.1 dB.
 
 For Pd through the snapshot's flags, ``make -C dv/unit/fft_detect
-detect_blanked`` runs the detection trials of ``detect_chain`` (2-bit samples
-at 20 MS/s through the front's arithmetic) with 5% of the snapshot flagged in
-runs of 2 to 20 us, drawn per trial from its seed. A flagged sample is taken as
-v = 0 before mixing (Acquisition, Mixing). The run is judged on Pd at 39 dB-Hz,
-on wraps and on false alarms, and the Pd 0.9 point is reported only. These
-trials use the scripts of the acquisition testbench as they stand, before the
-rework of the detection trials through the front's resampler.
-``make -C dv/unit/fft_detect rtl_stats_blanked`` passes the first 14 trials
-at 39 dB-Hz and 14 noise-only trials of that run through ``jsh_fft_corr``,
-and every record word equals the model and NumPy.
+detect_blanked`` runs the detection trials of ``detect`` (Gaussian samples
+at 20 MS/s through the front's resampling and rotation) with 5% of the
+mixer's input flagged in runs of 2 to 20 us, drawn per trial from its seed. A
+flagged sample is taken as 0 before mixing (Acquisition, Mixing), so its mixed
+sample is 0 as well. The run is judged on Pd at 39 dB-Hz, on wraps and on
+false alarms, and the Pd 0.9 point is reported only. The trials are those of
+the acquisition testbench after the rework of the detection trials through
+the front's resampler. ``make -C dv/unit/fft_detect rtl_stats_blanked``
+passes the first 14 trials at 39 dB-Hz and 14 noise-only trials of that run
+through ``jsh_fft_corr``, and every record word equals the model and NumPy.
+Pd stays above 0.9 down to 38 dB-Hz, so the run does not bracket the 0.9
+point.
 
 =========================================  =====================================  ==========================================
 Figure                                     Result                                 Measured by
 =========================================  =====================================  ==========================================
-Pd at 39 dB-Hz, 5% of the samples flagged  0.987 (296 of 300), 95% interval       ``make -C dv/unit/fft_detect detect_blanked``
-                                           0.966 to 0.996
-Pd at 38 dB-Hz, the same                   0.850 (255 of 300)                     the same
-Pd 0.9 point, the same                     38.37 dB-Hz, +1.60 dB from the         the same
-                                           placed curve without flags
+Pd at 39 dB-Hz, 5% of the samples flagged  0.997 (299 of 300), 95% interval       ``make -C dv/unit/fft_detect detect_blanked``
+                                           0.982 to 1.000
+Pd at 38 dB-Hz, the same                   0.933 (280 of 300), 95% interval       the same
+                                           0.899 to 0.959
 False alarms per slot search, the same     0 of 200                               the same
 =========================================  =====================================  ==========================================
 
