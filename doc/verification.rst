@@ -1238,12 +1238,12 @@ Mean  0.1285        0.60 dB      0.64 dB (standard error    6.59 dB
 
 The mean loss with the blanker lies 0.04 dB above 10 log10(1 / (1 - b)),
 well within the target of 0.5 dB. Every record of these runs equals the
-model, word 5 of the TIC records included. These runs predate the retiming of
-the blanker's ratio product and mean step, which changes no count (the noise
-runs read the same before and after it). An earlier testbench, which drew
-its noise differently, read 0.43, 0.60, 0.22 and 0.88 dB on the same target
-(mean 0.53 dB), so a seed moves by a few tenths of a dB and the mean of four
-by about 0.1 dB.
+model, word 5 of the TIC records included, and the figures read the same
+before and after the retiming of the blanker's ratio product and mean step.
+An earlier testbench, which drew its noise differently, read 0.43, 0.60, 0.22
+and 0.88 dB on the same target (mean 0.53 dB), so a seed moves by a few
+tenths of a dB and the mean of four by about 0.1 dB. With ``JOBS=3`` the
+target took 11 minutes.
 
 For Pd through the snapshot's flags, ``make -C dv/unit/fft_detect
 detect_blanked`` runs the detection trials of ``detect`` (Gaussian samples
