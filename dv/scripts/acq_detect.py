@@ -34,7 +34,7 @@ class Trial:
     """One slot search of K blocks with zero or one satellite."""
 
     def __init__(self, seed, cn0, blocks, half_rows, doppler_hz, others=(), baseband="front",
-                 centred=False):
+                 centred=False, pulse_duty=0.0):
         rng = np.random.default_rng(seed)
         self.seed = seed
         self.blocks = blocks
@@ -59,23 +59,31 @@ class Trial:
             self.sat.doppler_hz = row * HALF_BIN_HZ
         synthesize = {"front": self.from_front, "lowpass": self.from_lowpass,
                       "chain": self.from_adc}[baseband]
-        y_i, y_q, z_i, z_q = synthesize(rng, sats, blocks)
+        flags = None
+        if pulse_duty > 0.0:
+            flags = pulse_flags(np.random.default_rng([seed, 1]),
+                                int(round(blocks * 1.0e-3 * FRONT_RATE_HZ)), pulse_duty)
+        y_i, y_q, z_i, z_q = synthesize(rng, sats, blocks, flags)
         shape = (blocks, acq_fixed.N)
         self.i, self.q = y_i.reshape(shape), y_q.reshape(shape)
         self.i_rot, self.q_rot = z_i.reshape(shape), z_q.reshape(shape)
 
     @staticmethod
-    def from_front(rng, sats, blocks):
+    def from_front(rng, sats, blocks, flags=None):
         """Gaussian samples at baseband through the front's resampling and rotation."""
         rate = acq_front.rate_word(FRONT_RATE_HZ)
         x_i, x_q = acq_front.ideal_mix(rng, sats, FRONT_RATE_HZ, blocks, rate, FRONT_SHIFT,
                                        NOISE_LSB)
+        if flags is not None:
+            x_i, x_q = np.where(flags, 0, x_i), np.where(flags, 0, x_q)
         y_i, y_q = acq_front.resample_mixed(x_i, x_q, blocks, rate, FRONT_SHIFT)
         return (y_i, y_q) + acq_front.rotate(y_i, y_q)
 
     @staticmethod
-    def from_lowpass(rng, sats, blocks):
+    def from_lowpass(rng, sats, blocks, flags=None):
         """Ideal lowpass at 480 kHz, rotated before quantization, for comparison."""
+        if flags is not None:
+            raise ValueError("the lowpass baseband takes no blank flags")
         z, gain = acq_signal.baseband(rng, sats, blocks)
         t = np.arange(z.size) / acq_signal.BB_RATE
         scale = NOISE_LSB / gain
@@ -83,12 +91,15 @@ class Trial:
         return quantize(z, scale) + quantize(rotated, scale)
 
     @staticmethod
-    def from_adc(rng, sats, blocks):
+    def from_adc(rng, sats, blocks, flags=None):
         """2-bit ADC samples through the front's mixing, resampling and rotation."""
         slot_if = CHAIN_SLOT_WORD * FRONT_RATE_HZ / 2.0 ** 32
         codes_i, codes_q = acq_front.snapshot(rng, sats, FRONT_RATE_HZ, blocks, [slot_if] * len(sats))
-        y_i, y_q = acq_front.resample(codes_i, codes_q, CHAIN_SLOT_WORD, blocks,
-                                      acq_front.rate_word(FRONT_RATE_HZ), FRONT_SHIFT)
+        x_i, x_q = acq_front.mix(codes_i, codes_q, CHAIN_SLOT_WORD)
+        if flags is not None:
+            x_i, x_q = np.where(flags, 0, x_i), np.where(flags, 0, x_q)
+        y_i, y_q = acq_front.resample_mixed(x_i, x_q, blocks, acq_front.rate_word(FRONT_RATE_HZ),
+                                            FRONT_SHIFT)
         return (y_i, y_q) + acq_front.rotate(y_i, y_q)
 
     def truth_cell(self):
@@ -122,6 +133,17 @@ class Trial:
         return hit, false
 
 
+def pulse_flags(rng, count, duty):
+    """Blank flags of a pulse train of 2 to 20 us at the front's rate, flagging a share duty."""
+    flags = np.zeros(count, dtype=bool)
+    sample = int(rng.integers(0, int(20e-6 * FRONT_RATE_HZ / duty)))
+    while sample < count:
+        length = int(round(rng.uniform(2e-6, 20e-6) * FRONT_RATE_HZ))
+        flags[sample:sample + length] = True
+        sample += length + int(round(length * (1.0 / duty - 1.0) * rng.uniform(0.5, 1.5)))
+    return flags
+
+
 def signal_seed(seed, point, trial):
     return seed * 7919 + 100000 * (point + 1) + trial
 
@@ -131,8 +153,9 @@ def noise_seed(seed, trial):
 
 
 def run_trial(job):
-    seed, cn0, blocks, half_rows, doppler_hz, alpha, levels, baseband, centred = job
-    trial = Trial(seed, cn0, blocks, half_rows, doppler_hz, baseband=baseband, centred=centred)
+    seed, cn0, blocks, half_rows, doppler_hz, alpha, levels, baseband, centred, pulse_duty = job
+    trial = Trial(seed, cn0, blocks, half_rows, doppler_hz, baseband=baseband, centred=centred,
+                  pulse_duty=pulse_duty)
     _, _, entries, ratio, wraps = trial.run(alpha)
     hit, false = trial.found(entries)
     exceed = [int(np.count_nonzero(ratio > level)) for level in levels]
@@ -197,6 +220,11 @@ def main():
     parser.add_argument("--placement", choices=("uniform", "centre"), default="uniform",
                         help="satellites placed uniformly, judged against the curve averaged over "
                              "placement, or on a cell and row, judged against the curve of a cell")
+    parser.add_argument("--pulse-duty", type=float, default=0.0,
+                        help="zero this share of the mixer's input samples, in flagged runs of "
+                             "2 to 20 us (front and chain basebands)")
+    parser.add_argument("--pd-only", action="store_true",
+                        help="judge Pd at 39 dB-Hz, wraps and false alarms, not the Pd 0.9 point")
     parser.add_argument("--verdict", action="store_true",
                         help="end with PASS or FAIL against the use-case figures")
     parser.add_argument("--interval", action="store_true",
@@ -212,7 +240,7 @@ def main():
     alpha = args.alpha / 256.0
     print(f"alpha {args.alpha}/256 = {alpha:.4f}, {args.blocks} blocks, {rows} rows, "
           f"{cells} cells per slot search, seed {args.seed}, "
-          f"{args.baseband} baseband, "
+          f"{args.baseband} baseband, {args.pulse_duty:g} of the samples flagged, "
           f"{args.placement} placement")
 
     if args.export:
@@ -227,7 +255,7 @@ def main():
                 seed = (signal_seed(args.seed, args.cn0.index(39.0), k // 2) if k % 2 == 0
                         else noise_seed(args.seed, k // 2))
             trial = Trial(seed, cn0, args.blocks, args.half_rows, args.doppler_hz, others,
-                          args.baseband)
+                          args.baseband, pulse_duty=args.pulse_duty)
             export(trial, args.alpha, args.export, k)
             truth = "noise only" if cn0 is None else (
                 f"cn0 {cn0} cell {trial.truth_cell():.2f} doppler {trial.sat.doppler_hz:.1f} Hz")
@@ -240,10 +268,11 @@ def main():
         for t in range(args.trials):
             jobs.append((signal_seed(args.seed, c, t), cn0, args.blocks, args.half_rows,
                          args.doppler_hz, args.alpha, levels, args.baseband,
-                         args.placement == "centre"))
+                         args.placement == "centre", args.pulse_duty))
     for t in range(args.noise_trials):
         jobs.append((noise_seed(args.seed, t), None, args.blocks, args.half_rows,
-                     args.doppler_hz, args.alpha, levels, args.baseband, False))
+                     args.doppler_hz, args.alpha, levels, args.baseband, False,
+                     args.pulse_duty))
     with multiprocessing.Pool(args.jobs) as pool:
         results = pool.map(run_trial, jobs, chunksize=4)
 
@@ -284,7 +313,8 @@ def main():
     elif (bounds[39.0][1] if args.interval else measured[39.0]) < 0.9:
         failures.append(f"pd {measured[39.0]:.4f} at 39 dB-Hz")
     if point is None:
-        failures.append("measured pd 0.9 not bracketed")
+        if not args.pd_only:
+            failures.append("measured pd 0.9 not bracketed")
         print(f"measured pd 0.9 not bracketed; theory {centre:.2f} dB-Hz centre, "
               f"{placed:.2f} dB-Hz placed")
     else:
@@ -301,7 +331,7 @@ def main():
             late = np.inf if late is None else late
             print(f"pd 0.9 point {point - judged:+.2f} dB from the {args.placement} curve, "
                   f"interval [{early - judged:+.2f}, {late - judged:+.2f}] dB")
-        if early - judged > 1.0 or late - judged < -1.0:
+        if (early - judged > 1.0 or late - judged < -1.0) and not args.pd_only:
             failures.append(f"pd 0.9 point {point - judged:+.2f} dB from the {args.placement} curve")
 
     noise = [r for r in results if r[0] is None]

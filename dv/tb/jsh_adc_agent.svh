@@ -24,6 +24,7 @@ class jsh_adc_driver;
   real tone_phase[$];
 
   jsh_pulse_train trains[$];
+  jsh_pulse_list pulse_list;
 
   function new(virtual jsh_adc_if vif, int band, jsh_band_cfg cfg);
     this.vif  = vif;
@@ -156,6 +157,7 @@ class jsh_adc_driver;
     end
 
     foreach (trains[k]) trains[k].add(driven, x_i, x_q);
+    if (pulse_list != null) pulse_list.add(driven, x_i, x_q);
 
     t = real'(driven) / cfg.rate_hz;
     foreach (sats[k]) begin
