@@ -223,7 +223,7 @@ Offset        Name                 Acc   Fields
 0x70 + 0x20s  ``NOTCH_POUT[s]``    RO    Mean output power of the last complete window, same units
 0xA0          ``BLANK_CTRL``       RW    Staged blanker settings: [0] enable; [6:4] window L, 2 to 5; [12:8]
                                          pre-blank P; [20:16] mean shift A, 4 to 16; [31:24] threshold
-                                         ratio R, units 1/16. Reset: off, L 4, P 15, A 16, R 40
+                                         ratio R, units 1/16. Reset: off, L 4, P 15, A 16, R 48
 0xA4          ``BLANK_POST``       RW    [9:0] staged post-blank Q, reset 32
 0xA8          ``BLANK_MAXLEN``     RW    [15:0] staged maximum run length X, 1 to 65,535, reset 4,096
 0xAC          ``BLANK_MEAN``       RW    Mean m loaded by the first commit after a core reset, units 2^-22

@@ -649,7 +649,7 @@ package jsh_pkg;
   } blank_ctrl_t;
 
   localparam blank_ctrl_t BLANK_CTRL_RESET = '{
-      ratio: 8'd40,
+      ratio: 8'd48,
       reserved_23_21: '0,
       mean_shift: 5'd16,
       reserved_15_13: '0,

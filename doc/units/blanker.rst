@@ -27,7 +27,7 @@ times a slow mean m of the per-sample power, scaled to the window:
 
 m is unsigned with 22 fractional bits (units of v^2), so the comparison is
 exact in integers of at most 45 bits. R is 8 bits (0 to 255, units 1/16), so
-R = 40 blanks a window whose mean power is more than 2.5 times m. d is the
+R = 48 blanks a window whose mean power is more than 3 times m. d is the
 detector state of the sample, judged with m before that sample's own update.
 
 The mean follows the power through an exponential average with a time
@@ -48,11 +48,16 @@ core reset it is loaded from the staged ``BLANK_MEAN`` by the band's first
 commit, and never from the register again. Until that first commit m is 8.0,
 the reset value of ``BLANK_MEAN``.
 
-At 2 bits a saturated sample has p = 18, while noise at the usual level gives
-a mean near 7, so R must stay below 40 for pulses to be seen at all. At 4 bits
-with noise of 3 (v units) per component the mean is about 18, a saturated
-sample gives up to 450, and a window of noise alone passes 2.5 times its mean
-with a chance of about 3e-7 for L = 4.
+The threshold must sit above what noise alone reaches and below a saturated
+pulse. At 4 bits with noise of 3 (v units) per component the mean is about
+18 and a saturated sample gives up to 450. A window of 16 samples of noise
+alone passes 2.5 times its mean with a chance of about 5e-6, which blanks
+about 1e-4 of the samples at the default pre- and post-blank, and 3 times its
+mean with a chance below 1e-8, which is why the reset value of R is 48. At 2
+bits with noise of 1 per component the mean is about 2.7 and a saturated
+sample has p = 18, so a pulse still passes 6 times the mean. An input set far
+above the usual level leaves less room: at 2 bits a mean above 6 puts every
+pulse below R = 48.
 
 Blank flags
 -----------
@@ -170,7 +175,7 @@ L               Window of 2^L samples, 2 to 5           4
 P               Pre-blank samples, 0 to 31              15
 A               Mean time constant 2^A samples, 4 to    16
                 16
-R               Threshold ratio, units 1/16             40
+R               Threshold ratio, units 1/16             48
 Q               Post-blank samples, 0 to 1,023          32
 X               Maximum run length, 1 to 65,535         4,096
 m0              Mean loaded by the first commit         8.0
