@@ -82,12 +82,6 @@ Use case 3, calibration residual                Missed at 1 bit, met at 2, 3 and
                                                 ns. That spacing of 0.026 chip is below the 0.05 to 1 chip of
                                                 the lane's random tests. The tables match the model bit
                                                 for bit
-Blanked share on noise alone at 4 bits          At the reset settings, 4 bits and noise of 3 (v units) per
-                                                component, 1.11e-4 of 16 million samples were flagged (41
-                                                detections, 95% bound 1.44e-4), against at most 1e-4. A window of
-                                                16 samples passes 2.5 times the mean with a chance of 5.1e-6,
-                                                not the 3e-7 that the chapter estimates, and each detection
-                                                flags about 43 samples. 2 and 3 bits meet the target
 ==============================================  ==============================================================
 
 Failing tests
@@ -120,7 +114,6 @@ and ``_small_seed3``
 ``top_blank_cal_small``,                        design writes 0 for each. BLANK_COUNT and the dumps of the same
 ``top_blank_release_small``                     runs match the model, so the flags reach the lanes but not the
                                                 count. Every other check of these tests passes
-``blanker_noise_4bit``                          The blanked share on noise at 4 bits (above)
 ==============================================  ==============================================================
 
 Weaknesses

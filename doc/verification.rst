@@ -1192,17 +1192,19 @@ one changed nothing. A run of 16 million samples takes about 2 minutes.
 =====  ===========  ===========  =======  ==========  =========  ===========  ================================================================
 Width  Noise        Samples      Flagged  Detections  Fraction   95% bound    Measured by
 =====  ===========  ===========  =======  ==========  =========  ===========  ================================================================
-4      3 v          16,000,006   1,770    41          1.11e-4    1.44e-4      ``make -C dv/unit/blanker noise WIDTH=4 SAMPLES=16000000``
-3      2 v          16,000,006   751      19          4.69e-5    6.89e-5      ``make -C dv/unit/blanker noise WIDTH=3 SAMPLES=16000000``
-2      1 v          16,000,006   198      4           1.24e-5    2.83e-5      ``make -C dv/unit/blanker noise WIDTH=2 SAMPLES=16000000``
+4      3 v          16,000,006   0        0           0          1.18e-5      ``make -C dv/unit/blanker noise WIDTH=4 SAMPLES=16000000``
+3      2 v          16,000,006   0        0           0          1.18e-5      ``make -C dv/unit/blanker noise WIDTH=3 SAMPLES=16000000``
+2      1 v          16,000,006   0        0           0          1.18e-5      ``make -C dv/unit/blanker noise WIDTH=2 SAMPLES=16000000``
 =====  ===========  ===========  =======  ==========  =========  ===========  ================================================================
 
-The 4-bit share misses the target of 1e-4 (Known issues). The counts agree
-with the statistics of the detector: the chance that the sum of 16 quantized
-noise powers passes 2.5 times their mean is 5.1e-6 at 4 bits, 3.0e-6 at 3
-bits and 9.7e-7 at 2 bits (the distribution of p convolved 16 times), and
-neighbouring windows pass together, about two to a detection. The chapter's
-estimate of 3e-7 at 4 bits is too low.
+These runs use the reset ratio R = 48. With the earlier reset value of 40
+(2.5 times the mean) the same runs flagged 1.11e-4, 4.69e-5 and 1.24e-5 of
+the samples at 4, 3 and 2 bits (41, 19 and 4 detections), which missed the
+target at 4 bits. The counts agreed with the statistics of the detector: the
+chance that the sum of 16 quantized noise powers passes 2.5 times their mean
+is 5.1e-6 at 4 bits, 3.0e-6 at 3 bits and 9.7e-7 at 2 bits (the distribution
+of p convolved 16 times), and neighbouring windows pass together, about two
+to a detection.
 
 The C/N0 loss is measured at the top level by ``make -C dv/tb -f
 tests/blank.mk loss SEEDS="1 2 3 4"``. Each seed runs the ``blank_loss`` test

@@ -187,7 +187,7 @@ module tb;
     repeat (200) @(posedge clk);
 
     // Reset values and clamps
-    reg_expect(REG_BLANK_CTRL[7:0], 32'h2810_0F40, "BLANK_CTRL reset");
+    reg_expect(REG_BLANK_CTRL[7:0], 32'h3010_0F40, "BLANK_CTRL reset");
     reg_expect(REG_BLANK_POST[7:0], 32'd32, "BLANK_POST reset");
     reg_expect(REG_BLANK_MAXLEN[7:0], 32'd4096, "BLANK_MAXLEN reset");
     reg_expect(REG_BLANK_MEAN[7:0], 32'h0200_0000, "BLANK_MEAN reset");
