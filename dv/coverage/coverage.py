@@ -61,6 +61,8 @@ SAMPLE_IN = ["rtl/jsh_pkg.sv", "rtl/common/jsh_sync.sv", "rtl/common/jsh_reset_h
 CAL = ["rtl/jsh_pkg.sv", "rtl/jsh_cal_tables_pkg.sv"]
 UNIT_LIB = ["+incdir+dv/unit/lib", "dv/unit/lib/jsh_reg_if.sv", "dv/unit/lib/jsh_axil_if.sv", "dv/unit/lib/jsh_wsrc_if.sv",
             "dv/unit/lib/jsh_unit_tb_pkg.sv"]
+# Sample input testbenches that check against the reference model
+MODEL_TB = ["+incdir+dv/tb", "+incdir+dv/model", "dv/model/jsh_model_pkg.sv", *UNIT_LIB]
 
 # Builds: top module and sources, from the repository root
 BUILDS = {
@@ -80,10 +82,8 @@ BUILDS = {
     "host_regs": ("tb_host_regs", MACROS + LIBRARY + ["rtl/jsh_host_regs.sv", *UNIT_LIB, "dv/unit/host/tb_host_regs.sv"]),
     "axi_master": ("tb_axi_master", MACROS + LIBRARY + ["rtl/jsh_axi_master.sv", "dv/unit/host/tb_axi_master.sv"]),
     "sample_in": ("tb", SAMPLE_IN + UNIT_LIB + ["dv/unit/sample_in/tb_sample_in.sv"]),
-    "notch": ("tb", SAMPLE_IN + ["+incdir+dv/unit/lib", "+incdir+dv/unit/notch", "+incdir+dv/tb", "+incdir+dv/model",
-                                 "dv/model/jsh_model_pkg.sv", "dv/unit/lib/jsh_reg_if.sv",
-                                 "dv/unit/lib/jsh_axil_if.sv", "dv/unit/lib/jsh_wsrc_if.sv", "dv/unit/lib/jsh_unit_tb_pkg.sv",
-                                 "dv/unit/notch/tb_notch.sv"]),
+    "notch": ("tb", SAMPLE_IN + ["+incdir+dv/unit/notch"] + MODEL_TB + ["dv/unit/notch/tb_notch.sv"]),
+    "blanker": ("tb", SAMPLE_IN + ["+incdir+dv/unit/blanker"] + MODEL_TB + ["dv/unit/blanker/tb_blanker.sv"]),
     "acq_front": ("tb_acq_front", MACROS + ACQ + UNIT_LIB + ["+incdir+dv/unit/acq_front", "dv/unit/acq_front/tb_acq_front.sv"]),
     "fft_corr": ("tb_fft_corr", MACROS + CORR + UNIT_LIB + ["dv/unit/fft_corr/tb_fft_corr.sv"]),
     "cal_seq": ("tb_cal_seq", CAL + ["rtl/jsh_cal_phase.sv", "rtl/jsh_cal_port_owner.sv", "rtl/jsh_cal_config.sv",
@@ -119,6 +119,10 @@ RUNS = [
     # The notch cases of its own testbench, each against the model
     *[(f"notch_{case}", "notch", [f"+TEST={case}"], 900, None, None)
       for case in ("fixed", "adapt", "automatic", "saturation", "commit", "bypass", "break", "core_reset")],
+    # The pulse blanker cases of its own testbench, which samples the blanker covergroups at the end
+    *[(f"blanker_{case}", "blanker", [f"+TEST={case}"], 600, None, None)
+      for case in ("edges", "merge", "level_step", "breaks", "resets", "commits", "one_bit", "regs",
+                   "notch_pulses", "bypass")],
     ("acq_front_capture", "acq_front", ["+TEST=capture"], 600, None, None),
     ("acq_front_aborts", "acq_front", ["+TEST=aborts"], 600, None, None),
     ("acq_front_refusals", "acq_front", ["+TEST=refusals"], 600, None, None),
@@ -190,6 +194,7 @@ UNITS = [
     ("Sample input", "rtl/jsh_sample_*"),
     ("Sample input", "rtl/jsh_agc.sv"),
     ("Sample input", "rtl/jsh_notch*"),
+    ("Pulse blanker", "rtl/jsh_blanker.sv"),
     ("Lane scheduler", "rtl/jsh_lane_sched.sv"),
     ("Lane scheduler", "rtl/jsh_sched_*"),
     ("Lane scheduler", "rtl/jsh_code_state_rom.sv"),
