@@ -1074,14 +1074,16 @@ module tb;
     ann = last_ann;
   endtask
 
+  // Declared here and not in the task, because Verilator cannot emit a typedef local to a task
+  typedef struct {
+    int n1;
+    int b1;
+    int n2;
+    int b2;
+    bit coast;
+  } blank_case_t;
+
   task automatic test_blank_coast();
-    typedef struct {
-      int n1;
-      int b1;
-      int n2;
-      int b2;
-      bit coast;
-    } blank_case_t;
     blank_case_t cases[] = '{
         '{8184, 4092, 8184, 4092, 0},
         '{8184, 4093, 8184, 4092, 1},
