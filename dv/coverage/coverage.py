@@ -816,7 +816,8 @@ def main():
                         help="only these runs (the report then skips missing units and judges no bin)")
     options = parser.parse_args()
 
-    work = Path(options.work)
+    # Absolute, because the calibration tests write their truth files from inside dv/tb
+    work = Path(options.work).resolve()
     work.mkdir(parents=True, exist_ok=True)
     REPORT_DIR = work
     start = time.monotonic()
