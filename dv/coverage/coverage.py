@@ -148,6 +148,8 @@ RUNS = [
 
 # Top-level tests of the test list, each run with the arguments of its entry there. One of these
 # takes 5 to 9 minutes of CPU time, so a test joins only for bins that no other run reaches.
+# The short directed tests (top_cmd_edges_small and the seven after it) stay out, because each
+# took more than 2 minutes of CPU time here or failed under Verilator.
 TOP_TESTS = [
     "top_constrained_small_1",
     "err_cmd_results_small",
