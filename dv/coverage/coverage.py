@@ -667,8 +667,15 @@ def report(points, bins, users, rules, subset, work, builds):
         print("files of no unit: " + ", ".join(sorted(unmapped)))
         ok = False
     measured = {file for file, _ in lines} | {file for file, _, _, _, _ in points}
-    unmeasured = [file for file in build_files() if file not in measured and not excluder.file_rule(file)
-                  and not file.endswith("_pkg.sv")]
+    unmeasured = []
+    for file in build_files():
+        if file in measured or file.endswith("_pkg.sv"):
+            continue
+        rule = excluder.file_rule(file)
+        if rule:
+            rule["used"] += 1
+            continue
+        unmeasured.append(file)
     if unmeasured and not subset:
         print("FAIL: files of the builds without coverage data: " + ", ".join(unmeasured))
         ok = False
