@@ -1360,7 +1360,10 @@ unit and in total, prints the hits of every covergroup bin, and leaves the
 lines and branches not hit in ``uncovered.txt`` in its work folder. The
 target is 90% of the lines and 90% of the branches in every unit of the
 shipped RTL. The CW notch files (``rtl/jsh_notch*.sv``) are built with the
-sample input and counted in its unit.
+sample input and counted in its unit. The pulse blanker (``rtl/jsh_blanker.sv``)
+is built with the sample input as well, but it is reported as a unit of its
+own, so its lines are not averaged away in the larger sample input. Its
+register block (``rtl/jsh_sample_in_regs.sv``) counts in the sample input.
 
 The target fails when Verilator is missing, a build fails, a run fails or
 prints no PASS line, a coverage file has a line it cannot read, a file of
@@ -1390,8 +1393,7 @@ Run                                    Testbench and arguments
 ``err_cmd_results_small``,             seed and plus arguments of its entry there
 ``err_admission_small``,
 ``err_record_slverr_small``,
-``top_acq_abort_write_error_small``,
-``top_meander_switch_small``
+``top_acq_abort_write_error_small``
 ``sched``                              Lane scheduler, large build
 ``loop_smoke``,                        Loop processor, ``smoke`` and ``cal``, seed 1
 ``loop_cal``
@@ -1412,6 +1414,16 @@ Run                                    Testbench and arguments
 ``notch_bypass``,
 ``notch_break``,
 ``notch_core_reset``
+``blanker_edges``,                     Pulse blanker testbench against its model, one case a
+``blanker_merge``,                     run, ``edges``, ``merge``, ``level_step``, ``breaks``,
+``blanker_level_step``,                ``resets``, ``commits``, ``one_bit``, ``regs``,
+``blanker_breaks``,                    ``notch_pulses`` and ``bypass``. It samples the blanker
+``blanker_resets``,                    covergroups at the end of each case, as the top level
+``blanker_commits``,                   does
+``blanker_one_bit``,
+``blanker_regs``,
+``blanker_notch_pulses``,
+``blanker_bypass``
 ``acq_front_capture``,                 Acquisition front, ``capture``, ``aborts``, ``refusals``,
 ``acq_front_aborts``,                  ``resets`` and ``search_errors``, and the tone search
 ``acq_front_refusals``,                ``search_16_late`` with its stimulus script run first
@@ -1427,9 +1439,37 @@ Run                                    Testbench and arguments
 The five top-level tests were chosen for the bins that only they reach, and
 each top-level test costs 5 to 9 minutes of CPU time under Verilator, so the
 list stops there. ``top_meander_switch_small`` was tried and left out after
-it had taken 13.5 minutes of CPU time without finishing. The target could not
-be timed on an idle machine, because the machine was shared with other jobs
-(a load of 30 to 40 on 8 cores). We measured the CPU time of every step
+it had taken 13.5 minutes of CPU time without finishing.
+
+The eight short directed tests of the list (``top_cmd_edges_small`` and the
+seven after it) were tried as coverage runs on the small build, and each was
+to join if it took less than about 2 minutes of CPU time. None did, so none
+is in the list, and the bins they aim at stay in ``dv/coverage/unhit.txt``
+under the test's name. Two failed under Verilator before their end, and the
+others were stopped once they had passed 2 minutes:
+
+===============================  ==========================================================
+Test                             Under Verilator (small build, seed 1)
+===============================  ==========================================================
+``top_cmd_edges_small``          Failed at 0.98 ms of 2 ms after 263 s of wall time: an
+                                 update accepted where the model expects BUSY
+``top_acq_host_abort_small``     Failed at 0.48 ms after 124 s of wall time: snapshot beat
+                                 8 read as 0 after the host abort
+``top_acq_decerr_small``         Stopped unfinished after 198 s of CPU time
+``top_acq_three_small``          Stopped unfinished after 183 s of CPU time
+``top_input_drops_small``        Stopped unfinished after 133 s of CPU time
+``top_notch_corners_small``      Stopped unfinished after 132 s of CPU time
+``top_acq_gap_small``            Stopped unfinished after 133 s of CPU time
+``top_notch_cal_commit_small``   Stopped unfinished after 131 s of CPU time, after 72 s
+                                 for its truth files
+===============================  ==========================================================
+
+The two failures are listed in the Known issues chapter. All eight are
+``ci`` entries of the test list, and none was run in the simulator for this
+comparison.
+
+The target could not be timed on an idle machine, because the machine was
+shared with other jobs (a load of 30 to 40 on 8 cores). We measured the CPU time of every step
 instead and add them up:
 
 ========================================  ================================================
@@ -1440,19 +1480,25 @@ Top-level builds, small and large         190 s and 283 s, measured on one job e
                                           on one job under load, scaled by the ratio of
                                           CPU to wall time of three builds timed the same
                                           way (0.65 to 0.75)
+Pulse blanker build                       about 55 s, from its wall time of 76 s on one
+                                          job under load, scaled the same way
 Five top-level tests of the list          518 s (``constrained``), 479 s, 444 s, 370 s,
                                           281 s
 ``top_random_small``,                     342 s and 14 s
 ``top_registers_large``
 31 unit runs                              253 s
-Total                                     about 4,300 s (72 minutes)
+10 pulse blanker runs                     113 s (``notch_pulses`` 26 s, ``level_step``
+                                          23 s, the others 1 to 15 s)
+Total                                     about 4,470 s (75 minutes)
 ========================================  ================================================
 
 On 8 idle cores the longest chain is the small top-level build (about a
 minute on four jobs) followed by the ``constrained`` run (about 9 minutes),
 while the rest runs beside it, so ``make coverage`` should take about 10 to
-11 minutes. On 2 cores the total divided by two gives about 36 minutes, and
-about 40 with the gaps of the schedule. On this machine with ``make
+11 minutes. On 2 cores the total divided by two gives about 37 minutes, and
+about 40 with the gaps of the schedule. The blanker adds about 3 minutes of
+CPU time, which runs beside the top-level tests and leaves the longest chain
+as it was. On this machine with ``make
 coverage``'s script on two jobs (``coverage.py --jobs 2 --reuse``, the builds
 kept from the timing above) the runs took 44 minutes of wall time, 13.5
 minutes of CPU time of which went to the meander run that was then left out.
@@ -1465,29 +1511,45 @@ case items of the generated constant tables (their ``default`` arms
 included), whose words a run reads as the signal decides. The logic around
 each table stays measured, and so does every other ``default`` arm.
 
-The figures below come from that run of the script, with the report read
-again from its coverage files once the meander run was left out
-(``coverage.py --report-only``), which passed.
+The figures below come from ``make coverage`` with ``COVERAGE_JOBS=3`` on a
+shared machine (load 22 to 33 on 8 cores), which took 2,937 s for its runs.
+That run also held the eight directed tests and failed on them, and on the
+loop build, whose testbench then declared a type inside a task that Verilator
+could not build. After the type was moved to module level, the two loop runs
+were repeated (``coverage.py --reuse loop_smoke loop_cal``), and the report of
+the present run list was read from the coverage files
+(``coverage.py --report-only``), which passed. The whole target was not run
+again afterwards.
 
 =======================  ===================  ===================
 Unit                     Lines                Branches
 =======================  ===================  ===================
-Common library           150 of 151, 99.3%    62 of 62, 100%
-Sample input             667 of 668, 99.9%    230 of 236, 97.5%
-Lane scheduler           950 of 980, 96.9%    217 of 238, 91.2%
-Correlator lane          319 of 319, 100%     114 of 114, 100%
+Common library           155 of 156, 99.4%    66 of 66, 100%
+Sample input             739 of 740, 99.9%    244 of 250, 97.6%
+Pulse blanker            176 of 180, 97.8%    67 of 68, 98.5%
+Lane scheduler           949 of 979, 96.9%    221 of 242, 91.3%
+Correlator lane          354 of 354, 100%     134 of 134, 100%
 Slot NCO bank            250 of 259, 96.5%    93 of 102, 91.2%
-Loop processor           907 of 932, 97.3%    311 of 324, 96.0%
+Loop processor           919 of 944, 97.4%    313 of 326, 96.0%
 Meander and time mark    403 of 431, 93.5%    174 of 186, 93.5%
-Measurement              507 of 521, 97.3%    148 of 154, 96.1%
+Measurement              535 of 554, 96.6%    155 of 166, 93.4%
 Host interface           222 of 222, 100%     82 of 82, 100%
-Acquisition front        882 of 893, 98.8%    232 of 236, 98.3%
+Acquisition front        923 of 934, 98.8%    252 of 256, 98.4%
 FFT correlator           661 of 677, 97.6%    192 of 200, 96.0%
-Calibration              849 of 884, 96.0%    230 of 236, 97.5%
-Top and event chain      50 of 50, 100%       18 of 18, 100%
-Total                    6,817 of 6,987,      2,103 of 2,188,
+Calibration              872 of 903, 96.6%    260 of 266, 97.7%
+Top and event chain      52 of 52, 100%       18 of 18, 100%
+Total                    7,210 of 7,385,      2,271 of 2,362,
                          97.6%                96.1%
 =======================  ===================  ===================
+
+The lowest unit figures are 93.5% of lines (meander and time mark) and 91.2%
+of branches (slot NCO bank). The blanker's own runs reach its figures above
+without a top-level blanker test. What they miss is the case arms of the
+window function ``window_end`` (lines 85 to 88 of ``jsh_blanker.sv``) and the
+first branch of ``ring_need``, which Verilator records inside the functions.
+``jsh_loop_calc.sv`` holds only continuous assignments and instances, on
+which Verilator places no point, so it is excluded with that reason and its
+submodules are measured.
 
 The sample input counts the notch files since they joined its build. An
 earlier partial run put calibration at 86.5% of its
@@ -1699,33 +1761,19 @@ that read is below the writer when the command arrives too. The refused
 crosses of the other blocks occur when the writer passes the staged block
 between the host's read and its command, which ``cmd_edges`` arranges.
 
-Test (small build, seed 1)       Before: wall, CPU       After: wall, CPU
-===============================  ======================  ======================
-``constrained``                  50.0 s, 35.2 s          50.9 s, 34.7 s
-``err_record_stall``             44.4 s, 35.6 s          43.0 s, 39.9 s
-``err_record_stall`` again       62.7 s, 35.6 s          63.8 s, 40.4 s
-===============================  ======================  ======================
-
-These runs logged 541 and 323 samples. The CPU time of ``err_record_stall``
-rose by 4 to 5 s with the same wall time, while that of ``constrained`` fell,
-so the difference lies within what the load moves, and it was not measured on
-an idle machine.
-=======
-The five top-level tests, the two top-level runs for lines and the eight notch
-cases hit 154 of the 328 bins (``make coverage``). Three cannot occur, and
-the other 171 are listed in ``dv/coverage/unhit.txt`` with their reasons. Of
-these, 42 are bins that the list held before as hit by no test, 54 are bins
-of ``band_config`` and ``run_config``, which only the ``constrained`` seeds
-draw, and 75 are bins that ``make test`` hits in the simulator (276 bins in
-all) but no coverage run reaches, each with the tests of the list that aim at
-it. The tests named there were picked from what each test sets out to do,
-because the simulator gives no per-bin hits for a single test. Most of these
-bins belong to calibration, the acquisition searches, the second band of the
-large build and the meander, whose tests run 10 to 20 ms of signal. The eight notch
-cases hit 30 of the 31 notch bins. Before, only top-level tests counted for
-these bins, so four entries of the list that named the notch unit cases left
-it, and ``commit_meets.with_break`` stays, because ``notch_break`` does not
-reach it in its Verilator run.
+The runs hit 167 of the 341 bins (``make coverage``). Three cannot occur, and
+the other 171 are listed in ``dv/coverage/unhit.txt`` with their reasons.
+Most belong to calibration, the acquisition searches, the second band of the
+large build and the meander, whose tests run 10 to 20 ms of signal, and 54
+are bins of ``band_config`` and ``run_config``, which only the other
+``constrained`` seeds draw. The bins that the eight directed tests aim at are
+listed under the test's name, with why ``make coverage`` does not run it
+(Coverage, above). The tests named there were picked from what each test sets
+out to do, because the simulator gives no per-bin hits for a single test.
+The eight notch cases hit 30 of the 31 notch bins, and
+``commit_meets.with_break`` stays because ``notch_break`` does not reach it in
+its Verilator run. The ten blanker cases hit all 13 blanker bins, so no
+blanker bin is listed.
 
 Mutants
 -------
