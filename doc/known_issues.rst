@@ -294,25 +294,36 @@ Random draws in the second simulator            Verilator's solver takes the fir
                                                 simulator, and ``dist`` failed outright, which is why the
                                                 configuration classes weight through pick fields
 Covergroup bins not hit                         ``make coverage`` counts the bins of its own Verilator runs
-                                                alone, and they hit 154 of the 328 bins.
+                                                alone, and they hit 167 of the 341 bins.
                                                 Three cannot occur (the exclusion file
                                                 gives why), and 171 are in ``dv/coverage/unhit.txt``
-                                                with their reasons. Among them are 75 bins that
-                                                ``make test`` hits in the simulator but that no
-                                                coverage run reaches, because a top-level test
-                                                takes 5 to 9 minutes of CPU time under Verilator and
-                                                the target's budget holds five: calibration, most
-                                                acquisition searches, the second band, the meander
-                                                and the record path. The others need more than
-                                                20 ms of signal or a directed test that the list
-                                                lacks, or are configuration draws of other
-                                                ``constrained`` seeds
+                                                with their reasons. Most are bins that ``make test``
+                                                hits in the simulator but no coverage run reaches,
+                                                because a top-level test takes 5 to 9 minutes of CPU
+                                                time under Verilator and the target's budget holds
+                                                five: calibration, most acquisition searches, the
+                                                second band, the meander and the record path. The
+                                                eight short directed tests aimed at 26 of the listed
+                                                bins each took more than 2 minutes of CPU time under
+                                                Verilator or failed there, so they are not coverage
+                                                runs. The others need more than 20 ms of signal, or are
+                                                configuration draws of other ``constrained`` seeds
 Tone search check under Verilator               The coverage run of the acquisition front's tone search
                                                 skips the sample check of ``acq_check.py``, because
                                                 Verilator prints the signed member ``i`` of
                                                 ``bb_sample_t`` with the bits of ``q`` above it. The
                                                 testbench's own checks run, and ``make test`` runs the
                                                 sample check in the simulator
+Directed tests that fail under Verilator        Two directed top-level tests of the list fail when built in
+                                                Verilator for ``make coverage`` (small build, seed 1). In
+                                                ``cmd_edges`` the second update of channel 3, sent while the
+                                                first still waits for its lane, is accepted (result 0) at
+                                                0.98 ms, where the model expects BUSY (4). In
+                                                ``acq_host_abort`` beat 8 of the snapshot after the host
+                                                abort reads 0 at 0.48 ms, where the model expects a sample
+                                                word. Both are ``ci`` entries for the simulator, and
+                                                whether the cause lies in the testbench's timing under
+                                                Verilator or in the design was not found
 Calibration mutants not run again               The mutants of the calibration files (M43 to M45) were not
                                                 run again on the current RTL
 Calibration profile                             Calibration channels hold loop profile 0 while they run, so
