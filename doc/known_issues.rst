@@ -403,12 +403,6 @@ Entries outside CI                              ``make test`` leaves out the 68 
                                                 ``constrained``, 23 calibration runs and 8 large-build notch
                                                 tests. A fault that only one of them shows is found only by
                                                 ``make test-full``
-Coverage after ``make test``                    The coverage script counts the covergroup samples of every
-                                                top-level entry of the list and fails when one has not run.
-                                                After ``make test`` the entries flagged ``full`` have not,
-                                                so ``make coverage`` in CI fails until the script leaves
-                                                them out, and the bins that only they hit then count as
-                                                unhit
 Lane flags only against the lane model          The lane's flag handling and half-epoch counts are checked
                                                 against the lane testbench's own model, written with the RTL,
                                                 and at the top level only through the dump records of the
