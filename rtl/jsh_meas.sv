@@ -236,16 +236,19 @@ module jsh_meas
   assign do_write   = req_new && req_q_r.write && !rsp_error && !rsp_refused;
   assign clear_stop = do_write && !band_reg && (offset == 10'(REG_REC_STATUS)) && wdata[0];
 
-  // The base registers take their own write enables with only the lock check
-  // that applies to them, because do_write waits for every write check of the
+  // The base and period registers take their own write enables with only the
+  // checks that apply to them, because do_write waits for every write check of the
   // window (the ring pointer compare among them). They write in the same
   // cases as do_write would.
   logic tic_base_write;
+  logic tic_period_write;
   logic ring_base_write;
 
   assign tic_base_write = req_new && req_q_r.write && band_reg && (int'(reg_band) < NUM_BANDS) &&
       !sel_enable && ((band_offset == 5'(REG_TIC_BASE_LO - REG_TIC_PERIOD)) ||
                       (band_offset == 5'(REG_TIC_BASE_HI - REG_TIC_PERIOD)));
+  assign tic_period_write = req_new && req_q_r.write && band_reg && (int'(reg_band) < NUM_BANDS) &&
+      !sel_enable && (wdata >= TIC_PERIOD_MIN) && (band_offset == 5'(REG_TIC_PERIOD - REG_TIC_PERIOD));
   assign ring_base_write = req_new && req_q_r.write && !band_reg && !ring_locked &&
       ((offset == 10'(REG_RING_BASE_LO)) || (offset == 10'(REG_RING_BASE_HI)));
 
@@ -283,9 +286,11 @@ module jsh_meas
       size_write_r  <= do_write && !band_reg && (offset == 10'(REG_RING_SIZE));
       size_value_r  <= wdata[24:6];
 
+      if (tic_period_write) begin
+        tic_period_r[reg_band] <= wdata;
+      end
       if (do_write && band_reg) begin
         case (band_offset)
-          5'(REG_TIC_PERIOD - REG_TIC_PERIOD): tic_period_r[reg_band] <= wdata;
           5'(REG_TIC_CTRL - REG_TIC_PERIOD): begin
             tic_enable_r[reg_band] <= wdata[0];
             tic_start_r[reg_band]  <= wdata[0] && !sel_enable;
@@ -488,6 +493,11 @@ module jsh_meas
   endproperty
   a_response_once :
   assert property (p_response_once);
+
+  // The period's own write enable writes exactly when the checks of the window do
+  a_period_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tic_period_write == (do_write && band_reg && (band_offset == 5'(REG_TIC_PERIOD - REG_TIC_PERIOD))));
 
   // Valid drops for a cycle after each response, or a held request looks new
   a_request_gap :
