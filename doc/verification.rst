@@ -1230,13 +1230,17 @@ pulse to the index at that moment. b is above the duty because P and Q add
 ====  ============  ===========  =========================  ============
 Seed  b             Predicted    Loss with the blanker      Loss without
 ====  ============  ===========  =========================  ============
-1     0.1244        0.58 dB      0.63 dB                    5.15 dB
-2     0.1302        0.61 dB      0.59 dB                    6.00 dB
-3     0.1324        0.62 dB      0.84 dB                    8.39 dB
-4     0.1269        0.59 dB      0.52 dB                    6.83 dB
-Mean  0.1285        0.60 dB      0.64 dB (standard error    6.59 dB
+1     0.1242        0.58 dB      0.63 dB                    5.15 dB
+2     0.1298        0.60 dB      0.59 dB                    6.00 dB
+3     0.1321        0.62 dB      0.83 dB                    8.39 dB
+4     0.1265        0.59 dB      0.49 dB                    6.83 dB
+Mean  0.1282        0.60 dB      0.64 dB (standard error    6.59 dB
                                  0.09 dB over 56 channels)
 ====  ============  ===========  =========================  ============
+
+These are the runs at the reset ratio R = 48. At the earlier reset value of
+40 the same runs gave b of 0.1244 to 0.1324 and losses of 0.63, 0.59, 0.84
+and 0.52 dB, the same mean.
 
 The mean loss with the blanker lies 0.04 dB above 10 log10(1 / (1 - b)),
 well within the target of 0.5 dB. Every record of these runs equals the
