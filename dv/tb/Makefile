@@ -5,6 +5,7 @@ BUILD_DIR ?= $(ROOT)/build
 WORK := $(BUILD_DIR)/tb
 
 include $(ROOT)/tools/tools.mk
+include $(ROOT)/dv/verilator.mk
 
 SIM_FLAGS += --timescale 1ns/1ps
 
@@ -32,7 +33,7 @@ model_selftest:
 # Second simulator for coverage; the binary takes the same plus arguments
 verilate:
 	mkdir -p $(WORK)/$(BUILD)
-	cd $(ROOT) && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	cd $(ROOT) && $(VERILATOR_TB) \
 	  --timescale 1ns/1ps $(VERILATOR_FLAGS) $(SRC) --top-module tb \
 	  --Mdir $(WORK)/$(BUILD) -o tb_$(BUILD)
 

@@ -7,6 +7,7 @@ SEEDS ?= 1 2 3
 HERE := dv/unit/common
 
 include $(ROOT)/tools/tools.mk
+include $(ROOT)/dv/verilator.mk
 
 SIM_FLAGS += --timescale 1ns/1ps
 
@@ -69,7 +70,7 @@ verilator: $(addprefix verilator-,$(TESTS))
 
 $(addprefix verilator-,$(TESTS)): verilator-%:
 	mkdir -p $(WORK)/verilator
-	cd $(ROOT) && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	cd $(ROOT) && $(VERILATOR_TB) \
 	  --timescale 1ns/1ps --top-module tb_$* -Mdir $(WORK)/verilator/$* -j 4 $(SRC_$*) \
 	  > $(WORK)/verilator/$*.build.log 2>&1 || { tail -20 $(WORK)/verilator/$*.build.log; exit 1; }
 	$(WORK)/verilator/$*/Vtb_$* +verilator+seed+1 > $(WORK)/verilator/$*.log 2>&1; \

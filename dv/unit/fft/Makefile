@@ -12,6 +12,7 @@ FRAMES ?= 12
 HERE := dv/unit/fft
 
 include $(ROOT)/tools/tools.mk
+include $(ROOT)/dv/verilator.mk
 
 SIM_FLAGS += --timescale 1ns/1ps
 
@@ -100,7 +101,7 @@ verilator:
 	mkdir -p $(VWORK)
 	cd $(ROOT) && $(PY) gen --test reset --seed 1 --frames 8 --work $(VWORK)/run \
 	  --fwd-scale 0x3E0 --inv-scale 0x3E0 --rt-scale 0x3E0 --roundtrip
-	cd $(ROOT) && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	cd $(ROOT) && $(VERILATOR_TB) \
 	  --timescale 1ns/1ps --top-module tb_fft -Mdir $(VWORK)/obj -j 4 \
 	  -DFWD_SCALE=10\'h3E0 -DINV_SCALE=10\'h3E0 -DRT_SCALE=10\'h3E0 -DROUND_TRIP $(SRC) \
 	  > $(VWORK)/build.log 2>&1 || { tail -20 $(VWORK)/build.log; exit 1; }

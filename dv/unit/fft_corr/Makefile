@@ -1,6 +1,7 @@
 # FFT correlator unit testbench
 ROOT := $(abspath ../../..)
 include $(ROOT)/tools/tools.mk
+include $(ROOT)/dv/verilator.mk
 include $(ROOT)/dv/unit/lib/lib.mk
 
 SEED ?= 1
@@ -39,7 +40,7 @@ VWORK := $(OUT)/verilator
 verilator:
 	mkdir -p $(VWORK)
 	python3 fft_corr_case.py gen found $(VWORK)
-	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
+	$(VERILATOR_TB) --timescale 1ns/1ps \
 	  --top-module tb_fft_corr -Mdir $(VWORK)/obj -j 2 $(SOURCES) > $(VWORK)/build.log 2>&1 \
 	  || { tail -20 $(VWORK)/build.log; echo "FAIL verilator: build"; exit 1; }
 	$(VWORK)/obj/Vtb_fft_corr +case=$(VWORK)/found.case +dump=$(VWORK)/found.dump +verilator+seed+1 \

@@ -1,6 +1,7 @@
 # Meander and time-mark unit testbench, large and small build
 ROOT := $(abspath ../../..)
 include $(ROOT)/tools/tools.mk
+include $(ROOT)/dv/verilator.mk
 include $(ROOT)/dv/unit/lib/lib.mk
 
 SEED ?= 1
@@ -51,7 +52,7 @@ switch_wrap:
 # The same testbench in Verilator, which later measures coverage
 verilator verilator_small: verilator%:
 	mkdir -p $(WORK)
-	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --top-module tb_meander \
+	$(VERILATOR_TB) --top-module tb_meander \
 	  $(if $(filter _small,$*),-DJSH_SMALL) -Mdir $(WORK)/verilator$* -j 2 $(SOURCES) \
 	  > $(WORK)/verilator$*.build.log 2>&1 || { tail -20 $(WORK)/verilator$*.build.log; exit 1; }
 	$(WORK)/verilator$*/Vtb_meander +TEST=$(TEST) +SEED=$(SEED) > $(WORK)/verilator$*.log 2>&1; \
