@@ -38,6 +38,7 @@ cal_truths = mkdir -p $(TRUTH_DIR) && \
 .PHONY: cal
 
 cal:
+	mkdir -p $(BUILD_DIR)
 	$(call cal_truths,$(CAL_BANDS_$(BUILD)))
 	cd $(ROOT) && $(call sim_run,$(SRC) +TEST=$(TEST) +SEED=$(SEED) $(COVER_ARGS) $(CAL_TRUTHS) $(PLUSARGS),tb,$(SEED))
 
