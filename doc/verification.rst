@@ -54,17 +54,69 @@ Entries flagged ``full``                   Why they run only in ``make test-full
                                            ``meander_uc4_dumps`` and ``_small`` stay
 ``notch_figures``                          Suppression and convergence figures on the RTL.
                                            ``notch_convergence`` judges the convergence
-``top_cal_abort_timeout_large``,           Large-build repeats of calibration tests whose
-``_abort_adc_reset_large``,                small-build runs stay. The large build keeps
-``_abort_overrun_large``,                  ``cal_exact``, ``cal_tracking``, ``cal_run``,
-``_commit_late_large``,                    ``cal_abort_channel``, ``cal_abort_band``,
-``_reset_start_large``,                    ``cal_refused`` and ``cal_late_marker_next``, so
-``_late_marker_large`` and                 both bands still calibrate side by side in
-``_regs_large``                            ``make test``
+``top_cal_commit_late_large``,             Large-build repeats of calibration tests whose
+``top_cal_late_marker_next_large`` and     small-build runs stay. The large build keeps every
+``top_cal_regs_large``                     calibration test that the Design review names, so
+                                           both bands still calibrate side by side in ``make
+                                           test``, and ``top_cal_late_marker_next_small`` keeps
+                                           the late-marker guard
 ``top_notch_*_large`` but                  Large-build repeats of the notch tests. The large
 ``top_notch_commit_large``                 build keeps ``top_notch_commit_large``, which the
                                            Design review names
+``top_closed_loop_large``,                 Large-build repeats of tracking and reset tests whose
+``top_random_large``,                      small-build runs stay. The large build keeps the
+``err_reset_core_large``,                  tests where both bands, 48 channels or 4 lanes
+``err_reset_core_inflight_large``          matter (``all_channels``, ``acq_tracking``,
+                                           admission, the record path, the overrun and ADC
+                                           reset of L2, random start, the long overrun, the
+                                           registers and ``constrained`` seeds 1 and 2) and
+                                           those that the Design review names
+``top_acq_20ms_small``                     ``top_acq_strong_small`` also captures 20 ms and
+                                           searches them in 20 blocks with the whole RAM as
+                                           one half, and ``top_acq_antipodal_small`` searches
+                                           the same pair of satellites in 10 blocks
+``fft_corr_verilator``,                    ``make coverage`` builds the same testbenches in
+``meander_verilator``                      Verilator and runs them in CI under the same pass
+                                           rule: case ``found`` with its check script
+                                           (``fft_corr_found``), and ``random`` on seed 2, the
+                                           seed of ``meander_random`` (``meander_random``)
 =========================================  =====================================================
+
+The runner prints the wall time and the CPU time (user and system, over all
+processes of the entry) of every entry, and the sum of the CPU times. On a
+shared machine the CPU time moves far less with the load than the wall time.
+With two cores the 120 minutes of CI hold about 190 CPU-minutes for lint, the
+tests, the proofs, the mutants and coverage, which leaves ``make test`` about
+100. We ran the ``ci`` and ``known-issue`` entries with ``taskset -c 0,1 env
+JOBS=2 dv/run_tests`` under a load of 23 to 46 on 8 cores. The run was stopped
+after 79 minutes, and the entries restored to the list below were run the same
+way (7 minutes). So 136 of the 315 entries, the longest first, took 144
+CPU-minutes. The lighter ones among them took 0.36 of the wall time that they
+had taken in an earlier run of the whole list on a loaded machine. By that
+ratio the other 179 entries take about 57 CPU-minutes, and ``make test`` about
+200, twice its share.
+
+=====================================  ===============  =====================================
+Entry or group                         CPU time         Note
+=====================================  ===============  =====================================
+Top-level tests, small build           48 min           measured entries only
+Calibration tests, small build         27 min           measured entries only, 90 to 113 s
+                                                        for 20 ms of test signal
+Top-level tests, large build           18 min           measured entries only
+Calibration tests, large build         21 min           every entry
+``fft_detect`` unit                    13 min           measured entries only
+``reg_back_to_back_verilator``         163 s            426 s with optimized C++
+Truth script of a band                 about 60 s       once per arguments and run, 9 times
+                                                        in ``make test`` instead of 41
+=====================================  ===============  =====================================
+
+The Verilator entries compile their C++ without optimization, since their runs
+are short. The Design review names every large-build calibration test that
+had been flagged ``full`` before (``top_cal_abort_timeout_large``,
+``_abort_adc_reset_large``, ``_abort_overrun_large``, ``_reset_start_large``
+and ``_late_marker_large``), so they run in ``make test`` again, as does
+``top_meander_switch_large`` (``top_meander_switch``). Together they took 10
+CPU-minutes.
 
 CI starts the proofs and the mutants first and runs them beside lint, the
 tests, elaboration and coverage. Pinned to two cores of a shared machine under
@@ -479,6 +531,14 @@ runs it before the simulator, for example::
   make -C dv/tb -f tests/cal.mk cal TEST=cal_run BUILD=large SEED=1
   make -C dv/tb -f tests/cal.mk cal TEST=cal_width4 BUILD=small WIDTH=4
   make -C dv/tb -f tests/cal.mk cal TEST=cal_batch40 BUILD=small RATE=40e6 COUNT=7 WINDOW=10
+
+The script takes about a minute of CPU time per band, and most calibration
+tests call it with the same arguments. Its files are therefore kept in a
+cache folder that the test runner shares among the tests of a run, under a
+key made of the script's text, the text of the table generator it imports and
+its arguments. A test that finds the files of its key takes them, and a lock
+makes it wait while another test writes them. Outside the runner each run
+keeps its own cache in its build folder.
 
 The model forms the generator words of the run (carrier offsets and
 batches) from the slot table, starts the reserved channels of every batch at
