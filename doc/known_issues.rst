@@ -26,19 +26,17 @@ Item                                            Reason
 Core clock margin of 150 ps                     Every endpoint should keep 150 ps of path slack, so that the
                                                 movement between runs and the layout cannot undo the clock. On
                                                 the final RTL (``make synth-large`` and ``make synth-small``)
-                                                both builds meet 333 MHz, with +106.7 ps (large) and +3.6 ps
-                                                (small), but 5 endpoints of the large build (the record
-                                                writer, the loop processor and the TIC generator) and 31 of
-                                                the small build (the notch's gain down to +3.6 ps, the
-                                                measurement thresholds and the record writer) are under 150
-                                                ps. None of them lies in the acquisition front or the FFT
-                                                correlator. On the RTL before the present resampler taps and
-                                                code frame, which changed only those two tables, the same
-                                                targets gave +128.6 ps and +138.9 ps with 1 and 2 endpoints
-                                                under 150 ps, and commit 70a5bdb left 4 and 16 (the notch's
-                                                gain and frequency word, down to +30.0 ps), so runs move by
-                                                100 ps and more on nearly the same RTL. The estimate of the
-                                                layout is met by 15 and 19 ps
+                                                both builds meet 333 MHz, with +79.8 ps (large) and +48.1 ps
+                                                (small), but 21 endpoints of the large build (the products a u
+                                                of the notch sections, whose RTL this round did not change,
+                                                and the calibration run's phase products) and 8 of the small
+                                                build (the top bits of the sample index, a calibration marker
+                                                and the calibration phase products) are under 150 ps. Runs
+                                                move by 100 ps and more on nearly the same RTL: the same
+                                                targets on the RTL one change earlier gave -2.1 ps on the
+                                                measurement unit's TIC period in the small build, which the
+                                                final RTL took off that path, and +163.2 ps a few changes
+                                                before. The estimate of the layout is met by 13 and 28 ps
 Use case 2, Pd 0.9 point on a cell              Through the front, ``detect_centre`` read +0.77 dB (seed 3)
                                                 and +1.10 dB (seed 5) from the curve of a cell at 200 trials a
                                                 point, and +0.97 dB on both seeds together. The loss breakdown
