@@ -461,6 +461,48 @@ fixes the small build's 29 endpoints under 150 ps were all the TIC period of
 the measurement unit (``tic_period_r``, +131.7 ps), which is above 150 ps on
 the final RTL.
 
+Two changes followed: the threshold ratio of the blanker resets to 48, and
+the new resampler taps came in from the acquisition work. On that RTL the
+small build missed the clock by 2.1 ps on the measurement unit's TIC period
+(31 endpoints, from the registered request through the window's whole chain
+of write checks to the enable of ``tic_period_r``). The period now takes a
+write enable of its own with only its two checks, as the base registers
+already did, and an assertion ties it to the window's checks. The final RTL
+gives:
+
+.. list-table:: Whole design, final RTL (``make synth-large SYNTH_THREADS=2`` and ``make synth-small SYNTH_THREADS=2``)
+   :header-rows: 1
+
+   * - Figure
+     - Large
+     - Small
+   * - Cells (macros included)
+     - 629,321
+     - 375,379
+   * - Registers
+     - 131,714
+     - 76,712
+   * - Area (um²)
+     - 134,454
+     - 95,885
+   * - Worst path slack, ``core_clk`` (ps)
+     - +79.8
+     - +48.1
+   * - Endpoints under 150 ps, failing endpoints
+     - 21, 0
+     - 8, 0
+   * - Setup slack by the layout estimate (ps)
+     - +13
+     - +28
+   * - Run time with 2 threads on a loaded machine (s)
+     - 577
+     - 431
+
+The large build's endpoints under 150 ps are the products a u of the notch
+sections and the calibration run's phase products, the small build's the top
+bits of the sample index (+48.1 ps), a calibration marker and the calibration
+phase products.
+
 .. list-table:: Whole design, merged RTL (``make synth SYNTH_THREADS=3``)
    :header-rows: 1
 
