@@ -3,8 +3,17 @@
 // Commands at the edges of the writer window, accepted and refused, an update refused with
 // BUSY and a start that the lag guard stops with OVERRUN. Polling stays off while commands
 // are judged, because every IN_INDEX_LO read moves the writer block the bins are judged against.
+// W is taken from IN_INDEX less the blanker's line, and every edge is placed against that block.
 class jsh_test_cmd_edges extends jsh_error_test;
   localparam int BAND = 0;
+
+  function longint unsigned writer_of(longint unsigned index);
+    return (index - BLANK_DELAY) / BLOCK_SAMPLES;
+  endfunction
+
+  function longint unsigned place_of(longint unsigned index);
+    return (index - BLANK_DELAY) % BLOCK_SAMPLES;
+  endfunction
 
   function new(string name = "cmd_edges");
     super.new(name);
@@ -22,7 +31,7 @@ class jsh_test_cmd_edges extends jsh_error_test;
 
   // Wait on the ADC side only, so no register read moves the writer block of the bins
   task wait_writer_past(longint unsigned block);
-    while (env.monitor[BAND].count < (block + 1) * BLOCK_SAMPLES + 64) #(500ns);
+    while (env.monitor[BAND].count < (block + 1) * BLOCK_SAMPLES + BLANK_DELAY + 64) #(500ns);
     #(1us);
   endtask
 
@@ -34,7 +43,7 @@ class jsh_test_cmd_edges extends jsh_error_test;
     longint unsigned index;
     longint unsigned index_after;
     bit [31:0] result;
-    settled_writer(BAND, writer, index);
+    settled_writer(BAND, writer, index, BLANK_DELAY);
     if (op == OP_UPDATE) stage_update(writer + offset);
     else env.stage_block(writer + offset);
     wait_writer_past(writer + wait_block - 1);
@@ -42,11 +51,11 @@ class jsh_test_cmd_edges extends jsh_error_test;
     check_result(result, op, ch, code, $sformatf(
                  "%s (W %0d, block %0d)", what, writer, writer + offset));
     index_now(BAND, index_after);
-    if (index_after / BLOCK_SAMPLES < writer + wait_block)
+    if (writer_of(index_after) < writer + wait_block)
       jsh_check::fail($sformatf(
                       "%s: writer at %0d, not past block %0d",
                       what,
-                      index_after / BLOCK_SAMPLES,
+                      writer_of(index_after),
                       writer + wait_block - 1
                       ));
   endtask
@@ -57,19 +66,19 @@ class jsh_test_cmd_edges extends jsh_error_test;
     longint unsigned index;
     longint unsigned index_after;
     bit [31:0] result;
-    settled_writer(BAND, writer, index);
+    settled_writer(BAND, writer, index, BLANK_DELAY);
     if (op == OP_UPDATE) stage_update(writer + offset);
     else env.stage_block(writer + offset);
     env.command(op, ch, result);
     index_now(BAND, index_after);
     check_result(result, op, ch, code, $sformatf(
                  "%s (W %0d, block %0d)", what, writer, writer + offset));
-    if (index_after / BLOCK_SAMPLES != writer)
+    if (writer_of(index_after) != writer)
       jsh_check::fail($sformatf(
                       "%s: the writer moved from %0d to %0d during the command",
                       what,
                       writer,
-                      index_after / BLOCK_SAMPLES
+                      writer_of(index_after)
                       ));
   endtask
 
@@ -90,8 +99,8 @@ class jsh_test_cmd_edges extends jsh_error_test;
     bit [31:0] result;
     do begin
       index_now(BAND, index);
-    end while (index % BLOCK_SAMPLES < 140 || index % BLOCK_SAMPLES > 170);
-    writer = index / BLOCK_SAMPLES;
+    end while (place_of(index) < 140 || place_of(index) > 170);
+    writer = writer_of(index);
     stage_cfg(BAND, 4, MODE_OPEN);
     env.stage_block(writer - 14);
     expect_command(OP_START, 3, CMD_OK, "start of channel 3 at W - 14");
@@ -100,7 +109,7 @@ class jsh_test_cmd_edges extends jsh_error_test;
     stage_update(writer + 20);
     do begin
       index_now(BAND, index);
-    end while (index < (writer + 1) * BLOCK_SAMPLES + 8);
+    end while (index < (writer + 1) * BLOCK_SAMPLES + BLANK_DELAY + 8);
     expect_command(OP_UPDATE, 3, CMD_BUSY, "update while the last one waits for its lane");
     run_ms(0.1);
     judged_now(OP_UPDATE, 3, 3, CMD_OK, "update once the lane took the last one");
@@ -121,13 +130,13 @@ class jsh_test_cmd_edges extends jsh_error_test;
       clear_irq(IRQ_CH_ERROR_STOP);
       do begin
         index_now(BAND, index);
-      end while (index % BLOCK_SAMPLES > 100);
-      writer = index / BLOCK_SAMPLES;
+      end while (place_of(index) > 100);
+      writer = writer_of(index);
       stage_cfg(BAND, 5, MODE_OPEN);
       env.stage_block(writer - 14);
       do begin
         index_now(BAND, index);
-      end while (longint'(index) < longint'(writer + 1) * BLOCK_SAMPLES - lead);
+      end while (longint'(index) < longint'(writer + 1) * BLOCK_SAMPLES + BLANK_DELAY - lead);
       env.command(OP_START, ch, result);
       if (result[3:0] == CMD_START_LATE) begin
         lead++;
@@ -152,8 +161,8 @@ class jsh_test_cmd_edges extends jsh_error_test;
                  ch, lead);
         return;
       end
-      env.writer_block(BAND, writer);
-      stop_at(ch, writer + 1);
+      index_now(BAND, index);
+      stop_at(ch, writer_of(index) + 1);
       wait_idle(ch);
       lead--;
     end
@@ -212,29 +221,38 @@ class jsh_test_acq_host_abort extends jsh_acq_test;
     slot_mask = occupied_slots();
   endfunction
 
-  // Written beats form whole 16-beat bursts below the samples taken, each as the model has it
+  // Written beats form whole 16-beat bursts from the start of the snapshot, each complete
+  // within the samples taken and as the model lays it out. A flag beat is complete only with
+  // the last sample of its group.
   task check_partial_snapshot(longint unsigned taken);
-    bit [63:0] want;
+    byte unsigned codes[$];
+    bit flagged[$];
     bit [AXI_ADDR_W-1:0] addr;
+    longint unsigned needed;
     longint unsigned written = 0;
-    for (longint w = 0; w < (acq.length + 7) / 8; w++) begin
+    for (longint m = 0; m < taken; m++) begin
+      codes.push_back(env.model.bands[0].notched_sample(acq.start + m));
+      flagged.push_back(env.model.bands[0].blanked_at(acq.start + m));
+    end
+    for (longint w = 0; w < jsh_acq_front_model::snapshot_beats(acq.length); w++) begin
       addr = acq.snapshot_addr + 8 * w;
       if (!env.mem.words.exists(addr[AXI_ADDR_W-1:3])) continue;
+      if (w != written)
+        jsh_check::fail($sformatf("snapshot beat %0d written after a gap at beat %0d", w, written));
       written++;
-      if (8 * (w + 1) > taken) begin
+      needed = 64 * (w / 9) + ((w % 9 == 8) ? 64 : 8 * (w % 9 + 1));
+      if (needed > taken) begin
         jsh_check::fail($sformatf("snapshot beat %0d written with only %0d samples taken", w, taken
                         ));
         continue;
       end
-      want = '0;
-      for (int j = 0; j < 8; j++) begin
-        want[8*j+:8] = env.model.bands[0].notched_sample(acq.start + 8 * w + j);
-      end
-      jsh_check::expect_equal(env.mem.read_word(addr), want, $sformatf("snapshot beat %0d", w));
+      jsh_check::expect_equal(env.mem.read_word(addr),
+                              jsh_acq_front_model::snapshot_beat(codes, flagged, w),
+                              $sformatf("snapshot beat %0d", w));
     end
     $display("host abort: %0d samples taken, %0d beats written", taken, written);
-    if (written % 16 != 0)
-      jsh_check::fail($sformatf("%0d beats written, not whole bursts", written));
+    if (written == 0 || written % 16 != 0)
+      jsh_check::fail($sformatf("%0d beats written, not one or more whole bursts", written));
   endtask
 
   task acq_body();

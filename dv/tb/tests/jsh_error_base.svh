@@ -54,14 +54,16 @@ virtual class jsh_error_test extends jsh_test;
   endtask
 
   // Writer block when the index sits well inside a block, so that a command written at once
-  // is judged against it; the writer may trail the index by a few samples
-  task settled_writer(int band, output longint unsigned block, output longint unsigned index);
+  // is judged against it; the writer may trail the index by a few samples. A delay of
+  // BLANK_DELAY counts the blanker's line, which the ring sees the samples behind.
+  task settled_writer(int band, output longint unsigned block, output longint unsigned index,
+                      input int delay = 0);
     forever begin
       index_now(band, index);
-      if (index % BLOCK_SAMPLES >= 16 && index % BLOCK_SAMPLES < 160) break;
+      if ((index - delay) % BLOCK_SAMPLES >= 16 && (index - delay) % BLOCK_SAMPLES < 160) break;
       #(500ns);
     end
-    block = index / BLOCK_SAMPLES;
+    block = (index - delay) / BLOCK_SAMPLES;
   endtask
 
   task stage_cfg(int band, int slot, int mode, int profile = 0, bit [15:0] half = 16'h8000,
