@@ -106,14 +106,13 @@ Item                                            Reason
                                                 the NCO runs on that term for the whole coast (4.6 Hz off on
                                                 seed 6, 0.092 cycle in 20 ms). Every lock was kept and every
                                                 other case and seed stayed within the bound
-``top_cmd_edges_small``                         Written before the pulse blanker's delay line, which makes the
-                                                writer block trail ``IN_INDEX`` by 32 samples more. An update
-                                                sent while the last one waits for its lane is accepted where
-                                                the test expects BUSY, the lag-guard case finds no stopped
-                                                start, and one dump record differs from the model
-``top_acq_host_abort_small``                    Written before the snapshot's flag beats. Its check of the
-                                                aborted snapshot takes beat 8 as a sample beat, where the
-                                                layout now has the first flag beat
+``top_cmd_edges_small``                         The lag-guard case trips the scheduler's assertion that a
+                                                picked channel lies inside the guard window. On seed 1 a start
+                                                at W - 14, sent one sample after the index reached the block
+                                                edge plus the blanker's 32 samples, was stopped with OVERRUN
+                                                as expected, but the assertion failed at 1.156 ms. The
+                                                Scheduler chapter says a pick and the guard never meet, so the
+                                                design is at fault. Every other check of the test passes
 ``top_cal_width1_small``, ``_large``,           Use case 3 at 1 bit (above)
 and ``_small_seed3``
 ``top_blank_train_small``, ``_large``,          Word 5 of every TIC record is 0 with the blanker flagging

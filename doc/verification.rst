@@ -1651,9 +1651,11 @@ Test                             Under Verilator (small build, seed 1)
                                  for its truth files
 ===============================  ==========================================================
 
-The two failures are listed in the Known issues chapter. All eight are
-``ci`` entries of the test list, and none was run in the simulator for this
-comparison.
+Both failures came from checks written before the pulse blanker. The snapshot
+check of ``top_acq_host_abort_small`` now follows the layout with flag beats
+and passes in the simulator, and ``top_cmd_edges_small`` is listed in the
+Known issues chapter. The other seven are ``ci`` entries of the test list,
+and none of the eight was run in the simulator for this comparison.
 
 The target could not be timed on an idle machine, because the machine was
 shared with other jobs (a load of 30 to 40 on 8 cores). We measured the CPU time of every step
