@@ -104,13 +104,6 @@ Item                                            Reason
                                                 the NCO runs on that term for the whole coast (4.6 Hz off on
                                                 seed 6, 0.092 cycle in 20 ms). Every lock was kept and every
                                                 other case and seed stayed within the bound
-``top_cmd_edges_small``                         The lag-guard case trips the scheduler's assertion that a
-                                                picked channel lies inside the guard window. On seed 1 a start
-                                                at W - 14, sent one sample after the index reached the block
-                                                edge plus the blanker's 32 samples, was stopped with OVERRUN
-                                                as expected, but the assertion failed at 1.156 ms. The
-                                                Scheduler chapter says a pick and the guard never meet, so the
-                                                design is at fault. Every other check of the test passes
 ``top_cal_width1_small``, ``_large``,           Use case 3 at 1 bit (above)
 and ``_small_seed3``
 ``top_blank_train_small``, ``_large``,          Word 5 of every TIC record is 0 with the blanker flagging

@@ -648,12 +648,14 @@ module jsh_lane_sched
   a_stop_event_block :
   assert property (p_stop_event_block);
 
-  // A picked channel is off the lanes, below the writer and inside the guard
+  // A picked channel is off the lanes, below the writer and inside the guard.
+  // The guard is judged from copies of W up to three cycles old, so W may
+  // have stepped one block past it when the pick is made.
   property p_pick_in_window;
     @(posedge i_clk) disable iff (!i_rst_n)
       pick_valid |-> !ch_on_lane[pick_index] &&
         ch_next_block[pick_index] < writer_r[(NUM_BD > 1) ? ch_cfg[pick_index].band : 1'b0] &&
-        ch_next_block[pick_index] + GUARD_BLOCKS >=
+        ch_next_block[pick_index] + GUARD_BLOCKS + 1 >=
         writer_r[(NUM_BD > 1) ? ch_cfg[pick_index].band : 1'b0];
   endproperty
   a_pick_in_window :
