@@ -319,16 +319,13 @@ Tone search check under Verilator               The coverage run of the acquisit
                                                 ``bb_sample_t`` with the bits of ``q`` above it. The
                                                 testbench's own checks run, and ``make test`` runs the
                                                 sample check in the simulator
-Directed tests that fail under Verilator        Two directed top-level tests of the list fail when built in
-                                                Verilator for ``make coverage`` (small build, seed 1). In
-                                                ``cmd_edges`` the second update of channel 3, sent while the
-                                                first still waits for its lane, is accepted (result 0) at
-                                                0.98 ms, where the model expects BUSY (4). In
-                                                ``acq_host_abort`` beat 8 of the snapshot after the host
-                                                abort reads 0 at 0.48 ms, where the model expects a sample
-                                                word. Both are ``ci`` entries for the simulator, and
-                                                whether the cause lies in the testbench's timing under
-                                                Verilator or in the design was not found
+Directed tests under Verilator                  ``cmd_edges`` and ``acq_host_abort`` failed in a Verilator build
+                                                for ``make coverage`` (small build, seed 1) with the failures that
+                                                they then also showed in the simulator, an update judged against
+                                                W without the blanker's 32 samples and a snapshot check without
+                                                the flag beats. Both checks were corrected and pass in the
+                                                simulator. Neither is a coverage run, and they were not built in
+                                                Verilator again
 Calibration mutants not run again               The mutants of the calibration files (M43 to M45) were not
                                                 run again on the current RTL
 Calibration profile                             Calibration channels hold loop profile 0 while they run, so
