@@ -392,7 +392,9 @@ Test                          Stimulus and checks
                               the reset.
 ``err_random_init``           The design starts from a random two-state value in every flop and memory. After
                               reset every register that configuration does not touch reads its reset value, and
-                              a short tracking run is bit-exact.
+                              a short tracking run is bit-exact. Assertions are off until the core reset has been
+                              applied, because the RAM wrappers have no reset and can see any enable and address
+                              from a random start (the blanker's flag flops and the meander's state RAM did)
 ============================  ==================================================================================
 
 Some error cases cannot be reached at the top level within these rules:

@@ -140,6 +140,17 @@ module tb;
     wait (adc_handles[NUM_BANDS-1] != null);
     // Without the design behind them the port checks have nothing to look at
     if ($test$plusargs("LOOPBACK")) $assertoff;
+    // From a random start state the RAM wrappers, which have no reset, can see
+    // any enable and address until the core reset has been applied
+    if ($test$plusargs("RANDOM_START")) begin
+      $assertoff;
+      fork
+        begin
+          @(posedge core.rst_n);
+          $asserton;
+        end
+      join_none
+    end
     test.run(core, axil, axi, adc_handles);
     conclude(name);
   end

@@ -9,4 +9,4 @@ RANDOM_MODULES = $(filter-out %_pkg,$(basename $(notdir $(shell cat $(ROOT)/rtl/
 
 random_start:
 	mkdir -p $(BUILD_DIR)
-	cd $(ROOT) && $(call sim_run,$(call sim_random_start,$(SEED),$(RANDOM_MODULES)) $(SRC) +TEST=$(TEST) +SEED=$(SEED) $(PLUSARGS),tb,$(SEED))
+	cd $(ROOT) && $(call sim_run,$(call sim_random_start,$(SEED),$(RANDOM_MODULES)) $(SRC) +TEST=$(TEST) +SEED=$(SEED) +RANDOM_START $(PLUSARGS),tb,$(SEED))
