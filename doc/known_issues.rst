@@ -339,12 +339,15 @@ Layout by unit                                  ``make pnr`` lays out each insta
                                                 the correlator is 93,030 cells even then. Eight units have a
                                                 constant x in their reference, so their layout proofs let an x
                                                 of the RTL take any value (Synthesis, Layout results)
-Gate level and equivalence of the final RTL     The gate-level tests and the whole-build equivalence proofs
-                                                ran on commit 70a5bdb. The final RTL adds the notch cascade's
-                                                single interrupt pulse (four flops and an OR in the sample
-                                                input), and only the reset from x of both builds and the
-                                                small tracking test were repeated on it. The sample input
-                                                itself was laid out and proved equal on the final RTL
+Gate level and equivalence of the final RTL     Both builds of commit f47bc27, whose RTL differs from the final
+                                                one only in the measurement unit's TIC period write enable and
+                                                an assertion of the scheduler, were synthesized and pass the
+                                                reset from x (``make -C dv/gate reset_x``). Their tracking test
+                                                on the netlists and the whole-build equivalence proofs were
+                                                started and had not finished when this version was submitted,
+                                                so the last netlists shown equal to their RTL and passing the
+                                                tracking test are those of commit 70a5bdb, before the pulse
+                                                blanker
 Macro LEFs changed for layout                   The flow reads copies of the platform's macro LEFs whose M4
                                                 supply rails start 0.120 um from the macro edges instead of
                                                 0.048 um (``syn/macro_lef.py``), since the router could not
