@@ -37,6 +37,14 @@ Core clock margin of 150 ps                     Every endpoint should keep 150 p
                                                 measurement unit's TIC period in the small build, which the
                                                 final RTL took off that path, and +163.2 ps a few changes
                                                 before. The estimate of the layout is met by 13 and 28 ps
+CI on a machine of two cores                    ``.ci/run`` must finish within 120 minutes on two cores. From
+                                                CPU times (Verification plan, Test list) ``make test`` takes about
+                                                200 CPU-minutes, ``make coverage`` about 75, the proofs about 34
+                                                and the mutants about 7, about 160 minutes on two cores, so
+                                                only a machine of more cores lands it in time. The calibration
+                                                tests (about 20 of 100 CPU-seconds each) and the small-build
+                                                top-level tests (about 48 CPU-minutes) are the bulk, and the
+                                                time was not measured pinned to two cores to the end
 Use case 2, Pd 0.9 point on a cell              Through the front, ``detect_centre`` read +0.77 dB (seed 3)
                                                 and +1.10 dB (seed 5) from the curve of a cell at 200 trials a
                                                 point, and +0.97 dB on both seeds together. The loss breakdown
@@ -330,6 +338,13 @@ Calibration mutants not run again               The mutants of the calibration f
                                                 run again on the current RTL
 Calibration profile                             Calibration channels hold loop profile 0 while they run, so
                                                 that profile cannot be rewritten during a run
+Layouts of the changed units                    The units that the pulse blanker and the module splits changed
+                                                (sample input, correlator lane, loop processor, measurement
+                                                unit, acquisition front, calibration sequencer and lane
+                                                scheduler) were not laid out again on the final RTL, except
+                                                those that the Synthesis chapter gives with their commit. The
+                                                acquisition front was laid out on the resampler's final taps
+                                                before its flag beats (``make pnr-acq_front``, +21.6 ps)
 Layout by unit                                  ``make pnr`` lays out each instance of ``jsh_top`` on its own,
                                                 with 40% of the period taken for each neighbour at its ports.
                                                 No layout of the whole chip exists, so the paths between
