@@ -51,6 +51,7 @@ module acq_pingpong_fv
       .i_tap_valid   ('0),
       .i_tap_sample  ('0),
       .i_tap_index   ('0),
+      .i_tap_flag    ('0),
       .i_sample_index('0),
       .i_timebase_gen('0),
       .i_slot_cfg    ('0),

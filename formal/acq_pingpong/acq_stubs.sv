@@ -85,6 +85,7 @@ module jsh_acq_capture
     input logic    [NUM_BANDS-1:0]            i_tap_valid,
     input sample_t [NUM_BANDS-1:0]            i_tap_sample,
     input sidx_t   [NUM_BANDS-1:0]            i_tap_index,
+    input logic    [NUM_BANDS-1:0]            i_tap_flag,
     input logic    [NUM_BANDS-1:0][GEN_W-1:0] i_timebase_gen,
 
     output logic                      o_aw_valid,
