@@ -511,8 +511,8 @@ Offset                Name                    Acc   Fields
 0x068 + 0x40 b        ``CAL_COMMIT_TIC``      RO    T of the last accepted commit
 0x06C + 0x40 b        ``CAL_BATCH_BLOCK_LO``  RO    Start block of the running or last batch [31:0]
 0x070 + 0x40 b        ``CAL_BATCH_BLOCK_HI``  RO    Start block [39:32]
-0x074 + 0x40 b        ``CAL_END_LO``          RO    End of the calibration interval [31:0]
-0x078 + 0x40 b        ``CAL_END_HI``          RO    End [47:32]
+0x074 + 0x40 b        ``CAL_END_LO``          RO    End of the calibration interval [31:0], reset 0xFFFF_FFFF
+0x078 + 0x40 b        ``CAL_END_HI``          RO    End [47:32], reset 0x0000_FFFF
 0x07C + 0x40 b        ``CAL_WINDOW``          RW    [7:0] epochs of each batch's window, 10 to 160 in steps of
                                                     10, reset 20
 0x100 + 0x80 b + 4 i  ``CAL_CURVE_C1[i]``     RW    c1 of slot index i, signed, units 2^-16 chip, reset -62259
