@@ -224,7 +224,7 @@ its current result is given in the verification plan.
      - The capture is aborted with its cause and an interrupt on buffer
        overflow, dropped samples, a time-base change or a write error, a
        search of an incomplete snapshot is refused, and the buffer absorbs a
-       stall of 102 us at 40 MS/s (Acquisition, Capture and Search).
+       stall of 88 us at 40 MS/s (Acquisition, Capture and Search).
      - ``top_acq_abort_stall_small``, ``top_acq_abort_overrun_small``,
        ``top_acq_abort_adc_reset_small``, ``top_acq_abort_write_error_small``
        and ``acq_front_aborts``, each followed by a refused search

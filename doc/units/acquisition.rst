@@ -98,9 +98,12 @@ bursts and one of 14 beats).
 The tap of the band's sample input delivers every formatted sample with its
 index. The capture waits for the first tapped sample with index at least S,
 packs samples eight to a beat and pushes each beat into a capture buffer of
-512 beats (4,096 samples). A burst address is issued once its beats are all
-in the buffer, so a burst that has been accepted never waits for samples. The
-buffer absorbs a write stall of 102 us at 40 MS/s and 204 us at 20 MS/s.
+512 beats, which holds at least 3,640 samples with their flag beats. A burst
+address is issued once its beats are all in the buffer, so a burst that has
+been accepted never waits for samples. A write stall therefore begins with at
+most one burst and a flag beat in the buffer, and from there the buffer
+absorbs a stall of 3,520 samples, 88 us at 40 MS/s and 176 us at 20 MS/s. A
+longer stall aborts the capture with cause 1.
 
 A command is refused (SLVERR, ``REFUSAL``, ``IRQ_CMD_REFUSED``) with the
 first of these that applies:
