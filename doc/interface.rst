@@ -401,7 +401,7 @@ Offset              Name                   Acc   Fields
 0x0C                ``RING_SIZE``          RW    Ring size in bytes, multiple of 64, at most 2^24
 0x10                ``RING_WR``            RO    Hardware write offset in bytes
 0x14                ``RING_RD``            RW    Host read offset in bytes
-0x18                ``RING_THRESHOLD``     RW    Fill in bytes that raises ``REC_THRESHOLD``, 0 disables
+0x18                ``RING_THRESHOLD``     RW    [24:0] fill in bytes that raises ``REC_THRESHOLD``, 0 disables
 0x1C                ``REC_DROPPED``        RO    Records dropped, saturating
 0x20                ``REC_STATUS``         RW    [0] writer stopped on error, write one to clear and resume; [3:2] BRESP that stopped it
 0x40 + 0x20 x b     ``TIC_PERIOD``         RW    TIC period of band b in samples, 4352 to 2^32 - 1
