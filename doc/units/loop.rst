@@ -585,7 +585,8 @@ Registers
 
 The loop window is at 0x1800. A profile register is write-locked (refused with
 ``WRITE_LOCKED``) while ``i_profile_in_use`` is set for its profile. Other
-offsets in the window answer SLVERR.
+offsets in the window answer SLVERR. A write to ``CH_STATE`` or ``CH_DOPPLER``
+also answers SLVERR and records no refusal.
 
 ===================  ===============  ====  ==================================================================
 Offset               Name             Acc   Fields
