@@ -560,6 +560,16 @@ with the dump's channel, generation, band and slot, ``doppler = D``,
 closed), ``apply_block`` copied from the dump event and ``stop = 1`` in LOST.
 Updates of one channel leave in dump order.
 
+The scheduler holds an update as the channel's pending update until a lane
+takes it at its apply block, and the channel's next update replaces it if it
+arrives first. The next dump must therefore come from the apply block or
+later, so a closed-loop epoch must be longer than ``UPDATE_DELAY`` + 1 blocks
+(at least 256 x (``UPDATE_DELAY`` + 1) + 1 samples). With a shorter epoch an
+update can be replaced before it is applied, and its words never take effect.
+At 0.511 Mchip/s an epoch is 31 blocks or more at every rated sample rate,
+more than the 16 blocks that the largest ``UPDATE_DELAY`` of 15 needs, so the
+limit binds only faster code words.
+
 Every forwarded event carries ``loop_ann_t``:
 
 ==============  ============================================================
