@@ -691,11 +691,10 @@ Resets
 
 A core reset alone resets all core logic, register contents, sample indices,
 time-base generations, channel generations and record sequence numbers. While
-it lasts, the ADC side of each input FIFO drops samples uncounted and the
-calibration generators are held off. The AXI ports present no valid and accept
-no transfer from the first clock edge at which ``i_rst_n`` is sampled low until
-the first edge at which it is sampled high. Before that first edge in reset
-they keep their last values.
+it lasts, the calibration generators are held off. The AXI ports present no
+valid and accept no transfer from the first clock edge at which ``i_rst_n`` is
+sampled low until the first edge at which it is sampled high. Before that
+first edge in reset they keep their last values.
 
 The pulse blanker of a band returns to its reset settings (disabled) on a
 core reset, with its window, delay line, counters and release cleared. An
@@ -713,8 +712,14 @@ off. The core then stops the band's running channels with INPUT_LOST and
 aborts a calibration of the band. When the reset starts a break of the band's
 time base, it also increments the time-base generation and raises
 ``IRQ_TIMEBASE_Bb``. The sample index continues without a jump, because
-samples lost during the reset cannot be counted. The ADC side accepts no
-sample while its reset is low and in the cycle after.
+samples lost during the reset cannot be counted.
+
+Each input FIFO runs a reset handshake between its two clocks. Its ADC side
+drops the samples offered while either reset is low, on the first 9 ADC edges
+after the release of an ADC reset and on up to 7 ADC edges after the release
+of a core reset, without counting them and without moving the sample index.
+These counts hold for every ADC clock from 8 to 40 MHz with the core clock at
+333 MHz.
 
 Requests that meet
 ------------------

@@ -203,7 +203,8 @@ cleared, so neither reset shows up as an overrun.
   break.
 * No port takes a transfer in reset or in the cycle after. The ring ports and
   the register port open in the second cycle after a core reset, and the FIFO
-  write side stays held for several ADC cycles after an ADC reset.
+  write side stays held for a few ADC cycles after either reset (interface
+  specification, Resets).
 
 Verification
 ------------
