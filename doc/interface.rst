@@ -691,10 +691,14 @@ Resets
 
 A core reset alone resets all core logic, register contents, sample indices,
 time-base generations, channel generations and record sequence numbers. While
-it lasts, the calibration generators are held off. The AXI ports present no
-valid and accept no transfer from the first clock edge at which ``i_rst_n`` is
-sampled low until the first edge at which it is sampled high. Before that
-first edge in reset they keep their last values.
+it lasts, the calibration generators are held off. ``i_rst_n`` is also the
+reset of the AXI4 master and the AXI4-Lite slave. AXI4 has one reset for both
+ends of an interface, and transfers in flight at the reset are lost (Host
+interface), so the interconnect ports and the memory side must be reset with
+the core. The AXI ports present no valid and accept no transfer from the
+first clock edge at which ``i_rst_n`` is sampled low until the first edge at
+which it is sampled high. Before that first edge in reset they keep their last
+values.
 
 The pulse blanker of a band returns to its reset settings (disabled) on a
 core reset, with its window, delay line, counters and release cleared. An

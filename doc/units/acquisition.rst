@@ -413,9 +413,8 @@ Resets
 A core reset alone resets the whole front: registers, status, the capture, the
 search and both buffers. After it no snapshot is complete, so a search is
 refused with BAD_ARG until a new capture completes. Bursts that were in flight
-at the reset are forgotten, and the memory side must be reset with the core.
-No port of the front takes a transfer while ``i_rst_n`` is low or in the cycle
-after.
+at the reset are forgotten (interface specification, Resets). No port of the
+front takes a transfer while ``i_rst_n`` is low or in the cycle after.
 
 An ADC reset of the capture band aborts a waiting or running capture with
 cause 3, because it steps the time-base generation. A search is not affected
