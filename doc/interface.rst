@@ -552,10 +552,12 @@ registers, ``CAL_LATENCY`` and ``CAL_TIMEOUT`` of a band are write-locked
 (WRITE_LOCKED) while a run of the band is in progress.
 
 A run ends with ``IRQ_CAL_DONE`` when it has committed its tables, or with
-``IRQ_CAL_ABORT`` when it was aborted, in both cases once its channels are
-stopped, its generator reads off and the interval end is known. The sequence,
-the start arithmetic and the abort causes are given in the bias calibration
-chapter.
+``IRQ_CAL_ABORT`` when it was aborted, in both cases once the stop commands of
+its channels are answered, its generator reads off and the interval end is
+known. Each of those channels stays active until W reaches its stop block,
+which W does not do while the sample stream is paused, and a new start of the
+band is refused with BUSY until they are idle. The sequence, the start
+arithmetic and the abort causes are given in the bias calibration chapter.
 
 Channel window (0x4000 + 0x20 x channel)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
