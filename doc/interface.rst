@@ -121,12 +121,12 @@ count (16 bits, saturating) travels with the next sample that enters the
 FIFO, and the core advances the sample index by exactly that count before the
 sample is written. The band then sets its sticky overrun flag and stops every
 running channel of the band with status ``INPUT_LOST``. Ring positions of the
-dropped samples keep their old contents, and a channel must not be started on
-a block that contains them. The calibration sequencer can start a batch on
-such a block after an overrun. The first dump of those channels, which lies
-before the window, then holds the ring's old contents, and the solve is not
-affected. A saturated count leaves the index short, which the overrun flag
-reports.
+dropped samples keep their old contents, and the host must not start a
+channel on a block that contains them. The calibration sequencer can start a
+batch on such a block after an overrun. The first dump of those channels,
+which lies before the window, then holds the ring's old contents, and the
+solve is not affected. A saturated count leaves the index short, which the
+overrun flag reports.
 
 The time-base generation of a band (8 bits, 0 after a core reset) counts
 breaks of its time base. A drop report or an ADC reset starts a break when the
