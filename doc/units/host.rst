@@ -86,11 +86,16 @@ AXI master
 Write addresses are granted one burst at a time by fixed priority: capture
 (ID 0), then records (ID 1), then acquisition results (ID 2). A grant loads the
 address into the output register and puts the source and the burst length
-into an order queue of four entries, so up to four bursts can have their
-address out ahead of their data. Write data is taken only from the source at
-the head of that queue, through a one-entry output register, and the master
+into an order queue of four entries. Write data is taken only from the source
+at the head of that queue, through a one-entry output register, and the master
 makes ``WLAST`` itself from the burst length. A source must also mark its own
 last beat, which an assertion checks.
+
+A burst leaves the order queue when its last beat enters the output register,
+so a fifth address can be granted and accepted while that beat still waits
+there for ``WREADY``. Up to five bursts can therefore have their address
+accepted before their last beat, and an interconnect that tracks write bursts
+from address to last beat needs room for five.
 
 Write responses are routed by ``BID`` to the source with that ID and are
 always accepted. Reads come from the readback source only, with ID 3, through
