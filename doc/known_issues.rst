@@ -114,12 +114,6 @@ Item                                            Reason
                                                 other case and seed stayed within the bound
 ``top_cal_width1_small``, ``_large``,           Use case 3 at 1 bit (above)
 and ``_small_seed3``
-``top_blank_train_small``, ``_large``,          Word 5 of every TIC record is 0 with the blanker flagging
-``top_blank_burst_small``,                      samples. In ``blank_burst`` (seed 1) the model has 0x4C33,
-``top_blank_notch_small``,                      0x4E20 and 0x229 for TICs 4 to 6 under a 2 ms burst, and the
-``top_blank_cal_small``,                        design writes 0 for each. BLANK_COUNT and the dumps of the same
-``top_blank_release_small``                     runs match the model, so the flags reach the lanes but not the
-                                                count. Every other check of these tests passes
 ==============================================  ==============================================================
 
 Weaknesses

@@ -1159,9 +1159,10 @@ Test                        Stimulus and checks
 The blanker cases pass on the merged RTL on seeds 1 to 5 (``bypass`` on
 seeds 1 to 3), and ``edges``,
 ``breaks``, ``commits``, ``merge``, ``one_bit`` and ``resets`` also on the
-small build (seed 1). ``loop_model_blank`` fails, because the loop processor
-does not yet coast for blanking (Known issues). The notch section keeps the
-tone out as well with the train blanked as without it:
+small build (seed 1). ``loop_model_blank`` and ``_small``, the loop processor
+against the model with blank counts in its dumps, are ``ci`` entries of the
+test list. The notch section keeps the tone out as well with the train
+blanked as without it:
 
 =========================================  ===========================  =======================================
 Figure                                     Result                       Measured by
@@ -1209,11 +1210,10 @@ Test                      Stimulus and checks
                           5 us pulses blanked after the release ends
 ========================  ==================================================================
 
-On seed 1 ``blank_acq`` passes. The other six fail only on word 5 of the
-TIC records, which the design writes as 0 while the model counts the flagged
-samples (Known issues). In all of them every other record matches the
-model, as do the blanker registers, the notch registers and the calibration
-tables. In ``blank_burst`` the model counts 4 dumps with both halves flagged
+The seven run on seed 1 as ``ci`` entries of the test list, so ``make test``
+fails unless every record, word 5 of the TIC records included, the blanker
+registers, the notch registers and the calibration tables match the model.
+In ``blank_burst`` the model counts 4 dumps with both halves flagged
 and 4 with one half, and the 8 dump records coasted for blanking carry flags
 1 and 2. In ``blank_train`` 113 of 119 pulses on the small build and 78 of
 78 (L1) and 47 of 48 (L2) on the large build raised the detector. Both bands
@@ -1228,8 +1228,7 @@ Blanker figures
 ~~~~~~~~~~~~~~~
 
 The figures of the Pulse blanker chapter come from runs of their own, which
-the test list flags ``full`` (the 4-bit noise run ``known-issue``, since it
-misses its target).
+the test list flags ``full``.
 
 For the blanked share on noise alone, the ``noise`` case of the blanker
 testbench drives complex Gaussian noise quantized at 4 bits with 3 (v units)
@@ -1654,10 +1653,11 @@ Test                             Under Verilator (small build, seed 1)
 ===============================  ==========================================================
 
 Both failures came from checks written before the pulse blanker. The snapshot
-check of ``top_acq_host_abort_small`` now follows the layout with flag beats
-and passes in the simulator, and ``top_cmd_edges_small`` is listed in the
-Known issues chapter. The other seven are ``ci`` entries of the test list,
-and none of the eight was run in the simulator for this comparison.
+check of ``top_acq_host_abort_small`` now follows the layout with flag beats,
+the update check of ``top_cmd_edges_small`` judges against W behind the
+blanker's 32 samples, and both pass in the simulator. All eight are ``ci``
+entries of the test list, and none of them was run in the simulator for this
+comparison.
 
 The target could not be timed on an idle machine, because the machine was
 shared with other jobs (a load of 30 to 40 on 8 cores). We measured the CPU time of every step
