@@ -1130,51 +1130,51 @@ that accepts write data ahead of its address, delays write responses by 1 to
 random ready on every channel. The testbench also plays the correlator. Each
 target is one line of the test list:
 
-====================  =========================================================================
-Target                Checks
-====================  =========================================================================
-``capture``           Captures of 8,000, 8,003 and 8,056 samples with random flags on one
-                      sample in 16, the last two with heavy write backpressure, and on the
-                      large build one more of band 1 while band 0 taps other codes: every
-                      byte and flag in memory, the zeroed filling of the last group, 16-beat
-                      bursts, ``ACQ_CAP_COUNT``, status and ``IRQ_ACQ_DONE`` (``small`` runs
-                      it on the small build too)
-``aborts``            Each abort cause 1 to 5 in a running capture (a write stall, an index
-                      jump, a generation step, an SLVERR burst, op 3) and cause 3 while
-                      waiting: status, draining, one ``IRQ_ACQ_ERROR``, search refused, and a
-                      complete capture afterwards
-``refusals``          Every refusal rule of both commands and op 3, with its code, plus holes,
-                      read-only writes, address alignment and reset values (``small`` runs it
-                      on the small build, with the missing band)
-``resets``            Core reset in a capture with a register read waiting in the first cycle
-                      after it, and core reset in a search: status, quiet ports, search
-                      refused, and a new capture that completes
-``search_errors``     A read error on ID 3 ends the search aborted with cause 2, and a
-                      correlator error after the first slot drains the slot in progress,
-                      offers no more slots and ends with cause 1
-``search_8``          8 MS/s, 2 ms, slots 0, 5 and 13 through both halves in turn
-``search_16``         16.368 MS/s, 1 ms, slots 2 and 3
-``search_16_late``    The same with read data 200 to 250 cycles after the address
-``search_16_later``   The same with read data 400 to 450 cycles after the address
-``search_16_blanked`` The same with pulses of 40 to 400 flagged samples in about 5% of the
-                      time (9% in the seed used), whose codes are 0 as the blanker leaves
-                      them, and the model taking them as the value 0
-``search_40``         40 MS/s, 1 ms, slot 7, first slot number +3
-``search_long``       8 MS/s, 11 ms in the whole RAM, slot 1
-``search_max``        40 MS/s, 20 ms (800,000 samples) in the whole RAM, slot 12, first slot
-                      number 0
-``search_fast``       16.368 MS/s, 1 ms, slots 0 and 1 with ``ACQ_RATE`` twice the right value:
-                      the search is refused with RATE_MISMATCH. With the check forced off from
-                      the testbench, each slot ends halfway through the snapshot, the reads
-                      still in flight are dropped, and the next slot starts clean (exact
-                      check only)
-``search_clipped``    ``search_16`` with ``ACQ_SHIFT`` two steps below the nominal one, so that
-                      the tone clips the baseband
-``integration``       Front and FFT correlator together: a search of slots 0 and 13 over a 2 ms
-                      snapshot ends done with one result record per slot
-``budget``            The same for 14 slots at 5 kHz over a 10 ms snapshot at 20 MS/s, which
-                      must end within 4,995,000 cycles (15 ms at 333 MHz)
-====================  =========================================================================
+======================  =========================================================================
+Target                  Checks
+======================  =========================================================================
+``capture``             Captures of 8,000, 8,003 and 8,056 samples with random flags on one
+                        sample in 16, the last two with heavy write backpressure, and on the
+                        large build one more of band 1 while band 0 taps other codes: every
+                        byte and flag in memory, the zeroed filling of the last group, 16-beat
+                        bursts, ``ACQ_CAP_COUNT``, status and ``IRQ_ACQ_DONE`` (``small`` runs
+                        it on the small build too)
+``aborts``              Each abort cause 1 to 5 in a running capture (a write stall, an index
+                        jump, a generation step, an SLVERR burst, op 3) and cause 3 while
+                        waiting: status, draining, one ``IRQ_ACQ_ERROR``, search refused, and a
+                        complete capture afterwards
+``refusals``            Every refusal rule of both commands and op 3, with its code, plus holes,
+                        read-only writes, address alignment and reset values (``small`` runs it
+                        on the small build, with the missing band)
+``resets``              Core reset in a capture with a register read waiting in the first cycle
+                        after it, and core reset in a search: status, quiet ports, search
+                        refused, and a new capture that completes
+``search_errors``       A read error on ID 3 ends the search aborted with cause 2, and a
+                        correlator error after the first slot drains the slot in progress,
+                        offers no more slots and ends with cause 1
+``search_8``            8 MS/s, 2 ms, slots 0, 5 and 13 through both halves in turn
+``search_16``           16.368 MS/s, 1 ms, slots 2 and 3
+``search_16_late``      The same with read data 200 to 250 cycles after the address
+``search_16_later``     The same with read data 400 to 450 cycles after the address
+``search_16_blanked``   The same with pulses of 40 to 400 flagged samples in about 5% of the
+                        time (9% in the seed used), whose codes are 0 as the blanker leaves
+                        them, and the model taking them as the value 0
+``search_40``           40 MS/s, 1 ms, slot 7, first slot number +3
+``search_long``         8 MS/s, 11 ms in the whole RAM, slot 1
+``search_max``          40 MS/s, 20 ms (800,000 samples) in the whole RAM, slot 12, first slot
+                        number 0
+``search_fast``         16.368 MS/s, 1 ms, slots 0 and 1 with ``ACQ_RATE`` twice the right value:
+                        the search is refused with RATE_MISMATCH. With the check forced off from
+                        the testbench, each slot ends halfway through the snapshot, the reads
+                        still in flight are dropped, and the next slot starts clean (exact
+                        check only)
+``search_clipped``      ``search_16`` with ``ACQ_SHIFT`` two steps below the nominal one, so that
+                        the tone clips the baseband
+``integration``         Front and FFT correlator together: a search of slots 0 and 13 over a 2 ms
+                        snapshot ends done with one result record per slot
+``budget``              The same for 14 slots at 5 kHz over a 10 ms snapshot at 20 MS/s, which
+                        must end within 4,995,000 cycles (15 ms at 333 MHz)
+======================  =========================================================================
 
 The search targets capture a tone 3 kHz above the first slot of the mask
 with noise, in 4-bit codes, search it, and read every block of every slot
