@@ -398,7 +398,7 @@ Offset              Name                   Acc   Fields
 0x00                ``MEAS_CTRL``          RW    [0] record writer enable, [1] dump records, [2] status records
 0x04                ``RING_BASE_LO``       RW    Ring base [31:0], 64-byte aligned
 0x08                ``RING_BASE_HI``       RW    Ring base [39:32]
-0x0C                ``RING_SIZE``          RW    Ring size in bytes, multiple of 64, at most 2^24
+0x0C                ``RING_SIZE``          RW    Ring size in bytes, multiple of 64, 128 to 2^24
 0x10                ``RING_WR``            RO    Hardware write offset in bytes
 0x14                ``RING_RD``            RW    Host read offset in bytes
 0x18                ``RING_THRESHOLD``     RW    Fill in bytes that raises ``REC_THRESHOLD``, 0 disables
@@ -412,8 +412,11 @@ Offset              Name                   Acc   Fields
 ==================  =====================  ====  ===========================================================
 
 ``RING_BASE``, ``RING_SIZE`` and the TIC registers of a band are write-locked
-while the writer or that band's TIC is enabled. Enabling a TIC whose base sample
-lies in a block below W is refused with START_LATE.
+while the writer or that band's TIC is enabled. A ``RING_SIZE`` write outside
+128 to 2^24 is refused with BAD_ARG, and so is a ``MEAS_CTRL`` write that sets
+bit 0 while ``RING_SIZE`` is below 128, as it is at its reset value 0.
+Enabling a TIC whose base sample lies in a block below W is refused with
+START_LATE.
 
 Meander window (0x2000)
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -654,7 +657,9 @@ writer copies records into the ring as 64-bit words at ``RING_BASE`` +
 only after every write of that record has a response. A record is written only
 when the ring has room for it with one 8-byte word left free, so ``RING_WR``
 equals ``RING_RD`` only when the ring is empty. A record that does not fit
-waits in the FIFO. Records of one channel appear in sample order, and the
+waits in the FIFO until the host has read enough. The longest records
+(measurement and dump) have 8 words, so every ring size that the registers
+accept holds any record. Records of one channel appear in sample order, and the
 order across channels is free.
 
 Events inside the chain

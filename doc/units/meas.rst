@@ -133,7 +133,10 @@ the large build (48 measurement records and a header, 390 words) with the
 memory stalled. A second queue holds the length of every record in the FIFO.
 
 The writer admits one record at a time when the ring has room for it with one
-word left free. Admitted words are sent in INCR bursts of up to 16 beats. A
+word left free. The longest record has 8 words, so the smallest ring that the
+window accepts is 128 bytes. In a smaller ring, or with none, the first long
+record would wait in the FIFO for good. Admitted words are sent in INCR bursts
+of up to 16 beats. A
 burst ends at the next 4 KB boundary and at the ring end, so a record can be
 split over two bursts, and one burst can carry several records when they have
 queued up. ``RING_WR`` moves past a record only when every burst holding any
@@ -169,7 +172,8 @@ code in ``rdata[3:0]``.
 ==================  ===============  ============================================================
 Register            Result           Rule
 ==================  ===============  ============================================================
-``RING_SIZE``       BAD_ARG          Value above 2^24
+``MEAS_CTRL``       BAD_ARG          Bit 0 set with ``RING_SIZE`` below 128 (never written)
+``RING_SIZE``       BAD_ARG          Value below 128 or above 2^24
 ``RING_BASE_LO``    WRITE_LOCKED     Writer enabled, or still holding records or bursts
 ``RING_BASE_HI``    WRITE_LOCKED     Same as ``RING_BASE_LO``
 ``RING_SIZE``       WRITE_LOCKED     Same as ``RING_BASE_LO``
