@@ -58,6 +58,12 @@ module jsh_meas
   localparam int TIC_BURST_WORDS = NUM_CHANNELS * REC_MEAS_WORDS + NUM_BANDS * REC_TIC_WORDS;
   localparam logic [31:0] TIC_PERIOD_MIN = 32'((RING_BLOCKS + 1) * BLOCK_SAMPLES);
   localparam logic [31:0] RING_SIZE_MAX = 32'h0100_0000;
+  localparam int RECORD_WORDS_MAX = (REC_MEAS_WORDS > REC_DUMP_WORDS) ? REC_MEAS_WORDS : REC_DUMP_WORDS;
+
+  // The smallest ring holds the longest record and the free word, in whole
+  // 64-byte units. A smaller one would hold its first long record in the FIFO
+  // for good.
+  localparam logic [31:0] RING_SIZE_MIN = 32'(((RECORD_WORDS_MAX + 1) * 8 + 63) / 64 * 64);
 
   // Registers
 
@@ -196,7 +202,13 @@ module jsh_meas
       end
     end else begin
       case (offset)
-        10'(REG_MEAS_CTRL): rdata = 32'(ctrl_r);
+        10'(REG_MEAS_CTRL): begin
+          rdata = 32'(ctrl_r);
+          if (req_q_r.write && wdata[0] && {7'd0, ring_size_r, 6'd0} < RING_SIZE_MIN) begin
+            rsp_refused = 1'b1;
+            refuse_code = CMD_BAD_ARG;
+          end
+        end
         10'(REG_RING_BASE_LO), 10'(REG_RING_BASE_HI): begin
           rdata = (offset == 10'(REG_RING_BASE_LO)) ? {ring_base_r[31:6], 6'd0} : 32'(ring_base_r[AXI_ADDR_W-1:32]);
           if (req_q_r.write && ring_locked) begin
@@ -206,7 +218,7 @@ module jsh_meas
         end
         10'(REG_RING_SIZE): begin
           rdata = {7'd0, ring_size_r, 6'd0};
-          if (req_q_r.write && wdata > RING_SIZE_MAX) begin
+          if (req_q_r.write && (wdata < RING_SIZE_MIN || wdata > RING_SIZE_MAX)) begin
             rsp_refused = 1'b1;
             refuse_code = CMD_BAD_ARG;
           end else if (req_q_r.write && ring_locked) begin
@@ -486,6 +498,12 @@ module jsh_meas
     $error("record FIFO of %0d words below a TIC burst of %0d", FIFO_WORDS, TIC_BURST_WORDS);
   end
 
+  // The ring minimum is taken from the measurement and dump records
+  if (REC_TIC_WORDS > RECORD_WORDS_MAX || REC_STRING_WORDS > RECORD_WORDS_MAX ||
+      REC_STATUS_WORDS > RECORD_WORDS_MAX) begin : g_record_too_long
+    $error("a record is longer than the %0d words of the ring minimum", RECORD_WORDS_MAX);
+  end
+
   property p_response_once;
     @(posedge i_clk) disable iff (!i_rst_n) o_reg_rsp.valid |-> i_reg_req.valid && !$past(
         o_reg_rsp.valid
@@ -503,6 +521,10 @@ module jsh_meas
   a_request_gap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_reg_rsp.valid && i_reg_req.valid |=> !i_reg_req.valid);
+
+  a_ring_holds_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      writer_enable |-> {7'd0, ring_size_r, 6'd0} >= RING_SIZE_MIN);
 
   property p_size_commit_alone;
     @(posedge i_clk) disable iff (!i_rst_n) size_write_r |-> !req_new;

@@ -255,3 +255,7 @@ exactly as the writer block register sees it, so a view one cycle early or
 late fails the test. On seed 1 (``meas``)
 the chain was held for at most 19 cycles (limit 40 in the testbench and in an
 assertion).
+
+The register checks come before the traffic. Ring sizes of 64, 127 and 0 bytes
+and the writer enabled on the reset size must be refused with BAD_ARG, and
+eight records must then pass through a 128-byte ring with none dropped.

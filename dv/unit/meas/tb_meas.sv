@@ -12,6 +12,7 @@ module tb_meas;
   localparam int RING_BYTES = 3072 + 192;
   localparam logic [31:0] TIC_PERIOD = 32'd4352 + 32'd311;
   localparam int PTR_W_TB = 22;
+  localparam int RING_BYTES_MIN = 128;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -740,7 +741,7 @@ module tb_meas;
       end
       for (int word = 0; word < len; word++) begin
         record.push_back(memory.read_word(RING_BASE + AXI_ADDR_W'(host_rd)));
-        host_rd = (host_rd + 8) % RING_BYTES;
+        host_rd = 32'((longint'(host_rd) + 8) % ring_size_now);
       end
       seq = longint'(header[31:0]);
       if (seq <= last_seq) fail($sformatf("sequence %0d after %0d", seq, last_seq));
@@ -863,10 +864,47 @@ module tb_meas;
     bus.read(REG_TIC_PERIOD + MEAS_BAND_STRIDE * 16'(NUM_BANDS), value, rsp);
     if (!rsp.error) fail("TIC register of a missing band did not answer error");
 
-    // Ring and writer
+    // Smallest ring. Below 128 bytes an 8-word record and the free word do
+    // not fit, so the size is refused, and so is the writer on the reset size.
     reg_write(REG_RING_BASE_LO, RING_BASE[31:0]);
     reg_write(REG_RING_BASE_HI, 32'(RING_BASE[39:32]));
+    reg_write_refused(REG_MEAS_CTRL, 32'd1, CMD_BAD_ARG);
+    reg_write_refused(REG_MEAS_CTRL, 32'd7, CMD_BAD_ARG);
+    reg_write(REG_MEAS_CTRL, 32'd6);
+    reg_write(REG_MEAS_CTRL, 32'd0);
+    reg_write_refused(REG_RING_SIZE, 32'd64, CMD_BAD_ARG);
+    reg_write_refused(REG_RING_SIZE, 32'(RING_BYTES_MIN - 1), CMD_BAD_ARG);
+    reg_write_refused(REG_RING_SIZE, 32'd0, CMD_BAD_ARG);
+    reg_read(REG_RING_SIZE, value);
+    if (value != 32'd0) fail($sformatf("RING_SIZE %0d after refused writes", value));
+    reg_write(REG_RING_SIZE, RING_BYTES_MIN);
+    ring_size_now = RING_BYTES_MIN;
+    model_ctrl = 3'b111;
+    reg_write(REG_MEAS_CTRL, 32'(model_ctrl));
+    begin
+      int read_before;
+      read_before = records_read;
+      send_one(0, int'(EV_START));
+      for (int record = 0; record < 6; record++) begin
+        send_one(0, (record % 2 == 0) ? int'(EV_DUMP) : int'(EV_LATCH));
+      end
+      send_one(0, int'(EV_STOP));
+      drain();
+      reg_read(REG_REC_DROPPED, dropped);
+      if (records_read - read_before != 8 || dropped != 0) begin
+        fail($sformatf("%0d records read from a %0d-byte ring and %0d dropped, expected 8 and 0",
+                       records_read - read_before, RING_BYTES_MIN, dropped));
+      end
+    end
+    model_ctrl = 3'b000;
+    reg_write(REG_MEAS_CTRL, 32'(model_ctrl));
+    wait_cycles(20);
+
+    // Ring and writer
     reg_write(REG_RING_SIZE, RING_BYTES);
+    ring_size_now = RING_BYTES;
+    host_rd = '0;
+    ring_rd_now = '0;
     reg_write_refused(REG_RING_RD, RING_BYTES, CMD_BAD_ARG);
     model_ctrl = 3'b111;
     reg_write(REG_MEAS_CTRL, 32'(model_ctrl));
