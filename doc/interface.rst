@@ -415,8 +415,8 @@ Offset              Name                   Acc   Fields
 while the writer or that band's TIC is enabled. A ``RING_SIZE`` write outside
 128 to 2^24 is refused with BAD_ARG, and so is a ``MEAS_CTRL`` write that sets
 bit 0 while ``RING_SIZE`` is below 128, as it is at its reset value 0.
-Enabling a TIC whose base sample lies in a block below W is refused with
-START_LATE.
+Enabling a TIC whose base sample lies in a block below the band's W is refused
+with START_LATE.
 
 Meander window (0x2000)
 ~~~~~~~~~~~~~~~~~~~~~~~

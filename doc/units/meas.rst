@@ -183,7 +183,7 @@ Register            Result           Rule
 ``TIC_BASE_LO``     WRITE_LOCKED     That band's TIC is enabled
 ``TIC_BASE_HI``     WRITE_LOCKED     That band's TIC is enabled
 ``TIC_CTRL``        BAD_ARG          Enable with ``TIC_PERIOD`` below 4352 (never written)
-``TIC_CTRL``        START_LATE       Enable with the base sample in a block below W
+``TIC_CTRL``        START_LATE       Enable with the base sample in a block below the band's W
 ==================  ===============  ============================================================
 
 A write of ``RING_SIZE`` also sets ``RING_WR`` and ``RING_RD`` to 0. The new
@@ -208,6 +208,7 @@ Port                     Dir   Meaning
 ``o_released_valid``     out   A stop event has left the chain
 ``o_released_ch``        out   Its channel
 ``i_sample_index[b]``    in    Next sample to be written by band b
+``i_writer_block[b]``    in    Writer block W of band b, for the ``TIC_CTRL`` check
 ``i_timebase_gen[b]``    in    Time-base generation of band b
 ``i_tap_valid[b]``       in    A sample of band b leaves its cascade at the tap
 ``i_tap_index[b]``       in    Its index
