@@ -23,6 +23,7 @@ module jsh_meas
 
     // Time base
     input  sidx_t     [NUM_BANDS-1:0]                i_sample_index,
+    input  block_t    [NUM_BANDS-1:0]                i_writer_block,
     input  logic      [NUM_BANDS-1:0]                i_tap_valid,
     input  sidx_t     [NUM_BANDS-1:0]                i_tap_index,
     input  logic      [NUM_BANDS-1:0]                i_tap_notched,
@@ -133,25 +134,25 @@ module jsh_meas
   assign ring_locked = writer_enable || writer_busy;
 
   // Registers of the addressed band
-  logic  [         31:0] sel_period;
-  sidx_t                 sel_base;
-  logic                  sel_enable;
-  logic  [TIC_NUM_W-1:0] sel_count;
-  sidx_t                 sel_index;
+  logic   [         31:0] sel_period;
+  sidx_t                  sel_base;
+  logic                   sel_enable;
+  logic   [TIC_NUM_W-1:0] sel_count;
+  block_t                 sel_writer;
 
   always_comb begin
     sel_period = '0;
     sel_base   = '0;
     sel_enable = 1'b0;
     sel_count  = '0;
-    sel_index  = '0;
+    sel_writer = '0;
     for (int band = 0; band < NUM_BANDS; band++) begin
       if (reg_band == BAND_W'(band)) begin
         sel_period = tic_period_r[band];
         sel_base   = tic_base_r[band];
         sel_enable = tic_enable_r[band];
         sel_count  = tic_count[band];
-        sel_index  = i_sample_index[band];
+        sel_writer = i_writer_block[band];
       end
     end
   end
@@ -191,7 +192,7 @@ module jsh_meas
               if (sel_period < TIC_PERIOD_MIN) begin
                 rsp_refused = 1'b1;
                 refuse_code = CMD_BAD_ARG;
-              end else if (block_of(sel_base) < block_of(sel_index)) begin
+              end else if (block_of(sel_base) < sel_writer) begin
                 rsp_refused = 1'b1;
                 refuse_code = CMD_START_LATE;
               end

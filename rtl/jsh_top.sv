@@ -635,6 +635,7 @@ module jsh_top
       .o_released_valid   (released_valid),
       .o_released_ch      (released_ch),
       .i_sample_index     (sample_index),
+      .i_writer_block     (writer_block),
       .i_tap_valid        (tap_valid),
       .i_tap_index        (tap_index),
       .i_tap_notched      (tap_notched),

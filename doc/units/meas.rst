@@ -254,9 +254,12 @@ sequence numbers and ``REC_DROPPED`` must all agree. It also checks
 expected ``o_tic_next`` is computed from the sample index of two edges before,
 exactly as the writer block register sees it, so a view one cycle early or
 late fails the test. On seed 1 (``meas``)
-the chain was held for at most 19 cycles (limit 40 in the testbench and in an
+the chain was held for at most 20 cycles (limit 40 in the testbench and in an
 assertion).
 
-The register checks come before the traffic. Ring sizes of 64, 127 and 0 bytes
-and the writer enabled on the reset size must be refused with BAD_ARG, and
-eight records must then pass through a 128-byte ring with none dropped.
+The register checks come before and after the traffic. Ring sizes of 64, 127
+and 0 bytes and the writer enabled on the reset size must be refused with
+BAD_ARG, and eight records must then pass through a 128-byte ring with none
+dropped. At the end the index is held 13 samples into block k + 1, with the
+writer block stand-in 32 samples behind it in block k, and a TIC base in block
+k must be accepted and one in block k - 1 refused with START_LATE.

@@ -12,6 +12,7 @@ module tb_meas;
   localparam int RING_BYTES = 3072 + 192;
   localparam logic [31:0] TIC_PERIOD = 32'd4352 + 32'd311;
   localparam int PTR_W_TB = 22;
+  localparam int WRITER_LAG = 32;
   localparam int RING_BYTES_MIN = 128;
 
   logic clk = 1'b0;
@@ -29,6 +30,7 @@ module tb_meas;
   logic released_valid;
   ch_t released_ch;
   sidx_t [NUM_BANDS-1:0] sample_index = '0;
+  block_t [NUM_BANDS-1:0] writer_block;
   logic [NUM_BANDS-1:0][GEN_W-1:0] timebase_gen = '0;
   tic_next_t [NUM_BANDS-1:0] tic_next;
   logic [NUM_BANDS-1:0] tap_valid = '0;
@@ -53,6 +55,7 @@ module tb_meas;
       .o_released_valid   (released_valid),
       .o_released_ch      (released_ch),
       .i_sample_index     (sample_index),
+      .i_writer_block     (writer_block),
       .i_tap_valid        (tap_valid),
       .i_tap_index        (tap_index),
       .i_tap_notched      ('0),
@@ -137,8 +140,10 @@ module tb_meas;
     if (rsp.error) fail($sformatf("read %h: error", offset));
   endtask
 
-  // Time base: one sample every few cycles per band, jumps on request
+  // Time base: one sample every few cycles per band, jumps on request. The
+  // writer block trails the index by the blanker's delay line.
   int jump_request[NUM_BANDS];
+  bit index_hold = 1'b0;
   longint index_history_low[longint];
   longint index_history_high[longint];
 
@@ -148,10 +153,17 @@ module tb_meas;
         if (jump_request[band] != 0) begin
           sample_index[band] <= sample_index[band] + SAMPLE_IDX_W'(jump_request[band]);
           jump_request[band] = 0;
-        end else if (cycle % (SAMPLE_CYCLES + band) == 0) begin
+        end else if (!index_hold && cycle % (SAMPLE_CYCLES + band) == 0) begin
           sample_index[band] <= sample_index[band] + 1'b1;
         end
       end
+    end
+  end
+
+  always_comb begin
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      writer_block[band] = (sample_index[band] < SAMPLE_IDX_W'(WRITER_LAG)) ? '0 :
+          block_of(sample_index[band] - SAMPLE_IDX_W'(WRITER_LAG));
     end
   end
 
@@ -1099,6 +1111,43 @@ module tb_meas;
       if (kind != 4 && count_by_type[kind] == 0)
         fail($sformatf("no record of type %0d read", kind));
     end
+
+    // TIC enable against the writer block W. The index is held 13 samples
+    // into block k + 1, so the writer, 32 samples behind, is in block k.
+    model_ctrl = 3'b000;
+    reg_write(REG_MEAS_CTRL, 32'(model_ctrl));
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      tic_check[band] = 1'b0;
+      model_tic_enable[band] = 1'b0;
+      reg_write(REG_TIC_CTRL + MEAS_BAND_STRIDE * 16'(band), 32'd0);
+    end
+    index_hold = 1'b1;
+    @(negedge clk);
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      longint target;
+      target = ((longint'(sample_index[band]) >>> BLOCK_SHIFT) + 2) * BLOCK_SAMPLES + 13;
+      jump_request[band] = int'(target - longint'(sample_index[band]));
+    end
+    wait_cycles(4);
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      longint writer;
+      longint base;
+      writer = (longint'(sample_index[band]) - WRITER_LAG) >>> BLOCK_SHIFT;
+      if (writer != longint'(writer_block[band]) || (longint'(sample_index[band]) >>> BLOCK_SHIFT) != writer + 1)
+        fail($sformatf("band %0d index %0d not one block ahead of W", band, sample_index[band]));
+      base = writer * BLOCK_SAMPLES - 1;
+      reg_write(REG_TIC_BASE_LO + MEAS_BAND_STRIDE * 16'(band), base[31:0]);
+      reg_write(REG_TIC_BASE_HI + MEAS_BAND_STRIDE * 16'(band), 32'(base[47:32]));
+      reg_write_refused(REG_TIC_CTRL + MEAS_BAND_STRIDE * 16'(band), 32'd1, CMD_START_LATE);
+      base = writer * BLOCK_SAMPLES;
+      reg_write(REG_TIC_BASE_LO + MEAS_BAND_STRIDE * 16'(band), base[31:0]);
+      reg_write(REG_TIC_BASE_HI + MEAS_BAND_STRIDE * 16'(band), 32'(base[47:32]));
+      reg_write(REG_TIC_CTRL + MEAS_BAND_STRIDE * 16'(band), 32'd1);
+      reg_read(REG_TIC_CTRL + MEAS_BAND_STRIDE * 16'(band), value);
+      if (value != 32'd1) fail($sformatf("band %0d TIC not enabled on a base in block W", band));
+      reg_write(REG_TIC_CTRL + MEAS_BAND_STRIDE * 16'(band), 32'd0);
+    end
+    index_hold = 1'b0;
 
     $display(
         "records read %0d, dropped %0d, events %0d, bursts %0d (longest %0d beats), chain held at most %0d cycles, %0d TIC records with flagged samples",
