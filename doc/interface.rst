@@ -292,6 +292,8 @@ write is refused with WRITE_LOCKED.
 
 Bias commit. A write of T to ``NCO_COMMIT`` makes the staged tables of the
 band the table used by every record of TIC T and later. It is refused with
+BAD_ARG when T is above 2^32 - 3, because ``TIC_COUNT`` never exceeds
+2^32 - 1 and such a commit would stay pending or keep the band busy, with
 COMMIT_LATE when T is below the band's ``TIC_COUNT`` (the writer has already
 written the TIC sample) or the band's TIC is not enabled, and with BUSY while
 the previous commit's TIC T' has not been followed by TIC T' + 1, that is

@@ -111,15 +111,18 @@ Base, spacing, first slot, chip rate       WRITE_LOCKED while ``i_band_active`` 
 ``NCO_RATIO[i]``                           WRITE_LOCKED while ``i_slot_in_use`` of the band
                                            and slot i
 Staged code or carrier bias                WRITE_LOCKED while a commit of the band is pending
-``NCO_COMMIT`` of TIC T                    BUSY while ``TIC_COUNT`` <= T' + 1, where T' is the
-                                           band's last accepted commit, and otherwise
+``NCO_COMMIT`` of TIC T                    BAD_ARG when T > 2^32 - 3, otherwise BUSY while
+                                           ``TIC_COUNT`` <= T' + 1, where T' is the band's
+                                           last accepted commit, and otherwise
                                            COMMIT_LATE when the TIC is not enabled or
                                            T < ``TIC_COUNT``
 =========================================  ===================================================
 
-BUSY is checked before COMMIT_LATE, in the order of the result code table. A
-pending commit shows in ``NCO_BIAS_STATUS`` with bit 0 set and T[23:0] in
-[31:8]. When it is not pending the register reads 0.
+BAD_ARG is checked first and BUSY before COMMIT_LATE, in the order of the
+result code table. The commits of the calibration sequencer name
+``TIC_COUNT`` + 1 and are not judged for BAD_ARG. A pending commit shows in
+``NCO_BIAS_STATUS`` with bit 0 set and T[23:0] in [31:8]. When it is not
+pending the register reads 0.
 
 Bias tables
 -----------
