@@ -54,6 +54,10 @@ module jsh_nco_bank
   localparam int GROUP_LSB = 6;
   localparam logic [SLOT_NUM_W-1:0] FIRST_SLOT_RESET = SLOT_NUM_W'(-7);
 
+  // TIC_COUNT never exceeds its largest value, so a commit above this one
+  // would stay pending, or keep the next commit busy, until a core reset
+  localparam logic [TIC_NUM_W-1:0] COMMIT_TIC_MAX = '1 - TIC_NUM_W'(2);
+
   typedef logic [OFFSET_W-1:0] offset_t;
 
   function automatic int band_index(input logic [BAND_W-1:0] band);
@@ -121,6 +125,7 @@ module jsh_nco_bank
   logic table_locked;
   logic ratio_locked;
   logic stage_locked;
+  logic commit_bad;
   logic commit_busy;
   logic commit_late;
   logic write_ok;
@@ -196,6 +201,7 @@ module jsh_nco_bank
     table_locked = i_band_active[band_index(req_band_bit)];
     ratio_locked = slot_entry(i_slot_in_use[band_index(req_band_bit)], req_slot);
     stage_locked = bias_pending[band_index(req_band_bit)];
+    commit_bad = i_reg_req.wdata > COMMIT_TIC_MAX;
     commit_busy = bias_busy[band_index(req_band_bit)];
     commit_late = !i_tic_enabled[band_index(req_band_bit)] ||
         (i_reg_req.wdata < i_tic_count[band_index(req_band_bit)]);
@@ -208,7 +214,8 @@ module jsh_nco_bank
     end else if (is_stage_code || is_stage_carr) begin
       if (stage_locked) refusal = CMD_WRITE_LOCKED;
     end else if (is_commit) begin
-      if (commit_busy) refusal = CMD_BUSY;
+      if (commit_bad) refusal = CMD_BAD_ARG;
+      else if (commit_busy) refusal = CMD_BUSY;
       else if (commit_late) refusal = CMD_COMMIT_LATE;
     end
   end
@@ -495,6 +502,10 @@ module jsh_nco_bank
   a_sources_alternate :
   assert property (p_sources_alternate)
   else $error("word source served twice while the other waited");
+
+  a_commit_reachable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write_ok && is_commit |-> i_reg_req.wdata <= COMMIT_TIC_MAX);
 `endif
 
 endmodule

@@ -176,8 +176,9 @@ seeds 1 to 3 with ``make -C dv/unit/nco bank``, and on the small build with
 * write locks for the band tables and for single slots, with the locked
   registers unchanged,
 * commit rules (not enabled, late, exactly at ``TIC_COUNT``, busy until
-  ``TIC_COUNT`` exceeds T' + 1), staged writes refused while pending, the
-  status and active registers, and one interrupt per commit,
+  ``TIC_COUNT`` exceeds T' + 1, T of 2^32 - 2 and 2^32 - 1 refused with
+  BAD_ARG, also while a commit is pending), staged writes refused while
+  pending, the status and active registers, and one interrupt per commit,
 * a bias lookup in every cycle of the commit phase, for TICs from the older
   bank's TIC on, against the newest table whose TIC is at or below the lookup,
 * a reset in mid-traffic and a register read in the first cycle after it.

@@ -206,6 +206,7 @@ module tb_nco;
   endtask
 
   function automatic cmd_result_e commit_result(int band, longint unsigned tic);
+    if (tic > 64'hFFFF_FFFD) return CMD_BAD_ARG;
     if (committed_once[band] && longint'(tic_count[band]) <= last_commit_tic[band] + 1) return CMD_BUSY;
     if (!tic_enabled[band] || tic < longint'(tic_count[band])) return CMD_COMMIT_LATE;
     return CMD_OK;
@@ -494,6 +495,8 @@ module tb_nco;
       tic_enabled[band] <= 1'b1;
       @(posedge clk);
       commit(band, 9);
+      commit(band, 64'hFFFF_FFFF);
+      commit(band, 64'hFFFF_FFFE);
       commit(band, 10);
 
       // Pending: staged writes locked, second commit busy, status shows it
@@ -502,6 +505,7 @@ module tb_nco;
       reg_read_check(band, REG_NCO_BIAS_STATUS[8:0], {24'd10, 8'h01});
       reg_read_check(band, 9'h100, {16'b0, tables[band][1].code[0]});
       commit(band, 30);
+      commit(band, 64'hFFFF_FFFF);
 
       // After TIC 10 passes the commit is in force, and busy until TIC 11 has passed
       step_tic(band, 1);
