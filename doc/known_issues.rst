@@ -382,6 +382,14 @@ TIC restart right after a pass                  A restart of ``TIC_CTRL`` within
                                                 waits until the old sequence has counted the TICs it passed
                                                 (Measurement unit, TIC sequence). No test restarts a TIC that
                                                 soon, so this rule has been read and built but not run
+Commits named far ahead                         A bias commit or a notch commit named far ahead is accepted
+                                                and stays pending until its TIC or sample. Meanwhile every
+                                                later commit of the band is refused with BUSY, and a pending
+                                                bias commit also locks the staged biases. Neither can be
+                                                withdrawn short of a core reset, so a bias commit of TIC 2^31
+                                                at a 1 ms TIC period holds the band for about 25 days. Only a
+                                                bias commit that could never take effect is refused (Slot NCO
+                                                bank, Registers)
 Notch flag of a late record                     The measurement unit keeps the notch flag of the last four
                                                 TICs of a band, by the low bits of the TIC number, so a
                                                 measurement record formed four TIC periods or more after its
