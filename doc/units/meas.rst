@@ -133,7 +133,10 @@ the large build (48 measurement records and a header, 390 words) with the
 memory stalled. A second queue holds the length of every record in the FIFO.
 
 The writer admits one record at a time when the ring has room for it with one
-word left free. Admitted words are sent in INCR bursts of up to 16 beats. A
+word left free. The longest record has 8 words, so the smallest ring that the
+window accepts is 128 bytes. In a smaller ring, or with none, the first long
+record would wait in the FIFO for good. Admitted words are sent in INCR bursts
+of up to 16 beats. A
 burst ends at the next 4 KB boundary and at the ring end, so a record can be
 split over two bursts, and one burst can carry several records when they have
 queued up. ``RING_WR`` moves past a record only when every burst holding any
@@ -169,7 +172,8 @@ code in ``rdata[3:0]``.
 ==================  ===============  ============================================================
 Register            Result           Rule
 ==================  ===============  ============================================================
-``RING_SIZE``       BAD_ARG          Value above 2^24
+``MEAS_CTRL``       BAD_ARG          Bit 0 set with ``RING_SIZE`` below 128 (never written)
+``RING_SIZE``       BAD_ARG          Value below 128 or above 2^24
 ``RING_BASE_LO``    WRITE_LOCKED     Writer enabled, or still holding records or bursts
 ``RING_BASE_HI``    WRITE_LOCKED     Same as ``RING_BASE_LO``
 ``RING_SIZE``       WRITE_LOCKED     Same as ``RING_BASE_LO``
@@ -179,7 +183,7 @@ Register            Result           Rule
 ``TIC_BASE_LO``     WRITE_LOCKED     That band's TIC is enabled
 ``TIC_BASE_HI``     WRITE_LOCKED     That band's TIC is enabled
 ``TIC_CTRL``        BAD_ARG          Enable with ``TIC_PERIOD`` below 4352 (never written)
-``TIC_CTRL``        START_LATE       Enable with the base sample in a block below W
+``TIC_CTRL``        START_LATE       Enable with the base sample in a block below the band's W
 ==================  ===============  ============================================================
 
 A write of ``RING_SIZE`` also sets ``RING_WR`` and ``RING_RD`` to 0. The new
@@ -204,6 +208,7 @@ Port                     Dir   Meaning
 ``o_released_valid``     out   A stop event has left the chain
 ``o_released_ch``        out   Its channel
 ``i_sample_index[b]``    in    Next sample to be written by band b
+``i_writer_block[b]``    in    Writer block W of band b, for the ``TIC_CTRL`` check
 ``i_timebase_gen[b]``    in    Time-base generation of band b
 ``i_tap_valid[b]``       in    A sample of band b leaves its cascade at the tap
 ``i_tap_index[b]``       in    Its index
@@ -249,5 +254,12 @@ sequence numbers and ``REC_DROPPED`` must all agree. It also checks
 expected ``o_tic_next`` is computed from the sample index of two edges before,
 exactly as the writer block register sees it, so a view one cycle early or
 late fails the test. On seed 1 (``meas``)
-the chain was held for at most 19 cycles (limit 40 in the testbench and in an
+the chain was held for at most 20 cycles (limit 40 in the testbench and in an
 assertion).
+
+The register checks come before and after the traffic. Ring sizes of 64, 127
+and 0 bytes and the writer enabled on the reset size must be refused with
+BAD_ARG, and eight records must then pass through a 128-byte ring with none
+dropped. At the end the index is held 13 samples into block k + 1, with the
+writer block stand-in 32 samples behind it in block k, and a TIC base in block
+k must be accepted and one in block k - 1 refused with START_LATE.

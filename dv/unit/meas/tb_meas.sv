@@ -12,6 +12,8 @@ module tb_meas;
   localparam int RING_BYTES = 3072 + 192;
   localparam logic [31:0] TIC_PERIOD = 32'd4352 + 32'd311;
   localparam int PTR_W_TB = 22;
+  localparam int WRITER_LAG = 32;
+  localparam int RING_BYTES_MIN = 128;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -28,6 +30,7 @@ module tb_meas;
   logic released_valid;
   ch_t released_ch;
   sidx_t [NUM_BANDS-1:0] sample_index = '0;
+  block_t [NUM_BANDS-1:0] writer_block;
   logic [NUM_BANDS-1:0][GEN_W-1:0] timebase_gen = '0;
   tic_next_t [NUM_BANDS-1:0] tic_next;
   logic [NUM_BANDS-1:0] tap_valid = '0;
@@ -52,6 +55,7 @@ module tb_meas;
       .o_released_valid   (released_valid),
       .o_released_ch      (released_ch),
       .i_sample_index     (sample_index),
+      .i_writer_block     (writer_block),
       .i_tap_valid        (tap_valid),
       .i_tap_index        (tap_index),
       .i_tap_notched      ('0),
@@ -136,8 +140,10 @@ module tb_meas;
     if (rsp.error) fail($sformatf("read %h: error", offset));
   endtask
 
-  // Time base: one sample every few cycles per band, jumps on request
+  // Time base: one sample every few cycles per band, jumps on request. The
+  // writer block trails the index by the blanker's delay line.
   int jump_request[NUM_BANDS];
+  bit index_hold = 1'b0;
   longint index_history_low[longint];
   longint index_history_high[longint];
 
@@ -147,10 +153,17 @@ module tb_meas;
         if (jump_request[band] != 0) begin
           sample_index[band] <= sample_index[band] + SAMPLE_IDX_W'(jump_request[band]);
           jump_request[band] = 0;
-        end else if (cycle % (SAMPLE_CYCLES + band) == 0) begin
+        end else if (!index_hold && cycle % (SAMPLE_CYCLES + band) == 0) begin
           sample_index[band] <= sample_index[band] + 1'b1;
         end
       end
+    end
+  end
+
+  always_comb begin
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      writer_block[band] = (sample_index[band] < SAMPLE_IDX_W'(WRITER_LAG)) ? '0 :
+          block_of(sample_index[band] - SAMPLE_IDX_W'(WRITER_LAG));
     end
   end
 
@@ -740,7 +753,7 @@ module tb_meas;
       end
       for (int word = 0; word < len; word++) begin
         record.push_back(memory.read_word(RING_BASE + AXI_ADDR_W'(host_rd)));
-        host_rd = (host_rd + 8) % RING_BYTES;
+        host_rd = 32'((longint'(host_rd) + 8) % ring_size_now);
       end
       seq = longint'(header[31:0]);
       if (seq <= last_seq) fail($sformatf("sequence %0d after %0d", seq, last_seq));
@@ -863,10 +876,47 @@ module tb_meas;
     bus.read(REG_TIC_PERIOD + MEAS_BAND_STRIDE * 16'(NUM_BANDS), value, rsp);
     if (!rsp.error) fail("TIC register of a missing band did not answer error");
 
-    // Ring and writer
+    // Smallest ring. Below 128 bytes an 8-word record and the free word do
+    // not fit, so the size is refused, and so is the writer on the reset size.
     reg_write(REG_RING_BASE_LO, RING_BASE[31:0]);
     reg_write(REG_RING_BASE_HI, 32'(RING_BASE[39:32]));
+    reg_write_refused(REG_MEAS_CTRL, 32'd1, CMD_BAD_ARG);
+    reg_write_refused(REG_MEAS_CTRL, 32'd7, CMD_BAD_ARG);
+    reg_write(REG_MEAS_CTRL, 32'd6);
+    reg_write(REG_MEAS_CTRL, 32'd0);
+    reg_write_refused(REG_RING_SIZE, 32'd64, CMD_BAD_ARG);
+    reg_write_refused(REG_RING_SIZE, 32'(RING_BYTES_MIN - 1), CMD_BAD_ARG);
+    reg_write_refused(REG_RING_SIZE, 32'd0, CMD_BAD_ARG);
+    reg_read(REG_RING_SIZE, value);
+    if (value != 32'd0) fail($sformatf("RING_SIZE %0d after refused writes", value));
+    reg_write(REG_RING_SIZE, RING_BYTES_MIN);
+    ring_size_now = RING_BYTES_MIN;
+    model_ctrl = 3'b111;
+    reg_write(REG_MEAS_CTRL, 32'(model_ctrl));
+    begin
+      int read_before;
+      read_before = records_read;
+      send_one(0, int'(EV_START));
+      for (int record = 0; record < 6; record++) begin
+        send_one(0, (record % 2 == 0) ? int'(EV_DUMP) : int'(EV_LATCH));
+      end
+      send_one(0, int'(EV_STOP));
+      drain();
+      reg_read(REG_REC_DROPPED, dropped);
+      if (records_read - read_before != 8 || dropped != 0) begin
+        fail($sformatf("%0d records read from a %0d-byte ring and %0d dropped, expected 8 and 0",
+                       records_read - read_before, RING_BYTES_MIN, dropped));
+      end
+    end
+    model_ctrl = 3'b000;
+    reg_write(REG_MEAS_CTRL, 32'(model_ctrl));
+    wait_cycles(20);
+
+    // Ring and writer
     reg_write(REG_RING_SIZE, RING_BYTES);
+    ring_size_now = RING_BYTES;
+    host_rd = '0;
+    ring_rd_now = '0;
     reg_write_refused(REG_RING_RD, RING_BYTES, CMD_BAD_ARG);
     model_ctrl = 3'b111;
     reg_write(REG_MEAS_CTRL, 32'(model_ctrl));
@@ -1061,6 +1111,43 @@ module tb_meas;
       if (kind != 4 && count_by_type[kind] == 0)
         fail($sformatf("no record of type %0d read", kind));
     end
+
+    // TIC enable against the writer block W. The index is held 13 samples
+    // into block k + 1, so the writer, 32 samples behind, is in block k.
+    model_ctrl = 3'b000;
+    reg_write(REG_MEAS_CTRL, 32'(model_ctrl));
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      tic_check[band] = 1'b0;
+      model_tic_enable[band] = 1'b0;
+      reg_write(REG_TIC_CTRL + MEAS_BAND_STRIDE * 16'(band), 32'd0);
+    end
+    index_hold = 1'b1;
+    @(negedge clk);
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      longint target;
+      target = ((longint'(sample_index[band]) >>> BLOCK_SHIFT) + 2) * BLOCK_SAMPLES + 13;
+      jump_request[band] = int'(target - longint'(sample_index[band]));
+    end
+    wait_cycles(4);
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      longint writer;
+      longint base;
+      writer = (longint'(sample_index[band]) - WRITER_LAG) >>> BLOCK_SHIFT;
+      if (writer != longint'(writer_block[band]) || (longint'(sample_index[band]) >>> BLOCK_SHIFT) != writer + 1)
+        fail($sformatf("band %0d index %0d not one block ahead of W", band, sample_index[band]));
+      base = writer * BLOCK_SAMPLES - 1;
+      reg_write(REG_TIC_BASE_LO + MEAS_BAND_STRIDE * 16'(band), base[31:0]);
+      reg_write(REG_TIC_BASE_HI + MEAS_BAND_STRIDE * 16'(band), 32'(base[47:32]));
+      reg_write_refused(REG_TIC_CTRL + MEAS_BAND_STRIDE * 16'(band), 32'd1, CMD_START_LATE);
+      base = writer * BLOCK_SAMPLES;
+      reg_write(REG_TIC_BASE_LO + MEAS_BAND_STRIDE * 16'(band), base[31:0]);
+      reg_write(REG_TIC_BASE_HI + MEAS_BAND_STRIDE * 16'(band), 32'(base[47:32]));
+      reg_write(REG_TIC_CTRL + MEAS_BAND_STRIDE * 16'(band), 32'd1);
+      reg_read(REG_TIC_CTRL + MEAS_BAND_STRIDE * 16'(band), value);
+      if (value != 32'd1) fail($sformatf("band %0d TIC not enabled on a base in block W", band));
+      reg_write(REG_TIC_CTRL + MEAS_BAND_STRIDE * 16'(band), 32'd0);
+    end
+    index_hold = 1'b0;
 
     $display(
         "records read %0d, dropped %0d, events %0d, bursts %0d (longest %0d beats), chain held at most %0d cycles, %0d TIC records with flagged samples",
