@@ -415,6 +415,15 @@ Offset              Name                   Acc   Fields
 while the writer or that band's TIC is enabled. Enabling a TIC whose base sample
 lies in a block below W is refused with START_LATE.
 
+Writing 0 to ``TIC_CTRL`` stops the band's TIC sequence, and writing 1 while
+it is off starts a new sequence at TIC 0. Neither takes anything from the TICs
+already passed. Each still gets its TIC record, and every channel active at
+its sample gets its measurement record, also when its lane runs that block
+after the write. Two restarts lose measurement records, as the Known issues
+chapter lists: one whose base lies in the block of the band's last passed
+TIC, and a second one while the TIC passed before the first is still at or
+above block W - 16 and the new sequence has passed a TIC too.
+
 Meander window (0x2000)
 ~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -378,10 +378,16 @@ Blanked count of TICs dropped by an overrun     The measurement unit takes the b
                                                 The model has no FIFO overruns, so word 5 is compared across a
                                                 gap only in the ``meas`` test, whose index jump passes three
                                                 TICs
-TIC restart right after a pass                  A restart of ``TIC_CTRL`` within about 32 samples of a pass
-                                                waits until the old sequence has counted the TICs it passed
-                                                (Measurement unit, TIC sequence). No test restarts a TIC that
-                                                soon, so this rule has been read and built but not run
+TIC restarts that lose measurement records      The lanes see the current TIC sequence and the last TIC passed
+                                                before the latest restart, and latch one TIC in a block
+                                                (Measurement unit, TIC sequence). A restart whose base lies in
+                                                the block of the last passed TIC puts two TICs in one block,
+                                                and the lanes latch only the earlier. A second restart while
+                                                the TIC moved aside by the first is still at or above block
+                                                W - 16, after the new sequence has passed a TIC, takes that
+                                                TIC from the lanes that lag. Both were found by reasoning and
+                                                no test runs them. A START_LATE refusal of such bases would
+                                                close the first case
 Notch flag of a late record                     The measurement unit keeps the notch flag of the last four
                                                 TICs of a band, by the low bits of the TIC number, so a
                                                 measurement record formed four TIC periods or more after its

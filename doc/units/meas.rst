@@ -25,20 +25,44 @@ TIC k of band b lies on sample ``TIC_BASE`` + k x ``TIC_PERIOD``. We keep the
 sample of the next TIC that the writer has not passed and add the period each
 time the band's sample index goes past it, so there is no multiplier. The
 writer has passed TIC k when the sample index (the next sample to be written)
-is above its sample. ``TIC_COUNT`` then counts it, within four core cycles.
+is above its sample. ``TIC_COUNT`` then counts it, within four core cycles
+unless a header or a restart of the band is still waiting (below).
 
 Enabling a TIC (writing 1 to ``TIC_CTRL`` while it is off) restarts the count
-at TIC 0. Writing 0 stops it and ``TIC_COUNT`` keeps its value.
+at TIC 0. Writing 0 stops it and ``TIC_COUNT`` keeps its value. Neither takes
+anything from the TICs already passed. Each still gets its header, and every
+channel active at its sample its measurement record.
 
 The lanes need the TIC of the blocks they still have to run, which lie between
 block W - 16 and W. Because the period is at least 4352 samples (17 blocks),
-at most one TIC falls in that range. ``o_tic_next`` therefore shows the last
-passed TIC while its block is at or above W - 16, and otherwise the next TIC.
-We register the writer block before the compare and the view after it, so the
-view follows W two cycles late. The lanes only need it within a block's time.
-For example, with a period of 4663 and TIC 3 on sample 13989 (block 54), the
-lanes see TIC 3 until W reaches block 71 and TIC 4 (sample 18652, block 72)
-two cycles after that.
+at most one TIC of a sequence falls in that range. The current entry of
+``o_tic_next`` therefore shows the last passed TIC while its block is at or
+above W - 16, and otherwise the next TIC. A passed TIC stays there after
+``TIC_CTRL`` is cleared, because a lane that lags may still have to run its
+block. We register the writer block before the compare and the view after it,
+so the view follows W two cycles late. The lanes only need it within a block's
+time. For example, with a period of 4663 and TIC 3 on sample 13989 (block 54),
+the lanes see TIC 3 until W reaches block 71 and TIC 4 (sample 18652, block
+72) two cycles after that.
+
+After a restart the lanes can need two TICs at once: the last TIC of the old
+sequence for the blocks they still have to run, and TIC 0 of the new one for
+blocks at or past its base. A restart therefore moves the last passed TIC to
+the earlier entry of ``o_tic_next``, which shows it while its block is at or
+above W - 16 as the current entry would have, and the current entry goes on
+with the new sequence. Each entry has its own valid, number and sample, and a
+lane latches the one whose sample lies in the block it runs. For example, TIC
+2 on sample 11300 (block 44) is passed, and with W at 47 software restarts
+with a base of 12300 (block 48). The lanes see TIC 2 in the earlier entry
+until W reaches block 61, and the new TIC 0 in the current entry two cycles
+after the write of ``TIC_CTRL``.
+
+The earlier entry holds one TIC, and a lane latches one TIC in a block. Two
+cases therefore still lose measurement records, and the Known issues chapter
+lists them: a second restart while the TIC moved by the first is still at or
+above W - 16 and the current sequence has passed a TIC as well, and a new base
+in the block of the last passed TIC, where the lanes latch only the earlier
+one.
 
 When the writer passes a TIC, both bands' sample indices and time-base
 generations are taken in that same cycle and parked in the band's TIC slot
@@ -60,14 +84,30 @@ One overrun drops at most 65,535 samples, so it can pass no more than 16 TICs
 of the shortest period before their headers are built. The step count
 (``o_blank_steps``, full width) tells the former that TIC n is counted once it
 is above n. After ``TIC_CTRL`` is cleared the sequence runs on until it has
-counted every TIC passed, so no header is left waiting. A restart that comes
-while TICs passed before it are still to be counted waits until they are,
-because a header of the old sequence may be parked for its count. It then
-sets the step count back to 0 but keeps the sum, so the first TIC after it
-counts from the last TIC before it. For example, with TIC 7 on sample 32641 and the tap
+counted every TIC passed, so no header is left waiting. A restart takes
+effect at the tap only once every TIC passed before it has been counted and
+its header built, because the header takes its count from the step count and
+the restart sets the step count back to 0. Until then the generator takes no
+TIC of the new sequence, so a new TIC 0 that the writer passes within the
+tap's lag of the restart is counted and parked that much later. The restart
+keeps the sum, so the first TIC after it counts from the last TIC before it.
+For example, with TIC 7 on sample 32641 and the tap
 32 samples behind the index, the former parks TIC 7's header when the index
 reaches 32642 and builds it once the tap delivers sample 32641, with the sum
 before that sample minus the sum taken for TIC 6 in word 5.
+
+The notch flags are kept by the low two bits of the TIC number and the
+blanked counts by the low four, and a new sequence numbers its TICs from 0
+again. The blanked counts need no more care, because every header of the old
+sequence is built before the restart. The notch flag of the old sequence's
+last TIC, though, may still be wanted by a lane that lags after the new
+sequence has written its entry. When a restart takes effect at the tap, the
+generator therefore keeps that flag aside (``o_earlier_*``), and the former
+takes it for a latch whose sample is that TIC's sample. In the records a TIC
+is named by its number only. The two sequences can share a number in time
+only when the old one had passed no more than TIC 0, and a channel's record
+of the old TIC 0 then comes before its record of the new one, because the
+records of one channel are in sample order.
 
 Record former
 -------------
@@ -209,7 +249,7 @@ Port                     Dir   Meaning
 ``i_tap_index[b]``       in    Its index
 ``i_tap_notched[b]``     in    Its notch flag
 ``i_tap_flag[b]``        in    Its blank flag
-``o_tic_next[b]``        out   TIC of band b at or after block W - 16
+``o_tic_next[b]``        out   TICs of band b from block W - 16 on (two entries)
 ``o_tic_count[b]``       out   ``TIC_COUNT`` of band b
 ``o_tic_enabled[b]``     out   ``TIC_CTRL`` bit 0 of band b
 ``o_bias_req``           out   Bias lookup
