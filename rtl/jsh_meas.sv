@@ -336,6 +336,7 @@ module jsh_meas
   sidx_t [NUM_BANDS-1:0]                                    tic_pass_sample;
   logic  [NUM_BANDS-1:0][BLANK_TICS-1:0][BLANK_TOTAL_W-1:0] tic_blanked;
   logic  [NUM_BANDS-1:0][ TIC_NUM_W-1:0]                    blank_steps;
+  logic  [NUM_BANDS-1:0]                                    header_busy;
 
   for (genvar band = 0; band < NUM_BANDS; band++) begin : g_tic
     jsh_tic_gen u_tic_gen (
@@ -354,6 +355,7 @@ module jsh_meas
         .o_blanked     (tic_blanked[band]),
         .o_blank_steps (blank_steps[band]),
         .i_slot_free   (slot_free[band]),
+        .i_header_busy (header_busy[band]),
         .o_pass        (tic_pass[band]),
         .o_pass_num    (tic_pass_num[band]),
         .o_pass_sample (tic_pass_sample[band]),
@@ -391,6 +393,7 @@ module jsh_meas
       .i_blanked        (tic_blanked),
       .i_blank_steps    (blank_steps),
       .o_slot_free      (slot_free),
+      .o_header_busy    (header_busy),
       .i_sample_index   (i_sample_index),
       .i_timebase_gen   (i_timebase_gen),
       .i_cev_valid      (i_cev_valid),

@@ -24,6 +24,7 @@ module jsh_rec_former
     input  sidx_t [NUM_BANDS-1:0]                i_tic_pass_sample,
     input  logic  [NUM_BANDS-1:0][          3:0] i_tic_notched,
     output logic  [NUM_BANDS-1:0]                o_slot_free,
+    output logic  [NUM_BANDS-1:0]                o_header_busy,
     input  sidx_t [NUM_BANDS-1:0]                i_sample_index,
     input  logic  [NUM_BANDS-1:0][    GEN_W-1:0] i_timebase_gen,
 
@@ -369,6 +370,14 @@ module jsh_rec_former
     park_take = '0;
     if (state_r == F_IDLE && tic_waiting) begin
       park_take[tic_pick] = 1'b1;
+    end
+  end
+
+  // A band's TIC restart waits while a header of the band is parked or being
+  // built
+  always_comb begin
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      o_header_busy[band] = park_valid_r[band] || ((state_r != F_IDLE) && ev_is_tic_r && (tic_band_r == BAND_W'(band)));
     end
   end
 

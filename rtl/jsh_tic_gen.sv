@@ -31,8 +31,10 @@ module jsh_tic_gen
     output logic  [ BLANK_TICS-1:0][BLANK_TOTAL_W-1:0] o_blanked,
     output logic  [  TIC_NUM_W-1:0]                    o_blank_steps,
 
-    // TIC header request, taken when the band's record slot is free
+    // TIC header request, taken when the band's record slot is free. Busy
+    // while a header of the band is parked or being built.
     input  logic                  i_slot_free,
+    input  logic                  i_header_busy,
     output logic                  o_pass,
     output logic  [TIC_NUM_W-1:0] o_pass_num,
     output sidx_t                 o_pass_sample,
@@ -53,10 +55,13 @@ module jsh_tic_gen
   logic                      settle_r;
   logic                      advance;
   tic_next_t                 tic_next_r;
+  logic                      restart_pending_r;
 
   // The pass flag is one cycle old, so after an advance we skip one cycle in
-  // which it still compares against the old TIC sample
-  assign advance = i_enable && passed_r && !settle_r && i_slot_free;
+  // which it still compares against the old TIC sample. A TIC of a new
+  // sequence is not taken before the restart has reached the tap, because
+  // its header would be counted against the old sequence.
+  assign advance = i_enable && passed_r && !settle_r && i_slot_free && !restart_pending_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -137,16 +142,16 @@ module jsh_tic_gen
   logic  [BLANK_TOTAL_W-1:0]                    step_before_r;
   logic  [   BLANK_TICS-1:0][BLANK_TOTAL_W-1:0] blanked_r;
   logic                                         flag_step;
-  logic                                         restart_pending_r;
   sidx_t                                        restart_base_r;
   logic  [    TIC_NUM_W-1:0]                    restart_target_r;
   logic                                         restart_now;
   logic                                         step_wanted;
 
-  // A restart waits until the TICs passed before it are counted, since a
-  // header of the old sequence may still be parked for its count
-  assign restart_now = restart_pending_r && (steps_r == restart_target_r);
-  assign step_wanted = restart_pending_r ? (steps_r < restart_target_r) : (i_enable || (steps_r < count_r));
+  // A restart waits until the TICs passed before it are counted and their
+  // headers built, since a header of the old sequence takes its count from
+  // the step count that the restart sets back to 0
+  assign restart_now = restart_pending_r && !i_start && (steps_r >= restart_target_r) && !i_header_busy;
+  assign step_wanted = restart_pending_r ? (steps_r < restart_target_r) : ((i_enable && !i_start) || (steps_r < count_r));
   assign flag_step = step_wanted && tap_seen_r && (tap_index_r >= flag_next_r);
 
   // Flagged tapped samples before the held one
@@ -175,8 +180,8 @@ module jsh_tic_gen
       notched_r <= '0;
       step_before_r <= '0;
       blanked_r <= '0;
-    end else if ((i_start && !restart_pending_r && (steps_r >= count_r)) || restart_now) begin
-      flag_next_r <= (restart_now && !i_start) ? restart_base_r : i_base;
+    end else if (restart_now) begin
+      flag_next_r <= restart_base_r;
       steps_r <= '0;
     end else if (flag_step) begin
       notched_r[steps_r[FLAG_W-1:0]] <= tap_notched_r;
@@ -187,17 +192,18 @@ module jsh_tic_gen
     end
   end
 
+  // A second restart before the first has taken effect only moves the base
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       restart_pending_r <= 1'b0;
       restart_base_r <= '0;
       restart_target_r <= '0;
-    end else if (restart_now) begin
-      restart_pending_r <= 1'b0;
-    end else if (i_start && (restart_pending_r || (steps_r < count_r))) begin
+    end else if (i_start) begin
       restart_pending_r <= 1'b1;
       restart_base_r <= i_base;
       if (!restart_pending_r) restart_target_r <= count_r;
+    end else if (restart_now) begin
+      restart_pending_r <= 1'b0;
     end
   end
 
@@ -224,6 +230,12 @@ module jsh_tic_gen
   endproperty
   a_pass_after_sample :
   assert property (p_pass_after_sample);
+
+  property p_no_pass_before_restart;
+    @(posedge i_clk) disable iff (!i_rst_n) o_pass |-> !restart_pending_r;
+  endproperty
+  a_no_pass_before_restart :
+  assert property (p_no_pass_before_restart);
 
   // Tapped samples come in index order, behind the sample index
   property p_tap_order;
