@@ -105,7 +105,9 @@ module jsh_corr_lane
   logic issue_latch;
   sample_t issue_sample;
   logic issue_flag;
-  tic_next_t start_tic;
+  tic_next_t start_view;
+  logic start_earlier_hit;
+  logic start_current_hit;
 
   // Datapath outputs
   nco_state_t nco_cur;
@@ -191,7 +193,14 @@ module jsh_corr_lane
   // Block start and sample issue
   assign start = !running_r && slot_valid_r[run_slot_r] && !slot_started_r[run_slot_r] &&
       (buf_count >= buf_cnt_t'(START_WORDS)) && ev_room;
-  assign start_tic = i_tic_next[band_index(slot_ctx_r[run_slot_r].cfg.band)];
+  // Latch the TIC that lies in the block. After a TIC restart the band shows
+  // two, and both can lie in one block only if software restarts in the block
+  // of the TIC it passed last. The earlier one is taken then.
+  assign start_view = i_tic_next[band_index(slot_ctx_r[run_slot_r].cfg.band)];
+  assign start_earlier_hit = start_view.earlier.valid &&
+      (start_view.earlier.sample[SAMPLE_IDX_W-1:BLOCK_SHIFT] == slot_block_r[run_slot_r]);
+  assign start_current_hit = start_view.current.valid &&
+      (start_view.current.sample[SAMPLE_IDX_W-1:BLOCK_SHIFT] == slot_block_r[run_slot_r]);
 
   assign issue = running_r && (buf_count != '0);
   assign issue_first = (offset_r == '0);
@@ -340,7 +349,7 @@ module jsh_corr_lane
 
       if (start) begin
         slot_started_r[run_slot_r] <= 1'b1;
-        slot_tic_hit_r[run_slot_r] <= start_tic.valid && (start_tic.sample[SAMPLE_IDX_W-1:BLOCK_SHIFT] == slot_block_r[run_slot_r]);
+        slot_tic_hit_r[run_slot_r] <= start_earlier_hit || start_current_hit;
       end
 
       if (push_dump) begin
@@ -384,8 +393,9 @@ module jsh_corr_lane
     end
 
     if (start) begin
-      slot_tic_offset_r[run_slot_r] <= start_tic.sample[BLOCK_SHIFT-1:0];
-      slot_tic_num_r[run_slot_r] <= start_tic.num;
+      slot_tic_offset_r[run_slot_r] <= start_earlier_hit ? start_view.earlier.sample[BLOCK_SHIFT-1:0] :
+          start_view.current.sample[BLOCK_SHIFT-1:0];
+      slot_tic_num_r[run_slot_r] <= start_earlier_hit ? start_view.earlier.num : start_view.current.num;
     end
 
     if (issue && issue_latch) begin

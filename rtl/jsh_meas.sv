@@ -337,30 +337,36 @@ module jsh_meas
   logic  [NUM_BANDS-1:0][BLANK_TICS-1:0][BLANK_TOTAL_W-1:0] tic_blanked;
   logic  [NUM_BANDS-1:0][ TIC_NUM_W-1:0]                    blank_steps;
   logic  [NUM_BANDS-1:0]                                    header_busy;
+  logic  [NUM_BANDS-1:0]                                    earlier_valid;
+  logic  [NUM_BANDS-1:0]                                    earlier_notched;
+  sidx_t [NUM_BANDS-1:0]                                    earlier_sample;
 
   for (genvar band = 0; band < NUM_BANDS; band++) begin : g_tic
     jsh_tic_gen u_tic_gen (
-        .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
-        .i_enable      (tic_enable_r[band]),
-        .i_start       (tic_start_r[band]),
-        .i_base        (tic_base_r[band]),
-        .i_period      (tic_period_r[band]),
-        .i_sample_index(i_sample_index[band]),
-        .i_tap_valid   (i_tap_valid[band]),
-        .i_tap_index   (i_tap_index[band]),
-        .i_tap_notched (i_tap_notched[band]),
-        .i_tap_flag    (i_tap_flag[band]),
-        .o_notched     (tic_notched[band]),
-        .o_blanked     (tic_blanked[band]),
-        .o_blank_steps (blank_steps[band]),
-        .i_slot_free   (slot_free[band]),
-        .i_header_busy (header_busy[band]),
-        .o_pass        (tic_pass[band]),
-        .o_pass_num    (tic_pass_num[band]),
-        .o_pass_sample (tic_pass_sample[band]),
-        .o_tic_next    (o_tic_next[band]),
-        .o_count       (tic_count[band])
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_enable         (tic_enable_r[band]),
+        .i_start          (tic_start_r[band]),
+        .i_base           (tic_base_r[band]),
+        .i_period         (tic_period_r[band]),
+        .i_sample_index   (i_sample_index[band]),
+        .i_tap_valid      (i_tap_valid[band]),
+        .i_tap_index      (i_tap_index[band]),
+        .i_tap_notched    (i_tap_notched[band]),
+        .i_tap_flag       (i_tap_flag[band]),
+        .o_notched        (tic_notched[band]),
+        .o_blanked        (tic_blanked[band]),
+        .o_blank_steps    (blank_steps[band]),
+        .o_earlier_valid  (earlier_valid[band]),
+        .o_earlier_notched(earlier_notched[band]),
+        .o_earlier_sample (earlier_sample[band]),
+        .i_slot_free      (slot_free[band]),
+        .i_header_busy    (header_busy[band]),
+        .o_pass           (tic_pass[band]),
+        .o_pass_num       (tic_pass_num[band]),
+        .o_pass_sample    (tic_pass_sample[band]),
+        .o_tic_next       (o_tic_next[band]),
+        .o_count          (tic_count[band])
     );
   end
 
@@ -392,6 +398,9 @@ module jsh_meas
       .i_tic_notched    (tic_notched),
       .i_blanked        (tic_blanked),
       .i_blank_steps    (blank_steps),
+      .i_earlier_valid  (earlier_valid),
+      .i_earlier_notched(earlier_notched),
+      .i_earlier_sample (earlier_sample),
       .o_slot_free      (slot_free),
       .o_header_busy    (header_busy),
       .i_sample_index   (i_sample_index),

@@ -263,11 +263,17 @@ package jsh_pkg;
     block_t gate_block;
   } writeback_t;
 
-  // Measurement to lanes and sample inputs: the band's next TIC
+  // Measurement to lanes: the band's TICs the lanes may still latch, the last
+  // one passed before the latest restart and the current sequence's
   typedef struct packed {
     logic valid;
     logic [TIC_NUM_W-1:0] num;
     sidx_t sample;
+  } tic_view_t;
+
+  typedef struct packed {
+    tic_view_t earlier;
+    tic_view_t current;
   } tic_next_t;
 
   // Blanked counts of the TICs a measurement unit keeps per band. One overrun

@@ -33,6 +33,11 @@ module jsh_rec_former
     input logic [NUM_BANDS-1:0][BLANK_TICS-1:0][BLANK_TOTAL_W-1:0] i_blanked,
     input logic [NUM_BANDS-1:0][ TIC_NUM_W-1:0]                    i_blank_steps,
 
+    // Notch flag of the last TIC before each band's latest restart
+    input logic  [NUM_BANDS-1:0] i_earlier_valid,
+    input logic  [NUM_BANDS-1:0] i_earlier_notched,
+    input sidx_t [NUM_BANDS-1:0] i_earlier_sample,
+
     // End of the event chain
     input  logic         i_cev_valid,
     input  chain_event_t i_cev,
@@ -244,6 +249,10 @@ module jsh_rec_former
   logic     [        GEN_W-1:0]            tic_gen_sel;
   logic     [        GEN_W-1:0]            ev_gen_sel;
   logic     [              3:0]            ev_notched_sel;
+  logic                                    ev_earlier_valid_sel;
+  logic                                    ev_earlier_notched_sel;
+  sidx_t                                   ev_earlier_sample_sel;
+  logic                                    ev_notched;
 
   always_comb begin
     tic_park_num = '0;
@@ -254,6 +263,9 @@ module jsh_rec_former
     tic_gen_sel = '0;
     ev_gen_sel = '0;
     ev_notched_sel = '0;
+    ev_earlier_valid_sel = 1'b0;
+    ev_earlier_notched_sel = 1'b0;
+    ev_earlier_sample_sel = '0;
     for (int band = 0; band < NUM_BANDS; band++) begin
       if (tic_band_r == BAND_W'(band)) begin
         tic_park_num = park_num_r[band];
@@ -266,9 +278,18 @@ module jsh_rec_former
       if (ev_band == BAND_W'(band)) begin
         ev_gen_sel = i_timebase_gen[band];
         ev_notched_sel = i_tic_notched[band];
+        ev_earlier_valid_sel = i_earlier_valid[band];
+        ev_earlier_notched_sel = i_earlier_notched[band];
+        ev_earlier_sample_sel = i_earlier_sample[band];
       end
     end
   end
+
+  // A latch of the TIC before the band's latest restart is told apart by its
+  // sample, because the new sequence writes the table entry of the same low
+  // TIC number again while lanes that lag may still latch the old one
+  assign ev_notched = (ev_earlier_valid_sel && (ev_r.ev.sample == ev_earlier_sample_sel)) ?
+      ev_earlier_notched_sel : ev_notched_sel[latch.tic[1:0]];
 
   function automatic logic [REC_W-1:0] acc_pair(input logic signed [ACC_W-1:0] i_part,
                                                 input logic signed [ACC_W-1:0] q_part);
@@ -308,7 +329,7 @@ module jsh_rec_former
         EV_LATCH: begin
           rtype = REC_MEAS;
           rlen = 4'(REC_MEAS_WORDS);
-          rflags[REC_FLAG_NOTCH] = ev_notched_sel[latch.tic[1:0]];
+          rflags[REC_FLAG_NOTCH] = ev_notched;
           words[1] = {
             latch.tic,
             ev_r.loop.cn0,

@@ -3,10 +3,11 @@
 // TIC k falls on sample base + k x period. We keep the sample of the next TIC
 // that the writer has not yet passed and add the period each time the band's
 // sample index goes past it, so no multiplier is needed. Because the period is
-// at least 17 blocks, at most one TIC lies between block W - 16 and the writer,
-// and the lanes are shown either the last passed TIC or the next one. A second
-// sequence follows the band's tap and takes the notch flag and the blanked
-// count of each TIC there, which the record former waits for.
+// at least 17 blocks, at most one TIC of a sequence lies between block W - 16
+// and the writer, and the lanes are shown that one together with the last TIC
+// passed before the latest restart. A second sequence follows the band's tap
+// and takes the notch flag and the blanked count of each TIC there, which the
+// record former waits for.
 module jsh_tic_gen
   import jsh_pkg::*;
 #(
@@ -30,6 +31,12 @@ module jsh_tic_gen
     output logic  [NOTCH_FLAGS-1:0]                    o_notched,
     output logic  [ BLANK_TICS-1:0][BLANK_TOTAL_W-1:0] o_blanked,
     output logic  [  TIC_NUM_W-1:0]                    o_blank_steps,
+
+    // Notch flag of the last TIC counted before the latest restart, once the
+    // restart has taken effect at the tap, and that TIC's sample
+    output logic  o_earlier_valid,
+    output logic  o_earlier_notched,
+    output sidx_t o_earlier_sample,
 
     // TIC header request, taken when the band's record slot is free. Busy
     // while a header of the band is parked or being built.
@@ -98,15 +105,36 @@ module jsh_tic_gen
   assign o_pass_sample = next_r;
   assign o_count = count_r;
 
-  // Lane view: the passed TIC while its block is within the ring, else the next.
-  // The guard block and the passed TIC's number are kept in registers, so that
-  // synthesis puts no adder behind the compare and the 80-bit select. The writer
-  // block is registered as well, so the view follows W two cycles late, which
-  // the lanes allow because they only need it within a block's time.
-  logic   near_prev;
-  block_t writer_block_r;
+  // Lane view: the passed TIC while its block is within the ring, else the
+  // next. The guard block and the passed TIC's number are kept in registers,
+  // so that synthesis puts no adder behind the compare and the 80-bit select.
+  // The writer block is registered as well, so the view follows W two cycles
+  // late, which the lanes allow because they only need it within a block's
+  // time. The passed TIC stays in view when the TIC is disabled, and a restart
+  // moves it to the earlier entry, because lanes that lag may still have to
+  // run its block.
+  logic                   near_prev;
+  block_t                 writer_block_r;
+  logic                   has_earlier_r;
+  logic   [TIC_NUM_W-1:0] earlier_num_r;
+  sidx_t                  earlier_r;
+  block_t                 earlier_guard_r;
 
   assign near_prev = has_prev_r && (prev_guard_r >= writer_block_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      has_earlier_r <= 1'b0;
+      earlier_num_r <= '0;
+      earlier_r <= '0;
+      earlier_guard_r <= '0;
+    end else if (i_start && has_prev_r) begin
+      has_earlier_r <= 1'b1;
+      earlier_num_r <= prev_num_r;
+      earlier_r <= prev_r;
+      earlier_guard_r <= prev_guard_r;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -114,9 +142,12 @@ module jsh_tic_gen
       tic_next_r <= '0;
     end else begin
       writer_block_r <= block_of(i_sample_index);
-      tic_next_r.valid <= i_enable && !i_start;
-      tic_next_r.num <= near_prev ? prev_num_r : count_r;
-      tic_next_r.sample <= near_prev ? prev_r : next_r;
+      tic_next_r.current.valid <= near_prev || (i_enable && !i_start);
+      tic_next_r.current.num <= near_prev ? prev_num_r : count_r;
+      tic_next_r.current.sample <= near_prev ? prev_r : next_r;
+      tic_next_r.earlier.valid <= has_earlier_r && (earlier_guard_r >= writer_block_r);
+      tic_next_r.earlier.num <= earlier_num_r;
+      tic_next_r.earlier.sample <= earlier_r;
     end
   end
 
@@ -146,6 +177,8 @@ module jsh_tic_gen
   logic  [    TIC_NUM_W-1:0]                    restart_target_r;
   logic                                         restart_now;
   logic                                         step_wanted;
+  logic                                         earlier_valid_r;
+  logic                                         earlier_notched_r;
 
   // A restart waits until the TICs passed before it are counted and their
   // headers built, since a header of the old sequence takes its count from
@@ -207,9 +240,27 @@ module jsh_tic_gen
     end
   end
 
+  // Notch flag of the old sequence's last TIC. Its table entry is written
+  // again by the new sequence, while lanes that lag may still latch that TIC.
+  // The flag is kept from the restart at the tap until the next restart.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      earlier_valid_r   <= 1'b0;
+      earlier_notched_r <= 1'b0;
+    end else if (i_start && has_prev_r) begin
+      earlier_valid_r <= 1'b0;
+    end else if (restart_now && (restart_target_r != '0)) begin
+      earlier_valid_r   <= 1'b1;
+      earlier_notched_r <= notched_r[FLAG_W'(restart_target_r-1'b1)];
+    end
+  end
+
   assign o_notched = notched_r;
   assign o_blanked = blanked_r;
   assign o_blank_steps = steps_r;
+  assign o_earlier_valid = earlier_valid_r;
+  assign o_earlier_notched = earlier_notched_r;
+  assign o_earlier_sample = earlier_r;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -230,6 +281,14 @@ module jsh_tic_gen
   endproperty
   a_pass_after_sample :
   assert property (p_pass_after_sample);
+
+  // The earlier TIC the former matches is the one the restart moved out of
+  // the current sequence
+  property p_earlier_kept;
+    @(posedge i_clk) disable iff (!i_rst_n) earlier_valid_r |-> has_earlier_r;
+  endproperty
+  a_earlier_kept :
+  assert property (p_earlier_kept);
 
   property p_no_pass_before_restart;
     @(posedge i_clk) disable iff (!i_rst_n) o_pass |-> !restart_pending_r;

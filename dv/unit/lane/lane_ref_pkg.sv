@@ -6,10 +6,14 @@ package lane_ref_pkg;
   localparam int CHIPS = 511;
   localparam longint unsigned FRAC_ONE = 64'h1_0000_0000;
 
+  // The band's TIC sequence, and the last TIC passed before its restart
   typedef struct {
     bit valid;
     longint unsigned base;
     longint unsigned period;
+    bit earlier_valid;
+    longint unsigned earlier_sample;
+    longint unsigned earlier_number;
   } tic_plan_t;
 
   int cos_table[TABLE_SIZE];
@@ -190,6 +194,11 @@ package lane_ref_pkg;
       longint unsigned carr_step = {{32{words.carr_word[31]}}, words.carr_word};
 
       tic_here = tic_at_or_after(tic, first, tic_sample, tic_number) && tic_sample < first + BLOCK_SAMPLES;
+      if (tic.earlier_valid && tic.earlier_sample >= first && tic.earlier_sample < first + BLOCK_SAMPLES) begin
+        tic_here = 1;
+        tic_sample = tic.earlier_sample;
+        tic_number = tic.earlier_number;
+      end
 
       for (int n = 0; n < BLOCK_SAMPLES; n++) begin
         longint unsigned sample = first + n;

@@ -132,6 +132,7 @@ module tb_lane;
   int lag_stops = 0;
   int dumps_at_offset[int];
   int latches_at_offset[int];
+  int latches_at_sample[longint];
   int ties = 0;
   int blanked_dumps = 0;
   int blanked_halves = 0;
@@ -221,7 +222,8 @@ module tb_lane;
     writer_block[band] = start;
   endtask
 
-  // TIC seen by the lane: next TIC at or after block W - 16
+  // TICs seen by the lane: the next TIC at or after block W - 16, and the
+  // last one before a restart while it is at or after that block
   always_comb begin
     for (int band = 0; band < NUM_BANDS; band++) begin
       longint unsigned sample;
@@ -230,9 +232,14 @@ module tb_lane;
       from = (writer_block[band] >= RING_BLOCKS) ? longint'(writer_block[band] - RING_BLOCKS) * BLOCK_SAMPLES : 0;
       tic_next[band] = '0;
       if (tic_at_or_after(tic_plan[band], from, sample, number)) begin
-        tic_next[band].valid = 1'b1;
-        tic_next[band].num = number[31:0];
-        tic_next[band].sample = sample[SAMPLE_IDX_W-1:0];
+        tic_next[band].current.valid = 1'b1;
+        tic_next[band].current.num = number[31:0];
+        tic_next[band].current.sample = sample[SAMPLE_IDX_W-1:0];
+      end
+      if (tic_plan[band].earlier_valid && tic_plan[band].earlier_sample >= from) begin
+        tic_next[band].earlier.valid = 1'b1;
+        tic_next[band].earlier.num = tic_plan[band].earlier_number[31:0];
+        tic_next[band].earlier.sample = tic_plan[band].earlier_sample[SAMPLE_IDX_W-1:0];
       end
     end
   end
@@ -325,6 +332,7 @@ module tb_lane;
             blanked_halves++;
           end
           if (ev.kind == EV_LATCH) latches_at_offset[int'(ev.sample[7:0])]++;
+          if (ev.kind == EV_LATCH) latches_at_sample[longint'(ev.sample)]++;
           if (have_last_event[id] && last_event_of_chan[id].sample == ev.sample &&
               last_event_of_chan[id].kind == EV_DUMP && ev.kind == EV_LATCH) begin
             ties++;
@@ -766,6 +774,62 @@ module tb_lane;
     $display("reset: %0d blocks after the reset", wb_rec);
   endtask
 
+  function automatic void check_latched(int band, string name, longint unsigned sample, int wanted);
+    automatic int seen = latches_at_sample.exists(sample) ? latches_at_sample[sample] : 0;
+    if (seen != wanted) fail($sformatf("band %0d: %s latched by %0d of %0d channels", band, name, seen, wanted));
+  endfunction
+
+  // A TIC restart while the channels lag: the last TIC of the old sequence
+  // and TIC 0 of the new one, in block W + 1 or W + 2 of the restart, are
+  // latched by every channel, each with its own number
+  task automatic run_restart();
+    block_t start = 90;
+    automatic int chans_wanted = (NUM_BANDS > 1) ? 6 : 4;
+    longint unsigned old_sample[NUM_BANDS];
+    longint unsigned new_sample[NUM_BANDS];
+    set_frame($urandom_range(1));
+    ev_ready_pct = 80;
+    wb_ready_pct = 80;
+    update_delay = 1;
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      sample_rate_hz[band] = 20.0e6;
+      init_ring(band, start);
+      old_sample[band] = longint'(start - 3) * BLOCK_SAMPLES + $urandom_range(255);
+      new_sample[band] = longint'(start + 1 + band) * BLOCK_SAMPLES + $urandom_range(255);
+      tic_plan[band].valid = 1;
+      tic_plan[band].period = $urandom_range(4352, 6000);
+      tic_plan[band].base = new_sample[band];
+      tic_plan[band].earlier_valid = 1;
+      tic_plan[band].earlier_sample = old_sample[band];
+      tic_plan[band].earlier_number = $urandom_range(0, 7);
+      writer_period[band] = 257 * chans_wanted * 3 / 2;
+      writer_count[band] = 0;
+    end
+    for (int id = 0; id < chans_wanted; id++) begin
+      automatic int band = id % NUM_BANDS;
+      nco_words_t words;
+      words.carr_word = random_carr_word();
+      words.code_word = code_word_for(sample_rate_hz[band], 1.0);
+      void'(add_channel(band, slot_idx_t'(id), ch_mode_e'(id % 3), 16'd8192, start - block_t'(12 + id % 3),
+                        $urandom_range(510), $urandom(), $urandom(), words));
+    end
+    dispatch_budget = chans_wanted * 24;
+    writer_on = 1;
+    scheduler_on = 1;
+    while (dispatched < dispatch_budget) @(posedge clk);
+    wait_idle(40000);
+    check_drained();
+    if (abandons != 0) fail($sformatf("%0d blocks abandoned", abandons));
+    if (lag_stops != 0) fail($sformatf("%0d channels fell behind the lag guard", lag_stops));
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      automatic int per_band = 0;
+      for (int id = 0; id < chans_wanted; id++) per_band += int'(id % NUM_BANDS == band);
+      check_latched(band, "old TIC", old_sample[band], per_band);
+      check_latched(band, "new TIC 0", new_sample[band], per_band);
+    end
+    $display("restart: %0d blocks, %0d events", wb_count, ev_count);
+  endtask
+
   // Block period with everything ready, worst-case and spread frames
   task automatic run_throughput();
     real period[2];
@@ -827,6 +891,7 @@ module tb_lane;
       "abandon": run_abandon();
       "throughput": run_throughput();
       "reset": run_reset();
+      "restart": run_restart();
       default: fail({"unknown test ", test_name});
     endcase
     if (errors == 0) begin

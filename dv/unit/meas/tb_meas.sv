@@ -290,13 +290,26 @@ module tb_meas;
     sidx_t sample;
     logic [MAX_BANDS-1:0][GEN_W-1:0] gens;
     bit jumped;
+    longint low;
   } tic_t;
   tic_t expected_tics[NUM_BANDS][$];
 
-  // TIC model
+  // TIC model. Every sequence enabled and every TIC passed is kept, so the
+  // lane view can be checked across clears and restarts.
+  typedef struct {
+    longint num;
+    longint sample;
+    int sequence_number;
+  } passed_tic_t;
+
   bit model_tic_enable[NUM_BANDS];
   longint model_tic_base[NUM_BANDS];
+  longint model_tic_period[NUM_BANDS];
   longint model_tic_num[NUM_BANDS];
+  longint model_last_tic[NUM_BANDS];
+  longint sequence_base[NUM_BANDS][$];
+  longint sequence_period[NUM_BANDS][$];
+  passed_tic_t passed_tics[NUM_BANDS][$];
   bit tic_jump_window[NUM_BANDS];
   bit tic_check[NUM_BANDS];
 
@@ -342,15 +355,13 @@ module tb_meas;
     end
   end
 
-  // Flagged tapped samples from the previous TIC sample (from the reset for
-  // TIC 0) up to this one, this one excluded. Records come in TIC order, so
-  // the samples below the previous TIC are dropped as we go.
-  function automatic logic [BLANK_TOTAL_W-1:0] blanked_of_tic(input int band, input longint num);
-    longint low;
-    longint high;
+  // Flagged tapped samples from the band's previous TIC sample, of this
+  // sequence or the one before a restart (from the reset for the first), up to
+  // this one, this one excluded. Records come in TIC order, so the samples
+  // below the previous TIC are dropped as we go.
+  function automatic logic [BLANK_TOTAL_W-1:0] blanked_of_tic(input int band, input longint low,
+                                                              input longint high);
     longint count;
-    low  = (num == 0) ? 0 : model_tic_base[band] + (num - 1) * longint'(TIC_PERIOD);
-    high = model_tic_base[band] + num * longint'(TIC_PERIOD);
     while (flagged_taps[band].size() > 0 && flagged_taps[band][0] < low) void'(flagged_taps[band].pop_front());
     count = 0;
     while (count < flagged_taps[band].size() && flagged_taps[band][count] < high) count++;
@@ -361,14 +372,22 @@ module tb_meas;
     if (rst_n) begin
       for (int band = 0; band < NUM_BANDS; band++) begin
         while (model_tic_enable[band]
-               && longint'(sample_index[band]) > model_tic_base[band] + model_tic_num[band] * longint'(TIC_PERIOD)) begin
+               && longint'(sample_index[band]) > model_tic_base[band] + model_tic_num[band] * model_tic_period[band]) begin
           tic_t tic;
+          passed_tic_t passed;
           tic.num = TIC_NUM_W'(model_tic_num[band]);
-          tic.sample = SAMPLE_IDX_W'(model_tic_base[band] + model_tic_num[band] * longint'(TIC_PERIOD));
+          tic.sample = SAMPLE_IDX_W'(model_tic_base[band] + model_tic_num[band] * model_tic_period[band]);
           tic.gens = '0;
           for (int other = 0; other < NUM_BANDS; other++) tic.gens[other] = timebase_gen[other];
           tic.jumped = tic_jump_window[band];
+          tic.low = model_last_tic[band];
           if (model_ctrl[0]) expected_tics[band].push_back(tic);
+          passed.num = model_tic_num[band];
+          passed.sample = longint'(tic.sample);
+          passed.sequence_number = sequence_base[band].size() - 1;
+          passed_tics[band].push_back(passed);
+          if (passed_tics[band].size() > 8) void'(passed_tics[band].pop_front());
+          model_last_tic[band] = longint'(tic.sample);
           model_tic_num[band]++;
         end
       end
@@ -376,10 +395,12 @@ module tb_meas;
   end
 
   // TIC outputs: the count follows the writer within a few cycles, and the
-  // lane view is a TIC of the sequence at or after block W - 16
+  // lane view shows every TIC that a lane may still latch
   int tic_lag[NUM_BANDS];
   sidx_t index_delayed[NUM_BANDS];
   sidx_t index_before[NUM_BANDS];
+  int view_checks[NUM_BANDS];
+  int views_with_two[NUM_BANDS];
 
   // The generator registers the writer block and then the view, so the view
   // checked at an edge was formed from the index of two edges earlier
@@ -390,9 +411,68 @@ module tb_meas;
     end
   end
 
+  function automatic bit view_shows(input int band, input longint num, input longint sample);
+    tic_view_t entry[2];
+    entry[0] = tic_next[band].earlier;
+    entry[1] = tic_next[band].current;
+    foreach (entry[k]) begin
+      if (entry[k].valid && longint'(entry[k].num) == num && longint'(entry[k].sample) == sample) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit on_a_sequence(input int band, input tic_view_t entry);
+    for (int seq = 0; seq < sequence_base[band].size(); seq++) begin
+      if (longint'(entry.sample) == sequence_base[band][seq] + longint'(entry.num) * sequence_period[band][seq])
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // W as the writer block register saw it. A passed TIC is needed down to
+  // block W - 16, whichever sequence it belongs to and whatever TIC_CTRL
+  // holds now. The next TIC of the enabled sequence is needed once no TIC of
+  // that sequence is in that range.
+  function automatic void check_view(input int band);
+    longint first_block;
+    bit current_passed_near;
+    int current_sequence;
+    first_block = (longint'(index_before[band]) >>> BLOCK_SHIFT) - 16;
+    current_sequence = sequence_base[band].size() - 1;
+    current_passed_near = 1'b0;
+    view_checks[band]++;
+    for (int k = 0; k < passed_tics[band].size(); k++) begin
+      if ((passed_tics[band][k].sample >>> BLOCK_SHIFT) >= first_block) begin
+        if (passed_tics[band][k].sequence_number == current_sequence) current_passed_near = 1'b1;
+        if (!view_shows(band, passed_tics[band][k].num, passed_tics[band][k].sample)) begin
+          fail($sformatf(
+               "band %0d: passed TIC %0d (sample %0d, sequence %0d) missing from the lane view at W %0d",
+               band,
+               passed_tics[band][k].num,
+               passed_tics[band][k].sample,
+               passed_tics[band][k].sequence_number,
+               first_block + 16
+               ));
+        end
+      end
+    end
+    if (tic_check[band] && model_tic_enable[band] && !current_passed_near) begin
+      longint next_sample;
+      next_sample = model_tic_base[band] + model_tic_num[band] * model_tic_period[band];
+      if (!view_shows(band, model_tic_num[band], next_sample))
+        fail($sformatf("band %0d: next TIC %0d missing from the lane view", band, model_tic_num[band]));
+    end
+    if (tic_next[band].earlier.valid && !on_a_sequence(band, tic_next[band].earlier))
+      fail($sformatf("band %0d: earlier TIC of the view off every sequence", band));
+    if (tic_next[band].current.valid && !on_a_sequence(band, tic_next[band].current))
+      fail($sformatf("band %0d: current TIC of the view off every sequence", band));
+    if (tic_next[band].earlier.valid && tic_next[band].current.valid) views_with_two[band]++;
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n) begin
       for (int band = 0; band < NUM_BANDS; band++) begin
+        if (!tic_jump_window[band]) check_view(band);
         if (tic_check[band]) begin
           if (!tic_enabled[band]) fail("TIC not enabled");
           if (longint'(tic_count[band]) == model_tic_num[band] || tic_jump_window[band]) begin
@@ -403,32 +483,6 @@ module tb_meas;
               fail($sformatf(
                    "band %0d TIC_COUNT %0d behind %0d", band, tic_count[band], model_tic_num[band]
                    ));
-          end
-          if (tic_next[band].valid) begin
-            longint expected_sample;
-            longint first_block;
-            longint expected_num;
-            expected_sample = model_tic_base[band] + longint'(tic_next[band].num) * longint'(TIC_PERIOD);
-            if (longint'(tic_next[band].sample) != expected_sample)
-              fail("tic_next sample off the sequence");
-
-            // First TIC at or after block W - 16, W as the writer block register saw it
-            first_block = (longint'(index_before[band]) >>> BLOCK_SHIFT) - 16;
-            if (first_block * 256 <= model_tic_base[band]) begin
-              expected_num = 0;
-            end else begin
-              expected_num = (first_block * 256 - model_tic_base[band] + longint'(TIC_PERIOD) - 1) / longint'(TIC_PERIOD);
-              if (((model_tic_base[band] + (expected_num - 1) * longint'(TIC_PERIOD)) >>> BLOCK_SHIFT) >= first_block) begin
-                expected_num--;
-              end
-            end
-            if (!tic_jump_window[band] && longint'(tic_next[band].num) != expected_num) begin
-              fail($sformatf(
-                   "band %0d tic_next %0d, expected TIC %0d", band, tic_next[band].num, expected_num
-                   ));
-            end
-          end else begin
-            fail("tic_next not valid while the TIC is enabled");
           end
         end
       end
@@ -665,11 +719,11 @@ module tb_meas;
     end
     forever begin
       if (expected_tics[band].size() == 0) begin
-        fail($sformatf("TIC record %0d of band %0d not expected", record[1][31:0], band));
+        fail($sformatf("TIC record %0d (sample %0d) of band %0d not expected", record[1][31:0], record[4][47:0], band));
         return;
       end
       tic = expected_tics[band].pop_front();
-      if (tic.num == record[1][31:0]) break;
+      if (tic.num == record[1][31:0] && tic.sample == record[4][47:0]) break;
       records_skipped++;
     end
     if (record[0][63:40] != {REC_TIC, 8'hFF, 4'(REC_TIC_WORDS), 4'(band)} || record[0][39:32] != tic.gens[band]) begin
@@ -677,12 +731,11 @@ module tb_meas;
     end
     if (record[1] != {16'd0, tic.gens[1], tic.gens[0], tic.num})
       fail($sformatf("TIC word 1 %h", record[1]));
-    if (record[4] != {16'd0, tic.sample})
-      fail($sformatf("TIC word 4 %h, sample %h", record[4], tic.sample));
+    if (record[4][63:48] != 0) fail($sformatf("TIC word 4 %h", record[4]));
     if (record.size() != REC_TIC_WORDS) fail($sformatf("TIC record of %0d words", record.size()));
     else begin
       logic [BLANK_TOTAL_W-1:0] blanked;
-      blanked = blanked_of_tic(band, longint'(tic.num));
+      blanked = blanked_of_tic(band, tic.low, longint'(tic.sample));
       if (record[5] != {32'd0, blanked}) fail($sformatf("TIC %0d word 5 %h, blanked count %h", tic.num, record[5], blanked));
       if (blanked != 0) tics_blanked++;
     end
@@ -798,26 +851,72 @@ module tb_meas;
       near = 1'b0;
       for (int band = 0; band < NUM_BANDS; band++) begin
         longint next_sample;
-        next_sample = model_tic_base[band] + model_tic_num[band] * longint'(TIC_PERIOD);
-        if (next_sample - longint'(sample_index[band]) < margin) near = 1'b1;
-        if (model_tic_num[band] > 0 && longint'(sample_index[band]) - (next_sample - longint'(TIC_PERIOD)) < margin)
+        next_sample = model_tic_base[band] + model_tic_num[band] * model_tic_period[band];
+        if (model_tic_enable[band] && next_sample - longint'(sample_index[band]) < margin) near = 1'b1;
+        if (model_last_tic[band] >= 0 && longint'(sample_index[band]) - model_last_tic[band] < margin)
           near = 1'b1;
       end
     end while (near);
   endtask
 
-  task automatic enable_tic(input int band, input longint base);
-    reg_write(REG_TIC_PERIOD + MEAS_BAND_STRIDE * 16'(band), TIC_PERIOD);
+  task automatic enable_tic(input int band, input longint base, input longint period = TIC_PERIOD);
+    reg_write(REG_TIC_PERIOD + MEAS_BAND_STRIDE * 16'(band), 32'(period));
     reg_write(REG_TIC_BASE_LO + MEAS_BAND_STRIDE * 16'(band), base[31:0]);
     reg_write(REG_TIC_BASE_HI + MEAS_BAND_STRIDE * 16'(band), 32'(base[47:32]));
     model_tic_base[band] = base;
-    model_tic_num[band]  = 0;
+    model_tic_period[band] = period;
+    model_tic_num[band] = 0;
+    sequence_base[band].push_back(base);
+    sequence_period[band].push_back(period);
     @(negedge clk);
     reg_write(REG_TIC_CTRL + MEAS_BAND_STRIDE * 16'(band), 32'd1);
     model_tic_enable[band] = 1'b1;
     wait_cycles(3);
     tic_check[band] = 1'b1;
   endtask
+
+  task automatic disable_tic(input int band);
+    tic_check[band] = 1'b0;
+    reg_write(REG_TIC_CTRL + MEAS_BAND_STRIDE * 16'(band), 32'd0);
+    model_tic_enable[band] = 1'b0;
+  endtask
+
+  task automatic wait_tic_pass(input int band);
+    longint seen;
+    seen = model_tic_num[band];
+    while (model_tic_num[band] == seen) @(negedge clk);
+    while (longint'(tic_count[band]) != model_tic_num[band]) @(negedge clk);
+  endtask
+
+  // Runs until the writer is past block B + 17 of the band's last passed TIC,
+  // so that the lanes could have needed it all that time
+  task automatic run_past_last_tic(input int band);
+    longint last_block;
+    last_block = model_last_tic[band] >>> BLOCK_SHIFT;
+    while ((longint'(index_before[band]) >>> BLOCK_SHIFT) <= last_block + 17) begin
+      if (host_reading) host_read_ring();
+      wait_cycles(200);
+    end
+  endtask
+
+  // A new base in block W + blocks_ahead, far enough past the index that its
+  // TIC is not passed while the register writes are still going on
+  function automatic longint base_ahead(input int band, input int blocks_ahead);
+    return ((longint'(sample_index[band]) >>> BLOCK_SHIFT) + blocks_ahead) * BLOCK_SAMPLES + $urandom_range(100, 255);
+  endfunction
+
+  // Restarts that come while a TIC passed before them is still to be counted
+  // or its header still to be built
+  int early_restarts[NUM_BANDS];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int band = 0; band < NUM_BANDS; band++) begin
+        if (dut.tic_start_r[band] && (dut.header_busy[band] || dut.blank_steps[band] < dut.tic_count[band]))
+          early_restarts[band]++;
+      end
+    end
+  end
 
   // Main sequence
   int drops_irq = 0;
@@ -837,6 +936,11 @@ module tb_meas;
     for (int band = 0; band < NUM_BANDS; band++) begin
       jump_request[band] = 0;
       model_tic_enable[band] = 1'b0;
+      model_tic_period[band] = TIC_PERIOD;
+      model_last_tic[band] = -1;
+      view_checks[band] = 0;
+      views_with_two[band] = 0;
+      early_restarts[band] = 0;
       tic_jump_window[band] = 1'b0;
       tic_check[band] = 1'b0;
       tic_lag[band] = 0;
@@ -1010,6 +1114,60 @@ module tb_meas;
     reg_write(REG_RING_RD, host_rd);
     host_reading = 1'b1;
 
+    // Phase 9: TIC_CTRL cleared after a pass. The passed TIC stays in the
+    // lane view while a lane could still run its block, and its header is
+    // written.
+    host_reading = 1'b1;
+    event_gap = 30;
+    events_on = 1'b1;
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      wait_tic_pass(band);
+      wait_cycles($urandom_range(10, 3000));
+      disable_tic(band);
+      run_past_last_tic(band);
+      enable_tic(band, base_ahead(band, 1));
+    end
+
+    // Phase 10: a restart after a pass, with the new TIC 0 in block W + 1 or
+    // W + 2. The view shows the passed TIC and the new sequence together.
+    for (int round = 0; round < 3; round++) begin
+      for (int band = 0; band < NUM_BANDS; band++) begin
+        longint base;
+        wait_tic_pass(band);
+        wait_cycles($urandom_range(300, 3000));
+        disable_tic(band);
+        base = base_ahead(band, 1 + round % 2);
+        enable_tic(band, base);
+      end
+      for (int band = 0; band < NUM_BANDS; band++) run_past_last_tic(band);
+    end
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      if (views_with_two[band] == 0) fail($sformatf("band %0d: view never held two TICs", band));
+    end
+
+    // Phase 11: a restart with a new period from 0 to 60 cycles after a
+    // pass, while the chain keeps the former busy. Every header of the old
+    // sequence takes its own count. The pass is TIC 1 or later, so that the
+    // TIC before the last restart has left the lanes' range.
+    event_gap = 8;
+    for (int round = 0; round < 4; round++) begin
+      for (int band = 0; band < NUM_BANDS; band++) begin
+        longint base;
+        longint period;
+        do wait_tic_pass(band); while (model_tic_num[band] < 2);
+        wait_cycles($urandom_range(0, 60));
+        disable_tic(band);
+        period = longint'(TIC_PERIOD) + longint'($urandom_range(0, 400)) - 200;
+        base = base_ahead(band, $urandom_range(1, 3));
+        enable_tic(band, base, period);
+      end
+      run_with_host(2000);
+    end
+    events_on = 1'b0;
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      if (early_restarts[band] == 0) fail($sformatf("band %0d: no restart before a passed TIC was counted", band));
+    end
+
     // A last record that is surely written, so that no drop trails the
     // last sequence number read
     drain();
@@ -1065,6 +1223,9 @@ module tb_meas;
     $display(
         "records read %0d, dropped %0d, events %0d, bursts %0d (longest %0d beats), chain held at most %0d cycles, %0d TIC records with flagged samples",
         records_read, dropped, events_sent, bursts_total, burst_beats_max, chain_wait_max, tics_blanked);
+    for (int band = 0; band < NUM_BANDS; band++)
+      $display("band %0d: lane view checked %0d times, %0d with two TICs, %0d restarts before a count", band,
+               view_checks[band], views_with_two[band], early_restarts[band]);
     if (errors == 0) begin
       $display("PASS");
       $finish;
