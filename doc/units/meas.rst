@@ -283,11 +283,18 @@ burst of every channel with the memory stalled (no drop), an 8000-cycle
 address stall under heavy traffic, a full ring, an error response with
 recovery, a jump of the sample index over three TICs, a threshold hit exactly
 and an 8-word record that must wait while the ring has only 8 free words and
-go out once ``RING_RD`` leaves it 9. At the end the records missing from the ring, the gaps in the
+go out once ``RING_RD`` leaves it 9. It then clears ``TIC_CTRL`` of each band
+at a random time after a pass, restarts each band three times a few blocks
+after a pass with the new TIC 0 in block W + 1 or W + 2, and four times 0 to
+60 cycles after a pass with a new period and base, while the chain keeps the
+former busy. At the end the records missing from the ring, the gaps in the
 sequence numbers and ``REC_DROPPED`` must all agree. It also checks
-``TIC_COUNT`` and ``o_tic_next`` every cycle and the release pulses. The
-expected ``o_tic_next`` is computed from the sample index of two edges before,
-exactly as the writer block register sees it, so a view one cycle early or
-late fails the test. On seed 1 (``meas``)
-the chain was held for at most 19 cycles (limit 40 in the testbench and in an
+``TIC_COUNT`` and ``o_tic_next`` every cycle and the release pulses. Every
+passed TIC whose block is at or above W - 16 must be in one entry of
+``o_tic_next``, whatever sequence it belongs to, the next TIC of the enabled
+sequence must be in one when no TIC of that sequence is in that range, and
+every entry shown must lie on a sequence that was enabled. W is taken from
+the sample index of two edges before, exactly as the writer block register
+sees it, so a view one cycle early or late fails the test. On seed 1 (``meas``)
+the chain was held for at most 20 cycles (limit 40 in the testbench and in an
 assertion).
