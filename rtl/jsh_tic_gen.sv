@@ -3,10 +3,11 @@
 // TIC k falls on sample base + k x period. We keep the sample of the next TIC
 // that the writer has not yet passed and add the period each time the band's
 // sample index goes past it, so no multiplier is needed. Because the period is
-// at least 17 blocks, at most one TIC lies between block W - 16 and the writer,
-// and the lanes are shown either the last passed TIC or the next one. A second
-// sequence follows the band's tap and takes the notch flag and the blanked
-// count of each TIC there, which the record former waits for.
+// at least 17 blocks, at most one TIC of a sequence lies between block W - 16
+// and the writer, and the lanes are shown that one together with the last TIC
+// passed before the latest restart. A second sequence follows the band's tap
+// and takes the notch flag and the blanked count of each TIC there, which the
+// record former waits for.
 module jsh_tic_gen
   import jsh_pkg::*;
 #(
@@ -31,8 +32,16 @@ module jsh_tic_gen
     output logic  [ BLANK_TICS-1:0][BLANK_TOTAL_W-1:0] o_blanked,
     output logic  [  TIC_NUM_W-1:0]                    o_blank_steps,
 
-    // TIC header request, taken when the band's record slot is free
+    // Notch flag of the last TIC counted before the latest restart, once the
+    // restart has taken effect at the tap, and that TIC's sample
+    output logic  o_earlier_valid,
+    output logic  o_earlier_notched,
+    output sidx_t o_earlier_sample,
+
+    // TIC header request, taken when the band's record slot is free. Busy
+    // while a header of the band is parked or being built.
     input  logic                  i_slot_free,
+    input  logic                  i_header_busy,
     output logic                  o_pass,
     output logic  [TIC_NUM_W-1:0] o_pass_num,
     output sidx_t                 o_pass_sample,
@@ -53,10 +62,13 @@ module jsh_tic_gen
   logic                      settle_r;
   logic                      advance;
   tic_next_t                 tic_next_r;
+  logic                      restart_pending_r;
 
   // The pass flag is one cycle old, so after an advance we skip one cycle in
-  // which it still compares against the old TIC sample
-  assign advance = i_enable && passed_r && !settle_r && i_slot_free;
+  // which it still compares against the old TIC sample. A TIC of a new
+  // sequence is not taken before the restart has reached the tap, because
+  // its header would be counted against the old sequence.
+  assign advance = i_enable && passed_r && !settle_r && i_slot_free && !restart_pending_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -93,15 +105,36 @@ module jsh_tic_gen
   assign o_pass_sample = next_r;
   assign o_count = count_r;
 
-  // Lane view: the passed TIC while its block is within the ring, else the next.
-  // The guard block and the passed TIC's number are kept in registers, so that
-  // synthesis puts no adder behind the compare and the 80-bit select. The writer
-  // block is registered as well, so the view follows W two cycles late, which
-  // the lanes allow because they only need it within a block's time.
-  logic   near_prev;
-  block_t writer_block_r;
+  // Lane view: the passed TIC while its block is within the ring, else the
+  // next. The guard block and the passed TIC's number are kept in registers,
+  // so that synthesis puts no adder behind the compare and the 80-bit select.
+  // The writer block is registered as well, so the view follows W two cycles
+  // late, which the lanes allow because they only need it within a block's
+  // time. The passed TIC stays in view when the TIC is disabled, and a restart
+  // moves it to the earlier entry, because lanes that lag may still have to
+  // run its block.
+  logic                   near_prev;
+  block_t                 writer_block_r;
+  logic                   has_earlier_r;
+  logic   [TIC_NUM_W-1:0] earlier_num_r;
+  sidx_t                  earlier_r;
+  block_t                 earlier_guard_r;
 
   assign near_prev = has_prev_r && (prev_guard_r >= writer_block_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      has_earlier_r <= 1'b0;
+      earlier_num_r <= '0;
+      earlier_r <= '0;
+      earlier_guard_r <= '0;
+    end else if (i_start && has_prev_r) begin
+      has_earlier_r <= 1'b1;
+      earlier_num_r <= prev_num_r;
+      earlier_r <= prev_r;
+      earlier_guard_r <= prev_guard_r;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -109,9 +142,12 @@ module jsh_tic_gen
       tic_next_r <= '0;
     end else begin
       writer_block_r <= block_of(i_sample_index);
-      tic_next_r.valid <= i_enable && !i_start;
-      tic_next_r.num <= near_prev ? prev_num_r : count_r;
-      tic_next_r.sample <= near_prev ? prev_r : next_r;
+      tic_next_r.current.valid <= near_prev || (i_enable && !i_start);
+      tic_next_r.current.num <= near_prev ? prev_num_r : count_r;
+      tic_next_r.current.sample <= near_prev ? prev_r : next_r;
+      tic_next_r.earlier.valid <= has_earlier_r && (earlier_guard_r >= writer_block_r);
+      tic_next_r.earlier.num <= earlier_num_r;
+      tic_next_r.earlier.sample <= earlier_r;
     end
   end
 
@@ -137,16 +173,18 @@ module jsh_tic_gen
   logic  [BLANK_TOTAL_W-1:0]                    step_before_r;
   logic  [   BLANK_TICS-1:0][BLANK_TOTAL_W-1:0] blanked_r;
   logic                                         flag_step;
-  logic                                         restart_pending_r;
   sidx_t                                        restart_base_r;
   logic  [    TIC_NUM_W-1:0]                    restart_target_r;
   logic                                         restart_now;
   logic                                         step_wanted;
+  logic                                         earlier_valid_r;
+  logic                                         earlier_notched_r;
 
-  // A restart waits until the TICs passed before it are counted, since a
-  // header of the old sequence may still be parked for its count
-  assign restart_now = restart_pending_r && (steps_r == restart_target_r);
-  assign step_wanted = restart_pending_r ? (steps_r < restart_target_r) : (i_enable || (steps_r < count_r));
+  // A restart waits until the TICs passed before it are counted and their
+  // headers built, since a header of the old sequence takes its count from
+  // the step count that the restart sets back to 0
+  assign restart_now = restart_pending_r && !i_start && (steps_r >= restart_target_r) && !i_header_busy;
+  assign step_wanted = restart_pending_r ? (steps_r < restart_target_r) : ((i_enable && !i_start) || (steps_r < count_r));
   assign flag_step = step_wanted && tap_seen_r && (tap_index_r >= flag_next_r);
 
   // Flagged tapped samples before the held one
@@ -175,8 +213,8 @@ module jsh_tic_gen
       notched_r <= '0;
       step_before_r <= '0;
       blanked_r <= '0;
-    end else if ((i_start && !restart_pending_r && (steps_r >= count_r)) || restart_now) begin
-      flag_next_r <= (restart_now && !i_start) ? restart_base_r : i_base;
+    end else if (restart_now) begin
+      flag_next_r <= restart_base_r;
       steps_r <= '0;
     end else if (flag_step) begin
       notched_r[steps_r[FLAG_W-1:0]] <= tap_notched_r;
@@ -187,23 +225,42 @@ module jsh_tic_gen
     end
   end
 
+  // A second restart before the first has taken effect only moves the base
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       restart_pending_r <= 1'b0;
       restart_base_r <= '0;
       restart_target_r <= '0;
-    end else if (restart_now) begin
-      restart_pending_r <= 1'b0;
-    end else if (i_start && (restart_pending_r || (steps_r < count_r))) begin
+    end else if (i_start) begin
       restart_pending_r <= 1'b1;
       restart_base_r <= i_base;
       if (!restart_pending_r) restart_target_r <= count_r;
+    end else if (restart_now) begin
+      restart_pending_r <= 1'b0;
+    end
+  end
+
+  // Notch flag of the old sequence's last TIC. Its table entry is written
+  // again by the new sequence, while lanes that lag may still latch that TIC.
+  // The flag is kept from the restart at the tap until the next restart.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      earlier_valid_r   <= 1'b0;
+      earlier_notched_r <= 1'b0;
+    end else if (i_start && has_prev_r) begin
+      earlier_valid_r <= 1'b0;
+    end else if (restart_now && (restart_target_r != '0)) begin
+      earlier_valid_r   <= 1'b1;
+      earlier_notched_r <= notched_r[FLAG_W'(restart_target_r-1'b1)];
     end
   end
 
   assign o_notched = notched_r;
   assign o_blanked = blanked_r;
   assign o_blank_steps = steps_r;
+  assign o_earlier_valid = earlier_valid_r;
+  assign o_earlier_notched = earlier_notched_r;
+  assign o_earlier_sample = earlier_r;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -224,6 +281,20 @@ module jsh_tic_gen
   endproperty
   a_pass_after_sample :
   assert property (p_pass_after_sample);
+
+  // The earlier TIC the former matches is the one the restart moved out of
+  // the current sequence
+  property p_earlier_kept;
+    @(posedge i_clk) disable iff (!i_rst_n) earlier_valid_r |-> has_earlier_r;
+  endproperty
+  a_earlier_kept :
+  assert property (p_earlier_kept);
+
+  property p_no_pass_before_restart;
+    @(posedge i_clk) disable iff (!i_rst_n) o_pass |-> !restart_pending_r;
+  endproperty
+  a_no_pass_before_restart :
+  assert property (p_no_pass_before_restart);
 
   // Tapped samples come in index order, behind the sample index
   property p_tap_order;
