@@ -66,18 +66,15 @@ interface jsh_axil_if (
   logic rvalid;
   logic rready;
 
-  // Responses hold until taken
+  // Responses hold until taken. A reset sampled at the next edge ends the hold, which only
+  // shows with a reset that is low at a single edge.
   a_bvalid_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid && $stable(
-      bresp
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=>
+                   !$past(rst_n) || bvalid && $stable(bresp))
   else jsh_model_pkg::jsh_check::fail($sformatf("%m failed"));
   a_rvalid_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=> rvalid && $stable(
-      rdata
-  ) && $stable(
-      rresp
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=>
+                   !$past(rst_n) || rvalid && $stable(rdata) && $stable(rresp))
   else jsh_model_pkg::jsh_check::fail($sformatf("%m failed"));
   // Nothing is taken or answered after an edge in reset, up to the first edge out of it
   a_quiet_after_reset :
@@ -127,41 +124,20 @@ interface jsh_axi_if (
   logic rvalid;
   logic rready;
 
-  // The master holds every request until it is taken
+  // The master holds every request until it is taken, or until a reset is sampled
   a_aw_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
-      awid
-  ) && $stable(
-      awaddr
-  ) && $stable(
-      awlen
-  ) && $stable(
-      awsize
-  ) && $stable(
-      awburst
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=>
+                   !$past(rst_n) || awvalid && $stable(awid) && $stable(awaddr) && $stable(awlen)
+                   && $stable(awsize) && $stable(awburst))
   else jsh_model_pkg::jsh_check::fail($sformatf("%m failed"));
   a_w_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
-      wdata
-  ) && $stable(
-      wstrb
-  ) && $stable(
-      wlast
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=>
+                   !$past(rst_n) || wvalid && $stable(wdata) && $stable(wstrb) && $stable(wlast))
   else jsh_model_pkg::jsh_check::fail($sformatf("%m failed"));
   a_ar_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
-      arid
-  ) && $stable(
-      araddr
-  ) && $stable(
-      arlen
-  ) && $stable(
-      arsize
-  ) && $stable(
-      arburst
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=>
+                   !$past(rst_n) || arvalid && $stable(arid) && $stable(araddr) && $stable(arlen)
+                   && $stable(arsize) && $stable(arburst))
   else jsh_model_pkg::jsh_check::fail($sformatf("%m failed"));
 
   // Bursts are INCR of 8-byte beats with every strobe set
