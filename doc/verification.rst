@@ -390,6 +390,11 @@ Test                          Stimulus and checks
 ``err_reset_core_inflight``   The same checks with slow write data and late write responses, so that the reset
                               finds a burst half written and a response owed. The memory model forgets both at
                               the reset.
+``err_reset_pulse``           A core reset low at a single clock edge, with channels running, the lanes on the
+                              last block that reached the ring and a record write waiting for ``AWREADY``. The
+                              ADC streams stop 600 ns before it, because the samples that so short a reset lets
+                              through the input FIFO are not specified. No assertion may fire, and the checks of
+                              ``err_reset_core`` follow.
 ``err_random_init``           The design starts from a random two-state value in every flop and memory. After
                               reset every register that configuration does not touch reads its reset value, and
                               a short tracking run is bit-exact. Assertions are off until the core reset has been

@@ -1020,17 +1020,9 @@ class jsh_test_err_reset_core extends jsh_error_test;
     if (owed == 0 && !half_written) jsh_check::fail("no write burst in flight at the reset");
   endtask
 
-  task scenario_body();
+  // Samples that reach the design from here on belong to no model
+  task assert_reset();
     jsh_ref_model discard;
-    bit [31:0] value;
-    bit [1:0] resp;
-
-    start_tracking();
-    run_ms(0.8);
-    if (in_flight) hold_bursts();
-    else hold_address();
-
-    // Samples go on through the reset and must be dropped uncounted
     discard = new();
     foreach (env.monitor[b]) env.monitor[b].model = discard;
     @(posedge env.core_vif.clk);
@@ -1040,17 +1032,13 @@ class jsh_test_err_reset_core extends jsh_error_test;
     $display("%t: memory dropped %0d addresses, %0d half-written bursts, %0d responses, %0d reads",
              $time, env.mem.dropped_addresses, env.mem.dropped_partial_bursts,
              env.mem.dropped_responses, env.mem.dropped_reads);
-    repeat (2) begin
-      @(posedge env.core_vif.clk);
-      $display("%t: in reset, slave ready %b%b%b valid %b%b, master valid %b%b%b", $time,
-               env.axil_vif.awready, env.axil_vif.wready, env.axil_vif.arready, env.axil_vif.bvalid,
-               env.axil_vif.rvalid, env.axi_vif.awvalid, env.axi_vif.wvalid, env.axi_vif.arvalid);
-    end
-    repeat (28) @(posedge env.core_vif.clk);
-    foreach (env.adc[b]) env.adc[b].enable = 0;
-    #(200ns);
+  endtask
 
-    // A register read offered in the first cycle after the reset
+  // Release at the next clock edge, a register read offered at once, then a fresh model and
+  // a new run from the reset values
+  task release_and_restart();
+    bit [31:0] value;
+    bit [1:0] resp;
     @(posedge env.core_vif.clk);
     env.core_vif.rst_n <= 1;
     $display("%t: core reset released, register read offered at once", $time);
@@ -1062,7 +1050,6 @@ class jsh_test_err_reset_core extends jsh_error_test;
       jsh_check::fail($sformatf("first read after the reset gave 0x%08h, response %0d", value, resp));
     #(2000ns);
 
-    // A fresh model, scoreboard and ring from sequence number 0
     env.model = new();
     env.scoreboard = new(env.model);
     env.bus.model = env.model;
@@ -1078,6 +1065,48 @@ class jsh_test_err_reset_core extends jsh_error_test;
     #(20us);
     start_tracking();
     run_ms(1.2);
+  endtask
+
+  task scenario_body();
+    start_tracking();
+    run_ms(0.8);
+    if (in_flight) hold_bursts();
+    else hold_address();
+
+    // Samples go on through the reset and must be dropped uncounted
+    assert_reset();
+    repeat (2) begin
+      @(posedge env.core_vif.clk);
+      $display("%t: in reset, slave ready %b%b%b valid %b%b, master valid %b%b%b", $time,
+               env.axil_vif.awready, env.axil_vif.wready, env.axil_vif.arready, env.axil_vif.bvalid,
+               env.axil_vif.rvalid, env.axi_vif.awvalid, env.axi_vif.wvalid, env.axi_vif.arvalid);
+    end
+    repeat (28) @(posedge env.core_vif.clk);
+    foreach (env.adc[b]) env.adc[b].enable = 0;
+    #(200ns);
+    release_and_restart();
+  endtask
+endclass
+
+// A core reset that is low at exactly one clock edge, with channels running, the lanes on the
+// block that reached the ring last and a record write waiting for its address. The ADC streams
+// stop 600 ns before the reset. Which samples a reset this short lets through the input FIFO is
+// not specified, and with the streams quiet the new run starts from sample 0 either way.
+class jsh_test_err_reset_pulse extends jsh_test_err_reset_core;
+  function new(string name = "err_reset_pulse");
+    super.new(name);
+  endfunction
+
+  task scenario_body();
+    start_tracking();
+    run_ms(0.8);
+    hold_address();
+
+    while ((env.monitor[0].count - BLANK_DELAY) % BLOCK_SAMPLES != 2) @(posedge env.adc_vif[0].clk);
+    foreach (env.adc[b]) env.adc[b].enable = 0;
+    #(600ns);
+    assert_reset();
+    release_and_restart();
   endtask
 endclass
 
