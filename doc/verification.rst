@@ -395,6 +395,10 @@ Test                          Stimulus and checks
                               ADC streams stop 600 ns before it, because the samples that so short a reset lets
                               through the input FIFO are not specified. No assertion may fire, and the checks of
                               ``err_reset_core`` follow.
+``err_stop_tie``              Closed-loop channels on noise go LOST at the end of their first C/N0 period, with a
+                              host stop on the apply block of that LOST update, at update delays of 0, 1 and 3.
+                              The host stop comes right after the start, two blocks ahead of the writer, or once
+                              ``LOOP_CH_STATE`` reads LOST, and every channel must stop with reason LOST there.
 ``err_random_init``           The design starts from a random two-state value in every flop and memory. After
                               reset every register that configuration does not touch reads its reset value, and
                               a short tracking run is bit-exact. Assertions are off until the core reset has been

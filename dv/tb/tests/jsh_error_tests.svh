@@ -1110,6 +1110,122 @@ class jsh_test_err_reset_pulse extends jsh_test_err_reset_core;
   endtask
 endclass
 
+// A host stop and a LOST stop at one block end with LOST, whichever of them reaches the
+// scheduler first, at update delays of 0, 1 and 3. The channels run their code at about 0.46
+// chip a sample on noise with code aiding and the DLL off, so that every epoch follows from the
+// start alone. With the LOST threshold at its top and LOST_MS at 1, the dump that ends the
+// first C/N0 period (dump 50) turns the channel LOST.
+class jsh_test_err_stop_tie extends jsh_error_test;
+  localparam bit [31:0] CODE_CORR = 32'h7000_0000;
+  localparam int LOST_DUMP = 50;
+  localparam int SLOT = 3;
+
+  function new(string name = "err_stop_tie");
+    super.new(name);
+  endfunction
+
+  function void setup();
+    cfg.scenario_path = case_file("one_channel.scn");
+    cfg.watchdog_cycles = 8_000_000;
+  endfunction
+
+  // Apply block of the LOST update of a channel started at chip 0 of a block
+  function longint unsigned lost_block(longint unsigned start_block, int delay);
+    longint unsigned word;
+    longint unsigned span;
+    longint unsigned sample;
+    word = longint'(32'(env.model.bands[0].chip_rate + CODE_CORR));
+    span = longint'(LOST_DUMP) * 511 * (longint'(1) << 32);
+    sample = start_block * BLOCK_SAMPLES + (span + word - 1) / word;
+    return sample / BLOCK_SAMPLES + 1 + delay;
+  endfunction
+
+  task start_fast(int ch, longint unsigned block);
+    stage_cfg(0, SLOT, MODE_CLOSED);
+    env.bus.write_ok(sched_reg(REG_CMD_CODE_CORR), CODE_CORR);
+    env.stage_block(block);
+    env.command_ok(OP_START, ch);
+  endtask
+
+  task wait_lost(int ch);
+    bit [31:0] state;
+    for (int k = 0; k < 20000; k++) begin
+      env.bus.read_ok(WIN_LOOP + REG_LOOP_CH0 + 16'(ch) * LOOP_CH_STRIDE, state);
+      if (state[1:0] == 2'd2) return;
+      #(200ns);
+    end
+    jsh_check::fail($sformatf("channel %0d never went LOST", ch));
+  endtask
+
+  task wait_writer(longint unsigned block);
+    longint unsigned writer;
+    do begin
+      #(500ns);
+      env.writer_block(0, writer);
+    end while (writer < block);
+  endtask
+
+  // Channel 0 gets its host stop right after the start. Channel 1 gets it two blocks ahead of
+  // the writer with no update delay, and otherwise once the loop has declared it LOST.
+  task tie_case(int delay);
+    longint unsigned writer;
+    longint unsigned apply[2];
+    longint unsigned block;
+    bit [31:0] state;
+    bit [31:0] low;
+    jsh_channel_model channel;
+
+    env.bus.write_ok(sched_reg(REG_UPDATE_DELAY), 32'(delay));
+    env.writer_block(0, writer);
+    for (int ch = 0; ch < 2; ch++) begin
+      start_fast(ch, writer + 2 + 3 * ch);
+      apply[ch] = lost_block(writer + 2 + 3 * ch, delay);
+    end
+    stop_at(0, apply[0]);
+    $display("%t: update delay %0d, channel 0 host stop at block %0d", $time, delay, apply[0]);
+    if (delay == 0) wait_writer(apply[1] - 2);
+    else wait_lost(1);
+    env.writer_block(0, writer);
+    stop_at(1, apply[1]);
+    $display("%t: update delay %0d, channel 1 host stop at block %0d with the writer at %0d%s",
+             $time, delay, apply[1], writer, (delay == 0) ? "" : ", after LOST");
+
+    for (int ch = 0; ch < 2; ch++) wait_idle(ch, 8000);
+    poll_once();
+    for (int ch = 0; ch < 2; ch++) begin
+      env.bus.read_ok(chan_reg(ch, REG_CH_STATE), state);
+      env.bus.read_ok(chan_reg(ch, REG_CH_BLOCK_LO), low);
+      block = longint'(low);
+      $display("channel %0d, update delay %0d: stop reason %0d at block %0d, host stop at %0d",
+               ch, delay, state[7:4], block, apply[ch]);
+      if (state[7:4] != 4'(STOP_LOST) || block != apply[ch])
+        jsh_check::fail($sformatf(
+                        "channel %0d, update delay %0d: stop reason %0d at block %0d, expected LOST at %0d",
+                        ch, delay, state[7:4], block, apply[ch]));
+      // The case only counts when the model's loop went LOST for the very block of the host stop
+      channel = env.model.channels[ch];
+      if (channel.lost_sample != apply[ch] * BLOCK_SAMPLES)
+        jsh_check::fail($sformatf("channel %0d, update delay %0d: the model went LOST at sample %0d, not at the host stop",
+                                  ch, delay, channel.lost_sample));
+    end
+  endtask
+
+  task scenario_body();
+    load_profile();
+    env.bus.write_ok(WIN_LOOP + 16'h1C, 0);
+    env.bus.write_ok(env.nco_reg(0, REG_NCO_RATIO0 + 16'(4 * SLOT)), 0);
+    env.bus.write_ok(WIN_LOOP + REG_LOOP_CN0_LOST, 32'h1E00_FFFF);
+    env.bus.write_ok(WIN_LOOP + REG_LOOP_LOST_MS, 1);
+    env.enable_tic(0);
+    start_checked_polling();
+    // An epoch here is 4.3 blocks, and with a delay of 4 or more a loop update would still be
+    // pending when the next one arrives, which this test does not set out to check
+    tie_case(0);
+    tie_case(1);
+    tie_case(3);
+  endtask
+endclass
+
 // Registers and a short run after a start from random flop and memory contents
 class jsh_test_err_random_init extends jsh_error_test;
   function new(string name = "err_random_init");

@@ -84,6 +84,10 @@ function automatic jsh_test jsh_make_test(string name);
       jsh_test_err_reset_core test = new(name, 1);
       return test;
     end
+    "err_stop_tie": begin
+      jsh_test_err_stop_tie test = new();
+      return test;
+    end
     "err_reset_pulse": begin
       jsh_test_err_reset_pulse test = new();
       return test;
