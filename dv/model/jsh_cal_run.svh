@@ -125,11 +125,10 @@ class jsh_cal_run;
     if (intervals.size() > 0) intervals[$].finish = finish;
   endfunction
 
-  // Whether a tracking dump at sample whose epoch began at prev is coasted
+  // Whether a tracking dump at sample whose epoch began at prev is coasted. Every interval
+  // counts, so a dump inside the last run's interval coasts after the next run's S0 as well.
   function bit coasts(longint unsigned prev, longint unsigned sample);
-    for (int k = intervals.size() - 1; k >= 0; k--) begin
-      if (intervals[k].s0 < sample) return prev < intervals[k].finish;
-    end
+    foreach (intervals[k]) if (intervals[k].s0 < sample && prev < intervals[k].finish) return 1;
     return 0;
   endfunction
 
