@@ -651,6 +651,11 @@ Test                      Stimulus and checks
                           started before the FIFO is released. It must take its own first sample as S0:
                           ``CAL_S0``, ``CAL_S1``, the interval end and its first batch block against the
                           loopback.
+``cal_coast_next``        A run that times out 0.3 ms after its batch starts. Once it reads idle, a
+                          tracking channel starts at a block inside its interval and the next run is
+                          started, and a second channel starts at the same block once the new run's S0 is
+                          known. The first dump of both channels lies inside the old interval and must be
+                          coasted, records bit-exact.
 ========================  ==================================================================================
 
 ``make -C dv/tb -f tests/cal.mk cal_model`` runs the model alone on the

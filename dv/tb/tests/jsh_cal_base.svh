@@ -322,15 +322,9 @@ virtual class jsh_cal_test extends jsh_error_test;
   // A host abort of a modelled run. The model stays behind the stop blocks while the run
   // ends and then takes them from the channels.
   task host_abort(int band);
-    jsh_cal_run run = env.model.bands[band].cal;
-    jsh_channel_model channel;
     longint unsigned index_before;
-    longint unsigned block;
-    longint unsigned highest;
-    bit [31:0] state;
     int phase;
     int outcome;
-    int ch;
     pause_polling();
     index_before = env.model.bands[band].index_seen;
     env.bus.write_ok(jsh_cal_regs::cmd, {27'b0, 1'(band), 2'b0, 2'd2});
@@ -338,6 +332,19 @@ virtual class jsh_cal_test extends jsh_error_test;
       #(5us);
       cal_status(band, phase, outcome);
     end while (phase != 0);
+    adopt_abort_stops(band, index_before);
+    start_cal_polling();
+  endtask
+
+  // Stops of an aborted run's channels, which must lie past the index the model had reached
+  // and at most one block past the writer
+  task adopt_abort_stops(int band, longint unsigned index_before);
+    jsh_cal_run run = env.model.bands[band].cal;
+    jsh_channel_model channel;
+    longint unsigned block;
+    longint unsigned highest;
+    bit [31:0] state;
+    int ch;
     env.writer_block(band, highest);
     for (int m = 0; m < run.batch_size; m++) begin
       ch = run.base + m;
@@ -355,7 +362,6 @@ virtual class jsh_cal_test extends jsh_error_test;
                                   index_before / BLOCK_SAMPLES + 1, highest + 1));
       channel.stop_at(block, STOP_CAL_ABORT);
     end
-    start_cal_polling();
   endtask
 
   // Outcome, interrupts, markers and interval end of a finished run

@@ -1093,6 +1093,114 @@ class jsh_test_cal_abort_band extends jsh_cal_test;
   endtask
 endclass
 
+// A tracking dump whose epoch lies inside the last interval of an aborted run coasts, also
+// when the next run of the band has started. The run times out 0.3 ms after its batch starts,
+// and as soon as it reads idle one channel starts open loop at a block of its interval and
+// the next run is started. A second channel starts at the same block once the new run's S0
+// is known, so that its dump always comes after the new interval.
+class jsh_test_cal_coast_next extends jsh_cal_test;
+  int band = NUM_BANDS - 1;
+  int channels[2] = '{NUM_CHANNELS - 2, NUM_CHANNELS - 1};
+  longint unsigned start_block;
+  longint unsigned old_s0;
+  longint unsigned old_end;
+  // First dump of each channel: epoch sample and coasted flag
+  longint unsigned first_dump[2];
+  bit first_coasted[2];
+  bit first_seen[2];
+
+  function new(string name = "cal_coast_next");
+    super.new(name);
+    // On the small build the channels past the batch are free for tracking
+    if (NUM_BANDS == 1) count = 7;
+  endfunction
+
+  function void setup();
+    use_bands(NUM_BANDS, 20.0e6, 2);
+    foreach (first_seen[k]) first_seen[k] = 0;
+  endfunction
+
+  function void inspect(jsh_record record);
+    foreach (channels[k]) begin
+      if (record.rtype() != REC_DUMP || record.channel() != channels[k] || first_seen[k]) continue;
+      first_dump[k] = record.words[2][47:0];
+      first_coasted[k] = record.words[0][40+REC_FLAG_COASTED];
+      first_seen[k] = 1;
+      $display("%t: channel %0d first dump read, sample %0d, coasted %0d", $time, channels[k],
+               first_dump[k], first_coasted[k]);
+    end
+  endfunction
+
+  // Open loop at the staged block, at chip 510, so that the first dump comes a chip later
+  task start_tracker(int k);
+    stage_cfg(band, 5, MODE_OPEN, 0, 16'h8000, 0, 510);
+    env.stage_block(start_block);
+    env.command_ok(OP_START, channels[k]);
+    $display("%t: channel %0d started at block %0d", $time, channels[k], start_block);
+  endtask
+
+  task scenario_body();
+    longint unsigned index_before;
+    longint unsigned new_s0;
+    int phase;
+    int outcome;
+
+    start_all();
+    cal_configure(band, 100_000);
+    cal_start(band);
+    wait_channels(band);
+    pause_polling();
+    index_before = env.model.bands[band].index_seen;
+    do begin
+      #(1us);
+      cal_status(band, phase, outcome);
+    end while (phase != 0);
+    if (outcome != CAL_ABORT_TIMEOUT)
+      jsh_check::fail($sformatf("first run ended with outcome %0d, expected timeout", outcome));
+    adopt_abort_stops(band, index_before);
+    check_end(band, CAL_ABORT_TIMEOUT);
+    read64(jsh_cal_regs::s0_lo(band), old_s0);
+    read64(jsh_cal_regs::end_lo(band), old_end);
+    start_block = (old_end - 80) / BLOCK_SAMPLES;
+    $display("%t: first run idle, CAL_S0 %0d, CAL_END %0d", $time, old_s0, old_end);
+
+    // The case as found, then the next run with the reset timeout
+    start_tracker(0);
+    env.bus.write_ok(jsh_cal_regs::timeout(band), 8_325_000);
+    cal_start(band);
+    $display("%t: second run accepted", $time);
+    do begin
+      #(200ns);
+      cal_status(band, phase, outcome);
+    end while (phase == 1);
+    read64(jsh_cal_regs::s0_lo(band), new_s0);
+    $display("%t: second run at phase %0d with CAL_S0 %0d", $time, phase, new_s0);
+    if (new_s0 == old_s0) jsh_check::fail("CAL_S0 still holds the first run's S0");
+    start_tracker(1);
+    start_cal_polling();
+
+    while (!first_seen[0] || !first_seen[1]) run_ms(0.05);
+    host_abort(band);
+    check_end(band, CAL_ABORT_HOST);
+    settle_model();
+
+    // Independent of the model: each first dump lies after S0 and began before the end
+    foreach (channels[k]) begin
+      if (first_dump[k] <= old_s0 || start_block * BLOCK_SAMPLES >= old_end)
+        jsh_check::fail($sformatf("channel %0d: first dump at %0d does not overlap [%0d, %0d)",
+                                  channels[k], first_dump[k], old_s0, old_end));
+      if (first_dump[k] >= new_s0)
+        jsh_check::fail($sformatf("channel %0d: first dump at %0d is not before the new S0 %0d",
+                                  channels[k], first_dump[k], new_s0));
+      if (!first_coasted[k])
+        jsh_check::fail($sformatf(
+                        "channel %0d: dump at %0d inside the interval [%0d, %0d) is not coasted",
+                        channels[k], first_dump[k], old_s0, old_end));
+    end
+    report();
+  endtask
+endclass
+
 function automatic jsh_test jsh_make_cal_test(string name);
   case (name)
     "cal_run": begin
@@ -1185,6 +1293,10 @@ function automatic jsh_test jsh_make_cal_test(string name);
     end
     "cal_core_reset": begin
       jsh_test_cal_core_reset test = new();
+      return test;
+    end
+    "cal_coast_next": begin
+      jsh_test_cal_coast_next test = new();
       return test;
     end
     default: return null;
