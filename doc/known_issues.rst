@@ -162,9 +162,22 @@ Pull-in at 30 dB-Hz needs its own profile       With the standard profile (15 Hz
 C/N0 above 60 dB-Hz                             Measured to 60 dB-Hz (``loop_cn0``). By reasoning the noise
                                                 arm's 3/511 of the signal lowers the estimate by 0.45 dB at
                                                 65 dB-Hz and 1.3 dB at 70 dB-Hz with 1 ms windows
-C/N0, code lock and LOST within 20 ms           The C/N0 period is at least 50 ms, so a top-level test of
-                                                20 ms cannot show them. The loop processor's own testbench
-                                                and its model comparison do
+C/N0, code lock and LOST within 20 ms           The C/N0 period is at least 50 ms of windows, so a top-level
+                                                test of 20 ms shows them only on a channel whose code runs
+                                                fast. ``err_stop_tie`` runs its code at about 0.46 chip a
+                                                sample (50 epochs in 2.8 ms) to reach LOST. The loop
+                                                processor's own testbench and its model comparison show the
+                                                rest
+Loop updates pending behind each other          With an update delay of 4 and epochs of 4.3 blocks (the fast
+                                                code of ``err_stop_tie``, seed 1) the dumps and carrier phase
+                                                of two closed-loop channels differed from the model a few
+                                                dumps after their start. By reasoning each loop update then
+                                                arrives while the one before still waits for its apply block,
+                                                and the scheduler holds one pending update. Which side
+                                                follows the Lane scheduler chapter was not worked out, and
+                                                the test keeps its delays below 4. An epoch of 1 ms lasts 31
+                                                blocks or more at 8 to 40 MS/s, so no delay of 0 to 15 meets
+                                                this in normal tracking
 Time mark within 20 ms                          No top-level test reaches a time mark in 20 ms of signal, so
                                                 string epoch records come only from the unit tests
                                                 (``meander_string_record``, ``meander_uc4``)

@@ -1207,6 +1207,7 @@ class jsh_test_err_stop_tie extends jsh_error_test;
       if (channel.lost_sample != apply[ch] * BLOCK_SAMPLES)
         jsh_check::fail($sformatf("channel %0d, update delay %0d: the model went LOST at sample %0d, not at the host stop",
                                   ch, delay, channel.lost_sample));
+      else env.cov.channel_events.sample(4);
     end
   endtask
 
