@@ -624,9 +624,34 @@ module jsh_model_selftest;
     jsh_check::expect_equal(window.taken, 20, "dumps in the window");
   endtask
 
+  // Coasting of tracking dumps: an aborted run's interval [731, 6582), then the next run's
+  // S0 at 6800 with its end not yet known
+  task automatic check_cal_coasting();
+    jsh_cal_run run = new(1);
+    run.on_first_marker(731);
+    run.set_finish(6582);
+    run.on_first_marker(6800);
+    jsh_check::expect_equal(run.coasts(6400, 6553), 1, "dump inside the last interval");
+    jsh_check::expect_equal(run.coasts(6400, 6900), 1, "dump across both intervals");
+    jsh_check::expect_equal(run.coasts(6582, 6700), 0, "dump between the intervals");
+    jsh_check::expect_equal(run.coasts(6582, 6800), 0, "dump ending on the next S0");
+    jsh_check::expect_equal(run.coasts(6700, 6801), 1, "dump past the next S0");
+    jsh_check::expect_equal(run.coasts(200, 731), 0, "dump ending on the first S0");
+
+    // With a long latency the next run's S0 can lie below the last interval's end, and an
+    // abort can end its interval first. A dump that began inside the last interval still coasts.
+    run = new(1);
+    run.on_first_marker(731);
+    run.set_finish(6582);
+    run.on_first_marker(6500);
+    run.set_finish(6520);
+    jsh_check::expect_equal(run.coasts(6550, 6560), 1, "dump past the next run's short interval");
+  endtask
+
   initial begin
     check_loop_example();
     check_cal_examples();
+    check_cal_coasting();
     check_loop_rules();
     check_codes();
     check_table();
