@@ -2006,10 +2006,18 @@ pass. ``loop_jitter_short`` is a listed known issue and passes on its two seeds.
 
 Every error, limit and reset test above ran against the wired design on seed
 1 (``make test``), and the timing-sensitive ones also on seeds 2 to 4 by hand.
-All of them pass on both builds, ``err_reset_core`` included. The register
-slave and the master drive their valid and ready outputs from registers that
-the synchronous reset clears, so the ports are quiet from the first clock edge
-in reset, and the testbench checks them from that edge on.
+All of them pass on both builds, ``err_reset_core`` included, except two tests
+written against faults found at the ports, which failed on the design they
+were written on. There ``err_reset_pulse`` failed on both builds, with
+assertions of the scheduler, the AXI master, the sample input, the blanker and
+the ring firing one cycle after the release, and ``err_stop_tie`` failed at an
+update delay of 0, where both channels stopped with reason HOST at the tie. At
+delays of 1 and 3 it stopped every channel with LOST. The register slave and
+the master drive their valid and ready outputs from registers that the
+synchronous reset clears, so the ports are quiet from the first clock edge in
+reset, and the testbench checks them from that edge on. Its own hold checks
+end at an edge that samples the reset, which only a reset of a single edge
+shows.
 
 The mutants of the landed units were run with ``mutants.py run``. Of 25 rows,
 19 were killed by their unit tests in the first run. The six survivors were run
@@ -2099,6 +2107,11 @@ idle when polled, and the second batch had already restarted the channels.
 ``cal_late_marker_next`` failed on main with the first run's last marker as
 ``CAL_S0`` and the second run's first marker as ``CAL_S1``, and passes with the
 late-marker guard.
+``cal_coast_next`` was written against a fault found at the ports and failed
+on both builds of the design it was written on, with the first dump of both
+tracking channels (sample 6,440, inside an interval that ended at 6,560 on the
+small build and 6,566 on the large) not coasted, the second channel started
+after the next run's S0.
 
 The worst code residual of the 14 slots of a band, against the truth script's
 expectation for band 0 of the same seed (worst mean residual and the worst
