@@ -427,10 +427,11 @@ Writing 0 to ``TIC_CTRL`` stops the band's TIC sequence, and writing 1 while
 it is off starts a new sequence at TIC 0. Neither takes anything from the TICs
 already passed. Each still gets its TIC record, and every channel active at
 its sample gets its measurement record, also when its lane runs that block
-after the write. Two restarts lose measurement records, as the Known issues
-chapter lists: one whose base lies in the block of the band's last passed
-TIC, and a second one while the TIC passed before the first is still at or
-above block W - 16 and the new sequence has passed a TIC too.
+after the write. Two restarts are refused, because the lanes could not be
+shown every TIC they still need. A base in or below the block of the band's
+last passed TIC gets START_LATE, and a restart gets BUSY while the TIC passed
+before the previous restart is still at or above block W - 16 and the new
+sequence has passed a TIC too.
 
 Meander window (0x2000)
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -165,13 +165,13 @@ C/N0, code lock and LOST within 20 ms           The C/N0 period is at least 50 m
 Loop updates pending behind each other          With an update delay of 4 and epochs of 4.3 blocks (the fast
                                                 code of ``err_stop_tie``, seed 1) the dumps and carrier phase
                                                 of two closed-loop channels differed from the model a few
-                                                dumps after their start. By reasoning each loop update then
-                                                arrives while the one before still waits for its apply block,
-                                                and the scheduler holds one pending update. Which side
-                                                follows the Lane scheduler chapter was not worked out, and
-                                                the test keeps its delays below 4. An epoch of 1 ms lasts 31
-                                                blocks or more at 8 to 40 MS/s, so no delay of 0 to 15 meets
-                                                this in normal tracking
+                                                dumps after their start. Such an epoch is shorter than the
+                                                ``UPDATE_DELAY`` + 1 blocks that the Loop processor chapter
+                                                requires, so a loop update can be replaced before its apply
+                                                block, and the model does not replace it. The test keeps its
+                                                delays below 4. An epoch of 1 ms lasts 31 blocks or more at 8
+                                                to 40 MS/s, so no delay of 0 to 15 meets this in normal
+                                                tracking
 Time mark within 20 ms                          No top-level test reaches a time mark in 20 ms of signal, so
                                                 string epoch records come only from the unit tests
                                                 (``meander_string_record``, ``meander_uc4``)
@@ -385,16 +385,6 @@ Blanked count of TICs dropped by an overrun     The measurement unit takes the b
                                                 The model has no FIFO overruns, so word 5 is compared across a
                                                 gap only in the ``meas`` test, whose index jump passes three
                                                 TICs
-TIC restarts that lose measurement records      The lanes see the current TIC sequence and the last TIC passed
-                                                before the latest restart, and latch one TIC in a block
-                                                (Measurement unit, TIC sequence). A restart whose base lies in
-                                                the block of the last passed TIC puts two TICs in one block,
-                                                and the lanes latch only the earlier. A second restart while
-                                                the TIC moved aside by the first is still at or above block
-                                                W - 16, after the new sequence has passed a TIC, takes that
-                                                TIC from the lanes that lag. Both were found by reasoning and
-                                                no test runs them. A START_LATE refusal of such bases would
-                                                close the first case
 Commits named far ahead                         A bias commit or a notch commit named far ahead is accepted
                                                 and stays pending until its TIC or sample. Meanwhile every
                                                 later commit of the band is refused with BUSY, and a pending

@@ -133,26 +133,47 @@ module jsh_meas
   assign band_offset = 5'(offset - 10'(REG_TIC_PERIOD));
   assign ring_locked = writer_enable || writer_busy;
 
+  // Restart checks of each band's TIC sequence
+  logic   [NUM_BANDS-1:0] restart_busy;
+  logic   [NUM_BANDS-1:0] last_valid;
+  block_t [NUM_BANDS-1:0] last_block;
+
   // Registers of the addressed band
   logic   [         31:0] sel_period;
   sidx_t                  sel_base;
   logic                   sel_enable;
   logic   [TIC_NUM_W-1:0] sel_count;
   block_t                 sel_writer;
+  logic                   sel_restart_busy;
+  logic                   sel_last_valid;
+  block_t                 sel_last_block;
+
+  // A TIC base below W, or in or below the block of the last passed TIC
+  block_t                 sel_base_block;
+  logic                   sel_base_late;
+
+  assign sel_base_block = block_of(sel_base);
+  assign sel_base_late  = (sel_base_block < sel_writer) || (sel_last_valid && (sel_base_block <= sel_last_block));
 
   always_comb begin
     sel_period = '0;
-    sel_base   = '0;
+    sel_base = '0;
     sel_enable = 1'b0;
-    sel_count  = '0;
+    sel_count = '0;
     sel_writer = '0;
+    sel_restart_busy = 1'b0;
+    sel_last_valid = 1'b0;
+    sel_last_block = '0;
     for (int band = 0; band < NUM_BANDS; band++) begin
       if (reg_band == BAND_W'(band)) begin
         sel_period = tic_period_r[band];
-        sel_base   = tic_base_r[band];
+        sel_base = tic_base_r[band];
         sel_enable = tic_enable_r[band];
-        sel_count  = tic_count[band];
+        sel_count = tic_count[band];
         sel_writer = i_writer_block[band];
+        sel_restart_busy = restart_busy[band];
+        sel_last_valid = last_valid[band];
+        sel_last_block = last_block[band];
       end
     end
   end
@@ -192,9 +213,12 @@ module jsh_meas
               if (sel_period < TIC_PERIOD_MIN) begin
                 rsp_refused = 1'b1;
                 refuse_code = CMD_BAD_ARG;
-              end else if (block_of(sel_base) < sel_writer) begin
+              end else if (sel_base_late) begin
                 rsp_refused = 1'b1;
                 refuse_code = CMD_START_LATE;
+              end else if (sel_restart_busy) begin
+                rsp_refused = 1'b1;
+                refuse_code = CMD_BUSY;
               end
             end
           end
@@ -378,6 +402,9 @@ module jsh_meas
         .o_pass           (tic_pass[band]),
         .o_pass_num       (tic_pass_num[band]),
         .o_pass_sample    (tic_pass_sample[band]),
+        .o_restart_busy   (restart_busy[band]),
+        .o_last_valid     (last_valid[band]),
+        .o_last_block     (last_block[band]),
         .o_tic_next       (o_tic_next[band]),
         .o_count          (tic_count[band])
     );

@@ -46,6 +46,12 @@ module jsh_tic_gen
     output logic  [TIC_NUM_W-1:0] o_pass_num,
     output sidx_t                 o_pass_sample,
 
+    // Restart checks: the earlier entry is taken, and the block of the last
+    // TIC passed by any sequence
+    output logic   o_restart_busy,
+    output logic   o_last_valid,
+    output block_t o_last_block,
+
     output tic_next_t                 o_tic_next,
     output logic      [TIC_NUM_W-1:0] o_count
 );
@@ -152,6 +158,25 @@ module jsh_tic_gen
   end
 
   assign o_tic_next = tic_next_r;
+
+  // A restart may move the passed TIC aside only while the earlier entry is
+  // free, and a new base must lie above the block of every TIC still in view
+  logic   last_valid_r;
+  block_t last_block_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_valid_r <= 1'b0;
+      last_block_r <= '0;
+    end else if (advance) begin
+      last_valid_r <= 1'b1;
+      last_block_r <= block_of(next_r);
+    end
+  end
+
+  assign o_restart_busy = has_prev_r && has_earlier_r && (earlier_guard_r >= writer_block_r);
+  assign o_last_valid   = last_valid_r;
+  assign o_last_block   = last_block_r;
 
   // Tap sequence. It follows the tap, which is behind the sample index, and
   // takes the notch flag of the first sample at or above each TIC sample and

@@ -57,12 +57,14 @@ with a base of 12300 (block 48). The lanes see TIC 2 in the earlier entry
 until W reaches block 61, and the new TIC 0 in the current entry two cycles
 after the write of ``TIC_CTRL``.
 
-The earlier entry holds one TIC, and a lane latches one TIC in a block. Two
-cases therefore still lose measurement records, and the Known issues chapter
-lists them: a second restart while the TIC moved by the first is still at or
-above W - 16 and the current sequence has passed a TIC as well, and a new base
-in the block of the last passed TIC, where the lanes latch only the earlier
-one.
+The earlier entry holds one TIC, and a lane latches one TIC in a block, so
+two restarts are refused. A restart is refused with BUSY while the earlier
+entry still shows a TIC and the current sequence has passed one as well,
+because moving that TIC aside would take the older one from lanes that lag.
+It can be written again once the older TIC's block is below W - 16. A base in
+or below the block of the band's last passed TIC is refused with START_LATE.
+That block can still be W, because the writer passes a TIC up to 32 samples
+before W leaves its block.
 
 When the writer passes a TIC, both bands' sample indices and time-base
 generations are taken in that same cycle and parked in the band's TIC slot
@@ -292,7 +294,10 @@ go out once ``RING_RD`` leaves it 9. It then clears ``TIC_CTRL`` of each band
 at a random time after a pass, restarts each band three times a few blocks
 after a pass with the new TIC 0 in block W + 1 or W + 2, and four times 0 to
 60 cycles after a pass with a new period and base, while the chain keeps the
-former busy. At the end the records missing from the ring, the gaps in the
+former busy. Each band then holds the index right after a pass, so that W is
+the passed TIC's block, and a base in that block must get START_LATE, and a
+second restart after the new sequence's first pass must get BUSY until the
+TIC moved aside leaves the range. At the end the records missing from the ring, the gaps in the
 sequence numbers and ``REC_DROPPED`` must all agree. It also checks
 ``TIC_COUNT`` and ``o_tic_next`` every cycle and the release pulses. Every
 passed TIC whose block is at or above W - 16 must be in one entry of

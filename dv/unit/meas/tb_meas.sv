@@ -342,7 +342,7 @@ module tb_meas;
     if (!rst_n) begin
       for (int band = 0; band < NUM_BANDS; band++) begin
         index_seen[band] = '0;
-        tap_wait[band] = 0;
+        tap_wait[band]   = 0;
       end
       tap_valid <= '0;
     end else begin
@@ -357,10 +357,10 @@ module tb_meas;
           longint index;
           bit flag;
           index = tap_queue[band].pop_front();
-          flag = ($urandom % 3) == 0;
+          flag  = ($urandom % 3) == 0;
           tap_valid[band] <= 1'b1;
           tap_index[band] <= SAMPLE_IDX_W'(index);
-          tap_flag[band] <= flag;
+          tap_flag[band]  <= flag;
           if (flag) flagged_taps[band].push_back(index);
           tap_wait[band] = SAMPLE_CYCLES;
         end
@@ -375,7 +375,8 @@ module tb_meas;
   function automatic logic [BLANK_TOTAL_W-1:0] blanked_of_tic(input int band, input longint low,
                                                               input longint high);
     longint count;
-    while (flagged_taps[band].size() > 0 && flagged_taps[band][0] < low) void'(flagged_taps[band].pop_front());
+    while (flagged_taps[band].size() > 0 && flagged_taps[band][0] < low)
+    void'(flagged_taps[band].pop_front());
     count = 0;
     while (count < flagged_taps[band].size() && flagged_taps[band][count] < high) count++;
     return BLANK_TOTAL_W'(count);
@@ -429,7 +430,8 @@ module tb_meas;
     entry[0] = tic_next[band].earlier;
     entry[1] = tic_next[band].current;
     foreach (entry[k]) begin
-      if (entry[k].valid && longint'(entry[k].num) == num && longint'(entry[k].sample) == sample) return 1'b1;
+      if (entry[k].valid && longint'(entry[k].num) == num && longint'(entry[k].sample) == sample)
+        return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -473,12 +475,23 @@ module tb_meas;
       longint next_sample;
       next_sample = model_tic_base[band] + model_tic_num[band] * model_tic_period[band];
       if (!view_shows(band, model_tic_num[band], next_sample))
-        fail($sformatf("band %0d: next TIC %0d missing from the lane view", band, model_tic_num[band]));
+        fail($sformatf(
+             "band %0d: next TIC %0d missing from the lane view", band, model_tic_num[band]));
     end
     if (tic_next[band].earlier.valid && !on_a_sequence(band, tic_next[band].earlier))
-      fail($sformatf("band %0d: earlier TIC of the view off every sequence", band));
+      fail($sformatf(
+           "band %0d: earlier TIC %0d (sample %0d) of the view off every sequence",
+           band,
+           tic_next[band].earlier.num,
+           tic_next[band].earlier.sample
+           ));
     if (tic_next[band].current.valid && !on_a_sequence(band, tic_next[band].current))
-      fail($sformatf("band %0d: current TIC of the view off every sequence", band));
+      fail($sformatf(
+           "band %0d: current TIC %0d (sample %0d) of the view off every sequence",
+           band,
+           tic_next[band].current.num,
+           tic_next[band].current.sample
+           ));
     if (tic_next[band].earlier.valid && tic_next[band].current.valid) views_with_two[band]++;
   endfunction
 
@@ -591,10 +604,17 @@ module tb_meas;
       acc.h_i = ACC_W'($urandom);
       acc.h_q = ACC_W'($urandom);
       event_out.ev.payload = acc;
-      case ($urandom_range(0, 3))
+      case ($urandom_range(
+          0, 3
+      ))
         0: event_out.ev.blank = '0;
-        1: event_out.ev.blank = {16'($urandom_range(20000, 32767)), 16'($urandom_range(32768, 65535)),
-                                 16'($urandom_range(20000, 32767)), 16'($urandom_range(32768, 65535))};
+        1:
+        event_out.ev.blank = {
+          16'($urandom_range(20000, 32767)),
+          16'($urandom_range(32768, 65535)),
+          16'($urandom_range(20000, 32767)),
+          16'($urandom_range(32768, 65535))
+        };
         default: event_out.ev.blank = {$urandom, $urandom};
       endcase
     end
@@ -665,8 +685,8 @@ module tb_meas;
 
   initial begin
     memory.aw_ready_pct = 70;
-    memory.w_ready_pct = 70;
-    memory.b_delay_max = 12;
+    memory.w_ready_pct  = 70;
+    memory.b_delay_max  = 12;
     memory.run();
   end
 
@@ -732,7 +752,12 @@ module tb_meas;
     end
     forever begin
       if (expected_tics[band].size() == 0) begin
-        fail($sformatf("TIC record %0d (sample %0d) of band %0d not expected", record[1][31:0], record[4][47:0], band));
+        fail($sformatf(
+             "TIC record %0d (sample %0d) of band %0d not expected",
+             record[1][31:0],
+             record[4][47:0],
+             band
+             ));
         return;
       end
       tic = expected_tics[band].pop_front();
@@ -749,7 +774,8 @@ module tb_meas;
     else begin
       logic [BLANK_TOTAL_W-1:0] blanked;
       blanked = blanked_of_tic(band, tic.low, longint'(tic.sample));
-      if (record[5] != {32'd0, blanked}) fail($sformatf("TIC %0d word 5 %h, blanked count %h", tic.num, record[5], blanked));
+      if (record[5] != {32'd0, blanked})
+        fail($sformatf("TIC %0d word 5 %h, blanked count %h", tic.num, record[5], blanked));
       if (blanked != 0) tics_blanked++;
     end
     if (record[2][63:48] != 0 || record[3][63:48] != 0) fail("TIC index words have high bits set");
@@ -865,7 +891,8 @@ module tb_meas;
       for (int band = 0; band < NUM_BANDS; band++) begin
         longint next_sample;
         next_sample = model_tic_base[band] + model_tic_num[band] * model_tic_period[band];
-        if (model_tic_enable[band] && next_sample - longint'(sample_index[band]) < margin) near = 1'b1;
+        if (model_tic_enable[band] && next_sample - longint'(sample_index[band]) < margin)
+          near = 1'b1;
         if (model_last_tic[band] >= 0 && longint'(sample_index[band]) - model_last_tic[band] < margin)
           near = 1'b1;
       end
@@ -915,7 +942,8 @@ module tb_meas;
   // A new base in block W + blocks_ahead, far enough past the index that its
   // TIC is not passed while the register writes are still going on
   function automatic longint base_ahead(input int band, input int blocks_ahead);
-    return ((longint'(sample_index[band]) >>> BLOCK_SHIFT) + blocks_ahead) * BLOCK_SAMPLES + $urandom_range(100, 255);
+    return ((longint'(sample_index[band]) >>> BLOCK_SHIFT) + blocks_ahead) * BLOCK_SAMPLES + $urandom_range(
+        100, 255);
   endfunction
 
   // Restarts that come while a TIC passed before them is still to be counted
@@ -1008,8 +1036,12 @@ module tb_meas;
       drain();
       reg_read(REG_REC_DROPPED, dropped);
       if (records_read - read_before != 8 || dropped != 0) begin
-        fail($sformatf("%0d records read from a %0d-byte ring and %0d dropped, expected 8 and 0",
-                       records_read - read_before, RING_BYTES_MIN, dropped));
+        fail($sformatf(
+             "%0d records read from a %0d-byte ring and %0d dropped, expected 8 and 0",
+             records_read - read_before,
+             RING_BYTES_MIN,
+             dropped
+             ));
       end
     end
     model_ctrl = 3'b000;
@@ -1208,14 +1240,58 @@ module tb_meas;
         wait_cycles($urandom_range(0, 60));
         disable_tic(band);
         period = longint'(TIC_PERIOD) + longint'($urandom_range(0, 400)) - 200;
-        base = base_ahead(band, $urandom_range(1, 3));
+        base   = base_ahead(band, $urandom_range(1, 3));
         enable_tic(band, base, period);
       end
       run_with_host(2000);
     end
     events_on = 1'b0;
     for (int band = 0; band < NUM_BANDS; band++) begin
-      if (early_restarts[band] == 0) fail($sformatf("band %0d: no restart before a passed TIC was counted", band));
+      if (early_restarts[band] == 0)
+        fail($sformatf("band %0d: no restart before a passed TIC was counted", band));
+    end
+
+    // Phase 12: restarts that the view could not serve are refused. Right
+    // after a pass the index is held, so that W is still the block of the
+    // passed TIC, and a base in that block must get START_LATE. A second
+    // restart while the TIC moved aside by the first is in view, and the new
+    // sequence has passed a TIC too, must get BUSY until that TIC leaves.
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      longint passed_block;
+      longint base;
+      disable_tic(band);
+      run_past_last_tic(band);
+      enable_tic(band, base_ahead(band, 1));
+      wait_tic_pass(band);
+      index_hold   = 1'b1;
+      passed_block = model_last_tic[band] >>> BLOCK_SHIFT;
+      if (longint'(writer_block[band]) != passed_block)
+        fail($sformatf(
+             "band %0d: W %0d is not the passed TIC's block %0d",
+             band,
+             writer_block[band],
+             passed_block
+             ));
+      disable_tic(band);
+      base = passed_block * BLOCK_SAMPLES + BLOCK_SAMPLES - 1;
+      reg_write(REG_TIC_BASE_LO + MEAS_BAND_STRIDE * 16'(band), base[31:0]);
+      reg_write(REG_TIC_BASE_HI + MEAS_BAND_STRIDE * 16'(band), 32'(base[47:32]));
+      reg_write_refused(REG_TIC_CTRL + MEAS_BAND_STRIDE * 16'(band), 32'd1, CMD_START_LATE);
+      index_hold = 1'b0;
+      enable_tic(band, base_ahead(band, 1));
+      wait_tic_pass(band);
+      disable_tic(band);
+      base = base_ahead(band, 2);
+      reg_write(REG_TIC_BASE_LO + MEAS_BAND_STRIDE * 16'(band), base[31:0]);
+      reg_write(REG_TIC_BASE_HI + MEAS_BAND_STRIDE * 16'(band), 32'(base[47:32]));
+      reg_write_refused(REG_TIC_CTRL + MEAS_BAND_STRIDE * 16'(band), 32'd1, CMD_BUSY);
+      while ((longint'(writer_block[band])) <= passed_block + longint'(RING_BLOCKS) + 2) begin
+        host_read_ring();
+        wait_cycles(200);
+      end
+      enable_tic(band, base_ahead(band, 1));
+      wait_tic_pass(band);
+      run_past_last_tic(band);
     end
 
     // A last record that is surely written, so that no drop trails the
@@ -1261,7 +1337,8 @@ module tb_meas;
              ));
       end
     end
-    if (memory.errors != 0) fail($sformatf("%0d write protocol errors at the memory", memory.errors));
+    if (memory.errors != 0)
+      fail($sformatf("%0d write protocol errors at the memory", memory.errors));
     if (bursts_split == 0) fail("no burst ended at a 4 KB boundary");
     if (tics_blanked == 0) fail("no TIC record with flagged samples");
     if (burst_beats_max < 9) fail("no burst carried more than one record");
@@ -1300,6 +1377,8 @@ module tb_meas;
       base = writer * BLOCK_SAMPLES;
       reg_write(REG_TIC_BASE_LO + MEAS_BAND_STRIDE * 16'(band), base[31:0]);
       reg_write(REG_TIC_BASE_HI + MEAS_BAND_STRIDE * 16'(band), 32'(base[47:32]));
+      sequence_base[band].push_back(base);
+      sequence_period[band].push_back(model_tic_period[band]);
       reg_write(REG_TIC_CTRL + MEAS_BAND_STRIDE * 16'(band), 32'd1);
       reg_read(REG_TIC_CTRL + MEAS_BAND_STRIDE * 16'(band), value);
       if (value != 32'd1) fail($sformatf("band %0d TIC not enabled on a base in block W", band));
@@ -1309,10 +1388,16 @@ module tb_meas;
 
     $display(
         "records read %0d, dropped %0d, events %0d, bursts %0d (longest %0d beats), chain held at most %0d cycles, %0d TIC records with flagged samples",
-        records_read, dropped, events_sent, bursts_total, burst_beats_max, chain_wait_max, tics_blanked);
+        records_read, dropped, events_sent, bursts_total, burst_beats_max, chain_wait_max,
+        tics_blanked);
     for (int band = 0; band < NUM_BANDS; band++)
-      $display("band %0d: lane view checked %0d times, %0d with two TICs, %0d restarts before a count", band,
-               view_checks[band], views_with_two[band], early_restarts[band]);
+    $display(
+        "band %0d: lane view checked %0d times, %0d with two TICs, %0d restarts before a count",
+        band,
+        view_checks[band],
+        views_with_two[band],
+        early_restarts[band]
+    );
     if (errors == 0) begin
       $display("PASS");
       $finish;
