@@ -8,9 +8,35 @@ endclass
 
 typedef class jsh_cal_run;
 
+// One enabled stretch of a band's TIC grid. Clearing TIC_CTRL keeps the TICs that the writer
+// had passed, and a new enable starts the next run at TIC 0.
+class jsh_tic_run;
+  longint unsigned base;
+  longint unsigned period;
+  // TICs passed before the clear, -1 while the run is open
+  longint passed = -1;
+  // Bounds of the passed count while the clear is not yet placed against the writer
+  longint passed_low = 0;
+  longint passed_high = 0;
+  bit unplaced = 0;
+  // Highest TIC_COUNT read during the run
+  longint counted = 0;
+
+  function longint unsigned sample(longint unsigned tic);
+    return base + tic * period;
+  endfunction
+
+  // TICs of the grid whose sample lies below a sample
+  function longint unsigned below(longint unsigned limit);
+    if (period == 0 || limit <= base) return 0;
+    return (limit - base + period - 1) / period;
+  endfunction
+endclass
+
 class jsh_band_model;
   // Samples past a commit's sample, seen in IN_INDEX, after which the commit has surely taken effect
   localparam int NOTCH_SETTLE_SAMPLES = 64;
+  localparam longint unsigned TIC_PERIOD_MIN = 4352;
   int band;
   jsh_cal_run cal;
 
@@ -36,6 +62,7 @@ class jsh_band_model;
   bit tic_enable = 0;
   bit [31:0] tic_period = 0;
   bit [SAMPLE_IDX_W-1:0] tic_base = 0;
+  jsh_tic_run tic_runs[$];
 
   // Lower bound of the writer's sample index from the last IN_INDEX_LO read
   longint unsigned index_seen = 0;
@@ -178,6 +205,15 @@ class jsh_band_model;
     return 32'(blanker.flagged_below(tic_sample(tic)) - blanker.flagged_below(low));
   endfunction
 
+  // The same by the place of the TIC among all TICs of the band, so that the first TIC after
+  // a restart counts from the last TIC before it
+  function bit [31:0] tic_blank_count_in_order(longint unsigned order);
+    longint unsigned low;
+    if (first_tic_counted < 0) first_tic_counted = longint'(order);
+    low = (order <= first_tic_counted) ? 0 : ordered_tic_sample(order - 1);
+    return 32'(blanker.flagged_below(ordered_tic_sample(order)) - blanker.flagged_below(low));
+  endfunction
+
   function byte unsigned notched_sample(longint unsigned n);
     run_notch(n + 1);
     return notched[n];
@@ -260,5 +296,133 @@ class jsh_band_model;
     if (!tic_enable || tic_period == 0) return -1;
     if (sample <= tic_base) return 0;
     return (sample - tic_base + tic_period - 1) / tic_period;
+  endfunction
+
+  // TIC runs
+
+  // An accepted TIC_CTRL write. A clear keeps the TICs below the sample index at the write,
+  // which lies between the last IN_INDEX read and the samples driven so far.
+  function void tic_ctrl_write(bit enable);
+    jsh_tic_run run;
+    if (enable && !tic_enable) begin
+      run = new();
+      run.base = longint'(tic_base);
+      run.period = longint'(tic_period);
+      tic_runs.push_back(run);
+    end else if (!enable && tic_enable && tic_runs.size() > 0) begin
+      run = tic_runs[$];
+      run.passed_low = longint'(run.below(index_seen));
+      if (run.counted > run.passed_low) run.passed_low = run.counted;
+      run.passed_high = longint'(run.below(count()));
+      run.passed = run.passed_high;
+      run.unplaced = (run.passed_low != run.passed_high);
+    end
+    tic_enable = enable;
+  endfunction
+
+  // TIC_COUNT after a clear gives the TICs passed before it
+  function void tic_count_read(longint unsigned value);
+    jsh_tic_run run;
+    if (tic_runs.size() == 0) return;
+    run = tic_runs[$];
+    if (run.passed < 0) begin
+      if (longint'(value) > run.counted) run.counted = longint'(value);
+      return;
+    end
+    if (!run.unplaced) return;
+    if (longint'(value) < run.passed_low || longint'(value) > run.passed_high) begin
+      jsh_check::fail($sformatf("band %0d: TIC_COUNT %0d after the clear, %0d to %0d TICs passed",
+                                band, value, run.passed_low, run.passed_high));
+      return;
+    end
+    run.passed = longint'(value);
+    run.unplaced = 0;
+  endfunction
+
+  // TICs that a run holds: those passed before its clear, every one while it is open, and
+  // none of a run that a test closed by clearing tic_enable alone
+  function longint run_limit(int k);
+    if (tic_runs[k].passed >= 0) return tic_runs[k].passed;
+    if (k == tic_runs.size() - 1 && tic_enable) return -1;
+    return 0;
+  endfunction
+
+  function longint unsigned run_below(int k, longint unsigned limit);
+    longint unsigned tics;
+    tics = tic_runs[k].below(limit);
+    if (run_limit(k) >= 0 && tics > run_limit(k)) tics = run_limit(k);
+    return tics;
+  endfunction
+
+  // TICs of every run below a sample
+  function longint unsigned tics_below(longint unsigned limit);
+    longint unsigned total = 0;
+    foreach (tic_runs[k]) total += run_below(k, limit);
+    return total;
+  endfunction
+
+  // The first TIC at or after a sample over every run, with its number in its run. Unsure
+  // marks a TIC whose pass before a clear is not yet placed, which may go either way.
+  function bit next_tic_at(longint unsigned from_sample, output longint unsigned number,
+                           output longint unsigned sample, output bit unsure);
+    bit found = 0;
+    longint unsigned tic;
+    unsure = 0;
+    foreach (tic_runs[k]) begin
+      tic = tic_runs[k].below(from_sample);
+      if (run_limit(k) >= 0 && tic >= run_limit(k)) continue;
+      if (found && tic_runs[k].sample(tic) >= sample) continue;
+      found  = 1;
+      number = tic;
+      sample = tic_runs[k].sample(tic);
+      unsure = tic_runs[k].unplaced && longint'(tic) >= tic_runs[k].passed_low;
+    end
+    return found;
+  endfunction
+
+  // Result of a TIC_CTRL write: 0 accepted, BAD_ARG, START_LATE, or -1 when the writer block
+  // at the write may lie on either side of the base block
+  function int tic_ctrl_judge(bit enable);
+    longint unsigned base_block;
+    longint unsigned writer_low;
+    longint unsigned writer_high;
+    if (!enable || tic_enable) return 0;
+    if (tic_period < TIC_PERIOD_MIN) return CMD_BAD_ARG;
+    base_block  = longint'(tic_base) / BLOCK_SAMPLES;
+    writer_low  = (index_seen > BLANK_DELAY) ? (index_seen - BLANK_DELAY) / BLOCK_SAMPLES : 0;
+    writer_high = (count() > BLANK_DELAY) ? (count() - BLANK_DELAY) / BLOCK_SAMPLES : 0;
+    if (base_block < writer_low) return CMD_START_LATE;
+    if (base_block >= writer_high) return 0;
+    return -1;
+  endfunction
+
+  // TIC records of a band come run by run in TIC order
+  function bit ordered_tic(longint unsigned order, output longint unsigned number,
+                           output longint unsigned sample);
+    longint limit;
+    foreach (tic_runs[k]) begin
+      limit = run_limit(k);
+      if (limit < 0 || order < limit) begin
+        number = order;
+        sample = tic_runs[k].sample(order);
+        return 1;
+      end
+      order -= limit;
+    end
+    return 0;
+  endfunction
+
+  function longint unsigned ordered_tic_sample(longint unsigned order);
+    longint unsigned number;
+    longint unsigned sample;
+    if (!ordered_tic(order, number, sample)) return '1;
+    return sample;
+  endfunction
+
+  // Place among all TICs of the band of a TIC number of the newest run
+  function longint unsigned order_of(longint unsigned number);
+    longint unsigned order = number;
+    for (int k = 0; k < tic_runs.size() - 1; k++) order += longint'(run_limit(k));
+    return order;
   endfunction
 endclass

@@ -485,8 +485,9 @@ class jsh_channel_model;
   // Run the channel over every sample below limit that it owns
   function void run_to(longint unsigned limit);
     longint unsigned end_sample;
-    longint next_tic;
+    longint unsigned next_tic;
     longint unsigned tic_at;
+    bit tic_unsure;
     bit [32:0] code_sum;
     bit [32:0] early_sum;
     bit [31:0] h;
@@ -509,8 +510,7 @@ class jsh_channel_model;
     if (end_sample > band_model.ready_count()) end_sample = band_model.ready_count();
     h = {half_spacing, 16'b0};
 
-    next_tic = band_model.first_tic_from(next_sample);
-    tic_at = (next_tic >= 0) ? band_model.tic_sample(next_tic) : '1;
+    if (!band_model.next_tic_at(next_sample, next_tic, tic_at, tic_unsure)) tic_at = '1;
 
     while (next_sample < end_sample) begin
       // Words change at the apply sample, ahead of a latch there
@@ -521,9 +521,12 @@ class jsh_channel_model;
       end
 
       if (next_sample == tic_at) begin
-        emit_latch(longint'(next_tic));
-        next_tic++;
-        tic_at = band_model.tic_sample(next_tic);
+        if (tic_unsure && writer_enabled)
+          jsh_check::fail($sformatf(
+                          "channel %0d: whether TIC %0d passed before TIC_CTRL was cleared depends on timing",
+                          ch, next_tic));
+        emit_latch(next_tic);
+        if (!band_model.next_tic_at(next_sample + 1, next_tic, tic_at, tic_unsure)) tic_at = '1;
       end
 
       // Correlate

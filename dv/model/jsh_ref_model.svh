@@ -5,6 +5,7 @@ class jsh_ref_model;
   jsh_channel_model channels[NUM_CHANNELS];
 
   bit [31:0] meas_ctrl = 0;
+  bit [31:0] ring_size = 0;
   bit [3:0] update_delay = 2;
   jsh_loop_regs loop_regs;
   jsh_mtm_model mtm;
@@ -25,6 +26,7 @@ class jsh_ref_model;
   bit [31:0] cmd_snapshot[8];
 
   int commands_applied = 0;
+  localparam int RING_SIZE_MIN = 128;
 
   // Blocks kept behind the writer while the design may stop channels on its own, because
   // such a stop can land on any of the 15 blocks below the writer and the model cannot go back
@@ -100,6 +102,7 @@ class jsh_ref_model;
         jsh_check::fail($sformatf("band %0d: IN_CTRL write of 0x%0h answered %0d", band, data, resp));
       width_results.push_back((resp != 2'b00) ? 1 : 0);
     end
+    if (addr >= WIN_MEAS && addr < WIN_MTM) meas_judge(addr - WIN_MEAS, data, resp);
     if (resp != 2'b00) return;
 
     if (addr >= WIN_INPUT && addr < WIN_INPUT + NUM_BANDS * INPUT_BAND_STRIDE) begin
@@ -167,6 +170,8 @@ class jsh_ref_model;
       if (offset == REG_MEAS_CTRL) begin
         meas_ctrl = data;
         set_record_switches();
+      end else if (offset == REG_RING_SIZE) begin
+        ring_size = data & ~32'h3F;
       end else if (offset >= REG_TIC_PERIOD && offset < REG_TIC_PERIOD + NUM_BANDS * MEAS_BAND_STRIDE)
       begin
         band = int'((offset - REG_TIC_PERIOD) / MEAS_BAND_STRIDE);
@@ -174,11 +179,37 @@ class jsh_ref_model;
           0: bands[band].tic_period = data;
           4: bands[band].tic_base[31:0] = data;
           8: bands[band].tic_base[47:32] = data[15:0];
-          16: bands[band].tic_enable = data[0];
+          16: bands[band].tic_ctrl_write(data[0]);
           default: ;
         endcase
       end
     end
+  endfunction
+
+  // Refusals of the measurement window that the model can judge. The writer needs room for
+  // an 8-word record and the free word, so a smaller ring is refused where it would take
+  // effect: at the RING_SIZE write or at the enable, and the enable at the latest.
+  function void meas_judge(bit [15:0] offset, bit [31:0] data, bit [1:0] resp);
+    int band;
+    int result;
+    if (offset == REG_MEAS_CTRL && data[0] && !meas_ctrl[0] && ring_size < RING_SIZE_MIN &&
+        resp == 2'b00)
+      jsh_check::fail($sformatf("writer enabled on a ring of %0d bytes", ring_size));
+    if (offset < REG_TIC_PERIOD || offset >= REG_TIC_PERIOD + NUM_BANDS * MEAS_BAND_STRIDE) return;
+    band = int'((offset - REG_TIC_PERIOD) / MEAS_BAND_STRIDE);
+    if ((offset - REG_TIC_PERIOD) % MEAS_BAND_STRIDE != REG_TIC_CTRL - REG_TIC_PERIOD) return;
+    result = bands[band].tic_ctrl_judge(data[0]);
+    if (result >= 0 && (result == 0) != (resp == 2'b00))
+      jsh_check::fail($sformatf("band %0d: TIC_CTRL = %0d with base %0d answered %0d, the model has result %0d",
+                                band, data, bands[band].tic_base, resp, result));
+  endfunction
+
+  function void tic_count_read(bit [15:0] offset, bit [31:0] data);
+    int band;
+    if (offset < REG_TIC_PERIOD || offset >= REG_TIC_PERIOD + NUM_BANDS * MEAS_BAND_STRIDE) return;
+    band = int'((offset - REG_TIC_PERIOD) / MEAS_BAND_STRIDE);
+    if ((offset - REG_TIC_PERIOD) % MEAS_BAND_STRIDE == REG_TIC_COUNT - REG_TIC_PERIOD)
+      bands[band].tic_count_read(longint'(data));
   endfunction
 
   // The model judges a notch commit on its own and checks the answer against it
@@ -208,6 +239,7 @@ class jsh_ref_model;
       // Index bits above 31 only matter after 2^32 samples, which no test reaches
       if (longint'(data) > bands[band].index_seen) bands[band].index_seen = longint'(data);
     end
+    if (addr >= WIN_MEAS && addr < WIN_MTM) tic_count_read(addr - WIN_MEAS, data);
     if (addr == WIN_SCHED + REG_CMD_RESULT && cmd_waiting) begin
       cmd_waiting = 0;
       judge(data);
