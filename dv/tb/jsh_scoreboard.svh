@@ -61,6 +61,8 @@ class jsh_scoreboard;
     int band;
     jsh_band_model band_model;
     longint unsigned tic;
+    longint unsigned order;
+    longint unsigned sample;
     longint unsigned index;
     header = record.header();
     band   = int'(header.flags[REC_FLAG_BAND]);
@@ -69,16 +71,22 @@ class jsh_scoreboard;
       return;
     end
     band_model = model.bands[band];
-    tic = next_tic[band];
+    // TIC numbers start again at each enable, so the record is placed among all of the band's TICs
+    order = next_tic[band];
     next_tic[band]++;
+    if (!band_model.ordered_tic(order, tic, sample)) begin
+      jsh_check::fail($sformatf("band %0d: TIC record beyond the %0d TICs of the model: %s", band,
+                                order, record.sprint()));
+      return;
+    end
     matched[REC_TIC]++;
     jsh_check::expect_equal(header.len, REC_TIC_WORDS, "TIC record length");
     jsh_check::expect_equal(header.tbgen, band_model.tbgen, "TIC record time-base generation");
     jsh_check::expect_equal(record.words[1][31:0], 32'(tic), $sformatf("band %0d TIC number", band
                             ));
-    jsh_check::expect_equal(record.words[4][47:0], band_model.tic_sample(tic), $sformatf(
+    jsh_check::expect_equal(record.words[4][47:0], sample, $sformatf(
                             "band %0d TIC %0d sample", band, tic));
-    tic_counts.push_back('{band: band, tic: tic, word: record.words[5]});
+    tic_counts.push_back('{band: band, tic: tic, order: order, sample: sample, word: record.words[5]});
     check_tic_counts(0);
     for (int b = 0; b < MAX_BANDS; b++) begin
       jsh_check::expect_equal(record.words[1][32+8*b+:8],
@@ -97,15 +105,9 @@ class jsh_scoreboard;
                           model.bands[b].count()
                           ));
         tic_index[b] = index;
-        if (b == band && index <= band_model.tic_sample(tic))
+        if (b == band && index <= sample)
           jsh_check::fail($sformatf(
-                          "TIC %0d record formed at index %0d before its sample %0d",
-                          tic,
-                          index,
-                          band_model.tic_sample(
-                              tic
-                          )
-                          ));
+                          "TIC %0d record formed at index %0d before its sample %0d", tic, index, sample));
       end else if (index != 0) begin
         jsh_check::fail($sformatf("TIC %0d index %0d for a band the build lacks", tic, index));
       end
@@ -117,6 +119,8 @@ class jsh_scoreboard;
   typedef struct {
     int band;
     longint unsigned tic;
+    longint unsigned order;
+    longint unsigned sample;
     bit [63:0] word;
   } tic_count_t;
   tic_count_t tic_counts[$];
@@ -127,15 +131,15 @@ class jsh_scoreboard;
       jsh_band_model band_model;
       t = tic_counts[0];
       band_model = model.bands[t.band];
-      if (band_model.count() <= band_model.tic_sample(t.tic) + BLANK_DELAY) begin
+      if (band_model.count() <= t.sample + BLANK_DELAY) begin
         if (!at_end) return;
         jsh_check::fail($sformatf("band %0d TIC %0d: the model never had the samples to judge word 5",
                                   t.band, t.tic));
       end
       void'(tic_counts.pop_front());
-      if (band_model.count() <= band_model.tic_sample(t.tic) + BLANK_DELAY) continue;
-      band_model.run_notch(band_model.tic_sample(t.tic));
-      jsh_check::expect_equal(t.word, 64'(band_model.tic_blank_count(t.tic)), $sformatf(
+      if (band_model.count() <= t.sample + BLANK_DELAY) continue;
+      band_model.run_notch(t.sample);
+      jsh_check::expect_equal(t.word, 64'(band_model.tic_blank_count_in_order(t.order)), $sformatf(
                               "band %0d TIC %0d flagged samples", t.band, t.tic));
     end
   endfunction
@@ -170,7 +174,7 @@ class jsh_scoreboard;
       end else begin
         matched[want.rtype()]++;
       end
-      check_integral(ch, got);
+      check_integral(ch, got, (want.rtype() == REC_MEAS) ? want.sample : '1);
       if (got.rtype() == REC_MEAS) begin
         if (got.words[1][31:16] != 0) with_cn0++;
         if (got.words[1][1]) with_phase_lock++;
@@ -186,8 +190,9 @@ class jsh_scoreboard;
     end
   endfunction
 
-  // Phases in records against the integral of the commanded words
-  function void check_integral(int ch, jsh_record got);
+  // Phases in records against the integral of the commanded words. The TIC sample of a
+  // measurement record comes from the model's TIC grid, since TIC numbers restart at each enable.
+  function void check_integral(int ch, jsh_record got, longint unsigned tic_sample = '1);
     jsh_run_history run;
     jsh_band_model band_model;
     bit [63:0] carr;
@@ -205,7 +210,7 @@ class jsh_scoreboard;
     epoch_length = longint'(CODE_LEN) << 32;
 
     if (got.rtype() == REC_MEAS) begin
-      sample = band_model.tic_sample(longint'(got.words[1][63:32]));
+      sample = (tic_sample != '1) ? tic_sample : band_model.tic_sample(longint'(got.words[1][63:32]));
       run.phase_at(sample, carr, position);
       if (got.words[2] != carr || got.words[3][31:0] != position[31:0] ||
           got.words[3][40:32] != 9'((position % epoch_length) >> 32) ||
@@ -312,9 +317,9 @@ class jsh_scoreboard;
         longint last;
         int want;
         int got;
-        if (!run.stopped || !band_model.tic_enable || !model.meas_ctrl[0]) continue;
-        first = band_model.first_tic_from(run.start_sample);
-        last  = band_model.first_tic_from(run.stop_sample);
+        if (!run.stopped || !model.meas_ctrl[0]) continue;
+        first = longint'(band_model.tics_below(run.start_sample));
+        last  = longint'(band_model.tics_below(run.stop_sample));
         want  = int'(last - first);
         got   = measurements[c].exists(gen) ? measurements[c][gen] : 0;
         if (got != want)
@@ -329,8 +334,7 @@ class jsh_scoreboard;
     foreach (model.bands[b]) begin
       longint unsigned tapped_end;
       tapped_end = (final_index[b] > BLANK_DELAY) ? final_index[b] - BLANK_DELAY : 0;
-      tics = (model.bands[b].first_tic_from(tapped_end) < 0) ? 0 :
-          model.bands[b].first_tic_from(tapped_end);
+      tics = model.bands[b].tics_below(tapped_end);
       if (next_tic[b] != tics)
         jsh_check::fail($sformatf(
                         "band %0d: %0d TIC records for %0d TIC samples below tapped index %0d",

@@ -94,9 +94,9 @@ class jsh_error_checker;
       jsh_check::fail($sformatf("malformed TIC record: %s", record.sprint()));
       return;
     end
-    tic = longint'(record.words[1][31:0]);
+    tic = env.model.bands[band].order_of(longint'(record.words[1][31:0]));
     if (lossy && tic > env.scoreboard.next_tic[band]) env.scoreboard.next_tic[band] = tic;
-    sample = env.model.bands[band].tic_sample(tic);
+    sample = env.model.bands[band].ordered_tic_sample(tic);
     foreach (saved[b]) begin
       saved[b] = env.model.bands[b].tbgen;
       if (gen_allowed(b, sample, record.words[1][32+8*b+:8]))
@@ -128,7 +128,7 @@ class jsh_error_checker;
         void'(env.model.channels[ch].expected.pop_front());
         void'(seen[ch].pop_front());
         matched++;
-        env.scoreboard.check_integral(ch, got);
+        env.scoreboard.check_integral(ch, got, (want.rtype() == REC_MEAS) ? want.sample : '1);
         if (got.rtype() == REC_DUMP && env.scoreboard.dump_file != 0)
           env.scoreboard.write_dump(ch, got);
       end else if (lossy && skipped < gaps) begin
@@ -181,9 +181,8 @@ class jsh_error_checker;
     end
     // A TIC among the last BLANK_DELAY samples has no count and no record yet
     foreach (env.model.bands[b]) begin
-      tics = env.model.bands[b].first_tic_from((final_index[b] > BLANK_DELAY) ?
-                                                final_index[b] - BLANK_DELAY : 0);
-      if (tics < 0) tics = 0;
+      tics = longint'(env.model.bands[b].tics_below((final_index[b] > BLANK_DELAY) ?
+                                                     final_index[b] - BLANK_DELAY : 0));
       if (tic_records[b] > longint'(tics))
         jsh_check::fail($sformatf("band %0d: %0d TIC records for %0d TICs", b, tic_records[b], tics
                         ));
