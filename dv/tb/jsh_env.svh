@@ -136,11 +136,14 @@ class jsh_env;
     if (cfg.core_khz != 333000) bus.write_ok(WIN_SCHED + REG_CORE_KHZ, 32'(cfg.core_khz));
 
     mem.words.delete();
-    ring.place(cfg.ring_base, cfg.ring_size);
-    bus.write_ok(WIN_MEAS + REG_RING_BASE_LO, cfg.ring_base[31:0]);
-    bus.write_ok(WIN_MEAS + REG_RING_BASE_HI, {24'b0, cfg.ring_base[39:32]});
-    bus.write_ok(WIN_MEAS + REG_RING_SIZE, cfg.ring_size);
-    bus.write_ok(WIN_MEAS + REG_MEAS_CTRL, {29'b0, cfg.status_records, cfg.dump_records, 1'b1});
+    // A ring size of 0 leaves the ring and the writer to the test
+    if (cfg.ring_size != 0) begin
+      ring.place(cfg.ring_base, cfg.ring_size);
+      bus.write_ok(WIN_MEAS + REG_RING_BASE_LO, cfg.ring_base[31:0]);
+      bus.write_ok(WIN_MEAS + REG_RING_BASE_HI, {24'b0, cfg.ring_base[39:32]});
+      bus.write_ok(WIN_MEAS + REG_RING_SIZE, cfg.ring_size);
+      bus.write_ok(WIN_MEAS + REG_MEAS_CTRL, {29'b0, cfg.status_records, cfg.dump_records, 1'b1});
+    end
     bus.write_ok(REG_IRQ_ENABLE, '1);
   endtask
 
