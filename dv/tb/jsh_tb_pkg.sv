@@ -33,5 +33,6 @@ package jsh_tb_pkg;
   `include "tests/jsh_blanker_tests.svh"
   `include "tests/jsh_cover_tests.svh"
   `include "tests/jsh_blank_figure_tests.svh"
+  `include "tests/jsh_tic_tests.svh"
   `include "tests/jsh_test_list.svh"
 endpackage

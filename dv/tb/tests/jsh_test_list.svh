@@ -123,6 +123,7 @@ function automatic jsh_test jsh_make_test(string name);
       if (test == null) test = jsh_make_blanker_test(name);
       if (test == null) test = jsh_make_cover_test(name);
       if (test == null) test = jsh_make_blank_figure_test(name);
+      if (test == null) test = jsh_make_tic_test(name);
       return test;
     end
   endcase
