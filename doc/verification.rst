@@ -395,6 +395,24 @@ Test                          Stimulus and checks
                               a short tracking run is bit-exact. Assertions are off until the core reset has been
                               applied, because the RAM wrappers have no reset and can see any enable and address
                               from a random start (the blanker's flag flops and the meander's state RAM did)
+``tic_clear``                 The ADC stream is held with W two blocks past TIC 2, a channel is started at
+                              W - 14 and ``TIC_CTRL`` is cleared at once, so the lane still has the block of the
+                              passed TIC to run. The channel must give the measurement record of TIC 2, and
+                              ``TIC_COUNT`` keeps 3. Both builds, channel 23 on the large one.
+``tic_restart``               The same with a new grid written and enabled right after the clear, TIC 0 at
+                              W + 1, and once more from TIC 1 of that grid with TIC 0 at W + 2. Each late channel
+                              must give the records of the passed TIC and of TICs 0 and 1 of the new grid.
+``tic_enable_edge``           The stream is held with ``IN_INDEX`` 1 to 31 samples into a block, so W lies one
+                              block below the block of the index. A TIC based in block W - 1 is refused with
+                              START_LATE and one based in block W is accepted.
+``ring_min``                  The writer enabled on the reset ring size of 0 and on a 64-byte ring, each of
+                              which cannot hold an 8-word record and the free word, must be refused with
+                              BAD_ARG (for 64 bytes either at ``RING_SIZE`` or at the enable). A 128-byte ring
+                              then takes every record or counts it in ``REC_DROPPED``.
+``tic_restart_pass``          Under a pulse train that the blanker flags, ``TIC_CTRL`` is cleared, a new grid
+                              written and the TIC enabled 0 to 60 core cycles (steps of 4) after ``TIC_COUNT``
+                              steps for TIC 0, 16 times. Every TIC record, word 5 included, and every
+                              measurement record must match the model.
 ============================  ==================================================================================
 
 Some error cases cannot be reached at the top level within these rules:
