@@ -227,6 +227,60 @@ class jsh_test_tic_enable_edge extends jsh_tic_test;
   endtask
 endclass
 
+// A TIC enabled with its base in block W but below the tap, which has already passed it. Word 5
+// must still count the flagged samples below the TIC sample, and the next TIC the rest.
+class jsh_test_tic_behind_tap extends jsh_tic_test;
+  jsh_blanker_host host;
+
+  function new(string name = "tic_behind_tap");
+    super.new(name);
+  endfunction
+
+  function void setup();
+    cfg.scenario_path = (NUM_BANDS == 2) ? case_file("all_large.scn") : case_file("all_small.scn");
+    cfg.dump_records = 1;
+    cfg.watchdog_cycles = 6_000_000;
+    cfg.bands[BAND].width = 4;
+    cfg.bands[BAND].encoding = 1;
+    cfg.bands[BAND].quantizer_scale = jsh_noise_scale(4);
+    plan_channels(2);
+  endfunction
+
+  task scenario_body();
+    jsh_pulse_train train;
+    longint unsigned index;
+    longint unsigned writer;
+    longint unsigned tap;
+    longint unsigned base;
+
+    train = new(BAND, 1.0, 8.0, 30.0, 1.0, 20.0, 1.3e6);
+    env.adc[BAND].add_pulses(train);
+    host = new(this, BAND);
+    host.stage(jsh_blanker_host::ctrl_word(4, 15, 16, 40), jsh_noise_mean(4));
+    host.commit_ahead(2000);
+    load_profile();
+    start_checked_polling();
+    foreach (cfg.plans[p]) env.start_on_truth(cfg.plans[p]);
+    run_ms(0.3);
+
+    // IN_INDEX and the tap both in block W, the base up to 200 samples behind the tap
+    env.writer_block(BAND, writer);
+    index = (writer + 6) * BLOCK_SAMPLES + BLANK_DELAY + $urandom_range(200, 220);
+    stop_stream_at(index);
+    writer = writer_of(index);
+    tap = index - BLANK_DELAY;
+    base = writer * BLOCK_SAMPLES + $urandom_range(0, 8);
+    write_grid(jsh_band_model::TIC_PERIOD_MIN, base);
+    env.bus.write_ok(tic_reg(REG_TIC_CTRL), 1);
+    env.model.bands[BAND].run_notch(tap);
+    $display("TIC 0 on sample %0d, %0d samples behind the tap at %0d, %0d of them flagged", base,
+             tap - base, tap, env.model.bands[BAND].blanker.flagged_below(tap) -
+             env.model.bands[BAND].blanker.flagged_below(base));
+    resume_stream();
+    run_ms(0.8);
+  endtask
+endclass
+
 // The ring's reset size and a 64-byte ring cannot hold an 8-word record and the free word, so
 // the writer must not run on them. A 128-byte ring then takes every record or counts it.
 class jsh_test_ring_min extends jsh_tic_test;
@@ -439,6 +493,10 @@ function automatic jsh_test jsh_make_tic_test(string name);
     end
     "tic_enable_edge": begin
       jsh_test_tic_enable_edge test = new();
+      return test;
+    end
+    "tic_behind_tap": begin
+      jsh_test_tic_behind_tap test = new();
       return test;
     end
     "ring_min": begin
