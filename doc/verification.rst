@@ -413,6 +413,9 @@ Test                          Stimulus and checks
                               written and the TIC enabled 0 to 60 core cycles (steps of 4) after ``TIC_COUNT``
                               steps for TIC 0, 16 times. Every TIC record, word 5 included, and every
                               measurement record must match the model.
+``tic_behind_tap``            Under the same pulse train, the stream is held with ``IN_INDEX`` and the tap in
+                              block W and a TIC enabled with its base 200 to 220 samples behind the tap. Word 5
+                              of TIC 0 and of TIC 1 must match the model.
 ============================  ==================================================================================
 
 Some error cases cannot be reached at the top level within these rules:
