@@ -363,6 +363,7 @@ class jsh_test_ring_min extends jsh_tic_test;
     // The smallest ring that holds a record still takes every record or counts it
     env.bus.write_ok(WIN_MEAS + REG_RING_SIZE, 128);
     env.bus.write_ok(WIN_MEAS + REG_RING_BASE_LO, BASE[31:0]);
+    env.bus.write_ok(WIN_MEAS + REG_RING_BASE_HI, {24'b0, BASE[39:32]});
     cfg.ring_size = 128;
     env.ring.place(BASE, 128);
     env.bus.write_ok(WIN_MEAS + REG_MEAS_CTRL, 7);
