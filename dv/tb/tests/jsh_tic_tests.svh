@@ -414,7 +414,6 @@ class jsh_test_tic_restart_pass extends jsh_blanker_test;
 
   function new(string name = "tic_restart_pass");
     super.new(name);
-    tracking_ms = 2.5;
   endfunction
 
   function void setup();
