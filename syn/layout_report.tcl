@@ -11,6 +11,36 @@ foreach clock [all_clocks] {
   puts $report "clock [get_name $clock] [get_property $clock period]"
 }
 
+# Clock crossings, timed only by their maximum delays, and the marker ports of
+# the ADC domain, for check_layout.py
+if {[llength [all_clocks]] > 1} {
+  set crossings $::env(REPORTS_DIR)/crossings.txt
+  close [open $crossings w]
+  foreach corner $::env(CORNERS) {
+    foreach {from to} {core_clk adc_clk adc_clk core_clk} {
+      set handle [open $crossings a]
+      puts $handle "crossing $corner $from $to"
+      close $handle
+      report_checks -corner $corner -from [get_clocks $from] -to [get_clocks $to] \
+        -group_path_count 100000 -format end >> $crossings
+    }
+  }
+  foreach name {i_cal_marker o_marker} {
+    set port [get_ports -quiet $name]
+    if {[llength $port] == 0} {
+      continue
+    }
+    foreach corner $::env(CORNERS) {
+      foreach delay {max min} {
+        set handle [open $crossings a]
+        puts $handle "port $name $corner $delay"
+        close $handle
+        report_checks -corner $corner -path_delay $delay -through $port >> $crossings
+      }
+    }
+  }
+}
+
 # Nets with two or more pins and no wire
 set block [ord::get_db_block]
 set unrouted 0
