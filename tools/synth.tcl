@@ -94,6 +94,39 @@ foreach clock [get_clocks *] {
   }
 }
 
+# Paths from one clock to another, which the constraints time by maximum
+# delays alone, with the worst slack and the endpoint count of each pair
+set crossings $reports/crossings.txt
+close [open $crossings w]
+foreach launch [get_clocks *] {
+  foreach capture [get_clocks *] {
+    set from [get_full_name $launch]
+    set to [get_full_name $capture]
+    if {$from eq $to} {
+      continue
+    }
+    set file $reports/crossing_${from}_${to}.tmp
+    report_checks -from [get_clocks $from] -to [get_clocks $to] -path_count $endpoint_cap -format end > $file
+    set handle [open $file]
+    set text [read $handle]
+    close $handle
+    file delete $file
+    set count 0
+    set worst none
+    foreach {match slack} [regexp -all -inline -line {^Endpoint \S+, slack (-?[0-9.]+)} $text] {
+      incr count
+      if {$worst eq "none" || $slack < $worst} {
+        set worst $slack
+      }
+    }
+    set handle [open $crossings a]
+    puts $handle "crossing $from $to"
+    puts -nonewline $handle $text
+    close $handle
+    puts $summary "crossing $from $to worst_slack $worst endpoints $count"
+  }
+}
+
 # Endpoints near the clock by unit. The unit is the instance path of the
 # register with the generate indices taken out, so the lanes and bands of one
 # unit come together.
