@@ -40,7 +40,8 @@ reports to ``$(BUILD_DIR)/synth/<build>``, and none of it is committed.
    * - File
      - Contents
    * - ``reports/summary.txt``
-     - Worst setup slack of each clock, failing endpoints, endpoints under
+     - Worst setup slack of each clock, worst slack and endpoint count of the
+       paths between each pair of clocks, failing endpoints, endpoints under
        150 ps, cells, registers, area, total negative slack, run time
    * - ``reports/estimate_note.txt``
      - Cells, area and slack by the layout estimate
@@ -58,6 +59,9 @@ reports to ``$(BUILD_DIR)/synth/<build>``, and none of it is committed.
        lanes of ``g_lane[*].u_corr_lane`` on one line), the worst first
    * - ``reports/paths_<clock>.txt``
      - The 5 worst paths launched by each clock
+   * - ``reports/crossings.txt``
+     - Every endpoint of a path from one clock to another, one line each,
+       under a line that names the two clocks
    * - ``reports/cells.txt``
      - Count and area of every cell and macro
 
@@ -79,6 +83,98 @@ some margin for layout, where real wires only add delay.
 when a clock launches no timed path, or when the constraints have a line that
 synthesis could not apply. All reports are written first. Hold is not timed by
 synthesis. It is checked after layout at the fast corner.
+
+Clock crossings
+---------------
+
+The core clock and the ADC clock of each band are asynchronous. Every path
+between them ends at the first flop of a two-flop synchronizer (``jsh_sync``),
+at the FIFO word that the sample input takes on the core side, or in the
+calibration generator, whose configuration words cross without a
+synchronizer. The constraints bound each of these paths with
+``set_max_delay -ignore_clock_latency``, so that only the data path counts,
+and take them out of the hold check, since the clocks have no phase relation.
+The core clock is in no clock group, because a group would outrank these
+bounds. The two ADC clocks of the large build stay asynchronous to each
+other, and no path joins them.
+
+.. list-table:: Bounds on the crossings of one band (``syn/constraints.sdc`` and ``syn/layout.sdc``)
+   :header-rows: 1
+
+   * - Crossing
+     - Endpoints
+     - Bound
+     - Reason
+   * - Write pointer to the core side, read pointer to the ADC side
+     - First stage of ``u_fifo.u_sync_wptr`` and ``u_fifo.u_sync_rptr`` in
+       ``jsh_sample_in``, four bits each
+     - One source period, 25 ns and 3 ns
+     - The bits of a Gray pointer arrive within one source cycle of each
+       other, so the reader never sees more than one bit change
+   * - Reset handshake of the sample FIFO (busy, request, echo), the ADC
+       live level, and the generator's enable, running and ready levels
+     - First stage of the synchronizers of both ``jsh_reset_handshake``
+       sides, of ``u_adc_live_sync``, and of ``u_enable_sync``,
+       ``u_running_sync`` and ``u_ready_sync`` in ``jsh_cal_gen``
+     - One source period
+     - Levels launched a source cycle apart, such as a side's busy and its
+       request, arrive in the order they left
+   * - FIFO word
+     - ``a_word_r`` of ``jsh_sample_in``
+     - One core period, 3 ns
+     - The word is taken at least three core cycles after its write pointer
+       reaches the first synchronizer flop
+   * - Calibration configuration (carrier words, chip rate, slot batches,
+       window, batch count)
+     - ``state_r``, ``o_dac_i``, ``o_dac_q``, ``o_marker`` and ``last_r`` of
+       ``jsh_cal_gen``
+     - Two ADC periods, 50 ns
+     - The configuration holds still from before the enable rises, and the
+       generator first reads it two ADC cycles after the enable reaches its
+       synchronizer
+
+The bounds name the source clock and the endpoint registers, not the source
+registers, because synthesis may join a source with another register. The
+top bit of a Gray pointer, for example, leaves from the flop of the binary
+pointer. A path between the clocks that no bound covers would be timed as
+if the clocks were related, against their closest pair of edges. Synthesis
+lists every path between two clocks in ``reports/crossings.txt``, and the
+layout check fails a unit in which such a path is timed outside a maximum
+delay.
+
+Both builds were synthesized with these bounds on commit 974e183 (``make
+synth-small SYNTH_THREADS=2`` and ``make synth-large SYNTH_THREADS=2``).
+Every line of the constraints was applied, and every crossing is timed by
+its bound and meets it:
+
+.. list-table:: Crossings in synthesis, commit 974e183
+   :header-rows: 1
+
+   * - Build
+     - Core to ADC: endpoints, worst slack (ps)
+     - ADC to core: endpoints, worst slack (ps)
+   * - Small
+     - 540, +2,825.5 (write-side handshake, ``u_sync_busy``)
+     - 35, +2,680.5 (FIFO word ``a_word_r``)
+   * - Large, band 0 / band 1
+     - 540 / 540, +2,845.3 / +2,846.5
+     - 35 / 35, +2,678.6 / +2,701.9
+
+No path runs between the two ADC clocks. Both targets still fail, because
+the layout estimate misses the clock by 67 ps (small) and 36 ps (large). In
+both builds its latest paths run from ``i_adc_rst_n`` into the first flop of
+a synchronizer that the core side drives, in the write side of the FIFO
+handshake and in the generator's enable. These flops take the ADC reset as a
+synchronous reset, so the reset port and a 3 ns crossing end at the same
+data pin. The estimate keeps one needed time for each pin, here the 3 ns of
+the crossing, while the reset arrives with 10 ns of input delay. The path is
+an ADC path with 25 ns to arrive, and the path timing shows it met. In a
+trial synthesis of the sample input alone, a bound of 12 ns at these pins
+cleared the miss. That bound would no longer keep the bits of the read
+pointer within a core cycle of each other, so the bounds stay as they are
+and the miss is listed in Known issues. The large build also misses the path
+timing by 62.7 ps at the calibration solve's accumulator (``acc_r`` of the
+loop processor, 2 endpoints), which no crossing bound touches.
 
 Results
 -------
@@ -188,6 +284,12 @@ synth-small SYNTH_THREADS=2``.
      - +163.2, +14
      - Products of a u in the notch sections (``coef_prod_r``, +79.8,
        large), none under 150 ps in the small build
+   * - Clock crossings bounded, same RTL (commit 974e183)
+     - -62.7, -36
+     - +93.1, -67
+     - Calibration solve accumulator ``acc_r`` of the loop processor
+       (-62.7, large, 2 endpoints), ADC reset into the synchronizers by
+       the estimate in both builds (Clock crossings)
 
 .. list-table:: Whole design, final RTL of the notch round, commit 251f44d (``make synth-large SYNTH_THREADS=2`` and ``make synth-small SYNTH_THREADS=2``)
    :header-rows: 1
@@ -1173,10 +1275,15 @@ obstructions and the Liberty files are unchanged.
 
 The constraints of a unit have the core clock at 3.0 ns on ``i_clk`` and, for
 the sample input and the calibration generator, the ADC clock at 25 ns on
-``i_adc_clk``, asynchronous to each other. Every other input and output has
-its own maximum and minimum delay against the clock of its domain: 40% of
-the period at most, and a hold of 50 ps (core) or 500 ps (ADC). The ADC side
-of a unit is its ADC reset, valid and sample inputs and its DAC outputs.
+``i_adc_clk``, with the paths between them bounded as in Clock crossings.
+Every other input and output has its own maximum and minimum delay against
+the clock of its domain: 40% of the period at most, and a hold of 50 ps
+(core) or 500 ps (ADC). The ADC side of a unit is its ADC reset, valid,
+sample and calibration marker inputs and its DAC and marker outputs
+(``i_cal_marker`` of the sample input and ``o_marker`` of the generator),
+since ADC-clock flops take or drive all of them. In the generator's layout
+the enable and the configuration arrive at core ports, so their bounds
+include the input delay of 1.2 ns.
 
 The resets drive thousands of registers with no buffer until placement
 repairs the net. Up to clock tree synthesis the flow therefore times the data
@@ -1187,7 +1294,10 @@ built, so the resets are timed from then on, at both corners.
 A unit passes when every net with two or more pins has wires, the router
 reports no DRC violation, and the worst setup and hold slack are not negative
 at either corner, as the hook ``syn/layout_report.tcl`` finds them after the
-final extraction. A missing report or figure fails the unit.
+final extraction. A unit with two clocks must also have every path between
+them timed by its maximum delay and meet it at both corners, and its marker
+port timed against the ADC clock, as the same hook writes them to
+``crossings.txt``. A missing report or figure fails the unit.
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -1202,11 +1312,8 @@ again. ``jsh_host_regs`` and ``jsh_axi_master`` were laid out on commit
 ``make pnr-cal_seq SYNTH_THREADS=2`` and ``make pnr-acq_front
 SYNTH_THREADS=2`` side by side. The RTL of the first two did not change
 between the two commits. After commit 251f44d the notch round changed only
-the CW notch and the acquisition registers. The sample input was laid out
-again on commit 1b23507, whose notch sends one interrupt pulse a sample (the
-only change to it since), with ``make pnr-sample_in SYNTH_THREADS=2``, and the
-other units keep the figures below,
-proved equal to commit 251f44d. Ten units were laid out on that commit with
+the CW notch and the acquisition registers, and the other units keep the
+figures below, proved equal to commit 251f44d. Ten units were laid out on that commit with
 ``make pnr-<unit> SYNTH_THREADS=2``, three at a time, with the scripts as
 committed. Four units were laid out earlier on commit 16feea9, the first of
 the notch round, with the same targets. Between the two commits their RTL
@@ -1228,6 +1335,60 @@ from the reset port through its buffer tree into the capture's tap
 comparison (``tap_at_least_r``), which the tables do not touch.
 The FFT correlator, which holds the code frame, was laid out again on the
 same commit with ``make pnr-fft_corr SYNTH_THREADS=2`` at the small sizes.
+
+The sample input and the calibration generator were laid out again on
+commit 7fd10bd, with the crossing bounds and the marker ports of the ADC
+domain in ``syn/layout.sdc``, by ``make pnr-sample_in SYNTH_THREADS=2`` and
+``make pnr-cal_gen SYNTH_THREADS=2`` side by side. Their RTL is that of the
+pulse blanker round, so this is the first layout of the sample input with
+the blanker. Every crossing is timed by its bound and meets it at both
+corners, and the marker ports are timed against ``adc_clk``:
+
+.. list-table:: Crossings and marker ports in layout, commit 7fd10bd (``crossings.txt`` of ``make pnr-sample_in`` and ``make pnr-cal_gen``)
+   :header-rows: 1
+
+   * - Unit
+     - Paths (endpoints)
+     - Bound
+     - Worst slack WC / BC (ps)
+   * - ``jsh_sample_in``
+     - Read pointer and write-side handshake into the ADC domain (7)
+     - 3 ns
+     - +2,862.4 / +2,936.2
+   * - ``jsh_sample_in``
+     - Write pointer, read-side handshake and ADC live level into the core
+       domain (8)
+     - 25 ns
+     - +24,867.9 / +24,939.7
+   * - ``jsh_sample_in``
+     - FIFO word ``a_word_r`` (25)
+     - 3 ns
+     - +2,679.2 / +2,850.9
+   * - ``jsh_sample_in``
+     - ``i_cal_marker`` into the FIFO, setup and hold
+     - Input delay 10 ns and 0.5 ns on ``adc_clk``
+     - Setup +14,964.6 / +14,991.3, hold +473.1 / +477.8
+   * - ``jsh_cal_gen``
+     - Enable from its core port, with 1.2 ns of input delay (1)
+     - 3 ns
+     - +1,747.8 / +1,774.0
+   * - ``jsh_cal_gen``
+     - Running and ready levels into the core domain (2)
+     - 25 ns
+     - +24,605.0 / +24,803.8
+   * - ``jsh_cal_gen``
+     - Configuration into ``state_r``, the DAC words, ``o_marker`` and
+       ``last_r`` (532)
+     - 50 ns
+     - +46,688.0 / +47,798.4
+   * - ``jsh_cal_gen``
+     - ``o_marker`` out, setup and hold
+     - Output delay 10 ns and -0.5 ns on ``adc_clk``
+     - Setup +13,586.9 / +14,325.2, hold +822.9 / +150.2
+
+The marker output, like the DAC words, meets its 500 ps of hold at the fast
+corner only through a row of hold buffers, which puts it about 1.3 ns behind
+its flop at WC.
 
 .. list-table:: Layouts proved equal to the final RTL (``make pnr-<unit>``)
    :header-rows: 1
@@ -1255,11 +1416,11 @@ same commit with ``make pnr-fft_corr SYNTH_THREADS=2`` at the small sizes.
      - +4.7 / +9.6
    * - ``jsh_cal_gen``
      - large
-     - 251f44d
-     - 5,862 / 7,075
+     - 7fd10bd
+     - 5,881 / 7,132
      - 0
-     - +1,672.3 / +1,738.6
-     - +53.4 / +8.0
+     - +1,671.3 / +1,738.0
+     - +54.4 / +8.5
    * - ``jsh_event_merge``
      - large
      - 16feea9
@@ -1290,11 +1451,11 @@ same commit with ``make pnr-fft_corr SYNTH_THREADS=2`` at the small sizes.
      - +45.3 / +16.2
    * - ``jsh_sample_in``
      - large
-     - 1b23507
-     - 34,346 / 38,344
+     - 7fd10bd
+     - 67,245 / 73,030
      - 2
-     - +225.1 / +424.7
-     - +53.4 / +30.5
+     - +454.9 / +530.0
+     - +59.0 / +24.2
    * - ``jsh_meas``
      - large
      - 251f44d
@@ -1341,8 +1502,9 @@ same commit with ``make pnr-fft_corr SYNTH_THREADS=2`` at the small sizes.
 The FFT correlator and the lane scheduler are laid out at the small build's
 sizes (``JSH_SMALL``), as before. The FFT correlator grew from 75,800 cells
 after synthesis in its layout of the 150 ps round to 93,030 with the
-band-limited code table and the bin excision. The sample input now holds the CW notch, and its layout keeps
-+225.1 ps at WC. The tightest unit is the lane
+band-limited code table and the bin excision. The sample input now holds the CW notch and the pulse blanker, which
+nearly doubled it (34,346 cells after synthesis before the blanker), and its
+layout keeps +454.9 ps at WC. The tightest unit is the lane
 scheduler (+24.4 ps at WC). The register slave gained about 1 ns of setup
 slack at WC, because its worst path used to run from ``i_rst_n`` to
 ``o_axil_bvalid`` and no such path is left. The worst WC path of the
@@ -1354,9 +1516,12 @@ The references of the acquisition front, the calibration sequencer, the FFT
 correlator, the lane scheduler, the loop processor, the measurement unit, the
 sample input and the correlator lane have a constant x (``x Const`` in the
 findings), so in their proofs an x of the RTL was free to take any value.
-``jsh_cal_gen`` has two clocks, so its proof does not check glitches or
-clock crossings. Its proof took 1,211 s on a loaded machine, where the
-others took between 4 s and 318 s (``jsh_fft_corr``).
+The sample input's reference also reads an array at an index that can
+leave it (``x Index``). ``jsh_cal_gen`` and ``jsh_sample_in`` have two
+clocks, so their proofs do not check glitches or clock crossings. The proof
+of ``jsh_cal_gen`` took 837 s on a loaded machine and that of the sample
+input 81 s, where the others took between 4 s and 318 s
+(``jsh_fft_corr``).
 The hold slack of ``jsh_axi_master`` rounded to 0.0 ps at both corners in its
 layout of commit 16feea9. Its worst hold path ran straight from an input port
 to an output port (``i_axi_bresp`` to ``o_b_resp``), where the minimum input
