@@ -25,18 +25,26 @@ Item                                            Reason
 ==============================================  ==============================================================
 Core clock margin of 150 ps                     Every endpoint should keep 150 ps of path slack, so that the
                                                 movement between runs and the layout cannot undo the clock. On
-                                                the final RTL (``make synth-large`` and ``make synth-small``)
-                                                both builds meet 333 MHz, with +79.8 ps (large) and +48.1 ps
-                                                (small), but 21 endpoints of the large build (the products a u
-                                                of the notch sections, whose RTL this round did not change,
-                                                and the calibration run's phase products) and 8 of the small
-                                                build (the top bits of the sample index, a calibration marker
-                                                and the calibration phase products) are under 150 ps. Runs
-                                                move by 100 ps and more on nearly the same RTL: the same
-                                                targets on the RTL one change earlier gave -2.1 ps on the
-                                                measurement unit's TIC period in the small build, which the
-                                                final RTL took off that path, and +163.2 ps a few changes
-                                                before. The estimate of the layout is met by 13 and 28 ps
+                                                the final RTL with the clock-crossing bounds (``make
+                                                synth-large`` and ``make synth-small``, commit 974e183) the
+                                                small build meets 333 MHz in the path timing with +93.1 ps and
+                                                4 endpoints under 150 ps, and the large build misses it by
+                                                62.7 ps at the calibration solve's accumulator in the loop
+                                                processor (2 endpoints, 8 under 150 ps). Runs move by 100 ps
+                                                and more on nearly the same RTL: before the bounds the same
+                                                targets gave +79.8 ps (large) and +48.1 ps (small), and the
+                                                RTL one change earlier gave -2.1 ps on the measurement unit's
+                                                TIC period in the small build
+Layout estimate at the ADC reset                ``make synth-small`` and ``make synth-large`` fail on the
+                                                layout estimate, which misses by 67 and 36 ps on the paths
+                                                from ``i_adc_rst_n`` into the first flops of the synchronizers
+                                                that hold a 3 ns crossing bound (Synthesis, Clock crossings).
+                                                The estimate takes the bound as the needed time of the pin,
+                                                against the reset's 10 ns of input delay, while the path
+                                                timing meets it. A registered copy of the ADC reset in the
+                                                sample input and the generator would end the miss, at one ADC
+                                                cycle more of reset latency, and needs the ADC reset tests run
+                                                again, so it was not made
 CI on a machine of two cores                    ``.ci/run`` must finish within 120 minutes on two cores. From
                                                 CPU times (Verification plan, Test list) ``make test`` takes about
                                                 200 CPU-minutes, ``make coverage`` about 75, the proofs about 34
