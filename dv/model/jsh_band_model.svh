@@ -380,20 +380,63 @@ class jsh_band_model;
     return found;
   endfunction
 
-  // Result of a TIC_CTRL write: 0 accepted, BAD_ARG, START_LATE, or -1 when the writer block
-  // at the write may lie on either side of the base block
+  // Sample of the last TIC of any run below a sample, or -1 when there is none
+  function longint last_tic_below(longint unsigned limit);
+    longint last = -1;
+    longint unsigned tics;
+    foreach (tic_runs[k]) begin
+      tics = run_below(k, limit);
+      if (tics > 0 && longint'(tic_runs[k].sample(tics - 1)) > last) last = longint'(tic_runs[k].sample(tics - 1));
+    end
+    return last;
+  endfunction
+
+  // Sample of the last TIC passed by the runs before the latest one, or -1. A restart moves
+  // it aside for the lanes, and it stays in view down to block W - 16.
+  function longint earlier_tic();
+    longint earlier = -1;
+    longint limit;
+    for (int k = 0; k < tic_runs.size() - 1; k++) begin
+      limit = run_limit(k);
+      if (limit > 0 && longint'(tic_runs[k].sample(limit - 1)) > earlier)
+        earlier = longint'(tic_runs[k].sample(limit - 1));
+    end
+    return earlier;
+  endfunction
+
+  // Result of a TIC_CTRL write: 0 accepted, BAD_ARG, START_LATE, BUSY, or -1 when the sample
+  // index at the write may lie on either side of a bound. A base below W, or in or below the
+  // block of the last passed TIC, is late. A restart is busy while the TIC moved aside by
+  // the one before is in view and the latest run has passed a TIC too.
   function int tic_ctrl_judge(bit enable);
     longint unsigned base_block;
     longint unsigned writer_low;
     longint unsigned writer_high;
+    longint last_low;
+    longint last_high;
+    longint earlier;
+    bit late_unsure;
+    bit busy_low;
+    bit busy_high;
     if (!enable || tic_enable) return 0;
     if (tic_period < TIC_PERIOD_MIN) return CMD_BAD_ARG;
     base_block  = longint'(tic_base) / BLOCK_SAMPLES;
     writer_low  = (index_seen > BLANK_DELAY) ? (index_seen - BLANK_DELAY) / BLOCK_SAMPLES : 0;
     writer_high = (count() > BLANK_DELAY) ? (count() - BLANK_DELAY) / BLOCK_SAMPLES : 0;
+    last_low    = last_tic_below(index_seen);
+    last_high   = last_tic_below(count());
     if (base_block < writer_low) return CMD_START_LATE;
-    if (base_block >= writer_high) return 0;
-    return -1;
+    if (last_low >= 0 && base_block <= longint'(last_low) / BLOCK_SAMPLES) return CMD_START_LATE;
+    late_unsure = (base_block < writer_high) ||
+        (last_high >= 0 && base_block <= longint'(last_high) / BLOCK_SAMPLES);
+    if (tic_runs.size() == 0) return late_unsure ? -1 : 0;
+    earlier = earlier_tic();
+    busy_high = earlier >= 0 && run_below(tic_runs.size() - 1, count()) > 0 &&
+        longint'(earlier) / BLOCK_SAMPLES + RING_BLOCKS >= longint'(index_seen) / BLOCK_SAMPLES;
+    busy_low = earlier >= 0 && run_below(tic_runs.size() - 1, index_seen) > 0 &&
+        longint'(earlier) / BLOCK_SAMPLES + RING_BLOCKS >= longint'(count()) / BLOCK_SAMPLES;
+    if (late_unsure || busy_low != busy_high) return -1;
+    return busy_low ? CMD_BUSY : 0;
   endfunction
 
   // TIC records of a band come run by run in TIC order

@@ -246,6 +246,26 @@ class jsh_test_tic_behind_tap extends jsh_tic_test;
     plan_channels(2);
   endfunction
 
+  // A restart right after the first pass of a grid that itself followed a restart: the
+  // lanes still need the TIC moved aside before, so the write gets BUSY
+  task restart_busy();
+    jsh_tic_run run;
+    longint unsigned first;
+    longint unsigned base;
+    bit [31:0] count;
+
+    run = env.model.bands[BAND].tic_runs[$];
+    first = run.sample(0);
+    base = ((first + 1 - BLANK_DELAY) / BLOCK_SAMPLES + 2) * BLOCK_SAMPLES;
+    while (env.monitor[BAND].count + 200 < first) #(1us);
+    pause_polling();
+    do env.bus.read_ok(tic_reg(REG_TIC_COUNT), count); while (count == 0);
+    env.bus.write_ok(tic_reg(REG_TIC_CTRL), 0);
+    env.bus.write_ok(tic_reg(REG_TIC_BASE_LO), base[31:0]);
+    expect_write_refused(tic_reg(REG_TIC_CTRL), 1, CMD_BUSY, "restart while the TIC moved aside is in view");
+    start_checked_polling();
+  endtask
+
   task scenario_body();
     jsh_pulse_train train;
     longint unsigned index;
@@ -405,7 +425,10 @@ endclass
 
 // TIC_CTRL cleared, a new grid written and the TIC enabled again 0 to 60 core cycles after
 // TIC_COUNT steps, while the pass is still 32 samples from the tap. Each header of the old
-// grid keeps its own blanked count, and a pulse train makes those counts nonzero.
+// grid keeps its own blanked count, and a pulse train makes those counts nonzero. Each new
+// grid starts 18 or 19 blocks on, so that the TIC moved aside by the restart before has left
+// the lanes' range when the next restart comes. The last grid starts two blocks on, and a
+// restart after its first pass must be refused with BUSY.
 class jsh_test_tic_restart_pass extends jsh_blanker_test;
   localparam int BAND = 0;
   localparam int DELAY_STEP = 4;
@@ -433,7 +456,7 @@ class jsh_test_tic_restart_pass extends jsh_blanker_test;
     return env.tic_reg(BAND, offset);
   endfunction
 
-  task restart_after_pass(int delay);
+  task restart_after_pass(int delay, bit near = 0);
     jsh_tic_run run;
     longint unsigned first;
     longint unsigned base;
@@ -442,8 +465,8 @@ class jsh_test_tic_restart_pass extends jsh_blanker_test;
 
     run = env.model.bands[BAND].tic_runs[$];
     first = run.sample(0);
-    base = ((first + 1 - BLANK_DELAY) / BLOCK_SAMPLES + $urandom_range(2, 3)) * BLOCK_SAMPLES +
-        $urandom_range(0, 255);
+    base = ((first + 1 - BLANK_DELAY) / BLOCK_SAMPLES + (near ? 2 : $urandom_range(18, 19))) *
+        BLOCK_SAMPLES + $urandom_range(0, 255);
     period = jsh_band_model::TIC_PERIOD_MIN + $urandom_range(0, 3000);
 
     while (env.monitor[BAND].count + 200 < first) #(1us);
@@ -455,6 +478,26 @@ class jsh_test_tic_restart_pass extends jsh_blanker_test;
     env.bus.write_ok(tic_reg(REG_TIC_PERIOD), 32'(period));
     env.bus.write_ok(tic_reg(REG_TIC_BASE_LO), base[31:0]);
     env.bus.write_ok(tic_reg(REG_TIC_CTRL), 1);
+    start_checked_polling();
+  endtask
+
+  // A restart right after the first pass of a grid that itself followed a restart: the
+  // lanes still need the TIC moved aside before, so the write gets BUSY
+  task restart_busy();
+    jsh_tic_run run;
+    longint unsigned first;
+    longint unsigned base;
+    bit [31:0] count;
+
+    run = env.model.bands[BAND].tic_runs[$];
+    first = run.sample(0);
+    base = ((first + 1 - BLANK_DELAY) / BLOCK_SAMPLES + 2) * BLOCK_SAMPLES;
+    while (env.monitor[BAND].count + 200 < first) #(1us);
+    pause_polling();
+    do env.bus.read_ok(tic_reg(REG_TIC_COUNT), count); while (count == 0);
+    env.bus.write_ok(tic_reg(REG_TIC_CTRL), 0);
+    env.bus.write_ok(tic_reg(REG_TIC_BASE_LO), base[31:0]);
+    expect_write_refused(tic_reg(REG_TIC_CTRL), 1, CMD_BUSY, "restart while the TIC moved aside is in view");
     start_checked_polling();
   endtask
 
@@ -475,6 +518,8 @@ class jsh_test_tic_restart_pass extends jsh_blanker_test;
     start_checked_polling();
     foreach (cfg.plans[p]) env.start_on_truth(cfg.plans[p]);
     for (int delay = 0; delay <= DELAY_MAX; delay += DELAY_STEP) restart_after_pass(delay);
+    restart_after_pass(0, 1);
+    restart_busy();
     run_ms(0.8);
     hosts[BAND].check_state("at the end");
     $display("%0d TIC records with no flagged sample in word 5", zero_counts);
