@@ -724,7 +724,8 @@ Requests that meet
 * A command and a lane write-back on the same channel in one cycle: the
   command is judged on the state before the write-back.
 * A host stop and a LOST stop of one channel: the earlier stop block wins, and
-  on a tie the reason is LOST.
+  on a tie the reason is LOST, whichever of the two reaches the scheduler
+  first.
 * A command of the calibration sequencer and a host ``CMD`` waiting for the
   scheduler in the same cycle: the sequencer's command is judged first.
 * A calibration commit and a host access to the NCO window in the same cycle:
