@@ -190,8 +190,10 @@ module jsh_sched_chan
           !err_r[channel] &&
           below_writer_r[channel] && !lagging_r[channel] && !gate_closed_r[channel] &&
           !host_stop_r[channel] && !lost_stop_r[channel];
-      o_stop_due[channel] = ready_base[channel] &&
-          (err_r[channel] || host_stop_r[channel] || lost_stop_r[channel]);
+      // A host stop waits while the gate is closed, because the loop update
+      // for that block can still carry LOST, which wins the tie
+      o_stop_due[channel] = ready_base[channel] && (err_r[channel] || lost_stop_r[channel] ||
+          (host_stop_r[channel] && !gate_closed_r[channel]));
       lag_trip[channel] = ready_base[channel] && lagging_r[channel] && !err_r[channel];
 
       if (err_r[channel]) begin

@@ -101,6 +101,7 @@ module tb_sched;
   int abandon_permille = 0;
   int lost_permille = 0;
   int dump_every = 5;
+  int gate_delay = DELAY_BLOCKS;
   int loop_delay_max = 150;
   int release_min = 3;
   int release_max = 200;
@@ -323,6 +324,14 @@ module tb_sched;
         if (ref_ch[channel].pend_valid && ref_ch[channel].pend_stop &&
             ref_ch[channel].pend_apply <= ref_ch[channel].next)
           fail($sformatf("channel %0d host stop where LOST must win the tie", channel));
+        // The loop update of a closed gate can still carry LOST for this block
+        if (ref_ch[channel].gate_armed && ref_ch[channel].gate_block <= ref_ch[channel].next)
+          fail($sformatf(
+               "channel %0d host stop at %0d before the loop answered its gate at %0d",
+               channel,
+               ref_ch[channel].next,
+               ref_ch[channel].gate_block
+               ));
       end
       STOP_LOST: begin
         if (!(ref_ch[channel].pend_valid && ref_ch[channel].pend_stop &&
@@ -506,7 +515,7 @@ module tb_sched;
             item.abandoned = $urandom_range(999) < abandon_permille;
             item.gate_arm = job.ctx.cfg.mode == MODE_CLOSED && !item.abandoned &&
                 ((job.block % block_t'(dump_every)) == 0);
-            item.gate_block = job.block + 1'b1 + block_t'(DELAY_BLOCKS);
+            item.gate_block = job.block + 1'b1 + block_t'(gate_delay);
             wb_valid[lane] <= 1'b1;
             wb[lane] <= item;
             lane_queue[lane][0].presented = 1;
@@ -925,6 +934,55 @@ module tb_sched;
     if (state[7:4] != STOP_INPUT_LOST) fail("channel 10 did not stop with INPUT_LOST");
   endtask
 
+  // Host stop and LOST stop at one block with an update delay of 0: the
+  // write-back of the dump block closes the gate at the host stop block, and
+  // the loop answers only after the channel has reached it. First the loop
+  // answers with stop (LOST must win), then with a plain update (HOST).
+  task automatic test_host_lost_tie();
+    localparam int CHANNEL = 12;
+    logic [31:0] state;
+    gate_delay = 0;
+    for (int trial = 0; trial < 2; trial++) begin
+      block_t dump_block;
+      block_t stop_block;
+      bit lost;
+      lost = (trial == 0);
+      expect_command(OP_START, CHANNEL, writer_block[0] + 1, cfg_word(0, 10, 0, MODE_CLOSED, 3277),
+                     9'd3, CMD_OK);
+      wait_running(CHANNEL, writer_block[0] + 1, 2000);
+      dump_block = ref_ch[CHANNEL].next + 2;
+      dump_block += block_t'(dump_every) - dump_block % block_t'(dump_every);
+      stop_block = dump_block + 1;
+      expect_command(OP_STOP, CHANNEL, stop_block, '0, 9'd0, CMD_OK);
+
+      // Only the gate of the dump block waits for the test
+      wait_running(CHANNEL, dump_block - block_t'(dump_every) + 1, 4000);
+      loop_mute[CHANNEL] = 1;
+      wait_running(CHANNEL, stop_block, 4000);
+      wait_cycles(writer_period);
+      reg_read(WIN_CHAN + CHANNEL * CHAN_STRIDE + REG_CH_STATE, state);
+      if (state[1:0] != 2'd1)
+        fail(
+            $sformatf(
+            "channel %0d ended at its host stop block before the loop answered (%h)", CHANNEL, state
+            ));
+      if (!ref_ch[CHANNEL].gate_armed || ref_ch[CHANNEL].gate_block != stop_block)
+        fail($sformatf("channel %0d gate not closed at the stop block %0d", CHANNEL, stop_block));
+      inject(WSRC_LOOP, CHANNEL, ref_ch[CHANNEL].gen, stop_block, lost);
+      loop_mute[CHANNEL] = 0;
+      wait_idle(CHANNEL, 400);
+      reg_read(WIN_CHAN + CHANNEL * CHAN_STRIDE + REG_CH_STATE, state);
+      if (state[7:4] != (lost ? STOP_LOST : STOP_HOST))
+        fail($sformatf(
+             "channel %0d tie of host and %s update ended with reason %0d",
+             CHANNEL,
+             lost ? "LOST" : "plain",
+             state[7:4]
+             ));
+    end
+    gate_delay = DELAY_BLOCKS;
+  endtask
+
   // Timeline of one channel around one CMD write, for the judge race. Every
   // stamp is the cycle in which the DUT saw the value.
   int watch_ch = -1;
@@ -1238,6 +1296,8 @@ module tb_sched;
     test_restart_stale();
     $display("input lost");
     test_input_lost();
+    $display("host and LOST stop tie");
+    test_host_lost_tie();
     $display("judge race");
     test_judge_race();
     $display("full load");
