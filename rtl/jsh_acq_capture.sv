@@ -481,13 +481,20 @@ module jsh_acq_capture
 
   // Assertions
 `ifndef SYNTHESIS
+  // A property over two edges or more is off at a reset edge and the edge
+  // after it, whose sampled or past values date from before the reset
+  logic [1:0] reset_history_r;
+  logic past_valid;
+  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
+  assign past_valid = i_rst_n && &reset_history_r;
+
   a_aw_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_aw_valid && !i_aw_ready |=> o_aw_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!past_valid) o_aw_valid && !i_aw_ready |=> o_aw_valid && $stable(
       o_aw
   ));
 
   a_w_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_w_valid && !i_w_ready |=> o_w_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!past_valid) o_w_valid && !i_w_ready |=> o_w_valid && $stable(
       o_w_data
   ) && $stable(
       o_w_last
@@ -519,7 +526,7 @@ module jsh_acq_capture
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(sample_push && extra_push));
 
   a_whole_groups :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!past_valid)
       i_start |=> int'(total_beats_r) % (GROUP_BEATS + 1) == 0);
 
   a_tap_compare :

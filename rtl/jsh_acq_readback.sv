@@ -264,8 +264,15 @@ module jsh_acq_readback
 
   // Assertions
 `ifndef SYNTHESIS
+  // A property over two edges or more is off at a reset edge and the edge
+  // after it, whose sampled or past values date from before the reset
+  logic [1:0] reset_history_r;
+  logic past_valid;
+  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
+  assign past_valid = i_rst_n && &reset_history_r;
+
   a_ar_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ar_valid && !i_ar_ready |=> o_ar_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!past_valid) o_ar_valid && !i_ar_ready |=> o_ar_valid && $stable(
       o_ar
   ));
 

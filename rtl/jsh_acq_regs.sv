@@ -411,12 +411,19 @@ module jsh_acq_regs
 
   // Assertions
 `ifndef SYNTHESIS
+  // A property over two edges or more is off at a reset edge and the edge
+  // after it, whose sampled or past values date from before the reset
+  logic [1:0] reset_history_r;
+  logic past_valid;
+  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
+  assign past_valid = i_rst_n && &reset_history_r;
+
   a_rsp_after_accept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_valid_r |-> $past(accept));
+  assert property (@(posedge i_clk) disable iff (!past_valid) rsp_valid_r |-> $past(accept));
 
   // Valid drops for a cycle after each response, or a held request looks new
   a_request_gap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!past_valid)
       o_reg_rsp.valid && i_reg_req.valid |=> !i_reg_req.valid);
 
   a_no_accept_after_reset :

@@ -291,12 +291,19 @@ module jsh_axi_master
 
   // Assertions
 `ifndef SYNTHESIS
+  // A property over two edges or more is off at a reset edge and the edge
+  // after it, whose sampled or past values date from before the reset
+  logic [1:0] reset_history_r;
+  logic past_valid;
+  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
+  assign past_valid = i_rst_n && &reset_history_r;
+
   function automatic logic crosses_4k(input logic [11:0] offset, input logic [AXI_LEN_W-1:0] len);
     return (int'(offset) + (int'(len) + 1) * (AXI_DATA_W / 8)) > 4096;
   endfunction
 
   property p_aw_held;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!past_valid)
       o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid && $stable(
         {o_axi_awid, o_axi_awaddr, o_axi_awlen}
     );
@@ -305,7 +312,7 @@ module jsh_axi_master
   assert property (p_aw_held);
 
   property p_w_held;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!past_valid)
       o_axi_wvalid && !i_axi_wready |=> o_axi_wvalid && $stable(
         {o_axi_wdata, o_axi_wlast}
     );
@@ -314,7 +321,7 @@ module jsh_axi_master
   assert property (p_w_held);
 
   property p_ar_held;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!past_valid)
       o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && $stable(
         {o_axi_araddr, o_axi_arlen}
     );
@@ -352,7 +359,7 @@ module jsh_axi_master
   assert property (p_source_last);
 
   property p_source_aw_held;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!past_valid)
       i_aw_valid[grant] && !o_aw_ready[grant] |=> i_aw_valid[$past(
         grant
     )];

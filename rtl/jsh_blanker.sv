@@ -462,6 +462,13 @@ module jsh_blanker
   assign o_irq = irq_r;
 
 `ifndef SYNTHESIS
+  // A property over two edges or more is off at a reset edge and the edge
+  // after it, whose sampled or past values date from before the reset
+  logic [1:0] reset_history_r;
+  logic past_valid;
+  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
+  assign past_valid = i_rst_n && &reset_history_r;
+
   // One sample per four-cycle slot
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (phase_r[3:1] == '0));
 
@@ -479,16 +486,16 @@ module jsh_blanker
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && seen_r |-> i_index > last_index_r);
 
   // The interval never moves behind a sample that already entered
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) seen_r && $changed(
+  assert property (@(posedge i_clk) disable iff (!past_valid) seen_r && $changed(
       cal_start_r
   ) |-> cal_start_r > last_index_r);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) seen_r && $changed(
+  assert property (@(posedge i_clk) disable iff (!past_valid) seen_r && $changed(
       cal_end_r
   ) |-> cal_end_r > last_index_r);
 
   // The line moves only when a sample enters, and a sample leaves only then
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !phase_r[4] |=> $stable(line_r));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> $past(phase_r[4]));
+  assert property (@(posedge i_clk) disable iff (!past_valid) !phase_r[4] |=> $stable(line_r));
+  assert property (@(posedge i_clk) disable iff (!past_valid) o_valid |-> $past(phase_r[4]));
 
   // The line keeps index order, and it is full before anything leaves
   assert property (@(posedge i_clk) disable iff (!i_rst_n) leaving |-> leave.index < cur_r.index);
@@ -511,7 +518,7 @@ module jsh_blanker
 
   // Flagged samples leave with codes 0 and are counted once
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && o_flag |-> o_sample == '0);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r != $past(
+  assert property (@(posedge i_clk) disable iff (!past_valid) count_r != $past(
       count_r
   ) |-> $past(
       leaving && flag
@@ -519,12 +526,12 @@ module jsh_blanker
 
   // A pulse rises only on a detection, and the mean never moves for a
   // detected sample while the blanker holds
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pulses_r != $past(
+  assert property (@(posedge i_clk) disable iff (!past_valid) pulses_r != $past(
       pulses_r
   ) |-> $past(
       phase_r[4] && detect_r
   ));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!past_valid)
     phase_r[4] && detect_r && !released_r && !commit_now |=> $stable(
       mean_r
   ));
@@ -534,7 +541,7 @@ module jsh_blanker
     phase_r[3] |-> product_r == PRODUCT_W'(cfg_r.ctrl.ratio) * PRODUCT_W'(mean_r));
 
   // m holds from the difference in cycle 1 to the candidate in cycle 3
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r[1] || phase_r[2] |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!past_valid) phase_r[1] || phase_r[2] |=> $stable(
       mean_r
   ));
 

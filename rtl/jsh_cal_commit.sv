@@ -115,8 +115,15 @@ module jsh_cal_commit
 
   // Assertions
 `ifndef SYNTHESIS
+  // A property over two edges or more is off at a reset edge and the edge
+  // after it, whose sampled or past values date from before the reset
+  logic [1:0] reset_history_r;
+  logic past_valid;
+  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
+  assign past_valid = i_rst_n && &reset_history_r;
+
   property p_commit_held;
-    @(posedge i_clk) disable iff (!i_rst_n) o_commit_valid && !i_commit_done |=> o_commit_valid && $stable(
+    @(posedge i_clk) disable iff (!past_valid) o_commit_valid && !i_commit_done |=> o_commit_valid && $stable(
         o_commit
     );
   endproperty

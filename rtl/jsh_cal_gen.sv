@@ -243,6 +243,13 @@ module jsh_cal_gen
 
   // Assertions
 `ifndef SYNTHESIS
+  // A property over two edges or more is off at a reset edge and the edge
+  // after it, whose sampled or past values date from before the reset
+  logic [1:0] reset_history_r;
+  logic past_valid;
+  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
+  assign past_valid = i_rst_n && &reset_history_r;
+
   property p_idle_quiet;
     @(posedge i_adc_clk) disable iff (!i_adc_rst_n) !running_r |-> o_dac_i == '0 && o_dac_q == '0 && !o_marker;
   endproperty
@@ -262,7 +269,7 @@ module jsh_cal_gen
   // The configuration crosses without synchronizers, so it must hold still
   // while a run is possible. It has no reset and is unknown before the first run.
   property p_config_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) (i_enable || o_running) && !$isunknown(
+    @(posedge i_clk) disable iff (!past_valid) (i_enable || o_running) && !$isunknown(
         {i_carr_words, i_chip_rate, i_batch, i_window, i_batches}
     ) |-> $stable(
         i_carr_words

@@ -50,6 +50,13 @@ module jsh_cal_port_owner #(
 
   // Assertions
 `ifndef SYNTHESIS
+  // A property over two edges or more is off at a reset edge and the edge
+  // after it, whose sampled or past values date from before the reset
+  logic [1:0] reset_history_r;
+  logic past_valid;
+  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
+  assign past_valid = i_rst_n && &reset_history_r;
+
   property p_one_owner;
     @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
         owner_r
@@ -66,7 +73,7 @@ module jsh_cal_port_owner #(
 
   // The owner keeps the port until its answer (formal/cal_port_owner)
   a_owner_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!past_valid)
     owner_r != '0 && !i_done |=> owner_r == $past(
       owner_r
   ));

@@ -576,8 +576,15 @@ module jsh_cal_run
 
   // Assertions
 `ifndef SYNTHESIS
+  // A property over two edges or more is off at a reset edge and the edge
+  // after it, whose sampled or past values date from before the reset
+  logic [1:0] reset_history_r;
+  logic past_valid;
+  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
+  assign past_valid = i_rst_n && &reset_history_r;
+
   property p_cmd_held;
-    @(posedge i_clk) disable iff (!i_rst_n) o_cmd_valid && !i_cmd_done |=> o_cmd_valid && $stable(
+    @(posedge i_clk) disable iff (!past_valid) o_cmd_valid && !i_cmd_done |=> o_cmd_valid && $stable(
         o_cmd
     );
   endproperty
@@ -591,7 +598,7 @@ module jsh_cal_run
   assert property (p_done_has_cmd);
 
   property p_query_held;
-    @(posedge i_clk) disable iff (!i_rst_n) o_query_valid && !i_query_done |=> o_query_valid && $stable(
+    @(posedge i_clk) disable iff (!past_valid) o_query_valid && !i_query_done |=> o_query_valid && $stable(
         o_query
     );
   endproperty
@@ -606,7 +613,7 @@ module jsh_cal_run
 
   // The generator configuration changes only with the enable low
   property p_config_quiet;
-    @(posedge i_clk) disable iff (!i_rst_n) enable_r |-> $stable(
+    @(posedge i_clk) disable iff (!past_valid) enable_r |-> $stable(
         words
     ) && $stable(
         chip_rate

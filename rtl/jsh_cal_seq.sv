@@ -607,8 +607,15 @@ module jsh_cal_seq
 
   // Assertions
 `ifndef SYNTHESIS
+  // A property over two edges or more is off at a reset edge and the edge
+  // after it, whose sampled or past values date from before the reset
+  logic [1:0] reset_history_r;
+  logic past_valid;
+  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
+  assign past_valid = i_rst_n && &reset_history_r;
+
   property p_rsp_pulse;
-    @(posedge i_clk) disable iff (!i_rst_n) o_reg_rsp.valid |=> !o_reg_rsp.valid;
+    @(posedge i_clk) disable iff (!past_valid) o_reg_rsp.valid |=> !o_reg_rsp.valid;
   endproperty
   a_rsp_pulse :
   assert property (p_rsp_pulse);
@@ -621,7 +628,7 @@ module jsh_cal_seq
 
   // Valid drops for a cycle after each response, or a held request looks new
   a_request_gap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!past_valid)
       o_reg_rsp.valid && i_reg_req.valid |=> !i_reg_req.valid);
 
   property p_no_request_after_reset;

@@ -434,6 +434,13 @@ module jsh_corr_lane
 
   // Assertions
 `ifndef SYNTHESIS
+  // A property over two edges or more is off at a reset edge and the edge
+  // after it, whose sampled or past values date from before the reset
+  logic [1:0] reset_history_r;
+  logic past_valid;
+  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
+  assign past_valid = i_rst_n && &reset_history_r;
+
   logic [NUM_SLOTS_LANE-1:0] chk_late_read_r;
   logic [NUM_SLOTS_LANE-1:0] chk_wrapped_r;
 
@@ -497,7 +504,7 @@ module jsh_corr_lane
   else $error("lane %0d: dispatch of an incomplete block", LANE);
 
   property p_wb_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) o_wb_valid && !i_wb_ready |=> o_wb_valid && $stable(
+    @(posedge i_clk) disable iff (!past_valid) o_wb_valid && !i_wb_ready |=> o_wb_valid && $stable(
         o_wb
     );
   endproperty

@@ -620,15 +620,22 @@ module jsh_fft_corr
       peak_idle && merge_idle && writer_idle;
 
 `ifndef SYNTHESIS
+  // A property over two edges or more is off at a reset edge and the edge
+  // after it, whose sampled or past values date from before the reset
+  logic [1:0] reset_history_r;
+  logic past_valid;
+  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
+  assign past_valid = i_rst_n && &reset_history_r;
+
   a_cfg_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r && !start |-> $stable(i_cfg));
+  assert property (@(posedge i_clk) disable iff (!past_valid) busy_r && !start |-> $stable(i_cfg));
   a_req_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!past_valid)
       o_bb_req_valid && !i_bb_req_ready |=> o_bb_req_valid && $stable(
       o_bb_req
   ));
   a_slot_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!past_valid)
       busy_r && i_slot_valid && !o_slot_ready |=> !busy_r || (i_slot_valid && $stable(
       i_slot
   )));

@@ -180,10 +180,17 @@ module jsh_fft_corr_merge
   assign o_idle = (state_r == MS_IDLE) && !i_row_valid;
 
 `ifndef SYNTHESIS
+  // A property over two edges or more is off at a reset edge and the edge
+  // after it, whose sampled or past values date from before the reset
+  logic [1:0] reset_history_r;
+  logic past_valid;
+  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
+  assign past_valid = i_rst_n && &reset_history_r;
+
   a_row_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_row_valid |-> state_r == MS_IDLE);
   a_record_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+  assert property (@(posedge i_clk) disable iff (!past_valid || i_clear)
       o_record_valid && !i_record_ready |=> o_record_valid && $stable(
       o_record
   ));

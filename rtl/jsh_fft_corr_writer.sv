@@ -134,8 +134,15 @@ module jsh_fft_corr_writer
   assign o_idle = !held_r && !aw_valid_r && !address_taken_r && (outstanding_r == '0);
 
 `ifndef SYNTHESIS
+  // A property over two edges or more is off at a reset edge and the edge
+  // after it, whose sampled or past values date from before the reset
+  logic [1:0] reset_history_r;
+  logic past_valid;
+  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
+  assign past_valid = i_rst_n && &reset_history_r;
+
   property p_aw_held;
-    @(posedge i_clk) disable iff (!i_rst_n || i_clear) o_aw_valid && !i_aw_ready |=> o_aw_valid && $stable(
+    @(posedge i_clk) disable iff (!past_valid || i_clear) o_aw_valid && !i_aw_ready |=> o_aw_valid && $stable(
         o_aw
     );
   endproperty
@@ -143,7 +150,7 @@ module jsh_fft_corr_writer
   assert property (p_aw_held);
 
   property p_w_held;
-    @(posedge i_clk) disable iff (!i_rst_n || i_clear) o_w_valid && !i_w_ready |=> o_w_valid && $stable(
+    @(posedge i_clk) disable iff (!past_valid || i_clear) o_w_valid && !i_w_ready |=> o_w_valid && $stable(
         {o_w_data, o_w_last}
     );
   endproperty
@@ -155,7 +162,7 @@ module jsh_fft_corr_writer
   a_outstanding_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) outstanding_r <= OUT_W'(MAX_OUTSTANDING));
   a_record_taken_when_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_record_valid && !o_record_ready |=> i_record_valid);
+  assert property (@(posedge i_clk) disable iff (!past_valid) i_record_valid && !o_record_ready |=> i_record_valid);
   a_no_clear_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |-> o_idle);
 `endif

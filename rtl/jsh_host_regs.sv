@@ -321,8 +321,15 @@ module jsh_host_regs
 
   // Assertions
 `ifndef SYNTHESIS
+  // A property over two edges or more is off at a reset edge and the edge
+  // after it, whose sampled or past values date from before the reset
+  logic [1:0] reset_history_r;
+  logic past_valid;
+  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
+  assign past_valid = i_rst_n && &reset_history_r;
+
   property p_bvalid_held;
-    @(posedge i_clk) disable iff (!i_rst_n) o_axil_bvalid && !i_axil_bready |=> o_axil_bvalid && $stable(
+    @(posedge i_clk) disable iff (!past_valid) o_axil_bvalid && !i_axil_bready |=> o_axil_bvalid && $stable(
         o_axil_bresp
     );
   endproperty
@@ -330,7 +337,7 @@ module jsh_host_regs
   assert property (p_bvalid_held);
 
   property p_rvalid_held;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!past_valid)
       o_axil_rvalid && !i_axil_rready |=> o_axil_rvalid && $stable(
         o_axil_rdata
     ) && $stable(
@@ -356,7 +363,7 @@ module jsh_host_regs
   assert property (p_one_request);
 
   property p_request_held;
-    @(posedge i_clk) disable iff (!i_rst_n) busy_r && !unit_done |=> busy_r && $stable(
+    @(posedge i_clk) disable iff (!past_valid) busy_r && !unit_done |=> busy_r && $stable(
         o_req
     );
   endproperty

@@ -373,6 +373,13 @@ module jsh_lane_dp
 
   // Assertions
 `ifndef SYNTHESIS
+  // A property over two edges or more is off at a reset edge and the edge
+  // after it, whose sampled or past values date from before the reset
+  logic [1:0] reset_history_r;
+  logic past_valid;
+  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
+  assign past_valid = i_rst_n && &reset_history_r;
+
   property p_start_not_issue;
     @(posedge i_clk) disable iff (!i_rst_n) !(i_start && i_issue);
   endproperty
@@ -388,7 +395,7 @@ module jsh_lane_dp
   else $error("wiped sample out of range");
 
   property p_first_seeds;
-    @(posedge i_clk) disable iff (!i_rst_n) i_issue && i_first |-> $past(
+    @(posedge i_clk) disable iff (!past_valid) i_issue && i_first |-> $past(
         i_start
     );
   endproperty

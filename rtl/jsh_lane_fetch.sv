@@ -180,6 +180,13 @@ module jsh_lane_fetch
 
   // Assertions
 `ifndef SYNTHESIS
+  // A property over two edges or more is off at a reset edge and the edge
+  // after it, whose sampled or past values date from before the reset
+  logic [1:0] reset_history_r;
+  logic past_valid;
+  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
+  assign past_valid = i_rst_n && &reset_history_r;
+
   property p_buf_no_overflow;
     @(posedge i_clk) disable iff (!i_rst_n) ret_push |-> buf_count_r < buf_cnt_t'(BUF_DEPTH) || i_pop;
   endproperty
@@ -189,7 +196,7 @@ module jsh_lane_fetch
 
   for (genvar band = 0; band < NUM_BANDS; band++) begin : g_ring_checks
     property p_rd_stable;
-      @(posedge i_clk) disable iff (!i_rst_n) o_rd_valid[band] && !i_rd_ready[band] |=> o_rd_valid[band] && $stable(
+      @(posedge i_clk) disable iff (!past_valid) o_rd_valid[band] && !i_rd_ready[band] |=> o_rd_valid[band] && $stable(
           o_rd_addr[band]
       );
     endproperty

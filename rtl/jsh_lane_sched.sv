@@ -586,6 +586,13 @@ module jsh_lane_sched
 
   // Assertions
 `ifndef SYNTHESIS
+  // A property over two edges or more is off at a reset edge and the edge
+  // after it, whose sampled or past values date from before the reset
+  logic [1:0] reset_history_r;
+  logic past_valid;
+  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
+  assign past_valid = i_rst_n && &reset_history_r;
+
   // The picked channel's fields do not move between the pick and their select
   fields_t chk_pick_fields;
 
@@ -594,7 +601,7 @@ module jsh_lane_sched
   end
 
   a_pick_fields_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!past_valid)
       p_valid_r |-> {p_block, p_band, p_apply, p_words} == $past(
       chk_pick_fields
   ));
@@ -610,7 +617,7 @@ module jsh_lane_sched
     end
 
     property p_disp_held;
-      @(posedge i_clk) disable iff (!i_rst_n)
+      @(posedge i_clk) disable iff (!past_valid)
         lane_waiting_last |-> disp_valid_r[lane] && disp_r[lane] == lane_disp_last;
     endproperty
     a_disp_held :

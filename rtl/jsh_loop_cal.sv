@@ -342,8 +342,15 @@ module jsh_loop_cal
 
   // Assertions
 `ifndef SYNTHESIS
+  // A property over two edges or more is off at a reset edge and the edge
+  // after it, whose sampled or past values date from before the reset
+  logic [1:0] reset_history_r;
+  logic past_valid;
+  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
+  assign past_valid = i_rst_n && &reset_history_r;
+
   a_one_result :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cal_valid |=> !o_cal_valid);
+  assert property (@(posedge i_clk) disable iff (!past_valid) o_cal_valid |=> !o_cal_valid);
 
   a_curve_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

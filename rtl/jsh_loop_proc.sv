@@ -565,24 +565,31 @@ module jsh_loop_proc
 
   // Assertions
 `ifndef SYNTHESIS
+  // A property over two edges or more is off at a reset edge and the edge
+  // after it, whose sampled or past values date from before the reset
+  logic [1:0] reset_history_r;
+  logic past_valid;
+  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
+  assign past_valid = i_rst_n && &reset_history_r;
+
   a_event_budget :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_cycles_r <= 8'(EVENT_BUDGET));
 
   a_cev_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!past_valid)
       o_cev_valid && !i_cev_ready |=> o_cev_valid && $stable(
       o_cev
   ));
 
   a_upd_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!past_valid)
       o_upd_valid && !i_upd_ready |=> o_upd_valid && $stable(
       o_upd
   ));
 
   // One update per closed-loop dump, leaving together with the dump
   a_upd_with_dump :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!past_valid)
       seq_r == SQ_WRITE |=> o_upd_valid == (o_cev.ev.kind == EV_DUMP && st_r.mode == MODE_CLOSED &&
                                              st_r.gen == o_cev.ev.gen));
 

@@ -215,9 +215,16 @@ module jsh_loop_window
 
   // Assertions
 `ifndef SYNTHESIS
+  // A property over two edges or more is off at a reset edge and the edge
+  // after it, whose sampled or past values date from before the reset
+  logic [1:0] reset_history_r;
+  logic past_valid;
+  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
+  assign past_valid = i_rst_n && &reset_history_r;
+
   // A switch that meets the release of its own channel is kept
   a_switch_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!past_valid)
       i_sym_valid && 32'(i_sym.ch) < NUM_CHANNELS |=> sw_pending_r[$past(
       CH_BITS'(i_sym.ch)
   )]);

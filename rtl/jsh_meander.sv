@@ -438,8 +438,15 @@ module jsh_meander
 
   // Assertions
 `ifndef SYNTHESIS
+  // A property over two edges or more is off at a reset edge and the edge
+  // after it, whose sampled or past values date from before the reset
+  logic [1:0] reset_history_r;
+  logic past_valid;
+  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
+  assign past_valid = i_rst_n && &reset_history_r;
+
   a_out_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!past_valid)
       o_cev_valid && !i_cev_ready |=> o_cev_valid && $stable(
       o_cev
   ));
@@ -449,13 +456,13 @@ module jsh_meander
       i_cev_valid && o_cev_ready |-> !o_cev_valid);
 
   a_in_stable :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+  assume property (@(posedge i_clk) disable iff (!past_valid)
       i_cev_valid && !o_cev_ready |=> i_cev_valid && $stable(
       i_cev
   ));
 
   a_sequence_budget :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!past_valid)
       state_r == SQ_READ |-> ##[1:40] state_r == SQ_EMIT);
 
   a_switch_from_dump :

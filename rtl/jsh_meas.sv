@@ -480,6 +480,13 @@ module jsh_meas
 
   // Assertions
 `ifndef SYNTHESIS
+  // A property over two edges or more is off at a reset edge and the edge
+  // after it, whose sampled or past values date from before the reset
+  logic [1:0] reset_history_r;
+  logic past_valid;
+  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
+  assign past_valid = i_rst_n && &reset_history_r;
+
   // Every channel's measurement record and both TIC headers fit with the
   // memory stalled
   if (TIC_BURST_WORDS > FIFO_WORDS) begin : g_fifo_too_small
@@ -487,7 +494,7 @@ module jsh_meas
   end
 
   property p_response_once;
-    @(posedge i_clk) disable iff (!i_rst_n) o_reg_rsp.valid |-> i_reg_req.valid && !$past(
+    @(posedge i_clk) disable iff (!past_valid) o_reg_rsp.valid |-> i_reg_req.valid && !$past(
         o_reg_rsp.valid
     );
   endproperty
@@ -501,7 +508,7 @@ module jsh_meas
 
   // Valid drops for a cycle after each response, or a held request looks new
   a_request_gap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!past_valid)
       o_reg_rsp.valid && i_reg_req.valid |=> !i_reg_req.valid);
 
   property p_size_commit_alone;

@@ -433,8 +433,15 @@ module jsh_nco_bank
 
   // Assertions
 `ifndef SYNTHESIS
+  // A property over two edges or more is off at a reset edge and the edge
+  // after it, whose sampled or past values date from before the reset
+  logic [1:0] reset_history_r;
+  logic past_valid;
+  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
+  assign past_valid = i_rst_n && &reset_history_r;
+
   property p_rsp_pulse;
-    @(posedge i_clk) disable iff (!i_rst_n) o_reg_rsp.valid |=> !o_reg_rsp.valid;
+    @(posedge i_clk) disable iff (!past_valid) o_reg_rsp.valid |=> !o_reg_rsp.valid;
   endproperty
   a_rsp_pulse :
   assert property (p_rsp_pulse)
@@ -442,7 +449,7 @@ module jsh_nco_bank
 
   // Valid drops for a cycle after each response, or a held request looks new
   a_request_gap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!past_valid)
       o_reg_rsp.valid && i_reg_req.valid |=> !i_reg_req.valid);
 
   property p_one_grant;
@@ -453,7 +460,7 @@ module jsh_nco_bank
   else $error("both word sources granted");
 
   property p_sreq_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) i_sreq_valid && !o_sreq_ready |=> i_sreq_valid && $stable(
+    @(posedge i_clk) disable iff (!past_valid) i_sreq_valid && !o_sreq_ready |=> i_sreq_valid && $stable(
         i_sreq
     );
   endproperty
@@ -462,7 +469,7 @@ module jsh_nco_bank
   else $error("scheduler word request changed before it was taken");
 
   property p_cal_commit_held;
-    @(posedge i_clk) disable iff (!i_rst_n) cal_take |=> i_cal_commit_valid && $stable(
+    @(posedge i_clk) disable iff (!past_valid) cal_take |=> i_cal_commit_valid && $stable(
         i_cal_commit
     );
   endproperty
@@ -478,7 +485,7 @@ module jsh_nco_bank
   else $error("calibration commit taken with a host access");
 
   property p_lupd_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) i_lupd_valid && !o_lupd_ready |=> i_lupd_valid && $stable(
+    @(posedge i_clk) disable iff (!past_valid) i_lupd_valid && !o_lupd_ready |=> i_lupd_valid && $stable(
         i_lupd
     );
   endproperty
@@ -487,7 +494,7 @@ module jsh_nco_bank
   else $error("loop update changed before it was taken");
 
   property p_sources_alternate;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!past_valid)
       i_sreq_valid && i_lupd_valid ##1 i_sreq_valid && i_lupd_valid |-> grant_loop != $past(
         grant_loop
     );

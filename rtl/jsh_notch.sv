@@ -578,20 +578,27 @@ module jsh_notch
   assign o_irq = irq_r;
 
 `ifndef SYNTHESIS
+  // A property over two edges or more is off at a reset edge and the edge
+  // after it, whose sampled or past values date from before the reset
+  logic [1:0] reset_history_r;
+  logic past_valid;
+  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
+  assign past_valid = i_rst_n && &reset_history_r;
+
   // One sample per slot
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (phase_r[3:1] == '0));
 
   // A bypassed or idle sample changes no frequency
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!past_valid)
     i_start && !i_load && !run_now |=> $stable(w_r));
 
   // The window closes only on a processed sample that was not flagged
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) close_r |-> $past(count_c2));
+  assert property (@(posedge i_clk) disable iff (!past_valid) close_r |-> $past(count_c2));
 
   // A flagged sample adds nothing to the window and leaves a zero gradient
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!past_valid)
     run_c2 && flag_r[4] && !judge_r && !(phase_r[3] && clear_r) |=> $stable(sum_in_r) && $stable(count_r));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!past_valid)
     run_c1 && flag_r[3] && !(phase_r[1] && clear_r) |=> step_r == '0);
 
   // The prediction stays within 18 bits
@@ -636,7 +643,7 @@ module jsh_notch
                (data_r[2] == data_r[1]) && (data_r[3] == data_r[0]));
 
   // The compare sees T x S_in in full
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!past_valid)
     judge_r |-> (scaled_in == $past(TW'(sum_low_r) + {sum_high_r, 4'd0})));
 `endif
 

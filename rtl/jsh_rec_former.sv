@@ -494,6 +494,13 @@ module jsh_rec_former
 
   // Assertions
 `ifndef SYNTHESIS
+  // A property over two edges or more is off at a reset edge and the edge
+  // after it, whose sampled or past values date from before the reset
+  logic [1:0] reset_history_r;
+  logic past_valid;
+  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
+  assign past_valid = i_rst_n && &reset_history_r;
+
   property p_chain_waits_only_on_former;
     @(posedge i_clk) disable iff (!i_rst_n) !o_cev_ready |-> state_r != F_IDLE || tic_waiting;
   endproperty
@@ -501,13 +508,13 @@ module jsh_rec_former
   assert property (p_chain_waits_only_on_former);
 
   property p_chain_not_held_long;
-    @(posedge i_clk) disable iff (!i_rst_n) i_cev_valid && !o_cev_ready |-> ##[1:40] o_cev_ready;
+    @(posedge i_clk) disable iff (!past_valid) i_cev_valid && !o_cev_ready |-> ##[1:40] o_cev_ready;
   endproperty
   a_chain_not_held_long :
   assert property (p_chain_not_held_long);
 
   property p_record_whole;
-    @(posedge i_clk) disable iff (!i_rst_n) push && !push_end |=> push;
+    @(posedge i_clk) disable iff (!past_valid) push && !push_end |=> push;
   endproperty
   a_record_whole :
   assert property (p_record_whole);

@@ -436,6 +436,13 @@ module jsh_rec_writer
 
   // Assertions
 `ifndef SYNTHESIS
+  // A property over two edges or more is off at a reset edge and the edge
+  // after it, whose sampled or past values date from before the reset
+  logic [1:0] reset_history_r;
+  logic past_valid;
+  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
+  assign past_valid = i_rst_n && &reset_history_r;
+
   property p_push_has_room;
     @(posedge i_clk) disable iff (!i_rst_n) i_push |-> word_ready && fill_r < FILL_W'(FIFO_WORDS);
   endproperty
@@ -461,7 +468,7 @@ module jsh_rec_writer
   assert property (p_length_has_room);
 
   property p_aw_held;
-    @(posedge i_clk) disable iff (!i_rst_n) o_aw_valid && !i_aw_ready |=> o_aw_valid && $stable(
+    @(posedge i_clk) disable iff (!past_valid) o_aw_valid && !i_aw_ready |=> o_aw_valid && $stable(
         o_aw
     );
   endproperty
@@ -469,7 +476,7 @@ module jsh_rec_writer
   assert property (p_aw_held);
 
   property p_w_held;
-    @(posedge i_clk) disable iff (!i_rst_n) o_w_valid && !i_w_ready |=> o_w_valid && $stable(
+    @(posedge i_clk) disable iff (!past_valid) o_w_valid && !i_w_ready |=> o_w_valid && $stable(
         {o_w_data, o_w_last}
     );
   endproperty

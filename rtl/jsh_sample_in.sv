@@ -572,6 +572,13 @@ module jsh_sample_in
   );
 
 `ifndef SYNTHESIS
+  // A property over two edges or more is off at a reset edge and the edge
+  // after it, whose sampled or past values date from before the reset
+  logic [1:0] reset_history_r;
+  logic past_valid;
+  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
+  assign past_valid = i_rst_n && &reset_history_r;
+
   // FIFO handshakes
   assert property (@(posedge i_adc_clk) !i_adc_rst_n |-> !(fifo_wr_valid && fifo_wr_ready));
   assert property (@(posedge i_adc_clk) disable iff (!i_adc_rst_n) $rose(
@@ -580,12 +587,12 @@ module jsh_sample_in
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_rd_ready |-> core_live_r);
 
   // The index only moves forward, by one plus the drop count
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) a_valid_r |=> (index_r == $past(
+  assert property (@(posedge i_clk) disable iff (!past_valid) a_valid_r |=> (index_r == $past(
       index_r
   ) + SAMPLE_IDX_W'($past(
       a_word_r.dropped
   )) + 1'b1));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !a_valid_r |=> $stable(index_r));
+  assert property (@(posedge i_clk) disable iff (!past_valid) !a_valid_r |=> $stable(index_r));
 
   // The writer block never passes the block of the sample index
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -594,11 +601,11 @@ module jsh_sample_in
   )));
 
   // Every overrun or ADC reset stops the band, and only a break steps the generation
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) time_break |=> o_input_lost);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) break_start |=> gen_r == $past(
+  assert property (@(posedge i_clk) disable iff (!past_valid) time_break |=> o_input_lost);
+  assert property (@(posedge i_clk) disable iff (!past_valid) break_start |=> gen_r == $past(
       gen_r
   ) + 1'b1);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !break_start |=> $stable(gen_r));
+  assert property (@(posedge i_clk) disable iff (!past_valid) !break_start |=> $stable(gen_r));
 
   assert property (@(posedge i_clk) !core_live_r |-> !fifo_rd_ready);
 
@@ -611,11 +618,11 @@ module jsh_sample_in
     ring_valid |-> reserved_r >= ring_need);
 
   // One pop per four-cycle slot of the cascade
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |=> !pop [* 3]);
+  assert property (@(posedge i_clk) disable iff (!past_valid) pop |=> !pop [* 3]);
 
   // The marker leaves at the format stage, four cycles before its sample
   // reaches the blanker, and the sample keeps its index on the way
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!past_valid)
     o_marker_valid |-> ##(BLANKER_DELAY) (delay_valid_r[BLANKER_DELAY] &&
                                           delay_index_r == $past(o_marker_index, BLANKER_DELAY)));
 `endif

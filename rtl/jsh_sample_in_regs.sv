@@ -229,12 +229,19 @@ module jsh_sample_in_regs
       };
 
 `ifndef SYNTHESIS
+  // A property over two edges or more is off at a reset edge and the edge
+  // after it, whose sampled or past values date from before the reset
+  logic [1:0] reset_history_r;
+  logic past_valid;
+  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
+  assign past_valid = i_rst_n && &reset_history_r;
+
   // One response per accepted request, never in reset or the cycle after
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_valid_r |-> $past(reg_accept));
+  assert property (@(posedge i_clk) disable iff (!past_valid) rsp_valid_r |-> $past(reg_accept));
   assert property (@(posedge i_clk) !i_live |-> !reg_accept);
 
   // Valid drops for a cycle after each response, or a held request looks new
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_valid_r && i_reg_req.valid |=> !i_reg_req.valid);
+  assert property (@(posedge i_clk) disable iff (!past_valid) rsp_valid_r && i_reg_req.valid |=> !i_reg_req.valid);
 
   // The blanker is never enabled at 1 bit, staged or in force
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -386,6 +386,13 @@ module jsh_sample_ring
   end
 
 `ifndef SYNTHESIS
+  // A property over two edges or more is off at a reset edge and the edge
+  // after it, whose sampled or past values date from before the reset
+  logic [1:0] reset_history_r;
+  logic past_valid;
+  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
+  assign past_valid = i_rst_n && &reset_history_r;
+
   initial begin
     assert (RING_RD_LATENCY == 2);
     assert (BLOCK_SAMPLES % SAMPLES_PER_WORD == 0);
@@ -432,7 +439,9 @@ module jsh_sample_ring
                   writer_block_r[RING_BLOCK_W-1:0]));
 
   // The writer block never moves back
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) writer_block_r >= $past(writer_block_r));
+  assert property (@(posedge i_clk) disable iff (!past_valid) writer_block_r >= $past(
+      writer_block_r
+  ));
 
   // No lane is served in reset or the cycle after
   assert property (@(posedge i_clk) !live_r |-> (lane_accept == '0));

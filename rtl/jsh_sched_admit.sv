@@ -273,6 +273,13 @@ module jsh_sched_admit
 
   // Assertions
 `ifndef SYNTHESIS
+  // A property over two edges or more is off at a reset edge and the edge
+  // after it, whose sampled or past values date from before the reset
+  logic [1:0] reset_history_r;
+  logic past_valid;
+  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
+  assign past_valid = i_rst_n && &reset_history_r;
+
   property p_commit_is_rate_write;
     @(posedge i_clk) disable iff (!i_rst_n) i_commit |-> (i_is_band || i_is_core) && !o_over;
   endproperty
@@ -281,7 +288,7 @@ module jsh_sched_admit
 
   // The verdict is read in the step right after the candidate sum
   property p_commit_after_sum;
-    @(posedge i_clk) disable iff (!i_rst_n) i_commit |-> $past(
+    @(posedge i_clk) disable iff (!past_valid) i_commit |-> $past(
         i_adm_c
     );
   endproperty

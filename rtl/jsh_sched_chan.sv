@@ -499,6 +499,13 @@ module jsh_sched_chan
 
   // Assertions
 `ifndef SYNTHESIS
+  // A property over two edges or more is off at a reset edge and the edge
+  // after it, whose sampled or past values date from before the reset
+  logic [1:0] reset_history_r;
+  logic past_valid;
+  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
+  assign past_valid = i_rst_n && &reset_history_r;
+
   for (genvar channel = 0; channel < NUM_CH; channel++) begin : g_channel_checks
     block_t channel_block;
     logic   channel_accept;
@@ -515,7 +522,7 @@ module jsh_sched_chan
     end
 
     property p_block_steps;
-      @(posedge i_clk) disable iff (!i_rst_n)
+      @(posedge i_clk) disable iff (!past_valid)
         channel_block != channel_block_last |->
         channel_accept_last || channel_block == channel_block_last + 1'b1;
     endproperty

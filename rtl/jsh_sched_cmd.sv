@@ -591,6 +591,13 @@ module jsh_sched_cmd
 
   // Assertions
 `ifndef SYNTHESIS
+  // A property over two edges or more is off at a reset edge and the edge
+  // after it, whose sampled or past values date from before the reset
+  logic [1:0] reset_history_r;
+  logic past_valid;
+  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
+  assign past_valid = i_rst_n && &reset_history_r;
+
   property p_rsp_has_request;
     @(posedge i_clk) disable iff (!i_rst_n) rsp_r.valid |-> i_reg_req.valid;
   endproperty
@@ -599,11 +606,11 @@ module jsh_sched_cmd
 
   // Valid drops for a cycle after each response, or a held request looks new
   a_request_gap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!past_valid)
       o_reg_rsp.valid && i_reg_req.valid |=> !i_reg_req.valid);
 
   property p_wreq_held;
-    @(posedge i_clk) disable iff (!i_rst_n) o_wreq_valid && !i_wreq_ready |=> o_wreq_valid && $stable(
+    @(posedge i_clk) disable iff (!past_valid) o_wreq_valid && !i_wreq_ready |=> o_wreq_valid && $stable(
         o_wreq
     );
   endproperty
@@ -619,7 +626,7 @@ module jsh_sched_cmd
   assert property (p_one_command_action);
 
   property p_cal_cmd_held;
-    @(posedge i_clk) disable iff (!i_rst_n) src_cal_r && state_r != S_IDLE |-> i_cal_cmd_valid && $stable(
+    @(posedge i_clk) disable iff (!past_valid) src_cal_r && state_r != S_IDLE |-> i_cal_cmd_valid && $stable(
         i_cal_cmd
     );
   endproperty

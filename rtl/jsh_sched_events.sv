@@ -187,8 +187,15 @@ module jsh_sched_events
 
   // Assertions
 `ifndef SYNTHESIS
+  // A property over two edges or more is off at a reset edge and the edge
+  // after it, whose sampled or past values date from before the reset
+  logic [1:0] reset_history_r;
+  logic past_valid;
+  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
+  assign past_valid = i_rst_n && &reset_history_r;
+
   property p_ev_held;
-    @(posedge i_clk) disable iff (!i_rst_n) o_ev_valid && !i_ev_ready |=> o_ev_valid && $stable(
+    @(posedge i_clk) disable iff (!past_valid) o_ev_valid && !i_ev_ready |=> o_ev_valid && $stable(
         o_ev
     );
   endproperty

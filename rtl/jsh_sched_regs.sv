@@ -269,6 +269,13 @@ module jsh_sched_regs
 
   // Assertions
 `ifndef SYNTHESIS
+  // A property over two edges or more is off at a reset edge and the edge
+  // after it, whose sampled or past values date from before the reset
+  logic [1:0] reset_history_r;
+  logic past_valid;
+  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
+  assign past_valid = i_rst_n && &reset_history_r;
+
   property p_windows_disjoint;
     @(posedge i_clk) disable iff (!i_rst_n) !(in_sched && in_chan);
   endproperty
@@ -277,7 +284,7 @@ module jsh_sched_regs
 
   // UPDATE_DELAY moves only by a write while no channel is admitted
   property p_update_delay_locked;
-    @(posedge i_clk) disable iff (!i_rst_n) update_delay_r != $past(
+    @(posedge i_clk) disable iff (!past_valid) update_delay_r != $past(
         update_delay_r
     ) |-> $past(
         plain_write && offset == REG_UPDATE_DELAY && !i_any_admitted

@@ -291,16 +291,23 @@ module jsh_sync_fifo #(
 
   // Handshake and occupancy
 `ifndef SYNTHESIS
+  // A property over two edges or more is off at a reset edge and the edge
+  // after it, whose sampled or past values date from before the reset
+  logic [1:0] reset_history_r;
+  logic past_valid;
+  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
+  assign past_valid = i_rst_n && &reset_history_r;
+
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) <= DEPTH);
   a_ready_matches_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (!past_valid) $past(
       i_rst_n
   ) |-> ready_r == (int'(count_r) < DEPTH));
   a_valid_matches_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) out_valid_r |-> (count_r != '0));
   a_output_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!past_valid)
     o_valid && !i_ready |=> o_valid && $stable(
       o_data
   ));
