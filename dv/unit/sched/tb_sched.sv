@@ -1229,15 +1229,16 @@ module tb_sched;
     end
   endtask
 
-  // Reset in traffic, then a read in the first cycle after it
-  task automatic test_reset_in_traffic();
+  // Reset in traffic, then a read in the first cycle after it. A reset of one
+  // cycle is low at exactly one clock edge.
+  task automatic test_reset_in_traffic(input int reset_cycles);
     reg_rsp_t rsp;
     logic [31:0] value;
     test_full_load();
     wait_cycles(2000);
     @(posedge clk);
     rst_n <= 1'b0;
-    wait_cycles(4);
+    wait_cycles(reset_cycles);
     rst_n <= 1'b1;
     reg_bus.req <= '{valid: 1'b1, write: 1'b0, addr: WIN_SCHED + REG_BAND_KHZ0, wdata: '0};
     @(posedge clk);
@@ -1318,7 +1319,9 @@ module tb_sched;
     lost_permille = 0;
     abandon_permille = 0;
     $display("reset in traffic");
-    test_reset_in_traffic();
+    test_reset_in_traffic(4);
+    $display("one-cycle reset in traffic");
+    test_reset_in_traffic(1);
 
     $display("starts %0d, stops %0d, dispatches %0d", starts_seen, stops_seen, dispatches_seen);
     if (dispatches_seen < 100) fail("too few dispatches to mean anything");
