@@ -4,7 +4,7 @@ include ../../../tools/tools.mk
 
 SEED ?= 1
 SOURCES := +incdir+../lib -F sample_in.f
-TESTS := format regs ratio overrun adc_reset core_reset lanes agc
+TESTS := format regs ratio overrun adc_reset core_reset core_reset_one lanes agc
 
 .PHONY: all $(TESTS) $(addsuffix _small,$(TESTS))
 

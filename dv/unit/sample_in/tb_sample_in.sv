@@ -883,7 +883,9 @@ module tb;
       fail($sformatf("%0d resynchronisations for 3 ADC resets", segments_after_adc_reset));
   endtask
 
-  task automatic run_core_reset();
+  // A length of 0 draws 5 to 44 cycles; a reset of one cycle is low at
+  // exactly one clock edge
+  task automatic run_core_reset(input int length);
     logic [31:0] rdata;
     set_format(4, 1);
     lanes_enable = 1'b1;
@@ -901,7 +903,7 @@ module tb;
     marker_pending.delete();
     last_marker = -1;
     last_tapped = -1;
-    repeat (5 + $urandom_range(40)) @(posedge clk);
+    repeat ((length > 0) ? length : 5 + $urandom_range(40)) @(posedge clk);
     rst_n <= 1'b1;
     core_release_time.push_back($time);
     ctrl_applies($time, 2, 0);
@@ -1018,7 +1020,8 @@ module tb;
       "ratio": run_ratio(4, 1500);
       "overrun": run_overrun();
       "adc_reset": run_adc_reset();
-      "core_reset": run_core_reset();
+      "core_reset": run_core_reset(0);
+      "core_reset_one": run_core_reset(1);
       "lanes": run_lanes();
       "agc": run_agc();
       default: fail($sformatf("unknown test %s", test_name));
