@@ -1,4 +1,4 @@
-# Correlator lane testbench: make random edges abandon throughput reset, and the
+# Correlator lane testbench: make random edges abandon throughput reset reset_one, and the
 # same with _small for the small build
 
 ROOT := $(abspath ../../..)
@@ -12,7 +12,7 @@ SRC := rtl/jsh_pkg.sv rtl/jsh_sincos_rom.sv rtl/jsh_lane_dp.sv rtl/jsh_lane_fetc
   rtl/jsh_lane_events.sv rtl/jsh_corr_lane.sv \
   $(HERE)/lane_ref_pkg.sv $(HERE)/tb_lane.sv
 
-TESTS := random edges abandon throughput reset
+TESTS := random edges abandon throughput reset reset_one
 
 .PHONY: all $(TESTS) $(addsuffix _small,$(TESTS))
 

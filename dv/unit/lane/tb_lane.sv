@@ -713,8 +713,9 @@ module tb_lane;
              abandons, abandons_mid, lag_stops);
   endtask
 
-  // Reset in mid-traffic, then a dispatch in the first cycle after it
-  task automatic run_reset();
+  // Reset in mid-traffic, then a dispatch in the first cycle after it. A reset
+  // of one cycle is low at exactly one clock edge.
+  task automatic run_reset(input int length);
     block_t start = 50;
     int id;
     set_frame(0);
@@ -742,10 +743,16 @@ module tb_lane;
     scheduler_on = 1;
     repeat ($urandom_range(3000, 8000)) @(posedge clk);
 
+    // The short reset meets an event or write-back that the chain holds back
+    if (length == 1) begin
+      ready_hold_low = 1;
+      do @(posedge clk); while (!wb_valid && !ev_valid);
+    end
+
     scheduler_on = 0;
     rst_n <= 1'b0;
     disp_valid <= 1'b0;
-    repeat (3) @(posedge clk);
+    repeat (length) @(posedge clk);
     recs.delete();
     exp_events.delete();
     rec_base = 0;
@@ -753,6 +760,7 @@ module tb_lane;
     wb_rec = 0;
     for (int k = 0; k < num_chans; k++) restart_channel(k, writer_block[k%NUM_BANDS] - 2);
     id = pick_channel();
+    ready_hold_low = 0;
     rst_n <= 1'b1;
     dispatch_one(id);
     @(posedge clk);
@@ -826,7 +834,8 @@ module tb_lane;
       "edges": run_edges();
       "abandon": run_abandon();
       "throughput": run_throughput();
-      "reset": run_reset();
+      "reset": run_reset(3);
+      "reset_one": run_reset(1);
       default: fail({"unknown test ", test_name});
     endcase
     if (errors == 0) begin
