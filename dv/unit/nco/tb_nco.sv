@@ -397,6 +397,27 @@ module tb_nco;
     rst_n <= 1'b1;
   endtask
 
+  // Reset in mid-traffic, then an access in the first cycle after it. A reset
+  // of one cycle is low at exactly one clock edge.
+  task automatic reset_in_traffic(int length);
+    traffic_on = 1;
+    sched_valid_pct = 80;
+    loop_valid_pct = 80;
+    repeat (50) @(posedge clk);
+    traffic_on = 0;
+    rst_n <= 1'b0;
+    reg_bus.req <= '0;
+    repeat (length) @(posedge clk);
+    expect_sched.delete();
+    expect_loop.delete();
+    reset_model();
+    rst_n <= 1'b1;
+    reg_read_check(0, REG_NCO_FIRST_SLOT[8:0], 32'h19);
+    reg_read_check(0, 9'h100, 0);
+    phase_registers();
+    phase_words(1000, 70, 70, 0);
+  endtask
+
   // Phases
   task automatic phase_registers();
     // Reset values, then read back what was written
@@ -548,23 +569,8 @@ module tb_nco;
     phase_words(1000, 30, 80, 0);
     phase_commits();
 
-    // Reset in mid-traffic, then an access in the first cycle after it
-    traffic_on = 1;
-    sched_valid_pct = 80;
-    loop_valid_pct = 80;
-    repeat (50) @(posedge clk);
-    traffic_on = 0;
-    rst_n <= 1'b0;
-    reg_bus.req <= '0;
-    repeat (3) @(posedge clk);
-    expect_sched.delete();
-    expect_loop.delete();
-    reset_model();
-    rst_n <= 1'b1;
-    reg_read_check(0, REG_NCO_FIRST_SLOT[8:0], 32'h19);
-    reg_read_check(0, 9'h100, 0);
-    phase_registers();
-    phase_words(1000, 70, 70, 0);
+    reset_in_traffic(3);
+    reset_in_traffic(1);
 
     if (irq_seen != irq_expected) fail($sformatf("%0d commit interrupts, expected %0d", irq_seen, irq_expected));
     if (irq_expected == 0) fail("no commit took effect");
