@@ -156,7 +156,7 @@ task automatic case_resets();
   adc_enable = 1'b1;
   run_samples(1000);
   wait_in_pulse(20);
-  core_reset_in_traffic();
+  core_reset_in_traffic(10);
   check_registers("after the core reset");
   start_adc(4, 3.0);
   run_samples(2000);
@@ -170,6 +170,16 @@ task automatic case_resets();
   blank_on(3, 7, 12, 40, 16, 4096);
   run_samples(3000);
   pause_and_check("after the commits");
+
+  // A core reset of one cycle is low at exactly one clock edge
+  adc_enable = 1'b1;
+  run_samples(1000);
+  wait_in_pulse(20);
+  core_reset_in_traffic(1);
+  check_registers("after the one-cycle core reset");
+  start_adc(4, 3.0);
+  run_samples(2000);
+  pause_and_check("after the one-cycle core reset");
 endtask
 
 // Commits in traffic with random settings, refused ones, and commits that meet a break and the

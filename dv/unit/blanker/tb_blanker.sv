@@ -662,11 +662,11 @@ module tb;
   endtask
 
   // Core reset in traffic, with a register read waiting in the first cycle after it
-  task automatic core_reset_in_traffic();
+  task automatic core_reset_in_traffic(input int length);
     @(posedge clk);
     adc_enable = 1'b0;
     rst_n <= 1'b0;
-    repeat (10) @(posedge clk);
+    repeat (length) @(posedge clk);
     blanker.reset();
     notch.reset();
     agc_reset();
