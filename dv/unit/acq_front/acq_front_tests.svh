@@ -387,6 +387,24 @@ task automatic test_resets();
   command(1, CMD_OK);
   wait_capture_end(400000);
   check(u_dut.cap_state == CAP_COMPLETE, "capture after a reset in a search completes");
+
+  // A reset of one cycle in a capture, driven from the rising edge as at the
+  // top level
+  aw_ready_pct = 50;
+  setup_capture(1, 8000, next_index + 100, SNAP_ADDR);
+  command(1, CMD_OK);
+  repeat (3000) @(posedge clk);
+  rst_n <= 1'b0;
+  @(posedge clk);
+  rst_n <= 1'b1;
+  @(negedge clk);
+  aw_ready_pct = 100;
+  reg_read(REG_ACQ_STATUS, value);
+  check(value == 32'd0, "status idle after a one-cycle reset");
+  setup_capture(1, 8000, next_index + 100, SNAP_ADDR);
+  command(1, CMD_OK);
+  wait_capture_end(400000);
+  check(u_dut.cap_state == CAP_COMPLETE, "capture after a one-cycle reset completes");
 endtask
 
 // A read error ends the search as aborted with cause 2, a correlator error with cause 1
