@@ -133,6 +133,18 @@ module jsh_acq_bb_ram
   // RAM halves
   logic [HALVES-1:0][WORD_W-1:0] rdata;
 
+`ifndef SYNTHESIS
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset, and those over two edges or more also at the edge after it, whose
+  // past values date from before the reset
+  logic [1:0] reset_history_r;
+  logic reset_done;
+  logic past_valid;
+  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
+  assign reset_done = i_rst_n && reset_history_r[0];
+  assign past_valid = reset_done && reset_history_r[1];
+`endif
+
   for (genvar ram = 0; ram < HALVES; ram++) begin : g_ram
     logic write;
     logic read;
@@ -156,7 +168,7 @@ module jsh_acq_bb_ram
 
 `ifndef SYNTHESIS
     a_no_collision :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(write && read));
+    assert property (@(posedge i_clk) disable iff (!reset_done) !(write && read));
 `endif
   end
 
@@ -327,31 +339,24 @@ module jsh_acq_bb_ram
 
   // Assertions
 `ifndef SYNTHESIS
-  // A property over two edges or more is off at a reset edge and the edge
-  // after it, whose sampled or past values date from before the reset
-  logic [1:0] reset_history_r;
-  logic past_valid;
-  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
-  assign past_valid = i_rst_n && &reset_history_r;
-
   a_req_held :
   assert property (@(posedge i_clk) disable iff (!past_valid) i_req_valid && !o_req_ready |=> i_req_valid && $stable(
       i_req
   ));
 
   a_block_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
     i_req_valid |-> (int'(i_req.block) < (i_req.half ? ACQ_HALF_MS : ACQ_MAX_MS)));
 
   a_write_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
     i_wr_valid |-> (int'(i_wr_index) < (i_wr_half ? ACQ_HALF_SAMPLES : 2 * ACQ_HALF_SAMPLES)));
 
   a_queue_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(queue_count) <= 2);
+  assert property (@(posedge i_clk) disable iff (!reset_done) int'(queue_count) <= 2);
 
   a_stream_length :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_last |-> o_valid);
+  assert property (@(posedge i_clk) disable iff (!reset_done) o_last |-> o_valid);
 
   // Every block is exactly 1,024 samples, ended by o_last
   int streamed;
@@ -365,7 +370,7 @@ module jsh_acq_bb_ram
   end
 
   a_block_samples :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> (o_last == (streamed == FFT_N - 1)));
+  assert property (@(posedge i_clk) disable iff (!reset_done) o_valid |-> (o_last == (streamed == FFT_N - 1)));
 `endif
 
 endmodule

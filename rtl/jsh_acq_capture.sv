@@ -481,12 +481,15 @@ module jsh_acq_capture
 
   // Assertions
 `ifndef SYNTHESIS
-  // A property over two edges or more is off at a reset edge and the edge
-  // after it, whose sampled or past values date from before the reset
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset, and those over two edges or more also at the edge after it, whose
+  // past values date from before the reset
   logic [1:0] reset_history_r;
+  logic reset_done;
   logic past_valid;
   always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
-  assign past_valid = i_rst_n && &reset_history_r;
+  assign reset_done = i_rst_n && reset_history_r[0];
+  assign past_valid = reset_done && reset_history_r[1];
 
   a_aw_held :
   assert property (@(posedge i_clk) disable iff (!past_valid) o_aw_valid && !i_aw_ready |=> o_aw_valid && $stable(
@@ -501,36 +504,36 @@ module jsh_acq_capture
   ));
 
   a_no_4k_cross :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
     o_aw_valid |-> (int'(o_aw.addr[11:0]) + 8 * (int'(o_aw.len) + 1) <= 4096));
 
   a_beats_announced :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) announced_r <= pushed_r);
+  assert property (@(posedge i_clk) disable iff (!reset_done) announced_r <= pushed_r);
 
   a_beats_sent :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sent_r <= accepted_r);
+  assert property (@(posedge i_clk) disable iff (!reset_done) sent_r <= accepted_r);
 
   a_no_response_without_burst :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_valid |-> (outstanding_r != '0));
+  assert property (@(posedge i_clk) disable iff (!reset_done) i_b_valid |-> (outstanding_r != '0));
 
   a_push_has_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) buffer_push |-> buffer_ready);
+  assert property (@(posedge i_clk) disable iff (!reset_done) buffer_push |-> buffer_ready);
 
   a_start_when_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (state_r != CAP_RUNNING) && !o_draining);
+  assert property (@(posedge i_clk) disable iff (!reset_done) i_start |-> (state_r != CAP_RUNNING) && !o_draining);
 
   a_quiet_after_reset :
   assert property (@(posedge i_clk) $rose(i_rst_n) |-> !o_aw_valid && !o_w_valid);
 
   a_push_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(sample_push && extra_push));
+  assert property (@(posedge i_clk) disable iff (!reset_done) !(sample_push && extra_push));
 
   a_whole_groups :
   assert property (@(posedge i_clk) disable iff (!past_valid)
       i_start |=> int'(total_beats_r) % (GROUP_BEATS + 1) == 0);
 
   a_tap_compare :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
       (tap_at_next_r == (tap_index_r == next_index_r)) &&
       (tap_at_least_r == (tap_index_r >= next_index_r)));
 `endif

@@ -483,12 +483,15 @@ module jsh_acq_front
 
   // Assertions
 `ifndef SYNTHESIS
-  // A property over two edges or more is off at a reset edge and the edge
-  // after it, whose sampled or past values date from before the reset
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset, and those over two edges or more also at the edge after it, whose
+  // past values date from before the reset
   logic [1:0] reset_history_r;
+  logic reset_done;
   logic past_valid;
   always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
-  assign past_valid = i_rst_n && &reset_history_r;
+  assign reset_done = i_rst_n && reset_history_r[0];
+  assign past_valid = reset_done && reset_history_r[1];
 
   a_slot_held :
   assert property (@(posedge i_clk) disable iff (!past_valid) o_slot_valid && !i_slot_ready |=> $stable(
@@ -496,25 +499,25 @@ module jsh_acq_front
   ));
 
   a_release_when_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_release |-> held_r || slot_fire);
+  assert property (@(posedge i_clk) disable iff (!reset_done) i_slot_release |-> held_r || slot_fire);
 
   a_take_after_release :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_fire |-> !held_r || i_slot_release);
+  assert property (@(posedge i_clk) disable iff (!reset_done) slot_fire |-> !held_r || i_slot_release);
 
   a_request_of_held_half :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
     i_bb_req_valid |-> held_r && (i_bb_req.half == held_half_r));
 
   a_fill_half_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
     fill_active_r && held_r |-> split && (fill_r.half != held_half_r));
 
   a_no_capture_during_search :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(cap_start && (phase_r != PHASE_IDLE)));
+  assert property (@(posedge i_clk) disable iff (!reset_done) !(cap_start && (phase_r != PHASE_IDLE)));
 
   // No block of the half being filled is read (formal/acq_pingpong)
   a_fill_half_unread :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
     !(fill_active_r && u_bb_ram.active_r && (u_bb_ram.cur_r.half == fill_r.half)));
 `endif
 

@@ -264,12 +264,15 @@ module jsh_acq_readback
 
   // Assertions
 `ifndef SYNTHESIS
-  // A property over two edges or more is off at a reset edge and the edge
-  // after it, whose sampled or past values date from before the reset
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset, and those over two edges or more also at the edge after it, whose
+  // past values date from before the reset
   logic [1:0] reset_history_r;
+  logic reset_done;
   logic past_valid;
   always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
-  assign past_valid = i_rst_n && &reset_history_r;
+  assign reset_done = i_rst_n && reset_history_r[0];
+  assign past_valid = reset_done && reset_history_r[1];
 
   a_ar_held :
   assert property (@(posedge i_clk) disable iff (!past_valid) o_ar_valid && !i_ar_ready |=> o_ar_valid && $stable(
@@ -277,23 +280,23 @@ module jsh_acq_readback
   ));
 
   a_read_has_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_fire |-> (recv_flag ? flag_ready : buffer_ready));
+  assert property (@(posedge i_clk) disable iff (!reset_done) r_fire |-> (recv_flag ? flag_ready : buffer_ready));
 
   a_group_in_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) flag_pop && emit |-> buffer_pop);
+  assert property (@(posedge i_clk) disable iff (!reset_done) flag_pop && emit |-> buffer_pop);
 
   a_read_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_r_valid |-> (outstanding_r != '0));
+  assert property (@(posedge i_clk) disable iff (!reset_done) i_r_valid |-> (outstanding_r != '0));
 
   a_credit_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(reserved_r) <= BUFFER_BEATS);
+  assert property (@(posedge i_clk) disable iff (!reset_done) int'(reserved_r) <= BUFFER_BEATS);
 
   a_no_4k_cross :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
     o_ar_valid |-> (int'(o_ar.addr[11:0]) + 8 * (int'(o_ar.len) + 1) <= 4096));
 
   a_start_when_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> o_idle);
+  assert property (@(posedge i_clk) disable iff (!reset_done) i_start |-> o_idle);
 
   a_quiet_after_reset :
   assert property (@(posedge i_clk) $rose(i_rst_n) |-> !o_ar_valid && !o_r_ready);

@@ -411,12 +411,15 @@ module jsh_acq_regs
 
   // Assertions
 `ifndef SYNTHESIS
-  // A property over two edges or more is off at a reset edge and the edge
-  // after it, whose sampled or past values date from before the reset
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset, and those over two edges or more also at the edge after it, whose
+  // past values date from before the reset
   logic [1:0] reset_history_r;
+  logic reset_done;
   logic past_valid;
   always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
-  assign past_valid = i_rst_n && &reset_history_r;
+  assign reset_done = i_rst_n && reset_history_r[0];
+  assign past_valid = reset_done && reset_history_r[1];
 
   a_rsp_after_accept :
   assert property (@(posedge i_clk) disable iff (!past_valid) rsp_valid_r |-> $past(accept));
@@ -430,20 +433,20 @@ module jsh_acq_regs
   assert property (@(posedge i_clk) !live_r |-> !accept);
 
   a_one_command :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) disable iff (!reset_done) $onehot0(
       {cap_go_r, cap_abort_r, srch_start_r}
   ));
 
   // The copies of the values rely on no write in the cycle after a command
   a_no_write_after_command :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (cap_go_r || srch_go_r) |-> !write);
+  assert property (@(posedge i_clk) disable iff (!reset_done) (cap_go_r || srch_go_r) |-> !write);
 
   // A command is judged only once the rate product follows the registers
   a_rate_settled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_write |-> settled);
+  assert property (@(posedge i_clk) disable iff (!reset_done) cmd_write |-> settled);
 
   a_refusal_is_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_refused_r |-> !rsp_error_r);
+  assert property (@(posedge i_clk) disable iff (!reset_done) rsp_refused_r |-> !rsp_error_r);
 `endif
 
 endmodule

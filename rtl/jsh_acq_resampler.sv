@@ -421,19 +421,26 @@ module jsh_acq_resampler
 
   // Assertions
 `ifndef SYNTHESIS
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset
+  logic reset_history_r;
+  logic reset_done;
+  always_ff @(posedge i_clk) reset_history_r <= i_rst_n;
+  assign reset_done = i_rst_n && reset_history_r;
+
   a_one_step_per_group :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_valid_r && !s1_first_r |-> $onehot0(
+  assert property (@(posedge i_clk) disable iff (!reset_done) s1_valid_r && !s1_first_r |-> $onehot0(
       lane_step
   ));
 
   a_rate_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (i_rate <= 32'h4000_0000));
+  assert property (@(posedge i_clk) disable iff (!reset_done) i_valid |-> (i_rate <= 32'h4000_0000));
 
   a_first_resets :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_first |-> i_valid);
+  assert property (@(posedge i_clk) disable iff (!reset_done) i_first |-> i_valid);
 
   a_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (int'(i_count) <= ACQ_MAX_MS * FFT_N));
+  assert property (@(posedge i_clk) disable iff (!reset_done) i_valid |-> (int'(i_count) <= ACQ_MAX_MS * FFT_N));
 `endif
 
 endmodule

@@ -88,11 +88,18 @@ module jsh_agc
   assign o_counts_q = counts_q_r;
 
 `ifndef SYNTHESIS
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset
+  logic reset_history_r;
+  logic reset_done;
+  always_ff @(posedge i_clk) reset_history_r <= i_rst_n;
+  assign reset_done = i_rst_n && reset_history_r;
+
   // Every sample lands in exactly one bin per component
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(hit_i) && $onehot(hit_q));
+  assert property (@(posedge i_clk) disable iff (!reset_done) $onehot(hit_i) && $onehot(hit_q));
 
   // Each component's bins add up to the samples seen in the window
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
     (bins_i_r[0] + bins_i_r[1] + bins_i_r[2] + bins_i_r[3] == seen_r) &&
     (bins_q_r[0] + bins_q_r[1] + bins_q_r[2] + bins_q_r[3] == seen_r));
 `endif

@@ -291,12 +291,15 @@ module jsh_axi_master
 
   // Assertions
 `ifndef SYNTHESIS
-  // A property over two edges or more is off at a reset edge and the edge
-  // after it, whose sampled or past values date from before the reset
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset, and those over two edges or more also at the edge after it, whose
+  // past values date from before the reset
   logic [1:0] reset_history_r;
+  logic reset_done;
   logic past_valid;
   always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
-  assign past_valid = i_rst_n && &reset_history_r;
+  assign reset_done = i_rst_n && reset_history_r[0];
+  assign past_valid = reset_done && reset_history_r[1];
 
   function automatic logic crosses_4k(input logic [11:0] offset, input logic [AXI_LEN_W-1:0] len);
     return (int'(offset) + (int'(len) + 1) * (AXI_DATA_W / 8)) > 4096;
@@ -330,7 +333,7 @@ module jsh_axi_master
   assert property (p_ar_held);
 
   property p_aw_no_4k_cross;
-    @(posedge i_clk) disable iff (!i_rst_n) o_axi_awvalid |-> !crosses_4k(
+    @(posedge i_clk) disable iff (!reset_done) o_axi_awvalid |-> !crosses_4k(
         o_axi_awaddr[11:0], o_axi_awlen
     );
   endproperty
@@ -338,7 +341,7 @@ module jsh_axi_master
   assert property (p_aw_no_4k_cross);
 
   property p_ar_no_4k_cross;
-    @(posedge i_clk) disable iff (!i_rst_n) o_axi_arvalid |-> !crosses_4k(
+    @(posedge i_clk) disable iff (!reset_done) o_axi_arvalid |-> !crosses_4k(
         o_axi_araddr[11:0], o_axi_arlen
     );
   endproperty
@@ -346,14 +349,14 @@ module jsh_axi_master
   assert property (p_ar_no_4k_cross);
 
   property p_aw_aligned;
-    @(posedge i_clk) disable iff (!i_rst_n) o_axi_awvalid |-> o_axi_awaddr[2:0] == 3'd0;
+    @(posedge i_clk) disable iff (!reset_done) o_axi_awvalid |-> o_axi_awaddr[2:0] == 3'd0;
   endproperty
   a_aw_aligned :
   assert property (p_aw_aligned);
 
   // The source must mark its last beat where its burst length says
   property p_source_last;
-    @(posedge i_clk) disable iff (!i_rst_n) w_take |-> head_w_last == w_last_beat;
+    @(posedge i_clk) disable iff (!reset_done) w_take |-> head_w_last == w_last_beat;
   endproperty
   a_source_last :
   assert property (p_source_last);
@@ -368,13 +371,13 @@ module jsh_axi_master
   assert property (p_source_aw_held);
 
   property p_order_bound;
-    @(posedge i_clk) disable iff (!i_rst_n) int'(order_count) <= ORDER_DEPTH;
+    @(posedge i_clk) disable iff (!reset_done) int'(order_count) <= ORDER_DEPTH;
   endproperty
   a_order_bound :
   assert property (p_order_bound);
 
   property p_known_bid;
-    @(posedge i_clk) disable iff (!i_rst_n) i_axi_bvalid |-> $onehot(
+    @(posedge i_clk) disable iff (!reset_done) i_axi_bvalid |-> $onehot(
         o_b_valid
     ) || !enable_r;
   endproperty
@@ -382,7 +385,7 @@ module jsh_axi_master
   assert property (p_known_bid);
 
   property p_known_rid;
-    @(posedge i_clk) disable iff (!i_rst_n) i_axi_rvalid |-> i_axi_rid == AXI_ID_READBACK;
+    @(posedge i_clk) disable iff (!reset_done) i_axi_rvalid |-> i_axi_rid == AXI_ID_READBACK;
   endproperty
   a_known_rid :
   assert property (p_known_rid);

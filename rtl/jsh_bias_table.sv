@@ -161,15 +161,22 @@ module jsh_bias_table
 
   // Assertions
 `ifndef SYNTHESIS
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset
+  logic reset_history_r;
+  logic reset_done;
+  always_ff @(posedge i_clk) reset_history_r <= i_rst_n;
+  assign reset_done = i_rst_n && reset_history_r;
+
   property p_commit_not_busy;
-    @(posedge i_clk) disable iff (!i_rst_n) i_commit |-> !o_busy && (i_commit_tic >= i_tic_count);
+    @(posedge i_clk) disable iff (!reset_done) i_commit |-> !o_busy && (i_commit_tic >= i_tic_count);
   endproperty
   a_commit_not_busy :
   assert property (p_commit_not_busy)
   else $error("bias commit accepted while busy or late");
 
   property p_fresh_busy;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!reset_done)
         busy_fresh_r |-> {1'b0, i_tic_count} <= {1'b0, bank_tic_r[newest_r]} + 1'b1;
   endproperty
   a_fresh_busy :
@@ -177,14 +184,14 @@ module jsh_bias_table
   else $error("TIC count passed a commit in the cycle after it");
 
   property p_stage_not_pending;
-    @(posedge i_clk) disable iff (!i_rst_n) i_stage_write |-> !pending_r && !i_commit;
+    @(posedge i_clk) disable iff (!reset_done) i_stage_write |-> !pending_r && !i_commit;
   endproperty
   a_stage_not_pending :
   assert property (p_stage_not_pending)
   else $error("staged bias written while a commit is pending");
 
   property p_banks_ordered;
-    @(posedge i_clk) disable iff (!i_rst_n) bank_tic_r[!newest_r] <= bank_tic_r[newest_r];
+    @(posedge i_clk) disable iff (!reset_done) bank_tic_r[!newest_r] <= bank_tic_r[newest_r];
   endproperty
   a_banks_ordered :
   assert property (p_banks_ordered)

@@ -462,15 +462,18 @@ module jsh_blanker
   assign o_irq = irq_r;
 
 `ifndef SYNTHESIS
-  // A property over two edges or more is off at a reset edge and the edge
-  // after it, whose sampled or past values date from before the reset
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset, and those over two edges or more also at the edge after it, whose
+  // past values date from before the reset
   logic [1:0] reset_history_r;
+  logic reset_done;
   logic past_valid;
   always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
-  assign past_valid = i_rst_n && &reset_history_r;
+  assign reset_done = i_rst_n && reset_history_r[0];
+  assign past_valid = reset_done && reset_history_r[1];
 
   // One sample per four-cycle slot
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (phase_r[3:1] == '0));
+  assert property (@(posedge i_clk) disable iff (!reset_done) i_valid |-> (phase_r[3:1] == '0));
 
   // Samples arrive in index order
   sidx_t last_index_r;
@@ -483,7 +486,7 @@ module jsh_blanker
       last_index_r <= i_index;
     end
   end
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && seen_r |-> i_index > last_index_r);
+  assert property (@(posedge i_clk) disable iff (!reset_done) i_valid && seen_r |-> i_index > last_index_r);
 
   // The interval never moves behind a sample that already entered
   assert property (@(posedge i_clk) disable iff (!past_valid) seen_r && $changed(
@@ -498,26 +501,26 @@ module jsh_blanker
   assert property (@(posedge i_clk) disable iff (!past_valid) o_valid |-> $past(phase_r[4]));
 
   // The line keeps index order, and it is full before anything leaves
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) leaving |-> leave.index < cur_r.index);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done) leaving |-> leave.index < cur_r.index);
+  assert property (@(posedge i_clk) disable iff (!reset_done)
     leaving |-> (line_r[DEPTH-2].filled && line_r[0].filled));
 
   // Flags only within a segment: no mark reaches past the segment start or
   // into the calibration interval, and a bypassed or disabled sample has none
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
     phase_r[4] && cur_r.segment |-> (mark == '0));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
     phase_r[4] && !active |-> !would && (mark == '0));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) leaving && leave.bypass |-> !flag);
+  assert property (@(posedge i_clk) disable iff (!reset_done) leaving && leave.bypass |-> !flag);
 
   // The release comes only after X flagged samples of one run, and a flag
   // only with a would-be flag
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
     leaving && released_next && !released_base |-> run_base >= cfg_r.max_length);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) leaving && flag |-> leave.would);
+  assert property (@(posedge i_clk) disable iff (!reset_done) leaving && flag |-> leave.would);
 
   // Flagged samples leave with codes 0 and are counted once
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && o_flag |-> o_sample == '0);
+  assert property (@(posedge i_clk) disable iff (!reset_done) o_valid && o_flag |-> o_sample == '0);
   assert property (@(posedge i_clk) disable iff (!past_valid) count_r != $past(
       count_r
   ) |-> $past(
@@ -537,7 +540,7 @@ module jsh_blanker
   ));
 
   // The byte products add up to R x m, since R is as wide as a byte of m
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
     phase_r[3] |-> product_r == PRODUCT_W'(cfg_r.ctrl.ratio) * PRODUCT_W'(mean_r));
 
   // m holds from the difference in cycle 1 to the candidate in cycle 3
@@ -553,7 +556,7 @@ module jsh_blanker
       if (pos < (1 << cfg_r.ctrl.window_log2)) history_sum += (SUM_W + 5)'(history_r[pos]);
     end
   end
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
     phase_r[3] |-> (SUM_W + 5)'(sum_r) == history_sum);
 `endif
 

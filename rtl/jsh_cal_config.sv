@@ -242,14 +242,21 @@ module jsh_cal_config
 
   // Assertions
 `ifndef SYNTHESIS
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset
+  logic reset_history_r;
+  logic reset_done;
+  always_ff @(posedge i_clk) reset_history_r <= i_rst_n;
+  assign reset_done = i_rst_n && reset_history_r;
+
   property p_no_load_in_step;
-    @(posedge i_clk) disable iff (!i_rst_n) !(i_load && i_step);
+    @(posedge i_clk) disable iff (!reset_done) !(i_load && i_step);
   endproperty
   a_no_load_in_step :
   assert property (p_no_load_in_step);
 
   a_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
       i_load |-> i_count != '0 && int'(i_count) <= NUM_SLOTS);
 `endif
 

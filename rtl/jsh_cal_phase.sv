@@ -233,14 +233,21 @@ module jsh_cal_phase
 
   // Assertions
 `ifndef SYNTHESIS
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset
+  logic reset_history_r;
+  logic reset_done;
+  always_ff @(posedge i_clk) reset_history_r <= i_rst_n;
+  assign reset_done = i_rst_n && reset_history_r;
+
   property p_no_restart;
-    @(posedge i_clk) disable iff (!i_rst_n) i_start |-> !issuing_r && valid_r == '0;
+    @(posedge i_clk) disable iff (!reset_done) i_start |-> !issuing_r && valid_r == '0;
   endproperty
   a_no_restart :
   assert property (p_no_restart);
 
   property p_chip_in_code;
-    @(posedge i_clk) disable iff (!i_rst_n) o_done |-> int'(o_chip) < CODE_LEN;
+    @(posedge i_clk) disable iff (!reset_done) o_done |-> int'(o_chip) < CODE_LEN;
   endproperty
   a_chip_in_code :
   assert property (p_chip_in_code);

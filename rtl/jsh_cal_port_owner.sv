@@ -50,15 +50,18 @@ module jsh_cal_port_owner #(
 
   // Assertions
 `ifndef SYNTHESIS
-  // A property over two edges or more is off at a reset edge and the edge
-  // after it, whose sampled or past values date from before the reset
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset, and those over two edges or more also at the edge after it, whose
+  // past values date from before the reset
   logic [1:0] reset_history_r;
+  logic reset_done;
   logic past_valid;
   always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
-  assign past_valid = i_rst_n && &reset_history_r;
+  assign reset_done = i_rst_n && reset_history_r[0];
+  assign past_valid = reset_done && reset_history_r[1];
 
   property p_one_owner;
-    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+    @(posedge i_clk) disable iff (!reset_done) $onehot0(
         owner_r
     );
   endproperty
@@ -66,7 +69,7 @@ module jsh_cal_port_owner #(
   assert property (p_one_owner);
 
   property p_done_owned;
-    @(posedge i_clk) disable iff (!i_rst_n) i_done |-> o_valid;
+    @(posedge i_clk) disable iff (!reset_done) i_done |-> o_valid;
   endproperty
   a_done_owned :
   assert property (p_done_owned);

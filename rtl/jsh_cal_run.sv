@@ -576,12 +576,15 @@ module jsh_cal_run
 
   // Assertions
 `ifndef SYNTHESIS
-  // A property over two edges or more is off at a reset edge and the edge
-  // after it, whose sampled or past values date from before the reset
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset, and those over two edges or more also at the edge after it, whose
+  // past values date from before the reset
   logic [1:0] reset_history_r;
+  logic reset_done;
   logic past_valid;
   always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
-  assign past_valid = i_rst_n && &reset_history_r;
+  assign reset_done = i_rst_n && reset_history_r[0];
+  assign past_valid = reset_done && reset_history_r[1];
 
   property p_cmd_held;
     @(posedge i_clk) disable iff (!past_valid) o_cmd_valid && !i_cmd_done |=> o_cmd_valid && $stable(
@@ -592,7 +595,7 @@ module jsh_cal_run
   assert property (p_cmd_held);
 
   property p_done_has_cmd;
-    @(posedge i_clk) disable iff (!i_rst_n) i_cmd_done |-> o_cmd_valid;
+    @(posedge i_clk) disable iff (!reset_done) i_cmd_done |-> o_cmd_valid;
   endproperty
   a_done_has_cmd :
   assert property (p_done_has_cmd);
@@ -606,7 +609,7 @@ module jsh_cal_run
   assert property (p_query_held);
 
   property p_enable_off_when_idle;
-    @(posedge i_clk) disable iff (!i_rst_n) state_r == R_IDLE |-> !enable_r;
+    @(posedge i_clk) disable iff (!reset_done) state_r == R_IDLE |-> !enable_r;
   endproperty
   a_enable_off_when_idle :
   assert property (p_enable_off_when_idle);

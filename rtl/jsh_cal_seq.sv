@@ -607,12 +607,15 @@ module jsh_cal_seq
 
   // Assertions
 `ifndef SYNTHESIS
-  // A property over two edges or more is off at a reset edge and the edge
-  // after it, whose sampled or past values date from before the reset
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset, and those over two edges or more also at the edge after it, whose
+  // past values date from before the reset
   logic [1:0] reset_history_r;
+  logic reset_done;
   logic past_valid;
   always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
-  assign past_valid = i_rst_n && &reset_history_r;
+  assign reset_done = i_rst_n && reset_history_r[0];
+  assign past_valid = reset_done && reset_history_r[1];
 
   property p_rsp_pulse;
     @(posedge i_clk) disable iff (!past_valid) o_reg_rsp.valid |=> !o_reg_rsp.valid;
@@ -621,7 +624,7 @@ module jsh_cal_seq
   assert property (p_rsp_pulse);
 
   property p_rsp_has_request;
-    @(posedge i_clk) disable iff (!i_rst_n) o_reg_rsp.valid |-> i_reg_req.valid;
+    @(posedge i_clk) disable iff (!reset_done) o_reg_rsp.valid |-> i_reg_req.valid;
   endproperty
   a_rsp_has_request :
   assert property (p_rsp_has_request);

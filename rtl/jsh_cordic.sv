@@ -232,14 +232,21 @@ module jsh_cordic #(
 
   // Assertions
 `ifndef SYNTHESIS
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset
+  logic reset_history_r;
+  logic reset_done;
+  always_ff @(posedge i_clk) reset_history_r <= i_rst_n;
+  assign reset_done = i_rst_n && reset_history_r;
+
   // Pre-rotation leaves x non-negative, and the iterations keep it so
   a_x_positive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[STAGES] |-> x_r[STAGES] >= 0);
+  assert property (@(posedge i_clk) disable iff (!reset_done) valid_r[STAGES] |-> x_r[STAGES] >= 0);
 
   // Every copy agrees with the sign of the word it stands for
   for (genvar i = 0; i <= STAGES; i++) begin : g_copy_check
     a_sign_copies :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!reset_done)
         valid_r[i] |-> y_negative_r[i] == {COPIES{y_r[i][XY_W-1]}});
   end
 `endif

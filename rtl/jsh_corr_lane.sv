@@ -434,12 +434,15 @@ module jsh_corr_lane
 
   // Assertions
 `ifndef SYNTHESIS
-  // A property over two edges or more is off at a reset edge and the edge
-  // after it, whose sampled or past values date from before the reset
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset, and those over two edges or more also at the edge after it, whose
+  // past values date from before the reset
   logic [1:0] reset_history_r;
+  logic reset_done;
   logic past_valid;
   always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
-  assign past_valid = i_rst_n && &reset_history_r;
+  assign reset_done = i_rst_n && reset_history_r[0];
+  assign past_valid = reset_done && reset_history_r[1];
 
   logic [NUM_SLOTS_LANE-1:0] chk_late_read_r;
   logic [NUM_SLOTS_LANE-1:0] chk_wrapped_r;
@@ -465,28 +468,28 @@ module jsh_corr_lane
   end
 
   property p_sample_per_cycle;
-    @(posedge i_clk) disable iff (!i_rst_n) running_r |-> issue;
+    @(posedge i_clk) disable iff (!reset_done) running_r |-> issue;
   endproperty
   a_sample_per_cycle :
   assert property (p_sample_per_cycle)
   else $error("lane %0d: no ring word for a running block", LANE);
 
   property p_one_epoch;
-    @(posedge i_clk) disable iff (!i_rst_n) issue && dp_wrap |-> !chk_wrapped_r[run_slot_r];
+    @(posedge i_clk) disable iff (!reset_done) issue && dp_wrap |-> !chk_wrapped_r[run_slot_r];
   endproperty
   a_one_epoch :
   assert property (p_one_epoch)
   else $error("lane %0d: two epochs in one block", LANE);
 
   property p_no_late_word;
-    @(posedge i_clk) disable iff (!i_rst_n) o_wb_valid && !o_wb.abandoned |-> !chk_late_read_r[wb_slot_r];
+    @(posedge i_clk) disable iff (!reset_done) o_wb_valid && !o_wb.abandoned |-> !chk_late_read_r[wb_slot_r];
   endproperty
   a_no_late_word :
   assert property (p_no_late_word)
   else $error("lane %0d: block used a ring word read after the writer reached it", LANE);
 
   property p_acc_save_alone;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!reset_done)
         acc_save_r |-> !(disp_fire && disp_slot_r == acc_save_slot_r) &&
         !(start && run_slot_r == acc_save_slot_r);
   endproperty
@@ -495,7 +498,7 @@ module jsh_corr_lane
   else $error("lane %0d: slot reused while its accumulators are saved", LANE);
 
   property p_dispatch_complete;
-    @(posedge i_clk) disable iff (!i_rst_n) disp_fire |-> i_disp.block < i_writer_block[band_index(
+    @(posedge i_clk) disable iff (!reset_done) disp_fire |-> i_disp.block < i_writer_block[band_index(
         i_disp.ctx.cfg.band
     )];
   endproperty

@@ -117,21 +117,28 @@ module jsh_event_merge
 
   // Assertions
 `ifndef SYNTHESIS
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset
+  logic reset_history_r;
+  logic reset_done;
+  always_ff @(posedge i_clk) reset_history_r <= i_rst_n;
+  assign reset_done = i_rst_n && reset_history_r;
+
   property p_priority_range;
-    @(posedge i_clk) disable iff (!i_rst_n) int'(priority_r) < NUM_SOURCES;
+    @(posedge i_clk) disable iff (!reset_done) int'(priority_r) < NUM_SOURCES;
   endproperty
   a_priority_range :
   assert property (p_priority_range);
 
   property p_never_full;
-    @(posedge i_clk) disable iff (!i_rst_n) grant_valid |-> fifo_ready;
+    @(posedge i_clk) disable iff (!reset_done) grant_valid |-> fifo_ready;
   endproperty
   a_never_full :
   assert property (p_never_full)
   else $error("event FIFO full: a lane stalled");
 
   property p_one_grant;
-    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+    @(posedge i_clk) disable iff (!reset_done) $onehot0(
         o_src_ready
     );
   endproperty
@@ -139,7 +146,7 @@ module jsh_event_merge
   assert property (p_one_grant);
 
   property p_grant_valid;
-    @(posedge i_clk) disable iff (!i_rst_n) (o_src_ready & ~i_src_valid) == '0;
+    @(posedge i_clk) disable iff (!reset_done) (o_src_ready & ~i_src_valid) == '0;
   endproperty
   a_grant_valid :
   assert property (p_grant_valid);
@@ -157,10 +164,10 @@ module jsh_event_merge
   end
 
   a_merge_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
     o_ev_valid && i_ev_ready |-> granted.size() > 0 && o_ev == granted[0]);
   a_merge_nothing_lost :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) granted.size() == int'(o_level));
+  assert property (@(posedge i_clk) disable iff (!reset_done) granted.size() == int'(o_level));
 `endif
 
 endmodule

@@ -151,6 +151,13 @@ module jsh_fft #(
   end
 
 `ifndef SYNTHESIS
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset
+  logic reset_history_r;
+  logic reset_done;
+  always_ff @(posedge i_clk) reset_history_r <= i_rst_n;
+  assign reset_done = i_rst_n && reset_history_r;
+
   // Frame contiguity: a frame is 1,024 valid cycles in a row
   logic [FFT_LOG2-1:0] in_pos_r;
 
@@ -165,22 +172,22 @@ module jsh_fft #(
   // (the reset is sampled too, since a one-cycle reset has already ended when
   // disable iff looks at it)
   a_in_frame :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
     (i_rst_n && (in_pos_r != '0)) |-> i_valid);
 
   // No butterfly or twiddle result of a valid sample leaves DATA_W bits
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (bf_ovf == '0) && (tw_ovf == '0))
+  assert property (@(posedge i_clk) disable iff (!reset_done) (bf_ovf == '0) && (tw_ovf == '0))
   else $error("a_no_overflow: a butterfly (%b) or twiddle (%b) result left %0d bits", bf_ovf, tw_ovf,
               DATA_W);
 
   // Output framing: contiguous frames, ending at position 1,023, at the fixed
   // latency after the input
   a_out_frame :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (out_pos_r != '0) |-> o_valid);
+  assert property (@(posedge i_clk) disable iff (!reset_done) (out_pos_r != '0) |-> o_valid);
 
   a_out_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_last |-> o_valid && (out_pos_r == '1));
+  assert property (@(posedge i_clk) disable iff (!reset_done) o_last |-> o_valid && (out_pos_r == '1));
 
   // Each output frame starts LATENCY cycles after its input frame started
   longint unsigned cycle_r;
@@ -207,7 +214,7 @@ module jsh_fft #(
 
   // Nothing leaves before its input: no output is due while no frame is in flight
   a_out_due :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
     (o_valid && (out_pos_r == '0)) |-> (in_start_q.size() != 0));
 `endif
 

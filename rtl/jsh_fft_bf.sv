@@ -265,6 +265,13 @@ module jsh_fft_bf #(
   end
 
 `ifndef SYNTHESIS
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset
+  logic reset_history_r;
+  logic reset_done;
+  always_ff @(posedge i_clk) reset_history_r <= i_rst_n;
+  assign reset_done = i_rst_n && reset_history_r;
+
   // The delay runs exactly from a sample's entry until DELAY - 1 cycles after
   // the last one, and stands still otherwise
   int unsigned idle_r;
@@ -280,11 +287,11 @@ module jsh_fft_bf #(
   end
 
   a_run_tail :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) run == (i_valid || (idle_r < DELAY)));
+  assert property (@(posedge i_clk) disable iff (!reset_done) run == (i_valid || (idle_r < DELAY)));
 
   // Exits never overlap the sums of a frame
   a_exit_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(second && exiting_r));
+  assert property (@(posedge i_clk) disable iff (!reset_done) !(second && exiting_r));
 `endif
 
 endmodule

@@ -620,12 +620,15 @@ module jsh_fft_corr
       peak_idle && merge_idle && writer_idle;
 
 `ifndef SYNTHESIS
-  // A property over two edges or more is off at a reset edge and the edge
-  // after it, whose sampled or past values date from before the reset
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset, and those over two edges or more also at the edge after it, whose
+  // past values date from before the reset
   logic [1:0] reset_history_r;
+  logic reset_done;
   logic past_valid;
   always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
-  assign past_valid = i_rst_n && &reset_history_r;
+  assign reset_done = i_rst_n && reset_history_r[0];
+  assign past_valid = reset_done && reset_history_r[1];
 
   a_cfg_stable :
   assert property (@(posedge i_clk) disable iff (!past_valid) busy_r && !start |-> $stable(i_cfg));
@@ -640,39 +643,39 @@ module jsh_fft_corr
       i_slot
   )));
   a_block_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bb_valid |-> req_head_valid);
+  assert property (@(posedge i_clk) disable iff (!reset_done) i_bb_valid |-> req_head_valid);
   a_code_or_block :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(code_valid && i_bb_valid));
+  assert property (@(posedge i_clk) disable iff (!reset_done) !(code_valid && i_bb_valid));
   a_request_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) requests_r <= COUNT_W'(MAX_REQUESTS));
+  assert property (@(posedge i_clk) disable iff (!reset_done) requests_r <= COUNT_W'(MAX_REQUESTS));
   a_req_tags_match :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) TAG_COUNT_W'(requests_r) == req_tags_count);
+  assert property (@(posedge i_clk) disable iff (!reset_done) TAG_COUNT_W'(requests_r) == req_tags_count);
   a_frames_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
       int'(forward_tags_count) < TAG_DEPTH && int'(inverse_tags_count) < TAG_DEPTH);
   a_req_tags_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_fire |-> req_tags_ready);
+  assert property (@(posedge i_clk) disable iff (!reset_done) req_fire |-> req_tags_ready);
   a_forward_tags_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_valid_r && in_last_r |-> forward_tags_ready);
+  assert property (@(posedge i_clk) disable iff (!reset_done) in_valid_r && in_last_r |-> forward_tags_ready);
   a_limits_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_valid_r && in_last_r |-> limits_ready);
+  assert property (@(posedge i_clk) disable iff (!reset_done) in_valid_r && in_last_r |-> limits_ready);
   a_limits_match :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) limits_count == forward_tags_count);
+  assert property (@(posedge i_clk) disable iff (!reset_done) limits_count == forward_tags_count);
   a_forward_limited :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) forward_valid |-> limit_head_valid);
+  assert property (@(posedge i_clk) disable iff (!reset_done) forward_valid |-> limit_head_valid);
   a_forward_tagged :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) forward_valid |-> forward_head_valid);
+  assert property (@(posedge i_clk) disable iff (!reset_done) forward_valid |-> forward_head_valid);
   a_inverse_tags_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) mul_valid && mul_last |-> inverse_tags_ready);
+  assert property (@(posedge i_clk) disable iff (!reset_done) mul_valid && mul_last |-> inverse_tags_ready);
   a_inverse_tagged :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) even_valid |-> inverse_head_valid);
+  assert property (@(posedge i_clk) disable iff (!reset_done) even_valid |-> inverse_head_valid);
   a_inverses_agree :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
       (even_valid == odd_valid) && (even_valid -> (even_last == odd_last) && (even_index == odd_index)));
   a_done_and_error_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_done && o_error));
+  assert property (@(posedge i_clk) disable iff (!reset_done) !(o_done && o_error));
   a_quiet_when_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !busy_r |-> !o_aw_valid && !o_bb_req_valid);
+  assert property (@(posedge i_clk) disable iff (!reset_done) !busy_r |-> !o_aw_valid && !o_bb_req_valid);
 `endif
 
 endmodule

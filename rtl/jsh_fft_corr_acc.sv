@@ -144,19 +144,26 @@ module jsh_fft_corr_acc
   assign o_idle  = !(valid1_r || valid2_r || valid3_r || valid4_r);
 
 `ifndef SYNTHESIS
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset
+  logic reset_history_r;
+  logic reset_done;
+  always_ff @(posedge i_clk) reset_history_r <= i_rst_n;
+  assign reset_done = i_rst_n && reset_history_r;
+
   // A lag is read back only after its write of the block before has landed
   a_pairs_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
       valid1_r && valid2_r |-> pair1_r == pair2_r + 1'b1);
 
   // Any 8-bit block gives a cell at most 3.5e7 per block, so 20 blocks never reach the clamp
   a_no_saturation :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
       valid3_r && !tag3_r.first |-> ({1'b0, old3_r[POWER_W-1:0]} + {1'b0, even3_r}) <= {1'b0, {POWER_W{1'b1}}} &&
       ({1'b0, old3_r[2*POWER_W-1:POWER_W]} + {1'b0, odd3_r}) <= {1'b0, {POWER_W{1'b1}}});
 
   a_frame_ends :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid1_r && last1_r |-> pair1_r == '1);
+  assert property (@(posedge i_clk) disable iff (!reset_done) valid1_r && last1_r |-> pair1_r == '1);
 `endif
 
 endmodule

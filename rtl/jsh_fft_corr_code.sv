@@ -55,8 +55,15 @@ module jsh_fft_corr_code
   assign o_sample.im = '0;
 
 `ifndef SYNTHESIS
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset
+  logic reset_history_r;
+  logic reset_done;
+  always_ff @(posedge i_clk) reset_history_r <= i_rst_n;
+  assign reset_done = i_rst_n && reset_history_r;
+
   a_no_restart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_busy |-> !i_start);
+  assert property (@(posedge i_clk) disable iff (!reset_done) o_busy |-> !i_start);
 `endif
 
 endmodule

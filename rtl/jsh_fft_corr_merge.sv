@@ -180,25 +180,28 @@ module jsh_fft_corr_merge
   assign o_idle = (state_r == MS_IDLE) && !i_row_valid;
 
 `ifndef SYNTHESIS
-  // A property over two edges or more is off at a reset edge and the edge
-  // after it, whose sampled or past values date from before the reset
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset, and those over two edges or more also at the edge after it, whose
+  // past values date from before the reset
   logic [1:0] reset_history_r;
+  logic reset_done;
   logic past_valid;
   always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
-  assign past_valid = i_rst_n && &reset_history_r;
+  assign reset_done = i_rst_n && reset_history_r[0];
+  assign past_valid = reset_done && reset_history_r[1];
 
   a_row_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_row_valid |-> state_r == MS_IDLE);
+  assert property (@(posedge i_clk) disable iff (!reset_done) i_row_valid |-> state_r == MS_IDLE);
   a_record_held :
   assert property (@(posedge i_clk) disable iff (!past_valid || i_clear)
       o_record_valid && !i_record_ready |=> o_record_valid && $stable(
       o_record
   ));
   a_list_sorted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
       list_r[1].valid |-> list_r[0].valid && list_r[0].power >= list_r[1].power);
   a_count_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_row_valid |-> i_row.count <= 3'd4);
+  assert property (@(posedge i_clk) disable iff (!reset_done) i_row_valid |-> i_row.count <= 3'd4);
 `endif
 
 endmodule

@@ -320,6 +320,13 @@ module jsh_fft_corr_mul
   assign o_idle = !(valid1_r || valid2_r || valid3_r || valid4_r || valid5_r || valid6_r);
 
 `ifndef SYNTHESIS
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset
+  logic reset_history_r;
+  logic reset_done;
+  always_ff @(posedge i_clk) reset_history_r <= i_rst_n;
+  assign reset_done = i_rst_n && reset_history_r;
+
   // Blocks read the code RAM only once a whole code frame has been written
   logic code_written_r;
 
@@ -332,15 +339,15 @@ module jsh_fft_corr_mul
   end
 
   a_code_before_blocks :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) block_fetch |-> code_written_r);
+  assert property (@(posedge i_clk) disable iff (!reset_done) block_fetch |-> code_written_r);
   a_input_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_valid));
+  assert property (@(posedge i_clk) disable iff (!reset_done) !$isunknown(i_valid));
 
   // Every kept product lies within the bound of the chapter
   localparam logic signed [FFT_DATA_W-1:0] BOUND = FFT_DATA_W'(PRODUCT_BOUND);
 
   a_product_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid6_r |->
+  assert property (@(posedge i_clk) disable iff (!reset_done) valid6_r |->
       (product6_r.re <= BOUND) && (product6_r.re >= -BOUND) &&
       (product6_r.im <= BOUND) && (product6_r.im >= -BOUND));
 `endif

@@ -286,17 +286,24 @@ module jsh_fft_corr_peak
   assign o_idle = !in_row_r && !i_valid && (end_r == '0) && !o_row_valid;
 
 `ifndef SYNTHESIS
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset
+  logic reset_history_r;
+  logic reset_done;
+  always_ff @(posedge i_clk) reset_history_r <= i_rst_n;
+  assign reset_done = i_rst_n && reset_history_r;
+
   a_pairs_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
       i_valid && (i_pair != '0) |-> in_row_r && (i_pair == prev_pair_r + 1'b1));
   a_row_starts_at_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && !in_row_r |-> i_pair == '0);
+  assert property (@(posedge i_clk) disable iff (!reset_done) i_valid && !in_row_r |-> i_pair == '0);
   a_one_candidate :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) check |-> !(odd_max && even_max));
+  assert property (@(posedge i_clk) disable iff (!reset_done) check |-> !(odd_max && even_max));
   a_rows_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (end_r != '0) |-> !(i_valid && i_last));
+  assert property (@(posedge i_clk) disable iff (!reset_done) (end_r != '0) |-> !(i_valid && i_last));
   a_passing_prefix :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
       end_r[8] |-> (pass_r == 4'b0000) || (pass_r == 4'b0001) || (pass_r == 4'b0011) ||
       (pass_r == 4'b0111) || (pass_r == 4'b1111));
 `endif

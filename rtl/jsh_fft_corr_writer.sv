@@ -134,12 +134,15 @@ module jsh_fft_corr_writer
   assign o_idle = !held_r && !aw_valid_r && !address_taken_r && (outstanding_r == '0);
 
 `ifndef SYNTHESIS
-  // A property over two edges or more is off at a reset edge and the edge
-  // after it, whose sampled or past values date from before the reset
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset, and those over two edges or more also at the edge after it, whose
+  // past values date from before the reset
   logic [1:0] reset_history_r;
+  logic reset_done;
   logic past_valid;
   always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
-  assign past_valid = i_rst_n && &reset_history_r;
+  assign reset_done = i_rst_n && reset_history_r[0];
+  assign past_valid = reset_done && reset_history_r[1];
 
   property p_aw_held;
     @(posedge i_clk) disable iff (!past_valid || i_clear) o_aw_valid && !i_aw_ready |=> o_aw_valid && $stable(
@@ -158,13 +161,13 @@ module jsh_fft_corr_writer
   assert property (p_w_held);
 
   a_no_spare_response :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_valid |-> outstanding_r != '0);
+  assert property (@(posedge i_clk) disable iff (!reset_done) i_b_valid |-> outstanding_r != '0);
   a_outstanding_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) outstanding_r <= OUT_W'(MAX_OUTSTANDING));
+  assert property (@(posedge i_clk) disable iff (!reset_done) outstanding_r <= OUT_W'(MAX_OUTSTANDING));
   a_record_taken_when_free :
   assert property (@(posedge i_clk) disable iff (!past_valid) i_record_valid && !o_record_ready |=> i_record_valid);
   a_no_clear_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |-> o_idle);
+  assert property (@(posedge i_clk) disable iff (!reset_done) i_clear |-> o_idle);
 `endif
 
 endmodule

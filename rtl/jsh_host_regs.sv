@@ -321,12 +321,15 @@ module jsh_host_regs
 
   // Assertions
 `ifndef SYNTHESIS
-  // A property over two edges or more is off at a reset edge and the edge
-  // after it, whose sampled or past values date from before the reset
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset, and those over two edges or more also at the edge after it, whose
+  // past values date from before the reset
   logic [1:0] reset_history_r;
+  logic reset_done;
   logic past_valid;
   always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
-  assign past_valid = i_rst_n && &reset_history_r;
+  assign reset_done = i_rst_n && reset_history_r[0];
+  assign past_valid = reset_done && reset_history_r[1];
 
   property p_bvalid_held;
     @(posedge i_clk) disable iff (!past_valid) o_axil_bvalid && !i_axil_bready |=> o_axil_bvalid && $stable(
@@ -355,7 +358,7 @@ module jsh_host_regs
   end
 
   property p_one_request;
-    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+    @(posedge i_clk) disable iff (!reset_done) $onehot0(
         req_valid
     );
   endproperty
@@ -373,7 +376,7 @@ module jsh_host_regs
   // A unit may respond only to the request it holds
   for (genvar unit = 0; unit < NUM_REG_UNITS; unit++) begin : g_rsp_check
     property p_rsp_has_request;
-      @(posedge i_clk) disable iff (!i_rst_n) i_rsp[unit].valid |-> o_req[unit].valid;
+      @(posedge i_clk) disable iff (!reset_done) i_rsp[unit].valid |-> o_req[unit].valid;
     endproperty
     a_rsp_has_request :
     assert property (p_rsp_has_request);

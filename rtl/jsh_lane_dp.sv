@@ -373,22 +373,25 @@ module jsh_lane_dp
 
   // Assertions
 `ifndef SYNTHESIS
-  // A property over two edges or more is off at a reset edge and the edge
-  // after it, whose sampled or past values date from before the reset
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset, and those over two edges or more also at the edge after it, whose
+  // past values date from before the reset
   logic [1:0] reset_history_r;
+  logic reset_done;
   logic past_valid;
   always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
-  assign past_valid = i_rst_n && &reset_history_r;
+  assign reset_done = i_rst_n && reset_history_r[0];
+  assign past_valid = reset_done && reset_history_r[1];
 
   property p_start_not_issue;
-    @(posedge i_clk) disable iff (!i_rst_n) !(i_start && i_issue);
+    @(posedge i_clk) disable iff (!reset_done) !(i_start && i_issue);
   endproperty
   a_start_not_issue :
   assert property (p_start_not_issue)
   else $error("block start and sample issue in one cycle");
 
   property p_wipe_range;
-    @(posedge i_clk) disable iff (!i_rst_n) s3_valid_r |-> (s3_wi_r <= 930 && s3_wi_r >= -930 && s3_wq_r <= 930 && s3_wq_r >= -930);
+    @(posedge i_clk) disable iff (!reset_done) s3_valid_r |-> (s3_wi_r <= 930 && s3_wi_r >= -930 && s3_wq_r <= 930 && s3_wq_r >= -930);
   endproperty
   a_wipe_range :
   assert property (p_wipe_range)
@@ -404,14 +407,14 @@ module jsh_lane_dp
   else $error("first sample of a block not right after its start");
 
   property p_flag_wipes_zero;
-    @(posedge i_clk) disable iff (!i_rst_n) s3_valid_r && s3_tag_r.flag |-> s3_wi_r == '0 && s3_wq_r == '0;
+    @(posedge i_clk) disable iff (!reset_done) s3_valid_r && s3_tag_r.flag |-> s3_wi_r == '0 && s3_wq_r == '0;
   endproperty
   a_flag_wipes_zero :
   assert property (p_flag_wipes_zero)
   else $error("flagged sample reached the accumulators");
 
   property p_blanked_within_samples;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!reset_done)
         s3_valid_r |-> blank_sum.first_blanked <= blank_sum.first_samples &&
         blank_sum.second_blanked <= blank_sum.second_samples;
   endproperty

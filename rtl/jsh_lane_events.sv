@@ -239,12 +239,15 @@ module jsh_lane_events
 
   // Assertions
 `ifndef SYNTHESIS
-  // A property over two edges or more is off at a reset edge and the edge
-  // after it, whose sampled or past values date from before the reset
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset, and those over two edges or more also at the edge after it, whose
+  // past values date from before the reset
   logic [1:0] reset_history_r;
+  logic reset_done;
   logic past_valid;
   always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
-  assign past_valid = i_rst_n && &reset_history_r;
+  assign reset_done = i_rst_n && reset_history_r[0];
+  assign past_valid = reset_done && reset_history_r[1];
 
   sidx_t chk_last_sample_r;
   logic  chk_last_dump_r;
@@ -266,7 +269,7 @@ module jsh_lane_events
   end
 
   property p_event_order;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!reset_done)
       ev_push && chk_have_event_r && !(i_end_valid && i_end_first) |->
       (push_latch ? (ev_latch.sample > chk_last_sample_r || (ev_latch.sample == chk_last_sample_r && chk_last_dump_r))
                   : ev_dump.sample > chk_last_sample_r);
@@ -276,7 +279,7 @@ module jsh_lane_events
   else $error("lane %0d: events out of sample order", LANE);
 
   property p_ev_no_overflow;
-    @(posedge i_clk) disable iff (!i_rst_n) ev_push |-> (ev_wr_r - ev_rd_r) + ev_ptr_t'(ev_push_count) <= ev_ptr_t'(EV_DEPTH);
+    @(posedge i_clk) disable iff (!reset_done) ev_push |-> (ev_wr_r - ev_rd_r) + ev_ptr_t'(ev_push_count) <= ev_ptr_t'(EV_DEPTH);
   endproperty
   a_ev_no_overflow :
   assert property (p_ev_no_overflow)

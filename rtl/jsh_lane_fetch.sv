@@ -180,15 +180,18 @@ module jsh_lane_fetch
 
   // Assertions
 `ifndef SYNTHESIS
-  // A property over two edges or more is off at a reset edge and the edge
-  // after it, whose sampled or past values date from before the reset
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset, and those over two edges or more also at the edge after it, whose
+  // past values date from before the reset
   logic [1:0] reset_history_r;
+  logic reset_done;
   logic past_valid;
   always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
-  assign past_valid = i_rst_n && &reset_history_r;
+  assign reset_done = i_rst_n && reset_history_r[0];
+  assign past_valid = reset_done && reset_history_r[1];
 
   property p_buf_no_overflow;
-    @(posedge i_clk) disable iff (!i_rst_n) ret_push |-> buf_count_r < buf_cnt_t'(BUF_DEPTH) || i_pop;
+    @(posedge i_clk) disable iff (!reset_done) ret_push |-> buf_count_r < buf_cnt_t'(BUF_DEPTH) || i_pop;
   endproperty
   a_buf_no_overflow :
   assert property (p_buf_no_overflow)
@@ -205,7 +208,7 @@ module jsh_lane_fetch
     else $error("lane %0d: ring request dropped or changed before acceptance", LANE);
 
     property p_rd_latency;
-      @(posedge i_clk) disable iff (!i_rst_n) i_rd_data_valid[band] == (ret_push && band_index(
+      @(posedge i_clk) disable iff (!reset_done) i_rd_data_valid[band] == (ret_push && band_index(
           ret_band_r[RING_RD_LATENCY-1]
       ) == band);
     endproperty

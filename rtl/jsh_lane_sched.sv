@@ -586,12 +586,15 @@ module jsh_lane_sched
 
   // Assertions
 `ifndef SYNTHESIS
-  // A property over two edges or more is off at a reset edge and the edge
-  // after it, whose sampled or past values date from before the reset
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset, and those over two edges or more also at the edge after it, whose
+  // past values date from before the reset
   logic [1:0] reset_history_r;
+  logic reset_done;
   logic past_valid;
   always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
-  assign past_valid = i_rst_n && &reset_history_r;
+  assign reset_done = i_rst_n && reset_history_r[0];
+  assign past_valid = reset_done && reset_history_r[1];
 
   // The picked channel's fields do not move between the pick and their select
   fields_t chk_pick_fields;
@@ -625,7 +628,7 @@ module jsh_lane_sched
 
     // An offer is the next block of an active channel marked on a lane
     property p_disp_next_block;
-      @(posedge i_clk) disable iff (!i_rst_n)
+      @(posedge i_clk) disable iff (!reset_done)
         disp_valid_r[lane] |-> int'(disp_r[lane].ch) < NUM_CH &&
         ch_state[CH_IDX_W'(disp_r[lane].ch)] == CH_ACTIVE &&
         ch_on_lane[CH_IDX_W'(disp_r[lane].ch)] &&
@@ -637,7 +640,7 @@ module jsh_lane_sched
     // No channel is offered on two lanes
     for (genvar other = lane + 1; other < NUM_LN; other++) begin : g_pairs
       property p_one_offer;
-        @(posedge i_clk) disable iff (!i_rst_n)
+        @(posedge i_clk) disable iff (!reset_done)
           !(disp_valid_r[lane] && disp_valid_r[other] && disp_r[lane].ch == disp_r[other].ch);
       endproperty
       a_one_offer :
@@ -647,7 +650,7 @@ module jsh_lane_sched
 
   // A stop event carries the first block not run of a draining channel
   property p_stop_event_block;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!reset_done)
       o_ev_valid && o_ev.kind == EV_STOP |->
       ch_state[CH_IDX_W'(o_ev.ch)] == CH_DRAINING && !ch_on_lane[CH_IDX_W'(o_ev.ch)] &&
       o_ev.sample == {ch_next_block[CH_IDX_W'(o_ev.ch)], BLOCK_SHIFT'(0)};
@@ -659,7 +662,7 @@ module jsh_lane_sched
   // The guard is judged from copies of W up to three cycles old, so W may
   // have stepped one block past it when the pick is made.
   property p_pick_in_window;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!reset_done)
       pick_valid |-> !ch_on_lane[pick_index] &&
         ch_next_block[pick_index] < writer_r[(NUM_BD > 1) ? ch_cfg[pick_index].band : 1'b0] &&
         ch_next_block[pick_index] + GUARD_BLOCKS + 1 >=
@@ -670,7 +673,7 @@ module jsh_lane_sched
 
   // A write-back belongs to the block on the lane
   property p_wb_matches;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!reset_done)
       wb_valid_r |-> wb_current && wb_r.block == ch_next_block[CH_IDX_W'(wb_r.ch)];
   endproperty
   a_wb_matches :
@@ -678,7 +681,7 @@ module jsh_lane_sched
 
   // Gate arms come only for closed-loop channels
   property p_gate_closed_loop;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!reset_done)
       wb_valid_r && wb_r.gate_arm |-> ch_cfg[CH_IDX_W'(wb_r.ch)].mode == MODE_CLOSED;
   endproperty
   a_gate_closed_loop :

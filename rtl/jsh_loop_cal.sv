@@ -342,28 +342,31 @@ module jsh_loop_cal
 
   // Assertions
 `ifndef SYNTHESIS
-  // A property over two edges or more is off at a reset edge and the edge
-  // after it, whose sampled or past values date from before the reset
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset, and those over two edges or more also at the edge after it, whose
+  // past values date from before the reset
   logic [1:0] reset_history_r;
+  logic reset_done;
   logic past_valid;
   always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
-  assign past_valid = i_rst_n && &reset_history_r;
+  assign reset_done = i_rst_n && reset_history_r[0];
+  assign past_valid = reset_done && reset_history_r[1];
 
   a_one_result :
   assert property (@(posedge i_clk) disable iff (!past_valid) o_cal_valid |=> !o_cal_valid);
 
   a_curve_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
       i_calc && i_step == '0 |-> int'(i_state.slot) < NUM_SLOTS);
 
   // The last curve term is summed before the result is taken
   a_sum_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
       i_calc && int'(i_step) == T_CAL_END |-> !term_valid_r);
 
   // The linear CORDIC saturates below 2 in magnitude, which keeps r^2 in 26 bits
   a_ratio_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
       i_calc && int'(i_step) == T_CAL_R |-> ratio_mag < 18'(1 << 17));
 `endif
 

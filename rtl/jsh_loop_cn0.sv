@@ -213,9 +213,16 @@ module jsh_loop_cn0
 
   // Assertions
 `ifndef SYNTHESIS
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset
+  logic reset_history_r;
+  logic reset_done;
+  always_ff @(posedge i_clk) reset_history_r <= i_rst_n;
+  assign reset_done = i_rst_n && reset_history_r;
+
   // A period ends at CN0_PERIOD_MS or more and a window adds at most 10, so the count never wraps
   a_period_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
       i_calc |-> i_state.per_ms < PERIOD_MS_W'(CN0_PERIOD_MS + 10));
 `endif
 

@@ -416,8 +416,15 @@ module jsh_loop_filter
 
   // Assertions
 `ifndef SYNTHESIS
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset
+  logic reset_history_r;
+  logic reset_done;
+  always_ff @(posedge i_clk) reset_history_r <= i_rst_n;
+  assign reset_done = i_rst_n && reset_history_r;
+
   a_window_length :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_calc |-> i_nw >= 4'd1 && i_nw <= 4'd10);
+  assert property (@(posedge i_clk) disable iff (!reset_done) i_calc |-> i_nw >= 4'd1 && i_nw <= 4'd10);
 `endif
 
 endmodule

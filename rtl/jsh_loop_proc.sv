@@ -565,15 +565,18 @@ module jsh_loop_proc
 
   // Assertions
 `ifndef SYNTHESIS
-  // A property over two edges or more is off at a reset edge and the edge
-  // after it, whose sampled or past values date from before the reset
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset, and those over two edges or more also at the edge after it, whose
+  // past values date from before the reset
   logic [1:0] reset_history_r;
+  logic reset_done;
   logic past_valid;
   always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
-  assign past_valid = i_rst_n && &reset_history_r;
+  assign reset_done = i_rst_n && reset_history_r[0];
+  assign past_valid = reset_done && reset_history_r[1];
 
   a_event_budget :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_cycles_r <= 8'(EVENT_BUDGET));
+  assert property (@(posedge i_clk) disable iff (!reset_done) busy_cycles_r <= 8'(EVENT_BUDGET));
 
   a_cev_stable :
   assert property (@(posedge i_clk) disable iff (!past_valid)
@@ -594,23 +597,23 @@ module jsh_loop_proc
                                              st_r.gen == o_cev.ev.gen));
 
   a_upd_only_dump :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
       o_upd_valid |-> o_cev.ev.kind == EV_DUMP && o_upd.ch == o_cev.ev.ch &&
                       o_upd.apply_block == o_cev.ev.apply_block);
 
   a_units_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) seq_r == SQ_WRITE |-> !calc_busy);
+  assert property (@(posedge i_clk) disable iff (!reset_done) seq_r == SQ_WRITE |-> !calc_busy);
 
   a_blanked_is_coasted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
       o_cev_valid && o_cev.ev.kind == EV_DUMP && o_cev.loop.blanked |-> o_cev.loop.coasted);
 
   a_blanked_only_dump_latch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
       o_cev_valid && o_cev.loop.blanked |-> o_cev.ev.kind == EV_DUMP || o_cev.ev.kind == EV_LATCH);
 
   a_cal_no_update :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_upd_valid |-> st_r.mode != MODE_CAL);
+  assert property (@(posedge i_clk) disable iff (!reset_done) o_upd_valid |-> st_r.mode != MODE_CAL);
 `endif
 
 endmodule

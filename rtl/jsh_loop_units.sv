@@ -151,12 +151,19 @@ module jsh_loop_units
 
   // Assertions
 `ifndef SYNTHESIS
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset
+  logic reset_history_r;
+  logic reset_done;
+  always_ff @(posedge i_clk) reset_history_r <= i_rst_n;
+  assign reset_done = i_rst_n && reset_history_r;
+
   a_one_cordic_issue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
       !(i_filter_cordic_valid && i_cal_cordic_valid));
 
   a_one_mul_issue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) disable iff (!reset_done) $onehot0(
       {i_filter_mul_valid, i_cn0_mul_valid, i_cal_mul_valid}
   ));
 `endif

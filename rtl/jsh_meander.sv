@@ -438,12 +438,15 @@ module jsh_meander
 
   // Assertions
 `ifndef SYNTHESIS
-  // A property over two edges or more is off at a reset edge and the edge
-  // after it, whose sampled or past values date from before the reset
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset, and those over two edges or more also at the edge after it, whose
+  // past values date from before the reset
   logic [1:0] reset_history_r;
+  logic reset_done;
   logic past_valid;
   always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
-  assign past_valid = i_rst_n && &reset_history_r;
+  assign reset_done = i_rst_n && reset_history_r[0];
+  assign past_valid = reset_done && reset_history_r[1];
 
   a_out_stable :
   assert property (@(posedge i_clk) disable iff (!past_valid)
@@ -452,7 +455,7 @@ module jsh_meander
   ));
 
   a_take_only_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
       i_cev_valid && o_cev_ready |-> !o_cev_valid);
 
   a_in_stable :
@@ -466,11 +469,11 @@ module jsh_meander
       state_r == SQ_READ |-> ##[1:40] state_r == SQ_EMIT);
 
   a_switch_from_dump :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
       o_sym_valid |-> o_cev_valid && o_cev.ev.kind == EV_DUMP && o_cev.mtm.symbol_sync == o_sym.sync);
 
   a_string_needs_sync :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
       o_cev_valid && o_cev.mtm.string_epoch |-> o_cev.mtm.symbol_sync);
 `endif
 

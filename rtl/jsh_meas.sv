@@ -480,12 +480,15 @@ module jsh_meas
 
   // Assertions
 `ifndef SYNTHESIS
-  // A property over two edges or more is off at a reset edge and the edge
-  // after it, whose sampled or past values date from before the reset
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset, and those over two edges or more also at the edge after it, whose
+  // past values date from before the reset
   logic [1:0] reset_history_r;
+  logic reset_done;
   logic past_valid;
   always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
-  assign past_valid = i_rst_n && &reset_history_r;
+  assign reset_done = i_rst_n && reset_history_r[0];
+  assign past_valid = reset_done && reset_history_r[1];
 
   // Every channel's measurement record and both TIC headers fit with the
   // memory stalled
@@ -503,7 +506,7 @@ module jsh_meas
 
   // The period's own write enable writes exactly when the checks of the window do
   a_period_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
       tic_period_write == (do_write && band_reg && (band_offset == 5'(REG_TIC_PERIOD - REG_TIC_PERIOD))));
 
   // Valid drops for a cycle after each response, or a held request looks new
@@ -512,7 +515,7 @@ module jsh_meas
       o_reg_rsp.valid && i_reg_req.valid |=> !i_reg_req.valid);
 
   property p_size_commit_alone;
-    @(posedge i_clk) disable iff (!i_rst_n) size_write_r |-> !req_new;
+    @(posedge i_clk) disable iff (!reset_done) size_write_r |-> !req_new;
   endproperty
   a_size_commit_alone :
   assert property (p_size_commit_alone);

@@ -213,18 +213,21 @@ module jsh_mtm_regs
 
   // Assertions
 `ifndef SYNTHESIS
-  // A property over two edges or more is off at a reset edge and the edge
-  // after it, whose sampled or past values date from before the reset
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset, and those over two edges or more also at the edge after it, whose
+  // past values date from before the reset
   logic [1:0] reset_history_r;
+  logic reset_done;
   logic past_valid;
   always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
-  assign past_valid = i_rst_n && &reset_history_r;
+  assign reset_done = i_rst_n && reset_history_r[0];
+  assign past_valid = reset_done && reset_history_r[1];
 
   a_one_response :
   assert property (@(posedge i_clk) disable iff (!past_valid) o_reg_rsp.valid |=> !o_reg_rsp.valid);
 
   a_response_to_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_reg_rsp.valid |-> i_reg_req.valid);
+  assert property (@(posedge i_clk) disable iff (!reset_done) o_reg_rsp.valid |-> i_reg_req.valid);
 
   // Valid drops for a cycle after each response, or a held request looks new
   a_request_gap :
@@ -232,11 +235,11 @@ module jsh_mtm_regs
       o_reg_rsp.valid && i_reg_req.valid |=> !i_reg_req.valid);
 
   a_no_refused_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
       o_reg_rsp.valid && o_reg_rsp.refused |-> i_reg_req.write);
 
   a_pop_only_for_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_pop |-> fifo_wait_r);
+  assert property (@(posedge i_clk) disable iff (!reset_done) fifo_pop |-> fifo_wait_r);
 
   a_overflow_sticky :
   assert property (@(posedge i_clk) disable iff (!past_valid) overflow |=> overflow_r);

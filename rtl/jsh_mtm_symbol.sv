@@ -347,16 +347,23 @@ module jsh_mtm_symbol
 
   // Assertions
 `ifndef SYNTHESIS
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset
+  logic reset_history_r;
+  logic reset_done;
+  always_ff @(posedge i_clk) reset_history_r <= i_rst_n;
+  assign reset_done = i_rst_n && reset_history_r;
+
   a_found_needs_symbol :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
       i_run && i_step == STEP_LOCK && found_r |-> complete_r);
 
   a_accept_needs_found :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
       i_run && i_step == STEP_ENTRY && accepted_r |-> found_r);
 
   a_lock_needs_candidate :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
       i_run && i_step == STEP_ENTRY && lock_r |-> candidate_r);
 `endif
 

@@ -318,16 +318,23 @@ module jsh_mtm_sync
 
   // Assertions
 `ifndef SYNTHESIS
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset
+  logic reset_history_r;
+  logic reset_done;
+  always_ff @(posedge i_clk) reset_history_r <= i_rst_n;
+  assign reset_done = i_rst_n && reset_history_r;
+
   a_residue_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
       i_run && i_step > STEP_NORM |-> int'(residue_r) < NUM_PHASES);
 
   a_best_not_below_second :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
       i_run && i_step == STEP_CHECK |-> best_r >= second_r);
 
   a_switch_on_symbol_end :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
       i_run && i_step == STEP_SWITCH + 1 && declare_r |->
       switch_epoch_r - i_epoch >= 2 && switch_epoch_r - i_epoch <= 11);
 `endif

@@ -433,12 +433,15 @@ module jsh_nco_bank
 
   // Assertions
 `ifndef SYNTHESIS
-  // A property over two edges or more is off at a reset edge and the edge
-  // after it, whose sampled or past values date from before the reset
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset, and those over two edges or more also at the edge after it, whose
+  // past values date from before the reset
   logic [1:0] reset_history_r;
+  logic reset_done;
   logic past_valid;
   always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
-  assign past_valid = i_rst_n && &reset_history_r;
+  assign reset_done = i_rst_n && reset_history_r[0];
+  assign past_valid = reset_done && reset_history_r[1];
 
   property p_rsp_pulse;
     @(posedge i_clk) disable iff (!past_valid) o_reg_rsp.valid |=> !o_reg_rsp.valid;
@@ -453,7 +456,7 @@ module jsh_nco_bank
       o_reg_rsp.valid && i_reg_req.valid |=> !i_reg_req.valid);
 
   property p_one_grant;
-    @(posedge i_clk) disable iff (!i_rst_n) !(grant_sched && grant_loop);
+    @(posedge i_clk) disable iff (!reset_done) !(grant_sched && grant_loop);
   endproperty
   a_one_grant :
   assert property (p_one_grant)
@@ -478,7 +481,7 @@ module jsh_nco_bank
   else $error("calibration commit dropped before its answer");
 
   property p_cal_commit_alone;
-    @(posedge i_clk) disable iff (!i_rst_n) cal_take |-> !take;
+    @(posedge i_clk) disable iff (!reset_done) cal_take |-> !take;
   endproperty
   a_cal_commit_alone :
   assert property (p_cal_commit_alone)

@@ -578,15 +578,18 @@ module jsh_notch
   assign o_irq = irq_r;
 
 `ifndef SYNTHESIS
-  // A property over two edges or more is off at a reset edge and the edge
-  // after it, whose sampled or past values date from before the reset
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset, and those over two edges or more also at the edge after it, whose
+  // past values date from before the reset
   logic [1:0] reset_history_r;
+  logic reset_done;
   logic past_valid;
   always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
-  assign past_valid = i_rst_n && &reset_history_r;
+  assign reset_done = i_rst_n && reset_history_r[0];
+  assign past_valid = reset_done && reset_history_r[1];
 
   // One sample per slot
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (phase_r[3:1] == '0));
+  assert property (@(posedge i_clk) disable iff (!reset_done) i_start |-> (phase_r[3:1] == '0));
 
   // A bypassed or idle sample changes no frequency
   assert property (@(posedge i_clk) disable iff (!past_valid)
@@ -602,34 +605,34 @@ module jsh_notch
     run_c1 && flag_r[3] && !(phase_r[1] && clear_r) |=> step_r == '0);
 
   // The prediction stays within 18 bits
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
     run_c3 |-> ((hat_sum_re >>> 14) == (PW + 2)'(DW'(hat_sum_re >>> 14))) &&
                ((hat_sum_im >>> 14) == (PW + 2)'(DW'(hat_sum_im >>> 14))));
 
   // y never saturates, u and p stay within 18 bits for every input the
   // cascade can give
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
     run_c0 |-> (saturate((DW + 1)'(x_re_now) + (DW + 1)'(p_re_r)) ==
                 DW'((DW + 1)'(x_re_now) + (DW + 1)'(p_re_r))) &&
                (saturate((DW + 1)'(x_im_now) + (DW + 1)'(p_im_r)) ==
                 DW'((DW + 1)'(x_im_now) + (DW + 1)'(p_im_r))));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
     run_c1 |-> (u_re_next == UW'(DW'(u_re_next))) && (u_im_next == UW'(DW'(u_im_next))));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
     run_c3 |-> ((sum_re >>> 14) == (PW + 2)'(DW'(sum_re >>> 14))) &&
                ((sum_im >>> 14) == (PW + 2)'(DW'(sum_im >>> 14))));
 
   // The halves add up to the whole products
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
     run_c1 |-> (x_power == (PW + 2)'(mul_a[0]) * (PW + 2)'(mul_b[0]) +
                            (PW + 2)'(mul_a[1]) * (PW + 2)'(mul_b[1])) &&
                (grad == (PW + 1)'(mul_a[2]) * (PW + 1)'(mul_b[2]) -
                         (PW + 1)'(mul_a[3]) * (PW + 1)'(mul_b[3])));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
     run_c2 |-> (y_power == (PW + 2)'(y_re_r) * (PW + 2)'(y_re_r) +
                            (PW + 2)'(y_im_r) * (PW + 2)'(y_im_r)));
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
     run_c3 |-> (hat_sum_re == (PW + 2)'(hat_coef_r[0]) * (PW + 2)'(hat_data_r[0]) -
                               (PW + 2)'(hat_coef_r[1]) * (PW + 2)'(hat_data_r[1]) +
                               (PW + 2)'(8192)) &&
@@ -638,7 +641,7 @@ module jsh_notch
                               (PW + 2)'(8192)));
 
   // The free-running operands agree with the loaded ones when they are used
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
     run_c2 |-> (coef_r[2] == coef_r[0]) && (coef_r[3] == coef_r[1]) &&
                (data_r[2] == data_r[1]) && (data_r[3] == data_r[0]));
 

@@ -433,15 +433,18 @@ module jsh_notch_cascade
   assign o_irq = irq_r;
 
 `ifndef SYNTHESIS
-  // A property over two edges or more is off at a reset edge and the edge
-  // after it, whose sampled or past values date from before the reset
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset, and those over two edges or more also at the edge after it, whose
+  // past values date from before the reset
   logic [1:0] reset_history_r;
+  logic reset_done;
   logic past_valid;
   always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
-  assign past_valid = i_rst_n && &reset_history_r;
+  assign reset_done = i_rst_n && reset_history_r[0];
+  assign past_valid = reset_done && reset_history_r[1];
 
   // One sample per four-cycle slot
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (valid_r[3:1] == '0));
+  assert property (@(posedge i_clk) disable iff (!reset_done) i_valid |-> (valid_r[3:1] == '0));
 
   // Samples arrive in index order
   sidx_t last_index_r;
@@ -454,19 +457,19 @@ module jsh_notch_cascade
       last_index_r <= i_index;
     end
   end
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && seen_r |-> i_index > last_index_r);
+  assert property (@(posedge i_clk) disable iff (!reset_done) i_valid && seen_r |-> i_index > last_index_r);
 
   // The blanker passes the calibration interval unflagged
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && i_bypass |-> !i_flag);
+  assert property (@(posedge i_clk) disable iff (!reset_done) i_valid && i_bypass |-> !i_flag);
 
   // A commit takes effect once, and never while a write is judged busy
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_now |-> !commit_take);
+  assert property (@(posedge i_clk) disable iff (!reset_done) commit_now |-> !commit_take);
   assert property (@(posedge i_clk) disable iff (!past_valid) commit_take |=> pending_r);
 
   // Only a notched sample is requantized, and a flagged one leaves as 0
   assert property (@(posedge i_clk) disable iff (!past_valid)
     o_valid && !o_notched && !o_flag |-> o_sample == $past(tag_c_r.sample));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && o_flag |-> o_sample == '0);
+  assert property (@(posedge i_clk) disable iff (!reset_done) o_valid && o_flag |-> o_sample == '0);
   assert property (@(posedge i_clk) disable iff (!past_valid)
     o_valid && o_flag |-> saturated_r == $past(saturated_r));
 `endif

@@ -494,15 +494,18 @@ module jsh_rec_former
 
   // Assertions
 `ifndef SYNTHESIS
-  // A property over two edges or more is off at a reset edge and the edge
-  // after it, whose sampled or past values date from before the reset
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset, and those over two edges or more also at the edge after it, whose
+  // past values date from before the reset
   logic [1:0] reset_history_r;
+  logic reset_done;
   logic past_valid;
   always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
-  assign past_valid = i_rst_n && &reset_history_r;
+  assign reset_done = i_rst_n && reset_history_r[0];
+  assign past_valid = reset_done && reset_history_r[1];
 
   property p_chain_waits_only_on_former;
-    @(posedge i_clk) disable iff (!i_rst_n) !o_cev_ready |-> state_r != F_IDLE || tic_waiting;
+    @(posedge i_clk) disable iff (!reset_done) !o_cev_ready |-> state_r != F_IDLE || tic_waiting;
   endproperty
   a_chain_waits_only_on_former :
   assert property (p_chain_waits_only_on_former);
@@ -520,7 +523,7 @@ module jsh_rec_former
   assert property (p_record_whole);
 
   property p_tic_slot_order;
-    @(posedge i_clk) disable iff (!i_rst_n) (i_tic_pass & park_valid_r) == '0;
+    @(posedge i_clk) disable iff (!reset_done) (i_tic_pass & park_valid_r) == '0;
   endproperty
   a_tic_slot_order :
   assert property (p_tic_slot_order);
@@ -536,14 +539,14 @@ module jsh_rec_former
   end
 
   a_tic_count_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
       state_r == F_COMPOSE && ev_is_tic_r |->
       build_steps > tic_park_num && build_steps <= tic_park_num + TIC_NUM_W'(BLANK_TICS))
   else $error("TIC %0d header built after %0d counted TICs", tic_park_num, build_steps);
 
   for (genvar band = 0; band < NUM_BANDS; band++) begin : g_blank_checks
     a_blank_entry_kept :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!reset_done)
         park_valid_r[band] |->
         {1'b0, i_blank_steps[band]} <= {1'b0, park_num_r[band]} + (TIC_NUM_W + 1)'(BLANK_TICS))
     else

@@ -436,33 +436,36 @@ module jsh_rec_writer
 
   // Assertions
 `ifndef SYNTHESIS
-  // A property over two edges or more is off at a reset edge and the edge
-  // after it, whose sampled or past values date from before the reset
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset, and those over two edges or more also at the edge after it, whose
+  // past values date from before the reset
   logic [1:0] reset_history_r;
+  logic reset_done;
   logic past_valid;
   always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
-  assign past_valid = i_rst_n && &reset_history_r;
+  assign reset_done = i_rst_n && reset_history_r[0];
+  assign past_valid = reset_done && reset_history_r[1];
 
   property p_push_has_room;
-    @(posedge i_clk) disable iff (!i_rst_n) i_push |-> word_ready && fill_r < FILL_W'(FIFO_WORDS);
+    @(posedge i_clk) disable iff (!reset_done) i_push |-> word_ready && fill_r < FILL_W'(FIFO_WORDS);
   endproperty
   a_push_has_room :
   assert property (p_push_has_room);
 
   property p_fill_matches_fifo;
-    @(posedge i_clk) disable iff (!i_rst_n) fill_r == FILL_W'(word_count);
+    @(posedge i_clk) disable iff (!reset_done) fill_r == FILL_W'(word_count);
   endproperty
   a_fill_matches_fifo :
   assert property (p_fill_matches_fifo);
 
   property p_burst_queues_agree;
-    @(posedge i_clk) disable iff (!i_rst_n) wq_count <= bq_count && int'(bq_count) == int'(outstanding_r);
+    @(posedge i_clk) disable iff (!reset_done) wq_count <= bq_count && int'(bq_count) == int'(outstanding_r);
   endproperty
   a_burst_queues_agree :
   assert property (p_burst_queues_agree);
 
   property p_length_has_room;
-    @(posedge i_clk) disable iff (!i_rst_n) i_push_end |-> len_ready;
+    @(posedge i_clk) disable iff (!reset_done) i_push_end |-> len_ready;
   endproperty
   a_length_has_room :
   assert property (p_length_has_room);
@@ -484,7 +487,7 @@ module jsh_rec_writer
   assert property (p_w_held);
 
   property p_burst_limits;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!reset_done)
       o_aw_valid |-> (int'(o_aw.len) < MAX_BEATS)
                      && (int'(o_aw.addr[11:0]) + (int'(o_aw.len) + 1) * (AXI_DATA_W / 8) <= 4096)
                      && (PTR_W'(int'(issue_ptr_r) + int'(o_aw.len) + 1) <= i_size);
@@ -493,19 +496,19 @@ module jsh_rec_writer
   assert property (p_burst_limits);
 
   property p_response_expected;
-    @(posedge i_clk) disable iff (!i_rst_n) i_b_valid |-> bq_valid && outstanding_r != '0;
+    @(posedge i_clk) disable iff (!reset_done) i_b_valid |-> bq_valid && outstanding_r != '0;
   endproperty
   a_response_expected :
   assert property (p_response_expected);
 
   property p_pending_in_fifo;
-    @(posedge i_clk) disable iff (!i_rst_n) state_r == WS_RUN |-> pending_r <= fill_r;
+    @(posedge i_clk) disable iff (!reset_done) state_r == WS_RUN |-> pending_r <= fill_r;
   endproperty
   a_pending_in_fifo :
   assert property (p_pending_in_fifo);
 
   property p_pointers_in_ring;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!reset_done)
       i_size != '0 |-> wr_r < i_size && admit_ptr_r < i_size && issue_ptr_r < i_size;
   endproperty
   a_pointers_in_ring :

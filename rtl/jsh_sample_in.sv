@@ -572,19 +572,22 @@ module jsh_sample_in
   );
 
 `ifndef SYNTHESIS
-  // A property over two edges or more is off at a reset edge and the edge
-  // after it, whose sampled or past values date from before the reset
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset, and those over two edges or more also at the edge after it, whose
+  // past values date from before the reset
   logic [1:0] reset_history_r;
+  logic reset_done;
   logic past_valid;
   always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
-  assign past_valid = i_rst_n && &reset_history_r;
+  assign reset_done = i_rst_n && reset_history_r[0];
+  assign past_valid = reset_done && reset_history_r[1];
 
   // FIFO handshakes
   assert property (@(posedge i_adc_clk) !i_adc_rst_n |-> !(fifo_wr_valid && fifo_wr_ready));
   assert property (@(posedge i_adc_clk) disable iff (!i_adc_rst_n) $rose(
       i_adc_rst_n
   ) |-> !(fifo_wr_valid && fifo_wr_ready));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_rd_ready |-> core_live_r);
+  assert property (@(posedge i_clk) disable iff (!reset_done) fifo_rd_ready |-> core_live_r);
 
   // The index only moves forward, by one plus the drop count
   assert property (@(posedge i_clk) disable iff (!past_valid) a_valid_r |=> (index_r == $past(
@@ -595,7 +598,7 @@ module jsh_sample_in
   assert property (@(posedge i_clk) disable iff (!past_valid) !a_valid_r |=> $stable(index_r));
 
   // The writer block never passes the block of the sample index
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
     o_writer_block <= block_t'(index_r >> $clog2(
       BLOCK_SAMPLES
   )));
@@ -611,10 +614,10 @@ module jsh_sample_in
 
   // Pops never outrun the ring queue, every ring push was reserved, and no
   // more samples are on their way to the line than it reports needs for
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> ahead_r < AHEAD_W'(LEAVE_AHEAD));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done) pop |-> ahead_r < AHEAD_W'(LEAVE_AHEAD));
+  assert property (@(posedge i_clk) disable iff (!reset_done)
     4'(queue_level) + reserved_r <= 4'(QUEUE_DEPTH));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
     ring_valid |-> reserved_r >= ring_need);
 
   // One pop per four-cycle slot of the cascade

@@ -229,12 +229,15 @@ module jsh_sample_in_regs
       };
 
 `ifndef SYNTHESIS
-  // A property over two edges or more is off at a reset edge and the edge
-  // after it, whose sampled or past values date from before the reset
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset, and those over two edges or more also at the edge after it, whose
+  // past values date from before the reset
   logic [1:0] reset_history_r;
+  logic reset_done;
   logic past_valid;
   always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
-  assign past_valid = i_rst_n && &reset_history_r;
+  assign reset_done = i_rst_n && reset_history_r[0];
+  assign past_valid = reset_done && reset_history_r[1];
 
   // One response per accepted request, never in reset or the cycle after
   assert property (@(posedge i_clk) disable iff (!past_valid) rsp_valid_r |-> $past(reg_accept));
@@ -244,11 +247,11 @@ module jsh_sample_in_regs
   assert property (@(posedge i_clk) disable iff (!past_valid) rsp_valid_r && i_reg_req.valid |=> !i_reg_req.valid);
 
   // The blanker is never enabled at 1 bit, staged or in force
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
     (width_m1_r == WIDTH_M1_ONE_BIT) |-> !i_blank_enabled && !i_blank_pending_enable);
 
   // The staged fields hold their ranges
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
     (int'(staged_r.ctrl.window_log2) >= BLANK_L_MIN) && (int'(staged_r.ctrl.window_log2) <= BLANK_L_MAX) &&
     (int'(staged_r.ctrl.mean_shift) >= BLANK_A_MIN) && (int'(staged_r.ctrl.mean_shift) <= BLANK_A_MAX) &&
     (staged_r.max_length != '0));

@@ -386,12 +386,15 @@ module jsh_sample_ring
   end
 
 `ifndef SYNTHESIS
-  // A property over two edges or more is off at a reset edge and the edge
-  // after it, whose sampled or past values date from before the reset
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset, and those over two edges or more also at the edge after it, whose
+  // past values date from before the reset
   logic [1:0] reset_history_r;
+  logic reset_done;
   logic past_valid;
   always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
-  assign past_valid = i_rst_n && &reset_history_r;
+  assign reset_done = i_rst_n && reset_history_r[0];
+  assign past_valid = reset_done && reset_history_r[1];
 
   initial begin
     assert (RING_RD_LATENCY == 2);
@@ -402,9 +405,9 @@ module jsh_sample_ring
   end
 
   // Queue never overflows or underflows
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
     (level_r + LEVEL_W'(push_count)) <= LEVEL_W'(QUEUE_DEPTH));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> head_valid);
+  assert property (@(posedge i_clk) disable iff (!reset_done) pop |-> head_valid);
 
   // At most one owner per bank and cycle
   logic [NUM_BANKS-1:0][NUM_LANES:0] owners;
@@ -416,25 +419,25 @@ module jsh_sample_ring
       end
     end
   end
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) disable iff (!reset_done) $onehot0(
       owners[0]
   ) && $onehot0(
       owners[1]
   ));
 
   // A flagged sample arrives with codes 0
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && i_flag |-> i_sample == '0);
+  assert property (@(posedge i_clk) disable iff (!reset_done) i_valid && i_flag |-> i_sample == '0);
 
   // Samples arrive in index order, and only a gap leaves a word early
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
     i_valid && buf_valid_r && !same_word |-> i_gap);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
     i_valid && same_word |-> !buf_mask_r[in_pos]);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
     i_valid && !buf_valid_r && !i_gap |-> (in_pos == '0));
 
   // Blocks below the writer block are complete: every write lands in it
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
     do_write |-> (head.addr[ADDR_W-1:WORDS_PER_BLOCK_W] ==
                   writer_block_r[RING_BLOCK_W-1:0]));
 

@@ -273,15 +273,18 @@ module jsh_sched_admit
 
   // Assertions
 `ifndef SYNTHESIS
-  // A property over two edges or more is off at a reset edge and the edge
-  // after it, whose sampled or past values date from before the reset
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset, and those over two edges or more also at the edge after it, whose
+  // past values date from before the reset
   logic [1:0] reset_history_r;
+  logic reset_done;
   logic past_valid;
   always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
-  assign past_valid = i_rst_n && &reset_history_r;
+  assign reset_done = i_rst_n && reset_history_r[0];
+  assign past_valid = reset_done && reset_history_r[1];
 
   property p_commit_is_rate_write;
-    @(posedge i_clk) disable iff (!i_rst_n) i_commit |-> (i_is_band || i_is_core) && !o_over;
+    @(posedge i_clk) disable iff (!reset_done) i_commit |-> (i_is_band || i_is_core) && !o_over;
   endproperty
   a_commit_is_rate_write :
   assert property (p_commit_is_rate_write);

@@ -499,12 +499,15 @@ module jsh_sched_chan
 
   // Assertions
 `ifndef SYNTHESIS
-  // A property over two edges or more is off at a reset edge and the edge
-  // after it, whose sampled or past values date from before the reset
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset, and those over two edges or more also at the edge after it, whose
+  // past values date from before the reset
   logic [1:0] reset_history_r;
+  logic reset_done;
   logic past_valid;
   always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
-  assign past_valid = i_rst_n && &reset_history_r;
+  assign reset_done = i_rst_n && reset_history_r[0];
+  assign past_valid = reset_done && reset_history_r[1];
 
   for (genvar channel = 0; channel < NUM_CH; channel++) begin : g_channel_checks
     block_t channel_block;
@@ -531,28 +534,28 @@ module jsh_sched_chan
 
     // Never picked twice
     property p_single_lane;
-      @(posedge i_clk) disable iff (!i_rst_n) i_pick[channel] |-> !on_lane_r[channel];
+      @(posedge i_clk) disable iff (!reset_done) i_pick[channel] |-> !on_lane_r[channel];
     endproperty
     a_single_lane :
     assert property (p_single_lane);
 
     // Stops wait for the lane
     property p_stop_off_lane;
-      @(posedge i_clk) disable iff (!i_rst_n) i_stop[channel] |-> !on_lane_r[channel];
+      @(posedge i_clk) disable iff (!reset_done) i_stop[channel] |-> !on_lane_r[channel];
     endproperty
     a_stop_off_lane :
     assert property (p_stop_off_lane);
 
     // A start finds the channel idle
     property p_start_idle;
-      @(posedge i_clk) disable iff (!i_rst_n) channel_accept |-> state_r[channel] == CH_IDLE;
+      @(posedge i_clk) disable iff (!reset_done) channel_accept |-> state_r[channel] == CH_IDLE;
     endproperty
     a_start_idle :
     assert property (p_start_idle);
 
     // Released only while draining
     property p_release_draining;
-      @(posedge i_clk) disable iff (!i_rst_n)
+      @(posedge i_clk) disable iff (!reset_done)
         i_released_valid && i_released_ch == ch_t'(channel) |-> state_r[channel] == CH_DRAINING;
     endproperty
     a_release_draining :
@@ -560,14 +563,14 @@ module jsh_sched_chan
 
     // Host stops and update clears act on active channels only
     property p_stop_cmd_active;
-      @(posedge i_clk) disable iff (!i_rst_n)
+      @(posedge i_clk) disable iff (!reset_done)
         i_stop_cmd_valid && i_stop_cmd_ch == ch_t'(channel) |-> state_r[channel] == CH_ACTIVE;
     endproperty
     a_stop_cmd_active :
     assert property (p_stop_cmd_active);
 
     property p_pend_clear_active;
-      @(posedge i_clk) disable iff (!i_rst_n)
+      @(posedge i_clk) disable iff (!reset_done)
         i_pend_clear_valid && i_hold_ch == ch_t'(channel) |-> state_r[channel] == CH_ACTIVE;
     endproperty
     a_pend_clear_active :
@@ -575,7 +578,7 @@ module jsh_sched_chan
   end
 
   property p_one_release;
-    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+    @(posedge i_clk) disable iff (!reset_done) $onehot0(
         release_hit
     );
   endproperty
@@ -585,21 +588,21 @@ module jsh_sched_chan
   // Counts stay within the channels of the build
   for (genvar band = 0; band < NUM_BD; band++) begin : g_band_checks
     property p_count_floor;
-      @(posedge i_clk) disable iff (!i_rst_n)
+      @(posedge i_clk) disable iff (!reset_done)
         band_remove[band] && !band_add[band] |-> band_count_r[band] != '0;
     endproperty
     a_count_floor :
     assert property (p_count_floor);
 
     property p_count_ceiling;
-      @(posedge i_clk) disable iff (!i_rst_n) int'(band_count_r[band]) <= NUM_CH;
+      @(posedge i_clk) disable iff (!reset_done) int'(band_count_r[band]) <= NUM_CH;
     endproperty
     a_count_ceiling :
     assert property (p_count_ceiling);
   end
 
   property p_pick_and_stop_apart;
-    @(posedge i_clk) disable iff (!i_rst_n) (i_pick & i_stop) == '0;
+    @(posedge i_clk) disable iff (!reset_done) (i_pick & i_stop) == '0;
   endproperty
   a_pick_and_stop_apart :
   assert property (p_pick_and_stop_apart);

@@ -591,15 +591,18 @@ module jsh_sched_cmd
 
   // Assertions
 `ifndef SYNTHESIS
-  // A property over two edges or more is off at a reset edge and the edge
-  // after it, whose sampled or past values date from before the reset
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset, and those over two edges or more also at the edge after it, whose
+  // past values date from before the reset
   logic [1:0] reset_history_r;
+  logic reset_done;
   logic past_valid;
   always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
-  assign past_valid = i_rst_n && &reset_history_r;
+  assign reset_done = i_rst_n && reset_history_r[0];
+  assign past_valid = reset_done && reset_history_r[1];
 
   property p_rsp_has_request;
-    @(posedge i_clk) disable iff (!i_rst_n) rsp_r.valid |-> i_reg_req.valid;
+    @(posedge i_clk) disable iff (!reset_done) rsp_r.valid |-> i_reg_req.valid;
   endproperty
   a_rsp_has_request :
   assert property (p_rsp_has_request);
@@ -618,7 +621,7 @@ module jsh_sched_cmd
   assert property (p_wreq_held);
 
   property p_one_command_action;
-    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+    @(posedge i_clk) disable iff (!reset_done) $onehot0(
         {o_accept_valid, o_stop_valid, o_pend_clear_valid}
     );
   endproperty
@@ -634,7 +637,7 @@ module jsh_sched_cmd
   assert property (p_cal_cmd_held);
 
   property p_start_chip_in_range;
-    @(posedge i_clk) disable iff (!i_rst_n) o_accept_valid |-> int'(cmd_chip) <= MAX_CHIP;
+    @(posedge i_clk) disable iff (!reset_done) o_accept_valid |-> int'(cmd_chip) <= MAX_CHIP;
   endproperty
   a_start_chip_in_range :
   assert property (p_start_chip_in_range);

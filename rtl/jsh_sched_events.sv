@@ -187,12 +187,15 @@ module jsh_sched_events
 
   // Assertions
 `ifndef SYNTHESIS
-  // A property over two edges or more is off at a reset edge and the edge
-  // after it, whose sampled or past values date from before the reset
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset, and those over two edges or more also at the edge after it, whose
+  // past values date from before the reset
   logic [1:0] reset_history_r;
+  logic reset_done;
   logic past_valid;
   always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
-  assign past_valid = i_rst_n && &reset_history_r;
+  assign reset_done = i_rst_n && reset_history_r[0];
+  assign past_valid = reset_done && reset_history_r[1];
 
   property p_ev_held;
     @(posedge i_clk) disable iff (!past_valid) o_ev_valid && !i_ev_ready |=> o_ev_valid && $stable(
@@ -203,7 +206,7 @@ module jsh_sched_events
   assert property (p_ev_held);
 
   property p_ev_channel_range;
-    @(posedge i_clk) disable iff (!i_rst_n) o_ev_valid |-> int'(o_ev.ch) < NUM_CH;
+    @(posedge i_clk) disable iff (!reset_done) o_ev_valid |-> int'(o_ev.ch) < NUM_CH;
   endproperty
   a_ev_channel_range :
   assert property (p_ev_channel_range);

@@ -207,27 +207,34 @@ module jsh_tic_gen
 
   // Assertions
 `ifndef SYNTHESIS
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset
+  logic reset_history_r;
+  logic reset_done;
+  always_ff @(posedge i_clk) reset_history_r <= i_rst_n;
+  assign reset_done = i_rst_n && reset_history_r;
+
   property p_period_floor;
-    @(posedge i_clk) disable iff (!i_rst_n) i_enable |-> i_period >= 32'((GUARD_BLOCKS + 1) * BLOCK_SAMPLES);
+    @(posedge i_clk) disable iff (!reset_done) i_enable |-> i_period >= 32'((GUARD_BLOCKS + 1) * BLOCK_SAMPLES);
   endproperty
   a_period_floor :
   assert property (p_period_floor);
 
   property p_prev_num;
-    @(posedge i_clk) disable iff (!i_rst_n) has_prev_r |-> prev_num_r == count_r - 1'b1;
+    @(posedge i_clk) disable iff (!reset_done) has_prev_r |-> prev_num_r == count_r - 1'b1;
   endproperty
   a_prev_num :
   assert property (p_prev_num);
 
   property p_pass_after_sample;
-    @(posedge i_clk) disable iff (!i_rst_n) o_pass |-> i_sample_index > o_pass_sample;
+    @(posedge i_clk) disable iff (!reset_done) o_pass |-> i_sample_index > o_pass_sample;
   endproperty
   a_pass_after_sample :
   assert property (p_pass_after_sample);
 
   // Tapped samples come in index order, behind the sample index
   property p_tap_order;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!reset_done)
       i_tap_valid |-> (i_tap_index < i_sample_index) && (!tap_seen_r || i_tap_index > tap_index_r);
   endproperty
   a_tap_order :

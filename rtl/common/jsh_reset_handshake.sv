@@ -93,8 +93,15 @@ module jsh_reset_handshake (
 
   // Handshake invariants
 `ifndef SYNTHESIS
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset
+  logic reset_history_r;
+  logic reset_done;
+  always_ff @(posedge i_clk) reset_history_r <= i_rst_n;
+  assign reset_done = i_rst_n && reset_history_r;
+
   a_req_in_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_r |-> busy_r);
+  assert property (@(posedge i_clk) disable iff (!reset_done) req_r |-> busy_r);
   a_hold_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> o_hold);
   a_hold_after_reset :

@@ -72,6 +72,18 @@ module jsh_sync_fifo #(
   assign o_data  = out_data_r;
   assign o_count = count_r;
 
+`ifndef SYNTHESIS
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset, and those over two edges or more also at the edge after it, whose
+  // past values date from before the reset
+  logic [1:0] reset_history_r;
+  logic reset_done;
+  logic past_valid;
+  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
+  assign reset_done = i_rst_n && reset_history_r[0];
+  assign past_valid = reset_done && reset_history_r[1];
+`endif
+
   if (!USE_RAM) begin : g_flops
 
     localparam int STORE = DEPTH - 1;
@@ -148,10 +160,10 @@ module jsh_sync_fifo #(
 
 `ifndef SYNTHESIS
     a_count_sum :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!reset_done)
       int'(count_r) == int'(out_valid_r) + int'(store_count_r));
     a_store_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(store_count_r) <= STORE);
+    assert property (@(posedge i_clk) disable iff (!reset_done) int'(store_count_r) <= STORE);
 `endif
 
   end else begin : g_ram
@@ -268,12 +280,12 @@ module jsh_sync_fifo #(
 
 `ifndef SYNTHESIS
     a_count_sum :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!reset_done)
       int'(count_r) == int'(out_valid_r) + int'(skid_valid_r) + int'(pending_r) + int'(ram_count_r));
     a_skid_behind_head :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r |-> out_valid_r);
+    assert property (@(posedge i_clk) disable iff (!reset_done) skid_valid_r |-> out_valid_r);
     a_no_overflow :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(skid_valid_r && pending_r && !pop));
+    assert property (@(posedge i_clk) disable iff (!reset_done) !(skid_valid_r && pending_r && !pop));
 `endif
 
   end
@@ -291,21 +303,14 @@ module jsh_sync_fifo #(
 
   // Handshake and occupancy
 `ifndef SYNTHESIS
-  // A property over two edges or more is off at a reset edge and the edge
-  // after it, whose sampled or past values date from before the reset
-  logic [1:0] reset_history_r;
-  logic past_valid;
-  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
-  assign past_valid = i_rst_n && &reset_history_r;
-
   a_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) <= DEPTH);
+  assert property (@(posedge i_clk) disable iff (!reset_done) int'(count_r) <= DEPTH);
   a_ready_matches_count :
   assert property (@(posedge i_clk) disable iff (!past_valid) $past(
       i_rst_n
   ) |-> ready_r == (int'(count_r) < DEPTH));
   a_valid_matches_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_valid_r |-> (count_r != '0));
+  assert property (@(posedge i_clk) disable iff (!reset_done) out_valid_r |-> (count_r != '0));
   a_output_stable :
   assert property (@(posedge i_clk) disable iff (!past_valid)
     o_valid && !i_ready |=> o_valid && $stable(
