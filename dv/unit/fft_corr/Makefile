@@ -18,10 +18,12 @@ RTL := $(ROOT)/rtl/jsh_pkg.sv $(ROOT)/rtl/jsh_acq_pkg.sv $(ROOT)/rtl/jsh_fft_cor
 MACRO_MODELS := $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/sim_macros.f))
 SOURCES := $(RTL) $(MACRO_MODELS) $(UNIT_LIB) tb_fft_corr.sv
 
-CASES := found noise_free between two apart edges stall reset random_start cfar_pass cfar_fail layout error near budget strong full_scale
+CASES := found noise_free between two apart edges stall reset reset_one random_start cfar_pass cfar_fail layout error near budget strong full_scale
 PLUSARGS_error := +error_burst=1
 # Core reset during the second slot, after the first record is written
 PLUSARGS_reset := +reset_at=70000
+# The same with the reset low at one clock edge
+PLUSARGS_reset_one := +reset_at=70000 +reset_cycles=1
 PLUSARGS_layout := +ready=60 +latency=40
 # The first record address waits 20,000 cycles while one-row slots keep coming
 PLUSARGS_stall := +aw_stall=20000

@@ -31,6 +31,7 @@ module tb_fft_corr;
   int resample_cycles = 200;
   int first_slot_cycles = 200;
   longint reset_at = 0;
+  int reset_cycles = 4;
   int aw_stall = 0;
   int request_latency = 6;
   longint watchdog_cycles = 0;
@@ -304,6 +305,7 @@ module tb_fft_corr;
     void'($value$plusargs("latency=%d", request_latency));
     void'($value$plusargs("first_slot=%d", first_slot_cycles));
     void'($value$plusargs("reset_at=%d", reset_at));
+    void'($value$plusargs("reset_cycles=%d", reset_cycles));
     void'($value$plusargs("aw_stall=%d", aw_stall));
     load_case(case_file);
 
@@ -345,7 +347,7 @@ module tb_fft_corr;
         errors++;
       end
       rst_n <= 1'b0;
-      repeat (4) @(posedge clk);
+      repeat (reset_cycles) @(posedge clk);
       rst_n <= 1'b1;
       start <= 1'b1;
       start_cycle = cycle + 1;
