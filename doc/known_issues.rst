@@ -128,6 +128,13 @@ Weaknesses
 ==============================================  ==============================================================
 Item                                            Reason
 ==============================================  ==============================================================
+Trial files of the acquisition detector tests   ``acq_model_numpy``, ``acq_corr_rtl`` and ``acq_corr_rtl_error``
+                                                each write the exported trials into the same build folder
+                                                (``make -C dv/unit/fft_detect trials``) before they read them,
+                                                so two of them started together can read a trial that the
+                                                other is still writing. Run two at a time, the first two
+                                                failed once with "ends early", and both passed when run one
+                                                after the other
 Calibration curves outside the swept delays     The curves are fitted over the front end's delays of 0 to 20
                                                 ns (Bias calibration, Curves), and a slot whose delay lies
                                                 outside that range is solved on the cubic's extrapolation. At
