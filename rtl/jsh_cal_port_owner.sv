@@ -50,8 +50,18 @@ module jsh_cal_port_owner #(
 
   // Assertions
 `ifndef SYNTHESIS
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset, and those over two edges or more also at the edge after it, whose
+  // past values date from before the reset
+  logic [1:0] reset_history_r;
+  logic reset_done;
+  logic past_valid;
+  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
+  assign reset_done = i_rst_n && reset_history_r[0];
+  assign past_valid = reset_done && reset_history_r[1];
+
   property p_one_owner;
-    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+    @(posedge i_clk) disable iff (!reset_done) $onehot0(
         owner_r
     );
   endproperty
@@ -59,14 +69,14 @@ module jsh_cal_port_owner #(
   assert property (p_one_owner);
 
   property p_done_owned;
-    @(posedge i_clk) disable iff (!i_rst_n) i_done |-> o_valid;
+    @(posedge i_clk) disable iff (!reset_done) i_done |-> o_valid;
   endproperty
   a_done_owned :
   assert property (p_done_owned);
 
   // The owner keeps the port until its answer (formal/cal_port_owner)
   a_owner_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!past_valid)
     owner_r != '0 && !i_done |=> owner_r == $past(
       owner_r
   ));

@@ -576,8 +576,18 @@ module jsh_cal_run
 
   // Assertions
 `ifndef SYNTHESIS
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset, and those over two edges or more also at the edge after it, whose
+  // past values date from before the reset
+  logic [1:0] reset_history_r;
+  logic reset_done;
+  logic past_valid;
+  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
+  assign reset_done = i_rst_n && reset_history_r[0];
+  assign past_valid = reset_done && reset_history_r[1];
+
   property p_cmd_held;
-    @(posedge i_clk) disable iff (!i_rst_n) o_cmd_valid && !i_cmd_done |=> o_cmd_valid && $stable(
+    @(posedge i_clk) disable iff (!past_valid) o_cmd_valid && !i_cmd_done |=> o_cmd_valid && $stable(
         o_cmd
     );
   endproperty
@@ -585,13 +595,13 @@ module jsh_cal_run
   assert property (p_cmd_held);
 
   property p_done_has_cmd;
-    @(posedge i_clk) disable iff (!i_rst_n) i_cmd_done |-> o_cmd_valid;
+    @(posedge i_clk) disable iff (!reset_done) i_cmd_done |-> o_cmd_valid;
   endproperty
   a_done_has_cmd :
   assert property (p_done_has_cmd);
 
   property p_query_held;
-    @(posedge i_clk) disable iff (!i_rst_n) o_query_valid && !i_query_done |=> o_query_valid && $stable(
+    @(posedge i_clk) disable iff (!past_valid) o_query_valid && !i_query_done |=> o_query_valid && $stable(
         o_query
     );
   endproperty
@@ -599,14 +609,14 @@ module jsh_cal_run
   assert property (p_query_held);
 
   property p_enable_off_when_idle;
-    @(posedge i_clk) disable iff (!i_rst_n) state_r == R_IDLE |-> !enable_r;
+    @(posedge i_clk) disable iff (!reset_done) state_r == R_IDLE |-> !enable_r;
   endproperty
   a_enable_off_when_idle :
   assert property (p_enable_off_when_idle);
 
   // The generator configuration changes only with the enable low
   property p_config_quiet;
-    @(posedge i_clk) disable iff (!i_rst_n) enable_r |-> $stable(
+    @(posedge i_clk) disable iff (!past_valid) enable_r |-> $stable(
         words
     ) && $stable(
         chip_rate

@@ -321,8 +321,18 @@ module jsh_host_regs
 
   // Assertions
 `ifndef SYNTHESIS
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset, and those over two edges or more also at the edge after it, whose
+  // past values date from before the reset
+  logic [1:0] reset_history_r;
+  logic reset_done;
+  logic past_valid;
+  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
+  assign reset_done = i_rst_n && reset_history_r[0];
+  assign past_valid = reset_done && reset_history_r[1];
+
   property p_bvalid_held;
-    @(posedge i_clk) disable iff (!i_rst_n) o_axil_bvalid && !i_axil_bready |=> o_axil_bvalid && $stable(
+    @(posedge i_clk) disable iff (!past_valid) o_axil_bvalid && !i_axil_bready |=> o_axil_bvalid && $stable(
         o_axil_bresp
     );
   endproperty
@@ -330,7 +340,7 @@ module jsh_host_regs
   assert property (p_bvalid_held);
 
   property p_rvalid_held;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!past_valid)
       o_axil_rvalid && !i_axil_rready |=> o_axil_rvalid && $stable(
         o_axil_rdata
     ) && $stable(
@@ -348,7 +358,7 @@ module jsh_host_regs
   end
 
   property p_one_request;
-    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+    @(posedge i_clk) disable iff (!reset_done) $onehot0(
         req_valid
     );
   endproperty
@@ -356,7 +366,7 @@ module jsh_host_regs
   assert property (p_one_request);
 
   property p_request_held;
-    @(posedge i_clk) disable iff (!i_rst_n) busy_r && !unit_done |=> busy_r && $stable(
+    @(posedge i_clk) disable iff (!past_valid) busy_r && !unit_done |=> busy_r && $stable(
         o_req
     );
   endproperty
@@ -366,7 +376,7 @@ module jsh_host_regs
   // A unit may respond only to the request it holds
   for (genvar unit = 0; unit < NUM_REG_UNITS; unit++) begin : g_rsp_check
     property p_rsp_has_request;
-      @(posedge i_clk) disable iff (!i_rst_n) i_rsp[unit].valid |-> o_req[unit].valid;
+      @(posedge i_clk) disable iff (!reset_done) i_rsp[unit].valid |-> o_req[unit].valid;
     endproperty
     a_rsp_has_request :
     assert property (p_rsp_has_request);

@@ -180,8 +180,18 @@ module jsh_lane_fetch
 
   // Assertions
 `ifndef SYNTHESIS
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset, and those over two edges or more also at the edge after it, whose
+  // past values date from before the reset
+  logic [1:0] reset_history_r;
+  logic reset_done;
+  logic past_valid;
+  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
+  assign reset_done = i_rst_n && reset_history_r[0];
+  assign past_valid = reset_done && reset_history_r[1];
+
   property p_buf_no_overflow;
-    @(posedge i_clk) disable iff (!i_rst_n) ret_push |-> buf_count_r < buf_cnt_t'(BUF_DEPTH) || i_pop;
+    @(posedge i_clk) disable iff (!reset_done) ret_push |-> buf_count_r < buf_cnt_t'(BUF_DEPTH) || i_pop;
   endproperty
   a_buf_no_overflow :
   assert property (p_buf_no_overflow)
@@ -189,7 +199,7 @@ module jsh_lane_fetch
 
   for (genvar band = 0; band < NUM_BANDS; band++) begin : g_ring_checks
     property p_rd_stable;
-      @(posedge i_clk) disable iff (!i_rst_n) o_rd_valid[band] && !i_rd_ready[band] |=> o_rd_valid[band] && $stable(
+      @(posedge i_clk) disable iff (!past_valid) o_rd_valid[band] && !i_rd_ready[band] |=> o_rd_valid[band] && $stable(
           o_rd_addr[band]
       );
     endproperty
@@ -198,7 +208,7 @@ module jsh_lane_fetch
     else $error("lane %0d: ring request dropped or changed before acceptance", LANE);
 
     property p_rd_latency;
-      @(posedge i_clk) disable iff (!i_rst_n) i_rd_data_valid[band] == (ret_push && band_index(
+      @(posedge i_clk) disable iff (!reset_done) i_rd_data_valid[band] == (ret_push && band_index(
           ret_band_r[RING_RD_LATENCY-1]
       ) == band);
     endproperty

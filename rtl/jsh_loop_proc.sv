@@ -565,45 +565,55 @@ module jsh_loop_proc
 
   // Assertions
 `ifndef SYNTHESIS
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset, and those over two edges or more also at the edge after it, whose
+  // past values date from before the reset
+  logic [1:0] reset_history_r;
+  logic reset_done;
+  logic past_valid;
+  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
+  assign reset_done = i_rst_n && reset_history_r[0];
+  assign past_valid = reset_done && reset_history_r[1];
+
   a_event_budget :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_cycles_r <= 8'(EVENT_BUDGET));
+  assert property (@(posedge i_clk) disable iff (!reset_done) busy_cycles_r <= 8'(EVENT_BUDGET));
 
   a_cev_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!past_valid)
       o_cev_valid && !i_cev_ready |=> o_cev_valid && $stable(
       o_cev
   ));
 
   a_upd_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!past_valid)
       o_upd_valid && !i_upd_ready |=> o_upd_valid && $stable(
       o_upd
   ));
 
   // One update per closed-loop dump, leaving together with the dump
   a_upd_with_dump :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!past_valid)
       seq_r == SQ_WRITE |=> o_upd_valid == (o_cev.ev.kind == EV_DUMP && st_r.mode == MODE_CLOSED &&
                                              st_r.gen == o_cev.ev.gen));
 
   a_upd_only_dump :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
       o_upd_valid |-> o_cev.ev.kind == EV_DUMP && o_upd.ch == o_cev.ev.ch &&
                       o_upd.apply_block == o_cev.ev.apply_block);
 
   a_units_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) seq_r == SQ_WRITE |-> !calc_busy);
+  assert property (@(posedge i_clk) disable iff (!reset_done) seq_r == SQ_WRITE |-> !calc_busy);
 
   a_blanked_is_coasted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
       o_cev_valid && o_cev.ev.kind == EV_DUMP && o_cev.loop.blanked |-> o_cev.loop.coasted);
 
   a_blanked_only_dump_latch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
       o_cev_valid && o_cev.loop.blanked |-> o_cev.ev.kind == EV_DUMP || o_cev.ev.kind == EV_LATCH);
 
   a_cal_no_update :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_upd_valid |-> st_r.mode != MODE_CAL);
+  assert property (@(posedge i_clk) disable iff (!reset_done) o_upd_valid |-> st_r.mode != MODE_CAL);
 `endif
 
 endmodule

@@ -440,8 +440,18 @@ module jsh_nco_bank
 
   // Assertions
 `ifndef SYNTHESIS
+  // Assertions are off at a reset edge, whose sampled values are taken in
+  // reset, and those over two edges or more also at the edge after it, whose
+  // past values date from before the reset
+  logic [1:0] reset_history_r;
+  logic reset_done;
+  logic past_valid;
+  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
+  assign reset_done = i_rst_n && reset_history_r[0];
+  assign past_valid = reset_done && reset_history_r[1];
+
   property p_rsp_pulse;
-    @(posedge i_clk) disable iff (!i_rst_n) o_reg_rsp.valid |=> !o_reg_rsp.valid;
+    @(posedge i_clk) disable iff (!past_valid) o_reg_rsp.valid |=> !o_reg_rsp.valid;
   endproperty
   a_rsp_pulse :
   assert property (p_rsp_pulse)
@@ -449,18 +459,18 @@ module jsh_nco_bank
 
   // Valid drops for a cycle after each response, or a held request looks new
   a_request_gap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!past_valid)
       o_reg_rsp.valid && i_reg_req.valid |=> !i_reg_req.valid);
 
   property p_one_grant;
-    @(posedge i_clk) disable iff (!i_rst_n) !(grant_sched && grant_loop);
+    @(posedge i_clk) disable iff (!reset_done) !(grant_sched && grant_loop);
   endproperty
   a_one_grant :
   assert property (p_one_grant)
   else $error("both word sources granted");
 
   property p_sreq_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) i_sreq_valid && !o_sreq_ready |=> i_sreq_valid && $stable(
+    @(posedge i_clk) disable iff (!past_valid) i_sreq_valid && !o_sreq_ready |=> i_sreq_valid && $stable(
         i_sreq
     );
   endproperty
@@ -469,7 +479,7 @@ module jsh_nco_bank
   else $error("scheduler word request changed before it was taken");
 
   property p_cal_commit_held;
-    @(posedge i_clk) disable iff (!i_rst_n) cal_take |=> i_cal_commit_valid && $stable(
+    @(posedge i_clk) disable iff (!past_valid) cal_take |=> i_cal_commit_valid && $stable(
         i_cal_commit
     );
   endproperty
@@ -478,14 +488,14 @@ module jsh_nco_bank
   else $error("calibration commit dropped before its answer");
 
   property p_cal_commit_alone;
-    @(posedge i_clk) disable iff (!i_rst_n) cal_take |-> !take;
+    @(posedge i_clk) disable iff (!reset_done) cal_take |-> !take;
   endproperty
   a_cal_commit_alone :
   assert property (p_cal_commit_alone)
   else $error("calibration commit taken with a host access");
 
   property p_lupd_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) i_lupd_valid && !o_lupd_ready |=> i_lupd_valid && $stable(
+    @(posedge i_clk) disable iff (!past_valid) i_lupd_valid && !o_lupd_ready |=> i_lupd_valid && $stable(
         i_lupd
     );
   endproperty
@@ -494,7 +504,7 @@ module jsh_nco_bank
   else $error("loop update changed before it was taken");
 
   property p_sources_alternate;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!past_valid)
       i_sreq_valid && i_lupd_valid ##1 i_sreq_valid && i_lupd_valid |-> grant_loop != $past(
         grant_loop
     );
