@@ -420,8 +420,9 @@ Offset              Name                   Acc   Fields
 while the writer or that band's TIC is enabled. A ``RING_SIZE`` write outside
 128 to 2^24 is refused with BAD_ARG, and so is a ``MEAS_CTRL`` write that sets
 bit 0 while ``RING_SIZE`` is below 128, as it is at its reset value 0.
-Enabling a TIC whose base sample lies in a block below the band's W is refused
-with START_LATE.
+Enabling a TIC whose base sample lies in a block below the band's W, or below
+the band's sample index right after its latest overrun, is refused with
+START_LATE.
 
 Writing 0 to ``TIC_CTRL`` stops the band's TIC sequence, and writing 1 while
 it is off starts a new sequence at TIC 0. Neither takes anything from the TICs

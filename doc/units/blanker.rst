@@ -204,15 +204,20 @@ specification, Records), counted from the core reset for the first TIC. The
 measurement unit counts the flags of the samples that the band's tap delivers
 (the tap follows the cascade, so it sees every sample that leaves the
 blanker) and takes the count at the first tapped sample at or above each TIC
-sample, before that sample is counted. It steps through the TICs in order,
-one a core cycle, so an overrun that drops the samples of several TICs gives
-the first of them the count and the others 0, which is what the rule gives.
-Only an overrun that drops five or more TIC samples at once at 40 MS/s can
-let the next tapped sample arrive before the last of them is taken, and that
-sample's flag then counts for the last of them instead of the TIC after it.
-The TIC record waits until its count is taken, which is at least 32 samples
+sample, before that sample is counted. When the tap has passed the base of a
+sequence already at the enable, the count of TIC 0 comes from a history of
+the tapped flags instead (Measurement unit, TIC sequence). It steps through
+the TICs in order, one a core cycle, so an overrun that drops the samples of
+several TICs gives the first of them the count and the others 0, which is
+what the rule gives. Only an overrun that drops five or more TIC samples at
+once at 40 MS/s can let the next tapped sample arrive before the last of them
+is taken, and that sample's flag then counts for the last of them instead of
+the TIC after it.
+The TIC record waits until its count is taken. This is at least 32 samples
 after the band's sample index passes the TIC sample, because the tap trails
-the index by the delay line.
+the index by the delay line, except for a TIC 0 taken from the history, which
+is counted once its restart takes effect at the tap, at the earliest four
+cycles after the write.
 
 Downstream of the blanker
 -------------------------

@@ -72,7 +72,8 @@ until the former builds the TIC header record. The former builds it only once
 the band's blanked count up to the TIC sample has been taken from the tap
 (Pulse blanker, Counters and status). The index of the TIC's own band
 in the header is therefore above the TIC sample by at most a few samples (at
-most 8 in the unit test at one sample every three core cycles). A jump of the
+most 8 in the unit test at one sample every three core cycles), or above the
+index at the enable by as much for a TIC 0 enabled below the index. A jump of the
 index after an overrun can pass several TICs at once. They are then taken one
 by one, each once the header of the one before has been built, and their
 headers hold the indices of the cycle in which each was taken.
@@ -110,6 +111,46 @@ is named by its number only. The two sequences can share a number in time
 only when the old one had passed no more than TIC 0, and a channel's record
 of the old TIC 0 then comes before its record of the new one, because the
 records of one channel are in sample order.
+
+Bases behind the tap
+~~~~~~~~~~~~~~~~~~~~
+
+The tap runs ahead of W, so a base in block W can lie below the tap already
+when the TIC is enabled. Up to 38 samples lie between the tapped sample and
+the next one written (seven in the ring's word buffer and four words in its
+write queue), so a base at the start of block W is at most 293 samples behind
+the tap when the write is checked, and 295 when the generator reads its
+history two cycles later at one tapped sample a cycle. We keep the blank and
+notch flags of the last 320 tapped samples in two shift registers for this,
+and ``a_history_depth`` checks the margin at every enable.
+
+The count and notch flag of a new base are found from the enable on, not
+from the cycle the restart takes effect at the tap, so a restart that waits
+for the old headers loses nothing. When the tap is below the base, we watch
+for the first tapped sample at or above it, as for any TIC. When the tap has
+passed the base, the flagged history entries from the base up to the tap are
+counted in groups of 32 in the first cycle, the group counts are added in the
+second and the total is taken off the running sum in the third. The notch
+flag is read from the entry of the base. TIC 0 then takes both when the
+restart takes effect. For example, with the tap holding sample 8150 and a
+base of 7937, entries 0 to 212 (samples 8149 down to 7937, 109 of them
+flagged) are counted. Word 5 of TIC 0 is then the sum before sample 8150
+less those 109, less the sum taken for the last TIC before the restart.
+
+The history holds consecutive samples only back to the latest jump of the
+index. An overrun moves the index past the dropped samples in one step, so
+the window keeps, per band, the index right after its latest jump (a step of
+more than one in the low 17 bits of the index), and an enable with a base
+below it is refused with START_LATE. The tap crosses a jump at least 32
+samples after the index does, so every jump that could lie between a base
+and the tap when the history is read was seen when the write was checked.
+For example, after an overrun moves the index from 20000 to 21001, bases up
+to 21000 are refused, and a base of 21001 is served from the samples tapped
+after the jump.
+
+This costs 790 flip-flops per band in the generator (640 of them the
+history) and 65 in the window, so 1,710 in the large build and 855 in the
+small one, counted from the RTL.
 
 Record former
 -------------
@@ -225,7 +266,8 @@ Register            Result           Rule
 ``TIC_BASE_LO``     WRITE_LOCKED     That band's TIC is enabled
 ``TIC_BASE_HI``     WRITE_LOCKED     That band's TIC is enabled
 ``TIC_CTRL``        BAD_ARG          Enable with ``TIC_PERIOD`` below 4352 (never written)
-``TIC_CTRL``        START_LATE       Enable with the base sample in a block below the band's W
+``TIC_CTRL``        START_LATE       Enable with the base sample in a block below the band's W,
+                                     or below the index right after the band's latest jump
 ==================  ===============  ============================================================
 
 A write of ``RING_SIZE`` also sets ``RING_WR`` and ``RING_RD`` to 0. The new
@@ -315,3 +357,14 @@ BAD_ARG, and eight records must then pass through a 128-byte ring with none
 dropped. At the end the index is held 13 samples into block k + 1, with the
 writer block stand-in 32 samples behind it in block k, and a TIC base in block
 k must be accepted and one in block k - 1 refused with START_LATE.
+
+Bases behind the tap have a phase of their own, on each band. The writer
+block stand-in is put 38 samples below the tap, and the tap stand-in gives
+the notch flag a change between the base and the tap. Sequences are enabled
+with the base 0, 1, 2, 255, 290 and 293 samples and two random counts behind
+the tap, with the index held through the writes or moving on during the
+enable. Word 5 of TIC 0 and TIC 1 is checked as above, and a latch of TIC 0
+one block after the enable must carry the notch flag of the first tapped
+sample at or above the base. A jump of the index by 1000 then ends 100
+samples into a block: a base one below its end must get START_LATE, and a
+base at its end, 50 samples behind the tap, is checked in the same way.
