@@ -148,12 +148,43 @@ module jsh_meas
   logic                   sel_last_valid;
   block_t                 sel_last_block;
 
-  // A TIC base below W, or in or below the block of the last passed TIC
+  // A TIC base below W, in or below the block of the last passed TIC, or
+  // below the index that the band's latest overrun left
   block_t                 sel_base_block;
   logic                   sel_base_late;
+  logic                   sel_before_jump;
 
   assign sel_base_block = block_of(sel_base);
-  assign sel_base_late  = (sel_base_block < sel_writer) || (sel_last_valid && (sel_base_block <= sel_last_block));
+  assign sel_base_late  = (sel_base_block < sel_writer) || (sel_last_valid && (sel_base_block <= sel_last_block)) ||
+      sel_before_jump;
+
+  // Index after each band's latest jump over dropped samples. The tap's flag
+  // history does not reach across such a jump, so a base below it is refused.
+  // One overrun drops at most 65,535 samples, so the low bits of the index
+  // tell a jump from a step.
+  localparam int STEP_W = 17;
+
+  logic  [NUM_BANDS-1:0][STEP_W-1:0] index_low_r;
+  sidx_t [NUM_BANDS-1:0]             jump_end_r;
+  logic  [NUM_BANDS-1:0]             before_jump;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      index_low_r <= '0;
+      jump_end_r  <= '0;
+    end else begin
+      for (int band = 0; band < NUM_BANDS; band++) begin
+        index_low_r[band] <= i_sample_index[band][STEP_W-1:0];
+        if (i_sample_index[band][STEP_W-1:0] - index_low_r[band] > STEP_W'(1)) begin
+          jump_end_r[band] <= i_sample_index[band];
+        end
+      end
+    end
+  end
+
+  for (genvar band = 0; band < NUM_BANDS; band++) begin : g_before_jump
+    assign before_jump[band] = tic_base_r[band] < jump_end_r[band];
+  end
 
   always_comb begin
     sel_period = '0;
@@ -164,6 +195,7 @@ module jsh_meas
     sel_restart_busy = 1'b0;
     sel_last_valid = 1'b0;
     sel_last_block = '0;
+    sel_before_jump = 1'b0;
     for (int band = 0; band < NUM_BANDS; band++) begin
       if (reg_band == BAND_W'(band)) begin
         sel_period = tic_period_r[band];
@@ -174,6 +206,7 @@ module jsh_meas
         sel_restart_busy = restart_busy[band];
         sel_last_valid = last_valid[band];
         sel_last_block = last_block[band];
+        sel_before_jump = before_jump[band];
       end
     end
   end
@@ -571,6 +604,14 @@ module jsh_meas
   endproperty
   a_size_commit_alone :
   assert property (p_size_commit_alone);
+
+  // An index step carries at most the 65,535 drops of one overrun
+  for (genvar band = 0; band < NUM_BANDS; band++) begin : g_index_step
+    a_index_step :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sample_index[band] - $past(
+        i_sample_index[band]
+    ) <= SAMPLE_IDX_W'(65536));
+  end
 `endif
 
 endmodule

@@ -7,7 +7,8 @@
 // and the writer, and the lanes are shown that one together with the last TIC
 // passed before the latest restart. A second sequence follows the band's tap
 // and takes the notch flag and the blanked count of each TIC there, which the
-// record former waits for.
+// record former waits for. A new base that the tap has already passed is
+// served from a short history of the tapped flags.
 module jsh_tic_gen
   import jsh_pkg::*;
 #(
@@ -198,19 +199,37 @@ module jsh_tic_gen
   logic  [BLANK_TOTAL_W-1:0]                    step_before_r;
   logic  [   BLANK_TICS-1:0][BLANK_TOTAL_W-1:0] blanked_r;
   logic                                         flag_step;
+  logic                                         first_r;
+  logic                                         tap_reached;
+  logic                                         use_base;
+  logic  [BLANK_TOTAL_W-1:0]                    step_sum;
+  logic                                         step_notched;
   sidx_t                                        restart_base_r;
   logic  [    TIC_NUM_W-1:0]                    restart_target_r;
   logic                                         restart_now;
   logic                                         step_wanted;
   logic                                         earlier_valid_r;
   logic                                         earlier_notched_r;
+  logic                                         base_watch_r;
+  logic                                         base_taken_r;
+  logic  [BLANK_TOTAL_W-1:0]                    base_sum_r;
+  logic                                         base_notched_r;
 
   // A restart waits until the TICs passed before it are counted and their
   // headers built, since a header of the old sequence takes its count from
   // the step count that the restart sets back to 0
   assign restart_now = restart_pending_r && !i_start && (steps_r >= restart_target_r) && !i_header_busy;
   assign step_wanted = restart_pending_r ? (steps_r < restart_target_r) : ((i_enable && !i_start) || (steps_r < count_r));
-  assign flag_step = step_wanted && tap_seen_r && (tap_index_r >= flag_next_r);
+
+  // TIC 0 of a new sequence takes what was found for its base. While we
+  // still watch for the base, the tap itself gives the same. That also serves
+  // a TIC 0 of the old sequence that still waits when the next enable takes
+  // the watch, because the old base lies below the new one.
+  assign tap_reached = tap_seen_r && (tap_index_r >= flag_next_r);
+  assign use_base = first_r && base_taken_r;
+  assign flag_step = step_wanted && (use_base || ((!first_r || base_watch_r) && tap_reached));
+  assign step_sum = use_base ? base_sum_r : tap_before_r;
+  assign step_notched = use_base ? base_notched_r : tap_notched_r;
 
   // Flagged tapped samples before the held one
   always_ff @(posedge i_clk) begin
@@ -229,8 +248,121 @@ module jsh_tic_gen
     end
   end
 
+  // History of the tapped flags, newest first: entry k holds the sample k + 1
+  // below the held one. It has no reset, because an entry is only read once
+  // a sample has been shifted into it.
+  localparam int HISTORY = 320;
+  localparam int GROUP = 32;
+  localparam int GROUPS = HISTORY / GROUP;
+  localparam int DEPTH_W = $clog2(HISTORY);
+  localparam int GROUP_COUNT_W = $clog2(GROUP) + 1;
+  localparam int TOTAL_W = $clog2(HISTORY + 1);
+
+  logic [HISTORY-1:0] history_flag_r;
+  logic [HISTORY-1:0] history_notched_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_tap_valid) begin
+      history_flag_r <= {history_flag_r[HISTORY-2:0], tap_flag_r};
+      history_notched_r <= {history_notched_r[HISTORY-2:0], tap_notched_r};
+    end
+  end
+
+  // Sum of up to GROUP terms in a balanced tree
+  function automatic logic [TOTAL_W-1:0] tree_sum(input logic [GROUP-1:0][TOTAL_W-1:0] terms);
+    logic [GROUP-1:0][TOTAL_W-1:0] sum;
+    sum = terms;
+    for (int width = 1; width < GROUP; width *= 2) begin
+      for (int k = 0; k + width < GROUP; k += 2 * width) sum[k] = sum[k] + sum[k+width];
+    end
+    return sum[0];
+  endfunction
+
+  // Count and notch flag at the base of a new sequence, taken from the
+  // enable on, so that a restart that waits for the old headers misses
+  // nothing. While the tap is below the base we watch for the first tapped
+  // sample at or above it. When the tap has passed the base already, the
+  // flagged history entries from the base up are taken off the running count
+  // in three stages: group counts, their total, the difference.
+  sidx_t                                                     tap_index_next;
+  logic                                                      base_passed;
+  sidx_t                                                     base_behind;
+  logic  [              2:0]                                 lookup_r;
+  logic  [      DEPTH_W-1:0]                                 behind_r;
+  logic  [      HISTORY-1:0]                                 lookup_mask;
+  logic  [       GROUPS-1:0][GROUP_COUNT_W-1:0]              group_count_r;
+  logic  [      TOTAL_W-1:0]                                 lookup_total_r;
+  logic  [BLANK_TOTAL_W-1:0]                                 lookup_sum_r;
+  logic                                                      lookup_notched_r;
+  logic  [   2**DEPTH_W-1:0]                                 notched_padded;
+  logic  [       GROUPS-1:0][        GROUP-1:0][TOTAL_W-1:0] group_terms;
+  logic  [        GROUP-1:0][      TOTAL_W-1:0]              total_terms;
+
+  assign tap_index_next = i_tap_valid ? i_tap_index : tap_index_r;
+  assign base_passed = (tap_seen_r || i_tap_valid) && (tap_index_next > i_base);
+  assign base_behind = tap_index_next - i_base - 1'b1;
+
+  always_comb begin
+    for (int entry = 0; entry < HISTORY; entry++) lookup_mask[entry] = DEPTH_W'(entry) <= behind_r;
+    for (int group = 0; group < GROUPS; group++) begin
+      for (int k = 0; k < GROUP; k++) begin
+        group_terms[group][k] = TOTAL_W'(history_flag_r[group*GROUP+k] & lookup_mask[group*GROUP+k]);
+      end
+    end
+    total_terms = '0;
+    for (int group = 0; group < GROUPS; group++) begin
+      total_terms[group] = TOTAL_W'(group_count_r[group]);
+    end
+  end
+
+  assign notched_padded = (2 ** DEPTH_W)'(history_notched_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lookup_r <= '0;
+      behind_r <= '0;
+      group_count_r <= '0;
+      lookup_total_r <= '0;
+      lookup_sum_r <= '0;
+      lookup_notched_r <= 1'b0;
+    end else begin
+      lookup_r <= {lookup_r[1:0], i_start && base_passed};
+      if (i_start) behind_r <= base_behind[DEPTH_W-1:0];
+      if (lookup_r[0]) begin
+        for (int group = 0; group < GROUPS; group++) begin
+          group_count_r[group] <= GROUP_COUNT_W'(tree_sum(group_terms[group]));
+        end
+        lookup_sum_r <= tap_before_r;
+        lookup_notched_r <= notched_padded[behind_r];
+      end
+      if (lookup_r[1]) lookup_total_r <= tree_sum(total_terms);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      base_watch_r <= 1'b0;
+      base_taken_r <= 1'b0;
+      base_sum_r <= '0;
+      base_notched_r <= 1'b0;
+    end else if (i_start) begin
+      base_watch_r <= !base_passed;
+      base_taken_r <= 1'b0;
+    end else if (base_watch_r && tap_seen_r && (tap_index_r >= restart_base_r)) begin
+      base_watch_r <= 1'b0;
+      base_taken_r <= 1'b1;
+      base_sum_r <= tap_before_r;
+      base_notched_r <= tap_notched_r;
+    end else if (lookup_r[2]) begin
+      base_taken_r <= 1'b1;
+      base_sum_r <= lookup_sum_r - BLANK_TOTAL_W'(lookup_total_r);
+      base_notched_r <= lookup_notched_r;
+    end
+  end
+
   // A restart keeps the count at the last step, so the first TIC after it
-  // counts from the last TIC before it
+  // counts from the last TIC before it. Its TIC 0 takes the count and flag
+  // found for the base.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       flag_next_r <= '0;
@@ -238,15 +370,18 @@ module jsh_tic_gen
       notched_r <= '0;
       step_before_r <= '0;
       blanked_r <= '0;
+      first_r <= 1'b0;
     end else if (restart_now) begin
       flag_next_r <= restart_base_r;
       steps_r <= '0;
+      first_r <= 1'b1;
     end else if (flag_step) begin
-      notched_r[steps_r[FLAG_W-1:0]] <= tap_notched_r;
-      blanked_r[steps_r[BLANK_SLOT_W-1:0]] <= tap_before_r - step_before_r;
-      step_before_r <= tap_before_r;
+      notched_r[steps_r[FLAG_W-1:0]] <= step_notched;
+      blanked_r[steps_r[BLANK_SLOT_W-1:0]] <= step_sum - step_before_r;
+      step_before_r <= step_sum;
       steps_r <= steps_r + 1'b1;
       flag_next_r <= flag_next_r + SAMPLE_IDX_W'(i_period);
+      first_r <= 1'b0;
     end
   end
 
@@ -328,6 +463,48 @@ module jsh_tic_gen
   endproperty
   a_tap_order :
   assert property (p_tap_order);
+
+  // Worst case behind the tap at an enable: a base at the start of block W
+  // with 38 samples between the held one and the next written (seven in the
+  // word buffer, four words queued), and one sample each in the two cycles
+  // from the check to the history read, so 295 entries of the 320
+  property p_history_depth;
+    @(posedge i_clk) disable iff (!i_rst_n) i_start && base_passed |-> base_behind < SAMPLE_IDX_W'(HISTORY);
+  endproperty
+  a_history_depth :
+  assert property (p_history_depth);
+
+  // Entries read lie on consecutive indices, which the TIC_CTRL check
+  // ensures by refusing a base below the latest jump of the index
+  int unsigned tap_run;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) tap_run <= 0;
+    else if (i_tap_valid)
+      tap_run <= (tap_seen_r && (i_tap_index == tap_index_r + 1'b1)) ? tap_run + 1 : 0;
+  end
+
+  property p_history_consecutive;
+    @(posedge i_clk) disable iff (!i_rst_n) lookup_r[0] |-> int'(behind_r) < tap_run;
+  endproperty
+  a_history_consecutive :
+  assert property (p_history_consecutive);
+
+  // Enables are register writes several cycles apart, so a lookup is never
+  // cut short by the next one
+  property p_lookup_alone;
+    @(posedge i_clk) disable iff (!i_rst_n) i_start |-> lookup_r == '0;
+  endproperty
+  a_lookup_alone :
+  assert property (p_lookup_alone);
+
+  // An old TIC 0 still waiting for its count at the next enable has not been
+  // reached by the tap, so neither has the new base, and the watch serves both
+  property p_old_first_watched;
+    @(posedge i_clk) disable iff (!i_rst_n) i_start && first_r && (steps_r < count_r) |-> !base_passed;
+  endproperty
+  a_old_first_watched :
+  assert property (p_old_first_watched);
 `endif
 
 endmodule
