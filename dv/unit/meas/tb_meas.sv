@@ -36,6 +36,7 @@ module tb_meas;
   logic [NUM_BANDS-1:0] tap_valid = '0;
   sidx_t [NUM_BANDS-1:0] tap_index = '0;
   logic [NUM_BANDS-1:0] tap_flag = '0;
+  logic [NUM_BANDS-1:0] tap_notched = '0;
   logic [NUM_BANDS-1:0][TIC_NUM_W-1:0] tic_count;
   logic [NUM_BANDS-1:0] tic_enabled;
   bias_req_t bias_req;
@@ -58,7 +59,7 @@ module tb_meas;
       .i_writer_block     (writer_block),
       .i_tap_valid        (tap_valid),
       .i_tap_index        (tap_index),
-      .i_tap_notched      ('0),
+      .i_tap_notched      (tap_notched),
       .i_tap_flag         (tap_flag),
       .i_timebase_gen     (timebase_gen),
       .o_tic_next         (tic_next),
@@ -141,8 +142,10 @@ module tb_meas;
   endtask
 
   // Time base: one sample every few cycles per band, jumps on request. The
-  // writer block trails the index by the blanker's delay line.
+  // writer block trails the index by the blanker's delay line, or by more for
+  // the bases behind the tap.
   int jump_request[NUM_BANDS];
+  int writer_lag[NUM_BANDS];
   bit index_hold = 1'b0;
   longint index_history_low[longint];
   longint index_history_high[longint];
@@ -162,8 +165,8 @@ module tb_meas;
 
   always_comb begin
     for (int band = 0; band < NUM_BANDS; band++) begin
-      writer_block[band] = (sample_index[band] < SAMPLE_IDX_W'(WRITER_LAG)) ? '0 :
-          block_of(sample_index[band] - SAMPLE_IDX_W'(WRITER_LAG));
+      writer_block[band] = (sample_index[band] < SAMPLE_IDX_W'(writer_lag[band])) ? '0 :
+          block_of(sample_index[band] - SAMPLE_IDX_W'(writer_lag[band]));
     end
   end
 
@@ -254,6 +257,7 @@ module tb_meas;
         bias = bias_of(request);
         flags[REC_FLAG_COASTED] = event_in.loop.coasted;
         flags[REC_FLAG_BLANKED] = event_in.loop.blanked;
+        flags[REC_FLAG_NOTCH] = expected_notch;
         record.push_back(header_of(REC_MEAS, 8'(event_in.ev.ch), 8, flags, tbgen));
         record.push_back({
                          latch.tic,
@@ -304,6 +308,7 @@ module tb_meas;
     logic [MAX_BANDS-1:0][GEN_W-1:0] gens;
     bit jumped;
     longint low;
+    longint pass_index;
   } tic_t;
   tic_t expected_tics[NUM_BANDS][$];
 
@@ -335,6 +340,13 @@ module tb_meas;
 
   longint tap_queue[NUM_BANDS][$];
   longint flagged_taps[NUM_BANDS][$];
+
+  // Notch flag of the tapped samples: 0, or while a pattern is on, a change
+  // at notch_edge, kept by index for the record check
+  bit notch_on[NUM_BANDS];
+  longint notch_edge[NUM_BANDS];
+  bit notch_invert[NUM_BANDS];
+  bit notch_of_tap[NUM_BANDS][longint];
   sidx_t index_seen[NUM_BANDS];
   int tap_wait[NUM_BANDS];
 
@@ -356,12 +368,16 @@ module tb_meas;
             tap_queue[band][0] + TAP_LAG + TAP_LAG_STEP * band < longint'(sample_index[band])) begin
           longint index;
           bit flag;
+          bit notched;
           index = tap_queue[band].pop_front();
-          flag  = ($urandom % 3) == 0;
+          flag = ($urandom % 3) == 0;
+          notched = notch_on[band] && ((index >= notch_edge[band]) ^ notch_invert[band]);
           tap_valid[band] <= 1'b1;
           tap_index[band] <= SAMPLE_IDX_W'(index);
-          tap_flag[band]  <= flag;
+          tap_flag[band] <= flag;
+          tap_notched[band] <= notched;
           if (flag) flagged_taps[band].push_back(index);
+          if (notch_on[band]) notch_of_tap[band][index] = notched;
           tap_wait[band] = SAMPLE_CYCLES;
         end
       end
@@ -395,6 +411,7 @@ module tb_meas;
           for (int other = 0; other < NUM_BANDS; other++) tic.gens[other] = timebase_gen[other];
           tic.jumped = tic_jump_window[band];
           tic.low = model_last_tic[band];
+          tic.pass_index = longint'(sample_index[band]);
           if (model_ctrl[0]) expected_tics[band].push_back(tic);
           passed.num = model_tic_num[band];
           passed.sample = longint'(tic.sample);
@@ -529,6 +546,10 @@ module tb_meas;
   int forced_kind = -1;
   int send_count = 0;
   int forced_channel = -1;
+  int forced_band = -1;
+  longint forced_tic = -1;
+  sidx_t forced_sample = '0;
+  bit expected_notch = 1'b0;
   logic [TIC_NUM_W-1:0] latch_tic = 32'd100;
 
   function automatic chain_event_t random_event();
@@ -544,7 +565,8 @@ module tb_meas;
       event_out.ev.kind  = EV_START;
       channel_active[ch] = 1'b1;
       channel_gen[ch]++;
-      channel_band[ch] = BAND_W'($urandom_range(0, NUM_BANDS - 1));
+      channel_band[ch] =
+          BAND_W'((forced_band >= 0) ? forced_band : $urandom_range(0, NUM_BANDS - 1));
       channel_slot[ch] = SLOT_IDX_W'($urandom_range(0, NUM_SLOTS - 1));
     end else if (forced_kind >= 0) begin
       event_out.ev.kind = ev_kind_e'(forced_kind);
@@ -591,6 +613,10 @@ module tb_meas;
       latch.words.code_word = $urandom;
       latch_tic = latch_tic + 32'($urandom_range(0, 1));
       latch.tic = latch_tic;
+      if (forced_tic >= 0) begin
+        latch.tic = TIC_NUM_W'(forced_tic);
+        event_out.ev.sample = forced_sample;
+      end
       event_out.ev.payload = PAYLOAD_W'(latch);
     end else if (event_out.ev.kind == EV_DUMP) begin
       acc.e_i = ACC_W'($urandom);
@@ -783,7 +809,7 @@ module tb_meas;
     index1 = longint'(record[3][47:0]);
     own = (band == 0) ? index0 : index1;
     if (own <= longint'(tic.sample)) fail("TIC header index not past the TIC sample");
-    if (!tic.jumped && own > longint'(tic.sample) + TIC_INDEX_SLACK)
+    if (!tic.jumped && own > tic.pass_index - 1 + TIC_INDEX_SLACK)
       fail("TIC header index too late");
     if (!index_history_low.exists(
             index0
@@ -899,7 +925,8 @@ module tb_meas;
     end while (near);
   endtask
 
-  task automatic enable_tic(input int band, input longint base, input longint period = TIC_PERIOD);
+  // Period and base of a new sequence, in the registers and the model
+  task automatic write_sequence(input int band, input longint base, input longint period);
     reg_write(REG_TIC_PERIOD + MEAS_BAND_STRIDE * 16'(band), 32'(period));
     reg_write(REG_TIC_BASE_LO + MEAS_BAND_STRIDE * 16'(band), base[31:0]);
     reg_write(REG_TIC_BASE_HI + MEAS_BAND_STRIDE * 16'(band), 32'(base[47:32]));
@@ -909,6 +936,10 @@ module tb_meas;
     sequence_base[band].push_back(base);
     sequence_period[band].push_back(period);
     @(negedge clk);
+  endtask
+
+  task automatic enable_tic(input int band, input longint base, input longint period = TIC_PERIOD);
+    write_sequence(band, base, period);
     reg_write(REG_TIC_CTRL + MEAS_BAND_STRIDE * 16'(band), 32'd1);
     model_tic_enable[band] = 1'b1;
     wait_cycles(3);
@@ -959,6 +990,144 @@ module tb_meas;
     end
   end
 
+  // Bases behind the tap. The writer stand-in is put 38 samples below the
+  // tap, as the sample input's word buffer and write queue can hold them, so
+  // a base at the start of block W lies up to 293 samples behind the tap.
+  localparam int TAP_TO_WRITER = 38;
+  localparam int BEHIND_JUMP = 1000;
+
+  int notch_checks[NUM_BANDS];
+  int behind_cases[NUM_BANDS];
+
+  // Notch flag of the first tapped sample at or above a TIC sample
+  function automatic bit notch_at(input int band, input longint sample);
+    for (longint index = sample; index < sample + 2 * BEHIND_JUMP; index++) begin
+      if (notch_of_tap[band].exists(index)) return notch_of_tap[band][index];
+    end
+    fail($sformatf("band %0d: no tapped sample at or above %0d", band, sample));
+    return 1'b0;
+  endfunction
+
+  // A latch of the TIC on a channel of the band, whose record carries the
+  // TIC's notch flag
+  task automatic check_tic_notch(input int band, input longint num, input longint sample);
+    if (channel_active[band]) send_one(band, int'(EV_STOP));
+    forced_band = band;
+    send_one(band, int'(EV_START));
+    forced_band = -1;
+    forced_tic = num;
+    forced_sample = SAMPLE_IDX_W'(sample);
+    expected_notch = notch_at(band, sample);
+    send_one(band, int'(EV_LATCH));
+    forced_tic = -1;
+    expected_notch = 1'b0;
+    notch_checks[band]++;
+  endtask
+
+  // Holds the index once it reaches hold_at and checks where the tap and W
+  // then stand
+  task automatic hold_index_at(input int band, input longint hold_at);
+    longint tap;
+    do @(negedge clk); while (longint'(sample_index[band]) != hold_at);
+    index_hold = 1'b1;
+    wait_cycles(20);
+    tap = hold_at - TAP_LAG - TAP_LAG_STEP * band - 1;
+    if (longint'(tap_index[band]) != tap || longint'(writer_block[band]) != ((tap - TAP_TO_WRITER) >>> BLOCK_SHIFT))
+      fail($sformatf(
+           "band %0d: tap %0d and W %0d with the index held at %0d",
+           band,
+           tap_index[band],
+           writer_block[band],
+           hold_at
+           ));
+  endtask
+
+  // Enables a sequence on a base behind the tap, with the index held through
+  // the register writes or moving on during the enable. Its TIC 0 record is
+  // checked by the model, its notch flag by a latch one block later, and
+  // TIC 1, which counts the rest, once it has passed.
+  task automatic enable_behind(input int band, input longint base, input bit held);
+    int flagged;
+    flagged = 0;
+    foreach (flagged_taps[band][k])
+      flagged += int'(flagged_taps[band][k] >= base && flagged_taps[band][k] < longint'(tap_index[band]));
+    $display(
+        "band %0d: TIC 0 on sample %0d, %0d behind the tap, %0d of them flagged, notch flag %0d (%s)",
+        band, base, longint'(tap_index[band]) - base, flagged, notch_at(band, base),
+        held ? "held" : "moving");
+    write_sequence(band, base, TIC_PERIOD);
+    if (!held) index_hold = 1'b0;
+    reg_write(REG_TIC_CTRL + MEAS_BAND_STRIDE * 16'(band), 32'd1);
+    index_hold = 1'b0;
+
+    // The lane view shows the new TIC 0 two cycles after the write takes
+    // effect, and the writer has passed it already, so the model passes it
+    // from then on
+    wait_cycles(2);
+    model_tic_enable[band] = 1'b1;
+    wait_cycles(3);
+    tic_check[band] = 1'b1;
+    wait_cycles(BLOCK_SAMPLES);
+    check_tic_notch(band, 0, base);
+    while (model_tic_num[band] < 2) begin
+      host_read_ring();
+      wait_cycles(200);
+    end
+    disable_tic(band);
+    notch_on[band] = 1'b0;
+    behind_cases[band]++;
+  endtask
+
+  // Base behind the held tap by the given count. The hold comes where block
+  // W starts low enough for it, and the notch flag changes between the base
+  // and the tap.
+  task automatic tic_behind_tap(input int band, input int behind, input bit held);
+    longint lag;
+    longint offset_min;
+    longint offset;
+    longint hold_at;
+    longint base;
+    lag = TAP_LAG + TAP_LAG_STEP * band;
+    offset_min = longint'(behind - TAP_TO_WRITER) + (held ? 0 : 3);
+    if (offset_min < 0) offset_min = 0;
+    offset  = longint'($urandom_range(int'(offset_min), BLOCK_SAMPLES - 1));
+    hold_at = longint'(sample_index[band]) + 700;
+    hold_at += (offset - (hold_at - writer_lag[band]) % BLOCK_SAMPLES + BLOCK_SAMPLES) % BLOCK_SAMPLES;
+    base = hold_at - lag - 1 - behind;
+    notch_invert[band] = 1'($urandom);
+    notch_edge[band] = (behind > 0) ? base + 1 + longint'($urandom_range(0, behind - 1)) :
+        base + longint'($urandom_range(0, 1));
+    notch_on[band] = 1'b1;
+    hold_index_at(band, hold_at);
+    if ((base >>> BLOCK_SHIFT) < longint'(writer_block[band]))
+      fail($sformatf("band %0d: base %0d below W %0d", band, base, writer_block[band]));
+    enable_behind(band, base, held);
+  endtask
+
+  // A jump of the index ending 100 samples into a block. A base below its end
+  // must get START_LATE, and one at its end, 50 samples behind the tap, is
+  // served from the samples tapped after the jump.
+  task automatic tic_after_jump(input int band);
+    longint lag;
+    longint jump_end;
+    longint base;
+    lag = TAP_LAG + TAP_LAG_STEP * band;
+    do
+      @(negedge clk);
+    while (((longint'(sample_index[band]) + BEHIND_JUMP) % BLOCK_SAMPLES) != 100);
+    jump_end = longint'(sample_index[band]) + BEHIND_JUMP;
+    notch_invert[band] = 1'($urandom);
+    notch_edge[band] = jump_end + 1 + longint'($urandom_range(0, 48));
+    notch_on[band] = 1'b1;
+    jump_request[band] = BEHIND_JUMP;
+    hold_index_at(band, jump_end + lag + 51);
+    base = jump_end - 1;
+    reg_write(REG_TIC_BASE_LO + MEAS_BAND_STRIDE * 16'(band), base[31:0]);
+    reg_write(REG_TIC_BASE_HI + MEAS_BAND_STRIDE * 16'(band), 32'(base[47:32]));
+    reg_write_refused(REG_TIC_CTRL + MEAS_BAND_STRIDE * 16'(band), 32'd1, CMD_START_LATE);
+    enable_behind(band, jump_end, 1'b1);
+  endtask
+
   // Main sequence
   int drops_irq = 0;
   int axi_error_irq = 0;
@@ -976,6 +1145,10 @@ module tb_meas;
 
     for (int band = 0; band < NUM_BANDS; band++) begin
       jump_request[band] = 0;
+      writer_lag[band] = WRITER_LAG;
+      notch_on[band] = 1'b0;
+      notch_checks[band] = 0;
+      behind_cases[band] = 0;
       model_tic_enable[band] = 1'b0;
       model_tic_period[band] = TIC_PERIOD;
       model_last_tic[band] = -1;
@@ -1294,6 +1467,27 @@ module tb_meas;
       run_past_last_tic(band);
     end
 
+    // Phase 13: bases in block W behind the tap, from 0 samples to the most
+    // that W allows, with the index held or moving, then bases around the
+    // end of a jump
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      disable_tic(band);
+      writer_lag[band] = TAP_LAG + TAP_LAG_STEP * band + 1 + TAP_TO_WRITER;
+      tic_behind_tap(band, 0, 1'b1);
+      tic_behind_tap(band, 1, 1'b1);
+      tic_behind_tap(band, 255, 1'b1);
+      tic_behind_tap(band, 255 + TAP_TO_WRITER, 1'b1);
+      tic_behind_tap(band, $urandom_range(2, 254), 1'b1);
+      tic_behind_tap(band, 2, 1'b0);
+      tic_behind_tap(band, 252 + TAP_TO_WRITER, 1'b0);
+      tic_behind_tap(band, $urandom_range(3, 251 + TAP_TO_WRITER), 1'b0);
+      tic_after_jump(band);
+      writer_lag[band] = WRITER_LAG;
+      enable_tic(band, base_ahead(band, 1));
+      wait_tic_pass(band);
+      run_past_last_tic(band);
+    end
+
     // A last record that is surely written, so that no drop trails the
     // last sequence number read
     drain();
@@ -1346,9 +1540,20 @@ module tb_meas;
       if (kind != 4 && count_by_type[kind] == 0)
         fail($sformatf("no record of type %0d read", kind));
     end
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      if (behind_cases[band] != 9 || notch_checks[band] != 9)
+        fail($sformatf(
+             "band %0d: %0d bases behind the tap, %0d notch flags checked",
+             band,
+             behind_cases[band],
+             notch_checks[band]
+             ));
+    end
 
     // TIC enable against the writer block W. The index is held 13 samples
-    // into block k + 1, so the writer, 32 samples behind, is in block k.
+    // into block k + 1, so the writer, 32 samples behind, is in block k. The
+    // index gets there in steps, since a jump would refuse every base below
+    // it.
     model_ctrl = 3'b000;
     reg_write(REG_MEAS_CTRL, 32'(model_ctrl));
     for (int band = 0; band < NUM_BANDS; band++) begin
@@ -1356,18 +1561,14 @@ module tb_meas;
       model_tic_enable[band] = 1'b0;
       reg_write(REG_TIC_CTRL + MEAS_BAND_STRIDE * 16'(band), 32'd0);
     end
-    index_hold = 1'b1;
-    @(negedge clk);
-    for (int band = 0; band < NUM_BANDS; band++) begin
-      longint target;
-      target = ((longint'(sample_index[band]) >>> BLOCK_SHIFT) + 2) * BLOCK_SAMPLES + 13;
-      jump_request[band] = int'(target - longint'(sample_index[band]));
-    end
-    wait_cycles(4);
     for (int band = 0; band < NUM_BANDS; band++) begin
       longint writer;
       longint base;
-      writer = (longint'(sample_index[band]) - WRITER_LAG) >>> BLOCK_SHIFT;
+      index_hold = 1'b0;
+      do @(negedge clk); while (sample_index[band][BLOCK_SHIFT-1:0] != 13);
+      index_hold = 1'b1;
+      wait_cycles(4);
+      writer = (longint'(sample_index[band]) - writer_lag[band]) >>> BLOCK_SHIFT;
       if (writer != longint'(writer_block[band]) || (longint'(sample_index[band]) >>> BLOCK_SHIFT) != writer + 1)
         fail($sformatf("band %0d index %0d not one block ahead of W", band, sample_index[band]));
       base = writer * BLOCK_SAMPLES - 1;
@@ -1392,11 +1593,12 @@ module tb_meas;
         tics_blanked);
     for (int band = 0; band < NUM_BANDS; band++)
     $display(
-        "band %0d: lane view checked %0d times, %0d with two TICs, %0d restarts before a count",
+        "band %0d: lane view checked %0d times, %0d with two TICs, %0d restarts before a count, %0d bases behind the tap",
         band,
         view_checks[band],
         views_with_two[band],
-        early_restarts[band]
+        early_restarts[band],
+        behind_cases[band]
     );
     if (errors == 0) begin
       $display("PASS");
