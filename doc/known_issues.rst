@@ -114,14 +114,6 @@ Item                                            Reason
                                                 other case and seed stayed within the bound
 ``top_cal_width1_small``, ``_large``,           Use case 3 at 1 bit (above)
 and ``_small_seed3``
-``top_tic_behind_tap_small``, ``_large``        A TIC enabled with its base in block W but below the tap
-                                                (``IN_INDEX`` less 32) gets in word 5 the flagged samples up to
-                                                about the tap instead of up to the TIC sample, and the next
-                                                TIC the rest. On seed 1 of the large build the base lay 213
-                                                samples behind the tap with 109 of them flagged, and TIC 0 read
-                                                0xB76 against 0xB0A and TIC 1 0x86B against 0x8D7. The
-                                                interface allows every base in block W, and the count is taken
-                                                from the tap, which has passed such a base already
 ==============================================  ==============================================================
 
 Weaknesses
