@@ -606,7 +606,7 @@ module jsh_meas
       o_reg_rsp.valid && i_reg_req.valid |=> !i_reg_req.valid);
 
   a_ring_holds_record :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
       writer_enable |-> {7'd0, ring_size_r, 6'd0} >= RING_SIZE_MIN);
 
   property p_size_commit_alone;
@@ -618,7 +618,7 @@ module jsh_meas
   // An index step carries at most the 65,535 drops of one overrun
   for (genvar band = 0; band < NUM_BANDS; band++) begin : g_index_step
     a_index_step :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sample_index[band] - $past(
+    assert property (@(posedge i_clk) disable iff (!past_valid) i_sample_index[band] - $past(
         i_sample_index[band]
     ) <= SAMPLE_IDX_W'(65536));
   end

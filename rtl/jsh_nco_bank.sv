@@ -514,7 +514,7 @@ module jsh_nco_bank
   else $error("word source served twice while the other waited");
 
   a_commit_reachable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
       write_ok && is_commit |-> i_reg_req.wdata <= COMMIT_TIC_MAX);
 `endif
 

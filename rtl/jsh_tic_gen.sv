@@ -452,13 +452,13 @@ module jsh_tic_gen
   // The earlier TIC the former matches is the one the restart moved out of
   // the current sequence
   property p_earlier_kept;
-    @(posedge i_clk) disable iff (!i_rst_n) earlier_valid_r |-> has_earlier_r;
+    @(posedge i_clk) disable iff (!reset_done) earlier_valid_r |-> has_earlier_r;
   endproperty
   a_earlier_kept :
   assert property (p_earlier_kept);
 
   property p_no_pass_before_restart;
-    @(posedge i_clk) disable iff (!i_rst_n) o_pass |-> !restart_pending_r;
+    @(posedge i_clk) disable iff (!reset_done) o_pass |-> !restart_pending_r;
   endproperty
   a_no_pass_before_restart :
   assert property (p_no_pass_before_restart);
@@ -476,7 +476,7 @@ module jsh_tic_gen
   // word buffer, four words queued), and one sample each in the two cycles
   // from the check to the history read, so 295 entries of the 320
   property p_history_depth;
-    @(posedge i_clk) disable iff (!i_rst_n) i_start && base_passed |-> base_behind < SAMPLE_IDX_W'(HISTORY);
+    @(posedge i_clk) disable iff (!reset_done) i_start && base_passed |-> base_behind < SAMPLE_IDX_W'(HISTORY);
   endproperty
   a_history_depth :
   assert property (p_history_depth);
@@ -492,7 +492,7 @@ module jsh_tic_gen
   end
 
   property p_history_consecutive;
-    @(posedge i_clk) disable iff (!i_rst_n) lookup_r[0] |-> int'(behind_r) < tap_run;
+    @(posedge i_clk) disable iff (!reset_done) lookup_r[0] |-> int'(behind_r) < tap_run;
   endproperty
   a_history_consecutive :
   assert property (p_history_consecutive);
@@ -500,7 +500,7 @@ module jsh_tic_gen
   // Enables are register writes several cycles apart, so a lookup is never
   // cut short by the next one
   property p_lookup_alone;
-    @(posedge i_clk) disable iff (!i_rst_n) i_start |-> lookup_r == '0;
+    @(posedge i_clk) disable iff (!reset_done) i_start |-> lookup_r == '0;
   endproperty
   a_lookup_alone :
   assert property (p_lookup_alone);
@@ -508,7 +508,7 @@ module jsh_tic_gen
   // An old TIC 0 still waiting for its count at the next enable has not been
   // reached by the tap, so neither has the new base, and the watch serves both
   property p_old_first_watched;
-    @(posedge i_clk) disable iff (!i_rst_n) i_start && first_r && (steps_r < count_r) |-> !base_passed;
+    @(posedge i_clk) disable iff (!reset_done) i_start && first_r && (steps_r < count_r) |-> !base_passed;
   endproperty
   a_old_first_watched :
   assert property (p_old_first_watched);
