@@ -7,6 +7,7 @@ rtl/jsh_mtm_pkg.sv
 rtl/jsh_acq_tables_pkg.sv
 rtl/jsh_fft_corr_pkg.sv
 rtl/common/jsh_sync.sv
+rtl/common/jsh_reset_seen.sv
 rtl/common/jsh_reset_handshake.sv
 rtl/common/jsh_async_fifo.sv
 rtl/common/jsh_sync_fifo.sv

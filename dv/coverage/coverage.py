@@ -32,33 +32,34 @@ TOP_SMALL = ["+define+JSH_SMALL", "-f", "rtl/jsh_small.f", "-f", "rtl/sim_macros
 TOP_LARGE = ["-f", "rtl/jsh_large.f", "-f", "rtl/sim_macros.f", "-f", "dv/tb/tb.f"]
 MACROS = ["-f", "rtl/sim_macros.f"]
 LOOP = ["rtl/jsh_pkg.sv", "rtl/jsh_loop_tables_pkg.sv", "rtl/jsh_cal_tables_pkg.sv", "rtl/jsh_loop_pkg.sv", "rtl/common/jsh_ram_1r1w.sv",
-        "rtl/jsh_cordic.sv", "rtl/jsh_loop_mul.sv", "rtl/jsh_loop_regs.sv", "rtl/jsh_loop_filter.sv",
+        "rtl/common/jsh_reset_seen.sv", "rtl/jsh_cordic.sv", "rtl/jsh_loop_mul.sv", "rtl/jsh_loop_regs.sv", "rtl/jsh_loop_filter.sv",
         "rtl/jsh_loop_cn0.sv", "rtl/jsh_loop_cal.sv", "rtl/jsh_loop_units.sv", "rtl/jsh_loop_window.sv",
         "rtl/jsh_loop_calc.sv", "rtl/jsh_loop_proc.sv"]
-SCHED = ["rtl/jsh_pkg.sv", "rtl/common/jsh_ram_1r1w.sv", "rtl/jsh_code_state_rom.sv", "rtl/jsh_sched_regs.sv",
-         "rtl/jsh_sched_admit.sv", "rtl/jsh_sched_snapshot.sv", "rtl/jsh_sched_start.sv", "rtl/jsh_sched_cmd.sv",
-         "rtl/jsh_sched_chan.sv", "rtl/jsh_sched_rr.sv", "rtl/jsh_sched_events.sv", "rtl/jsh_lane_sched.sv"]
+SCHED = ["rtl/jsh_pkg.sv", "rtl/common/jsh_ram_1r1w.sv", "rtl/common/jsh_reset_seen.sv", "rtl/jsh_code_state_rom.sv",
+         "rtl/jsh_sched_regs.sv", "rtl/jsh_sched_admit.sv", "rtl/jsh_sched_snapshot.sv", "rtl/jsh_sched_start.sv",
+         "rtl/jsh_sched_cmd.sv", "rtl/jsh_sched_chan.sv", "rtl/jsh_sched_rr.sv", "rtl/jsh_sched_events.sv",
+         "rtl/jsh_lane_sched.sv"]
 MEANDER = ["rtl/jsh_pkg.sv", "rtl/jsh_mtm_pkg.sv", "rtl/common/jsh_sync_fifo.sv", "rtl/common/jsh_ram_1r1w.sv",
-           "rtl/jsh_mtm_sync.sv", "rtl/jsh_mtm_symbol.sv", "rtl/jsh_mtm_regs.sv", "rtl/jsh_meander.sv"]
-LIBRARY = ["rtl/jsh_pkg.sv", "rtl/common/jsh_sync_fifo.sv", "rtl/common/jsh_ram_1r1w.sv"]
-ACQ = ["rtl/jsh_pkg.sv", "rtl/jsh_acq_pkg.sv", "rtl/jsh_acq_tables_pkg.sv", "rtl/common/jsh_sync_fifo.sv",
-       "rtl/common/jsh_ram_1r1w.sv", "rtl/common/jsh_ram_sp.sv", "rtl/jsh_acq_regs.sv", "rtl/jsh_acq_capture.sv",
-       "rtl/jsh_acq_readback.sv", "rtl/jsh_acq_mixer.sv", "rtl/jsh_acq_resampler.sv", "rtl/jsh_acq_bb_ram.sv",
-       "rtl/jsh_acq_front.sv", "rtl/jsh_axi_master.sv"]
-CORR = ["rtl/jsh_pkg.sv", "rtl/jsh_acq_pkg.sv", "rtl/jsh_fft_corr_pkg.sv", "rtl/common/jsh_sync_fifo.sv",
-        "rtl/common/jsh_ram_1r1w.sv", "rtl/jsh_fft_corr_code_rom.sv", "rtl/jsh_fft_corr_code.sv",
-        "rtl/jsh_fft_corr_phase_rom.sv",
+           "rtl/common/jsh_reset_seen.sv", "rtl/jsh_mtm_sync.sv", "rtl/jsh_mtm_symbol.sv", "rtl/jsh_mtm_regs.sv", "rtl/jsh_meander.sv"]
+LIBRARY = ["rtl/jsh_pkg.sv", "rtl/common/jsh_reset_seen.sv", "rtl/common/jsh_sync_fifo.sv", "rtl/common/jsh_ram_1r1w.sv"]
+ACQ = ["rtl/jsh_pkg.sv", "rtl/jsh_acq_pkg.sv", "rtl/jsh_acq_tables_pkg.sv", "rtl/common/jsh_reset_seen.sv",
+       "rtl/common/jsh_sync_fifo.sv", "rtl/common/jsh_ram_1r1w.sv", "rtl/common/jsh_ram_sp.sv", "rtl/jsh_acq_regs.sv",
+       "rtl/jsh_acq_capture.sv", "rtl/jsh_acq_readback.sv", "rtl/jsh_acq_mixer.sv", "rtl/jsh_acq_resampler.sv",
+       "rtl/jsh_acq_bb_ram.sv", "rtl/jsh_acq_front.sv", "rtl/jsh_axi_master.sv"]
+CORR = ["rtl/jsh_pkg.sv", "rtl/jsh_acq_pkg.sv", "rtl/jsh_fft_corr_pkg.sv", "rtl/common/jsh_reset_seen.sv",
+        "rtl/common/jsh_sync_fifo.sv", "rtl/common/jsh_ram_1r1w.sv", "rtl/jsh_fft_corr_code_rom.sv",
+        "rtl/jsh_fft_corr_code.sv", "rtl/jsh_fft_corr_phase_rom.sv",
         "rtl/jsh_fft_corr_mul.sv", "rtl/jsh_fft_corr_acc.sv", "rtl/jsh_fft_corr_peak.sv",
         "rtl/jsh_fft_corr_merge.sv", "rtl/jsh_fft_corr_writer.sv", "rtl/jsh_fft_corr.sv",
         "rtl/jsh_fft_twiddle_rom.sv", "rtl/jsh_fft_bf.sv", "rtl/jsh_fft_twiddle.sv", "rtl/jsh_fft.sv"]
 # The notch sits in the sample input, so its files join that build once they exist, packages first
 NOTCH = sorted((str(path.relative_to(ROOT)) for path in ROOT.glob("rtl/jsh_notch*.sv")),
                key=lambda name: (not name.endswith("_pkg.sv"), name))
-SAMPLE_IN = ["rtl/jsh_pkg.sv", "rtl/common/jsh_sync.sv", "rtl/common/jsh_reset_handshake.sv",
+SAMPLE_IN = ["rtl/jsh_pkg.sv", "rtl/common/jsh_sync.sv", "rtl/common/jsh_reset_seen.sv", "rtl/common/jsh_reset_handshake.sv",
              "rtl/common/jsh_async_fifo.sv", "rtl/common/jsh_ram_sp.sv", "rtl/macros/fakeram_256x64.sv",
              "rtl/jsh_sample_fmt.sv", "rtl/jsh_agc.sv", "rtl/jsh_sample_ring.sv", "rtl/jsh_blanker.sv", *NOTCH,
              "rtl/jsh_sample_in_regs.sv", "rtl/jsh_sample_in.sv"]
-CAL = ["rtl/jsh_pkg.sv", "rtl/jsh_cal_tables_pkg.sv"]
+CAL = ["rtl/jsh_pkg.sv", "rtl/jsh_cal_tables_pkg.sv", "rtl/common/jsh_reset_seen.sv"]
 UNIT_LIB = ["+incdir+dv/unit/lib", "dv/unit/lib/jsh_reg_if.sv", "dv/unit/lib/jsh_axil_if.sv", "dv/unit/lib/jsh_wsrc_if.sv",
             "dv/unit/lib/jsh_unit_tb_pkg.sv"]
 # Sample input testbenches that check against the reference model
@@ -72,10 +73,10 @@ BUILDS = {
     "loop": ("tb", MACROS + LOOP + UNIT_LIB + ["dv/unit/loop/tb_loop.sv"]),
     "meander": ("tb_meander", MACROS + MEANDER + UNIT_LIB + ["+incdir+dv/model", "dv/model/jsh_model_pkg.sv",
                                          "dv/unit/meander/tb_meander.sv"]),
-    "lane": ("tb_lane", ["rtl/jsh_pkg.sv", "rtl/jsh_sincos_rom.sv", "rtl/jsh_lane_dp.sv", "rtl/jsh_lane_fetch.sv",
+    "lane": ("tb_lane", ["rtl/jsh_pkg.sv", "rtl/common/jsh_reset_seen.sv", "rtl/jsh_sincos_rom.sv", "rtl/jsh_lane_dp.sv", "rtl/jsh_lane_fetch.sv",
                          "rtl/jsh_lane_events.sv", "rtl/jsh_corr_lane.sv",
                          "dv/unit/lane/lane_ref_pkg.sv", "dv/unit/lane/tb_lane.sv"]),
-    "nco": ("tb_nco", ["rtl/jsh_pkg.sv", "rtl/jsh_bias_table.sv", "rtl/jsh_nco_words.sv", "rtl/jsh_nco_bank.sv",
+    "nco": ("tb_nco", ["rtl/jsh_pkg.sv", "rtl/common/jsh_reset_seen.sv", "rtl/jsh_bias_table.sv", "rtl/jsh_nco_words.sv", "rtl/jsh_nco_bank.sv",
                        *UNIT_LIB, "dv/unit/nco/tb_nco.sv"]),
     "meas": ("tb_meas", MACROS + LIBRARY + ["rtl/jsh_tic_gen.sv", "rtl/jsh_rec_writer.sv", "rtl/jsh_rec_former.sv",
                                             "rtl/jsh_meas.sv", *UNIT_LIB, "dv/unit/meas/tb_meas.sv"]),
@@ -93,9 +94,9 @@ BUILDS = {
                                      "rtl/jsh_cal_seq.sv", *UNIT_LIB, "dv/unit/cal/tb_cal_seq.sv"]),
     "cal_gen": ("tb_cal_gen", CAL + ["rtl/jsh_cal_sine_rom.sv", "rtl/common/jsh_sync.sv", "rtl/jsh_cal_gen.sv",
                                      "dv/unit/cal/tb_cal_gen.sv"]),
-    "async_fifo": ("tb_async_fifo", ["rtl/common/jsh_sync.sv", "rtl/common/jsh_reset_handshake.sv",
+    "async_fifo": ("tb_async_fifo", ["rtl/common/jsh_sync.sv", "rtl/common/jsh_reset_seen.sv", "rtl/common/jsh_reset_handshake.sv",
                                      "rtl/common/jsh_async_fifo.sv", "dv/unit/common/tb_async_fifo.sv"]),
-    "sync_fifo": ("tb_sync_fifo", MACROS + ["rtl/common/jsh_ram_1r1w.sv", "rtl/common/jsh_sync_fifo.sv",
+    "sync_fifo": ("tb_sync_fifo", MACROS + ["rtl/common/jsh_ram_1r1w.sv", "rtl/common/jsh_reset_seen.sv", "rtl/common/jsh_sync_fifo.sv",
                                             "dv/unit/common/sync_fifo_check.sv", "dv/unit/common/tb_sync_fifo.sv"]),
 }
 

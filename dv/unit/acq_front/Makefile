@@ -8,7 +8,7 @@ HERE := dv/unit/acq_front
 include $(ROOT)/tools/tools.mk
 include $(ROOT)/dv/unit/lib/lib.mk
 
-RTL := rtl/jsh_pkg.sv rtl/jsh_acq_pkg.sv rtl/jsh_acq_tables_pkg.sv \
+RTL := rtl/jsh_pkg.sv rtl/jsh_acq_pkg.sv rtl/jsh_acq_tables_pkg.sv rtl/common/jsh_reset_seen.sv \
 	rtl/common/jsh_sync_fifo.sv rtl/common/jsh_ram_1r1w.sv rtl/common/jsh_ram_sp.sv \
 	$(shell cat $(ROOT)/rtl/sim_macros.f) \
 	rtl/jsh_acq_regs.sv rtl/jsh_acq_capture.sv rtl/jsh_acq_readback.sv rtl/jsh_acq_mixer.sv \

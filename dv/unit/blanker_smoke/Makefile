@@ -10,7 +10,7 @@ SAMPLE_IN := $(filter-out tb_sample_in.sv,$(shell cat ../sample_in/sample_in.f))
 .PHONY: smoke sample_in
 
 smoke:
-	$(call sim_run,$(RTL)/jsh_pkg.sv $(RTL)/jsh_blanker.sv tb_blanker_smoke.sv,tb,$(SEED))
+	$(call sim_run,$(RTL)/jsh_pkg.sv $(RTL)/common/jsh_reset_seen.sv $(RTL)/jsh_blanker.sv tb_blanker_smoke.sv,tb,$(SEED))
 
 sample_in:
 	$(call sim_run,+incdir+../lib $(SAMPLE_IN) tb_sample_in_blank.sv,tb,$(SEED))

@@ -10,8 +10,8 @@ include $(ROOT)/tools/tools.mk
 include $(ROOT)/dv/unit/lib/lib.mk
 
 GEN_SRC := rtl/jsh_pkg.sv rtl/jsh_cal_tables_pkg.sv rtl/jsh_cal_sine_rom.sv rtl/common/jsh_sync.sv \
-  rtl/jsh_cal_gen.sv $(HERE)/tb_cal_gen.sv
-SEQ_SRC := rtl/jsh_pkg.sv rtl/jsh_cal_tables_pkg.sv rtl/jsh_cal_phase.sv rtl/jsh_cal_port_owner.sv \
+  rtl/common/jsh_reset_seen.sv rtl/jsh_cal_gen.sv $(HERE)/tb_cal_gen.sv
+SEQ_SRC := rtl/jsh_pkg.sv rtl/jsh_cal_tables_pkg.sv rtl/common/jsh_reset_seen.sv rtl/jsh_cal_phase.sv rtl/jsh_cal_port_owner.sv \
   rtl/jsh_cal_config.sv rtl/jsh_cal_results.sv rtl/jsh_cal_markers.sv rtl/jsh_cal_batch.sv \
   rtl/jsh_cal_outcome.sv rtl/jsh_cal_commit.sv rtl/jsh_cal_requests.sv rtl/jsh_cal_run.sv rtl/jsh_cal_seq.sv \
   $(UNIT_LIB) $(HERE)/tb_cal_seq.sv

@@ -14,9 +14,9 @@ SIM_FLAGS += --timescale 1ns/1ps
 SRC_sync := rtl/common/jsh_sync.sv $(HERE)/tb_sync.sv
 SRC_ram_sp := -f rtl/sim_macros.f rtl/common/jsh_ram_sp.sv $(HERE)/ram_sp_check.sv $(HERE)/tb_ram_sp.sv
 SRC_ram_1r1w := -f rtl/sim_macros.f rtl/common/jsh_ram_1r1w.sv $(HERE)/ram_1r1w_check.sv $(HERE)/tb_ram_1r1w.sv
-SRC_sync_fifo := -f rtl/sim_macros.f rtl/common/jsh_ram_1r1w.sv rtl/common/jsh_sync_fifo.sv \
+SRC_sync_fifo := -f rtl/sim_macros.f rtl/common/jsh_ram_1r1w.sv rtl/common/jsh_reset_seen.sv rtl/common/jsh_sync_fifo.sv \
   $(HERE)/sync_fifo_check.sv $(HERE)/tb_sync_fifo.sv
-SRC_async_fifo := rtl/common/jsh_sync.sv rtl/common/jsh_reset_handshake.sv rtl/common/jsh_async_fifo.sv \
+SRC_async_fifo := rtl/common/jsh_sync.sv rtl/common/jsh_reset_seen.sv rtl/common/jsh_reset_handshake.sv rtl/common/jsh_async_fifo.sv \
   $(HERE)/tb_async_fifo.sv
 
 TESTS := sync ram_sp ram_1r1w sync_fifo async_fifo
@@ -33,8 +33,8 @@ $(TESTS):
 	done
 
 # The FIFOs from a random start state instead of unknowns
-RANDOM_sync_fifo := jsh_sync_fifo jsh_ram_1r1w fakeregfile_128x64 fakeregfile_64x64
-RANDOM_async_fifo := jsh_async_fifo jsh_reset_handshake jsh_sync
+RANDOM_sync_fifo := jsh_sync_fifo jsh_ram_1r1w jsh_reset_seen fakeregfile_128x64 fakeregfile_64x64
+RANDOM_async_fifo := jsh_async_fifo jsh_reset_handshake jsh_reset_seen jsh_sync
 
 random_start:
 	cd $(ROOT) && for seed in $(SEEDS); do \
@@ -55,7 +55,7 @@ regs:
 
 # Library in the configurations the units use: lint, then synthesis elaboration
 MACRO_MODELS := $(shell cat $(ROOT)/rtl/sim_macros.f)
-LINT_SRC := rtl/common/jsh_sync.sv rtl/common/jsh_reset_handshake.sv rtl/common/jsh_async_fifo.sv \
+LINT_SRC := rtl/common/jsh_sync.sv rtl/common/jsh_reset_seen.sv rtl/common/jsh_reset_handshake.sv rtl/common/jsh_async_fifo.sv \
   rtl/common/jsh_sync_fifo.sv rtl/common/jsh_ram_sp.sv rtl/common/jsh_ram_1r1w.sv $(HERE)/lint_top.sv
 
 lint:

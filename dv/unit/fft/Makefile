@@ -16,7 +16,7 @@ include $(ROOT)/dv/verilator.mk
 
 SIM_FLAGS += --timescale 1ns/1ps
 
-RTL := rtl/jsh_acq_pkg.sv rtl/common/jsh_ram_1r1w.sv rtl/jsh_fft_twiddle_rom.sv \
+RTL := rtl/jsh_acq_pkg.sv rtl/common/jsh_ram_1r1w.sv rtl/common/jsh_reset_seen.sv rtl/jsh_fft_twiddle_rom.sv \
   rtl/jsh_fft_bf.sv rtl/jsh_fft_twiddle.sv rtl/jsh_fft.sv
 SRC := rtl/jsh_pkg.sv -f rtl/sim_macros.f $(RTL) $(HERE)/tb_fft.sv
 PY := python3 $(HERE)/fft_tb.py

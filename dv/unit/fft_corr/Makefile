@@ -10,7 +10,7 @@ ifeq ($(BUILD_DIR),)
 OUT := $(ROOT)/build/fft_corr
 endif
 RTL := $(ROOT)/rtl/jsh_pkg.sv $(ROOT)/rtl/jsh_acq_pkg.sv $(ROOT)/rtl/jsh_fft_corr_pkg.sv \
-	$(ROOT)/rtl/common/jsh_sync_fifo.sv $(ROOT)/rtl/common/jsh_ram_1r1w.sv \
+	$(ROOT)/rtl/common/jsh_reset_seen.sv $(ROOT)/rtl/common/jsh_sync_fifo.sv $(ROOT)/rtl/common/jsh_ram_1r1w.sv \
 	$(ROOT)/rtl/jsh_fft_corr_code_rom.sv $(ROOT)/rtl/jsh_fft_corr_code.sv $(ROOT)/rtl/jsh_fft_corr_phase_rom.sv $(ROOT)/rtl/jsh_fft_corr_mul.sv \
 	$(ROOT)/rtl/jsh_fft_corr_acc.sv $(ROOT)/rtl/jsh_fft_corr_peak.sv $(ROOT)/rtl/jsh_fft_corr_merge.sv \
 	$(ROOT)/rtl/jsh_fft_corr_writer.sv $(ROOT)/rtl/jsh_fft_corr.sv \
@@ -30,7 +30,7 @@ PLUSARGS_stall := +aw_stall=20000
 # Every flop and memory of the correlator, its FFTs included, starts from a random
 # two-state value
 RANDOM_MODULES := jsh_fft_corr jsh_fft_corr_code jsh_fft_corr_mul jsh_fft_corr_acc jsh_fft_corr_peak \
-	jsh_fft_corr_merge jsh_fft_corr_writer jsh_sync_fifo jsh_fft jsh_fft_bf jsh_fft_twiddle
+	jsh_fft_corr_merge jsh_fft_corr_writer jsh_sync_fifo jsh_fft jsh_fft_bf jsh_fft_twiddle jsh_reset_seen
 PLUSARGS_random_start := $(call sim_random_start,$(SEED),$(RANDOM_MODULES))
 # The front needs about 0.15 ms to resample the first slot
 PLUSARGS_budget := +first_slot=50000

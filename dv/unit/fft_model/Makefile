@@ -8,7 +8,7 @@ SEEDS ?= 1 2
 include $(ROOT)/tools/tools.mk
 
 SIM_FLAGS += --timescale 1ns/1ps
-RTL := rtl/jsh_pkg.sv rtl/jsh_acq_pkg.sv -f rtl/sim_macros.f rtl/common/jsh_ram_1r1w.sv rtl/jsh_fft_twiddle_rom.sv \
+RTL := rtl/jsh_pkg.sv rtl/jsh_acq_pkg.sv -f rtl/sim_macros.f rtl/common/jsh_ram_1r1w.sv rtl/common/jsh_reset_seen.sv rtl/jsh_fft_twiddle_rom.sv \
   rtl/jsh_fft_bf.sv rtl/jsh_fft_twiddle.sv rtl/jsh_fft.sv
 SRC := $(RTL) -f dv/model/model.f $(HERE)/tb_fft.sv
 

@@ -4,7 +4,7 @@ include $(ROOT)/tools/tools.mk
 include $(ROOT)/dv/unit/lib/lib.mk
 
 SEED ?= 1
-LIBRARY := $(ROOT)/rtl/jsh_pkg.sv $(ROOT)/rtl/common/jsh_sync_fifo.sv $(ROOT)/rtl/common/jsh_ram_1r1w.sv \
+LIBRARY := $(ROOT)/rtl/jsh_pkg.sv $(ROOT)/rtl/common/jsh_reset_seen.sv $(ROOT)/rtl/common/jsh_sync_fifo.sv $(ROOT)/rtl/common/jsh_ram_1r1w.sv \
 	$(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/sim_macros.f))
 
 .PHONY: host_regs host_regs_small axi_master

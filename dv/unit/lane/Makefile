@@ -8,7 +8,7 @@ HERE := dv/unit/lane
 
 include $(ROOT)/tools/tools.mk
 
-SRC := rtl/jsh_pkg.sv rtl/jsh_sincos_rom.sv rtl/jsh_lane_dp.sv rtl/jsh_lane_fetch.sv \
+SRC := rtl/jsh_pkg.sv rtl/common/jsh_reset_seen.sv rtl/jsh_sincos_rom.sv rtl/jsh_lane_dp.sv rtl/jsh_lane_fetch.sv \
   rtl/jsh_lane_events.sv rtl/jsh_corr_lane.sv \
   $(HERE)/lane_ref_pkg.sv $(HERE)/tb_lane.sv
 

@@ -23,7 +23,7 @@ include $(ROOT)/tools/tools.mk
 include $(ROOT)/dv/unit/lib/lib.mk
 
 RTL := rtl/jsh_pkg.sv rtl/jsh_loop_tables_pkg.sv rtl/jsh_cal_tables_pkg.sv rtl/jsh_loop_pkg.sv rtl/common/jsh_ram_1r1w.sv \
-  rtl/jsh_cordic.sv rtl/jsh_loop_mul.sv rtl/jsh_loop_regs.sv rtl/jsh_loop_filter.sv \
+  rtl/common/jsh_reset_seen.sv rtl/jsh_cordic.sv rtl/jsh_loop_mul.sv rtl/jsh_loop_regs.sv rtl/jsh_loop_filter.sv \
   rtl/jsh_loop_cn0.sv rtl/jsh_loop_cal.sv rtl/jsh_loop_units.sv rtl/jsh_loop_window.sv \
   rtl/jsh_loop_calc.sv rtl/jsh_loop_proc.sv
 SRC := -f rtl/sim_macros.f $(RTL) $(UNIT_LIB) $(HERE)/tb_loop.sv

@@ -10,7 +10,7 @@ PLUSARGS ?=
 BUILD_DIR ?= $(ROOT)/build
 WORK := $(BUILD_DIR)/unit/meander
 SOURCES := $(ROOT)/rtl/jsh_pkg.sv $(ROOT)/rtl/jsh_mtm_pkg.sv $(ROOT)/rtl/common/jsh_sync_fifo.sv \
-	$(ROOT)/rtl/common/jsh_ram_1r1w.sv $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/sim_macros.f)) \
+	$(ROOT)/rtl/common/jsh_ram_1r1w.sv $(ROOT)/rtl/common/jsh_reset_seen.sv $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/sim_macros.f)) \
 	$(ROOT)/rtl/jsh_mtm_sync.sv $(ROOT)/rtl/jsh_mtm_symbol.sv $(ROOT)/rtl/jsh_mtm_regs.sv \
 	$(ROOT)/rtl/jsh_meander.sv $(UNIT_LIB) +incdir+$(ROOT)/dv/model $(ROOT)/dv/model/jsh_model_pkg.sv \
 	tb_meander.sv
@@ -18,7 +18,7 @@ SOURCES := $(ROOT)/rtl/jsh_pkg.sv $(ROOT)/rtl/jsh_mtm_pkg.sv $(ROOT)/rtl/common/
 .PHONY: lint meander meander_small verilator verilator_small
 
 RTL := rtl/jsh_pkg.sv rtl/jsh_mtm_pkg.sv rtl/common/jsh_sync_fifo.sv rtl/common/jsh_ram_1r1w.sv \
-	rtl/jsh_mtm_sync.sv rtl/jsh_mtm_symbol.sv rtl/jsh_mtm_regs.sv rtl/jsh_meander.sv
+	rtl/common/jsh_reset_seen.sv rtl/jsh_mtm_sync.sv rtl/jsh_mtm_symbol.sv rtl/jsh_mtm_regs.sv rtl/jsh_meander.sv
 MACRO_MODELS := $(shell cat $(ROOT)/rtl/sim_macros.f)
 
 # Both builds of the unit alone: Verilator, slang and the synthesis rules
@@ -36,7 +36,7 @@ meander:
 meander_small:
 	$(call sim_run,-DJSH_SMALL $(SOURCES) +TEST=$(TEST) +SEED=$(SEED),tb_meander,$(SEED))
 
-STRING_SOURCES := $(ROOT)/rtl/jsh_pkg.sv $(ROOT)/rtl/jsh_rec_former.sv tb_string_record.sv
+STRING_SOURCES := $(ROOT)/rtl/jsh_pkg.sv $(ROOT)/rtl/common/jsh_reset_seen.sv $(ROOT)/rtl/jsh_rec_former.sv tb_string_record.sv
 
 .PHONY: string_record string_record_small switch_wrap
 
@@ -47,7 +47,7 @@ string_record_small:
 	$(call sim_run,-DJSH_SMALL $(STRING_SOURCES),tb_string_record,$(SEED))
 
 switch_wrap:
-	$(call sim_run,$(ROOT)/rtl/jsh_pkg.sv $(ROOT)/rtl/jsh_loop_window.sv tb_switch_wrap.sv,tb_switch_wrap,$(SEED))
+	$(call sim_run,$(ROOT)/rtl/jsh_pkg.sv $(ROOT)/rtl/common/jsh_reset_seen.sv $(ROOT)/rtl/jsh_loop_window.sv tb_switch_wrap.sv,tb_switch_wrap,$(SEED))
 
 # The same testbench in Verilator, which later measures coverage
 verilator verilator_small: verilator%:

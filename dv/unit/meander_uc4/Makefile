@@ -14,7 +14,7 @@ PLUSARGS ?=
 DEFINES_small := +define+JSH_SMALL
 DEFINES_large :=
 SOURCES := $(DEFINES_$(BUILD)) $(ROOT)/rtl/jsh_pkg.sv $(ROOT)/rtl/jsh_mtm_pkg.sv $(ROOT)/rtl/common/jsh_sync_fifo.sv \
-	$(ROOT)/rtl/common/jsh_ram_1r1w.sv $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/sim_macros.f)) \
+	$(ROOT)/rtl/common/jsh_ram_1r1w.sv $(ROOT)/rtl/common/jsh_reset_seen.sv $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/sim_macros.f)) \
 	$(ROOT)/rtl/jsh_mtm_sync.sv $(ROOT)/rtl/jsh_mtm_symbol.sv $(ROOT)/rtl/jsh_mtm_regs.sv \
 	$(ROOT)/rtl/jsh_meander.sv $(UNIT_LIB) +incdir+$(ROOT)/dv/model $(ROOT)/dv/model/jsh_model_pkg.sv \
 	+incdir+$(CURDIR) tb_meander_uc4.sv

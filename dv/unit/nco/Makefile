@@ -8,7 +8,7 @@ HERE := dv/unit/nco
 include $(ROOT)/tools/tools.mk
 include $(ROOT)/dv/unit/lib/lib.mk
 
-SRC := rtl/jsh_pkg.sv rtl/jsh_bias_table.sv rtl/jsh_nco_words.sv rtl/jsh_nco_bank.sv $(UNIT_LIB) $(HERE)/tb_nco.sv
+SRC := rtl/jsh_pkg.sv rtl/common/jsh_reset_seen.sv rtl/jsh_bias_table.sv rtl/jsh_nco_words.sv rtl/jsh_nco_bank.sv $(UNIT_LIB) $(HERE)/tb_nco.sv
 
 .PHONY: all bank bank_small
 

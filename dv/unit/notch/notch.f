@@ -1,5 +1,6 @@
 rtl/jsh_pkg.sv
 rtl/common/jsh_sync.sv
+rtl/common/jsh_reset_seen.sv
 rtl/common/jsh_reset_handshake.sv
 rtl/common/jsh_async_fifo.sv
 rtl/common/jsh_ram_sp.sv

@@ -11,7 +11,7 @@ include $(ROOT)/dv/unit/lib/lib.mk
 SRC := -f rtl/sim_macros.f rtl/jsh_pkg.sv rtl/common/jsh_ram_1r1w.sv rtl/jsh_code_state_rom.sv \
   rtl/jsh_sched_regs.sv rtl/jsh_sched_admit.sv rtl/jsh_sched_snapshot.sv rtl/jsh_sched_start.sv \
   rtl/jsh_sched_cmd.sv rtl/jsh_sched_chan.sv rtl/jsh_sched_rr.sv rtl/jsh_sched_events.sv \
-  rtl/jsh_lane_sched.sv $(UNIT_LIB) $(HERE)/tb_sched.sv
+  rtl/jsh_lane_sched.sv rtl/common/jsh_reset_seen.sv $(UNIT_LIB) $(HERE)/tb_sched.sv
 
 .PHONY: all sched sched_small
 
