@@ -320,12 +320,17 @@ module jsh_fft_corr_mul
   assign o_idle = !(valid1_r || valid2_r || valid3_r || valid4_r || valid5_r || valid6_r);
 
 `ifndef SYNTHESIS
-  // Assertions are off at a reset edge, whose sampled values are taken in
-  // reset
-  logic reset_history_r;
   logic reset_done;
-  always_ff @(posedge i_clk) reset_history_r <= i_rst_n;
-  assign reset_done = i_rst_n && reset_history_r;
+
+  // Only the reset edge itself matters to these properties
+  /* verilator lint_off PINCONNECTEMPTY */
+  jsh_reset_seen u_reset_seen (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .o_reset_done(reset_done),
+      .o_past_valid()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Blocks read the code RAM only once a whole code frame has been written
   logic code_written_r;

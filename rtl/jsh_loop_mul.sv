@@ -84,15 +84,17 @@ module jsh_loop_mul #(
 
   // Assertions
 `ifndef SYNTHESIS
-  // Assertions are off at a reset edge, whose sampled values are taken in
-  // reset, and those over two edges or more also at the edge after it, whose
-  // past values date from before the reset
-  logic [1:0] reset_history_r;
-  logic reset_done;
   logic past_valid;
-  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
-  assign reset_done = i_rst_n && reset_history_r[0];
-  assign past_valid = reset_done && reset_history_r[1];
+
+  // Every property here looks back past the edge after the reset
+  /* verilator lint_off PINCONNECTEMPTY */
+  jsh_reset_seen u_reset_seen (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .o_reset_done(),
+      .o_past_valid(past_valid)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   a_latency :
   assert property (@(posedge i_clk) disable iff (!past_valid) o_valid |-> $past(i_valid, 4));

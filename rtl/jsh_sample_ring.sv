@@ -386,15 +386,15 @@ module jsh_sample_ring
   end
 
 `ifndef SYNTHESIS
-  // Assertions are off at a reset edge, whose sampled values are taken in
-  // reset, and those over two edges or more also at the edge after it, whose
-  // past values date from before the reset
-  logic [1:0] reset_history_r;
   logic reset_done;
   logic past_valid;
-  always_ff @(posedge i_clk) reset_history_r <= {reset_history_r[0], i_rst_n};
-  assign reset_done = i_rst_n && reset_history_r[0];
-  assign past_valid = reset_done && reset_history_r[1];
+
+  jsh_reset_seen u_reset_seen (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .o_reset_done(reset_done),
+      .o_past_valid(past_valid)
+  );
 
   initial begin
     assert (RING_RD_LATENCY == 2);

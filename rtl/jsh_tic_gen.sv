@@ -424,12 +424,17 @@ module jsh_tic_gen
 
   // Assertions
 `ifndef SYNTHESIS
-  // Assertions are off at a reset edge, whose sampled values are taken in
-  // reset
-  logic reset_history_r;
   logic reset_done;
-  always_ff @(posedge i_clk) reset_history_r <= i_rst_n;
-  assign reset_done = i_rst_n && reset_history_r;
+
+  // Only the reset edge itself matters to these properties
+  /* verilator lint_off PINCONNECTEMPTY */
+  jsh_reset_seen u_reset_seen (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .o_reset_done(reset_done),
+      .o_past_valid()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   property p_period_floor;
     @(posedge i_clk) disable iff (!reset_done) i_enable |-> i_period >= 32'((GUARD_BLOCKS + 1) * BLOCK_SAMPLES);
