@@ -219,6 +219,39 @@ The synchronizers inside the handshake reset to one. A local reset can
 therefore only delay an episode or hold a side longer, and never makes the
 other side look as if it had answered.
 
+Reset history for assertions
+----------------------------
+
+``jsh_reset_seen`` tells the concurrent assertions of a module when to hold
+off around a core reset. Each module whose assertions need it instantiates it
+in its own ``ifndef SYNTHESIS`` section, and the whole file is inside
+``ifndef SYNTHESIS`` too, so synthesis never reads it.
+
+.. list-table:: ``jsh_reset_seen`` ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - Clock and synchronous reset of the module that checks
+   * - ``o_reset_done``
+     - out
+     - Reset high now and at the edge before
+   * - ``o_past_valid``
+     - out
+     - ``o_reset_done`` and the reset also high two edges before
+
+A property goes in ``disable iff (!reset_done)`` when it looks at one edge
+only, because the values it samples at the first edge in reset date from
+before the reset. A property that uses ``$past``, ``|=>`` or ``$stable`` goes
+in ``disable iff (!past_valid)`` instead, so that a reset of a single edge
+never compares a value from before the reset with one after it. For example,
+with the reset low only at edge 10, ``o_reset_done`` is low at edges 10 and 11
+and ``o_past_valid`` at edges 10 to 12. Properties of another clock domain,
+such as those of the generator on the ADC clock, keep their own reset there.
+
 Tests
 -----
 
