@@ -618,7 +618,7 @@ module jsh_meas
   // An index step carries at most the 65,535 drops of one overrun
   for (genvar band = 0; band < NUM_BANDS; band++) begin : g_index_step
     a_index_step :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sample_index[band] - $past(
+    assert property (@(posedge i_clk) disable iff (!past_valid) i_sample_index[band] - $past(
         i_sample_index[band]
     ) <= SAMPLE_IDX_W'(65536));
   end
