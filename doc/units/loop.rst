@@ -152,16 +152,35 @@ share b.
 Coasting in calibration
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-For each band the unit keeps the calibration interval [S0, S1) from
-``i_cal_start`` and ``i_cal_end`` while ``i_cal_active`` is high, and holds the
-last interval after it falls, until the next run starts. A dump of a tracking
-channel is *coasted* when ``prev < S1`` and ``sample > S0``, where prev is the
-sample of the channel's previous dump (or its start) and sample that of the
-dump. A coasted dump is still summed and counted, but its window is marked
+For each band the unit keeps the latest two calibration intervals [S0, E)
+that the sequencer has handed over (Bias calibration, Tracking channels during
+a run). The latest one follows ``i_cal_start`` and ``i_cal_end`` from the first
+rise of ``i_cal_active`` on, so it also takes an end that the sequencer sets
+as the run ends. Each later rise of ``i_cal_active`` brings a new S0 and makes
+the latest interval the older one. A dump of a tracking channel is judged
+against the latest interval whose S0 lies below the dump's sample, and it is
+*coasted* when ``prev < E`` of that interval, where prev is the sample of the
+channel's previous dump (or its start). A dump with no interval below its
+sample is not coasted. For example, with an older interval [731, 6,582) and a
+new S0 of 15,000, a dump at sample 6,553 whose epoch began at 6,400 is
+coasted, and a dump at 14,900 whose epoch began at 6,600 is not.
+
+Two intervals are enough because a lane runs a block at most 16 blocks behind
+the writer, and the sequencer puts the S0 of a new run at least twice that far
+past the end of the last interval (Bias calibration, Tracking channels during
+a run). A dump that needs the older interval lies below the latest S0, and it
+has been taken before a third S0 can arrive.
+
+A coasted dump is still summed and counted, but its window is marked
 coasted. A coasted window changes nothing when it closes: no discriminator,
 filter, detector, C/N0 or state step, the previous-window angle becomes
 invalid, and the update repeats D and C. The annotation ``coasted`` is set on
 the coasted dump itself.
+
+The smoke test of ``loop`` drives the interval ports as the sequencer does and
+checks the annotation of every dump around three intervals of a band: dumps of
+an interval that are taken after the next S0, a dump between two intervals, a
+run that ends without S1 and, on the large build, an interval of the other band.
 
 CORDIC
 ------
