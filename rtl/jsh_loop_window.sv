@@ -1,7 +1,7 @@
 // Window bookkeeping of the loop processor
 //
-// We hold the pending symbol-sync switch of every channel and the latest
-// calibration interval of every band in flops beside the state RAM. For the
+// We hold the pending symbol-sync switch of every channel and the last two
+// calibration intervals of every band in flops beside the state RAM. For the
 // event in hand the module tells whether a switch closes its window, waits a
 // symbol or is dropped, which coherent length and sync flag follow, and
 // whether the dump is coasted.
@@ -49,10 +49,14 @@ module jsh_loop_window
   logic [NUM_CHANNELS-1:0] sw_sync_r;
   logic sw_toggle_snap_r;
 
-  // Calibration intervals
+  // Calibration intervals, the latest and the one before it
   sidx_t cal_start_r[NUM_BANDS];
   sidx_t cal_end_r[NUM_BANDS];
   logic [NUM_BANDS-1:0] cal_valid_r;
+  sidx_t older_start_r[NUM_BANDS];
+  sidx_t older_end_r[NUM_BANDS];
+  logic [NUM_BANDS-1:0] older_valid_r;
+  logic [NUM_BANDS-1:0] cal_active_r;
 
   // Channel selects
   logic [NUM_CHANNELS-1:0] ev_hot;
@@ -171,14 +175,21 @@ module jsh_loop_window
     end
   end
 
-  // Calibration intervals
+  // Calibration intervals. The latest follows the sequencer's ports, including
+  // an end set as the run ends, and each new S0 moves it to the older place.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cal_valid_r <= '0;
+      cal_valid_r   <= '0;
+      older_valid_r <= '0;
+      cal_active_r  <= '0;
     end else begin
+      cal_active_r <= i_cal_active;
       for (int b = 0; b < NUM_BANDS; b++) begin
         if (i_cal_active[b]) begin
           cal_valid_r[b] <= 1'b1;
+        end
+        if (i_cal_active[b] && !cal_active_r[b]) begin
+          older_valid_r[b] <= cal_valid_r[b];
         end
       end
     end
@@ -186,20 +197,35 @@ module jsh_loop_window
 
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < NUM_BANDS; b++) begin
-      if (i_cal_active[b]) begin
-        cal_start_r[b] <= i_cal_start[b];
-        cal_end_r[b]   <= i_cal_end[b];
+      cal_start_r[b] <= i_cal_start[b];
+      cal_end_r[b]   <= i_cal_end[b];
+      if (i_cal_active[b] && !cal_active_r[b]) begin
+        older_start_r[b] <= cal_start_r[b];
+        older_end_r[b]   <= cal_end_r[b];
       end
     end
   end
 
-  // Coasting and start epoch of the event band
+  // Coasting of the event band, judged on the latest interval that began
+  // before the dump
+  logic [NUM_BANDS-1:0] after_latest;
+  logic [NUM_BANDS-1:0] in_latest;
+  logic [NUM_BANDS-1:0] in_older;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANDS; b++) begin
+      after_latest[b] = cal_valid_r[b] && i_sample > cal_start_r[b];
+      in_latest[b] = i_prev_sample < cal_end_r[b];
+      in_older[b] = older_valid_r[b] && i_sample > older_start_r[b] &&
+          i_prev_sample < older_end_r[b];
+    end
+  end
+
   always_comb begin
     o_coast = 1'b0;
     for (int b = 0; b < NUM_BANDS; b++) begin
-      if (BAND_W'(b) == i_band && cal_valid_r[b] && i_prev_sample < cal_end_r[b] &&
-          i_sample > cal_start_r[b]) begin
-        o_coast = 1'b1;
+      if (BAND_W'(b) == i_band) begin
+        o_coast = after_latest[b] ? in_latest[b] : in_older[b];
       end
     end
   end

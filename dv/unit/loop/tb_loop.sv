@@ -1388,6 +1388,85 @@ module tb;
     stop_channel();
   endtask
 
+  // Interval ports as the sequencer drives them. S0 opens an interval whose end is not yet
+  // known, S1 sets the end while the run is active, and a run without S1 gets its end in the
+  // cycle in which the run ends.
+  task automatic cal_open(input int band, input longint s0);
+    @(posedge clk);
+    cal_active[band] <= 1'b1;
+    cal_start[band] <= sidx_t'(s0);
+    cal_end[band] <= '1;
+    @(posedge clk);
+  endtask
+
+  task automatic cal_set_end(input int band, input longint finish);
+    @(posedge clk);
+    cal_end[band] <= sidx_t'(finish);
+    @(posedge clk);
+  endtask
+
+  task automatic cal_close(input int band, input logic with_end, input longint finish);
+    @(posedge clk);
+    cal_active[band] <= 1'b0;
+    if (with_end) cal_end[band] <= sidx_t'(finish);
+    @(posedge clk);
+  endtask
+
+  task automatic coast_step(input string what, input logic expected);
+    logic [31:0] doppler_before;
+    doppler_before = last_upd.doppler;
+    run_epoch();
+    if (last_ann.coasted !== expected) begin
+      fail($sformatf("dump %0d (%s): coasted %0d, expected %0d", epoch_count, what, last_ann.coasted,
+                     expected));
+    end
+    if (expected && last_upd.doppler != doppler_before) fail("coasted update changed the Doppler");
+  endtask
+
+  // Dumps of an interval that are taken after the next run's S0 has arrived, a dump between two
+  // intervals, and the end of a run without S1. On the large build band 1 holds an interval over
+  // all of it, which must not coast a dump of band 0.
+  task automatic test_cal_intervals();
+    longint base;
+    set_profile(0, 15.0, 10.0, 1.0);
+    new_scenario(45.0, 2.0, 0.0);
+    start_channel(1500.0, 2'd0);
+    if (NUM_BANDS > 1) cal_open(1, 0);
+    for (int k = 0; k < 50; k++) coast_step("before any interval", 1'b0);
+    base = epoch_count * epoch_samples;
+    coasted_seen = 0;
+
+    // Interval A, then B's S0 before the last dumps of A are taken
+    cal_open(0, base + 50);
+    coast_step("A open", 1'b1);
+    cal_set_end(0, base + 3 * epoch_samples - 100);
+    cal_close(0, 1'b0, 0);
+    cal_open(0, base + 4 * epoch_samples + 5000);
+    coast_step("A after B's S0", 1'b1);
+    coast_step("A after B's S0, last", 1'b1);
+    coast_step("between A and B", 1'b0);
+    coast_step("B open", 1'b1);
+
+    // B ends without S1
+    cal_close(0, 1'b1, base + 6 * epoch_samples + 300);
+    coast_step("B", 1'b1);
+    coast_step("B, last", 1'b1);
+    coast_step("after B", 1'b0);
+
+    // C makes B the older interval
+    cal_open(0, base + 9 * epoch_samples + 1000);
+    coast_step("after B, C known", 1'b0);
+    coast_step("C open", 1'b1);
+    cal_set_end(0, base + 10 * epoch_samples + 200);
+    cal_close(0, 1'b0, 0);
+    coast_step("C, last", 1'b1);
+    coast_step("after C", 1'b0);
+
+    if (NUM_BANDS > 1) cal_close(1, 1'b1, 1);
+    $display("INTERVALS %0d dumps, %0d coasted", epoch_count, coasted_seen);
+    stop_channel();
+  endtask
+
   task automatic test_registers();
     logic [31:0] rdata;
     reg_rsp_t rsp;
@@ -1863,6 +1942,7 @@ module tb;
         test_blank_coast();
         test_lost();
         test_switch_wait();
+        test_cal_intervals();
       end
       "pullin": begin
         cycle_limit = 4000000;
@@ -1912,6 +1992,9 @@ module tb;
       "cal": begin
         cycle_limit = 4000000;
         test_cal();
+      end
+      "intervals": begin
+        test_cal_intervals();
       end
       default: fail({"unknown test ", test_name});
     endcase
