@@ -4,7 +4,9 @@
 // is S1, and they bound the interval in which the loop processor takes
 // calibration results. A run that enabled the generator and ends without S1
 // leaves a guard behind, which holds the next run's enable until the sample
-// index has passed the point where a late marker of that run could arrive.
+// index has passed the point where a late marker of that run could arrive. A
+// run with an interval also holds the next enable until the index is
+// SPACING_SAMPLES past the interval's end.
 module jsh_cal_markers
   import jsh_pkg::*;
 (
@@ -36,6 +38,7 @@ module jsh_cal_markers
 );
 
   localparam int GUARD_SAMPLES = 16;
+  localparam int SPACING_SAMPLES = 8192;
   localparam sidx_t OPEN_END = '1;
   localparam int SAMPLE_HALF_W = SAMPLE_IDX_W / 2;
 
@@ -50,23 +53,39 @@ module jsh_cal_markers
   // Guard against a late marker of an earlier run
   logic guard_r;
   sidx_t guard_index_r;
-  logic guard_high_gt_r;
-  logic guard_high_eq_r;
-  logic guard_low_ge_r;
+  logic [2:0] guard_cmp_r;
   logic [1:0] guard_settle_r;
   logic guard_passed;
 
-  // The sample index passed the guard, compared in halves a cycle late
+  // Spacing after the interval of the last run
+  logic space_r;
+  logic space_load_r;
+  sidx_t space_index_r;
+  logic [2:0] space_cmp_r;
+  logic space_passed;
+
+  // Index against a mark in halves, one bit each: high half above, high half
+  // equal, low half at or above
+  function automatic logic [2:0] halves_cmp(input sidx_t index, input sidx_t mark);
+    return {
+      index[SAMPLE_IDX_W-1:SAMPLE_HALF_W] > mark[SAMPLE_IDX_W-1:SAMPLE_HALF_W],
+      index[SAMPLE_IDX_W-1:SAMPLE_HALF_W] == mark[SAMPLE_IDX_W-1:SAMPLE_HALF_W],
+      index[SAMPLE_HALF_W-1:0] >= mark[SAMPLE_HALF_W-1:0]
+    };
+  endfunction
+
+  function automatic logic halves_passed(input logic [2:0] cmp);
+    return cmp[2] || (cmp[1] && cmp[0]);
+  endfunction
+
+  // The sample index passed the marks, compared a cycle late
   always_ff @(posedge i_clk) begin
-    guard_high_gt_r <= i_sample_index[SAMPLE_IDX_W-1:SAMPLE_HALF_W] >
-        guard_index_r[SAMPLE_IDX_W-1:SAMPLE_HALF_W];
-    guard_high_eq_r <= i_sample_index[SAMPLE_IDX_W-1:SAMPLE_HALF_W] ==
-        guard_index_r[SAMPLE_IDX_W-1:SAMPLE_HALF_W];
-    guard_low_ge_r <= i_sample_index[SAMPLE_HALF_W-1:0] >= guard_index_r[SAMPLE_HALF_W-1:0];
+    guard_cmp_r <= halves_cmp(i_sample_index, guard_index_r);
+    space_cmp_r <= halves_cmp(i_sample_index, space_index_r);
   end
 
-  assign guard_passed = guard_settle_r == '0 &&
-      (guard_high_gt_r || (guard_high_eq_r && guard_low_ge_r));
+  assign guard_passed = guard_settle_r == '0 && halves_passed(guard_cmp_r);
+  assign space_passed = guard_settle_r == '0 && halves_passed(space_cmp_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -79,6 +98,9 @@ module jsh_cal_markers
       guard_r <= 1'b0;
       guard_index_r <= '0;
       guard_settle_r <= '0;
+      space_r <= 1'b0;
+      space_load_r <= 1'b0;
+      space_index_r <= '0;
     end else begin
       // Late-marker guard: a marker while no run waits for S0 is the late one,
       // and an ADC reset flushes it
@@ -122,6 +144,18 @@ module jsh_cal_markers
           guard_index_r <= i_sample_index + SAMPLE_IDX_W'(GUARD_SAMPLES);
           guard_settle_r <= 2'd2;
         end
+        if (s0_valid_r) begin
+          space_load_r   <= 1'b1;
+          guard_settle_r <= 2'd2;
+        end
+      end
+
+      // The spacing mark is taken from the end a cycle later, once a missing
+      // S1 has given it
+      if (space_load_r) begin
+        space_r <= 1'b1;
+        space_load_r <= 1'b0;
+        space_index_r <= end_r + SAMPLE_IDX_W'(SPACING_SAMPLES);
       end
     end
   end
@@ -132,6 +166,15 @@ module jsh_cal_markers
   assign o_s1 = s1_r;
   assign o_active = active_r;
   assign o_end = end_r;
-  assign o_guard_open = !guard_r || guard_passed;
+  assign o_guard_open = (!guard_r || guard_passed) && (!space_r || space_passed);
+
+  // Assertions
+`ifndef SYNTHESIS
+  // A new S0 lies at or past the spacing mark of the last interval
+  a_s0_spaced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_marker_valid && i_armed && !s0_valid_r && space_r && !space_load_r |->
+      i_marker_index >= space_index_r);
+`endif
 
 endmodule

@@ -537,6 +537,43 @@ module tb_cal_seq;
     end
   end
 
+  // Spacing of runs: no generator enable before the band's sample index has
+  // passed the end of the last interval by SPACING_SAMPLES
+  localparam int SPACING_SAMPLES = 8192;
+  logic spacing_set[NUM_BANDS];
+  sidx_t spacing_mark[NUM_BANDS];
+  sidx_t enable_index[NUM_BANDS];
+
+  for (genvar band = 0; band < NUM_BANDS; band++) begin : g_spacing
+    initial begin
+      logic active_before;
+      logic enable_before;
+      active_before = 1'b0;
+      enable_before = 1'b0;
+      spacing_set[band] = 1'b0;
+      forever begin
+        @(posedge clk);
+        if (!rst_n) begin
+          spacing_set[band] = 1'b0;
+        end else begin
+          if (active_before && !cal_active[band]) begin
+            spacing_set[band]  = 1'b1;
+            spacing_mark[band] = cal_end[band] + 48'(SPACING_SAMPLES);
+          end
+          if (gen_enable[band] && !enable_before) begin
+            enable_index[band] = sample_index[band];
+            if (spacing_set[band] && sample_index[band] < spacing_mark[band]) begin
+              fail($sformatf("band %0d generator enabled at sample %0d, before %0d", band,
+                             sample_index[band], spacing_mark[band]));
+            end
+          end
+        end
+        active_before = cal_active[band];
+        enable_before = gen_enable[band];
+      end
+    end
+  end
+
   // Slot tables and settings of a run: a window of 20 or 40 epochs for more than
   // ten slots a batch, otherwise of 10 to 30
   int latency[NUM_BANDS];
@@ -705,6 +742,19 @@ module tb_cal_seq;
     checked_run(band, base, count);
   endtask
 
+  // A run started as soon as the last one has ended, enabled once the index
+  // reaches the spacing mark
+  task automatic spaced_run(input int band, input int base, input int count);
+    sidx_t mark;
+    mark = cal_end[band] + 48'(SPACING_SAMPLES);
+    if (sample_index[band] + 48'(SPACING_SAMPLES / 2) > mark)
+      fail("spaced run begins too late to see the spacing");
+    checked_run(band, base, count);
+    if (enable_index[band] < mark || enable_index[band] > mark + 48'd4)
+      fail($sformatf("band %0d enabled at sample %0d, spacing mark %0d", band, enable_index[band],
+                     mark));
+  endtask
+
   // A run with the band already set, every start and the end checked
   task automatic checked_run(input int band, input int base, input int count);
     logic [31:0] tic_before;
@@ -714,7 +764,7 @@ module tb_cal_seq;
     done_before = band_done_count[band];
     starts_seen[band] = 0;
     start_run(band, CMD_OK);
-    wait_phase(band, 2, 2000);
+    wait_phase(band, 2, 6000);
     first_slot = 0;
     batch = 0;
     check_config(band);
@@ -887,8 +937,10 @@ module tb_cal_seq;
     if (gen_enable != '0) fail("generator enabled by a refused start");
     if (irq_abort_count != 0 || irq_done_count != 0) fail("interrupt from a refused start");
 
-    // One whole run, then both bands at once on the large build
+    // One whole run and one right after it, then both bands at once on the
+    // large build
     full_run(0, base_of[0], 14);
+    spaced_run(0, base_of[0], 14);
     if (NUM_BANDS > 1) begin
       fork
         full_run(0, base_of[0], 14);
@@ -924,7 +976,7 @@ module tb_cal_seq;
       write_reg(curve_reg(1, 1'b0, 5), curve_value(1, 1'b0, 5), CMD_OK);
     end
     start_run(0, CMD_BUSY);
-    wait_phase(0, 2, 2000);
+    wait_phase(0, 2, 6000);
     repeat (500) @(posedge clk);
     abort_run(0);
     expect_abort(0, base_of[0], 14, CAL_OUT_HOST, commits_before);
@@ -935,7 +987,7 @@ module tb_cal_seq;
     // A reserved channel stopped by the host
     commits_before = commits_seen[0];
     start_run(0, CMD_OK);
-    wait_phase(0, 2, 2000);
+    wait_phase(0, 2, 6000);
     repeat (800) @(posedge clk);
     ch_state[base_of[0]+2] = CH_DRAINING;
     emit_stop(base_of[0] + 2, STOP_HOST);
@@ -946,7 +998,7 @@ module tb_cal_seq;
     // A channel stop with INPUT_LOST alone is no cause, the input-lost pulse is
     commits_before = commits_seen[0];
     start_run(0, CMD_OK);
-    wait_phase(0, 2, 2000);
+    wait_phase(0, 2, 6000);
     repeat (800) @(posedge clk);
     ch_state[base_of[0]+1] = CH_DRAINING;
     emit_stop(base_of[0] + 1, STOP_INPUT_LOST);
@@ -962,7 +1014,7 @@ module tb_cal_seq;
     commits_before = commits_seen[0];
     drop_s1[0] = 1'b1;
     start_run(0, CMD_OK);
-    wait_phase(0, 2, 2000);
+    wait_phase(0, 2, 6000);
     repeat (300) @(posedge clk);
     @(negedge clk);
     input_lost[0] = 1'b1;
@@ -1003,7 +1055,7 @@ module tb_cal_seq;
     abort_before = irq_abort_count;
     drop_s1[0] = 1'b1;
     start_run(0, CMD_OK);
-    wait_phase(0, 2, 2000);
+    wait_phase(0, 2, 6000);
     while (dut.run_busy[0]) @(posedge clk);
     index_held[0] = 1'b1;
     expect_outcome(0, CAL_OUT_MARKER);
@@ -1012,10 +1064,19 @@ module tb_cal_seq;
     if (irq_abort_count != abort_before + 1) fail("run without S1 raised no abort interrupt");
     check_without_s1(0);
 
-    // Its S1 comes late, behind a held input FIFO. The next run keeps the
-    // generator off until the sample index has passed the guard, although
-    // the index has moved since it was accepted, and its S0 is its own marker.
+    // Its S1 comes late, behind a held input FIFO. The index first passes the
+    // spacing mark, and an input-lost pulse then moves the guard on. The next
+    // run keeps the generator off until the sample index has passed the guard,
+    // although the index has moved since it was accepted, and its S0 is its
+    // own marker.
     late_index = sample_index[0];
+    index_held[0] = 1'b0;
+    while (sample_index[0] < spacing_mark[0] + 48'd32) @(posedge clk);
+    @(negedge clk);
+    input_lost[0] = 1'b1;
+    @(negedge clk);
+    input_lost[0] = 1'b0;
+    index_held[0] = 1'b1;
     start_run(0, CMD_OK);
     repeat (600) @(posedge clk);
     index_held[0] = 1'b0;
@@ -1029,7 +1090,7 @@ module tb_cal_seq;
     @(negedge clk);
     marker_valid[0] = 1'b0;
     index_held[0] = 1'b0;
-    wait_phase(0, 2, 2000);
+    wait_phase(0, 2, 6000);
     if (cal_start[0] == late_index || cal_start[0] != s0_given[0])
       fail($sformatf("S0 %0d after the late marker at %0d, generator marker at %0d", cal_start[0],
                      late_index, s0_given[0]));
@@ -1039,7 +1100,7 @@ module tb_cal_seq;
 
     // Core reset in a run: everything back to reset values, generators off
     start_run(0, CMD_OK);
-    wait_phase(0, 2, 2000);
+    wait_phase(0, 2, 6000);
     repeat (100) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b0;
