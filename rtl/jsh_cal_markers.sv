@@ -170,9 +170,21 @@ module jsh_cal_markers
 
   // Assertions
 `ifndef SYNTHESIS
+  logic reset_done;
+
+  // Every property here looks at one edge only
+  /* verilator lint_off PINCONNECTEMPTY */
+  jsh_reset_seen u_reset_seen (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .o_reset_done(reset_done),
+      .o_past_valid()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   // A new S0 lies at or past the spacing mark of the last interval
   a_s0_spaced :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!reset_done)
       i_marker_valid && i_armed && !s0_valid_r && space_r && !space_load_r |->
       i_marker_index >= space_index_r);
 `endif
