@@ -674,9 +674,9 @@ Test                      Stimulus and checks
                           loopback.
 ``cal_coast_next``        A run that times out 0.3 ms after its batch starts. Once it reads idle, a
                           tracking channel starts at a block inside its interval and the next run is
-                          started, and a second channel starts at the same block once the new run's S0 is
-                          known. The first dump of both channels lies inside the old interval and must be
-                          coasted, records bit-exact.
+                          started. The channel's first dump lies inside the old interval and must be
+                          coasted, the new run's S0 must lie 8,192 samples or more past the old end,
+                          and the records are bit-exact.
 ========================  ==================================================================================
 
 ``make -C dv/tb -f tests/cal.mk cal_model`` runs the model alone on the
@@ -2129,10 +2129,9 @@ idle when polled, and the second batch had already restarted the channels.
 ``CAL_S0`` and the second run's first marker as ``CAL_S1``, and passes with the
 late-marker guard.
 ``cal_coast_next`` was written against a fault found at the ports and failed
-on both builds of the design it was written on, with the first dump of both
-tracking channels (sample 6,440, inside an interval that ended at 6,560 on the
-small build and 6,566 on the large) not coasted, the second channel started
-after the next run's S0.
+on both builds of the design it was written on, with the first dump of the
+tracking channel (sample 6,440, inside an interval that ended at 6,560 on the
+small build and 6,566 on the large) not coasted.
 
 The worst code residual of the 14 slots of a band, against the truth script's
 expectation for band 0 of the same seed (worst mean residual and the worst

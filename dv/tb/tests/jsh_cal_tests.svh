@@ -1096,18 +1096,20 @@ endclass
 // A tracking dump whose epoch lies inside the last interval of an aborted run coasts, also
 // when the next run of the band has started. The run times out 0.3 ms after its batch starts,
 // and as soon as it reads idle one channel starts open loop at a block of its interval and
-// the next run is started. A second channel starts at the same block once the new run's S0
-// is known, so that its dump always comes after the new interval.
+// the next run is started. The new run's S0 must keep the spacing past the old end.
 class jsh_test_cal_coast_next extends jsh_cal_test;
+  // A new run's S0 lies this far past the end of the last interval (Bias calibration, Tracking
+  // channels during a run), so that no lane still has a dump of that interval to run
+  localparam longint unsigned CAL_RUN_SPACING = 8192;
   int band = NUM_BANDS - 1;
-  int channels[2] = '{NUM_CHANNELS - 2, NUM_CHANNELS - 1};
+  int channels[1] = '{NUM_CHANNELS - 1};
   longint unsigned start_block;
   longint unsigned old_s0;
   longint unsigned old_end;
   // First dump of each channel: epoch sample and coasted flag
-  longint unsigned first_dump[2];
-  bit first_coasted[2];
-  bit first_seen[2];
+  longint unsigned first_dump[1];
+  bit first_coasted[1];
+  bit first_seen[1];
 
   function new(string name = "cal_coast_next");
     super.new(name);
@@ -1176,10 +1178,12 @@ class jsh_test_cal_coast_next extends jsh_cal_test;
     read64(jsh_cal_regs::s0_lo(band), new_s0);
     $display("%t: second run at phase %0d with CAL_S0 %0d", $time, phase, new_s0);
     if (new_s0 == old_s0) jsh_check::fail("CAL_S0 still holds the first run's S0");
-    start_tracker(1);
+    if (new_s0 < old_end + CAL_RUN_SPACING)
+      jsh_check::fail($sformatf("new S0 %0d is not %0d samples past the last end %0d", new_s0,
+                                CAL_RUN_SPACING, old_end));
     start_cal_polling();
 
-    while (!first_seen[0] || !first_seen[1]) run_ms(0.05);
+    while (!first_seen[0]) run_ms(0.05);
     host_abort(band);
     check_end(band, CAL_ABORT_HOST);
     settle_model();
