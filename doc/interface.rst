@@ -741,7 +741,7 @@ time base, it also increments the time-base generation and raises
 samples lost during the reset cannot be counted.
 
 Each input FIFO runs a reset handshake between its two clocks. Its ADC side
-drops the samples offered while either reset is low, on the first 9 ADC edges
+drops the samples offered while either reset is low, on the first 10 ADC edges
 after the release of an ADC reset and on up to 7 ADC edges after the release
 of a core reset, without counting them and without moving the sample index.
 These counts hold for every ADC clock from 8 to 40 MHz with the core clock at

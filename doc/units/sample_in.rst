@@ -193,6 +193,14 @@ the write side reports that state (``o_wflush``). A sample refused while the
 write side is held is dropped without being counted, and the drop count is
 cleared, so neither reset shows up as an overrun.
 
+The ADC side runs on a copy of ``i_adc_rst_n`` registered once on the ADC
+clock. The FIFO's write side, the drop count and the ADC live level take
+their reset from this copy, so the port reaches no synchronizer flop
+(Synthesis, Clock crossings). The port also closes the FIFO by itself, which
+covers the edge at which it first reads low, before the copy follows. After
+an ADC reset the copy holds the write side for one ADC edge more than the
+port.
+
 * Core reset alone: all core logic is reset, including the index, W, the
   generation, the queue and the registers. The ring RAM keeps its contents,
   but W restarts at 0, so nothing old is read as complete. The ADC side drops
