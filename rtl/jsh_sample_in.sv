@@ -90,7 +90,7 @@ module jsh_sample_in
   localparam int ADC_WORD_W = $bits(adc_word_t);
 
   // ADC domain
-  logic                                  adc_live_r;
+  logic                                  adc_rst_n_r;
   logic                                  adc_open;
   logic      [    DROP_W-1:0]            drop_count_r;
   logic                                  fifo_wr_valid;
@@ -186,15 +186,22 @@ module jsh_sample_in
   logic      [           3:0][AGC_W-1:0] agc_counts_q;
   logic                                  clear_overrun;
 
+  // ADC reset, registered once. The ADC side runs on this copy, so the reset
+  // port reaches no synchronizer that carries a crossing bound. The port still
+  // closes the FIFO on the edge before the copy falls.
+  always_ff @(posedge i_adc_clk) begin
+    adc_rst_n_r <= i_adc_rst_n;
+  end
+
   // ADC side. The FIFO holds its write side while either side is in reset or
   // flushing, and a sample refused then is dropped uncounted. Only a full
   // FIFO counts as an overrun.
-  assign adc_open = !fifo_wr_flush;
+  assign adc_open = i_adc_rst_n && !fifo_wr_flush;
   assign fifo_wr_valid = i_adc_valid && adc_open;
   assign fifo_wr_data = '{dropped: drop_count_r, marker: i_cal_marker, q: i_adc_q, i: i_adc_i};
 
   always_ff @(posedge i_adc_clk) begin
-    if (!i_adc_rst_n || !adc_open) begin
+    if (!adc_rst_n_r || !adc_open) begin
       drop_count_r <= '0;
     end else if (fifo_wr_valid) begin
       if (fifo_wr_ready) begin
@@ -210,7 +217,7 @@ module jsh_sample_in
       .WIDTH(ADC_WORD_W)
   ) u_fifo (
       .i_wclk  (i_adc_clk),
-      .i_wrst_n(i_adc_rst_n),
+      .i_wrst_n(adc_rst_n_r),
       .i_wvalid(fifo_wr_valid),
       .i_wdata (fifo_wr_data),
       .o_wready(fifo_wr_ready),
@@ -252,21 +259,13 @@ module jsh_sample_in
 
   // The status level is the ADC reset itself, not the flush that follows a
   // core reset
-  always_ff @(posedge i_adc_clk) begin
-    if (!i_adc_rst_n) begin
-      adc_live_r <= 1'b0;
-    end else begin
-      adc_live_r <= 1'b1;
-    end
-  end
-
   jsh_sync #(
       .WIDTH      (1),
       .RESET_VALUE(1'b1)
   ) u_adc_live_sync (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_data (adc_live_r),
+      .i_data (adc_rst_n_r),
       .o_data (adc_live_core)
   );
 
