@@ -48,6 +48,8 @@ module jsh_cal_gen
   } gen_state_t;
 
   // Enable into the ADC domain, running level back
+  logic adc_rst_n_r;
+  logic adc_hold;
   logic enable_adc;
   logic armed_r;
   logic running_r;
@@ -56,6 +58,15 @@ module jsh_cal_gen
   gen_state_t current;
   gen_state_t stepped;
 
+  // ADC reset, registered once. The synchronizer runs on this copy, so the
+  // reset port reaches no flop that carries a crossing bound. The run control
+  // is held by either, so the DAC is 0 from the first edge of a reset.
+  always_ff @(posedge i_adc_clk) begin
+    adc_rst_n_r <= i_adc_rst_n;
+  end
+
+  assign adc_hold = !i_adc_rst_n || !adc_rst_n_r;
+
   // The synchronizer reads high in and after an ADC reset, so only an enable
   // that is really low arms the next run and a held enable never restarts one.
   jsh_sync #(
@@ -63,7 +74,7 @@ module jsh_cal_gen
       .RESET_VALUE(1'b1)
   ) u_enable_sync (
       .i_clk  (i_adc_clk),
-      .i_rst_n(i_adc_rst_n),
+      .i_rst_n(adc_rst_n_r),
       .i_data (i_enable),
       .o_data (enable_adc)
   );
@@ -197,7 +208,7 @@ module jsh_cal_gen
 
   // Run control and DAC registers, moving on valid ADC cycles only
   always_ff @(posedge i_adc_clk) begin
-    if (!i_adc_rst_n) begin
+    if (adc_hold) begin
       armed_r <= 1'b0;
       running_r <= 1'b0;
       last_r <= 1'b0;
@@ -248,6 +259,9 @@ module jsh_cal_gen
   endproperty
   a_idle_quiet :
   assert property (p_idle_quiet);
+
+  a_quiet_in_reset :
+  assert property (@(posedge i_adc_clk) adc_hold |=> !running_r && !o_marker && o_dac_i == '0 && o_dac_q == '0);
 
   property p_start_armed;
     @(posedge i_adc_clk) disable iff (!i_adc_rst_n) $rose(
