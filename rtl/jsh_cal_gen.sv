@@ -260,8 +260,9 @@ module jsh_cal_gen
   a_idle_quiet :
   assert property (p_idle_quiet);
 
+  // Nothing goes out while the port or its copy is low
   a_quiet_in_reset :
-  assert property (@(posedge i_adc_clk) adc_hold |=> !running_r && !o_marker && o_dac_i == '0 && o_dac_q == '0);
+  assert property (@(posedge i_adc_clk) !i_adc_rst_n || !adc_rst_n_r |=> !running_r && !o_marker && o_dac_i == '0 && o_dac_q == '0);
 
   property p_start_armed;
     @(posedge i_adc_clk) disable iff (!i_adc_rst_n) $rose(
