@@ -75,9 +75,9 @@ put on wide nets. It is the figure that synthesis aims at, trading any spare
 time for area, so it tends to come out just positive.
 
 The path timing takes ideal clocks and wires by fan-out, and leaves wide nets
-unbuffered. It is harsher on a register that drives 50 to 100 loads, and that
-is where both builds miss today. We count such a path as failing, to keep
-some margin for layout, where real wires only add delay.
+unbuffered, so it is harsher on a register that drives 50 to 100 loads. We
+count such a path as failing, to keep some margin for layout, where real
+wires only add delay.
 
 ``make synth`` fails when either view shows negative setup slack on any clock,
 when a clock launches no timed path, or when the constraints have a line that
@@ -142,39 +142,39 @@ lists every path between two clocks in ``reports/crossings.txt``, and the
 layout check fails a unit in which such a path is timed outside a maximum
 delay.
 
-Both builds were synthesized with these bounds on commit 974e183 (``make
-synth-small SYNTH_THREADS=2`` and ``make synth-large SYNTH_THREADS=2``).
-Every line of the constraints was applied, and every crossing is timed by
-its bound and meets it:
+A reset port that ended at the first flop of such a synchronizer would share
+its data pin with a 3 ns crossing. The layout estimate keeps one needed time
+for each pin, so it would judge the reset, which arrives with 10 ns of input
+delay, against the 3 ns bound and fail the run, although the path timing
+meets the path. The sample input and the calibration generator therefore
+register ``i_adc_rst_n`` once on the ADC clock and reset their synchronizers
+and the rest of their ADC side from that copy (Sample input, Resets, and
+Bias calibration, Enable, stop and resets). The port itself reaches only
+that flop, the FIFO's write enable and drop count, and the generator's run
+control and DAC registers, none of which ends a 3 ns crossing.
 
-.. list-table:: Crossings in synthesis, commit 974e183
+Both builds were synthesized with these bounds on commit 228d8b6 (``make
+synth-small SYNTH_THREADS=2``, and ``make synth-large SYNTH_THREADS=2`` on
+its parent, which differs in an assertion only). Every line of the
+constraints was applied, and every crossing is timed by its bound and meets
+it:
+
+.. list-table:: Crossings in synthesis, commit 228d8b6
    :header-rows: 1
 
    * - Build
      - Core to ADC: endpoints, worst slack (ps)
      - ADC to core: endpoints, worst slack (ps)
    * - Small
-     - 540, +2,825.5 (write-side handshake, ``u_sync_busy``)
-     - 35, +2,680.5 (FIFO word ``a_word_r``)
+     - 540, +2,845.6 (write-side handshake, ``u_sync_busy``)
+     - 35, +2,659.3 (FIFO word ``a_word_r``)
    * - Large, band 0 / band 1
-     - 540 / 540, +2,845.3 / +2,846.5
-     - 35 / 35, +2,678.6 / +2,701.9
+     - 540 / 540, +2,837.1 / +2,836.7
+     - 35 / 35, +2,678.4 / +2,657.3
 
-No path runs between the two ADC clocks. Both targets still fail, because
-the layout estimate misses the clock by 67 ps (small) and 36 ps (large). In
-both builds its latest paths run from ``i_adc_rst_n`` into the first flop of
-a synchronizer that the core side drives, in the write side of the FIFO
-handshake and in the generator's enable. These flops take the ADC reset as a
-synchronous reset, so the reset port and a 3 ns crossing end at the same
-data pin. The estimate keeps one needed time for each pin, here the 3 ns of
-the crossing, while the reset arrives with 10 ns of input delay. The path is
-an ADC path with 25 ns to arrive, and the path timing shows it met. In a
-trial synthesis of the sample input alone, a bound of 12 ns at these pins
-cleared the miss. That bound would no longer keep the bits of the read
-pointer within a core cycle of each other, so the bounds stay as they are
-and the miss is listed in Known issues. The large build also misses the path
-timing by 62.7 ps at the calibration solve's accumulator (``acc_r`` of the
-loop processor, 2 endpoints), which no crossing bound touches.
+No path runs between the two ADC clocks. Both targets pass. The estimate
+meets the clock by 131 ps in the small build and by 18 ps in the large one,
+and no path from ``i_adc_rst_n`` is among its latest paths in either build.
 
 Results
 -------
@@ -290,6 +290,13 @@ synth-small SYNTH_THREADS=2``.
      - Calibration solve accumulator ``acc_r`` of the loop processor
        (-62.7, large, 2 endpoints), ADC reset into the synchronizers by
        the estimate in both builds (Clock crossings)
+   * - ADC reset registered in the sample input and the generator (commit
+       228d8b6)
+     - +30.2, +18
+     - +1.3, +131
+     - Step of notch section 1 (``step_r``, +30.2, large, 26 endpoints),
+       measurement unit's ``threshold_r``, ``ring_rd_r`` and ``rsp_r``
+       (+1.3, small, 71 endpoints), neither touched by the change
 
 .. list-table:: Whole design, final RTL of the notch round, commit 251f44d (``make synth-large SYNTH_THREADS=2`` and ``make synth-small SYNTH_THREADS=2``)
    :header-rows: 1
