@@ -25,26 +25,16 @@ Item                                            Reason
 ==============================================  ==============================================================
 Core clock margin of 150 ps                     Every endpoint should keep 150 ps of path slack, so that the
                                                 movement between runs and the layout cannot undo the clock. On
-                                                the final RTL with the clock-crossing bounds (``make
-                                                synth-large`` and ``make synth-small``, commit 974e183) the
-                                                small build meets 333 MHz in the path timing with +93.1 ps and
-                                                4 endpoints under 150 ps, and the large build misses it by
-                                                62.7 ps at the calibration solve's accumulator in the loop
-                                                processor (2 endpoints, 8 under 150 ps). Runs move by 100 ps
-                                                and more on nearly the same RTL: before the bounds the same
-                                                targets gave +79.8 ps (large) and +48.1 ps (small), and the
-                                                RTL one change earlier gave -2.1 ps on the measurement unit's
-                                                TIC period in the small build
-Layout estimate at the ADC reset                ``make synth-small`` and ``make synth-large`` fail on the
-                                                layout estimate, which misses by 67 and 36 ps on the paths
-                                                from ``i_adc_rst_n`` into the first flops of the synchronizers
-                                                that hold a 3 ns crossing bound (Synthesis, Clock crossings).
-                                                The estimate takes the bound as the needed time of the pin,
-                                                against the reset's 10 ns of input delay, while the path
-                                                timing meets it. A registered copy of the ADC reset in the
-                                                sample input and the generator would end the miss, at one ADC
-                                                cycle more of reset latency, and needs the ADC reset tests run
-                                                again, so it was not made
+                                                the final RTL (``make synth-large`` and ``make synth-small``,
+                                                commit 228d8b6) both builds meet 333 MHz in the path timing and
+                                                by the layout estimate, with +30.2 ps (large) and +1.3 ps
+                                                (small), but 157 endpoints of the large build (the worst in the
+                                                step of notch section 1) and 98 of the small build (71 in the
+                                                measurement unit's ``threshold_r``, ``ring_rd_r`` and
+                                                ``rsp_r``) are under 150 ps. Runs move by 100 ps and more on
+                                                nearly the same RTL: the RTL one change earlier gave +93.1 ps
+                                                (small) and -62.7 ps at the calibration solve's accumulator
+                                                (large)
 CI on a machine of two cores                    ``.ci/run`` must finish within 120 minutes on two cores. From
                                                 CPU times (Verification plan, Test list) ``make test`` takes about
                                                 200 CPU-minutes, ``make coverage`` about 75, the proofs about 34
