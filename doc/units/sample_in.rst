@@ -236,8 +236,9 @@ Target           Checks
                  count, sticky flag and its clear, dropped positions keep old data. Three
                  overruns, the second after a ring of clean samples: two generation steps
 ``adc_reset``    Three ADC resets in traffic: INPUT_LOST each, one generation step (the
-                 later resets come within a ring of samples), no index jump, the sample
-                 offered right after a reset is never taken
+                 later resets come within a ring of samples), no index jump, and the first
+                 sample taken after each reset is the first one offered after the dropped
+                 edges that the interface specification gives (Resets)
 ``core_reset``   Core reset in traffic: index from 0, registers reset, no INPUT_LOST,
                  lane and register requests waiting in the first cycle after reset
 ``lanes``        Four lanes at full rate: at least one word per frame, latency 2

@@ -10,6 +10,8 @@ module tb;
   localparam int WORDS_PER_BLOCK = BLOCK_SAMPLES / SAMPLES_PER_WORD;
   localparam int WATCHDOG_CYCLES = 3_000_000;
   localparam logic [15:0] BASE = WIN_INPUT;
+  // ADC edges after the release of an ADC reset that drop their samples
+  localparam int ADC_RESET_DROPS = 10;
 
   // Clocks and resets
   logic clk = 1'b0;
@@ -223,6 +225,7 @@ module tb;
   int core_epoch = 0;
   longint core_release_time[$];
   longint adc_reset_times[$];
+  longint adc_release_times[$];
 
   longint lost_pulses = 0;
   longint gen_steps = 0;
@@ -524,6 +527,30 @@ module tb;
     return best_n;
   endfunction
 
+  // A sample driven at a release time is taken, if at all, on the first edge
+  // that reads the reset high, so the first one taken after the reset must be
+  // the first driven ADC_RESET_DROPS periods after the release
+  function automatic void check_first_after_release(input longint n_new);
+    longint release_time;
+    longint first_time;
+    longint expected;
+    release_time = -1;
+    foreach (adc_release_times[r]) begin
+      if (adc_release_times[r] <= adc_time_log[n_new]) release_time = adc_release_times[r];
+    end
+    if (release_time < 0) begin
+      fail($sformatf("ADC sample %0d starts a segment before any ADC reset ended", n_new));
+      return;
+    end
+    first_time = release_time + longint'(ADC_RESET_DROPS) * adc_period;
+    expected = n_new;
+    while (expected > 0 && adc_time_log[expected-1] >= first_time) expected--;
+    while (expected < adc_time_log.size() && adc_time_log[expected] < first_time) expected++;
+    if (n_new != expected)
+      fail($sformatf("ADC sample %0d taken first after the release at %0t, expected %0d", n_new,
+                     release_time, expected));
+  endfunction
+
   int segments_after_adc_reset = 0;
   longint gap_events = 0;
   longint gap_samples = 0;
@@ -574,6 +601,7 @@ module tb;
         foreach (first_after_release[r])
           if (first_after_release[r] == n_new)
             fail($sformatf("sample offered in the first cycle after an ADC reset was taken"));
+        check_first_after_release(n_new);
         segments_after_adc_reset++;
         n = n_new;
         offset = n - tap_index_log[k];
@@ -623,6 +651,7 @@ module tb;
     adc_reset_times.push_back($time);
     repeat (length) @(posedge adc_clk);
     adc_rst_n <= 1'b1;
+    adc_release_times.push_back($time);
     adc_epoch++;
     adc_release_seen = 1'b1;
   endtask
