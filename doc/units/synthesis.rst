@@ -1344,14 +1344,14 @@ The FFT correlator, which holds the code frame, was laid out again on the
 same commit with ``make pnr-fft_corr SYNTH_THREADS=2`` at the small sizes.
 
 The sample input and the calibration generator were laid out again on
-commit 7fd10bd, with the crossing bounds and the marker ports of the ADC
-domain in ``syn/layout.sdc``, by ``make pnr-sample_in SYNTH_THREADS=2`` and
-``make pnr-cal_gen SYNTH_THREADS=2`` side by side. Their RTL is that of the
-pulse blanker round, so this is the first layout of the sample input with
-the blanker. Every crossing is timed by its bound and meets it at both
-corners, and the marker ports are timed against ``adc_clk``:
+commit 228d8b6, with the ADC reset registered in both (Clock crossings), by
+``make pnr-sample_in SYNTH_THREADS=2`` and ``make pnr-cal_gen
+SYNTH_THREADS=2`` side by side, with the crossing bounds and the marker
+ports of the ADC domain in ``syn/layout.sdc``. Every crossing is timed by its
+bound and meets it at both corners, and the marker ports are timed against
+``adc_clk``:
 
-.. list-table:: Crossings and marker ports in layout, commit 7fd10bd (``crossings.txt`` of ``make pnr-sample_in`` and ``make pnr-cal_gen``)
+.. list-table:: Crossings and marker ports in layout, commit 228d8b6 (``crossings.txt`` of ``make pnr-sample_in`` and ``make pnr-cal_gen``)
    :header-rows: 1
 
    * - Unit
@@ -1361,40 +1361,40 @@ corners, and the marker ports are timed against ``adc_clk``:
    * - ``jsh_sample_in``
      - Read pointer and write-side handshake into the ADC domain (7)
      - 3 ns
-     - +2,862.4 / +2,936.2
+     - +2,862.2 / +2,936.1
    * - ``jsh_sample_in``
      - Write pointer, read-side handshake and ADC live level into the core
        domain (8)
      - 25 ns
-     - +24,867.9 / +24,939.7
+     - +24,801.2 / +24,911.5
    * - ``jsh_sample_in``
      - FIFO word ``a_word_r`` (25)
      - 3 ns
-     - +2,679.2 / +2,850.9
+     - +2,671.9 / +2,845.4
    * - ``jsh_sample_in``
      - ``i_cal_marker`` into the FIFO, setup and hold
      - Input delay 10 ns and 0.5 ns on ``adc_clk``
-     - Setup +14,964.6 / +14,991.3, hold +473.1 / +477.8
+     - Setup +14,978.5 / +14,997.2, hold +463.4 / +473.2
    * - ``jsh_cal_gen``
      - Enable from its core port, with 1.2 ns of input delay (1)
      - 3 ns
-     - +1,747.8 / +1,774.0
+     - +1,747.1 / +1,773.6
    * - ``jsh_cal_gen``
      - Running and ready levels into the core domain (2)
      - 25 ns
-     - +24,605.0 / +24,803.8
+     - +24,722.8 / +24,866.1
    * - ``jsh_cal_gen``
      - Configuration into ``state_r``, the DAC words, ``o_marker`` and
        ``last_r`` (532)
      - 50 ns
-     - +46,688.0 / +47,798.4
+     - +46,650.6 / +47,776.7
    * - ``jsh_cal_gen``
      - ``o_marker`` out, setup and hold
      - Output delay 10 ns and -0.5 ns on ``adc_clk``
-     - Setup +13,586.9 / +14,325.2, hold +822.9 / +150.2
+     - Setup +13,840.9 / +14,454.3, hold +540.9 / +19.1
 
 The marker output, like the DAC words, meets its 500 ps of hold at the fast
-corner only through a row of hold buffers, which puts it about 1.3 ns behind
+corner only through a row of hold buffers, which puts it about 1.0 ns behind
 its flop at WC.
 
 .. list-table:: Layouts proved equal to the final RTL (``make pnr-<unit>``)
@@ -1423,11 +1423,11 @@ its flop at WC.
      - +4.7 / +9.6
    * - ``jsh_cal_gen``
      - large
-     - 7fd10bd
-     - 5,881 / 7,132
+     - 228d8b6
+     - 5,888 / 7,126
      - 0
-     - +1,671.3 / +1,738.0
-     - +54.4 / +8.5
+     - +1,659.4 / +1,733.2
+     - +53.3 / +10.7
    * - ``jsh_event_merge``
      - large
      - 16feea9
@@ -1458,11 +1458,11 @@ its flop at WC.
      - +45.3 / +16.2
    * - ``jsh_sample_in``
      - large
-     - 7fd10bd
-     - 67,245 / 73,030
+     - 228d8b6
+     - 67,123 / 72,903
      - 2
-     - +454.9 / +530.0
-     - +59.0 / +24.2
+     - +458.2 / +530.9
+     - +56.9 / +20.4
    * - ``jsh_meas``
      - large
      - 251f44d
@@ -1511,7 +1511,7 @@ sizes (``JSH_SMALL``), as before. The FFT correlator grew from 75,800 cells
 after synthesis in its layout of the 150 ps round to 93,030 with the
 band-limited code table and the bin excision. The sample input now holds the CW notch and the pulse blanker, which
 nearly doubled it (34,346 cells after synthesis before the blanker), and its
-layout keeps +454.9 ps at WC. The tightest unit is the lane
+layout keeps +458.2 ps at WC. The tightest unit is the lane
 scheduler (+24.4 ps at WC). The register slave gained about 1 ns of setup
 slack at WC, because its worst path used to run from ``i_rst_n`` to
 ``o_axil_bvalid`` and no such path is left. The worst WC path of the
@@ -1526,8 +1526,9 @@ findings), so in their proofs an x of the RTL was free to take any value.
 The sample input's reference also reads an array at an index that can
 leave it (``x Index``). ``jsh_cal_gen`` and ``jsh_sample_in`` have two
 clocks, so their proofs do not check glitches or clock crossings. The proof
-of ``jsh_cal_gen`` took 837 s on a loaded machine and that of the sample
-input 81 s, where the others took between 4 s and 318 s
+of ``jsh_cal_gen`` took about 830 s and that of the sample input about
+100 s, from the job file to the verdict, where the others took between 4 s
+and 318 s
 (``jsh_fft_corr``).
 The hold slack of ``jsh_axi_master`` rounded to 0.0 ps at both corners in its
 layout of commit 16feea9. Its worst hold path ran straight from an input port
