@@ -194,12 +194,12 @@ write side is held is dropped without being counted, and the drop count is
 cleared, so neither reset shows up as an overrun.
 
 The ADC side runs on a copy of ``i_adc_rst_n`` registered once on the ADC
-clock. The FIFO's write side, the drop count and the ADC live level take
-their reset from this copy, so the port reaches no synchronizer flop
-(Synthesis, Clock crossings). The port also closes the FIFO by itself, which
-covers the edge at which it first reads low, before the copy follows. After
-an ADC reset the copy holds the write side for one ADC edge more than the
-port.
+clock. The FIFO's write side and the drop count take their reset from this
+copy, and the copy itself is the ADC live level behind ``o_adc_in_reset``, so
+the port reaches no synchronizer flop (Synthesis, Clock crossings). The port
+also closes the FIFO by itself, which covers the edge at which it first reads
+low, before the copy follows. After an ADC reset the copy holds the write
+side for one ADC edge more than the port.
 
 * Core reset alone: all core logic is reset, including the index, W, the
   generation, the queue and the registers. The ring RAM keeps its contents,
