@@ -193,6 +193,14 @@ the write side reports that state (``o_wflush``). A sample refused while the
 write side is held is dropped without being counted, and the drop count is
 cleared, so neither reset shows up as an overrun.
 
+The ADC side runs on a copy of ``i_adc_rst_n`` registered once on the ADC
+clock. The FIFO's write side and the drop count take their reset from this
+copy, and the copy itself is the ADC live level behind ``o_adc_in_reset``, so
+the port reaches no synchronizer flop (Synthesis, Clock crossings). The port
+also closes the FIFO by itself, which covers the edge at which it first reads
+low, before the copy follows. After an ADC reset the copy holds the write
+side for one ADC edge more than the port.
+
 * Core reset alone: all core logic is reset, including the index, W, the
   generation, the queue and the registers. The ring RAM keeps its contents,
   but W restarts at 0, so nothing old is read as complete. The ADC side drops
@@ -228,8 +236,9 @@ Target           Checks
                  count, sticky flag and its clear, dropped positions keep old data. Three
                  overruns, the second after a ring of clean samples: two generation steps
 ``adc_reset``    Three ADC resets in traffic: INPUT_LOST each, one generation step (the
-                 later resets come within a ring of samples), no index jump, the sample
-                 offered right after a reset is never taken
+                 later resets come within a ring of samples), no index jump, and the first
+                 sample taken after each reset is the first one offered after the dropped
+                 edges that the interface specification gives (Resets)
 ``core_reset``   Core reset in traffic: index from 0, registers reset, no INPUT_LOST,
                  lane and register requests waiting in the first cycle after reset
 ``lanes``        Four lanes at full rate: at least one word per frame, latency 2

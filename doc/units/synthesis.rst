@@ -75,9 +75,9 @@ put on wide nets. It is the figure that synthesis aims at, trading any spare
 time for area, so it tends to come out just positive.
 
 The path timing takes ideal clocks and wires by fan-out, and leaves wide nets
-unbuffered. It is harsher on a register that drives 50 to 100 loads, and that
-is where both builds miss today. We count such a path as failing, to keep
-some margin for layout, where real wires only add delay.
+unbuffered, so it is harsher on a register that drives 50 to 100 loads. We
+count such a path as failing, to keep some margin for layout, where real
+wires only add delay.
 
 ``make synth`` fails when either view shows negative setup slack on any clock,
 when a clock launches no timed path, or when the constraints have a line that
@@ -142,39 +142,39 @@ lists every path between two clocks in ``reports/crossings.txt``, and the
 layout check fails a unit in which such a path is timed outside a maximum
 delay.
 
-Both builds were synthesized with these bounds on commit 974e183 (``make
-synth-small SYNTH_THREADS=2`` and ``make synth-large SYNTH_THREADS=2``).
-Every line of the constraints was applied, and every crossing is timed by
-its bound and meets it:
+A reset port that ended at the first flop of such a synchronizer would share
+its data pin with a 3 ns crossing. The layout estimate keeps one needed time
+for each pin, so it would judge the reset, which arrives with 10 ns of input
+delay, against the 3 ns bound and fail the run, although the path timing
+meets the path. The sample input and the calibration generator therefore
+register ``i_adc_rst_n`` once on the ADC clock and reset their synchronizers
+and the rest of their ADC side from that copy (Sample input, Resets, and
+Bias calibration, Enable, stop and resets). The port itself reaches only
+that flop, the FIFO's write enable and drop count, and the generator's run
+control and DAC registers, none of which ends a 3 ns crossing.
 
-.. list-table:: Crossings in synthesis, commit 974e183
+Both builds were synthesized with these bounds on commit 228d8b6 (``make
+synth-small SYNTH_THREADS=2``, and ``make synth-large SYNTH_THREADS=2`` on
+its parent, which differs in an assertion only). Every line of the
+constraints was applied, and every crossing is timed by its bound and meets
+it:
+
+.. list-table:: Crossings in synthesis, commit 228d8b6
    :header-rows: 1
 
    * - Build
      - Core to ADC: endpoints, worst slack (ps)
      - ADC to core: endpoints, worst slack (ps)
    * - Small
-     - 540, +2,825.5 (write-side handshake, ``u_sync_busy``)
-     - 35, +2,680.5 (FIFO word ``a_word_r``)
+     - 540, +2,845.6 (write-side handshake, ``u_sync_busy``)
+     - 35, +2,659.3 (FIFO word ``a_word_r``)
    * - Large, band 0 / band 1
-     - 540 / 540, +2,845.3 / +2,846.5
-     - 35 / 35, +2,678.6 / +2,701.9
+     - 540 / 540, +2,837.1 / +2,836.7
+     - 35 / 35, +2,678.4 / +2,657.3
 
-No path runs between the two ADC clocks. Both targets still fail, because
-the layout estimate misses the clock by 67 ps (small) and 36 ps (large). In
-both builds its latest paths run from ``i_adc_rst_n`` into the first flop of
-a synchronizer that the core side drives, in the write side of the FIFO
-handshake and in the generator's enable. These flops take the ADC reset as a
-synchronous reset, so the reset port and a 3 ns crossing end at the same
-data pin. The estimate keeps one needed time for each pin, here the 3 ns of
-the crossing, while the reset arrives with 10 ns of input delay. The path is
-an ADC path with 25 ns to arrive, and the path timing shows it met. In a
-trial synthesis of the sample input alone, a bound of 12 ns at these pins
-cleared the miss. That bound would no longer keep the bits of the read
-pointer within a core cycle of each other, so the bounds stay as they are
-and the miss is listed in Known issues. The large build also misses the path
-timing by 62.7 ps at the calibration solve's accumulator (``acc_r`` of the
-loop processor, 2 endpoints), which no crossing bound touches.
+No path runs between the two ADC clocks. Both targets pass. The estimate
+meets the clock by 131 ps in the small build and by 18 ps in the large one,
+and no path from ``i_adc_rst_n`` is among its latest paths in either build.
 
 Results
 -------
@@ -290,6 +290,13 @@ synth-small SYNTH_THREADS=2``.
      - Calibration solve accumulator ``acc_r`` of the loop processor
        (-62.7, large, 2 endpoints), ADC reset into the synchronizers by
        the estimate in both builds (Clock crossings)
+   * - ADC reset registered in the sample input and the generator (commit
+       228d8b6)
+     - +30.2, +18
+     - +1.3, +131
+     - Step of notch section 1 (``step_r``, +30.2, large, 26 endpoints),
+       measurement unit's ``threshold_r``, ``ring_rd_r`` and ``rsp_r``
+       (+1.3, small, 71 endpoints), neither touched by the change
 
 .. list-table:: Whole design, final RTL of the notch round, commit 251f44d (``make synth-large SYNTH_THREADS=2`` and ``make synth-small SYNTH_THREADS=2``)
    :header-rows: 1
@@ -1337,14 +1344,14 @@ The FFT correlator, which holds the code frame, was laid out again on the
 same commit with ``make pnr-fft_corr SYNTH_THREADS=2`` at the small sizes.
 
 The sample input and the calibration generator were laid out again on
-commit 7fd10bd, with the crossing bounds and the marker ports of the ADC
-domain in ``syn/layout.sdc``, by ``make pnr-sample_in SYNTH_THREADS=2`` and
-``make pnr-cal_gen SYNTH_THREADS=2`` side by side. Their RTL is that of the
-pulse blanker round, so this is the first layout of the sample input with
-the blanker. Every crossing is timed by its bound and meets it at both
-corners, and the marker ports are timed against ``adc_clk``:
+commit 228d8b6, with the ADC reset registered in both (Clock crossings), by
+``make pnr-sample_in SYNTH_THREADS=2`` and ``make pnr-cal_gen
+SYNTH_THREADS=2`` side by side, with the crossing bounds and the marker
+ports of the ADC domain in ``syn/layout.sdc``. Every crossing is timed by its
+bound and meets it at both corners, and the marker ports are timed against
+``adc_clk``:
 
-.. list-table:: Crossings and marker ports in layout, commit 7fd10bd (``crossings.txt`` of ``make pnr-sample_in`` and ``make pnr-cal_gen``)
+.. list-table:: Crossings and marker ports in layout, commit 228d8b6 (``crossings.txt`` of ``make pnr-sample_in`` and ``make pnr-cal_gen``)
    :header-rows: 1
 
    * - Unit
@@ -1354,40 +1361,40 @@ corners, and the marker ports are timed against ``adc_clk``:
    * - ``jsh_sample_in``
      - Read pointer and write-side handshake into the ADC domain (7)
      - 3 ns
-     - +2,862.4 / +2,936.2
+     - +2,862.2 / +2,936.1
    * - ``jsh_sample_in``
      - Write pointer, read-side handshake and ADC live level into the core
        domain (8)
      - 25 ns
-     - +24,867.9 / +24,939.7
+     - +24,801.2 / +24,911.5
    * - ``jsh_sample_in``
      - FIFO word ``a_word_r`` (25)
      - 3 ns
-     - +2,679.2 / +2,850.9
+     - +2,671.9 / +2,845.4
    * - ``jsh_sample_in``
      - ``i_cal_marker`` into the FIFO, setup and hold
      - Input delay 10 ns and 0.5 ns on ``adc_clk``
-     - Setup +14,964.6 / +14,991.3, hold +473.1 / +477.8
+     - Setup +14,978.5 / +14,997.2, hold +463.4 / +473.2
    * - ``jsh_cal_gen``
      - Enable from its core port, with 1.2 ns of input delay (1)
      - 3 ns
-     - +1,747.8 / +1,774.0
+     - +1,747.1 / +1,773.6
    * - ``jsh_cal_gen``
      - Running and ready levels into the core domain (2)
      - 25 ns
-     - +24,605.0 / +24,803.8
+     - +24,722.8 / +24,866.1
    * - ``jsh_cal_gen``
      - Configuration into ``state_r``, the DAC words, ``o_marker`` and
        ``last_r`` (532)
      - 50 ns
-     - +46,688.0 / +47,798.4
+     - +46,650.6 / +47,776.7
    * - ``jsh_cal_gen``
      - ``o_marker`` out, setup and hold
      - Output delay 10 ns and -0.5 ns on ``adc_clk``
-     - Setup +13,586.9 / +14,325.2, hold +822.9 / +150.2
+     - Setup +13,840.9 / +14,454.3, hold +540.9 / +19.1
 
 The marker output, like the DAC words, meets its 500 ps of hold at the fast
-corner only through a row of hold buffers, which puts it about 1.3 ns behind
+corner only through a row of hold buffers, which puts it about 1.0 ns behind
 its flop at WC.
 
 .. list-table:: Layouts proved equal to the final RTL (``make pnr-<unit>``)
@@ -1416,11 +1423,11 @@ its flop at WC.
      - +4.7 / +9.6
    * - ``jsh_cal_gen``
      - large
-     - 7fd10bd
-     - 5,881 / 7,132
+     - 228d8b6
+     - 5,888 / 7,126
      - 0
-     - +1,671.3 / +1,738.0
-     - +54.4 / +8.5
+     - +1,659.4 / +1,733.2
+     - +53.3 / +10.7
    * - ``jsh_event_merge``
      - large
      - 16feea9
@@ -1451,11 +1458,11 @@ its flop at WC.
      - +45.3 / +16.2
    * - ``jsh_sample_in``
      - large
-     - 7fd10bd
-     - 67,245 / 73,030
+     - 228d8b6
+     - 67,123 / 72,903
      - 2
-     - +454.9 / +530.0
-     - +59.0 / +24.2
+     - +458.2 / +530.9
+     - +56.9 / +20.4
    * - ``jsh_meas``
      - large
      - 251f44d
@@ -1504,7 +1511,7 @@ sizes (``JSH_SMALL``), as before. The FFT correlator grew from 75,800 cells
 after synthesis in its layout of the 150 ps round to 93,030 with the
 band-limited code table and the bin excision. The sample input now holds the CW notch and the pulse blanker, which
 nearly doubled it (34,346 cells after synthesis before the blanker), and its
-layout keeps +454.9 ps at WC. The tightest unit is the lane
+layout keeps +458.2 ps at WC. The tightest unit is the lane
 scheduler (+24.4 ps at WC). The register slave gained about 1 ns of setup
 slack at WC, because its worst path used to run from ``i_rst_n`` to
 ``o_axil_bvalid`` and no such path is left. The worst WC path of the
@@ -1519,8 +1526,9 @@ findings), so in their proofs an x of the RTL was free to take any value.
 The sample input's reference also reads an array at an index that can
 leave it (``x Index``). ``jsh_cal_gen`` and ``jsh_sample_in`` have two
 clocks, so their proofs do not check glitches or clock crossings. The proof
-of ``jsh_cal_gen`` took 837 s on a loaded machine and that of the sample
-input 81 s, where the others took between 4 s and 318 s
+of ``jsh_cal_gen`` took about 830 s and that of the sample input about
+100 s, from the job file to the verdict, where the others took between 4 s
+and 318 s
 (``jsh_fft_corr``).
 The hold slack of ``jsh_axi_master`` rounded to 0.0 ps at both corners in its
 layout of commit 16feea9. Its worst hold path ran straight from an input port
