@@ -391,27 +391,32 @@ module jsh_tic_gen
       restart_pending_r <= 1'b0;
       restart_base_r <= '0;
       restart_target_r <= '0;
-    end else if (i_start) begin
-      restart_pending_r <= 1'b1;
-      restart_base_r <= i_base;
-      if (!restart_pending_r) restart_target_r <= count_r;
-    end else if (restart_now) begin
-      restart_pending_r <= 1'b0;
+    end else begin
+      restart_pending_r <= i_start || (restart_pending_r && !restart_now);
+      if (i_start) begin
+        restart_base_r <= i_base;
+        if (!restart_pending_r) restart_target_r <= count_r;
+      end
     end
   end
 
   // Notch flag of the old sequence's last TIC. Its table entry is written
   // again by the new sequence, while lanes that lag may still latch that TIC.
   // The flag is kept from the restart at the tap until the next restart.
+  logic earlier_drop;
+  logic earlier_take;
+
+  assign earlier_drop = i_start && has_prev_r;
+  assign earlier_take = restart_now && (restart_target_r != '0);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       earlier_valid_r   <= 1'b0;
       earlier_notched_r <= 1'b0;
-    end else if (i_start && has_prev_r) begin
-      earlier_valid_r <= 1'b0;
-    end else if (restart_now && (restart_target_r != '0)) begin
-      earlier_valid_r   <= 1'b1;
-      earlier_notched_r <= notched_r[FLAG_W'(restart_target_r-1'b1)];
+    end else begin
+      earlier_valid_r <= !earlier_drop && (earlier_valid_r || earlier_take);
+      if (earlier_take && !earlier_drop)
+        earlier_notched_r <= notched_r[FLAG_W'(restart_target_r-1'b1)];
     end
   end
 
