@@ -39,4 +39,6 @@ export PLACE_DENSITY_LB_ADDON = 0.20
 
 # Hooks: resets timed from clock tree synthesis on, and the sign-off report
 export PRE_CTS_TCL = $(LAYOUT_ROOT)/syn/layout_resets.tcl
+export POST_CTS_TCL = $(LAYOUT_ROOT)/syn/layout_hold.tcl
+export LAYOUT_HOLD_BUFFER_PERCENT
 export POST_FINAL_REPORT_TCL = $(LAYOUT_ROOT)/syn/layout_report.tcl

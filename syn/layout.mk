@@ -24,6 +24,12 @@ layout_clocks = i_clk $(if $(filter $(1),$(LAYOUT_ADC_UNITS)),i_adc_clk)
 layout_resets = i_rst_n $(if $(filter $(1),$(LAYOUT_ADC_UNITS)),i_adc_rst_n)
 layout_utilization = $(if $(filter $(1),$(LAYOUT_MACRO_UNITS)),$(LAYOUT_MACRO_UTILIZATION),$(LAYOUT_UTILIZATION))
 
+# Units whose hold repair needs more buffers than the flow allows, with the
+# share of cells that the extra repair may add (syn/layout_hold.tcl)
+LAYOUT_HOLD_UNITS := event_merge
+LAYOUT_HOLD_BUFFER_PERCENT := 50
+layout_hold_percent = $(if $(filter $(1),$(LAYOUT_HOLD_UNITS)),$(LAYOUT_HOLD_BUFFER_PERCENT))
+
 .PHONY: pnr $(addprefix pnr-,$(LAYOUT_UNITS))
 
 pnr: $(addprefix pnr-,$(LAYOUT_UNITS))
@@ -48,7 +54,8 @@ $(addprefix pnr-,$(LAYOUT_UNITS)): pnr-%: synth-libraries
 	  -o $(LAYOUT_DIR)/$*/flow/results/asap7/jsh_$*/base/1_2_yosys.sdc \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=2 \
 	  LAYOUT_UNIT=jsh_$* LAYOUT_NETLIST=$(LAYOUT_DIR)/$*/synth/netlist.v LAYOUT_LEF_DIR=$(LAYOUT_DIR)/$*/lef \
-	  LAYOUT_UTILIZATION=$(call layout_utilization,$*) > $(LAYOUT_DIR)/$*/flow.log 2>&1 \
+	  LAYOUT_UTILIZATION=$(call layout_utilization,$*) \
+	  LAYOUT_HOLD_BUFFER_PERCENT=$(call layout_hold_percent,$*) > $(LAYOUT_DIR)/$*/flow.log 2>&1 \
 	  || { tail -20 $(LAYOUT_DIR)/$*/flow.log; exit 1; }
 	$(call layout_equiv,$(LAYOUT_DIR)/$*/equiv,jsh_$*,$(LAYOUT_DIR)/$*/flow/results/asap7/jsh_$*/base/6_final.v,$(LAYOUT_DIR)/$*/synth/stages,$(call layout_clocks,$*),$(call layout_defines,$*) -f $(call layout_flist,$*))
 	python3 syn/check_layout.py $(LAYOUT_DIR)/$*/flow/reports/asap7/jsh_$*/base
