@@ -297,6 +297,14 @@ synth-small SYNTH_THREADS=2``.
      - Step of notch section 1 (``step_r``, +30.2, large, 26 endpoints),
        measurement unit's ``threshold_r``, ``ring_rd_r`` and ``rsp_r``
        (+1.3, small, 71 endpoints), neither touched by the change
+   * - Second TIC entry and tap history, two calibration intervals per band,
+       stop tie (commit 590ac50)
+     - +18.5, +1
+     - +137.0, +5
+     - Step of notch section 1 of band 1 (``step_r``, +18.5, large, 27
+       endpoints), the loop window's ``sw_epoch_r`` (+33.1, large, 380
+       endpoints, one inverter driving 19 loads), and the TIC sequence's
+       ``next_r`` (+137.0, small, the only endpoint under 150 ps)
 
 .. list-table:: Whole design, final RTL of the notch round, commit 251f44d (``make synth-large SYNTH_THREADS=2`` and ``make synth-small SYNTH_THREADS=2``)
    :header-rows: 1
@@ -1309,49 +1317,33 @@ port timed against the ADC clock, as the same hook writes them to
 Layout results
 ~~~~~~~~~~~~~~
 
-Every unit of ``make pnr`` was laid out and proved equal to the RTL it
-ships with. The last timing round (Results, Whole design) changed the register
-slave, the AXI master, the acquisition front (its readback's ``RREADY``) and
-the calibration sequencer (its configuration), so these four were laid out
-again. ``jsh_host_regs`` and ``jsh_axi_master`` were laid out on commit
-796392e with ``make -j2 pnr-host_regs pnr-axi_master SYNTH_THREADS=2``, and
-``jsh_cal_seq`` and ``jsh_acq_front`` on commit 70a5bdb, the final RTL, with
-``make pnr-cal_seq SYNTH_THREADS=2`` and ``make pnr-acq_front
-SYNTH_THREADS=2`` side by side. The RTL of the first two did not change
-between the two commits. After commit 251f44d the notch round changed only
-the CW notch and the acquisition registers, and the other units keep the
-figures below, proved equal to commit 251f44d. Ten units were laid out on that commit with
-``make pnr-<unit> SYNTH_THREADS=2``, three at a time, with the scripts as
-committed. Four units were laid out earlier on commit 16feea9, the first of
-the notch round, with the same targets. Between the two commits their RTL
-changed only in the package (a field of the calibration command and a
-register address) and in assertions of the sync FIFO, so only the
-equivalence step of ``make pnr`` (``tools/equiv_netlist.sh`` on the routed
-``6_final.v``) was run again for them, against the final RTL of the notch
-round, and they keep the figures of that layout. Their RTL has not changed
+Every unit of ``make pnr`` was laid out with ``make pnr-<unit>
+SYNTH_THREADS=2``, two or three at a time on a shared machine, with the
+scripts as committed, and proved equal to the RTL it ships with. The table
+gives the commit of each layout. After those commits the RTL of every unit
+changed only in its assertion sections, except the TIC sequence of the
+measurement unit, whose restart and earlier-flag registers were rewritten in
+an equal form (commit adf61ed). The routed netlists of the seven units laid
+out on commits bb660c1 to df6d4c8 were therefore proved equal once more to
+the RTL of commit adf61ed (the measurement unit) or 4a8bf5f (the other six,
+whose RTL is the same in both) with the equivalence step of ``make pnr``
+alone (``tools/equiv_netlist.sh`` on ``6_final.v``). The event merge, the
+calibration generator and the sample input were laid out on commit 590ac50. The FFT correlator keeps its layout of commit 0baca10, since
+only its assertions and new items of the acquisition package have changed
 since. Cells are counted after synthesis and after layout (buffers, hold
 cells and the clock tree included, fill and tap cells not). Every unit in the
 table has every net routed, no router DRC violation and no negative setup or
 hold slack at either corner.
 
-The resampler's Kaiser taps and the code frame made from them changed two
-constant tables after that. The acquisition front was laid out again on
-commit 0baca10, which holds both tables, with ``make pnr-acq_front``. Its
-setup slack at the slow corner fell from +121.1 ps to +21.6 ps, on a path
-from the reset port through its buffer tree into the capture's tap
-comparison (``tap_at_least_r``), which the tables do not touch.
-The FFT correlator, which holds the code frame, was laid out again on the
-same commit with ``make pnr-fft_corr SYNTH_THREADS=2`` at the small sizes.
-
-The sample input and the calibration generator were laid out again on
-commit 228d8b6, with the ADC reset registered in both (Clock crossings), by
+The sample input and the calibration generator were laid out on
+commit 590ac50, with the ADC reset registered in both (Clock crossings), by
 ``make pnr-sample_in SYNTH_THREADS=2`` and ``make pnr-cal_gen
 SYNTH_THREADS=2`` side by side, with the crossing bounds and the marker
 ports of the ADC domain in ``syn/layout.sdc``. Every crossing is timed by its
 bound and meets it at both corners, and the marker ports are timed against
 ``adc_clk``:
 
-.. list-table:: Crossings and marker ports in layout, commit 228d8b6 (``crossings.txt`` of ``make pnr-sample_in`` and ``make pnr-cal_gen``)
+.. list-table:: Crossings and marker ports in layout, commit 590ac50 (``crossings.txt`` of ``make pnr-sample_in`` and ``make pnr-cal_gen``)
    :header-rows: 1
 
    * - Unit
@@ -1409,95 +1401,95 @@ its flop at WC.
      - Hold slack WC / BC (ps)
    * - ``jsh_host_regs``
      - large
-     - 796392e
-     - 2,208 / 3,208
+     - adf61ed
+     - 2,234 / 3,244
      - 0
-     - +1,269.9 / +1,553.6
-     - +21.4 / +25.6
+     - +1,290.0 / +1,562.5
+     - +23.3 / +26.7
    * - ``jsh_axi_master``
      - large
-     - 796392e
+     - adf61ed
      - 1,000 / 1,668
      - 0
      - +326.3 / +464.1
      - +4.7 / +9.6
    * - ``jsh_cal_gen``
      - large
-     - 228d8b6
+     - 590ac50
      - 5,888 / 7,126
      - 0
      - +1,659.4 / +1,733.2
      - +53.3 / +10.7
    * - ``jsh_event_merge``
      - large
-     - 16feea9
-     - 3,678 / 9,670
-     - 7
-     - +103.9 / +354.8
-     - +63.7 / +16.3
+     - 590ac50
+     - 4,193 / 13,532
+     - 8
+     - +71.7 / +351.5
+     - +77.0 / +40.1
    * - ``jsh_corr_lane``
      - large
-     - 16feea9
-     - 21,291 / 27,993
+     - bb660c1
+     - 22,921 / 31,532
      - 0
-     - +372.3 / +1,125.0
-     - +45.8 / +27.9
+     - +145.8 / +1,018.8
+     - +49.0 / +27.5
    * - ``jsh_nco_bank``
      - large
-     - 251f44d
-     - 26,733 / 32,954
+     - bb660c1
+     - 26,826 / 32,954
      - 0
-     - +397.1 / +498.1
-     - +43.5 / +23.2
+     - +457.0 / +529.6
+     - +40.9 / +23.1
    * - ``jsh_cal_seq``
      - large
-     - 70a5bdb
-     - 39,378 / 51,979
+     - df6d4c8
+     - 39,956 / 51,798
      - 0
-     - +234.5 / +563.4
-     - +45.3 / +16.2
+     - +273.3 / +563.5
+     - +51.4 / +20.3
    * - ``jsh_sample_in``
      - large
-     - 228d8b6
+     - 590ac50
      - 67,123 / 72,903
      - 2
      - +458.2 / +530.9
      - +56.9 / +20.4
    * - ``jsh_meas``
      - large
-     - 251f44d
-     - 18,081 / 24,936
+     - 39016a3
+     - 33,077 / 42,038
      - 4
-     - +152.4 / +378.8
-     - +52.7 / +13.4
+     - +292.4 / +445.3
+     - +44.7 / +15.6
    * - ``jsh_meander``
      - large
-     - 16feea9
-     - 15,366 / 23,130
+     - adf61ed
+     - 15,743 / 23,424
      - 9
-     - +918.3 / +1,381.3
-     - +21.2 / +11.7
+     - +940.9 / +1,412.6
+     - +44.9 / +16.3
    * - ``jsh_acq_front``
      - large
-     - 0baca10
-     - 32,839 / 41,061
+     - df6d4c8
+     - 37,540 / 48,353
      - 11
-     - +21.6 / +338.5
-     - +53.9 / +15.1
+     - +61.3 / +347.9
+     - +49.7 / +23.8
    * - ``jsh_loop_proc``
      - large
-     - 251f44d
-     - 45,760 / 64,303
+     - df6d4c8
+     - 46,655 / 64,198
      - 13
-     - +96.5 / +348.4
-     - +23.7 / +16.2
+     - +194.7 / +387.8
+     - +60.4 / +20.8
    * - ``jsh_lane_sched``
      - small
-     - 251f44d
-     - 33,940 / 52,781
+     - 39016a3
+     - 34,556 / 53,610
      - 9
-     - +24.4 / +339.9
-     - +18.3 / +15.7
+     - +81.8 / +352.5
+     - +36.8 / +2.1
    * - ``jsh_fft_corr``
      - small
      - 0baca10
@@ -1507,17 +1499,17 @@ its flop at WC.
      - +45.6 / +7.4
 
 The FFT correlator and the lane scheduler are laid out at the small build's
-sizes (``JSH_SMALL``), as before. The FFT correlator grew from 75,800 cells
-after synthesis in its layout of the 150 ps round to 93,030 with the
-band-limited code table and the bin excision. The sample input now holds the CW notch and the pulse blanker, which
-nearly doubled it (34,346 cells after synthesis before the blanker), and its
-layout keeps +458.2 ps at WC. The tightest unit is the lane
-scheduler (+24.4 ps at WC). The register slave gained about 1 ns of setup
-slack at WC, because its worst path used to run from ``i_rst_n`` to
-``o_axil_bvalid`` and no such path is left. The worst WC path of the
-calibration sequencer now runs from the marker index input to the end bound
-of a run (``end_r``), and its worst path between flops, from the
-configuration's state to ``word_acc_r``, keeps +738.2 ps at WC.
+sizes (``JSH_SMALL``). The sample input holds the CW notch and the pulse
+blanker, and the measurement unit grew from 18,081 to 33,077 cells after
+synthesis with the pulse blanker's TIC counts, the lanes' second TIC entry
+and the history of the tapped flags. The tightest units at WC are the
+acquisition front (+61.3 ps, from the reset port through its buffer tree)
+and the lane scheduler (+81.8 ps), and the correlator lane fell from +372.3
+to +145.8 ps with the compare of the second TIC entry. The event merge needs
+more hold buffers than the flow's own repair may add, because every event
+input reaches the write pins of its eight macros through one gate, and
+``syn/layout_hold.tcl`` repairs its hold once more after the clock tree with
+a budget of half its cells (``LAYOUT_HOLD_UNITS`` in ``syn/layout.mk``).
 
 The references of the acquisition front, the calibration sequencer, the FFT
 correlator, the lane scheduler, the loop processor, the measurement unit, the
@@ -1526,7 +1518,7 @@ findings), so in their proofs an x of the RTL was free to take any value.
 The sample input's reference also reads an array at an index that can
 leave it (``x Index``). ``jsh_cal_gen`` and ``jsh_sample_in`` have two
 clocks, so their proofs do not check glitches or clock crossings. The proof
-of ``jsh_cal_gen`` took about 830 s and that of the sample input about
+of ``jsh_cal_gen`` took 543 s and that of the sample input about
 100 s, from the job file to the verdict, where the others took between 4 s
 and 318 s
 (``jsh_fft_corr``).
@@ -1629,6 +1621,20 @@ record compared with the model) on the netlist.
      - small, final RTL
      - pass, 11 records, 0 mismatches, 1,031,806 core cycles as in the RTL
        run, 3,652 s on a loaded machine
+   * - ``reset_x BUILD=small``
+     - small, commit 590ac50 (``make synth-small SYNTH_THREADS=2``)
+     - pass, 20 data bits unknown at first, 2 s
+   * - ``reset_x BUILD=large``
+     - large, commit 590ac50 (``make synth-large SYNTH_THREADS=2``)
+     - pass, 40 data bits unknown at first, 2 s
+   * - ``track BUILD=small``
+     - small, commit 590ac50
+     - pass, 11 records, 0 mismatches, 1,032,477 core cycles as in the RTL
+       run, 778 s
+   * - ``track BUILD=large``
+     - large, commit 590ac50
+     - pass, 11 records, 0 mismatches, 1,032,477 core cycles as in the RTL
+       run, 1,902 s
 
 In every ``reset_x`` run all 11 control outputs were known from the first
 cycle of the reset on. The test samples on the falling clock edge, so on the
@@ -1742,6 +1748,18 @@ without either exception. The check was shown to fail on a copy of the
      - large build, 545,316 cells, commit 70a5bdb
      - equal
      - 3,066 on a loaded machine
+   * - ``make synth-equiv``
+     - ``jsh_tic_gen``, commit 590ac50
+     - equal
+     - 5
+   * - ``make synth-equiv-small SYNTH_THREADS=2 EQUIV_BUDGET_S=7200``
+     - small build, 381,554 cells, commit 590ac50
+     - equal, 11.1 GB of memory at most
+     - 858
+   * - ``make synth-equiv-large SYNTH_THREADS=2 EQUIV_BUDGET_S=7200``
+     - large build, 639,965 cells, commit 590ac50
+     - equal, 9.5 GB of memory at most
+     - 1,793
 
 The synthesis inside both runs on the final RTL of the notch round gave the
 same cells and slacks as ``make synth``. The small check ran at a lower
