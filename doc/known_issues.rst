@@ -26,15 +26,15 @@ Item                                            Reason
 Core clock margin of 150 ps                     Every endpoint should keep 150 ps of path slack, so that the
                                                 movement between runs and the layout cannot undo the clock. On
                                                 the final RTL (``make synth-large`` and ``make synth-small``,
-                                                commit 228d8b6) both builds meet 333 MHz in the path timing and
-                                                by the layout estimate, with +30.2 ps (large) and +1.3 ps
-                                                (small), but 157 endpoints of the large build (the worst in the
-                                                step of notch section 1) and 98 of the small build (71 in the
-                                                measurement unit's ``threshold_r``, ``ring_rd_r`` and
-                                                ``rsp_r``) are under 150 ps. Runs move by 100 ps and more on
-                                                nearly the same RTL: the RTL one change earlier gave +93.1 ps
-                                                (small) and -62.7 ps at the calibration solve's accumulator
-                                                (large)
+                                                commit 590ac50) both builds meet 333 MHz in the path timing and
+                                                by the layout estimate, with +18.5 ps (large) and +137.0 ps
+                                                (small), but 410 endpoints of the large build are under 150 ps
+                                                (380 in the loop window's ``sw_epoch_r``, worst +33.1 ps, and
+                                                27 in the step of notch section 1, worst +18.5 ps) and one of
+                                                the small build (the TIC sequence's ``next_r``). The layout
+                                                estimate keeps only +1 ps (large) and +5 ps (small), on paths
+                                                from the reset port. Runs move by 100 ps and more on nearly
+                                                the same RTL
 CI on a machine of two cores                    ``.ci/run`` must finish within 120 minutes on two cores. From
                                                 CPU times (Verification plan, Test list) ``make test`` takes about
                                                 200 CPU-minutes, ``make coverage`` about 75, the proofs about 34
@@ -350,13 +350,6 @@ Calibration mutants not run again               The mutants of the calibration f
                                                 run again on the current RTL
 Calibration profile                             Calibration channels hold loop profile 0 while they run, so
                                                 that profile cannot be rewritten during a run
-Layouts of the changed units                    The units that the pulse blanker and the module splits changed
-                                                (sample input, correlator lane, loop processor, measurement
-                                                unit, acquisition front, calibration sequencer and lane
-                                                scheduler) were not laid out again on the final RTL, except
-                                                those that the Synthesis chapter gives with their commit. The
-                                                acquisition front was laid out on the resampler's final taps
-                                                before its flag beats (``make pnr-acq_front``, +21.6 ps)
 Layout by unit                                  ``make pnr`` lays out each instance of ``jsh_top`` on its own,
                                                 with 40% of the period taken for each neighbour at its ports.
                                                 No layout of the whole chip exists, so the paths between
@@ -366,15 +359,6 @@ Layout by unit                                  ``make pnr`` lays out each insta
                                                 the correlator is 93,030 cells even then. Eight units have a
                                                 constant x in their reference, so their layout proofs let an x
                                                 of the RTL take any value (Synthesis, Layout results)
-Gate level and equivalence of the final RTL     Both builds of commit f47bc27, whose RTL differs from the final
-                                                one only in the measurement unit's TIC period write enable and
-                                                an assertion of the scheduler, were synthesized and pass the
-                                                reset from x (``make -C dv/gate reset_x``). Their tracking test
-                                                on the netlists and the whole-build equivalence proofs were
-                                                started and had not finished when this version was submitted,
-                                                so the last netlists shown equal to their RTL and passing the
-                                                tracking test are those of commit 70a5bdb, before the pulse
-                                                blanker
 Macro LEFs changed for layout                   The flow reads copies of the platform's macro LEFs whose M4
                                                 supply rails start 0.120 um from the macro edges instead of
                                                 0.048 um (``syn/macro_lef.py``), since the router could not
