@@ -1672,8 +1672,10 @@ the RTL may power up in any state. Two settings are looser than a proof of a
 single unit:
 
 * An x of the RTL may stand for any value in the netlist. This was needed
-  when the runs below were made, because the RTL then read some arrays past
-  their end. The elaboration check now reports no such read.
+  because the references of both builds have a constant x (``x Const``, the
+  default of 57 case statements) and an index that can leave its array
+  (``x Index``, in the sample input's ``leave_need[ahead_r]`` on the branch
+  of its select that is not taken).
 * Glitches and clock crossings are not checked, because the design has more
   than one clock.
 
@@ -1754,11 +1756,11 @@ without either exception. The check was shown to fail on a copy of the
      - 5
    * - ``make synth-equiv-small SYNTH_THREADS=2 EQUIV_BUDGET_S=7200``
      - small build, 381,554 cells, commit 590ac50
-     - equal, 11.1 GB of memory at most
+     - equal, proof 779 s and 12.4 GB at most
      - 858
    * - ``make synth-equiv-large SYNTH_THREADS=2 EQUIV_BUDGET_S=7200``
      - large build, 639,965 cells, commit 590ac50
-     - equal, 9.5 GB of memory at most
+     - equal, proof 1,628 s and 11.4 GB at most
      - 1,793
 
 The synthesis inside both runs on the final RTL of the notch round gave the
