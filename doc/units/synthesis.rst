@@ -1671,7 +1671,7 @@ the macros compared at their pins. Registers need not pair one to one, and
 the RTL may power up in any state. Two settings are looser than a proof of a
 single unit:
 
-* An x of the RTL may stand for any value in the netlist. This was needed
+* An x of the RTL may stand for any value in the netlist. This is needed
   because the references of both builds have a constant x (``x Const``, the
   default of 57 case statements) and an index that can leave its array
   (``x Index``, in the sample input's ``leave_need[ahead_r]`` on the branch
