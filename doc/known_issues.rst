@@ -421,6 +421,14 @@ Lane flags only against the lane model          The lane's flag handling and hal
                                                 and at the top level only through the dump records of the
                                                 blanker tests, which carry the flagged samples of each epoch
                                                 but not its half counts
+One-cycle reset in unit testbenches             A core reset of one cycle in traffic is tested at the top level
+                                                (``err_reset_pulse``) and in the unit testbenches of the
+                                                scheduler, lane, sample input, NCO bank, blanker, acquisition
+                                                front and FFT correlator, but not in those of the notch, host
+                                                interface, measurement, loop, meander and calibration units
+Reset pulse test rests on the assertions        ``err_reset_pulse`` finds assertions that misfire after a
+                                                one-cycle reset only through the assertions themselves, so a
+                                                run with assertions off would pass it whatever they do
 Locks through a burst                           ``blank_burst`` starts its burst 3 ms after the channels start,
                                                 when no loop has set phase or code lock yet, so it judges the
                                                 tracking state and the Doppler after the burst, and a lock
