@@ -2,9 +2,9 @@ Known issues
 ============
 
 Each line is a feature not yet built, a target not yet met, a failing test
-or a weakness found by a probe or by reasoning, with the reason. Tests named
-here are in the test list with the flag ``known-issue``, so they run and are
-reported but do not fail ``make test``.
+or a weakness found by a probe or by reasoning, with the reason. The tests
+under Failing tests are in the test list with the flag ``known-issue``, so
+they run and are reported but do not fail ``make test``.
 
 Features not built
 ------------------
@@ -411,11 +411,11 @@ Flag beat against a full capture buffer         A flag or filling beat that find
                                                 waits, and a sample beat completed while it waits aborts the
                                                 capture with cause 1, also in the one cycle in which the
                                                 buffer has just got a place back. No test reaches this case
-Entries outside CI                              ``make test`` leaves out the 68 entries flagged ``full``
+Entries outside CI                              ``make test`` leaves out the entries flagged ``full``
                                                 (Verification plan, Test list), among them 34 seeds of
-                                                ``constrained``, 23 calibration runs and 8 large-build notch
-                                                tests. A fault that only one of them shows is found only by
-                                                ``make test-full``
+                                                ``constrained``, the calibration seeds 2 and 3, 8 large-build
+                                                notch tests and the pulse blanker figure runs. A fault that
+                                                only one of them shows is found only by ``make test-full``
 Lane flags only against the lane model          The lane's flag handling and half-epoch counts are checked
                                                 against the lane testbench's own model, written with the RTL,
                                                 and at the top level only through the dump records of the

@@ -81,7 +81,7 @@ Entries flagged ``full``                   Why they run only in ``make test-full
                                            (``fft_corr_found``), and ``random`` on seed 2, the
                                            seed of ``meander_random`` (``meander_random``)
 ``blanker_noise_2bit``, ``_3bit``,         Pulse blanker figure runs of 2 to 20 minutes each.
-``top_blank_loss_small``,                  The blanker cases in ``make test`` check the same
+``_4bit``, ``top_blank_loss_small``,       The blanker cases in ``make test`` check the same
 ``acq_detect_blanked``,                    paths on shorter runs
 ``acq_corr_rtl_blanked``
 =========================================  =====================================================
