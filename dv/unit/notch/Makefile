@@ -10,7 +10,8 @@ RTL ?= $(HERE)/notch.f
 SOURCES := +incdir+dv/unit/lib +incdir+$(HERE) +incdir+dv/tb -f $(RTL) -f dv/model/model.f \
   dv/unit/lib/jsh_reg_if.sv dv/unit/lib/jsh_axil_if.sv dv/unit/lib/jsh_wsrc_if.sv dv/unit/lib/jsh_unit_tb_pkg.sv \
   $(HERE)/tb_notch.sv
-CASES := passthrough fixed adapt automatic double_rise convergence saturation commit bypass break core_reset
+CASES := passthrough fixed adapt automatic double_rise convergence saturation commit bypass break core_reset \
+  core_reset_one
 VECTORS := 2 3
 
 .PHONY: all model $(CASES) $(addsuffix _small,$(CASES)) figures figures_truth theory

@@ -356,6 +356,43 @@ task automatic case_core_reset();
   pause_and_check("running after the reset");
 endtask
 
+// A one-cycle core reset with both sections working and a commit pending, then the cascade off
+// until a new commit, and adapting again
+task automatic case_core_reset_one();
+  longint notched_before;
+  start_adc(4, 3.0);
+  tone(0, 15.0, TONE_A);
+  tone(1, 10.0, TONE_B);
+  stage(0, ctrl_of(NOTCH_ADAPTIVE, 5, 3, 8), word_of(TONE_A + 0.01));
+  stage(1, ctrl_of(NOTCH_AUTOMATIC, 5, 3, 8), word_of(TONE_B - 0.01));
+  stage_gain(400);
+  commit_ahead(100);
+  run_samples(3000);
+  pause_and_check("before the reset");
+  stage(0, ctrl_of(NOTCH_FIXED, 6), word_of(TONE_A));
+  stage_gain(300);
+  commit_ahead(5000);
+  run_samples(500);
+  core_reset_one_edge();
+  check_registers("after the one-cycle reset");
+
+  start_adc(4, 3.0);
+  notched_before = taps_notched;
+  run_samples(2000);
+  if (resync_index != 0)
+    fail($sformatf("first tap after the one-cycle reset has index %0d", resync_index));
+  if (taps_notched != notched_before) fail("samples notched after the reset with both sections off");
+  pause_and_check("off after the one-cycle reset");
+
+  stage(0, ctrl_of(NOTCH_ADAPTIVE, 5, 3, 8), word_of(TONE_A - 0.01));
+  stage(1, ctrl_of(NOTCH_FIXED, 5), word_of(TONE_B));
+  stage_gain(320);
+  commit_ahead(200);
+  run_samples(4000);
+  pause_and_check("adapting after the one-cycle reset");
+  if (taps_notched == notched_before) fail("nothing notched after the commit that followed the reset");
+endtask
+
 // The figures of the CW notch chapter, measured on the RTL stream
 task automatic case_figures();
   real levels[2] = '{10.0, 20.0};
@@ -409,6 +446,7 @@ task automatic run_case(input string name);
     "bypass": case_bypass();
     "break": case_break();
     "core_reset": case_core_reset();
+    "core_reset_one": case_core_reset_one();
     "figures": begin
       watchdog_cycles = 8_000_000;
       case_figures();

@@ -168,6 +168,7 @@ module tb;
   longint unsigned cal_s0 = 0;
   longint unsigned cal_e = NO_END;
   bit resync = 1'b1;
+  longint resync_index = -1;
   longint unsigned break_index = NO_END;
   longint unsigned expected_next = 0;
 
@@ -211,6 +212,7 @@ module tb;
         index = longint'(tap_index);
         if (resync) begin
           expected_next = index;
+          resync_index = longint'(index);
           resync = 1'b0;
         end
         jump = longint'(index) - longint'(expected_next);
@@ -394,6 +396,43 @@ module tb;
       if (rsp.rdata !== 32'(NOTCH_CTRL_RESET) && !rsp.refused)
         fail($sformatf("NOTCH_CTRL0 read 0x%08x in the first cycle after reset", rsp.rdata));
     end
+    repeat (50) @(posedge clk);
+    wait_adc_side();
+  endtask
+
+  // The core reset of core_reset_pulse, low at exactly one clock edge, with a read of
+  // NOTCH_CTRL0 on the bus at the first edge out of it. The ADC stops 600 ns before, because the
+  // samples that so short a reset lets through the input FIFO are not specified, and the samples
+  // left in the blanker's delay line are lost with the reset.
+  task automatic core_reset_one_edge();
+    int edges;
+    adc_enable = 1'b0;
+    repeat (200) @(posedge clk);
+    bus.lock.get(1);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    model.reset();
+    cal_have = 1'b0;
+    cal_active <= 1'b0;
+    adc_queue.delete();
+    resync = 1'b1;
+    resync_index = -1;
+    break_index = NO_END;
+    rst_n <= 1'b1;
+    reg_bus.req <= '{valid: 1'b1, write: 1'b0, addr: BASE + REG_NOTCH_CTRL0, wdata: '0};
+    edges = 0;
+    do begin
+      @(posedge clk);
+      edges++;
+    end while (!reg_bus.rsp.valid && edges < 20);
+    if (!reg_bus.rsp.valid)
+      fail("no answer to the read offered in the first cycle after the one-cycle reset");
+    else if (reg_bus.rsp.error || reg_bus.rsp.rdata !== 32'(NOTCH_CTRL_RESET))
+      fail($sformatf("NOTCH_CTRL0 read 0x%08x (error %0b) in the first cycle after the one-cycle reset",
+                     reg_bus.rsp.rdata, reg_bus.rsp.error));
+    reg_bus.req <= '0;
+    @(posedge clk);
+    bus.lock.put(1);
     repeat (50) @(posedge clk);
     wait_adc_side();
   endtask
