@@ -140,6 +140,20 @@ module tb_axi_master;
   int source_beat[NUM_WR_SOURCES];
   int source_rate[NUM_WR_SOURCES];
 
+  // Every source, the read source and the slave's readies offer a transfer in the first cycle
+  // after the reset
+  bit offer_at_release = 1'b0;
+
+  function automatic axi_req_t random_burst(input int src, input int number);
+    axi_req_t burst;
+    int beats;
+    beats = $urandom_range(1, 16);
+    burst = '0;
+    burst.len = AXI_LEN_W'(beats - 1);
+    burst.addr = {4'(src + 1), 16'(number), 8'($urandom), 12'($urandom_range(0, 512 - beats) * 8)};
+    return burst;
+  endfunction
+
   for (genvar src = 0; src < NUM_WR_SOURCES; src++) begin : g_source
     always @(posedge clk) begin
       if (!rst_n) begin
@@ -152,6 +166,10 @@ module tb_axi_master;
         source_done[src] <= 0;
         source_beat[src] = 0;
         source_w_queue[src].delete();
+        if (offer_at_release) begin
+          aw_valid[src] <= 1'b1;
+          aw[src] <= random_burst(src, 0);
+        end
       end else begin
         // Address
         if (aw_valid[src] && aw_ready[src]) begin
@@ -161,13 +179,8 @@ module tb_axi_master;
         end else if (!aw_valid[src] && source_issued[src] < BURSTS_PER_SOURCE && $urandom_range(
                 0, 99
             ) < source_rate[src]) begin
-          int beats;
-          logic [11:0] offset;
-          beats  = $urandom_range(1, 16);
-          offset = 12'($urandom_range(0, 512 - beats) * 8);
           aw_valid[src] <= 1'b1;
-          aw[src].len   <= AXI_LEN_W'(beats - 1);
-          aw[src].addr  <= {4'(src + 1), 16'(source_issued[src]), 8'($urandom), offset};
+          aw[src] <= random_burst(src, source_issued[src]);
         end
 
         // Data, held until taken
@@ -258,6 +271,19 @@ module tb_axi_master;
       rdata <= '0;
       rresp <= '0;
       rlast <= 1'b0;
+      slave_aw_queue.delete();
+      slave_w_buffer.delete();
+      slave_ar_queue.delete();
+      foreach (slave_b_pending[id]) slave_b_pending[id].delete();
+      foreach (slave_b_sent[src]) slave_b_sent[src].delete();
+      slave_beat = 0;
+      slave_read_beat = 0;
+      slave_bursts = 0;
+      if (offer_at_release) begin
+        awready <= 1'b1;
+        wready <= 1'b1;
+        arready <= 1'b1;
+      end
     end else begin
       if (awvalid && awready) begin
         slave_burst_t burst;
@@ -370,6 +396,15 @@ module tb_axi_master;
       ar_valid <= 1'b0;
       ar <= '0;
       r_ready <= 1'b0;
+      read_queue.delete();
+      read_beat = 0;
+      reads_issued <= 0;
+      reads_done <= 0;
+      if (offer_at_release) begin
+        ar_valid <= 1'b1;
+        ar.len <= AXI_LEN_W'(3);
+        ar.addr <= READ_REGION + 40'h100;
+      end
     end else begin
       if (ar_valid && ar_ready) begin
         read_queue.push_back(ar);
@@ -408,17 +443,42 @@ module tb_axi_master;
     if ($past(!rst_n) && (aw_ready != '0 || w_ready != '0 || ar_ready || bready || rready)) begin
       fail("ready in reset or in the cycle after it");
     end
-    if (!rst_n && $past(!rst_n) && (awvalid || wvalid || arvalid)) begin
-      fail("valid in reset");
+    if ($past(!rst_n) && (awvalid || wvalid || arvalid)) begin
+      fail("valid in reset or in the cycle after it");
     end
   end
 
+  string test_name;
+
+  // Resets low at exactly one clock edge, each in heavy traffic at its own slave load, so that
+  // they meet bursts granted and queued, half written, responses owed and reads in flight. The
+  // sources, the read source and the slave are reset with the master, as at the top level.
+  task automatic reset_rounds();
+    int loads[6] = '{50, 10, 90, 30, 5, 70};
+    for (int src = 0; src < NUM_WR_SOURCES; src++) source_rate[src] = 100;
+    foreach (loads[round]) begin
+      ready_bias = loads[round];
+      wait (source_issued[round % NUM_WR_SOURCES] >= 10 + 7 * round);
+      repeat ($urandom_range(0, 12)) @(negedge clk);
+      offer_at_release = 1'b1;
+      rst_n = 1'b0;
+      @(negedge clk);
+      rst_n = 1'b1;
+      @(negedge clk);
+      offer_at_release = 1'b0;
+    end
+    for (int src = 0; src < NUM_WR_SOURCES; src++) source_rate[src] = 30;
+    ready_bias = 50;
+  endtask
+
   initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "all";
     for (int src = 0; src < NUM_WR_SOURCES; src++) begin
       source_rate[src] = 30;
     end
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
+    if (test_name == "reset_one") reset_rounds();
 
     // Phase 1 at moderate load, then a stalled slave with every source busy
     wait (source_issued[0] >= BURSTS_PER_SOURCE / 2);

@@ -358,37 +358,143 @@ module tb_host_regs;
     model_refusal = '0;
   endtask
 
-  // No ready in reset nor in the first cycle after it, and no valid once the
-  // first reset edge has passed
+  // No ready and no response valid from the first edge in reset up to and
+  // including the first edge out of it
   always @(posedge clk) begin
     if ($past(!rst_n) && (axil.awready || axil.wready || axil.arready)) begin
       fail("ready in reset or in the cycle after it");
     end
-    if (!rst_n && $past(!rst_n) && (axil.bvalid || axil.rvalid)) begin
-      fail("response valid in reset");
+    if ($past(!rst_n) && (axil.bvalid || axil.rvalid)) begin
+      fail("response valid in reset or in the cycle after it");
     end
   end
 
-  // Interrupt output follows status and enable
+  // Interrupt output one cycle behind status and enable, and low after an
+  // edge in reset. A reset of one edge leaves the edge before it out of reset.
   always @(posedge clk) begin
-    if (rst_n && $past(
-            rst_n, 2
-        ) && irq !== |($past(
-            dut.irq_status_r
-        ) & $past(
-            dut.irq_enable_r
-        ))) begin
+    if ($past(rst_n) && irq !== |($past(dut.irq_status_r) & $past(dut.irq_enable_r))) begin
       fail("o_irq does not follow status and enable");
     end
+    if (cycle > 0 && $past(!rst_n) && irq !== 1'b0) fail("o_irq high after an edge in reset");
   end
+
+  // A read or a write at a random address, checked
+  task automatic random_access();
+    logic [1:0] resp;
+    logic [REG_DATA_W-1:0] data;
+    logic [REG_ADDR_W-1:0] addr;
+    addr = random_address();
+    if ($urandom_range(0, 1)) begin
+      data = $urandom;
+      host.write(addr, data, resp);
+      check_write(addr, data, resp);
+    end else begin
+      host.read(addr, data, resp);
+      check_read(addr, data, resp);
+    end
+  endtask
+
+  // Host window against the model, and the interrupt output with it
+  task automatic check_host_window(input string where);
+    logic [1:0] resp;
+    logic [REG_DATA_W-1:0] data;
+    logic [REG_ADDR_W-1:0] host_registers[6] = '{
+        REG_ID, REG_BUILD, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_REFUSAL, REG_SCRATCH
+    };
+    foreach (host_registers[k]) begin
+      host.read(host_registers[k], data, resp);
+      check_read(host_registers[k], data, resp);
+    end
+    if (irq !== |(model_irq_status & model_irq_enable)) fail($sformatf("o_irq %b %s", irq, where));
+  endtask
+
+  // Every host register away from its reset value, the interrupt output high
+  task automatic leave_reset_values();
+    logic [1:0] resp;
+    logic [REG_DATA_W-1:0] scratch;
+    scratch = $urandom | 32'h1;
+    host.write(REG_SCRATCH, scratch, resp);
+    check_write(REG_SCRATCH, scratch, resp);
+    host.write(REG_IRQ_ENABLE, 32'h0001_FFFF, resp);
+    check_write(REG_IRQ_ENABLE, 32'h0001_FFFF, resp);
+    @(negedge clk);
+    irq_set = NUM_IRQ'($urandom) | NUM_IRQ'(1);
+    model_irq_status |= irq_set;
+    @(negedge clk);
+    irq_set = '0;
+    host.write(16'h1800 | 16'(OFFSET_BAD_ARG), 32'h1, resp);
+    check_write(16'h1800 | 16'(OFFSET_BAD_ARG), 32'h1, resp);
+    repeat (3) @(negedge clk);
+    if (irq !== 1'b1) fail("o_irq low before the one-cycle reset");
+  endtask
+
+  // The reset meets a write to a unit window or a read of one, at each step of their way through
+  // the slave and the unit. In the first cycle after the reset, which is low at exactly one clock
+  // edge, the host offers a read of SCRATCH or IRQ_STATUS, or a write or read in a unit window.
+  task automatic case_reset_one();
+    logic [1:0] resp;
+    logic [REG_DATA_W-1:0] data;
+    for (int step = 0; step < 24; step++) begin
+      repeat (40) random_access();
+      leave_reset_values();
+      unit_log.delete();
+      host.max_delay = 0;
+      fork
+        if (step % 2 == 0) host.write(16'h1800 + 16'(4 * step), $urandom, resp);
+        else host.read(16'h1C00 + 16'(4 * step), data, resp);
+        repeat (step / 2) @(negedge clk);
+      join_any
+      disable fork;
+      reset_dut(1);
+      case (step % 4)
+        0: begin
+          host.read(REG_SCRATCH, data, resp);
+          check_read(REG_SCRATCH, data, resp);
+        end
+        1: begin
+          host.read(REG_IRQ_STATUS, data, resp);
+          check_read(REG_IRQ_STATUS, data, resp);
+        end
+        2: begin
+          data = $urandom;
+          host.write(16'h1000 + 16'(4 * step), data, resp);
+          check_write(16'h1000 + 16'(4 * step), data, resp);
+        end
+        default: begin
+          host.read(16'h2400 + 16'(4 * step), data, resp);
+          check_read(16'h2400 + 16'(4 * step), data, resp);
+        end
+      endcase
+      host.max_delay = 3;
+      check_host_window($sformatf("after the one-cycle reset of step %0d", step));
+    end
+  endtask
+
+  task automatic finish_test();
+    repeat (5) @(negedge clk);
+    if (errors == 0) begin
+      $display("PASS: %s", (test_name == "reset_one") ? "one-cycle resets in mid-transfer" :
+               $sformatf("%0d random accesses and directed checks", RANDOM_ACCESSES));
+      $finish;
+    end else begin
+      $display("FAIL: %0d errors", errors);
+      $fatal(1, "host_regs");
+    end
+  endtask
+
+  string test_name;
 
   initial begin
     logic [1:0] resp;
     logic [REG_DATA_W-1:0] data;
-    logic [REG_ADDR_W-1:0] addr;
 
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "all";
     reset_dut(5);
     repeat (3) @(negedge clk);
+    if (test_name == "reset_one") begin
+      case_reset_one();
+      finish_test();
+    end
 
     // Fixed registers
     host.read(REG_ID, data, resp);
@@ -399,15 +505,7 @@ module tb_host_regs;
     // Random accesses with random backpressure
     for (int access = 0; access < RANDOM_ACCESSES; access ++) begin
       host.max_delay = (access % 500 < 250) ? 0 : 4;
-      addr = random_address();
-      if ($urandom_range(0, 1)) begin
-        data = $urandom;
-        host.write(addr, data, resp);
-        check_write(addr, data, resp);
-      end else begin
-        host.read(addr, data, resp);
-        check_read(addr, data, resp);
-      end
+      random_access();
     end
     host.max_delay = 3;
 
@@ -509,14 +607,7 @@ module tb_host_regs;
     host.read(REG_SCRATCH, data, resp);
     check_read(REG_SCRATCH, data, resp);
 
-    repeat (5) @(negedge clk);
-    if (errors == 0) begin
-      $display("PASS: %0d random accesses and directed checks", RANDOM_ACCESSES);
-      $finish;
-    end else begin
-      $display("FAIL: %0d errors", errors);
-      $fatal(1, "host_regs");
-    end
+    finish_test();
   end
 
 endmodule
