@@ -151,7 +151,9 @@ module tb_meas;
   longint index_history_high[longint];
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      sample_index <= '0;
+    end else begin
       for (int band = 0; band < NUM_BANDS; band++) begin
         if (jump_request[band] != 0) begin
           sample_index[band] <= sample_index[band] + SAMPLE_IDX_W'(jump_request[band]);
@@ -355,6 +357,7 @@ module tb_meas;
       for (int band = 0; band < NUM_BANDS; band++) begin
         index_seen[band] = '0;
         tap_wait[band]   = 0;
+        tap_queue[band].delete();
       end
       tap_valid <= '0;
     end else begin
@@ -658,10 +661,22 @@ module tb_meas;
     return event_out;
   endfunction
 
+  // A stop offered in the first cycle after a reset, on a channel that the reset freed
+  bit offer_at_release = 1'b0;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       cev_valid <= 1'b0;
       chain_wait = 0;
+      if (offer_at_release) begin
+        chain_event_t stop;
+        stop = '0;
+        stop.ev.kind = EV_STOP;
+        stop.ev.ch = ch_t'(NUM_CHANNELS - 1);
+        stop.ev.reason = STOP_HOST;
+        cev_valid <= 1'b1;
+        cev <= stop;
+      end
     end else begin
       if (cev_valid && cev_ready) begin
         record_t record;
@@ -743,6 +758,7 @@ module tb_meas;
   always @(posedge clk) begin
     if (!rst_n) begin
       threshold_expected.delete();
+      threshold_pulses = 0;
       last_wr = '0;
     end else begin
       if (dut.ring_wr != last_wr) begin
@@ -1128,6 +1144,213 @@ module tb_meas;
     enable_behind(band, jump_end, 1'b1);
   endtask
 
+  // Every record read, dropped or missing since the last reset, and every stop released. A last
+  // record that is surely written comes first, so that no drop trails the last sequence number read.
+  task automatic check_accounting(output logic [31:0] dropped);
+    drain();
+    send_one(0, int'(EV_DUMP));
+    drain();
+    reg_read(REG_REC_DROPPED, dropped);
+    if (seq_gaps != int'(dropped))
+      fail($sformatf("sequence gaps %0d, REC_DROPPED %0d", seq_gaps, dropped));
+    if (last_seq + 1 != longint'(records_read) + longint'(dropped)) begin
+      fail(
+          $sformatf(
+          "last sequence %0d with %0d records read and %0d dropped", last_seq, records_read, dropped
+          ));
+    end
+    if (chain_wait_max > CHAIN_WAIT_LIMIT)
+      fail($sformatf("chain held for %0d cycles", chain_wait_max));
+    records_skipped += expected_events.size();
+    expected_events.delete();
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      records_skipped += expected_tics[band].size();
+      expected_tics[band].delete();
+    end
+    if (records_skipped != int'(dropped)) begin
+      fail($sformatf(
+           "%0d expected records missing from the ring, REC_DROPPED %0d", records_skipped, dropped
+           ));
+    end
+    if (release_expected.size() != 0) fail("stops without a release");
+  endtask
+
+  // Moves of RING_WR since the last reset that ended at or above the threshold
+  function automatic int threshold_moves();
+    int count;
+    count = 0;
+    foreach (threshold_expected[index]) count += int'(threshold_expected[index]);
+    return count;
+  endfunction
+
+  // Ring of RING_BYTES with every record type on, and a TIC sequence on each band
+  task automatic start_writer(input int threshold);
+    reg_write(REG_RING_BASE_LO, RING_BASE[31:0]);
+    reg_write(REG_RING_BASE_HI, 32'(RING_BASE[39:32]));
+    reg_write(REG_RING_SIZE, RING_BYTES);
+    ring_size_now = RING_BYTES;
+    host_rd = '0;
+    ring_rd_now = '0;
+    threshold_now = threshold;
+    reg_write(REG_RING_THRESHOLD, threshold_now);
+    model_ctrl = 3'b111;
+    reg_write(REG_MEAS_CTRL, 32'(model_ctrl));
+    for (int band = 0; band < NUM_BANDS; band++)
+      enable_tic(band, longint'(sample_index[band]) + 300 + band * 1000);
+  endtask
+
+  // What the reset takes from the unit, the testbench forgets with it: records, TICs, taps,
+  // channels, the ring and the record count. The index restarts at 0 and the time-base
+  // generations too, as the sample inputs' do.
+  function automatic void forget_traffic();
+    expected_events.delete();
+    release_expected.delete();
+    index_history_low.delete();
+    index_history_high.delete();
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      expected_tics[band].delete();
+      passed_tics[band].delete();
+      sequence_base[band].delete();
+      sequence_period[band].delete();
+      flagged_taps[band].delete();
+      notch_of_tap[band].delete();
+      model_tic_enable[band] = 1'b0;
+      model_tic_num[band] = 0;
+      model_last_tic[band] = -1;
+      tic_check[band] = 1'b0;
+      tic_lag[band] = 0;
+      jump_request[band] = 0;
+      timebase_gen[band] = '0;
+    end
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) channel_active[ch] = 1'b0;
+    model_ctrl = 3'b000;
+    ring_size_now = 0;
+    threshold_now = 0;
+    host_rd = '0;
+    ring_rd_now = '0;
+    last_seq = -1;
+    seq_gaps = 0;
+    records_read = 0;
+    records_skipped = 0;
+    events_on = 1'b0;
+    send_count = 0;
+  endfunction
+
+  // Core reset low at exactly one clock edge, with a read of MEAS_CTRL on the bus and a stop on
+  // the chain at the first edge out of it
+  task automatic reset_one_edge();
+    int edges;
+    int sent_before;
+    bus.lock.get(1);
+    @(negedge clk);
+    rst_n = 1'b0;
+    offer_at_release = 1'b1;
+    forget_traffic();
+    sent_before = events_sent;
+    @(negedge clk);
+    rst_n = 1'b1;
+    offer_at_release = 1'b0;
+    reg_bus.req = '{valid: 1'b1, write: 1'b0, addr: WIN_MEAS + REG_MEAS_CTRL, wdata: '0};
+    edges = 0;
+    do begin
+      @(posedge clk);
+      edges++;
+    end while (!reg_bus.rsp.valid && edges < 20);
+    if (!reg_bus.rsp.valid || reg_bus.rsp.error || reg_bus.rsp.rdata !== '0)
+      fail($sformatf("MEAS_CTRL read in the first cycle after the reset: valid %0b error %0b data %h",
+                     reg_bus.rsp.valid, reg_bus.rsp.error, reg_bus.rsp.rdata));
+    @(negedge clk);
+    reg_bus.req = '0;
+    @(negedge clk);
+    bus.lock.put(1);
+    wait_cycles(10);
+    if (events_sent != sent_before + 1 || release_expected.size() != 0)
+      fail("stop offered in the first cycle after the reset not taken or not released");
+  endtask
+
+  task automatic check_reset_values();
+    logic [REG_ADDR_W-1:0] window[9] = '{
+        REG_MEAS_CTRL, REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_SIZE, REG_RING_WR, REG_RING_RD,
+        REG_RING_THRESHOLD, REG_REC_DROPPED, REG_REC_STATUS
+    };
+    logic [REG_ADDR_W-1:0] band_window[5] = '{
+        REG_TIC_PERIOD, REG_TIC_BASE_LO, REG_TIC_BASE_HI, REG_TIC_COUNT, REG_TIC_CTRL
+    };
+    logic [31:0] value;
+    foreach (window[k]) begin
+      reg_read(window[k], value);
+      if (value !== '0) fail($sformatf("register %h reads %h after the reset", window[k], value));
+    end
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      foreach (band_window[k]) begin
+        reg_read(band_window[k] + MEAS_BAND_STRIDE * 16'(band), value);
+        if (value !== '0)
+          fail($sformatf("band %0d register %h reads %h after the reset", band, band_window[k], value));
+      end
+      if (tic_enabled[band] || tic_count[band] != 0 || tic_next[band].earlier.valid || tic_next[band].current.valid)
+        fail($sformatf("band %0d TIC outputs not at rest after the reset", band));
+    end
+    reg_write_refused(REG_MEAS_CTRL, 32'd1, CMD_BAD_ARG);
+  endtask
+
+  // Three resets of one edge in traffic, each with records being built, queued in the FIFO and
+  // written, TICs enabled and the ring away from its reset state. Each new run after a reset
+  // starts from sequence number 0 and is checked against the model.
+  task automatic case_reset_one();
+    logic [31:0] dropped;
+    for (int round = 0; round < 3; round++) begin
+      int guard;
+      start_writer(RING_BYTES / 2);
+      host_reading = 1'b1;
+      event_gap = 6 + 6 * round;
+      events_on = 1'b1;
+      run_with_host(8000 + 4000 * round);
+      guard = 0;
+      while (!(memory.in_flight() > 0 && cev_valid && !cev_ready) && guard < 20000) begin
+        @(negedge clk);
+        guard++;
+      end
+      if (guard == 20000) fail("no record write in flight to meet the reset");
+      reset_one_edge();
+      check_reset_values();
+    end
+    // The threshold model holds only while the host leaves RING_RD alone, so the threshold is
+    // armed with the host away until the ring fills
+    start_writer(0);
+    events_on = 1'b1;
+    run_with_host(20000);
+    drain();
+    threshold_now = RING_BYTES / 2;
+    reg_write(REG_RING_THRESHOLD, threshold_now);
+    host_reading = 1'b0;
+    events_on = 1'b1;
+    wait_cycles(12000);
+    events_on = 1'b0;
+    wait_cycles(500);
+    reg_write(REG_RING_THRESHOLD, 32'd0);
+    threshold_now = 0;
+    host_reading = 1'b1;
+    check_accounting(dropped);
+    if (records_read < 100) fail($sformatf("only %0d records read after the last reset", records_read));
+    if (memory.errors != 0)
+      fail($sformatf("%0d write protocol errors at the memory", memory.errors));
+    if (threshold_pulses == 0 || threshold_pulses != threshold_moves())
+      fail($sformatf("%0d threshold interrupts after the last reset, expected %0d", threshold_pulses,
+                     threshold_moves()));
+    $display("records read %0d and dropped %0d after the last reset, %0d threshold interrupts, events %0d",
+             records_read, dropped, threshold_pulses, events_sent);
+  endtask
+
+  task automatic finish_verdict();
+    if (errors == 0) begin
+      $display("PASS");
+      $finish;
+    end else begin
+      $display("FAIL: %0d errors", errors);
+      $fatal(1, "meas");
+    end
+  endtask
+
   // Main sequence
   int drops_irq = 0;
   int axi_error_irq = 0;
@@ -1136,6 +1359,8 @@ module tb_meas;
     if (rst_n && irq_drop) drops_irq++;
     if (rst_n && irq_axi_error) axi_error_irq++;
   end
+
+  string test_name;
 
   initial begin
     logic [31:0] value;
@@ -1167,6 +1392,11 @@ module tb_meas;
     wait_cycles(5);
     rst_n = 1'b1;
     wait_cycles(5);
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "all";
+    if (test_name == "reset_one") begin
+      case_reset_one();
+      finish_verdict();
+    end
 
     // Register checks: limits, locks and late TICs
     reg_write_refused(REG_TIC_PERIOD, 32'd4351, CMD_BAD_ARG);
@@ -1488,43 +1718,13 @@ module tb_meas;
       run_past_last_tic(band);
     end
 
-    // A last record that is surely written, so that no drop trails the
-    // last sequence number read
-    drain();
-    send_one(0, int'(EV_DUMP));
-    drain();
-
-    // Summary
-    reg_read(REG_REC_DROPPED, dropped);
-    if (seq_gaps != int'(dropped))
-      fail($sformatf("sequence gaps %0d, REC_DROPPED %0d", seq_gaps, dropped));
-    if (last_seq + 1 != longint'(records_read) + longint'(dropped)) begin
-      fail(
-          $sformatf(
-          "last sequence %0d with %0d records read and %0d dropped", last_seq, records_read, dropped
-          ));
-    end
-    if (chain_wait_max > CHAIN_WAIT_LIMIT)
-      fail($sformatf("chain held for %0d cycles", chain_wait_max));
-    records_skipped += expected_events.size();
-    expected_events.delete();
-    for (int band = 0; band < NUM_BANDS; band++) begin
-      records_skipped += expected_tics[band].size();
-      expected_tics[band].delete();
-    end
-    if (records_skipped != int'(dropped)) begin
-      fail($sformatf(
-           "%0d expected records missing from the ring, REC_DROPPED %0d", records_skipped, dropped
-           ));
-    end
-    if (release_expected.size() != 0) fail("stops without a release");
+    check_accounting(dropped);
     if (drops_irq == 0) fail("no drop interrupt");
     if (axi_error_irq != 1) fail($sformatf("%0d AXI error interrupts", axi_error_irq));
     if (threshold_expected.size() < 3) fail("pointer hardly moved");
     begin
       int expected_pulses;
-      expected_pulses = 0;
-      foreach (threshold_expected[index]) expected_pulses += int'(threshold_expected[index]);
+      expected_pulses = threshold_moves();
       if (expected_pulses == 0) fail("threshold never reached");
       if (expected_pulses != threshold_pulses) begin
         fail($sformatf("%0d threshold interrupts, expected %0d", threshold_pulses, expected_pulses
@@ -1600,13 +1800,7 @@ module tb_meas;
         early_restarts[band],
         behind_cases[band]
     );
-    if (errors == 0) begin
-      $display("PASS");
-      $finish;
-    end else begin
-      $display("FAIL: %0d errors", errors);
-      $fatal(1, "meas");
-    end
+    finish_verdict();
   end
 
 endmodule
