@@ -537,12 +537,97 @@ module tb_loop_model;
     model_regs.lost_ms = LOST_MS;
   endtask
 
+  task automatic reg_expect(input logic [15:0] addr, input logic [31:0] want);
+    reg_rsp_t rsp;
+    bus.read(addr, rsp.rdata, rsp);
+    if (rsp.error || rsp.rdata !== want)
+      fail($sformatf("register %h reads %h (error %0b), expected %h", addr, rsp.rdata, rsp.error, want));
+  endtask
+
+  // Core reset low at exactly one clock edge with events in the unit and outputs owed. The model
+  // forgets every channel, the registers go back to their reset values, and each lane begins a
+  // new life. At the first edge out of reset the first lane's start waits on the event input and
+  // a read of LOST_MS on the bus.
+  task automatic reset_one_edge(output int started_ch);
+    event_t start;
+    int first;
+    int edges;
+    rst_n <= 1'b0;
+    @(posedge clk);
+    model_regs = new();
+    foreach (running[ch]) begin
+      running[ch] = 1'b0;
+      cev_expect[ch].delete();
+      upd_expect[ch].delete();
+    end
+    foreach (lanes[index]) lanes[index].ch = -1;
+    first = -1;
+    foreach (lanes[index]) begin
+      if (lanes[index].life < LIVES_PER_LANE) begin
+        new_life(index);
+        if (first < 0) first = index;
+      end
+    end
+    start = lane_event(first);
+    started_ch = int'(start.ch);
+    expect_event(start, lanes[first].style);
+    rst_n <= 1'b1;
+    ev_valid <= 1'b1;
+    ev <= start;
+    reg_bus.req <= '{valid: 1'b1, write: 1'b0, addr: WIN_LOOP + REG_LOOP_LOST_MS, wdata: '0};
+    fork
+      begin
+        do @(posedge clk); while (!ev_ready);
+        ev_valid <= 1'b0;
+      end
+      begin
+        edges = 0;
+        do begin
+          @(posedge clk);
+          edges++;
+        end while (!reg_bus.rsp.valid && edges < 20);
+        if (!reg_bus.rsp.valid || reg_bus.rsp.error || reg_bus.rsp.rdata !== model_regs.lost_ms)
+          fail($sformatf("LOST_MS read in the first cycle after the reset: valid %0b error %0b data %h",
+                         reg_bus.rsp.valid, reg_bus.rsp.error, reg_bus.rsp.rdata));
+        reg_bus.req <= '0;
+        @(posedge clk);
+      end
+    join
+  endtask
+
+  function automatic int outputs_owed();
+    int owed;
+    owed = 0;
+    foreach (cev_expect[ch]) owed += cev_expect[ch].size() + upd_expect[ch].size();
+    return owed;
+  endfunction
+
+  // Every register at its reset value, but the state of the channel started since
+  task automatic check_reset_values(input int started_ch);
+    for (int profile = 0; profile < NUM_PROFILES; profile++) begin
+      for (int k = 0; k < 9; k++)
+        reg_expect(WIN_LOOP + REG_LOOP_PROFILE0 + 16'(profile * 'h40 + k * 4),
+                   model_regs.profiles[profile].gains[k]);
+    end
+    reg_expect(WIN_LOOP + REG_LOOP_CN0_LOST, model_regs.cn0_lost);
+    reg_expect(WIN_LOOP + REG_LOOP_LOST_MS, model_regs.lost_ms);
+    reg_expect(WIN_LOOP + REG_LOOP_PLOCK, model_regs.plock);
+    reg_expect(WIN_LOOP + REG_LOOP_CAL_BAND, '0);
+    reg_expect(WIN_LOOP + REG_LOOP_FLOCK, model_regs.flock);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      if (ch == started_ch) continue;
+      reg_expect(WIN_LOOP + REG_LOOP_CH0 + 16'(8 * ch), '0);
+      reg_expect(WIN_LOOP + REG_LOOP_CH0 + 16'(8 * ch + 4), '0);
+    end
+  endtask
+
   initial begin
     int lives_done;
     int lane_index;
     int wait_cycles;
     event_t event_next;
     bit queues_empty;
+    int resets_done;
 
     ev_valid = 1'b0;
     ev = '0;
@@ -574,9 +659,19 @@ module tb_loop_model;
     random_profiles();
     foreach (lanes[index]) new_life(index);
 
-    // Lanes take turns at random until each has run its lives
+    // Lanes take turns at random until each has run its lives. With +RESET_ONE a core reset of one
+    // edge comes after a third and after two thirds of the lives, once outputs are owed.
     lives_done = 0;
+    resets_done = 0;
     while (lives_done < LANES * LIVES_PER_LANE) begin
+      if ($test$plusargs("RESET_ONE") && lives_done >= (resets_done + 1) * LANES * LIVES_PER_LANE / 3 &&
+          outputs_owed() > 0) begin
+        int started_ch;
+        reset_one_edge(started_ch);
+        check_reset_values(started_ch);
+        random_profiles();
+        resets_done++;
+      end
       lane_index = $urandom_range(LANES - 1);
       if (lanes[lane_index].life >= LIVES_PER_LANE) continue;
       event_next = lane_event(lane_index);
@@ -605,6 +700,7 @@ module tb_loop_model;
         "loop model: %0d dumps and %0d updates checked, %0d dumps in PLL, %0d exits from PLL, %0d with frequency lock, %0d in LOST, %0d with C/N0, %0d equal-power periods",
         dumps_checked, updates_checked, pll_seen, pll_left, freq_lock_seen, lost_seen, cn0_nonzero,
         equal_period_ends);
+    if ($test$plusargs("RESET_ONE") && resets_done != 2) fail($sformatf("%0d resets of one edge", resets_done));
     if (pll_seen == 0 || pll_left == 0 || freq_lock_seen == 0 || lost_seen == 0 || cn0_nonzero == 0 ||
         equal_period_ends == 0 || updates_checked < 500) begin
       fail("too little exercise");
