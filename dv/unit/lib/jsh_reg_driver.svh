@@ -49,6 +49,22 @@ class jsh_reg_driver;
     lock.put(1);
   endtask
 
+  // A request put on the bus at once, for the first cycle after a reset, by a caller that holds
+  // the lock. It gives up after limit edges, and the request is low at the edge after the answer.
+  task offer_now(bit write, logic [REG_ADDR_W-1:0] offset, logic [REG_DATA_W-1:0] wdata, int limit,
+                 output reg_rsp_t rsp);
+    vif.req <= '{valid: 1'b1, write: write, addr: base + offset, wdata: wdata};
+    latency = 0;
+    do begin
+      @(posedge vif.clk);
+      latency++;
+    end while (!vif.rsp.valid && latency < limit);
+    rsp = vif.rsp;
+    vif.req <= '0;
+    @(posedge vif.clk);
+    accesses++;
+  endtask
+
   task write(logic [REG_ADDR_W-1:0] offset, logic [REG_DATA_W-1:0] wdata, output reg_rsp_t rsp);
     access(1'b1, offset, wdata, rsp);
   endtask

@@ -550,8 +550,8 @@ module tb_loop_model;
   // a read of LOST_MS on the bus.
   task automatic reset_one_edge(output int started_ch);
     event_t start;
+    reg_rsp_t rsp;
     int first;
-    int edges;
     rst_n <= 1'b0;
     @(posedge clk);
     model_regs = new();
@@ -574,23 +574,16 @@ module tb_loop_model;
     rst_n <= 1'b1;
     ev_valid <= 1'b1;
     ev <= start;
-    reg_bus.req <= '{valid: 1'b1, write: 1'b0, addr: WIN_LOOP + REG_LOOP_LOST_MS, wdata: '0};
     fork
       begin
         do @(posedge clk); while (!ev_ready);
         ev_valid <= 1'b0;
       end
       begin
-        edges = 0;
-        do begin
-          @(posedge clk);
-          edges++;
-        end while (!reg_bus.rsp.valid && edges < 20);
-        if (!reg_bus.rsp.valid || reg_bus.rsp.error || reg_bus.rsp.rdata !== model_regs.lost_ms)
+        bus.offer_now(1'b0, WIN_LOOP + REG_LOOP_LOST_MS, '0, 20, rsp);
+        if (!rsp.valid || rsp.error || rsp.rdata !== model_regs.lost_ms)
           fail($sformatf("LOST_MS read in the first cycle after the reset: valid %0b error %0b data %h",
-                         reg_bus.rsp.valid, reg_bus.rsp.error, reg_bus.rsp.rdata));
-        reg_bus.req <= '0;
-        @(posedge clk);
+                         rsp.valid, rsp.error, rsp.rdata));
       end
     join
   endtask

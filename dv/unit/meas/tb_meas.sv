@@ -1239,7 +1239,7 @@ module tb_meas;
   // Core reset low at exactly one clock edge, with a read of MEAS_CTRL on the bus and a stop on
   // the chain at the first edge out of it
   task automatic reset_one_edge();
-    int edges;
+    reg_rsp_t rsp;
     int sent_before;
     bus.lock.get(1);
     @(negedge clk);
@@ -1250,18 +1250,10 @@ module tb_meas;
     @(negedge clk);
     rst_n = 1'b1;
     offer_at_release = 1'b0;
-    reg_bus.req = '{valid: 1'b1, write: 1'b0, addr: WIN_MEAS + REG_MEAS_CTRL, wdata: '0};
-    edges = 0;
-    do begin
-      @(posedge clk);
-      edges++;
-    end while (!reg_bus.rsp.valid && edges < 20);
-    if (!reg_bus.rsp.valid || reg_bus.rsp.error || reg_bus.rsp.rdata !== '0)
+    bus.offer_now(1'b0, REG_MEAS_CTRL, '0, 20, rsp);
+    if (!rsp.valid || rsp.error || rsp.rdata !== '0)
       fail($sformatf("MEAS_CTRL read in the first cycle after the reset: valid %0b error %0b data %h",
-                     reg_bus.rsp.valid, reg_bus.rsp.error, reg_bus.rsp.rdata));
-    @(negedge clk);
-    reg_bus.req = '0;
-    @(negedge clk);
+                     rsp.valid, rsp.error, rsp.rdata));
     bus.lock.put(1);
     wait_cycles(10);
     if (events_sent != sent_before + 1 || release_expected.size() != 0)

@@ -405,7 +405,7 @@ module tb;
   // samples that so short a reset lets through the input FIFO are not specified, and the samples
   // left in the blanker's delay line are lost with the reset.
   task automatic core_reset_one_edge();
-    int edges;
+    reg_rsp_t rsp;
     adc_enable = 1'b0;
     repeat (200) @(posedge clk);
     bus.lock.get(1);
@@ -419,19 +419,12 @@ module tb;
     resync_index = -1;
     break_index = NO_END;
     rst_n <= 1'b1;
-    reg_bus.req <= '{valid: 1'b1, write: 1'b0, addr: BASE + REG_NOTCH_CTRL0, wdata: '0};
-    edges = 0;
-    do begin
-      @(posedge clk);
-      edges++;
-    end while (!reg_bus.rsp.valid && edges < 20);
-    if (!reg_bus.rsp.valid)
+    bus.offer_now(1'b0, REG_NOTCH_CTRL0, '0, 20, rsp);
+    if (!rsp.valid)
       fail("no answer to the read offered in the first cycle after the one-cycle reset");
-    else if (reg_bus.rsp.error || reg_bus.rsp.rdata !== 32'(NOTCH_CTRL_RESET))
+    else if (rsp.error || rsp.rdata !== 32'(NOTCH_CTRL_RESET))
       fail($sformatf("NOTCH_CTRL0 read 0x%08x (error %0b) in the first cycle after the one-cycle reset",
-                     reg_bus.rsp.rdata, reg_bus.rsp.error));
-    reg_bus.req <= '0;
-    @(posedge clk);
+                     rsp.rdata, rsp.error));
     bus.lock.put(1);
     repeat (50) @(posedge clk);
     wait_adc_side();
