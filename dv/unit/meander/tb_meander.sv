@@ -230,10 +230,12 @@ module tb_meander;
     drive_queue.push_back(cev);
   endtask
 
+  bit drive_pause = 1'b0;
+
   initial begin : driver
     forever begin
       @(negedge clk);
-      if (!in_valid && drive_queue.size() > 0 && $urandom_range(0, gap_max) == 0) begin
+      if (!drive_pause && !in_valid && drive_queue.size() > 0 && $urandom_range(0, gap_max) == 0) begin
         in_ev = drive_queue.pop_front();
         in_valid = 1'b1;
       end
@@ -964,6 +966,89 @@ module tb_meander;
     expect_error(1'b0, 16'h03FC);
   endtask
 
+  // Settings, FIFO status and every channel's status against the model
+  task automatic expect_model_registers();
+    expect_read(REG_MTM_SYNC, model.settings.sync);
+    expect_read(REG_MTM_PATTERN, model.settings.pattern);
+    expect_read(REG_MTM_MARK, model.settings.mark);
+    expect_read(REG_MTM_COH, model.settings.coh);
+    expect_read(REG_MTM_FIFO_STATUS, jsh_mtm_window::fifo_status(model));
+    for (int ch = 0; ch < NUM_CHANNELS; ch++)
+      expect_read(REG_MTM_CH0 + 16'(4 * ch), jsh_mtm_window::channel(model, ch));
+  endtask
+
+  // Core reset low at exactly one clock edge. The event on the input and those still queued are
+  // lost with it, and the model starts again from its reset state. At the first edge out of
+  // reset a start of channel 0 waits on the input and a read of MTM_SYNC on the bus.
+  task automatic reset_one_edge();
+    reg_rsp_t rsp;
+    reader_on = 1'b0;
+    bus.lock.get(1);
+    drive_pause = 1'b1;
+    @(negedge clk);
+    rst_n = 1'b0;
+    in_valid = 1'b0;
+    model = new();
+    expect_ev.delete();
+    expect_ann.delete();
+    expect_sym.delete();
+    expect_entry_epoch.delete();
+    expect_entry_ch.delete();
+    drive_queue.delete();
+    forced_phase = -1;
+    @(negedge clk);
+    rst_n = 1'b1;
+    setup_channel(0, $urandom_range(0, 9), $urandom_range(0, 199), 4000.0, 600.0);
+    start_channel(0);
+    in_ev = drive_queue.pop_front();
+    in_valid = 1'b1;
+    bus.offer_now(1'b0, REG_MTM_SYNC, '0, 20, rsp);
+    if (!rsp.valid || rsp.error || rsp.rdata !== 32'h1410_00C8)
+      fail($sformatf("MTM_SYNC read in the first cycle after the reset: valid %0b error %0b data %h",
+                     rsp.valid, rsp.error, rsp.rdata));
+    bus.lock.put(1);
+    drive_pause = 1'b0;
+  endtask
+
+  // Two resets of one edge with channels in string lock, events queued and in the unit, FIFO
+  // entries unread and settings off their reset values. After each, the registers read as the
+  // model has them, and four channels are run to string lock again with the reset settings.
+  task automatic test_reset_one();
+    int chans[$] = '{0, 1, 2, 3};
+    for (int round = 0; round < 2; round++) begin
+      if (round == 0) begin
+        write_settings(80, 10, 18, 2, 2);
+        reg_write(REG_MTM_COH, 32'h0000_5A21);
+        foreach (chans[i]) begin
+          setup_channel(chans[i], $urandom_range(0, 9), $urandom_range(0, 199), 4000.0, 600.0);
+          start_channel(chans[i]);
+        end
+      end
+      reader_on = 1'b1;
+      run_ms(chans, 3000);
+      foreach (chans[i]) begin
+        if (switches_seen[chans[i]] == 0)
+          fail($sformatf("round %0d: ch %0d not in symbol sync before the reset", round, chans[i]));
+      end
+      reader_on = 1'b0;
+      run_ms(chans, 40 + 30 * round);
+      reset_one_edge();
+      expect_model_registers();
+      drain_fifo();
+      clear_results();
+      for (int i = 1; i < chans.size(); i++) begin
+        setup_channel(chans[i], $urandom_range(0, 9), $urandom_range(0, 199), 4000.0, 600.0);
+        start_channel(chans[i]);
+      end
+    end
+    run_strings(chans, 5000);
+    foreach (chans[i]) begin
+      check_strings(chans[i], 2, 1);
+      stop_channel(chans[i]);
+    end
+    wait_idle();
+  endtask
+
   // Weak signals with the reset settings: C/N0 T = A^2 / (2 sigma^2) per ms
   task automatic test_weak();
     int chans[$];
@@ -1065,6 +1150,10 @@ module tb_meander;
     if (test_name == "phase_lock" || test_name == "all") begin
       clear_results();
       test_phase_lock();
+    end
+    if (test_name == "reset_one") begin
+      clear_results();
+      test_reset_one();
     end
     if (test_name == "weak") begin
       clear_results();

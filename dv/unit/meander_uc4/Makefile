@@ -19,7 +19,7 @@ SOURCES := $(DEFINES_$(BUILD)) $(ROOT)/rtl/jsh_pkg.sv $(ROOT)/rtl/jsh_mtm_pkg.sv
 	$(ROOT)/rtl/jsh_meander.sv $(UNIT_LIB) +incdir+$(ROOT)/dv/model $(ROOT)/dv/model/jsh_model_pkg.sv \
 	+incdir+$(CURDIR) tb_meander_uc4.sv
 
-.PHONY: uc4 dumps dumps_seeds phase_jump string_limit wrap_sync edge flip flip_tol0 polarity restart misses events overflow epoch_high epoch_wrap tolerance_high sync_first sync_strict miss_zero reset sweep sweep_runs
+.PHONY: uc4 dumps dumps_seeds phase_jump string_limit wrap_sync edge flip flip_tol0 polarity restart misses events overflow epoch_high epoch_wrap tolerance_high sync_first sync_strict miss_zero reset reset_one sweep sweep_runs
 
 # One seed: the truth, then the run
 define run_seed
@@ -87,9 +87,12 @@ phase_jump:
 string_limit:
 	$(call run_seed,$(SEED),12000,--cn0 40 45 --flip-mark,string_limit,+DUMP_LEVEL +TOL=0 +RETURNS=1 +RETURN_CAUSE=1)
 
-# Core reset in traffic and accesses in the first cycle after it
+# Core reset in traffic and accesses in the first cycle after it, low at 7 edges or at one
 reset:
 	$(call run_seed,$(SEED),1000,--cn0 40 45,reset,+RESET_PROBE)
+
+reset_one:
+	$(call run_seed,$(SEED),1000,--cn0 40 45,reset_one,+RESET_PROBE +RESET_EDGES=1)
 
 # Settings away from reset: sync at the first compared dump with every profile's length,
 # a strict decision, and a miss limit of 0 (taken as 1)

@@ -687,10 +687,14 @@ module automatic tb_meander_uc4;
 
   // Core reset with events in flight, then a register read and an event in the first cycle
   // after it. The unit must come back with reset settings, an empty FIFO and no channel.
+  // +RESET_EDGES gives the clock edges the reset is low at, 7 unless given.
   task automatic reset_probe();
     chain_event_t ce;
     corr_acc_t acc;
     int ready_in_reset = 0;
+    int reset_edges = 7;
+    process driver;
+    void'($value$plusargs("RESET_EDGES=%d", reset_edges));
     ce = '0;
     ce.ev.kind = EV_START;
     ce.ev.gen = 8'h55;
@@ -708,14 +712,17 @@ module automatic tb_meander_uc4;
     end
     reg_write_checked(REG_MTM_FIFO_STATUS, 32'h0001_0000);
     fork
-      drive_events();
+      begin
+        driver = process::self();
+        drive_events();
+      end
     join_none
     wait (events_out >= 12);
     abort_drive = 1;
     @(posedge i_clk);
     i_rst_n <= 0;
     @(posedge i_clk);
-    repeat (6) begin
+    repeat (reset_edges - 1) begin
       @(posedge i_clk);
       if (o_cev_valid || o_sym_valid || reg_bus.rsp.valid || o_irq_overflow)
         jsh_check::fail("a valid output in reset");
@@ -738,6 +745,9 @@ module automatic tb_meander_uc4;
     ce.ev.mode = MODE_CLOSED;
     queue_event(ce);
 
+    // After a reset of one edge the driver can still be waiting out a gap, and would offer the
+    // emptied queue's head over the start, so it is stopped here
+    if (driver.status() != process::FINISHED) driver.kill();
     i_rst_n <= 1;
     reg_bus.req.valid <= 1;
     reg_bus.req.write <= 0;
@@ -745,6 +755,11 @@ module automatic tb_meander_uc4;
     i_cev_valid <= 1;
     i_cev <= ce;
     fork
+      begin
+        @(posedge i_clk);
+        if (o_cev_valid || o_sym_valid || reg_bus.rsp.valid || o_irq_overflow)
+          jsh_check::fail("a valid output at the first edge out of reset");
+      end
       begin
         do @(posedge i_clk); while (!reg_bus.rsp.valid);
         jsh_check::expect_equal({reg_bus.rsp.error, reg_bus.rsp.rdata}, {1'b0, 32'h1410_00C8},
@@ -760,7 +775,8 @@ module automatic tb_meander_uc4;
     check_status();
     reg_read_checked(REG_MTM_MARK, 32'h0000_0203, "MTM_MARK after the reset");
     reg_read_checked(REG_MTM_FIFO, 0, "MTM_FIFO after the reset");
-    $display("reset probe: o_cev_ready high in %0d of 6 reset cycles", ready_in_reset);
+    $display("reset probe: reset low at %0d edges, o_cev_ready high in %0d of the %0d after the first",
+             reset_edges, ready_in_reset, reset_edges - 1);
   endtask
 
   function void report();
