@@ -93,7 +93,7 @@ def parse(path):
     return events
 
 
-def check(events):
+def check(events, expected_runs, expected_full_runs, expected_cut_runs):
     errors = []
     config = None
     enable = 0
@@ -178,20 +178,24 @@ def check(events):
                           f"{want_i[first]}, {want_q[first]}")
         if len(run_samples) < 2:
             errors.append(f"run {index} shorter than two samples")
-    if sum(1 for cut, _, _ in runs if cut) != 1:
-        errors.append("the ADC reset did not cut exactly one run")
-    if len(runs) != EXPECTED_RUNS:
-        errors.append(f"{len(runs)} runs seen, {EXPECTED_RUNS} expected")
-    if full_runs != EXPECTED_FULL_RUNS:
-        errors.append(f"{full_runs} runs ended by themselves, {EXPECTED_FULL_RUNS} expected")
+    cut_runs = sum(1 for cut, _, _ in runs if cut)
+    if cut_runs != expected_cut_runs:
+        errors.append(f"{cut_runs} runs cut by an ADC reset, {expected_cut_runs} expected")
+    if len(runs) != expected_runs:
+        errors.append(f"{len(runs)} runs seen, {expected_runs} expected")
+    if full_runs != expected_full_runs:
+        errors.append(f"{full_runs} runs ended by themselves, {expected_full_runs} expected")
     return errors, len(runs), total
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("log")
+    parser.add_argument("--runs", type=int, default=EXPECTED_RUNS)
+    parser.add_argument("--full-runs", type=int, default=EXPECTED_FULL_RUNS)
+    parser.add_argument("--cut-runs", type=int, default=1, help="runs cut by an ADC reset")
     args = parser.parse_args()
-    errors, runs, total = check(parse(args.log))
+    errors, runs, total = check(parse(args.log), args.runs, args.full_runs, args.cut_runs)
     for error in errors[:20]:
         print("error:", error)
     print(f"{runs} runs, {total} DAC samples compared with the model")

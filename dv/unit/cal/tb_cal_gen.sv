@@ -123,6 +123,48 @@ module tb_cal_gen;
     if (running) fail("generator still running 20 ADC cycles after the enable fell");
   endtask
 
+  // Two runs cut by a core reset low at exactly one clock edge, with the enable cleared at that
+  // edge as the sequencer's is, then a run from sample 0. In the first cycle after the reset the
+  // running level must read high, so that the sequencer starts nothing, and it must fall once the
+  // generator has stopped. The DAC reads 0 from the fourth ADC edge after the reset edge.
+  task automatic case_reset_one();
+    configure(32'(64'd511000 * 64'd4294967296 / 64'd20000000) + $urandom_range(1000), 7, 10);
+    for (int round = 0; round < 2; round++) begin
+      int guard;
+      @(posedge clk);
+      enable = 1'b1;
+      $fdisplay(log_file, "E 1");
+      adc_wait(500 + 300 * round + $urandom_range(20));
+      @(negedge clk);
+      rst_n = 1'b0;
+      @(posedge clk);
+      enable = 1'b0;
+      $fdisplay(log_file, "E 0");
+      fork
+        begin
+          repeat (4) @(posedge adc_clk);
+          #1;
+          if (dac_i != 0 || dac_q != 0)
+            fail($sformatf("DAC %0d, %0d at the fourth ADC edge after the core reset", dac_i, dac_q));
+        end
+        begin
+          @(negedge clk);
+          rst_n = 1'b1;
+          @(posedge clk);
+          if (!running) fail("running level low in the first cycle after the core reset");
+          guard = 0;
+          while (running && guard < 200) begin
+            @(posedge clk);
+            guard++;
+          end
+          if (running) fail("running level still high 200 cycles after the core reset");
+        end
+      join
+      adc_wait(20);
+    end
+    run(900);
+  endtask
+
   initial begin
     if (!$value$plusargs("log=%s", log_path)) log_path = "cal_gen.log";
     log_file = $fopen(log_path, "w");
@@ -136,6 +178,13 @@ module tb_cal_gen;
     adc_rst_n = 1'b1;
     adc_wait(10);
     if (running) fail("running without an enable");
+    if ($test$plusargs("RESET_ONE")) begin
+      case_reset_one();
+      $fclose(log_file);
+      if (errors == 0) $display("simulation done");
+      else $display("FAIL: %0d errors", errors);
+      $finish;
+    end
 
     // Fast code, whole runs of three and two batches that stop by themselves
     configure(32'hF000_0000 + $urandom_range(32'h0FFF_FFFF), 5, 10);

@@ -818,6 +818,75 @@ module tb_cal_seq;
     wait_idle_channels();
   endtask
 
+  // Every register of a band and the ports they drive at their reset values
+  task automatic check_band_reset_values(input int band);
+    logic [REG_ADDR_W-1:0] offsets[13] = '{
+        REG_CAL_CHANNELS, REG_CAL_LATENCY, REG_CAL_TIMEOUT, REG_CAL_STATUS, REG_CAL_S0_LO,
+        REG_CAL_S0_HI, REG_CAL_S1_LO, REG_CAL_S1_HI, REG_CAL_COMMIT_TIC, REG_CAL_BATCH_BLOCK_LO,
+        REG_CAL_BATCH_BLOCK_HI, REG_CAL_END_LO, REG_CAL_END_HI
+    };
+    logic [31:0] reset_values[13] = '{
+        32'h0666_0E00, 0, 32'd8325000, 0, 0, 0, 0, 0, 0, 0, 0, 32'hFFFF_FFFF, 32'h0000_FFFF
+    };
+    logic [31:0] value;
+    foreach (offsets[k]) begin
+      read_reg(band_reg(band, offsets[k]), value);
+      if (value != reset_values[k])
+        fail($sformatf("band %0d register %h reads %h after the reset, reset value %h", band,
+                       offsets[k], value, reset_values[k]));
+    end
+    read_reg(band_reg(band, REG_CAL_WINDOW), value);
+    if (value != 32'd20) fail($sformatf("band %0d CAL_WINDOW reads %0d after the reset", band, value));
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      read_reg(curve_reg(band, 1'b0, slot), value);
+      if ($signed(value) != -62259 || cal_c1[band][slot] != -62259)
+        fail($sformatf("band %0d CAL_CURVE_C1[%0d] %h, port %h after the reset", band, slot, value,
+                       cal_c1[band][slot]));
+      read_reg(curve_reg(band, 1'b1, slot), value);
+      if (value != '0 || cal_c3[band][slot] != '0)
+        fail($sformatf("band %0d CAL_CURVE_C3[%0d] %h, port %h after the reset", band, slot, value,
+                       cal_c3[band][slot]));
+    end
+    if (gen_enable[band] || cal_active[band])
+      fail($sformatf("band %0d generator enable or calibration interval after the reset", band));
+  endtask
+
+  // Core resets low at exactly one clock edge in a run of band 0, with the settings, the timeout
+  // and the curves off their reset values: while a batch runs, while the run stops and while it
+  // waits for S0. The scheduler model is reset with the sequencer. At the first edge out of
+  // reset a read of CAL_STATUS waits on the bus, and every register then reads its reset value.
+  // A checked run follows each reset.
+  task automatic case_reset_one();
+    reg_rsp_t rsp;
+    int phases[3] = '{2, 5, 1};
+    foreach (phases[round]) begin
+      set_band(0, base_of[0], 7, $urandom_range(255));
+      write_reg(band_reg(0, REG_CAL_TIMEOUT), 32'd9000000, CMD_OK);
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        write_reg(curve_reg(0, 1'b0, slot), curve_value(0, 1'b0, slot), CMD_OK);
+        write_reg(curve_reg(0, 1'b1, slot), curve_value(0, 1'b1, slot), CMD_OK);
+      end
+      start_run(0, CMD_OK);
+      wait_phase(0, phases[round], 6000);
+      if (phases[round] == 2) repeat (100) @(posedge clk);
+      bus.lock.get(1);
+      @(negedge clk);
+      rst_n = 1'b0;
+      for (int channel = 0; channel < MAX_CHANNELS; channel++) ch_state[channel] = CH_IDLE;
+      @(negedge clk);
+      rst_n = 1'b1;
+      bus.offer_now(1'b0, band_reg(0, REG_CAL_STATUS), '0, 20, rsp);
+      if (!rsp.valid || rsp.error || rsp.rdata != '0)
+        fail($sformatf("CAL_STATUS read in the first cycle after the reset: valid %0b error %0b data %h",
+                       rsp.valid, rsp.error, rsp.rdata));
+      bus.lock.put(1);
+      for (int band = 0; band < NUM_BANDS; band++) check_band_reset_values(band);
+      wait_idle_channels();
+      full_run(0, base_of[0], 7);
+      if (NUM_BANDS > 1) full_run(1, base_of[1], 7);
+    end
+  endtask
+
   int base_of[NUM_BANDS];
   int bad_windows[6] = '{0, 15, 30, 170, 250, 10};
   sidx_t late_index;
@@ -853,6 +922,14 @@ module tb_cal_seq;
     if (reg_bus.rsp.rdata != 32'd8325000) fail("CAL_TIMEOUT reset value");
     @(negedge clk);
     reg_bus.req = '0;
+
+    if ($test$plusargs("RESET_ONE")) begin
+      case_reset_one();
+      repeat (50) @(posedge clk);
+      if (errors == 0) $display("PASS: calibration sequencer, one-cycle resets in runs");
+      else $display("FAIL: %0d errors", errors);
+      $finish;
+    end
 
     // Reset values and holes
     read_reg(band_reg(0, REG_CAL_CHANNELS), value);
