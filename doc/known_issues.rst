@@ -422,10 +422,15 @@ Lane flags only against the lane model          The lane's flag handling and hal
                                                 blanker tests, which carry the flagged samples of each epoch
                                                 but not its half counts
 One-cycle reset in unit testbenches             A core reset of one cycle in traffic is tested at the top level
-                                                (``err_reset_pulse``) and in the unit testbenches of the
-                                                scheduler, lane, sample input, NCO bank, blanker, acquisition
-                                                front and FFT correlator, but not in those of the notch, host
-                                                interface, measurement, loop, meander and calibration units
+                                                (``err_reset_pulse``) and in every unit testbench but the
+                                                closed-loop loop testbench (``tb_loop``), the small string
+                                                record and wrap testbenches of the meander unit and the
+                                                calibration top testbench. The event merge has no unit
+                                                testbench and is reset only at the top level and in its proof
+Watchdog of the string time testbench           A hang of the use case 4 testbench's event driver after a
+                                                one-edge reset ran 38 CPU-minutes without its cycle watchdog
+                                                ending the run. The reset probe now stops the driver at the
+                                                release, and why the watchdog did not fire was not looked into
 Reset pulse test rests on the assertions        ``err_reset_pulse`` finds assertions that misfire after a
                                                 one-cycle reset only through the assertions themselves, so a
                                                 run with assertions off would pass it whatever they do
