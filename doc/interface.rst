@@ -425,14 +425,19 @@ the band's sample index right after its latest overrun, is refused with
 START_LATE.
 
 Writing 0 to ``TIC_CTRL`` stops the band's TIC sequence, and writing 1 while
-it is off starts a new sequence at TIC 0. Neither takes anything from the TICs
-already passed. Each still gets its TIC record, and every channel active at
-its sample gets its measurement record, also when its lane runs that block
-after the write. Two restarts are refused, because the lanes could not be
+it is off starts a new sequence at TIC 0. A sequence passes a TIC when the
+band's sample index is above the TIC sample in a cycle in which ``TIC_CTRL``
+is 1. Neither write takes anything from the TICs already passed. Each still
+gets its TIC record, and every channel active at its sample gets its
+measurement record, also when the TIC is counted after the write or its lane
+runs that block after it. A stopped sequence goes on counting the TICs it has
+passed, on the period it was started with, so ``TIC_COUNT`` can still rise
+after the clear. Two restarts are refused, because the lanes could not be
 shown every TIC they still need. A base in or below the block of the band's
-last passed TIC gets START_LATE, and a restart gets BUSY while the TIC passed
-before the previous restart is still at or above block W - 16 and the new
-sequence has passed a TIC too.
+last passed TIC, counted or not, gets START_LATE. A restart gets BUSY while
+the stopped sequence has a passed TIC still to count, and while the TIC passed
+before the previous restart is still at or above the block of the band's
+sample index less 16 and the stopped sequence has passed a TIC too.
 
 Meander window (0x2000)
 ~~~~~~~~~~~~~~~~~~~~~~~

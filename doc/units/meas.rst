@@ -22,49 +22,67 @@ TIC sequence
 ------------
 
 TIC k of band b lies on sample ``TIC_BASE`` + k x ``TIC_PERIOD``. We keep the
-sample of the next TIC that the writer has not passed and add the period each
-time the band's sample index goes past it, so there is no multiplier. The
-writer has passed TIC k when the sample index (the next sample to be written)
-is above its sample. ``TIC_COUNT`` then counts it, within four core cycles
-unless a header or a restart of the band is still waiting (below).
+sample of the next TIC that the sequence has not counted and add the period
+each time we count one, so there is no multiplier. The sequence passes TIC k
+when the band's sample index (the next sample to be written) is above its
+sample in a cycle in which ``TIC_CTRL`` is 1. ``TIC_COUNT`` then counts it,
+within four core cycles unless a header or a restart of the band is still
+waiting (below). The generator keeps a copy of the period taken at the enable,
+so a write of ``TIC_PERIOD`` after a clear does not move the TICs still to be
+counted.
 
 Enabling a TIC (writing 1 to ``TIC_CTRL`` while it is off) restarts the count
-at TIC 0. Writing 0 stops it and ``TIC_COUNT`` keeps its value. Neither takes
-anything from the TICs already passed. Each still gets its header, and every
-channel active at its sample its measurement record.
+at TIC 0. Writing 0 stops the sequence from passing more TICs. We freeze a
+copy of the sample index at its value in the last enabled cycle, and the
+sequence goes on counting every TIC below that index, each with its header.
+``TIC_COUNT`` then keeps its value. A TIC that waits to be counted at the
+clear is one that the index passed less than four cycles before, one whose
+header slot is still taken by the TIC before it, one of a new sequence whose
+restart still waits at the tap (below), or one of several passed at once by a
+jump of the index. Neither write takes anything from the TICs already passed.
+Each still gets its header, and every channel active at its sample its
+measurement record.
 
 The lanes need the TIC of the blocks they still have to run, which lie between
 block W - 16 and W. Because the period is at least 4352 samples (17 blocks),
 at most one TIC of a sequence falls in that range. The current entry of
 ``o_tic_next`` therefore shows the last passed TIC while its block is at or
-above W - 16, and otherwise the next TIC. A passed TIC stays there after
-``TIC_CTRL`` is cleared, because a lane that lags may still have to run its
-block. We register the writer block before the compare and the view after it,
-so the view follows W two cycles late. The lanes only need it within a block's
-time. For example, with a period of 4663 and TIC 3 on sample 13989 (block 54),
-the lanes see TIC 3 until W reaches block 71 and TIC 4 (sample 18652, block
-72) two cycles after that.
+above the block of the band's sample index less 16, and otherwise the next
+TIC, while the sequence is enabled or has passed it. A passed TIC stays there
+after ``TIC_CTRL`` is cleared, because a lane that lags may still have to run
+its block. We register the block of the sample index before the compare and
+the view after it, so the view follows the index two cycles late. The index
+leads W by at most 32 samples, so the view can leave a TIC up to 32 samples
+before W is 16 blocks past it, when no lane will latch it again (Correlator
+lane, TIC latch). For example, with a period of 4663 and TIC 3 on sample
+13989 (block 54), the lanes see TIC 3 until the band's sample index reaches
+block 71 and TIC 4 (sample 18652, block 72) two cycles after that.
 
 After a restart the lanes can need two TICs at once: the last TIC of the old
 sequence for the blocks they still have to run, and TIC 0 of the new one for
 blocks at or past its base. A restart therefore moves the last passed TIC to
 the earlier entry of ``o_tic_next``, which shows it while its block is at or
-above W - 16 as the current entry would have, and the current entry goes on
-with the new sequence. Each entry has its own valid, number and sample, and a
-lane latches the one whose sample lies in the block it runs. For example, TIC
-2 on sample 11300 (block 44) is passed, and with W at 47 software restarts
-with a base of 12300 (block 48). The lanes see TIC 2 in the earlier entry
-until W reaches block 61, and the new TIC 0 in the current entry two cycles
+above the block of the sample index less 16 as the current entry would have,
+and the current entry goes on with the new sequence. Each entry has its own
+valid, number and sample, and a lane latches the one whose sample lies in the
+block it runs. For example, TIC 2 on sample 11300 (block 44) is passed, and
+with the sample index in block 47 software restarts with a base of 12300
+(block 48). The lanes see TIC 2 in the earlier entry until the band's sample
+index reaches block 61, and the new TIC 0 in the current entry two cycles
 after the write of ``TIC_CTRL``.
 
 The earlier entry holds one TIC, and a lane latches one TIC in a block, so
 two restarts are refused. A restart is refused with BUSY while the earlier
-entry still shows a TIC and the current sequence has passed one as well,
+entry still shows a TIC and the stopped sequence has passed one as well,
 because moving that TIC aside would take the older one from lanes that lag.
-It can be written again once the older TIC's block is below W - 16. A base in
-or below the block of the band's last passed TIC is refused with START_LATE.
-That block can still be W, because the writer passes a TIC up to 32 samples
-before W leaves its block.
+It can be written again once the older TIC's block is below the block of the
+sample index less 16. A restart is also refused with BUSY while the stopped
+sequence still has a passed TIC to count, because the new sequence takes over
+the registers that count it. That lasts until the TIC's header has its slot,
+a few cycles after the clear in most cases. A base in or below the block of
+the band's last passed TIC is refused with START_LATE, whether that TIC has
+been counted or not. That block can still be W, because the writer passes a
+TIC up to 32 samples before W leaves its block.
 
 When the writer passes a TIC, both bands' sample indices and time-base
 generations are taken in that same cycle and parked in the band's TIC slot
@@ -267,7 +285,11 @@ Register            Result           Rule
 ``TIC_BASE_HI``     WRITE_LOCKED     That band's TIC is enabled
 ``TIC_CTRL``        BAD_ARG          Enable with ``TIC_PERIOD`` below 4352 (never written)
 ``TIC_CTRL``        START_LATE       Enable with the base sample in a block below the band's W,
-                                     or below the index right after the band's latest jump
+                                     in or below the block of the band's last passed TIC, or
+                                     below the index right after the band's latest jump
+``TIC_CTRL``        BUSY             Enable while the stopped sequence has a passed TIC to count,
+                                     or while the earlier entry shows a TIC and the stopped
+                                     sequence has passed one
 ==================  ===============  ============================================================
 
 A write of ``RING_SIZE`` also sets ``RING_WR`` and ``RING_RD`` to 0. The new
