@@ -46,6 +46,11 @@ set_reset_inputs {*}[setting SYNTH_RESETS]
 
 read_sdc [setting SYNTH_SDC]
 
+# Synthesis trades every picosecond past its aim for area, so the layout
+# estimate keeps only what the aim leaves. Aiming at 98.5% of the period
+# keeps about 45 ps of the core clock in the estimate for layout to use.
+set_layout_estimate -figures {aim 0.985}
+
 if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
   synthesize -stages $::env(SYNTH_STAGES)
 } else {
