@@ -143,20 +143,9 @@ module jsh_meas
   sidx_t                  sel_base;
   logic                   sel_enable;
   logic   [TIC_NUM_W-1:0] sel_count;
-  block_t                 sel_writer;
-  logic                   sel_restart_busy;
-  logic                   sel_last_valid;
-  block_t                 sel_last_block;
-
-  // A TIC base below W, in or below the block of the last passed TIC, or
-  // below the index that the band's latest overrun left
-  block_t                 sel_base_block;
+  logic                   sel_period_short;
   logic                   sel_base_late;
-  logic                   sel_before_jump;
-
-  assign sel_base_block = block_of(sel_base);
-  assign sel_base_late  = (sel_base_block < sel_writer) || (sel_last_valid && (sel_base_block <= sel_last_block)) ||
-      sel_before_jump;
+  logic                   sel_restart_busy;
 
   // Index after each band's latest jump over dropped samples. The tap's flag
   // history does not reach across such a jump, so a base below it is refused.
@@ -166,7 +155,11 @@ module jsh_meas
 
   logic  [NUM_BANDS-1:0][STEP_W-1:0] index_low_r;
   sidx_t [NUM_BANDS-1:0]             jump_end_r;
-  logic  [NUM_BANDS-1:0]             before_jump;
+  logic  [NUM_BANDS-1:0]             jump;
+
+  for (genvar band = 0; band < NUM_BANDS; band++) begin : g_jump
+    assign jump[band] = i_sample_index[band][STEP_W-1:0] - index_low_r[band] > STEP_W'(1);
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -175,15 +168,46 @@ module jsh_meas
     end else begin
       for (int band = 0; band < NUM_BANDS; band++) begin
         index_low_r[band] <= i_sample_index[band][STEP_W-1:0];
-        if (i_sample_index[band][STEP_W-1:0] - index_low_r[band] > STEP_W'(1)) begin
+        if (jump[band]) begin
           jump_end_r[band] <= i_sample_index[band];
         end
       end
     end
   end
 
-  for (genvar band = 0; band < NUM_BANDS; band++) begin : g_before_jump
-    assign before_jump[band] = tic_base_r[band] < jump_end_r[band];
+  // Enable checks of each band, taken every cycle on that cycle's W, sample
+  // index and TICs, so that the decode only selects a flag. A request is then
+  // checked against the band as it was in the cycle it appeared on the bus.
+  // A late base lies below W, in or below the block of the last passed TIC,
+  // or below the index that the band's latest overrun left.
+  logic [NUM_BANDS-1:0] period_short_r;
+  logic [NUM_BANDS-1:0] base_late_r;
+  logic [NUM_BANDS-1:0] restart_busy_r;
+  logic [NUM_BANDS-1:0] base_late;
+
+  for (genvar band = 0; band < NUM_BANDS; band++) begin : g_base_late
+    block_t base_block;
+    logic   before_jump;
+
+    assign base_block = block_of(tic_base_r[band]);
+    assign before_jump = (tic_base_r[band] < jump_end_r[band]) ||
+        (jump[band] && (tic_base_r[band] < i_sample_index[band]));
+    assign base_late[band] = (base_block < i_writer_block[band]) ||
+        (last_valid[band] && (base_block <= last_block[band])) || before_jump;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      period_short_r <= '0;
+      base_late_r <= '0;
+      restart_busy_r <= '0;
+    end else begin
+      for (int band = 0; band < NUM_BANDS; band++) begin
+        period_short_r[band] <= tic_period_r[band] < TIC_PERIOD_MIN;
+      end
+      base_late_r <= base_late;
+      restart_busy_r <= restart_busy;
+    end
   end
 
   always_comb begin
@@ -191,22 +215,18 @@ module jsh_meas
     sel_base = '0;
     sel_enable = 1'b0;
     sel_count = '0;
-    sel_writer = '0;
+    sel_period_short = 1'b0;
+    sel_base_late = 1'b0;
     sel_restart_busy = 1'b0;
-    sel_last_valid = 1'b0;
-    sel_last_block = '0;
-    sel_before_jump = 1'b0;
     for (int band = 0; band < NUM_BANDS; band++) begin
       if (reg_band == BAND_W'(band)) begin
         sel_period = tic_period_r[band];
         sel_base = tic_base_r[band];
         sel_enable = tic_enable_r[band];
         sel_count = tic_count[band];
-        sel_writer = i_writer_block[band];
-        sel_restart_busy = restart_busy[band];
-        sel_last_valid = last_valid[band];
-        sel_last_block = last_block[band];
-        sel_before_jump = before_jump[band];
+        sel_period_short = period_short_r[band];
+        sel_base_late = base_late_r[band];
+        sel_restart_busy = restart_busy_r[band];
       end
     end
   end
@@ -243,7 +263,7 @@ module jsh_meas
           5'(REG_TIC_CTRL - REG_TIC_PERIOD): begin
             rdata = 32'(sel_enable);
             if (req_q_r.write && wdata[0] && !sel_enable) begin
-              if (sel_period < TIC_PERIOD_MIN) begin
+              if (sel_period_short) begin
                 rsp_refused = 1'b1;
                 refuse_code = CMD_BAD_ARG;
               end else if (sel_base_late) begin

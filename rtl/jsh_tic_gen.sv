@@ -1,14 +1,16 @@
 // TIC sequence of one band
 //
 // TIC k falls on sample base + k x period. We keep the sample of the next TIC
-// that the writer has not yet passed and add the period each time the band's
-// sample index goes past it, so no multiplier is needed. Because the period is
-// at least 17 blocks, at most one TIC of a sequence lies between block W - 16
-// and the writer, and the lanes are shown that one together with the last TIC
-// passed before the latest restart. A second sequence follows the band's tap
-// and takes the notch flag and the blanked count of each TIC there, which the
-// record former waits for. A new base that the tap has already passed is
-// served from a short history of the tapped flags.
+// not yet counted and add the period each time we count one, so no multiplier
+// is needed. A TIC counts once the sample index has gone past it while the TIC
+// is enabled, and a stopped sequence counts on up to the index it was stopped
+// at. Because the period is at least 17 blocks, at most one TIC of a sequence
+// lies between block W - 16 and the writer, and the lanes are shown that one
+// together with the last TIC passed before the latest restart. A second
+// sequence follows the band's tap and takes the notch flag and the blanked
+// count of each TIC there, which the record former waits for. A new base that
+// the tap has already passed is served from a short history of the tapped
+// flags.
 module jsh_tic_gen
   import jsh_pkg::*;
 #(
@@ -47,8 +49,8 @@ module jsh_tic_gen
     output logic  [TIC_NUM_W-1:0] o_pass_num,
     output sidx_t                 o_pass_sample,
 
-    // Restart checks: the earlier entry is taken, and the block of the last
-    // TIC passed by any sequence
+    // Restart checks: a passed TIC still to count or the earlier entry taken,
+    // and the block of the last TIC passed by any sequence
     output logic   o_restart_busy,
     output logic   o_last_valid,
     output block_t o_last_block,
@@ -61,6 +63,10 @@ module jsh_tic_gen
 
   logic      [TIC_NUM_W-1:0] count_r;
   logic      [TIC_NUM_W-1:0] prev_num_r;
+  logic      [         31:0] period_r;
+  sidx_t                     seq_index_r;
+  sidx_t                     pass_index;
+  logic                      pass_now;
   sidx_t                     next_r;
   sidx_t                     prev_r;
   block_t                    prev_guard_r;
@@ -71,16 +77,30 @@ module jsh_tic_gen
   tic_next_t                 tic_next_r;
   logic                      restart_pending_r;
 
+  // Index the sequence has reached: the sample index while enabled, and the
+  // index of the last enabled cycle once stopped
+  assign pass_index = i_enable ? i_sample_index : seq_index_r;
+  assign pass_now = !i_start && (pass_index > next_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seq_index_r <= '0;
+    end else if (i_enable) begin
+      seq_index_r <= i_sample_index;
+    end
+  end
+
   // The pass flag is one cycle old, so after an advance we skip one cycle in
   // which it still compares against the old TIC sample. A TIC of a new
   // sequence is not taken before the restart has reached the tap, because
   // its header would be counted against the old sequence.
-  assign advance = i_enable && passed_r && !settle_r && i_slot_free && !restart_pending_r;
+  assign advance = passed_r && !settle_r && i_slot_free && !restart_pending_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= '0;
       prev_num_r <= '0;
+      period_r <= '0;
       next_r <= '0;
       prev_r <= '0;
       prev_guard_r <= '0;
@@ -89,19 +109,20 @@ module jsh_tic_gen
       settle_r <= 1'b0;
     end else if (i_start) begin
       count_r <= '0;
+      period_r <= i_period;
       next_r <= i_base;
       has_prev_r <= 1'b0;
       passed_r <= 1'b0;
       settle_r <= 1'b1;
     end else begin
-      passed_r <= i_enable && (i_sample_index > next_r);
+      passed_r <= pass_now;
       settle_r <= advance;
       if (advance) begin
         count_r <= count_r + 1'b1;
         prev_num_r <= count_r;
         prev_r <= next_r;
         prev_guard_r <= block_of(next_r) + BLOCK_W'(GUARD_BLOCKS);
-        next_r <= next_r + SAMPLE_IDX_W'(i_period);
+        next_r <= next_r + SAMPLE_IDX_W'(period_r);
         has_prev_r <= 1'b1;
       end
     end
@@ -117,9 +138,9 @@ module jsh_tic_gen
   // so that synthesis puts no adder behind the compare and the 80-bit select.
   // The writer block is registered as well, so the view follows W two cycles
   // late, which the lanes allow because they only need it within a block's
-  // time. The passed TIC stays in view when the TIC is disabled, and a restart
-  // moves it to the earlier entry, because lanes that lag may still have to
-  // run its block.
+  // time. The passed TIC stays in view when the TIC is disabled, and so does
+  // the next one once passed, and a restart moves the passed TIC to the
+  // earlier entry, because lanes that lag may still have to run its block.
   logic                   near_prev;
   block_t                 writer_block_r;
   logic                   has_earlier_r;
@@ -149,7 +170,7 @@ module jsh_tic_gen
       tic_next_r <= '0;
     end else begin
       writer_block_r <= block_of(i_sample_index);
-      tic_next_r.current.valid <= near_prev || (i_enable && !i_start);
+      tic_next_r.current.valid <= near_prev || (i_enable && !i_start) || pass_now;
       tic_next_r.current.num <= near_prev ? prev_num_r : count_r;
       tic_next_r.current.sample <= near_prev ? prev_r : next_r;
       tic_next_r.earlier.valid <= has_earlier_r && (earlier_guard_r >= writer_block_r);
@@ -160,8 +181,10 @@ module jsh_tic_gen
 
   assign o_tic_next = tic_next_r;
 
-  // A restart may move the passed TIC aside only while the earlier entry is
-  // free, and a new base must lie above the block of every TIC still in view
+  // Restart checks, on the index of this cycle. A restart waits until every
+  // passed TIC is counted, and may move the last one aside only while the
+  // earlier entry is free. A new base must lie above the block of every TIC
+  // passed, counted or not.
   logic   last_valid_r;
   block_t last_block_r;
 
@@ -169,15 +192,15 @@ module jsh_tic_gen
     if (!i_rst_n) begin
       last_valid_r <= 1'b0;
       last_block_r <= '0;
-    end else if (advance) begin
+    end else if (pass_now) begin
       last_valid_r <= 1'b1;
       last_block_r <= block_of(next_r);
     end
   end
 
-  assign o_restart_busy = has_prev_r && has_earlier_r && (earlier_guard_r >= writer_block_r);
-  assign o_last_valid   = last_valid_r;
-  assign o_last_block   = last_block_r;
+  assign o_restart_busy = pass_now || (has_prev_r && has_earlier_r && (earlier_guard_r >= block_of(i_sample_index)));
+  assign o_last_valid = last_valid_r || pass_now;
+  assign o_last_block = pass_now ? block_of(next_r) : last_block_r;
 
   // Tap sequence. It follows the tap, which is behind the sample index, and
   // takes the notch flag of the first sample at or above each TIC sample and
@@ -362,7 +385,10 @@ module jsh_tic_gen
 
   // A restart keeps the count at the last step, so the first TIC after it
   // counts from the last TIC before it. Its TIC 0 takes the count and flag
-  // found for the base.
+  // found for the base. The period is the new one from the enable on, while
+  // the old sequence may still have a step to go. That step is harmless,
+  // because a restart is only taken with every old TIC counted, so at most the
+  // last one is left, and the position it computes is replaced at the restart.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       flag_next_r <= '0;
@@ -380,7 +406,7 @@ module jsh_tic_gen
       blanked_r[steps_r[BLANK_SLOT_W-1:0]] <= step_sum - step_before_r;
       step_before_r <= step_sum;
       steps_r <= steps_r + 1'b1;
-      flag_next_r <= flag_next_r + SAMPLE_IDX_W'(i_period);
+      flag_next_r <= flag_next_r + SAMPLE_IDX_W'(period_r);
       first_r <= 1'b0;
     end
   end
@@ -442,10 +468,28 @@ module jsh_tic_gen
   /* verilator lint_on PINCONNECTEMPTY */
 
   property p_period_floor;
-    @(posedge i_clk) disable iff (!reset_done) i_enable |-> i_period >= 32'((GUARD_BLOCKS + 1) * BLOCK_SAMPLES);
+    @(posedge i_clk) disable iff (!reset_done)
+      (i_enable && !i_start) || advance || flag_step |-> period_r >= 32'((GUARD_BLOCKS + 1) * BLOCK_SAMPLES);
   endproperty
   a_period_floor :
   assert property (p_period_floor);
+
+  // A TIC passed is never dropped. Once stopped, the sequence counts on up to
+  // the index it was stopped at, and the window refuses a restart until then.
+  property p_passed_counted;
+    @(posedge i_clk) disable iff (!reset_done) i_start |-> seq_index_r <= next_r;
+  endproperty
+  a_passed_counted :
+  assert property (p_passed_counted);
+
+  // The tap sequence is at most one TIC behind the count, because a TIC is
+  // taken only once the header before it has its blanked count
+  property p_tap_one_behind;
+    @(posedge i_clk) disable iff (!reset_done)
+      {1'b0, restart_pending_r ? restart_target_r : count_r} <= {1'b0, steps_r} + 1'b1;
+  endproperty
+  a_tap_one_behind :
+  assert property (p_tap_one_behind);
 
   property p_prev_num;
     @(posedge i_clk) disable iff (!reset_done) has_prev_r |-> prev_num_r == count_r - 1'b1;
