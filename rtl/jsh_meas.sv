@@ -134,9 +134,8 @@ module jsh_meas
   assign ring_locked = writer_enable || writer_busy;
 
   // Restart checks of each band's TIC sequence
-  logic   [NUM_BANDS-1:0] restart_busy;
-  logic   [NUM_BANDS-1:0] last_valid;
-  block_t [NUM_BANDS-1:0] last_block;
+  logic [NUM_BANDS-1:0] restart_busy;
+  logic [NUM_BANDS-1:0] base_passed;
 
   // Registers of the addressed band
   logic   [         31:0] sel_period;
@@ -175,38 +174,33 @@ module jsh_meas
     end
   end
 
-  // Enable checks of each band, taken every cycle on that cycle's W, sample
-  // index and TICs, so that the decode only selects a flag. A request is then
-  // checked against the band as it was in the cycle it appeared on the bus.
-  // A late base lies below W, in or below the block of the last passed TIC,
-  // or below the index that the band's latest overrun left.
+  // Enable checks of each band, taken every cycle on that cycle's W and
+  // sample index, so that the decode only selects a flag. A request is then
+  // checked against the band as it was in the cycle it appeared on the bus,
+  // as the generator's own checks are. A late base lies below W, in or below
+  // the block of a passed TIC (from the generator), or below the index that
+  // the band's latest overrun left.
   logic [NUM_BANDS-1:0] period_short_r;
   logic [NUM_BANDS-1:0] base_late_r;
-  logic [NUM_BANDS-1:0] restart_busy_r;
   logic [NUM_BANDS-1:0] base_late;
 
   for (genvar band = 0; band < NUM_BANDS; band++) begin : g_base_late
-    block_t base_block;
-    logic   before_jump;
+    logic before_jump;
 
-    assign base_block = block_of(tic_base_r[band]);
     assign before_jump = (tic_base_r[band] < jump_end_r[band]) ||
         (jump[band] && (tic_base_r[band] < i_sample_index[band]));
-    assign base_late[band] = (base_block < i_writer_block[band]) ||
-        (last_valid[band] && (base_block <= last_block[band])) || before_jump;
+    assign base_late[band] = (block_of(tic_base_r[band]) < i_writer_block[band]) || before_jump;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       period_short_r <= '0;
       base_late_r <= '0;
-      restart_busy_r <= '0;
     end else begin
       for (int band = 0; band < NUM_BANDS; band++) begin
         period_short_r[band] <= tic_period_r[band] < TIC_PERIOD_MIN;
       end
       base_late_r <= base_late;
-      restart_busy_r <= restart_busy;
     end
   end
 
@@ -225,8 +219,8 @@ module jsh_meas
         sel_enable = tic_enable_r[band];
         sel_count = tic_count[band];
         sel_period_short = period_short_r[band];
-        sel_base_late = base_late_r[band];
-        sel_restart_busy = restart_busy_r[band];
+        sel_base_late = base_late_r[band] || base_passed[band];
+        sel_restart_busy = restart_busy[band];
       end
     end
   end
@@ -456,8 +450,7 @@ module jsh_meas
         .o_pass_num       (tic_pass_num[band]),
         .o_pass_sample    (tic_pass_sample[band]),
         .o_restart_busy   (restart_busy[band]),
-        .o_last_valid     (last_valid[band]),
-        .o_last_block     (last_block[band]),
+        .o_base_passed    (base_passed[band]),
         .o_tic_next       (o_tic_next[band]),
         .o_count          (tic_count[band])
     );

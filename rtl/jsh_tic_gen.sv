@@ -1,16 +1,12 @@
 // TIC sequence of one band
 //
 // TIC k falls on sample base + k x period. We keep the sample of the next TIC
-// not yet counted and add the period each time we count one, so no multiplier
-// is needed. A TIC counts once the sample index has gone past it while the TIC
-// is enabled, and a stopped sequence counts on up to the index it was stopped
-// at. Because the period is at least 17 blocks, at most one TIC of a sequence
-// lies between block W - 16 and the writer, and the lanes are shown that one
-// together with the last TIC passed before the latest restart. A second
-// sequence follows the band's tap and takes the notch flag and the blanked
-// count of each TIC there, which the record former waits for. A new base that
-// the tap has already passed is served from a short history of the tapped
-// flags.
+// not yet counted and add the period at each count, and a stopped sequence
+// counts on up to the index of its last enabled cycle. The lanes are shown the
+// one TIC of a sequence in the blocks they still run, and the last TIC passed
+// before the latest restart. A second sequence follows the band's tap and
+// takes the notch flag and the blanked count of each TIC there, from a short
+// history of the tapped flags when the tap has passed a new base already.
 module jsh_tic_gen
   import jsh_pkg::*;
 #(
@@ -49,11 +45,11 @@ module jsh_tic_gen
     output logic  [TIC_NUM_W-1:0] o_pass_num,
     output sidx_t                 o_pass_sample,
 
-    // Restart checks: a passed TIC still to count or the earlier entry taken,
-    // and the block of the last TIC passed by any sequence
-    output logic   o_restart_busy,
-    output logic   o_last_valid,
-    output block_t o_last_block,
+    // Restart checks, registered: a passed TIC still to count or the earlier
+    // entry taken, and i_base in or below the block of a TIC passed by any
+    // sequence
+    output logic o_restart_busy,
+    output logic o_base_passed,
 
     output tic_next_t                 o_tic_next,
     output logic      [TIC_NUM_W-1:0] o_count
@@ -136,19 +132,19 @@ module jsh_tic_gen
   // Lane view: the passed TIC while its block is within the ring, else the
   // next. The guard block and the passed TIC's number are kept in registers,
   // so that synthesis puts no adder behind the compare and the 80-bit select.
-  // The writer block is registered as well, so the view follows W two cycles
-  // late, which the lanes allow because they only need it within a block's
-  // time. The passed TIC stays in view when the TIC is disabled, and so does
-  // the next one once passed, and a restart moves the passed TIC to the
-  // earlier entry, because lanes that lag may still have to run its block.
+  // The block of the sample index is registered as well, so the view follows
+  // the index two cycles late, which the lanes allow because they only need
+  // it within a block's time. A passed TIC stays in view when the TIC is
+  // disabled, counted or not, and a restart moves the last one to the earlier
+  // entry, because lanes that lag may still have to run its block.
   logic                   near_prev;
-  block_t                 writer_block_r;
+  block_t                 index_block_r;
   logic                   has_earlier_r;
   logic   [TIC_NUM_W-1:0] earlier_num_r;
   sidx_t                  earlier_r;
   block_t                 earlier_guard_r;
 
-  assign near_prev = has_prev_r && (prev_guard_r >= writer_block_r);
+  assign near_prev = has_prev_r && (prev_guard_r >= index_block_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -166,14 +162,14 @@ module jsh_tic_gen
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      writer_block_r <= '0;
+      index_block_r <= '0;
       tic_next_r <= '0;
     end else begin
-      writer_block_r <= block_of(i_sample_index);
+      index_block_r <= block_of(i_sample_index);
       tic_next_r.current.valid <= near_prev || (i_enable && !i_start) || pass_now;
       tic_next_r.current.num <= near_prev ? prev_num_r : count_r;
       tic_next_r.current.sample <= near_prev ? prev_r : next_r;
-      tic_next_r.earlier.valid <= has_earlier_r && (earlier_guard_r >= writer_block_r);
+      tic_next_r.earlier.valid <= has_earlier_r && (earlier_guard_r >= index_block_r);
       tic_next_r.earlier.num <= earlier_num_r;
       tic_next_r.earlier.sample <= earlier_r;
     end
@@ -181,12 +177,19 @@ module jsh_tic_gen
 
   assign o_tic_next = tic_next_r;
 
-  // Restart checks, on the index of this cycle. A restart waits until every
-  // passed TIC is counted, and may move the last one aside only while the
-  // earlier entry is free. A new base must lie above the block of every TIC
-  // passed, counted or not.
+  // Restart checks. A restart waits until every passed TIC is counted, and
+  // may move the last one aside only while the earlier entry is free. A new
+  // base must lie above the block of every TIC passed, counted or not. Both
+  // are registered for the window's decode, and a TIC passed in this cycle is
+  // compared as the next TIC, because the last block only takes it at the
+  // edge.
   logic   last_valid_r;
   block_t last_block_r;
+  block_t base_block;
+  logic   restart_busy_r;
+  logic   base_passed_r;
+
+  assign base_block = block_of(i_base);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -198,9 +201,18 @@ module jsh_tic_gen
     end
   end
 
-  assign o_restart_busy = pass_now || (has_prev_r && has_earlier_r && (earlier_guard_r >= block_of(i_sample_index)));
-  assign o_last_valid = last_valid_r || pass_now;
-  assign o_last_block = pass_now ? block_of(next_r) : last_block_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      restart_busy_r <= 1'b0;
+      base_passed_r  <= 1'b0;
+    end else begin
+      restart_busy_r <= pass_now || (has_prev_r && has_earlier_r && (earlier_guard_r >= block_of(i_sample_index)));
+      base_passed_r <= (last_valid_r && (base_block <= last_block_r)) || (pass_now && (base_block <= block_of(next_r)));
+    end
+  end
+
+  assign o_restart_busy = restart_busy_r;
+  assign o_base_passed  = base_passed_r;
 
   // Tap sequence. It follows the tap, which is behind the sample index, and
   // takes the notch flag of the first sample at or above each TIC sample and
