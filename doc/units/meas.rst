@@ -35,13 +35,14 @@ Enabling a TIC (writing 1 to ``TIC_CTRL`` while it is off) restarts the count
 at TIC 0. Writing 0 stops the sequence from passing more TICs. We freeze a
 copy of the sample index at its value in the last enabled cycle, and the
 sequence goes on counting every TIC below that index, each with its header.
-``TIC_COUNT`` then keeps its value. A TIC that waits to be counted at the
-clear is one that the index passed less than four cycles before, one whose
-header slot is still taken by the TIC before it, one of a new sequence whose
-restart still waits at the tap (below), or one of several passed at once by a
-jump of the index. Neither write takes anything from the TICs already passed.
-Each still gets its header, and every channel active at its sample its
-measurement record.
+``TIC_COUNT`` keeps its value once they are all counted. The frozen index and
+the copy of the period take 80 flip-flops per band. A TIC that waits to be
+counted at the clear is one that the index passed less than four cycles
+before, one whose header slot is still taken by the TIC before it, one of a
+new sequence whose restart still waits at the tap (below), or one of several
+passed at once by a jump of the index. Neither write takes anything from the
+TICs already passed. Each still gets its header, and every channel active at
+its sample its measurement record.
 
 The lanes need the TIC of the blocks they still have to run, which lie between
 block W - 16 and W. Because the period is at least 4352 samples (17 blocks),
@@ -82,7 +83,9 @@ the registers that count it. That lasts until the TIC's header has its slot,
 a few cycles after the clear in most cases. A base in or below the block of
 the band's last passed TIC is refused with START_LATE, whether that TIC has
 been counted or not. That block can still be W, because the writer passes a
-TIC up to 32 samples before W leaves its block.
+TIC up to 32 samples before W leaves its block. These checks take the band's
+W, sample index and TICs in the cycle in which the request appears on the
+register bus, and are registered ahead of the decode.
 
 When the writer passes a TIC, both bands' sample indices and time-base
 generations are taken in that same cycle and parked in the band's TIC slot
