@@ -216,23 +216,24 @@ module jsh_sample_in
       .DEPTH(FIFO_DEPTH),
       .WIDTH(ADC_WORD_W)
   ) u_fifo (
-      .i_wclk  (i_adc_clk),
-      .i_wrst_n(adc_rst_n_r),
-      .i_wvalid(fifo_wr_valid),
-      .i_wdata (fifo_wr_data),
-      .o_wready(fifo_wr_ready),
+      .i_wclk       (i_adc_clk),
+      .i_wrst_n     (adc_rst_n_r),
+      .i_wsync_rst_n(adc_rst_n_r),
+      .i_wvalid     (fifo_wr_valid),
+      .i_wdata      (fifo_wr_data),
+      .o_wready     (fifo_wr_ready),
       // Only the ready and flush levels are used
       /* verilator lint_off PINCONNECTEMPTY */
-      .o_wfull (),
-      .o_wflush(fifo_wr_flush),
-      .i_rclk  (i_clk),
-      .i_rrst_n(i_rst_n),
-      .o_rvalid(fifo_rd_valid),
-      .o_rdata (fifo_rd_data),
-      .i_rready(fifo_rd_ready),
-      .o_rempty(),
+      .o_wfull      (),
+      .o_wflush     (fifo_wr_flush),
+      .i_rclk       (i_clk),
+      .i_rrst_n     (i_rst_n),
+      .o_rvalid     (fifo_rd_valid),
+      .o_rdata      (fifo_rd_data),
+      .i_rready     (fifo_rd_ready),
+      .o_rempty     (),
       /* verilator lint_on PINCONNECTEMPTY */
-      .o_rflush(fifo_rd_flush)
+      .o_rflush     (fifo_rd_flush)
   );
 
   // Core side liveness

@@ -166,6 +166,9 @@ reads through a mux, so ``o_rdata`` is valid together with ``o_rvalid``.
    * - ``i_wclk``, ``i_wrst_n``
      - in
      - Write clock and its synchronous reset
+   * - ``i_wsync_rst_n``
+     - in
+     - Synchronous reset of the write side's synchronizers alone
    * - ``i_wvalid``, ``i_wdata``, ``o_wready``
      - in, in, out
      - Write handshake
@@ -219,6 +222,13 @@ The synchronizers inside the handshake reset to one. A local reset can
 therefore only delay an episode or hold a side longer, and never makes the
 other side look as if it had answered.
 
+The write side has two resets. ``i_wrst_n`` resets its handshake state, its
+pointers and the full flag, and holds the side. ``i_wsync_rst_n`` resets only
+its synchronizers (the three of the handshake and the read pointer's). It
+must be low only while ``i_wrst_n`` is low, and it must be low at the last
+edge of every ``i_wrst_n`` reset, so that each episode starts from
+synchronizers at one. The read side uses ``i_rrst_n`` for both.
+
 Reset history for assertions
 ----------------------------
 
@@ -262,12 +272,13 @@ shape, including the old word on a write and on a same-address read. The
 synchronous FIFO testbench runs random rates, resets of one to three cycles in
 mid-traffic with an access in the first cycle after each, a fill to ``DEPTH``
 and a stretch of one push and one pop per cycle, in flop and RAM builds up to
-the record and event FIFO sizes. The asynchronous FIFO testbench runs the
-write clock slower than, faster than and close to the read clock, with resets
-of each side in mid-traffic. It checks that no word is lost, repeated,
-reordered or left over after a flush, that a side accepts nothing in its own
-reset and the cycle after, and that it accepts nothing once the other side has
-been in reset for four of its cycles. On the write side it also checks that
-``o_wready`` is high exactly when neither ``o_wfull`` nor ``o_wflush`` is, and
-that ``o_wfull`` never shows before ``DEPTH`` words have been accepted since the
-last flush.
+the record and event FIFO sizes. The asynchronous FIFO testbench runs the write
+clock slower than, faster than and close to the read clock, with resets of each
+side in mid-traffic. It gives the write side a reset and a copy of it
+registered once, the two together on ``i_wrst_n`` and the copy on
+``i_wsync_rst_n``. It checks that no word is lost, repeated, reordered or left
+over after a flush, that a side accepts nothing in its own reset and the cycle
+after, and that it accepts nothing once the other side has been in reset for
+four of its cycles. On the write side it also checks that ``o_wready`` is high
+exactly when neither ``o_wfull`` nor ``o_wflush`` is, and that ``o_wfull``
+never shows before ``DEPTH`` words have been accepted since the last flush.

@@ -11,6 +11,7 @@ module jsh_async_fifo #(
     // Write side
     input  logic             i_wclk,
     input  logic             i_wrst_n,
+    input  logic             i_wsync_rst_n,
     input  logic             i_wvalid,
     input  logic [WIDTH-1:0] i_wdata,
     output logic             o_wready,
@@ -48,34 +49,46 @@ module jsh_async_fifo #(
   logic w_req;
   logic w_echo;
   logic w_hold;
+  logic w_sync_hold;
   logic r_busy;
   logic r_req;
   logic r_echo;
   logic r_hold;
 
+  // The write side has a second reset for its synchronizers alone. A reset
+  // port can then hold the side from its first low edge and still reach the
+  // synchronizer flops only through a copy registered once, because the
+  // layout estimate would judge the port against their crossing bound.
   jsh_reset_handshake u_write_handshake (
-      .i_clk      (i_wclk),
-      .i_rst_n    (i_wrst_n),
-      .o_busy     (w_busy),
-      .o_req      (w_req),
-      .o_echo     (w_echo),
-      .i_peer_busy(r_busy),
-      .i_peer_req (r_req),
-      .i_peer_echo(r_echo),
-      .o_hold     (w_hold)
+      .i_clk       (i_wclk),
+      .i_rst_n     (i_wrst_n),
+      .i_sync_rst_n(i_wsync_rst_n),
+      .o_busy      (w_busy),
+      .o_req       (w_req),
+      .o_echo      (w_echo),
+      .i_peer_busy (r_busy),
+      .i_peer_req  (r_req),
+      .i_peer_echo (r_echo),
+      .o_hold      (w_hold),
+      .o_sync_hold (w_sync_hold)
   );
 
+  // The read side's synchronizers share its reset and hold
+  /* verilator lint_off PINCONNECTEMPTY */
   jsh_reset_handshake u_read_handshake (
-      .i_clk      (i_rclk),
-      .i_rst_n    (i_rrst_n),
-      .o_busy     (r_busy),
-      .o_req      (r_req),
-      .o_echo     (r_echo),
-      .i_peer_busy(w_busy),
-      .i_peer_req (w_req),
-      .i_peer_echo(w_echo),
-      .o_hold     (r_hold)
+      .i_clk       (i_rclk),
+      .i_rst_n     (i_rrst_n),
+      .i_sync_rst_n(i_rrst_n),
+      .o_busy      (r_busy),
+      .o_req       (r_req),
+      .o_echo      (r_echo),
+      .i_peer_busy (w_busy),
+      .i_peer_req  (w_req),
+      .i_peer_echo (w_echo),
+      .o_hold      (r_hold),
+      .o_sync_hold ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Storage
   logic [WIDTH-1:0] mem_r           [DEPTH];
@@ -98,11 +111,12 @@ module jsh_async_fifo #(
   logic             wfull_r;
   logic             push;
 
+  // Reset without i_wrst_n, like the handshake's synchronizers
   jsh_sync #(
       .WIDTH(PTR_W)
   ) u_sync_rptr (
       .i_clk  (i_wclk),
-      .i_rst_n(!w_hold),
+      .i_rst_n(!w_sync_hold),
       .i_data (rptr_gray_r),
       .o_data (rptr_gray_wsync)
   );

@@ -10,13 +10,15 @@
 module jsh_reset_handshake (
     input  logic i_clk,
     input  logic i_rst_n,
+    input  logic i_sync_rst_n,
     output logic o_busy,
     output logic o_req,
     output logic o_echo,
     input  logic i_peer_busy,
     input  logic i_peer_req,
     input  logic i_peer_echo,
-    output logic o_hold
+    output logic o_hold,
+    output logic o_sync_hold
 );
 
   typedef enum logic [1:0] {
@@ -35,13 +37,15 @@ module jsh_reset_handshake (
 
   // Peer levels
   // These synchronizers reset to one, so a local reset can only delay a
-  // handshake or hold us longer, never finish one early.
+  // handshake or hold us longer, never finish one early. Their own reset must
+  // be low at the last edge of every local reset, so that an episode always
+  // starts from ones.
   jsh_sync #(
       .WIDTH      (1),
       .RESET_VALUE(1'b1)
   ) u_sync_ack (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(i_sync_rst_n),
       .i_data (i_peer_echo),
       .o_data (ack)
   );
@@ -51,7 +55,7 @@ module jsh_reset_handshake (
       .RESET_VALUE(1'b1)
   ) u_sync_echo (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(i_sync_rst_n),
       .i_data (i_peer_req),
       .o_data (o_echo)
   );
@@ -61,7 +65,7 @@ module jsh_reset_handshake (
       .RESET_VALUE(1'b1)
   ) u_sync_busy (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(i_sync_rst_n),
       .i_data (i_peer_busy),
       .o_data (peer_busy)
   );
@@ -89,7 +93,9 @@ module jsh_reset_handshake (
 
   assign o_busy = busy_r;
   assign o_req  = req_r;
+  // Hold, and the same without i_rst_n for the local synchronizers
   assign o_hold = !i_rst_n || busy_r || peer_busy;
+  assign o_sync_hold = !i_sync_rst_n || busy_r || peer_busy;
 
   // Handshake invariants
 `ifndef SYNTHESIS
@@ -111,6 +117,12 @@ module jsh_reset_handshake (
   assert property (@(posedge i_clk) !i_rst_n |=> o_hold);
   a_hold_after_reset :
   assert property (@(posedge i_clk) !i_rst_n ##1 i_rst_n |-> o_hold);
+
+  // The synchronizer reset lies inside the local reset and ends with it
+  a_sync_reset_inside :
+  assert property (@(posedge i_clk) !i_sync_rst_n |-> !i_rst_n);
+  a_sync_reset_last :
+  assert property (@(posedge i_clk) !i_rst_n && i_sync_rst_n |=> !i_rst_n);
 `endif
 
 endmodule

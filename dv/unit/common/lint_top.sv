@@ -174,24 +174,31 @@ module lint_top (
       .o_count(count_events)
   );
 
+  logic adc_rst_n_r;
+
+  always_ff @(posedge i_adc_clk) begin
+    adc_rst_n_r <= i_adc_rst_n;
+  end
+
   jsh_async_fifo #(
       .DEPTH(16),
       .WIDTH(10)
   ) u_fifo_async (
-      .i_wclk  (i_adc_clk),
-      .i_wrst_n(i_adc_rst_n),
-      .i_wvalid(i_control[10]),
-      .i_wdata (i_data[9:0]),
-      .o_wready(ready[3]),
-      .o_wfull (async_flags[0]),
-      .o_wflush(async_flags[1]),
-      .i_rclk  (i_clk),
-      .i_rrst_n(i_rst_n),
-      .o_rvalid(valid[3]),
-      .o_rdata (fifo_async),
-      .i_rready(i_control[11]),
-      .o_rempty(async_flags[2]),
-      .o_rflush(async_flags[3])
+      .i_wclk       (i_adc_clk),
+      .i_wrst_n     (i_adc_rst_n && adc_rst_n_r),
+      .i_wsync_rst_n(adc_rst_n_r),
+      .i_wvalid     (i_control[10]),
+      .i_wdata      (i_data[9:0]),
+      .o_wready     (ready[3]),
+      .o_wfull      (async_flags[0]),
+      .o_wflush     (async_flags[1]),
+      .i_rclk       (i_clk),
+      .i_rrst_n     (i_rst_n),
+      .o_rvalid     (valid[3]),
+      .o_rdata      (fifo_async),
+      .i_rready     (i_control[11]),
+      .o_rempty     (async_flags[2]),
+      .o_rflush     (async_flags[3])
   );
 
   assign o_fifo = {fifo_events, fifo_async, fifo_flops, 39'(0)} ^ {468'(0), fifo_records};

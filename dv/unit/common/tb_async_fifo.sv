@@ -14,6 +14,7 @@ module tb_async_fifo;
   always #(r_half) rclk = ~rclk;
 
   logic wrst_n;
+  logic wrst_n_r;
   logic wvalid;
   logic [WIDTH-1:0] wdata;
   logic wready;
@@ -26,24 +27,28 @@ module tb_async_fifo;
   logic rempty;
   logic rflush;
 
+  // Write reset as the sample input drives it
+  always @(posedge wclk) wrst_n_r <= wrst_n;
+
   jsh_async_fifo #(
       .DEPTH(DEPTH),
       .WIDTH(WIDTH)
   ) dut (
-      .i_wclk  (wclk),
-      .i_wrst_n(wrst_n),
-      .i_wvalid(wvalid),
-      .i_wdata (wdata),
-      .o_wready(wready),
-      .o_wfull (wfull),
-      .o_wflush(wflush),
-      .i_rclk  (rclk),
-      .i_rrst_n(rrst_n),
-      .o_rvalid(rvalid),
-      .o_rdata (rdata),
-      .i_rready(rready),
-      .o_rempty(rempty),
-      .o_rflush(rflush)
+      .i_wclk       (wclk),
+      .i_wrst_n     (wrst_n && wrst_n_r),
+      .i_wsync_rst_n(wrst_n_r),
+      .i_wvalid     (wvalid),
+      .i_wdata      (wdata),
+      .o_wready     (wready),
+      .o_wfull      (wfull),
+      .o_wflush     (wflush),
+      .i_rclk       (rclk),
+      .i_rrst_n     (rrst_n),
+      .o_rvalid     (rvalid),
+      .o_rdata      (rdata),
+      .i_rready     (rready),
+      .o_rempty     (rempty),
+      .o_rflush     (rflush)
   );
 
   // Shared state of the test
