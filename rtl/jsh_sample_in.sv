@@ -91,6 +91,7 @@ module jsh_sample_in
 
   // ADC domain
   logic                                  adc_rst_n_r;
+  logic                                  fifo_wr_rst_n;
   logic                                  adc_open;
   logic      [    DROP_W-1:0]            drop_count_r;
   logic                                  fifo_wr_valid;
@@ -186,22 +187,26 @@ module jsh_sample_in
   logic      [           3:0][AGC_W-1:0] agc_counts_q;
   logic                                  clear_overrun;
 
-  // ADC reset, registered once. The ADC side runs on this copy, so the reset
-  // port reaches no synchronizer that carries a crossing bound. The port still
-  // closes the FIFO on the edge before the copy falls.
+  // ADC reset, registered once. The port and the copy together hold the
+  // FIFO's write side, from the first edge at which the port reads low, even
+  // if the copy still has its power-up value, until one edge after the port
+  // rises. Only the copy resets the write side's synchronizers, because the
+  // port must reach no flop that carries a crossing bound.
   always_ff @(posedge i_adc_clk) begin
     adc_rst_n_r <= i_adc_rst_n;
   end
 
+  assign fifo_wr_rst_n = i_adc_rst_n && adc_rst_n_r;
+
   // ADC side. The FIFO holds its write side while either side is in reset or
   // flushing, and a sample refused then is dropped uncounted. Only a full
   // FIFO counts as an overrun.
-  assign adc_open = i_adc_rst_n && !fifo_wr_flush;
+  assign adc_open = !fifo_wr_flush;
   assign fifo_wr_valid = i_adc_valid && adc_open;
   assign fifo_wr_data = '{dropped: drop_count_r, marker: i_cal_marker, q: i_adc_q, i: i_adc_i};
 
   always_ff @(posedge i_adc_clk) begin
-    if (!adc_rst_n_r || !adc_open) begin
+    if (!adc_open) begin
       drop_count_r <= '0;
     end else if (fifo_wr_valid) begin
       if (fifo_wr_ready) begin
@@ -217,7 +222,7 @@ module jsh_sample_in
       .WIDTH(ADC_WORD_W)
   ) u_fifo (
       .i_wclk       (i_adc_clk),
-      .i_wrst_n     (adc_rst_n_r),
+      .i_wrst_n     (fifo_wr_rst_n),
       .i_wsync_rst_n(adc_rst_n_r),
       .i_wvalid     (fifo_wr_valid),
       .i_wdata      (fifo_wr_data),
@@ -583,6 +588,7 @@ module jsh_sample_in
   );
 
   // FIFO handshakes
+  assert property (@(posedge i_adc_clk) !i_adc_rst_n |-> fifo_wr_flush);
   assert property (@(posedge i_adc_clk) !i_adc_rst_n |-> !(fifo_wr_valid && fifo_wr_ready));
   assert property (@(posedge i_adc_clk) disable iff (!i_adc_rst_n) $rose(
       i_adc_rst_n

@@ -229,6 +229,16 @@ must be low only while ``i_wrst_n`` is low, and it must be low at the last
 edge of every ``i_wrst_n`` reset, so that each episode starts from
 synchronizers at one. The read side uses ``i_rrst_n`` for both.
 
+The second reset is there for a reset port that must not reach a synchronizer
+flop (Synthesis, Clock crossings). The sample input registers ``i_adc_rst_n``
+once, drives ``i_wrst_n`` with the port and the copy together and
+``i_wsync_rst_n`` with the copy. The write side is then held from the first
+edge at which the port reads low, even if the copy still has its power-up
+value, and is released one edge after the port rises. At such a first edge the
+synchronizers are not yet reset and shift once, so the read side can see one
+more echo value that means nothing. This is harmless, because the write side is
+busy from that edge on and starts its episode again at the next edge.
+
 Reset history for assertions
 ----------------------------
 

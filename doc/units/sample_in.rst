@@ -193,13 +193,19 @@ the write side reports that state (``o_wflush``). A sample refused while the
 write side is held is dropped without being counted, and the drop count is
 cleared, so neither reset shows up as an overrun.
 
-The ADC side runs on a copy of ``i_adc_rst_n`` registered once on the ADC
-clock. The FIFO's write side and the drop count take their reset from this
-copy, and the copy itself is the ADC live level behind ``o_adc_in_reset``, so
-the port reaches no synchronizer flop (Synthesis, Clock crossings). The port
-also closes the FIFO by itself, which covers the edge at which it first reads
-low, before the copy follows. After an ADC reset the copy holds the write
-side for one ADC edge more than the port.
+The ADC side keeps a copy of ``i_adc_rst_n`` registered once on the ADC
+clock. The FIFO's write side is reset and held by the port and the copy
+together, so it is held from the first ADC edge at which the port reads low,
+even after a power-up without ADC clock edges, when the copy still has its
+power-up value. The write side's synchronizers take their reset from the copy
+alone, and the copy is the ADC live level behind ``o_adc_in_reset``, so the
+port reaches no synchronizer flop (Synthesis, Clock crossings). The drop count
+is cleared whenever the write side is held. After an ADC reset the copy holds
+the write side for one ADC edge more than the port.
+
+The live level follows the port one ADC edge late. Before the first ADC edge
+after a power-up it shows the copy's power-up value, because nothing on the
+ADC side moves without the clock.
 
 * Core reset alone: all core logic is reset, including the index, W, the
   generation, the queue and the registers. The ring RAM keeps its contents,

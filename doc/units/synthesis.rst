@@ -148,10 +148,11 @@ for each pin, so it would judge the reset, which arrives with 10 ns of input
 delay, against the 3 ns bound and fail the run, although the path timing
 meets the path. The sample input and the calibration generator therefore
 register ``i_adc_rst_n`` once on the ADC clock and reset their synchronizers
-and the rest of their ADC side from that copy (Sample input, Resets, and
-Bias calibration, Enable, stop and resets). The port itself reaches only
-that flop, the FIFO's write enable and drop count, and the generator's run
-control and DAC registers, none of which ends a 3 ns crossing.
+from that copy alone (Sample input, Resets, and Bias calibration, Enable,
+stop and resets). The port itself reaches only that flop, the FIFO's write
+side outside its synchronizers (handshake state, pointers, full flag and
+write enable), the drop count, and the generator's run control and DAC
+registers, none of which ends a 3 ns crossing.
 
 Both builds were synthesized with these bounds on commit 228d8b6 (``make
 synth-small SYNTH_THREADS=2``, and ``make synth-large SYNTH_THREADS=2`` on
