@@ -254,7 +254,13 @@ module jsh_tic_gen
   // headers built, since a header of the old sequence takes its count from
   // the step count that the restart sets back to 0
   assign restart_now = restart_pending_r && !i_start && (steps_r >= restart_target_r) && !i_header_busy;
-  assign step_wanted = restart_pending_r ? (steps_r < restart_target_r) : ((i_enable && !i_start) || (steps_r < count_r));
+
+  // A stopped sequence steps every TIC it passed as the tap reaches it, not
+  // as it is counted. Several TICs passed in one jump are counted one header
+  // at a time, and by then the tap has moved on past flagged samples that
+  // belong to the TICs after them.
+  assign step_wanted = restart_pending_r ? (steps_r < restart_target_r) :
+      ((i_enable && !i_start) || (flag_next_r < seq_index_r));
 
   // TIC 0 of a new sequence takes what was found for its base. While we
   // still watch for the base, the tap itself gives the same. That also serves
