@@ -320,16 +320,22 @@ class jsh_band_model;
     tic_enable = enable;
   endfunction
 
-  // TIC_COUNT after a clear gives the TICs passed before it
+  // TIC_COUNT after a clear gives the TICs passed before it. A stopped run goes on counting
+  // them, so a read may still be below the passed count but never falls.
   function void tic_count_read(longint unsigned value);
     jsh_tic_run run;
     if (tic_runs.size() == 0) return;
     run = tic_runs[$];
-    if (run.passed < 0) begin
-      if (longint'(value) > run.counted) run.counted = longint'(value);
+    if (longint'(value) < run.counted)
+      jsh_check::fail($sformatf("band %0d: TIC_COUNT %0d after a read of %0d", band, value, run.counted));
+    if (longint'(value) > run.counted) run.counted = longint'(value);
+    if (run.passed < 0) return;
+    if (!run.unplaced) begin
+      if (longint'(value) > run.passed)
+        jsh_check::fail($sformatf("band %0d: TIC_COUNT %0d after the clear, %0d TICs passed", band,
+                                  value, run.passed));
       return;
     end
-    if (!run.unplaced) return;
     if (longint'(value) < run.passed_low || longint'(value) > run.passed_high) begin
       jsh_check::fail($sformatf("band %0d: TIC_COUNT %0d after the clear, %0d to %0d TICs passed",
                                 band, value, run.passed_low, run.passed_high));
@@ -404,10 +410,20 @@ class jsh_band_model;
     return earlier;
   endfunction
 
+  // The restart of the latest run takes effect at the tap only once the tap has delivered the
+  // last TIC passed before it. Until then no TIC of the latest run is counted.
+  function bit restart_waits_at_tap();
+    longint earlier;
+    earlier = earlier_tic();
+    return earlier >= 0 && longint'(count()) <= earlier + BLANK_DELAY;
+  endfunction
+
   // Result of a TIC_CTRL write: 0 accepted, BAD_ARG, START_LATE, BUSY, or -1 when the sample
   // index at the write may lie on either side of a bound. A base below W, or in or below the
-  // block of the last passed TIC, is late. A restart is busy while the TIC moved aside by
-  // the one before is in view and the latest run has passed a TIC too.
+  // block of the last passed TIC, is late. A restart is busy while the stopped run has a
+  // passed TIC still to count, and while the TIC moved aside by the restart before is in view
+  // and the latest run has passed a TIC too. A passed TIC counts as counted once TIC_COUNT
+  // has shown it, and as still to count while the restart waits at the tap.
   function int tic_ctrl_judge(bit enable);
     longint unsigned base_block;
     longint unsigned writer_low;
@@ -418,6 +434,7 @@ class jsh_band_model;
     bit late_unsure;
     bit busy_low;
     bit busy_high;
+    bit to_count;
     if (!enable || tic_enable) return 0;
     if (tic_period < TIC_PERIOD_MIN) return CMD_BAD_ARG;
     base_block  = longint'(tic_base) / BLOCK_SAMPLES;
@@ -430,13 +447,17 @@ class jsh_band_model;
     late_unsure = (base_block < writer_high) ||
         (last_high >= 0 && base_block <= longint'(last_high) / BLOCK_SAMPLES);
     if (tic_runs.size() == 0) return late_unsure ? -1 : 0;
+    if (late_unsure) return -1;
+    to_count = tic_runs[$].passed > tic_runs[$].counted;
+    if (to_count && restart_waits_at_tap()) return CMD_BUSY;
     earlier = earlier_tic();
     busy_high = earlier >= 0 && run_below(tic_runs.size() - 1, count()) > 0 &&
         longint'(earlier) / BLOCK_SAMPLES + RING_BLOCKS >= longint'(index_seen) / BLOCK_SAMPLES;
     busy_low = earlier >= 0 && run_below(tic_runs.size() - 1, index_seen) > 0 &&
         longint'(earlier) / BLOCK_SAMPLES + RING_BLOCKS >= longint'(count()) / BLOCK_SAMPLES;
-    if (late_unsure || busy_low != busy_high) return -1;
-    return busy_low ? CMD_BUSY : 0;
+    if (busy_low != busy_high) return -1;
+    if (busy_low) return CMD_BUSY;
+    return to_count ? -1 : 0;
   endfunction
 
   // TIC records of a band come run by run in TIC order

@@ -4,7 +4,7 @@
 // Helpers for tests that stop the ADC stream at an exact sample index, so that W stays put
 // while commands and TIC writes are judged
 virtual class jsh_tic_test extends jsh_error_test;
-  localparam int BAND = 0;
+  int band = 0;
 
   function new(string name);
     super.new(name);
@@ -15,26 +15,26 @@ virtual class jsh_tic_test extends jsh_error_test;
   endfunction
 
   function bit [15:0] tic_reg(bit [15:0] offset);
-    return env.tic_reg(BAND, offset);
+    return env.tic_reg(band, offset);
   endfunction
 
   // Polling stays on until the stream is close to the index, and is off when this returns
   task stop_stream_at(longint unsigned index);
     longint unsigned seen;
-    while (env.adc[BAND].driven + 400 < index) #(1us);
+    while (env.adc[band].driven + 400 < index) #(1us);
     pause_polling();
-    while (env.adc[BAND].driven < index) @(negedge env.adc_vif[BAND].clk);
-    env.adc[BAND].enable = 0;
-    if (env.adc[BAND].driven != index)
-      jsh_check::fail($sformatf("stream stopped at %0d samples, asked for %0d", env.adc[BAND].driven,
+    while (env.adc[band].driven < index) @(negedge env.adc_vif[band].clk);
+    env.adc[band].enable = 0;
+    if (env.adc[band].driven != index)
+      jsh_check::fail($sformatf("stream stopped at %0d samples, asked for %0d", env.adc[band].driven,
                                 index));
     #(4us);
-    index_now(BAND, seen);
+    index_now(band, seen);
     if (seen != index) jsh_check::fail($sformatf("IN_INDEX %0d with the stream stopped at %0d", seen, index));
   endtask
 
   task resume_stream();
-    env.adc[BAND].enable = 1;
+    env.adc[band].enable = 1;
     start_checked_polling();
   endtask
 
@@ -47,7 +47,7 @@ virtual class jsh_tic_test extends jsh_error_test;
   // TIC_COUNT against the TICs of the newest run below the stopped index
   task expect_tic_count(longint unsigned index, string what);
     jsh_tic_run run;
-    run = env.model.bands[BAND].tic_runs[$];
+    run = env.model.bands[band].tic_runs[$];
     expect_reg(tic_reg(REG_TIC_COUNT), 32'(run.below(index)), what);
   endtask
 
@@ -98,7 +98,7 @@ class jsh_test_tic_clear extends jsh_tic_test;
   task clear_behind_lane(int probe, longint unsigned tic, output longint unsigned writer);
     longint unsigned sample;
     longint unsigned index;
-    sample = env.model.bands[BAND].tic_runs[$].sample(tic);
+    sample = env.model.bands[band].tic_runs[$].sample(tic);
     index  = (sample / BLOCK_SAMPLES + 2) * BLOCK_SAMPLES + BLANK_DELAY + $urandom_range(8, 220);
     stop_stream_at(index);
     writer = writer_of(index);
@@ -107,7 +107,7 @@ class jsh_test_tic_clear extends jsh_tic_test;
     probes.push_back(probe);
     probe_tics[probe] = {};
     want_tics[probe] = {tic};
-    stage_cfg(BAND, 4 + probes.size(), MODE_OPEN);
+    stage_cfg(band, 4 + probes.size(), MODE_OPEN);
     env.stage_block(writer - 14);
     expect_command(OP_START, probe, CMD_OK, $sformatf("start of channel %0d at W - 14 (W %0d)",
                                                       probe, writer));
@@ -138,7 +138,7 @@ class jsh_test_tic_clear extends jsh_tic_test;
 
     load_profile();
     period = jsh_band_model::TIC_PERIOD_MIN + $urandom_range(0, 1500);
-    env.writer_block(BAND, writer);
+    env.writer_block(band, writer);
     base = (writer + 4) * BLOCK_SAMPLES + $urandom_range(0, 255);
     write_grid(period, base);
     env.bus.write_ok(tic_reg(REG_TIC_CTRL), 1);
@@ -198,7 +198,7 @@ class jsh_test_tic_enable_edge extends jsh_tic_test;
     foreach (cfg.plans[p]) env.start_on_truth(cfg.plans[p]);
     run_ms(0.2);
 
-    env.writer_block(BAND, writer);
+    env.writer_block(band, writer);
     index = (writer + 6) * BLOCK_SAMPLES + $urandom_range(1, BLANK_DELAY - 1);
     stop_stream_at(index);
     writer = writer_of(index);
@@ -240,9 +240,9 @@ class jsh_test_tic_behind_tap extends jsh_tic_test;
     cfg.scenario_path = (NUM_BANDS == 2) ? case_file("all_large.scn") : case_file("all_small.scn");
     cfg.dump_records = 1;
     cfg.watchdog_cycles = 6_000_000;
-    cfg.bands[BAND].width = 4;
-    cfg.bands[BAND].encoding = 1;
-    cfg.bands[BAND].quantizer_scale = jsh_noise_scale(4);
+    cfg.bands[band].width = 4;
+    cfg.bands[band].encoding = 1;
+    cfg.bands[band].quantizer_scale = jsh_noise_scale(4);
     plan_channels(2);
   endfunction
 
@@ -254,10 +254,10 @@ class jsh_test_tic_behind_tap extends jsh_tic_test;
     longint unsigned base;
     bit [31:0] count;
 
-    run = env.model.bands[BAND].tic_runs[$];
+    run = env.model.bands[band].tic_runs[$];
     first = run.sample(0);
     base = ((first + 1 - BLANK_DELAY) / BLOCK_SAMPLES + 2) * BLOCK_SAMPLES;
-    while (env.monitor[BAND].count + 200 < first) #(1us);
+    while (env.monitor[band].count + 200 < first) #(1us);
     pause_polling();
     do env.bus.read_ok(tic_reg(REG_TIC_COUNT), count); while (count == 0);
     env.bus.write_ok(tic_reg(REG_TIC_CTRL), 0);
@@ -273,9 +273,9 @@ class jsh_test_tic_behind_tap extends jsh_tic_test;
     longint unsigned tap;
     longint unsigned base;
 
-    train = new(BAND, 1.0, 8.0, 30.0, 1.0, 20.0, 1.3e6);
-    env.adc[BAND].add_pulses(train);
-    host = new(this, BAND);
+    train = new(band, 1.0, 8.0, 30.0, 1.0, 20.0, 1.3e6);
+    env.adc[band].add_pulses(train);
+    host = new(this, band);
     host.stage(jsh_blanker_host::ctrl_word(4, 15, 16, 40), jsh_noise_mean(4));
     host.commit_ahead(2000);
     load_profile();
@@ -284,7 +284,7 @@ class jsh_test_tic_behind_tap extends jsh_tic_test;
     run_ms(0.3);
 
     // IN_INDEX and the tap both in block W, the base up to 200 samples behind the tap
-    env.writer_block(BAND, writer);
+    env.writer_block(band, writer);
     index = (writer + 6) * BLOCK_SAMPLES + BLANK_DELAY + $urandom_range(200, 220);
     stop_stream_at(index);
     writer = writer_of(index);
@@ -292,10 +292,10 @@ class jsh_test_tic_behind_tap extends jsh_tic_test;
     base = writer * BLOCK_SAMPLES + $urandom_range(0, 8);
     write_grid(jsh_band_model::TIC_PERIOD_MIN, base);
     env.bus.write_ok(tic_reg(REG_TIC_CTRL), 1);
-    env.model.bands[BAND].run_notch(tap);
+    env.model.bands[band].run_notch(tap);
     $display("TIC 0 on sample %0d, %0d samples behind the tap at %0d, %0d of them flagged", base,
-             tap - base, tap, env.model.bands[BAND].blanker.flagged_below(tap) -
-             env.model.bands[BAND].blanker.flagged_below(base));
+             tap - base, tap, env.model.bands[band].blanker.flagged_below(tap) -
+             env.model.bands[band].blanker.flagged_below(base));
     resume_stream();
     run_ms(0.8);
   endtask
@@ -372,10 +372,10 @@ class jsh_test_ring_min extends jsh_tic_test;
     // A writer that runs anyway gets TIC records to hold
     if (value[0]) begin
       jsh_check::fail($sformatf("MEAS_CTRL reads 0x%0h with a ring below 128 bytes", value));
-      env.enable_tic(BAND);
+      env.enable_tic(band);
       follow(0.5);
       env.bus.write_ok(WIN_MEAS + REG_MEAS_CTRL, 0);
-      env.bus.write_ok(env.tic_reg(BAND, REG_TIC_CTRL), 0);
+      env.bus.write_ok(env.tic_reg(band, REG_TIC_CTRL), 0);
     end
     follow(0.1);
     stop_all();
@@ -388,7 +388,7 @@ class jsh_test_ring_min extends jsh_tic_test;
     env.ring.place(BASE, 128);
     env.bus.write_ok(WIN_MEAS + REG_MEAS_CTRL, 7);
     record_check.lossy = 1;
-    env.enable_tic(BAND);
+    env.enable_tic(band);
     start_checked_polling();
     foreach (cfg.plans[p]) env.start_on_truth(cfg.plans[p]);
     run_ms(1.0);
@@ -398,17 +398,17 @@ class jsh_test_ring_min extends jsh_tic_test;
   task follow(real ms);
     longint unsigned index;
     longint unsigned target;
-    target = env.monitor[BAND].count + longint'(ms * 1.0e-3 * cfg.bands[BAND].rate_hz);
-    while (env.monitor[BAND].count < target) begin
+    target = env.monitor[band].count + longint'(ms * 1.0e-3 * cfg.bands[band].rate_hz);
+    while (env.monitor[band].count < target) begin
       #(cfg.poll_ns * 1ns);
-      index_now(BAND, index);
+      index_now(band, index);
       env.model.advance();
     end
   endtask
 
   task stop_all();
     longint unsigned writer;
-    env.writer_block(BAND, writer);
+    env.writer_block(band, writer);
     foreach (cfg.plans[p]) stop_at(cfg.plans[p].ch, writer + 2);
     foreach (cfg.plans[p]) wait_idle(cfg.plans[p].ch);
     follow(0.05);
@@ -526,6 +526,295 @@ class jsh_test_tic_restart_pass extends jsh_blanker_test;
   endtask
 endclass
 
+// Clears and restarts while a passed TIC still waits to be counted. Three open-loop channels
+// run from block 5, and the first sequence starts on sample 2036. Each test lists the TICs
+// that its sequences passed, and the ring must hold exactly those TIC records, in order.
+virtual class jsh_tic_wait_test extends jsh_tic_test;
+  localparam int CHANNELS = 3;
+  localparam longint unsigned START_BLOCK = 5;
+  localparam longint unsigned FIRST_BASE = 2036;
+  localparam longint unsigned NEXT_PERIOD = 5120;
+
+  longint unsigned want_numbers[$];
+  longint unsigned want_samples[$];
+  longint unsigned seen_numbers[$];
+  longint unsigned seen_samples[$];
+  // TIC numbers of each channel's measurement records, and those expected
+  longint unsigned channel_numbers[CHANNELS][$];
+  longint unsigned channel_want[$];
+
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  function void setup();
+    cfg.scenario_path = (NUM_BANDS == 2) ? case_file("all_large.scn") : case_file("all_small.scn");
+    cfg.dump_records = 1;
+    cfg.status_records = 1;
+    cfg.watchdog_cycles = 8_000_000;
+  endfunction
+
+  function void inspect(jsh_record record);
+    if (record.band() != band) return;
+    if (record.rtype() == REC_TIC) begin
+      seen_numbers.push_back(longint'(record.words[1][31:0]));
+      seen_samples.push_back(longint'(record.words[4][47:0]));
+    end else if (record.rtype() == REC_MEAS && record.channel() < CHANNELS) begin
+      channel_numbers[record.channel()].push_back(longint'(record.words[1][63:32]));
+    end
+  endfunction
+
+  // TICs 0 to count - 1 of a sequence, in ring order after those listed before
+  function void expect_sequence(longint unsigned base, longint unsigned period, int count);
+    for (int k = 0; k < count; k++) begin
+      want_numbers.push_back(k);
+      want_samples.push_back(base + k * period);
+    end
+  endfunction
+
+  task begin_run(longint unsigned period);
+    longint unsigned block;
+    load_profile();
+    env.writer_block(band, block);
+    if (block + 1 >= START_BLOCK)
+      jsh_check::fail($sformatf("IN_INDEX already in block %0d, too late for starts at block %0d", block,
+                                START_BLOCK));
+    write_grid(period, FIRST_BASE);
+    env.bus.write_ok(tic_reg(REG_TIC_CTRL), 1);
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      stage_cfg(band, 3 + 4 * ch, MODE_OPEN);
+      env.stage_block(START_BLOCK);
+      expect_command(OP_START, ch, CMD_OK, $sformatf("start of channel %0d at block %0d", ch,
+                                                     START_BLOCK));
+    end
+    start_checked_polling();
+  endtask
+
+  // Let a stopped stream on to an exact index
+  task step_stream_to(longint unsigned index);
+    env.adc[band].enable = 1;
+    stop_stream_at(index);
+  endtask
+
+  task restart(longint unsigned base);
+    env.bus.write_ok(tic_reg(REG_TIC_CTRL), 0);
+    write_grid(NEXT_PERIOD, base);
+    env.bus.write_ok(tic_reg(REG_TIC_CTRL), 1);
+  endtask
+
+  task wait_tic_count(bit [31:0] want, string what);
+    bit [31:0] count;
+    for (int k = 0; k < 100; k++) begin
+      env.bus.read_ok(tic_reg(REG_TIC_COUNT), count);
+      if (count == want) return;
+      #(1us);
+    end
+    jsh_check::fail($sformatf("%s: TIC_COUNT %0d, expected %0d", what, count, want));
+  endtask
+
+  function string listed(longint unsigned values[$]);
+    string text = "";
+    foreach (values[k]) text = {text, (k == 0) ? "" : " ", $sformatf("%0d", values[k])};
+    return {"(", text, ")"};
+  endfunction
+
+  task final_checks();
+    bit [31:0] dropped;
+    env.bus.read_ok(WIN_MEAS + REG_REC_DROPPED, dropped);
+    if (dropped != 0) jsh_check::fail($sformatf("REC_DROPPED %0d", dropped));
+    if (seen_numbers != want_numbers || seen_samples != want_samples)
+      jsh_check::fail($sformatf("band %0d TIC records: TICs %s on samples %s, expected TICs %s on %s",
+                                band, listed(seen_numbers), listed(seen_samples),
+                                listed(want_numbers), listed(want_samples)));
+    foreach (channel_numbers[ch])
+      if (channel_numbers[ch] != channel_want)
+        jsh_check::fail($sformatf("channel %0d: measurement records of TICs %s, expected %s", ch,
+                                  listed(channel_numbers[ch]), listed(channel_want)));
+  endtask
+endclass
+
+// TIC 1 of the first sequence (sample 6644) is passed and its header waits for the tap when
+// the sequence is restarted on sample 6658. The new TIC 0 is passed 14 samples on, and the
+// sequence is cleared while its restart still waits. TIC 0 must then be counted after the
+// clear, with its header and a measurement record from each channel.
+class jsh_test_tic_clear_at_tap extends jsh_tic_wait_test;
+  localparam longint unsigned PERIOD = 4608;
+  localparam longint unsigned SECOND_BASE = 6658;
+
+  function new(string name = "tic_clear_at_tap");
+    super.new(name);
+  endfunction
+
+  task scenario_body();
+    begin_run(PERIOD);
+    stop_stream_at(6645);
+    expect_reg(tic_reg(REG_TIC_COUNT), 2, "TIC_COUNT with TIC 1 passed");
+    restart(SECOND_BASE);
+    expect_sequence(FIRST_BASE, PERIOD, 2);
+
+    step_stream_to(SECOND_BASE + 1);
+    expect_reg(tic_reg(REG_TIC_COUNT), 0, "TIC_COUNT with TIC 0 passed and the restart at the tap");
+    repeat (500) @(posedge env.core_vif.clk);
+    expect_reg(tic_reg(REG_TIC_COUNT), 0, "TIC_COUNT 500 cycles later");
+    env.bus.write_ok(tic_reg(REG_TIC_CTRL), 0);
+    expect_reg(tic_reg(REG_TIC_COUNT), 0, "TIC_COUNT right after the clear");
+    expect_sequence(SECOND_BASE, NEXT_PERIOD, 1);
+    channel_want = want_numbers;
+
+    resume_stream();
+    stop_stream_at(SECOND_BASE + 1 + 4000);
+    expect_reg(tic_reg(REG_TIC_COUNT), 1, "TIC_COUNT once the tap has passed TIC 0");
+    resume_stream();
+    run_ms(0.1);
+  endtask
+endclass
+
+// As tic_clear_at_tap with TIC 2 (sample 11252, block 43) passed at the restart. A second
+// restart while the new TIC 0 waits at the tap must get BUSY, and START_LATE for a base in
+// the block of that TIC. TIC 2 then stays in view up to block 59 of the sample index, so a
+// restart gets BUSY there and is accepted in block 60.
+class jsh_test_tic_second_restart extends jsh_tic_wait_test;
+  localparam longint unsigned PERIOD = 4608;
+  localparam longint unsigned SECOND_BASE = 11266;
+  localparam longint unsigned THIRD_BASE = 61 * BLOCK_SAMPLES + 2;
+
+  function new(string name = "tic_second_restart");
+    super.new(name);
+  endfunction
+
+  task scenario_body();
+    longint unsigned base;
+
+    begin_run(PERIOD);
+    stop_stream_at(11253);
+    expect_reg(tic_reg(REG_TIC_COUNT), 3, "TIC_COUNT with TIC 2 passed");
+    restart(SECOND_BASE);
+    expect_sequence(FIRST_BASE, PERIOD, 3);
+
+    step_stream_to(SECOND_BASE + 3);
+    expect_reg(tic_reg(REG_TIC_COUNT), 0, "TIC_COUNT with TIC 0 passed and the restart at the tap");
+    env.bus.write_ok(tic_reg(REG_TIC_CTRL), 0);
+    expect_sequence(SECOND_BASE, NEXT_PERIOD, 1);
+    base = SECOND_BASE + 256;
+    env.bus.write_ok(tic_reg(REG_TIC_BASE_LO), base[31:0]);
+    expect_write_refused(tic_reg(REG_TIC_CTRL), 1, CMD_BUSY, $sformatf(
+                         "restart on sample %0d with TIC 0 still to count", base));
+    base = SECOND_BASE + 134;
+    env.bus.write_ok(tic_reg(REG_TIC_BASE_LO), base[31:0]);
+    expect_write_refused(tic_reg(REG_TIC_CTRL), 1, CMD_START_LATE, $sformatf(
+                         "restart on sample %0d, in the block of TIC 0 still to count", base));
+    expect_reg(tic_reg(REG_TIC_CTRL), 0, "TIC_CTRL after the refusals");
+
+    resume_stream();
+    stop_stream_at(59 * BLOCK_SAMPLES + 100);
+    expect_reg(tic_reg(REG_TIC_COUNT), 1, "TIC_COUNT once the tap has passed TIC 0");
+    env.bus.write_ok(tic_reg(REG_TIC_BASE_LO), THIRD_BASE[31:0]);
+    expect_write_refused(tic_reg(REG_TIC_CTRL), 1, CMD_BUSY,
+                         "restart with TIC 2 of the first sequence in view (IN_INDEX in block 59)");
+    step_stream_to(60 * BLOCK_SAMPLES + 100);
+    env.bus.write_ok(tic_reg(REG_TIC_CTRL), 1);
+
+    resume_stream();
+    stop_stream_at(THIRD_BASE + 4000);
+    env.bus.write_ok(tic_reg(REG_TIC_CTRL), 0);
+    expect_sequence(THIRD_BASE, NEXT_PERIOD, 1);
+    channel_want = want_numbers;
+    resume_stream();
+    wait_tic_count(1, "third sequence after its clear");
+    run_ms(0.1);
+  endtask
+endclass
+
+// An overrun moves the sample index past TICs 2 to 13 in one step, and TIC_CTRL is cleared
+// (and TIC_PERIOD changed) before the tap reaches the jump. Every TIC passed in the jump must
+// still get its TIC record. The channels stop on INPUT_LOST before the dropped blocks, so
+// they have records of TICs 0 and 1 only.
+class jsh_test_tic_clear_jump extends jsh_tic_wait_test;
+  localparam longint unsigned PERIOD = 4382;
+  localparam int LAST_JUMPED = 13;
+
+  function new(string name = "tic_clear_jump");
+    super.new(name);
+  endfunction
+
+  function void setup();
+    super.setup();
+    band = NUM_BANDS - 1;
+    cfg.bands[band].used = 1;
+    cfg.watchdog_cycles = 10_000_000;
+    expect_overrun[band] = 0;
+    expect_dropped[band] = -1;
+  endfunction
+
+  // The core side held while the ADC side runs at 500 MHz up to an index, so that the next
+  // sample after the release carries every drop in one report
+  task hold_stream_to(longint unsigned index);
+    real half_period;
+    half_period = env.adc_vif[band].half_period;
+    env.adc_vif[band].hold_fifo = 1;
+    env.adc_vif[band].half_period = 1.0;
+    env.adc[band].enable = 1;
+    while (env.adc[band].driven < index) @(negedge env.adc_vif[band].clk);
+    env.adc[band].enable = 0;
+    env.adc_vif[band].half_period = half_period;
+    #(1us);
+    env.adc_vif[band].hold_fifo = 0;
+    #(4us);
+  endtask
+
+  task scenario_body();
+    longint unsigned first_jumped;
+    longint unsigned last_jumped;
+    longint unsigned index_before;
+    longint unsigned index;
+    bit [31:0] status;
+    bit [7:0] old_gen;
+
+    first_jumped = FIRST_BASE + 2 * PERIOD;
+    last_jumped = FIRST_BASE + LAST_JUMPED * PERIOD;
+    index_before = first_jumped - 200;
+
+    // The design stops the channels on its own, up to 15 blocks below the writer
+    env.model.lag_blocks = 15;
+    begin_run(PERIOD);
+    stop_stream_at(index_before);
+    expect_reg(tic_reg(REG_TIC_COUNT), 2, "TIC_COUNT with TIC 1 passed");
+    // Records of TICs 0 and 1 are taken with the old generation
+    poll_once();
+    old_gen = env.model.bands[band].tbgen;
+    clear_irq(IRQ_TIMEBASE_B0 + band);
+    clear_irq(IRQ_CH_ERROR_STOP);
+
+    hold_stream_to(last_jumped + 300);
+    index_now(band, index);
+    if (index > first_jumped)
+      jsh_check::fail($sformatf("IN_INDEX %0d before the jump, past TIC 2 on sample %0d", index,
+                                first_jumped));
+    step_stream_to(last_jumped + 308);
+    expect_reg(tic_reg(REG_TIC_COUNT), 3, "TIC_COUNT right after the jump over TICs 2 to 13");
+    env.bus.write_ok(tic_reg(REG_TIC_CTRL), 0);
+    env.bus.write_ok(tic_reg(REG_TIC_PERIOD), 32'(PERIOD + 618));
+    expect_reg(tic_reg(REG_TIC_COUNT), 3, "TIC_COUNT right after the clear");
+    expect_sequence(FIRST_BASE, PERIOD, LAST_JUMPED + 1);
+    channel_want = {0, 1};
+
+    adopt_error_stops(band, STOP_INPUT_LOST, index_before);
+    env.model.lag_blocks = 0;
+    env.bus.read_ok(env.input_reg(band, REG_IN_STATUS), status);
+    if (status[0] != 1) jsh_check::fail("overrun flag not set");
+    if (status[15:8] == old_gen) jsh_check::fail("time-base generation unchanged by the overrun");
+    env.model.bands[band].tbgen = status[15:8];
+    record_check.open_tbgen_window(band, index_before, env.monitor[band].count + 4 * BLOCK_SAMPLES, old_gen);
+    expect_irq(IRQ_TIMEBASE_B0 + band, 1, "time base broken");
+    expect_irq(IRQ_CH_ERROR_STOP, 1, "channels stopped on lost input");
+    env.bus.write_ok(env.input_reg(band, REG_IN_STATUS), 1);
+
+    resume_stream();
+    wait_tic_count(LAST_JUMPED + 1, "after the clear, once the tap has passed the jump");
+    run_ms(0.2);
+  endtask
+endclass
+
 function automatic jsh_test jsh_make_tic_test(string name);
   case (name)
     "tic_clear": begin
@@ -550,6 +839,18 @@ function automatic jsh_test jsh_make_tic_test(string name);
     end
     "tic_restart_pass": begin
       jsh_test_tic_restart_pass test = new();
+      return test;
+    end
+    "tic_clear_at_tap": begin
+      jsh_test_tic_clear_at_tap test = new();
+      return test;
+    end
+    "tic_second_restart": begin
+      jsh_test_tic_second_restart test = new();
+      return test;
+    end
+    "tic_clear_jump": begin
+      jsh_test_tic_clear_jump test = new();
       return test;
     end
     default: return null;
