@@ -436,8 +436,10 @@ Test                          Stimulus and checks
                               accepted in block 60.
 ``tic_clear_jump``            The input FIFO's read side is held until an overrun moves the index past TICs 2
                               to 13 (period 4382) in one step, and ``TIC_CTRL`` is cleared and ``TIC_PERIOD``
-                              written before the tap reaches the jump. ``TIC_COUNT`` must rise from 3 to 14
-                              and every TIC get its record on its own sample. Band 1 on the large build.
+                              written before the tap reaches the jump. A restart then gets BUSY, the band's
+                              first, so only the TICs still to count can refuse it. ``TIC_COUNT`` must rise
+                              from 3 to 14 and every TIC get its record on its own sample. Band 1 on the large
+                              build.
 ============================  ==================================================================================
 
 Some error cases cannot be reached at the top level within these rules:

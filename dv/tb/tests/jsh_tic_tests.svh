@@ -726,9 +726,9 @@ class jsh_test_tic_second_restart extends jsh_tic_wait_test;
 endclass
 
 // An overrun moves the sample index past TICs 2 to 13 in one step, and TIC_CTRL is cleared
-// (and TIC_PERIOD changed) before the tap reaches the jump. Every TIC passed in the jump must
-// still get its TIC record. The channels stop on INPUT_LOST before the dropped blocks, so
-// they have records of TICs 0 and 1 only.
+// (and TIC_PERIOD changed) before the tap reaches the jump. A restart must then get BUSY, and
+// every TIC passed in the jump must still get its TIC record. The channels stop on INPUT_LOST
+// before the dropped blocks, so they have records of TICs 0 and 1 only.
 class jsh_test_tic_clear_jump extends jsh_tic_wait_test;
   localparam longint unsigned PERIOD = 4382;
   localparam int LAST_JUMPED = 13;
@@ -767,6 +767,7 @@ class jsh_test_tic_clear_jump extends jsh_tic_wait_test;
     longint unsigned last_jumped;
     longint unsigned index_before;
     longint unsigned index;
+    longint unsigned base;
     bit [31:0] status;
     bit [7:0] old_gen;
 
@@ -796,6 +797,12 @@ class jsh_test_tic_clear_jump extends jsh_tic_wait_test;
     env.bus.write_ok(tic_reg(REG_TIC_PERIOD), 32'(PERIOD + 618));
     expect_reg(tic_reg(REG_TIC_COUNT), 3, "TIC_COUNT right after the clear");
     expect_sequence(FIRST_BASE, PERIOD, LAST_JUMPED + 1);
+
+    // The band's first restart, so only the TICs still to count can refuse it
+    base = (last_jumped / BLOCK_SAMPLES + 2) * BLOCK_SAMPLES + 10;
+    env.bus.write_ok(tic_reg(REG_TIC_BASE_LO), base[31:0]);
+    expect_write_refused(tic_reg(REG_TIC_CTRL), 1, CMD_BUSY, $sformatf(
+                         "restart on sample %0d with TICs 3 to %0d still to count", base, LAST_JUMPED));
     channel_want = {0, 1};
 
     adopt_error_stops(band, STOP_INPUT_LOST, index_before);
