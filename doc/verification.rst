@@ -430,16 +430,16 @@ Test                          Stimulus and checks
                               is cleared while the restart still waits, with ``TIC_COUNT`` at 0. The new TIC 0
                               must be counted after the clear and get its TIC record and a measurement record
                               from each of three open-loop channels, with ``REC_DROPPED`` 0.
-``tic_second_restart``        The same with TIC 2 (sample 11252) passed. A second restart while the new TIC 0
+``tic_restart_twice``         The same with TIC 2 (sample 11252) passed. A second restart while the new TIC 0
                               waits gets BUSY, and START_LATE with its base in that TIC's block. A restart then
                               gets BUSY with ``IN_INDEX`` in block 59, where TIC 2 is still in view, and is
                               accepted in block 60.
 ``tic_clear_jump``            The input FIFO's read side is held until an overrun moves the index past TICs 2
                               to 13 (period 4382) in one step, and ``TIC_CTRL`` is cleared and ``TIC_PERIOD``
-                              written before the tap reaches the jump. A restart then gets BUSY, the band's
-                              first, so only the TICs still to count can refuse it. ``TIC_COUNT`` must rise
-                              from 3 to 14 and every TIC get its record on its own sample. Band 1 on the large
-                              build.
+                              written before the tap reaches the jump. A restart then gets BUSY. It is the
+                              band's first, so only the TICs still to count can refuse it. ``TIC_COUNT`` must
+                              rise from 3 to 14 and every TIC get its record on its own sample. Band 1 on the
+                              large build.
 ============================  ==================================================================================
 
 Some error cases cannot be reached at the top level within these rules:

@@ -673,12 +673,12 @@ endclass
 // restart while the new TIC 0 waits at the tap must get BUSY, and START_LATE for a base in
 // the block of that TIC. TIC 2 then stays in view up to block 59 of the sample index, so a
 // restart gets BUSY there and is accepted in block 60.
-class jsh_test_tic_second_restart extends jsh_tic_wait_test;
+class jsh_test_tic_restart_twice extends jsh_tic_wait_test;
   localparam longint unsigned PERIOD = 4608;
   localparam longint unsigned SECOND_BASE = 11266;
   localparam longint unsigned THIRD_BASE = 61 * BLOCK_SAMPLES + 2;
 
-  function new(string name = "tic_second_restart");
+  function new(string name = "tic_restart_twice");
     super.new(name);
   endfunction
 
@@ -852,8 +852,8 @@ function automatic jsh_test jsh_make_tic_test(string name);
       jsh_test_tic_clear_at_tap test = new();
       return test;
     end
-    "tic_second_restart": begin
-      jsh_test_tic_second_restart test = new();
+    "tic_restart_twice": begin
+      jsh_test_tic_restart_twice test = new();
       return test;
     end
     "tic_clear_jump": begin
