@@ -743,7 +743,6 @@ class jsh_test_tic_clear_jump extends jsh_tic_wait_test;
     cfg.bands[band].used = 1;
     cfg.watchdog_cycles = 10_000_000;
     expect_overrun[band] = 0;
-    expect_dropped[band] = -1;
   endfunction
 
   // The core side held while the ADC side runs at 500 MHz up to an index, so that the next
@@ -786,11 +785,13 @@ class jsh_test_tic_clear_jump extends jsh_tic_wait_test;
     clear_irq(IRQ_TIMEBASE_B0 + band);
     clear_irq(IRQ_CH_ERROR_STOP);
 
+    // Whatever the FIFO held is written before the jump, and one report carries every drop
     hold_stream_to(last_jumped + 300);
     index_now(band, index);
     if (index > first_jumped)
       jsh_check::fail($sformatf("IN_INDEX %0d before the jump, past TIC 2 on sample %0d", index,
                                 first_jumped));
+    expect_dropped[band] = longint'(last_jumped + 300 - index);
     step_stream_to(last_jumped + 308);
     expect_reg(tic_reg(REG_TIC_COUNT), 3, "TIC_COUNT right after the jump over TICs 2 to 13");
     env.bus.write_ok(tic_reg(REG_TIC_CTRL), 0);
