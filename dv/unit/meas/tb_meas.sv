@@ -105,10 +105,12 @@ module tb_meas;
   // Register bus
   jsh_reg_driver bus = new(reg_bus, WIN_MEAS);
 
-  task automatic reg_write(input logic [REG_ADDR_W-1:0] offset, input logic [31:0] wdata);
+  task automatic reg_write_status(input logic [REG_ADDR_W-1:0] offset, input logic [31:0] wdata,
+                                  output bit accepted);
     reg_rsp_t rsp;
     bus.write(offset, wdata, rsp);
-    if (rsp.error || rsp.refused)
+    accepted = !rsp.error && !rsp.refused;
+    if (!accepted)
       fail($sformatf(
            "write %h = %h: error %0b refused %0b code %0d",
            offset,
@@ -117,6 +119,11 @@ module tb_meas;
            rsp.refused,
            rsp.rdata[3:0]
            ));
+  endtask
+
+  task automatic reg_write(input logic [REG_ADDR_W-1:0] offset, input logic [31:0] wdata);
+    bit accepted;
+    reg_write_status(offset, wdata, accepted);
   endtask
 
   task automatic reg_write_refused(input logic [REG_ADDR_W-1:0] offset, input logic [31:0] wdata,
@@ -305,21 +312,24 @@ module tb_meas;
   // Expected streams: event records in chain order, TIC records per band
   record_t expected_events[$];
   typedef struct {
-    logic [TIC_NUM_W-1:0] num;
-    sidx_t sample;
-    logic [MAX_BANDS-1:0][GEN_W-1:0] gens;
-    bit jumped;
+    int id;
     longint low;
-    longint pass_index;
   } tic_t;
   tic_t expected_tics[NUM_BANDS][$];
 
-  // TIC model. Every sequence enabled and every TIC passed is kept, so the
-  // lane view can be checked across clears and restarts.
+  // TIC model. A sequence passes a TIC when the index is above its sample in
+  // a cycle with TIC_CTRL set, as o_tic_enabled shows it. Every sequence
+  // enabled and every TIC passed since the reset is kept, so that the count
+  // and the lane view can be checked across clears and restarts.
   typedef struct {
     longint num;
     longint sample;
     int sequence_number;
+    int pass_cycle;
+    int tap_cycle;
+    int count_cycle;
+    longint count_index;
+    logic [MAX_BANDS-1:0][GEN_W-1:0] gens;
   } passed_tic_t;
 
   bit model_tic_enable[NUM_BANDS];
@@ -329,9 +339,21 @@ module tb_meas;
   longint model_last_tic[NUM_BANDS];
   longint sequence_base[NUM_BANDS][$];
   longint sequence_period[NUM_BANDS][$];
+  longint sequence_passed[NUM_BANDS][$];
   passed_tic_t passed_tics[NUM_BANDS][$];
   bit tic_jump_window[NUM_BANDS];
   bit tic_check[NUM_BANDS];
+
+  // Counting: TICs are counted in pass order. The count of a new sequence is
+  // not compared until a few cycles after its enable.
+  int first_uncounted[NUM_BANDS];
+  int first_untapped[NUM_BANDS];
+  int first_in_view[NUM_BANDS];
+  int late_reported[NUM_BANDS];
+  longint count_shown[NUM_BANDS];
+  bit count_hold[NUM_BANDS];
+  int enabled_cycle[NUM_BANDS];
+  int enable_mismatch[NUM_BANDS];
 
   // Tap: every sample written comes out again TAP_LAG samples behind the
   // index, at most one every SAMPLE_CYCLES cycles, with a random blank flag.
@@ -342,6 +364,12 @@ module tb_meas;
 
   longint tap_queue[NUM_BANDS][$];
   longint flagged_taps[NUM_BANDS][$];
+  longint tap_high[NUM_BANDS];
+
+  // Tap held back, so that a TIC header waits for its count, then let go at
+  // one sample a cycle until it is back at its lag
+  bit tap_hold[NUM_BANDS];
+  bit tap_catch_up[NUM_BANDS];
 
   // Notch flag of the tapped samples: 0, or while a pattern is on, a change
   // at notch_edge, kept by index for the record check
@@ -357,6 +385,7 @@ module tb_meas;
       for (int band = 0; band < NUM_BANDS; band++) begin
         index_seen[band] = '0;
         tap_wait[band]   = 0;
+        tap_high[band]   = -1;
         tap_queue[band].delete();
       end
       tap_valid <= '0;
@@ -367,7 +396,10 @@ module tb_meas;
         index_seen[band] = sample_index[band];
         tap_valid[band] <= 1'b0;
         if (tap_wait[band] > 0) tap_wait[band]--;
-        if (tap_wait[band] == 0 && tap_queue[band].size() > 0 &&
+        if (tap_wait[band] == 0 && !tap_hold[band] && !(tap_queue[band].size() > 0 &&
+            tap_queue[band][0] + TAP_LAG + TAP_LAG_STEP * band < longint'(sample_index[band])))
+          tap_catch_up[band] = 1'b0;
+        if (tap_wait[band] == 0 && !tap_hold[band] && tap_queue[band].size() > 0 &&
             tap_queue[band][0] + TAP_LAG + TAP_LAG_STEP * band < longint'(sample_index[band])) begin
           longint index;
           bit flag;
@@ -381,7 +413,13 @@ module tb_meas;
           tap_notched[band] <= notched;
           if (flag) flagged_taps[band].push_back(index);
           if (notch_on[band]) notch_of_tap[band][index] = notched;
-          tap_wait[band] = SAMPLE_CYCLES;
+          tap_wait[band] = tap_catch_up[band] ? 1 : SAMPLE_CYCLES;
+          tap_high[band] = index;
+          while (first_untapped[band] < passed_tics[band].size() &&
+                 passed_tics[band][first_untapped[band]].sample <= index) begin
+            passed_tics[band][first_untapped[band]].tap_cycle = cycle;
+            first_untapped[band]++;
+          end
         end
       end
     end
@@ -401,49 +439,132 @@ module tb_meas;
     return BLANK_TOTAL_W'(count);
   endfunction
 
-  always @(posedge clk) begin
-    if (rst_n) begin
-      for (int band = 0; band < NUM_BANDS; band++) begin
-        while (model_tic_enable[band]
-               && longint'(sample_index[band]) > model_tic_base[band] + model_tic_num[band] * model_tic_period[band]) begin
-          tic_t tic;
-          passed_tic_t passed;
-          tic.num = TIC_NUM_W'(model_tic_num[band]);
-          tic.sample = SAMPLE_IDX_W'(model_tic_base[band] + model_tic_num[band] * model_tic_period[band]);
-          tic.gens = '0;
-          for (int other = 0; other < NUM_BANDS; other++) tic.gens[other] = timebase_gen[other];
-          tic.jumped = tic_jump_window[band];
-          tic.low = model_last_tic[band];
-          tic.pass_index = longint'(sample_index[band]);
-          if (model_ctrl[0]) expected_tics[band].push_back(tic);
-          passed.num = model_tic_num[band];
-          passed.sample = longint'(tic.sample);
-          passed.sequence_number = sequence_base[band].size() - 1;
-          passed_tics[band].push_back(passed);
-          if (passed_tics[band].size() > 8) void'(passed_tics[band].pop_front());
-          model_last_tic[band] = longint'(tic.sample);
-          model_tic_num[band]++;
-        end
-      end
+  // Marks the passed TICs whose sample the tap has reached
+  function automatic void mark_tapped(input int band);
+    while (first_untapped[band] < passed_tics[band].size() &&
+           passed_tics[band][first_untapped[band]].sample <= tap_high[band]) begin
+      passed_tics[band][first_untapped[band]].tap_cycle = cycle;
+      first_untapped[band]++;
     end
-  end
+  endfunction
 
-  // TIC outputs: the count follows the writer within a few cycles, and the
-  // lane view shows every TIC that a lane may still latch
-  int tic_lag[NUM_BANDS];
+  function automatic void pass_tic(input int band);
+    passed_tic_t passed;
+    tic_t tic;
+    passed.num = model_tic_num[band];
+    passed.sample = model_tic_base[band] + model_tic_num[band] * model_tic_period[band];
+    passed.sequence_number = sequence_base[band].size() - 1;
+    passed.pass_cycle = cycle;
+    passed.tap_cycle = -1;
+    passed.count_cycle = -1;
+    passed.count_index = -1;
+    passed.gens = '0;
+    tic.id = passed_tics[band].size();
+    tic.low = model_last_tic[band];
+    passed_tics[band].push_back(passed);
+    mark_tapped(band);
+    if (model_ctrl[0]) expected_tics[band].push_back(tic);
+    sequence_passed[band][passed.sequence_number]++;
+    model_last_tic[band] = passed.sample;
+    model_tic_num[band]++;
+  endfunction
+
+  // TIC outputs: the count follows the passes, and the lane view shows every
+  // TIC that a lane may still latch. A TIC is counted within TIC_COUNT_LAG
+  // cycles of its pass once the header slot is free, and the header of the
+  // TIC before frees it within HEADER_SLACK cycles of its count and of the
+  // tap reaching its sample, whatever the former is busy with.
+  localparam int TIC_COUNT_LAG = 5;
+  localparam int HEADER_SLACK = CHAIN_WAIT_LIMIT;
+  localparam int VIEW_DELAY = 2;
+  localparam int ENABLE_LAG = 4;
+
   sidx_t index_delayed[NUM_BANDS];
   sidx_t index_before[NUM_BANDS];
   int view_checks[NUM_BANDS];
   int views_with_two[NUM_BANDS];
+  bit view_missing[NUM_BANDS][int];
+  bit view_extra[NUM_BANDS][longint];
+  int counts_waited[NUM_BANDS];
 
-  // The generator registers the writer block and then the view, so the view
-  // checked at an edge was formed from the index of two edges earlier
+  // The generator registers the block of the index and then the view, so the
+  // view checked at an edge was formed from the index of two edges earlier
   always @(posedge clk) begin
     for (int band = 0; band < NUM_BANDS; band++) begin
       index_delayed[band] <= sample_index[band];
       index_before[band]  <= index_delayed[band];
     end
   end
+
+  function automatic void observe_count(input int band);
+    longint shown;
+    shown = longint'(tic_count[band]);
+    if (shown < count_shown[band]) begin
+      fail($sformatf("band %0d: TIC_COUNT fell from %0d to %0d", band, count_shown[band], shown));
+      count_shown[band] = shown;
+    end
+    while (count_shown[band] < shown) begin
+      int id;
+      id = first_uncounted[band];
+      if (id >= passed_tics[band].size() || passed_tics[band][id].sequence_number != sequence_base[band].size() - 1) begin
+        fail($sformatf(
+             "band %0d: TIC_COUNT %0d above the %0d TICs the sequence passed",
+             band,
+             shown,
+             model_tic_num[band]
+             ));
+        count_shown[band] = shown;
+        break;
+      end
+      passed_tics[band][id].count_cycle = cycle;
+      passed_tics[band][id].count_index = longint'(sample_index[band]);
+      for (int other = 0; other < NUM_BANDS; other++)
+        passed_tics[band][id].gens[other] = timebase_gen[other];
+      if (cycle - passed_tics[band][id].pass_cycle > 2 * TIC_COUNT_LAG) counts_waited[band]++;
+      first_uncounted[band]++;
+      count_shown[band]++;
+    end
+  endfunction
+
+  function automatic void check_count_lag(input int band);
+    int id;
+    int ready;
+    id = first_uncounted[band];
+    if (id >= passed_tics[band].size() || late_reported[band] == id) return;
+    ready = passed_tics[band][id].pass_cycle;
+    if (id > 0) begin
+      passed_tic_t previous;
+      previous = passed_tics[band][id-1];
+      if (previous.tap_cycle < 0) return;
+      if (previous.tap_cycle + HEADER_SLACK > ready) ready = previous.tap_cycle + HEADER_SLACK;
+      if (previous.count_cycle + HEADER_SLACK > ready) ready = previous.count_cycle + HEADER_SLACK;
+    end
+    if (cycle - ready >= TIC_COUNT_LAG) begin
+      late_reported[band] = id;
+      fail($sformatf(
+           "band %0d: TIC %0d (sample %0d) passed at cycle %0d and free to count from cycle %0d, TIC_COUNT still %0d",
+           band,
+           passed_tics[band][id].num,
+           passed_tics[band][id].sample,
+           passed_tics[band][id].pass_cycle,
+           ready,
+           tic_count[band]
+           ));
+    end
+  endfunction
+
+  function automatic void check_enable(input int band);
+    if (tic_enabled[band]) enabled_cycle[band] = cycle;
+    if (tic_enabled[band] == model_tic_enable[band]) begin
+      enable_mismatch[band] = 0;
+    end else begin
+      enable_mismatch[band]++;
+      if (enable_mismatch[band] == ENABLE_LAG)
+        fail($sformatf(
+             "band %0d: o_tic_enabled %0b, TIC_CTRL written %0b", band, tic_enabled[band],
+             model_tic_enable[band]));
+    end
+  endfunction
 
   function automatic bit view_shows(input int band, input longint num, input longint sample);
     tic_view_t entry[2];
@@ -456,81 +577,95 @@ module tb_meas;
     return 1'b0;
   endfunction
 
-  function automatic bit on_a_sequence(input int band, input tic_view_t entry);
-    for (int seq = 0; seq < sequence_base[band].size(); seq++) begin
-      if (longint'(entry.sample) == sequence_base[band][seq] + longint'(entry.num) * sequence_period[band][seq])
-        return 1'b1;
+  // A view entry may show a TIC that its sequence passed, or the next TIC of
+  // the latest sequence while it is enabled
+  function automatic bit view_may_show(input int band, input tic_view_t entry);
+    int latest;
+    latest = sequence_base[band].size() - 1;
+    for (int seq = 0; seq <= latest; seq++) begin
+      if (longint'(entry.sample) == sequence_base[band][seq] + longint'(entry.num) * sequence_period[band][seq]) begin
+        if (longint'(entry.num) < sequence_passed[band][seq]) return 1'b1;
+        if (seq == latest && longint'(entry.num) == sequence_passed[band][seq] &&
+            cycle - enabled_cycle[band] <= VIEW_DELAY + 1)
+          return 1'b1;
+      end
     end
     return 1'b0;
   endfunction
 
-  // W as the writer block register saw it. A passed TIC is needed down to
-  // block W - 16, whichever sequence it belongs to and whatever TIC_CTRL
-  // holds now. The next TIC of the enabled sequence is needed once no TIC of
-  // that sequence is in that range.
+  // A passed TIC is needed down to the block of the index less 16, whichever
+  // sequence it belongs to, whatever TIC_CTRL holds now and whether it has
+  // been counted or not. The next TIC of the enabled sequence is needed once
+  // no TIC of that sequence is in that range.
   function automatic void check_view(input int band);
     longint first_block;
-    bit current_passed_near;
-    int current_sequence;
+    bit latest_near;
+    int latest;
     first_block = (longint'(index_before[band]) >>> BLOCK_SHIFT) - 16;
-    current_sequence = sequence_base[band].size() - 1;
-    current_passed_near = 1'b0;
+    latest = sequence_base[band].size() - 1;
+    latest_near = 1'b0;
     view_checks[band]++;
-    for (int k = 0; k < passed_tics[band].size(); k++) begin
-      if ((passed_tics[band][k].sample >>> BLOCK_SHIFT) >= first_block) begin
-        if (passed_tics[band][k].sequence_number == current_sequence) current_passed_near = 1'b1;
-        if (!view_shows(band, passed_tics[band][k].num, passed_tics[band][k].sample)) begin
-          fail($sformatf(
-               "band %0d: passed TIC %0d (sample %0d, sequence %0d) missing from the lane view at W %0d",
-               band,
-               passed_tics[band][k].num,
-               passed_tics[band][k].sample,
-               passed_tics[band][k].sequence_number,
-               first_block + 16
-               ));
-        end
+    while (first_in_view[band] < passed_tics[band].size() &&
+           (passed_tics[band][first_in_view[band]].sample >>> BLOCK_SHIFT) < first_block)
+      first_in_view[band]++;
+    for (int id = first_in_view[band]; id < passed_tics[band].size(); id++) begin
+      if (passed_tics[band][id].sequence_number == latest) latest_near = 1'b1;
+      if (cycle - passed_tics[band][id].pass_cycle >= VIEW_DELAY && !view_missing[band].exists(id) &&
+          !view_shows(band, passed_tics[band][id].num, passed_tics[band][id].sample)) begin
+        view_missing[band][id] = 1'b1;
+        fail($sformatf(
+             "band %0d: passed TIC %0d (sample %0d, sequence %0d, %0s) missing from the lane view with the index in block %0d",
+             band,
+             passed_tics[band][id].num,
+             passed_tics[band][id].sample,
+             passed_tics[band][id].sequence_number,
+             (id < first_uncounted[band]) ? "counted" : "not counted",
+             first_block + 16
+             ));
       end
     end
-    if (tic_check[band] && model_tic_enable[band] && !current_passed_near) begin
+    if (tic_check[band] && model_tic_enable[band] && !latest_near) begin
       longint next_sample;
       next_sample = model_tic_base[band] + model_tic_num[band] * model_tic_period[band];
       if (!view_shows(band, model_tic_num[band], next_sample))
         fail($sformatf(
              "band %0d: next TIC %0d missing from the lane view", band, model_tic_num[band]));
     end
-    if (tic_next[band].earlier.valid && !on_a_sequence(band, tic_next[band].earlier))
+    if (tic_next[band].earlier.valid && !view_extra[band].exists(longint'(tic_next[band].earlier.sample)) &&
+        !view_may_show(band, tic_next[band].earlier)) begin
+      view_extra[band][longint'(tic_next[band].earlier.sample)] = 1'b1;
       fail($sformatf(
-           "band %0d: earlier TIC %0d (sample %0d) of the view off every sequence",
+           "band %0d: earlier entry of the view shows TIC %0d (sample %0d), not passed by its sequence",
            band,
            tic_next[band].earlier.num,
            tic_next[band].earlier.sample
            ));
-    if (tic_next[band].current.valid && !on_a_sequence(band, tic_next[band].current))
+    end
+    if (tic_next[band].current.valid && !view_extra[band].exists(longint'(tic_next[band].current.sample)) &&
+        !view_may_show(band, tic_next[band].current)) begin
+      view_extra[band][longint'(tic_next[band].current.sample)] = 1'b1;
       fail($sformatf(
-           "band %0d: current TIC %0d (sample %0d) of the view off every sequence",
+           "band %0d: current entry of the view shows TIC %0d (sample %0d), neither passed nor next of the enabled sequence",
            band,
            tic_next[band].current.num,
            tic_next[band].current.sample
            ));
+    end
     if (tic_next[band].earlier.valid && tic_next[band].current.valid) views_with_two[band]++;
   endfunction
 
   always @(posedge clk) begin
     if (rst_n) begin
       for (int band = 0; band < NUM_BANDS; band++) begin
-        if (!tic_jump_window[band]) check_view(band);
-        if (tic_check[band]) begin
-          if (!tic_enabled[band]) fail("TIC not enabled");
-          if (longint'(tic_count[band]) == model_tic_num[band] || tic_jump_window[band]) begin
-            tic_lag[band] = 0;
-          end else begin
-            tic_lag[band]++;
-            if (tic_lag[band] > 4)
-              fail($sformatf(
-                   "band %0d TIC_COUNT %0d behind %0d", band, tic_count[band], model_tic_num[band]
-                   ));
-          end
+        while (tic_enabled[band] && sequence_base[band].size() > 0 &&
+               longint'(sample_index[band]) > model_tic_base[band] + model_tic_num[band] * model_tic_period[band])
+          pass_tic(band);
+        if (!count_hold[band]) begin
+          observe_count(band);
+          check_count_lag(band);
         end
+        check_enable(band);
+        if (!tic_jump_window[band]) check_view(band);
       end
     end
   end
@@ -781,9 +916,14 @@ module tb_meas;
   int tics_blanked = 0;
   logic [31:0] host_rd = '0;
 
+  int tic_headers_read[NUM_BANDS];
+
+  // A TIC header takes both indices in the cycle its TIC is counted, so its
+  // own index is that of the count, give or take the slack of the pipeline
   function automatic void check_tic_record(input record_t record);
     int band;
     tic_t tic;
+    passed_tic_t passed;
     longint own;
     longint index0;
     longint index1;
@@ -803,30 +943,42 @@ module tb_meas;
         return;
       end
       tic = expected_tics[band].pop_front();
-      if (tic.num == record[1][31:0] && tic.sample == record[4][47:0]) break;
+      passed = passed_tics[band][tic.id];
+      if (TIC_NUM_W'(passed.num) == record[1][31:0] && SAMPLE_IDX_W'(passed.sample) == record[4][47:0]) break;
       records_skipped++;
     end
-    if (record[0][63:40] != {REC_TIC, 8'hFF, 4'(REC_TIC_WORDS), 4'(band)} || record[0][39:32] != tic.gens[band]) begin
+    tic_headers_read[band]++;
+    if (passed.count_cycle < 0) begin
+      fail($sformatf("band %0d: header of TIC %0d read before TIC_COUNT showed it", band, passed.num));
+      return;
+    end
+    if (record[0][63:40] != {REC_TIC, 8'hFF, 4'(REC_TIC_WORDS), 4'(band)} || record[0][39:32] != passed.gens[band]) begin
       fail($sformatf("TIC header %h", record[0]));
     end
-    if (record[1] != {16'd0, tic.gens[1], tic.gens[0], tic.num})
+    if (record[1] != {16'd0, passed.gens[1], passed.gens[0], TIC_NUM_W'(passed.num)})
       fail($sformatf("TIC word 1 %h", record[1]));
     if (record[4][63:48] != 0) fail($sformatf("TIC word 4 %h", record[4]));
     if (record.size() != REC_TIC_WORDS) fail($sformatf("TIC record of %0d words", record.size()));
     else begin
       logic [BLANK_TOTAL_W-1:0] blanked;
-      blanked = blanked_of_tic(band, tic.low, longint'(tic.sample));
+      blanked = blanked_of_tic(band, tic.low, passed.sample);
       if (record[5] != {32'd0, blanked})
-        fail($sformatf("TIC %0d word 5 %h, blanked count %h", tic.num, record[5], blanked));
+        fail($sformatf("TIC %0d word 5 %h, blanked count %h", passed.num, record[5], blanked));
       if (blanked != 0) tics_blanked++;
     end
     if (record[2][63:48] != 0 || record[3][63:48] != 0) fail("TIC index words have high bits set");
     index0 = longint'(record[2][47:0]);
     index1 = longint'(record[3][47:0]);
     own = (band == 0) ? index0 : index1;
-    if (own <= longint'(tic.sample)) fail("TIC header index not past the TIC sample");
-    if (!tic.jumped && own > tic.pass_index - 1 + TIC_INDEX_SLACK)
-      fail("TIC header index too late");
+    if (own <= passed.sample) fail("TIC header index not past the TIC sample");
+    if (own > passed.count_index + TIC_INDEX_SLACK || own < passed.count_index - TIC_INDEX_SLACK)
+      fail($sformatf(
+           "band %0d: TIC %0d header index %0d, index %0d when TIC_COUNT showed it",
+           band,
+           passed.num,
+           own,
+           passed.count_index
+           ));
     if (!index_history_low.exists(
             index0
         ) || index1 < index_history_low[index0] || index1 > index_history_high[index0]) begin
@@ -941,25 +1093,73 @@ module tb_meas;
     end while (near);
   endtask
 
+  task automatic write_base(input int band, input longint base);
+    reg_write(REG_TIC_BASE_LO + MEAS_BAND_STRIDE * 16'(band), base[31:0]);
+    reg_write(REG_TIC_BASE_HI + MEAS_BAND_STRIDE * 16'(band), 32'(base[47:32]));
+  endtask
+
   // Period and base of a new sequence, in the registers and the model
   task automatic write_sequence(input int band, input longint base, input longint period);
     reg_write(REG_TIC_PERIOD + MEAS_BAND_STRIDE * 16'(band), 32'(period));
-    reg_write(REG_TIC_BASE_LO + MEAS_BAND_STRIDE * 16'(band), base[31:0]);
-    reg_write(REG_TIC_BASE_HI + MEAS_BAND_STRIDE * 16'(band), 32'(base[47:32]));
+    write_base(band, base);
     model_tic_base[band] = base;
     model_tic_period[band] = period;
     model_tic_num[band] = 0;
     sequence_base[band].push_back(base);
     sequence_period[band].push_back(period);
+    sequence_passed[band].push_back(0);
     @(negedge clk);
   endtask
 
+  // Restarts that come while the header of the TIC passed before them is
+  // still to be built
+  int early_restarts[NUM_BANDS];
+
+  // TIC_CTRL set on the sequence written. TIC_COUNT goes back to 0 with the
+  // write, so it is not compared until settle_count.
+  task automatic start_sequence(input int band);
+    bit header_waits;
+    bit accepted;
+    header_waits = passed_tics[band].size() > 0 && passed_tics[band][$].tap_cycle < 0;
+    count_hold[band] = 1'b1;
+    reg_write_status(REG_TIC_CTRL + MEAS_BAND_STRIDE * 16'(band), 32'd1, accepted);
+    model_tic_enable[band] = accepted;
+    if (!accepted) return;
+    if (header_waits) early_restarts[band]++;
+    while (first_uncounted[band] < passed_tics[band].size() &&
+           passed_tics[band][first_uncounted[band]].sequence_number != sequence_base[band].size() - 1) begin
+      fail($sformatf(
+           "band %0d: restart taken while TIC %0d of the stopped sequence waits to be counted",
+           band,
+           passed_tics[band][first_uncounted[band]].num
+           ));
+      first_uncounted[band]++;
+    end
+  endtask
+
+  task automatic settle_count(input int band);
+    count_shown[band] = 0;
+    count_hold[band] = 1'b0;
+    tic_check[band] = model_tic_enable[band];
+  endtask
+
+  // Waits until every TIC passed is counted, so that a restart is not
+  // refused with BUSY
+  task automatic wait_counted(input int band);
+    int guard;
+    guard = 0;
+    while (first_uncounted[band] < passed_tics[band].size() && guard < 5000) begin
+      @(negedge clk);
+      guard++;
+    end
+  endtask
+
   task automatic enable_tic(input int band, input longint base, input longint period = TIC_PERIOD);
+    wait_counted(band);
     write_sequence(band, base, period);
-    reg_write(REG_TIC_CTRL + MEAS_BAND_STRIDE * 16'(band), 32'd1);
-    model_tic_enable[band] = 1'b1;
+    start_sequence(band);
     wait_cycles(3);
-    tic_check[band] = 1'b1;
+    settle_count(band);
   endtask
 
   task automatic disable_tic(input int band);
@@ -993,18 +1193,59 @@ module tb_meas;
         100, 255);
   endfunction
 
-  // Restarts that come while a TIC passed before them is still to be counted
-  // or its header still to be built
-  int early_restarts[NUM_BANDS];
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      for (int band = 0; band < NUM_BANDS; band++) begin
-        if (dut.tic_start_r[band] && (dut.header_busy[band] || dut.blank_steps[band] < dut.tic_count[band]))
-          early_restarts[band]++;
-      end
+  // Runs with the host until the band's sequence passes its next TIC, and
+  // returns in the cycle after the pass
+  task automatic run_to_tic_pass(input int band);
+    longint seen;
+    seen = model_tic_num[band];
+    while (model_tic_base[band] + model_tic_num[band] * model_tic_period[band] - longint'(sample_index[band]) > 64) begin
+      if (host_reading) host_read_ring();
+      wait_cycles(50);
     end
-  end
+    while (model_tic_num[band] == seen) @(negedge clk);
+  endtask
+
+  // Holds the index of every band once the band's index reaches target
+  task automatic hold_index_from(input int band, input longint target);
+    index_hold = 1'b0;
+    while (target - longint'(sample_index[band]) > 64) begin
+      host_read_ring();
+      wait_cycles(100);
+    end
+    while (longint'(sample_index[band]) < target) @(negedge clk);
+    index_hold = 1'b1;
+    wait_cycles(4);
+  endtask
+
+  task automatic wait_tic_count(input int band, input longint count, input int limit);
+    int guard;
+    guard = 0;
+    while (longint'(tic_count[band]) < count && guard < limit) begin
+      @(negedge clk);
+      guard++;
+    end
+    if (longint'(tic_count[band]) != count)
+      fail($sformatf("band %0d: TIC_COUNT %0d, expected %0d", band, tic_count[band], count));
+  endtask
+
+  task automatic release_tap(input int band);
+    tap_catch_up[band] = 1'b1;
+    tap_hold[band] = 1'b0;
+  endtask
+
+  // The headers of every TIC passed have been read, and count of them since
+  // headers_before
+  task automatic check_tic_headers(input int band, input int headers_before, input int count);
+    run_with_host(2000);
+    if (expected_tics[band].size() != 0 || tic_headers_read[band] - headers_before != count)
+      fail($sformatf(
+           "band %0d: %0d TIC headers read, expected %0d, and %0d missing",
+           band,
+           tic_headers_read[band] - headers_before,
+           count,
+           expected_tics[band].size()
+           ));
+  endtask
 
   // Bases behind the tap. The writer stand-in is put 38 samples below the
   // tap, as the sample input's word buffer and write queue can hold them, so
@@ -1071,18 +1312,13 @@ module tb_meas;
         "band %0d: TIC 0 on sample %0d, %0d behind the tap, %0d of them flagged, notch flag %0d (%s)",
         band, base, longint'(tap_index[band]) - base, flagged, notch_at(band, base),
         held ? "held" : "moving");
+    wait_counted(band);
     write_sequence(band, base, TIC_PERIOD);
     if (!held) index_hold = 1'b0;
-    reg_write(REG_TIC_CTRL + MEAS_BAND_STRIDE * 16'(band), 32'd1);
+    start_sequence(band);
     index_hold = 1'b0;
-
-    // The lane view shows the new TIC 0 two cycles after the write takes
-    // effect, and the writer has passed it already, so the model passes it
-    // from then on
-    wait_cycles(2);
-    model_tic_enable[band] = 1'b1;
-    wait_cycles(3);
-    tic_check[band] = 1'b1;
+    wait_cycles(5);
+    settle_count(band);
     wait_cycles(BLOCK_SAMPLES);
     check_tic_notch(band, 0, base);
     while (model_tic_num[band] < 2) begin
@@ -1138,8 +1374,7 @@ module tb_meas;
     jump_request[band] = BEHIND_JUMP;
     hold_index_at(band, jump_end + lag + 51);
     base = jump_end - 1;
-    reg_write(REG_TIC_BASE_LO + MEAS_BAND_STRIDE * 16'(band), base[31:0]);
-    reg_write(REG_TIC_BASE_HI + MEAS_BAND_STRIDE * 16'(band), 32'(base[47:32]));
+    write_base(band, base);
     reg_write_refused(REG_TIC_CTRL + MEAS_BAND_STRIDE * 16'(band), 32'd1, CMD_START_LATE);
     enable_behind(band, jump_end, 1'b1);
   endtask
@@ -1199,6 +1434,22 @@ module tb_meas;
       enable_tic(band, longint'(sample_index[band]) + 300 + band * 1000);
   endtask
 
+  function automatic void forget_tics(input int band);
+    passed_tics[band].delete();
+    view_missing[band].delete();
+    view_extra[band].delete();
+    first_uncounted[band] = 0;
+    first_untapped[band] = 0;
+    first_in_view[band] = 0;
+    late_reported[band] = -1;
+    count_shown[band] = 0;
+    count_hold[band] = 1'b0;
+    enabled_cycle[band] = -1000;
+    enable_mismatch[band] = 0;
+    tic_jump_window[band] = 1'b0;
+    tic_check[band] = 1'b0;
+  endfunction
+
   // What the reset takes from the unit, the testbench forgets with it: records, TICs, taps,
   // channels, the ring and the record count. The index restarts at 0 and the time-base
   // generations too, as the sample inputs' do.
@@ -1209,18 +1460,19 @@ module tb_meas;
     index_history_high.delete();
     for (int band = 0; band < NUM_BANDS; band++) begin
       expected_tics[band].delete();
-      passed_tics[band].delete();
       sequence_base[band].delete();
       sequence_period[band].delete();
+      sequence_passed[band].delete();
       flagged_taps[band].delete();
       notch_of_tap[band].delete();
       model_tic_enable[band] = 1'b0;
       model_tic_num[band] = 0;
       model_last_tic[band] = -1;
-      tic_check[band] = 1'b0;
-      tic_lag[band] = 0;
       jump_request[band] = 0;
       timebase_gen[band] = '0;
+      tap_hold[band] = 1'b0;
+      tap_catch_up[band] = 1'b0;
+      forget_tics(band);
     end
     for (int ch = 0; ch < NUM_CHANNELS; ch++) channel_active[ch] = 1'b0;
     model_ctrl = 3'b000;
@@ -1372,9 +1624,11 @@ module tb_meas;
       view_checks[band] = 0;
       views_with_two[band] = 0;
       early_restarts[band] = 0;
-      tic_jump_window[band] = 1'b0;
-      tic_check[band] = 1'b0;
-      tic_lag[band] = 0;
+      counts_waited[band] = 0;
+      tic_headers_read[band] = 0;
+      tap_hold[band] = 1'b0;
+      tap_catch_up[band] = 1'b0;
+      forget_tics(band);
       timebase_gen[band] = GEN_W'(band * 16 + 3);
     end
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
@@ -1643,7 +1897,7 @@ module tb_meas;
     events_on = 1'b0;
     for (int band = 0; band < NUM_BANDS; band++) begin
       if (early_restarts[band] == 0)
-        fail($sformatf("band %0d: no restart before a passed TIC was counted", band));
+        fail($sformatf("band %0d: no restart before the header of a passed TIC", band));
     end
 
     // Phase 12: restarts that the view could not serve are refused. Right
@@ -1669,27 +1923,129 @@ module tb_meas;
              ));
       disable_tic(band);
       base = passed_block * BLOCK_SAMPLES + BLOCK_SAMPLES - 1;
-      reg_write(REG_TIC_BASE_LO + MEAS_BAND_STRIDE * 16'(band), base[31:0]);
-      reg_write(REG_TIC_BASE_HI + MEAS_BAND_STRIDE * 16'(band), 32'(base[47:32]));
+      write_base(band, base);
       reg_write_refused(REG_TIC_CTRL + MEAS_BAND_STRIDE * 16'(band), 32'd1, CMD_START_LATE);
       index_hold = 1'b0;
       enable_tic(band, base_ahead(band, 1));
       wait_tic_pass(band);
       disable_tic(band);
       base = base_ahead(band, 2);
-      reg_write(REG_TIC_BASE_LO + MEAS_BAND_STRIDE * 16'(band), base[31:0]);
-      reg_write(REG_TIC_BASE_HI + MEAS_BAND_STRIDE * 16'(band), 32'(base[47:32]));
+      write_base(band, base);
       reg_write_refused(REG_TIC_CTRL + MEAS_BAND_STRIDE * 16'(band), 32'd1, CMD_BUSY);
-      while ((longint'(writer_block[band])) <= passed_block + longint'(RING_BLOCKS) + 2) begin
-        host_read_ring();
-        wait_cycles(200);
-      end
+
+      // The TIC moved aside leaves the range once the index, not W, is in
+      // block B + 17. The index is held in block B + 16 and then 8 samples
+      // into block B + 17, where W is still in block B + 16.
+      hold_index_from(band, (passed_block + 16) * BLOCK_SAMPLES + 200);
+      write_base(band, base_ahead(band, 2));
+      reg_write_refused(REG_TIC_CTRL + MEAS_BAND_STRIDE * 16'(band), 32'd1, CMD_BUSY);
+      hold_index_from(band, (passed_block + 17) * BLOCK_SAMPLES + 8);
+      if (longint'(writer_block[band]) != passed_block + 16)
+        fail($sformatf("band %0d: W %0d, expected %0d", band, writer_block[band], passed_block + 16));
       enable_tic(band, base_ahead(band, 1));
+      index_hold = 1'b0;
       wait_tic_pass(band);
       run_past_last_tic(band);
     end
 
-    // Phase 13: bases in block W behind the tap, from 0 samples to the most
+    // Phase 13: a clear while a passed TIC waits for its header slot. The tap
+    // is held from a pass until the next TIC has passed, so that the header
+    // of the first waits. The second is counted after the clear, once the tap
+    // is let go, and until then a restart gets START_LATE on its block and
+    // BUSY above it.
+    event_gap = 30;
+    events_on = 1'b1;
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      longint counted;
+      int headers_before;
+      wait_tic_pass(band);
+      tap_hold[band] = 1'b1;
+      headers_before = tic_headers_read[band];
+      if (passed_tics[band][$].tap_cycle >= 0)
+        fail($sformatf("band %0d: the tap reached TIC %0d before it was held", band, model_tic_num[band] - 1));
+      counted = model_tic_num[band];
+      run_to_tic_pass(band);
+      index_hold = 1'b1;
+      disable_tic(band);
+      if (longint'(tic_count[band]) != counted)
+        fail($sformatf(
+             "band %0d: TIC_COUNT %0d with the header slot held, expected %0d", band, tic_count[band], counted));
+      write_base(band, (model_last_tic[band] >>> BLOCK_SHIFT) * BLOCK_SAMPLES + BLOCK_SAMPLES - 1);
+      reg_write_refused(REG_TIC_CTRL + MEAS_BAND_STRIDE * 16'(band), 32'd1, CMD_START_LATE);
+      write_base(band, base_ahead(band, 2));
+      reg_write_refused(REG_TIC_CTRL + MEAS_BAND_STRIDE * 16'(band), 32'd1, CMD_BUSY);
+      index_hold = 1'b0;
+      run_with_host(600);
+      if (longint'(tic_count[band]) != counted)
+        fail($sformatf(
+             "band %0d: TIC_COUNT %0d before the tap was let go, expected %0d", band, tic_count[band], counted));
+      release_tap(band);
+      wait_tic_count(band, counted + 1, 2000);
+      check_tic_headers(band, headers_before, 2);
+      run_past_last_tic(band);
+      enable_tic(band, base_ahead(band, 1));
+    end
+
+    // Phase 14: a restart whose TIC 0 is passed while the restart still
+    // waits at the tap for the header of the TIC before it, then a clear.
+    // TIC 0 is counted after the clear once the tap is let go, and until then
+    // a second restart gets START_LATE on the block of TIC 0 and BUSY above.
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      int headers_before;
+      do wait_tic_pass(band); while (model_tic_num[band] < 2);
+      tap_hold[band] = 1'b1;
+      headers_before = tic_headers_read[band];
+      disable_tic(band);
+      enable_tic(band, base_ahead(band, 1));
+      run_to_tic_pass(band);
+      index_hold = 1'b1;
+      disable_tic(band);
+      if (tic_count[band] != 0)
+        fail($sformatf(
+             "band %0d: TIC_COUNT %0d with the restart waiting at the tap, expected 0", band, tic_count[band]));
+      write_base(band, (model_last_tic[band] >>> BLOCK_SHIFT) * BLOCK_SAMPLES + BLOCK_SAMPLES - 1);
+      reg_write_refused(REG_TIC_CTRL + MEAS_BAND_STRIDE * 16'(band), 32'd1, CMD_START_LATE);
+      write_base(band, base_ahead(band, 2));
+      reg_write_refused(REG_TIC_CTRL + MEAS_BAND_STRIDE * 16'(band), 32'd1, CMD_BUSY);
+      index_hold = 1'b0;
+      run_with_host(600);
+      if (tic_count[band] != 0)
+        fail($sformatf(
+             "band %0d: TIC_COUNT %0d before the tap was let go, expected 0", band, tic_count[band]));
+      release_tap(band);
+      wait_tic_count(band, 1, 2000);
+      check_tic_headers(band, headers_before, 2);
+      run_past_last_tic(band);
+      enable_tic(band, base_ahead(band, 1));
+    end
+
+    // Phase 15: a jump of the index over three TICs, followed at once by a
+    // clear and a write of another period. The TICs jumped are counted one by
+    // one after the clear, and their headers hold their samples on the old
+    // period.
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      longint passed;
+      int headers_before;
+      wait_away_from_tics(100);
+      passed = model_tic_num[band];
+      headers_before = tic_headers_read[band];
+      tic_jump_window[band] = 1'b1;
+      jump_request[band] = int'(TIC_PERIOD) * 3 + 17;
+      while (model_tic_num[band] < passed + 3) @(negedge clk);
+      disable_tic(band);
+      reg_write(REG_TIC_PERIOD + MEAS_BAND_STRIDE * 16'(band), TIC_PERIOD + 32'd1000);
+      if (longint'(tic_count[band]) >= passed + 3)
+        fail($sformatf("band %0d: every TIC jumped counted before the clear", band));
+      wait_tic_count(band, passed + 3, 2000);
+      wait_cycles(400);
+      tic_jump_window[band] = 1'b0;
+      check_tic_headers(band, headers_before, 3);
+      run_past_last_tic(band);
+      enable_tic(band, base_ahead(band, 1));
+    end
+    events_on = 1'b0;
+
+    // Phase 16: bases in block W behind the tap, from 0 samples to the most
     // that W allows, with the index held or moving, then bases around the
     // end of a jump
     for (int band = 0; band < NUM_BANDS; band++) begin
@@ -1748,11 +2104,7 @@ module tb_meas;
     // it.
     model_ctrl = 3'b000;
     reg_write(REG_MEAS_CTRL, 32'(model_ctrl));
-    for (int band = 0; band < NUM_BANDS; band++) begin
-      tic_check[band] = 1'b0;
-      model_tic_enable[band] = 1'b0;
-      reg_write(REG_TIC_CTRL + MEAS_BAND_STRIDE * 16'(band), 32'd0);
-    end
+    for (int band = 0; band < NUM_BANDS; band++) disable_tic(band);
     for (int band = 0; band < NUM_BANDS; band++) begin
       longint writer;
       longint base;
@@ -1764,18 +2116,12 @@ module tb_meas;
       if (writer != longint'(writer_block[band]) || (longint'(sample_index[band]) >>> BLOCK_SHIFT) != writer + 1)
         fail($sformatf("band %0d index %0d not one block ahead of W", band, sample_index[band]));
       base = writer * BLOCK_SAMPLES - 1;
-      reg_write(REG_TIC_BASE_LO + MEAS_BAND_STRIDE * 16'(band), base[31:0]);
-      reg_write(REG_TIC_BASE_HI + MEAS_BAND_STRIDE * 16'(band), 32'(base[47:32]));
+      write_base(band, base);
       reg_write_refused(REG_TIC_CTRL + MEAS_BAND_STRIDE * 16'(band), 32'd1, CMD_START_LATE);
-      base = writer * BLOCK_SAMPLES;
-      reg_write(REG_TIC_BASE_LO + MEAS_BAND_STRIDE * 16'(band), base[31:0]);
-      reg_write(REG_TIC_BASE_HI + MEAS_BAND_STRIDE * 16'(band), 32'(base[47:32]));
-      sequence_base[band].push_back(base);
-      sequence_period[band].push_back(model_tic_period[band]);
-      reg_write(REG_TIC_CTRL + MEAS_BAND_STRIDE * 16'(band), 32'd1);
+      enable_tic(band, writer * BLOCK_SAMPLES, model_tic_period[band]);
       reg_read(REG_TIC_CTRL + MEAS_BAND_STRIDE * 16'(band), value);
       if (value != 32'd1) fail($sformatf("band %0d TIC not enabled on a base in block W", band));
-      reg_write(REG_TIC_CTRL + MEAS_BAND_STRIDE * 16'(band), 32'd0);
+      disable_tic(band);
     end
     index_hold = 1'b0;
 
@@ -1785,11 +2131,12 @@ module tb_meas;
         tics_blanked);
     for (int band = 0; band < NUM_BANDS; band++)
     $display(
-        "band %0d: lane view checked %0d times, %0d with two TICs, %0d restarts before a count, %0d bases behind the tap",
+        "band %0d: lane view checked %0d times, %0d with two TICs, %0d restarts before a header, %0d counts that waited, %0d bases behind the tap",
         band,
         view_checks[band],
         views_with_two[band],
         early_restarts[band],
+        counts_waited[band],
         behind_cases[band]
     );
     finish_verdict();
