@@ -359,19 +359,41 @@ at a random time after a pass, restarts each band three times a few blocks
 after a pass with the new TIC 0 in block W + 1 or W + 2, and four times 0 to
 60 cycles after a pass with a new period and base, while the chain keeps the
 former busy. Each band then holds the index right after a pass, so that W is
-the passed TIC's block, and a base in that block must get START_LATE, and a
-second restart after the new sequence's first pass must get BUSY until the
-TIC moved aside leaves the range. At the end the records missing from the ring, the gaps in the
-sequence numbers and ``REC_DROPPED`` must all agree. It also checks
-``TIC_COUNT`` and ``o_tic_next`` every cycle and the release pulses. Every
-passed TIC whose block is at or above W - 16 must be in one entry of
-``o_tic_next``, whatever sequence it belongs to, the next TIC of the enabled
-sequence must be in one when no TIC of that sequence is in that range, and
-every entry shown must lie on a sequence that was enabled. W is taken from
-the sample index of two edges before, exactly as the writer block register
-sees it, so a view one cycle early or late fails the test. On seed 1 (``meas``)
-the chain was held for at most 20 cycles (limit 40 in the testbench and in an
-assertion).
+the passed TIC's block B, and a base in that block must get START_LATE. A
+second restart after the new sequence's first pass must get BUSY with the
+index held in block B + 16, and must be taken with the index held 8 samples
+into block B + 17, where W is still in block B + 16.
+
+Three phases then leave a passed TIC waiting to be counted at a clear. The tap
+stand-in is held from a pass until the next TIC has passed, so that the header
+of the first waits and the second can't be counted. ``TIC_CTRL`` is cleared, a
+restart must get START_LATE with a base in the waiting TIC's block and BUSY
+with one above it, and ``TIC_COUNT`` must not move. Once the tap is let go (one
+sample a cycle until it is back at its lag) the TIC must be counted and both
+headers read. The second phase does the same with a restart whose TIC 0 is
+passed while the restart waits at the held tap, and the third jumps the index
+over three TICs and clears ``TIC_CTRL`` and writes another ``TIC_PERIOD`` right
+after. The three TICs must then be counted after the clear, with their samples
+on the old period and word 5 as above. At the end the records missing from the
+ring, the gaps in the sequence numbers and ``REC_DROPPED`` must all agree.
+
+The testbench also checks ``TIC_COUNT``, ``o_tic_enabled`` and ``o_tic_next``
+every cycle and the release pulses. Its model passes a TIC when the index is
+above the TIC sample in a cycle in which ``o_tic_enabled`` is 1, and
+``o_tic_enabled`` must follow each ``TIC_CTRL`` write within four cycles.
+``TIC_COUNT`` must never be above the TICs passed, and must count a TIC within
+five cycles of its pass, or of 40 cycles after the TIC before it was counted
+and tapped, whichever is later. Every passed TIC whose block is at or above
+the block of the index less 16 must be in one entry of ``o_tic_next`` from two
+cycles after its pass, counted or not and whatever sequence it belongs to. The
+next TIC of the enabled sequence must be in one when no TIC of that sequence
+is in that range. An entry may show only a TIC that its sequence has passed,
+or the next TIC of the latest sequence up to three cycles after ``TIC_CTRL``
+was last 1. The index is taken from two edges before, as the generator
+registers it, so a view one cycle early or late fails the test. The own index
+in a TIC header must lie within 8 samples of the index in the cycle in which
+``TIC_COUNT`` showed the TIC. On seed 1 (``meas``) the chain was held for at
+most 20 cycles (limit 40 in the testbench and in an assertion).
 
 The register checks come before and after the traffic. Ring sizes of 64, 127
 and 0 bytes and the writer enabled on the reset size must be refused with

@@ -329,6 +329,7 @@ module tb_meas;
     int tap_cycle;
     int count_cycle;
     longint count_index;
+    int header_cycle;
     logic [MAX_BANDS-1:0][GEN_W-1:0] gens;
   } passed_tic_t;
 
@@ -458,6 +459,7 @@ module tb_meas;
     passed.tap_cycle = -1;
     passed.count_cycle = -1;
     passed.count_index = -1;
+    passed.header_cycle = -1;
     passed.gens = '0;
     tic.id = passed_tics[band].size();
     tic.low = model_last_tic[band];
@@ -526,6 +528,10 @@ module tb_meas;
     end
   endfunction
 
+  function automatic string tic_name(input int band, input int id);
+    return $sformatf("TIC %0d (sample %0d)", passed_tics[band][id].num, passed_tics[band][id].sample);
+  endfunction
+
   function automatic void check_count_lag(input int band);
     int id;
     int ready;
@@ -542,10 +548,9 @@ module tb_meas;
     if (cycle - ready >= TIC_COUNT_LAG) begin
       late_reported[band] = id;
       fail($sformatf(
-           "band %0d: TIC %0d (sample %0d) passed at cycle %0d and free to count from cycle %0d, TIC_COUNT still %0d",
+           "band %0d: %s passed at cycle %0d and free to count from cycle %0d, TIC_COUNT still %0d",
            band,
-           passed_tics[band][id].num,
-           passed_tics[band][id].sample,
+           tic_name(band, id),
            passed_tics[band][id].pass_cycle,
            ready,
            tic_count[band]
@@ -614,10 +619,9 @@ module tb_meas;
           !view_shows(band, passed_tics[band][id].num, passed_tics[band][id].sample)) begin
         view_missing[band][id] = 1'b1;
         fail($sformatf(
-             "band %0d: passed TIC %0d (sample %0d, sequence %0d, %0s) missing from the lane view with the index in block %0d",
+             "band %0d: passed %s of sequence %0d, %0s, missing from the lane view with the index in block %0d",
              band,
-             passed_tics[band][id].num,
-             passed_tics[band][id].sample,
+             tic_name(band, id),
              passed_tics[band][id].sequence_number,
              (id < first_uncounted[band]) ? "counted" : "not counted",
              first_block + 16
@@ -916,8 +920,6 @@ module tb_meas;
   int tics_blanked = 0;
   logic [31:0] host_rd = '0;
 
-  int tic_headers_read[NUM_BANDS];
-
   // A TIC header takes both indices in the cycle its TIC is counted, so its
   // own index is that of the count, give or take the slack of the pipeline
   function automatic void check_tic_record(input record_t record);
@@ -947,7 +949,7 @@ module tb_meas;
       if (TIC_NUM_W'(passed.num) == record[1][31:0] && SAMPLE_IDX_W'(passed.sample) == record[4][47:0]) break;
       records_skipped++;
     end
-    tic_headers_read[band]++;
+    passed_tics[band][tic.id].header_cycle = cycle;
     if (passed.count_cycle < 0) begin
       fail($sformatf("band %0d: header of TIC %0d read before TIC_COUNT showed it", band, passed.num));
       return;
@@ -1233,18 +1235,45 @@ module tb_meas;
     tap_hold[band] = 1'b0;
   endtask
 
-  // The headers of every TIC passed have been read, and count of them since
-  // headers_before
-  task automatic check_tic_headers(input int band, input int headers_before, input int count);
+  // The headers of the count TICs passed from first_id on have been read
+  task automatic check_tic_headers(input int band, input int first_id, input int count);
+    while (tap_catch_up[band]) begin
+      host_read_ring();
+      wait_cycles(100);
+    end
     run_with_host(2000);
-    if (expected_tics[band].size() != 0 || tic_headers_read[band] - headers_before != count)
+    if (first_id + count > passed_tics[band].size())
+      fail($sformatf("band %0d: %0d TICs passed, expected %0d", band, passed_tics[band].size(), first_id + count));
+    for (int id = first_id; id < first_id + count && id < passed_tics[band].size(); id++) begin
+      if (passed_tics[band][id].header_cycle < 0)
+        fail($sformatf("band %0d: header of %s not read", band, tic_name(band, id)));
+    end
+  endtask
+
+  // Right after a pass of a TIC that has to wait for the held tap to be
+  // counted: a clear, a restart refused with START_LATE on the TIC's block
+  // and with BUSY above it, and the count unchanged until the tap is let go.
+  // The TIC is then counted and the headers of the TIC before and of this one
+  // are read.
+  task automatic clear_with_tic_waiting(input int band, input longint counted, input int first_id);
+    index_hold = 1'b1;
+    disable_tic(band);
+    if (longint'(tic_count[band]) != counted)
+      fail($sformatf("band %0d: TIC_COUNT %0d at the clear, expected %0d", band, tic_count[band], counted));
+    write_base(band, (model_last_tic[band] >>> BLOCK_SHIFT) * BLOCK_SAMPLES + BLOCK_SAMPLES - 1);
+    reg_write_refused(REG_TIC_CTRL + MEAS_BAND_STRIDE * 16'(band), 32'd1, CMD_START_LATE);
+    write_base(band, base_ahead(band, 2));
+    reg_write_refused(REG_TIC_CTRL + MEAS_BAND_STRIDE * 16'(band), 32'd1, CMD_BUSY);
+    index_hold = 1'b0;
+    run_with_host(600);
+    if (longint'(tic_count[band]) != counted)
       fail($sformatf(
-           "band %0d: %0d TIC headers read, expected %0d, and %0d missing",
-           band,
-           tic_headers_read[band] - headers_before,
-           count,
-           expected_tics[band].size()
-           ));
+           "band %0d: TIC_COUNT %0d before the tap was let go, expected %0d", band, tic_count[band], counted));
+    release_tap(band);
+    wait_tic_count(band, counted + 1, 2000);
+    check_tic_headers(band, first_id, 2);
+    run_past_last_tic(band);
+    enable_tic(band, base_ahead(band, 1));
   endtask
 
   // Bases behind the tap. The writer stand-in is put 38 samples below the
@@ -1625,7 +1654,6 @@ module tb_meas;
       views_with_two[band] = 0;
       early_restarts[band] = 0;
       counts_waited[band] = 0;
-      tic_headers_read[band] = 0;
       tap_hold[band] = 1'b0;
       tap_catch_up[band] = 1'b0;
       forget_tics(band);
@@ -1957,33 +1985,15 @@ module tb_meas;
     events_on = 1'b1;
     for (int band = 0; band < NUM_BANDS; band++) begin
       longint counted;
-      int headers_before;
+      int first_id;
       wait_tic_pass(band);
       tap_hold[band] = 1'b1;
-      headers_before = tic_headers_read[band];
-      if (passed_tics[band][$].tap_cycle >= 0)
+      first_id = passed_tics[band].size() - 1;
+      if (passed_tics[band][first_id].tap_cycle >= 0)
         fail($sformatf("band %0d: the tap reached TIC %0d before it was held", band, model_tic_num[band] - 1));
       counted = model_tic_num[band];
       run_to_tic_pass(band);
-      index_hold = 1'b1;
-      disable_tic(band);
-      if (longint'(tic_count[band]) != counted)
-        fail($sformatf(
-             "band %0d: TIC_COUNT %0d with the header slot held, expected %0d", band, tic_count[band], counted));
-      write_base(band, (model_last_tic[band] >>> BLOCK_SHIFT) * BLOCK_SAMPLES + BLOCK_SAMPLES - 1);
-      reg_write_refused(REG_TIC_CTRL + MEAS_BAND_STRIDE * 16'(band), 32'd1, CMD_START_LATE);
-      write_base(band, base_ahead(band, 2));
-      reg_write_refused(REG_TIC_CTRL + MEAS_BAND_STRIDE * 16'(band), 32'd1, CMD_BUSY);
-      index_hold = 1'b0;
-      run_with_host(600);
-      if (longint'(tic_count[band]) != counted)
-        fail($sformatf(
-             "band %0d: TIC_COUNT %0d before the tap was let go, expected %0d", band, tic_count[band], counted));
-      release_tap(band);
-      wait_tic_count(band, counted + 1, 2000);
-      check_tic_headers(band, headers_before, 2);
-      run_past_last_tic(band);
-      enable_tic(band, base_ahead(band, 1));
+      clear_with_tic_waiting(band, counted, first_id);
     end
 
     // Phase 14: a restart whose TIC 0 is passed while the restart still
@@ -1991,32 +2001,14 @@ module tb_meas;
     // TIC 0 is counted after the clear once the tap is let go, and until then
     // a second restart gets START_LATE on the block of TIC 0 and BUSY above.
     for (int band = 0; band < NUM_BANDS; band++) begin
-      int headers_before;
+      int first_id;
       do wait_tic_pass(band); while (model_tic_num[band] < 2);
       tap_hold[band] = 1'b1;
-      headers_before = tic_headers_read[band];
+      first_id = passed_tics[band].size() - 1;
       disable_tic(band);
       enable_tic(band, base_ahead(band, 1));
       run_to_tic_pass(band);
-      index_hold = 1'b1;
-      disable_tic(band);
-      if (tic_count[band] != 0)
-        fail($sformatf(
-             "band %0d: TIC_COUNT %0d with the restart waiting at the tap, expected 0", band, tic_count[band]));
-      write_base(band, (model_last_tic[band] >>> BLOCK_SHIFT) * BLOCK_SAMPLES + BLOCK_SAMPLES - 1);
-      reg_write_refused(REG_TIC_CTRL + MEAS_BAND_STRIDE * 16'(band), 32'd1, CMD_START_LATE);
-      write_base(band, base_ahead(band, 2));
-      reg_write_refused(REG_TIC_CTRL + MEAS_BAND_STRIDE * 16'(band), 32'd1, CMD_BUSY);
-      index_hold = 1'b0;
-      run_with_host(600);
-      if (tic_count[band] != 0)
-        fail($sformatf(
-             "band %0d: TIC_COUNT %0d before the tap was let go, expected 0", band, tic_count[band]));
-      release_tap(band);
-      wait_tic_count(band, 1, 2000);
-      check_tic_headers(band, headers_before, 2);
-      run_past_last_tic(band);
-      enable_tic(band, base_ahead(band, 1));
+      clear_with_tic_waiting(band, 0, first_id);
     end
 
     // Phase 15: a jump of the index over three TICs, followed at once by a
@@ -2025,10 +2017,10 @@ module tb_meas;
     // period.
     for (int band = 0; band < NUM_BANDS; band++) begin
       longint passed;
-      int headers_before;
+      int first_id;
       wait_away_from_tics(100);
       passed = model_tic_num[band];
-      headers_before = tic_headers_read[band];
+      first_id = passed_tics[band].size();
       tic_jump_window[band] = 1'b1;
       jump_request[band] = int'(TIC_PERIOD) * 3 + 17;
       while (model_tic_num[band] < passed + 3) @(negedge clk);
@@ -2039,7 +2031,7 @@ module tb_meas;
       wait_tic_count(band, passed + 3, 2000);
       wait_cycles(400);
       tic_jump_window[band] = 1'b0;
-      check_tic_headers(band, headers_before, 3);
+      check_tic_headers(band, first_id, 3);
       run_past_last_tic(band);
       enable_tic(band, base_ahead(band, 1));
     end
