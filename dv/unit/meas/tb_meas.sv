@@ -416,11 +416,7 @@ module tb_meas;
           if (notch_on[band]) notch_of_tap[band][index] = notched;
           tap_wait[band] = tap_catch_up[band] ? 1 : SAMPLE_CYCLES;
           tap_high[band] = index;
-          while (first_untapped[band] < passed_tics[band].size() &&
-                 passed_tics[band][first_untapped[band]].sample <= index) begin
-            passed_tics[band][first_untapped[band]].tap_cycle = cycle;
-            first_untapped[band]++;
-          end
+          mark_tapped(band);
         end
       end
     end
