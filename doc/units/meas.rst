@@ -347,7 +347,9 @@ the ring as software would. A tap stand-in delivers every sample written
 33 samples (band 0) or 40 samples (band 1) behind the index, with a random
 blank flag for one sample in three, and word 5 of every TIC header is
 compared with the flagged tapped samples from the TIC sample before up to
-this one. Every record read is compared word for word with
+this one. The first 16 samples after a jump of the index over TICs are all
+flagged, so that the word 5 of a jumped TIC that takes any of them fails.
+Every record read is compared word for word with
 a model written from the interface chapter. It runs through normal traffic on
 a 3264-byte ring that is not 4 KB aligned (so bursts wrap and split), a TIC
 burst of every channel with the memory stalled (no drop), an 8000-cycle

@@ -372,6 +372,10 @@ module tb_meas;
   bit tap_hold[NUM_BANDS];
   bit tap_catch_up[NUM_BANDS];
 
+  // Samples flagged whatever the draw, from flag_from up to flag_to
+  longint flag_from[NUM_BANDS];
+  longint flag_to[NUM_BANDS];
+
   // Notch flag of the tapped samples: 0, or while a pattern is on, a change
   // at notch_edge, kept by index for the record check
   bit notch_on[NUM_BANDS];
@@ -406,7 +410,7 @@ module tb_meas;
           bit flag;
           bit notched;
           index = tap_queue[band].pop_front();
-          flag = ($urandom % 3) == 0;
+          flag = ($urandom % 3) == 0 || (index >= flag_from[band] && index < flag_to[band]);
           notched = notch_on[band] && ((index >= notch_edge[band]) ^ notch_invert[band]);
           tap_valid[band] <= 1'b1;
           tap_index[band] <= SAMPLE_IDX_W'(index);
@@ -1226,6 +1230,15 @@ module tb_meas;
       fail($sformatf("band %0d: TIC_COUNT %0d, expected %0d", band, tic_count[band], count));
   endtask
 
+  // A jump of the index by three periods and a little, with the first samples
+  // after it all flagged, so that word 5 of a jumped TIC fails if it takes
+  // any of them
+  function automatic void jump_over_tics(input int band);
+    flag_from[band] = longint'(sample_index[band]) + longint'(TIC_PERIOD) * 3 + 17;
+    flag_to[band] = flag_from[band] + 16;
+    jump_request[band] = int'(TIC_PERIOD) * 3 + 17;
+  endfunction
+
   task automatic release_tap(input int band);
     tap_catch_up[band] = 1'b1;
     tap_hold[band] = 1'b0;
@@ -1497,6 +1510,8 @@ module tb_meas;
       timebase_gen[band] = '0;
       tap_hold[band] = 1'b0;
       tap_catch_up[band] = 1'b0;
+      flag_from[band] = 0;
+      flag_to[band] = 0;
       forget_tics(band);
     end
     for (int ch = 0; ch < NUM_CHANNELS; ch++) channel_active[ch] = 1'b0;
@@ -1652,6 +1667,8 @@ module tb_meas;
       counts_waited[band] = 0;
       tap_hold[band] = 1'b0;
       tap_catch_up[band] = 1'b0;
+      flag_from[band] = 0;
+      flag_to[band] = 0;
       forget_tics(band);
       timebase_gen[band] = GEN_W'(band * 16 + 3);
     end
@@ -1819,7 +1836,7 @@ module tb_meas;
       timebase_gen[band] = timebase_gen[band] + 1'b1;
     end
     @(negedge clk);
-    for (int band = 0; band < NUM_BANDS; band++) jump_request[band] = int'(TIC_PERIOD) * 3 + 17;
+    for (int band = 0; band < NUM_BANDS; band++) jump_over_tics(band);
     wait_cycles(400);
     for (int band = 0; band < NUM_BANDS; band++) tic_jump_window[band] = 1'b0;
     events_on = 1'b1;
@@ -2018,7 +2035,7 @@ module tb_meas;
       passed = model_tic_num[band];
       first_id = passed_tics[band].size();
       tic_jump_window[band] = 1'b1;
-      jump_request[band] = int'(TIC_PERIOD) * 3 + 17;
+      jump_over_tics(band);
       while (model_tic_num[band] < passed + 3) @(negedge clk);
       disable_tic(band);
       reg_write(REG_TIC_PERIOD + MEAS_BAND_STRIDE * 16'(band), TIC_PERIOD + 32'd1000);
