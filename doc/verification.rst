@@ -1494,7 +1494,9 @@ Harness             Property                                Size                
 
 The async FIFO harness runs both clocks as free inputs (``multiclock on``),
 so every ratio and phase of the two clocks is covered, and each side's reset
-can rise at any edge of its own clock. The writer sends its own sequence
+can rise at any edge of its own clock. The write side gets its resets as the
+sample input gives them: the reset and a copy registered once, which has no
+initial value, for its state, and the copy alone for its synchronizers. The writer sends its own sequence
 number, which resets with the flush, and the reader checks it, so the check
 does not depend on the data. The event merge harness does the same with a
 sequence number per source in the ``epoch`` field.
@@ -1508,6 +1510,10 @@ assumption. The lemmas say that:
 * a side that was held at its last edge has its pointer, its copy of the
   other pointer and its number at zero, and a side that was in reset at one
   of its last two edges is in ``HS_FLUSH`` with its synchronizers at one,
+* the write side's synchronizers are reset at its first edge only when the
+  copy powers up low, and otherwise at its second, while its state is held
+  from the first, and after an edge at which only the state was reset the
+  next edge resets the synchronizers too,
 * a side that runs before the other side's first edge samples frozen values,
   so it stays in ``HS_FLUSH`` or ``HS_REQ`` and never finishes its episode,
   and its stages still hold such samples for two edges after that,
@@ -1529,11 +1535,15 @@ The assumption makes every step move a clock. A step with no edge changes no
 flop, so leaving it out loses no run, and without it k steps of induction
 could be k copies of one state. Some of the lemmas need their own history,
 which the harness keeps in a few registers per side: the hold and reset at
-the last edge, whether the last two edges were out of reset, and whether each
-synchronizer stage was sampled after the other side's first edge. The
+the last edge, whether the last two edges were out of synchronizer reset, and
+whether each synchronizer stage was sampled after the other side's
+synchronizers were first reset. The read side also notes the samples taken
+after the write side's first edge, from which on the write side's echo
+moves. The
 environment is the one of the ``bmc`` task, free start included. With these,
 8 steps of induction close in about 10 seconds, and ``prove_cover`` reaches a
-full FIFO and words read after a reset of either side. As a check, five
+full FIFO, words read after a reset of either side and words read after a
+power-up with the copy high at the first write edge. As a check, five
 deliberate test bugs were put into copies of the RTL (the peer's busy left
 out of the hold, a full flag that inverts only the top pointer bit, a
 handshake that leaves ``HS_REQ`` or ``HS_DROP`` without its answer, and an
