@@ -59,7 +59,7 @@ module jsh_loop_window
   logic [NUM_BANDS-1:0] cal_active_r;
 
   // Channel selects
-  logic [NUM_CHANNELS-1:0] ev_hot;
+  logic [NUM_CHANNELS-1:0] ev_hot_r;
   logic [NUM_CHANNELS-1:0] take_hot;
   logic ev_pending;
   gen_t ev_gen;
@@ -72,10 +72,17 @@ module jsh_loop_window
   // The arrays are read through a decoded channel and an AND-OR tree. A plain
   // index could pass the end of 48 or 14 entries, where synthesis may return
   // anything, and a compare chain would put one mux per channel on the path.
+  // The event's one-hot is registered at the take, when i_ch loads from
+  // i_take_ch, to keep the decode off the reads and the write enables.
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      ev_hot[c]   = CH_BITS'(c) == i_ch;
       take_hot[c] = CH_BITS'(c) == i_take_ch;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_take) begin
+      ev_hot_r <= take_hot;
     end
   end
 
@@ -84,15 +91,15 @@ module jsh_loop_window
     ev_epoch = '0;
     ev_coh   = '0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      ev_gen   = ev_gen | (sw_gen_r[c] & {GEN_W{ev_hot[c]}});
-      ev_epoch = ev_epoch | (sw_epoch_r[c] & {EPOCH_W{ev_hot[c]}});
-      ev_coh   = ev_coh | (sw_coh_r[c] & {4{ev_hot[c]}});
+      ev_gen   = ev_gen | (sw_gen_r[c] & {GEN_W{ev_hot_r[c]}});
+      ev_epoch = ev_epoch | (sw_epoch_r[c] & {EPOCH_W{ev_hot_r[c]}});
+      ev_coh   = ev_coh | (sw_coh_r[c] & {4{ev_hot_r[c]}});
     end
   end
 
-  assign ev_pending = |(sw_pending_r & ev_hot);
-  assign ev_sync = |(sw_sync_r & ev_hot);
-  assign ev_toggle = |(sw_toggle_r & ev_hot);
+  assign ev_pending = |(sw_pending_r & ev_hot_r);
+  assign ev_sync = |(sw_sync_r & ev_hot_r);
+  assign ev_toggle = |(sw_toggle_r & ev_hot_r);
   assign take_toggle = |(sw_toggle_r & take_hot);
 
   // Switch of the event. The switch epoch may lie past the 32-bit wrap, so it
@@ -103,6 +110,8 @@ module jsh_loop_window
   logic [EPOCH_W-1:0] sw_ahead;
   logic [EPOCH_W-1:0] next_symbol;
   logic kept;
+  logic release_now;
+  logic defer_now;
   logic rearm_now;
 
   assign sw_match = ev_pending && ev_gen == i_gen;
@@ -134,12 +143,13 @@ module jsh_loop_window
       end
 
       // A switch that arrived while this event was in flight stays pending
-      if (i_release && !i_release_defer && kept &&
-          !(i_sym_valid && CH_BITS'(i_sym.ch) == i_ch)) begin
-        sw_pending_r[i_ch] <= 1'b0;
-      end
-      if (rearm_now) begin
-        sw_pending_r[i_ch] <= 1'b1;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (ev_hot_r[c] && release_now) begin
+          sw_pending_r[c] <= 1'b0;
+        end
+        if (ev_hot_r[c] && rearm_now) begin
+          sw_pending_r[c] <= 1'b1;
+        end
       end
     end
   end
@@ -154,18 +164,23 @@ module jsh_loop_window
   // and a channel that leaves PLL gets its switch back one symbol on unless another waits.
   assign next_symbol = i_epoch + EPOCH_W'(10);
   assign kept = ev_toggle == sw_toggle_snap_r;
+  assign release_now = i_release && !i_release_defer && kept &&
+      !(i_sym_valid && CH_BITS'(i_sym.ch) == i_ch);
+  assign defer_now = i_release && i_release_defer && kept;
   assign rearm_now = i_rearm && kept && !(i_sym_valid && CH_BITS'(i_sym.ch) == i_ch) &&
       (!sw_match || (i_release && !i_release_defer));
 
   always_ff @(posedge i_clk) begin
-    if (i_release && i_release_defer && kept) begin
-      sw_epoch_r[i_ch] <= next_symbol;
-    end
-    if (rearm_now) begin
-      sw_gen_r[i_ch]   <= i_gen;
-      sw_epoch_r[i_ch] <= next_symbol;
-      sw_coh_r[i_ch]   <= i_rearm_coh;
-      sw_sync_r[i_ch]  <= 1'b1;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (ev_hot_r[c] && defer_now) begin
+        sw_epoch_r[c] <= next_symbol;
+      end
+      if (ev_hot_r[c] && rearm_now) begin
+        sw_gen_r[c]   <= i_gen;
+        sw_epoch_r[c] <= next_symbol;
+        sw_coh_r[c]   <= i_rearm_coh;
+        sw_sync_r[c]  <= 1'b1;
+      end
     end
     if (i_sym_valid && 32'(i_sym.ch) < NUM_CHANNELS) begin
       sw_gen_r[CH_BITS'(i_sym.ch)]   <= i_sym.gen;
@@ -252,6 +267,19 @@ module jsh_loop_window
       .o_past_valid(past_valid)
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  // The registered one-hot names the channel of the event in hand
+  logic [NUM_CHANNELS-1:0] ev_decoded;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      ev_decoded[c] = CH_BITS'(c) == i_ch;
+    end
+  end
+
+  a_event_hot :
+  assert property (@(posedge i_clk) disable iff (!past_valid)
+      i_release || i_rearm |-> ev_hot_r == ev_decoded);
 
   // A switch that meets the release of its own channel is kept
   a_switch_pending :
