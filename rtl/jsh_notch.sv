@@ -136,8 +136,10 @@ module jsh_notch
   // Products of x, in halves
   logic signed [DW-1:0] mul_a[4];
   logic signed [DW-1:0] mul_b[4];
-  logic signed [LW-1:0] low_r[4];
-  logic signed [HW-1:0] high_r[4];
+  logic signed [LW-1:0] low_r[2];
+  logic signed [HW-1:0] high_r[2];
+  logic signed [LW:0] grad_low_r;
+  logic signed [HW:0] grad_high_r;
   logic signed [PW+1:0] x_power;
 
   // Coefficient products
@@ -317,10 +319,19 @@ module jsh_notch
   end
 
   always_ff @(posedge i_clk) begin
-    for (int m = 0; m < 4; m++) begin
+    for (int m = 0; m < 2; m++) begin
       low_r[m]  <= LW'(mul_a[m]) * LW'($signed({1'b0, mul_b[m][8:0]}));
       high_r[m] <= HW'(mul_a[m]) * HW'($signed(mul_b[m][DW-1:9]));
     end
+  end
+
+  // Each gradient half is the difference of its two products, taken in the
+  // product stage because the step register loads in the very next cycle
+  always_ff @(posedge i_clk) begin
+    grad_low_r <= (LW + 1)'(mul_a[2]) * (LW + 1)'($signed({1'b0, mul_b[2][8:0]})) -
+                  (LW + 1)'(mul_a[3]) * (LW + 1)'($signed({1'b0, mul_b[3][8:0]}));
+    grad_high_r <= (HW + 1)'(mul_a[2]) * (HW + 1)'($signed(mul_b[2][DW-1:9])) -
+                   (HW + 1)'(mul_a[3]) * (HW + 1)'($signed(mul_b[3][DW-1:9]));
   end
 
   assign x_power = (((PW + 2)'(high_r[0]) + (PW + 2)'(high_r[1])) <<< 9) +
@@ -421,8 +432,7 @@ module jsh_notch
   // after a clear, also of a bypassed sample. The step is shifted with the M
   // of this sample, which is safe because a commit that changes M also clears
   // the section.
-  assign grad = (((PW + 1)'(high_r[2]) - (PW + 1)'(high_r[3])) <<< 9) +
-                ((PW + 1)'(low_r[2]) - (PW + 1)'(low_r[3]));
+  assign grad = ((PW + 1)'(grad_high_r) <<< 9) + (PW + 1)'(grad_low_r);
   assign grad_step = grad >>> ctrl_r.step_shift;
 
   always_ff @(posedge i_clk) begin
