@@ -268,8 +268,10 @@ module jsh_loop_window
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // The registered one-hot names the channel of the event in hand
+  // The registered one-hot names the channel of the event in hand from the
+  // first take on
   logic [NUM_CHANNELS-1:0] ev_decoded;
+  logic taken_r;
 
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -277,9 +279,16 @@ module jsh_loop_window
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      taken_r <= 1'b0;
+    end else if (i_take) begin
+      taken_r <= 1'b1;
+    end
+  end
+
   a_event_hot :
-  assert property (@(posedge i_clk) disable iff (!past_valid)
-      i_release || i_rearm |-> ev_hot_r == ev_decoded);
+  assert property (@(posedge i_clk) disable iff (!past_valid) taken_r |-> ev_hot_r == ev_decoded);
 
   // A switch that meets the release of its own channel is kept
   a_switch_pending :
