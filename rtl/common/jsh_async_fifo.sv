@@ -176,14 +176,16 @@ module jsh_async_fifo #(
   assign wfill = wptr_bin_r - gray_to_bin(rptr_gray_wsync);
   assign rfill = gray_to_bin(wptr_gray_rsync) - rptr_bin_r;
 
+  // The hold is sampled with the pointers. An asynchronous disable would also
+  // pass the edge at which a hold begins, where the pointers still step.
   a_wgray_step :
-  assert property (@(posedge i_wclk) disable iff (w_hold) $onehot0(wptr_gray_r ^ wptr_gray_nxt));
+  assert property (@(posedge i_wclk) !w_hold |-> $onehot0(wptr_gray_r ^ wptr_gray_nxt));
   a_rgray_step :
-  assert property (@(posedge i_rclk) disable iff (r_hold) $onehot0(rptr_gray_r ^ rptr_gray_nxt));
+  assert property (@(posedge i_rclk) !r_hold |-> $onehot0(rptr_gray_r ^ rptr_gray_nxt));
   a_wfill_range :
-  assert property (@(posedge i_wclk) disable iff (w_hold) int'(wfill) <= DEPTH);
+  assert property (@(posedge i_wclk) !w_hold |-> int'(wfill) <= DEPTH);
   a_rfill_range :
-  assert property (@(posedge i_rclk) disable iff (r_hold) int'(rfill) <= DEPTH);
+  assert property (@(posedge i_rclk) !r_hold |-> int'(rfill) <= DEPTH);
   a_no_push_full :
   assert property (@(posedge i_wclk) push |-> !wfull_r && (int'(wfill) < DEPTH));
   a_no_pop_empty :
