@@ -64,13 +64,28 @@ class jsh_env;
     end
   endfunction
 
+  function real adc_half_period(int band);
+    return 1.0e9 / (2.0 * cfg.bands[band].rate_hz);
+  endfunction
+
   // Resets, clocks and agents
   task reset();
     core_vif.rst_n <= 0;
     foreach (adc_vif[b]) begin
       adc_vif[b].rst_n <= 0;
-      adc_vif[b].half_period = 1.0e9 / (2.0 * cfg.bands[b].rate_hz);
+      adc_vif[b].half_period = adc_half_period(b);
     end
+    start_agents();
+    repeat (40) @(posedge core_vif.clk);
+    foreach (adc_vif[b]) adc_vif[b].rst_n <= 1;
+    repeat (20) @(posedge core_vif.clk);
+    core_vif.rst_n <= 1;
+    // Let both resets settle in every domain before a sample counts
+    #(2000ns);
+    foreach (monitor[b]) monitor[b].accepting = 1;
+  endtask
+
+  task start_agents();
     bus.idle();
     mem.run();
     cov.watch(core_vif, axil_vif, adc_vif);
@@ -85,13 +100,6 @@ class jsh_env;
         end
       join_none
     end
-    repeat (40) @(posedge core_vif.clk);
-    foreach (adc_vif[b]) adc_vif[b].rst_n <= 1;
-    repeat (20) @(posedge core_vif.clk);
-    core_vif.rst_n <= 1;
-    // Let both resets settle in every domain before a sample counts
-    #(2000ns);
-    foreach (monitor[b]) monitor[b].accepting = 1;
   endtask
 
   function bit [15:0] input_reg(int band, bit [15:0] offset);
@@ -207,8 +215,9 @@ class jsh_env;
     starts++;
   endtask
 
-  // Start on the satellite's truth at the start sample, shifted by the plan's offsets
-  task start_on_truth(jsh_channel_plan plan);
+  // Start on the satellite's truth at the start sample, shifted by the plan's offsets. The
+  // start block is the plan's delay past the writer block, unless a block is given.
+  task start_on_truth(jsh_channel_plan plan, longint at_block = -1);
     longint unsigned block;
     longint unsigned sample;
     jsh_sat sat;
@@ -219,8 +228,12 @@ class jsh_env;
 
     sat = scenario.find(plan.sat);
     if (sat == null) return;
-    writer_block(plan.band, block);
-    block += plan.start_delay_blocks;
+    if (at_block >= 0) begin
+      block = longint'(at_block);
+    end else begin
+      writer_block(plan.band, block);
+      block += plan.start_delay_blocks;
+    end
     sample = block * BLOCK_SAMPLES;
     rate = cfg.bands[plan.band].rate_hz;
     code = adc[plan.band].code_at(sat, sample) + plan.code_offset_chips;

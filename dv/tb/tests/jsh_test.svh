@@ -88,6 +88,13 @@ virtual class jsh_test;
     env.run_signal(cfg.signal_ms);
   endtask
 
+  // Resets, registers and the ADC streams, up to the first sample counted
+  virtual task power_up();
+    env.reset();
+    env.configure();
+    env.start_adc();
+  endtask
+
   task run(virtual jsh_core_if core_vif, virtual jsh_axil_if axil_vif, virtual jsh_axi_if axi_vif,
            virtual jsh_adc_if adc_vif[NUM_BANDS]);
     setup();
@@ -98,9 +105,7 @@ virtual class jsh_test;
     bind_plans();
     $display("test %s: %0d channels, %.2f ms of signal, scenario %s", name, cfg.plans.size(),
              cfg.signal_ms, cfg.scenario_path);
-    env.reset();
-    env.configure();
-    env.start_adc();
+    power_up();
     #(20us);
     body();
     env.finish();
