@@ -404,6 +404,15 @@ Test                          Stimulus and checks
                               a short tracking run is bit-exact. Assertions are off until the core reset has been
                               applied, because the RAM wrappers have no reset and can see any enable and address
                               from a random start (the blanker's flag flops and the meander's state RAM did)
+``err_adc_late_clock``        Power-up from a random start state with both ADC clocks stopped and a core reset
+                              of three cycles. Each band in turn then has its ADC reset driven low, its clock
+                              started at 40 MHz, the reset held for four edges and released, and a sample is
+                              offered on every edge from the first. The samples of the edges in reset and of
+                              the first 10 edges after the release must be dropped uncounted. Channels started
+                              on block 0 must be bit-exact from the first sample taken, which is the one of the
+                              11th edge, and the index must end at the count from that sample on. After the
+                              power-up ``IN_STATUS``, ``IN_DROPPED`` and ``IRQ_STATUS`` must read 0, and no
+                              assertion may fire. Seeds 1 to 4 on each build.
 ``tic_clear``                 The ADC stream is held with W two blocks past TIC 2, a channel is started at
                               W - 14 and ``TIC_CTRL`` is cleared at once, so the lane still has the block of the
                               passed TIC to run. The channel must give the measurement record of TIC 2, and

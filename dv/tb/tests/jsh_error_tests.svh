@@ -1247,6 +1247,114 @@ class jsh_test_err_random_init extends jsh_error_test;
   endtask
 endclass
 
+// Power-up with both ADC clocks stopped and a core reset of three cycles. Then each band in
+// turn has its ADC reset driven low, its clock started at 40 MHz, the reset held for four
+// edges and released. Every ADC edge from the first one carries a sample, and the samples of
+// the edges in reset and of the first edges after the release must be dropped uncounted.
+class jsh_test_err_adc_late_clock extends jsh_error_test;
+  localparam int CORE_RESET_CYCLES = 3;
+  localparam int ADC_RESET_EDGES = 4;
+  localparam int RELEASE_DROPS = 10;
+
+  function new(string name = "err_adc_late_clock");
+    super.new(name);
+  endfunction
+
+  function void setup();
+    if (NUM_BANDS == 2) begin
+      cfg.scenario_path = case_file("all_large.scn");
+      cfg.bands[1].used = 1;
+    end else begin
+      cfg.scenario_path = case_file("all_small.scn");
+    end
+    foreach (cfg.bands[b]) begin
+      cfg.bands[b].rate_khz = 40000;
+      cfg.bands[b].rate_hz  = 40.0e6;
+    end
+    cfg.watchdog_cycles = 6_000_000;
+    plan_channels(2);
+  endfunction
+
+  task offer_junk(int band);
+    env.adc_vif[band].valid  = 1;
+    env.adc_vif[band].data_i = 4'($urandom());
+    env.adc_vif[band].data_q = 4'($urandom());
+  endtask
+
+  // Junk is set on falling edges, where the driver's own writes on rising edges cannot hide
+  // it. The driver takes over on the last dropped edge, so its first sample meets the first
+  // edge that must take one, and the monitor counts from there into the model.
+  task start_adc_side(int band);
+    jsh_ref_model discard;
+    discard = new();
+    env.monitor[band].model = discard;
+
+    env.adc_vif[band].rst_n = 0;
+    offer_junk(band);
+    env.adc_vif[band].half_period = env.adc_half_period(band);
+    repeat (ADC_RESET_EDGES - 1) begin
+      @(negedge env.adc_vif[band].clk);
+      offer_junk(band);
+    end
+    @(posedge env.adc_vif[band].clk);
+    env.adc_vif[band].rst_n <= 1;
+
+    repeat (RELEASE_DROPS) begin
+      @(negedge env.adc_vif[band].clk);
+      offer_junk(band);
+    end
+    env.adc[band].enable = cfg.bands[band].used;
+    @(negedge env.adc_vif[band].clk);
+    env.monitor[band].count = 0;
+    env.monitor[band].model = env.model;
+    $display("%t: band %0d ADC reset released, samples counted from the next edge", $time, band);
+  endtask
+
+  task power_up();
+    env.core_vif.rst_n <= 0;
+    foreach (env.adc_vif[b]) env.adc_vif[b].rst_n = 1;
+    env.start_agents();
+    foreach (env.monitor[b]) env.monitor[b].accepting = 1;
+    repeat (CORE_RESET_CYCLES) @(posedge env.core_vif.clk);
+    env.core_vif.rst_n <= 1;
+    foreach (env.adc_vif[b]) start_adc_side(b);
+
+    // The format written here is the reset format, so samples already in the pipeline are
+    // formatted alike
+    env.configure();
+  endtask
+
+  task expect_quiet_adc_side(int band);
+    bit [31:0] status;
+    bit [31:0] dropped;
+    env.bus.read_ok(env.input_reg(band, REG_IN_STATUS), status);
+    env.bus.read_ok(env.input_reg(band, REG_IN_DROPPED), dropped);
+    if (status[0] != 0) jsh_check::fail($sformatf("band %0d: overrun flag set by the power-up", band));
+    if (status[1] != 0) jsh_check::fail($sformatf("band %0d: ADC side still shown in reset", band));
+    if (status[15:8] != 0)
+      jsh_check::fail($sformatf("band %0d: time-base generation %0d after the power-up", band,
+                                status[15:8]));
+    if (dropped != 0)
+      jsh_check::fail($sformatf("band %0d: %0d samples counted as dropped by the power-up", band,
+                                dropped));
+  endtask
+
+  // Channels start on block 0, so the records cover the first sample taken. Blocks up to 14
+  // behind the writer are accepted.
+  task scenario_body();
+    bit [31:0] irqs;
+    foreach (cfg.bands[b]) if (cfg.bands[b].used) expect_quiet_adc_side(b);
+    irq_status(irqs);
+    if (irqs != 0) jsh_check::fail($sformatf("IRQ_STATUS 0x%08h after the power-up", irqs));
+
+    load_profile();
+    foreach (cfg.bands[b]) if (cfg.bands[b].used) env.enable_tic(b);
+    start_checked_polling();
+    foreach (cfg.plans[p]) env.start_on_truth(cfg.plans[p], 0);
+    run_ms(1.5);
+  endtask
+endclass
+
 function automatic jsh_test jsh_make_error_test(string name);
   case (name)
     "err_admission": begin

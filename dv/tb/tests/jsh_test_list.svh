@@ -96,6 +96,10 @@ function automatic jsh_test jsh_make_test(string name);
       jsh_test_err_random_init test = new();
       return test;
     end
+    "err_adc_late_clock": begin
+      jsh_test_err_adc_late_clock test = new();
+      return test;
+    end
     "err_record_stall": begin
       jsh_test_err_record_path test = new(name, 0);
       return test;
