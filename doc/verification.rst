@@ -412,10 +412,9 @@ Test                          Stimulus and checks
                               on block 0 must be bit-exact from the first sample taken, which is the one of the
                               11th edge, and the index must end at the count from that sample on. After the
                               power-up ``IN_STATUS``, ``IN_DROPPED`` and ``IRQ_STATUS`` must read 0, and no
-                              assertion may fire. Seeds 1 to 6 on each build. The defect it was written for
-                              shows only in the input FIFO's pointer assertions, which see the write pointers
-                              step from their power-up values at the first ADC edge (large seeds 4 to 6 and
-                              small seed 6) when the write side is not yet held there.
+                              assertion may fire. Seeds 1 to 6 on each build. The test's own checks see only
+                              the ports, so a write side that is not held at the first ADC edge shows only in
+                              the input FIFO's pointer assertions, as a step from the pointers' power-up values
 ``tic_clear``                 The ADC stream is held with W two blocks past TIC 2, a channel is started at
                               W - 14 and ``TIC_CTRL`` is cleared at once, so the lane still has the block of the
                               passed TIC to run. The channel must give the measurement record of TIC 2, and
