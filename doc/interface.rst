@@ -746,6 +746,11 @@ time base, it also increments the time-base generation and raises
 ``IRQ_TIMEBASE_Bb``. The sample index continues without a jump, because
 samples lost during the reset cannot be counted.
 
+At power-up each band's ADC reset must be low at the first edge of its ADC
+clock, whether that clock runs during the core reset or starts later. The
+FIFO's write side is then held from that edge on. Before its first ADC reset
+the band's ADC side holds whatever state it powered up in.
+
 Each input FIFO runs a reset handshake between its two clocks. Its ADC side
 drops the samples offered while either reset is low, on the first 10 ADC edges
 after the release of an ADC reset and on up to 7 ADC edges after the release
