@@ -434,6 +434,25 @@ Watchdog of the string time testbench           A hang of the use case 4 testben
 Reset pulse test rests on the assertions        ``err_reset_pulse`` finds assertions that misfire after a
                                                 one-cycle reset only through the assertions themselves, so a
                                                 run with assertions off would pass it whatever they do
+ADC clock before the first ADC reset             The interface requires each ADC reset to be low at the first
+                                                edge of its clock after power-up (Interface, Resets). Where
+                                                the clock runs an edge before that, the ADC side steps from
+                                                its power-up state: with the clock started before the reset,
+                                                the input FIFO's pointer and handshake assertions and the
+                                                calibration generator's idle assertions fired on random start
+                                                seeds. The FIFO holds its read side from the core reset until
+                                                the write side has been held, so no word is taken, and those
+                                                runs passed with the assertions off. No test covers this order
+Refusal code while jumped TICs are counted      While the TICs that one index jump passed are still being
+                                                counted, a restart with its base in the block of one of the
+                                                later ones gets BUSY, where the order of the checks gives
+                                                START_LATE. The write is refused either way, and the retry
+                                                once they are counted gets START_LATE. The exact code would
+                                                need the last TIC below the index, which takes a divider or a
+                                                second stepper. The top-level model does not judge the answer
+                                                of a restart while a passed TIC may still be uncounted, unless
+                                                it knows the TIC waits at the tap (Testbench README), so
+                                                ``tic_clear_jump`` checks its BUSY itself
 Locks through a burst                           ``blank_burst`` starts its burst 3 ms after the channels start,
                                                 when no loop has set phase or code lock yet, so it judges the
                                                 tracking state and the Doppler after the burst, and a lock
