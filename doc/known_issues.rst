@@ -431,10 +431,13 @@ Watchdog of the string time testbench           A hang of the use case 4 testben
                                                 one-edge reset ran 38 CPU-minutes without its cycle watchdog
                                                 ending the run. The reset probe now stops the driver at the
                                                 release, and why the watchdog did not fire was not looked into
-Reset pulse test rests on the assertions        ``err_reset_pulse`` finds assertions that misfire after a
+Reset tests that rest on the assertions         ``err_reset_pulse`` finds assertions that misfire after a
                                                 one-cycle reset only through the assertions themselves, so a
-                                                run with assertions off would pass it whatever they do
-ADC clock before the first ADC reset             The interface requires each ADC reset to be low at the first
+                                                run with assertions off would pass it whatever they do. In the
+                                                same way ``err_adc_late_clock`` sees an input FIFO whose write
+                                                side is not held at the first ADC edge only through the FIFO's
+                                                pointer assertions
+ADC clock before the first ADC reset            The interface requires each ADC reset to be low at the first
                                                 edge of its clock after power-up (Interface, Resets). Where
                                                 the clock runs an edge before that, the ADC side steps from
                                                 its power-up state: with the clock started before the reset,
