@@ -176,20 +176,20 @@ path the other way in the FIFO word ``a_word_r``.
 Results
 -------
 
-.. table:: Whole design, commit 74e13fc (``make synth-large SYNTH_THREADS=3`` and ``make synth-small SYNTH_THREADS=3``)
+.. table:: Whole design, commit 7cb62ab (``make synth-large SYNTH_THREADS=4`` and ``make synth-small SYNTH_THREADS=4``)
 
    =======================================  =====================================  ========
    Figure                                   Large                                  Small
    =======================================  =====================================  ========
-   Worst path slack, ``core_clk`` (ps)      +90.7                                  +81.1
-   Endpoints under 150 ps                   5                                      25
-   Setup slack by the layout estimate (ps)  +62                                    +67
-   Cells (macros included)                  640,087                                380,629
-   Registers                                133,536                                77,957
-   Area (um²)                               135,750.2                              96,751.0
-   Worst crossing slack, core to ADC (ps)   +2,831.5 / +2,836.2 (band 0 / band 1)  +2,832.5
+   Worst path slack, ``core_clk`` (ps)      +139.2                                 +98.8
+   Endpoints under 150 ps                   2                                      3
+   Setup slack by the layout estimate (ps)  +73                                    +93
+   Cells (macros included)                  640,335                                381,409
+   Registers                                133,619                                78,020
+   Area (um²)                               135,859.6                              96,812.7
+   Worst crossing slack, core to ADC (ps)   +2,836.4 / +2,833.3 (band 0 / band 1)  +2,834.1
    Crossing endpoints, core to ADC          540 / 540                              540
-   Worst crossing slack, ADC to core (ps)   +2,658.2 / +2,658.2                    +2,658.6
+   Worst crossing slack, ADC to core (ps)   +2,679.0 / +2,679.1                    +2,658.0
    Crossing endpoints, ADC to core          35 / 35                                35
    =======================================  =====================================  ========
 
@@ -205,16 +205,11 @@ The endpoints under 150 ps of the same run, by register:
 =====  ===========================================  ===============================  =========  ==================
 Build  Register                                     Start of the worst path          Endpoints  Slack (ps)
 =====  ===========================================  ===============================  =========  ==================
-Large  ``u_meas.u_writer.free_r``                   ``u_meas.u_writer.admit_ptr_r``  2          +90.7, +143.0
-Large  ``u_meas.g_tic[0].u_tic_gen.next_r``         ``next_r`` itself                1          +118.4
-Large  ``u_lane_sched.u_cmd.u_admit.query_low_r``   ``u_admit.query_count_r``        1          +123.2
+Large  ``u_lane_sched.u_cmd.u_admit.query_low_r``   ``u_admit.query_count_r``        1          +139.2
 Large  ``u_lane_sched.u_cmd.u_admit.query_high_r``  ``u_admit.query_count_r``        1          +139.8
-Small  ``u_meas.threshold_r``                       ``u_meas.req_q_r``               25         +81.1 at the worst
+Small  ``g_band[0].u_sample_in.index_r``            ``index_r`` itself               3          +98.8, +116.9,
+                                                                                                +137.2
 =====  ===========================================  ===============================  =========  ==================
-
-The record writer's free count is already a cycle old, which is why the
-writer admits at most every other cycle. Registering it once more would make
-it two cycles old, which the admission does not allow.
 
 Paths closed in the RTL
 -----------------------
@@ -339,6 +334,16 @@ so, and the unit chapters give the detail.
    * - ``jsh_notch``
      - Products of x, the prediction a xp and the squares of y
      - Each is taken as two 18 x 9 halves that the next stage adds.
+   * - ``jsh_notch``
+     - Step (``step_r``)
+     - The two differences of the gradient products are formed in the
+       product stage, whose operands hold from the cycle before, so the step
+       cycle keeps one add, the shift by M and the select.
+   * - ``jsh_loop_window``
+     - Switch epochs (``sw_epoch_r``) and the other switch fields
+     - The one-hot of the event's channel is registered when the event is
+       taken, and drives both the array reads and the write enables
+       (``a_event_hot``).
    * - ``jsh_blanker``
      - R x m and the candidate mean
      - R times each byte of m is formed in cycle 1 and summed in cycle 2.
@@ -475,11 +480,11 @@ negative setup or hold slack at either corner.
    ``jsh_corr_lane``    large  bb660c1      22,921 / 31,532            0       +145.8 / +1,018.8    +49.0 / +27.5
    ``jsh_nco_bank``     large  bb660c1      26,826 / 32,954            0       +457.0 / +529.6      +40.9 / +23.1
    ``jsh_cal_seq``      large  df6d4c8      39,956 / 51,798            0       +273.3 / +563.5      +51.4 / +20.3
-   ``jsh_sample_in``    large  590ac50      67,123 / 72,903            2       +458.2 / +530.9      +56.9 / +20.4
-   ``jsh_meas``         large  39016a3      33,077 / 42,038            4       +292.4 / +445.3      +44.7 / +15.6
+   ``jsh_sample_in``    large  0ed81f5      66,983 / 72,468            2       +317.6 / +490.2      +58.8 / +26.3
+   ``jsh_meas``         large  0ed81f5      34,745 / 44,202            4       +136.6 / +423.6      +57.9 / +13.8
    ``jsh_meander``      large  adf61ed      15,743 / 23,424            9       +940.9 / +1,412.6    +44.9 / +16.3
    ``jsh_acq_front``    large  df6d4c8      37,540 / 48,353            11      +61.3 / +347.9       +49.7 / +23.8
-   ``jsh_loop_proc``    large  df6d4c8      46,655 / 64,198            13      +194.7 / +387.8      +60.4 / +20.8
+   ``jsh_loop_proc``    large  0ed81f5      47,027 / 61,650            13      +188.5 / +392.6      +65.1 / +14.3
    ``jsh_lane_sched``   small  39016a3      34,556 / 53,610            9       +81.8 / +352.5       +36.8 / +2.1
    ``jsh_fft_corr``     small  0baca10      92,937 / 103,172           34      +120.8 / +356.7      +45.6 / +7.4
    ===================  =====  ===========  =========================  ======  ===================  =================
@@ -513,7 +518,7 @@ job file to the verdict, and the others between 4 s and 318 s
 The two units with an ADC side meet every crossing bound and have their
 marker ports timed against ``adc_clk`` at both corners:
 
-.. list-table:: Crossings and marker ports in layout, commit 590ac50 (``crossings.txt`` of ``make pnr-sample_in`` and ``make pnr-cal_gen``)
+.. list-table:: Crossings and marker ports in layout, commits 0ed81f5 (sample input) and 590ac50 (calibration generator) (``crossings.txt`` of ``make pnr-sample_in`` and ``make pnr-cal_gen``)
    :header-rows: 1
 
    * - Unit
@@ -523,20 +528,20 @@ marker ports timed against ``adc_clk`` at both corners:
    * - ``jsh_sample_in``
      - Read pointer and write-side handshake into the ADC domain (7)
      - 3 ns
-     - +2,862.2 / +2,936.1
+     - +2,867.4 / +2,939.1
    * - ``jsh_sample_in``
      - Write pointer, read-side handshake and ADC live level into the core
        domain (8)
      - 25 ns
-     - +24,801.2 / +24,911.5
+     - +24,797.9 / +24,907.4
    * - ``jsh_sample_in``
      - FIFO word ``a_word_r`` (25)
      - 3 ns
-     - +2,671.9 / +2,845.4
+     - +2,690.8 / +2,855.9
    * - ``jsh_sample_in``
      - ``i_cal_marker`` into the FIFO, setup and hold
      - Input delay 10 ns and 0.5 ns on ``adc_clk``
-     - Setup +14,978.5 / +14,997.2, hold +463.4 / +473.2
+     - Setup +14,974.0 / +14,994.8, hold +466.7 / +474.9
    * - ``jsh_cal_gen``
      - Enable from its core port, with 1.2 ns of input delay (1)
      - 3 ns
