@@ -24,17 +24,15 @@ Targets not met
 Item                                            Reason
 ==============================================  ==============================================================
 Core clock margin of 150 ps                     Every endpoint should keep 150 ps of path slack, so that the
-                                                movement between runs and the layout cannot undo the clock. On
-                                                the final RTL (``make synth-large`` and ``make synth-small``,
-                                                commit 590ac50) both builds meet 333 MHz in the path timing and
-                                                by the layout estimate, with +18.5 ps (large) and +137.0 ps
-                                                (small), but 410 endpoints of the large build are under 150 ps
-                                                (380 in the loop window's ``sw_epoch_r``, worst +33.1 ps, and
-                                                27 in the step of notch section 1, worst +18.5 ps) and one of
-                                                the small build (the TIC sequence's ``next_r``). The layout
-                                                estimate keeps only +1 ps (large) and +5 ps (small), on paths
-                                                from the reset port. Runs move by 100 ps and more on nearly
-                                                the same RTL
+                                                movement between runs and the layout cannot undo the clock.
+                                                Both builds meet 333 MHz in the path timing and by the layout
+                                                estimate (``make synth-large`` and ``make synth-small``, commit
+                                                7cb62ab), with +139.2 ps (large) and +98.8 ps (small) of worst
+                                                slack and +73 ps and +93 ps by the estimate, but two endpoints
+                                                of the large build (the scheduler's calibration query products
+                                                ``query_low_r`` and ``query_high_r``) and three of the small
+                                                build (the top bits of the sample index ``index_r``) are under
+                                                150 ps. Runs move by tens of ps on nearly the same RTL
 CI on a machine of two cores                    ``.ci/run`` must finish within 120 minutes on two cores. From
                                                 CPU times (Verification plan, Test list) ``make test`` takes about
                                                 200 CPU-minutes, ``make coverage`` about 75, the proofs about 34
