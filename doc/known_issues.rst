@@ -32,7 +32,7 @@ Core clock margin of 150 ps                     Every endpoint should keep 150 p
                                                 of the large build (the scheduler's calibration query products
                                                 ``query_low_r`` and ``query_high_r``) and three of the small
                                                 build (the top bits of the sample index ``index_r``) are under
-                                                150 ps. Runs move by tens of ps on nearly the same RTL
+                                                150 ps. Runs move by up to about 100 ps on nearly the same RTL
 CI on a machine of two cores                    ``.ci/run`` must finish within 120 minutes on two cores. From
                                                 CPU times (Verification plan, Test list) ``make test`` takes about
                                                 200 CPU-minutes, ``make coverage`` about 75, the proofs about 34
