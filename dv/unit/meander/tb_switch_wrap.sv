@@ -16,6 +16,7 @@ module tb_switch_wrap;
   logic [3:0] cal_epoch0[NUM_BANDS];
   logic take = 1'b0;
   logic [CH_BITS-1:0] ch = '0;
+  logic [CH_BITS-1:0] event_ch = '0;
   gen_t gen = '0;
   logic [EPOCH_W-1:0] epoch = '0;
   logic release_window = 1'b0;
@@ -34,6 +35,9 @@ module tb_switch_wrap;
     end
   end
 
+  // The event's channel loads at the take, as in the loop processor
+  always @(posedge clk) if (take) event_ch <= ch;
+
   jsh_loop_window dut (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
@@ -45,7 +49,7 @@ module tb_switch_wrap;
       .i_cal_epoch0   (cal_epoch0),
       .i_take         (take),
       .i_take_ch      (ch),
-      .i_ch           (ch),
+      .i_ch           (event_ch),
       .i_gen          (gen),
       .i_epoch        (epoch),
       .i_band         ('0),
