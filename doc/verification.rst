@@ -1773,35 +1773,28 @@ case items of the generated constant tables (their ``default`` arms
 included), whose words a run reads as the signal decides. The logic around
 each table stays measured, and so does every other ``default`` arm.
 
-The figures below come from ``make coverage`` with ``COVERAGE_JOBS=3`` on a
-shared machine (load 22 to 33 on 8 cores), which took 2,937 s for its runs.
-That run also held the eight directed tests and failed on them, and on the
-loop build, whose testbench then declared a type inside a task that Verilator
-could not build. After the type was moved to module level, the two loop runs
-were repeated (``coverage.py --reuse loop_smoke loop_cal``), and the report of
-the present run list was read from the coverage files
-(``coverage.py --report-only``), which passed. The whole target was not run
-again afterwards.
+The figures below come from ``make coverage`` in ``.ci/run`` on a clean clone
+of commit 7cb62ab with 8 jobs, whose runs took 640 s on a loaded machine.
 
 =======================  ===================  ===================
 Unit                     Lines                Branches
 =======================  ===================  ===================
 Common library           155 of 156, 99.4%    66 of 66, 100%
-Sample input             739 of 740, 99.9%    244 of 250, 97.6%
-Pulse blanker            176 of 180, 97.8%    67 of 68, 98.5%
+Sample input             742 of 743, 99.9%    242 of 248, 97.6%
+Pulse blanker            180 of 184, 97.8%    69 of 70, 98.6%
 Lane scheduler           949 of 979, 96.9%    221 of 242, 91.3%
-Correlator lane          354 of 354, 100%     134 of 134, 100%
-Slot NCO bank            250 of 259, 96.5%    93 of 102, 91.2%
-Loop processor           919 of 944, 97.4%    313 of 326, 96.0%
+Correlator lane          355 of 355, 100%     136 of 138, 98.6%
+Slot NCO bank            252 of 261, 96.6%    93 of 102, 91.2%
+Loop processor           933 of 958, 97.4%    319 of 332, 96.1%
 Meander and time mark    403 of 431, 93.5%    174 of 186, 93.5%
-Measurement              535 of 554, 96.6%    155 of 166, 93.4%
+Measurement              682 of 697, 97.8%    203 of 210, 96.7%
 Host interface           222 of 222, 100%     82 of 82, 100%
 Acquisition front        923 of 934, 98.8%    252 of 256, 98.4%
 FFT correlator           661 of 677, 97.6%    192 of 200, 96.0%
-Calibration              872 of 903, 96.6%    260 of 266, 97.7%
+Calibration              893 of 919, 97.2%    265 of 270, 98.1%
 Top and event chain      52 of 52, 100%       18 of 18, 100%
-Total                    7,210 of 7,385,      2,271 of 2,362,
-                         97.6%                96.1%
+Total                    7,402 of 7,568,      2,332 of 2,420,
+                         97.8%                96.4%
 =======================  ===================  ===================
 
 The lowest unit figures are 93.5% of lines (meander and time mark) and 91.2%
