@@ -596,23 +596,21 @@ leaves that force out of the testbench, so those two tests are not run at
 gate level. A test that raises the hold in such a build stops with an error
 instead of running without it.
 
-.. table:: Gate-level runs, netlists of commit 590ac50 (``make synth-small SYNTH_THREADS=2`` and ``make synth-large SYNTH_THREADS=2``)
+.. table:: Gate-level runs, netlists of commit 7cb62ab (``make synth-small SYNTH_THREADS=4`` and ``make synth-large SYNTH_THREADS=4``, those of the Results)
 
    =======================  =======================================================================  ========
    Run                      Result                                                                   Time (s)
    =======================  =======================================================================  ========
-   ``reset_x BUILD=small``  pass, 20 data bits unknown at first                                      2
-   ``reset_x BUILD=large``  pass, 40 data bits unknown at first                                      2
-   ``track BUILD=small``    pass, 11 records, 0 mismatches, 1,032,477 core cycles as in the RTL run  778
-   ``track BUILD=large``    pass, 11 records, 0 mismatches, 1,032,477 core cycles as in the RTL run  1,902
+   ``reset_x BUILD=small``  pass, 20 data bits unknown at first                                      untimed
+   ``reset_x BUILD=large``  pass, 40 data bits unknown at first                                      untimed
+   ``track BUILD=small``    pass, 11 records, 0 mismatches, 1,032,477 core cycles as in the RTL run  1,765
+   ``track BUILD=large``    pass, 11 records, 0 mismatches, 1,032,477 core cycles as in the RTL run  3,777
    =======================  =======================================================================  ========
 
-The RTL of commit 590ac50 is today's, but its netlists were synthesized
-before the timing aim was set and are not those of the Results. In the
-``reset_x`` runs all 11 control outputs were known from the first cycle of
-the reset on. They come from registers cleared by the synchronous reset, and
-the test samples on the falling clock edge, by which time the first rising
-edge has cleared them.
+The track runs shared a loaded machine. In the ``reset_x`` runs all 11
+control outputs were known from the first cycle of the reset on. They come
+from registers cleared by the synchronous reset, and the test samples on the
+falling clock edge, by which time the first rising edge has cleared them.
 
 Equivalence
 -----------
@@ -644,16 +642,15 @@ reference of a unit with macros reads the macro Liberty files, so that each
 macro is a box with the pins of the netlist's macro. Without them the
 reference stops at the missing macro module and the check gives no answer.
 
-.. table:: Equivalence runs, commit 590ac50
+.. table:: Equivalence runs, commit 7cb62ab
 
    ==============================================================  ==========================  =====================================  ========
    Target                                                          Netlist                     Result                                 Time (s)
    ==============================================================  ==========================  =====================================  ========
-   ``make synth-equiv``                                            ``jsh_tic_gen``             equal                                  5
-   ``make synth-equiv-small SYNTH_THREADS=2 EQUIV_BUDGET_S=7200``  small build, 381,554 cells  equal, proof 779 s, 12.4 GB at most    858
-   ``make synth-equiv-large SYNTH_THREADS=2 EQUIV_BUDGET_S=7200``  large build, 639,965 cells  equal, proof 1,628 s, 11.4 GB at most  1,793
+   ``make synth-equiv``                                            ``jsh_tic_gen``             equal                                  untimed
+   ``make synth-equiv-small SYNTH_THREADS=3 EQUIV_BUDGET_S=7200``  small build, 381,409 cells  equal, proof 1,292 s, 12.6 GB at most   1,451
+   ``make synth-equiv-large SYNTH_THREADS=3 EQUIV_BUDGET_S=7200``  large build, 640,335 cells  equal, proof 1,044 s, 11.7 GB at most   1,212
    ==============================================================  ==========================  =====================================  ========
 
-The times include synthesis. As with the gate-level runs, these netlists
-were synthesized before the timing aim was set, and the netlists of the
-Results are not yet proved.
+The times include synthesis, whose netlists are those of the Results, and
+the runs shared a loaded machine.
