@@ -33,14 +33,6 @@ Core clock margin of 150 ps                     Every endpoint should keep 150 p
                                                 ``query_low_r`` and ``query_high_r``) and three of the small
                                                 build (the top bits of the sample index ``index_r``) are under
                                                 150 ps. Runs move by up to about 100 ps on nearly the same RTL
-CI on a machine of two cores                    ``.ci/run`` must finish within 120 minutes on two cores. From
-                                                CPU times (Verification plan, Test list) ``make test`` takes about
-                                                200 CPU-minutes, ``make coverage`` about 75, the proofs about 34
-                                                and the mutants about 7, about 160 minutes on two cores, so
-                                                only a machine of more cores lands it in time. The calibration
-                                                tests (about 20 of 100 CPU-seconds each) and the small-build
-                                                top-level tests (about 48 CPU-minutes) are the bulk, and the
-                                                time was not measured pinned to two cores to the end
 Use case 2, Pd 0.9 point on a cell              Through the front, ``detect_centre`` read +0.77 dB (seed 3)
                                                 and +1.10 dB (seed 5) from the curve of a cell at 200 trials a
                                                 point, and +0.97 dB on both seeds together. The loss breakdown

@@ -89,16 +89,13 @@ Entries flagged ``full``                   Why they run only in ``make test-full
 The runner prints the wall time and the CPU time (user and system, over all
 processes of the entry) of every entry, and the sum of the CPU times. On a
 shared machine the CPU time moves far less with the load than the wall time.
-With two cores the 120 minutes of CI hold about 190 CPU-minutes for lint, the
-tests, the proofs, the mutants and coverage, which leaves ``make test`` about
-100. We ran the ``ci`` and ``known-issue`` entries with ``taskset -c 0,1 env
-JOBS=2 dv/run_tests`` under a load of 23 to 46 on 8 cores. The run was stopped
-after 79 minutes, and the entries restored to the list below were run the same
-way (7 minutes). So 136 of the 315 entries, the longest first, took 144
-CPU-minutes. The lighter ones among them took 0.36 of the wall time that they
-had taken in an earlier run of the whole list on a loaded machine. By that
-ratio the other 179 entries take about 57 CPU-minutes, and ``make test`` about
-200, twice its share.
+Pinned to two cores (``taskset -c 0,1``, so the runner and ``make coverage``
+take two jobs each), ``.ci/run`` on a clean clone of commit adee429 with an
+empty HOME passed every check in 83 minutes, inside the 120 that CI allows.
+Its tests took 99 CPU-minutes by the runner's sum, the coverage runs 1,538 s
+of wall time, and the whole run about 165 CPU-minutes. The other six cores of
+the machine were busy with other work. The heaviest groups of entries, from an
+earlier measurement of part of the list:
 
 =====================================  ===============  =====================================
 Entry or group                         CPU time         Note
@@ -1754,8 +1751,9 @@ Five top-level tests of the list          518 s (``constrained``), 479 s, 444 s,
 Total                                     about 4,470 s (75 minutes)
 ========================================  ================================================
 
-On 8 idle cores the longest chain is the small top-level build (about a
-minute on four jobs) followed by the ``constrained`` run (about 9 minutes),
+In ``.ci/run`` pinned to two cores (Test list) the runs took 1,538 s. On 8
+idle cores the longest chain is the small top-level build (about a minute on
+four jobs) followed by the ``constrained`` run (about 9 minutes),
 while the rest runs beside it, so ``make coverage`` should take about 10 to
 11 minutes. On 2 cores the total divided by two gives about 37 minutes, and
 about 40 with the gaps of the schedule. The blanker adds about 3 minutes of
