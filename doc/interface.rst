@@ -434,10 +434,13 @@ runs that block after it. A stopped sequence goes on counting the TICs it has
 passed, on the period it was started with, so ``TIC_COUNT`` can still rise
 after the clear. Two restarts are refused, because the lanes could not be
 shown every TIC they still need. A base in or below the block of the band's
-last passed TIC, counted or not, gets START_LATE. A restart gets BUSY while
-the stopped sequence has a passed TIC still to count, and while the TIC passed
-before the previous restart is still at or above the block of the band's
-sample index less 16 and the stopped sequence has passed a TIC too.
+last passed TIC, counted or not, gets START_LATE. While the TICs that one jump
+of the index passed are still being counted, only the first of them not yet
+counted is taken for this, and a later base that no other START_LATE rule
+refuses gets BUSY. A restart gets BUSY while the stopped sequence has a passed
+TIC still to count, and while the TIC passed before the previous restart is
+still at or above the block of the band's sample index less 16 and the stopped
+sequence has passed a TIC too.
 
 Meander window (0x2000)
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -436,16 +436,6 @@ ADC clock before the first ADC reset            The interface requires each ADC 
                                                 seeds. The FIFO holds its read side from the core reset until
                                                 the write side has been held, so no word is taken, and those
                                                 runs passed with the assertions off. No test covers this order
-Refusal code while jumped TICs are counted      While the TICs that one index jump passed are still being
-                                                counted, a restart with its base in the block of one of the
-                                                later ones gets BUSY, where the order of the checks gives
-                                                START_LATE. The write is refused either way, and the retry
-                                                once they are counted gets START_LATE. The exact code would
-                                                need the last TIC below the index, which takes a divider or a
-                                                second stepper. The top-level model does not judge the answer
-                                                of a restart while a passed TIC may still be uncounted, unless
-                                                it knows the TIC waits at the tap (Testbench README), so
-                                                ``tic_clear_jump`` checks its BUSY itself
 Locks through a burst                           ``blank_burst`` starts its burst 3 ms after the channels start,
                                                 when no loop has set phase or code lock yet, so it judges the
                                                 tracking state and the Doppler after the burst, and a lock

@@ -82,10 +82,11 @@ sequence still has a passed TIC to count, because the new sequence takes over
 the registers that count it. That lasts until the TIC's header has its slot,
 a few cycles after the clear in most cases. A base in or below the block of
 the band's last passed TIC is refused with START_LATE, whether that TIC has
-been counted or not. That block can still be W, because the writer passes a
-TIC up to 32 samples before W leaves its block. These checks take the band's
-W, sample index and TICs in the cycle in which the request appears on the
-register bus, and are registered ahead of the decode.
+been counted or not; while TICs passed by one jump are still to count, the
+first of them stands for it (Registers). That block can still be W, because
+the writer passes a TIC up to 32 samples before W leaves its block. These
+checks take the band's W, sample index and TICs in the cycle in which the
+request appears on the register bus, and are registered ahead of the decode.
 
 When the writer passes a TIC, both bands' sample indices and time-base
 generations are taken in that same cycle and parked in the band's TIC slot
@@ -288,8 +289,9 @@ Register            Result           Rule
 ``TIC_BASE_HI``     WRITE_LOCKED     That band's TIC is enabled
 ``TIC_CTRL``        BAD_ARG          Enable with ``TIC_PERIOD`` below 4352 (never written)
 ``TIC_CTRL``        START_LATE       Enable with the base sample in a block below the band's W,
-                                     in or below the block of the band's last passed TIC, or
-                                     below the index right after the band's latest jump
+                                     in or below the block of the band's last passed TIC (while
+                                     TICs passed by one jump are still to count, of the first of
+                                     them), or below the index right after the band's latest jump
 ``TIC_CTRL``        BUSY             Enable while the stopped sequence has a passed TIC to count,
                                      or while the earlier entry shows a TIC and the stopped
                                      sequence has passed one
