@@ -179,10 +179,11 @@ module jsh_tic_gen
 
   // Restart checks. A restart waits until every passed TIC is counted, and
   // may move the last one aside only while the earlier entry is free. A new
-  // base must lie above the block of every TIC passed, counted or not. Both
-  // are registered for the window's decode, and a TIC passed in this cycle is
-  // compared as the next TIC, because the last block only takes it at the
-  // edge.
+  // base must lie above the block of the last TIC counted and of the first
+  // one still to count; one above those while TICs are still to count gets
+  // BUSY. Both are registered for the window's decode, and a TIC passed in
+  // this cycle is compared as the next TIC, because the last block only takes
+  // it at the edge.
   logic   last_valid_r;
   block_t last_block_r;
   block_t base_block;
